@@ -1,0 +1,159 @@
+Unit interfaces
+===============
+
+Every unit connects to the others only through the nets of ``mtm_top``, with the
+port names used there. Widths come from the top's parameters and from
+``mtm_defs.vh``. A ``*_valid``/``*_ready`` pair is a handshake: a transfer takes
+place in a cycle where both are high, and the payload must stay stable while valid
+is high and ready is low. A signal without ready is a one-cycle pulse that the
+receiver must take in that cycle.
+
+All units take ``rst_n`` (synchronous, active low, whole block) and ``dp_rst``
+(synchronous, active high, one cycle long, from the datapath soft reset). ``dp_rst``
+clears datapath state and starts the unit's initialization again, but keeps the
+configuration fields of its tables. A unit that owns a RAM holds ``init_done`` low
+from either reset until its RAM has been initialized.
+
+Header path (intake to admit)
+-----------------------------
+
+``hdr_*`` carries one packet header per transfer, in packet order. It leaves intake
+when the first beat of the packet has been checked, so the header of packet n+1 can
+be decided while the beats of packet n are still draining. Metadata errors never
+produce a header and never put beats into the input buffer. ``hdr_policed`` is set
+for a red packet of a policer set to drop red (always 0 until the policer exists).
+``hdr_ip_version`` and ``hdr_ecn`` are taken from byte 0 (version nibble) and byte 1
+of the packet (bits 1:0 for IPv4, bits 5:4 for IPv6).
+
+``ib_*`` carries every beat of every packet that produced a header, in order.
+``ib_len_error`` is valid with ``ib_last`` and is set when the byte count at TLAST
+differs from the TUSER length.
+
+Admitted packets (admit to enq)
+-------------------------------
+
+Admit joins each header decision to the beats of its packet. A dropped packet's beats
+are consumed and discarded in admit. An admitted packet's beats go out on ``pk_*``
+with ``pk_first`` on the first beat, and the descriptor fields (``pk_class``,
+``pk_copy_mask``, ``pk_copies``, ``pk_owner``, ``pk_length``, ``pk_color``) are valid
+on every beat of the packet. Each set bit ``b`` of ``pk_copy_mask`` is one admitted
+copy for queue ``{b, pk_class}``; a unicast packet has exactly one bit set.
+``pk_copies`` is the number of set bits. ``pk_owner`` is the queue whose chain
+charge the packet carries (the first admitted copy, lowest beam first).
+
+Admit has reserved, for every packet it passes on, one record, one entry per copy
+and ``ceil(pk_length / 256)`` buffers, so enq never finds a free list empty for
+long.
+
+Releases to admit
+-----------------
+
+``rl_*`` comes from the record engine in enq. One transfer can carry several
+releases at once:
+
+* ``rl_copy``: one copy of a ``rl_length`` byte packet in queue ``rl_queue`` has ended
+  (sent, dropped for age or error, flushed, or abandoned before it was enqueued).
+  Admit subtracts the packet's buffers from the queue's and the beam's usage.
+* ``rl_entry``: an entry reservation returns without the entry having been used
+  (a copy abandoned in enq).
+* ``rl_free``: the packet's record and chain are free (the reference count reached
+  zero, or the packet was abandoned). Admit subtracts ``ceil(rl_length/256)`` from
+  the charged count of ``rl_owner``, adds the buffers back to the free count and
+  returns the record reservation.
+
+``entry_free`` is a pulse from qman for every entry reservation that returns: an
+entry released by a pop or a flush, and an enqueue command that qman drops because
+its queue is flushing or quarantined.
+
+``qf_*`` tells admit the flush and quarantine flags of a queue whenever qman changes
+them. Admit drops arrivals to a queue with either flag set (reason flush or error).
+
+Buffers (alloc)
+---------------
+
+``ab_*`` hands out free buffers in order. ``lw_*`` writes ``link[lw_buffer] =
+lw_next``; enq writes one link for every buffer of a packet after the first.
+``cr_*`` returns a whole chain of ``cr_count`` buffers starting at ``cr_head``. When
+``cr_tail_valid`` is low, alloc finds the tail by walking the links and stops at an
+uncorrectable link word, leaving the chain for the leak audit. ``nb_*`` reads the
+link of a buffer for deq; ``nb_rsp_error`` flags an uncorrectable word. Requests and
+responses on ``nb_*`` are in order.
+
+Enqueue (enq to qman)
+---------------------
+
+After the last write response of a packet has returned OKAY, enq writes its record
+(reference count = ``pk_copies``) and then sends one ``eq_*`` command per copy, in
+increasing beam order, with the record index and the packet length.
+
+Record engine (in enq)
+----------------------
+
+``rr_*`` reads a record for deq; responses are in request order.
+``rr_rsp_error`` is set when the record word is uncorrectable or poisoned.
+
+``dd_*`` (from deq) and ``qd_*`` (from qman) decrement a record's reference count by
+one, atomically. ``dd_queue``/``qd_queue`` is the copy's queue, for the usage
+release. ``dd_tail`` is the last buffer of the chain when deq read the whole chain
+(``dd_tail_valid``). ``dd_poison`` marks the record poisoned: no decrement frees a
+poisoned record or its chain. The decrement that reaches zero frees the record (the
+record index returns to the record free list), returns the chain on ``cr_*`` and
+sends ``rl_free``.
+
+Pops and queue events (sched and qman)
+--------------------------------------
+
+``pop_*`` asks qman to remove the head copy of a queue. qman answers every pop with
+one ``qe_*`` event of kind POP_DONE (and one ``pc_*`` transfer to deq), or POP_MISS
+when the queue was empty.
+
+qman keeps the first two entries of every queue in queue state. The scheduler keeps
+its own copy of those lengths, less the copies it has popped and qman has not yet
+processed. Every ``qe_*`` event with ``qe_length_valid`` appends ``qe_length`` to the
+scheduler's list of the queue:
+
+* APPEND: an enqueue made the queue's first or second entry (the queue held 0 or 1
+  entries before it).
+* POP_DONE: a pop was processed. If the queue still holds a third entry, that
+  entry is now the second, and its length is appended (``qe_length_valid`` set).
+* POP_MISS: the pop found the queue empty; the scheduler releases what it committed
+  for the pop.
+
+Flush handshake: on a host FLUSH of queue q, qman sends ``fq_block`` for q. The
+scheduler stops popping q, waits until every pop it issued for q has been answered,
+and then sends ``fq_ack``. Only then does qman set the flush flag, drop arrivals to q
+and remove its entries (each through ``qd_*`` and counted as a flush drop). On a host
+RESUME, once q is empty, qman clears the flag and sends ``fq_resume``; the scheduler
+clears its list for q and unblocks it.
+
+Popped copies (qman to deq)
+---------------------------
+
+``pc_*`` carries each popped copy in pop order: queue, record and length.
+
+Beam accounting (deq to sched)
+------------------------------
+
+``ob_*`` is a pulse for every beat that leaves m_axis, with its beam and byte count;
+the scheduler lowers the beam's unfinished bytes by it. ``sc_*`` is a pulse when a
+popped copy closes (its last beat has left, it was dropped for age, or it was
+aborted), with the beam, the full length that the scheduler committed and the bytes
+that left m_axis (``sc_sent``). The scheduler lowers committed bytes by
+``sc_length`` and unfinished bytes by ``sc_length - sc_sent``. Buckets (when the
+shaper exists) are charged by ``sc_sent`` at that moment.
+
+Host table access (ctrl to owners)
+----------------------------------
+
+ctrl drives ``host_req_table/op/field/index/data`` to every owner and raises the
+``host_req_valid`` of the owner of the table. The owner takes the request with
+``host_req_ready`` and later answers with a one-cycle ``host_rsp_valid`` with a return
+code and read data. An owner answers BUSY while it is initializing.
+
+Counter events
+--------------
+
+``meta_error``, ``count_valid`` (one per copy linked into a queue), ``sent_valid``
+with ``sent_length`` (one per copy whose last beat left without error) and each
+unit's ``drop_valid``/``drop_reason`` (one per copy dropped, or per packet where the
+packet is dropped before copies exist) are pulses counted by ctrl.

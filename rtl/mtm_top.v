@@ -1,0 +1,762 @@
+// Malaga-TM top level
+
+`include "mtm_defs.vh"
+
+module mtm_top #(
+    parameter QUEUE_W   = `MTM_QUEUE_W,
+    parameter BEAM_W    = `MTM_BEAM_W,
+    parameter BUF_W     = `MTM_BUF_W,
+    parameter REC_W     = `MTM_REC_W,
+    parameter ENT_W     = `MTM_ENT_W,
+    parameter POLICER_W = `MTM_POLICER_W,
+    parameter GROUP_W   = `MTM_GROUP_W
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Packet input
+    input  wire                        s_axis_tvalid,
+    output wire                        s_axis_tready,
+    input  wire [   `MTM_DATA_W-1:0]   s_axis_tdata,
+    input  wire [   `MTM_KEEP_W-1:0]   s_axis_tkeep,
+    input  wire                        s_axis_tlast,
+    input  wire [`MTM_TUSER_IN_W-1:0]  s_axis_tuser,
+
+    // Packet output
+    output wire                        m_axis_tvalid,
+    input  wire                        m_axis_tready,
+    output wire [    `MTM_DATA_W-1:0]  m_axis_tdata,
+    output wire [    `MTM_KEEP_W-1:0]  m_axis_tkeep,
+    output wire                        m_axis_tlast,
+    output wire [   `MTM_TDEST_W-1:0]  m_axis_tdest,
+    output wire [`MTM_TUSER_OUT_W-1:0] m_axis_tuser,
+
+    // Beam flow control
+    input wire [(1<<BEAM_W)-1:0] xoff,
+
+    // Packet buffer memory
+    output wire                       m_axi_awvalid,
+    input  wire                       m_axi_awready,
+    output wire [  `MTM_AXI_ID_W-1:0] m_axi_awid,
+    output wire [`MTM_AXI_ADDR_W-1:0] m_axi_awaddr,
+    output wire [                7:0] m_axi_awlen,
+    output wire [                2:0] m_axi_awsize,
+    output wire [                1:0] m_axi_awburst,
+    output wire                       m_axi_wvalid,
+    input  wire                       m_axi_wready,
+    output wire [    `MTM_DATA_W-1:0] m_axi_wdata,
+    output wire [    `MTM_KEEP_W-1:0] m_axi_wstrb,
+    output wire                       m_axi_wlast,
+    input  wire                       m_axi_bvalid,
+    output wire                       m_axi_bready,
+    input  wire [  `MTM_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [                1:0] m_axi_bresp,
+    output wire                       m_axi_arvalid,
+    input  wire                       m_axi_arready,
+    output wire [  `MTM_AXI_ID_W-1:0] m_axi_arid,
+    output wire [`MTM_AXI_ADDR_W-1:0] m_axi_araddr,
+    output wire [                7:0] m_axi_arlen,
+    output wire [                2:0] m_axi_arsize,
+    output wire [                1:0] m_axi_arburst,
+    input  wire                       m_axi_rvalid,
+    output wire                       m_axi_rready,
+    input  wire [  `MTM_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [    `MTM_DATA_W-1:0] m_axi_rdata,
+    input  wire [                1:0] m_axi_rresp,
+    input  wire                       m_axi_rlast,
+
+    // Host registers
+    input  wire                        s_axil_awvalid,
+    output wire                        s_axil_awready,
+    input  wire [`MTM_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  wire                        s_axil_wvalid,
+    output wire                        s_axil_wready,
+    input  wire [                31:0] s_axil_wdata,
+    input  wire [                 3:0] s_axil_wstrb,
+    output wire                        s_axil_bvalid,
+    input  wire                        s_axil_bready,
+    output wire [                 1:0] s_axil_bresp,
+    input  wire                        s_axil_arvalid,
+    output wire                        s_axil_arready,
+    input  wire [`MTM_AXIL_ADDR_W-1:0] s_axil_araddr,
+    output wire                        s_axil_rvalid,
+    input  wire                        s_axil_rready,
+    output wire [                31:0] s_axil_rdata,
+    output wire [                 1:0] s_axil_rresp,
+
+    output wire irq
+);
+
+  localparam CLASS_W = QUEUE_W - BEAM_W;
+  localparam NUM_BEAMS = 1 << BEAM_W;
+  localparam LEN_W = `MTM_LEN_W;
+  localparam TIME_W = `MTM_TIME_W;
+  localparam DATA_W = `MTM_DATA_W;
+  localparam KEEP_W = `MTM_KEEP_W;
+  localparam CNT_W = `MTM_BUF_COUNT_W;
+
+  // Configuration and datapath control
+  wire [         8:0] cfg_buffer_base;
+  wire [  TIME_W-1:0] cfg_age_limit;
+  wire [  TIME_W-1:0] time_now;
+  wire [         3:0] cfg_alpha;
+  wire                dp_stop;
+  wire                dp_rst;
+  wire                accept_enable;
+  wire                admit_init_done;
+  wire                alloc_init_done;
+  wire                enq_init_done;
+  wire                qman_init_done;
+  wire                sched_init_done;
+  wire                enq_idle;
+  wire                deq_idle;
+  wire                alloc_fatal;
+  wire                enq_fatal;
+  wire                qman_fatal;
+  wire [BUF_W:0]      free_buffers;
+
+  // Host table access
+  wire [`MTM_TABLE_W-1:0] host_req_table;
+  wire [   `MTM_OP_W-1:0] host_req_op;
+  wire [`MTM_FIELD_W-1:0] host_req_field;
+  wire [            15:0] host_req_index;
+  wire [            63:0] host_req_data;
+  wire                    admit_host_req_valid;
+  wire                    admit_host_req_ready;
+  wire                    admit_host_rsp_valid;
+  wire [   `MTM_RC_W-1:0] admit_host_rsp_code;
+  wire [            63:0] admit_host_rsp_data;
+  wire                    sched_host_req_valid;
+  wire                    sched_host_req_ready;
+  wire                    sched_host_rsp_valid;
+  wire [   `MTM_RC_W-1:0] sched_host_rsp_code;
+  wire [            63:0] sched_host_rsp_data;
+  wire                    qman_host_req_valid;
+  wire                    qman_host_req_ready;
+  wire                    qman_host_rsp_valid;
+  wire [   `MTM_RC_W-1:0] qman_host_rsp_code;
+  wire [            63:0] qman_host_rsp_data;
+
+  // Global counter events
+  wire              meta_error;
+  wire              admit_drop_valid;
+  wire [`MTM_DROP_W-1:0] admit_drop_reason;
+  wire              enq_drop_valid;
+  wire [`MTM_DROP_W-1:0] enq_drop_reason;
+  wire              qman_drop_valid;
+  wire [`MTM_DROP_W-1:0] qman_drop_reason;
+  wire              deq_drop_valid;
+  wire [`MTM_DROP_W-1:0] deq_drop_reason;
+  wire              enq_count_valid;
+  wire              sent_valid;
+  wire [LEN_W-1:0]  sent_length;
+
+  // Header from intake to admit
+  wire                     hdr_valid;
+  wire                     hdr_ready;
+  wire [      QUEUE_W-1:0] hdr_queue;
+  wire [       BEAM_W-1:0] hdr_beam;
+  wire                     hdr_mcast;
+  wire [      GROUP_W-1:0] hdr_group;
+  wire [`MTM_COLOR_W-1:0]  hdr_color;
+  wire [        LEN_W-1:0] hdr_length;
+  wire                     hdr_policed;
+  wire [              3:0] hdr_ip_version;
+  wire [              1:0] hdr_ecn;
+
+  // Beats from intake to admit
+  wire              ib_valid;
+  wire              ib_ready;
+  wire [DATA_W-1:0] ib_data;
+  wire [KEEP_W-1:0] ib_keep;
+  wire              ib_last;
+  wire              ib_len_error;
+
+  // Admitted packets from admit to enq
+  wire                    pk_valid;
+  wire                    pk_ready;
+  wire [      DATA_W-1:0] pk_data;
+  wire [      KEEP_W-1:0] pk_keep;
+  wire                    pk_last;
+  wire                    pk_len_error;
+  wire                    pk_first;
+  wire [     CLASS_W-1:0] pk_class;
+  wire [   NUM_BEAMS-1:0] pk_copy_mask;
+  wire [`MTM_REFCNT_W-1:0] pk_copies;
+  wire [     QUEUE_W-1:0] pk_owner;
+  wire [       LEN_W-1:0] pk_length;
+  wire [`MTM_COLOR_W-1:0] pk_color;
+
+  // Releases from the record engine to admit
+  wire               rl_valid;
+  wire               rl_ready;
+  wire [QUEUE_W-1:0] rl_queue;
+  wire [  LEN_W-1:0] rl_length;
+  wire               rl_copy;
+  wire               rl_entry;
+  wire               rl_free;
+  wire [QUEUE_W-1:0] rl_owner;
+
+  // Queue flags and entry returns from qman to admit
+  wire               qf_valid;
+  wire [QUEUE_W-1:0] qf_queue;
+  wire               qf_flush;
+  wire               qf_quarantine;
+  wire               entry_free;
+
+  // Buffers, links and chain returns at alloc
+  wire             ab_valid;
+  wire             ab_ready;
+  wire [BUF_W-1:0] ab_buffer;
+  wire             lw_valid;
+  wire             lw_ready;
+  wire [BUF_W-1:0] lw_buffer;
+  wire [BUF_W-1:0] lw_next;
+  wire             cr_valid;
+  wire             cr_ready;
+  wire [BUF_W-1:0] cr_head;
+  wire [CNT_W-1:0] cr_count;
+  wire [BUF_W-1:0] cr_tail;
+  wire             cr_tail_valid;
+  wire             nb_req_valid;
+  wire             nb_req_ready;
+  wire [BUF_W-1:0] nb_req_buffer;
+  wire             nb_rsp_valid;
+  wire [BUF_W-1:0] nb_rsp_next;
+  wire             nb_rsp_error;
+
+  // Enqueue commands from enq to qman
+  wire               eq_valid;
+  wire               eq_ready;
+  wire [QUEUE_W-1:0] eq_queue;
+  wire [  REC_W-1:0] eq_record;
+  wire [  LEN_W-1:0] eq_length;
+
+  // Record reads and decrements at the record engine
+  wire                    rr_req_valid;
+  wire                    rr_req_ready;
+  wire [       REC_W-1:0] rr_req_record;
+  wire                    rr_rsp_valid;
+  wire [       BUF_W-1:0] rr_rsp_head;
+  wire [       LEN_W-1:0] rr_rsp_length;
+  wire [      TIME_W-1:0] rr_rsp_time;
+  wire                    rr_rsp_aged;
+  wire [`MTM_COLOR_W-1:0] rr_rsp_color;
+  wire                    rr_rsp_error;
+  wire                    dd_valid;
+  wire                    dd_ready;
+  wire [       REC_W-1:0] dd_record;
+  wire [     QUEUE_W-1:0] dd_queue;
+  wire [       BUF_W-1:0] dd_tail;
+  wire                    dd_tail_valid;
+  wire                    dd_poison;
+  wire                    qd_valid;
+  wire                    qd_ready;
+  wire [       REC_W-1:0] qd_record;
+  wire [     QUEUE_W-1:0] qd_queue;
+
+  // Pops, queue events and flush handshake between sched and qman
+  wire                   pop_valid;
+  wire                   pop_ready;
+  wire [    QUEUE_W-1:0] pop_queue;
+  wire                   qe_valid;
+  wire                   qe_ready;
+  wire [    QUEUE_W-1:0] qe_queue;
+  wire [`MTM_QEV_W-1:0]  qe_kind;
+  wire [      LEN_W-1:0] qe_length;
+  wire                   qe_length_valid;
+  wire                   fq_block_valid;
+  wire                   fq_block_ready;
+  wire [    QUEUE_W-1:0] fq_block_queue;
+  wire                   fq_ack_valid;
+  wire [    QUEUE_W-1:0] fq_ack_queue;
+  wire                   fq_resume_valid;
+  wire                   fq_resume_ready;
+  wire [    QUEUE_W-1:0] fq_resume_queue;
+
+  // Popped copies from qman to deq
+  wire               pc_valid;
+  wire               pc_ready;
+  wire [QUEUE_W-1:0] pc_queue;
+  wire [  REC_W-1:0] pc_record;
+  wire [  LEN_W-1:0] pc_length;
+
+  // Beam accounting from deq to sched
+  wire              ob_valid;
+  wire [BEAM_W-1:0] ob_beam;
+  wire [       4:0] ob_bytes;
+  wire              sc_valid;
+  wire [BEAM_W-1:0] sc_beam;
+  wire [ LEN_W-1:0] sc_length;
+  wire [ LEN_W-1:0] sc_sent;
+
+  assign accept_enable = admit_init_done & alloc_init_done & enq_init_done &
+                         qman_init_done & sched_init_done & ~dp_stop;
+
+  mtm_intake #(
+      .QUEUE_W  (QUEUE_W),
+      .BEAM_W   (BEAM_W),
+      .POLICER_W(POLICER_W),
+      .GROUP_W  (GROUP_W)
+  ) u_intake (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dp_rst        (dp_rst),
+      .accept_enable (accept_enable),
+      .s_axis_tvalid (s_axis_tvalid),
+      .s_axis_tready (s_axis_tready),
+      .s_axis_tdata  (s_axis_tdata),
+      .s_axis_tkeep  (s_axis_tkeep),
+      .s_axis_tlast  (s_axis_tlast),
+      .s_axis_tuser  (s_axis_tuser),
+      .hdr_valid     (hdr_valid),
+      .hdr_ready     (hdr_ready),
+      .hdr_queue     (hdr_queue),
+      .hdr_beam      (hdr_beam),
+      .hdr_mcast     (hdr_mcast),
+      .hdr_group     (hdr_group),
+      .hdr_color     (hdr_color),
+      .hdr_length    (hdr_length),
+      .hdr_policed   (hdr_policed),
+      .hdr_ip_version(hdr_ip_version),
+      .hdr_ecn       (hdr_ecn),
+      .ib_valid      (ib_valid),
+      .ib_ready      (ib_ready),
+      .ib_data       (ib_data),
+      .ib_keep       (ib_keep),
+      .ib_last       (ib_last),
+      .ib_len_error  (ib_len_error),
+      .meta_error    (meta_error)
+  );
+
+  mtm_admit #(
+      .QUEUE_W(QUEUE_W),
+      .BEAM_W (BEAM_W),
+      .BUF_W  (BUF_W),
+      .REC_W  (REC_W),
+      .ENT_W  (ENT_W),
+      .GROUP_W(GROUP_W)
+  ) u_admit (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .dp_rst          (dp_rst),
+      .init_done       (admit_init_done),
+      .cfg_alpha       (cfg_alpha),
+      .hdr_valid       (hdr_valid),
+      .hdr_ready       (hdr_ready),
+      .hdr_queue       (hdr_queue),
+      .hdr_beam        (hdr_beam),
+      .hdr_mcast       (hdr_mcast),
+      .hdr_group       (hdr_group),
+      .hdr_color       (hdr_color),
+      .hdr_length      (hdr_length),
+      .hdr_policed     (hdr_policed),
+      .hdr_ip_version  (hdr_ip_version),
+      .hdr_ecn         (hdr_ecn),
+      .ib_valid        (ib_valid),
+      .ib_ready        (ib_ready),
+      .ib_data         (ib_data),
+      .ib_keep         (ib_keep),
+      .ib_last         (ib_last),
+      .ib_len_error    (ib_len_error),
+      .pk_valid        (pk_valid),
+      .pk_ready        (pk_ready),
+      .pk_data         (pk_data),
+      .pk_keep         (pk_keep),
+      .pk_last         (pk_last),
+      .pk_len_error    (pk_len_error),
+      .pk_first        (pk_first),
+      .pk_class        (pk_class),
+      .pk_copy_mask    (pk_copy_mask),
+      .pk_copies       (pk_copies),
+      .pk_owner        (pk_owner),
+      .pk_length       (pk_length),
+      .pk_color        (pk_color),
+      .rl_valid        (rl_valid),
+      .rl_ready        (rl_ready),
+      .rl_queue        (rl_queue),
+      .rl_length       (rl_length),
+      .rl_copy         (rl_copy),
+      .rl_entry        (rl_entry),
+      .rl_free         (rl_free),
+      .rl_owner        (rl_owner),
+      .qf_valid        (qf_valid),
+      .qf_queue        (qf_queue),
+      .qf_flush        (qf_flush),
+      .qf_quarantine   (qf_quarantine),
+      .entry_free      (entry_free),
+      .host_req_valid  (admit_host_req_valid),
+      .host_req_ready  (admit_host_req_ready),
+      .host_req_table  (host_req_table),
+      .host_req_op     (host_req_op),
+      .host_req_field  (host_req_field),
+      .host_req_index  (host_req_index),
+      .host_req_data   (host_req_data),
+      .host_rsp_valid  (admit_host_rsp_valid),
+      .host_rsp_code   (admit_host_rsp_code),
+      .host_rsp_data   (admit_host_rsp_data),
+      .drop_valid      (admit_drop_valid),
+      .drop_reason     (admit_drop_reason)
+  );
+
+  mtm_alloc #(
+      .BUF_W(BUF_W)
+  ) u_alloc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dp_rst       (dp_rst),
+      .init_done    (alloc_init_done),
+      .fatal        (alloc_fatal),
+      .free_count   (free_buffers),
+      .ab_valid     (ab_valid),
+      .ab_ready     (ab_ready),
+      .ab_buffer    (ab_buffer),
+      .lw_valid     (lw_valid),
+      .lw_ready     (lw_ready),
+      .lw_buffer    (lw_buffer),
+      .lw_next      (lw_next),
+      .cr_valid     (cr_valid),
+      .cr_ready     (cr_ready),
+      .cr_head      (cr_head),
+      .cr_count     (cr_count),
+      .cr_tail      (cr_tail),
+      .cr_tail_valid(cr_tail_valid),
+      .nb_req_valid (nb_req_valid),
+      .nb_req_ready (nb_req_ready),
+      .nb_req_buffer(nb_req_buffer),
+      .nb_rsp_valid (nb_rsp_valid),
+      .nb_rsp_next  (nb_rsp_next),
+      .nb_rsp_error (nb_rsp_error)
+  );
+
+  mtm_enq #(
+      .QUEUE_W(QUEUE_W),
+      .BEAM_W (BEAM_W),
+      .BUF_W  (BUF_W),
+      .REC_W  (REC_W)
+  ) u_enq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dp_rst         (dp_rst),
+      .dp_stop        (dp_stop),
+      .init_done      (enq_init_done),
+      .idle           (enq_idle),
+      .fatal          (enq_fatal),
+      .cfg_buffer_base(cfg_buffer_base),
+      .time_now       (time_now),
+      .pk_valid       (pk_valid),
+      .pk_ready       (pk_ready),
+      .pk_data        (pk_data),
+      .pk_keep        (pk_keep),
+      .pk_last        (pk_last),
+      .pk_len_error   (pk_len_error),
+      .pk_first       (pk_first),
+      .pk_class       (pk_class),
+      .pk_copy_mask   (pk_copy_mask),
+      .pk_copies      (pk_copies),
+      .pk_owner       (pk_owner),
+      .pk_length      (pk_length),
+      .pk_color       (pk_color),
+      .ab_valid       (ab_valid),
+      .ab_ready       (ab_ready),
+      .ab_buffer      (ab_buffer),
+      .lw_valid       (lw_valid),
+      .lw_ready       (lw_ready),
+      .lw_buffer      (lw_buffer),
+      .lw_next        (lw_next),
+      .cr_valid       (cr_valid),
+      .cr_ready       (cr_ready),
+      .cr_head        (cr_head),
+      .cr_count       (cr_count),
+      .cr_tail        (cr_tail),
+      .cr_tail_valid  (cr_tail_valid),
+      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awready  (m_axi_awready),
+      .m_axi_awid     (m_axi_awid),
+      .m_axi_awaddr   (m_axi_awaddr),
+      .m_axi_awlen    (m_axi_awlen),
+      .m_axi_awsize   (m_axi_awsize),
+      .m_axi_awburst  (m_axi_awburst),
+      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wready   (m_axi_wready),
+      .m_axi_wdata    (m_axi_wdata),
+      .m_axi_wstrb    (m_axi_wstrb),
+      .m_axi_wlast    (m_axi_wlast),
+      .m_axi_bvalid   (m_axi_bvalid),
+      .m_axi_bready   (m_axi_bready),
+      .m_axi_bid      (m_axi_bid),
+      .m_axi_bresp    (m_axi_bresp),
+      .eq_valid       (eq_valid),
+      .eq_ready       (eq_ready),
+      .eq_queue       (eq_queue),
+      .eq_record      (eq_record),
+      .eq_length      (eq_length),
+      .rr_req_valid   (rr_req_valid),
+      .rr_req_ready   (rr_req_ready),
+      .rr_req_record  (rr_req_record),
+      .rr_rsp_valid   (rr_rsp_valid),
+      .rr_rsp_head    (rr_rsp_head),
+      .rr_rsp_length  (rr_rsp_length),
+      .rr_rsp_time    (rr_rsp_time),
+      .rr_rsp_aged    (rr_rsp_aged),
+      .rr_rsp_color   (rr_rsp_color),
+      .rr_rsp_error   (rr_rsp_error),
+      .dd_valid       (dd_valid),
+      .dd_ready       (dd_ready),
+      .dd_record      (dd_record),
+      .dd_queue       (dd_queue),
+      .dd_tail        (dd_tail),
+      .dd_tail_valid  (dd_tail_valid),
+      .dd_poison      (dd_poison),
+      .qd_valid       (qd_valid),
+      .qd_ready       (qd_ready),
+      .qd_record      (qd_record),
+      .qd_queue       (qd_queue),
+      .rl_valid       (rl_valid),
+      .rl_ready       (rl_ready),
+      .rl_queue       (rl_queue),
+      .rl_length      (rl_length),
+      .rl_copy        (rl_copy),
+      .rl_entry       (rl_entry),
+      .rl_free        (rl_free),
+      .rl_owner       (rl_owner),
+      .drop_valid     (enq_drop_valid),
+      .drop_reason    (enq_drop_reason)
+  );
+
+  mtm_qman #(
+      .QUEUE_W(QUEUE_W),
+      .BEAM_W (BEAM_W),
+      .REC_W  (REC_W),
+      .ENT_W  (ENT_W)
+  ) u_qman (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dp_rst         (dp_rst),
+      .init_done      (qman_init_done),
+      .fatal          (qman_fatal),
+      .eq_valid       (eq_valid),
+      .eq_ready       (eq_ready),
+      .eq_queue       (eq_queue),
+      .eq_record      (eq_record),
+      .eq_length      (eq_length),
+      .pop_valid      (pop_valid),
+      .pop_ready      (pop_ready),
+      .pop_queue      (pop_queue),
+      .pc_valid       (pc_valid),
+      .pc_ready       (pc_ready),
+      .pc_queue       (pc_queue),
+      .pc_record      (pc_record),
+      .pc_length      (pc_length),
+      .qe_valid       (qe_valid),
+      .qe_ready       (qe_ready),
+      .qe_queue       (qe_queue),
+      .qe_kind        (qe_kind),
+      .qe_length      (qe_length),
+      .qe_length_valid(qe_length_valid),
+      .fq_block_valid (fq_block_valid),
+      .fq_block_ready (fq_block_ready),
+      .fq_block_queue (fq_block_queue),
+      .fq_ack_valid   (fq_ack_valid),
+      .fq_ack_queue   (fq_ack_queue),
+      .fq_resume_valid(fq_resume_valid),
+      .fq_resume_ready(fq_resume_ready),
+      .fq_resume_queue(fq_resume_queue),
+      .qd_valid       (qd_valid),
+      .qd_ready       (qd_ready),
+      .qd_record      (qd_record),
+      .qd_queue       (qd_queue),
+      .qf_valid       (qf_valid),
+      .qf_queue       (qf_queue),
+      .qf_flush       (qf_flush),
+      .qf_quarantine  (qf_quarantine),
+      .entry_free     (entry_free),
+      .host_req_valid (qman_host_req_valid),
+      .host_req_ready (qman_host_req_ready),
+      .host_req_table (host_req_table),
+      .host_req_op    (host_req_op),
+      .host_req_field (host_req_field),
+      .host_req_index (host_req_index),
+      .host_req_data  (host_req_data),
+      .host_rsp_valid (qman_host_rsp_valid),
+      .host_rsp_code  (qman_host_rsp_code),
+      .host_rsp_data  (qman_host_rsp_data),
+      .count_valid    (enq_count_valid),
+      .drop_valid     (qman_drop_valid),
+      .drop_reason    (qman_drop_reason)
+  );
+
+  mtm_sched #(
+      .QUEUE_W(QUEUE_W),
+      .BEAM_W (BEAM_W)
+  ) u_sched (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dp_rst         (dp_rst),
+      .init_done      (sched_init_done),
+      .xoff           (xoff),
+      .pop_valid      (pop_valid),
+      .pop_ready      (pop_ready),
+      .pop_queue      (pop_queue),
+      .qe_valid       (qe_valid),
+      .qe_ready       (qe_ready),
+      .qe_queue       (qe_queue),
+      .qe_kind        (qe_kind),
+      .qe_length      (qe_length),
+      .qe_length_valid(qe_length_valid),
+      .fq_block_valid (fq_block_valid),
+      .fq_block_ready (fq_block_ready),
+      .fq_block_queue (fq_block_queue),
+      .fq_ack_valid   (fq_ack_valid),
+      .fq_ack_queue   (fq_ack_queue),
+      .fq_resume_valid(fq_resume_valid),
+      .fq_resume_ready(fq_resume_ready),
+      .fq_resume_queue(fq_resume_queue),
+      .ob_valid       (ob_valid),
+      .ob_beam        (ob_beam),
+      .ob_bytes       (ob_bytes),
+      .sc_valid       (sc_valid),
+      .sc_beam        (sc_beam),
+      .sc_length      (sc_length),
+      .sc_sent        (sc_sent),
+      .host_req_valid (sched_host_req_valid),
+      .host_req_ready (sched_host_req_ready),
+      .host_req_table (host_req_table),
+      .host_req_op    (host_req_op),
+      .host_req_field (host_req_field),
+      .host_req_index (host_req_index),
+      .host_req_data  (host_req_data),
+      .host_rsp_valid (sched_host_rsp_valid),
+      .host_rsp_code  (sched_host_rsp_code),
+      .host_rsp_data  (sched_host_rsp_data)
+  );
+
+  mtm_deq #(
+      .QUEUE_W(QUEUE_W),
+      .BEAM_W (BEAM_W),
+      .BUF_W  (BUF_W),
+      .REC_W  (REC_W)
+  ) u_deq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dp_rst         (dp_rst),
+      .dp_stop        (dp_stop),
+      .idle           (deq_idle),
+      .cfg_buffer_base(cfg_buffer_base),
+      .cfg_age_limit  (cfg_age_limit),
+      .time_now       (time_now),
+      .pc_valid       (pc_valid),
+      .pc_ready       (pc_ready),
+      .pc_queue       (pc_queue),
+      .pc_record      (pc_record),
+      .pc_length      (pc_length),
+      .rr_req_valid   (rr_req_valid),
+      .rr_req_ready   (rr_req_ready),
+      .rr_req_record  (rr_req_record),
+      .rr_rsp_valid   (rr_rsp_valid),
+      .rr_rsp_head    (rr_rsp_head),
+      .rr_rsp_length  (rr_rsp_length),
+      .rr_rsp_time    (rr_rsp_time),
+      .rr_rsp_aged    (rr_rsp_aged),
+      .rr_rsp_color   (rr_rsp_color),
+      .rr_rsp_error   (rr_rsp_error),
+      .dd_valid       (dd_valid),
+      .dd_ready       (dd_ready),
+      .dd_record      (dd_record),
+      .dd_queue       (dd_queue),
+      .dd_tail        (dd_tail),
+      .dd_tail_valid  (dd_tail_valid),
+      .dd_poison      (dd_poison),
+      .nb_req_valid   (nb_req_valid),
+      .nb_req_ready   (nb_req_ready),
+      .nb_req_buffer  (nb_req_buffer),
+      .nb_rsp_valid   (nb_rsp_valid),
+      .nb_rsp_next    (nb_rsp_next),
+      .nb_rsp_error   (nb_rsp_error),
+      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arready  (m_axi_arready),
+      .m_axi_arid     (m_axi_arid),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen),
+      .m_axi_arsize   (m_axi_arsize),
+      .m_axi_arburst  (m_axi_arburst),
+      .m_axi_rvalid   (m_axi_rvalid),
+      .m_axi_rready   (m_axi_rready),
+      .m_axi_rid      (m_axi_rid),
+      .m_axi_rdata    (m_axi_rdata),
+      .m_axi_rresp    (m_axi_rresp),
+      .m_axi_rlast    (m_axi_rlast),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tready  (m_axis_tready),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tkeep   (m_axis_tkeep),
+      .m_axis_tlast   (m_axis_tlast),
+      .m_axis_tdest   (m_axis_tdest),
+      .m_axis_tuser   (m_axis_tuser),
+      .ob_valid       (ob_valid),
+      .ob_beam        (ob_beam),
+      .ob_bytes       (ob_bytes),
+      .sc_valid       (sc_valid),
+      .sc_beam        (sc_beam),
+      .sc_length      (sc_length),
+      .sc_sent        (sc_sent),
+      .sent_valid     (sent_valid),
+      .sent_length    (sent_length),
+      .drop_valid     (deq_drop_valid),
+      .drop_reason    (deq_drop_reason)
+  );
+
+  mtm_ctrl #(
+      .BUF_W(BUF_W)
+  ) u_ctrl (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_axil_awvalid      (s_axil_awvalid),
+      .s_axil_awready      (s_axil_awready),
+      .s_axil_awaddr       (s_axil_awaddr),
+      .s_axil_wvalid       (s_axil_wvalid),
+      .s_axil_wready       (s_axil_wready),
+      .s_axil_wdata        (s_axil_wdata),
+      .s_axil_wstrb        (s_axil_wstrb),
+      .s_axil_bvalid       (s_axil_bvalid),
+      .s_axil_bready       (s_axil_bready),
+      .s_axil_bresp        (s_axil_bresp),
+      .s_axil_arvalid      (s_axil_arvalid),
+      .s_axil_arready      (s_axil_arready),
+      .s_axil_araddr       (s_axil_araddr),
+      .s_axil_rvalid       (s_axil_rvalid),
+      .s_axil_rready       (s_axil_rready),
+      .s_axil_rdata        (s_axil_rdata),
+      .s_axil_rresp        (s_axil_rresp),
+      .irq                 (irq),
+      .cfg_buffer_base     (cfg_buffer_base),
+      .cfg_age_limit       (cfg_age_limit),
+      .cfg_alpha           (cfg_alpha),
+      .time_now            (time_now),
+      .dp_stop             (dp_stop),
+      .dp_rst              (dp_rst),
+      .init_done_vec       ({sched_init_done, qman_init_done, enq_init_done, alloc_init_done,
+                             admit_init_done}),
+      .idle_vec            ({deq_idle, enq_idle}),
+      .fatal_vec           ({qman_fatal, enq_fatal, alloc_fatal}),
+      .free_buffers        (free_buffers),
+      .host_req_table      (host_req_table),
+      .host_req_op         (host_req_op),
+      .host_req_field      (host_req_field),
+      .host_req_index      (host_req_index),
+      .host_req_data       (host_req_data),
+      .host_req_valid_vec  ({qman_host_req_valid, sched_host_req_valid, admit_host_req_valid}),
+      .host_req_ready_vec  ({qman_host_req_ready, sched_host_req_ready, admit_host_req_ready}),
+      .host_rsp_valid_vec  ({qman_host_rsp_valid, sched_host_rsp_valid, admit_host_rsp_valid}),
+      .host_rsp_code_vec   ({qman_host_rsp_code, sched_host_rsp_code, admit_host_rsp_code}),
+      .host_rsp_data_vec   ({qman_host_rsp_data, sched_host_rsp_data, admit_host_rsp_data}),
+      .meta_error          (meta_error),
+      .enq_count_valid     (enq_count_valid),
+      .sent_valid          (sent_valid),
+      .sent_length         (sent_length),
+      .drop_valid_vec      ({deq_drop_valid, qman_drop_valid, enq_drop_valid, admit_drop_valid}),
+      .drop_reason_vec     ({deq_drop_reason, qman_drop_reason, enq_drop_reason,
+                             admit_drop_reason})
+  );
+
+endmodule
