@@ -1,0 +1,11 @@
++incdir+rtl/include
+-f rtl/mtm_common.f
+rtl/mtm_intake.v
+rtl/mtm_admit.v
+rtl/mtm_alloc.v
+rtl/mtm_enq.v
+rtl/mtm_qman.v
+rtl/mtm_sched.v
+rtl/mtm_deq.v
+rtl/mtm_ctrl.v
+rtl/mtm_top.v
