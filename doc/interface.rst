@@ -1,0 +1,620 @@
+Malaga-TM interface specification
+=================================
+
+Malaga-TM takes IP packets on a 128-bit AXI4-Stream slave, stores them in 256-byte
+buffers in external DRAM through an AXI4 master, queues them in 256 class queues
+and sends them on a 128-bit AXI4-Stream master to 32 beams. You configure it and
+read its counters through a 32-bit AXI4-Lite slave. This document says what you see
+at the ports and registers. Where it gives a number or a rule, the reference model
+and the tests use exactly that number or rule.
+
+The constants named here (register offsets, field positions, codes) are defined once
+in ``rtl/include/mtm_defs.vh`` for the RTL and in ``sw/mtm_regs.h`` for software.
+
+Ports
+-----
+
+Everything runs on ``clk`` (96 MHz in the reference flow). ``rst_n`` is a
+synchronous active-low reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``s_axis_tvalid``, ``s_axis_tready``
+     - in, out
+     - 1, 1
+     - Packet input handshake
+   * - ``s_axis_tdata``
+     - in
+     - 128
+     - Packet bytes, byte 0 of the packet in bits 7:0 of the first beat
+   * - ``s_axis_tkeep``
+     - in
+     - 16
+     - Byte enables, contiguous from lane 0
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - Last beat of a packet
+   * - ``s_axis_tuser``
+     - in
+     - 48
+     - Packet metadata, sampled on the first beat (table below)
+   * - ``m_axis_tvalid``, ``m_axis_tready``
+     - out, in
+     - 1, 1
+     - Packet output handshake
+   * - ``m_axis_tdata``, ``m_axis_tkeep``, ``m_axis_tlast``
+     - out
+     - 128, 16, 1
+     - As on the input
+   * - ``m_axis_tdest``
+     - out
+     - 5
+     - Beam of the packet
+   * - ``m_axis_tuser``
+     - out
+     - 11
+     - Error flag, color and queue (table below)
+   * - ``xoff``
+     - in
+     - 32
+     - One bit per beam, level, synchronous to ``clk``
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+     - 
+     - 
+     - AXI4 write channels: ID 4, address 32, data 128, INCR bursts
+   * - ``m_axi_ar*``, ``m_axi_r*``
+     - 
+     - 
+     - AXI4 read channels: ID 4, address 32, data 128, INCR bursts
+   * - ``s_axil_*``
+     - 
+     - 
+     - AXI4-Lite slave: address 12, data 32, WSTRB 4, no PROT signals
+   * - ``irq``
+     - out
+     - 1
+     - Level, active high
+
+Input TUSER
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - queue
+     - Destination queue of a unicast packet. For multicast, bits 2:0 give the class
+       of every copy.
+   * - 12:8
+     - beam
+     - Beam of a unicast packet. It must equal queue[7:3].
+   * - 21:13
+     - policer
+     - Policer index
+   * - 22
+     - police enable
+     - Apply the policer
+   * - 23
+     - multicast
+     - The packet goes to the beams of its group
+   * - 31:24
+     - group
+     - Multicast group
+   * - 33:32
+     - color
+     - Color from the forwarding pipeline: 0 green, 1 yellow, 2 red, 3 invalid
+   * - 47:34
+     - length
+     - Packet length in bytes, 1 to 9,216
+
+Output TUSER
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - error
+     - The packet was cut short by a read error or a soft reset. The sink must
+       discard it.
+   * - 2:1
+     - color
+     - Color of the packet as admitted
+   * - 10:3
+     - queue
+     - Queue the copy was sent from
+
+Packet input
+------------
+
+A packet is 1 to 9,216 bytes of a bare IPv4 or IPv6 packet starting at the version
+nibble. Every beat except the last carries 16 bytes. The last beat carries 1 to 16
+bytes in lanes 0 upward. At most one packet may start in any 6 cycles:
+``s_axis_tready`` is held low on a first beat that comes earlier, so 64-byte packets
+enter at up to 16 Mpps.
+
+Metadata errors
+~~~~~~~~~~~~~~~
+
+The first beat's TUSER and TKEEP are checked before anything of the packet is
+stored. A packet that fails any of these checks is dropped whole, counted once in
+``META_ERRORS`` and raises ``IRQ_STATUS.META_ERROR``. It is not counted against any
+queue.
+
+* The length is 0 or more than 9,216.
+* The color is 3.
+* A unicast packet whose queue bits 7:3 differ from its beam.
+* A multicast packet. Multicast groups are not built yet, so every multicast
+  packet counts as a metadata error (the known-issues list says so).
+* The first beat's TKEEP is zero or not contiguous from lane 0, or the first beat is
+  not the last beat and its TKEEP is not all ones.
+
+A TKEEP fault on a later beat is found after the packet has started to be stored.
+It is then handled like a length mismatch.
+
+Length mismatch
+~~~~~~~~~~~~~~~
+
+When the bytes received up to TLAST differ from the TUSER length, the packet is
+written as far as its buffers allow and then abandoned. It is counted once per copy
+as a drop with reason error. When the packet is short, the open burst is completed
+with WSTRB zero. When it is long, the beats past the TUSER length are discarded.
+
+Admission
+---------
+
+Each packet is admitted or dropped as a whole when its header reaches the front of
+the admission pipeline. A unicast packet has one copy. The checks below run in
+order and the first that fails gives the drop reason.
+
+1. The queue is being flushed (reason flush) or quarantined (reason error).
+2. Resources (reason exhausted). The block must have a free packet record (16,384
+   in all), a free queue entry per copy (16,384 in all) and ``n = ceil(length/256)``
+   free buffers (32,768 in all).
+3. Shared buffer threshold (reason threshold), as described next.
+
+Buffer accounting
+~~~~~~~~~~~~~~~~~
+
+Each queue has a usage count, the buffers of every copy that is in the queue or
+being sent, and a charged count, the buffers of every packet that the queue owns.
+The owner of a packet is the queue of its first admitted copy. Each queue also has
+a reserved minimum ``R`` and each beam has a cap and a usage count. ``free`` is the
+number of buffers that are neither held by an admitted packet nor reserved by one.
+
+``shared_free`` is ``free`` less the unused part of every reservation, where the
+unused part of queue q is ``max(0, R_q - charged_q)``. Let ``unused`` be the unused
+part of the owner. A copy for queue q on beam b passes the buffer check when
+``n <= unused``, or else when all of these hold:
+
+* ``usage_q + n <= R_q + alpha * max(0, shared_free)``
+* ``beam_usage_b + n <= cap_b``
+* ``shared_free >= n - unused``
+
+``alpha`` is ``2^(k-6)`` where ``k`` is ``ADMIT_CFG[3:0]`` (1/64 to 8; values 10 to
+15 act as 9). The product is truncated to whole buffers.
+
+When a copy is admitted, ``usage_q`` and ``beam_usage_b`` grow by ``n``. When the
+packet is admitted, ``charged`` of its owner grows by ``n`` and ``free`` falls by
+``n``. When a copy ends (sent, dropped for age, aborted, flushed or abandoned),
+``usage`` and ``beam_usage`` fall by ``n``. When the last copy of a packet has
+ended and its record is freed, ``charged`` of the owner falls by ``n`` and ``free``
+grows by ``n``. A write to ``R`` or to a cap applies to later decisions.
+
+Write and enqueue
+-----------------
+
+An admitted packet is written to DRAM one 256-byte buffer at a time. Buffer ``b``
+lives at ``BUFFER_BASE + 256*b``. Each buffer is written with one INCR burst of
+``min(16, beats left)`` beats, AWID 0 and AWSIZE 4, and WSTRB equals TKEEP. Up to
+32 write bursts are outstanding. The memory must return write responses in order.
+
+A packet becomes visible to the scheduler only when the write response of its last
+burst has returned. Its record then takes the arrival time ``time_now`` and each of
+its copies is linked to the tail of its queue, and ``ENQ_PKTS`` counts each copy.
+A response other than OKAY abandons the packet once all of its responses are back.
+It is counted once per copy as a drop with reason error.
+
+Scheduling
+----------
+
+Queue ``q`` belongs to beam ``q / 8`` as class ``q % 8``. Within a beam, class 0 is
+served first, then class 1, and both before the DRR classes 2 to 7.
+
+The DRR classes follow the deficit round robin rule of the reference document
+("Thiết kế và thực thi lõi IP phân luồng dữ liệu trên FPGA", chapter on the
+scheduler). Every beam has an ActiveList of its backlogged DRR queues.
+
+* A queue that becomes backlogged joins the tail of its beam's list with a deficit
+  of 0, unless it is still on the list.
+* When a queue's turn starts, its deficit grows by its quantum.
+* The queue sends its head packet while the head length is at most the deficit, and
+  the deficit shrinks by each length sent.
+* A queue that empties leaves the list and its deficit returns to 0.
+* A queue whose head is longer than its deficit goes to the tail of the list and
+  keeps its deficit.
+* A queue leaves the list only when it reaches the head, so a queue that emptied
+  while others were served keeps its place until then.
+
+With a quantum of 500 and a 200-byte packet followed by a 750-byte packet, the
+deficit is 300 after the first turn and 800 at the start of the second, when the
+750-byte packet is sent.
+
+Beams are served round robin. A beam can be chosen when it has a packet that its
+classes would send, its ``xoff`` bit is clear, and its unfinished bytes plus that
+packet's length are at most 9,216. A beam's unfinished bytes are the bytes of its
+chosen packets that have not yet left ``m_axis``. They rise by the packet length
+when the packet is chosen and fall as each beat leaves.
+
+The block makes at most one decision per 6 cycles. ``xoff`` is registered once at
+the input and is honored at the next decision, so a beam sends at most 9,216 bytes
+after its ``xoff`` bit rises (the packets already chosen).
+
+A queue with a quantum of 0 takes turns without ever sending and blocks the DRR
+classes of its beam. Do not configure a quantum of 0.
+
+Output
+------
+
+Packets leave on ``m_axis`` whole and never interleaved. ``m_axis_tdest`` is the
+beam, ``m_axis_tuser`` carries the queue and color, and TKEEP is all ones except on
+the last beat, where it covers ``length mod 16`` lanes from lane 0 (all ones when
+that is 0). Packets follow each other with no idle cycle while their data is in the
+block.
+
+The reader issues one INCR read burst per buffer, ARID 0, ARSIZE 4, with up to 32
+bursts outstanding. The memory must return read data in order.
+
+Age limit
+~~~~~~~~~
+
+``time_now`` is a 10-bit counter that advances once every ``TIME_TICK`` cycles (every
+cycle when ``TIME_TICK`` is 0 or 1). When a copy reaches the reader and
+``AGE_LIMIT`` is not 0, the copy is dropped with reason age if
+``(time_now - arrival time) mod 1024 >= AGE_LIMIT``. It sends nothing and its
+buffers are released as for a sent copy. A packet held for longer than 1,024 ticks
+can look fresh again until the scrub pass that marks aged records exists (see the
+known-issues list).
+
+Read errors
+~~~~~~~~~~~
+
+A read beat with SLVERR aborts its copy. If no beat of the copy has left ``m_axis``
+yet, the copy sends nothing. Otherwise the next beat of the copy on ``m_axis``
+carries TLAST and TUSER error, with TKEEP all ones and undefined data. The rest of
+the copy's read data is discarded as it arrives. An aborted copy counts as a drop
+with reason error and not as sent. Its buffers are released once every read of the
+copy has returned.
+
+Multicast references
+~~~~~~~~~~~~~~~~~~~~
+
+Every copy of a packet holds a reference on the packet's record and buffers. A
+packet's buffers return to the free list exactly once, after its last copy has been
+sent, dropped or flushed, and after every read of them has returned.
+
+Flush
+-----
+
+The ``FLUSH`` operation on table ``QUEUE_STATE`` empties a queue and keeps it empty.
+
+1. The scheduler stops choosing the queue and waits until every copy it has already
+   chosen from the queue has been handed to the reader. Those copies are sent
+   normally, because a copy already chosen is never flushed.
+2. The queue's flush flag is set and the command returns OK.
+3. Every copy in the queue is removed and counted as a drop with reason flush, and
+   every later arrival to the queue is dropped with reason flush, until the flag is
+   cleared.
+
+The ``RESUME`` operation clears the flag. It returns BUSY while copies of the queue
+are still being removed, and OK once it has cleared the flag. Arrivals after the
+RESUME are queued normally. ``QUEUE_STATE.FLAGS`` bit 0 shows the flag.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests
+     - Outcome
+   * - Enqueue and pop on one queue
+     - Served in the queue manager's order. A pop never takes a copy linked after
+       the pop was answered, and copies leave a queue in the order they were linked.
+   * - Pop and FLUSH on one queue
+     - Every pop chosen before the FLUSH is answered and sent. No pop is chosen after
+       it until RESUME.
+   * - Enqueue and FLUSH on one queue
+     - A copy linked before the flush flag is set is removed by the flush. A copy
+       arriving after it is dropped. Which of the two a copy that arrives during the
+       handshake meets is free, and either way it is counted as a flush drop.
+   * - Host write and datapath use of one table entry
+     - The owner of the table serves them one at a time. A write of ``R``, a cap or
+       a quantum applies to every decision made after the command returns. Which of
+       the two comes first for a decision made while the command is pending is free.
+   * - Host read of a counting field while traffic runs
+     - Returns the value at one instant between the command's start and its return.
+   * - Last copy finish and flush of another copy of one packet
+     - Each decrements the reference count once, atomically. Whichever comes last
+       frees the record and the buffers, exactly once.
+
+Registers
+---------
+
+All registers are 32 bits wide. Reads of unmapped addresses return 0 and writes to
+them, or to read-only registers, are ignored. Every access gets an OKAY response.
+AW and W may come in either order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 60
+
+   * - Offset
+     - Name
+     - Access
+     - Meaning
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4D544D01
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - Bit 1 ``SOFT_RESET``: write 1 to reset the datapath. Reads as 1 until the
+       reset sequence is done.
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - Bit 0 ``INIT_DONE``, bit 1 ``RESETTING``, bit 2 ``FATAL``
+   * - 0x00C
+     - ``BUFFER_BASE``
+     - RW
+     - Bits 31:23 of the packet buffer's base address. Bits 22:0 read 0. Reset 0.
+   * - 0x010
+     - ``AGE_LIMIT``
+     - RW
+     - Bits 9:0, in ticks of ``time_now``. 0 disables the age check. Reset 0.
+   * - 0x014
+     - ``TIME_TICK``
+     - RW
+     - Bits 15:0, cycles per tick of ``time_now``. Reset 96 (1 us at 96 MHz).
+   * - 0x018
+     - ``ADMIT_CFG``
+     - RW
+     - Bits 3:0, the alpha exponent ``k``. Reset 6 (alpha 1).
+   * - 0x01C
+     - ``LFSR_SEED``
+     - RW
+     - Bits 15:0, seed of the WRED draw (WRED is not built yet). Reset 1.
+   * - 0x020
+     - ``IRQ_STATUS``
+     - W1C
+     - Bit 0 initialization done, bit 1 metadata error, bit 2 fatal error, bit 5
+       indirect command done
+   * - 0x024
+     - ``IRQ_ENABLE``
+     - RW
+     - Same bits. ``irq`` is high while any enabled status bit is set. Reset 0.
+   * - 0x028
+     - ``FREE_BUFFERS``
+     - RO
+     - Buffers on the free list, in its prefetch and in its return path
+   * - 0x030, 0x034
+     - ``SENT_PKTS``
+     - RO
+     - 64-bit count of copies sent without error. Reading the low word latches the
+       high word.
+   * - 0x038, 0x03C
+     - ``SENT_BYTES``
+     - RO
+     - 64-bit count of their bytes, read the same way
+   * - 0x040, 0x044
+     - ``ENQ_PKTS``
+     - RO
+     - 64-bit count of copies linked into a queue, read the same way
+   * - 0x048
+     - ``META_ERRORS``
+     - RO
+     - Packets dropped for metadata errors, saturating at 2^32-1
+   * - 0x050 + 4r
+     - ``DROP[r]``
+     - RO
+     - Copies dropped with reason r, saturating. r is 0 policed, 1 WRED, 2
+       threshold, 3 exhausted, 4 age, 5 error, 6 flush.
+   * - 0x080
+     - ``IND_CMD``
+     - RW
+     - Bits 3:0 operation, 11:8 table, 23:16 field. A write starts the command.
+   * - 0x084
+     - ``IND_INDEX``
+     - RW
+     - Bits 15:0, table index
+   * - 0x088
+     - ``IND_DATA0``
+     - RW
+     - Bits 31:0 of the data. A read command leaves its result here.
+   * - 0x08C
+     - ``IND_DATA1``
+     - RW
+     - Bits 63:32 of the data
+   * - 0x090
+     - ``IND_RC``
+     - RO
+     - Bit 31 pending, bits 3:0 return code of the last command
+
+Indirect table access
+~~~~~~~~~~~~~~~~~~~~~
+
+Write ``IND_INDEX`` and, for a write, ``IND_DATA0`` and ``IND_DATA1``, then write
+``IND_CMD``. ``IND_RC`` bit 31 is set until the command is done, and then bits 3:0
+hold its return code and ``IRQ_STATUS`` bit 5 is set. A write to ``IND_CMD`` while a
+command is pending is ignored. Every command returns BUSY until
+``STATUS.INIT_DONE`` is set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - OK
+     - Done
+   * - 1
+     - BUSY
+     - Not done because the block is initializing, or a RESUME found copies still
+       being removed. Try again.
+   * - 2
+     - BAD_TABLE
+     - No such table
+   * - 3
+     - BAD_INDEX
+     - Index beyond the table
+   * - 4
+     - BAD_OP
+     - Operation not defined for the table
+   * - 5
+     - BAD_FIELD
+     - No such field, or a write to a read-only field
+
+Operations are 0 READ, 1 WRITE, 2 FLUSH and 3 RESUME. A READ or WRITE acts on one
+field of one entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 18 8 8 40
+
+   * - Table
+     - Id
+     - Field
+     - Id
+     - Access
+     - Meaning
+   * - ``ADMIT_QUEUE``
+     - 1
+     - ``RESERVED``
+     - 0
+     - RW
+     - Reserved minimum ``R`` in buffers (0 to 32,768). Reset 0.
+   * - 
+     - 
+     - ``USAGE``
+     - 1
+     - RO
+     - Usage in buffers
+   * - 
+     - 
+     - ``CHARGED``
+     - 2
+     - RO
+     - Charged buffers
+   * - ``BEAM_CAP``
+     - 2
+     - ``CAP``
+     - 0
+     - RW
+     - Beam cap in buffers (0 to 32,768). Reset 32,768.
+   * - 
+     - 
+     - ``USAGE``
+     - 1
+     - RO
+     - Beam usage in buffers
+   * - ``SCHED_QUEUE``
+     - 3
+     - ``QUANTUM``
+     - 0
+     - RW
+     - DRR quantum in bytes (0 to 65,535). Reset 1,500.
+   * - 
+     - 
+     - ``DEFICIT``
+     - 1
+     - RO
+     - DRR deficit in bytes
+   * - ``QUEUE_STATE``
+     - 4
+     - ``PACKETS``
+     - 0
+     - RO
+     - Copies in the queue
+   * - 
+     - 
+     - ``BYTES``
+     - 1
+     - RO
+     - Bytes of those copies
+   * - 
+     - 
+     - ``FLAGS``
+     - 2
+     - RO
+     - Bit 0 flush, bit 1 quarantine
+
+``QUEUE_STATE`` also takes FLUSH and RESUME, with any field. The index of
+``ADMIT_QUEUE``, ``SCHED_QUEUE`` and ``QUEUE_STATE`` is the queue, and the index of
+``BEAM_CAP`` is the beam.
+
+Reset and initialization
+------------------------
+
+While ``rst_n`` is low and until initialization is done, ``s_axis_tready`` is low,
+``m_axis_tvalid`` and every AXI4 valid are low, and BREADY and RREADY are low. After
+``rst_n`` rises, the block threads its free lists and clears its queue state, which
+takes about 32,800 cycles, and then sets ``STATUS.INIT_DONE`` and
+``IRQ_STATUS`` bit 0. The AXI4-Lite slave answers from the first cycle after reset.
+Registers and table fields return to their reset values. The memory sees only this
+one reset, so reset the memory controller with the block.
+
+Soft reset
+~~~~~~~~~~
+
+Writing 1 to ``CTRL.SOFT_RESET`` resets the datapath alone. ``STATUS.RESETTING`` is
+set at once, and then:
+
+1. The input stops taking packets at the next packet boundary.
+2. A packet being sent on ``m_axis`` ends on its next beat with TLAST and TUSER
+   error.
+3. Every outstanding AXI4 transaction completes and its response is accepted.
+4. Queues, free lists and packets in flight are cleared, and the free lists are
+   threaded again, which takes about 32,800 cycles.
+
+Then ``RESETTING`` clears and ``SOFT_RESET`` reads 0. Registers, configuration
+fields of the tables (``RESERVED``, ``CAP``, ``QUANTUM``) and the global counters
+keep their values. Packets that were queued are lost without being counted as
+drops.
+
+Interrupts
+----------
+
+``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``. Status bits are set by their events
+and cleared by writing 1.
+
+Performance
+-----------
+
+With the memory answering reads 1 us after AR and stalling 10% of beats at random,
+the block carries 10 Gb/s of packets of 128 to 9,216 bytes, 16 Mpps of 64-byte
+packets across queues, and 9.8 Mpps of 64-byte packets to one queue.
