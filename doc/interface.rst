@@ -331,6 +331,27 @@ The ``RESUME`` operation clears the flag. It returns BUSY while copies of the qu
 are still being removed, and OK once it has cleared the flag. Arrivals after the
 RESUME are queued normally. ``QUEUE_STATE.FLAGS`` bit 0 shows the flag.
 
+Shaping and WRED
+----------------
+
+The shaper, WRED and ECN marking are not built yet. These rules are fixed now so
+that the tests can be written against them.
+
+* Rates are bytes per clock in unsigned 4.20 fixed point. Buckets hold signed bytes
+  with 20 fraction bits and are refilled lazily as elapsed cycles times rate, capped
+  at their depth.
+* A copy is charged to its beam's CIR and PIR buckets and to the link bucket when
+  its last beat leaves ``m_axis``, with the bytes that left. Until then its full
+  length stays committed against those buckets. A beam's output in any window then
+  stays within its rate times the window plus its depth plus 9,216 bytes, even when
+  ``m_axis_tready`` stalls in the middle of a packet.
+* When a charge would take a CIR bucket below -9,216 bytes, the bucket is set to
+  -9,216 bytes. PIR and link buckets are charged in full.
+* WRED marks a selected copy instead of dropping it when its profile enables ECN
+  and the packet's ECN field is 01, 10 or 11. A packet whose field is already 11
+  (CE) is forwarded unchanged and counted as marked.
+
+
 Requests that meet
 ------------------
 

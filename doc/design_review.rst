@@ -1,0 +1,132 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and who
+had only the requirements and the plan. They worked concrete cases through it and
+reported the faults they could show. A second review of the plan added DR-10 to
+DR-14. Each fault below was fixed in the plan and the specification, or is
+scheduled with the unit that it concerns, and each names the test that covers it.
+"Not yet written" means that the covering test does not exist yet. The known-issues
+list in the README carries every case whose test is missing or failing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - DR-1
+     - Back-to-back 64-byte or 129-byte packets. The first beat of a packet waited
+       for policing and admission, so the write channel idled for 6 to 12 cycles on
+       every packet (12 Mpps, 7 Gb/s).
+     - Target missed
+     - A 64-beat input buffer in intake. The header goes ahead while the previous
+       packet drains, and the decision joins the first beat as it leaves.
+     - Not yet written
+   * - DR-2
+     - One beam with class 0 and class 2 backlogged at 64 bytes. While a pop of
+       class 0 was in flight the next decision served class 2, which broke strict
+       priority and held one queue to about 8 Mpps.
+     - Wrong order, target missed
+     - Queue state keeps the first two entries of each queue. The scheduler keeps
+       head and next lengths and pops a queue again with a pop in flight.
+     - Not yet written
+   * - DR-3
+     - A beam held by XOFF past the age limit. The aged head copies were dropped
+       without releasing their committed and unfinished bytes, and the beam stopped
+       for good.
+     - Hang
+     - Every popped copy closes with one event that removes its committed bytes
+       and the unfinished bytes that never left. Idle assertions check both counts.
+     - Not yet written
+   * - DR-4
+     - A multicast packet admitted under two reservations raised the shared free
+       count with no buffer freed, so queues later lost packets within their
+       reserved minimum.
+     - Lost packets
+     - Each chain is charged to one owner queue kept in its record. Reservations
+       use the charged count, and the shared free sum is signed and asserted
+       non-negative.
+     - Not yet written
+   * - DR-5
+     - A flush emptied a queue in the middle of an ActiveList. Unlinking it, or
+       leaving it linked and appending it again, cut the list or made a loop.
+     - Hang
+     - An on-list bit apart from the backlog bit. A queue leaves the list only at
+       its head.
+     - Not yet written
+   * - DR-6
+     - A double-bit upset in a link word of a queued packet. Freeing the chain
+       walked through the bad pointer and freed another packet's buffers.
+     - Data corruption
+     - An uncorrectable error poisons the record, no decrement frees a poisoned
+       record, and the tail walk stops at an uncorrectable word.
+     - Not yet written
+   * - DR-7
+     - An idle policer's refill time wrapped, and a packet held for a whole number
+       of arrival-time wraps looked fresh.
+     - Lost packets, age limit missed
+     - Intake sweeps idle policers. The scrub pass sets an aged bit, and the tick
+       makes the time field wrap only after the age limit plus one scrub pass.
+     - Not yet written
+   * - DR-8
+     - 16 Mpps across beams while the host changed a beam rate. The beam bucket RAM
+       had no slot left for the host or the commit.
+     - Target missed or host hang
+     - Beam parameters in their own RAM. The sweep writes a bucket back only on an
+       epoch change or before its elapsed time could wrap.
+     - Not yet written
+   * - DR-9
+     - One beam with packets over 4,608 bytes. Unfinished bytes fell only at packet
+       end, so read latency showed as a gap.
+     - Minor
+     - Unfinished bytes fall as each beat leaves.
+     - Not yet written
+   * - DR-10
+     - Beam A with CIR 1 Gb/s and PIR 5 Gb/s sends alone at 5 Gb/s for 100 ms. Its
+       CIR bucket ends about 50 MB in debt, so when other beams become busy it waits
+       about 400 ms before its guaranteed rate returns.
+     - Guarantee lost
+     - The CIR bucket saturates at minus one maximum packet (9,216 bytes) when it is
+       charged. PIR and link buckets are unchanged.
+     - Not yet written (shaper not built)
+   * - DR-11
+     - Queue q holds one 9,000-byte packet and a 64-byte packet for q waits for its
+       write response. The scheduler pops q, then the queue manager's round robin
+       serves a flush, the enqueue and then the pop, which returns the 64-byte
+       packet. 8,936 bytes stay committed for good and the beam refuses every
+       packet over 280 bytes.
+     - Hang
+     - Before a flush starts, the scheduler stops popping the queue and every pop
+       already issued is answered. The queue stays blocked until RESUME, which
+       clears the scheduler's lengths.
+     - Not yet written
+   * - DR-12
+     - A 9,216-byte packet is charged at its first beat. TREADY then stays low for
+       75 us, the bucket refills, and the rest of the packet leaves uncharged, so a
+       window after the stall holds about 36,800 bytes against a bound of about
+       31,150.
+     - Burst bound exceeded
+     - A packet stays committed until its last beat leaves, and the beam and link
+       buckets are charged then with the bytes that left.
+     - Not yet written (shaper not built)
+   * - DR-13
+     - Backlogged DRR queues of 64-byte packets with a quantum of 1,500. Every 24th
+       decision slot found 28 bytes of deficit and sent nothing, which gives about
+       15.3 Mpps.
+     - Target missed
+     - In the slot that sends a packet, the next length is compared with the
+       remaining deficit and the turn ends there if it does not fit. An emptied
+       queue is removed in the same slot.
+     - Not yet written
+   * - DR-14
+     - A CE-marked packet arrives at a queue whose WRED profile selects it for
+       marking. Only ECT(0) and ECT(1) were marked and everything else dropped, so
+       a packet marked by an earlier hop was dropped.
+     - Lost packets
+     - ECN field 11 counts as ECN-capable. A CE packet selected by WRED is forwarded
+       unchanged and counted as marked.
+     - Not yet written (WRED not built)
