@@ -243,8 +243,8 @@ Queue ``q`` belongs to beam ``q / 8`` as class ``q % 8``. Within a beam, class 0
 served first, then class 1, and both before the DRR classes 2 to 7.
 
 The DRR classes follow the deficit round robin rule of the reference document
-("Thiết kế và thực thi lõi IP phân luồng dữ liệu trên FPGA", chapter on the
-scheduler). Every beam has an ActiveList of its backlogged DRR queues.
+("Thiết kế và thực thi lõi IP phân luồng dữ liệu trên FPGA", section 2.6,
+Deficit Round-Robin). Every beam has an ActiveList of its backlogged DRR queues.
 
 * A queue that becomes backlogged joins the tail of its beam's list with a deficit
   of 0, unless it is still on the list.
