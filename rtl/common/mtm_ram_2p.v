@@ -1,0 +1,356 @@
+// Two-port RAM wrapper
+
+module mtm_ram_2p #(
+    parameter integer DEPTH  = 256,
+    parameter integer WIDTH  = 32,
+    parameter integer ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  wire              clk,
+    input  wire              wr_en,
+    input  wire [ADDR_W-1:0] wr_addr,
+    input  wire [ WIDTH-1:0] wr_data,
+    input  wire              rd_en,
+    input  wire [ADDR_W-1:0] rd_addr,
+    output wire [ WIDTH-1:0] rd_data
+);
+
+  localparam integer MACRO_TYPES = 10;
+  localparam integer MAX_WIDTH = 255;
+  localparam integer COST_W = 32;
+  localparam integer CHOICE_W = 32;
+
+  // Macro table: depth, width, area in square microns
+  function integer macro_depth(input integer macro_type);
+    begin
+      case (macro_type)
+        0, 1: macro_depth = 64;
+        2, 3, 4: macro_depth = 256;
+        5, 6, 7: macro_depth = 512;
+        default: macro_depth = 1024;
+      endcase
+    end
+  endfunction
+
+  function integer macro_width(input integer macro_type);
+    begin
+      case (macro_type)
+        0: macro_width = 22;
+        2, 5: macro_width = 8;
+        3, 6, 8: macro_width = 16;
+        default: macro_width = 32;
+      endcase
+    end
+  endfunction
+
+  function integer macro_area(input integer macro_type);
+    begin
+      case (macro_type)
+        0: macro_area = 39384;
+        1: macro_area = 52621;
+        2: macro_area = 38148;
+        3: macro_area = 57521;
+        4: macro_area = 96267;
+        5: macro_area = 57397;
+        6: macro_area = 88482;
+        7: macro_area = 150650;
+        8: macro_area = 155154;
+        default: macro_area = 264167;
+      endcase
+    end
+  endfunction
+
+  function integer column_area(input integer macro_type);
+    begin
+      column_area = ((DEPTH + macro_depth(macro_type) - 1) / macro_depth(macro_type)) *
+          macro_area(macro_type);
+    end
+  endfunction
+
+  // Pick the cheapest set of full-depth columns covering the word.
+  // Entry w of the plan holds the macro type of the last column at width w.
+  function [CHOICE_W*(MAX_WIDTH+1)-1:0] column_plan(input integer word_width);
+    reg [  COST_W*(MAX_WIDTH+1)-1:0] cost;
+    reg [CHOICE_W*(MAX_WIDTH+1)-1:0] choice;
+    integer width, macro_type, rest, total;
+    begin
+      cost   = {(MAX_WIDTH + 1) {{COST_W{1'b0}}}};
+      choice = {(MAX_WIDTH + 1) {{CHOICE_W{1'b0}}}};
+      for (width = 1; width <= word_width; width = width + 1) begin
+        cost[width*COST_W+:COST_W] = {1'b0, {(COST_W - 1) {1'b1}}};
+        for (macro_type = 0; macro_type < MACRO_TYPES; macro_type = macro_type + 1) begin
+          begin
+            rest  = (width > macro_width(macro_type)) ? width - macro_width(macro_type) : 0;
+            total = cost[rest*COST_W+:COST_W] + column_area(macro_type);
+            if (total < cost[width*COST_W+:COST_W]) begin
+              cost[width*COST_W+:COST_W] = total;
+              choice[width*CHOICE_W+:CHOICE_W] = macro_type;
+            end
+          end
+        end
+      end
+      column_plan = choice;
+    end
+  endfunction
+
+  localparam [CHOICE_W*(MAX_WIDTH+1)-1:0] PLAN = column_plan(WIDTH);
+
+  function integer column_type(input integer column);
+    integer width, index;
+    begin
+      width = WIDTH;
+      for (index = 0; index < column; index = index + 1) begin
+        width = width - macro_width(PLAN[width*CHOICE_W+:CHOICE_W]);
+      end
+      column_type = PLAN[width*CHOICE_W+:CHOICE_W];
+    end
+  endfunction
+
+  // Column c starts where columns 0 to c-1 end
+  function integer column_lsb(input integer column);
+    integer index;
+    begin
+      column_lsb = 0;
+      for (index = 0; index < column; index = index + 1) begin
+        column_lsb = column_lsb + macro_width(column_type(index));
+      end
+    end
+  endfunction
+
+  function integer column_count(input integer word_width);
+    integer width;
+    begin
+      column_count = 0;
+      width = word_width;
+      while (width > 0) begin
+        column_count = column_count + 1;
+        width = width - macro_width(PLAN[width*CHOICE_W+:CHOICE_W]);
+      end
+    end
+  endfunction
+
+`ifdef SYNTHESIS
+  localparam integer FLOP_LIMIT_BITS = 4096;
+  localparam integer USE_MACROS = (DEPTH * WIDTH > FLOP_LIMIT_BITS) ? 1 : 0;
+`else
+  localparam integer USE_MACROS = 0;
+`endif
+
+  generate
+    if (USE_MACROS == 0) begin : g_flops
+      reg [WIDTH-1:0] mem         [0:DEPTH-1];
+      reg [WIDTH-1:0] rd_data_reg;
+
+      always @(posedge clk) begin
+        if (wr_en) begin
+          mem[wr_addr] <= wr_data;
+        end
+      end
+
+`ifdef SYNTHESIS
+      always @(posedge clk) begin
+        if (rd_en) begin
+          rd_data_reg <= mem[rd_addr];
+        end
+      end
+`else
+      // Return X for a read of the address being written, so that misuse shows
+      always @(posedge clk) begin
+        if (rd_en) begin
+          if (wr_en && wr_addr == rd_addr) begin
+            rd_data_reg <= {WIDTH{1'bx}};
+          end else begin
+            rd_data_reg <= mem[rd_addr];
+          end
+        end
+      end
+
+      // Fill with random words so that no test leans on a cleared RAM
+      reg [WIDTH-1:0] fill;
+      reg [31:0] draw;
+      integer index;
+      integer position;
+      initial begin
+        draw = 32'd0;
+        for (index = 0; index <= DEPTH; index = index + 1) begin
+          for (position = 0; position < WIDTH; position = position + 1) begin
+            if (position % 32 == 0) begin
+              draw = $urandom;
+            end
+            fill[position] = draw[position%32];
+          end
+          if (index < DEPTH) begin
+            mem[index] = fill;
+          end else begin
+            rd_data_reg = fill;
+          end
+        end
+      end
+`endif
+
+      assign rd_data = rd_data_reg;
+    end else begin : g_macros
+      localparam integer COLUMNS = column_count(WIDTH);
+      localparam integer PAD_W = column_lsb(COLUMNS);
+      localparam integer WIDE_ADDR_W = 32;
+
+      // Widen the address and the word, because each column decodes its own address bits
+      // and the padding bits of the top column are never read
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [WIDE_ADDR_W-1:0] wide_wr_addr = {{(WIDE_ADDR_W - ADDR_W) {1'b0}}, wr_addr};
+      wire [WIDE_ADDR_W-1:0] wide_rd_addr = {{(WIDE_ADDR_W - ADDR_W) {1'b0}}, rd_addr};
+      wire [PAD_W-1:0] wide_wr_data;
+      wire [PAD_W-1:0] wide_rd_data;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      // Pad the word up to the width of the columns
+      assign wide_wr_data[WIDTH-1:0] = wr_data;
+      if (PAD_W > WIDTH) begin : g_pad
+        assign wide_wr_data[PAD_W-1:WIDTH] = {(PAD_W - WIDTH) {1'b0}};
+      end
+
+      genvar column;
+      genvar bank;
+      for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
+        localparam integer TYPE = column_type(column);
+        localparam integer LSB = column_lsb(column);
+        localparam integer ROWS = macro_depth(TYPE);
+        localparam integer BITS = macro_width(TYPE);
+        localparam integer ROW_W = $clog2(ROWS);
+        localparam integer BANKS = (DEPTH + ROWS - 1) / ROWS;
+        localparam integer BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+
+        wire [BITS-1:0] macro_rd_data[0:BANKS-1];
+        wire [ROW_W-1:0] wr_row = wide_wr_addr[ROW_W-1:0];
+        wire [ROW_W-1:0] rd_row = wide_rd_addr[ROW_W-1:0];
+        wire [BANK_W-1:0] wr_bank = wide_wr_addr[ROW_W+:BANK_W];
+        wire [BANK_W-1:0] rd_bank = wide_rd_addr[ROW_W+:BANK_W];
+        wire [BITS-1:0] macro_din = wide_wr_data[LSB+:BITS];
+        reg [BANK_W-1:0] rd_bank_reg;
+
+        // Track the bank of the last read, so rd_data holds between reads
+        always @(posedge clk) begin
+          if (rd_en) begin
+            rd_bank_reg <= rd_bank;
+          end
+        end
+
+        assign wide_rd_data[LSB+:BITS] = macro_rd_data[rd_bank_reg];
+
+        // Leave the read data of the write port open, because that port only writes
+        /* verilator lint_off PINCONNECTEMPTY */
+        for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+          wire wr_hit = wr_en && ((BANKS == 1) || (wr_bank == bank));
+          wire rd_hit = rd_en && ((BANKS == 1) || (rd_bank == bank));
+
+          if (TYPE < 2) begin : g_plain
+            `define MTM_RAM_2P_PLAIN(NAME) \
+            NAME u_macro ( \
+                .A_CLK(clk), \
+                .A_MEN(wr_hit), \
+                .A_WEN(wr_hit), \
+                .A_REN(1'b0), \
+                .A_ADDR(wr_row), \
+                .A_DIN(macro_din), \
+                .A_DLY(1'b1), \
+                .A_DOUT(), \
+                .B_CLK(clk), \
+                .B_MEN(rd_hit), \
+                .B_WEN(1'b0), \
+                .B_REN(rd_hit), \
+                .B_ADDR(rd_row), \
+                .B_DIN(unused_data), \
+                .B_DLY(1'b1), \
+                .B_DOUT(macro_rd_data[bank]) \
+            )
+
+            wire [BITS-1:0] unused_data = {BITS{1'b0}};
+
+            if (TYPE == 0) begin : g_m64x22
+              `MTM_RAM_2P_PLAIN(RM_IHPSG13_2P_64x22_c2);
+            end else begin : g_m64x32
+              `MTM_RAM_2P_PLAIN(RM_IHPSG13_2P_64x32_c2);
+            end
+
+            `undef MTM_RAM_2P_PLAIN
+          end else begin : g_masked
+            `define MTM_RAM_2P_MACRO(NAME) \
+            NAME u_macro ( \
+                .A_CLK(clk), \
+                .A_MEN(wr_hit), \
+                .A_WEN(wr_hit), \
+                .A_REN(1'b0), \
+                .A_ADDR(wr_row), \
+                .A_DIN(macro_din), \
+                .A_BM(all_ones), \
+                .A_DLY(1'b1), \
+                .A_DOUT(), \
+                .A_BIST_CLK(1'b0), \
+                .A_BIST_EN(1'b0), \
+                .A_BIST_MEN(1'b0), \
+                .A_BIST_WEN(1'b0), \
+                .A_BIST_REN(1'b0), \
+                .A_BIST_ADDR(bist_addr), \
+                .A_BIST_DIN(all_zeros), \
+                .A_BIST_BM(all_zeros), \
+                .B_CLK(clk), \
+                .B_MEN(rd_hit), \
+                .B_WEN(1'b0), \
+                .B_REN(rd_hit), \
+                .B_ADDR(rd_row), \
+                .B_DIN(all_zeros), \
+                .B_BM(all_zeros), \
+                .B_DLY(1'b1), \
+                .B_DOUT(macro_rd_data[bank]), \
+                .B_BIST_CLK(1'b0), \
+                .B_BIST_EN(1'b0), \
+                .B_BIST_MEN(1'b0), \
+                .B_BIST_WEN(1'b0), \
+                .B_BIST_REN(1'b0), \
+                .B_BIST_ADDR(bist_addr), \
+                .B_BIST_DIN(all_zeros), \
+                .B_BIST_BM(all_zeros) \
+            )
+
+            wire [ROW_W-1:0] bist_addr = {ROW_W{1'b0}};
+            wire [ BITS-1:0] all_zeros = {BITS{1'b0}};
+            wire [ BITS-1:0] all_ones = {BITS{1'b1}};
+
+            case (TYPE)
+              2: begin : g_m256x8
+                `MTM_RAM_2P_MACRO(RM_IHPSG13_2P_256x8_c2_bm_bist);
+              end
+              3: begin : g_m256x16
+                `MTM_RAM_2P_MACRO(RM_IHPSG13_2P_256x16_c2_bm_bist);
+              end
+              4: begin : g_m256x32
+                `MTM_RAM_2P_MACRO(RM_IHPSG13_2P_256x32_c2_bm_bist);
+              end
+              5: begin : g_m512x8
+                `MTM_RAM_2P_MACRO(RM_IHPSG13_2P_512x8_c2_bm_bist);
+              end
+              6: begin : g_m512x16
+                `MTM_RAM_2P_MACRO(RM_IHPSG13_2P_512x16_c2_bm_bist);
+              end
+              7: begin : g_m512x32
+                `MTM_RAM_2P_MACRO(RM_IHPSG13_2P_512x32_c2_bm_bist);
+              end
+              8: begin : g_m1024x16
+                `MTM_RAM_2P_MACRO(RM_IHPSG13_2P_1024x16_c2_bm_bist);
+              end
+              default:
+              begin : g_m1024x32
+                `MTM_RAM_2P_MACRO(RM_IHPSG13_2P_1024x32_c2_bm_bist);
+              end
+            endcase
+
+            `undef MTM_RAM_2P_MACRO
+          end
+        end
+        /* verilator lint_on PINCONNECTEMPTY */
+      end
+
+      assign rd_data = wide_rd_data[WIDTH-1:0];
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,352 @@
+// Single-port RAM wrapper
+
+module mtm_ram_sp #(
+    parameter integer DEPTH          = 256,
+    parameter integer WIDTH          = 32,
+    parameter integer PARTIAL_WRITES = 1,
+    parameter integer ADDR_W         = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  wire              clk,
+    input  wire              en,
+    input  wire              we,
+    input  wire [ADDR_W-1:0] addr,
+    input  wire [ WIDTH-1:0] wdata,
+    input  wire [ WIDTH-1:0] wmask,
+    output wire [ WIDTH-1:0] rdata
+);
+
+  localparam integer MACRO_TYPES = 18;
+  localparam integer MAX_WIDTH = 255;
+  localparam integer COST_W = 32;
+  localparam integer CHOICE_W = 32;
+
+  // Macro table: depth, width, area in square microns, bit mask present
+  function integer macro_depth(input integer macro_type);
+    begin
+      case (macro_type)
+        0: macro_depth = 64;
+        1, 2, 3, 4, 5: macro_depth = 256;
+        6, 7, 8, 9: macro_depth = 512;
+        10, 11, 12, 13: macro_depth = 1024;
+        14: macro_depth = 2048;
+        15, 16: macro_depth = 4096;
+        default: macro_depth = 8192;
+      endcase
+    end
+  endfunction
+
+  function integer macro_width(input integer macro_type);
+    begin
+      case (macro_type)
+        1, 6, 10, 15: macro_width = 8;
+        2, 7, 11, 16: macro_width = 16;
+        3, 8, 12, 17: macro_width = 32;
+        4: macro_width = 48;
+        default: macro_width = 64;
+      endcase
+    end
+  endfunction
+
+  function integer macro_area(input integer macro_type);
+    begin
+      case (macro_type)
+        0: macro_area = 50489;
+        1: macro_area = 17547;
+        2: macro_area = 28127;
+        3: macro_area = 49489;
+        4: macro_area = 70850;
+        5: macro_area = 93181;
+        6: macro_area = 26138;
+        7: macro_area = 45309;
+        8: macro_area = 79720;
+        9: macro_area = 150102;
+        10: macro_area = 49419;
+        11: macro_area = 79674;
+        12: macro_area = 140183;
+        13: macro_area = 263946;
+        14: macro_area = 491634;
+        15: macro_area = 146413;
+        16: macro_area = 257609;
+        default: macro_area = 939915;
+      endcase
+    end
+  endfunction
+
+  function integer macro_masked(input integer macro_type);
+    begin
+      macro_masked = (macro_type != 17) ? 1 : 0;
+    end
+  endfunction
+
+  function integer column_area(input integer macro_type);
+    begin
+      column_area = ((DEPTH + macro_depth(macro_type) - 1) / macro_depth(macro_type)) *
+          macro_area(macro_type);
+    end
+  endfunction
+
+  // Pick the cheapest set of full-depth columns covering the word.
+  // Entry w of the plan holds the macro type of the last column at width w.
+  function [CHOICE_W*(MAX_WIDTH+1)-1:0] column_plan(input integer word_width);
+    reg [  COST_W*(MAX_WIDTH+1)-1:0] cost;
+    reg [CHOICE_W*(MAX_WIDTH+1)-1:0] choice;
+    integer width, macro_type, rest, total;
+    begin
+      cost   = {(MAX_WIDTH + 1) {{COST_W{1'b0}}}};
+      choice = {(MAX_WIDTH + 1) {{CHOICE_W{1'b0}}}};
+      for (width = 1; width <= word_width; width = width + 1) begin
+        cost[width*COST_W+:COST_W] = {1'b0, {(COST_W - 1) {1'b1}}};
+        for (macro_type = 0; macro_type < MACRO_TYPES; macro_type = macro_type + 1) begin
+          if (macro_masked(macro_type) != 0 || PARTIAL_WRITES == 0) begin
+            rest  = (width > macro_width(macro_type)) ? width - macro_width(macro_type) : 0;
+            total = cost[rest*COST_W+:COST_W] + column_area(macro_type);
+            if (total < cost[width*COST_W+:COST_W]) begin
+              cost[width*COST_W+:COST_W] = total;
+              choice[width*CHOICE_W+:CHOICE_W] = macro_type;
+            end
+          end
+        end
+      end
+      column_plan = choice;
+    end
+  endfunction
+
+  localparam [CHOICE_W*(MAX_WIDTH+1)-1:0] PLAN = column_plan(WIDTH);
+
+  function integer column_type(input integer column);
+    integer width, index;
+    begin
+      width = WIDTH;
+      for (index = 0; index < column; index = index + 1) begin
+        width = width - macro_width(PLAN[width*CHOICE_W+:CHOICE_W]);
+      end
+      column_type = PLAN[width*CHOICE_W+:CHOICE_W];
+    end
+  endfunction
+
+  // Column c starts where columns 0 to c-1 end
+  function integer column_lsb(input integer column);
+    integer index;
+    begin
+      column_lsb = 0;
+      for (index = 0; index < column; index = index + 1) begin
+        column_lsb = column_lsb + macro_width(column_type(index));
+      end
+    end
+  endfunction
+
+  function integer column_count(input integer word_width);
+    integer width;
+    begin
+      column_count = 0;
+      width = word_width;
+      while (width > 0) begin
+        column_count = column_count + 1;
+        width = width - macro_width(PLAN[width*CHOICE_W+:CHOICE_W]);
+      end
+    end
+  endfunction
+
+`ifdef SYNTHESIS
+  localparam integer FLOP_LIMIT_BITS = 4096;
+  localparam integer USE_MACROS = (DEPTH * WIDTH > FLOP_LIMIT_BITS) ? 1 : 0;
+`else
+  localparam integer USE_MACROS = 0;
+`endif
+
+  generate
+    if (USE_MACROS == 0) begin : g_flops
+      reg [WIDTH-1:0] mem       [0:DEPTH-1];
+      reg [WIDTH-1:0] rdata_reg;
+
+      always @(posedge clk) begin
+        if (en) begin
+          if (we) begin
+            mem[addr] <= (mem[addr] & ~wmask) | (wdata & wmask);
+          end else begin
+            rdata_reg <= mem[addr];
+          end
+        end
+      end
+
+      assign rdata = rdata_reg;
+
+`ifndef SYNTHESIS
+      // Fill with random words so that no test leans on a cleared RAM
+      reg [WIDTH-1:0] fill;
+      reg [31:0] draw;
+      integer index;
+      integer position;
+      initial begin
+        draw = 32'd0;
+        for (index = 0; index <= DEPTH; index = index + 1) begin
+          for (position = 0; position < WIDTH; position = position + 1) begin
+            if (position % 32 == 0) begin
+              draw = $urandom;
+            end
+            fill[position] = draw[position%32];
+          end
+          if (index < DEPTH) begin
+            mem[index] = fill;
+          end else begin
+            rdata_reg = fill;
+          end
+        end
+      end
+`endif
+    end else begin : g_macros
+      localparam integer COLUMNS = column_count(WIDTH);
+      localparam integer PAD_W = column_lsb(COLUMNS);
+      localparam integer WIDE_ADDR_W = 32;
+
+      // Widen the address and the word, because each column decodes its own address bits
+      // and the padding bits of the top column are never read
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [WIDE_ADDR_W-1:0] wide_addr = {{(WIDE_ADDR_W - ADDR_W) {1'b0}}, addr};
+      wire [PAD_W-1:0] wide_wdata;
+      wire [PAD_W-1:0] wide_wmask;
+      wire [PAD_W-1:0] wide_rdata;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      // Pad the word up to the width of the columns
+      assign wide_wdata[WIDTH-1:0] = wdata;
+      assign wide_wmask[WIDTH-1:0] = wmask;
+      if (PAD_W > WIDTH) begin : g_pad
+        assign wide_wdata[PAD_W-1:WIDTH] = {(PAD_W - WIDTH) {1'b0}};
+        assign wide_wmask[PAD_W-1:WIDTH] = {(PAD_W - WIDTH) {1'b0}};
+      end
+
+      genvar column;
+      genvar bank;
+      for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
+        localparam integer TYPE = column_type(column);
+        localparam integer LSB = column_lsb(column);
+        localparam integer ROWS = macro_depth(TYPE);
+        localparam integer BITS = macro_width(TYPE);
+        localparam integer ROW_W = $clog2(ROWS);
+        localparam integer BANKS = (DEPTH + ROWS - 1) / ROWS;
+        localparam integer BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+
+        wire [BITS-1:0] macro_rdata[0:BANKS-1];
+        wire [ROW_W-1:0] row = wide_addr[ROW_W-1:0];
+        wire [BANK_W-1:0] bank_select = wide_addr[ROW_W+:BANK_W];
+        reg [BANK_W-1:0] bank_reg;
+
+        // Track the bank of the last read, so rdata holds across writes
+        always @(posedge clk) begin
+          if (en && !we) begin
+            bank_reg <= bank_select;
+          end
+        end
+
+        assign wide_rdata[LSB+:BITS] = macro_rdata[bank_reg];
+
+        for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+          wire hit = (BANKS == 1) || (bank_select == bank);
+          wire macro_men = en && hit;
+          wire macro_wen = en && we && hit;
+          wire macro_ren = en && !we && hit;
+          wire [BITS-1:0] macro_din = wide_wdata[LSB+:BITS];
+
+          if (TYPE == 17) begin : g_m8192x32
+            RM_IHPSG13_1P_8192x32_c4 u_macro (
+                .A_CLK (clk),
+                .A_MEN (macro_men),
+                .A_WEN (macro_wen),
+                .A_REN (macro_ren),
+                .A_ADDR(row),
+                .A_DIN (macro_din),
+                .A_DLY (1'b1),
+                .A_DOUT(macro_rdata[bank])
+            );
+          end else begin : g_masked
+            wire [ BITS-1:0] macro_bm = wide_wmask[LSB+:BITS];
+            wire [ROW_W-1:0] bist_addr = {ROW_W{1'b0}};
+            wire [ BITS-1:0] bist_data = {BITS{1'b0}};
+
+            `define MTM_RAM_SP_MACRO(NAME) \
+            NAME u_macro ( \
+                .A_CLK(clk), \
+                .A_MEN(macro_men), \
+                .A_WEN(macro_wen), \
+                .A_REN(macro_ren), \
+                .A_ADDR(row), \
+                .A_DIN(macro_din), \
+                .A_BM(macro_bm), \
+                .A_DLY(1'b1), \
+                .A_DOUT(macro_rdata[bank]), \
+                .A_BIST_CLK(1'b0), \
+                .A_BIST_EN(1'b0), \
+                .A_BIST_MEN(1'b0), \
+                .A_BIST_WEN(1'b0), \
+                .A_BIST_REN(1'b0), \
+                .A_BIST_ADDR(bist_addr), \
+                .A_BIST_DIN(bist_data), \
+                .A_BIST_BM(bist_data) \
+            )
+
+            case (TYPE)
+              0: begin : g_m64x64
+                `MTM_RAM_SP_MACRO(RM_IHPSG13_1P_64x64_c2_bm_bist);
+              end
+              1: begin : g_m256x8
+                `MTM_RAM_SP_MACRO(RM_IHPSG13_1P_256x8_c3_bm_bist);
+              end
+              2: begin : g_m256x16
+                `MTM_RAM_SP_MACRO(RM_IHPSG13_1P_256x16_c2_bm_bist);
+              end
+              3: begin : g_m256x32
+                `MTM_RAM_SP_MACRO(RM_IHPSG13_1P_256x32_c2_bm_bist);
+              end
+              4: begin : g_m256x48
+                `MTM_RAM_SP_MACRO(RM_IHPSG13_1P_256x48_c2_bm_bist);
+              end
+              5: begin : g_m256x64
+                `MTM_RAM_SP_MACRO(RM_IHPSG13_1P_256x64_c2_bm_bist);
+              end
+              6: begin : g_m512x8
+                `MTM_RAM_SP_MACRO(RM_IHPSG13_1P_512x8_c3_bm_bist);
+              end
+              7: begin : g_m512x16
+                `MTM_RAM_SP_MACRO(RM_IHPSG13_1P_512x16_c2_bm_bist);
+              end
+              8: begin : g_m512x32
+                `MTM_RAM_SP_MACRO(RM_IHPSG13_1P_512x32_c2_bm_bist);
+              end
+              9: begin : g_m512x64
+                `MTM_RAM_SP_MACRO(RM_IHPSG13_1P_512x64_c2_bm_bist);
+              end
+              10: begin : g_m1024x8
+                `MTM_RAM_SP_MACRO(RM_IHPSG13_1P_1024x8_c2_bm_bist);
+              end
+              11: begin : g_m1024x16
+                `MTM_RAM_SP_MACRO(RM_IHPSG13_1P_1024x16_c2_bm_bist);
+              end
+              12: begin : g_m1024x32
+                `MTM_RAM_SP_MACRO(RM_IHPSG13_1P_1024x32_c2_bm_bist);
+              end
+              13: begin : g_m1024x64
+                `MTM_RAM_SP_MACRO(RM_IHPSG13_1P_1024x64_c2_bm_bist);
+              end
+              14: begin : g_m2048x64
+                `MTM_RAM_SP_MACRO(RM_IHPSG13_1P_2048x64_c2_bm_bist);
+              end
+              15: begin : g_m4096x8
+                `MTM_RAM_SP_MACRO(RM_IHPSG13_1P_4096x8_c3_bm_bist);
+              end
+              default:
+              begin : g_m4096x16
+                `MTM_RAM_SP_MACRO(RM_IHPSG13_1P_4096x16_c3_bm_bist);
+              end
+            endcase
+
+            `undef MTM_RAM_SP_MACRO
+          end
+        end
+      end
+
+      assign rdata = wide_rdata[WIDTH-1:0];
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/common/mtm_ram_sp.v
+rtl/common/mtm_ram_2p.v
+rtl/common/mtm_fifo.v
+rtl/common/mtm_secded_enc.v
+rtl/common/mtm_secded_dec.v
