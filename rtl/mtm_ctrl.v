@@ -1,0 +1,659 @@
+// Malaga-TM host registers
+
+`include "mtm_defs.vh"
+
+module mtm_ctrl #(
+    parameter BUF_W = `MTM_BUF_W
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire                        s_axil_awvalid,
+    output wire                        s_axil_awready,
+    input  wire [`MTM_AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  wire                        s_axil_wvalid,
+    output wire                        s_axil_wready,
+    input  wire [                31:0] s_axil_wdata,
+    input  wire [                 3:0] s_axil_wstrb,
+    output wire                        s_axil_bvalid,
+    input  wire                        s_axil_bready,
+    output wire [                 1:0] s_axil_bresp,
+    input  wire                        s_axil_arvalid,
+    output wire                        s_axil_arready,
+    input  wire [`MTM_AXIL_ADDR_W-1:0] s_axil_araddr,
+    output wire                        s_axil_rvalid,
+    input  wire                        s_axil_rready,
+    output wire [                31:0] s_axil_rdata,
+    output wire [                 1:0] s_axil_rresp,
+
+    output wire irq,
+
+    output wire [            8:0] cfg_buffer_base,
+    output wire [`MTM_TIME_W-1:0] cfg_age_limit,
+    output wire [            3:0] cfg_alpha,
+    output wire [`MTM_TIME_W-1:0] time_now,
+    output wire                   dp_stop,
+    output wire                   dp_rst,
+    input  wire [            4:0] init_done_vec,
+    input  wire [            1:0] idle_vec,
+    input  wire [            2:0] fatal_vec,
+    input  wire [        BUF_W:0] free_buffers,
+
+    output wire [`MTM_TABLE_W-1:0] host_req_table,
+    output wire [   `MTM_OP_W-1:0] host_req_op,
+    output wire [`MTM_FIELD_W-1:0] host_req_field,
+    output wire [            15:0] host_req_index,
+    output wire [            63:0] host_req_data,
+    output wire [             2:0] host_req_valid_vec,
+    input  wire [             2:0] host_req_ready_vec,
+    input  wire [             2:0] host_rsp_valid_vec,
+    input  wire [ 3*`MTM_RC_W-1:0] host_rsp_code_vec,
+    input  wire [           191:0] host_rsp_data_vec,
+
+    input wire                     meta_error,
+    input wire                     enq_count_valid,
+    input wire                     sent_valid,
+    input wire [   `MTM_LEN_W-1:0] sent_length,
+    input wire [              3:0] drop_valid_vec,
+    input wire [4*`MTM_DROP_W-1:0] drop_reason_vec
+);
+
+  localparam TIME_W = `MTM_TIME_W;
+  localparam LEN_W = `MTM_LEN_W;
+  localparam DROP_W = `MTM_DROP_W;
+  localparam RC_W = `MTM_RC_W;
+  localparam OWNERS = 3;
+  localparam DROP_SOURCES = 4;
+  localparam DROP_REASONS = 7;
+
+  localparam [1:0] OWNER_ADMIT = 2'd0;
+  localparam [1:0] OWNER_SCHED = 2'd1;
+  localparam [1:0] OWNER_QMAN = 2'd2;
+
+  localparam [2:0] RESET_IDLE = 3'd0;
+  localparam [2:0] RESET_STOP = 3'd1;
+  localparam [2:0] RESET_PULSE = 3'd2;
+  localparam [2:0] RESET_SETTLE = 3'd3;
+  localparam [2:0] RESET_INIT = 3'd4;
+
+  localparam [1:0] IND_IDLE = 2'd0;
+  localparam [1:0] IND_REQ = 2'd1;
+  localparam [1:0] IND_WAIT = 2'd2;
+
+  localparam [31:0] ALL_ONES = 32'hFFFF_FFFF;
+  localparam [`MTM_AXIL_ADDR_W-1:0] DROP_BASE = `MTM_REG_DROP_BASE;
+
+
+  // Write channel: hold AW and W until both are in
+  reg                        aw_held_reg;
+  reg [`MTM_AXIL_ADDR_W-1:0] aw_addr_reg;
+  reg                        w_held_reg;
+  reg [                31:0] w_data_reg;
+  reg [                 3:0] w_strb_reg;
+  reg                        b_valid_reg;
+
+  assign s_axil_awready = !aw_held_reg && !b_valid_reg;
+  assign s_axil_wready  = !w_held_reg && !b_valid_reg;
+  assign s_axil_bvalid  = b_valid_reg;
+  assign s_axil_bresp   = `MTM_RESP_OKAY;
+
+  wire aw_fire = s_axil_awvalid && s_axil_awready;
+  wire w_fire = s_axil_wvalid && s_axil_wready;
+  wire write_go = aw_held_reg && w_held_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_held_reg <= 1'b0;
+      w_held_reg  <= 1'b0;
+      b_valid_reg <= 1'b0;
+    end else begin
+      if (aw_fire) begin
+        aw_held_reg <= 1'b1;
+      end else if (write_go) begin
+        aw_held_reg <= 1'b0;
+      end
+      if (w_fire) begin
+        w_held_reg <= 1'b1;
+      end else if (write_go) begin
+        w_held_reg <= 1'b0;
+      end
+      if (write_go) begin
+        b_valid_reg <= 1'b1;
+      end else if (s_axil_bready) begin
+        b_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aw_fire) begin
+      aw_addr_reg <= {s_axil_awaddr[`MTM_AXIL_ADDR_W-1:2], 2'b00};
+    end
+    if (w_fire) begin
+      w_data_reg <= s_axil_wdata;
+      w_strb_reg <= s_axil_wstrb;
+    end
+  end
+
+  wire [31:0] w_mask = {
+    {8{w_strb_reg[3]}}, {8{w_strb_reg[2]}}, {8{w_strb_reg[1]}}, {8{w_strb_reg[0]}}
+  };
+  wire [7:0] w_bits = w_data_reg[7:0] & w_mask[7:0];
+
+  // Read channel: address in one cycle, data the next
+  reg ar_held_reg;
+  reg [`MTM_AXIL_ADDR_W-1:0] ar_addr_reg;
+  reg r_valid_reg;
+  reg [31:0] r_data_reg;
+
+  assign s_axil_arready = !ar_held_reg && !r_valid_reg;
+  assign s_axil_rvalid  = r_valid_reg;
+  assign s_axil_rdata   = r_data_reg;
+  assign s_axil_rresp   = `MTM_RESP_OKAY;
+
+  wire ar_fire = s_axil_arvalid && s_axil_arready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_held_reg <= 1'b0;
+      r_valid_reg <= 1'b0;
+    end else begin
+      if (ar_fire) begin
+        ar_held_reg <= 1'b1;
+      end else if (ar_held_reg) begin
+        ar_held_reg <= 1'b0;
+      end
+      if (ar_held_reg) begin
+        r_valid_reg <= 1'b1;
+      end else if (s_axil_rready) begin
+        r_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_fire) begin
+      ar_addr_reg <= {s_axil_araddr[`MTM_AXIL_ADDR_W-1:2], 2'b00};
+    end
+  end
+
+  wire write_at_ctrl = write_go && (aw_addr_reg == `MTM_REG_CTRL);
+  wire write_at_ind_cmd = write_go && (aw_addr_reg == `MTM_REG_IND_CMD);
+  wire read_at_sent_pkts = ar_held_reg && (ar_addr_reg == `MTM_REG_SENT_PKTS_LO);
+  wire read_at_sent_bytes = ar_held_reg && (ar_addr_reg == `MTM_REG_SENT_BYTES_LO);
+  wire read_at_enq_pkts = ar_held_reg && (ar_addr_reg == `MTM_REG_ENQ_PKTS_LO);
+
+  // Configuration registers
+  reg [8:0] buffer_base_reg;
+  reg [TIME_W-1:0] age_limit_reg;
+  reg [15:0] time_tick_reg;
+  reg [3:0] admit_cfg_reg;
+  reg [15:0] lfsr_seed_reg;
+  reg [`MTM_IRQ_W-1:0] irq_enable_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      buffer_base_reg <= 9'd0;
+      age_limit_reg   <= {TIME_W{1'b0}};
+      time_tick_reg   <= 16'd96;
+      admit_cfg_reg   <= 4'd6;
+      lfsr_seed_reg   <= 16'd1;
+      irq_enable_reg  <= {`MTM_IRQ_W{1'b0}};
+    end else if (write_go) begin
+      case (aw_addr_reg)
+        `MTM_REG_BUFFER_BASE:
+        buffer_base_reg <= (buffer_base_reg & ~w_mask[31:23]) | (w_data_reg[31:23] & w_mask[31:23]);
+        `MTM_REG_AGE_LIMIT:
+        age_limit_reg <= (age_limit_reg & ~w_mask[TIME_W-1:0]) |
+            (w_data_reg[TIME_W-1:0] & w_mask[TIME_W-1:0]);
+        `MTM_REG_TIME_TICK:
+        time_tick_reg <= (time_tick_reg & ~w_mask[15:0]) | (w_data_reg[15:0] & w_mask[15:0]);
+        `MTM_REG_ADMIT_CFG:
+        admit_cfg_reg <= (admit_cfg_reg & ~w_mask[3:0]) | (w_data_reg[3:0] & w_mask[3:0]);
+        `MTM_REG_LFSR_SEED:
+        lfsr_seed_reg <= (lfsr_seed_reg & ~w_mask[15:0]) | (w_data_reg[15:0] & w_mask[15:0]);
+        `MTM_REG_IRQ_ENABLE:
+        irq_enable_reg <= (irq_enable_reg & ~w_mask[`MTM_IRQ_W-1:0]) |
+            (w_data_reg[`MTM_IRQ_W-1:0] & w_mask[`MTM_IRQ_W-1:0]);
+        default: ;
+      endcase
+    end
+  end
+
+  assign cfg_buffer_base = buffer_base_reg;
+  assign cfg_age_limit   = age_limit_reg;
+
+  // Exponents above 9 read back as written and act as 9
+  assign cfg_alpha       = (admit_cfg_reg > 4'd9) ? 4'd9 : admit_cfg_reg;
+
+  // Arrival time base
+  reg [15:0] tick_count_reg;
+  reg [TIME_W-1:0] time_now_reg;
+  wire tick_due = (time_tick_reg <= 16'd1) || (tick_count_reg >= time_tick_reg - 1'b1);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tick_count_reg <= 16'd0;
+      time_now_reg   <= {TIME_W{1'b0}};
+    end else if (tick_due) begin
+      tick_count_reg <= 16'd0;
+      time_now_reg   <= time_now_reg + 1'b1;
+    end else begin
+      tick_count_reg <= tick_count_reg + 1'b1;
+    end
+  end
+
+  assign time_now = time_now_reg;
+
+  // Soft reset sequence
+  reg [2:0] reset_state_reg;
+  reg [1:0] settle_count_reg;
+  reg dp_rst_reg;
+  reg init_done_all_reg;
+  reg idle_all_reg;
+  reg fatal_reg;
+  wire ind_busy;
+
+  wire resetting = (reset_state_reg != RESET_IDLE);
+  wire soft_reset_write = write_at_ctrl && w_bits[`MTM_CTRL_SOFT_RESET];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_done_all_reg <= 1'b0;
+      idle_all_reg      <= 1'b0;
+      fatal_reg         <= 1'b0;
+    end else begin
+      init_done_all_reg <= &init_done_vec;
+      idle_all_reg      <= &idle_vec;
+      fatal_reg         <= |fatal_vec;
+    end
+  end
+
+  // Hold dp_rst back until a pending indirect command has been answered, so that no
+  // owner loses a request half way through its own reset.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_state_reg  <= RESET_IDLE;
+      settle_count_reg <= 2'd0;
+      dp_rst_reg       <= 1'b0;
+    end else begin
+      dp_rst_reg <= 1'b0;
+      case (reset_state_reg)
+        RESET_IDLE: begin
+          if (soft_reset_write) begin
+            reset_state_reg <= RESET_STOP;
+          end
+        end
+        RESET_STOP: begin
+          if (idle_all_reg && !ind_busy) begin
+            reset_state_reg <= RESET_PULSE;
+            dp_rst_reg      <= 1'b1;
+          end
+        end
+        RESET_PULSE: begin
+          reset_state_reg  <= RESET_SETTLE;
+          settle_count_reg <= 2'd3;
+        end
+        RESET_SETTLE: begin
+          if (settle_count_reg == 2'd0) begin
+            reset_state_reg <= RESET_INIT;
+          end else begin
+            settle_count_reg <= settle_count_reg - 1'b1;
+          end
+        end
+        default: begin
+          if (init_done_all_reg) begin
+            reset_state_reg <= RESET_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign dp_stop = resetting;
+  assign dp_rst  = dp_rst_reg;
+
+  wire status_init_done = init_done_all_reg && !resetting;
+
+  // Indirect commands
+  reg [1:0] ind_state_reg;
+  reg [1:0] ind_owner_reg;
+  reg [`MTM_OP_W-1:0] ind_op_reg;
+  reg [`MTM_TABLE_W-1:0] ind_table_reg;
+  reg [`MTM_FIELD_W-1:0] ind_field_reg;
+  reg [15:0] ind_index_reg;
+  reg [31:0] ind_data0_reg;
+  reg [31:0] ind_data1_reg;
+  reg [RC_W-1:0] ind_rc_reg;
+  reg [`MTM_OP_W-1:0] req_op_reg;
+  reg [`MTM_TABLE_W-1:0] req_table_reg;
+  reg [`MTM_FIELD_W-1:0] req_field_reg;
+  reg [15:0] req_index_reg;
+  reg [63:0] req_data_reg;
+  reg [OWNERS-1:0] req_valid_reg;
+
+  assign ind_busy = (ind_state_reg != IND_IDLE);
+
+  wire [`MTM_OP_W-1:0] op_mask = w_mask[`MTM_IND_OP_MSB:`MTM_IND_OP_LSB];
+  wire [`MTM_TABLE_W-1:0] table_mask = w_mask[`MTM_IND_TABLE_MSB:`MTM_IND_TABLE_LSB];
+  wire [`MTM_FIELD_W-1:0] field_mask = w_mask[`MTM_IND_FIELD_MSB:`MTM_IND_FIELD_LSB];
+  wire [`MTM_OP_W-1:0] cmd_op = (ind_op_reg & ~op_mask) |
+      (w_data_reg[`MTM_IND_OP_MSB:`MTM_IND_OP_LSB] & op_mask);
+  wire [`MTM_TABLE_W-1:0] cmd_table = (ind_table_reg & ~table_mask) |
+      (w_data_reg[`MTM_IND_TABLE_MSB:`MTM_IND_TABLE_LSB] & table_mask);
+  wire [`MTM_FIELD_W-1:0] cmd_field = (ind_field_reg & ~field_mask) |
+      (w_data_reg[`MTM_IND_FIELD_MSB:`MTM_IND_FIELD_LSB] & field_mask);
+  wire cmd_start = write_at_ind_cmd && !ind_busy;
+  wire [15:0] ind_index_word = (ind_index_reg & ~w_mask[15:0]) | (w_data_reg[15:0] & w_mask[15:0]);
+  wire [31:0] ind_data0_word = (ind_data0_reg & ~w_mask) | (w_data_reg & w_mask);
+  wire [31:0] ind_data1_word = (ind_data1_reg & ~w_mask) | (w_data_reg & w_mask);
+
+  reg cmd_known;
+  reg [1:0] cmd_owner;
+
+  always @(*) begin
+    cmd_known = 1'b1;
+    cmd_owner = OWNER_ADMIT;
+    case (cmd_table)
+      `MTM_TBL_ADMIT_QUEUE: cmd_owner = OWNER_ADMIT;
+      `MTM_TBL_BEAM_CAP:    cmd_owner = OWNER_ADMIT;
+      `MTM_TBL_SCHED_QUEUE: cmd_owner = OWNER_SCHED;
+      `MTM_TBL_QUEUE_STATE: cmd_owner = OWNER_QMAN;
+      default:              cmd_known = 1'b0;
+    endcase
+  end
+
+  wire owner_ready = host_req_ready_vec[ind_owner_reg];
+  wire owner_answer = host_rsp_valid_vec[ind_owner_reg];
+  wire [RC_W-1:0] owner_code = host_rsp_code_vec[ind_owner_reg*RC_W+:RC_W];
+  wire [63:0] owner_data = host_rsp_data_vec[ind_owner_reg*64+:64];
+  wire owner_done = ((ind_state_reg == IND_REQ) && owner_ready && owner_answer) ||
+      ((ind_state_reg == IND_WAIT) && owner_answer);
+  wire cmd_refused = cmd_start && (!status_init_done || !cmd_known);
+  wire ind_done = cmd_refused || owner_done;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ind_state_reg <= IND_IDLE;
+      ind_owner_reg <= OWNER_ADMIT;
+      req_valid_reg <= {OWNERS{1'b0}};
+      ind_rc_reg    <= `MTM_RC_OK;
+    end else begin
+      case (ind_state_reg)
+        IND_IDLE: begin
+          if (cmd_start) begin
+            if (!status_init_done) begin
+              ind_rc_reg <= `MTM_RC_BUSY;
+            end else if (!cmd_known) begin
+              ind_rc_reg <= `MTM_RC_BAD_TABLE;
+            end else begin
+              ind_state_reg <= IND_REQ;
+              ind_owner_reg <= cmd_owner;
+              req_valid_reg <= {{(OWNERS - 1) {1'b0}}, 1'b1} << cmd_owner;
+            end
+          end
+        end
+        IND_REQ: begin
+          if (owner_ready) begin
+            req_valid_reg <= {OWNERS{1'b0}};
+            ind_state_reg <= owner_answer ? IND_IDLE : IND_WAIT;
+          end
+          if (owner_done) begin
+            ind_rc_reg <= owner_code;
+          end
+        end
+        default: begin
+          if (owner_answer) begin
+            ind_state_reg <= IND_IDLE;
+            ind_rc_reg    <= owner_code;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Requests carry a copy of the command, so the host may rewrite the data registers
+  always @(posedge clk) begin
+    if (cmd_start) begin
+      req_op_reg    <= cmd_op;
+      req_table_reg <= cmd_table;
+      req_field_reg <= cmd_field;
+      req_index_reg <= ind_index_reg;
+      req_data_reg  <= {ind_data1_reg, ind_data0_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ind_op_reg    <= {`MTM_OP_W{1'b0}};
+      ind_table_reg <= {`MTM_TABLE_W{1'b0}};
+      ind_field_reg <= {`MTM_FIELD_W{1'b0}};
+      ind_index_reg <= 16'd0;
+      ind_data0_reg <= 32'd0;
+      ind_data1_reg <= 32'd0;
+    end else begin
+      if (cmd_start) begin
+        ind_op_reg    <= cmd_op;
+        ind_table_reg <= cmd_table;
+        ind_field_reg <= cmd_field;
+      end
+      if (write_go && (aw_addr_reg == `MTM_REG_IND_INDEX)) begin
+        ind_index_reg <= ind_index_word;
+      end
+      if (owner_done && (req_op_reg == `MTM_OP_READ) && (owner_code == `MTM_RC_OK)) begin
+        ind_data0_reg <= owner_data[31:0];
+        ind_data1_reg <= owner_data[63:32];
+      end else begin
+        if (write_go && (aw_addr_reg == `MTM_REG_IND_DATA0)) begin
+          ind_data0_reg <= ind_data0_word;
+        end
+        if (write_go && (aw_addr_reg == `MTM_REG_IND_DATA1)) begin
+          ind_data1_reg <= ind_data1_word;
+        end
+      end
+    end
+  end
+
+  assign host_req_table     = req_table_reg;
+  assign host_req_op        = req_op_reg;
+  assign host_req_field     = req_field_reg;
+  assign host_req_index     = req_index_reg;
+  assign host_req_data      = req_data_reg;
+  assign host_req_valid_vec = req_valid_reg;
+
+  // Interrupts
+  reg [`MTM_IRQ_W-1:0] irq_status_reg;
+  reg init_done_seen_reg;
+  reg fatal_seen_reg;
+  reg meta_error_reg;
+  reg irq_reg;
+  reg [`MTM_IRQ_W-1:0] irq_set;
+  wire [`MTM_IRQ_W-1:0] irq_clear = (write_go && (aw_addr_reg == `MTM_REG_IRQ_STATUS)) ?
+      w_bits[`MTM_IRQ_W-1:0] : {`MTM_IRQ_W{1'b0}};
+
+  always @(*) begin
+    irq_set = {`MTM_IRQ_W{1'b0}};
+    irq_set[`MTM_IRQ_INIT_DONE] = status_init_done && !init_done_seen_reg;
+    irq_set[`MTM_IRQ_META_ERROR] = meta_error_reg;
+    irq_set[`MTM_IRQ_FATAL] = fatal_reg && !fatal_seen_reg;
+    irq_set[`MTM_IRQ_CMD_DONE] = ind_done;
+  end
+
+  // A set in the same cycle as a clear wins, so that no event is lost
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status_reg     <= {`MTM_IRQ_W{1'b0}};
+      init_done_seen_reg <= 1'b0;
+      fatal_seen_reg     <= 1'b0;
+      irq_reg            <= 1'b0;
+    end else begin
+      irq_status_reg     <= (irq_status_reg & ~irq_clear) | irq_set;
+      init_done_seen_reg <= status_init_done;
+      fatal_seen_reg     <= fatal_reg;
+      irq_reg            <= |(irq_status_reg & irq_enable_reg);
+    end
+  end
+
+  assign irq = irq_reg;
+
+  // Register the counter events
+  reg enq_count_reg;
+  reg sent_valid_reg;
+  reg [LEN_W-1:0] sent_length_reg;
+  reg [DROP_SOURCES-1:0] drop_valid_reg;
+  reg [DROP_SOURCES*DROP_W-1:0] drop_reason_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      meta_error_reg <= 1'b0;
+      enq_count_reg  <= 1'b0;
+      sent_valid_reg <= 1'b0;
+      drop_valid_reg <= {DROP_SOURCES{1'b0}};
+    end else begin
+      meta_error_reg <= meta_error;
+      enq_count_reg  <= enq_count_valid;
+      sent_valid_reg <= sent_valid;
+      drop_valid_reg <= drop_valid_vec;
+    end
+  end
+
+  always @(posedge clk) begin
+    sent_length_reg <= sent_length;
+    drop_reason_reg <= drop_reason_vec;
+  end
+
+  // Count drops of every source with the same reason in one cycle
+  reg [2:0] drop_increment[0:DROP_REASONS-1];
+  integer reason;
+  integer source;
+
+  always @(*) begin
+    for (reason = 0; reason < DROP_REASONS; reason = reason + 1) begin
+      drop_increment[reason] = 3'd0;
+      for (source = 0; source < DROP_SOURCES; source = source + 1) begin
+        if (drop_valid_reg[source] && (drop_reason_reg[source*DROP_W+:DROP_W] == reason[DROP_W-1:0])) begin
+          drop_increment[reason] = drop_increment[reason] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Global counters
+  reg [63:0] sent_pkts_reg;
+  reg [63:0] sent_bytes_reg;
+  reg [63:0] enq_pkts_reg;
+  reg [31:0] meta_errors_reg;
+  reg [31:0] drop_count_reg[0:DROP_REASONS-1];
+  reg [31:0] sent_pkts_hi_reg;
+  reg [31:0] sent_bytes_hi_reg;
+  reg [31:0] enq_pkts_hi_reg;
+  reg [32:0] drop_sum[0:DROP_REASONS-1];
+
+  always @(*) begin
+    for (reason = 0; reason < DROP_REASONS; reason = reason + 1) begin
+      drop_sum[reason] = {1'b0, drop_count_reg[reason]} + {30'd0, drop_increment[reason]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sent_pkts_reg   <= 64'd0;
+      sent_bytes_reg  <= 64'd0;
+      enq_pkts_reg    <= 64'd0;
+      meta_errors_reg <= 32'd0;
+      for (reason = 0; reason < DROP_REASONS; reason = reason + 1) begin
+        drop_count_reg[reason] <= 32'd0;
+      end
+    end else begin
+      if (sent_valid_reg) begin
+        sent_pkts_reg  <= sent_pkts_reg + 1'b1;
+        sent_bytes_reg <= sent_bytes_reg + {{(64 - LEN_W) {1'b0}}, sent_length_reg};
+      end
+      if (enq_count_reg) begin
+        enq_pkts_reg <= enq_pkts_reg + 1'b1;
+      end
+      if (meta_error_reg && (meta_errors_reg != ALL_ONES)) begin
+        meta_errors_reg <= meta_errors_reg + 1'b1;
+      end
+      for (reason = 0; reason < DROP_REASONS; reason = reason + 1) begin
+        drop_count_reg[reason] <= drop_sum[reason][32] ? ALL_ONES : drop_sum[reason][31:0];
+      end
+    end
+  end
+
+  // Reading a low word latches its high word
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sent_pkts_hi_reg  <= 32'd0;
+      sent_bytes_hi_reg <= 32'd0;
+      enq_pkts_hi_reg   <= 32'd0;
+    end else begin
+      if (read_at_sent_pkts) begin
+        sent_pkts_hi_reg <= sent_pkts_reg[63:32];
+      end
+      if (read_at_sent_bytes) begin
+        sent_bytes_hi_reg <= sent_bytes_reg[63:32];
+      end
+      if (read_at_enq_pkts) begin
+        enq_pkts_hi_reg <= enq_pkts_reg[63:32];
+      end
+    end
+  end
+
+  // Read data
+  reg [31:0] read_word;
+  wire [`MTM_AXIL_ADDR_W-3:0] drop_offset = ar_addr_reg[`MTM_AXIL_ADDR_W-1:2] -
+      DROP_BASE[`MTM_AXIL_ADDR_W-1:2];
+
+  always @(*) begin
+    read_word = 32'd0;
+    case (ar_addr_reg)
+      `MTM_REG_ID: read_word = `MTM_ID_VALUE;
+      `MTM_REG_CTRL: read_word[`MTM_CTRL_SOFT_RESET] = resetting;
+      `MTM_REG_STATUS: begin
+        read_word[`MTM_STATUS_INIT_DONE] = status_init_done;
+        read_word[`MTM_STATUS_RESETTING] = resetting;
+        read_word[`MTM_STATUS_FATAL] = fatal_reg;
+      end
+      `MTM_REG_BUFFER_BASE: read_word[31:23] = buffer_base_reg;
+      `MTM_REG_AGE_LIMIT: read_word[TIME_W-1:0] = age_limit_reg;
+      `MTM_REG_TIME_TICK: read_word[15:0] = time_tick_reg;
+      `MTM_REG_ADMIT_CFG: read_word[3:0] = admit_cfg_reg;
+      `MTM_REG_LFSR_SEED: read_word[15:0] = lfsr_seed_reg;
+      `MTM_REG_IRQ_STATUS: read_word[`MTM_IRQ_W-1:0] = irq_status_reg;
+      `MTM_REG_IRQ_ENABLE: read_word[`MTM_IRQ_W-1:0] = irq_enable_reg;
+      `MTM_REG_FREE_BUFFERS: read_word[BUF_W:0] = free_buffers;
+      `MTM_REG_SENT_PKTS_LO: read_word = sent_pkts_reg[31:0];
+      `MTM_REG_SENT_PKTS_HI: read_word = sent_pkts_hi_reg;
+      `MTM_REG_SENT_BYTES_LO: read_word = sent_bytes_reg[31:0];
+      `MTM_REG_SENT_BYTES_HI: read_word = sent_bytes_hi_reg;
+      `MTM_REG_ENQ_PKTS_LO: read_word = enq_pkts_reg[31:0];
+      `MTM_REG_ENQ_PKTS_HI: read_word = enq_pkts_hi_reg;
+      `MTM_REG_META_ERRORS: read_word = meta_errors_reg;
+      `MTM_REG_IND_CMD: begin
+        read_word[`MTM_IND_OP_MSB:`MTM_IND_OP_LSB] = ind_op_reg;
+        read_word[`MTM_IND_TABLE_MSB:`MTM_IND_TABLE_LSB] = ind_table_reg;
+        read_word[`MTM_IND_FIELD_MSB:`MTM_IND_FIELD_LSB] = ind_field_reg;
+      end
+      `MTM_REG_IND_INDEX: read_word[15:0] = ind_index_reg;
+      `MTM_REG_IND_DATA0: read_word = ind_data0_reg;
+      `MTM_REG_IND_DATA1: read_word = ind_data1_reg;
+      `MTM_REG_IND_RC: begin
+        read_word[`MTM_IND_RC_PENDING] = ind_busy;
+        read_word[RC_W-1:0] = ind_rc_reg;
+      end
+      default: begin
+        if (drop_offset < DROP_REASONS) begin
+          read_word = drop_count_reg[drop_offset[2:0]];
+        end
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (ar_held_reg) begin
+      r_data_reg <= read_word;
+    end
+  end
+
+endmodule

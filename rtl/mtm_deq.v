@@ -1,0 +1,809 @@
+// Malaga-TM reader
+
+`include "mtm_defs.vh"
+
+module mtm_deq #(
+    parameter QUEUE_W = `MTM_QUEUE_W,
+    parameter BEAM_W  = `MTM_BEAM_W,
+    parameter BUF_W   = `MTM_BUF_W,
+    parameter REC_W   = `MTM_REC_W
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   dp_rst,
+    input  wire                   dp_stop,
+    output wire                   idle,
+    input  wire [            8:0] cfg_buffer_base,
+    input  wire [`MTM_TIME_W-1:0] cfg_age_limit,
+    input  wire [`MTM_TIME_W-1:0] time_now,
+
+    input  wire                  pc_valid,
+    output wire                  pc_ready,
+    input  wire [   QUEUE_W-1:0] pc_queue,
+    input  wire [     REC_W-1:0] pc_record,
+    input  wire [`MTM_LEN_W-1:0] pc_length,
+
+    output wire                    rr_req_valid,
+    input  wire                    rr_req_ready,
+    output wire [       REC_W-1:0] rr_req_record,
+    input  wire                    rr_rsp_valid,
+    input  wire [       BUF_W-1:0] rr_rsp_head,
+    input  wire [  `MTM_LEN_W-1:0] rr_rsp_length,
+    input  wire [ `MTM_TIME_W-1:0] rr_rsp_time,
+    input  wire                    rr_rsp_aged,
+    input  wire [`MTM_COLOR_W-1:0] rr_rsp_color,
+    input  wire                    rr_rsp_error,
+
+    output wire               dd_valid,
+    input  wire               dd_ready,
+    output wire [  REC_W-1:0] dd_record,
+    output wire [QUEUE_W-1:0] dd_queue,
+    output wire [  BUF_W-1:0] dd_tail,
+    output wire               dd_tail_valid,
+    output wire               dd_poison,
+
+    output wire             nb_req_valid,
+    input  wire             nb_req_ready,
+    output wire [BUF_W-1:0] nb_req_buffer,
+    input  wire             nb_rsp_valid,
+    input  wire [BUF_W-1:0] nb_rsp_next,
+    input  wire             nb_rsp_error,
+
+    output wire                       m_axi_arvalid,
+    input  wire                       m_axi_arready,
+    output wire [  `MTM_AXI_ID_W-1:0] m_axi_arid,
+    output wire [`MTM_AXI_ADDR_W-1:0] m_axi_araddr,
+    output wire [                7:0] m_axi_arlen,
+    output wire [                2:0] m_axi_arsize,
+    output wire [                1:0] m_axi_arburst,
+    input  wire                       m_axi_rvalid,
+    output wire                       m_axi_rready,
+    input  wire [  `MTM_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [    `MTM_DATA_W-1:0] m_axi_rdata,
+    input  wire [                1:0] m_axi_rresp,
+    input  wire                       m_axi_rlast,
+
+    output wire                        m_axis_tvalid,
+    input  wire                        m_axis_tready,
+    output wire [     `MTM_DATA_W-1:0] m_axis_tdata,
+    output wire [     `MTM_KEEP_W-1:0] m_axis_tkeep,
+    output wire                        m_axis_tlast,
+    output wire [    `MTM_TDEST_W-1:0] m_axis_tdest,
+    output wire [`MTM_TUSER_OUT_W-1:0] m_axis_tuser,
+
+    output wire              ob_valid,
+    output wire [BEAM_W-1:0] ob_beam,
+    output wire [       4:0] ob_bytes,
+
+    output wire                  sc_valid,
+    output wire [    BEAM_W-1:0] sc_beam,
+    output wire [`MTM_LEN_W-1:0] sc_length,
+    output wire [`MTM_LEN_W-1:0] sc_sent,
+
+    output wire                  sent_valid,
+    output wire [`MTM_LEN_W-1:0] sent_length,
+
+    output wire                   drop_valid,
+    output wire [`MTM_DROP_W-1:0] drop_reason
+);
+
+  localparam CLASS_W = QUEUE_W - BEAM_W;
+  localparam LEN_W = `MTM_LEN_W;
+  localparam TIME_W = `MTM_TIME_W;
+  localparam DATA_W = `MTM_DATA_W;
+  localparam KEEP_W = `MTM_KEEP_W;
+  localparam BEATS_W = LEN_W - 3;
+  localparam SLOT_W = 5;
+  localparam SLOTS = 1 << SLOT_W;
+  localparam STAGE_W = 8;
+  localparam STAGE_DEPTH = 1 << STAGE_W;
+  localparam TRACK_DEPTH = 32;
+  localparam PEND_DEPTH = 4;
+  localparam PEND_COUNT_W = 3;
+  localparam PEND_DATA_W = QUEUE_W + REC_W + LEN_W;
+  localparam REC_DATA_W = BUF_W + `MTM_COLOR_W + 2;
+  localparam TRACK_DATA_W = 7;
+  localparam ROOM_W = STAGE_W + 1;
+
+  localparam [1:0] KIND_NORMAL = 2'd0;
+  localparam [1:0] KIND_AGE = 2'd1;
+  localparam [1:0] KIND_ERROR = 2'd2;
+
+  localparam [BEATS_W-1:0] BURST_BEATS = `MTM_BUF_BEATS;
+  localparam [ROOM_W-1:0] ROOM_FULL = STAGE_DEPTH;
+
+  wire                    clear = !rst_n || dp_rst;
+  wire                    fifo_rst_n = !clear;
+
+  // Record reads
+  reg                     rr_req_valid_reg;
+  reg  [       REC_W-1:0] rr_req_record_reg;
+  reg  [PEND_COUNT_W-1:0] rr_wait_reg;
+  reg                     rsp_valid_reg;
+  reg  [       BUF_W-1:0] rsp_head_reg;
+  reg  [      TIME_W-1:0] rsp_time_reg;
+  reg                     rsp_aged_reg;
+  reg  [`MTM_COLOR_W-1:0] rsp_color_reg;
+  reg                     rsp_error_reg;
+
+  wire                    pend_s_ready;
+  wire                    pend_m_valid;
+  wire [ PEND_DATA_W-1:0] pend_m_data;
+  wire                    rec_s_ready;
+  wire                    rec_m_valid;
+  wire [  REC_DATA_W-1:0] rec_m_data;
+  wire                    take;
+  wire [PEND_COUNT_W-1:0] pend_count;
+  wire [PEND_COUNT_W-1:0] rec_count;
+
+  assign pc_ready = !rr_req_valid_reg && pend_s_ready && !dp_stop;
+  wire pc_fire = pc_valid && pc_ready;
+  wire rr_req_fire = rr_req_valid_reg && rr_req_ready;
+  wire rr_rsp_take = rr_rsp_valid && (rr_wait_reg != {PEND_COUNT_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (clear) begin
+      rr_req_valid_reg <= 1'b0;
+    end else if (pc_fire) begin
+      rr_req_valid_reg <= 1'b1;
+    end else if (rr_req_ready) begin
+      rr_req_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pc_fire) begin
+      rr_req_record_reg <= pc_record;
+    end
+  end
+
+  // Count reads in flight, so that a late response after dp_rst is dropped
+  always @(posedge clk) begin
+    if (clear) begin
+      rr_wait_reg <= {PEND_COUNT_W{1'b0}};
+    end else if (rr_req_fire && !rr_rsp_take) begin
+      rr_wait_reg <= rr_wait_reg + 1'b1;
+    end else if (!rr_req_fire && rr_rsp_take) begin
+      rr_wait_reg <= rr_wait_reg - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (clear) begin
+      rsp_valid_reg <= 1'b0;
+    end else begin
+      rsp_valid_reg <= rr_rsp_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rr_rsp_take) begin
+      rsp_head_reg  <= rr_rsp_head;
+      rsp_time_reg  <= rr_rsp_time;
+      rsp_aged_reg  <= rr_rsp_aged;
+      rsp_color_reg <= rr_rsp_color;
+      rsp_error_reg <= rr_rsp_error;
+    end
+  end
+
+  assign rr_req_valid  = rr_req_valid_reg;
+  assign rr_req_record = rr_req_record_reg;
+
+  // Age check on the registered record
+  wire [TIME_W-1:0] rsp_age = time_now - rsp_time_reg;
+  wire rsp_too_old = rsp_aged_reg || ((cfg_age_limit != {TIME_W{1'b0}}) && (rsp_age >= cfg_age_limit));
+  wire [1:0] rsp_kind = rsp_error_reg ? KIND_ERROR : (rsp_too_old ? KIND_AGE : KIND_NORMAL);
+
+  // Copies waiting for their record
+  mtm_fifo #(
+      .WIDTH(PEND_DATA_W),
+      .DEPTH(PEND_DEPTH)
+  ) u_pend_fifo (
+      .clk    (clk),
+      .rst_n  (fifo_rst_n),
+      .s_valid(pc_fire),
+      .s_ready(pend_s_ready),
+      .s_data ({pc_queue, pc_record, pc_length}),
+      .m_valid(pend_m_valid),
+      .m_ready(take),
+      .m_data (pend_m_data),
+      .count  (pend_count)
+  );
+
+  // Records in copy order; never fuller than the pending FIFO
+  mtm_fifo #(
+      .WIDTH(REC_DATA_W),
+      .DEPTH(PEND_DEPTH)
+  ) u_rec_fifo (
+      .clk    (clk),
+      .rst_n  (fifo_rst_n),
+      .s_valid(rsp_valid_reg),
+      .s_ready(rec_s_ready),
+      .s_data ({rsp_head_reg, rsp_color_reg, rsp_kind}),
+      .m_valid(rec_m_valid),
+      .m_ready(take),
+      .m_data (rec_m_data),
+      .count  (rec_count)
+  );
+
+  wire [QUEUE_W-1:0] take_queue = pend_m_data[PEND_DATA_W-1-:QUEUE_W];
+  wire [REC_W-1:0] take_record = pend_m_data[LEN_W+:REC_W];
+  wire [LEN_W-1:0] take_length = pend_m_data[LEN_W-1:0];
+  wire [LEN_W-1:0] take_len_m1 = take_length - 1'b1;
+  wire [BUF_W-1:0] take_head = rec_m_data[REC_DATA_W-1-:BUF_W];
+  wire [`MTM_COLOR_W-1:0] take_color = rec_m_data[2+:`MTM_COLOR_W];
+  wire [1:0] take_kind = rec_m_data[1:0];
+  wire take_single = (take_len_m1[LEN_W-1:8] == {(LEN_W - 8) {1'b0}});
+
+  // Copy ring
+  reg [REC_W-1:0] slot_record[0:SLOTS-1];
+  reg [QUEUE_W-1:0] slot_queue[0:SLOTS-1];
+  reg [`MTM_COLOR_W-1:0] slot_color[0:SLOTS-1];
+  reg [LEN_W-1:0] slot_len_m1[0:SLOTS-1];
+  reg [1:0] slot_kind[0:SLOTS-1];
+  reg [BUF_W-1:0] slot_tail[0:SLOTS-1];
+  reg [STAGE_W:0] slot_stage_end[0:SLOTS-1];
+  reg [SLOTS-1:0] slot_tail_valid;
+  reg [SLOTS-1:0] slot_poison;
+  reg [SLOTS-1:0] slot_aborted;
+
+  reg [SLOT_W:0] wr_ptr_reg;
+  reg [SLOT_W:0] rd_ptr_reg;
+  reg [SLOT_W:0] out_ptr_reg;
+  reg [SLOT_W:0] dd_ptr_reg;
+
+  wire [SLOT_W:0] ring_out_used = wr_ptr_reg - out_ptr_reg;
+  wire [SLOT_W:0] ring_dd_used = wr_ptr_reg - dd_ptr_reg;
+  wire ring_space = !ring_out_used[SLOT_W] && !ring_dd_used[SLOT_W];
+  wire [SLOT_W-1:0] wr_slot = wr_ptr_reg[SLOT_W-1:0];
+
+  // Chain walker
+  reg walk_active_reg;
+  reg walk_abort_reg;
+  reg [SLOT_W-1:0] walk_slot_reg;
+  reg [BUF_W-1:0] cur_buf_reg;
+  reg cur_valid_reg;
+  reg [BUF_W-1:0] next_buf_reg;
+  reg next_valid_reg;
+  reg link_asked_reg;
+  reg [BEATS_W-1:0] beats_left_reg;
+  reg nb_req_valid_reg;
+  reg [BUF_W-1:0] nb_req_buffer_reg;
+  reg nb_wait_reg;
+
+  reg ar_valid_reg;
+  reg [7:0] ar_len_reg;
+  reg [BUF_W-1:0] ar_buffer_reg;
+  reg [ROOM_W-1:0] room_used_reg;
+
+  wire track_s_ready;
+  wire track_m_valid;
+  wire [TRACK_DATA_W-1:0] track_m_data;
+  wire track_pop;
+  reg track_push;
+  reg [TRACK_DATA_W-1:0] track_s_data;
+  wire [5:0] track_count;
+
+  wire burst_last = (beats_left_reg <= BURST_BEATS);
+  wire [BEATS_W-1:0] burst_beats = burst_last ? beats_left_reg : BURST_BEATS;
+  wire [3:0] burst_beats_m1 = burst_beats[3:0] - 1'b1;
+  wire ar_free = !ar_valid_reg || m_axi_arready;
+  wire [4:0] burst_room = burst_beats[4:0];
+  wire room_ok = ({1'b0, room_used_reg} + {{(ROOM_W - 4) {1'b0}}, burst_room}) <= {1'b0, ROOM_FULL};
+  wire nb_busy = nb_req_valid_reg || nb_wait_reg;
+  wire nb_rsp_take = nb_rsp_valid && nb_wait_reg;
+
+  wire take_marker = (take_kind != KIND_NORMAL);
+  assign take = !walk_active_reg && pend_m_valid && rec_m_valid && ring_space && track_s_ready &&
+      !dp_stop;
+  wire ar_load = walk_active_reg && !walk_abort_reg && cur_valid_reg && ar_free && track_s_ready &&
+      room_ok && !dp_stop;
+  wire abort_push = walk_active_reg && walk_abort_reg && track_s_ready;
+  wire link_ask = walk_active_reg && !walk_abort_reg && cur_valid_reg && !link_asked_reg &&
+      !burst_last && !nb_busy && !dp_stop;
+
+  // Choose the tracker entry: marker, abort, beats - 1, last burst of the copy
+  always @(*) begin
+    track_push   = 1'b0;
+    track_s_data = {TRACK_DATA_W{1'b0}};
+    if (take && take_marker) begin
+      track_push   = 1'b1;
+      track_s_data = {1'b1, 1'b0, 4'd0, 1'b1};
+    end else if (ar_load) begin
+      track_push   = 1'b1;
+      track_s_data = {1'b0, 1'b0, burst_beats_m1, burst_last};
+    end else if (abort_push) begin
+      track_push   = 1'b1;
+      track_s_data = {1'b1, 1'b1, 4'd0, 1'b1};
+    end
+  end
+
+  // Walk the chain of the current copy
+  always @(posedge clk) begin
+    if (clear) begin
+      walk_active_reg <= 1'b0;
+      walk_abort_reg  <= 1'b0;
+      cur_valid_reg   <= 1'b0;
+      next_valid_reg  <= 1'b0;
+      link_asked_reg  <= 1'b0;
+    end else begin
+      if (take && !take_marker) begin
+        walk_active_reg <= 1'b1;
+        walk_abort_reg  <= 1'b0;
+        cur_valid_reg   <= 1'b1;
+        next_valid_reg  <= 1'b0;
+        link_asked_reg  <= 1'b0;
+      end else if (abort_push) begin
+        walk_active_reg <= 1'b0;
+        walk_abort_reg  <= 1'b0;
+        cur_valid_reg   <= 1'b0;
+        next_valid_reg  <= 1'b0;
+      end else begin
+        if (ar_load) begin
+          if (burst_last) begin
+            walk_active_reg <= 1'b0;
+            cur_valid_reg   <= 1'b0;
+          end else if (next_valid_reg) begin
+            next_valid_reg <= 1'b0;
+            link_asked_reg <= 1'b0;
+          end else if (nb_rsp_take && !nb_rsp_error) begin
+            link_asked_reg <= 1'b0;
+          end else begin
+            cur_valid_reg  <= 1'b0;
+            link_asked_reg <= 1'b0;
+          end
+        end else if (nb_rsp_take && !nb_rsp_error) begin
+          if (cur_valid_reg) begin
+            next_valid_reg <= 1'b1;
+          end else begin
+            cur_valid_reg  <= 1'b1;
+            link_asked_reg <= 1'b0;
+          end
+        end
+        if (link_ask) begin
+          link_asked_reg <= 1'b1;
+        end
+        if (nb_rsp_take && nb_rsp_error && walk_active_reg) begin
+          walk_abort_reg <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      walk_slot_reg  <= wr_slot;
+      cur_buf_reg    <= take_head;
+      beats_left_reg <= {1'b0, take_len_m1[LEN_W-1:4]} + 1'b1;
+    end else begin
+      if (ar_load) begin
+        beats_left_reg <= beats_left_reg - burst_beats;
+        if (next_valid_reg) begin
+          cur_buf_reg <= next_buf_reg;
+        end else if (nb_rsp_take) begin
+          cur_buf_reg <= nb_rsp_next;
+        end
+      end else if (nb_rsp_take && !cur_valid_reg) begin
+        cur_buf_reg <= nb_rsp_next;
+      end
+      if (nb_rsp_take && cur_valid_reg && !ar_load) begin
+        next_buf_reg <= nb_rsp_next;
+      end
+    end
+  end
+
+  // Next-buffer reads, one in flight
+  always @(posedge clk) begin
+    if (clear) begin
+      nb_req_valid_reg <= 1'b0;
+      nb_wait_reg      <= 1'b0;
+    end else begin
+      if (link_ask) begin
+        nb_req_valid_reg <= 1'b1;
+      end else if (nb_req_ready) begin
+        nb_req_valid_reg <= 1'b0;
+      end
+      if (nb_req_valid_reg && nb_req_ready) begin
+        nb_wait_reg <= 1'b1;
+      end else if (nb_rsp_valid) begin
+        nb_wait_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (link_ask) begin
+      nb_req_buffer_reg <= cur_buf_reg;
+    end
+  end
+
+  assign nb_req_valid  = nb_req_valid_reg;
+  assign nb_req_buffer = nb_req_buffer_reg;
+
+  // Read address channel
+  always @(posedge clk) begin
+    if (clear) begin
+      ar_valid_reg <= 1'b0;
+    end else if (ar_load) begin
+      ar_valid_reg <= 1'b1;
+    end else if (m_axi_arready) begin
+      ar_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ar_load) begin
+      ar_len_reg    <= {4'd0, burst_beats_m1};
+      ar_buffer_reg <= cur_buf_reg;
+    end
+  end
+
+  wire [22:0] ar_offset = {{(15 - BUF_W) {1'b0}}, ar_buffer_reg, 8'h00};
+
+  assign m_axi_arvalid = ar_valid_reg;
+  assign m_axi_arid    = {`MTM_AXI_ID_W{1'b0}};
+  assign m_axi_araddr  = {cfg_buffer_base, ar_offset};
+  assign m_axi_arlen   = ar_len_reg;
+  assign m_axi_arsize  = 3'd4;
+  assign m_axi_arburst = 2'b01;
+
+  // Burst tracker
+  mtm_fifo #(
+      .WIDTH(TRACK_DATA_W),
+      .DEPTH(TRACK_DEPTH)
+  ) u_track_fifo (
+      .clk    (clk),
+      .rst_n  (fifo_rst_n),
+      .s_valid(track_push),
+      .s_ready(track_s_ready),
+      .s_data (track_s_data),
+      .m_valid(track_m_valid),
+      .m_ready(track_pop),
+      .m_data (track_m_data),
+      .count  (track_count)
+  );
+
+  wire              track_marker = track_m_data[6];
+  wire              track_abort = track_m_data[5];
+  wire [       3:0] track_beats_m1 = track_m_data[4:1];
+  wire              track_last = track_m_data[0];
+
+  // Read data into staging
+  reg  [       3:0] r_beat_reg;
+  reg  [ STAGE_W:0] stage_wr_reg;
+  reg  [ STAGE_W:0] stage_rd_reg;
+
+  wire [SLOT_W-1:0] r_slot = rd_ptr_reg[SLOT_W-1:0];
+  wire              r_aborted = slot_aborted[r_slot];
+  wire              r_marker = track_m_valid && track_marker;
+  assign m_axi_rready = track_m_valid && !track_marker;
+  wire r_fire = m_axi_rvalid && m_axi_rready;
+  wire r_ok = (m_axi_rresp == `MTM_RESP_OKAY);
+  wire r_burst_end = r_fire && (r_beat_reg == track_beats_m1);
+  wire copy_read_done = (r_burst_end && track_last) || r_marker;
+  wire stage_we = r_fire && r_ok && !r_aborted;
+  wire r_discard = r_fire && !stage_we;
+  wire r_abort_now = (r_fire && !r_ok && !r_aborted) || (r_marker && track_abort && !r_aborted);
+  assign track_pop = r_burst_end || r_marker;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      r_beat_reg <= 4'd0;
+    end else if (r_burst_end) begin
+      r_beat_reg <= 4'd0;
+    end else if (r_fire) begin
+      r_beat_reg <= r_beat_reg + 1'b1;
+    end
+  end
+
+  // Output engine view of the copy at the output pointer
+  wire [SLOT_W-1:0] out_slot = out_ptr_reg[SLOT_W-1:0];
+  wire out_has = (out_ptr_reg != wr_ptr_reg);
+  wire [1:0] out_kind = slot_kind[out_slot];
+  wire [LEN_W-1:0] out_len_m1 = slot_len_m1[out_slot];
+  wire [QUEUE_W-1:0] out_queue = slot_queue[out_slot];
+  wire [`MTM_COLOR_W-1:0] out_color = slot_color[out_slot];
+  wire out_aborted = slot_aborted[out_slot];
+  wire [STAGE_W:0] out_stage_end = slot_stage_end[out_slot];
+  wire [BEAM_W-1:0] out_beam = out_queue[QUEUE_W-1:CLASS_W];
+
+  reg [BEATS_W-1:0] out_beat_reg;
+  reg out_started_reg;
+  reg [LEN_W-1:0] out_bytes_reg;
+
+  reg o2_valid_reg;
+  reg o2_last_reg;
+  reg o2_error_reg;
+  reg [KEEP_W-1:0] o2_keep_reg;
+  reg [QUEUE_W-1:0] o2_queue_reg;
+  reg [`MTM_COLOR_W-1:0] o2_color_reg;
+  reg [4:0] o2_bytes_reg;
+  reg o2_close_reg;
+  reg o2_drop_reg;
+  reg [LEN_W-1:0] o2_length_reg;
+  reg [LEN_W-1:0] o2_sent_reg;
+
+  wire out_is_last = (out_beat_reg == {1'b0, out_len_m1[LEN_W-1:4]});
+  wire [4:0] out_beat_bytes = out_is_last ? ({1'b0, out_len_m1[3:0]} + 1'b1) : 5'd16;
+  wire [LEN_W-1:0] out_bytes_after = out_bytes_reg + {{(LEN_W - 5) {1'b0}}, out_beat_bytes};
+  wire out_avail = (stage_wr_reg != stage_rd_reg);
+  wire out_advance = !o2_valid_reg || m_axis_tready;
+  wire o2_fire = o2_valid_reg && m_axis_tready;
+  wire o2_close_fire = o2_fire && o2_close_reg;
+  wire out_normal = out_has && (out_kind == KIND_NORMAL);
+
+  wire act_data = out_advance && out_normal && !out_aborted && !dp_stop && out_avail;
+  wire act_error = out_advance && out_normal && out_started_reg && (out_aborted || dp_stop);
+  wire act_quiet = out_has && !dp_stop && !o2_close_fire &&
+      (!out_normal || (out_aborted && !out_started_reg));
+  wire out_close = (act_data && out_is_last) || act_error || act_quiet;
+  wire out_skip = (act_error || act_quiet) && out_normal && out_aborted;
+
+  // Keep lanes of the last beat
+  reg [KEEP_W-1:0] last_keep;
+  integer lane;
+  always @(*) begin
+    for (lane = 0; lane < KEEP_W; lane = lane + 1) begin
+      last_keep[lane] = (lane <= out_len_m1[3:0]);
+    end
+  end
+
+  // Staging read pointer and room
+  reg  [STAGE_W:0] stage_rd_next;
+  wire [STAGE_W:0] stage_released = stage_rd_next - stage_rd_reg;
+
+  always @(*) begin
+    stage_rd_next = stage_rd_reg;
+    if (act_data) begin
+      stage_rd_next = stage_rd_reg + 1'b1;
+    end else if (out_skip) begin
+      stage_rd_next = out_stage_end;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (clear) begin
+      stage_wr_reg  <= {(STAGE_W + 1) {1'b0}};
+      stage_rd_reg  <= {(STAGE_W + 1) {1'b0}};
+      room_used_reg <= {ROOM_W{1'b0}};
+    end else begin
+      if (stage_we) begin
+        stage_wr_reg <= stage_wr_reg + 1'b1;
+      end
+      stage_rd_reg <= stage_rd_next;
+      room_used_reg <= room_used_reg +
+          (ar_load ? {{(ROOM_W - 5) {1'b0}}, burst_room} : {ROOM_W{1'b0}}) - stage_released -
+          {{(ROOM_W - 1) {1'b0}}, r_discard};
+    end
+  end
+
+  mtm_ram_2p #(
+      .DEPTH(STAGE_DEPTH),
+      .WIDTH(DATA_W)
+  ) u_stage_ram (
+      .clk    (clk),
+      .wr_en  (stage_we),
+      .wr_addr(stage_wr_reg[STAGE_W-1:0]),
+      .wr_data(m_axi_rdata),
+      .rd_en  (act_data),
+      .rd_addr(stage_rd_reg[STAGE_W-1:0]),
+      .rd_data(m_axis_tdata)
+  );
+
+  // Ring pointers
+  always @(posedge clk) begin
+    if (clear) begin
+      wr_ptr_reg  <= {(SLOT_W + 1) {1'b0}};
+      rd_ptr_reg  <= {(SLOT_W + 1) {1'b0}};
+      out_ptr_reg <= {(SLOT_W + 1) {1'b0}};
+    end else begin
+      if (take) begin
+        wr_ptr_reg <= wr_ptr_reg + 1'b1;
+      end
+      if (copy_read_done) begin
+        rd_ptr_reg <= rd_ptr_reg + 1'b1;
+      end
+      if (out_close) begin
+        out_ptr_reg <= out_ptr_reg + 1'b1;
+      end
+    end
+  end
+
+  // Fill a slot at take
+  always @(posedge clk) begin
+    if (take) begin
+      slot_record[wr_slot] <= take_record;
+      slot_queue[wr_slot]  <= take_queue;
+      slot_color[wr_slot]  <= take_color;
+      slot_len_m1[wr_slot] <= take_len_m1;
+      slot_kind[wr_slot]   <= take_kind;
+      slot_tail[wr_slot]   <= take_head;
+    end else if (ar_load && burst_last) begin
+      slot_tail[walk_slot_reg] <= cur_buf_reg;
+    end
+    if (r_abort_now) begin
+      slot_stage_end[r_slot] <= stage_wr_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (clear) begin
+      slot_tail_valid <= {SLOTS{1'b0}};
+      slot_poison     <= {SLOTS{1'b0}};
+      slot_aborted    <= {SLOTS{1'b0}};
+    end else begin
+      if (take) begin
+        slot_tail_valid[wr_slot] <= take_single && (take_kind != KIND_ERROR);
+        slot_poison[wr_slot]     <= (take_kind == KIND_ERROR);
+        slot_aborted[wr_slot]    <= 1'b0;
+      end
+      if (ar_load && burst_last) begin
+        slot_tail_valid[walk_slot_reg] <= 1'b1;
+      end
+      if (nb_rsp_take && nb_rsp_error && walk_active_reg) begin
+        slot_poison[walk_slot_reg] <= 1'b1;
+      end
+      if (r_abort_now) begin
+        slot_aborted[r_slot] <= 1'b1;
+      end
+    end
+  end
+
+  // Output progress within the current copy
+  always @(posedge clk) begin
+    if (clear) begin
+      out_beat_reg    <= {BEATS_W{1'b0}};
+      out_started_reg <= 1'b0;
+      out_bytes_reg   <= {LEN_W{1'b0}};
+    end else if (out_close) begin
+      out_beat_reg    <= {BEATS_W{1'b0}};
+      out_started_reg <= 1'b0;
+      out_bytes_reg   <= {LEN_W{1'b0}};
+    end else if (act_data) begin
+      out_beat_reg    <= out_beat_reg + 1'b1;
+      out_started_reg <= 1'b1;
+      out_bytes_reg   <= out_bytes_after;
+    end
+  end
+
+  // Output beat register beside the staging read data
+  always @(posedge clk) begin
+    if (clear) begin
+      o2_valid_reg <= 1'b0;
+    end else if (act_data || act_error) begin
+      o2_valid_reg <= 1'b1;
+    end else if (m_axis_tready) begin
+      o2_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (act_data || act_error) begin
+      o2_last_reg   <= out_is_last || act_error;
+      o2_error_reg  <= act_error;
+      o2_keep_reg   <= (out_is_last && !act_error) ? last_keep : {KEEP_W{1'b1}};
+      o2_queue_reg  <= out_queue;
+      o2_color_reg  <= out_color;
+      o2_bytes_reg  <= out_beat_bytes;
+      o2_close_reg  <= out_close;
+      o2_drop_reg   <= act_error && out_aborted;
+      o2_length_reg <= out_len_m1 + 1'b1;
+      o2_sent_reg   <= out_bytes_after;
+    end
+  end
+
+  assign m_axis_tvalid = o2_valid_reg;
+  assign m_axis_tkeep  = o2_keep_reg;
+  assign m_axis_tlast  = o2_last_reg;
+  assign m_axis_tdest  = {{(`MTM_TDEST_W - BEAM_W) {1'b0}}, o2_queue_reg[QUEUE_W-1:CLASS_W]};
+  assign m_axis_tuser  = {{(8 - QUEUE_W) {1'b0}}, o2_queue_reg, o2_color_reg, o2_error_reg};
+
+  // Beat and copy events
+  reg ob_valid_reg;
+  reg [BEAM_W-1:0] ob_beam_reg;
+  reg [4:0] ob_bytes_reg;
+  reg sc_valid_reg;
+  reg [BEAM_W-1:0] sc_beam_reg;
+  reg [LEN_W-1:0] sc_length_reg;
+  reg [LEN_W-1:0] sc_sent_reg;
+  reg sent_valid_reg;
+  reg drop_valid_reg;
+  reg [`MTM_DROP_W-1:0] drop_reason_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      ob_valid_reg   <= 1'b0;
+      sc_valid_reg   <= 1'b0;
+      sent_valid_reg <= 1'b0;
+      drop_valid_reg <= 1'b0;
+    end else begin
+      ob_valid_reg   <= o2_fire;
+      sc_valid_reg   <= o2_close_fire || act_quiet;
+      sent_valid_reg <= o2_close_fire && !o2_error_reg;
+      drop_valid_reg <= (o2_close_fire && o2_drop_reg) || act_quiet;
+    end
+  end
+
+  always @(posedge clk) begin
+    ob_beam_reg  <= o2_queue_reg[QUEUE_W-1:CLASS_W];
+    ob_bytes_reg <= o2_bytes_reg;
+    if (act_quiet) begin
+      sc_beam_reg     <= out_beam;
+      sc_length_reg   <= out_len_m1 + 1'b1;
+      sc_sent_reg     <= {LEN_W{1'b0}};
+      drop_reason_reg <= (out_kind == KIND_AGE) ? `MTM_DROP_AGE : `MTM_DROP_ERROR;
+    end else begin
+      sc_beam_reg     <= o2_queue_reg[QUEUE_W-1:CLASS_W];
+      sc_length_reg   <= o2_length_reg;
+      sc_sent_reg     <= o2_sent_reg;
+      drop_reason_reg <= `MTM_DROP_ERROR;
+    end
+  end
+
+  assign ob_valid    = ob_valid_reg;
+  assign ob_beam     = ob_beam_reg;
+  assign ob_bytes    = ob_bytes_reg;
+  assign sc_valid    = sc_valid_reg;
+  assign sc_beam     = sc_beam_reg;
+  assign sc_length   = sc_length_reg;
+  assign sc_sent     = sc_sent_reg;
+  assign sent_valid  = sent_valid_reg;
+  assign sent_length = sc_length_reg;
+  assign drop_valid  = drop_valid_reg;
+  assign drop_reason = drop_reason_reg;
+
+  // Record decrements in ring order once every read beat of a copy is back
+  reg                dd_valid_reg;
+  reg  [  REC_W-1:0] dd_record_reg;
+  reg  [QUEUE_W-1:0] dd_queue_reg;
+  reg  [  BUF_W-1:0] dd_tail_reg;
+  reg                dd_tail_valid_reg;
+  reg                dd_poison_reg;
+
+  wire [ SLOT_W-1:0] dd_slot = dd_ptr_reg[SLOT_W-1:0];
+  wire               dd_load = (dd_ptr_reg != rd_ptr_reg) && (!dd_valid_reg || dd_ready);
+
+  always @(posedge clk) begin
+    if (clear) begin
+      dd_valid_reg <= 1'b0;
+      dd_ptr_reg   <= {(SLOT_W + 1) {1'b0}};
+    end else if (dd_load) begin
+      dd_valid_reg <= 1'b1;
+      dd_ptr_reg   <= dd_ptr_reg + 1'b1;
+    end else if (dd_ready) begin
+      dd_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dd_load) begin
+      dd_record_reg     <= slot_record[dd_slot];
+      dd_queue_reg      <= slot_queue[dd_slot];
+      dd_tail_reg       <= slot_tail[dd_slot];
+      dd_tail_valid_reg <= slot_tail_valid[dd_slot];
+      dd_poison_reg     <= slot_poison[dd_slot];
+    end
+  end
+
+  assign dd_valid      = dd_valid_reg;
+  assign dd_record     = dd_record_reg;
+  assign dd_queue      = dd_queue_reg;
+  assign dd_tail       = dd_tail_reg;
+  assign dd_tail_valid = dd_tail_valid_reg;
+  assign dd_poison     = dd_poison_reg;
+
+  // Idle once stopped with nothing in flight
+  reg idle_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      idle_reg <= 1'b0;
+    end else begin
+      idle_reg <= dp_stop && !ar_valid_reg && !track_m_valid && !rr_req_valid_reg &&
+          (rr_wait_reg == {PEND_COUNT_W{1'b0}}) && !nb_busy && !o2_valid_reg && !out_started_reg;
+    end
+  end
+
+  assign idle = idle_reg;
+
+endmodule
