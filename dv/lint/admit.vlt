@@ -1,0 +1,14 @@
+`verilator_config
+
+// Multicast groups, WRED and ECN are not built yet, so these header fields have no
+// reader. The beam of a unicast packet is taken from its queue, which intake checks.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_admit.v" -match "*hdr_beam*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_admit.v" -match "*hdr_mcast*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_admit.v" -match "*hdr_group*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_admit.v" -match "*hdr_ip_version*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_admit.v" -match "*hdr_ecn*"
+
+// Flag events come at most once per host command, far below the FIFO depth (the
+// checker asserts no overflow), and no FIFO level is needed
+lint_off -rule PINCONNECTEMPTY -file "*rtl/mtm_admit.v" -match "*s_ready*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/mtm_admit.v" -match "*count*"

@@ -1,0 +1,916 @@
+// Malaga-TM admission
+
+`include "mtm_defs.vh"
+
+module mtm_admit #(
+    parameter QUEUE_W = `MTM_QUEUE_W,
+    parameter BEAM_W  = `MTM_BEAM_W,
+    parameter BUF_W   = `MTM_BUF_W,
+    parameter REC_W   = `MTM_REC_W,
+    parameter ENT_W   = `MTM_ENT_W,
+    parameter GROUP_W = `MTM_GROUP_W
+) (
+    input  wire       clk,
+    input  wire       rst_n,
+    input  wire       dp_rst,
+    output wire       init_done,
+    input  wire [3:0] cfg_alpha,
+
+    input  wire                    hdr_valid,
+    output wire                    hdr_ready,
+    input  wire [     QUEUE_W-1:0] hdr_queue,
+    input  wire [      BEAM_W-1:0] hdr_beam,
+    input  wire                    hdr_mcast,
+    input  wire [     GROUP_W-1:0] hdr_group,
+    input  wire [`MTM_COLOR_W-1:0] hdr_color,
+    input  wire [  `MTM_LEN_W-1:0] hdr_length,
+    input  wire                    hdr_policed,
+    input  wire [             3:0] hdr_ip_version,
+    input  wire [             1:0] hdr_ecn,
+
+    input  wire                   ib_valid,
+    output wire                   ib_ready,
+    input  wire [`MTM_DATA_W-1:0] ib_data,
+    input  wire [`MTM_KEEP_W-1:0] ib_keep,
+    input  wire                   ib_last,
+    input  wire                   ib_len_error,
+
+    output wire                      pk_valid,
+    input  wire                      pk_ready,
+    output wire [   `MTM_DATA_W-1:0] pk_data,
+    output wire [   `MTM_KEEP_W-1:0] pk_keep,
+    output wire                      pk_last,
+    output wire                      pk_len_error,
+    output wire                      pk_first,
+    output wire [QUEUE_W-BEAM_W-1:0] pk_class,
+    output wire [   (1<<BEAM_W)-1:0] pk_copy_mask,
+    output wire [ `MTM_REFCNT_W-1:0] pk_copies,
+    output wire [       QUEUE_W-1:0] pk_owner,
+    output wire [    `MTM_LEN_W-1:0] pk_length,
+    output wire [  `MTM_COLOR_W-1:0] pk_color,
+
+    input  wire                  rl_valid,
+    output wire                  rl_ready,
+    input  wire [   QUEUE_W-1:0] rl_queue,
+    input  wire [`MTM_LEN_W-1:0] rl_length,
+    input  wire                  rl_copy,
+    input  wire                  rl_entry,
+    input  wire                  rl_free,
+    input  wire [   QUEUE_W-1:0] rl_owner,
+
+    input wire               qf_valid,
+    input wire [QUEUE_W-1:0] qf_queue,
+    input wire               qf_flush,
+    input wire               qf_quarantine,
+    input wire               entry_free,
+
+    input  wire                    host_req_valid,
+    output wire                    host_req_ready,
+    input  wire [`MTM_TABLE_W-1:0] host_req_table,
+    input  wire [   `MTM_OP_W-1:0] host_req_op,
+    input  wire [`MTM_FIELD_W-1:0] host_req_field,
+    input  wire [            15:0] host_req_index,
+    input  wire [            63:0] host_req_data,
+    output wire                    host_rsp_valid,
+    output wire [   `MTM_RC_W-1:0] host_rsp_code,
+    output wire [            63:0] host_rsp_data,
+
+    output wire                   drop_valid,
+    output wire [`MTM_DROP_W-1:0] drop_reason
+);
+
+  localparam CLASS_W = QUEUE_W - BEAM_W;
+  localparam NUM_QUEUES = 1 << QUEUE_W;
+  localparam NUM_BEAMS = 1 << BEAM_W;
+  localparam DATA_W = `MTM_DATA_W;
+  localparam KEEP_W = `MTM_KEEP_W;
+  localparam LEN_W = `MTM_LEN_W;
+  localparam COLOR_W = `MTM_COLOR_W;
+  localparam REFCNT_W = `MTM_REFCNT_W;
+  localparam DROP_W = `MTM_DROP_W;
+  localparam RC_W = `MTM_RC_W;
+
+  // Counts of buffers, records and entries
+  localparam CNT_W = BUF_W + 1;
+  localparam NBUF_W = LEN_W - 7;
+  localparam COUNTS_W = 3 * CNT_W;
+  localparam REC_CNT_W = REC_W + 1;
+  localparam ENT_CNT_W = ENT_W + 1;
+  localparam SUM_W = CNT_W + QUEUE_W;
+  localparam SF_W = SUM_W + 1;
+  localparam SCALED_W = CNT_W + 3;
+  localparam LIMIT_W = SCALED_W + 1;
+  localparam [CNT_W-1:0] TOTAL_BUFFERS = 1 << BUF_W;
+  localparam [REC_CNT_W-1:0] TOTAL_RECORDS = 1 << REC_W;
+  localparam [ENT_CNT_W-1:0] TOTAL_ENTRIES = 1 << ENT_W;
+  localparam [3:0] ALPHA_MAX = 4'd9;
+
+  // Admit queue word
+  localparam USAGE_LSB = 0;
+  localparam CHARGED_LSB = CNT_W;
+  localparam RESERVED_LSB = 2 * CNT_W;
+  localparam FLUSH_BIT = 3 * CNT_W;
+  localparam QUARANTINE_BIT = 3 * CNT_W + 1;
+  localparam WORD_W = 3 * CNT_W + 2;
+  localparam [WORD_W-1:0] USAGE_MASK = {{(WORD_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << USAGE_LSB;
+  localparam [WORD_W-1:0] CHARGED_MASK = {{(WORD_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << CHARGED_LSB;
+  localparam [WORD_W-1:0] RESERVED_MASK = {{(WORD_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} <<
+      RESERVED_LSB;
+  localparam [WORD_W-1:0] FLAGS_MASK = {{(WORD_W - 2) {1'b0}}, 2'b11} << FLUSH_BIT;
+  localparam [WORD_W-1:0] ALL_MASK = {WORD_W{1'b1}};
+
+  // Engine slots: arrival read, other read, arrival write, other write
+  localparam PHASE_W = 3;
+  localparam [PHASE_W-1:0] PHASE_ARRIVAL_READ = 3'd0;
+  localparam [PHASE_W-1:0] PHASE_OTHER_READ = 3'd1;
+  localparam [PHASE_W-1:0] PHASE_OTHER_CAPTURE = 3'd2;
+  localparam [PHASE_W-1:0] PHASE_DECIDE = 3'd3;
+  localparam [PHASE_W-1:0] PHASE_ARRIVAL_WRITE = 3'd4;
+  localparam [PHASE_W-1:0] PHASE_OTHER_WRITE = 3'd5;
+  localparam [PHASE_W-1:0] PHASE_LAST = 3'd5;
+
+  localparam OP_W = 2;
+  localparam [OP_W-1:0] OP_RELEASE = 2'd0;
+  localparam [OP_W-1:0] OP_FLAGS = 2'd1;
+  localparam [OP_W-1:0] OP_HOST = 2'd2;
+
+  localparam DECISION_DEPTH = 4;
+  localparam DECISION_W = 1 + QUEUE_W + LEN_W + COLOR_W;
+  localparam FLAG_EVENT_DEPTH = 4;
+  localparam FLAG_EVENT_W = QUEUE_W + 2;
+
+  function [SCALED_W-1:0] alpha_scale;
+    input [CNT_W-1:0] value;
+    input [3:0] exponent;
+    reg [SCALED_W-1:0] wide;
+    begin
+      wide = {{(SCALED_W - CNT_W) {1'b0}}, value};
+      case ((exponent > ALPHA_MAX) ? ALPHA_MAX : exponent)
+        4'd0: alpha_scale = wide >> 6;
+        4'd1: alpha_scale = wide >> 5;
+        4'd2: alpha_scale = wide >> 4;
+        4'd3: alpha_scale = wide >> 3;
+        4'd4: alpha_scale = wide >> 2;
+        4'd5: alpha_scale = wide >> 1;
+        4'd6: alpha_scale = wide;
+        4'd7: alpha_scale = wide << 1;
+        4'd8: alpha_scale = wide << 2;
+        default: alpha_scale = wide << 3;
+      endcase
+    end
+  endfunction
+
+  function [CNT_W-1:0] unused_part;
+    input [CNT_W-1:0] reserved;
+    input [CNT_W-1:0] charged;
+    begin
+      unused_part = (reserved > charged) ? reserved - charged : {CNT_W{1'b0}};
+    end
+  endfunction
+
+  function [NBUF_W-1:0] buffers_of;
+    input [LEN_W-1:0] length;
+    begin
+      buffers_of = {1'b0, length[LEN_W-1:8]} + {{(NBUF_W - 1) {1'b0}}, |length[7:0]};
+    end
+  endfunction
+
+  // Saturate so that small builds with fewer buffers than a packet can need still work
+  function [CNT_W-1:0] as_count;
+    input [NBUF_W-1:0] nbuf;
+    reg [NBUF_W+CNT_W-1:0] wide;
+    begin
+      wide = {{CNT_W{1'b0}}, nbuf};
+      as_count = (wide > {{NBUF_W{1'b0}}, {CNT_W{1'b1}}}) ? {CNT_W{1'b1}} : wide[CNT_W-1:0];
+    end
+  endfunction
+
+  wire local_rst_n = rst_n && !dp_rst;
+
+  // Initialization and frame phase
+  reg init_active_reg;
+  reg init_full_reg;
+  reg [QUEUE_W-1:0] init_index_reg;
+  reg init_done_reg;
+  reg [PHASE_W-1:0] phase_reg;
+
+  wire running = init_done_reg && !dp_rst;
+  wire at_phase_arrival = running && (phase_reg == PHASE_ARRIVAL_READ);
+  wire at_phase_other = running && (phase_reg == PHASE_OTHER_READ);
+  wire at_phase_capture = phase_reg == PHASE_OTHER_CAPTURE;
+  wire at_phase_decide = phase_reg == PHASE_DECIDE;
+  wire at_phase_arrival_write = phase_reg == PHASE_ARRIVAL_WRITE;
+  wire at_phase_other_write = phase_reg == PHASE_OTHER_WRITE;
+
+  // Global counts
+  reg [REC_CNT_W-1:0] free_records_reg;
+  reg [ENT_CNT_W-1:0] free_entries_reg;
+  reg [CNT_W-1:0] free_buffers_reg;
+  reg [SF_W-1:0] shared_free_reg;
+  reg [SUM_W-1:0] reserved_sum_reg;
+  reg [CNT_W-1:0] beam_usage_reg[0:NUM_BEAMS-1];
+  reg [CNT_W-1:0] beam_cap_reg[0:NUM_BEAMS-1];
+
+  // Admit queue RAM port
+  reg ram_en;
+  reg ram_we;
+  reg [QUEUE_W-1:0] ram_addr;
+  reg [WORD_W-1:0] ram_wdata;
+  reg [WORD_W-1:0] ram_wmask;
+  wire [WORD_W-1:0] ram_rdata;
+
+  // Arrival pipeline
+  wire decision_space;
+  reg a_valid_reg;
+  reg [QUEUE_W-1:0] a_queue_reg;
+  reg [LEN_W-1:0] a_length_reg;
+  reg [COLOR_W-1:0] a_color_reg;
+  reg a_policed_reg;
+  reg [NBUF_W-1:0] a_nbuf_reg;
+  reg [WORD_W-1:0] a_word_reg;
+
+  reg c1_valid_reg;
+  reg [CNT_W-1:0] c1_unused_reg;
+  reg [CNT_W:0] c1_usage_plus_reg;
+  reg [CNT_W-1:0] c1_charged_plus_reg;
+  reg [LIMIT_W-1:0] c1_limit_reg;
+  reg [CNT_W:0] c1_beam_plus_reg;
+  reg [CNT_W-1:0] c1_cap_reg;
+  reg [SF_W-1:0] c1_sf_minus_n_reg;
+  reg c1_resources_reg;
+  reg c1_flush_reg;
+  reg c1_quarantine_reg;
+
+  reg a_admit_reg;
+  reg [CNT_W-1:0] a_new_usage_reg;
+  reg [CNT_W-1:0] a_new_charged_reg;
+  reg drop_valid_reg;
+  reg [DROP_W-1:0] drop_reason_reg;
+
+  // Release, flag and host work
+  reg rel_valid_reg;
+  reg [QUEUE_W-1:0] rel_queue_reg;
+  reg [QUEUE_W-1:0] rel_owner_reg;
+  reg [NBUF_W-1:0] rel_nbuf_reg;
+  reg rel_copy_reg;
+  reg rel_entry_reg;
+  reg rel_free_reg;
+
+  wire flag_event_valid;
+  wire [FLAG_EVENT_W-1:0] flag_event_data;
+  wire flag_event_ready;
+
+  reg host_busy_reg;
+  reg host_init_reply_reg;
+  reg [`MTM_TABLE_W-1:0] host_table_reg;
+  reg host_write_reg;
+  reg [`MTM_FIELD_W-1:0] host_field_reg;
+  reg [BEAM_W-1:0] host_index_reg;
+  reg [CNT_W-1:0] host_value_reg;
+  reg [RC_W-1:0] host_code_reg;
+  reg host_rsp_valid_reg;
+  reg [RC_W-1:0] host_rsp_code_reg;
+  reg [CNT_W-1:0] host_rsp_value_reg;
+
+  reg x_valid_reg;
+  reg [OP_W-1:0] x_op_reg;
+  reg [QUEUE_W-1:0] x_addr_reg;
+  reg x_copy_reg;
+  reg x_free_reg;
+  reg x_entry_reg;
+  reg x_flush_reg;
+  reg x_quarantine_reg;
+  reg [COUNTS_W-1:0] x_word_reg;
+  reg x_write_reg;
+  reg [WORD_W-1:0] x_wdata_reg;
+  reg [WORD_W-1:0] x_wmask_reg;
+  reg [CNT_W:0] x_excess_reg;
+  reg [CNT_W-1:0] x_unused_old_reg;
+  reg [CNT_W-1:0] x_unused_new_reg;
+  reg [CNT_W-1:0] x_reserved_old_reg;
+
+  integer beam;
+
+  // Run the frame phase and the RAM initialization
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_active_reg <= 1'b1;
+      init_full_reg   <= 1'b1;
+      init_index_reg  <= {QUEUE_W{1'b0}};
+      init_done_reg   <= 1'b0;
+      phase_reg       <= PHASE_ARRIVAL_READ;
+    end else begin
+      phase_reg <= (phase_reg == PHASE_LAST) ? PHASE_ARRIVAL_READ : phase_reg + 1'b1;
+      if (dp_rst) begin
+        init_active_reg <= 1'b1;
+        init_full_reg   <= 1'b0;
+        init_index_reg  <= {QUEUE_W{1'b0}};
+        init_done_reg   <= 1'b0;
+      end else if (init_active_reg) begin
+        init_index_reg <= init_index_reg + 1'b1;
+        if (&init_index_reg) begin
+          init_active_reg <= 1'b0;
+          init_done_reg   <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign init_done = init_done_reg;
+
+  // Take one arrival per frame
+  wire arrival_take = at_phase_arrival && hdr_valid && decision_space;
+  assign hdr_ready = at_phase_arrival && decision_space;
+
+  always @(posedge clk) begin
+    if (!local_rst_n) begin
+      a_valid_reg <= 1'b0;
+    end else if (phase_reg == PHASE_ARRIVAL_READ) begin
+      a_valid_reg <= arrival_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (arrival_take) begin
+      a_queue_reg   <= hdr_queue;
+      a_length_reg  <= hdr_length;
+      a_color_reg   <= hdr_color;
+      a_policed_reg <= hdr_policed;
+      a_nbuf_reg    <= buffers_of(hdr_length);
+    end
+    if (phase_reg == PHASE_OTHER_READ) begin
+      a_word_reg <= ram_rdata;
+    end
+  end
+
+  // Prepare the buffer check
+  wire [CNT_W-1:0] a_usage = a_word_reg[USAGE_LSB+:CNT_W];
+  wire [CNT_W-1:0] a_charged = a_word_reg[CHARGED_LSB+:CNT_W];
+  wire [CNT_W-1:0] a_reserved = a_word_reg[RESERVED_LSB+:CNT_W];
+  wire [CNT_W-1:0] a_nbuf_wide = as_count(a_nbuf_reg);
+  wire [BEAM_W-1:0] a_beam = a_queue_reg[QUEUE_W-1:CLASS_W];
+  wire shared_negative = shared_free_reg[SF_W-1];
+  wire [CNT_W-1:0] shared_floor = shared_negative ? {CNT_W{1'b0}} : shared_free_reg[CNT_W-1:0];
+  wire [SCALED_W-1:0] shared_scaled = alpha_scale(shared_floor, cfg_alpha);
+  wire resources_ok = (free_records_reg != {REC_CNT_W{1'b0}}) &&
+      (free_entries_reg != {ENT_CNT_W{1'b0}}) && (free_buffers_reg >= a_nbuf_wide);
+
+  always @(posedge clk) begin
+    if (!local_rst_n) begin
+      c1_valid_reg <= 1'b0;
+    end else begin
+      c1_valid_reg <= a_valid_reg && at_phase_capture;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (at_phase_capture) begin
+      c1_unused_reg       <= unused_part(a_reserved, a_charged);
+      c1_usage_plus_reg   <= {1'b0, a_usage} + {1'b0, a_nbuf_wide};
+      c1_charged_plus_reg <= a_charged + a_nbuf_wide;
+      c1_limit_reg        <= {{(LIMIT_W - CNT_W) {1'b0}}, a_reserved} + {1'b0, shared_scaled};
+      c1_beam_plus_reg    <= {1'b0, beam_usage_reg[a_beam]} + {1'b0, a_nbuf_wide};
+      c1_cap_reg          <= beam_cap_reg[a_beam];
+      c1_sf_minus_n_reg   <= shared_free_reg - {{(SF_W - CNT_W) {1'b0}}, a_nbuf_wide};
+      c1_resources_reg    <= resources_ok;
+      c1_flush_reg        <= a_word_reg[FLUSH_BIT];
+      c1_quarantine_reg   <= a_word_reg[QUARANTINE_BIT];
+    end
+  end
+
+  // Decide the arrival
+  wire within_reservation = (a_nbuf_wide <= c1_unused_reg);
+  wire [SF_W-1:0] shared_after = c1_sf_minus_n_reg + {{(SF_W - CNT_W) {1'b0}}, c1_unused_reg};
+  wire shared_ok = !shared_after[SF_W-1];
+  wire threshold_ok = {{(LIMIT_W - CNT_W - 1) {1'b0}}, c1_usage_plus_reg} <= c1_limit_reg;
+  wire beam_ok = c1_beam_plus_reg <= {1'b0, c1_cap_reg};
+  wire buffer_ok = within_reservation || (threshold_ok && beam_ok && shared_ok);
+
+  reg admit;
+  reg [DROP_W-1:0] reason;
+
+  always @(*) begin
+    admit  = 1'b0;
+    reason = `MTM_DROP_THRESHOLD;
+    if (a_policed_reg) begin
+      reason = `MTM_DROP_POLICED;
+    end else if (c1_flush_reg) begin
+      reason = `MTM_DROP_FLUSH;
+    end else if (c1_quarantine_reg) begin
+      reason = `MTM_DROP_ERROR;
+    end else if (!c1_resources_reg) begin
+      reason = `MTM_DROP_EXHAUSTED;
+    end else if (buffer_ok) begin
+      admit = 1'b1;
+    end
+  end
+
+  wire decide = c1_valid_reg && at_phase_decide;
+  wire commit_arrival = decide && admit;
+
+  always @(posedge clk) begin
+    if (!local_rst_n) begin
+      a_admit_reg    <= 1'b0;
+      drop_valid_reg <= 1'b0;
+    end else begin
+      if (at_phase_decide) begin
+        a_admit_reg <= commit_arrival;
+      end else if (at_phase_other_write) begin
+        a_admit_reg <= 1'b0;
+      end
+      drop_valid_reg <= decide && !admit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (decide) begin
+      a_new_usage_reg   <= c1_usage_plus_reg[CNT_W-1:0];
+      a_new_charged_reg <= c1_charged_plus_reg;
+      drop_reason_reg   <= reason;
+    end
+  end
+
+  assign drop_valid = drop_valid_reg;
+  assign drop_reason = drop_reason_reg;
+
+  // Hold one release transfer until its words are updated
+  assign rl_ready = running && !rel_valid_reg;
+
+  wire rel_take = rl_valid && rl_ready;
+
+  // Queue flag changes from qman
+  mtm_fifo #(
+      .WIDTH(FLAG_EVENT_W),
+      .DEPTH(FLAG_EVENT_DEPTH)
+  ) u_flag_fifo (
+      .clk    (clk),
+      .rst_n  (local_rst_n),
+      .s_valid(qf_valid),
+      .s_ready(),
+      .s_data ({qf_queue, qf_flush, qf_quarantine}),
+      .m_valid(flag_event_valid),
+      .m_ready(flag_event_ready),
+      .m_data (flag_event_data),
+      .count  ()
+  );
+
+  // Grant the other slot: flag change, then host, then release
+  wire host_wants_slot = host_req_valid && !host_busy_reg;
+  wire grant_flags = at_phase_other && flag_event_valid;
+  wire grant_host = at_phase_other && !flag_event_valid && host_wants_slot;
+  wire grant_release = at_phase_other && !flag_event_valid && !host_wants_slot && rel_valid_reg;
+  wire rel_pair = rel_copy_reg && rel_free_reg && (rel_queue_reg == rel_owner_reg);
+
+  assign flag_event_ready = grant_flags;
+
+  reg [QUEUE_W-1:0] other_addr;
+
+  always @(*) begin
+    if (grant_flags) begin
+      other_addr = flag_event_data[FLAG_EVENT_W-1:2];
+    end else if (grant_host) begin
+      other_addr = host_req_index[QUEUE_W-1:0];
+    end else if (rel_copy_reg) begin
+      other_addr = rel_queue_reg;
+    end else begin
+      other_addr = rel_owner_reg;
+    end
+  end
+
+  // Decode a host request as it is taken
+  wire init_reply = !init_done_reg && !host_busy_reg && !dp_rst;
+  assign host_req_ready = init_reply || grant_host;
+
+  wire table_admit = (host_req_table == `MTM_TBL_ADMIT_QUEUE);
+  wire table_cap = (host_req_table == `MTM_TBL_BEAM_CAP);
+  wire op_read = (host_req_op == `MTM_OP_READ);
+  wire op_write = (host_req_op == `MTM_OP_WRITE);
+  wire field_known = table_admit ? (host_req_field == `MTM_FLD_AQ_RESERVED ||
+      host_req_field == `MTM_FLD_AQ_USAGE || host_req_field == `MTM_FLD_AQ_CHARGED) :
+      (host_req_field == `MTM_FLD_BC_CAP || host_req_field == `MTM_FLD_BC_USAGE);
+  wire field_writable = table_admit ? (host_req_field == `MTM_FLD_AQ_RESERVED) :
+      (host_req_field == `MTM_FLD_BC_CAP);
+  wire index_ok = table_admit ? (host_req_index < NUM_QUEUES) : (host_req_index < NUM_BEAMS);
+  wire [CNT_W-1:0] host_value = (host_req_data > {{(64 - CNT_W) {1'b0}}, TOTAL_BUFFERS}) ?
+      TOTAL_BUFFERS : host_req_data[CNT_W-1:0];
+
+  reg [RC_W-1:0] host_code;
+
+  always @(*) begin
+    if (!table_admit && !table_cap) begin
+      host_code = `MTM_RC_BAD_TABLE;
+    end else if (!op_read && !op_write) begin
+      host_code = `MTM_RC_BAD_OP;
+    end else if (!field_known || (op_write && !field_writable)) begin
+      host_code = `MTM_RC_BAD_FIELD;
+    end else if (!index_ok) begin
+      host_code = `MTM_RC_BAD_INDEX;
+    end else begin
+      host_code = `MTM_RC_OK;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_busy_reg       <= 1'b0;
+      host_init_reply_reg <= 1'b0;
+    end else if (dp_rst) begin
+      host_busy_reg       <= 1'b0;
+      host_init_reply_reg <= 1'b0;
+    end else begin
+      host_init_reply_reg <= host_req_valid && init_reply;
+      if (host_req_valid && host_req_ready) begin
+        host_busy_reg <= 1'b1;
+      end else if (host_rsp_valid_reg) begin
+        host_busy_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (grant_host) begin
+      host_table_reg <= host_req_table;
+      host_write_reg <= op_write;
+      host_field_reg <= host_req_field;
+      host_index_reg <= host_req_index[BEAM_W-1:0];
+      host_value_reg <= host_value;
+      host_code_reg  <= host_code;
+    end
+  end
+
+  // Start the other slot
+  always @(posedge clk) begin
+    if (!local_rst_n) begin
+      x_valid_reg <= 1'b0;
+    end else if (phase_reg == PHASE_OTHER_READ) begin
+      x_valid_reg <= grant_flags || grant_host || grant_release;
+    end else if (at_phase_other_write) begin
+      x_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (at_phase_other) begin
+      x_addr_reg <= other_addr;
+      x_op_reg <= grant_flags ? OP_FLAGS : grant_host ? OP_HOST : OP_RELEASE;
+      x_copy_reg <= rel_copy_reg;
+      x_free_reg <= rel_copy_reg ? rel_pair : rel_free_reg;
+      x_entry_reg <= rel_entry_reg;
+      x_flush_reg <= flag_event_data[1];
+      x_quarantine_reg <= flag_event_data[0];
+    end
+    if (at_phase_capture) begin
+      x_word_reg <= ram_rdata[COUNTS_W-1:0];
+    end
+  end
+
+  // Update the other word, after the arrival of the same frame
+  wire forward = a_admit_reg && (x_addr_reg == a_queue_reg);
+  wire [CNT_W-1:0] x_usage = forward ? a_new_usage_reg : x_word_reg[USAGE_LSB+:CNT_W];
+  wire [CNT_W-1:0] x_charged = forward ? a_new_charged_reg : x_word_reg[CHARGED_LSB+:CNT_W];
+  wire [CNT_W-1:0] x_reserved = x_word_reg[RESERVED_LSB+:CNT_W];
+  wire [CNT_W-1:0] rel_nbuf_wide = as_count(rel_nbuf_reg);
+  wire host_on_ram = (host_code_reg == `MTM_RC_OK) && (host_table_reg == `MTM_TBL_ADMIT_QUEUE);
+  wire host_cap_write = (host_code_reg == `MTM_RC_OK) && (host_table_reg == `MTM_TBL_BEAM_CAP) &&
+      host_write_reg;
+
+  reg x_write;
+  reg [WORD_W-1:0] x_wdata;
+  reg [WORD_W-1:0] x_wmask;
+  reg [CNT_W-1:0] host_read_value;
+
+  always @(*) begin
+    x_write = 1'b0;
+    x_wdata = {WORD_W{1'b0}};
+    x_wmask = {WORD_W{1'b0}};
+    case (x_op_reg)
+      OP_RELEASE: begin
+        x_write = x_copy_reg || x_free_reg;
+        x_wdata[USAGE_LSB+:CNT_W] = x_usage - rel_nbuf_wide;
+        x_wdata[CHARGED_LSB+:CNT_W] = x_charged - rel_nbuf_wide;
+        x_wmask = (x_copy_reg ? USAGE_MASK : {WORD_W{1'b0}}) |
+            (x_free_reg ? CHARGED_MASK : {WORD_W{1'b0}});
+      end
+      OP_FLAGS: begin
+        x_write = 1'b1;
+        x_wdata[FLUSH_BIT] = x_flush_reg;
+        x_wdata[QUARANTINE_BIT] = x_quarantine_reg;
+        x_wmask = FLAGS_MASK;
+      end
+      default: begin
+        x_write = host_on_ram && host_write_reg;
+        x_wdata[RESERVED_LSB+:CNT_W] = host_value_reg;
+        x_wmask = RESERVED_MASK;
+      end
+    endcase
+  end
+
+  always @(*) begin
+    if (host_table_reg == `MTM_TBL_BEAM_CAP) begin
+      host_read_value = (host_field_reg == `MTM_FLD_BC_CAP) ?
+          beam_cap_reg[host_index_reg] : beam_usage_reg[host_index_reg];
+    end else if (host_field_reg == `MTM_FLD_AQ_RESERVED) begin
+      host_read_value = x_reserved;
+    end else if (host_field_reg == `MTM_FLD_AQ_USAGE) begin
+      host_read_value = x_usage;
+    end else begin
+      host_read_value = x_charged;
+    end
+  end
+
+  wire x_compute = x_valid_reg && at_phase_arrival_write;
+
+  always @(posedge clk) begin
+    if (!local_rst_n) begin
+      x_write_reg <= 1'b0;
+    end else begin
+      x_write_reg <= x_compute && x_write;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (x_compute) begin
+      x_wdata_reg        <= x_wdata;
+      x_wmask_reg        <= x_wmask;
+      x_excess_reg       <= {1'b0, x_charged} - {1'b0, x_reserved};
+      x_unused_old_reg   <= unused_part(x_reserved, x_charged);
+      x_unused_new_reg   <= unused_part(host_value_reg, x_charged);
+      x_reserved_old_reg <= x_reserved;
+      host_rsp_value_reg <= host_read_value;
+    end
+  end
+
+  // Commit the other slot
+  wire x_commit = x_valid_reg && at_phase_other_write && running;
+  wire commit_release = x_commit && (x_op_reg == OP_RELEASE);
+  wire commit_reserved = x_commit && (x_op_reg == OP_HOST) && host_on_ram && host_write_reg;
+  wire commit_cap = x_commit && (x_op_reg == OP_HOST) && host_cap_write;
+  wire release_free = commit_release && x_free_reg;
+  wire release_copy = commit_release && x_copy_reg;
+  wire release_entry = commit_release && x_entry_reg;
+
+  // Chain buffers charged beyond the reservation go back to the shared pool
+  wire excess_positive = !x_excess_reg[CNT_W] && (x_excess_reg[CNT_W-1:0] != {CNT_W{1'b0}});
+  wire [CNT_W-1:0] shared_return = !excess_positive ? {CNT_W{1'b0}} :
+      (x_excess_reg[CNT_W-1:0] > rel_nbuf_wide) ? rel_nbuf_wide : x_excess_reg[CNT_W-1:0];
+
+  always @(posedge clk) begin
+    if (!local_rst_n) begin
+      rel_valid_reg <= 1'b0;
+    end else if (rel_take) begin
+      rel_valid_reg <= 1'b1;
+    end else if (commit_release) begin
+      rel_valid_reg <= rel_free_reg && !x_free_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rel_take) begin
+      rel_queue_reg <= rl_queue;
+      rel_owner_reg <= rl_owner;
+      rel_nbuf_reg  <= buffers_of(rl_length);
+      rel_copy_reg  <= rl_copy;
+      rel_entry_reg <= rl_entry;
+      rel_free_reg  <= rl_free;
+    end else if (commit_release) begin
+      rel_copy_reg  <= 1'b0;
+      rel_entry_reg <= 1'b0;
+      if (x_free_reg) begin
+        rel_free_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Answer the host
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_rsp_valid_reg <= 1'b0;
+      host_rsp_code_reg  <= `MTM_RC_OK;
+    end else begin
+      host_rsp_valid_reg <= 1'b0;
+      if (dp_rst) begin
+        host_rsp_valid_reg <= host_busy_reg && !host_rsp_valid_reg;
+        host_rsp_code_reg  <= `MTM_RC_BUSY;
+      end else if (host_init_reply_reg) begin
+        host_rsp_valid_reg <= 1'b1;
+        host_rsp_code_reg  <= `MTM_RC_BUSY;
+      end else if (x_commit && (x_op_reg == OP_HOST)) begin
+        host_rsp_valid_reg <= 1'b1;
+        host_rsp_code_reg  <= host_code_reg;
+      end
+    end
+  end
+
+  assign host_rsp_valid = host_rsp_valid_reg;
+  assign host_rsp_code  = host_rsp_code_reg;
+  wire host_rsp_has_data = (host_rsp_code_reg == `MTM_RC_OK) && !host_write_reg;
+
+  assign host_rsp_data = {
+    {(64 - CNT_W) {1'b0}}, host_rsp_has_data ? host_rsp_value_reg : {CNT_W{1'b0}}
+  };
+
+  // Keep the free counts and the shared pool
+  wire [BEAM_W-1:0] release_beam = rel_queue_reg[QUEUE_W-1:CLASS_W];
+  wire [SF_W-1:0] shared_delta_release = {{(SF_W - CNT_W) {1'b0}}, shared_return};
+  wire [SF_W-1:0] shared_delta_reserved = {{(SF_W - CNT_W) {1'b0}}, x_unused_old_reg} -
+      {{(SF_W - CNT_W) {1'b0}}, x_unused_new_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_records_reg <= TOTAL_RECORDS;
+      free_buffers_reg <= TOTAL_BUFFERS;
+      shared_free_reg  <= {{(SF_W - CNT_W) {1'b0}}, TOTAL_BUFFERS};
+    end else if (dp_rst) begin
+      free_records_reg <= TOTAL_RECORDS;
+      free_buffers_reg <= TOTAL_BUFFERS;
+      shared_free_reg  <= {{(SF_W - CNT_W) {1'b0}}, TOTAL_BUFFERS} - {1'b0, reserved_sum_reg};
+    end else if (commit_arrival) begin
+      free_records_reg <= free_records_reg - 1'b1;
+      free_buffers_reg <= free_buffers_reg - a_nbuf_wide;
+      shared_free_reg  <= within_reservation ? shared_free_reg : shared_after;
+    end else if (release_free) begin
+      free_records_reg <= free_records_reg + 1'b1;
+      free_buffers_reg <= free_buffers_reg + rel_nbuf_wide;
+      shared_free_reg  <= shared_free_reg + shared_delta_release;
+    end else if (commit_reserved) begin
+      shared_free_reg <= shared_free_reg + shared_delta_reserved;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reserved_sum_reg <= {SUM_W{1'b0}};
+    end else if (commit_reserved) begin
+      reserved_sum_reg <= reserved_sum_reg + {{QUEUE_W{1'b0}}, host_value_reg} -
+          {{QUEUE_W{1'b0}}, x_reserved_old_reg};
+    end
+  end
+
+  wire [ENT_CNT_W-1:0] entries_back = {{(ENT_CNT_W - 1) {1'b0}}, entry_free} +
+      {{(ENT_CNT_W - 1) {1'b0}}, release_entry};
+
+  always @(posedge clk) begin
+    if (!local_rst_n) begin
+      free_entries_reg <= TOTAL_ENTRIES;
+    end else begin
+      free_entries_reg <= free_entries_reg + entries_back -
+          {{(ENT_CNT_W - 1) {1'b0}}, commit_arrival};
+    end
+  end
+
+  // Keep beam usage and caps
+  always @(posedge clk) begin
+    if (!local_rst_n) begin
+      for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
+        beam_usage_reg[beam] <= {CNT_W{1'b0}};
+      end
+    end else if (commit_arrival) begin
+      beam_usage_reg[a_beam] <= c1_beam_plus_reg[CNT_W-1:0];
+    end else if (release_copy) begin
+      beam_usage_reg[release_beam] <= beam_usage_reg[release_beam] - rel_nbuf_wide;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
+        beam_cap_reg[beam] <= TOTAL_BUFFERS;
+      end
+    end else if (commit_cap) begin
+      beam_cap_reg[host_index_reg] <= host_value_reg;
+    end
+  end
+
+  // Drive the admit queue RAM
+  always @(*) begin
+    ram_en    = 1'b0;
+    ram_we    = 1'b0;
+    ram_addr  = hdr_queue;
+    ram_wdata = {WORD_W{1'b0}};
+    ram_wmask = {WORD_W{1'b0}};
+    if (init_active_reg) begin
+      ram_en    = !dp_rst;
+      ram_we    = 1'b1;
+      ram_addr  = init_index_reg;
+      ram_wmask = init_full_reg ? ALL_MASK : ~RESERVED_MASK;
+    end else if (at_phase_arrival) begin
+      ram_en = arrival_take;
+    end else if (at_phase_other) begin
+      ram_en   = grant_host || grant_release;
+      ram_addr = other_addr;
+    end else if (running && at_phase_arrival_write) begin
+      ram_en    = a_admit_reg;
+      ram_we    = 1'b1;
+      ram_addr  = a_queue_reg;
+      ram_wdata[USAGE_LSB+:CNT_W] = a_new_usage_reg;
+      ram_wdata[CHARGED_LSB+:CNT_W] = a_new_charged_reg;
+      ram_wmask = USAGE_MASK | CHARGED_MASK;
+    end else if (running && at_phase_other_write) begin
+      ram_en    = x_write_reg;
+      ram_we    = 1'b1;
+      ram_addr  = x_addr_reg;
+      ram_wdata = x_wdata_reg;
+      ram_wmask = x_wmask_reg;
+    end
+  end
+
+  mtm_ram_sp #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH(WORD_W)
+  ) u_queue_ram (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .wmask(ram_wmask),
+      .rdata(ram_rdata)
+  );
+
+  // Queue decisions in packet order
+  wire decision_valid;
+  wire decision_pop;
+  wire [DECISION_W-1:0] decision_data;
+
+  mtm_fifo #(
+      .WIDTH(DECISION_W),
+      .DEPTH(DECISION_DEPTH)
+  ) u_decision_fifo (
+      .clk    (clk),
+      .rst_n  (local_rst_n),
+      .s_valid(decide),
+      .s_ready(decision_space),
+      .s_data ({admit, a_queue_reg, a_length_reg, a_color_reg}),
+      .m_valid(decision_valid),
+      .m_ready(decision_pop),
+      .m_data (decision_data),
+      .count  ()
+  );
+
+  wire decision_admit = decision_data[DECISION_W-1];
+  wire [QUEUE_W-1:0] decision_queue = decision_data[LEN_W+COLOR_W+:QUEUE_W];
+  wire [LEN_W-1:0] decision_length = decision_data[COLOR_W+:LEN_W];
+  wire [COLOR_W-1:0] decision_color = decision_data[COLOR_W-1:0];
+
+  // Join decisions to beats
+  reg pk_valid_reg;
+  reg [DATA_W-1:0] pk_data_reg;
+  reg [KEEP_W-1:0] pk_keep_reg;
+  reg pk_last_reg;
+  reg pk_len_error_reg;
+  reg pk_first_reg;
+  reg [QUEUE_W-1:0] pk_queue_reg;
+  reg [LEN_W-1:0] pk_length_reg;
+  reg [COLOR_W-1:0] pk_color_reg;
+  reg beat_first_reg;
+
+  wire pk_space = !pk_valid_reg || pk_ready;
+  assign ib_ready = decision_valid && (!decision_admit || pk_space);
+
+  wire beat_take = ib_valid && ib_ready;
+  wire pk_load = beat_take && decision_admit;
+  assign decision_pop = beat_take && ib_last;
+
+  always @(posedge clk) begin
+    if (!local_rst_n) begin
+      pk_valid_reg   <= 1'b0;
+      beat_first_reg <= 1'b1;
+    end else begin
+      if (pk_load) begin
+        pk_valid_reg <= 1'b1;
+      end else if (pk_ready) begin
+        pk_valid_reg <= 1'b0;
+      end
+      if (beat_take) begin
+        beat_first_reg <= ib_last;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pk_load) begin
+      pk_data_reg      <= ib_data;
+      pk_keep_reg      <= ib_keep;
+      pk_last_reg      <= ib_last;
+      pk_len_error_reg <= ib_len_error;
+      pk_first_reg     <= beat_first_reg;
+      pk_queue_reg     <= decision_queue;
+      pk_length_reg    <= decision_length;
+      pk_color_reg     <= decision_color;
+    end
+  end
+
+  assign pk_valid = pk_valid_reg;
+  assign pk_data = pk_data_reg;
+  assign pk_keep = pk_keep_reg;
+  assign pk_last = pk_last_reg;
+  assign pk_len_error = pk_len_error_reg;
+  assign pk_first = pk_first_reg;
+  assign pk_class = pk_queue_reg[CLASS_W-1:0];
+  assign pk_copy_mask = {{(NUM_BEAMS - 1) {1'b0}}, 1'b1} << pk_queue_reg[QUEUE_W-1:CLASS_W];
+  assign pk_copies = {{(REFCNT_W - 1) {1'b0}}, 1'b1};
+  assign pk_owner = pk_queue_reg;
+  assign pk_length = pk_length_reg;
+  assign pk_color = pk_color_reg;
+
+endmodule
