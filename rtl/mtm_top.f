@@ -4,6 +4,8 @@ rtl/mtm_intake.v
 rtl/mtm_admit.v
 rtl/mtm_alloc.v
 rtl/mtm_enq.v
+rtl/mtm_enq_writer.v
+rtl/mtm_enq_records.v
 rtl/mtm_qman.v
 rtl/mtm_sched.v
 rtl/mtm_deq.v

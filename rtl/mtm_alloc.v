@@ -1,0 +1,271 @@
+// Buffer allocator
+
+`include "mtm_defs.vh"
+
+module mtm_alloc #(
+    parameter BUF_W = `MTM_BUF_W
+) (
+    input  wire           clk,
+    input  wire           rst_n,
+    input  wire           dp_rst,
+    output wire           init_done,
+    output wire           fatal,
+    output wire [BUF_W:0] free_count,
+
+    output wire             ab_valid,
+    input  wire             ab_ready,
+    output wire [BUF_W-1:0] ab_buffer,
+
+    input  wire             lw_valid,
+    output wire             lw_ready,
+    input  wire [BUF_W-1:0] lw_buffer,
+    input  wire [BUF_W-1:0] lw_next,
+
+    input  wire                        cr_valid,
+    output wire                        cr_ready,
+    input  wire [           BUF_W-1:0] cr_head,
+    input  wire [`MTM_BUF_COUNT_W-1:0] cr_count,
+    input  wire [           BUF_W-1:0] cr_tail,
+    input  wire                        cr_tail_valid,
+
+    input  wire             nb_req_valid,
+    output wire             nb_req_ready,
+    input  wire [BUF_W-1:0] nb_req_buffer,
+    output wire             nb_rsp_valid,
+    output wire [BUF_W-1:0] nb_rsp_next,
+    output wire             nb_rsp_error
+);
+
+  localparam CNT_W = `MTM_BUF_COUNT_W;
+  localparam CHECK_W = $clog2(BUF_W + $clog2(BUF_W + 1) + 1) + 1;
+  localparam WORD_W = BUF_W + CHECK_W;
+  localparam LIST_COUNT_W = BUF_W + 1;
+
+  localparam [1:0] READ_NONE = 2'd0;
+  localparam [1:0] READ_NEXT = 2'd1;
+  localparam [1:0] READ_LIST = 2'd2;
+  localparam [1:0] READ_WALK = 2'd3;
+
+  // Every piece of buffer state restarts on a datapath reset
+  wire                    engine_rst_n = rst_n && !dp_rst;
+
+  // Free list threaded through the link RAM
+  wire                    list_req_valid;
+  wire                    list_req_ready;
+  wire                    list_req_write;
+  wire [       BUF_W-1:0] list_req_addr;
+  wire [       BUF_W-1:0] list_req_link;
+  wire                    list_rsp_valid;
+  wire [       BUF_W-1:0] list_rsp_link;
+  wire                    list_rsp_error;
+  wire                    list_in_valid;
+  wire                    list_in_ready;
+  wire [       BUF_W-1:0] list_in_head;
+  wire [       BUF_W-1:0] list_in_tail;
+  wire [LIST_COUNT_W-1:0] list_in_count;
+  wire [LIST_COUNT_W-1:0] list_free_count;
+
+  mtm_freelist #(
+      .IDX_W(BUF_W)
+  ) u_free_list (
+      .clk          (clk),
+      .rst_n        (engine_rst_n),
+      .init_done    (init_done),
+      .fatal        (fatal),
+      .free_count   (list_free_count),
+      .m_valid      (ab_valid),
+      .m_ready      (ab_ready),
+      .m_index      (ab_buffer),
+      .s_valid      (list_in_valid),
+      .s_ready      (list_in_ready),
+      .s_head       (list_in_head),
+      .s_tail       (list_in_tail),
+      .s_count      (list_in_count),
+      .mem_req_valid(list_req_valid),
+      .mem_req_ready(list_req_ready),
+      .mem_req_write(list_req_write),
+      .mem_req_addr (list_req_addr),
+      .mem_req_link (list_req_link),
+      .mem_rsp_valid(list_rsp_valid),
+      .mem_rsp_link (list_rsp_link),
+      .mem_rsp_error(list_rsp_error)
+  );
+
+  // Tail walk state
+  reg walk_busy_reg;
+  reg walk_reading_reg;
+  reg [BUF_W-1:0] walk_head_reg;
+  reg [BUF_W-1:0] walk_at_reg;
+  reg [CNT_W-1:0] walk_left_reg;
+  reg [CNT_W-1:0] walk_count_reg;
+
+  wire walk_request = walk_busy_reg && !walk_reading_reg && (walk_left_reg != 0);
+  wire walk_done = walk_busy_reg && !walk_reading_reg && (walk_left_reg == 0);
+
+  // Grant the link RAM: next-buffer reads, link writes, free list, walk
+  wire grant_next = init_done && nb_req_valid;
+  wire grant_link = init_done && !nb_req_valid && lw_valid;
+  wire grant_list = !(init_done && (nb_req_valid || lw_valid)) && list_req_valid;
+  wire grant_walk = init_done && !nb_req_valid && !lw_valid && !list_req_valid && walk_request;
+
+  assign nb_req_ready   = grant_next;
+  assign lw_ready       = grant_link;
+  assign list_req_ready = grant_list;
+
+  wire ram_enable = grant_next || grant_link || grant_list || grant_walk;
+  wire ram_write = grant_link || (grant_list && list_req_write);
+  wire [  BUF_W-1:0] ram_addr = grant_next ? nb_req_buffer : grant_link ? lw_buffer :
+      grant_list ? list_req_addr : walk_at_reg;
+  wire [BUF_W-1:0] ram_data = grant_link ? lw_next : list_req_link;
+  wire [CHECK_W-1:0] ram_check;
+  wire [WORD_W-1:0] ram_rdata;
+
+  mtm_secded_enc #(
+      .DATA_W(BUF_W)
+  ) u_encoder (
+      .data (ram_data),
+      .check(ram_check)
+  );
+
+  mtm_ram_sp #(
+      .DEPTH(1 << BUF_W),
+      .WIDTH(WORD_W)
+  ) u_link_ram (
+      .clk  (clk),
+      .en   (ram_enable),
+      .we   (ram_write),
+      .addr (ram_addr),
+      .wdata({ram_check, ram_data}),
+      .wmask({WORD_W{1'b1}}),
+      .rdata(ram_rdata)
+  );
+
+  // Register the read word before decoding it
+  reg [       1:0] read_kind_reg;
+  reg [       1:0] word_kind_reg;
+  reg [WORD_W-1:0] word_reg;
+
+  always @(posedge clk) begin
+    if (!engine_rst_n) begin
+      read_kind_reg <= READ_NONE;
+      word_kind_reg <= READ_NONE;
+    end else begin
+      read_kind_reg <= grant_next ? READ_NEXT : (grant_list && !list_req_write) ? READ_LIST :
+          grant_walk ? READ_WALK : READ_NONE;
+      word_kind_reg <= read_kind_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_kind_reg != READ_NONE) begin
+      word_reg <= ram_rdata;
+    end
+  end
+
+  wire [BUF_W-1:0] word_link;
+  wire             word_single_error;
+  wire             word_double_error;
+
+  mtm_secded_dec #(
+      .DATA_W(BUF_W)
+  ) u_decoder (
+      .data        (word_reg[BUF_W-1:0]),
+      .check       (word_reg[WORD_W-1:BUF_W]),
+      .data_out    (word_link),
+      .single_error(word_single_error),
+      .double_error(word_double_error)
+  );
+
+  assign list_rsp_valid = (word_kind_reg == READ_LIST);
+  assign list_rsp_link  = word_link;
+  assign list_rsp_error = word_double_error;
+
+  // Answer next-buffer reads in order
+  reg             nb_valid_reg;
+  reg [BUF_W-1:0] nb_next_reg;
+  reg             nb_error_reg;
+
+  always @(posedge clk) begin
+    if (!engine_rst_n) begin
+      nb_valid_reg <= 1'b0;
+    end else begin
+      nb_valid_reg <= (word_kind_reg == READ_NEXT);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (word_kind_reg == READ_NEXT) begin
+      nb_next_reg  <= word_link;
+      nb_error_reg <= word_double_error;
+    end
+  end
+
+  assign nb_rsp_valid = nb_valid_reg;
+  assign nb_rsp_next  = nb_next_reg;
+  assign nb_rsp_error = nb_error_reg;
+
+  // Splice returned chains, walking to the tail where it is missing
+  wire cr_direct = cr_tail_valid || (cr_count == {{(CNT_W - 1) {1'b0}}, 1'b1});
+  wire walk_take = cr_valid && cr_ready && !cr_direct;
+
+  assign cr_ready = init_done && (cr_direct ? (!walk_done && list_in_ready) : !walk_busy_reg);
+
+  assign list_in_valid = walk_done || (init_done && cr_valid && cr_direct);
+  assign list_in_head = walk_done ? walk_head_reg : cr_head;
+  assign list_in_tail = walk_done ? walk_at_reg : cr_tail_valid ? cr_tail : cr_head;
+  assign list_in_count = walk_done ? resize_count(walk_count_reg) : resize_count(cr_count);
+
+  function [LIST_COUNT_W-1:0] resize_count(input [CNT_W-1:0] count);
+    integer index;
+    begin
+      resize_count = {LIST_COUNT_W{1'b0}};
+      for (index = 0; index < CNT_W && index < LIST_COUNT_W; index = index + 1) begin
+        resize_count[index] = count[index];
+      end
+    end
+  endfunction
+
+  // Follow one link per read, and drop the chain at an uncorrectable word
+  always @(posedge clk) begin
+    if (!engine_rst_n) begin
+      walk_busy_reg    <= 1'b0;
+      walk_reading_reg <= 1'b0;
+      walk_head_reg    <= {BUF_W{1'b0}};
+      walk_at_reg      <= {BUF_W{1'b0}};
+      walk_left_reg    <= {CNT_W{1'b0}};
+      walk_count_reg   <= {CNT_W{1'b0}};
+    end else begin
+      if (walk_take) begin
+        walk_busy_reg  <= 1'b1;
+        walk_head_reg  <= cr_head;
+        walk_at_reg    <= cr_head;
+        walk_left_reg  <= cr_count - 1'b1;
+        walk_count_reg <= cr_count;
+      end else if (walk_done && list_in_ready) begin
+        walk_busy_reg <= 1'b0;
+      end
+
+      if (grant_walk) begin
+        walk_reading_reg <= 1'b1;
+      end else if (word_kind_reg == READ_WALK) begin
+        walk_reading_reg <= 1'b0;
+        if (word_double_error) begin
+          walk_busy_reg <= 1'b0;
+        end else begin
+          walk_at_reg   <= word_link;
+          walk_left_reg <= walk_left_reg - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count chains under walk as free
+  wire [LIST_COUNT_W-1:0] walk_free = walk_busy_reg ? resize_count(
+      walk_count_reg
+  ) : {LIST_COUNT_W{1'b0}};
+
+  assign free_count = list_free_count + walk_free;
+
+  wire unused_ok = &{1'b0, word_single_error};
+
+endmodule

@@ -1,0 +1,262 @@
+// Enqueue unit
+
+`include "mtm_defs.vh"
+
+module mtm_enq #(
+    parameter QUEUE_W = `MTM_QUEUE_W,
+    parameter BEAM_W  = `MTM_BEAM_W,
+    parameter BUF_W   = `MTM_BUF_W,
+    parameter REC_W   = `MTM_REC_W
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   dp_rst,
+    input  wire                   dp_stop,
+    output wire                   init_done,
+    output wire                   idle,
+    output wire                   fatal,
+    input  wire [            8:0] cfg_buffer_base,
+    input  wire [`MTM_TIME_W-1:0] time_now,
+
+    input  wire                      pk_valid,
+    output wire                      pk_ready,
+    input  wire [   `MTM_DATA_W-1:0] pk_data,
+    input  wire [   `MTM_KEEP_W-1:0] pk_keep,
+    input  wire                      pk_last,
+    input  wire                      pk_len_error,
+    input  wire                      pk_first,
+    input  wire [QUEUE_W-BEAM_W-1:0] pk_class,
+    input  wire [   (1<<BEAM_W)-1:0] pk_copy_mask,
+    input  wire [ `MTM_REFCNT_W-1:0] pk_copies,
+    input  wire [       QUEUE_W-1:0] pk_owner,
+    input  wire [    `MTM_LEN_W-1:0] pk_length,
+    input  wire [  `MTM_COLOR_W-1:0] pk_color,
+
+    input  wire             ab_valid,
+    output wire             ab_ready,
+    input  wire [BUF_W-1:0] ab_buffer,
+
+    output wire             lw_valid,
+    input  wire             lw_ready,
+    output wire [BUF_W-1:0] lw_buffer,
+    output wire [BUF_W-1:0] lw_next,
+
+    output wire                        cr_valid,
+    input  wire                        cr_ready,
+    output wire [           BUF_W-1:0] cr_head,
+    output wire [`MTM_BUF_COUNT_W-1:0] cr_count,
+    output wire [           BUF_W-1:0] cr_tail,
+    output wire                        cr_tail_valid,
+
+    output wire                       m_axi_awvalid,
+    input  wire                       m_axi_awready,
+    output wire [  `MTM_AXI_ID_W-1:0] m_axi_awid,
+    output wire [`MTM_AXI_ADDR_W-1:0] m_axi_awaddr,
+    output wire [                7:0] m_axi_awlen,
+    output wire [                2:0] m_axi_awsize,
+    output wire [                1:0] m_axi_awburst,
+    output wire                       m_axi_wvalid,
+    input  wire                       m_axi_wready,
+    output wire [    `MTM_DATA_W-1:0] m_axi_wdata,
+    output wire [    `MTM_KEEP_W-1:0] m_axi_wstrb,
+    output wire                       m_axi_wlast,
+    input  wire                       m_axi_bvalid,
+    output wire                       m_axi_bready,
+    input  wire [  `MTM_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [                1:0] m_axi_bresp,
+
+    output wire                  eq_valid,
+    input  wire                  eq_ready,
+    output wire [   QUEUE_W-1:0] eq_queue,
+    output wire [     REC_W-1:0] eq_record,
+    output wire [`MTM_LEN_W-1:0] eq_length,
+
+    input  wire                    rr_req_valid,
+    output wire                    rr_req_ready,
+    input  wire [       REC_W-1:0] rr_req_record,
+    output wire                    rr_rsp_valid,
+    output wire [       BUF_W-1:0] rr_rsp_head,
+    output wire [  `MTM_LEN_W-1:0] rr_rsp_length,
+    output wire [ `MTM_TIME_W-1:0] rr_rsp_time,
+    output wire                    rr_rsp_aged,
+    output wire [`MTM_COLOR_W-1:0] rr_rsp_color,
+    output wire                    rr_rsp_error,
+
+    input  wire               dd_valid,
+    output wire               dd_ready,
+    input  wire [  REC_W-1:0] dd_record,
+    input  wire [QUEUE_W-1:0] dd_queue,
+    input  wire [  BUF_W-1:0] dd_tail,
+    input  wire               dd_tail_valid,
+    input  wire               dd_poison,
+    input  wire               qd_valid,
+    output wire               qd_ready,
+    input  wire [  REC_W-1:0] qd_record,
+    input  wire [QUEUE_W-1:0] qd_queue,
+
+    output wire                  rl_valid,
+    input  wire                  rl_ready,
+    output wire [   QUEUE_W-1:0] rl_queue,
+    output wire [`MTM_LEN_W-1:0] rl_length,
+    output wire                  rl_copy,
+    output wire                  rl_entry,
+    output wire                  rl_free,
+    output wire [   QUEUE_W-1:0] rl_owner,
+
+    output wire                   drop_valid,
+    output wire [`MTM_DROP_W-1:0] drop_reason
+);
+
+  localparam CLASS_W = QUEUE_W - BEAM_W;
+  localparam NUM_BEAMS = 1 << BEAM_W;
+
+  // Every piece of datapath state restarts on a datapath reset
+  wire                        engine_rst_n = rst_n && !dp_rst;
+
+  wire                        done_valid;
+  wire                        done_ready;
+  wire                        done_ok;
+  wire [           BUF_W-1:0] done_head;
+  wire [           BUF_W-1:0] done_tail;
+  wire [`MTM_BUF_COUNT_W-1:0] done_count;
+  wire [      `MTM_LEN_W-1:0] done_length;
+  wire [   `MTM_REFCNT_W-1:0] done_copies;
+  wire [       NUM_BEAMS-1:0] done_mask;
+  wire [         CLASS_W-1:0] done_class;
+  wire [         QUEUE_W-1:0] done_owner;
+  wire [    `MTM_COLOR_W-1:0] done_color;
+  wire                        writer_busy;
+  wire                        records_busy;
+
+  mtm_enq_writer #(
+      .QUEUE_W(QUEUE_W),
+      .BEAM_W (BEAM_W),
+      .BUF_W  (BUF_W)
+  ) u_writer (
+      .clk            (clk),
+      .rst_n          (engine_rst_n),
+      .enable         (init_done),
+      .dp_stop        (dp_stop),
+      .cfg_buffer_base(cfg_buffer_base),
+      .pk_valid       (pk_valid),
+      .pk_ready       (pk_ready),
+      .pk_data        (pk_data),
+      .pk_keep        (pk_keep),
+      .pk_last        (pk_last),
+      .pk_len_error   (pk_len_error),
+      .pk_first       (pk_first),
+      .pk_class       (pk_class),
+      .pk_copy_mask   (pk_copy_mask),
+      .pk_copies      (pk_copies),
+      .pk_owner       (pk_owner),
+      .pk_length      (pk_length),
+      .pk_color       (pk_color),
+      .ab_valid       (ab_valid),
+      .ab_ready       (ab_ready),
+      .ab_buffer      (ab_buffer),
+      .lw_valid       (lw_valid),
+      .lw_ready       (lw_ready),
+      .lw_buffer      (lw_buffer),
+      .lw_next        (lw_next),
+      .m_axi_awvalid  (m_axi_awvalid),
+      .m_axi_awready  (m_axi_awready),
+      .m_axi_awid     (m_axi_awid),
+      .m_axi_awaddr   (m_axi_awaddr),
+      .m_axi_awlen    (m_axi_awlen),
+      .m_axi_awsize   (m_axi_awsize),
+      .m_axi_awburst  (m_axi_awburst),
+      .m_axi_wvalid   (m_axi_wvalid),
+      .m_axi_wready   (m_axi_wready),
+      .m_axi_wdata    (m_axi_wdata),
+      .m_axi_wstrb    (m_axi_wstrb),
+      .m_axi_wlast    (m_axi_wlast),
+      .m_axi_bvalid   (m_axi_bvalid),
+      .m_axi_bready   (m_axi_bready),
+      .m_axi_bid      (m_axi_bid),
+      .m_axi_bresp    (m_axi_bresp),
+      .done_valid     (done_valid),
+      .done_ready     (done_ready),
+      .done_ok        (done_ok),
+      .done_head      (done_head),
+      .done_tail      (done_tail),
+      .done_count     (done_count),
+      .done_length    (done_length),
+      .done_copies    (done_copies),
+      .done_mask      (done_mask),
+      .done_class     (done_class),
+      .done_owner     (done_owner),
+      .done_color     (done_color),
+      .busy           (writer_busy)
+  );
+
+  mtm_enq_records #(
+      .QUEUE_W(QUEUE_W),
+      .BEAM_W (BEAM_W),
+      .BUF_W  (BUF_W),
+      .REC_W  (REC_W)
+  ) u_records (
+      .clk          (clk),
+      .rst_n        (engine_rst_n),
+      .time_now     (time_now),
+      .init_done    (init_done),
+      .fatal        (fatal),
+      .busy         (records_busy),
+      .done_valid   (done_valid),
+      .done_ready   (done_ready),
+      .done_ok      (done_ok),
+      .done_head    (done_head),
+      .done_tail    (done_tail),
+      .done_count   (done_count),
+      .done_length  (done_length),
+      .done_copies  (done_copies),
+      .done_mask    (done_mask),
+      .done_class   (done_class),
+      .done_owner   (done_owner),
+      .done_color   (done_color),
+      .eq_valid     (eq_valid),
+      .eq_ready     (eq_ready),
+      .eq_queue     (eq_queue),
+      .eq_record    (eq_record),
+      .eq_length    (eq_length),
+      .rr_req_valid (rr_req_valid),
+      .rr_req_ready (rr_req_ready),
+      .rr_req_record(rr_req_record),
+      .rr_rsp_valid (rr_rsp_valid),
+      .rr_rsp_head  (rr_rsp_head),
+      .rr_rsp_length(rr_rsp_length),
+      .rr_rsp_time  (rr_rsp_time),
+      .rr_rsp_aged  (rr_rsp_aged),
+      .rr_rsp_color (rr_rsp_color),
+      .rr_rsp_error (rr_rsp_error),
+      .dd_valid     (dd_valid),
+      .dd_ready     (dd_ready),
+      .dd_record    (dd_record),
+      .dd_queue     (dd_queue),
+      .dd_tail      (dd_tail),
+      .dd_tail_valid(dd_tail_valid),
+      .dd_poison    (dd_poison),
+      .qd_valid     (qd_valid),
+      .qd_ready     (qd_ready),
+      .qd_record    (qd_record),
+      .qd_queue     (qd_queue),
+      .cr_valid     (cr_valid),
+      .cr_ready     (cr_ready),
+      .cr_head      (cr_head),
+      .cr_count     (cr_count),
+      .cr_tail      (cr_tail),
+      .cr_tail_valid(cr_tail_valid),
+      .rl_valid     (rl_valid),
+      .rl_ready     (rl_ready),
+      .rl_queue     (rl_queue),
+      .rl_length    (rl_length),
+      .rl_copy      (rl_copy),
+      .rl_entry     (rl_entry),
+      .rl_free      (rl_free),
+      .rl_owner     (rl_owner),
+      .drop_valid   (drop_valid),
+      .drop_reason  (drop_reason)
+  );
+
+  assign idle = !writer_busy && !records_busy;
+
+endmodule

@@ -1,0 +1,532 @@
+// Packet record engine
+
+`include "mtm_defs.vh"
+
+module mtm_enq_records #(
+    parameter QUEUE_W   = `MTM_QUEUE_W,
+    parameter BEAM_W    = `MTM_BEAM_W,
+    parameter BUF_W     = `MTM_BUF_W,
+    parameter REC_W     = `MTM_REC_W,
+    parameter CLASS_W   = QUEUE_W - BEAM_W,
+    parameter NUM_BEAMS = 1 << BEAM_W
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire [`MTM_TIME_W-1:0] time_now,
+    output wire                   init_done,
+    output wire                   fatal,
+    output wire                   busy,
+
+    input  wire                        done_valid,
+    output wire                        done_ready,
+    input  wire                        done_ok,
+    input  wire [           BUF_W-1:0] done_head,
+    input  wire [           BUF_W-1:0] done_tail,
+    input  wire [`MTM_BUF_COUNT_W-1:0] done_count,
+    input  wire [      `MTM_LEN_W-1:0] done_length,
+    input  wire [   `MTM_REFCNT_W-1:0] done_copies,
+    input  wire [       NUM_BEAMS-1:0] done_mask,
+    input  wire [         CLASS_W-1:0] done_class,
+    input  wire [         QUEUE_W-1:0] done_owner,
+    input  wire [    `MTM_COLOR_W-1:0] done_color,
+
+    output wire                  eq_valid,
+    input  wire                  eq_ready,
+    output wire [   QUEUE_W-1:0] eq_queue,
+    output wire [     REC_W-1:0] eq_record,
+    output wire [`MTM_LEN_W-1:0] eq_length,
+
+    input  wire                    rr_req_valid,
+    output wire                    rr_req_ready,
+    input  wire [       REC_W-1:0] rr_req_record,
+    output wire                    rr_rsp_valid,
+    output wire [       BUF_W-1:0] rr_rsp_head,
+    output wire [  `MTM_LEN_W-1:0] rr_rsp_length,
+    output wire [ `MTM_TIME_W-1:0] rr_rsp_time,
+    output wire                    rr_rsp_aged,
+    output wire [`MTM_COLOR_W-1:0] rr_rsp_color,
+    output wire                    rr_rsp_error,
+
+    input  wire               dd_valid,
+    output wire               dd_ready,
+    input  wire [  REC_W-1:0] dd_record,
+    input  wire [QUEUE_W-1:0] dd_queue,
+    input  wire [  BUF_W-1:0] dd_tail,
+    input  wire               dd_tail_valid,
+    input  wire               dd_poison,
+    input  wire               qd_valid,
+    output wire               qd_ready,
+    input  wire [  REC_W-1:0] qd_record,
+    input  wire [QUEUE_W-1:0] qd_queue,
+
+    output wire                        cr_valid,
+    input  wire                        cr_ready,
+    output wire [           BUF_W-1:0] cr_head,
+    output wire [`MTM_BUF_COUNT_W-1:0] cr_count,
+    output wire [           BUF_W-1:0] cr_tail,
+    output wire                        cr_tail_valid,
+
+    output wire                  rl_valid,
+    input  wire                  rl_ready,
+    output wire [   QUEUE_W-1:0] rl_queue,
+    output wire [`MTM_LEN_W-1:0] rl_length,
+    output wire                  rl_copy,
+    output wire                  rl_entry,
+    output wire                  rl_free,
+    output wire [   QUEUE_W-1:0] rl_owner,
+
+    output wire                   drop_valid,
+    output wire [`MTM_DROP_W-1:0] drop_reason
+);
+
+  localparam LEN_W = `MTM_LEN_W;
+  localparam TIME_W = `MTM_TIME_W;
+  localparam CNT_W = `MTM_BUF_COUNT_W;
+  localparam REFCNT_W = `MTM_REFCNT_W;
+  localparam COLOR_W = `MTM_COLOR_W;
+  localparam DATA_W = `MTM_REC_DATA_W;
+  localparam CHECK_W = $clog2(DATA_W + $clog2(DATA_W + 1) + 1) + 1;
+  localparam WORD_W = DATA_W + CHECK_W;
+  localparam BEAM_INDEX_W = BEAM_W;
+
+  localparam HEAD_LSB = `MTM_REC_HEAD_LSB;
+  localparam LEN_LSB = `MTM_REC_LEN_LSB;
+  localparam REFCNT_LSB = `MTM_REC_REFCNT_LSB;
+  localparam OWNER_LSB = `MTM_REC_OWNER_LSB;
+  localparam TIME_LSB = `MTM_REC_TIME_LSB;
+  localparam AGED_BIT = `MTM_REC_AGED;
+  localparam POISON_BIT = `MTM_REC_POISON;
+  localparam COLOR_LSB = `MTM_REC_COLOR_LSB;
+  localparam LINK_LSB = `MTM_REC_LINK_LSB;
+
+  localparam FIFO_DEPTH = 4;
+  localparam FIFO_COUNT_W = 3;
+  localparam [FIFO_COUNT_W-1:0] ROOM_FOR_DECREMENT = FIFO_DEPTH - 3;
+
+  localparam [1:0] READ_NONE = 2'd0;
+  localparam [1:0] READ_RECORD = 2'd1;
+  localparam [1:0] READ_DECREMENT = 2'd2;
+  localparam [1:0] READ_FREE_LIST = 2'd3;
+
+  localparam [1:0] STEP_IDLE = 2'd0;
+  localparam [1:0] STEP_WRITE = 2'd1;
+  localparam [1:0] STEP_ENQUEUE = 2'd2;
+  localparam [1:0] STEP_ABANDON = 2'd3;
+
+  localparam RL_W = 2 * QUEUE_W + LEN_W + 3;
+  localparam CR_W = 2 * BUF_W + CNT_W + 1;
+
+  // Lowest set bit of a copy mask
+  function [BEAM_INDEX_W-1:0] lowest_beam(input [NUM_BEAMS-1:0] mask);
+    integer index;
+    begin
+      lowest_beam = {BEAM_INDEX_W{1'b0}};
+      for (index = NUM_BEAMS - 1; index >= 0; index = index - 1) begin
+        if (mask[index]) begin
+          lowest_beam = index[BEAM_INDEX_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // Free list of record indexes
+  wire             list_req_valid;
+  wire             list_req_ready;
+  wire             list_req_write;
+  wire [REC_W-1:0] list_req_addr;
+  wire [REC_W-1:0] list_req_link;
+  wire             list_rsp_valid;
+  wire [REC_W-1:0] list_rsp_link;
+  wire             list_rsp_error;
+  wire             list_out_valid;
+  wire             list_out_ready;
+  wire [REC_W-1:0] list_out_index;
+  wire             list_in_valid;
+  wire             list_in_ready;
+  wire [REC_W-1:0] list_in_index;
+  wire [  REC_W:0] list_free_count;
+
+  mtm_freelist #(
+      .IDX_W(REC_W)
+  ) u_free_list (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (init_done),
+      .fatal        (fatal),
+      .free_count   (list_free_count),
+      .m_valid      (list_out_valid),
+      .m_ready      (list_out_ready),
+      .m_index      (list_out_index),
+      .s_valid      (list_in_valid),
+      .s_ready      (list_in_ready),
+      .s_head       (list_in_index),
+      .s_tail       (list_in_index),
+      .s_count      ({{REC_W{1'b0}}, 1'b1}),
+      .mem_req_valid(list_req_valid),
+      .mem_req_ready(list_req_ready),
+      .mem_req_write(list_req_write),
+      .mem_req_addr (list_req_addr),
+      .mem_req_link (list_req_link),
+      .mem_rsp_valid(list_rsp_valid),
+      .mem_rsp_link (list_rsp_link),
+      .mem_rsp_error(list_rsp_error)
+  );
+
+  // Completion steps
+  reg [1:0] step_reg;
+  reg [NUM_BEAMS-1:0] mask_reg;
+  reg [REC_W-1:0] record_reg;
+
+  // Decrement pipeline
+  reg dec_read_reg;
+  reg dec_write_reg;
+  reg [REC_W-1:0] dec_record_reg[0:1];
+  reg [QUEUE_W-1:0] dec_queue_reg[0:1];
+  reg [BUF_W-1:0] dec_tail_reg[0:1];
+  reg dec_tail_valid_reg[0:1];
+  reg dec_poison_reg[0:1];
+
+  // Read pipeline
+  reg [1:0] read_kind_reg;
+  reg [1:0] word_kind_reg;
+  reg [WORD_W-1:0] word_reg;
+
+  wire [WORD_W-1:0] ram_rdata;
+  wire [DATA_W-1:0] word_data;
+  wire word_single_error;
+  wire word_double_error;
+
+  // Output queues
+  wire rl_push;
+  wire rl_push_ready;
+  wire [RL_W-1:0] rl_push_data;
+  wire [FIFO_COUNT_W-1:0] rl_fill;
+  wire cr_push;
+  wire cr_push_ready;
+  wire [CR_W-1:0] cr_push_data;
+  wire [FIFO_COUNT_W-1:0] cr_fill;
+  wire release_push;
+  wire release_push_ready;
+  wire [FIFO_COUNT_W-1:0] release_fill;
+  wire release_pending;
+
+  // Grant the record RAM in a fixed order
+  wire engine_free = !dec_read_reg && !dec_write_reg;
+  wire room_for_decrement = (rl_fill <= ROOM_FOR_DECREMENT) && (cr_fill <= ROOM_FOR_DECREMENT) &&
+      (release_fill <= ROOM_FOR_DECREMENT);
+  wire decrement_request = (dd_valid || qd_valid) && room_for_decrement;
+  wire write_request = (step_reg == STEP_WRITE) && list_out_valid;
+
+  wire grant_read = init_done && engine_free && rr_req_valid;
+  wire grant_dd = init_done && engine_free && !rr_req_valid && dd_valid && room_for_decrement;
+  wire grant_qd = init_done && engine_free && !rr_req_valid && !dd_valid && qd_valid &&
+      room_for_decrement;
+  wire grant_write = init_done && engine_free && !rr_req_valid && !decrement_request &&
+      write_request;
+  wire grant_list = engine_free && !(init_done && (rr_req_valid || decrement_request ||
+      write_request)) && list_req_valid;
+  wire grant_decrement = grant_dd || grant_qd;
+
+  assign rr_req_ready   = grant_read;
+  assign dd_ready       = grant_dd;
+  assign qd_ready       = grant_qd;
+  assign list_req_ready = grant_list;
+  assign list_out_ready = grant_write;
+
+  // Decode the word read two cycles ago
+  mtm_secded_dec #(
+      .DATA_W(DATA_W)
+  ) u_decoder (
+      .data        (word_reg[DATA_W-1:0]),
+      .check       (word_reg[WORD_W-1:DATA_W]),
+      .data_out    (word_data),
+      .single_error(word_single_error),
+      .double_error(word_double_error)
+  );
+
+  wire [BUF_W-1:0] word_head = word_data[HEAD_LSB+:BUF_W];
+  wire [LEN_W-1:0] word_length = word_data[LEN_LSB+:LEN_W];
+  wire [REFCNT_W-1:0] word_refcnt = word_data[REFCNT_LSB+:REFCNT_W];
+  wire [QUEUE_W-1:0] word_owner = word_data[OWNER_LSB+:QUEUE_W];
+  wire [TIME_W-1:0] word_time = word_data[TIME_LSB+:TIME_W];
+  wire word_aged = word_data[AGED_BIT];
+  wire word_poison = word_data[POISON_BIT];
+  wire [COLOR_W-1:0] word_color = word_data[COLOR_LSB+:COLOR_W];
+
+  // Modify the record under decrement
+  wire dec_valid_word = dec_write_reg && !word_double_error;
+  wire dec_poisoned = word_poison || dec_poison_reg[1];
+  wire dec_last = (word_refcnt == {{(REFCNT_W - 1) {1'b0}}, 1'b1});
+  wire dec_free = dec_valid_word && dec_last && !dec_poisoned;
+  wire [REFCNT_W-1:0] dec_refcnt = (word_refcnt == {REFCNT_W{1'b0}}) ? word_refcnt :
+      word_refcnt - 1'b1;
+
+  reg [DATA_W-1:0] dec_data;
+  always @(*) begin
+    dec_data = word_data;
+    dec_data[REFCNT_LSB+:REFCNT_W] = dec_refcnt;
+    dec_data[POISON_BIT] = dec_poisoned;
+  end
+
+  // Build a new record
+  reg [DATA_W-1:0] new_data;
+  always @(*) begin
+    new_data = {DATA_W{1'b0}};
+    new_data[HEAD_LSB+:BUF_W] = done_head;
+    new_data[LEN_LSB+:LEN_W] = done_length;
+    new_data[REFCNT_LSB+:REFCNT_W] = done_copies;
+    new_data[OWNER_LSB+:QUEUE_W] = done_owner;
+    new_data[TIME_LSB+:TIME_W] = time_now;
+    new_data[COLOR_LSB+:COLOR_W] = done_color;
+  end
+
+  // Build a free-list link word
+  reg [DATA_W-1:0] link_data;
+  always @(*) begin
+    link_data = {DATA_W{1'b0}};
+    link_data[LINK_LSB+:REC_W] = list_req_link;
+  end
+
+  // Drive the RAM port
+  wire ram_write = dec_valid_word || grant_write || (grant_list && list_req_write);
+  wire ram_enable = dec_valid_word || grant_read || grant_decrement || grant_write || grant_list;
+  wire [DATA_W-1:0] ram_data = dec_write_reg ? dec_data : grant_write ? new_data : link_data;
+  wire [CHECK_W-1:0] ram_check;
+  wire [REC_W-1:0] ram_addr = dec_write_reg ? dec_record_reg[1] : grant_read ? rr_req_record :
+      grant_dd ? dd_record : grant_qd ? qd_record : grant_write ? list_out_index : list_req_addr;
+
+  mtm_secded_enc #(
+      .DATA_W(DATA_W)
+  ) u_encoder (
+      .data (ram_data),
+      .check(ram_check)
+  );
+
+  mtm_ram_sp #(
+      .DEPTH(1 << REC_W),
+      .WIDTH(WORD_W)
+  ) u_record_ram (
+      .clk  (clk),
+      .en   (ram_enable),
+      .we   (ram_write),
+      .addr (ram_addr),
+      .wdata({ram_check, ram_data}),
+      .wmask({WORD_W{1'b1}}),
+      .rdata(ram_rdata)
+  );
+
+  // Tag reads through the pipeline
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_kind_reg <= READ_NONE;
+      word_kind_reg <= READ_NONE;
+    end else begin
+      read_kind_reg <= grant_read ? READ_RECORD : grant_decrement ? READ_DECREMENT :
+          (grant_list && !list_req_write) ? READ_FREE_LIST : READ_NONE;
+      word_kind_reg <= read_kind_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_kind_reg != READ_NONE) begin
+      word_reg <= ram_rdata;
+    end
+  end
+
+  // Hold the engine for the whole decrement
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dec_read_reg  <= 1'b0;
+      dec_write_reg <= 1'b0;
+    end else begin
+      dec_read_reg  <= grant_decrement;
+      dec_write_reg <= dec_read_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (grant_decrement) begin
+      dec_record_reg[0]     <= grant_dd ? dd_record : qd_record;
+      dec_queue_reg[0]      <= grant_dd ? dd_queue : qd_queue;
+      dec_tail_reg[0]       <= dd_tail;
+      dec_tail_valid_reg[0] <= grant_dd && dd_tail_valid;
+      dec_poison_reg[0]     <= grant_dd && dd_poison;
+    end
+    if (dec_read_reg) begin
+      dec_record_reg[1]     <= dec_record_reg[0];
+      dec_queue_reg[1]      <= dec_queue_reg[0];
+      dec_tail_reg[1]       <= dec_tail_reg[0];
+      dec_tail_valid_reg[1] <= dec_tail_valid_reg[0];
+      dec_poison_reg[1]     <= dec_poison_reg[0];
+    end
+  end
+
+  // Answer record reads
+  reg               rr_valid_reg;
+  reg [  BUF_W-1:0] rr_head_reg;
+  reg [  LEN_W-1:0] rr_length_reg;
+  reg [ TIME_W-1:0] rr_time_reg;
+  reg               rr_aged_reg;
+  reg [COLOR_W-1:0] rr_color_reg;
+  reg               rr_error_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rr_valid_reg <= 1'b0;
+    end else begin
+      rr_valid_reg <= (word_kind_reg == READ_RECORD);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (word_kind_reg == READ_RECORD) begin
+      rr_head_reg   <= word_head;
+      rr_length_reg <= word_length;
+      rr_time_reg   <= word_time;
+      rr_aged_reg   <= word_aged;
+      rr_color_reg  <= word_color;
+      rr_error_reg  <= word_double_error || word_poison;
+    end
+  end
+
+  assign rr_rsp_valid = rr_valid_reg;
+  assign rr_rsp_head = rr_head_reg;
+  assign rr_rsp_length = rr_length_reg;
+  assign rr_rsp_time = rr_time_reg;
+  assign rr_rsp_aged = rr_aged_reg;
+  assign rr_rsp_color = rr_color_reg;
+  assign rr_rsp_error = rr_error_reg;
+
+  // Answer free-list reads
+  assign list_rsp_valid = (word_kind_reg == READ_FREE_LIST);
+  assign list_rsp_link = word_data[LINK_LSB+:REC_W];
+  assign list_rsp_error = word_double_error;
+
+  // Step through finished packets
+  wire [BEAM_INDEX_W-1:0] copy_beam = lowest_beam(mask_reg);
+  wire [NUM_BEAMS-1:0] mask_rest = mask_reg & (mask_reg - 1'b1);
+  wire last_copy = (mask_rest == {NUM_BEAMS{1'b0}});
+  wire [QUEUE_W-1:0] copy_queue = {copy_beam[BEAM_W-1:0], done_class};
+  wire abandon_push = (step_reg == STEP_ABANDON) && rl_push_ready && cr_push_ready &&
+      !dec_write_reg;
+  wire enqueue_take = (step_reg == STEP_ENQUEUE) && eq_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      step_reg   <= STEP_IDLE;
+      mask_reg   <= {NUM_BEAMS{1'b0}};
+      record_reg <= {REC_W{1'b0}};
+    end else begin
+      case (step_reg)
+        STEP_IDLE: begin
+          if (done_valid) begin
+            mask_reg <= done_mask;
+            step_reg <= done_ok ? STEP_WRITE : STEP_ABANDON;
+          end
+        end
+        STEP_WRITE: begin
+          if (grant_write) begin
+            record_reg <= list_out_index;
+            step_reg   <= STEP_ENQUEUE;
+          end
+        end
+        STEP_ENQUEUE: begin
+          if (enqueue_take) begin
+            mask_reg <= mask_rest;
+            if (last_copy) begin
+              step_reg <= STEP_IDLE;
+            end
+          end
+        end
+        default: begin
+          if (abandon_push) begin
+            mask_reg <= mask_rest;
+            if (last_copy) begin
+              step_reg <= STEP_IDLE;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  assign done_ready = last_copy && (enqueue_take || abandon_push);
+
+  assign eq_valid = (step_reg == STEP_ENQUEUE);
+  assign eq_queue = copy_queue;
+  assign eq_record = record_reg;
+  assign eq_length = done_length;
+
+  assign drop_valid = abandon_push;
+  assign drop_reason = `MTM_DROP_ERROR;
+
+  // Releases from decrements and abandoned packets
+  wire [CNT_W-1:0] word_buffers;
+  wire [  LEN_W:0] word_length_plus = {1'b0, word_length} + {{(LEN_W - 7) {1'b0}}, 8'd255};
+  assign word_buffers = word_length_plus[8+:CNT_W];
+
+  assign rl_push = dec_valid_word || abandon_push;
+  assign rl_push_data = dec_write_reg ?
+      {dec_queue_reg[1], word_length, 1'b1, 1'b0, dec_free, word_owner} :
+      {copy_queue, done_length, 1'b1, 1'b1, last_copy, done_owner};
+
+  mtm_fifo #(
+      .WIDTH(RL_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_release_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(rl_push),
+      .s_ready(rl_push_ready),
+      .s_data (rl_push_data),
+      .m_valid(rl_valid),
+      .m_ready(rl_ready),
+      .m_data ({rl_queue, rl_length, rl_copy, rl_entry, rl_free, rl_owner}),
+      .count  (rl_fill)
+  );
+
+  assign cr_push = dec_free || (abandon_push && last_copy);
+  assign cr_push_data = dec_write_reg ?
+      {word_head, word_buffers, dec_tail_reg[1], dec_tail_valid_reg[1]} :
+      {done_head, done_count, done_tail, 1'b1};
+
+  mtm_fifo #(
+      .WIDTH(CR_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_chain_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(cr_push),
+      .s_ready(cr_push_ready),
+      .s_data (cr_push_data),
+      .m_valid(cr_valid),
+      .m_ready(cr_ready),
+      .m_data ({cr_head, cr_count, cr_tail, cr_tail_valid}),
+      .count  (cr_fill)
+  );
+
+  // Return freed records to the free list
+  assign release_push = dec_free;
+
+  mtm_fifo #(
+      .WIDTH(REC_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_record_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(release_push),
+      .s_ready(release_push_ready),
+      .s_data (dec_record_reg[1]),
+      .m_valid(release_pending),
+      .m_ready(list_in_ready),
+      .m_data (list_in_index),
+      .count  (release_fill)
+  );
+
+  assign list_in_valid = release_pending;
+
+  assign busy = (step_reg != STEP_IDLE) || dec_read_reg || dec_write_reg;
+
+  wire unused_ok = &{1'b0, word_single_error, word_length_plus[LEN_W], word_length_plus[7:0], list_free_count, release_push_ready};
+
+endmodule
