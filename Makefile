@@ -1,0 +1,181 @@
+# Malaga-TM build flow
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+MAKEFLAGS += --no-print-directory
+
+include tools/tools.mk
+include syn/synth.mk
+
+BUILD  ?= build
+PYTHON ?= python3
+JOBS   ?= $(shell nproc)
+
+# Design and file lists
+TOP          ?= mtm_top
+TOP_LIST     := rtl/mtm_top.f
+COMMON_LIST  := rtl/mtm_common.f
+MACRO_MODELS := rtl/common/mtm_sram_macros_bb.v
+FILELIST     := $(PYTHON) dv/lint/filelist.py
+
+# Formal-size build of the top
+FORMAL_PARAMS := QUEUE_W=2 BEAM_W=1 BUF_W=4 REC_W=3 ENT_W=3 POLICER_W=2 GROUP_W=2
+
+# Open tools
+VERILATOR ?= verilator
+SLANG     ?= slang
+RUMUR     ?= rumur
+CC        ?= cc
+
+# Lint waivers: Verilator control files and slang option files
+VERILATOR_WAIVERS = $(sort $(wildcard dv/lint/*.vlt))
+SLANG_WAIVERS     = $(addprefix -f ,$(sort $(wildcard dv/lint/*.slang)))
+VERILATOR_LINT    = $(VERILATOR) --lint-only -Wall --quiet $(VERILATOR_WAIVERS)
+SLANG_LINT        = $(SLANG) --quiet -Wextra -Werror $(SLANG_WAIVERS)
+
+# Murphi models
+MODEL_LIMIT  ?= 300
+MODEL_CFLAGS := -O2 -mcx16
+
+.PHONY: help lint lint-common lint-top elab elab-common elab-top test synth model \
+	mutants pnr eqcheck clean
+
+help:
+	@echo "CI targets:      lint elab test mutants"
+	@echo "Other targets:   synth model pnr eqcheck clean"
+	@echo "Useful settings: TOP=<module> (synth, pnr, eqcheck), JOBS=<n>,"
+	@echo "                 TESTS='<name> ...' (test), PDK_ROOT, FLOW_HOME"
+
+# Lint
+#
+# The common blocks are linted one by one, the top at full and at formal size.
+# A file that a list names but that does not exist fails the target.
+lint:
+	@$(MAKE) -k lint-common lint-top
+
+lint-common: | $(BUILD)/lint
+	@echo "=== lint: common blocks ($(COMMON_LIST))"
+	@$(FILELIST) check $(COMMON_LIST)
+	@status=0; \
+	for module in $$($(FILELIST) modules $(COMMON_LIST) --exclude $(MACRO_MODELS)); do \
+	  echo "--- $$module"; \
+	  $(VERILATOR_LINT) --top-module $$module -f $(COMMON_LIST) \
+	    2>&1 | tee $(BUILD)/lint/verilator_$$module.log || status=1; \
+	  $(SLANG_LINT) --top $$module -f $(COMMON_LIST) \
+	    2>&1 | tee $(BUILD)/lint/slang_$$module.log || status=1; \
+	done; \
+	exit $$status
+
+lint-top: | $(BUILD)/lint
+	@echo "=== lint: $(TOP) full size ($(TOP_LIST))"
+	@$(FILELIST) check $(TOP_LIST)
+	@status=0; \
+	$(VERILATOR_LINT) --top-module mtm_top -f $(TOP_LIST) \
+	  2>&1 | tee $(BUILD)/lint/verilator_full.log || status=1; \
+	$(SLANG_LINT) --top mtm_top -f $(TOP_LIST) \
+	  2>&1 | tee $(BUILD)/lint/slang_full.log || status=1; \
+	echo "=== lint: mtm_top as synthesis reads it, SRAM macros as black boxes"; \
+	$(VERILATOR_LINT) --top-module mtm_top -DSYNTHESIS -f $(TOP_LIST) $(MACRO_MODELS) \
+	  2>&1 | tee $(BUILD)/lint/verilator_synthesis.log || status=1; \
+	$(SLANG_LINT) --top mtm_top -DSYNTHESIS -f $(TOP_LIST) $(MACRO_MODELS) \
+	  2>&1 | tee $(BUILD)/lint/slang_synthesis.log || status=1; \
+	echo "=== lint: mtm_top formal size ($(FORMAL_PARAMS))"; \
+	$(VERILATOR_LINT) --top-module mtm_top $(addprefix -G,$(FORMAL_PARAMS)) -f $(TOP_LIST) \
+	  2>&1 | tee $(BUILD)/lint/verilator_formal.log || status=1; \
+	$(SLANG_LINT) --top mtm_top $(addprefix -G ,$(FORMAL_PARAMS)) -f $(TOP_LIST) \
+	  2>&1 | tee $(BUILD)/lint/slang_formal.log || status=1; \
+	if [ $$status = 0 ]; then echo "lint: PASS"; else echo "lint: FAIL"; fi; \
+	exit $$status
+
+# Elaboration by synthesis
+elab:
+	@$(MAKE) -k elab-common elab-top
+
+elab-common:
+	@echo "=== elab: common blocks ($(COMMON_LIST))"
+	@$(FILELIST) check $(COMMON_LIST)
+	@status=0; \
+	for module in $$($(FILELIST) modules $(COMMON_LIST) --exclude $(MACRO_MODELS)); do \
+	  $(ELAB) --top $$module --filelist $(COMMON_LIST) --macros $(MACRO_MODELS) \
+	    --out $(BUILD)/elab/$$module || status=1; \
+	done; \
+	exit $$status
+
+elab-top:
+	@echo "=== elab: mtm_top full and formal size ($(TOP_LIST))"
+	@$(FILELIST) check $(TOP_LIST)
+	@status=0; \
+	$(ELAB) --top mtm_top --filelist $(TOP_LIST) --macros $(MACRO_MODELS) \
+	  --out $(BUILD)/elab/full || status=1; \
+	$(ELAB) --top mtm_top --filelist $(TOP_LIST) --macros $(MACRO_MODELS) \
+	  $(addprefix --param ,$(FORMAL_PARAMS)) --out $(BUILD)/elab/formal || status=1; \
+	exit $$status
+
+# Simulation regression
+test:
+	@echo "=== test: dv/tests.list, $(JOBS) jobs"
+	@$(PYTHON) dv/run_tests.py --jobs $(JOBS) --out $(BUILD)/test $(addprefix --only ,$(TESTS))
+
+# Synthesis at full size, or of one block with TOP=<module>
+SYNTH_LIST ?= $(if $(filter mtm_top,$(TOP)),$(TOP_LIST),$(COMMON_LIST))
+SYNTH_DIR  ?= $(BUILD)/synth$(if $(filter mtm_top,$(TOP)),,/$(TOP))
+
+synth:
+	@echo "=== synth: $(TOP) ($(SYNTH_LIST))"
+	@$(FILELIST) check $(SYNTH_LIST)
+	@$(SYNTH) --top $(TOP) --filelist $(SYNTH_LIST) --exclude $(MACRO_MODELS) \
+	  --sdc $(SYNTH_SDC) --out $(SYNTH_DIR) --flop-target $(FLOP_TARGET) \
+	  $(addprefix --param ,$(SYNTH_PARAMS)) \
+	  $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --macro-lib ,$(MACRO_LIBS)) \
+	  $(addprefix --lef ,$(SYNTH_LEFS)) $(addprefix --dont-use ,$(DONT_USE_CELLS))
+
+# Murphi models, each with a time limit
+model: | $(BUILD)/model
+	@models="$(wildcard dv/murphi/*.m)"; \
+	if [ -z "$$models" ]; then echo "model: no model in dv/murphi"; exit 1; fi; \
+	command -v $(RUMUR) >/dev/null || { echo "model: $(RUMUR) not found (apt-get install rumur)"; exit 1; }; \
+	status=0; \
+	for model in $$models; do \
+	  name=$$(basename $$model .m); \
+	  echo "=== model: $$name"; \
+	  log=$(BUILD)/model/$$name.log; \
+	  if ! $(RUMUR) --output $(BUILD)/model/$$name.c $$model > $$log 2>&1 || \
+	     ! $(CC) $(MODEL_CFLAGS) -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread >> $$log 2>&1; then \
+	    echo "model: $$name does not build, see $$log"; status=1; continue; \
+	  fi; \
+	  start=$$(date +%s); \
+	  if timeout $(MODEL_LIMIT) $(BUILD)/model/$$name > $$log.run 2>&1; then result=PASS; else \
+	    code=$$?; result="FAIL (exit $$code)"; [ $$code = 124 ] && result="FAIL (over $(MODEL_LIMIT) s)"; status=1; fi; \
+	  tail -n 4 $$log.run; \
+	  echo "model: $$name $$result in $$(( $$(date +%s) - start )) s, log $$log.run"; \
+	done; \
+	exit $$status
+
+# Mutation analysis of the enabled units
+mutants:
+	@echo "=== mutants: units in dv/mutants/enabled_units.txt"
+	@$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --out $(BUILD)/mutants
+
+# Layout of a synthesized block (outside CI)
+PNR_DIR ?= $(BUILD)/pnr/$(TOP)
+
+pnr:
+	@test -f $(SYNTH_DIR)/$(TOP).v || { echo "pnr: run make synth TOP=$(TOP) first"; exit 1; }
+	@echo "=== pnr: $(TOP) from $(SYNTH_DIR)/$(TOP).v"
+	@$(PNR) --top $(TOP) --netlist $(SYNTH_DIR)/$(TOP).v --sdc $(PNR_SDC) \
+	  --config $(PNR_CONFIG) --out $(PNR_DIR) $(addprefix --macro ,$(PNR_MACROS))
+
+# Equivalence of the synthesized netlist with the RTL (outside CI)
+eqcheck:
+	@test -f $(SYNTH_DIR)/$(TOP).v || { echo "eqcheck: run make synth TOP=$(TOP) first"; exit 1; }
+	@echo "=== eqcheck: $(TOP)"
+	@$(EQCHECK) --top $(TOP) --filelist $(SYNTH_LIST) --exclude $(MACRO_MODELS) \
+	  --synth-dir $(SYNTH_DIR) --out $(SYNTH_DIR)/eqcheck \
+	  $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --macro-lib ,$(MACRO_LIBS))
+
+$(BUILD)/lint $(BUILD)/model:
+	@mkdir -p $@
+
+clean:
+	rm -rf $(addprefix $(BUILD)/,lint elab test synth model mutants pnr venv)
