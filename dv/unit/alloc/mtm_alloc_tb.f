@@ -1,0 +1,5 @@
++incdir+rtl/include
+-f rtl/mtm_common.f
+rtl/mtm_alloc.v
+dv/sva/mtm_alloc_sva.sv
+dv/unit/alloc/mtm_alloc_tb.sv
