@@ -1,0 +1,70 @@
+"""Mutant table access"""
+
+import csv
+import os
+
+COLUMNS = ("id", "file", "line", "old", "new", "test", "unit", "kind", "status")
+HEADER = "\t".join(COLUMNS)
+KINDS = ("control", "data")
+
+
+class TableError(Exception):
+    pass
+
+
+def normalize(text):
+    return " ".join(text.split())
+
+
+def read_table(path):
+    """Return the rows of the table as dictionaries, in file order"""
+    rows = []
+    if not os.path.isfile(path):
+        raise TableError("%s is missing" % path)
+    with open(path, newline="") as handle:
+        lines = [line for line in handle if line.strip() and not line.startswith("#")]
+    if not lines or lines[0].rstrip("\n") != HEADER:
+        raise TableError("%s: the first line must be the header '%s'"
+                         % (path, HEADER.replace("\t", " ")))
+    seen = set()
+    for number, fields in enumerate(csv.reader(lines[1:], delimiter="\t",
+                                               quoting=csv.QUOTE_NONE), 2):
+        if len(fields) != len(COLUMNS):
+            raise TableError("%s: row %d has %d columns, expected %d"
+                             % (path, number, len(fields), len(COLUMNS)))
+        row = dict(zip(COLUMNS, fields))
+        if row["id"] in seen:
+            raise TableError("%s: id %s appears twice" % (path, row["id"]))
+        if row["kind"] not in KINDS:
+            raise TableError("%s: row %s kind %r is not control or data"
+                             % (path, row["id"], row["kind"]))
+        if not row["line"].isdigit():
+            raise TableError("%s: row %s line %r is not a number" % (path, row["id"], row["line"]))
+        seen.add(row["id"])
+        rows.append(row)
+    return rows
+
+
+def format_row(row):
+    return "\t".join(str(row[column]) for column in COLUMNS)
+
+
+def read_units(path):
+    units = []
+    if os.path.isfile(path):
+        with open(path) as handle:
+            for line in handle:
+                word = line.split("#", 1)[0].strip()
+                if word:
+                    units.append(word)
+    return units
+
+
+def locate(lines, row):
+    """Return the 0-based index of the mutated line, or -1 when it is gone"""
+    wanted = normalize(row["old"])
+    index = int(row["line"]) - 1
+    if 0 <= index < len(lines) and normalize(lines[index]) == wanted:
+        return index
+    matches = [number for number, line in enumerate(lines) if normalize(line) == wanted]
+    return matches[0] if len(matches) == 1 else -1
