@@ -194,6 +194,10 @@ module mtm_deq #(
   wire rsp_too_old = rsp_aged_reg || ((cfg_age_limit != {TIME_W{1'b0}}) && (rsp_age >= cfg_age_limit));
   wire [1:0] rsp_kind = rsp_error_reg ? KIND_ERROR : (rsp_too_old ? KIND_AGE : KIND_NORMAL);
 
+  // Pop both FIFOs during dp_rst as well, so that their entries leave through the read
+  // side instead of vanishing under a stalled output.
+  wire record_pop = take || dp_rst;
+
   // Copies waiting for their record
   mtm_fifo #(
       .WIDTH(PEND_DATA_W),
@@ -205,7 +209,7 @@ module mtm_deq #(
       .s_ready(pend_s_ready),
       .s_data ({pc_queue, pc_record, pc_length}),
       .m_valid(pend_m_valid),
-      .m_ready(take),
+      .m_ready(record_pop),
       .m_data (pend_m_data),
       .count  (pend_count)
   );
@@ -221,7 +225,7 @@ module mtm_deq #(
       .s_ready(rec_s_ready),
       .s_data ({rsp_head_reg, rsp_color_reg, rsp_kind}),
       .m_valid(rec_m_valid),
-      .m_ready(take),
+      .m_ready(record_pop),
       .m_data (rec_m_data),
       .count  (rec_count)
   );
@@ -534,7 +538,7 @@ module mtm_deq #(
 
   wire act_data = out_advance && out_normal && !out_aborted && !dp_stop && out_avail;
   wire act_error = out_advance && out_normal && out_started_reg && (out_aborted || dp_stop);
-  wire act_quiet = out_has && !dp_stop && !o2_close_fire &&
+  wire act_quiet = out_has && !dp_stop && !(o2_valid_reg && o2_close_reg) &&
       (!out_normal || (out_aborted && !out_started_reg));
   wire out_close = (act_data && out_is_last) || act_error || act_quiet;
   wire out_skip = (act_error || act_quiet) && out_normal && out_aborted;

@@ -1,0 +1,6 @@
++incdir+rtl/include
+-f rtl/mtm_common.f
+rtl/mtm_deq.v
+dv/sva/mtm_fifo_sva.sv
+dv/sva/mtm_deq_sva.sv
+dv/unit/deq/mtm_deq_tb.sv
