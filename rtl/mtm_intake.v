@@ -161,7 +161,7 @@ module mtm_intake #(
   wire remaining_short = (remaining <= BEAT_BYTES);
   wire [LEN_W-1:0] remaining_after = remaining_short ? {LEN_W{1'b0}} : remaining - BEAT_BYTES;
   wire last_mismatch = (remaining != {{(LEN_W - KEEP_COUNT_W) {1'b0}}, keep_count(s1_keep_reg)});
-  wire beat_error = keep_bad || (s1_last_reg ? last_mismatch : remaining_short);
+  wire beat_error = keep_bad || (s1_last_reg && last_mismatch);
   wire len_error = beat_error || (!s1_first_reg && len_error_reg);
 
   wire discard = s1_first_reg ? first_bad : discard_reg;

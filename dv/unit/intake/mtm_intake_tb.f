@@ -1,0 +1,7 @@
++incdir+rtl/include
+-f rtl/mtm_common.f
+rtl/mtm_intake.v
+dv/sva/mtm_fifo_sva.sv
+dv/sva/mtm_ram_sva.sv
+dv/sva/mtm_intake_sva.sv
+dv/unit/intake/mtm_intake_tb.sv
