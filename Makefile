@@ -164,14 +164,14 @@ pnr:
 	@test -f $(SYNTH_DIR)/$(TOP).v || { echo "pnr: run make synth TOP=$(TOP) first"; exit 1; }
 	@echo "=== pnr: $(TOP) from $(SYNTH_DIR)/$(TOP).v"
 	@$(PNR) --top $(TOP) --netlist $(SYNTH_DIR)/$(TOP).v --sdc $(PNR_SDC) \
-	  --config $(PNR_CONFIG) --out $(PNR_DIR) $(addprefix --macro ,$(PNR_MACROS))
+	  --config $(PNR_CONFIG) --out $(PNR_DIR)
 
 # Equivalence of the synthesized netlist with the RTL (outside CI)
 eqcheck:
 	@test -f $(SYNTH_DIR)/$(TOP).v || { echo "eqcheck: run make synth TOP=$(TOP) first"; exit 1; }
 	@echo "=== eqcheck: $(TOP)"
 	@$(EQCHECK) --top $(TOP) --filelist $(SYNTH_LIST) --exclude $(MACRO_MODELS) \
-	  --synth-dir $(SYNTH_DIR) --out $(SYNTH_DIR)/eqcheck \
+	  --synth-dir $(SYNTH_DIR) --out $(SYNTH_DIR)/eqcheck $(addprefix --param ,$(SYNTH_PARAMS)) \
 	  $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --macro-lib ,$(MACRO_LIBS))
 
 $(BUILD)/lint $(BUILD)/model:

@@ -17,4 +17,3 @@ FLOP_TARGET := 30000
 # Layout
 PNR_CONFIG := syn/pnr/config.mk
 PNR_SDC    := syn/mtm_top.sdc
-PNR_MACROS ?=
