@@ -16,8 +16,220 @@ known-issues list of the README.
 Testbench
 ---------
 
+The top-level testbench is ``tb_top`` in ``dv/tb/``. Its file list ``dv/tb/mtm_tb.f``
+reads ``rtl/mtm_top.f`` and adds the testbench and the port checker, so you build it
+with one list. It runs in the simulator and, for the coverage run, under Verilator 5
+with ``--timing``. It reads the pcap file in SystemVerilog and needs no DPI-C.
+
+You run one scenario with ``python3 dv/run_tests.py --only <test>``. The test line
+names the scenario folder and the seed as plusargs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Plusarg
+     - Meaning
+   * - ``+case=<folder>``
+     - Scenario folder (``dv/tests/cases/smoke`` when absent)
+   * - ``+out=<folder>``
+     - Folder for the result files. The runner's ``+outdir`` is used when ``+out`` is
+       absent. The folder must exist.
+   * - ``+seed=<n>``
+     - Seed of every random draw in the testbench (1 when absent). The runner's seed
+       sets the random start state of the design.
+
+A run holds ``rst_n`` low for 16 cycles, reads ``ID`` in the first cycle after reset
+and polls ``STATUS`` every 16 cycles until ``INIT_DONE`` reads 1. The next cycle is
+cycle 0, and every cycle number in the result files counts from it. The testbench
+then writes ``BUFFER_BASE`` = 0x8000_0000 unless ``host.txt`` writes that register
+somewhere, executes ``host.txt``, reads the counters and prints ``TEST PASSED`` or
+``TEST FAILED``. Progress lines name the cycle and every host command as it starts.
+
+Models
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Model
+     - Behavior
+     - Checks
+   * - Stream source (``mtm_tb_source``)
+     - Sends the packets of ``packets.pcap`` in order after ``start``, with the TUSER
+       and idle cycles of ``meta.txt``. Lanes outside TKEEP carry random bytes.
+     - None of its own (the port checker covers the handshake)
+   * - Modulator sinks (``mtm_tb_sink``)
+     - Drive TREADY from a per-beam probability drawn every cycle for the beam on
+       offer, and drive ``xoff``.
+     - TKEEP all ones on every beat but the last, and contiguous from lane 0 on the
+       last. TDEST equal to queue / 8. TDEST and TUSER (error flag aside) constant
+       within a packet. The error flag only with TLAST and TKEEP all ones. Color
+       never 3. At most 9,216 bytes of a beam leave from the cycle its ``xoff`` bit
+       rises until it falls.
+   * - AXI4 memory (``mtm_tb_axi_mem``)
+     - 8 MB at ``BUFFER_BASE``, random initial contents, responses in order. The
+       first read beat comes 96 cycles after AR and a write response 32 cycles after
+       the last W beat, by default. With a stall percentage set, that share of
+       beats on every channel waits one extra cycle. SLVERR on chosen read beats and
+       write responses.
+     - ID 0, 16-byte INCR bursts of at most 16 beats, aligned to 16 bytes, within one
+       256-byte buffer and within the 8 MB window. WLAST on the last beat only. No
+       read of a 16-byte word whose write has not had its response.
+   * - Host master (``mtm_tb_host``)
+     - AXI4-Lite, one access at a time. AW and W go together or in either order, and
+       BREADY and RREADY come 0 to 2 cycles late, all drawn at random.
+     - OKAY on every access
+   * - Port checker (``mtm_ports_sva``, bound into ``mtm_top``)
+     - Concurrent assertions on the ports
+     - Every valid held with its payload stable until ready. Handshake outputs never
+       unknown out of reset. ``s_axis_tready``, ``m_axis_tvalid``, AW, W and AR valid,
+       BREADY and RREADY low in reset, in the first cycle after it and before
+       ``INIT_DONE``. The burst rules above. TKEEP of ``m_axis``. OKAY register
+       responses.
+
+A failed check prints ``ERROR`` with the cycle and the port. A run stops with ``TEST
+FAILED`` after 20 errors, when no port has moved for 200,000 cycles while the source
+offers a beat or a burst is open, or when it passes its cycle limit (5,000,000 cycles
+unless ``host.txt`` sets one with ``limit``).
+
+Throughput counters
+~~~~~~~~~~~~~~~~~~~
+
+The testbench counts at the ports and writes these raw counts to ``counters.txt``.
+``check.py`` computes the rates from them and from ``out.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Name
+     - Count
+   * - ``tb_cycles``
+     - Cycle number at the last counter read
+   * - ``tb_s_axis_beats``, ``tb_s_axis_packets``
+     - Beats and whole packets taken on ``s_axis``
+   * - ``tb_m_axis_beats``, ``tb_m_axis_packets``, ``tb_m_axis_bytes``
+     - Beats, packets and bytes (lanes with TKEEP set) sent on ``m_axis``
+   * - ``tb_m_axis_error_packets``
+     - Packets that ended with the TUSER error flag
+   * - ``tb_aw_bursts``, ``tb_w_beats``, ``tb_ar_bursts``, ``tb_r_beats``
+     - Transfers on the AXI4 channels
+   * - ``tb_w_idle_cycles``
+     - Cycles with WVALID low while more beats have entered ``s_axis`` than have left
+       on W. It measures gaps in the write stream only in runs without drops.
+   * - ``tb_read_errors``, ``tb_write_errors``
+     - SLVERR read beats and write responses that the memory returned
+   * - ``tb_xoff_bytes_max``
+     - Most bytes any beam sent while its ``xoff`` bit was set
+   * - ``tb_cut_packets``
+     - Output packets cut by a hardware reset
+
 Scenario files
 --------------
+
+Each scenario is a folder under ``dv/tests/cases/`` with three input files. Lines of
+``meta.txt`` and ``host.txt`` may carry a comment after ``#``.
+
+``packets.pcap`` is a little-endian pcap file with link type 101 (raw IP). Each record
+holds the bytes sent on ``s_axis`` for one packet. The source drives the same TUSER on
+every beat of a packet. A record of 0 bytes is sent as one beat with TKEEP zero.
+
+``meta.txt`` has one line per record, ``<tuser> <idle> [keep_error_beat=<n>]``. The
+TUSER is 12 hex digits and may claim another length than the record has. ``idle`` is
+the number of cycles with TVALID low before the first beat. With
+``keep_error_beat=n``, beat n (from 0) carries a TKEEP with a gap: lane 1 is cleared
+when the beat has three lanes or more, otherwise TKEEP is 0x0005.
+
+``host.txt`` is executed line by line. Cycle numbers count from cycle 0 defined under
+Testbench and never restart, not even after ``rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Command
+     - Action
+   * - ``at <cycle>``
+     - Waits until that cycle. The next command acts in it.
+   * - ``wait <cycles>``
+     - Waits that many cycles
+   * - ``wr <addr> <data>``
+     - Writes a register (hex)
+   * - ``rd <addr> <expected>``
+     - Reads a register and checks it, unless the expected value is ``-``
+   * - ``ind <op> <table> <field> <index> <data> <rc> [<expected>]``
+     - Writes ``IND_INDEX``, ``IND_DATA0``, ``IND_DATA1`` and ``IND_CMD``, polls
+       ``IND_RC`` until the command is done and checks the return code and, unless it
+       is absent or ``-``, the 64-bit result. Operation, table, field and return code
+       are names from :doc:`interface` or decimal numbers, the index is decimal and
+       the data are hex. A BUSY answer is retried every 100 cycles, up to 1,000 times,
+       unless BUSY is the expected code.
+   * - ``xoff <mask>``
+     - Sets the ``xoff`` vector (hex) from the next cycle
+   * - ``tready <beam or *> <percent>``
+     - Sets the chance that a sink takes a beat of that beam in a cycle
+   * - ``start``
+     - The source begins sending
+   * - ``drain``
+     - Waits until the source has sent every packet and no transfer has taken place on
+       ``s_axis``, ``m_axis`` or AXI4 with no burst open for 2,000 cycles, then writes
+       the result files
+   * - ``rst``
+     - Holds ``rst_n`` low for 16 cycles and resets the memory. The next command acts
+       in the first cycle after reset. A packet that the source was sending is sent
+       again whole.
+   * - ``init``
+     - Polls ``STATUS`` until ``INIT_DONE`` reads 1 and writes the default
+       ``BUFFER_BASE`` as at the start
+   * - ``softrst``
+     - Writes ``CTRL.SOFT_RESET``, checks that ``STATUS.RESETTING`` and
+       ``CTRL.SOFT_RESET`` read 1, and polls until ``RESETTING`` clears
+   * - ``mem_slverr <n>``
+     - Read beat n from now (0 is the next beat the memory offers) returns SLVERR
+   * - ``mem_bresp_err <n>``
+     - Write response n from now returns SLVERR
+   * - ``mem_latency <read> <write>``
+     - Cycles from AR to the first read beat and from the last W beat to the
+       response, for later bursts
+   * - ``mem_stall <percent>``
+     - Share of beats on every AXI4 channel that wait one cycle
+   * - ``limit <cycles>``
+     - Cycle limit of the run
+   * - ``end``
+     - Reads the counters and ends the run. The end of the file does the same.
+
+The testbench writes its results to the run folder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - File
+     - Content
+   * - ``out.txt``
+     - One line per packet that left ``m_axis`` with TLAST, ``<first cycle> <last
+       cycle> <tdest> <tuser> <bytes> <payload>``. TUSER (3 hex digits) is that of the
+       last beat, so it holds the error flag. Bytes counts the lanes with TKEEP set, and
+       the payload gives them in hex, byte 0 first. The last beat of an error packet
+       carries undefined data. A packet cut by ``rst`` is left out.
+   * - ``counters.txt``
+     - ``<name> <value>`` in decimal: ``SENT_PKTS``, ``SENT_BYTES``, ``ENQ_PKTS``,
+       ``META_ERRORS``, ``DROP_POLICED``, ``DROP_WRED``, ``DROP_THRESHOLD``,
+       ``DROP_EXHAUSTED``, ``DROP_AGE``, ``DROP_ERROR``, ``DROP_FLUSH`` and
+       ``FREE_BUFFERS``, read after every ``drain`` and at the end, then the
+       testbench's own ``tb_`` counts. The last read wins. A run stopped by the
+       watchdog has only the ``tb_`` counts.
+   * - ``arrivals.txt``
+     - The cycle of each packet's first beat, one line per packet in pcap order, up to
+       the last packet sent. For a packet sent again after ``rst``, the second time.
+   * - ``xoff.txt``
+     - ``<cycle> <mask>`` for every ``xoff`` command, with the first cycle that the new
+       mask is driven and the mask in 8 hex digits
+   * - ``resets.txt``
+     - ``<first cycle> <last cycle> hard`` for every ``rst`` (the cycles with
+       ``rst_n`` low) and ``<write cycle> <done cycle> soft`` for every ``softrst``
 
 Reference model
 ---------------

@@ -1,0 +1,9 @@
+-f rtl/mtm_top.f
++incdir+rtl/include
+dv/tb/mtm_tb_pkg.sv
+dv/sva/mtm_ports_sva.sv
+dv/tb/mtm_tb_host.sv
+dv/tb/mtm_tb_source.sv
+dv/tb/mtm_tb_sink.sv
+dv/tb/mtm_tb_axi_mem.sv
+dv/tb/tb_top.sv

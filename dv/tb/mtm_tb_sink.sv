@@ -1,0 +1,214 @@
+// Modulator sinks
+
+module mtm_tb_sink #(
+    parameter int BEAMS = 32
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             tvalid,
+    output logic             tready,
+    input  logic [    127:0] tdata,
+    input  logic [     15:0] tkeep,
+    input  logic             tlast,
+    input  logic [      4:0] tdest,
+    input  logic [     10:0] tuser,
+    output logic [BEAMS-1:0] xoff
+);
+  import mtm_tb_pkg::*;
+
+  localparam int unsigned HEADROOM = 9216;
+
+  int unsigned     seed;
+  int unsigned     ready_percent[BEAMS];
+  logic [BEAMS-1:0] ready_bits;
+  int              out_fd = 0;
+  int              xoff_fd = 0;
+
+  // Packet being received
+  bit              open;
+  longint          first_cycle;
+  logic [4:0]      first_dest;
+  logic [10:0]     first_user;
+  logic [127:0]    beat_data[$];
+  logic [15:0]     beat_keep[$];
+
+  // Counters
+  longint unsigned beats;
+  longint unsigned packets;
+  longint unsigned bytes;
+  longint unsigned error_packets;
+  int unsigned     cut_packets;
+
+  // Bytes of each beam since its XOFF bit rose
+  logic [BEAMS-1:0] xoff_seen;
+  int unsigned     xoff_bytes[BEAMS];
+  int unsigned     xoff_bytes_max[BEAMS];
+  bit              xoff_overrun[BEAMS];
+
+  initial begin
+    xoff       = '0;
+    ready_bits = '1;
+    xoff_seen  = '0;
+    foreach (ready_percent[b]) ready_percent[b] = 100;
+  end
+
+  // TREADY follows the beam of the beat on offer
+  always_comb begin
+    if ($isunknown(tdest)) tready = 1'b0;
+    else tready = ready_bits[tdest];
+  end
+
+  task automatic open_files(input string dir);
+    out_fd  = $fopen({dir, "/out.txt"}, "w");
+    xoff_fd = $fopen({dir, "/xoff.txt"}, "w");
+    if (out_fd == 0 || xoff_fd == 0) fail({"cannot write out.txt or xoff.txt in ", dir});
+  endtask
+
+  task automatic close_files();
+    if (out_fd != 0) $fclose(out_fd);
+    if (xoff_fd != 0) $fclose(xoff_fd);
+    out_fd  = 0;
+    xoff_fd = 0;
+  endtask
+
+  task automatic set_ready(input int beam, input int unsigned percent);
+    if (percent > 100) percent = 100;
+    if (beam < 0) foreach (ready_percent[b]) ready_percent[b] = percent;
+    else if (beam < BEAMS) ready_percent[beam] = percent;
+    else fail($sformatf("tready: no beam %0d", beam));
+  endtask
+
+  // Change the XOFF vector from the next cycle on
+  task automatic set_xoff(input logic [BEAMS-1:0] mask);
+    xoff <= mask;
+    if (xoff_fd != 0) begin
+      $fwrite(xoff_fd, "%0d %08h\n", now_cycle() + 1, mask);
+      $fflush(xoff_fd);
+    end
+  endtask
+
+  // Write one received packet
+  task automatic write_packet(input longint last_cycle, input logic [10:0] user);
+    int unsigned count = 0;
+    foreach (beat_keep[i]) count += lanes(beat_keep[i]);
+    bytes += 64'(count);
+    if (out_fd == 0) return;
+    $fwrite(out_fd, "%0d %0d %0d %03h %0d ", first_cycle, last_cycle, first_dest, user, count);
+    foreach (beat_data[i]) begin
+      if (beat_keep[i] == 16'hFFFF) begin
+        logic [127:0] reversed = {<<8{beat_data[i]}};
+        $fwrite(out_fd, "%032h", reversed);
+      end else begin
+        for (int lane = 0; lane < 16; lane++)
+          if (beat_keep[i][lane]) $fwrite(out_fd, "%02h", beat_data[i][8*lane+:8]);
+      end
+    end
+    $fwrite(out_fd, "\n");
+  endtask
+
+  // One clock edge of the sink
+  task automatic step();
+    // Drop a packet cut by a hardware reset
+    if (!rst_n) begin
+      if (open) begin
+        cut_packets++;
+        note($sformatf("sink: packet on beam %0d cut by reset after %0d beats", first_dest,
+                       beat_data.size()));
+      end
+      open = 1'b0;
+      beat_data.delete();
+      beat_keep.delete();
+      xoff_seen = '0;
+      ready_bits <= '1;
+      return;
+    end
+
+    // Open an XOFF episode on every rising bit
+    for (int b = 0; b < BEAMS; b++) begin
+      if (xoff[b] && !xoff_seen[b]) begin
+        xoff_bytes[b]   = 0;
+        xoff_overrun[b] = 1'b0;
+      end
+    end
+    xoff_seen = xoff;
+
+    // Check and store the beat taken at this edge
+    if (tvalid && tready) begin
+      logic [127:0] data;
+      bit error_flag;
+
+      data = tdata;
+      error_flag = tuser[0];
+      if ($isunknown(tdata) && !error_flag) fail("m_axis_tdata unknown on a data beat");
+      for (int i = 0; i < 128; i++) data[i] = (tdata[i] === 1'b1);
+      beats++;
+
+      if (!open) begin
+        open        = 1'b1;
+        first_cycle = now_cycle();
+        first_dest  = tdest;
+        first_user  = tuser;
+        if (tdest != tuser[10:6])
+          fail($sformatf("m_axis_tdest %0d is not the beam of queue %0d", tdest, tuser[10:3]));
+        if (tuser[2:1] == 2'd3) fail("m_axis_tuser color 3");
+      end else begin
+        if (tdest != first_dest)
+          fail($sformatf("m_axis_tdest changed from %0d to %0d inside a packet", first_dest, tdest));
+        if (tuser[10:1] != first_user[10:1])
+          fail($sformatf("m_axis_tuser changed from %03h to %03h inside a packet", first_user,
+                         tuser));
+      end
+
+      if (!tlast && tkeep != 16'hFFFF)
+        fail($sformatf("m_axis_tkeep %04h on a beat that is not the last", tkeep));
+      if (tlast && !keep_ok(tkeep))
+        fail($sformatf("m_axis_tkeep %04h on the last beat is not contiguous from lane 0", tkeep));
+      if (error_flag && !tlast) fail("m_axis_tuser error set on a beat without TLAST");
+      if (error_flag && tkeep != 16'hFFFF)
+        fail($sformatf("m_axis_tkeep %04h on an error beat, expected all ones", tkeep));
+
+      if (int'(tdest) < BEAMS && xoff[tdest]) begin
+        xoff_bytes[tdest] += lanes(tkeep);
+        if (xoff_bytes[tdest] > xoff_bytes_max[tdest]) xoff_bytes_max[tdest] = xoff_bytes[tdest];
+        if (xoff_bytes[tdest] > HEADROOM && !xoff_overrun[tdest]) begin
+          xoff_overrun[tdest] = 1'b1;
+          fail($sformatf("beam %0d sent %0d bytes after its XOFF bit rose, limit %0d", tdest,
+                         xoff_bytes[tdest], HEADROOM));
+        end
+      end
+
+      beat_data.push_back(data);
+      beat_keep.push_back(tkeep);
+      if (tlast) begin
+        packets++;
+        if (error_flag) error_packets++;
+        write_packet(now_cycle(), tuser);
+        open = 1'b0;
+        beat_data.delete();
+        beat_keep.delete();
+        if (packets % 500 == 0) note($sformatf("sink: %0d packets received", packets));
+      end
+    end
+
+    // Draw the ready pattern of the next cycle
+    for (int b = 0; b < BEAMS; b++)
+      ready_bits[b] <= (ready_percent[b] >= 100) ? 1'b1 :
+                       ($urandom_range(0, 99) < ready_percent[b]);
+  endtask
+
+  initial begin
+    @(posedge clk);
+    void'($urandom(seed));
+    forever begin
+      @(posedge clk);
+      step();
+    end
+  end
+
+  function automatic int unsigned xoff_max();
+    int unsigned value = 0;
+    foreach (xoff_bytes_max[b]) if (xoff_bytes_max[b] > value) value = xoff_bytes_max[b];
+    return value;
+  endfunction
+
+endmodule

@@ -1,0 +1,682 @@
+// Malaga-TM top-level testbench
+
+`include "mtm_defs.vh"
+
+module tb_top;
+  import mtm_tb_pkg::*;
+
+  localparam int BEAMS = 32;
+  localparam longint DEFAULT_CYCLE_LIMIT = 5_000_000;
+  localparam int STALL_LIMIT = 200_000;
+  localparam int POLL_LIMIT = 200_000;
+  localparam int DRAIN_QUIET = 2000;
+  localparam int RESET_CYCLES = 16;
+  localparam logic [31:0] DEFAULT_BUFFER_BASE = 32'h8000_0000;
+
+  // Clock and reset. Time units are left to the simulator, because every check
+  // and every file counts clock cycles.
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // Packet input
+  logic s_axis_tvalid;
+  logic s_axis_tready;
+  logic [`MTM_DATA_W-1:0] s_axis_tdata;
+  logic [`MTM_KEEP_W-1:0] s_axis_tkeep;
+  logic s_axis_tlast;
+  logic [`MTM_TUSER_IN_W-1:0] s_axis_tuser;
+
+  // Packet output
+  logic m_axis_tvalid;
+  logic m_axis_tready;
+  logic [`MTM_DATA_W-1:0] m_axis_tdata;
+  logic [`MTM_KEEP_W-1:0] m_axis_tkeep;
+  logic m_axis_tlast;
+  logic [`MTM_TDEST_W-1:0] m_axis_tdest;
+  logic [`MTM_TUSER_OUT_W-1:0] m_axis_tuser;
+  logic [BEAMS-1:0] xoff;
+
+  // Packet buffer memory
+  logic m_axi_awvalid;
+  logic m_axi_awready;
+  logic [`MTM_AXI_ID_W-1:0] m_axi_awid;
+  logic [`MTM_AXI_ADDR_W-1:0] m_axi_awaddr;
+  logic [7:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic m_axi_wvalid;
+  logic m_axi_wready;
+  logic [`MTM_DATA_W-1:0] m_axi_wdata;
+  logic [`MTM_KEEP_W-1:0] m_axi_wstrb;
+  logic m_axi_wlast;
+  logic m_axi_bvalid;
+  logic m_axi_bready;
+  logic [`MTM_AXI_ID_W-1:0] m_axi_bid;
+  logic [1:0] m_axi_bresp;
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  logic [`MTM_AXI_ID_W-1:0] m_axi_arid;
+  logic [`MTM_AXI_ADDR_W-1:0] m_axi_araddr;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+  logic [`MTM_AXI_ID_W-1:0] m_axi_rid;
+  logic [`MTM_DATA_W-1:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+
+  // Host registers
+  logic s_axil_awvalid;
+  logic s_axil_awready;
+  logic [`MTM_AXIL_ADDR_W-1:0] s_axil_awaddr;
+  logic s_axil_wvalid;
+  logic s_axil_wready;
+  logic [31:0] s_axil_wdata;
+  logic [3:0] s_axil_wstrb;
+  logic s_axil_bvalid;
+  logic s_axil_bready;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_arvalid;
+  logic s_axil_arready;
+  logic [`MTM_AXIL_ADDR_W-1:0] s_axil_araddr;
+  logic s_axil_rvalid;
+  logic s_axil_rready;
+  logic [31:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+  logic irq;
+
+  mtm_top u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axis_tvalid (s_axis_tvalid),
+      .s_axis_tready (s_axis_tready),
+      .s_axis_tdata  (s_axis_tdata),
+      .s_axis_tkeep  (s_axis_tkeep),
+      .s_axis_tlast  (s_axis_tlast),
+      .s_axis_tuser  (s_axis_tuser),
+      .m_axis_tvalid (m_axis_tvalid),
+      .m_axis_tready (m_axis_tready),
+      .m_axis_tdata  (m_axis_tdata),
+      .m_axis_tkeep  (m_axis_tkeep),
+      .m_axis_tlast  (m_axis_tlast),
+      .m_axis_tdest  (m_axis_tdest),
+      .m_axis_tuser  (m_axis_tuser),
+      .xoff          (xoff),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .m_axi_arvalid (m_axi_arvalid),
+      .m_axi_arready (m_axi_arready),
+      .m_axi_arid    (m_axi_arid),
+      .m_axi_araddr  (m_axi_araddr),
+      .m_axi_arlen   (m_axi_arlen),
+      .m_axi_arsize  (m_axi_arsize),
+      .m_axi_arburst (m_axi_arburst),
+      .m_axi_rvalid  (m_axi_rvalid),
+      .m_axi_rready  (m_axi_rready),
+      .m_axi_rid     (m_axi_rid),
+      .m_axi_rdata   (m_axi_rdata),
+      .m_axi_rresp   (m_axi_rresp),
+      .m_axi_rlast   (m_axi_rlast),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (s_axil_wstrb),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .irq           (irq)
+  );
+
+  mtm_tb_source u_source (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(s_axis_tvalid),
+      .tready(s_axis_tready),
+      .tdata (s_axis_tdata),
+      .tkeep (s_axis_tkeep),
+      .tlast (s_axis_tlast),
+      .tuser (s_axis_tuser)
+  );
+
+  mtm_tb_sink #(
+      .BEAMS(BEAMS)
+  ) u_sink (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(m_axis_tvalid),
+      .tready(m_axis_tready),
+      .tdata (m_axis_tdata),
+      .tkeep (m_axis_tkeep),
+      .tlast (m_axis_tlast),
+      .tdest (m_axis_tdest),
+      .tuser (m_axis_tuser),
+      .xoff  (xoff)
+  );
+
+  mtm_tb_axi_mem u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .awsize (m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arsize (m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast)
+  );
+
+  mtm_tb_host u_host (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awvalid(s_axil_awvalid),
+      .awready(s_axil_awready),
+      .awaddr (s_axil_awaddr),
+      .wvalid (s_axil_wvalid),
+      .wready (s_axil_wready),
+      .wdata  (s_axil_wdata),
+      .wstrb  (s_axil_wstrb),
+      .bvalid (s_axil_bvalid),
+      .bready (s_axil_bready),
+      .bresp  (s_axil_bresp),
+      .arvalid(s_axil_arvalid),
+      .arready(s_axil_arready),
+      .araddr (s_axil_araddr),
+      .rvalid (s_axil_rvalid),
+      .rready (s_axil_rready),
+      .rdata  (s_axil_rdata),
+      .rresp  (s_axil_rresp)
+  );
+
+  // Run settings
+  string       case_dir;
+  string       out_dir;
+  int unsigned seed;
+  longint      cycle_limit = DEFAULT_CYCLE_LIMIT;
+  bit          base_in_script;
+  bit          init_seen;
+  bit          finishing;
+  int          resets_fd;
+
+  // Activity seen at the ports
+  int unsigned     quiet_cycles;
+  int unsigned     stall_cycles;
+  longint unsigned w_idle_cycles;
+
+  always @(posedge clk) cycle_count <= cycle_count + 1;
+
+  // Watch the data ports for progress, quiet periods and W gaps
+  always @(posedge clk) begin
+    bit datapath;
+    bit host;
+    datapath = (s_axis_tvalid && s_axis_tready) || (m_axis_tvalid && m_axis_tready) ||
+               (m_axi_awvalid && m_axi_awready) || (m_axi_wvalid && m_axi_wready) ||
+               (m_axi_bvalid && m_axi_bready) || (m_axi_arvalid && m_axi_arready) ||
+               (m_axi_rvalid && m_axi_rready);
+    host = (s_axil_bvalid && s_axil_bready) || (s_axil_rvalid && s_axil_rready);
+
+    if (datapath || u_mem.outstanding() != 0) quiet_cycles <= 0;
+    else quiet_cycles <= quiet_cycles + 1;
+
+    if (datapath || host || !rst_n) stall_cycles <= 0;
+    else if (s_axis_tvalid || u_mem.outstanding() != 0) stall_cycles <= stall_cycles + 1;
+    else stall_cycles <= 0;
+
+    if (rst_n && init_seen && !m_axi_wvalid && u_source.beats_sent > u_mem.w_beats)
+      w_idle_cycles <= w_idle_cycles + 1;
+  end
+
+  // Stop a run that hangs or runs past its limit
+  always @(posedge clk) begin
+    if (!finishing && stall_cycles > STALL_LIMIT) begin
+      fail($sformatf("no progress at any port for %0d cycles (s_axis_tvalid %0d, %0d AXI4 bursts open)",
+                     STALL_LIMIT, s_axis_tvalid, u_mem.outstanding()));
+      finish_run(1'b0);
+    end
+    if (!finishing && init_seen && now_cycle() > cycle_limit) begin
+      fail($sformatf("run passed its cycle limit of %0d", cycle_limit));
+      finish_run(1'b0);
+    end
+    if (!finishing && error_count >= error_limit) begin
+      note("too many errors, stopping");
+      finish_run(1'b0);
+    end
+  end
+
+  // Register access with the side effects the testbench tracks
+  task automatic reg_write(input logic [11:0] address, input logic [31:0] data);
+    u_host.write(address, data);
+    if (address == `MTM_REG_BUFFER_BASE) u_mem.base = data & 32'hFF80_0000;
+  endtask
+
+  task automatic reg_read(input logic [11:0] address, output logic [31:0] data);
+    u_host.read(address, data);
+  endtask
+
+  task automatic read64(input logic [11:0] address, output logic [63:0] value);
+    logic [31:0] low;
+    logic [31:0] high;
+    reg_read(address, low);
+    reg_read(address + 12'h4, high);
+    value = {high, low};
+  endtask
+
+  // Poll STATUS until INIT_DONE reads 1
+  task automatic wait_init(input bit set_base);
+    logic [31:0] status;
+    int waited = 0;
+    forever begin
+      reg_read(`MTM_REG_STATUS, status);
+      if (status[`MTM_STATUS_INIT_DONE]) break;
+      if (waited > POLL_LIMIT) begin
+        fail($sformatf("STATUS.INIT_DONE still 0 after %0d cycles", waited));
+        finish_run(1'b0);
+      end
+      repeat (16) @(posedge clk);
+      waited += 16;
+    end
+    if (set_base) cycle_base = cycle_count + 1;
+    init_seen = 1'b1;
+    note($sformatf("INIT_DONE read as 1 (STATUS 0x%08h)", status));
+    if (!base_in_script) reg_write(`MTM_REG_BUFFER_BASE, DEFAULT_BUFFER_BASE);
+  endtask
+
+  // Hardware reset of the block and the memory
+  task automatic hard_reset(input int cycles);
+    longint start;
+    rst_n <= 1'b0;
+    start = now_cycle() + 1;
+    u_host.idle();
+    u_mem.base = 32'h0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    if (resets_fd != 0) $fwrite(resets_fd, "%0d %0d hard\n", start, now_cycle());
+  endtask
+
+  // Datapath reset through CTRL.SOFT_RESET
+  task automatic soft_reset();
+    logic [31:0] status;
+    logic [31:0] control;
+    longint start;
+    int waited = 0;
+
+    start = now_cycle() + 1;
+    reg_write(`MTM_REG_CTRL, 32'h1 << `MTM_CTRL_SOFT_RESET);
+    reg_read(`MTM_REG_STATUS, status);
+    reg_read(`MTM_REG_CTRL, control);
+    if (!status[`MTM_STATUS_RESETTING])
+      fail($sformatf("STATUS 0x%08h right after CTRL.SOFT_RESET, RESETTING not set", status));
+    if (status[`MTM_STATUS_RESETTING] && !control[`MTM_CTRL_SOFT_RESET])
+      fail($sformatf("CTRL 0x%08h reads SOFT_RESET 0 while RESETTING is set", control));
+
+    while (status[`MTM_STATUS_RESETTING]) begin
+      if (waited > POLL_LIMIT) begin
+        fail($sformatf("STATUS.RESETTING still set %0d cycles after soft reset", waited));
+        finish_run(1'b0);
+      end
+      repeat (16) @(posedge clk);
+      waited += 16;
+      reg_read(`MTM_REG_STATUS, status);
+    end
+    reg_read(`MTM_REG_CTRL, control);
+    if (control[`MTM_CTRL_SOFT_RESET])
+      fail($sformatf("CTRL 0x%08h reads SOFT_RESET 1 after RESETTING cleared", control));
+    if (resets_fd != 0) $fwrite(resets_fd, "%0d %0d soft\n", start, now_cycle());
+    note("soft reset done");
+  endtask
+
+  // Indirect command names
+  function automatic int code_of(input string kind, input string name, input int table_id);
+    int value;
+    string upper = name.toupper();
+    if ($sscanf(name, "%d", value) == 1 && name[0] >= "0" && name[0] <= "9") return value;
+    case (kind)
+      "op":
+      case (upper)
+        "READ": return int'(`MTM_OP_READ);
+        "WRITE": return int'(`MTM_OP_WRITE);
+        "FLUSH": return int'(`MTM_OP_FLUSH);
+        "RESUME": return int'(`MTM_OP_RESUME);
+        default: ;
+      endcase
+      "table":
+      case (upper)
+        "ADMIT_QUEUE": return int'(`MTM_TBL_ADMIT_QUEUE);
+        "BEAM_CAP": return int'(`MTM_TBL_BEAM_CAP);
+        "SCHED_QUEUE": return int'(`MTM_TBL_SCHED_QUEUE);
+        "QUEUE_STATE": return int'(`MTM_TBL_QUEUE_STATE);
+        default: ;
+      endcase
+      "field":
+      case (upper)
+        "RESERVED": return int'(`MTM_FLD_AQ_RESERVED);
+        "CHARGED": return int'(`MTM_FLD_AQ_CHARGED);
+        "CAP": return int'(`MTM_FLD_BC_CAP);
+        "QUANTUM": return int'(`MTM_FLD_SQ_QUANTUM);
+        "DEFICIT": return int'(`MTM_FLD_SQ_DEFICIT);
+        "PACKETS": return int'(`MTM_FLD_QS_PACKETS);
+        "BYTES": return int'(`MTM_FLD_QS_BYTES);
+        "FLAGS": return int'(`MTM_FLD_QS_FLAGS);
+        "USAGE":
+        return (table_id == int'(`MTM_TBL_BEAM_CAP)) ? int'(`MTM_FLD_BC_USAGE) :
+                                                      int'(`MTM_FLD_AQ_USAGE);
+        default: ;
+      endcase
+      "rc":
+      case (upper)
+        "OK": return int'(`MTM_RC_OK);
+        "BUSY": return int'(`MTM_RC_BUSY);
+        "BAD_TABLE": return int'(`MTM_RC_BAD_TABLE);
+        "BAD_INDEX": return int'(`MTM_RC_BAD_INDEX);
+        "BAD_OP": return int'(`MTM_RC_BAD_OP);
+        "BAD_FIELD": return int'(`MTM_RC_BAD_FIELD);
+        default: ;
+      endcase
+      default: ;
+    endcase
+    fail($sformatf("host.txt: unknown %s '%s'", kind, name));
+    return -1;
+  endfunction
+
+  // Run one indirect command and check its return code and data
+  task automatic indirect(input string words[$]);
+    int op, table_id, field, index, expected_rc;
+    logic [63:0] data;
+    logic [63:0] expected;
+    logic [31:0] rc;
+    logic [31:0] command;
+    logic [63:0] result;
+    bit check_data;
+    int tries = 0;
+
+    if (words.size() < 7) begin
+      fail("host.txt: ind needs op, table, field, index, data and return code");
+      return;
+    end
+    op = code_of("op", words[1], 0);
+    table_id = code_of("table", words[2], 0);
+    field = code_of("field", words[3], table_id);
+    index = code_of("index", words[4], 0);
+    void'($sscanf(words[5], "%h", data));
+    expected_rc = code_of("rc", words[6], 0);
+    check_data = (words.size() > 7) && (words[7] != "-");
+    if (check_data) void'($sscanf(words[7], "%h", expected));
+    command = (op & 32'hF) | ((table_id & 32'hF) << 8) | ((field & 32'hFF) << 16);
+
+    // Software retries BUSY unless BUSY is the expected answer
+    forever begin
+      int waited = 0;
+      reg_write(`MTM_REG_IND_INDEX, index);
+      reg_write(`MTM_REG_IND_DATA0, data[31:0]);
+      reg_write(`MTM_REG_IND_DATA1, data[63:32]);
+      reg_write(`MTM_REG_IND_CMD, command);
+      forever begin
+        reg_read(`MTM_REG_IND_RC, rc);
+        if (!rc[`MTM_IND_RC_PENDING]) break;
+        if (waited > POLL_LIMIT) begin
+          fail($sformatf("indirect command 0x%08h still pending after %0d cycles", command, waited));
+          return;
+        end
+        repeat (4) @(posedge clk);
+        waited += 4;
+      end
+      if (rc[3:0] != `MTM_RC_BUSY || expected_rc == int'(`MTM_RC_BUSY) || tries >= 1000) break;
+      tries++;
+      repeat (100) @(posedge clk);
+    end
+
+    if (rc[3:0] != expected_rc[3:0])
+      fail($sformatf("indirect %s %s %s index %0d returned code %0d, expected %0d", words[1],
+                     words[2], words[3], index, rc[3:0], expected_rc));
+    if (check_data) begin
+      read64(`MTM_REG_IND_DATA0, result);
+      if (result != expected)
+        fail($sformatf("indirect %s %s %s index %0d read 0x%016h, expected 0x%016h", words[1],
+                       words[2], words[3], index, result, expected));
+    end
+  endtask
+
+  // Wait until every packet has been sent and the datapath has been quiet a while
+  task automatic drain();
+    note("drain: waiting for the block to go idle");
+    while (u_source.busy()) @(posedge clk);
+    while (quiet_cycles < DRAIN_QUIET) @(posedge clk);
+    note($sformatf("drain: idle, %0d packets out", u_sink.packets));
+    write_results(1'b1);
+  endtask
+
+  // Counter registers, in the order they are written to counters.txt
+  task automatic write_results(input bit read_registers);
+    int fd;
+    logic [63:0] value;
+    logic [31:0] word;
+    string drop_names[7] = '{"DROP_POLICED", "DROP_WRED", "DROP_THRESHOLD", "DROP_EXHAUSTED",
+                             "DROP_AGE", "DROP_ERROR", "DROP_FLUSH"};
+
+    u_source.write_arrivals({out_dir, "/arrivals.txt"});
+    fd = $fopen({out_dir, "/counters.txt"}, "w");
+    if (fd == 0) begin
+      fail({"cannot write ", out_dir, "/counters.txt"});
+      return;
+    end
+    if (read_registers) begin
+      read64(`MTM_REG_SENT_PKTS_LO, value);
+      $fwrite(fd, "SENT_PKTS %0d\n", value);
+      read64(`MTM_REG_SENT_BYTES_LO, value);
+      $fwrite(fd, "SENT_BYTES %0d\n", value);
+      read64(`MTM_REG_ENQ_PKTS_LO, value);
+      $fwrite(fd, "ENQ_PKTS %0d\n", value);
+      reg_read(`MTM_REG_META_ERRORS, word);
+      $fwrite(fd, "META_ERRORS %0d\n", word);
+      for (int r = 0; r < 7; r++) begin
+        reg_read(`MTM_REG_DROP_BASE + 12'(4 * r), word);
+        $fwrite(fd, "%s %0d\n", drop_names[r], word);
+      end
+      reg_read(`MTM_REG_FREE_BUFFERS, word);
+      $fwrite(fd, "FREE_BUFFERS %0d\n", word);
+    end
+    $fwrite(fd, "tb_cycles %0d\n", now_cycle());
+    $fwrite(fd, "tb_s_axis_beats %0d\n", u_source.beats_sent);
+    $fwrite(fd, "tb_s_axis_packets %0d\n", u_source.packets_sent);
+    $fwrite(fd, "tb_m_axis_beats %0d\n", u_sink.beats);
+    $fwrite(fd, "tb_m_axis_packets %0d\n", u_sink.packets);
+    $fwrite(fd, "tb_m_axis_bytes %0d\n", u_sink.bytes);
+    $fwrite(fd, "tb_m_axis_error_packets %0d\n", u_sink.error_packets);
+    $fwrite(fd, "tb_aw_bursts %0d\n", u_mem.aw_bursts);
+    $fwrite(fd, "tb_w_beats %0d\n", u_mem.w_beats);
+    $fwrite(fd, "tb_ar_bursts %0d\n", u_mem.ar_bursts);
+    $fwrite(fd, "tb_r_beats %0d\n", u_mem.r_beats);
+    $fwrite(fd, "tb_w_idle_cycles %0d\n", w_idle_cycles);
+    $fwrite(fd, "tb_read_errors %0d\n", u_mem.read_errors_sent);
+    $fwrite(fd, "tb_write_errors %0d\n", u_mem.write_errors_sent);
+    $fwrite(fd, "tb_xoff_bytes_max %0d\n", u_sink.xoff_max());
+    $fwrite(fd, "tb_cut_packets %0d\n", u_sink.cut_packets);
+    $fclose(fd);
+  endtask
+
+  // Print the totals and the verdict, then stop
+  task automatic finish_run(input bit read_registers);
+    finishing = 1'b1;
+    if (read_registers) write_results(1'b1);
+    else write_results(1'b0);
+    u_sink.close_files();
+    if (resets_fd != 0) $fclose(resets_fd);
+    note($sformatf("s_axis %0d packets %0d beats, m_axis %0d packets %0d beats %0d bytes",
+                   u_source.packets_sent, u_source.beats_sent, u_sink.packets, u_sink.beats,
+                   u_sink.bytes));
+    note($sformatf("AW %0d W %0d AR %0d R %0d, W idle %0d cycles, most bytes after XOFF %0d",
+                   u_mem.aw_bursts, u_mem.w_beats, u_mem.ar_bursts, u_mem.r_beats, w_idle_cycles,
+                   u_sink.xoff_max()));
+    if (u_source.started && !u_source.done())
+      fail($sformatf("source still holds %0d of %0d packets", u_source.count() - u_source.packet,
+                     u_source.count()));
+    if (error_count == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("%0d errors", error_count);
+      $display("TEST FAILED");
+      $fatal(1, "testbench checks failed");
+    end
+  endtask
+
+  // Find whether the script sets BUFFER_BASE itself
+  function automatic bit script_sets_base(input string path);
+    int fd = $fopen(path, "r");
+    string line;
+    string words[$];
+    bit found = 1'b0;
+    if (fd == 0) return 1'b0;
+    while ($fgets(line, fd) > 0) begin
+      split(line, words);
+      if (words.size() >= 3 && words[0] == "wr" && hex(words[1]) == 64'(`MTM_REG_BUFFER_BASE))
+        found = 1'b1;
+    end
+    $fclose(fd);
+    return found;
+  endfunction
+
+  // Execute host.txt
+  task automatic run_script(input string path);
+    int fd;
+    string line;
+    string words[$];
+    int line_number = 0;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail({"cannot open ", path});
+      return;
+    end
+    while ($fgets(line, fd) > 0) begin
+      string command;
+      line_number++;
+      split(line, words);
+      if (words.size() == 0) continue;
+      command = words[0];
+      while (line.len() != 0 && (line[line.len()-1] == 8'd10 || line[line.len()-1] == 8'd13))
+        line = line.substr(0, line.len() - 2);
+      note($sformatf("host.txt %0d: %s", line_number, line));
+
+      case (command)
+        "at": begin
+          longint target;
+          target = number(words[1]);
+          if (now_cycle() + 1 > target)
+            note($sformatf("at %0d: already at cycle %0d", target, now_cycle() + 1));
+          while (now_cycle() + 1 < target) @(posedge clk);
+        end
+        "wait": repeat (int'(number(words[1]))) @(posedge clk);
+        "wr": reg_write(12'(hex(words[1])), 32'(hex(words[2])));
+        "rd": begin
+          logic [31:0] value;
+          reg_read(12'(hex(words[1])), value);
+          if (words.size() > 2 && words[2] != "-" && 64'(value) != hex(words[2]))
+            fail($sformatf("rd 0x%03h returned 0x%08h, expected 0x%08h", hex(words[1]), value,
+                           hex(words[2])));
+        end
+        "ind": indirect(words);
+        "xoff": u_sink.set_xoff(BEAMS'(hex(words[1])));
+        "tready":
+        u_sink.set_ready((words[1] == "*") ? -1 : int'(number(words[1])), 32'(number(words[2])));
+        "start": u_source.begin_sending();
+        "drain": drain();
+        "rst": hard_reset(RESET_CYCLES);
+        "init": wait_init(1'b0);
+        "softrst": soft_reset();
+        "mem_slverr": u_mem.inject_read_error(32'(number(words[1])));
+        "mem_bresp_err": u_mem.inject_write_error(32'(number(words[1])));
+        "mem_latency": begin
+          u_mem.read_latency  = 32'(number(words[1]));
+          u_mem.write_latency = 32'(number(words[2]));
+        end
+        "mem_stall": u_mem.stall_percent = 32'(number(words[1]));
+        "limit": cycle_limit = number(words[1]);
+        "end": break;
+        default: fail($sformatf("host.txt line %0d: unknown command '%s'", line_number, command));
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  initial begin
+    logic [31:0] id;
+
+    if (!$value$plusargs("case=%s", case_dir)) case_dir = "dv/tests/cases/smoke";
+    if (!$value$plusargs("out=%s", out_dir) && !$value$plusargs("outdir=%s", out_dir)) out_dir = ".";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    error_count = 0;
+    error_limit = 20;
+    void'($urandom(seed));
+    u_source.seed = seed * 4 + 1;
+    u_sink.seed   = seed * 4 + 2;
+    u_mem.seed    = seed * 4 + 3;
+    cycle_count = 0;
+    cycle_base = 0;
+    note($sformatf("case %s, results in %s, seed %0d", case_dir, out_dir, seed));
+
+    u_source.load(case_dir);
+    u_sink.open_files(out_dir);
+    resets_fd = $fopen({out_dir, "/resets.txt"}, "w");
+    base_in_script = script_sets_base({case_dir, "/host.txt"});
+
+    // Hold reset, then read ID in the first cycle after it
+    repeat (RESET_CYCLES) @(posedge clk);
+    rst_n <= 1'b1;
+    reg_read(`MTM_REG_ID, id);
+    if (id != `MTM_ID_VALUE) fail($sformatf("ID read 0x%08h in the first cycle after reset", id));
+
+    wait_init(1'b1);
+    run_script({case_dir, "/host.txt"});
+    finish_run(1'b1);
+  end
+
+endmodule
