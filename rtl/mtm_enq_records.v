@@ -102,16 +102,13 @@ module mtm_enq_records #(
   localparam FIFO_DEPTH = 4;
   localparam FIFO_COUNT_W = 3;
   localparam [FIFO_COUNT_W-1:0] ROOM_FOR_DECREMENT = FIFO_DEPTH - 3;
+  localparam [FIFO_COUNT_W-1:0] SURPLUS_FILL = 2;
 
   localparam [1:0] READ_NONE = 2'd0;
   localparam [1:0] READ_RECORD = 2'd1;
   localparam [1:0] READ_DECREMENT = 2'd2;
   localparam [1:0] READ_FREE_LIST = 2'd3;
 
-  localparam [1:0] STEP_IDLE = 2'd0;
-  localparam [1:0] STEP_WRITE = 2'd1;
-  localparam [1:0] STEP_ENQUEUE = 2'd2;
-  localparam [1:0] STEP_ABANDON = 2'd3;
 
   localparam RL_W = 2 * QUEUE_W + LEN_W + 3;
   localparam CR_W = 2 * BUF_W + CNT_W + 1;
@@ -173,8 +170,12 @@ module mtm_enq_records #(
   );
 
   // Completion steps
-  reg [1:0] step_reg;
+  reg abandoning_reg;
   reg [NUM_BEAMS-1:0] mask_reg;
+  reg enqueue_busy_reg;
+  reg [NUM_BEAMS-1:0] enqueue_mask_reg;
+  reg [CLASS_W-1:0] enqueue_class_reg;
+  reg [LEN_W-1:0] enqueue_length_reg;
   reg [REC_W-1:0] record_reg;
 
   // Decrement pipeline
@@ -209,13 +210,17 @@ module mtm_enq_records #(
   wire release_push_ready;
   wire [FIFO_COUNT_W-1:0] release_fill;
   wire release_pending;
+  wire release_pop;
+  wire [REC_W-1:0] release_index;
+  wire [REC_W-1:0] new_record = release_pending ? release_index : list_out_index;
 
   // Grant the record RAM in a fixed order
   wire engine_free = !dec_read_reg && !dec_write_reg;
   wire room_for_decrement = (rl_fill <= ROOM_FOR_DECREMENT) && (cr_fill <= ROOM_FOR_DECREMENT) &&
       (release_fill <= ROOM_FOR_DECREMENT);
   wire decrement_request = (dd_valid || qd_valid) && room_for_decrement;
-  wire write_request = (step_reg == STEP_WRITE) && list_out_valid;
+  wire write_request = done_valid && done_ok && !enqueue_busy_reg &&
+      (release_pending || list_out_valid);
 
   wire grant_read = init_done && engine_free && rr_req_valid;
   wire grant_dd = init_done && engine_free && !rr_req_valid && dd_valid && room_for_decrement;
@@ -231,7 +236,7 @@ module mtm_enq_records #(
   assign dd_ready       = grant_dd;
   assign qd_ready       = grant_qd;
   assign list_req_ready = grant_list;
-  assign list_out_ready = grant_write;
+  assign list_out_ready = grant_write && !release_pending;
 
   // Decode the word read two cycles ago
   mtm_secded_dec #(
@@ -293,7 +298,7 @@ module mtm_enq_records #(
   wire [DATA_W-1:0] ram_data = dec_write_reg ? dec_data : grant_write ? new_data : link_data;
   wire [CHECK_W-1:0] ram_check;
   wire [REC_W-1:0] ram_addr = dec_write_reg ? dec_record_reg[1] : grant_read ? rr_req_record :
-      grant_dd ? dd_record : grant_qd ? qd_record : grant_write ? list_out_index : list_req_addr;
+      grant_dd ? dd_record : grant_qd ? qd_record : grant_write ? new_record : list_req_addr;
 
   mtm_secded_enc #(
       .DATA_W(DATA_W)
@@ -402,60 +407,62 @@ module mtm_enq_records #(
   assign list_rsp_link = word_data[LINK_LSB+:REC_W];
   assign list_rsp_error = word_double_error;
 
-  // Step through finished packets
+  // Abandon failed packets one copy at a time
   wire [BEAM_INDEX_W-1:0] copy_beam = lowest_beam(mask_reg);
   wire [NUM_BEAMS-1:0] mask_rest = mask_reg & (mask_reg - 1'b1);
   wire last_copy = (mask_rest == {NUM_BEAMS{1'b0}});
   wire [QUEUE_W-1:0] copy_queue = {copy_beam[BEAM_W-1:0], done_class};
-  wire abandon_push = (step_reg == STEP_ABANDON) && rl_push_ready && cr_push_ready &&
-      !dec_write_reg;
-  wire enqueue_take = (step_reg == STEP_ENQUEUE) && eq_ready;
+  wire abandon_push = abandoning_reg && rl_push_ready && cr_push_ready && !dec_write_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      step_reg   <= STEP_IDLE;
-      mask_reg   <= {NUM_BEAMS{1'b0}};
-      record_reg <= {REC_W{1'b0}};
-    end else begin
-      case (step_reg)
-        STEP_IDLE: begin
-          if (done_valid) begin
-            mask_reg <= done_mask;
-            step_reg <= done_ok ? STEP_WRITE : STEP_ABANDON;
-          end
-        end
-        STEP_WRITE: begin
-          if (grant_write) begin
-            record_reg <= list_out_index;
-            step_reg   <= STEP_ENQUEUE;
-          end
-        end
-        STEP_ENQUEUE: begin
-          if (enqueue_take) begin
-            mask_reg <= mask_rest;
-            if (last_copy) begin
-              step_reg <= STEP_IDLE;
-            end
-          end
-        end
-        default: begin
-          if (abandon_push) begin
-            mask_reg <= mask_rest;
-            if (last_copy) begin
-              step_reg <= STEP_IDLE;
-            end
-          end
-        end
-      endcase
+      abandoning_reg <= 1'b0;
+      mask_reg       <= {NUM_BEAMS{1'b0}};
+    end else if (!abandoning_reg) begin
+      if (done_valid && !done_ok) begin
+        abandoning_reg <= 1'b1;
+        mask_reg       <= done_mask;
+      end
+    end else if (abandon_push) begin
+      mask_reg <= mask_rest;
+      if (last_copy) begin
+        abandoning_reg <= 1'b0;
+      end
     end
   end
 
-  assign done_ready = last_copy && (enqueue_take || abandon_push);
+  assign done_ready = grant_write || (abandon_push && last_copy);
 
-  assign eq_valid = (step_reg == STEP_ENQUEUE);
-  assign eq_queue = copy_queue;
+  // Send one enqueue command per copy after the record is written
+  wire [BEAM_INDEX_W-1:0] enqueue_beam = lowest_beam(enqueue_mask_reg);
+  wire [NUM_BEAMS-1:0] enqueue_rest = enqueue_mask_reg & (enqueue_mask_reg - 1'b1);
+  wire enqueue_take = enqueue_busy_reg && eq_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enqueue_busy_reg   <= 1'b0;
+      enqueue_mask_reg   <= {NUM_BEAMS{1'b0}};
+      enqueue_class_reg  <= {CLASS_W{1'b0}};
+      enqueue_length_reg <= {LEN_W{1'b0}};
+      record_reg         <= {REC_W{1'b0}};
+    end else if (grant_write) begin
+      enqueue_busy_reg   <= 1'b1;
+      enqueue_mask_reg   <= done_mask;
+      enqueue_class_reg  <= done_class;
+      enqueue_length_reg <= done_length;
+      record_reg         <= new_record;
+    end else if (enqueue_take) begin
+      enqueue_mask_reg <= enqueue_rest;
+      if (enqueue_rest == {NUM_BEAMS{1'b0}}) begin
+        enqueue_busy_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign eq_valid = enqueue_busy_reg;
+  assign eq_queue = {enqueue_beam[BEAM_W-1:0], enqueue_class_reg};
   assign eq_record = record_reg;
-  assign eq_length = done_length;
+  assign eq_length = enqueue_length_reg;
 
   assign drop_valid = abandon_push;
   assign drop_reason = `MTM_DROP_ERROR;
@@ -505,7 +512,7 @@ module mtm_enq_records #(
       .count  (cr_fill)
   );
 
-  // Return freed records to the free list
+  // Keep freed records for the next packet, so that the free list needs no access in steady state
   assign release_push = dec_free;
 
   mtm_fifo #(
@@ -518,14 +525,17 @@ module mtm_enq_records #(
       .s_ready(release_push_ready),
       .s_data (dec_record_reg[1]),
       .m_valid(release_pending),
-      .m_ready(list_in_ready),
-      .m_data (list_in_index),
+      .m_ready(release_pop),
+      .m_data (release_index),
       .count  (release_fill)
   );
 
-  assign list_in_valid = release_pending;
+  // Hand surplus records back to the free list
+  assign list_in_valid = (release_fill >= SURPLUS_FILL) && !grant_write;
+  assign list_in_index = release_index;
+  assign release_pop = (grant_write && release_pending) || (list_in_valid && list_in_ready);
 
-  assign busy = (step_reg != STEP_IDLE) || dec_read_reg || dec_write_reg;
+  assign busy = abandoning_reg || enqueue_busy_reg || dec_read_reg || dec_write_reg;
 
   wire unused_ok = &{1'b0, word_single_error, word_length_plus[LEN_W], word_length_plus[7:0], list_free_count, release_push_ready};
 

@@ -1,0 +1,267 @@
+// Enqueue unit checks
+
+module mtm_enq_sva #(
+    parameter QUEUE_W = 8,
+    parameter BUF_W   = 15,
+    parameter REC_W   = 14
+) (
+    input wire               clk,
+    input wire               rst_n,
+    input wire               dp_rst,
+    input wire               dp_stop,
+    input wire               init_done,
+    input wire               idle,
+    input wire               pk_valid,
+    input wire               pk_ready,
+    input wire               pk_first,
+    input wire               pk_last,
+    input wire [      127:0] pk_data,
+    input wire [       13:0] pk_length,
+    input wire               ab_valid,
+    input wire               ab_ready,
+    input wire [  BUF_W-1:0] ab_buffer,
+    input wire               lw_valid,
+    input wire               lw_ready,
+    input wire [  BUF_W-1:0] lw_buffer,
+    input wire [  BUF_W-1:0] lw_next,
+    input wire               cr_valid,
+    input wire               cr_ready,
+    input wire [  BUF_W-1:0] cr_head,
+    input wire [        5:0] cr_count,
+    input wire [  BUF_W-1:0] cr_tail,
+    input wire               cr_tail_valid,
+    input wire               m_axi_awvalid,
+    input wire               m_axi_awready,
+    input wire [       31:0] m_axi_awaddr,
+    input wire [        7:0] m_axi_awlen,
+    input wire               m_axi_wvalid,
+    input wire               m_axi_wready,
+    input wire [      127:0] m_axi_wdata,
+    input wire [       15:0] m_axi_wstrb,
+    input wire               m_axi_wlast,
+    input wire               m_axi_bvalid,
+    input wire               m_axi_bready,
+    input wire [        1:0] m_axi_bresp,
+    input wire               eq_valid,
+    input wire               eq_ready,
+    input wire [QUEUE_W-1:0] eq_queue,
+    input wire [  REC_W-1:0] eq_record,
+    input wire [       13:0] eq_length,
+    input wire               rr_req_valid,
+    input wire               rr_req_ready,
+    input wire [  REC_W-1:0] rr_req_record,
+    input wire               rr_rsp_valid,
+    input wire               dd_valid,
+    input wire               dd_ready,
+    input wire [  REC_W-1:0] dd_record,
+    input wire [QUEUE_W-1:0] dd_queue,
+    input wire               dd_poison,
+    input wire               qd_valid,
+    input wire               qd_ready,
+    input wire [  REC_W-1:0] qd_record,
+    input wire [QUEUE_W-1:0] qd_queue,
+    input wire               rl_valid,
+    input wire               rl_ready,
+    input wire [QUEUE_W-1:0] rl_queue,
+    input wire [       13:0] rl_length,
+    input wire               rl_copy,
+    input wire               rl_entry,
+    input wire               rl_free,
+    input wire               drop_valid,
+    input wire [        2:0] drop_reason,
+    input wire [        5:0] writer_outstanding,
+    input wire [        1:0] writer_mode,
+    input wire               grant_read,
+    input wire               grant_decrement,
+    input wire               grant_write,
+    input wire               grant_list,
+    input wire               dec_read,
+    input wire               dec_write,
+    input wire               dec_valid_word,
+    input wire [        5:0] dec_old_count
+);
+
+  // Extend the datapath reset by a cycle, so that no check starts in the reset cycle
+  reg dp_rst_seen;
+  always @(posedge clk) dp_rst_seen <= dp_rst;
+  wire in_reset = !rst_n || dp_rst || dp_rst_seen;
+
+  // Hold payloads while a transfer waits
+  pk_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+      pk_valid && !pk_ready |=> pk_valid && $stable(
+      pk_data
+  ) && $stable(
+      pk_first
+  ) && $stable(
+      pk_last
+  ) && $stable(
+      pk_length
+  ));
+  ab_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+      ab_valid && !ab_ready |=> ab_valid && $stable(
+      ab_buffer
+  ));
+  lw_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+      lw_valid && !lw_ready |=> lw_valid && $stable(
+      lw_buffer
+  ) && $stable(
+      lw_next
+  ));
+  cr_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+      cr_valid && !cr_ready |=> cr_valid && $stable(
+      cr_head
+  ) && $stable(
+      cr_count
+  ) && $stable(
+      cr_tail
+  ) && $stable(
+      cr_tail_valid
+  ));
+  aw_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ));
+  w_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wstrb
+  ) && $stable(
+      m_axi_wlast
+  ));
+  b_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+      m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable(
+      m_axi_bresp
+  ));
+  eq_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+      eq_valid && !eq_ready |=> eq_valid && $stable(
+      eq_queue
+  ) && $stable(
+      eq_record
+  ) && $stable(
+      eq_length
+  ));
+  rr_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+      rr_req_valid && !rr_req_ready |=> rr_req_valid && $stable(
+      rr_req_record
+  ));
+  dd_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+      dd_valid && !dd_ready |=> dd_valid && $stable(
+      dd_record
+  ) && $stable(
+      dd_queue
+  ) && $stable(
+      dd_poison
+  ));
+  qd_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+      qd_valid && !qd_ready |=> qd_valid && $stable(
+      qd_record
+  ) && $stable(
+      qd_queue
+  ));
+  rl_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+      rl_valid && !rl_ready |=> rl_valid && $stable(
+      rl_queue
+  ) && $stable(
+      rl_length
+  ) && $stable(
+      rl_copy
+  ) && $stable(
+      rl_entry
+  ) && $stable(
+      rl_free
+  ));
+
+  // Mark packet starts only on the first beat
+  first_beat_marked :
+  assert property (@(posedge clk) disable iff (in_reset)
+      pk_valid && writer_mode == 2'd0 |-> pk_first);
+  later_beat_unmarked :
+  assert property (@(posedge clk) disable iff (in_reset)
+      pk_valid && (writer_mode == 2'd1 || writer_mode == 2'd2) |-> !pk_first);
+
+  // Keep within the write window and quiet while not ready
+  outstanding_limit :
+  assert property (@(posedge clk) disable iff (in_reset) writer_outstanding <= 6'd32);
+  idle_means_no_writes :
+  assert property (@(posedge clk) disable iff (in_reset)
+      idle |-> writer_outstanding == 6'd0 && !m_axi_awvalid && !m_axi_wvalid);
+  quiet_before_init :
+  assert property (@(posedge clk) disable iff (in_reset)
+      !init_done |-> !pk_ready && !m_axi_bready && !rr_req_ready && !dd_ready && !qd_ready);
+  no_start_in_stop :
+  assert property (@(posedge clk) disable iff (in_reset)
+      dp_stop && pk_valid && writer_mode == 2'd0 |-> !pk_ready);
+
+  // Give the record RAM to one access at a time and hold it through a decrement
+  one_record_access :
+  assert property (@(posedge clk) disable iff (in_reset) $onehot0(
+      {grant_read, grant_decrement, grant_write, grant_list}
+  ));
+  decrement_holds_engine :
+  assert property (@(posedge clk) disable iff (in_reset)
+      dec_read || dec_write |-> !grant_read && !grant_decrement && !grant_write && !grant_list);
+  decrement_sequence :
+  assert property (@(posedge clk) disable iff (in_reset)
+      grant_decrement |=> dec_read ##1 dec_write);
+  no_decrement_below_zero :
+  assert property (@(posedge clk) disable iff (in_reset) dec_valid_word |-> dec_old_count != 6'd0);
+
+  // Enqueue only behind the record write
+  enqueue_after_write :
+  assert property (@(posedge clk) disable iff (in_reset) $rose(eq_valid) |-> $past(grant_write));
+
+  // Keep releases well formed
+  release_has_copy :
+  assert property (@(posedge clk) disable iff (in_reset) rl_valid |-> rl_copy);
+  chain_not_empty :
+  assert property (@(posedge clk) disable iff (in_reset) cr_valid |-> cr_count != 6'd0);
+  drop_is_error :
+  assert property (@(posedge clk) disable iff (in_reset) drop_valid |-> drop_reason == 3'd5);
+
+  // Answer every record read once, in order
+  int unsigned rr_open;
+  always @(posedge clk) begin
+    if (in_reset) begin
+      rr_open <= 0;
+    end else begin
+      rr_open <= rr_open + (rr_req_valid && rr_req_ready) - rr_rsp_valid;
+    end
+  end
+
+  rr_no_extra_response :
+  assert property (@(posedge clk) disable iff (in_reset) rr_rsp_valid |-> rr_open != 0);
+
+endmodule
+
+bind mtm_enq mtm_enq_sva #(
+    .QUEUE_W(QUEUE_W),
+    .BUF_W  (BUF_W),
+    .REC_W  (REC_W)
+) u_enq_sva (
+    .writer_outstanding(u_writer.outstanding_reg),
+    .writer_mode(u_writer.mode_reg),
+    .grant_read(u_records.grant_read),
+    .grant_decrement(u_records.grant_decrement),
+    .grant_write(u_records.grant_write),
+    .grant_list(u_records.grant_list),
+    .dec_read(u_records.dec_read_reg),
+    .dec_write(u_records.dec_write_reg),
+    .dec_valid_word(u_records.dec_valid_word),
+    .dec_old_count(u_records.word_refcnt),
+    .*
+);

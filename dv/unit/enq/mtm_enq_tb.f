@@ -1,0 +1,7 @@
++incdir+rtl/include
+-f rtl/mtm_common.f
+rtl/mtm_enq_writer.v
+rtl/mtm_enq_records.v
+rtl/mtm_enq.v
+dv/sva/mtm_enq_sva.sv
+dv/unit/enq/mtm_enq_tb.sv
