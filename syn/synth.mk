@@ -1,6 +1,5 @@
 # Synthesis and layout settings for IHP SG13G2
 
-PDK_ROOT ?= /opt/pdk
 KIT      := $(PDK_ROOT)/ihp-sg13g2/libs.ref
 
 # Slow corner (1.08 V, 125 C) for synthesis and the flip-flop count
