@@ -1,0 +1,4 @@
++incdir+rtl/include
+rtl/mtm_ctrl.v
+dv/sva/mtm_ctrl_sva.sv
+dv/unit/ctrl/mtm_ctrl_tb.sv

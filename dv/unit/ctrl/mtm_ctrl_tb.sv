@@ -1,0 +1,787 @@
+// Host register testbench
+
+`timescale 1ns / 1ps
+
+`include "mtm_defs.vh"
+
+module mtm_ctrl_tb;
+
+  localparam BUF_W = 15;
+  localparam TIME_W = 10;
+  localparam OWNERS = 3;
+
+  reg clk = 1'b0;
+  always #5 clk = ~clk;
+
+  reg rst_n;
+
+  reg s_axil_awvalid;
+  wire s_axil_awready;
+  reg [11:0] s_axil_awaddr;
+  reg s_axil_wvalid;
+  wire s_axil_wready;
+  reg [31:0] s_axil_wdata;
+  reg [3:0] s_axil_wstrb;
+  wire s_axil_bvalid;
+  reg s_axil_bready;
+  wire [1:0] s_axil_bresp;
+  reg s_axil_arvalid;
+  wire s_axil_arready;
+  reg [11:0] s_axil_araddr;
+  wire s_axil_rvalid;
+  reg s_axil_rready;
+  wire [31:0] s_axil_rdata;
+  wire [1:0] s_axil_rresp;
+
+  wire irq;
+  wire [8:0] cfg_buffer_base;
+  wire [TIME_W-1:0] cfg_age_limit;
+  wire [3:0] cfg_alpha;
+  wire [TIME_W-1:0] time_now;
+  wire dp_stop;
+  wire dp_rst;
+  reg [4:0] init_done_vec;
+  reg [1:0] idle_vec;
+  reg [2:0] fatal_vec;
+  reg [BUF_W:0] free_buffers;
+
+  wire [3:0] host_req_table;
+  wire [3:0] host_req_op;
+  wire [7:0] host_req_field;
+  wire [15:0] host_req_index;
+  wire [63:0] host_req_data;
+  wire [2:0] host_req_valid_vec;
+  reg [2:0] host_req_ready_vec;
+  reg [2:0] host_rsp_valid_vec;
+  reg [11:0] host_rsp_code_vec;
+  reg [191:0] host_rsp_data_vec;
+
+  reg meta_error;
+  reg enq_count_valid;
+  reg sent_valid;
+  reg [13:0] sent_length;
+  reg [3:0] drop_valid_vec;
+  reg [11:0] drop_reason_vec;
+
+  mtm_ctrl #(
+      .BUF_W(BUF_W)
+  ) u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_axil_awvalid    (s_axil_awvalid),
+      .s_axil_awready    (s_axil_awready),
+      .s_axil_awaddr     (s_axil_awaddr),
+      .s_axil_wvalid     (s_axil_wvalid),
+      .s_axil_wready     (s_axil_wready),
+      .s_axil_wdata      (s_axil_wdata),
+      .s_axil_wstrb      (s_axil_wstrb),
+      .s_axil_bvalid     (s_axil_bvalid),
+      .s_axil_bready     (s_axil_bready),
+      .s_axil_bresp      (s_axil_bresp),
+      .s_axil_arvalid    (s_axil_arvalid),
+      .s_axil_arready    (s_axil_arready),
+      .s_axil_araddr     (s_axil_araddr),
+      .s_axil_rvalid     (s_axil_rvalid),
+      .s_axil_rready     (s_axil_rready),
+      .s_axil_rdata      (s_axil_rdata),
+      .s_axil_rresp      (s_axil_rresp),
+      .irq               (irq),
+      .cfg_buffer_base   (cfg_buffer_base),
+      .cfg_age_limit     (cfg_age_limit),
+      .cfg_alpha         (cfg_alpha),
+      .time_now          (time_now),
+      .dp_stop           (dp_stop),
+      .dp_rst            (dp_rst),
+      .init_done_vec     (init_done_vec),
+      .idle_vec          (idle_vec),
+      .fatal_vec         (fatal_vec),
+      .free_buffers      (free_buffers),
+      .host_req_table    (host_req_table),
+      .host_req_op       (host_req_op),
+      .host_req_field    (host_req_field),
+      .host_req_index    (host_req_index),
+      .host_req_data     (host_req_data),
+      .host_req_valid_vec(host_req_valid_vec),
+      .host_req_ready_vec(host_req_ready_vec),
+      .host_rsp_valid_vec(host_rsp_valid_vec),
+      .host_rsp_code_vec (host_rsp_code_vec),
+      .host_rsp_data_vec (host_rsp_data_vec),
+      .meta_error        (meta_error),
+      .enq_count_valid   (enq_count_valid),
+      .sent_valid        (sent_valid),
+      .sent_length       (sent_length),
+      .drop_valid_vec    (drop_valid_vec),
+      .drop_reason_vec   (drop_reason_vec)
+  );
+
+  integer errors = 0;
+  integer cycle = 0;
+  integer bready_percent = 100;
+  integer rready_percent = 100;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > 2000000) begin
+      $error("watchdog expired");
+      $fatal(1, "TEST FAILED");
+    end
+  end
+
+  task automatic check(input [31:0] got, input [31:0] expected, input [8*40-1:0] what);
+    begin
+      if (got !== expected) begin
+        $error("%0s: read %h, expected %h", what, got, expected);
+        errors = errors + 1;
+      end
+    end
+  endtask
+
+  // Host master: AW and W in a random order with random gaps
+  task automatic axil_write(input [11:0] address, input [31:0] data, input [3:0] strobe);
+    integer order;
+    integer gap;
+    reg aw_done;
+    reg w_done;
+    begin
+      order = $urandom % 3;
+      gap = $urandom % 4;
+      aw_done = 1'b0;
+      w_done = 1'b0;
+      s_axil_awaddr <= address;
+      s_axil_wdata  <= data;
+      s_axil_wstrb  <= strobe;
+      if (order != 1) s_axil_awvalid <= 1'b1;
+      if (order != 0) s_axil_wvalid <= 1'b1;
+      while (!aw_done || !w_done) begin
+        @(posedge clk);
+        if (s_axil_awvalid && s_axil_awready) begin
+          aw_done = 1'b1;
+          s_axil_awvalid <= 1'b0;
+        end
+        if (s_axil_wvalid && s_axil_wready) begin
+          w_done = 1'b1;
+          s_axil_wvalid <= 1'b0;
+        end
+        if (gap != 0) begin
+          gap = gap - 1;
+        end else begin
+          if (!aw_done && !(s_axil_awvalid && s_axil_awready)) s_axil_awvalid <= 1'b1;
+          if (!w_done && !(s_axil_wvalid && s_axil_wready)) s_axil_wvalid <= 1'b1;
+        end
+      end
+      while (!(s_axil_bvalid && s_axil_bready)) begin
+        s_axil_bready <= ($urandom % 100) < bready_percent;
+        @(posedge clk);
+      end
+      if (s_axil_bresp != 2'b00) begin
+        $error("write response %b", s_axil_bresp);
+        errors = errors + 1;
+      end
+      s_axil_bready <= 1'b0;
+    end
+  endtask
+
+  task automatic axil_read(input [11:0] address, output [31:0] data);
+    begin
+      s_axil_araddr  <= address;
+      s_axil_arvalid <= 1'b1;
+      @(posedge clk);
+      while (!s_axil_arready) @(posedge clk);
+      s_axil_arvalid <= 1'b0;
+      while (!(s_axil_rvalid && s_axil_rready)) begin
+        s_axil_rready <= ($urandom % 100) < rready_percent;
+        @(posedge clk);
+      end
+      data = s_axil_rdata;
+      if (s_axil_rresp != 2'b00) begin
+        $error("read response %b", s_axil_rresp);
+        errors = errors + 1;
+      end
+      s_axil_rready <= 1'b0;
+    end
+  endtask
+
+  task automatic read_check(input [11:0] address, input [31:0] expected, input [8*40-1:0] what);
+    reg [31:0] data;
+    begin
+      axil_read(address, data);
+      check(data, expected, what);
+    end
+  endtask
+
+  // Owner models: each keeps a small table and answers after a random delay
+  reg [63:0] owner_table[0:OWNERS-1][0:15];
+  integer owner_busy[0:OWNERS-1];
+  integer owner_delay[0:OWNERS-1];
+  reg [3:0] owner_code[0:OWNERS-1];
+  reg [63:0] owner_data[0:OWNERS-1];
+  integer owner_requests[0:OWNERS-1];
+  reg [OWNERS-1:0] owner_stall = 3'b000;
+  reg [3:0] last_table;
+  reg [3:0] last_op;
+  reg [7:0] last_field;
+  reg [15:0] last_index;
+  reg [63:0] last_data;
+
+  always @(posedge clk) begin
+    integer owner;
+    if (!rst_n) begin
+      host_req_ready_vec <= 3'd0;
+      host_rsp_valid_vec <= 3'd0;
+      for (owner = 0; owner < OWNERS; owner = owner + 1) begin
+        owner_busy[owner] = 0;
+      end
+    end else begin
+      host_rsp_valid_vec <= 3'd0;
+      for (owner = 0; owner < OWNERS; owner = owner + 1) begin
+        if (host_req_valid_vec[owner] && host_req_ready_vec[owner]) begin
+          owner_requests[owner] = owner_requests[owner] + 1;
+          last_table = host_req_table;
+          last_op = host_req_op;
+          last_field = host_req_field;
+          last_index = host_req_index;
+          last_data = host_req_data;
+          if (host_req_index >= 16) begin
+            owner_code[owner] = `MTM_RC_BAD_INDEX;
+            owner_data[owner] = 64'd0;
+          end else if (host_req_op == `MTM_OP_WRITE) begin
+            owner_table[owner][host_req_index] = host_req_data;
+            owner_code[owner] = `MTM_RC_OK;
+            owner_data[owner] = 64'd0;
+          end else if (host_req_op == `MTM_OP_READ) begin
+            owner_code[owner] = `MTM_RC_OK;
+            owner_data[owner] = owner_table[owner][host_req_index] ^ {56'd0, host_req_field};
+          end else begin
+            owner_code[owner] = `MTM_RC_BAD_OP;
+            owner_data[owner] = 64'd0;
+          end
+          owner_busy[owner]  = 1;
+          owner_delay[owner] = $urandom % 6;
+        end
+        if (owner_busy[owner] != 0) begin
+          if (owner_delay[owner] == 0) begin
+            host_rsp_valid_vec[owner] <= 1'b1;
+            host_rsp_code_vec[owner*4+:4] <= owner_code[owner];
+            host_rsp_data_vec[owner*64+:64] <= owner_data[owner];
+            owner_busy[owner] = 0;
+          end else begin
+            owner_delay[owner] = owner_delay[owner] - 1;
+          end
+        end
+        host_req_ready_vec[owner] <= (($urandom % 3) == 0) && !owner_stall[owner];
+      end
+    end
+  end
+
+  // Counter event model
+  reg [63:0] model_sent_pkts;
+  reg [63:0] model_sent_bytes;
+  reg [63:0] model_enq_pkts;
+  reg [31:0] model_meta;
+  reg [31:0] model_drop[0:6];
+  integer events_on = 0;
+  reg meta_pulse = 1'b0;
+  integer event_percent = 50;
+
+  always @(posedge clk) begin
+    integer source;
+    integer reason;
+    reg [32:0] sum;
+    if (!rst_n || !events_on) begin
+      meta_error <= meta_pulse;
+      enq_count_valid <= 1'b0;
+      sent_valid <= 1'b0;
+      drop_valid_vec <= 4'd0;
+    end else begin
+      meta_error <= ($urandom % 100) < event_percent;
+      enq_count_valid <= ($urandom % 100) < event_percent;
+      sent_valid <= ($urandom % 100) < event_percent;
+      sent_length <= 1 + $urandom % 9216;
+      for (source = 0; source < 4; source = source + 1) begin
+        drop_valid_vec[source] <= ($urandom % 100) < event_percent;
+        drop_reason_vec[source*3+:3] <= ($urandom % 2) ? 3'd5 : $urandom % 7;
+      end
+    end
+  end
+
+  // Follow the events as the block sees them, two cycles after they are driven
+  always @(posedge clk) begin
+    integer source;
+    reg [32:0] sum;
+    if (!rst_n) begin
+      model_sent_pkts = 64'd0;
+      model_sent_bytes = 64'd0;
+      model_enq_pkts = 64'd0;
+      model_meta = 32'd0;
+      for (source = 0; source < 7; source = source + 1) model_drop[source] = 32'd0;
+    end else begin
+      if (sent_valid) begin
+        model_sent_pkts  = model_sent_pkts + 1;
+        model_sent_bytes = model_sent_bytes + sent_length;
+      end
+      if (enq_count_valid) model_enq_pkts = model_enq_pkts + 1;
+      if (meta_error && model_meta != 32'hFFFF_FFFF) model_meta = model_meta + 1;
+      for (source = 0; source < 4; source = source + 1) begin
+        if (drop_valid_vec[source]) begin
+          sum = model_drop[drop_reason_vec[source*3+:3]] + 1;
+          model_drop[drop_reason_vec[source*3+:3]] = sum[32] ? 32'hFFFF_FFFF : sum[31:0];
+        end
+      end
+    end
+  end
+
+  // Start indirect commands and wait for their return codes
+  task automatic command(input [3:0] op, input [3:0] table_id, input [7:0] field,
+                         input [15:0] index, input [63:0] data, output [3:0] code,
+                         output [63:0] result);
+    reg [31:0] word;
+    integer polls;
+    begin
+      axil_write(`MTM_REG_IND_INDEX, {16'd0, index}, 4'hF);
+      axil_write(`MTM_REG_IND_DATA0, data[31:0], 4'hF);
+      axil_write(`MTM_REG_IND_DATA1, data[63:32], 4'hF);
+      axil_write(`MTM_REG_IND_CMD, {8'd0, field, 4'd0, table_id, 4'd0, op}, 4'hF);
+      polls = 0;
+      word  = 32'h8000_0000;
+      while (word[31]) begin
+        axil_read(`MTM_REG_IND_RC, word);
+        polls = polls + 1;
+        if (polls > 100) begin
+          $error("command never finished");
+          $fatal(1, "TEST FAILED");
+        end
+      end
+      code = word[3:0];
+      axil_read(`MTM_REG_IND_DATA0, word);
+      result[31:0] = word;
+      axil_read(`MTM_REG_IND_DATA1, word);
+      result[63:32] = word;
+    end
+  endtask
+
+  function integer owner_of(input [3:0] table_id);
+    case (table_id)
+      `MTM_TBL_ADMIT_QUEUE, `MTM_TBL_BEAM_CAP: owner_of = 0;
+      `MTM_TBL_SCHED_QUEUE: owner_of = 1;
+      `MTM_TBL_QUEUE_STATE: owner_of = 2;
+      default: owner_of = -1;
+    endcase
+  endfunction
+
+  // The low word read latches the high word, so a later carry must not show
+  task automatic check_latch;
+    reg [31:0] low;
+    reg [31:0] high;
+    reg [63:0] snapshot;
+    begin
+      s_axil_araddr  <= `MTM_REG_ENQ_PKTS_LO;
+      s_axil_arvalid <= 1'b1;
+      @(posedge clk);
+      while (!s_axil_arready) @(posedge clk);
+      s_axil_arvalid <= 1'b0;
+      @(posedge clk);
+      snapshot = u_dut.enq_pkts_reg;
+      s_axil_rready <= 1'b1;
+      @(posedge clk);
+      while (!s_axil_rvalid) @(posedge clk);
+      low = s_axil_rdata;
+      s_axil_rready <= 1'b0;
+      repeat (5) @(posedge clk);
+      axil_read(`MTM_REG_ENQ_PKTS_HI, high);
+      check(low, snapshot[31:0], "ENQ_PKTS_LO in traffic");
+      check(high, snapshot[63:32], "ENQ_PKTS_HI latched in traffic");
+    end
+  endtask
+
+  task automatic check_counters;
+    integer reason;
+    begin
+      check(u_dut.sent_pkts_reg[31:0], model_sent_pkts[31:0], "sent packets");
+      check(u_dut.sent_pkts_reg[63:32], model_sent_pkts[63:32], "sent packets high");
+      check(u_dut.sent_bytes_reg[31:0], model_sent_bytes[31:0], "sent bytes");
+      check(u_dut.sent_bytes_reg[63:32], model_sent_bytes[63:32], "sent bytes high");
+      check(u_dut.enq_pkts_reg[31:0], model_enq_pkts[31:0], "enqueued packets");
+      check(u_dut.enq_pkts_reg[63:32], model_enq_pkts[63:32], "enqueued packets high");
+      check(u_dut.meta_errors_reg, model_meta, "metadata errors");
+      for (reason = 0; reason < 7; reason = reason + 1) begin
+        check(u_dut.drop_count_reg[reason], model_drop[reason], "drop counter");
+      end
+    end
+  endtask
+
+  // Read every counter through the bus while events are stopped
+  task automatic read_counters;
+    reg [31:0] low;
+    reg [31:0] high;
+    integer reason;
+    begin
+      axil_read(`MTM_REG_SENT_PKTS_LO, low);
+      axil_read(`MTM_REG_SENT_PKTS_HI, high);
+      check(low, model_sent_pkts[31:0], "SENT_PKTS_LO");
+      check(high, model_sent_pkts[63:32], "SENT_PKTS_HI");
+      axil_read(`MTM_REG_SENT_BYTES_LO, low);
+      axil_read(`MTM_REG_SENT_BYTES_HI, high);
+      check(low, model_sent_bytes[31:0], "SENT_BYTES_LO");
+      check(high, model_sent_bytes[63:32], "SENT_BYTES_HI");
+      axil_read(`MTM_REG_ENQ_PKTS_LO, low);
+      axil_read(`MTM_REG_ENQ_PKTS_HI, high);
+      check(low, model_enq_pkts[31:0], "ENQ_PKTS_LO");
+      check(high, model_enq_pkts[63:32], "ENQ_PKTS_HI");
+      read_check(`MTM_REG_META_ERRORS, model_meta, "META_ERRORS");
+      for (reason = 0; reason < 7; reason = reason + 1) begin
+        read_check(`MTM_REG_DROP_BASE + 4 * reason, model_drop[reason], "DROP");
+      end
+    end
+  endtask
+
+  task automatic stop_events;
+    begin
+      events_on = 0;
+      repeat (4) @(posedge clk);
+    end
+  endtask
+
+  task automatic hard_reset;
+    begin
+      events_on = 0;
+      rst_n <= 1'b0;
+      s_axil_awvalid <= 1'b0;
+      s_axil_wvalid <= 1'b0;
+      s_axil_arvalid <= 1'b0;
+      s_axil_bready <= 1'b0;
+      s_axil_rready <= 1'b0;
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+      @(posedge clk);
+    end
+  endtask
+
+  reg [31:0] word;
+  reg [63:0] result;
+  reg [3:0] code;
+  integer index;
+  integer start_time;
+  integer start_cycle;
+  integer owner;
+  integer table_id;
+  integer pass;
+  integer wait_cycles;
+  reg [31:0] value;
+
+  initial begin
+    rst_n = 1'b0;
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_bready = 1'b0;
+    s_axil_rready = 1'b0;
+    init_done_vec <= 5'd0;
+    idle_vec <= 2'd0;
+    fatal_vec <= 3'd0;
+    free_buffers <= 16'd32768;
+    for (owner = 0; owner < OWNERS; owner = owner + 1) begin
+      owner_requests[owner] = 0;
+      for (index = 0; index < 16; index = index + 1) begin
+        owner_table[owner][index] = {owner[15:0], index[15:0], 32'hA5C3_0000 + index};
+      end
+    end
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    $display("mtm_ctrl_tb: reset values and commands before init done");
+    read_check(`MTM_REG_ID, `MTM_ID_VALUE, "ID");
+    read_check(`MTM_REG_CTRL, 0, "CTRL");
+    read_check(`MTM_REG_STATUS, 0, "STATUS before init");
+    read_check(`MTM_REG_BUFFER_BASE, 0, "BUFFER_BASE");
+    read_check(`MTM_REG_AGE_LIMIT, 0, "AGE_LIMIT");
+    read_check(`MTM_REG_TIME_TICK, 96, "TIME_TICK");
+    read_check(`MTM_REG_ADMIT_CFG, 6, "ADMIT_CFG");
+    read_check(`MTM_REG_LFSR_SEED, 1, "LFSR_SEED");
+    read_check(`MTM_REG_IRQ_STATUS, 0, "IRQ_STATUS");
+    read_check(`MTM_REG_IRQ_ENABLE, 0, "IRQ_ENABLE");
+    read_check(`MTM_REG_FREE_BUFFERS, 32768, "FREE_BUFFERS");
+    read_check(`MTM_REG_IND_RC, 0, "IND_RC");
+    read_check(12'h02C, 0, "unmapped");
+    read_check(12'h06C, 0, "unmapped past the drop counters");
+    read_check(12'hFFC, 0, "unmapped top");
+    command(`MTM_OP_READ, `MTM_TBL_SCHED_QUEUE, 0, 3, 0, code, result);
+    check(code, `MTM_RC_BUSY, "command before init done");
+    if (owner_requests[1] != 0) begin
+      $error("a command reached its owner before init done");
+      errors = errors + 1;
+    end
+
+    $display("mtm_ctrl_tb: init done and its interrupt");
+    axil_write(`MTM_REG_IRQ_ENABLE, 32'hFF, 4'hF);
+    init_done_vec <= 5'b01111;
+    repeat (5) @(posedge clk);
+    read_check(`MTM_REG_STATUS, 0, "STATUS with one unit still initializing");
+    init_done_vec <= 5'b11111;
+    repeat (3) @(posedge clk);
+    read_check(`MTM_REG_STATUS, 1, "STATUS after init");
+    read_check(`MTM_REG_IRQ_STATUS, 32'h21, "init done and BUSY command interrupts");
+    if (!irq) begin
+      $error("irq low with init done pending and enabled");
+      errors = errors + 1;
+    end
+    axil_write(`MTM_REG_IRQ_STATUS, 32'h1, 4'hF);
+    read_check(`MTM_REG_IRQ_STATUS, 32'h20, "IRQ_STATUS after clearing bit 0");
+    axil_write(`MTM_REG_IRQ_STATUS, 32'h20, 4'hF);
+    repeat (2) @(posedge clk);
+    read_check(`MTM_REG_IRQ_STATUS, 0, "IRQ_STATUS after clear");
+    if (irq) begin
+      $error("irq high after clear");
+      errors = errors + 1;
+    end
+
+    $display("mtm_ctrl_tb: read-write registers with byte strobes");
+    bready_percent = 40;
+    rready_percent = 40;
+    axil_write(`MTM_REG_BUFFER_BASE, 32'hFFFF_FFFF, 4'hF);
+    read_check(`MTM_REG_BUFFER_BASE, 32'hFF80_0000, "BUFFER_BASE");
+    if (cfg_buffer_base != 9'h1FF) begin
+      $error("cfg_buffer_base %h", cfg_buffer_base);
+      errors = errors + 1;
+    end
+    axil_write(`MTM_REG_BUFFER_BASE, 32'h0280_0000, 4'b1000);
+    read_check(`MTM_REG_BUFFER_BASE, 32'h0280_0000 | 32'h0080_0000, "BUFFER_BASE high byte");
+    axil_write(`MTM_REG_AGE_LIMIT, 32'hFFFF_F3A5, 4'hF);
+    read_check(`MTM_REG_AGE_LIMIT, 32'h3A5, "AGE_LIMIT");
+    axil_write(`MTM_REG_AGE_LIMIT, 32'h0000_0012, 4'b0001);
+    read_check(`MTM_REG_AGE_LIMIT, 32'h312, "AGE_LIMIT low byte");
+    if (cfg_age_limit != 10'h312) begin
+      $error("cfg_age_limit %h", cfg_age_limit);
+      errors = errors + 1;
+    end
+    axil_write(`MTM_REG_LFSR_SEED, 32'h1234_BEEF, 4'hF);
+    read_check(`MTM_REG_LFSR_SEED, 32'hBEEF, "LFSR_SEED");
+    for (index = 0; index < 16; index = index + 1) begin
+      axil_write(`MTM_REG_ADMIT_CFG, index, 4'hF);
+      read_check(`MTM_REG_ADMIT_CFG, index, "ADMIT_CFG");
+      if (cfg_alpha != ((index > 9) ? 9 : index)) begin
+        $error("ADMIT_CFG %0d gives cfg_alpha %0d", index, cfg_alpha);
+        errors = errors + 1;
+      end
+    end
+    axil_write(`MTM_REG_ID, 32'h0, 4'hF);
+    read_check(`MTM_REG_ID, `MTM_ID_VALUE, "ID after a write");
+    axil_write(`MTM_REG_FREE_BUFFERS, 32'h0, 4'hF);
+    read_check(`MTM_REG_FREE_BUFFERS, 32768, "FREE_BUFFERS after a write");
+    axil_write(`MTM_REG_STATUS, 32'h0, 4'hF);
+    read_check(`MTM_REG_STATUS, 1, "STATUS after a write");
+    free_buffers <= 16'd1234;
+    read_check(`MTM_REG_FREE_BUFFERS, 1234, "FREE_BUFFERS");
+
+    $display("mtm_ctrl_tb: time base");
+    for (pass = 0; pass < 4; pass = pass + 1) begin
+      value = (pass == 0) ? 96 : (pass == 1) ? 5 : (pass == 2) ? 1 : 0;
+      axil_write(`MTM_REG_TIME_TICK, value, 4'hF);
+      @(posedge clk);
+      start_time  = time_now;
+      start_cycle = cycle;
+      repeat (960) @(posedge clk);
+      index = (time_now - start_time) & 10'h3FF;
+      wait_cycles = cycle - start_cycle;
+      if (index < wait_cycles / ((value <= 1) ? 1 : value) - 1 ||
+          index > wait_cycles / ((value <= 1) ? 1 : value) + 1) begin
+        $error("TIME_TICK %0d: time advanced %0d in %0d cycles", value, index, wait_cycles);
+        errors = errors + 1;
+      end
+    end
+    axil_write(`MTM_REG_TIME_TICK, 96, 4'hF);
+
+    $display("mtm_ctrl_tb: indirect commands to every owner");
+    for (pass = 0; pass < 60; pass = pass + 1) begin
+      table_id = $urandom % 16;
+      index = $urandom % 20;
+      value = $urandom;
+      owner = owner_of(table_id);
+      command((pass % 2) ? `MTM_OP_READ : `MTM_OP_WRITE, table_id, pass % 3, index, {value, ~value},
+              code, result);
+      if (owner < 0) begin
+        check(code, `MTM_RC_BAD_TABLE, "unknown table");
+      end else if (index >= 16) begin
+        check(code, `MTM_RC_BAD_INDEX, "index past the table");
+      end else begin
+        check(code, `MTM_RC_OK, "command");
+        check({last_table, last_op, last_field, last_index}, {
+              table_id[3:0], (pass % 2) ? `MTM_OP_READ : `MTM_OP_WRITE, 8'(pass % 3), index[15:0]},
+              "request fields");
+        if (pass % 2) begin
+          check(result[31:0], owner_table[owner][index][31:0] ^ (pass % 3), "read data low");
+          check(result[63:32], owner_table[owner][index][63:32], "read data high");
+        end else begin
+          check(last_data[31:0], ~value, "write data low");
+          check(last_data[63:32], value, "write data high");
+          check(result[31:0], ~value, "IND_DATA0 kept after a write");
+        end
+      end
+      read_check(`MTM_REG_IRQ_STATUS, 32'h20, "command done interrupt");
+      axil_write(`MTM_REG_IRQ_STATUS, 32'h20, 4'hF);
+    end
+    command(`MTM_OP_FLUSH, `MTM_TBL_QUEUE_STATE, 0, 5, 0, code, result);
+    check(code, `MTM_RC_BAD_OP, "FLUSH on the model");
+
+    // A second command while one is pending is ignored
+    owner_requests[2] = 0;
+    owner_stall = 3'b100;
+    axil_write(`MTM_REG_IND_CMD, {8'd0, 8'd1, 4'd0, 4'(`MTM_TBL_QUEUE_STATE), 4'd0, 4'd0}, 4'hF);
+    axil_write(`MTM_REG_IND_CMD, {8'd0, 8'd2, 4'd0, 4'(`MTM_TBL_ADMIT_QUEUE), 4'd0, 4'd0}, 4'hF);
+    repeat (30) @(posedge clk);
+    read_check(`MTM_REG_IND_RC, 32'h8000_0000 | `MTM_RC_BAD_OP, "IND_RC while pending");
+    owner_stall = 3'b000;
+    repeat (30) @(posedge clk);
+    read_check(`MTM_REG_IND_CMD, {8'd0, 8'd1, 4'd0, 4'(`MTM_TBL_QUEUE_STATE), 4'd0, 4'd0},
+               "IND_CMD after an ignored write");
+    if (owner_requests[2] != 1 || last_field != 8'd1) begin
+      $error("second command while pending was not ignored");
+      errors = errors + 1;
+    end
+
+    $display("mtm_ctrl_tb: counters with up to four drops in one cycle");
+    bready_percent = 100;
+    rready_percent = 100;
+    events_on = 1;
+    repeat (3000) begin
+      @(posedge clk);
+      if ($urandom % 500 == 0) check_latch();
+    end
+    stop_events();
+    check_counters();
+    read_counters();
+
+    $display("mtm_ctrl_tb: saturation and carries");
+    u_dut.drop_count_reg[5] = 32'hFFFF_FFF0;
+    model_drop[5] = 32'hFFFF_FFF0;
+    u_dut.meta_errors_reg = 32'hFFFF_FFF8;
+    model_meta = 32'hFFFF_FFF8;
+    u_dut.sent_bytes_reg = 64'h0000_0000_FFFF_F000;
+    model_sent_bytes = 64'h0000_0000_FFFF_F000;
+    u_dut.enq_pkts_reg = 64'h0000_0001_FFFF_FFF0;
+    model_enq_pkts = 64'h0000_0001_FFFF_FFF0;
+    events_on = 1;
+    event_percent = 80;
+    repeat (5) check_latch();
+    repeat (100) @(posedge clk);
+    stop_events();
+    check_counters();
+    read_counters();
+    check(model_drop[5], 32'hFFFF_FFFF, "error drops saturated");
+    check(model_meta, 32'hFFFF_FFFF, "metadata errors saturated");
+
+    $display("mtm_ctrl_tb: metadata error and fatal interrupts");
+    axil_write(`MTM_REG_IRQ_STATUS, 32'hFF, 4'hF);
+    repeat (2) @(posedge clk);
+    read_check(`MTM_REG_IRQ_STATUS, 0, "IRQ_STATUS cleared");
+    axil_write(`MTM_REG_IRQ_ENABLE, 32'h02, 4'hF);
+    @(posedge clk);
+    meta_pulse = 1'b1;
+    @(posedge clk);
+    meta_pulse = 1'b0;
+    repeat (4) @(posedge clk);
+    read_check(`MTM_REG_IRQ_STATUS, 32'h02, "metadata error interrupt");
+    if (!irq) begin
+      $error("irq low with a metadata error enabled");
+      errors = errors + 1;
+    end
+    axil_write(`MTM_REG_IRQ_ENABLE, 32'h00, 4'hF);
+    repeat (3) @(posedge clk);
+    if (irq) begin
+      $error("irq high with nothing enabled");
+      errors = errors + 1;
+    end
+    fatal_vec <= 3'b010;
+    repeat (3) @(posedge clk);
+    read_check(`MTM_REG_STATUS, 32'h5, "STATUS with a fatal error");
+    read_check(`MTM_REG_IRQ_STATUS, 32'h06, "fatal interrupt");
+    fatal_vec <= 3'b000;
+    axil_write(`MTM_REG_IRQ_STATUS, 32'h06, 4'hF);
+
+    $display("mtm_ctrl_tb: soft reset sequence");
+    axil_write(`MTM_REG_AGE_LIMIT, 32'h55, 4'hF);
+    axil_write(`MTM_REG_CTRL, 32'h2, 4'hF);
+    @(posedge clk);
+    if (!dp_stop) begin
+      $error("dp_stop low after SOFT_RESET");
+      errors = errors + 1;
+    end
+    read_check(`MTM_REG_STATUS, 32'h2, "STATUS while stopping");
+    read_check(`MTM_REG_CTRL, 32'h2, "CTRL while resetting");
+    command(`MTM_OP_READ, `MTM_TBL_SCHED_QUEUE, 0, 1, 0, code, result);
+    check(code, `MTM_RC_BUSY, "command while resetting");
+    idle_vec <= 2'b01;
+    repeat (50) @(posedge clk);
+    if (dp_rst) begin
+      $error("dp_rst before both units were idle");
+      errors = errors + 1;
+    end
+    idle_vec <= 2'b11;
+    wait_cycles = 0;
+    while (!dp_rst && wait_cycles < 20) begin
+      @(posedge clk);
+      wait_cycles = wait_cycles + 1;
+    end
+    if (!dp_rst) begin
+      $error("no dp_rst after the units went idle");
+      errors = errors + 1;
+    end
+    @(posedge clk);
+    if (dp_rst) begin
+      $error("dp_rst longer than one cycle");
+      errors = errors + 1;
+    end
+    init_done_vec <= 5'b00000;
+    idle_vec <= 2'b00;
+    repeat (100) @(posedge clk);
+    read_check(`MTM_REG_STATUS, 32'h2, "STATUS while initializing again");
+    if (!dp_stop) begin
+      $error("dp_stop fell before init done");
+      errors = errors + 1;
+    end
+    init_done_vec <= 5'b11111;
+    repeat (5) @(posedge clk);
+    if (dp_stop) begin
+      $error("dp_stop still high after init done");
+      errors = errors + 1;
+    end
+    read_check(`MTM_REG_STATUS, 32'h1, "STATUS after the soft reset");
+    read_check(`MTM_REG_CTRL, 32'h0, "CTRL after the soft reset");
+    read_check(`MTM_REG_IRQ_STATUS, 32'h21, "init done interrupt after the soft reset");
+    read_check(`MTM_REG_AGE_LIMIT, 32'h55, "AGE_LIMIT kept");
+    read_counters();
+    command(`MTM_OP_READ, `MTM_TBL_ADMIT_QUEUE, 1, 2, 0, code, result);
+    check(code, `MTM_RC_OK, "command after the soft reset");
+
+    $display("mtm_ctrl_tb: hard reset in mid-traffic");
+    events_on = 1;
+    fork
+      begin
+        repeat (20) axil_write(`MTM_REG_IND_DATA1, $urandom, 4'hF);
+      end
+      begin
+        repeat (37) @(posedge clk);
+        hard_reset();
+      end
+    join_any
+    disable fork;
+    s_axil_awvalid <= 1'b0;
+    s_axil_wvalid  <= 1'b0;
+    s_axil_bready  <= 1'b0;
+    repeat (3) @(posedge clk);
+    read_check(`MTM_REG_AGE_LIMIT, 0, "AGE_LIMIT after rst_n");
+    read_check(`MTM_REG_IND_DATA1, 0, "IND_DATA1 after rst_n");
+    read_check(`MTM_REG_SENT_PKTS_LO, 0, "SENT_PKTS after rst_n");
+    read_check(`MTM_REG_STATUS, 1, "STATUS after rst_n");
+    read_check(`MTM_REG_TIME_TICK, 96, "TIME_TICK after rst_n");
+
+    $display("mtm_ctrl_tb: %0d errors", errors);
+    if (errors != 0) begin
+      $error("TEST FAILED with %0d errors", errors);
+      $fatal(1, "TEST FAILED");
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
