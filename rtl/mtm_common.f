@@ -3,3 +3,4 @@ rtl/common/mtm_ram_2p.v
 rtl/common/mtm_fifo.v
 rtl/common/mtm_secded_enc.v
 rtl/common/mtm_secded_dec.v
+rtl/common/mtm_freelist.v
