@@ -1,0 +1,137 @@
+Host registers
+==============
+
+The control unit (``mtm_ctrl``) is the AXI4-Lite slave. It holds the
+configuration registers and the global counters, runs indirect commands against
+the table owners, keeps the arrival time base and sequences the soft reset. It has
+no RAM, so it answers from the first cycle after ``rst_n``.
+
+Bus interface
+-------------
+
+AW and W are taken into their own holding registers in either order, and the write
+is made in the cycle after both are in. B is then raised, and neither AW nor W is
+accepted again until B has been taken, so one write is outstanding at a time. A
+read takes the address in one cycle and registers the data in the next, and ARREADY
+stays low until R has been taken. Every response is OKAY. The byte offset of an
+address is ignored, and WSTRB selects the bytes written.
+
+The register map and reset values are those of the block's interface
+specification. Two points are particular to this unit:
+
+* ``ADMIT_CFG`` reads back as written, but ``cfg_alpha`` is clamped to 9 before it
+  leaves for admit.
+* ``CTRL.SOFT_RESET`` reads as 1 for as long as ``STATUS.RESETTING`` is set.
+
+Counters
+--------
+
+Every counter event is registered once on entry, so the adders see flops only.
+Drops arrive from four units, each with a reason, and all four can land in one
+cycle. For each reason the unit adds the number of matching sources (0 to 4) to the
+counter, saturating at 2^32 - 1. ``META_ERRORS`` saturates the same way. The 64-bit
+counters wrap.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Counter
+     - Source
+     - Step
+   * - ``SENT_PKTS``
+     - ``sent_valid`` (deq)
+     - 1
+   * - ``SENT_BYTES``
+     - ``sent_valid`` (deq)
+     - ``sent_length``
+   * - ``ENQ_PKTS``
+     - ``count_valid`` (qman)
+     - 1
+   * - ``META_ERRORS``
+     - ``meta_error`` (intake)
+     - 1
+   * - ``DROP[r]``
+     - ``drop_valid_vec``, ``drop_reason_vec``
+     - Sources with reason ``r``
+
+A read of a low word copies the high word into a latch in the same cycle as the low
+word is sampled, and the high word's address returns the latch. You must read the
+low word first to get a consistent 64-bit value.
+
+Indirect commands
+-----------------
+
+A write to ``IND_CMD`` starts a command when none is pending. The unit copies the
+operation, table, field, ``IND_INDEX`` and both data words into the request
+registers, so you can rewrite the data registers while the command runs. The table
+picks the owner:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Table
+     - Owner
+     - Vector index
+   * - ``ADMIT_QUEUE``, ``BEAM_CAP``
+     - admit
+     - 0
+   * - ``SCHED_QUEUE``
+     - sched
+     - 1
+   * - ``QUEUE_STATE``
+     - qman
+     - 2
+
+The owner's ``host_req_valid`` stays high until its ready, and the command is
+pending until the owner's one-cycle response. A command to any other table ends at
+once with BAD_TABLE, and any command ends at once with BUSY while
+``STATUS.INIT_DONE`` is low (before initialization, and through a soft reset).
+The response code goes to ``IND_RC``, and an OK response to a READ loads
+``IND_DATA0`` and ``IND_DATA1``. Every finished command sets ``IRQ_STATUS`` bit 5.
+
+Interrupts and time
+-------------------
+
+``IRQ_STATUS`` bits are set by a rising ``STATUS.INIT_DONE``, a ``meta_error``
+pulse, a rising ``STATUS.FATAL`` and a finished command. A write of 1 clears a bit,
+and a set in the same cycle wins over the clear. ``irq`` is registered.
+
+``time_now`` advances once every ``TIME_TICK`` cycles, or every cycle when
+``TIME_TICK`` is 0 or 1. Lowering ``TIME_TICK`` takes effect at once, because the
+tick counter is compared with the new value.
+
+Soft reset
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - State
+     - Outputs
+     - Leaves when
+   * - Stop
+     - ``dp_stop``
+     - Both units in ``idle_vec`` are idle and no indirect command is pending
+   * - Pulse
+     - ``dp_stop``, ``dp_rst``
+     - After one cycle
+   * - Settle
+     - ``dp_stop``
+     - After four cycles, so that the owners have lowered ``init_done``
+   * - Init
+     - ``dp_stop``
+     - Every bit of ``init_done_vec`` is high
+
+``STATUS.RESETTING`` is set from the write of ``CTRL.SOFT_RESET`` until the Init
+state ends. The reset waits for a pending indirect command because an owner could
+otherwise lose a request in the middle of its own reset. Registers, counters,
+``IND_*`` and ``time_now`` keep their values.
+
+Not built yet
+-------------
+
+Shadow banks and their commit, the error log and the ECC interrupt sources (bits 3
+and 4) belong to later units. ``LFSR_SEED`` is stored but drives nothing yet.
