@@ -1,0 +1,3 @@
+-f rtl/mtm_common.f
+dv/sva/mtm_ram_sva.sv
+dv/unit/common/mtm_lfsr_tb.sv

@@ -1,0 +1,4 @@
+-f rtl/mtm_common.f
+dv/sva/mtm_ram_sva.sv
+dv/sva/mtm_rr_arb_sva.sv
+dv/unit/common/mtm_rr_arb_tb.sv
