@@ -4,6 +4,8 @@
 # MTM_PNR_TOP, MTM_PNR_NETLIST, MTM_PNR_SDC and MTM_PNR_MACROS (the SRAM macro
 # names that the netlist instantiates).
 
+PNR_CONFIG_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
 export DESIGN_NAME     = $(MTM_PNR_TOP)
 export DESIGN_NICKNAME = $(MTM_PNR_TOP)
 export PLATFORM        = ihp-sg13g2
@@ -34,5 +36,5 @@ ifneq ($(strip $(MTM_PNR_MACROS)),)
   export ADDITIONAL_SLOW_LIBS += $(foreach macro,$(MTM_PNR_MACROS),$(wildcard $(SRAM_DIR)/lib/$(macro)_slow_*.lib))
   export ADDITIONAL_FAST_LIBS += $(foreach macro,$(MTM_PNR_MACROS),$(wildcard $(SRAM_DIR)/lib/$(macro)_fast_*.lib))
   export ADDITIONAL_TYP_LIBS  += $(foreach macro,$(MTM_PNR_MACROS),$(wildcard $(SRAM_DIR)/lib/$(macro)_typ_*.lib))
-  export PDN_TCL               = $(dir $(lastword $(MAKEFILE_LIST)))pdn_macros.tcl
+  export PDN_TCL               = $(PNR_CONFIG_DIR)pdn_macros.tcl
 endif
