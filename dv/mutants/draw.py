@@ -20,7 +20,9 @@ SKIP_LINE = re.compile(
     r"integer\b|genvar\b|localparam\b|parameter\b|function\b|endfunction\b|"
     r"generate\b|endgenerate\b|begin\b|end\b(?!\s+else\s+if)|else\s*$|else\s+begin\s*$|"
     r"default\s*:\s*$|endcase\b|for\b|\)|\(|\.|initial\b|\$)")
-CONTROL_TARGET = re.compile(r"state|valid|ready|grant|busy|done|full|empty|enable|_en\b|_we\b|_req\b")
+CONTROL_TARGET = re.compile(
+    r"state|valid|ready|grant|busy|done|full|empty|enable|active|pending|start|fire|ack|"
+    r"_en\b|_we\b|_req\b")
 
 # Fault operators, in a fixed order: name, pattern, replacement
 OPERATORS = (
