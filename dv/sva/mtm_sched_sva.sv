@@ -1,0 +1,211 @@
+// Scheduler checks
+
+module mtm_sched_sva #(
+    parameter QUEUE_W = 8,
+    parameter BEAM_W  = 5
+) (
+    input wire                                                 clk,
+    input wire                                                 rst_n,
+    input wire                                                 dp_rst,
+    input wire                                                 init_done,
+    input wire                                                 pop_valid,
+    input wire                                                 pop_ready,
+    input wire [                                  QUEUE_W-1:0] pop_queue,
+    input wire                                                 qe_valid,
+    input wire                                                 qe_ready,
+    input wire [                                  QUEUE_W-1:0] qe_queue,
+    input wire [                                          1:0] qe_kind,
+    input wire [                                         13:0] qe_length,
+    input wire                                                 qe_length_valid,
+    input wire                                                 fq_block_valid,
+    input wire                                                 fq_block_ready,
+    input wire [                                  QUEUE_W-1:0] fq_block_queue,
+    input wire                                                 fq_resume_valid,
+    input wire                                                 fq_resume_ready,
+    input wire [                                  QUEUE_W-1:0] fq_resume_queue,
+    input wire                                                 host_req_valid,
+    input wire                                                 host_req_ready,
+    input wire [                                         15:0] host_req_index,
+    input wire [                                          3:0] host_req_op,
+    input wire                                                 commit_fire,
+    input wire                                                 commit_drr,
+    input wire [                                  QUEUE_W-1:0] commit_queue,
+    input wire [                                         13:0] commit_length,
+    input wire                                                 pop_in_ready,
+    input wire                                                 outstanding_in_ready,
+    input wire                                                 outstanding_valid,
+    input wire [                                  QUEUE_W-1:0] outstanding_queue,
+    input wire                                                 a_answer,
+    input wire                                                 event_fire,
+    input wire                                                 event_append,
+    input wire                                                 c_apply,
+    input wire [                                          1:0] c_kind_reg,
+    input wire [                                         16:0] c_deficit,
+    input wire [                                         15:0] word_quantum,
+    input wire                                                 c_drr,
+    input wire                                                 ram_en,
+    input wire                                                 ram_we,
+    input wire [                                  QUEUE_W-1:0] ram_addr,
+    input wire [                           QUEUE_W-BEAM_W+60:0] ram_wdata,
+    input wire [                           QUEUE_W-BEAM_W+60:0] ram_wmask,
+    input wire                                                 extra_valid_reg,
+    input wire [                                  QUEUE_W-1:0] extra_queue_reg,
+    input wire [                               QUEUE_W-BEAM_W-1:0] extra_link_reg,
+    input wire [                       2*(1<<QUEUE_W)-1:0] count_reg,
+    input wire [                       2*(1<<QUEUE_W)-1:0] pending_reg,
+    input wire [                           (1<<QUEUE_W)-1:0] on_list_reg,
+    input wire [                            (1<<BEAM_W)-1:0] cur_valid_reg,
+    input wire [(1<<BEAM_W)*(QUEUE_W-BEAM_W)-1:0] cur_class_reg,
+    input wire [             (1<<BEAM_W)*17-1:0] deficit_reg,
+    input wire [                            (1<<BEAM_W)-1:0] list_valid_reg,
+    input wire [(1<<BEAM_W)*(QUEUE_W-BEAM_W)-1:0] list_head_reg,
+    input wire [(1<<BEAM_W)*(QUEUE_W-BEAM_W)-1:0] list_tail_reg,
+    input wire [             (1<<BEAM_W)*16-1:0] unfinished_reg,
+    input wire [             (1<<BEAM_W)*16-1:0] committed_reg
+);
+
+  localparam int CLASS_W = QUEUE_W - BEAM_W;
+  localparam int NQ = 1 << QUEUE_W;
+  localparam int NB = 1 << BEAM_W;
+  localparam int NC = 1 << CLASS_W;
+  localparam int MAX_PKT = 9216;
+  localparam int LINK_LSB = 61;
+
+  reg dp_rst_seen;
+  always @(posedge clk) dp_rst_seen <= dp_rst;
+  wire in_reset = !rst_n || dp_rst || dp_rst_seen;
+
+  // Hold payloads while a transfer waits
+  pop_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+      pop_valid && !pop_ready |=> pop_valid && $stable(pop_queue));
+  qe_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+      qe_valid && !qe_ready |=> qe_valid && $stable(qe_queue) && $stable(qe_kind) &&
+      $stable(qe_length) && $stable(qe_length_valid));
+  block_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+      fq_block_valid && !fq_block_ready |=> fq_block_valid && $stable(fq_block_queue));
+  resume_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+      fq_resume_valid && !fq_resume_ready |=> fq_resume_valid && $stable(fq_resume_queue));
+  host_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+      host_req_valid && !host_req_ready |=> host_req_valid && $stable(host_req_index) &&
+      $stable(host_req_op));
+
+  // Pop and outstanding FIFOs
+  pop_no_overflow :
+  assert property (@(posedge clk) disable iff (in_reset) commit_fire |-> pop_in_ready);
+  outstanding_no_overflow :
+  assert property (@(posedge clk) disable iff (in_reset) commit_fire |-> outstanding_in_ready);
+  outstanding_no_underflow :
+  assert property (@(posedge clk) disable iff (in_reset) a_answer |-> outstanding_valid);
+  answer_in_order :
+  assert property (@(posedge clk) disable iff (in_reset)
+      a_answer |-> outstanding_queue == qe_queue);
+
+  // Lists of lengths and pops in flight stay within the queue manager's two entries
+  wire [1:0] event_count = count_reg[qe_queue*2+:2];
+  wire [1:0] event_pending = pending_reg[qe_queue*2+:2];
+  no_answer_without_pop :
+  assert property (@(posedge clk) disable iff (in_reset) a_answer |-> event_pending != 2'd0);
+  no_third_length :
+  assert property (@(posedge clk) disable iff (in_reset)
+      event_fire && qe_length_valid && qe_kind != 2'd2 |-> event_append);
+
+  always @(posedge clk) begin
+    if (!in_reset) begin
+      for (int queue = 0; queue < NQ; queue++) begin
+        count_and_pending :
+        assert ({1'b0, count_reg[queue*2+:2]} + {1'b0, pending_reg[queue*2+:2]} <= 3'd2)
+        else $error("queue %0d holds %0d lengths and %0d pops", queue, count_reg[queue*2+:2],
+                    pending_reg[queue*2+:2]);
+        on_list_drr :
+        assert (!on_list_reg[queue] || (queue % NC) >= 2)
+        else $error("strict queue %0d on an ActiveList", queue);
+      end
+    end
+  end
+
+  // Deficits stay in [0, quantum + 9216)
+  deficit_covers_pop :
+  assert property (@(posedge clk) disable iff (in_reset)
+      commit_fire && commit_drr |->
+      {3'd0, commit_length} <= deficit_reg[(commit_queue>>CLASS_W)*17+:17]);
+  deficit_bounded :
+  assert property (@(posedge clk) disable iff (in_reset)
+      c_apply && c_drr |-> {1'b0, c_deficit} < {2'd0, word_quantum} + MAX_PKT);
+
+  // Beam byte counts never go below zero
+  always @(posedge clk) begin
+    if (!in_reset) begin
+      for (int beam = 0; beam < NB; beam++) begin
+        unfinished_bounded :
+        assert (unfinished_reg[beam*16+:16] <= MAX_PKT)
+        else $error("beam %0d unfinished bytes %0d", beam, unfinished_reg[beam*16+:16]);
+        committed_bounded :
+        assert (committed_reg[beam*16+:16] < 16'd32768)
+        else $error("beam %0d committed bytes %0d", beam, committed_reg[beam*16+:16]);
+        committed_covers_unfinished :
+        assert (committed_reg[beam*16+:16] >= unfinished_reg[beam*16+:16])
+        else $error("beam %0d committed below unfinished", beam);
+      end
+    end
+  end
+
+  // Follow the links the engine writes and walk every ActiveList: each queue marked on
+  // the list is reached exactly once from the head, and the walk ends at the tail. A
+  // link written in the cycle after the list registers moved is taken from the engine.
+  reg [CLASS_W-1:0] link_shadow[NQ];
+  always @(posedge clk) begin
+    if (ram_en && ram_we && ram_wmask[LINK_LSB]) begin
+      link_shadow[ram_addr] <= ram_wdata[LINK_LSB+:CLASS_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!in_reset && init_done) begin
+      for (int beam = 0; beam < NB; beam++) begin
+        int marked;
+        int walked;
+        int class_index;
+        bit [NC-1:0] seen;
+        marked = 0;
+        for (int cls = 0; cls < NC; cls++) marked += on_list_reg[beam*NC+cls];
+        walked = 0;
+        seen = '0;
+        if (list_valid_reg[beam]) begin
+          class_index = list_head_reg[beam*CLASS_W+:CLASS_W];
+          for (int step = 0; step < NC; step++) begin
+            if (seen[class_index] || !on_list_reg[beam*NC+class_index]) break;
+            seen[class_index] = 1'b1;
+            walked++;
+            if (class_index == list_tail_reg[beam*CLASS_W+:CLASS_W]) break;
+            if (extra_valid_reg && extra_queue_reg == beam * NC + class_index) begin
+              class_index = extra_link_reg;
+            end else begin
+              class_index = link_shadow[beam*NC+class_index];
+            end
+          end
+        end
+        list_intact :
+        assert (walked == marked)
+        else $error("beam %0d ActiveList reaches %0d of %0d queues", beam, walked, marked);
+        current_is_head :
+        assert (!cur_valid_reg[beam] || cur_class_reg[beam*CLASS_W+:CLASS_W] < 2 ||
+                (list_valid_reg[beam] &&
+                 cur_class_reg[beam*CLASS_W+:CLASS_W] == list_head_reg[beam*CLASS_W+:CLASS_W]))
+        else $error("beam %0d current DRR queue is not the list head", beam);
+      end
+    end
+  end
+
+endmodule
+
+bind mtm_sched mtm_sched_sva #(
+    .QUEUE_W(QUEUE_W),
+    .BEAM_W (BEAM_W)
+) u_sched_sva (
+    .*
+);

@@ -1,0 +1,1033 @@
+// Scheduler test
+
+`timescale 1ns / 1ps
+
+module mtm_sched_tb;
+
+  localparam int QUEUE_W = 8;
+  localparam int BEAM_W = 5;
+  localparam int CLASS_W = QUEUE_W - BEAM_W;
+  localparam int NQ = 1 << QUEUE_W;
+  localparam int NB = 1 << BEAM_W;
+  localparam int NC = 1 << CLASS_W;
+  localparam int LEN_W = 14;
+  localparam int MAX_PKT = 9216;
+  localparam int WATCHDOG = 3000000;
+
+  localparam int QEV_APPEND = 0;
+  localparam int QEV_POP_DONE = 1;
+  localparam int QEV_POP_MISS = 2;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT ports
+  logic                rst_n;
+  logic                dp_rst;
+  wire                 init_done;
+  logic [      NB-1:0] xoff;
+  wire                 pop_valid;
+  logic                pop_ready;
+  wire  [ QUEUE_W-1:0] pop_queue;
+  logic                qe_valid;
+  wire                 qe_ready;
+  logic [ QUEUE_W-1:0] qe_queue;
+  logic [         1:0] qe_kind;
+  logic [   LEN_W-1:0] qe_length;
+  logic                qe_length_valid;
+  logic                fq_block_valid;
+  wire                 fq_block_ready;
+  logic [ QUEUE_W-1:0] fq_block_queue;
+  wire                 fq_ack_valid;
+  wire  [ QUEUE_W-1:0] fq_ack_queue;
+  logic                fq_resume_valid;
+  wire                 fq_resume_ready;
+  logic [ QUEUE_W-1:0] fq_resume_queue;
+  logic                ob_valid;
+  logic [  BEAM_W-1:0] ob_beam;
+  logic [         4:0] ob_bytes;
+  logic                sc_valid;
+  logic [  BEAM_W-1:0] sc_beam;
+  logic [   LEN_W-1:0] sc_length;
+  logic [   LEN_W-1:0] sc_sent;
+  logic                host_req_valid;
+  wire                 host_req_ready;
+  logic [         3:0] host_req_table;
+  logic [         3:0] host_req_op;
+  logic [         7:0] host_req_field;
+  logic [        15:0] host_req_index;
+  logic [        63:0] host_req_data;
+  wire                 host_rsp_valid;
+  wire  [         3:0] host_rsp_code;
+  wire  [        63:0] host_rsp_data;
+
+  mtm_sched #(
+      .QUEUE_W(QUEUE_W),
+      .BEAM_W (BEAM_W)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dp_rst         (dp_rst),
+      .init_done      (init_done),
+      .xoff           (xoff),
+      .pop_valid      (pop_valid),
+      .pop_ready      (pop_ready),
+      .pop_queue      (pop_queue),
+      .qe_valid       (qe_valid),
+      .qe_ready       (qe_ready),
+      .qe_queue       (qe_queue),
+      .qe_kind        (qe_kind),
+      .qe_length      (qe_length),
+      .qe_length_valid(qe_length_valid),
+      .fq_block_valid (fq_block_valid),
+      .fq_block_ready (fq_block_ready),
+      .fq_block_queue (fq_block_queue),
+      .fq_ack_valid   (fq_ack_valid),
+      .fq_ack_queue   (fq_ack_queue),
+      .fq_resume_valid(fq_resume_valid),
+      .fq_resume_ready(fq_resume_ready),
+      .fq_resume_queue(fq_resume_queue),
+      .ob_valid       (ob_valid),
+      .ob_beam        (ob_beam),
+      .ob_bytes       (ob_bytes),
+      .sc_valid       (sc_valid),
+      .sc_beam        (sc_beam),
+      .sc_length      (sc_length),
+      .sc_sent        (sc_sent),
+      .host_req_valid (host_req_valid),
+      .host_req_ready (host_req_ready),
+      .host_req_table (host_req_table),
+      .host_req_op    (host_req_op),
+      .host_req_field (host_req_field),
+      .host_req_index (host_req_index),
+      .host_req_data  (host_req_data),
+      .host_rsp_valid (host_rsp_valid),
+      .host_rsp_code  (host_rsp_code),
+      .host_rsp_data  (host_rsp_data)
+  );
+
+  // Bookkeeping
+  int errors = 0;
+  longint cycle = 0;
+  string scenario = "reset";
+
+  task automatic fail(input string text);
+    errors++;
+    $error("[%0d] %s: %s", cycle, scenario, text);
+  endtask
+
+  function automatic int beam_of(input int queue);
+    return queue >> CLASS_W;
+  endfunction
+
+  function automatic int class_of(input int queue);
+    return queue % NC;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $error("watchdog expired in %s", scenario);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  // Queue manager model
+  int lists[NQ][$];
+  bit flagged[NQ];
+  int arrival_queue[$];
+  int arrival_length[$];
+  int pop_wait_queue[$];
+  longint pop_wait_time[$];
+  int event_queue[$];
+  int event_kind[$];
+  int event_length[$];
+  bit event_length_valid[$];
+  int unprocessed[NQ];
+  int pop_latency = 4;
+  int pop_ready_percent = 90;
+  int event_percent = 90;
+  int command_percent = 100;
+  int misses = 0;
+  int allow_miss = 0;
+
+  // Scheduler's view, from the events it took and the pops it made
+  int view_count[NQ];
+  int view_pending[NQ];
+  bit view_blocked[NQ];
+
+  // Deq model
+  int copy_queue[$];
+  int copy_length[$];
+  int deq_stall_percent = 0;
+  int age_drop_percent = 0;
+  int abort_percent = 0;
+  int sending = 0;
+  int send_queue;
+  int send_length;
+  int send_sent;
+  int send_abort_at;
+  longint sent_bytes[NQ];
+  int sent_packets[NQ];
+
+  // Checks at each decision
+  int unfinished[NB];
+  logic [NB-1:0] xoff_seen;
+  int decisions[NB][$];
+  int decision_lengths[NB][$];
+  longint decision_time[$];
+  longint total_decisions = 0;
+
+  task automatic enqueue(input int queue, input int length);
+    arrival_queue.push_back(queue);
+    arrival_length.push_back(length);
+  endtask
+
+  always @(posedge clk) begin
+    int queue;
+    int length;
+    int beam;
+    int class_index;
+    int position;
+    bit took_event;
+
+    if (!rst_n || dp_rst) begin
+      qe_valid  <= 1'b0;
+      pop_ready <= 1'b0;
+    end else begin
+      // Decisions, checked against what the scheduler knew then
+      if (dut.commit_fire) begin
+        queue = dut.commit_queue;
+        beam = beam_of(queue);
+        class_index = class_of(queue);
+        position = unprocessed[queue];
+        if (position >= lists[queue].size() || view_count[queue] == 0) begin
+          fail($sformatf("pop of queue %0d with no known packet", queue));
+          length = 0;
+        end else begin
+          length = lists[queue][position];
+        end
+        if (unfinished[beam] + length > MAX_PKT) begin
+          fail($sformatf("beam %0d: %0d unfinished bytes plus %0d", beam, unfinished[beam], length));
+        end
+        if (xoff_seen[beam]) begin
+          fail($sformatf("beam %0d chosen while its xoff was registered", beam));
+        end
+        if (view_blocked[queue]) begin
+          fail($sformatf("queue %0d chosen while blocked", queue));
+        end
+        for (int higher = 0; higher < 2 && higher < class_index; higher++) begin
+          automatic int other = beam * NC + higher;
+          if (!view_blocked[other] && (view_count[other] > 0 || view_pending[other] > 0)) begin
+            fail($sformatf("queue %0d chosen while queue %0d is backlogged", queue, other));
+          end
+        end
+        unprocessed[queue]++;
+        unfinished[beam] += length;
+        view_count[queue]--;
+        view_pending[queue]++;
+        decisions[beam].push_back(queue);
+        decision_lengths[beam].push_back(length);
+        decision_time.push_back(cycle);
+        total_decisions++;
+      end
+      xoff_seen <= xoff;
+
+      // Beam counts as the scheduler sees them from the next cycle
+      if (ob_valid) unfinished[ob_beam] -= ob_bytes;
+      if (sc_valid) unfinished[sc_beam] -= (sc_length - sc_sent);
+
+      // Pops taken by the model
+      if (pop_valid && pop_ready) begin
+        pop_wait_queue.push_back(pop_queue);
+        pop_wait_time.push_back(cycle);
+      end
+      pop_ready <= ($urandom_range(99) < pop_ready_percent);
+
+      // Events taken by the scheduler
+      took_event = qe_valid && qe_ready;
+      if (took_event) begin
+        queue = qe_queue;
+        if (qe_kind == QEV_POP_DONE || qe_kind == QEV_POP_MISS) begin
+          view_pending[queue]--;
+        end
+        if (qe_kind == QEV_POP_MISS) begin
+          view_count[queue] = 0;
+        end else if (qe_length_valid) begin
+          view_count[queue]++;
+        end
+        event_queue.delete(0);
+        event_kind.delete(0);
+        event_length.delete(0);
+        event_length_valid.delete(0);
+      end
+
+      // One command a cycle: a pop that has waited long enough, else an arrival
+      if ($urandom_range(99) < command_percent) begin
+        if (pop_wait_queue.size() != 0 && cycle - pop_wait_time[0] >= pop_latency) begin
+          queue = pop_wait_queue.pop_front();
+          void'(pop_wait_time.pop_front());
+          unprocessed[queue]--;
+          event_queue.push_back(queue);
+          if (lists[queue].size() == 0 || flagged[queue]) begin
+            misses++;
+            if (!allow_miss) fail($sformatf("pop of queue %0d missed", queue));
+            event_kind.push_back(QEV_POP_MISS);
+            event_length.push_back(0);
+            event_length_valid.push_back(1'b0);
+          end else begin
+            length = lists[queue].pop_front();
+            event_kind.push_back(QEV_POP_DONE);
+            event_length.push_back(lists[queue].size() >= 2 ? lists[queue][1] : 0);
+            event_length_valid.push_back(lists[queue].size() >= 2);
+            copy_queue.push_back(queue);
+            copy_length.push_back(length);
+          end
+        end else if (arrival_queue.size() != 0) begin
+          queue = arrival_queue.pop_front();
+          length = arrival_length.pop_front();
+          if (!flagged[queue]) begin
+            lists[queue].push_back(length);
+            if (lists[queue].size() <= 2) begin
+              event_queue.push_back(queue);
+              event_kind.push_back(QEV_APPEND);
+              event_length.push_back(length);
+              event_length_valid.push_back(1'b1);
+            end
+          end
+        end
+      end
+
+      // Present the next event, holding it until taken
+      if (qe_valid && !took_event) begin
+        qe_valid <= 1'b1;
+      end else begin
+        position = took_event ? 1 : 0;
+        if (event_queue.size() > 0 && $urandom_range(99) < event_percent) begin
+          qe_valid        <= 1'b1;
+          qe_queue        <= event_queue[0];
+          qe_kind         <= event_kind[0];
+          qe_length       <= event_length[0];
+          qe_length_valid <= event_length_valid[0];
+        end else begin
+          qe_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Deq model: one copy at a time, beats of 16 bytes
+  always @(posedge clk) begin
+    int beam;
+    int bytes;
+    ob_valid <= 1'b0;
+    sc_valid <= 1'b0;
+    if (!rst_n || dp_rst) begin
+      sending = 0;
+    end else begin
+      if (!sending && copy_queue.size() != 0) begin
+        send_queue = copy_queue.pop_front();
+        send_length = copy_length.pop_front();
+        send_sent = 0;
+        send_abort_at = -1;
+        if ($urandom_range(99) < age_drop_percent) begin
+          send_abort_at = 0;
+        end else if ($urandom_range(99) < abort_percent) begin
+          send_abort_at = $urandom_range(send_length - 1);
+        end
+        sending = 1;
+      end
+      if (sending && $urandom_range(99) >= deq_stall_percent) begin
+        beam = beam_of(send_queue);
+        if (send_abort_at >= 0 && send_sent >= send_abort_at) begin
+          sc_valid  <= 1'b1;
+          sc_beam   <= beam;
+          sc_length <= send_length;
+          sc_sent   <= send_sent;
+          sending = 0;
+        end else begin
+          bytes = (send_length - send_sent > 16) ? 16 : send_length - send_sent;
+          ob_valid <= 1'b1;
+          ob_beam  <= beam;
+          ob_bytes <= bytes;
+          send_sent += bytes;
+          if (send_sent == send_length) begin
+            sc_valid  <= 1'b1;
+            sc_beam   <= beam;
+            sc_length <= send_length;
+            sc_sent   <= send_length;
+            sent_bytes[send_queue] += send_length;
+            sent_packets[send_queue]++;
+            sending = 0;
+          end
+        end
+      end
+    end
+  end
+
+  // Host access
+  task automatic host(input int op, input int field, input int index, input longint data,
+                      output int code, output longint result);
+    @(posedge clk);
+    host_req_valid <= 1'b1;
+    host_req_table <= 4'd3;
+    host_req_op    <= op;
+    host_req_field <= field;
+    host_req_index <= index;
+    host_req_data  <= data;
+    do @(posedge clk); while (!host_req_ready);
+    host_req_valid <= 1'b0;
+    while (!host_rsp_valid) @(posedge clk);
+    code   = host_rsp_code;
+    result = host_rsp_data;
+  endtask
+
+  task automatic set_quantum(input int queue, input int quantum);
+    int code;
+    longint result;
+    host(1, 0, queue, quantum, code, result);
+    if (code != 0) fail($sformatf("quantum write to queue %0d returned %0d", queue, code));
+  endtask
+
+  task automatic expect_host(input int op, input int field, input int index, input longint data,
+                             input int code_expected, input longint result_expected);
+    int code;
+    longint result;
+    host(op, field, index, data, code, result);
+    if (code != code_expected || (code == 0 && result != result_expected)) begin
+      fail($sformatf("host op %0d field %0d index %0d: code %0d data %0d, expected %0d and %0d",
+                     op, field, index, code, result, code_expected, result_expected));
+    end
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_decisions(input int beam, input int count);
+    while (decisions[beam].size() < count) @(posedge clk);
+  endtask
+
+  task automatic wait_loaded();
+    while (arrival_queue.size() != 0 || event_queue.size() != 0) @(posedge clk);
+  endtask
+
+  task automatic wait_drained(input int limit);
+    int idle = 0;
+    int waited = 0;
+    while (idle < 40 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+      if (arrival_queue.size() == 0 && pop_wait_queue.size() == 0 && event_queue.size() == 0 &&
+          copy_queue.size() == 0 && !sending && !qe_valid && !pop_valid && !ob_valid &&
+          !sc_valid) begin
+        idle++;
+      end else begin
+        idle = 0;
+      end
+    end
+    if (waited >= limit) fail("traffic did not drain");
+  endtask
+
+  task automatic check_idle();
+    int backlog = 0;
+    for (int queue = 0; queue < NQ; queue++) begin
+      if (!flagged[queue]) backlog += lists[queue].size();
+    end
+    if (backlog != 0) fail($sformatf("%0d packets never sent", backlog));
+    for (int beam = 0; beam < NB; beam++) begin
+      if (unfinished[beam] != 0) fail($sformatf("beam %0d model unfinished %0d", beam, unfinished[beam]));
+      if (dut.unfinished_reg[beam*16+:16] != 0 || dut.committed_reg[beam*16+:16] != 0) begin
+        fail($sformatf("beam %0d idle with committed %0d unfinished %0d", beam,
+                       dut.committed_reg[beam*16+:16], dut.unfinished_reg[beam*16+:16]));
+      end
+    end
+  endtask
+
+  task automatic clear_records();
+    for (int beam = 0; beam < NB; beam++) begin
+      decisions[beam].delete();
+      decision_lengths[beam].delete();
+    end
+    decision_time.delete();
+    for (int queue = 0; queue < NQ; queue++) begin
+      sent_bytes[queue] = 0;
+      sent_packets[queue] = 0;
+    end
+  endtask
+
+  task automatic reset_models();
+    for (int queue = 0; queue < NQ; queue++) begin
+      lists[queue].delete();
+      flagged[queue] = 0;
+      unprocessed[queue] = 0;
+      view_count[queue] = 0;
+      view_pending[queue] = 0;
+      view_blocked[queue] = 0;
+    end
+    for (int beam = 0; beam < NB; beam++) unfinished[beam] = 0;
+    arrival_queue.delete();
+    arrival_length.delete();
+    pop_wait_queue.delete();
+    pop_wait_time.delete();
+    event_queue.delete();
+    event_kind.delete();
+    event_length.delete();
+    event_length_valid.delete();
+    copy_queue.delete();
+    copy_length.delete();
+    sending = 0;
+    clear_records();
+  endtask
+
+  task automatic wait_init();
+    int waited = 0;
+    while (!init_done) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 2000) begin
+        fail("init_done did not rise");
+        break;
+      end
+    end
+  endtask
+
+  // Reference DRR order of preloaded queues, from the reference document's rule
+  int ref_lists[NQ][$];
+  int ref_quantum[NQ];
+  int ref_join[NB][$];
+  int expected[NB][$];
+
+  // The first packet of a DRR queue fits its first turn, so that no turn fails before
+  // every queue of the beam has joined the list, which the reference assumes
+  task automatic preload(input int queue, input int length);
+    if (ref_lists[queue].size() == 0 && class_of(queue) >= 2) begin
+      if (length > ref_quantum[queue]) length = $urandom_range(1, ref_quantum[queue]);
+      ref_join[beam_of(queue)].push_back(queue);
+    end
+    ref_lists[queue].push_back(length);
+    enqueue(queue, length);
+  endtask
+
+  task automatic reference_order(input int beam);
+    int active[$];
+    int deficit[NQ];
+    int queue;
+    expected[beam].delete();
+    for (int class_index = 0; class_index < 2; class_index++) begin
+      queue = beam * NC + class_index;
+      while (ref_lists[queue].size() != 0) begin
+        expected[beam].push_back(queue);
+        void'(ref_lists[queue].pop_front());
+      end
+    end
+    active = ref_join[beam];
+    foreach (deficit[index]) deficit[index] = 0;
+    while (active.size() != 0) begin
+      queue = active.pop_front();
+      deficit[queue] += ref_quantum[queue];
+      while (ref_lists[queue].size() != 0 && ref_lists[queue][0] <= deficit[queue]) begin
+        deficit[queue] -= ref_lists[queue][0];
+        expected[beam].push_back(queue);
+        void'(ref_lists[queue].pop_front());
+      end
+      if (ref_lists[queue].size() == 0) begin
+        deficit[queue] = 0;
+      end else begin
+        active.push_back(queue);
+      end
+    end
+    ref_join[beam].delete();
+  endtask
+
+  task automatic compare_order(input int beam);
+    if (decisions[beam].size() != expected[beam].size()) begin
+      fail($sformatf("beam %0d: %0d decisions, reference has %0d", beam, decisions[beam].size(),
+                     expected[beam].size()));
+    end
+    for (int index = 0; index < decisions[beam].size() && index < expected[beam].size(); index++) begin
+      if (decisions[beam][index] != expected[beam][index]) begin
+        fail($sformatf("beam %0d decision %0d: queue %0d, reference queue %0d", beam, index,
+                       decisions[beam][index], expected[beam][index]));
+        for (int around = 0; around < index + 3 && around < decisions[beam].size(); around++) begin
+          $display("  %0d: queue %0d length %0d, reference queue %0d", around,
+                   decisions[beam][around], decision_lengths[beam][around], expected[beam][around]);
+        end
+        break;
+      end
+    end
+  endtask
+
+  // Scenarios
+  task automatic worked_example();
+    int queue_a = 2;
+    int queue_b = 3;
+    scenario = "worked example";
+    $display("[%0d] %s: quantum 500, 200 then 750 bytes", cycle, scenario);
+    clear_records();
+    set_quantum(queue_a, 500);
+    set_quantum(queue_b, 500);
+    xoff[0] <= 1'b1;
+    enqueue(queue_a, 200);
+    enqueue(queue_a, 750);
+    enqueue(queue_b, 400);
+    wait_cycles(60);
+
+    // First turn of queue 2 only
+    xoff[0] <= 1'b0;
+    wait_decisions(0, 1);
+    xoff[0] <= 1'b1;
+    wait_cycles(60);
+    if (decisions[0].size() != 1) fail("more than one decision after xoff");
+    expect_host(0, 1, queue_a, 0, 0, 300);
+
+    // Queue 3 sends, then the second turn of queue 2 starts at 800
+    xoff[0] <= 1'b0;
+    wait_decisions(0, 2);
+    xoff[0] <= 1'b1;
+    wait_cycles(60);
+    expect_host(0, 1, queue_a, 0, 0, 800);
+    expect_host(0, 1, queue_b, 0, 0, 0);
+    xoff[0] <= 1'b0;
+    wait_drained(20000);
+    expect_host(0, 1, queue_a, 0, 0, 0);
+    if (decisions[0].size() != 3 || decisions[0][0] != queue_a || decisions[0][1] != queue_b ||
+        decisions[0][2] != queue_a) begin
+      fail("order is not 2, 3, 2");
+    end
+    check_idle();
+    set_quantum(queue_a, 1500);
+    set_quantum(queue_b, 1500);
+  endtask
+
+  task automatic preloaded_order(input string name, input int beams, input int packets,
+                                 input int min_length, input int max_length, input bit strict);
+    int queue;
+    scenario = name;
+    $display("[%0d] %s: %0d beams, %0d packets each, %0d to %0d bytes", cycle, scenario, beams,
+             packets, min_length, max_length);
+    clear_records();
+    xoff <= '1;
+    for (queue = 0; queue < NQ; queue++) begin
+      ref_quantum[queue] = 1500;
+    end
+    for (int beam = 0; beam < beams; beam++) begin
+      for (int class_index = 2; class_index < NC; class_index++) begin
+        queue = beam * NC + class_index;
+        ref_quantum[queue] = $urandom_range(1, 8) * 500 + $urandom_range(0, 499);
+        set_quantum(queue, ref_quantum[queue]);
+      end
+    end
+    for (int count = 0; count < packets * beams; count++) begin
+      int beam = $urandom_range(beams - 1);
+      int class_index = strict ? $urandom_range(NC - 1) : $urandom_range(2, NC - 1);
+      preload(beam * NC + class_index, $urandom_range(min_length, max_length));
+    end
+    wait_loaded();
+    wait_cycles(200);
+    xoff <= '0;
+    wait_drained(2000000);
+    for (int beam = 0; beam < beams; beam++) begin
+      reference_order(beam);
+      compare_order(beam);
+    end
+    check_idle();
+  endtask
+
+  task automatic byte_shares();
+    int queues[3] = '{42, 43, 44};
+    int quanta[3] = '{1500, 3000, 4500};
+    int counts[3] = '{500, 1000, 1500};
+    longint window[3];
+    longint total;
+    int first_empty;
+    scenario = "byte shares";
+    $display("[%0d] %s: quanta 1500, 3000, 4500 with 64 to 1500 bytes", cycle, scenario);
+    clear_records();
+    xoff[5] <= 1'b1;
+    for (int index = 0; index < 3; index++) begin
+      set_quantum(queues[index], quanta[index]);
+      ref_quantum[queues[index]] = quanta[index];
+    end
+    for (int count = 0; count < 1500; count++) begin
+      for (int index = 0; index < 3; index++) begin
+        if (count < counts[index]) preload(queues[index], $urandom_range(64, 1500));
+      end
+    end
+    wait_loaded();
+    wait_cycles(100);
+    xoff[5] <= 1'b0;
+    wait_drained(2000000);
+    reference_order(5);
+    compare_order(5);
+
+    // Shares up to the first queue to empty
+    first_empty = decisions[5].size();
+    for (int index = 0; index < 3; index++) begin
+      int last = -1;
+      for (int position = 0; position < decisions[5].size(); position++) begin
+        if (decisions[5][position] == queues[index]) last = position;
+      end
+      if (last < first_empty) first_empty = last;
+    end
+    total = 0;
+    for (int index = 0; index < 3; index++) window[index] = 0;
+    for (int position = 0; position < first_empty; position++) begin
+      for (int index = 0; index < 3; index++) begin
+        if (decisions[5][position] == queues[index]) window[index] += decision_lengths[5][position];
+      end
+    end
+    for (int index = 0; index < 3; index++) total += window[index];
+    for (int index = 0; index < 3; index++) begin
+      real share = real'(window[index]) / real'(total);
+      real target = real'(quanta[index]) / 9000.0;
+      $display("[%0d] %s: queue %0d share %f, quantum ratio %f", cycle, scenario, queues[index],
+               share, target);
+      if (share < target * 0.99 || share > target * 1.01) begin
+        fail($sformatf("queue %0d share %f is not within 1%% of %f", queues[index], share, target));
+      end
+    end
+    check_idle();
+    for (int index = 0; index < 3; index++) set_quantum(queues[index], 1500);
+  endtask
+
+  task automatic jumbo_behind_small_quantum();
+    longint start;
+    longint finish;
+    int small_before = 0;
+    int jumbo_at = -1;
+    scenario = "9216 bytes behind quantum 500";
+    $display("[%0d] %s", cycle, scenario);
+    clear_records();
+    xoff[1] <= 1'b1;
+    set_quantum(10, 500);
+    set_quantum(11, 500);
+    ref_quantum[10] = 500;
+    ref_quantum[11] = 500;
+    preload(11, 64);
+    ref_quantum[10] = MAX_PKT;
+    preload(10, 9216);
+    ref_quantum[10] = 500;
+    for (int count = 1; count < 300; count++) preload(11, 64);
+    wait_loaded();
+    wait_cycles(100);
+    xoff[1] <= 1'b0;
+    wait_drained(200000);
+    reference_order(1);
+    compare_order(1);
+    for (int position = 0; position < decisions[1].size(); position++) begin
+      if (decisions[1][position] == 10) jumbo_at = position;
+    end
+    if (jumbo_at < 0) begin
+      fail("jumbo packet never sent");
+    end else begin
+      start  = decision_time[0];
+      finish = decision_time[jumbo_at];
+      $display("[%0d] %s: sent after %0d small packets, %0d cycles, %f cycles a decision", cycle,
+               scenario, jumbo_at, finish - start, real'(finish - start) / real'(jumbo_at));
+      if (real'(finish - start) / real'(jumbo_at) > 9.8) begin
+        fail("failed DRR steps cost the beam its decision rate");
+      end
+    end
+    check_idle();
+    set_quantum(10, 1500);
+    set_quantum(11, 1500);
+  endtask
+
+  // Quanta of 100 with 64-byte packets end a turn at every pop
+  task automatic turn_per_pop();
+    real rate;
+    scenario = "turn ends at every pop";
+    $display("[%0d] %s", cycle, scenario);
+    clear_records();
+    xoff[3] <= 1'b1;
+    pop_ready_percent = 100;
+    event_percent = 100;
+    for (int class_index = 2; class_index < 5; class_index++) begin
+      set_quantum(3 * NC + class_index, 100);
+      ref_quantum[3*NC+class_index] = 100;
+    end
+    for (int count = 0; count < 200; count++) begin
+      for (int class_index = 2; class_index < 5; class_index++) preload(3 * NC + class_index, 64);
+    end
+    wait_loaded();
+    wait_cycles(100);
+    xoff[3] <= 1'b0;
+    wait_drained(200000);
+    reference_order(3);
+    compare_order(3);
+    rate = real'(decision_time[decision_time.size()-1] - decision_time[0]) /
+        real'(decision_time.size() - 1);
+    $display("[%0d] %s: %f cycles a pop", cycle, scenario, rate);
+    if (rate > 9.8) fail($sformatf("%f cycles a pop with a turn change at each", rate));
+    check_idle();
+    for (int class_index = 2; class_index < 5; class_index++) set_quantum(3 * NC + class_index, 1500);
+    pop_ready_percent = 90;
+    event_percent = 90;
+  endtask
+
+  task automatic single_queue_rate(input int queue, input int packets, input real limit);
+    longint start;
+    real rate;
+    scenario = $sformatf("one queue %0d at 64 bytes", queue);
+    $display("[%0d] %s", cycle, scenario);
+    clear_records();
+    xoff[beam_of(queue)] <= 1'b1;
+    pop_ready_percent = 100;
+    event_percent = 100;
+    pop_latency = 5;
+    for (int count = 0; count < packets; count++) enqueue(queue, 64);
+    wait_loaded();
+    wait_cycles(100);
+    xoff[beam_of(queue)] <= 1'b0;
+    wait_drained(200000);
+    if (decision_time.size() != packets) fail("not every packet was chosen");
+    start = decision_time[0];
+    rate = real'(decision_time[packets-1] - start) / real'(packets - 1);
+    $display("[%0d] %s: %f cycles a pop", cycle, scenario, rate);
+    if (rate > limit) fail($sformatf("%f cycles a pop, limit %f", rate, limit));
+    check_idle();
+    pop_ready_percent = 90;
+    event_percent = 90;
+    pop_latency = 4;
+  endtask
+
+  task automatic many_queue_rate(input int beams, input int packets);
+    longint start;
+    real rate;
+    int queue;
+    scenario = "64 bytes across queues";
+    $display("[%0d] %s: %0d beams, %0d packets a queue", cycle, scenario, beams, packets);
+    clear_records();
+    xoff <= '1;
+    pop_ready_percent = 100;
+    event_percent = 100;
+    for (int beam = 0; beam < beams; beam++) begin
+      for (int class_index = 2; class_index < NC; class_index++) begin
+        ref_quantum[beam*NC+class_index] = 1500;
+        set_quantum(beam * NC + class_index, 1500);
+      end
+    end
+    for (int count = 0; count < packets; count++) begin
+      for (int beam = 0; beam < beams; beam++) begin
+        preload(beam * NC, 64);
+        preload(beam * NC + 2, 64);
+        preload(beam * NC + 5, 64);
+      end
+    end
+    wait_loaded();
+    wait_cycles(100);
+    xoff <= '0;
+    wait_drained(400000);
+    for (int beam = 0; beam < beams; beam++) begin
+      reference_order(beam);
+      compare_order(beam);
+    end
+    start = decision_time[0];
+    rate = real'(decision_time[decision_time.size()-1] - start) / real'(decision_time.size() - 1);
+    $display("[%0d] %s: %f cycles a pop", cycle, scenario, rate);
+    if (rate > 6.02) fail($sformatf("%f cycles a pop across queues", rate));
+    check_idle();
+    pop_ready_percent = 90;
+    event_percent = 90;
+  endtask
+
+  task automatic live_traffic(input string name, input int packets, input int beams,
+                              input int xoff_percent, input int max_length);
+    scenario = name;
+    $display("[%0d] %s: %0d packets over %0d beams", cycle, scenario, packets, beams);
+    clear_records();
+    fork
+      begin
+        for (int count = 0; count < packets; count++) begin
+          int queue = $urandom_range(beams * NC - 1);
+          enqueue(queue, $urandom_range(1, max_length));
+          if ($urandom_range(3) == 0) wait_cycles($urandom_range(1, 8));
+        end
+      end
+      begin
+        for (int step = 0; step < packets / 4; step++) begin
+          for (int beam = 0; beam < beams; beam++) begin
+            xoff[beam] <= ($urandom_range(99) < xoff_percent);
+          end
+          wait_cycles($urandom_range(1, 40));
+        end
+        xoff <= '0;
+      end
+    join
+    wait_drained(2000000);
+    check_idle();
+  endtask
+
+  task automatic flush_middle();
+    int queues[4] = '{18, 19, 20, 21};
+    int code;
+    longint result;
+    longint waited;
+    scenario = "flush in the middle of the ActiveList";
+    $display("[%0d] %s", cycle, scenario);
+    clear_records();
+    deq_stall_percent = 50;
+    for (int count = 0; count < 40; count++) begin
+      foreach (queues[index]) enqueue(queues[index], $urandom_range(64, 1500));
+    end
+    wait_decisions(2, 13);
+
+    // Block queue 19 while pops of it are in flight
+    @(posedge clk);
+    fq_block_valid <= 1'b1;
+    fq_block_queue <= 19;
+    do @(posedge clk); while (!fq_block_ready);
+    fq_block_valid <= 1'b0;
+    view_blocked[19] = 1'b1;
+    waited = 0;
+    while (!fq_ack_valid) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 10000) begin
+        fail("no flush acknowledge");
+        break;
+      end
+    end
+    if (fq_ack_queue != 19) fail("acknowledge names another queue");
+    if (unprocessed[19] != 0 || view_pending[19] != 0) fail("acknowledge with a pop in flight");
+
+    // The queue manager removes every entry and drops arrivals
+    flagged[19] = 1'b1;
+    lists[19].delete();
+    for (int count = 0; count < 10; count++) enqueue(19, 100);
+    wait_cycles(300);
+    wait_loaded();
+    @(posedge clk);
+    fq_resume_valid <= 1'b1;
+    fq_resume_queue <= 19;
+    do @(posedge clk); while (!fq_resume_ready);
+    fq_resume_valid <= 1'b0;
+    flagged[19] = 1'b0;
+    view_blocked[19] = 1'b0;
+    view_count[19] = 0;
+
+    // Arrivals to every queue of the list, then all must be served
+    for (int count = 0; count < 30; count++) begin
+      foreach (queues[index]) enqueue(queues[index], $urandom_range(64, 1500));
+    end
+    wait_drained(400000);
+    deq_stall_percent = 0;
+    check_idle();
+    if (sent_packets[19] == 0) fail("queue 19 never served after resume");
+  endtask
+
+  task automatic host_checks();
+    scenario = "host table";
+    $display("[%0d] %s", cycle, scenario);
+    expect_host(0, 0, 7, 0, 0, 1500);
+    expect_host(1, 0, 7, 777, 0, 0);
+    expect_host(0, 0, 7, 0, 0, 777);
+    expect_host(1, 1, 7, 5, 5, 0);
+    expect_host(0, 9, 7, 0, 5, 0);
+    expect_host(2, 0, 7, 0, 4, 0);
+    expect_host(0, 0, 256, 0, 3, 0);
+    expect_host(0, 1, 7, 0, 0, 0);
+    set_quantum(7, 1500);
+  endtask
+
+  task automatic reset_in_traffic(input bit full);
+    scenario = full ? "reset in traffic" : "datapath reset in traffic";
+    $display("[%0d] %s", cycle, scenario);
+    set_quantum(100, 999);
+    clear_records();
+    fork
+      begin
+        for (int count = 0; count < 1000; count++) begin
+          enqueue($urandom_range(8 * NC - 1), $urandom_range(1, 3000));
+          if ($urandom_range(3) == 0) wait_cycles($urandom_range(1, 8));
+        end
+      end
+    join_none
+    wait_cycles(700);
+    disable fork;
+    @(posedge clk);
+    if (full) rst_n <= 1'b0;
+    else dp_rst <= 1'b1;
+    @(posedge clk);
+    dp_rst <= 1'b0;
+    if (full) wait_cycles(2);
+    rst_n  <= 1'b1;
+    dp_rst <= 1'b0;
+    reset_models();
+    xoff <= '0;
+    @(posedge clk);
+    if (init_done) fail("init_done high right after reset");
+    wait_init();
+    expect_host(0, 0, 100, 0, 0, full ? 1500 : 999);
+    live_traffic(full ? "traffic after reset" : "traffic after datapath reset", 400, 8, 10, 3000);
+    set_quantum(100, 1500);
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    dp_rst = 1'b0;
+    xoff = '0;
+    fq_block_valid = 1'b0;
+    fq_block_queue = '0;
+    fq_resume_valid = 1'b0;
+    fq_resume_queue = '0;
+    host_req_valid = 1'b0;
+    host_req_table = '0;
+    host_req_op = '0;
+    host_req_field = '0;
+    host_req_index = '0;
+    host_req_data = '0;
+    ob_valid = 1'b0;
+    ob_beam = '0;
+    ob_bytes = '0;
+    sc_valid = 1'b0;
+    sc_beam = '0;
+    sc_length = '0;
+    sc_sent = '0;
+    qe_queue = '0;
+    qe_kind = '0;
+    qe_length = '0;
+    qe_length_valid = 1'b0;
+    reset_models();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    scenario = "initialization";
+    expect_host(0, 0, 3, 0, 1, 0);
+    wait_init();
+    $display("[%0d] initialization done", cycle);
+
+    host_checks();
+    worked_example();
+    jumbo_behind_small_quantum();
+    preloaded_order("preloaded DRR order", 4, 120, 1, 3000, 1'b0);
+    preloaded_order("preloaded strict and DRR order", 6, 100, 1, 9216, 1'b1);
+    byte_shares();
+    single_queue_rate(40, 1000, 6.02);
+    single_queue_rate(43, 1000, 6.3);
+    many_queue_rate(16, 60);
+    turn_per_pop();
+    live_traffic("strict priority and xoff", 3000, 32, 20, 1500);
+    deq_stall_percent = 30;
+    live_traffic("unfinished bytes limit", 600, 4, 0, 9216);
+    deq_stall_percent = 0;
+    age_drop_percent = 5;
+    abort_percent = 5;
+    live_traffic("age drops and aborts", 1500, 16, 10, 4000);
+    age_drop_percent = 0;
+    abort_percent = 0;
+    flush_middle();
+    reset_in_traffic(1'b0);
+    reset_in_traffic(1'b1);
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("%0d errors", errors);
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule
