@@ -219,7 +219,10 @@ module mtm_ram_2p #(
         localparam integer BANKS = (DEPTH + ROWS - 1) / ROWS;
         localparam integer BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
 
-        wire [BITS-1:0] macro_rd_data[0:BANKS-1];
+        localparam integer SLOTS = 1 << BANK_W;
+
+
+        wire [BITS-1:0] macro_rd_data[0:SLOTS-1];
         wire [ROW_W-1:0] wr_row = wide_wr_addr[ROW_W-1:0];
         wire [ROW_W-1:0] rd_row = wide_rd_addr[ROW_W-1:0];
         wire [BANK_W-1:0] wr_bank = wide_wr_addr[ROW_W+:BANK_W];
@@ -235,6 +238,15 @@ module mtm_ram_2p #(
         end
 
         assign wide_rd_data[LSB+:BITS] = macro_rd_data[rd_bank_reg];
+
+
+        // Fill the unused slots of the read mux, so that every select value is defined
+
+        for (bank = BANKS; bank < SLOTS; bank = bank + 1) begin : g_spare
+
+          assign macro_rd_data[bank] = {BITS{1'b0}};
+
+        end
 
         // Leave the read data of the write port open, because that port only writes
         /* verilator lint_off PINCONNECTEMPTY */

@@ -227,7 +227,10 @@ module mtm_ram_sp #(
         localparam integer BANKS = (DEPTH + ROWS - 1) / ROWS;
         localparam integer BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
 
-        wire [BITS-1:0] macro_rdata[0:BANKS-1];
+        localparam integer SLOTS = 1 << BANK_W;
+
+
+        wire [BITS-1:0] macro_rdata[0:SLOTS-1];
         wire [ROW_W-1:0] row = wide_addr[ROW_W-1:0];
         wire [BANK_W-1:0] bank_select = wide_addr[ROW_W+:BANK_W];
         reg [BANK_W-1:0] bank_reg;
@@ -240,6 +243,15 @@ module mtm_ram_sp #(
         end
 
         assign wide_rdata[LSB+:BITS] = macro_rdata[bank_reg];
+
+
+        // Fill the unused slots of the read mux, so that every select value is defined
+
+        for (bank = BANKS; bank < SLOTS; bank = bank + 1) begin : g_spare
+
+          assign macro_rdata[bank] = {BITS{1'b0}};
+
+        end
 
         for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
           wire hit = (BANKS == 1) || (bank_select == bank);

@@ -1,8 +1,11 @@
 // Single-port RAM wrapper test
 
-module mtm_ram_sp_tb;
-
-  localparam integer OPERATIONS = 20000;
+module mtm_ram_sp_tb #(
+    parameter integer LARGE_DEPTH    = 1000,
+    parameter integer LARGE_WIDTH    = 70,
+    parameter integer PARTIAL_WRITES = 1,
+    parameter integer OPERATIONS     = 20000
+);
 
   reg clk = 1'b0;
   always #5 clk = ~clk;
@@ -35,9 +38,7 @@ module mtm_ram_sp_tb;
   );
 
   // Large array that a synthesis run maps onto macros
-  localparam integer LARGE_DEPTH = 1000;
-  localparam integer LARGE_WIDTH = 70;
-  localparam integer LARGE_ADDR_W = 10;
+  localparam integer LARGE_ADDR_W = $clog2(LARGE_DEPTH);
 
   reg                     large_en;
   reg                     large_we;
@@ -47,8 +48,9 @@ module mtm_ram_sp_tb;
   wire [ LARGE_WIDTH-1:0] large_rdata;
 
   mtm_ram_sp #(
-      .DEPTH(LARGE_DEPTH),
-      .WIDTH(LARGE_WIDTH)
+      .DEPTH         (LARGE_DEPTH),
+      .WIDTH         (LARGE_WIDTH),
+      .PARTIAL_WRITES(PARTIAL_WRITES)
   ) u_large (
       .clk  (clk),
       .en   (large_en),
@@ -70,7 +72,10 @@ module mtm_ram_sp_tb;
   reg [LARGE_WIDTH-1:0] large_expect_known;
 
   function automatic [LARGE_WIDTH-1:0] random_word();
-    random_word = {$urandom, $urandom, $urandom};
+    integer position;
+    for (position = 0; position < LARGE_WIDTH; position = position + 1) begin
+      random_word[position] = $urandom % 2;
+    end
   endfunction
 
   function automatic [LARGE_WIDTH-1:0] random_mask(input integer style);
@@ -118,13 +123,13 @@ module mtm_ram_sp_tb;
       small_en = ($urandom % 4) != 0;
       small_we = ($urandom % 2) != 0;
       small_addr = $urandom % SMALL_DEPTH;
-      small_wdata = random_word();
-      small_wmask = random_mask($urandom % 3);
+      small_wdata = SMALL_WIDTH'(random_word());
+      small_wmask = SMALL_WIDTH'(random_mask($urandom % 3));
       large_en = ($urandom % 4) != 0;
       large_we = ($urandom % 2) != 0;
       large_addr = (operation < LARGE_DEPTH) ? operation : (operation % 3 == 0) ? $urandom % 16 : $urandom % LARGE_DEPTH;
       large_wdata = random_word();
-      large_wmask = random_mask($urandom % 3);
+      large_wmask = (PARTIAL_WRITES != 0) ? random_mask($urandom % 3) : random_mask(0);
 
       @(posedge clk);
 
