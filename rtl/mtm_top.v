@@ -103,6 +103,9 @@ module mtm_top #(
   wire                dp_stop;
   wire                dp_rst;
   wire                accept_enable;
+  wire                all_init_done;
+  wire                enq_bready;
+  wire                deq_rready;
   wire                admit_init_done;
   wire                alloc_init_done;
   wire                enq_init_done;
@@ -290,8 +293,14 @@ module mtm_top #(
   wire [ LEN_W-1:0] sc_length;
   wire [ LEN_W-1:0] sc_sent;
 
-  assign accept_enable = admit_init_done & alloc_init_done & enq_init_done &
-                         qman_init_done & sched_init_done & ~dp_stop;
+  assign all_init_done = admit_init_done & alloc_init_done & enq_init_done &
+                         qman_init_done & sched_init_done;
+  assign accept_enable = all_init_done & ~dp_stop;
+
+  // Hold B and R off until every owner has initialized, because the owners finish at
+  // different times and the memory may not see a ready before the block is up
+  assign m_axi_bready  = enq_bready & all_init_done;
+  assign m_axi_rready  = deq_rready & all_init_done;
 
   mtm_intake #(
       .QUEUE_W  (QUEUE_W),
@@ -483,7 +492,7 @@ module mtm_top #(
       .m_axi_wstrb    (m_axi_wstrb),
       .m_axi_wlast    (m_axi_wlast),
       .m_axi_bvalid   (m_axi_bvalid),
-      .m_axi_bready   (m_axi_bready),
+      .m_axi_bready   (enq_bready),
       .m_axi_bid      (m_axi_bid),
       .m_axi_bresp    (m_axi_bresp),
       .eq_valid       (eq_valid),
@@ -681,7 +690,7 @@ module mtm_top #(
       .m_axi_arsize   (m_axi_arsize),
       .m_axi_arburst  (m_axi_arburst),
       .m_axi_rvalid   (m_axi_rvalid),
-      .m_axi_rready   (m_axi_rready),
+      .m_axi_rready   (deq_rready),
       .m_axi_rid      (m_axi_rid),
       .m_axi_rdata    (m_axi_rdata),
       .m_axi_rresp    (m_axi_rresp),
