@@ -47,10 +47,17 @@ module mtm_secded_dec #(
   wire [HAMMING_W-1:0] syndrome;
   wire                 parity_error = ^{data, check};
   wire                 syndrome_zero = (syndrome == {HAMMING_W{1'b0}});
-  wire                 syndrome_valid = (syndrome <= LAST_POSITION);
+  wire                 syndrome_valid;
 
   genvar index;
   generate
+    // Every syndrome names a position when the code fills its last power of two
+    if (LAST_INDEX == (1 << HAMMING_W) - 1) begin : g_full
+      assign syndrome_valid = 1'b1;
+    end else begin : g_short
+      assign syndrome_valid = (syndrome <= LAST_POSITION);
+    end
+
     for (index = 0; index < HAMMING_W; index = index + 1) begin : g_syndrome
       localparam [DATA_W-1:0] COVER = cover_mask(index);
       assign syndrome[index] = check[index] ^ (^(data & COVER));
