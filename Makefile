@@ -42,10 +42,13 @@ MODEL_CFLAGS := -O2 -mcx16
 	mutants pnr eqcheck clean
 
 help:
-	@echo "CI targets:      lint elab test mutants"
-	@echo "Other targets:   synth model pnr eqcheck clean"
-	@echo "Useful settings: TOP=<module> (synth, pnr, eqcheck), JOBS=<n>,"
-	@echo "                 TESTS='<name> ...' (test), PDK_ROOT, FLOW_HOME"
+	@echo "CI targets:    lint elab test mutants"
+	@echo "Other targets: synth model pnr eqcheck clean"
+	@echo "Settings:      TESTS='<name> ...' runs those tests, JOBS=<n>"
+	@echo "               TOP=<module> and SYNTH_PARAMS='<name>=<value> ...' for synth,"
+	@echo "               pnr and eqcheck of one block, for example"
+	@echo "               make synth pnr eqcheck TOP=mtm_fifo"
+	@echo "               PDK_ROOT and FLOW_HOME locate the kit and the layout flow"
 
 # Lint
 #
