@@ -258,3 +258,46 @@ yet. The RTL builds at that size, which ``make lint`` checks.
 
 Protocol model
 --------------
+
+The buffer and record protocol between enq, qman, deq, alloc and the memory is
+model-checked in Murphi before the RTL that implements it is trusted. ``make model``
+runs both models with rumur, each with a five-minute limit. It is not part of CI.
+
+``dv/murphi/buffer_protocol.m`` is the model of the messages. It has 3 buffers, 2
+records, 2 queues, 2 writers and 2 reader slots, and packets of one or two buffers
+sent to one or both queues, which is the smallest size at which a multicast packet's
+copies, a flush and a second packet collide. Its rules are admission, write bursts,
+write responses in order (OKAY or SLVERR), visibility after the last response,
+abandon, splice, pop, age drop, read bursts, read responses in order (OKAY or
+SLVERR), poison, copy finish, flush and the datapath soft reset. A response that its
+receiver does not expect is an assertion failure. It checks that every buffer
+belongs to exactly one writer, record or free list, that chains are disjoint, that
+no buffer on the free list has a read or write outstanding, that no read overtakes
+the write of its buffer, and that every reference count equals the queued and
+reading copies of its record. Rumur also reports a deadlock when no rule can fire.
+It explores about 330,000 states in 2 seconds.
+
+``dv/murphi/record_engine.m`` is the cycle model of the record engine. A decrement
+holds the engine for three cycles (read, modify, write) and no other access is
+granted in between, which is the rule that the specification states, so the engine
+has no bypass. The model checks that an idle engine holds exactly the expected
+counts, that a read never sees a count with a decrement in flight, and that a record
+is freed exactly once before it is created again. It has 2 records and counts up to
+2 (175 states).
+
+What the models leave out: the order of the free list (a set is enough for
+ownership), the data values in DRAM (a buffer's write state stands for its data),
+the entry free list (entries carry no DRAM state), and more than one copy in flight
+per reader slot. Two planted faults were each found by the message model (freeing a
+chain with a read outstanding, and making a packet visible before its last write
+response), and one by the engine model (a decrement that skips its modify cycle).
+These faults were applied to copies under build/ and are not part of the project.
+
+Decisions that the models settled and the specification now states:
+
+* A packet takes its record only when it becomes visible, so an abandoned packet
+  never holds a record.
+* A reader slot may drop a copy for age only before it has issued a read.
+* A poisoned record keeps its buffers until the soft reset, so rumur finds no
+  deadlock only because the soft reset rule can always fire once the memory is
+  quiet.
