@@ -194,7 +194,7 @@ module mtm_admit #(
   reg init_done_reg;
   reg [PHASE_W-1:0] phase_reg;
 
-  wire running = init_done_reg && !dp_rst;
+  wire running = rst_n && init_done_reg && !dp_rst;
   wire at_phase_arrival = running && (phase_reg == PHASE_ARRIVAL_READ);
   wire at_phase_other = running && (phase_reg == PHASE_OTHER_READ);
   wire at_phase_capture = phase_reg == PHASE_OTHER_CAPTURE;
@@ -478,7 +478,7 @@ module mtm_admit #(
   end
 
   // Decode a host request as it is taken
-  wire init_reply = !init_done_reg && !host_busy_reg && !dp_rst;
+  wire init_reply = rst_n && !init_done_reg && !host_busy_reg && !dp_rst;
   assign host_req_ready = init_reply || grant_host;
 
   wire table_admit = (host_req_table == `MTM_TBL_ADMIT_QUEUE);
@@ -865,7 +865,7 @@ module mtm_admit #(
   reg beat_first_reg;
 
   wire pk_space = !pk_valid_reg || pk_ready;
-  assign ib_ready = decision_valid && (!decision_admit || pk_space);
+  assign ib_ready = local_rst_n && decision_valid && (!decision_admit || pk_space);
 
   wire beat_take = ib_valid && ib_ready;
   wire pk_load = beat_take && decision_admit;

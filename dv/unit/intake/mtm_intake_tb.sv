@@ -165,7 +165,8 @@ module mtm_intake_tb;
       for (index = 0; index < beats; index = index + 1) begin
         word = {$urandom, $urandom, $urandom, $urandom};
         if (index == 0) begin
-          word[7:4] = ($urandom_range(0, 3) == 0) ? 4'd6 : ($urandom_range(0, 5) == 0 ? 4'd5 : 4'd4);
+          word[7:4] = ($urandom_range(0, 3) == 0) ?
+              4'd6 : ($urandom_range(0, 5) == 0 ? 4'd5 : 4'd4);
         end
         packet_data.push_back(word);
         packet_keep.push_back((index == beats - 1) ? lanes(bytes - 16 * index) : {KEEP_W{1'b1}});
@@ -198,7 +199,8 @@ module mtm_intake_tb;
       if (kind == KIND_BEAM) beam = (beam + $urandom_range(1, (1 << BEAM_W) - 1)) % (1 << BEAM_W);
       if (kind == KIND_COLOR) color = 3;
       if (kind == KIND_RANGE) begin
-        if (QUEUE_W < 8 && $urandom_range(0, 1) == 0) queue = queue | (1 << $urandom_range(QUEUE_W, 7));
+        if (QUEUE_W < 8 && $urandom_range(0, 1) == 0)
+          queue = queue | (1 << $urandom_range(QUEUE_W, 7));
         else if (BEAM_W < 5) beam = beam | (1 << $urandom_range(BEAM_W, 4));
         else beam = (beam + 1) % 32;
       end
@@ -224,7 +226,9 @@ module mtm_intake_tb;
     reg taken;
     begin
       for (index = 0; index < packet_data.size(); index = index + 1) begin
-        while ($urandom_range(0, 99) < valid_gap_percent) begin
+        while ($urandom_range(
+            0, 99
+        ) < valid_gap_percent) begin
           s_axis_tvalid = 1'b0;
           @(negedge clk);
         end
@@ -233,10 +237,10 @@ module mtm_intake_tb;
           return;
         end
         s_axis_tvalid = 1'b1;
-        s_axis_tdata  = packet_data[index];
-        s_axis_tkeep  = packet_keep[index];
-        s_axis_tlast  = (index == packet_data.size() - 1);
-        s_axis_tuser  = (index == 0) ? packet_tuser : {$urandom, $urandom};
+        s_axis_tdata = packet_data[index];
+        s_axis_tkeep = packet_keep[index];
+        s_axis_tlast = (index == packet_data.size() - 1);
+        s_axis_tuser = (index == 0) ? packet_tuser : {$urandom, $urandom};
         taken = 1'b0;
         while (!taken) begin
           @(negedge clk);
@@ -412,10 +416,20 @@ module mtm_intake_tb;
                 hdr_length !== header.length || hdr_ip_version !== header.version ||
                 hdr_ecn !== header.ecn || hdr_mcast !== 1'b0 || hdr_policed !== 1'b0)
               fail($sformatf(
-                  "header q%0d b%0d c%0d len %0d v%0d ecn%0d, expected q%0d b%0d c%0d len %0d v%0d ecn%0d",
-                  hdr_queue, hdr_beam, hdr_color, hdr_length, hdr_ip_version, hdr_ecn,
-                  header.queue, header.beam, header.color, header.length, header.version,
-                  header.ecn));
+                   "header q%0d b%0d c%0d len %0d v%0d ecn%0d, expected q%0d b%0d c%0d len %0d v%0d ecn%0d",
+                   hdr_queue,
+                   hdr_beam,
+                   hdr_color,
+                   hdr_length,
+                   hdr_ip_version,
+                   hdr_ecn,
+                   header.queue,
+                   header.beam,
+                   header.color,
+                   header.length,
+                   header.version,
+                   header.ecn
+                   ));
           end
         end
 
@@ -434,9 +448,15 @@ module mtm_intake_tb;
             beat = expected_beats.pop_front();
             if (ib_data !== beat.data || ib_keep !== beat.keep || ib_last !== beat.last ||
                 ib_len_error !== beat.len_error)
-              fail($sformatf("beat keep %h last %b err %b, expected keep %h last %b err %b",
-                             ib_keep, ib_last, ib_len_error, beat.keep, beat.last,
-                             beat.len_error));
+              fail($sformatf(
+                   "beat keep %h last %b err %b, expected keep %h last %b err %b",
+                   ib_keep,
+                   ib_last,
+                   ib_len_error,
+                   beat.keep,
+                   beat.last,
+                   beat.len_error
+                   ));
           end
         end
       end
@@ -477,8 +497,12 @@ module mtm_intake_tb;
       end
       repeat (10) @(negedge clk);
       if (expected_headers.size() != 0 || expected_beats.size() != 0 || expected_metas != 0)
-        fail($sformatf("drain left %0d headers, %0d beats, %0d metadata errors",
-                       expected_headers.size(), expected_beats.size(), expected_metas));
+        fail($sformatf(
+             "drain left %0d headers, %0d beats, %0d metadata errors",
+             expected_headers.size(),
+             expected_beats.size(),
+             expected_metas
+             ));
     end
   endtask
 
@@ -609,8 +633,9 @@ module mtm_intake_tb;
     repeat (20) send(KIND_GOOD, random_length());
     drain();
 
-    $display("intake test: %0d starts, %0d headers, %0d beats, %0d length errors, %0d metadata errors, %0d idle checks",
-             starts, headers_seen, beats_seen, len_errors_seen, meta_seen, idle_checks);
+    $display(
+        "intake test: %0d starts, %0d headers, %0d beats, %0d length errors, %0d metadata errors, %0d idle checks",
+        starts, headers_seen, beats_seen, len_errors_seen, meta_seen, idle_checks);
     for (kind = 0; kind < KINDS; kind = kind + 1) begin
       if (kind_sent[kind] == 0 && !(kind == KIND_RANGE && QUEUE_W == 8 && BEAM_W == 5))
         fail($sformatf("packet kind %0d never sent", kind));

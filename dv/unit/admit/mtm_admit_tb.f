@@ -1,0 +1,7 @@
++incdir+rtl/include
+-f rtl/mtm_common.f
+rtl/mtm_admit.v
+dv/sva/mtm_fifo_sva.sv
+dv/sva/mtm_ram_sva.sv
+dv/sva/mtm_admit_sva.sv
+dv/unit/admit/mtm_admit_tb.sv
