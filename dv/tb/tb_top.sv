@@ -323,9 +323,10 @@ module tb_top;
       repeat (16) @(posedge clk);
       waited += 16;
     end
+    note($sformatf("INIT_DONE read as 1 (STATUS 0x%08h), %0d cycles after the clock started",
+                   status, cycle_count));
     if (set_base) cycle_base = cycle_count + 1;
     init_seen = 1'b1;
-    note($sformatf("INIT_DONE read as 1 (STATUS 0x%08h)", status));
     if (!base_in_script) reg_write(`MTM_REG_BUFFER_BASE, DEFAULT_BUFFER_BASE);
   endtask
 
