@@ -100,7 +100,9 @@ module mtm_alloc #(
   reg [CNT_W-1:0] walk_count_reg;
 
   wire walk_request = walk_busy_reg && !walk_reading_reg && (walk_left_reg != 0);
-  wire walk_done = walk_busy_reg && !walk_reading_reg && (walk_left_reg == 0);
+  reg walk_done_reg;
+  wire walk_done = walk_done_reg;
+  wire last_link = (walk_left_reg == {{(CNT_W - 1) {1'b0}}, 1'b1});
 
   // Grant the link RAM: next-buffer reads, link writes, free list, walk
   wire grant_next = init_done && nb_req_valid;
@@ -127,35 +129,51 @@ module mtm_alloc #(
       .check(ram_check)
   );
 
-  mtm_ram_sp #(
-      .DEPTH(1 << BUF_W),
-      .WIDTH(WORD_W)
-  ) u_link_ram (
-      .clk  (clk),
-      .en   (ram_enable),
-      .we   (ram_write),
-      .addr (ram_addr),
-      .wdata({ram_check, ram_data}),
-      .wmask({WORD_W{1'b1}}),
-      .rdata(ram_rdata)
-  );
-
-  // Register the read word before decoding it
+  // Register the granted access, because the link RAM spans many macros
+  reg              access_enable_reg;
+  reg              access_write_reg;
+  reg [ BUF_W-1:0] access_addr_reg;
+  reg [WORD_W-1:0] access_word_reg;
+  reg [       1:0] access_kind_reg;
   reg [       1:0] read_kind_reg;
   reg [       1:0] word_kind_reg;
   reg [WORD_W-1:0] word_reg;
 
   always @(posedge clk) begin
     if (!engine_rst_n) begin
-      read_kind_reg <= READ_NONE;
-      word_kind_reg <= READ_NONE;
+      access_enable_reg <= 1'b0;
+      access_kind_reg   <= READ_NONE;
+      read_kind_reg     <= READ_NONE;
+      word_kind_reg     <= READ_NONE;
     end else begin
-      read_kind_reg <= grant_next ? READ_NEXT : (grant_list && !list_req_write) ? READ_LIST :
+      access_enable_reg <= ram_enable;
+      access_kind_reg   <= grant_next ? READ_NEXT : (grant_list && !list_req_write) ? READ_LIST :
           grant_walk ? READ_WALK : READ_NONE;
+      read_kind_reg <= access_kind_reg;
       word_kind_reg <= read_kind_reg;
     end
   end
 
+  always @(posedge clk) begin
+    access_write_reg <= ram_write;
+    access_addr_reg  <= ram_addr;
+    access_word_reg  <= {ram_check, ram_data};
+  end
+
+  mtm_ram_sp #(
+      .DEPTH(1 << BUF_W),
+      .WIDTH(WORD_W)
+  ) u_link_ram (
+      .clk  (clk),
+      .en   (access_enable_reg),
+      .we   (access_write_reg),
+      .addr (access_addr_reg),
+      .wdata(access_word_reg),
+      .wmask({WORD_W{1'b1}}),
+      .rdata(ram_rdata)
+  );
+
+  // Register the read word before decoding it
   always @(posedge clk) begin
     if (read_kind_reg != READ_NONE) begin
       word_reg <= ram_rdata;
@@ -204,16 +222,44 @@ module mtm_alloc #(
   assign nb_rsp_next  = nb_next_reg;
   assign nb_rsp_error = nb_error_reg;
 
-  // Splice returned chains, walking to the tail where it is missing
-  wire cr_direct = cr_tail_valid || (cr_count == {{(CNT_W - 1) {1'b0}}, 1'b1});
-  wire walk_take = cr_valid && cr_ready && !cr_direct;
+  // Take returned chains into a small queue, so that no port feeds the list directly
+  localparam CHAIN_W = 2 * BUF_W + CNT_W + 1;
 
-  assign cr_ready = init_done && (cr_direct ? (!walk_done && list_in_ready) : !walk_busy_reg);
+  wire             chain_valid;
+  wire             chain_ready;
+  wire [BUF_W-1:0] chain_head;
+  wire [CNT_W-1:0] chain_count;
+  wire [BUF_W-1:0] chain_tail;
+  wire             chain_direct;
+  wire             chain_space;
+  wire [      1:0] chain_fill;
+  wire             cr_single = (cr_count == {{(CNT_W - 1) {1'b0}}, 1'b1});
 
-  assign list_in_valid = walk_done || (init_done && cr_valid && cr_direct);
-  assign list_in_head = walk_done ? walk_head_reg : cr_head;
-  assign list_in_tail = walk_done ? walk_at_reg : cr_tail_valid ? cr_tail : cr_head;
-  assign list_in_count = walk_done ? resize_count(walk_count_reg) : resize_count(cr_count);
+  mtm_fifo #(
+      .WIDTH(CHAIN_W),
+      .DEPTH(2)
+  ) u_chain_fifo (
+      .clk    (clk),
+      .rst_n  (engine_rst_n),
+      .s_valid(cr_valid && init_done),
+      .s_ready(chain_space),
+      .s_data ({cr_head, cr_count, cr_tail_valid ? cr_tail : cr_head, cr_tail_valid || cr_single}),
+      .m_valid(chain_valid),
+      .m_ready(chain_ready),
+      .m_data ({chain_head, chain_count, chain_tail, chain_direct}),
+      .count  (chain_fill)
+  );
+
+  assign cr_ready = init_done && chain_space;
+
+  // Splice chains with a tail at once, and walk to the tail of the others
+  wire walk_take = chain_valid && !chain_direct && !walk_busy_reg;
+
+  assign chain_ready   = chain_direct ? (!walk_done && list_in_ready) : !walk_busy_reg;
+  assign list_in_valid = walk_done || (chain_valid && chain_direct);
+  assign list_in_head  = walk_done ? walk_head_reg : chain_head;
+  assign list_in_tail  = walk_done ? walk_at_reg : chain_tail;
+  assign list_in_count = walk_done ? resize_count(walk_count_reg) : resize_count(chain_count);
 
   function [LIST_COUNT_W-1:0] resize_count(input [CNT_W-1:0] count);
     integer index;
@@ -229,6 +275,7 @@ module mtm_alloc #(
   always @(posedge clk) begin
     if (!engine_rst_n) begin
       walk_busy_reg    <= 1'b0;
+      walk_done_reg    <= 1'b0;
       walk_reading_reg <= 1'b0;
       walk_head_reg    <= {BUF_W{1'b0}};
       walk_at_reg      <= {BUF_W{1'b0}};
@@ -237,12 +284,13 @@ module mtm_alloc #(
     end else begin
       if (walk_take) begin
         walk_busy_reg  <= 1'b1;
-        walk_head_reg  <= cr_head;
-        walk_at_reg    <= cr_head;
-        walk_left_reg  <= cr_count - 1'b1;
-        walk_count_reg <= cr_count;
+        walk_head_reg  <= chain_head;
+        walk_at_reg    <= chain_head;
+        walk_left_reg  <= chain_count - 1'b1;
+        walk_count_reg <= chain_count;
       end else if (walk_done && list_in_ready) begin
         walk_busy_reg <= 1'b0;
+        walk_done_reg <= 1'b0;
       end
 
       if (grant_walk) begin
@@ -254,18 +302,34 @@ module mtm_alloc #(
         end else begin
           walk_at_reg   <= word_link;
           walk_left_reg <= walk_left_reg - 1'b1;
+          walk_done_reg <= last_link;
         end
       end
     end
   end
 
-  // Count chains under walk as free
-  wire [LIST_COUNT_W-1:0] walk_free = walk_busy_reg ? resize_count(
-      walk_count_reg
-  ) : {LIST_COUNT_W{1'b0}};
+  // Count returned buffers as free until the list takes them or a walk drops them
+  reg [LIST_COUNT_W-1:0] waiting_reg;
+  wire walk_drop = (word_kind_reg == READ_WALK) && word_double_error;
+  wire [LIST_COUNT_W-1:0] spliced = (list_in_valid && list_in_ready) ? list_in_count :
+      {LIST_COUNT_W{1'b0}};
+  wire [LIST_COUNT_W-1:0] dropped = walk_drop ? resize_count(walk_count_reg) : {LIST_COUNT_W{1'b0}};
 
-  assign free_count = list_free_count + walk_free;
+  // Add an arrival a cycle late, which is still before the list can take it
+  reg [CNT_W-1:0] arrived_reg;
 
-  wire unused_ok = &{1'b0, word_single_error};
+  always @(posedge clk) begin
+    if (!engine_rst_n) begin
+      arrived_reg <= {CNT_W{1'b0}};
+      waiting_reg <= {LIST_COUNT_W{1'b0}};
+    end else begin
+      arrived_reg <= (cr_valid && cr_ready) ? cr_count : {CNT_W{1'b0}};
+      waiting_reg <= waiting_reg + resize_count(arrived_reg) - spliced - dropped;
+    end
+  end
+
+  assign free_count = list_free_count + waiting_reg;
+
+  wire unused_ok = &{1'b0, word_single_error, chain_fill};
 
 endmodule

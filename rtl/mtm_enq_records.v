@@ -113,15 +113,24 @@ module mtm_enq_records #(
   localparam RL_W = 2 * QUEUE_W + LEN_W + 3;
   localparam CR_W = 2 * BUF_W + CNT_W + 1;
 
-  // Lowest set bit of a copy mask
-  function [BEAM_INDEX_W-1:0] lowest_beam(input [NUM_BEAMS-1:0] mask);
-    integer index;
+  // Mark every bit that has a set bit below it, in log depth
+  function [NUM_BEAMS-1:0] set_below(input [NUM_BEAMS-1:0] mask);
+    integer shift;
     begin
-      lowest_beam = {BEAM_INDEX_W{1'b0}};
-      for (index = NUM_BEAMS - 1; index >= 0; index = index - 1) begin
-        if (mask[index]) begin
-          lowest_beam = index[BEAM_INDEX_W-1:0];
-        end
+      set_below = mask << 1;
+      for (shift = 1; shift < NUM_BEAMS; shift = shift * 2) begin
+        set_below = set_below | (set_below << shift);
+      end
+    end
+  endfunction
+
+  // Encode a one-hot beam mask
+  function [BEAM_INDEX_W-1:0] beam_index(input [NUM_BEAMS-1:0] onehot);
+    integer beam;
+    begin
+      beam_index = {BEAM_INDEX_W{1'b0}};
+      for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
+        beam_index = beam_index | ({BEAM_INDEX_W{onehot[beam]}} & beam[BEAM_INDEX_W-1:0]);
       end
     end
   endfunction
@@ -295,7 +304,9 @@ module mtm_enq_records #(
   // Drive the RAM port
   wire ram_write = dec_valid_word || grant_write || (grant_list && list_req_write);
   wire ram_enable = dec_valid_word || grant_read || grant_decrement || grant_write || grant_list;
-  wire [DATA_W-1:0] ram_data = dec_write_reg ? dec_data : grant_write ? new_data : link_data;
+  // Pick write data from registered state only, which keeps the port valids out of the encoder
+  wire [DATA_W-1:0] ram_data = dec_write_reg ? dec_data :
+      (init_done && write_request) ? new_data : link_data;
   wire [CHECK_W-1:0] ram_check;
   wire [REC_W-1:0] ram_addr = dec_write_reg ? dec_record_reg[1] : grant_read ? rr_req_record :
       grant_dd ? dd_record : grant_qd ? qd_record : grant_write ? new_record : list_req_addr;
@@ -408,8 +419,9 @@ module mtm_enq_records #(
   assign list_rsp_error = word_double_error;
 
   // Abandon failed packets one copy at a time
-  wire [BEAM_INDEX_W-1:0] copy_beam = lowest_beam(mask_reg);
-  wire [NUM_BEAMS-1:0] mask_rest = mask_reg & (mask_reg - 1'b1);
+  wire [NUM_BEAMS-1:0] mask_below = set_below(mask_reg);
+  wire [BEAM_INDEX_W-1:0] copy_beam = beam_index(mask_reg & ~mask_below);
+  wire [NUM_BEAMS-1:0] mask_rest = mask_reg & mask_below;
   wire last_copy = (mask_rest == {NUM_BEAMS{1'b0}});
   wire [QUEUE_W-1:0] copy_queue = {copy_beam[BEAM_W-1:0], done_class};
   wire abandon_push = abandoning_reg && rl_push_ready && cr_push_ready && !dec_write_reg;
@@ -434,8 +446,9 @@ module mtm_enq_records #(
   assign done_ready = grant_write || (abandon_push && last_copy);
 
   // Send one enqueue command per copy after the record is written
-  wire [BEAM_INDEX_W-1:0] enqueue_beam = lowest_beam(enqueue_mask_reg);
-  wire [NUM_BEAMS-1:0] enqueue_rest = enqueue_mask_reg & (enqueue_mask_reg - 1'b1);
+  wire [NUM_BEAMS-1:0] enqueue_below = set_below(enqueue_mask_reg);
+  wire [BEAM_INDEX_W-1:0] enqueue_beam = beam_index(enqueue_mask_reg & ~enqueue_below);
+  wire [NUM_BEAMS-1:0] enqueue_rest = enqueue_mask_reg & enqueue_below;
   wire enqueue_take = enqueue_busy_reg && eq_ready;
 
   always @(posedge clk) begin

@@ -77,7 +77,7 @@ module mtm_enq_writer #(
   localparam CNT_W = `MTM_BUF_COUNT_W;
   localparam REFCNT_W = `MTM_REFCNT_W;
   localparam COLOR_W = `MTM_COLOR_W;
-  localparam BEAT_W = LEN_W - 3;
+  localparam BEAT_W = LEN_W - 4;
   localparam BURST_BEATS_W = 4;
   localparam MAX_OUTSTANDING = 32;
   localparam OUTSTANDING_W = 6;
@@ -95,8 +95,8 @@ module mtm_enq_writer #(
       COLOR_W;
 
   reg [1:0] mode_reg;
-  reg [BEAT_W-1:0] beat_reg;
-  reg [BEAT_W-1:0] total_reg;
+  reg [BEAT_W-1:0] after_reg;
+  reg [BURST_BEATS_W-1:0] lane_reg;
   reg [BUF_W-1:0] head_reg;
   reg [BUF_W-1:0] buffer_reg;
   reg [CNT_W-1:0] count_reg;
@@ -127,25 +127,22 @@ module mtm_enq_writer #(
 
   // Position of the offered beat
   wire first_beat = (mode_reg == MODE_IDLE);
-  wire [LEN_W:0] length_plus = {1'b0, pk_length} + {{(LEN_W - 3) {1'b0}}, 4'd15};
-  wire [BEAT_W-1:0] packet_beats = length_plus[LEN_W:4];
-  wire [BEAT_W-1:0] beat_index = first_beat ? {BEAT_W{1'b0}} : beat_reg;
-  wire [BEAT_W-1:0] beats_total = first_beat ? packet_beats : total_reg;
-  wire [BEAT_W-1:0] beats_left = beats_total - beat_index;
-  wire [BEAT_W-1:0] last_index = beats_total - 1'b1;
-  wire [BURST_BEATS_W-1:0] lane_in_burst = beat_index[BURST_BEATS_W-1:0];
+  // Count the beats still to come after the offered one, from the TUSER length
+  wire [LEN_W-1:0] length_less = pk_length - 1'b1;
+  wire [BEAT_W-1:0] after_first = length_less[LEN_W-1:BURST_BEATS_W];
+  wire [BEAT_W-1:0] beats_after = first_beat ? after_first : after_reg;
+  wire [BURST_BEATS_W-1:0] lane_in_burst = first_beat ? {BURST_BEATS_W{1'b0}} : lane_reg;
   wire buffer_start = (lane_in_burst == {BURST_BEATS_W{1'b0}});
-  wire at_last_index = (beat_index == last_index);
+  wire at_last_index = (beats_after == {BEAT_W{1'b0}});
   wire burst_end = (lane_in_burst == {BURST_BEATS_W{1'b1}}) || at_last_index;
-  wire beats_left_small = (beats_left < 16);
-  wire [BURST_BEATS_W-1:0] burst_len = beats_left_small ?
-      (beats_left[BURST_BEATS_W-1:0] - 1'b1) : {BURST_BEATS_W{1'b1}};
+  wire many_after = (beats_after[BEAT_W-1:BURST_BEATS_W] != {(BEAT_W - BURST_BEATS_W) {1'b0}});
+  wire [BURST_BEATS_W-1:0] burst_len = many_after ? {BURST_BEATS_W{1'b1}} :
+      beats_after[BURST_BEATS_W-1:0];
 
   // Beats needed to close the open burst after a short packet
-  wire [BEAT_W-1:0] beats_after = last_index - beat_index;
   wire [BURST_BEATS_W-1:0] lanes_after = ~lane_in_burst;
-  wire [BURST_BEATS_W-1:0] fill_beats = (beats_after < {{(BEAT_W - BURST_BEATS_W) {1'b0}}, lanes_after}) ?
-      beats_after[BURST_BEATS_W-1:0] : lanes_after;
+  wire [BURST_BEATS_W-1:0] fill_beats = (!many_after &&
+      (beats_after[BURST_BEATS_W-1:0] < lanes_after)) ? beats_after[BURST_BEATS_W-1:0] : lanes_after;
 
   // Decide whether the offered beat can move
   wire outstanding_ok = (outstanding_reg < MAX_OUTSTANDING);
@@ -174,15 +171,15 @@ module mtm_enq_writer #(
   always @(posedge clk) begin
     if (!rst_n) begin
       mode_reg      <= MODE_IDLE;
-      beat_reg      <= {BEAT_W{1'b0}};
-      total_reg     <= {BEAT_W{1'b0}};
+      after_reg     <= {BEAT_W{1'b0}};
+      lane_reg      <= {BURST_BEATS_W{1'b0}};
       fill_left_reg <= {BURST_BEATS_W{1'b0}};
     end else begin
       case (mode_reg)
         MODE_IDLE, MODE_DATA: begin
           if (beat_take) begin
-            beat_reg  <= beat_index + 1'b1;
-            total_reg <= beats_total;
+            after_reg <= beats_after - 1'b1;
+            lane_reg  <= lane_in_burst + 1'b1;
             if (pk_last) begin
               if (burst_end) begin
                 mode_reg <= MODE_IDLE;
@@ -315,7 +312,7 @@ module mtm_enq_writer #(
   assign lw_next   = lw_data[BUF_W-1:0];
 
   // Hold each written packet until its last response
-  wire packet_short = (beat_index != last_index);
+  wire packet_short = !at_last_index;
   wire packet_error = pk_len_error || (mode_reg == MODE_DISCARD) || packet_short;
   wire [BUF_W-1:0] packet_tail = (writing && buffer_start) ? ab_buffer : buffer_reg;
   wire [CNT_W-1:0] packet_count = !writing ? count_reg :
@@ -401,7 +398,7 @@ module mtm_enq_writer #(
     1'b0,
     pk_first,
     m_axi_bid,
-    length_plus[3:0],
+    length_less[BURST_BEATS_W-1:0],
     done_packet_reg[COUNT_LSB-1],
     aw_fifo_count,
     w_fifo_count,

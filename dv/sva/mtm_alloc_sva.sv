@@ -44,22 +44,38 @@ module mtm_alloc_sva #(
   // Hold payloads while a transfer waits
   ab_stable :
   assert property (@(posedge clk) disable iff (in_reset)
-      ab_valid && !ab_ready |=> ab_valid && $stable(ab_buffer));
+      ab_valid && !ab_ready |=> ab_valid && $stable(
+      ab_buffer
+  ));
   lw_stable :
   assert property (@(posedge clk) disable iff (in_reset)
-      lw_valid && !lw_ready |=> lw_valid && $stable(lw_buffer) && $stable(lw_next));
+      lw_valid && !lw_ready |=> lw_valid && $stable(
+      lw_buffer
+  ) && $stable(
+      lw_next
+  ));
   cr_stable :
   assert property (@(posedge clk) disable iff (in_reset)
-      cr_valid && !cr_ready |=> cr_valid && $stable(cr_head) && $stable(cr_count) &&
-      $stable(cr_tail) && $stable(cr_tail_valid));
+      cr_valid && !cr_ready |=> cr_valid && $stable(
+      cr_head
+  ) && $stable(
+      cr_count
+  ) && $stable(
+      cr_tail
+  ) && $stable(
+      cr_tail_valid
+  ));
   nb_stable :
   assert property (@(posedge clk) disable iff (in_reset)
-      nb_req_valid && !nb_req_ready |=> nb_req_valid && $stable(nb_req_buffer));
+      nb_req_valid && !nb_req_ready |=> nb_req_valid && $stable(
+      nb_req_buffer
+  ));
 
   // Grant the link RAM to one requester at a time
   one_grant :
-  assert property (@(posedge clk) disable iff (in_reset)
-      $onehot0({grant_next, grant_link, grant_list, grant_walk}));
+  assert property (@(posedge clk) disable iff (in_reset) $onehot0(
+      {grant_next, grant_link, grant_list, grant_walk}
+  ));
 
   // Take nothing before the free list is threaded
   quiet_before_init :
@@ -86,10 +102,9 @@ module mtm_alloc_sva #(
   end
 
   nb_no_extra_response :
-  assert property (@(posedge clk) disable iff (in_reset)
-      nb_rsp_valid |-> nb_open != 0);
+  assert property (@(posedge clk) disable iff (in_reset) nb_rsp_valid |-> nb_open != 0);
   nb_bounded :
-  assert property (@(posedge clk) disable iff (in_reset) nb_open <= 3);
+  assert property (@(posedge clk) disable iff (in_reset) nb_open <= 4);
 
 endmodule
 
