@@ -15,9 +15,17 @@ module mtm_fifo_sva #(
     input wire [COUNT_W-1:0] count
 );
 
+  // Keep checks off for one cycle after reset too, because a property that started
+  // in the reset cycle would otherwise see the cleared FIFO as a broken handshake
+  reg reset_tail;
+
+  always @(posedge clk) begin
+    reset_tail <= !rst_n;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_tail);
 
   // Check occupancy
   no_push_when_full :
