@@ -28,7 +28,8 @@ SLANG     ?= slang
 RUMUR     ?= rumur
 CC        ?= cc
 
-# Lint waivers: Verilator control files and slang option files
+# Lint waivers: Verilator control files (*.vlt) and slang option files (*.slang),
+# each waiver with a comment above it that gives its reason
 VERILATOR_WAIVERS = $(sort $(wildcard dv/lint/*.vlt))
 SLANG_WAIVERS     = $(addprefix -f ,$(sort $(wildcard dv/lint/*.slang)))
 VERILATOR_LINT    = $(VERILATOR) --lint-only -Wall --quiet $(VERILATOR_WAIVERS)
