@@ -548,7 +548,8 @@ module mtm_enq_records #(
   assign list_in_index = release_index;
   assign release_pop = (grant_write && release_pending) || (list_in_valid && list_in_ready);
 
-  assign busy = abandoning_reg || enqueue_busy_reg || dec_read_reg || dec_write_reg;
+  assign busy = abandoning_reg || enqueue_busy_reg || dec_read_reg || dec_write_reg || rl_valid ||
+      cr_valid;
 
   wire unused_ok = &{1'b0, word_single_error, word_length_plus[LEN_W], word_length_plus[7:0], list_free_count, release_push_ready};
 

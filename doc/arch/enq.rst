@@ -1,0 +1,302 @@
+Enqueue unit
+============
+
+The enqueue unit (``mtm_enq``) writes each admitted packet to DRAM, waits for its
+write responses, and then makes it visible. It has two parts. The writer
+(``mtm_enq_writer``) splits the packet stream into bursts and tracks the
+responses. The record engine (``mtm_enq_records``) owns the record RAM and its free
+list, writes the record of each visible packet, sends the enqueue commands, and
+serves record reads and reference count decrements for deq and qman. Both parts
+restart on ``rst_n`` and on ``dp_rst``.
+
+Writer
+------
+
+Beats arrive on ``pk_*`` at up to one per cycle. The first beat of every
+256-byte piece of a packet takes a buffer from ``ab_*`` and issues one AW for it,
+with ``AWLEN`` from the beats that the TUSER length leaves for that buffer (16 at
+most). Every buffer after the first also writes the link from the previous buffer
+on ``lw_*``. W carries the stream with ``WSTRB = TKEEP`` and ``WLAST`` on the last
+beat of each burst. AW, W and link writes each leave through a two-entry queue, so
+the next packet follows the last beat of the previous one with no idle W cycle.
+
+A beat that starts a buffer moves only when a buffer is offered, fewer than 32
+writes are outstanding and all three queues have room. A first beat also waits
+while ``dp_stop`` is high. AWID is 0, AWSIZE is 4 (16 bytes) and AWBURST is INCR,
+and the address is ``BUFFER_BASE + 256 * buffer``.
+
+The beat count is kept as the number of beats still to come after the offered
+one, which the first beat takes straight from ``pk_length - 1``. This keeps the
+length arithmetic of the first beat short.
+
+Packet tracking
+~~~~~~~~~~~~~~~
+
+At its last beat each packet enters a 32-entry packet queue with its head, tail,
+buffer count, length fault and descriptor. Write responses return in order, and a
+counter collects the responses of the oldest packet. When that counter reaches the
+packet's buffer count, BREADY drops until the packet has been handed to the record
+engine, so a response is never counted against the wrong packet. A packet is also
+held back until every link write queued before it has been accepted, which makes
+its links readable before anyone can see the packet.
+
+A packet is good when all its responses are OKAY and no length fault was seen.
+Otherwise it is abandoned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Behaviour
+   * - TLAST before the TUSER length
+     - The open burst is completed with beats of WSTRB zero. No further AW.
+       Abandoned.
+   * - TLAST after the TUSER length
+     - Beats past the length are taken and dropped. Abandoned.
+   * - ``pk_len_error`` at the last beat
+     - Written normally. Abandoned.
+   * - A response other than OKAY
+     - Abandoned once all responses of the packet are back.
+
+Record word
+-----------
+
+The record RAM holds 16,384 words of 57 data bits and 7 SECDED check bits. A free
+record uses bits 13:0 as the link of the record free list, and every other data
+bit is zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 14:0
+     - head
+     - First buffer of the chain
+   * - 28:15
+     - length
+     - Packet length in bytes
+   * - 34:29
+     - count
+     - Copies that are queued or being read
+   * - 42:35
+     - owner
+     - Queue charged with the chain
+   * - 52:43
+     - time
+     - ``time_now`` when the record was written
+   * - 53
+     - aged
+     - Written 0, set later by the scrub
+   * - 54
+     - poison
+     - Never freed once set
+   * - 56:55
+     - color
+     - Packet color
+   * - 63:57
+     - check
+     - SECDED check bits over bits 56:0
+
+Record engine
+-------------
+
+The engine grants the single RAM port to one requester per cycle in this order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Order
+     - Requester
+     - Access
+   * - 1
+     - Record read (``rr_*``)
+     - One read for deq
+   * - 2
+     - Decrement (``dd_*``, then ``qd_*``)
+     - Read, hold, write
+   * - 3
+     - New record
+     - One write when a good packet becomes visible
+   * - 4
+     - Free list
+     - Initialization write, pop read or splice write
+
+A scrub access will take the slot after the free list. During initialization the
+free list writes every word once, which takes 16,384 cycles, and ``init_done``
+stays low until it has finished.
+
+A read granted in cycle T returns its word in T+1. The word is registered raw and
+decoded in T+2, and a record read answers on ``rr_rsp_*`` in T+3, in request
+order. ``rr_rsp_error`` is set when the word is uncorrectable or poisoned.
+
+Decrement rule
+~~~~~~~~~~~~~~
+
+A decrement holds the engine for three cycles, with the read in T, no access in
+T+1 and the write in T+2. No other access to the record RAM is granted between a
+decrement's read and its write, so the engine needs no bypass. Every access
+granted after the write reads the new word.
+
+In T+2 the word is decoded, the count falls by one and the poison bit is set when
+``dd_poison`` asks for it. The release for the copy's queue is queued in the same
+cycle. The decrement that takes the count from 1 to 0 of a record that is not
+poisoned also frees the record, returns the chain on ``cr_*`` with
+``ceil(length / 256)`` buffers and ``dd_tail`` when it was valid, and sets
+``rl_free``. A decrement is only granted while the release, chain and freed-record
+queues (four entries each) hold at most one entry, so it can always finish.
+
+Visibility
+~~~~~~~~~~
+
+A good packet takes a record and writes it in one engine slot, with the count set
+to the number of copies. The enqueue commands follow from the next cycle, one per
+copy in increasing beam order, on the queue ``{beam, class}``. The next good packet
+can be written once the last command of the previous one has been taken.
+
+An abandoned packet never takes a record. It sends one release per copy, with
+``rl_copy`` and ``rl_entry`` set, ``rl_free`` on the last, and a drop pulse with
+reason error. The chain goes back on ``cr_*`` with its tail, which is only done
+once every write response of the packet has returned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 12 36
+
+   * - Event
+     - ``rl_copy``
+     - ``rl_entry``
+     - ``rl_free``
+     - Chain return
+   * - Decrement, count stays above 0
+     - 1
+     - 0
+     - 0
+     - None
+   * - Decrement to 0, not poisoned
+     - 1
+     - 0
+     - 1
+     - Head, buffers from the length, ``dd_tail``
+   * - Decrement of a poisoned record
+     - 1
+     - 0
+     - 0
+     - None
+   * - Abandoned packet, each copy
+     - 1
+     - 1
+     - last copy
+     - Head, buffers written, tail
+
+Free list and recycling
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Records come from the shared ``mtm_freelist`` engine. A freed record first goes
+into a four-entry queue in the record engine, and the next new record is taken
+from that queue before the free list. Only when the queue holds two records or
+more is one returned to the free list. In steady state every packet reuses a
+record freed by an earlier one, and the free list costs no RAM access.
+
+Engine use per packet
+~~~~~~~~~~~~~~~~~~~~~
+
+A unicast 64-byte packet needs one record write, one record read and one
+decrement of three cycles. That is 5 of the 6 cycles that the packet takes at
+16 Mpps. A packet with ``k`` copies needs ``1 + 4k`` cycles, which the
+one-per-``6k`` cycle rate of multicast packets covers.
+
+Hazards
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Hazard
+     - How it is handled
+   * - Read or decrement of a record that a decrement is changing
+     - The engine is held from the decrement's read to its write
+   * - Enqueue command ahead of its record
+     - Commands start the cycle after the record write, and later reads queue
+       behind it in the engine
+   * - Link read ahead of its link write
+     - A packet waits until every earlier link write has been accepted
+   * - Buffer reused while a write to it is outstanding
+     - An abandoned chain returns only after the last response of the packet
+   * - Record freed twice
+     - Only the decrement from 1 to 0 frees, and never for a poisoned record
+
+Stop and reset
+--------------
+
+While ``dp_stop`` is high the writer takes no first beat and finishes the packet
+it has started. ``idle`` is high when no packet is being written, no write is
+outstanding, and no finished packet still waits for its record, its enqueue
+commands, its releases or its chain return. Decrements are
+still served while ``dp_stop`` is high.
+
+Errors
+------
+
+A single-bit error is corrected on every read and is not written back. A record
+read of an uncorrectable word sets ``rr_rsp_error``. A decrement that reads an
+uncorrectable word writes nothing back and sends no release, because the length
+and owner cannot be trusted, so the record and its chain stay in place for the
+leak audit. An uncorrectable word popped from the record free list raises
+``fatal``.
+
+Timing
+------
+
+The decrement write is the longest path. The registered word is decoded,
+modified and encoded again in one cycle, and synthesis of the unit alone at the
+slow corner meets 96 MHz on it with about 0.03 ns to spare. The write data is
+chosen from registered state only, so no port valid reaches the encoder.
+
+The unit synthesizes to about 4,940 flip-flops. The 32-entry packet queue holds
+3,264 of them, which is above the 2,500 first allotted to the unit.
+
+Tests
+-----
+
+The testbench in ``dv/unit/enq`` drives the unit with its own models of admit,
+the allocator, an AXI4 write slave with random AWREADY, WREADY and response
+latency, qman and deq. It checks every burst, address, strobe and data beat, each
+link write, record contents through ``rr_*``, enqueue commands and their order,
+releases, drops and chain returns, and that every buffer comes back exactly once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Result
+   * - Lengths 1 to 9,216, including 64, 128, 129, 256, 257 and 9,216
+     - Bursts, records and commands as expected
+   * - Short, long and wrong-byte packets, error responses
+     - Abandoned with one release and one drop per copy and one chain
+   * - 64 records with decrements held back
+     - The free list runs dry and recovers
+   * - 32 writes outstanding with 300 and 1,000 cycle responses
+     - The window fills and never exceeds 32
+   * - 1,000 unicast 64-byte packets, one every 6 cycles, each read and decremented
+     - Taken in 5,999 cycles, no stall
+   * - 300 back-to-back 129-byte packets
+     - No idle W cycle
+   * - ``dp_stop``, ``dp_rst`` and ``rst_n`` in mid-traffic
+     - No packet taken while stopped, ``idle`` rises, traffic resumes after the
+       reset
+
+Run them with ``python3 dv/run_tests.py --only enq_full --only enq_small_records``.
+
+Not built yet
+-------------
+
+The scrub access, which also sets the aged bit, the write-back of corrected
+words, and quarantine of a queue whose record is uncorrectable belong to the
+integrity unit, which is not built yet.
