@@ -178,7 +178,7 @@ module mtm_enq_records #(
       .mem_rsp_error(list_rsp_error)
   );
 
-  // Completion steps
+  // Abandon and enqueue state
   reg abandoning_reg;
   reg [NUM_BEAMS-1:0] mask_reg;
   reg enqueue_busy_reg;
