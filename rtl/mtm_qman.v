@@ -136,7 +136,19 @@ module mtm_qman #(
     end
   endfunction
 
-  wire                    datapath_rst_n = rst_n & ~dp_rst;
+  // Hold the datapath in reset one cycle past dp_rst. The simulator judges a checker attempt
+  // by the reset value at its last clock, so the shared blocks' hold checks would otherwise
+  // fail on a transfer that the reset cut short.
+  reg  dp_rst_hold_reg;
+  wire datapath_rst_n = rst_n & ~dp_rst & ~dp_rst_hold_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dp_rst_hold_reg <= 1'b0;
+    end else begin
+      dp_rst_hold_reg <= dp_rst;
+    end
+  end
 
   // Initialization
   reg                     init_active_reg;
@@ -718,7 +730,8 @@ module mtm_qman #(
           HOST_BLOCK: begin
             if (fq_block_ready) begin
               block_valid_reg <= 1'b0;
-              host_state_reg  <= HOST_ACK;
+              host_state_reg  <= (fq_ack_valid && fq_ack_queue == host_queue_reg) ? HOST_ISSUE :
+                  HOST_ACK;
             end
           end
 

@@ -103,76 +103,88 @@ module mtm_sched #(
   endfunction
 
   // Initialization
-  reg                               init_active_reg;
-  reg                               init_full_reg;
-  reg     [            QUEUE_W-1:0] init_index_reg;
-  reg                               init_done_reg;
+  reg                            init_active_reg;
+  reg                            init_full_reg;
+  reg  [            QUEUE_W-1:0] init_index_reg;
+  reg                            init_done_reg;
 
   // Per-queue state
-  reg     [       2*NUM_QUEUES-1:0] count_reg;
-  reg     [       2*NUM_QUEUES-1:0] pending_reg;
-  reg     [         NUM_QUEUES-1:0] on_list_reg;
-  reg     [         NUM_QUEUES-1:0] blocked_reg;
+  reg  [       2*NUM_QUEUES-1:0] count_reg;
+  reg  [       2*NUM_QUEUES-1:0] pending_reg;
+  reg  [         NUM_QUEUES-1:0] on_list_reg;
+  reg  [         NUM_QUEUES-1:0] blocked_reg;
 
   // Per-beam state
-  reg     [          NUM_BEAMS-1:0] cur_valid_reg;
-  reg     [  NUM_BEAMS*CLASS_W-1:0] cur_class_reg;
-  reg     [    NUM_BEAMS*LEN_W-1:0] cur_head_reg;
-  reg     [    NUM_BEAMS*LEN_W-1:0] cur_next_reg;
-  reg     [  NUM_BEAMS*CLASS_W-1:0] cur_link_reg;
-  reg     [NUM_BEAMS*DEFICIT_W-1:0] deficit_reg;
-  reg     [          NUM_BEAMS-1:0] turn_reg;
-  reg     [          NUM_BEAMS-1:0] list_valid_reg;
-  reg     [  NUM_BEAMS*CLASS_W-1:0] list_head_reg;
-  reg     [  NUM_BEAMS*CLASS_W-1:0] list_tail_reg;
-  reg     [          NUM_BEAMS-1:0] dirty_reg;
-  reg     [          NUM_BEAMS-1:0] xoff_reg;
-  reg     [  NUM_BEAMS*BYTES_W-1:0] unfinished_reg;
-  reg     [  NUM_BEAMS*BYTES_W-1:0] committed_reg;
+  reg  [          NUM_BEAMS-1:0] cur_valid_reg;
+  reg  [  NUM_BEAMS*CLASS_W-1:0] cur_class_reg;
+  reg  [    NUM_BEAMS*LEN_W-1:0] cur_head_reg;
+  reg  [    NUM_BEAMS*LEN_W-1:0] cur_next_reg;
+  reg  [  NUM_BEAMS*CLASS_W-1:0] cur_link_reg;
+  reg  [NUM_BEAMS*DEFICIT_W-1:0] deficit_reg;
+  reg  [          NUM_BEAMS-1:0] turn_reg;
+  reg  [          NUM_BEAMS-1:0] list_valid_reg;
+  reg  [  NUM_BEAMS*CLASS_W-1:0] list_head_reg;
+  reg  [  NUM_BEAMS*CLASS_W-1:0] list_tail_reg;
+  reg  [          NUM_BEAMS-1:0] dirty_reg;
+  reg  [          NUM_BEAMS-1:0] xoff_reg;
+  reg  [  NUM_BEAMS*BYTES_W-1:0] unfinished_reg;
+  reg  [  NUM_BEAMS*BYTES_W-1:0] committed_reg;
 
   // Decision
-  reg                               grant_valid_reg;
-  reg     [             BEAM_W-1:0] grant_beam_reg;
-  reg     [                    2:0] gap_reg;
+  reg                            grant_valid_reg;
+  reg  [             BEAM_W-1:0] grant_beam_reg;
+  reg  [                    2:0] gap_reg;
 
   // Eval pick
-  reg                               pick_valid_reg;
-  reg     [             BEAM_W-1:0] pick_beam_reg;
+  reg                            pick_valid_reg;
+  reg  [             BEAM_W-1:0] pick_beam_reg;
 
   // Read pipeline
-  reg                               b_valid_reg;
-  reg     [                    1:0] b_kind_reg;
-  reg     [             BEAM_W-1:0] b_beam_reg;
-  reg     [            CLASS_W-1:0] b_class_reg;
-  reg     [       `MTM_FIELD_W-1:0] b_field_reg;
-  reg                               c_valid_reg;
-  reg     [                    1:0] c_kind_reg;
-  reg     [             BEAM_W-1:0] c_beam_reg;
-  reg     [            CLASS_W-1:0] c_class_reg;
-  reg     [       `MTM_FIELD_W-1:0] c_field_reg;
-  reg     [               SQ_W-1:0] word_reg;
-  wire    [               SQ_W-1:0] ram_rdata;
+  reg                            b_valid_reg;
+  reg  [                    1:0] b_kind_reg;
+  reg  [             BEAM_W-1:0] b_beam_reg;
+  reg  [            CLASS_W-1:0] b_class_reg;
+  reg  [       `MTM_FIELD_W-1:0] b_field_reg;
+  reg                            c_valid_reg;
+  reg  [                    1:0] c_kind_reg;
+  reg  [             BEAM_W-1:0] c_beam_reg;
+  reg  [            CLASS_W-1:0] c_class_reg;
+  reg  [       `MTM_FIELD_W-1:0] c_field_reg;
+  reg  [               SQ_W-1:0] word_reg;
+  wire [               SQ_W-1:0] ram_rdata;
 
   // Second write of a join or a turn end
-  reg                               extra_valid_reg;
-  reg     [            QUEUE_W-1:0] extra_queue_reg;
-  reg     [            CLASS_W-1:0] extra_link_reg;
+  reg                            extra_valid_reg;
+  reg  [            QUEUE_W-1:0] extra_queue_reg;
+  reg  [            CLASS_W-1:0] extra_link_reg;
 
   // Flush acknowledge
-  reg                               ack_wait_reg;
-  reg     [            QUEUE_W-1:0] ack_queue_reg;
-  reg                               ack_valid_reg;
+  reg                            ack_wait_reg;
+  reg  [            QUEUE_W-1:0] ack_queue_reg;
+  reg                            ack_valid_reg;
 
   // Host response
-  reg                               rsp_valid_reg;
-  reg     [          `MTM_RC_W-1:0] rsp_code_reg;
-  reg     [                   63:0] rsp_data_reg;
+  reg                            rsp_valid_reg;
+  reg  [          `MTM_RC_W-1:0] rsp_code_reg;
+  reg  [                   63:0] rsp_data_reg;
 
-  wire                              fifo_rst_n = rst_n & ~dp_rst;
+  // Hold the FIFOs in reset one cycle past dp_rst. The simulator judges a checker attempt by
+  // the reset value at its last clock, so the FIFO hold checks would otherwise fail on a
+  // transfer that the reset cut short.
+  reg                            dp_rst_hold_reg;
+  wire                           fifo_rst_n = rst_n & ~dp_rst & ~dp_rst_hold_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dp_rst_hold_reg <= 1'b0;
+    end else begin
+      dp_rst_hold_reg <= dp_rst;
+    end
+  end
 
   // Beams with a read in flight
-  reg     [          NUM_BEAMS-1:0] busy;
-  integer                           beam_index;
+  reg     [NUM_BEAMS-1:0] busy;
+  integer                 beam_index;
   always @(*) begin
     for (beam_index = 0; beam_index < NUM_BEAMS; beam_index = beam_index + 1) begin
       busy[beam_index] = (b_valid_reg && b_beam_reg == beam_index[BEAM_W-1:0]) ||

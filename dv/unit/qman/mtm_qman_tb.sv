@@ -1,0 +1,792 @@
+// Queue manager test
+
+`timescale 1ns / 1ps
+
+module mtm_qman_tb #(
+    parameter int ENT_W = 14
+);
+
+  localparam int QUEUE_W = 8;
+  localparam int BEAM_W = 5;
+  localparam int REC_W = 14;
+  localparam int LEN_W = 14;
+  localparam int NQ = 1 << QUEUE_W;
+  localparam int ENTRIES = 1 << ENT_W;
+  localparam int WATCHDOG = 2000000;
+
+  localparam int QEV_APPEND = 0;
+  localparam int QEV_POP_DONE = 1;
+  localparam int QEV_POP_MISS = 2;
+  localparam int DROP_FLUSH = 6;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic               rst_n;
+  logic               dp_rst;
+  wire                init_done;
+  wire                fatal;
+  logic               eq_valid;
+  wire                eq_ready;
+  logic [QUEUE_W-1:0] eq_queue;
+  logic [  REC_W-1:0] eq_record;
+  logic [  LEN_W-1:0] eq_length;
+  logic               pop_valid;
+  wire                pop_ready;
+  logic [QUEUE_W-1:0] pop_queue;
+  wire                pc_valid;
+  logic               pc_ready;
+  wire  [QUEUE_W-1:0] pc_queue;
+  wire  [  REC_W-1:0] pc_record;
+  wire  [  LEN_W-1:0] pc_length;
+  wire                qe_valid;
+  logic               qe_ready;
+  wire  [QUEUE_W-1:0] qe_queue;
+  wire  [        1:0] qe_kind;
+  wire  [  LEN_W-1:0] qe_length;
+  wire                qe_length_valid;
+  wire                fq_block_valid;
+  logic               fq_block_ready;
+  wire  [QUEUE_W-1:0] fq_block_queue;
+  logic               fq_ack_valid;
+  logic [QUEUE_W-1:0] fq_ack_queue;
+  wire                fq_resume_valid;
+  logic               fq_resume_ready;
+  wire  [QUEUE_W-1:0] fq_resume_queue;
+  wire                qd_valid;
+  logic               qd_ready;
+  wire  [  REC_W-1:0] qd_record;
+  wire  [QUEUE_W-1:0] qd_queue;
+  wire                qf_valid;
+  wire  [QUEUE_W-1:0] qf_queue;
+  wire                qf_flush;
+  wire                qf_quarantine;
+  wire                entry_free;
+  logic               host_req_valid;
+  wire                host_req_ready;
+  logic [        3:0] host_req_table;
+  logic [        3:0] host_req_op;
+  logic [        7:0] host_req_field;
+  logic [       15:0] host_req_index;
+  logic [       63:0] host_req_data;
+  wire                host_rsp_valid;
+  wire  [        3:0] host_rsp_code;
+  wire  [       63:0] host_rsp_data;
+  wire                count_valid;
+  wire                drop_valid;
+  wire  [        2:0] drop_reason;
+
+  mtm_qman #(
+      .QUEUE_W(QUEUE_W),
+      .BEAM_W (BEAM_W),
+      .REC_W  (REC_W),
+      .ENT_W  (ENT_W)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dp_rst         (dp_rst),
+      .init_done      (init_done),
+      .fatal          (fatal),
+      .eq_valid       (eq_valid),
+      .eq_ready       (eq_ready),
+      .eq_queue       (eq_queue),
+      .eq_record      (eq_record),
+      .eq_length      (eq_length),
+      .pop_valid      (pop_valid),
+      .pop_ready      (pop_ready),
+      .pop_queue      (pop_queue),
+      .pc_valid       (pc_valid),
+      .pc_ready       (pc_ready),
+      .pc_queue       (pc_queue),
+      .pc_record      (pc_record),
+      .pc_length      (pc_length),
+      .qe_valid       (qe_valid),
+      .qe_ready       (qe_ready),
+      .qe_queue       (qe_queue),
+      .qe_kind        (qe_kind),
+      .qe_length      (qe_length),
+      .qe_length_valid(qe_length_valid),
+      .fq_block_valid (fq_block_valid),
+      .fq_block_ready (fq_block_ready),
+      .fq_block_queue (fq_block_queue),
+      .fq_ack_valid   (fq_ack_valid),
+      .fq_ack_queue   (fq_ack_queue),
+      .fq_resume_valid(fq_resume_valid),
+      .fq_resume_ready(fq_resume_ready),
+      .fq_resume_queue(fq_resume_queue),
+      .qd_valid       (qd_valid),
+      .qd_ready       (qd_ready),
+      .qd_record      (qd_record),
+      .qd_queue       (qd_queue),
+      .qf_valid       (qf_valid),
+      .qf_queue       (qf_queue),
+      .qf_flush       (qf_flush),
+      .qf_quarantine  (qf_quarantine),
+      .entry_free     (entry_free),
+      .host_req_valid (host_req_valid),
+      .host_req_ready (host_req_ready),
+      .host_req_table (host_req_table),
+      .host_req_op    (host_req_op),
+      .host_req_field (host_req_field),
+      .host_req_index (host_req_index),
+      .host_req_data  (host_req_data),
+      .host_rsp_valid (host_rsp_valid),
+      .host_rsp_code  (host_rsp_code),
+      .host_rsp_data  (host_rsp_data),
+      .count_valid    (count_valid),
+      .drop_valid     (drop_valid),
+      .drop_reason    (drop_reason)
+  );
+
+  int errors = 0;
+  longint cycle = 0;
+  string scenario = "reset";
+
+  task automatic fail(input string text);
+    errors++;
+    $error("[%0d] %s: %s", cycle, scenario, text);
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $error("watchdog expired in %s (host state %0d, removing %0d, hold %0d, resume %0d%0d)",
+             scenario, dut.host_state_reg, dut.removing_reg, dut.hold_reg, dut.resume_wait_reg,
+             dut.resume_valid_reg);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  // Reference contents of every queue, in arrival order
+  int ref_record[NQ][$];
+  int ref_length[NQ][$];
+  bit flushed[NQ];
+  int in_use = 0;
+
+  // Arrivals to drive
+  int arrival_queue[$];
+  int arrival_length[$];
+  int next_record = 0;
+  int eq_percent = 80;
+
+  // Scheduler model: its own list of lengths per queue and the pops it made
+  int sched_list[NQ][$];
+  bit blocked[NQ];
+  int pending[NQ];
+  int pop_wait_queue[$];
+  int pop_wait_length[$];
+  int done_queue[$];
+  int done_length[$];
+  bit popping = 1'b1;
+  int pop_percent = 50;
+  int qe_ready_percent = 90;
+  int ack_wait = 0;
+  int ack_queue;
+  int wild_pops = 0;
+  bit expect_miss = 1'b0;
+
+  // Sinks
+  int pc_ready_percent = 80;
+  int qd_ready_percent = 80;
+  int sent = 0;
+  int removed = 0;
+  int dropped_arrivals = 0;
+  int counts = 0;
+  int drops = 0;
+  int frees = 0;
+  int misses = 0;
+  int accepted = 0;
+  longint eq_times[$];
+  longint pop_times[$];
+
+  task automatic enqueue(input int queue, input int length);
+    arrival_queue.push_back(queue);
+    arrival_length.push_back(length);
+  endtask
+
+  // Enq driver
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      eq_valid <= 1'b0;
+    end else begin
+      if (eq_valid && eq_ready) begin
+        ref_record[eq_queue].push_back(eq_record);
+        ref_length[eq_queue].push_back(eq_length);
+        in_use++;
+        accepted++;
+        eq_times.push_back(cycle);
+      end
+      if (!eq_valid || eq_ready) begin
+        if (arrival_queue.size() != 0 && in_use < ENTRIES - 2 && $urandom_range(99) < eq_percent) begin
+          eq_valid  <= 1'b1;
+          eq_queue  <= arrival_queue.pop_front();
+          eq_length <= arrival_length.pop_front();
+          eq_record <= next_record;
+          next_record = (next_record + 1) % (1 << REC_W);
+        end else begin
+          eq_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Scheduler model
+  always @(posedge clk) begin
+    int queue;
+    fq_ack_valid <= 1'b0;
+    if (!rst_n || dp_rst) begin
+      pop_valid       <= 1'b0;
+      qe_ready        <= 1'b0;
+      fq_block_ready  <= 1'b0;
+      fq_resume_ready <= 1'b0;
+    end else begin
+      // Answers and appends, in the order the queue manager sent them
+      if (qe_valid && qe_ready) begin
+        queue = qe_queue;
+        if (qe_kind == QEV_POP_DONE || qe_kind == QEV_POP_MISS) begin
+          if (pop_wait_queue.size() == 0 || pop_wait_queue[0] != queue) begin
+            fail($sformatf("answer for queue %0d out of pop order", queue));
+          end else begin
+            void'(pop_wait_queue.pop_front());
+            void'(pop_wait_length.pop_front());
+          end
+          pending[queue]--;
+        end
+        if (qe_kind == QEV_POP_MISS) begin
+          misses++;
+          for (int index = 0; index < done_queue.size(); index++) begin
+            if (done_queue[index] == queue) begin
+              done_queue.delete(index);
+              done_length.delete(index);
+              break;
+            end
+          end
+          if (!expect_miss) fail($sformatf("pop of queue %0d missed", queue));
+          sched_list[queue].delete();
+        end else if (qe_length_valid) begin
+          if (sched_list[queue].size() >= 2) begin
+            fail($sformatf("third length listed for queue %0d", queue));
+          end
+          sched_list[queue].push_back(qe_length);
+        end else if (qe_kind == QEV_APPEND) begin
+          fail("append without a length");
+        end
+      end
+      qe_ready <= ($urandom_range(99) < qe_ready_percent);
+
+      // Pops: the head length is committed now and must come back on pc
+      if (pop_valid && pop_ready) begin
+        queue = pop_queue;
+        pending[queue]++;
+        pop_times.push_back(cycle);
+        pop_wait_queue.push_back(queue);
+        done_queue.push_back(queue);
+        if (sched_list[queue].size() != 0) begin
+          pop_wait_length.push_back(sched_list[queue][0]);
+          done_length.push_back(sched_list[queue].pop_front());
+        end else begin
+          pop_wait_length.push_back(-1);
+          done_length.push_back(-1);
+        end
+      end
+      if (!pop_valid || pop_ready) begin
+        pop_valid <= 1'b0;
+        if (popping && $urandom_range(99) < pop_percent) begin
+          automatic int start = $urandom_range(NQ - 1);
+          queue = start;
+          for (int step = 0; step < NQ; step++) begin
+            queue = (start + step) % NQ;
+            if (sched_list[queue].size() != 0 && !blocked[queue]) break;
+          end
+          if (wild_pops && $urandom_range(99) < 5) begin
+            // Only queues that get no traffic, so the model's lists stay right
+            pop_valid <= 1'b1;
+            pop_queue <= $urandom_range(NQ / 2, NQ - 1);
+          end else if (sched_list[queue].size() != 0 && !blocked[queue]) begin
+            pop_valid <= 1'b1;
+            pop_queue <= queue;
+          end
+        end
+      end
+
+      // Flush handshake
+      fq_block_ready <= 1'b0;
+      if (fq_block_valid && !fq_block_ready && ack_wait == 0) begin
+        fq_block_ready <= 1'b1;
+        blocked[fq_block_queue] = 1'b1;
+        ack_wait = 1;
+        ack_queue = fq_block_queue;
+      end
+      if (ack_wait != 0 && !fq_block_ready && pending[ack_queue] == 0 &&
+          !(pop_valid && pop_queue == ack_queue)) begin
+        fq_ack_valid <= 1'b1;
+        fq_ack_queue <= ack_queue;
+        ack_wait = 0;
+      end
+      fq_resume_ready <= 1'b0;
+      if (fq_resume_valid && !fq_resume_ready) begin
+        fq_resume_ready <= 1'b1;
+        if (pending[fq_resume_queue] != 0) fail("resume with a pop in flight");
+        sched_list[fq_resume_queue].delete();
+        blocked[fq_resume_queue] = 1'b0;
+      end
+    end
+  end
+
+  // Deq and record engine sinks, and the counter pulses
+  always @(posedge clk) begin
+    int queue;
+    int position;
+    if (!rst_n || dp_rst) begin
+      pc_ready <= 1'b0;
+      qd_ready <= 1'b0;
+    end else begin
+      if (pc_valid && pc_ready) begin
+        queue = pc_queue;
+        if (ref_record[queue].size() == 0) begin
+          fail($sformatf("queue %0d sent a copy it never held", queue));
+        end else if (pc_record != ref_record[queue][0] || pc_length != ref_length[queue][0]) begin
+          fail($sformatf("queue %0d sent record %0d length %0d, expected record %0d length %0d",
+                         queue, pc_record, pc_length, ref_record[queue][0], ref_length[queue][0]));
+        end else begin
+          void'(ref_record[queue].pop_front());
+          void'(ref_length[queue].pop_front());
+        end
+        // Copies leave in pop order; only pops that will miss may stand before
+        position = -1;
+        for (int index = 0; index < done_queue.size(); index++) begin
+          if (done_queue[index] == queue) begin
+            position = index;
+            break;
+          end
+          if (done_length[index] >= 0) break;
+        end
+        if (position < 0) begin
+          fail($sformatf("copy of queue %0d out of pop order", queue));
+        end else begin
+          if (done_length[position] >= 0 && done_length[position] != pc_length) begin
+            fail($sformatf("queue %0d: pop committed %0d bytes, copy has %0d", queue,
+                           done_length[position], pc_length));
+          end
+          done_queue.delete(position);
+          done_length.delete(position);
+        end
+        sent++;
+      end
+      pc_ready <= ($urandom_range(99) < pc_ready_percent);
+
+      // Removals come from the head, dropped arrivals from the tail
+      if (qd_valid && qd_ready) begin
+        queue = qd_queue;
+        position = -1;
+        for (int index = 0; index < ref_record[queue].size(); index++) begin
+          if (ref_record[queue][index] == qd_record) begin
+            position = index;
+            break;
+          end
+        end
+        if (position < 0) begin
+          fail($sformatf("decrement of record %0d not held by queue %0d", qd_record, queue));
+        end else begin
+          if (!flushed[queue]) fail($sformatf("decrement for queue %0d, which is not flushed", queue));
+          if (position == 0) removed++;
+          else dropped_arrivals++;
+          ref_record[queue].delete(position);
+          ref_length[queue].delete(position);
+        end
+      end
+      qd_ready <= ($urandom_range(99) < qd_ready_percent);
+
+      if (count_valid) counts++;
+      if (entry_free) begin
+        frees++;
+        in_use--;
+      end
+      if (drop_valid) begin
+        drops++;
+        if (drop_reason != DROP_FLUSH) fail($sformatf("drop reason %0d", drop_reason));
+      end
+      if (fatal) fail("fatal raised");
+    end
+  end
+
+  // Host access
+  task automatic host(input int op, input int field, input int index, output int code,
+                      output longint result);
+    @(posedge clk);
+    host_req_valid <= 1'b1;
+    host_req_table <= 4'd4;
+    host_req_op    <= op;
+    host_req_field <= field;
+    host_req_index <= index;
+    host_req_data  <= '0;
+    do @(posedge clk); while (!host_req_ready);
+    host_req_valid <= 1'b0;
+    while (!host_rsp_valid) @(posedge clk);
+    code   = host_rsp_code;
+    result = host_rsp_data;
+  endtask
+
+  task automatic expect_host(input int op, input int field, input int index, input int code_expected,
+                             input longint result_expected);
+    int code;
+    longint result;
+    host(op, field, index, code, result);
+    if (code != code_expected || (code == 0 && op == 0 && result != result_expected)) begin
+      fail($sformatf("host op %0d field %0d index %0d: code %0d data %0d, expected %0d and %0d", op,
+                     field, index, code, result, code_expected, result_expected));
+    end
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_quiet(input int limit);
+    int idle = 0;
+    int waited = 0;
+    while (idle < 40 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+      if (arrival_queue.size() == 0 && !eq_valid && !pop_valid && pop_wait_queue.size() == 0 &&
+          !pc_valid && !qd_valid && !qe_valid && done_queue.size() == 0) begin
+        idle++;
+      end else begin
+        idle = 0;
+      end
+    end
+    if (waited >= limit) fail("traffic did not settle");
+  endtask
+
+  // Compare every queue's state with the reference through QUEUE_STATE
+  task automatic check_tables(input int first, input int last);
+    for (int queue = first; queue <= last; queue++) begin
+      longint bytes = 0;
+      foreach (ref_length[queue][index]) bytes += ref_length[queue][index];
+      expect_host(0, 0, queue, 0, ref_record[queue].size());
+      expect_host(0, 1, queue, 0, bytes);
+      expect_host(0, 2, queue, 0, flushed[queue]);
+    end
+  endtask
+
+  task automatic drain_all(input int limit);
+    popping = 1'b1;
+    pop_percent = 100;
+    wait_quiet(limit);
+    for (int queue = 0; queue < NQ; queue++) begin
+      if (ref_record[queue].size() != 0) fail($sformatf("queue %0d kept %0d copies", queue,
+                                                        ref_record[queue].size()));
+    end
+    pop_percent = 50;
+  endtask
+
+  task automatic check_balance();
+    wait_cycles(20);
+    if (frees != sent + removed + dropped_arrivals) begin
+      fail($sformatf("%0d entry returns for %0d sent, %0d removed, %0d dropped", frees, sent,
+                     removed, dropped_arrivals));
+    end
+    if (drops != removed + dropped_arrivals) begin
+      fail($sformatf("%0d drop pulses for %0d removed and %0d dropped", drops, removed,
+                     dropped_arrivals));
+    end
+    // A flushed copy may have been linked or dropped, which only the count tells apart
+    if (counts > accepted || counts < accepted - removed - dropped_arrivals) begin
+      fail($sformatf("%0d copies counted of %0d accepted, %0d flushed", counts, accepted,
+                     removed + dropped_arrivals));
+    end
+    if (in_use != 0) fail($sformatf("%0d entries still in use", in_use));
+    if (dut.free_count != ENTRIES) fail($sformatf("free list holds %0d of %0d", dut.free_count, ENTRIES));
+  endtask
+
+  task automatic reset_models();
+    for (int queue = 0; queue < NQ; queue++) begin
+      ref_record[queue].delete();
+      ref_length[queue].delete();
+      sched_list[queue].delete();
+      flushed[queue] = 0;
+      blocked[queue] = 0;
+      pending[queue] = 0;
+    end
+    arrival_queue.delete();
+    arrival_length.delete();
+    pop_wait_queue.delete();
+    pop_wait_length.delete();
+    done_queue.delete();
+    done_length.delete();
+    ack_wait = 0;
+    in_use = 0;
+    sent = 0;
+    removed = 0;
+    dropped_arrivals = 0;
+    counts = 0;
+    drops = 0;
+    frees = 0;
+    accepted = 0;
+    misses = 0;
+  endtask
+
+  task automatic wait_init();
+    int waited = 0;
+    while (!init_done) begin
+      @(posedge clk);
+      waited++;
+      if (waited > ENTRIES + 2000) begin
+        fail("init_done did not rise");
+        break;
+      end
+    end
+  endtask
+
+  // Scenarios
+  task automatic order_random(input string name, input int packets, input int queues,
+                              input int burst);
+    scenario = name;
+    $display("[%0d] %s: %0d packets over %0d queues", cycle, scenario, packets, queues);
+    for (int count = 0; count < packets; count++) begin
+      enqueue($urandom_range(queues - 1) * 7 % NQ, $urandom_range(1, 9216));
+      if ($urandom_range(99) >= burst) wait_cycles($urandom_range(1, 12));
+      if (count % 500 == 250) begin
+        pop_percent = $urandom_range(5, 100);
+        pc_ready_percent = $urandom_range(20, 100);
+        qe_ready_percent = $urandom_range(20, 100);
+      end
+    end
+    pc_ready_percent = 80;
+    qe_ready_percent = 90;
+    drain_all(400000);
+    check_balance();
+  endtask
+
+  // Enqueues and pops offered back to back, with every sink ready
+  task automatic rate(input string name, input int queues, input int packets);
+    real enq_rate;
+    real pop_rate;
+    scenario = name;
+    $display("[%0d] %s: %0d packets over %0d queues", cycle, scenario, packets, queues);
+    eq_percent = 100;
+    pop_percent = 100;
+    pc_ready_percent = 100;
+    qe_ready_percent = 100;
+    qd_ready_percent = 100;
+    eq_times.delete();
+    pop_times.delete();
+    for (int count = 0; count < packets; count++) enqueue(60 + count % queues, 64);
+    drain_all(400000);
+    enq_rate = real'(eq_times[eq_times.size()-1] - eq_times[0]) / real'(eq_times.size() - 1);
+    pop_rate = real'(pop_times[pop_times.size()-1] - pop_times[0]) / real'(pop_times.size() - 1);
+    $display("[%0d] %s: %f cycles an enqueue, %f cycles a pop", cycle, scenario, enq_rate,
+             pop_rate);
+    if (enq_rate > 5.0 || pop_rate > 5.0) fail("one enqueue and one pop per 6 cycles not met");
+    eq_percent = 80;
+    pop_percent = 50;
+    pc_ready_percent = 80;
+    qe_ready_percent = 90;
+    qd_ready_percent = 80;
+    check_balance();
+  endtask
+
+  task automatic fill_and_hold();
+    scenario = "queue depth";
+    $display("[%0d] %s: copies held in two queues, then table reads", cycle, scenario);
+    popping = 1'b0;
+    for (int count = 0; count < 300 && count < ENTRIES / 4; count++) begin
+      enqueue(17, 64 + count);
+      enqueue(200, 9216 - count);
+    end
+    wait_quiet(100000);
+    check_tables(16, 18);
+    check_tables(199, 201);
+    popping = 1'b1;
+    drain_all(400000);
+    check_tables(17, 17);
+    check_balance();
+  endtask
+
+  // FLUSH while a pop of the queue is in flight and an arrival comes, then RESUME
+  task automatic flush_case(input int queue, input bit with_traffic);
+    int code;
+    longint result;
+    scenario = with_traffic ? "flush under traffic" : "flush of an idle queue";
+    $display("[%0d] %s: queue %0d", cycle, scenario, queue);
+    for (int count = 0; count < 20; count++) enqueue(queue, $urandom_range(64, 2000));
+    wait_cycles(with_traffic ? 60 : 400);
+    fork
+      begin
+        flushed[queue] = 1'b1;
+        host(2, 0, queue, code, result);
+        if (code != 0) fail($sformatf("FLUSH returned %0d", code));
+      end
+      begin
+        wait_cycles($urandom_range(0, 6));
+        enqueue(queue, 500);
+        enqueue(queue, 700);
+      end
+    join
+    expect_host(0, 2, queue, 0, 1);
+
+    // RESUME is refused while copies remain
+    host(3, 0, queue, code, result);
+    if (code != 0 && code != 1) fail($sformatf("RESUME returned %0d", code));
+    while (code == 1) begin
+      wait_cycles(20);
+      host(3, 0, queue, code, result);
+    end
+    if (code != 0) fail($sformatf("RESUME returned %0d", code));
+
+    // Decrements may still wait in the output FIFO
+    while (qd_valid) @(posedge clk);
+    wait_cycles(4);
+    while (qd_valid) @(posedge clk);
+    flushed[queue] = 1'b0;
+    if (!with_traffic) begin
+      if (ref_record[queue].size() != 0) begin
+        fail($sformatf("RESUME accepted with %0d copies held", ref_record[queue].size()));
+      end
+      expect_host(0, 0, queue, 0, 0);
+    end
+    expect_host(0, 2, queue, 0, 0);
+
+    // Arrivals after RESUME are queued normally
+    for (int count = 0; count < 10; count++) enqueue(queue, $urandom_range(64, 2000));
+  endtask
+
+  task automatic flush_scenarios();
+    flush_case(33, 1'b0);
+    drain_all(200000);
+    check_balance();
+    scenario = "flush under traffic";
+    fork
+      begin
+        for (int count = 0; count < 3000; count++) begin
+          enqueue($urandom_range(0, 40), $urandom_range(1, 3000));
+          if ($urandom_range(3) == 0) wait_cycles($urandom_range(1, 6));
+        end
+      end
+      begin
+        for (int round = 0; round < 12; round++) begin
+          flush_case($urandom_range(0, 40), 1'b1);
+          wait_cycles($urandom_range(50, 400));
+        end
+      end
+    join
+    drain_all(400000);
+    check_balance();
+  endtask
+
+  task automatic host_errors();
+    scenario = "host codes";
+    $display("[%0d] %s", cycle, scenario);
+    expect_host(0, 3, 5, 5, 0);
+    expect_host(1, 0, 5, 5, 0);
+    expect_host(7, 0, 5, 4, 0);
+    expect_host(0, 0, 300, 3, 0);
+    expect_host(3, 0, 5, 0, 0);
+  endtask
+
+  task automatic bad_table();
+    int code;
+    longint result;
+    @(posedge clk);
+    host_req_valid <= 1'b1;
+    host_req_table <= 4'd2;
+    host_req_op    <= 4'd0;
+    host_req_index <= 0;
+    do @(posedge clk); while (!host_req_ready);
+    host_req_valid <= 1'b0;
+    while (!host_rsp_valid) @(posedge clk);
+    if (host_rsp_code != 2) fail($sformatf("other table returned %0d", host_rsp_code));
+  endtask
+
+  task automatic missed_pops();
+    scenario = "pops of empty queues";
+    $display("[%0d] %s", cycle, scenario);
+    expect_miss = 1'b1;
+    wild_pops = 1;
+    for (int count = 0; count < 400; count++) begin
+      enqueue($urandom_range(0, 15), $urandom_range(1, 200));
+      wait_cycles($urandom_range(1, 10));
+    end
+    drain_all(200000);
+    wild_pops = 0;
+    wait_quiet(10000);
+    if (misses == 0) fail("no pop missed");
+    expect_miss = 1'b0;
+    check_balance();
+  endtask
+
+  task automatic reset_in_traffic();
+    scenario = "datapath reset in traffic";
+    $display("[%0d] %s", cycle, scenario);
+    fork
+      begin
+        for (int count = 0; count < 2000; count++) begin
+          enqueue($urandom_range(NQ - 1), $urandom_range(1, 9216));
+          if ($urandom_range(1) == 0) wait_cycles(1);
+        end
+      end
+    join_none
+    wait_cycles(1500);
+    disable fork;
+    @(posedge clk);
+    dp_rst <= 1'b1;
+    $display("[%0d] dp_rst at %0t", cycle, $time);
+    @(posedge clk);
+    dp_rst <= 1'b0;
+    reset_models();
+    @(posedge clk);
+    if (init_done) fail("init_done high right after the datapath reset");
+    expect_host(0, 0, 1, 1, 0);
+    wait_init();
+    scenario = "after datapath reset";
+    check_tables(0, 3);
+    order_random("order after datapath reset", 1500, 32, 70);
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    dp_rst = 1'b0;
+    host_req_valid = 1'b0;
+    host_req_table = 4'd4;
+    host_req_op = '0;
+    host_req_field = '0;
+    host_req_index = '0;
+    host_req_data = '0;
+    fq_ack_valid = 1'b0;
+    fq_ack_queue = '0;
+    eq_queue = '0;
+    eq_record = '0;
+    eq_length = '0;
+    pop_queue = '0;
+    reset_models();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    scenario = "initialization";
+    expect_host(0, 0, 0, 1, 0);
+    wait_init();
+    $display("[%0d] initialization done, %0d entries", cycle, ENTRIES);
+    check_tables(0, 2);
+
+    host_errors();
+    bad_table();
+    order_random("order, few queues, bursts", 3000, 4, 90);
+    order_random("order, one queue, bursts", 1500, 1, 95);
+    order_random("order, many queues", 3000, 64, 50);
+    rate("rate, one queue", 1, 2000);
+    rate("rate, many queues", 40, 3000);
+    fill_and_hold();
+    missed_pops();
+    flush_scenarios();
+    reset_in_traffic();
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("%0d errors", errors);
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule
