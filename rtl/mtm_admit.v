@@ -136,7 +136,7 @@ module mtm_admit #(
 
   localparam DECISION_DEPTH = 4;
   localparam DECISION_W = 1 + QUEUE_W + LEN_W + COLOR_W;
-  localparam FLAG_EVENT_DEPTH = 4;
+  localparam FLAG_EVENT_DEPTH = 2;
   localparam FLAG_EVENT_W = QUEUE_W + 2;
 
   function [SCALED_W-1:0] alpha_scale;
@@ -242,6 +242,9 @@ module mtm_admit #(
   reg c1_quarantine_reg;
 
   reg a_admit_reg;
+  reg a_within_reg;
+  reg [SF_W-1:0] a_shared_after_reg;
+  reg [3:0] alpha_reg;
   reg [CNT_W-1:0] a_new_usage_reg;
   reg [CNT_W-1:0] a_new_charged_reg;
   reg drop_valid_reg;
@@ -282,12 +285,11 @@ module mtm_admit #(
   reg x_quarantine_reg;
   reg [COUNTS_W-1:0] x_word_reg;
   reg x_write_reg;
-  reg [WORD_W-1:0] x_wdata_reg;
-  reg [WORD_W-1:0] x_wmask_reg;
-  reg [CNT_W:0] x_excess_reg;
-  reg [CNT_W-1:0] x_unused_old_reg;
-  reg [CNT_W-1:0] x_unused_new_reg;
-  reg [CNT_W-1:0] x_reserved_old_reg;
+  reg [CNT_W-1:0] x_new_usage_reg;
+  reg [CNT_W-1:0] x_new_charged_reg;
+  reg x_same_queue_reg;
+  reg [CNT_W:0] x_shared_delta_reg;
+  reg [CNT_W:0] x_reserved_rise_reg;
 
   integer beam;
 
@@ -317,6 +319,15 @@ module mtm_admit #(
   end
 
   assign init_done = init_done_reg;
+
+  // Register the alpha exponent, a quasi-static setting
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alpha_reg <= 4'd6;
+    end else begin
+      alpha_reg <= cfg_alpha;
+    end
+  end
 
   // Take one arrival per frame
   wire arrival_take = at_phase_arrival && hdr_valid && decision_space;
@@ -351,7 +362,7 @@ module mtm_admit #(
   wire [BEAM_W-1:0] a_beam = a_queue_reg[QUEUE_W-1:CLASS_W];
   wire shared_negative = shared_free_reg[SF_W-1];
   wire [CNT_W-1:0] shared_floor = shared_negative ? {CNT_W{1'b0}} : shared_free_reg[CNT_W-1:0];
-  wire [SCALED_W-1:0] shared_scaled = alpha_scale(shared_floor, cfg_alpha);
+  wire [SCALED_W-1:0] shared_scaled = alpha_scale(shared_floor, alpha_reg);
   wire resources_ok = (free_records_reg != {REC_CNT_W{1'b0}}) &&
       (free_entries_reg != {ENT_CNT_W{1'b0}}) && (free_buffers_reg >= a_nbuf_wide);
 
@@ -406,7 +417,9 @@ module mtm_admit #(
   end
 
   wire decide = c1_valid_reg && at_phase_decide;
-  wire commit_arrival = decide && admit;
+
+  // Commit the counts a cycle after the decision, which nothing else reads in between
+  wire commit_arrival = a_admit_reg && at_phase_arrival_write;
 
   always @(posedge clk) begin
     if (!local_rst_n) begin
@@ -414,7 +427,7 @@ module mtm_admit #(
       drop_valid_reg <= 1'b0;
     end else begin
       if (at_phase_decide) begin
-        a_admit_reg <= commit_arrival;
+        a_admit_reg <= decide && admit;
       end else if (at_phase_other_write) begin
         a_admit_reg <= 1'b0;
       end
@@ -424,9 +437,11 @@ module mtm_admit #(
 
   always @(posedge clk) begin
     if (decide) begin
-      a_new_usage_reg   <= c1_usage_plus_reg[CNT_W-1:0];
-      a_new_charged_reg <= c1_charged_plus_reg;
-      drop_reason_reg   <= reason;
+      a_within_reg       <= within_reservation;
+      a_shared_after_reg <= shared_after;
+      a_new_usage_reg    <= c1_usage_plus_reg[CNT_W-1:0];
+      a_new_charged_reg  <= c1_charged_plus_reg;
+      drop_reason_reg    <= reason;
     end
   end
 
@@ -561,11 +576,12 @@ module mtm_admit #(
     end
     if (at_phase_capture) begin
       x_word_reg <= ram_rdata[COUNTS_W-1:0];
+      x_same_queue_reg <= (x_addr_reg == a_queue_reg);
     end
   end
 
   // Update the other word, after the arrival of the same frame
-  wire forward = a_admit_reg && (x_addr_reg == a_queue_reg);
+  wire forward = a_admit_reg && x_same_queue_reg;
   wire [CNT_W-1:0] x_usage = forward ? a_new_usage_reg : x_word_reg[USAGE_LSB+:CNT_W];
   wire [CNT_W-1:0] x_charged = forward ? a_new_charged_reg : x_word_reg[CHARGED_LSB+:CNT_W];
   wire [CNT_W-1:0] x_reserved = x_word_reg[RESERVED_LSB+:CNT_W];
@@ -575,31 +591,27 @@ module mtm_admit #(
       host_write_reg;
 
   reg x_write;
-  reg [WORD_W-1:0] x_wdata;
   reg [WORD_W-1:0] x_wmask;
+  wire [WORD_W-1:0] x_wdata = {
+    x_quarantine_reg, x_flush_reg, host_value_reg, x_new_charged_reg, x_new_usage_reg
+  };
   reg [CNT_W-1:0] host_read_value;
 
   always @(*) begin
     x_write = 1'b0;
-    x_wdata = {WORD_W{1'b0}};
     x_wmask = {WORD_W{1'b0}};
     case (x_op_reg)
       OP_RELEASE: begin
         x_write = x_copy_reg || x_free_reg;
-        x_wdata[USAGE_LSB+:CNT_W] = x_usage - rel_nbuf_wide;
-        x_wdata[CHARGED_LSB+:CNT_W] = x_charged - rel_nbuf_wide;
         x_wmask = (x_copy_reg ? USAGE_MASK : {WORD_W{1'b0}}) |
             (x_free_reg ? CHARGED_MASK : {WORD_W{1'b0}});
       end
       OP_FLAGS: begin
         x_write = 1'b1;
-        x_wdata[FLUSH_BIT] = x_flush_reg;
-        x_wdata[QUARANTINE_BIT] = x_quarantine_reg;
         x_wmask = FLAGS_MASK;
       end
       default: begin
         x_write = host_on_ram && host_write_reg;
-        x_wdata[RESERVED_LSB+:CNT_W] = host_value_reg;
         x_wmask = RESERVED_MASK;
       end
     endcase
@@ -618,6 +630,21 @@ module mtm_admit #(
     end
   end
 
+  // Chain buffers charged beyond the reservation go back to the shared pool
+  wire [CNT_W:0] x_excess = {1'b0, x_charged} - {1'b0, x_reserved};
+  wire excess_positive = !x_excess[CNT_W] && (x_excess[CNT_W-1:0] != {CNT_W{1'b0}});
+  wire [CNT_W-1:0] shared_return = !excess_positive ? {CNT_W{1'b0}} :
+      (x_excess[CNT_W-1:0] > rel_nbuf_wide) ? rel_nbuf_wide : x_excess[CNT_W-1:0];
+
+  // A reservation write changes the unused part from max(0, R - c) to max(0, R' - c).
+  // Pick the difference from parallel subtracts instead of chaining the two clamps.
+  wire old_covered = (x_charged >= x_reserved);
+  wire new_covered = (x_charged >= host_value_reg);
+  wire [CNT_W:0] reserved_delta = old_covered ?
+      (new_covered ? {(CNT_W + 1) {1'b0}} : {1'b0, x_charged} - {1'b0, host_value_reg}) :
+      (new_covered ? {1'b0, x_reserved} - {1'b0, x_charged} :
+      {1'b0, x_reserved} - {1'b0, host_value_reg});
+
   wire x_compute = x_valid_reg && at_phase_arrival_write;
 
   always @(posedge clk) begin
@@ -630,12 +657,10 @@ module mtm_admit #(
 
   always @(posedge clk) begin
     if (x_compute) begin
-      x_wdata_reg        <= x_wdata;
-      x_wmask_reg        <= x_wmask;
-      x_excess_reg       <= {1'b0, x_charged} - {1'b0, x_reserved};
-      x_unused_old_reg   <= unused_part(x_reserved, x_charged);
-      x_unused_new_reg   <= unused_part(host_value_reg, x_charged);
-      x_reserved_old_reg <= x_reserved;
+      x_new_usage_reg    <= x_usage - rel_nbuf_wide;
+      x_new_charged_reg  <= x_charged - rel_nbuf_wide;
+      x_shared_delta_reg <= (x_op_reg == OP_RELEASE) ? {1'b0, shared_return} : reserved_delta;
+      x_reserved_rise_reg <= {1'b0, host_value_reg} - {1'b0, x_reserved};
       host_rsp_value_reg <= host_read_value;
     end
   end
@@ -649,10 +674,6 @@ module mtm_admit #(
   wire release_copy = commit_release && x_copy_reg;
   wire release_entry = commit_release && x_entry_reg;
 
-  // Chain buffers charged beyond the reservation go back to the shared pool
-  wire excess_positive = !x_excess_reg[CNT_W] && (x_excess_reg[CNT_W-1:0] != {CNT_W{1'b0}});
-  wire [CNT_W-1:0] shared_return = !excess_positive ? {CNT_W{1'b0}} :
-      (x_excess_reg[CNT_W-1:0] > rel_nbuf_wide) ? rel_nbuf_wide : x_excess_reg[CNT_W-1:0];
 
   always @(posedge clk) begin
     if (!local_rst_n) begin
@@ -711,9 +732,9 @@ module mtm_admit #(
 
   // Keep the free counts and the shared pool
   wire [BEAM_W-1:0] release_beam = rel_queue_reg[QUEUE_W-1:CLASS_W];
-  wire [SF_W-1:0] shared_delta_release = {{(SF_W - CNT_W) {1'b0}}, shared_return};
-  wire [SF_W-1:0] shared_delta_reserved = {{(SF_W - CNT_W) {1'b0}}, x_unused_old_reg} -
-      {{(SF_W - CNT_W) {1'b0}}, x_unused_new_reg};
+  wire [SF_W-1:0] shared_delta = {
+    {(SF_W - CNT_W - 1) {x_shared_delta_reg[CNT_W]}}, x_shared_delta_reg
+  };
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -727,13 +748,13 @@ module mtm_admit #(
     end else if (commit_arrival) begin
       free_records_reg <= free_records_reg - 1'b1;
       free_buffers_reg <= free_buffers_reg - a_nbuf_wide;
-      shared_free_reg  <= within_reservation ? shared_free_reg : shared_after;
+      shared_free_reg  <= a_within_reg ? shared_free_reg : a_shared_after_reg;
     end else if (release_free) begin
       free_records_reg <= free_records_reg + 1'b1;
       free_buffers_reg <= free_buffers_reg + rel_nbuf_wide;
-      shared_free_reg  <= shared_free_reg + shared_delta_release;
+      shared_free_reg  <= shared_free_reg + shared_delta;
     end else if (commit_reserved) begin
-      shared_free_reg <= shared_free_reg + shared_delta_reserved;
+      shared_free_reg <= shared_free_reg + shared_delta;
     end
   end
 
@@ -741,8 +762,8 @@ module mtm_admit #(
     if (!rst_n) begin
       reserved_sum_reg <= {SUM_W{1'b0}};
     end else if (commit_reserved) begin
-      reserved_sum_reg <= reserved_sum_reg + {{QUEUE_W{1'b0}}, host_value_reg} -
-          {{QUEUE_W{1'b0}}, x_reserved_old_reg};
+      reserved_sum_reg <= reserved_sum_reg + {{(QUEUE_W - 1) {x_reserved_rise_reg[CNT_W]}},
+          x_reserved_rise_reg};
     end
   end
 
@@ -809,8 +830,8 @@ module mtm_admit #(
       ram_en    = x_write_reg;
       ram_we    = 1'b1;
       ram_addr  = x_addr_reg;
-      ram_wdata = x_wdata_reg;
-      ram_wmask = x_wmask_reg;
+      ram_wdata = x_wdata;
+      ram_wmask = x_wmask;
     end
   end
 

@@ -32,10 +32,10 @@ slot, and each slot is one read and one write of the RAM.
      - The buffer check is prepared from the word and the flops
    * - 3
      - 
-     - The arrival is decided and its counts are committed
+     - The arrival is decided
    * - 4
      - Write arrival queue
-     - The other slot computes its new word
+     - The arrival counts are committed, the other slot computes its new word
    * - 5
      - Write other queue
      - The other slot commits its counts and answers the host
@@ -87,7 +87,9 @@ names the drop reason. ``hdr_policed`` comes first and drops with reason policed
 The buffer check is split over two cycles. In cycle 2 the unit registers the unused
 part of the reservation, ``usage + n``, ``R + alpha * max(0, shared_free)``,
 ``beam_usage + n``, the cap and ``shared_free - n``, with alpha applied as a shift.
-In cycle 3 it makes the compares and the decision. A WRED stage will join here,
+In cycle 3 it makes the compares and the decision, and the counts follow in cycle 4,
+when nothing else reads them. The alpha exponent is registered in the unit, so a
+write to ``ADMIT_CFG`` applies to decisions made two cycles later. A WRED stage will join here,
 between the buffer check and the decision FIFO.
 
 ``drop_valid`` pulses 4 cycles after the header was taken, once for each dropped
@@ -118,9 +120,8 @@ until enough records are freed. While it is negative, the unit admits only withi
 reservation. The checker asserts that only a reservation write takes the sum below
 zero.
 
-A release computes its new word and the charged excess in cycle 4 and applies its
-count changes in cycle 5 from those registers, which keeps the subtract, clamp and
-add of the shared pool change in separate cycles.
+The other slot computes its new word and its change of ``shared_free`` in cycle 4
+and applies them in cycle 5, so the sum itself needs only one adder in that cycle.
 
 Hazards
 -------
