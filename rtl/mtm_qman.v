@@ -896,7 +896,9 @@ module mtm_qman #(
   assign list_rsp_link = list_fields[`MTM_ENT_NEXT_LSB+:ENT_W];
 
   mtm_freelist #(
-      .IDX_W(ENT_W)
+      .IDX_W       (ENT_W),
+      .PREFETCH    (8),
+      .RETURN_DEPTH(4)
   ) u_freelist (
       .clk          (clk),
       .rst_n        (datapath_rst_n),
