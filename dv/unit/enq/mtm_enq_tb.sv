@@ -228,6 +228,7 @@ module mtm_enq_tb #(
     int live;
     bit poisoned;
     int enqueued;
+    int upset;
   endclass
 
   // One write burst as the test expects it
@@ -281,6 +282,8 @@ module mtm_enq_tb #(
   int error_percent = 12;
   int multicast_percent = 25;
   bit hold_decrements = 1'b0;
+  int upset_next = 0;
+  int upsets_done = 0;
 
   // Test state
   Packet send_queue[$];
@@ -311,6 +314,8 @@ module mtm_enq_tb #(
   Packet record_owner[int];
   Packet rr_queue[$];
   Packet rr_expect[$];
+  bit rr_queue_first[$];
+  bit rr_expect_first[$];
   Decrement dec_queue[$];
   int packets_sent = 0;
   int packets_done = 0;
@@ -506,6 +511,8 @@ module mtm_enq_tb #(
     record_owner.delete();
     rr_queue.delete();
     rr_expect.delete();
+    rr_queue_first.delete();
+    rr_expect_first.delete();
     dec_queue.delete();
     packets_sent = 0;
     packets_done = 0;
@@ -517,7 +524,21 @@ module mtm_enq_tb #(
     Packet packet = item.packet;
     Release expect_release = new();
     packet.live--;
-    if (item.poison) packet.poisoned = 1'b1;
+
+    // An uncorrectable record is left alone and releases nothing
+    if (packet.upset == 2) begin
+      if (packet.live == 0) begin
+        leaked_buffers += packet.buffers;
+        packets_done++;
+      end
+      return;
+    end
+
+    if (item.poison) begin
+      packet.poisoned = 1'b1;
+      rr_queue.push_back(packet);
+      rr_queue_first.push_back(1'b0);
+    end
     expect_release.queue = item.queue;
     expect_release.length = packet.length;
     expect_release.copy = 1'b1;
@@ -736,6 +757,13 @@ module mtm_enq_tb #(
             packet.live = packet.copies;
             record_owner[eq_record] = packet;
             rr_queue.push_back(packet);
+            rr_queue_first.push_back(1'b1);
+            if (upset_next != 0) begin
+              corrupt_record(eq_record, upset_next);
+              packet.upset = upset_next;
+              upset_next = 0;
+              upsets_done++;
+            end
           end else if (eq_record != packet.record) begin
             fail("copies of one packet name different records");
           end
@@ -799,7 +827,10 @@ module mtm_enq_tb #(
       cr_ready <= pass(sink_gap);
 
       // Record reads
-      if (rr_req_valid && rr_req_ready) rr_expect.push_back(rr_queue.pop_front());
+      if (rr_req_valid && rr_req_ready) begin
+        rr_expect.push_back(rr_queue.pop_front());
+        rr_expect_first.push_back(rr_queue_first.pop_front());
+      end
       if ((!rr_req_valid || rr_req_ready) && rr_queue.size() > 0 && pass(sink_gap)) begin
         rr_req_valid  <= 1'b1;
         rr_req_record <= rr_queue[0].record;
@@ -811,17 +842,23 @@ module mtm_enq_tb #(
           fail("record answer without a request");
         end else begin
           automatic Packet packet = rr_expect.pop_front();
+          automatic bit first = rr_expect_first.pop_front();
           automatic int age = (packet.enqueued - packet.time_low) & 10'h3FF;
           automatic int offset = (rr_rsp_time - packet.time_low) & 10'h3FF;
-          if (rr_rsp_head != packet.bufs[0] || rr_rsp_length != packet.length ||
-              rr_rsp_color != packet.color || rr_rsp_aged || rr_rsp_error || offset > age) begin
-            fail($sformatf("record of packet %0d: head %0d length %0d time %0d color %0d %b%b",
+          automatic bit bad = (packet.upset == 2) || packet.poisoned;
+          if (rr_rsp_error !== bad) begin
+            fail($sformatf("record of packet %0d: error %b, expected %b", packet.id,
+                           rr_rsp_error, bad));
+          end else if (packet.upset != 2 &&
+                       (rr_rsp_head != packet.bufs[0] || rr_rsp_length != packet.length ||
+                        rr_rsp_color != packet.color || rr_rsp_aged || offset > age)) begin
+            fail($sformatf("record of packet %0d: head %0d length %0d time %0d color %0d %b",
                            packet.id, rr_rsp_head, rr_rsp_length, rr_rsp_time, rr_rsp_color,
-                           rr_rsp_aged, rr_rsp_error));
+                           rr_rsp_aged));
           end
 
           // Schedule one decrement per copy
-          for (int copy = 0; copy < packet.copies; copy++) begin
+          for (int copy = 0; copy < packet.copies && first; copy++) begin
             automatic Decrement item = new();
             item.packet = packet;
             item.queue = packet.queues[copy];
@@ -886,6 +923,18 @@ module mtm_enq_tb #(
     end
     fail("decrement taken that was never driven");
     return null;
+  endfunction
+
+  // Flip one or two bits of a record word in the RAM model
+  function automatic void corrupt_record(int record, int flips);
+    int first = $urandom_range(63);
+    int second = (first + 1 + $urandom_range(62)) % 64;
+    dut.u_records.u_record_ram.g_flops.mem[record][first] =
+        ~dut.u_records.u_record_ram.g_flops.mem[record][first];
+    if (flips > 1) begin
+      dut.u_records.u_record_ram.g_flops.mem[record][second] =
+          ~dut.u_records.u_record_ram.g_flops.mem[record][second];
+    end
   endfunction
 
   task automatic step(int cycles = 1);
@@ -999,6 +1048,15 @@ module mtm_enq_tb #(
     decrement_delay = 200;
     wait_drained("long-lived records");
 
+    // Upsets in record words: corrected, or left alone and reported
+    for (int index = 0; index < 20; index++) begin
+      upset_next = 1 + (index % 2);
+      send_packet(make_packet(pick_length(), 0));
+      while (upset_next != 0) step();
+    end
+    wait_drained("record upsets");
+    $display("[%0d] %0d record upsets injected", cycle, upsets_done);
+
     // Full outstanding window with slow responses
     source_gap = 0;
     aw_gap = 0;
@@ -1095,6 +1153,28 @@ module mtm_enq_tb #(
     wait_drained("after full reset");
 
     if (fatal) fail("fatal raised");
+
+    // An upset in a free-list word of a small record RAM is fatal
+    if (TOTAL_RECORDS <= 256) begin
+      reset_block(1'b0);
+      corrupt_record(TOTAL_RECORDS - 3, 2);
+      hold_decrements = 1'b1;
+      for (int index = 0; index < TOTAL_RECORDS; index++) send_packet(make_packet(64, 0));
+      begin
+        automatic int start = cycle;
+        while (!fatal && cycle - start < 50 * TOTAL_RECORDS) step();
+      end
+      if (!fatal) fail("no fatal after a bad free-list word");
+      if (record_owner.exists(TOTAL_RECORDS - 2) || record_owner.exists(TOTAL_RECORDS - 1)) begin
+        fail("a record behind the bad free-list word was handed out");
+      end
+      $display("[%0d] fatal after %0d records", cycle, record_owner.num());
+      reset_block(1'b0);
+      hold_decrements = 1'b0;
+      random_packets(50);
+      wait_drained("after fatal");
+    end
+
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
