@@ -121,6 +121,10 @@ The testbench counts at the ports and writes these raw counts to ``counters.txt`
        on W. It measures gaps in the write stream only in runs without drops.
    * - ``tb_read_errors``, ``tb_write_errors``
      - SLVERR read beats and write responses that the memory returned
+   * - ``tb_ar_stalls``, ``tb_aw_stalls``, ``tb_w_stalls``, ``tb_b_stalls``,
+       ``tb_r_stalls``
+     - Beats that the memory held back one cycle on each channel. Divide by the beat
+       count to get the stall share that a run really had.
    * - ``tb_xoff_bytes_max``
      - Most bytes any beam sent while its ``xoff`` bit was set
    * - ``tb_cut_packets``
@@ -152,7 +156,8 @@ Testbench and never restart, not even after ``rst``.
    * - Command
      - Action
    * - ``at <cycle>``
-     - Waits until that cycle. The next command acts in it.
+     - Waits until that cycle. The next command acts in it. A cycle already passed
+       prints a warning and the script goes on.
    * - ``wait <cycles>``
      - Waits that many cycles
    * - ``wr <addr> <data>``
@@ -173,9 +178,9 @@ Testbench and never restart, not even after ``rst``.
    * - ``start``
      - The source begins sending
    * - ``drain``
-     - Waits until the source has sent every packet and no transfer has taken place on
-       ``s_axis``, ``m_axis`` or AXI4 with no burst open for 2,000 cycles, then writes
-       the result files
+     - Waits until the source has sent every packet, then for 2,000 cycles in a row,
+       counted from the command, without a transfer on ``s_axis``, ``m_axis`` or AXI4
+       and with no burst open. Then it reads the counters and writes the result files.
    * - ``rst``
      - Holds ``rst_n`` low for 16 cycles and resets the memory. The next command acts
        in the first cycle after reset. A packet that the source was sending is sent

@@ -91,6 +91,7 @@ module mtm_tb_axi_mem (
   longint unsigned b_responses;
   longint unsigned read_errors_sent;
   longint unsigned write_errors_sent;
+  longint unsigned stalls[5];
 
   initial begin
     awready = 1'b0;
@@ -202,7 +203,10 @@ module mtm_tb_axi_mem (
       end
       ar_queue.push_back('{now_cycle() + longint'(read_latency), araddr, arlen});
       ar_stall = draw_stall();
-    end else if (arvalid && !arready) ar_stall = 1'b0;
+    end else if (arvalid && !arready) begin
+      ar_stall = 1'b0;
+      stalls[0]++;
+    end
 
     // Take write requests and data
     if (awvalid && awready) begin
@@ -215,13 +219,19 @@ module mtm_tb_axi_mem (
       end
       aw_queue.push_back('{now_cycle(), awaddr, awlen});
       aw_stall = draw_stall();
-    end else if (awvalid && !awready) aw_stall = 1'b0;
+    end else if (awvalid && !awready) begin
+      aw_stall = 1'b0;
+      stalls[1]++;
+    end
 
     if (wvalid && wready) begin
       w_beats++;
       w_queue.push_back('{wdata, wstrb, wlast});
       w_stall = draw_stall();
-    end else if (wvalid && !wready) w_stall = 1'b0;
+    end else if (wvalid && !wready) begin
+      w_stall = 1'b0;
+      stalls[2]++;
+    end
 
     // Retire the write response taken at this edge
     if (b_on && bready) begin
@@ -285,7 +295,10 @@ module mtm_tb_axi_mem (
         b_drawn = 1'b1;
         b_stall = draw_stall();
       end
-      if (b_stall) b_stall = 1'b0;
+      if (b_stall) begin
+        b_stall = 1'b0;
+        stalls[3]++;
+      end
       else begin
         b_on = 1'b1;
         bresp <= b_resp_queue[0];
@@ -298,7 +311,10 @@ module mtm_tb_axi_mem (
         r_drawn = 1'b1;
         r_stall = draw_stall();
       end
-      if (r_stall) r_stall = 1'b0;
+      if (r_stall) begin
+        r_stall = 1'b0;
+        stalls[4]++;
+      end
       else begin
         burst_t burst = ar_queue[0];
         r_on = 1'b1;

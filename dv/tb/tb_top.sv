@@ -487,9 +487,17 @@ module tb_top;
 
   // Wait until every packet has been sent and the datapath has been quiet a while
   task automatic drain();
+    int unsigned quiet_seen = 0;
     note("drain: waiting for the block to go idle");
     while (u_source.busy()) @(posedge clk);
-    while (quiet_cycles < DRAIN_QUIET) @(posedge clk);
+
+    // Count the quiet cycles from here on, so a command just before the drain (an XOFF
+    // release, say) cannot be overtaken by quiet time that passed earlier.
+    while (quiet_seen < DRAIN_QUIET) begin
+      @(posedge clk);
+      if (quiet_cycles == 0) quiet_seen = 0;
+      else quiet_seen++;
+    end
     note($sformatf("drain: idle, %0d packets out", u_sink.packets));
     write_results(1'b1);
   endtask
@@ -536,6 +544,11 @@ module tb_top;
     $fwrite(fd, "tb_ar_bursts %0d\n", u_mem.ar_bursts);
     $fwrite(fd, "tb_r_beats %0d\n", u_mem.r_beats);
     $fwrite(fd, "tb_w_idle_cycles %0d\n", w_idle_cycles);
+    $fwrite(fd, "tb_ar_stalls %0d\n", u_mem.stalls[0]);
+    $fwrite(fd, "tb_aw_stalls %0d\n", u_mem.stalls[1]);
+    $fwrite(fd, "tb_w_stalls %0d\n", u_mem.stalls[2]);
+    $fwrite(fd, "tb_b_stalls %0d\n", u_mem.stalls[3]);
+    $fwrite(fd, "tb_r_stalls %0d\n", u_mem.stalls[4]);
     $fwrite(fd, "tb_read_errors %0d\n", u_mem.read_errors_sent);
     $fwrite(fd, "tb_write_errors %0d\n", u_mem.write_errors_sent);
     $fwrite(fd, "tb_xoff_bytes_max %0d\n", u_sink.xoff_max());
@@ -612,7 +625,8 @@ module tb_top;
           longint target;
           target = number(words[1]);
           if (now_cycle() + 1 > target)
-            note($sformatf("at %0d: already at cycle %0d", target, now_cycle() + 1));
+            note($sformatf("WARNING at %0d: the timeline is already at cycle %0d", target,
+                           now_cycle() + 1));
           while (now_cycle() + 1 < target) @(posedge clk);
         end
         "wait": repeat (int'(number(words[1]))) @(posedge clk);
