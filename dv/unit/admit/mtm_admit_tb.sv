@@ -383,6 +383,11 @@ module mtm_admit_tb;
     integer reason;
   } packet_t;
 
+  integer policed_per_mille = 5;
+  integer long_beats = 0;
+  bit line_rate_watch = 0;
+  integer line_rate_cycles = 0;
+  integer line_rate_idle = 0;
   packet_t header_queue[$];
   packet_t beat_queue[$];
   packet_t undecided[$];
@@ -402,8 +407,8 @@ module mtm_admit_tb;
       item.queue = queue;
       item.length = length;
       item.color = $urandom_range(0, 2);
-      item.policed = ($urandom_range(0, 199) == 0);
-      item.beats = $urandom_range(1, 3);
+      item.policed = ($urandom_range(0, 999) < policed_per_mille);
+      item.beats = (long_beats != 0) ? $urandom_range(6, 20) : $urandom_range(1, 3);
       item.must_admit = must_admit;
       item.must_drop = must_drop;
       item.dropped = 0;
@@ -539,14 +544,11 @@ module mtm_admit_tb;
   initial begin : header_source
     packet_t item;
     integer  my_epoch;
+    @(negedge clk);
     forever begin
-      @(negedge clk);
-      if (header_queue.size() == 0 || !init_done) begin
+      if (header_queue.size() == 0 || !init_done || $urandom_range(0, 99) < hdr_gap_percent) begin
         hdr_valid = 1'b0;
-        continue;
-      end
-      if ($urandom_range(0, 99) < hdr_gap_percent) begin
-        hdr_valid = 1'b0;
+        @(negedge clk);
         continue;
       end
       item = header_queue[0];
@@ -569,10 +571,11 @@ module mtm_admit_tb;
     packet_t item;
     integer  beat;
     integer  my_epoch;
+    @(negedge clk);
     forever begin
-      @(negedge clk);
       if (beat_queue.size() == 0) begin
         ib_valid = 1'b0;
+        @(negedge clk);
         continue;
       end
       item = beat_queue[0];
@@ -843,6 +846,7 @@ module mtm_admit_tb;
   bit pk_inside = 0;
   integer pk_beat = 0;
   integer packets_out = 0;
+  integer line_rate_start = 0;
   integer drops_seen = 0;
   integer host_request_time = 0;
   reg [`MTM_OP_W-1:0] host_request_op;
@@ -893,6 +897,12 @@ module mtm_admit_tb;
       while (undecided.size() != 0 && cycle - undecided[0].time_taken >= RESOLVE_DELAY) begin
         resolve(undecided[0]);
         void'(undecided.pop_front());
+      end
+
+      // At line rate, pk_* must not idle while later packets are on their way
+      if (line_rate_watch && packets_out > line_rate_start && beat_queue.size() > 2) begin
+        line_rate_cycles = line_rate_cycles + 1;
+        if (!pk_valid) line_rate_idle = line_rate_idle + 1;
       end
 
       // Admitted beats, matched once their decision has been judged
@@ -1287,8 +1297,39 @@ module mtm_admit_tb;
     cfg_alpha = 6;
     check_tables("phase 5");
 
-    // Phase 6: datapath reset in mid-traffic keeps reservations and caps
-    $display("phase 6: dp_rst in mid-traffic");
+    // Phase 6: back-to-back admitted packets at one beat per cycle
+    $display("phase 6: admitted packets at line rate");
+    for (index = 0; index < NQ; index = index + 1) write_reserved(index, 0);
+    alpha_k = 9;
+    cfg_alpha = 9;
+    release_percent = 100;
+    policed_per_mille = 0;
+    long_beats = 1;
+    hdr_gap_percent = 0;
+    ib_gap_percent = 0;
+    pk_ready_percent = 100;
+    line_rate_start = packets_out + 2;
+    line_rate_watch = 1;
+    for (index = 0; index < 300; index = index + 1) begin
+      while (header_queue.size() > 4) @(negedge clk);
+      queue_packet($urandom_range(0, NQ - 1), 16 * $urandom_range(6, 16), 0, 0);
+    end
+    wait_idle();
+    line_rate_watch = 0;
+    $display("  %0d idle pk cycles in %0d watched", line_rate_idle, line_rate_cycles);
+    if (line_rate_idle != 0 || line_rate_cycles < 1000)
+      fail($sformatf("pk_* idled %0d cycles between admitted packets", line_rate_idle));
+    release_everything();
+    alpha_k = 6;
+    cfg_alpha = 6;
+    policed_per_mille = 5;
+    long_beats = 0;
+    hdr_gap_percent = 30;
+    ib_gap_percent = 20;
+    pk_ready_percent = 80;
+
+    // Phase 7: datapath reset in mid-traffic keeps reservations and caps
+    $display("phase 7: dp_rst in mid-traffic");
     for (index = 0; index < NQ; index = index + 1)
     write_reserved(index, (index % 3 == 0) ? TOTAL_BUFFERS / NQ : 0);
     for (index = 0; index < 3; index = index + 1) begin
@@ -1314,8 +1355,8 @@ module mtm_admit_tb;
       check_tables("after dp_rst");
     end
 
-    // Phase 7: full reset in mid-traffic, then an access right after
-    $display("phase 7: rst_n in mid-traffic");
+    // Phase 8: full reset in mid-traffic, then an access right after
+    $display("phase 8: rst_n in mid-traffic");
     random_host_write();
     fork
       random_traffic(300, 0);
