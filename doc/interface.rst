@@ -220,7 +220,13 @@ packet is admitted, ``charged`` of its owner grows by ``n`` and ``free`` falls b
 ``n``. When a copy ends (sent, dropped for age, aborted, flushed or abandoned),
 ``usage`` and ``beam_usage`` fall by ``n``. When the last copy of a packet has
 ended and its record is freed, ``charged`` of the owner falls by ``n`` and ``free``
-grows by ``n``. A write to ``R`` or to a cap applies to later decisions.
+grows by ``n``. A write to ``R`` or to a cap applies to later decisions, and a value
+above 32,768 is stored as 32,768.
+
+Admissions and releases never take ``shared_free`` below zero. A write that raises
+``R`` can, because the new reservation is taken from buffers that other queues may
+hold. While ``shared_free`` is negative, copies are admitted only within their
+owner's reservation, and it rises again as packets are freed.
 
 Write and enqueue
 -----------------
