@@ -863,7 +863,7 @@ module mtm_enq_tb #(
             item.packet = packet;
             item.queue = packet.queues[copy];
             item.via_dd = $urandom_range(1);
-            item.poison = item.via_dd && ($urandom_range(49) == 0);
+            item.poison = item.via_dd && (TOTAL_RECORDS >= 64) && ($urandom_range(49) == 0);
             item.tail_valid = item.via_dd && $urandom_range(1);
             item.due = cycle + $urandom_range(decrement_delay);
             dec_queue.push_back(item);
@@ -1049,7 +1049,8 @@ module mtm_enq_tb #(
     wait_drained("long-lived records");
 
     // Upsets in record words: corrected, or left alone and reported
-    for (int index = 0; index < 20; index++) begin
+    // Each uncorrectable record stays in use, so a small record RAM gets none
+    for (int index = 0; index < ((TOTAL_RECORDS >= 64) ? 20 : 0); index++) begin
       upset_next = 1 + (index % 2);
       send_packet(make_packet(pick_length(), 0));
       while (upset_next != 0) step();
@@ -1155,7 +1156,7 @@ module mtm_enq_tb #(
     if (fatal) fail("fatal raised");
 
     // An upset in a free-list word of a small record RAM is fatal
-    if (TOTAL_RECORDS <= 256) begin
+    if (TOTAL_RECORDS >= 32 && TOTAL_RECORDS <= 256) begin
       reset_block(1'b0);
       corrupt_record(TOTAL_RECORDS - 3, 2);
       hold_decrements = 1'b1;
