@@ -291,8 +291,17 @@ releases, drops and chain returns, and that every buffer comes back exactly once
    * - ``dp_stop``, ``dp_rst`` and ``rst_n`` in mid-traffic
      - No packet taken while stopped, ``idle`` rises, traffic resumes after the
        reset
+   * - Single-bit and double-bit upsets in record words
+     - Corrected, or reported on ``rr_*`` with the record and chain left alone
+   * - Record read after a poisoning decrement
+     - ``rr_rsp_error`` set, record never freed
+   * - Double-bit upset in a record free-list word (64 records)
+     - ``fatal`` rises and no record behind the bad word is used
+   * - Two beams and eight records
+     - Same checks at the small build
 
-Run them with ``python3 dv/run_tests.py --only enq_full --only enq_small_records``.
+Run them with ``python3 dv/run_tests.py --only enq_full --only enq_small_records
+--only enq_small_size``.
 
 Not built yet
 -------------
