@@ -127,6 +127,7 @@ module mtm_enq_writer #(
 
   // Position of the offered beat
   wire first_beat = (mode_reg == MODE_IDLE);
+
   // Count the beats still to come after the offered one, from the TUSER length
   wire [LEN_W-1:0] length_less = pk_length - 1'b1;
   wire [BEAT_W-1:0] after_first = length_less[LEN_W-1:BURST_BEATS_W];
