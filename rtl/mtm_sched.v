@@ -815,22 +815,59 @@ module mtm_sched #(
     end
   end
 
-  // Beam byte counts
-  wire [BYTES_W-1:0] miss_length = {{(BYTES_W - LEN_W) {1'b0}}, outstanding_length};
-  wire [ BEAM_W-1:0] miss_beam = outstanding_queue[QUEUE_W-1:CLASS_W];
-  wire [BYTES_W-1:0] sc_unsent = {{(BYTES_W - LEN_W) {1'b0}}, sc_length - sc_sent};
+  // Beam byte counts, from changes registered one cycle earlier to keep ports and the
+  // commit off the adders. The next decision for a beam is 6 cycles away, so the delay
+  // never lets a decision see a stale count of its own.
+  reg              add_valid_reg;
+  reg [BEAM_W-1:0] add_beam_reg;
+  reg [ LEN_W-1:0] add_length_reg;
+  reg              miss_valid_reg;
+  reg [BEAM_W-1:0] miss_beam_reg;
+  reg [ LEN_W-1:0] miss_length_reg;
+  reg              beat_valid_reg;
+  reg [BEAM_W-1:0] beat_beam_reg;
+  reg [       4:0] beat_bytes_reg;
+  reg              close_valid_reg;
+  reg [BEAM_W-1:0] close_beam_reg;
+  reg [ LEN_W-1:0] close_length_reg;
+  reg [ LEN_W-1:0] close_unsent_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      add_valid_reg   <= 1'b0;
+      miss_valid_reg  <= 1'b0;
+      beat_valid_reg  <= 1'b0;
+      close_valid_reg <= 1'b0;
+    end else begin
+      add_valid_reg   <= commit_fire;
+      miss_valid_reg  <= a_miss;
+      beat_valid_reg  <= ob_valid;
+      close_valid_reg <= sc_valid;
+    end
+    add_beam_reg     <= grant_beam_reg;
+    add_length_reg   <= commit_length;
+    miss_beam_reg    <= outstanding_queue[QUEUE_W-1:CLASS_W];
+    miss_length_reg  <= outstanding_length;
+    beat_beam_reg    <= ob_beam;
+    beat_bytes_reg   <= ob_bytes;
+    close_beam_reg   <= sc_beam;
+    close_length_reg <= sc_length;
+    close_unsent_reg <= sc_length - sc_sent;
+  end
 
   generate
     for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin : g_bytes
       wire [BEAM_W-1:0] beam_id = beam;
-      wire [BYTES_W-1:0] add = (commit_fire && grant_beam_reg == beam_id) ?
-                               {{(BYTES_W - LEN_W) {1'b0}}, commit_length} : {BYTES_W{1'b0}};
-      wire [BYTES_W-1:0] miss = (a_miss && miss_beam == beam_id) ? miss_length : {BYTES_W{1'b0}};
-      wire [BYTES_W-1:0] beat = (ob_valid && ob_beam == beam_id) ?
-                                {{(BYTES_W - 5) {1'b0}}, ob_bytes} : {BYTES_W{1'b0}};
-      wire [BYTES_W-1:0] closed = (sc_valid && sc_beam == beam_id) ?
-                                  {{(BYTES_W - LEN_W) {1'b0}}, sc_length} : {BYTES_W{1'b0}};
-      wire [BYTES_W-1:0] unsent = (sc_valid && sc_beam == beam_id) ? sc_unsent : {BYTES_W{1'b0}};
+      wire [BYTES_W-1:0] add = (add_valid_reg && add_beam_reg == beam_id) ?
+                               {{(BYTES_W - LEN_W) {1'b0}}, add_length_reg} : {BYTES_W{1'b0}};
+      wire [BYTES_W-1:0] miss = (miss_valid_reg && miss_beam_reg == beam_id) ?
+                                {{(BYTES_W - LEN_W) {1'b0}}, miss_length_reg} : {BYTES_W{1'b0}};
+      wire [BYTES_W-1:0] beat = (beat_valid_reg && beat_beam_reg == beam_id) ?
+                                {{(BYTES_W - 5) {1'b0}}, beat_bytes_reg} : {BYTES_W{1'b0}};
+      wire [BYTES_W-1:0] closed = (close_valid_reg && close_beam_reg == beam_id) ?
+                                  {{(BYTES_W - LEN_W) {1'b0}}, close_length_reg} : {BYTES_W{1'b0}};
+      wire [BYTES_W-1:0] unsent = (close_valid_reg && close_beam_reg == beam_id) ?
+                                  {{(BYTES_W - LEN_W) {1'b0}}, close_unsent_reg} : {BYTES_W{1'b0}};
 
       always @(posedge clk) begin
         if (!rst_n || dp_rst) begin
@@ -838,9 +875,9 @@ module mtm_sched #(
           committed_reg[beam*BYTES_W+:BYTES_W]  <= {BYTES_W{1'b0}};
         end else begin
           unfinished_reg[beam*BYTES_W+:BYTES_W] <= unfinished_reg[beam*BYTES_W+:BYTES_W] + add -
-                                                   miss - beat - unsent;
+                                                   (miss + beat + unsent);
           committed_reg[beam*BYTES_W+:BYTES_W] <= committed_reg[beam*BYTES_W+:BYTES_W] + add -
-                                                  miss - closed;
+                                                  (miss + closed);
         end
       end
     end
