@@ -477,9 +477,11 @@ module tb_top;
     if (rc[3:0] != expected_rc[3:0])
       fail($sformatf("indirect %s %s %s index %0d returned code %0d, expected %0d", words[1],
                      words[2], words[3], index, rc[3:0], expected_rc));
-    if (check_data) begin
+    if ((op == int'(`MTM_OP_READ) && rc[3:0] == `MTM_RC_OK) || check_data) begin
       read64(`MTM_REG_IND_DATA0, result);
-      if (result != expected)
+      note($sformatf("indirect %s %s %s index %0d reads 0x%016h", words[1], words[2], words[3],
+                     index, result));
+      if (check_data && result != expected)
         fail($sformatf("indirect %s %s %s index %0d read 0x%016h, expected 0x%016h", words[1],
                        words[2], words[3], index, result, expected));
     end
