@@ -628,10 +628,14 @@ set at once, and then:
 4. Queues, free lists and packets in flight are cleared, and the free lists are
    threaded again, which takes about 32,800 cycles.
 
-Then ``RESETTING`` clears and ``SOFT_RESET`` reads 0. Registers, configuration
-fields of the tables (``RESERVED``, ``CAP``, ``QUANTUM``) and the global counters
-keep their values. Packets that were queued are lost without being counted as
-drops.
+``STATUS.INIT_DONE`` reads 0 from step 4 until the free lists are threaded again,
+and indirect commands return BUSY in that time. Then ``RESETTING`` clears and
+``SOFT_RESET`` reads 0. Registers, configuration fields of the tables
+(``RESERVED``, ``CAP``, ``QUANTUM``) and the global counters keep their values.
+Packets that were queued, and the copy cut short on ``m_axis`` in step 2, are lost
+without being counted as sent or as drops. From step 1 until ``RESETTING`` clears,
+``s_axis_tready`` is low outside the packet that was being received, and after
+step 3 no AXI4 transaction and no ``m_axis`` beat starts.
 
 Interrupts
 ----------
