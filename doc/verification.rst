@@ -71,9 +71,10 @@ Models
    * - AXI4 memory (``mtm_tb_axi_mem``)
      - 8 MB at ``BUFFER_BASE``, random initial contents, responses in order. The
        first read beat comes 96 cycles after AR and a write response 32 cycles after
-       the last W beat, by default. With a stall percentage set, that share of
-       beats on every channel waits one extra cycle. SLVERR on chosen read beats and
-       write responses.
+       the last W beat, by default. With a stall percentage p set, one beat in
+       every block of 100/p beats on every channel, at a random place in the
+       block, waits one extra cycle, so every window sees the stated share. SLVERR
+       on chosen read beats and write responses.
      - ID 0, 16-byte INCR bursts of at most 16 beats, aligned to 16 bytes, within one
        256-byte buffer and within the 8 MB window. WLAST on the last beat only. No
        read of a 16-byte word whose write has not had its response.

@@ -111,8 +111,21 @@ module mtm_tb_axi_mem (
     return aw_queue.size() + w_queue.size() + b_queue.size() + ar_queue.size();
   endfunction
 
-  function automatic bit draw_stall();
-    return (stall_percent != 0) && ($urandom_range(0, 99) < stall_percent);
+  // Stall exactly one beat in every block of 100/stall_percent beats, at a random place
+  // in the block, so that a measuring window sees the stated share and not a draw that
+  // happens to run high
+  int unsigned block_position[5];
+  int unsigned block_stall[5];
+
+  function automatic bit draw_stall(input int unsigned channel);
+    int unsigned block;
+    bit stall;
+    if (stall_percent == 0) return 1'b0;
+    block = (stall_percent >= 100) ? 1 : 100 / stall_percent;
+    if (block_position[channel] == 0) block_stall[channel] = $urandom_range(0, block - 1);
+    stall = (block_position[channel] == block_stall[channel]);
+    block_position[channel] = (block_position[channel] + 1) % block;
+    return stall;
   endfunction
 
   task automatic inject_read_error(input int unsigned n);
@@ -202,7 +215,7 @@ module mtm_tb_axi_mem (
         end
       end
       ar_queue.push_back('{now_cycle() + longint'(read_latency), araddr, arlen});
-      ar_stall = draw_stall();
+      ar_stall = draw_stall(0);
     end else if (arvalid && !arready) begin
       ar_stall = 1'b0;
       stalls[0]++;
@@ -218,7 +231,7 @@ module mtm_tb_axi_mem (
         else write_pending[index] = 1;
       end
       aw_queue.push_back('{now_cycle(), awaddr, awlen});
-      aw_stall = draw_stall();
+      aw_stall = draw_stall(1);
     end else if (awvalid && !awready) begin
       aw_stall = 1'b0;
       stalls[1]++;
@@ -227,7 +240,7 @@ module mtm_tb_axi_mem (
     if (wvalid && wready) begin
       w_beats++;
       w_queue.push_back('{wdata, wstrb, wlast});
-      w_stall = draw_stall();
+      w_stall = draw_stall(2);
     end else if (wvalid && !wready) begin
       w_stall = 1'b0;
       stalls[2]++;
@@ -293,7 +306,7 @@ module mtm_tb_axi_mem (
     if (!b_on && b_queue.size() != 0 && b_queue[0].ready_cycle <= now_cycle() + 1) begin
       if (!b_drawn) begin
         b_drawn = 1'b1;
-        b_stall = draw_stall();
+        b_stall = draw_stall(3);
       end
       if (b_stall) begin
         b_stall = 1'b0;
@@ -309,7 +322,7 @@ module mtm_tb_axi_mem (
     if (!r_on && ar_queue.size() != 0 && ar_queue[0].ready_cycle <= now_cycle() + 1) begin
       if (!r_drawn) begin
         r_drawn = 1'b1;
-        r_stall = draw_stall();
+        r_stall = draw_stall(4);
       end
       if (r_stall) begin
         r_stall = 1'b0;
