@@ -173,6 +173,7 @@ module mtm_qman_tb #(
   // Scheduler model: its own list of lengths per queue and the pops it made
   int sched_list[NQ][$];
   bit blocked[NQ];
+  bit held[NQ];
   int pending[NQ];
   int pop_wait_queue[$];
   int pop_wait_length[$];
@@ -262,7 +263,10 @@ module mtm_qman_tb #(
               break;
             end
           end
-          if (!expect_miss) fail($sformatf("pop of queue %0d missed", queue));
+          if (!expect_miss) begin
+            fail($sformatf("pop of queue %0d missed (%0d held, flushed %0d, blocked %0d)", queue,
+                           ref_record[queue].size(), flushed[queue], blocked[queue]));
+          end
           sched_list[queue].delete();
         end else if (qe_length_valid) begin
           if (sched_list[queue].size() >= 2) begin
@@ -290,6 +294,23 @@ module mtm_qman_tb #(
           done_length.push_back(-1);
         end
       end
+
+      // Flush handshake, ahead of the pop choice so that a blocked queue is never chosen.
+      // The acknowledge waits a cycle after the block, as a registered scheduler would.
+      fq_block_ready <= 1'b0;
+      if (ack_wait == 1) ack_wait = 2;
+      if (fq_block_valid && !fq_block_ready && ack_wait == 0) begin
+        fq_block_ready <= 1'b1;
+        blocked[fq_block_queue] = 1'b1;
+        ack_wait = 1;
+        ack_queue = fq_block_queue;
+      end
+      if (ack_wait == 2 && pending[ack_queue] == 0 && !(pop_valid && pop_queue == ack_queue)) begin
+        fq_ack_valid <= 1'b1;
+        fq_ack_queue <= ack_queue;
+        ack_wait = 0;
+      end
+
       if (!pop_valid || pop_ready) begin
         pop_valid <= 1'b0;
         if (popping && $urandom_range(99) < pop_percent) begin
@@ -297,33 +318,19 @@ module mtm_qman_tb #(
           queue = start;
           for (int step = 0; step < NQ; step++) begin
             queue = (start + step) % NQ;
-            if (sched_list[queue].size() != 0 && !blocked[queue]) break;
+            if (sched_list[queue].size() != 0 && !blocked[queue] && !held[queue]) break;
           end
           if (wild_pops && $urandom_range(99) < 5) begin
             // Only queues that get no traffic, so the model's lists stay right
             pop_valid <= 1'b1;
             pop_queue <= $urandom_range(NQ / 2, NQ - 1);
-          end else if (sched_list[queue].size() != 0 && !blocked[queue]) begin
+          end else if (sched_list[queue].size() != 0 && !blocked[queue] && !held[queue]) begin
             pop_valid <= 1'b1;
             pop_queue <= queue;
           end
         end
       end
 
-      // Flush handshake
-      fq_block_ready <= 1'b0;
-      if (fq_block_valid && !fq_block_ready && ack_wait == 0) begin
-        fq_block_ready <= 1'b1;
-        blocked[fq_block_queue] = 1'b1;
-        ack_wait = 1;
-        ack_queue = fq_block_queue;
-      end
-      if (ack_wait != 0 && !fq_block_ready && pending[ack_queue] == 0 &&
-          !(pop_valid && pop_queue == ack_queue)) begin
-        fq_ack_valid <= 1'b1;
-        fq_ack_queue <= ack_queue;
-        ack_wait = 0;
-      end
       fq_resume_ready <= 1'b0;
       if (fq_resume_valid && !fq_resume_ready) begin
         fq_resume_ready <= 1'b1;
@@ -483,6 +490,8 @@ module mtm_qman_tb #(
 
   task automatic check_balance();
     wait_cycles(20);
+    $display("[%0d] %s: %0d sent, %0d removed by flushes, %0d arrivals dropped, %0d pops missed",
+             cycle, scenario, sent, removed, dropped_arrivals, misses);
     if (frees != sent + removed + dropped_arrivals) begin
       fail($sformatf("%0d entry returns for %0d sent, %0d removed, %0d dropped", frees, sent,
                      removed, dropped_arrivals));
@@ -507,6 +516,7 @@ module mtm_qman_tb #(
       sched_list[queue].delete();
       flushed[queue] = 0;
       blocked[queue] = 0;
+      held[queue] = 0;
       pending[queue] = 0;
     end
     arrival_queue.delete();
@@ -610,8 +620,11 @@ module mtm_qman_tb #(
     longint result;
     scenario = with_traffic ? "flush under traffic" : "flush of an idle queue";
     $display("[%0d] %s: queue %0d", cycle, scenario, queue);
+    // Build a backlog, then let pops race the flush when traffic runs
+    held[queue] = 1'b1;
     for (int count = 0; count < 20; count++) enqueue(queue, $urandom_range(64, 2000));
     wait_cycles(with_traffic ? 60 : 400);
+    held[queue] = !with_traffic;
     fork
       begin
         flushed[queue] = 1'b1;
@@ -624,6 +637,7 @@ module mtm_qman_tb #(
         enqueue(queue, 700);
       end
     join
+    held[queue] = 1'b0;
     expect_host(0, 2, queue, 0, 1);
 
     // RESUME is refused while copies remain
