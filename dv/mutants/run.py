@@ -15,6 +15,9 @@ import mutants
 HERE = os.path.dirname(os.path.abspath(__file__))
 REPO = os.path.dirname(os.path.dirname(HERE))
 RUNNER = os.path.join(REPO, "dv", "run_tests.py")
+TEST_LIST = os.path.join(REPO, "dv", "tests.list")
+sys.path.insert(0, os.path.join(REPO, "dv"))
+import run_tests  # noqa: E402
 
 # Outcomes of the test against a mutant
 KILLED = "killed"
@@ -30,8 +33,7 @@ def run_test(root, test, out):
     results = os.path.join(out, "results.json")
     if os.path.exists(results):
         os.remove(results)
-    command = [sys.executable, RUNNER, "--root", root, "--list",
-               os.path.join(REPO, "dv", "tests.list"), "--only", test,
+    command = [sys.executable, RUNNER, "--root", root, "--list", TEST_LIST, "--only", test,
                "--out", out, "--jobs", "1", "--results", results]
     os.makedirs(out, exist_ok=True)
     with open(os.path.join(out, "runner.log"), "w") as handle:
@@ -120,9 +122,11 @@ def main():
         return 0
 
     # Every named test must pass on the unmutated tree first
-    with open(os.path.join(REPO, "dv", "tests.list")) as handle:
-        known_tests = {line.split()[0] for line in handle
-                       if line.strip() and not line.lstrip().startswith("#")}
+    try:
+        known_tests = {test.name for test in run_tests.read_list(TEST_LIST)}
+    except (OSError, run_tests.ListError) as error:
+        print("mutants: %s" % error)
+        return 1
     tests = sorted({row["test"] for row in rows if row["test"] in known_tests})
     print("mutants: baseline of %d tests" % len(tests), flush=True)
     baseline_failed = []
