@@ -197,6 +197,8 @@ module mtm_sched #(
   wire [NUM_BEAMS-1:0] candidate;
   wire [NUM_BEAMS-1:0] fits;
   wire [NUM_BEAMS-1:0] eligible;
+  reg  [NUM_BEAMS-1:0] fits_reg;
+  reg  [NUM_BEAMS-1:0] touched_reg;
 
   genvar beam;
   generate
@@ -209,7 +211,8 @@ module mtm_sched #(
       assign candidate[beam] = cur_valid_reg[beam] && !dirty_reg[beam] && !busy[beam] &&
                                count_reg[cur_queue*2+:2] != 2'd0 && !blocked_reg[cur_queue];
       assign fits[beam] = demand <= {1'b0, MAX_PKT};
-      assign eligible[beam] = candidate[beam] && fits[beam] && !xoff_reg[beam] && shaper_ok[beam];
+      assign eligible[beam] = candidate[beam] && fits_reg[beam] && !touched_reg[beam] &&
+                              !xoff_reg[beam] && shaper_ok[beam];
     end
   endgenerate
 
@@ -345,6 +348,7 @@ module mtm_sched #(
   reg [CLASS_W-1:0] a_list_head;
   reg [CLASS_W-1:0] a_list_tail;
   reg a_dirty;
+  reg a_head_write;
 
   reg a_ram_en;
   reg a_ram_we;
@@ -460,6 +464,7 @@ module mtm_sched #(
     a_list_head = list_head_reg[event_beam*CLASS_W+:CLASS_W];
     a_list_tail = list_tail_reg[event_beam*CLASS_W+:CLASS_W];
     a_dirty = dirty_reg[event_beam];
+    a_head_write = 1'b0;
 
     a_ram_en = 1'b0;
     a_ram_we = 1'b0;
@@ -500,7 +505,8 @@ module mtm_sched #(
         a_count = event_count + 2'd1;
         if (event_is_cur) begin
           if (event_count == 2'd0) begin
-            a_cur_head = qe_length;
+            a_cur_head   = qe_length;
+            a_head_write = 1'b1;
           end else begin
             a_cur_next = qe_length;
           end
@@ -735,6 +741,24 @@ module mtm_sched #(
       c_host_data[DEFICIT_W-1:0] = deficit_reg[c_beam_reg*DEFICIT_W+:DEFICIT_W];
     end else if (c_drr && on_list_reg[c_queue]) begin
       c_host_data[DEFICIT_W-1:0] = word_deficit;
+    end
+  end
+
+  // Register the 9,216-byte test. A beam whose head length was just written waits one
+  // cycle, so that its registered test matches the head. A commit is followed by the
+  // decision gap, and beats and closes only lower the count, which leaves a registered
+  // pass safe.
+  integer touch_index;
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      fits_reg    <= {NUM_BEAMS{1'b0}};
+      touched_reg <= {NUM_BEAMS{1'b0}};
+    end else begin
+      fits_reg <= fits;
+      for (touch_index = 0; touch_index < NUM_BEAMS; touch_index = touch_index + 1) begin
+        touched_reg[touch_index] <= (a_head_write && a_beam == touch_index[BEAM_W-1:0]) ||
+            (c_apply && c_kind_reg == READ_LOAD && c_beam_reg == touch_index[BEAM_W-1:0]);
+      end
     end
   end
 
