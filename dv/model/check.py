@@ -1,0 +1,228 @@
+#!/usr/bin/env python3
+# Scenario check against the reference model
+
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import mtm_model as model  # noqa: E402
+
+CLOCK_HZ = 96e6
+MEASURED_SHARE = 0.8
+SHARE_TOLERANCE = 1.0
+SHOWN_DIFFERENCES = 20
+
+# A rate at exactly the design limit reads a little high or low depending on the
+# latency of the first and last packets measured, so the pass line sits this far
+# below the target.
+RATE_RESOLUTION = 0.001
+
+
+def usage():
+    print("usage: check.py <scenario folder> <run folder>")
+    print("TEST FAILED")
+    return 1
+
+
+def fit_rate(points):
+    """Least-squares slope of cumulative amount against cycle"""
+    count = len(points)
+    mean_x = sum(x for x, _ in points) / count
+    mean_y = sum(y for _, y in points) / count
+    spread = sum((x - mean_x) ** 2 for x, _ in points)
+    if spread == 0:
+        return 0.0
+    return sum((x - mean_x) * (y - mean_y) for x, y in points) / spread
+
+
+def measure_rate(evaluation, words):
+    """Sustained output rate over the middle of the run"""
+    target = float(words[1])
+    unit = words[2]
+    beam = queue = None
+    options = words[3:]
+    for name, value in zip(options[::2], options[1::2]):
+        if name == "beam":
+            beam = int(value)
+        elif name == "queue":
+            queue = int(value)
+        else:
+            raise ValueError("unknown rate option '%s'" % name)
+    lines = [line for line in evaluation.lines if not line.error
+             and (beam is None or line.tdest == beam) and (queue is None or line.queue == queue)]
+    if len(lines) < 20:
+        return None, "rate: only %d packets to measure" % len(lines)
+    skip = len(lines) // 10
+    middle = lines[skip:len(lines) - skip]
+    points = []
+    total = 0
+    for line in middle:
+        amount = 1 if unit == "Mpps" else 8 * line.count
+        points.append((line.first, total))
+        total += amount
+    per_cycle = fit_rate(points)
+    scale = 1e-6 if unit == "Mpps" else 1e-9
+    measured = per_cycle * CLOCK_HZ * scale
+    where = ""
+    if beam is not None:
+        where += " beam %d" % beam
+    if queue is not None:
+        where += " queue %d" % queue
+    text = ("rate%s: %.3f %s over %d packets (cycles %d to %d), target %g %s"
+            % (where, measured, unit, len(middle), middle[0].first, middle[-1].first,
+               target, unit))
+    return measured >= target * (1 - RATE_RESOLUTION), text
+
+
+def measure_shares(evaluation, words):
+    """DRR byte shares of a beam while all its DRR queues stay backlogged"""
+    beam = int(words[1])
+    tolerance = float(words[2]) if len(words) > 2 else SHARE_TOLERANCE
+    lines = [line for line in evaluation.lines if line.tdest == beam and not line.error
+             and model.class_of(line.queue) >= 2 and line.packet is not None]
+    queues = sorted(set(line.queue for line in lines))
+    if len(queues) < 2:
+        return None, "shares beam %d: %d DRR queues sent" % (beam, len(queues))
+    start = lines[0].first
+    end = min(max(line.first for line in lines if line.queue == queue) for queue in queues)
+    sent = dict((queue, 0) for queue in queues)
+    for line in lines:
+        if line.first < end:
+            sent[line.queue] += line.count
+    release = evaluation.xoff.clear_after(beam, start - 1)
+    quanta = dict((queue, evaluation.quantum_at(queue, min(release, start))) for queue in queues)
+    total_bytes = sum(sent.values())
+    total_quanta = sum(quanta.values())
+    worst = 0.0
+    parts = []
+    for queue in queues:
+        expected = quanta[queue] / total_quanta
+        measured = sent[queue] / total_bytes if total_bytes else 0.0
+        error = abs(measured / expected - 1) * 100 if expected else 100.0
+        worst = max(worst, error)
+        parts.append("q%d %.4f/%.4f" % (queue, measured, expected))
+    text = ("shares beam %d over cycles %d to %d (%d bytes): %s, worst %.2f%%, limit %g%%"
+            % (beam, start, end, total_bytes, " ".join(parts), worst, tolerance))
+    return worst <= tolerance, text
+
+
+def bytes_within(line, start, end):
+    """Most bytes of a line that can have left in cycles [start, end)"""
+    low = max(line.first, start)
+    high = min(line.last, end - 1)
+    if high < low:
+        return 0
+    cycles = high - low + 1
+    if high == line.last:
+        return min(line.count, model.BEAT_BYTES * (cycles - 1)
+                   + model.last_beat_bytes(line.count))
+    return min(line.count, model.BEAT_BYTES * cycles)
+
+
+def xoff_headroom(evaluation):
+    """Bytes of each beam that left after its XOFF bit rose"""
+    results = {}
+    for beam in range(model.BEAMS):
+        lines = [line for line in evaluation.lines if line.tdest == beam]
+        for rise, fall in evaluation.xoff.rises(beam):
+            sent = sum(bytes_within(line, rise, fall) for line in lines)
+            best = results.get(beam, (0, None))
+            if sent >= best[0]:
+                results[beam] = (sent, rise)
+    return results
+
+
+def compare_counters(evaluation, counters):
+    differences = []
+    for name, (low, high) in evaluation.expected_counters.items():
+        if name not in counters:
+            differences.append("counters.txt has no %s" % name)
+            continue
+        value = counters[name]
+        if not low <= value <= high:
+            expected = str(low) if low == high else "%d to %d" % (low, high)
+            differences.append("%s reads %d, expected %s" % (name, value, expected))
+    return differences
+
+
+def run_checks(evaluation, differences):
+    headroom = xoff_headroom(evaluation)
+    for beam, (sent, rise) in sorted(headroom.items()):
+        if sent > model.UNFINISHED_LIMIT:
+            differences.append("beam %d sent up to %d bytes after its XOFF rose at cycle %d, "
+                               "limit %d" % (beam, sent, rise, model.UNFINISHED_LIMIT))
+
+    for number, words in evaluation.scenario.checks:
+        try:
+            kind = words[0]
+            if kind == "rate":
+                passed, text = measure_rate(evaluation, words)
+            elif kind == "shares":
+                passed, text = measure_shares(evaluation, words)
+            elif kind == "static":
+                beam = int(words[1])
+                orders = [value for key, value in evaluation.static_orders.items()
+                          if key[1] == beam]
+                passed = any(isinstance(value, list) and value for value in orders)
+                reasons = [value for value in orders if not isinstance(value, list)]
+                text = "static order of beam %d: %s" % (
+                    beam, "fixed" if passed else (reasons[0] if reasons else "no packets"))
+            elif kind == "headroom":
+                beam = int(words[1])
+                sent, rise = headroom.get(beam, (0, None))
+                passed = sent > 0
+                text = "headroom beam %d: at most %d bytes after XOFF%s" % (
+                    beam, sent, "" if rise is None else " (rise at cycle %d)" % rise)
+            else:
+                raise ValueError("unknown check '%s'" % kind)
+        except (ValueError, IndexError) as error:
+            passed, text = False, "checks.txt line %d: %s" % (number, error)
+        print("check: " + text)
+        if not passed:
+            differences.append(text)
+
+
+def main(argv):
+    if len(argv) != 3:
+        return usage()
+    case_folder, run_folder = argv[1], argv[2]
+    print("check: scenario %s, run %s" % (case_folder, run_folder))
+    try:
+        evaluation = model.evaluate(case_folder, run_folder)
+    except (model.ScenarioError, OSError) as error:
+        print("check: %s" % error)
+        print("TEST FAILED")
+        return 1
+
+    # Summarize what the model expected and what came out
+    lives = [life for life in evaluation.lives if life.arrival is not None]
+    print("check: %d packets in, %d packets out, exact order on beams %s" % (
+        len(lives), len(evaluation.lines),
+        ", ".join(str(beam) for beam in sorted(evaluation.static_beams)) or "none"))
+    for text in evaluation.notes[:SHOWN_DIFFERENCES]:
+        print("check: note: " + text)
+
+    differences = ["cycle %s: %s" % ("-" if problem.cycle is None else problem.cycle, problem.text)
+                   for problem in sorted(evaluation.problems,
+                                         key=lambda problem: (problem.cycle is not None,
+                                                              problem.cycle or 0))]
+    differences += compare_counters(evaluation, evaluation.logs.counters)
+    run_checks(evaluation, differences)
+    for name, (low, high) in sorted(evaluation.expected_counters.items()):
+        value = evaluation.logs.counters.get(name, "-")
+        expected = str(low) if low == high else "%d..%d" % (low, high)
+        print("check: counter %-15s %10s  expected %s" % (name, value, expected))
+
+    if differences:
+        for text in differences[:SHOWN_DIFFERENCES]:
+            print("check: difference: " + text)
+        if len(differences) > SHOWN_DIFFERENCES:
+            print("check: %d more differences" % (len(differences) - SHOWN_DIFFERENCES))
+        print("TEST FAILED")
+        return 1
+    print("TEST PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))

@@ -1,0 +1,206 @@
+#!/usr/bin/env python3
+# Reference model self-test
+
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import mtm_model as model  # noqa: E402
+
+
+def scheduler(quanta=None, beam=5):
+    return model.BeamScheduler(beam, dict(((beam << 3) | cls, value)
+                                          for cls, value in (quanta or {}).items()))
+
+
+# DRR
+
+def test_drr_worked_example():
+    beam = scheduler({2: 500})
+    beam.enqueue(2, "first", 200)
+    beam.enqueue(2, "second", 750)
+    beam.enqueue(2, "third", 100)
+    assert beam.decide() == (2, "first", 200)
+    assert beam.deficit[2] == 300
+    assert beam.decide() == (2, "second", 750)
+    assert beam.deficit[2] == 800 - 750
+    assert beam.decide() == (2, "third", 100)
+    assert beam.deficit[2] == 0
+    assert beam.decide() is None
+
+
+def test_drr_example_blocked_by_unfinished_bytes():
+    beam = scheduler({2: 500, 3: 9000})
+    for cls, key, length in ((2, "a200", 200), (3, "b9000", 9000), (2, "a750", 750),
+                             (3, "b9000x", 9000), (2, "a100", 100)):
+        beam.enqueue(cls, key, length)
+    unfinished = 0
+    sent = []
+    while True:
+        candidate = beam.peek()
+        if candidate is None or unfinished + candidate[2] > model.UNFINISHED_LIMIT:
+            break
+        sent.append(beam.decide()[1])
+        unfinished += candidate[2]
+    assert sent == ["a200", "b9000"]
+    assert (beam.deficit[2], beam.deficit[3]) == (300, 0)
+    assert [key for _, key, _ in beam.drain()] == ["a750", "b9000x", "a100"]
+
+
+def test_jumbo_behind_small_quantum():
+    beam = scheduler({2: 500, 3: 500})
+    beam.enqueue(2, "jumbo", 9216)
+    for number in range(100):
+        beam.enqueue(3, number, 100)
+    order = [key for _, key, _ in beam.drain()]
+    assert order.index("jumbo") == 18 * 5
+    assert order.count("jumbo") == 1
+
+
+def test_strict_priority_before_drr():
+    beam = scheduler()
+    beam.enqueue(4, "drr", 64)
+    beam.enqueue(1, "class1", 64)
+    beam.enqueue(0, "class0", 64)
+    assert [key for _, key, _ in beam.drain()] == ["class0", "class1", "drr"]
+
+
+def test_flushed_queue_keeps_its_place():
+    beam = scheduler({2: 1000, 3: 1000, 4: 1000, 5: 1000})
+    for cls in (2, 3, 4, 5):
+        beam.enqueue(cls, "old%d" % cls, 600)
+    beam.flush(3)
+    beam.enqueue(3, "new3", 600)
+    order = [key for _, key, _ in beam.drain()]
+    assert order == ["old2", "new3", "old4", "old5"]
+
+
+def test_share_ratio():
+    quanta = {2: 1000, 3: 3000}
+    beam = scheduler(quanta)
+    for number in range(3000):
+        beam.enqueue(2 + number % 2, number, 100)
+    sent = {2: 0, 3: 0}
+    for cls, _, length in beam.drain()[:1000]:
+        sent[cls] += length
+    assert abs(sent[3] / sent[2] - 3.0) < 0.03
+
+
+# Admission arithmetic
+
+def test_alpha():
+    assert model.alpha_times(0, 640) == 10
+    assert model.alpha_times(5, 3) == 1
+    assert model.alpha_times(6, 100) == 100
+    assert model.alpha_times(9, 100) == 800
+    assert model.alpha_times(15, 100) == 800
+    assert model.alpha_times(6, -5) == 0
+
+
+def admit_many(state, queue, buffers, count):
+    admitted = 0
+    for _ in range(count):
+        if state.decide(queue, buffers) is None:
+            state.admit(queue, buffers)
+            admitted += 1
+    return admitted
+
+
+def test_alpha_one_sixty_fourth():
+    # m admitted while m + 1 <= (32768 - m) >> 6, which holds up to m = 503
+    state = model.AdmitState()
+    state.exponent = 0
+    assert admit_many(state, 10, 1, 600) == 504
+    assert state.decide(10, 1) == "THRESHOLD"
+
+
+def test_reserved_minimum_and_cap():
+    state = model.AdmitState()
+    state.exponent = 0
+    state.set_reserved(18, 100)
+    state.cap[2] = 120
+    assert state.shared_free() == model.BUFFERS - 100
+    assert admit_many(state, 18, 1, 150) == 120
+    assert state.shared_free() == model.BUFFERS - 120
+    assert (state.usage[18], state.charged[18], state.beam_usage[2]) == (120, 120, 120)
+
+
+def test_shared_pool_condition():
+    state = model.AdmitState()
+    state.exponent = 9
+    state.set_reserved(1, model.BUFFERS - 3)
+    state.set_reserved(2, 2)
+    assert state.shared_free() == 1
+    assert state.decide(2, 3) is None
+    assert state.decide(2, 4) == "THRESHOLD"
+    state.admit(2, 3)
+    assert state.shared_free() == 0
+
+
+def test_check_order():
+    state = model.AdmitState()
+    assert state.decide(0, 1, flushing=True) == "FLUSH"
+    assert state.decide(0, 1, quarantined=True) == "ERROR"
+    state.records = 0
+    assert state.decide(0, 1) == "EXHAUSTED"
+    state.records = 1
+    state.free = 2
+    assert state.decide(0, 3) == "EXHAUSTED"
+
+
+def test_release_restores_state():
+    state = model.AdmitState()
+    state.set_reserved(3, 10)
+    state.admit(3, 4)
+    assert state.shared_free() == model.BUFFERS - 10
+    state.release_entry()
+    state.release_copy(3, 4)
+    state.release_record(3, 4)
+    assert (state.free, state.usage[3], state.charged[3]) == (model.BUFFERS, 0, 0)
+    assert state.shared_free() == model.BUFFERS - 10
+
+
+# Intake checks
+
+def packet(queue, length, sent=None, **fields):
+    tuser = (queue | (fields.get("beam", queue >> 3) << 8) | fields.get("multicast", 0) << 23
+             | fields.get("color", 0) << 32 | length << 34)
+    return model.Packet(0, bytes(sent if sent is not None else length), tuser, 0,
+                        fields.get("keep_error"))
+
+
+def test_metadata_errors():
+    assert model.metadata_error(packet(8, 64)) is None
+    assert model.metadata_error(packet(8, 0, 64)) is not None
+    assert model.metadata_error(packet(8, 9217, 64)) is not None
+    assert model.metadata_error(packet(8, 64, color=3)) is not None
+    assert model.metadata_error(packet(8, 64, beam=2)) is not None
+    assert model.metadata_error(packet(8, 64, multicast=1)) is not None
+    assert model.metadata_error(packet(8, 64, keep_error=0)) is not None
+    assert model.metadata_error(packet(8, 9216)) is None
+
+
+def test_length_errors():
+    assert not model.length_error(packet(8, 300))
+    assert model.length_error(packet(8, 300, 100))
+    assert model.length_error(packet(8, 100, 104))
+    assert model.length_error(packet(8, 100, keep_error=2))
+    assert not model.length_error(packet(8, 100, keep_error=9))
+    assert model.write_bursts(packet(8, 300, 100)) == 1
+    assert model.write_bursts(packet(8, 300, 600)) == 2
+    assert model.write_bursts(packet(8, 9216)) == 36
+
+
+if __name__ == "__main__":
+    tests = [(name, value) for name, value in sorted(globals().items())
+             if name.startswith("test_") and callable(value)]
+    failed = 0
+    for name, test in tests:
+        try:
+            test()
+            print("test_model: %-45s ok" % name)
+        except AssertionError as error:
+            failed += 1
+            print("test_model: %-45s FAILED %s" % (name, error))
+    print("%d passed, %d failed" % (len(tests) - failed, failed))
+    sys.exit(1 if failed else 0)
