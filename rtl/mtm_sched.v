@@ -92,7 +92,6 @@ module mtm_sched #(
 
   // Read kinds carried through stages B and C
   localparam [1:0] READ_LOAD = 2'd0;
-  localparam [1:0] READ_RESTART = 2'd1;
   localparam [1:0] READ_HOST = 2'd2;
 
   function is_drr;
@@ -121,6 +120,8 @@ module mtm_sched #(
   reg  [    NUM_BEAMS*LEN_W-1:0] cur_next_reg;
   reg  [  NUM_BEAMS*CLASS_W-1:0] cur_link_reg;
   reg  [NUM_BEAMS*DEFICIT_W-1:0] deficit_reg;
+  reg  [NUM_BEAMS*QUANTUM_W-1:0] quantum_reg;
+  reg  [          NUM_BEAMS-1:0] parked_reg;
   reg  [          NUM_BEAMS-1:0] turn_reg;
   reg  [          NUM_BEAMS-1:0] list_valid_reg;
   reg  [  NUM_BEAMS*CLASS_W-1:0] list_head_reg;
@@ -208,7 +209,8 @@ module mtm_sched #(
       wire [  BYTES_W:0] demand = {1'b0, unfinished_reg[beam*BYTES_W+:BYTES_W]} +
                                   {{(BYTES_W + 1 - LEN_W) {1'b0}}, cur_head_reg[beam*LEN_W+:LEN_W]};
 
-      assign candidate[beam] = cur_valid_reg[beam] && !dirty_reg[beam] && !busy[beam] &&
+      assign candidate[beam] = cur_valid_reg[beam] && !dirty_reg[beam] && !parked_reg[beam] &&
+                               !busy[beam] &&
                                count_reg[cur_queue*2+:2] != 2'd0 && !blocked_reg[cur_queue];
       assign fits[beam] = demand <= {1'b0, MAX_PKT};
       assign eligible[beam] = candidate[beam] && fits_reg[beam] && !touched_reg[beam] &&
@@ -226,6 +228,16 @@ module mtm_sched #(
   wire [1:0] pop_fill;
   wire [3:0] outstanding_fill;
 
+  // Deficit a DRR head can spend now: its quantum joins at the first pop of a turn
+  wire [NUM_BEAMS*DEFICIT_W-1:0] spendable;
+  generate
+    for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin : g_spendable
+      assign spendable[beam*DEFICIT_W+:DEFICIT_W] = deficit_reg[beam*DEFICIT_W+:DEFICIT_W] +
+          (turn_reg[beam] ? {DEFICIT_W{1'b0}} :
+                            {{(DEFICIT_W - QUANTUM_W) {1'b0}}, quantum_reg[beam*QUANTUM_W+:QUANTUM_W]});
+    end
+  endgenerate
+
   // Decision commit
   wire [QUEUE_W-1:0] commit_queue = {
     grant_beam_reg, cur_class_reg[grant_beam_reg*CLASS_W+:CLASS_W]
@@ -235,7 +247,7 @@ module mtm_sched #(
   wire [LEN_W-1:0] commit_next = cur_next_reg[grant_beam_reg*LEN_W+:LEN_W];
   wire [1:0] commit_count = count_reg[commit_queue*2+:2];
   wire [1:0] commit_pending = pending_reg[commit_queue*2+:2];
-  wire [DEFICIT_W-1:0] commit_deficit = deficit_reg[grant_beam_reg*DEFICIT_W+:DEFICIT_W] -
+  wire [DEFICIT_W-1:0] commit_deficit = spendable[grant_beam_reg*DEFICIT_W+:DEFICIT_W] -
                                         {{(DEFICIT_W - LEN_W) {1'b0}}, commit_length};
   wire commit_fire = grant_valid_reg && eligible[grant_beam_reg] && pop_in_ready &&
                      outstanding_in_ready;
@@ -266,7 +278,7 @@ module mtm_sched #(
   );
 
   // Eval pick round robin
-  wire [NUM_BEAMS-1:0] eval_request = dirty_reg & ~busy;
+  wire [NUM_BEAMS-1:0] eval_request = (dirty_reg | (parked_reg & ~xoff_reg)) & ~busy;
   wire [NUM_BEAMS-1:0] eval_grant;
   reg  [   BEAM_W-1:0] eval_grant_index;
   always @(*) begin
@@ -276,7 +288,7 @@ module mtm_sched #(
     end
   end
 
-  wire pick_ok = pick_valid_reg && dirty_reg[pick_beam_reg] && !busy[pick_beam_reg];
+  wire pick_ok = pick_valid_reg && eval_request[pick_beam_reg];
   wire eval_fire;
   wire pick_load = !pick_ok || eval_fire;
 
@@ -349,6 +361,10 @@ module mtm_sched #(
   reg [CLASS_W-1:0] a_list_tail;
   reg a_dirty;
   reg a_head_write;
+  reg a_parked;
+  reg a_deficit_we;
+  reg [DEFICIT_W-1:0] a_deficit;
+  reg a_quantum_we;
 
   reg a_ram_en;
   reg a_ram_we;
@@ -380,7 +396,7 @@ module mtm_sched #(
   wire event_cur_idle = count_reg[event_cur_queue*2+:2] == 2'd0 &&
                         pending_reg[event_cur_queue*2+:2] == 2'd0;
   wire event_higher = !is_drr(event_class) && event_class < event_cur_class;
-  wire [DEFICIT_W-1:0] event_deficit = deficit_reg[event_beam*DEFICIT_W+:DEFICIT_W];
+  wire [DEFICIT_W-1:0] event_deficit = spendable[event_beam*DEFICIT_W+:DEFICIT_W];
   wire event_answer = qe_kind == `MTM_QEV_POP_DONE || qe_kind == `MTM_QEV_POP_MISS;
   wire event_miss = qe_kind == `MTM_QEV_POP_MISS;
   wire event_append = qe_length_valid && !event_miss && event_count != 2'd2;
@@ -409,6 +425,8 @@ module mtm_sched #(
   wire [LEN_W-1:0] eval_cur_next = cur_next_reg[eval_beam*LEN_W+:LEN_W];
   wire [CLASS_W-1:0] eval_cur_link = cur_link_reg[eval_beam*CLASS_W+:CLASS_W];
   wire [DEFICIT_W-1:0] eval_deficit = deficit_reg[eval_beam*DEFICIT_W+:DEFICIT_W];
+  wire [DEFICIT_W-1:0] eval_spendable = spendable[eval_beam*DEFICIT_W+:DEFICIT_W];
+  wire eval_held = xoff_reg[eval_beam];
 
   reg eval_target_valid;
   reg [CLASS_W-1:0] eval_target;
@@ -428,7 +446,7 @@ module mtm_sched #(
   wire eval_cur_drr = is_drr(eval_cur_class);
   wire eval_leave = eval_cur_blocked || (eval_cur_count == 2'd0 && eval_cur_pending == 2'd0);
   wire eval_no_fit = eval_cur_count != 2'd0 &&
-                     {{(DEFICIT_W - LEN_W) {1'b0}}, eval_cur_head} > eval_deficit;
+                     {{(DEFICIT_W - LEN_W) {1'b0}}, eval_cur_head} > eval_spendable;
   wire eval_single = eval_list_head == eval_list_tail;
   wire eval_need_save = eval_cur_drr || (eval_cur_count != 2'd0 && !eval_cur_blocked);
 
@@ -440,8 +458,11 @@ module mtm_sched #(
                       cur_class_reg[flush_beam*CLASS_W+:CLASS_W] == flush_class;
 
   wire [SQ_W-1:0] word_of_lengths = ({{(SQ_W - LEN_W) {1'b0}}, eval_cur_head} << SQ_HEAD_LSB) |
-                                    ({{(SQ_W - LEN_W) {1'b0}}, eval_cur_next} << SQ_NEXT_LSB) |
-                                    ({{(SQ_W - DEFICIT_W) {1'b0}}, eval_deficit} << SQ_DEFICIT_LSB);
+                                    ({{(SQ_W - LEN_W) {1'b0}}, eval_cur_next} << SQ_NEXT_LSB);
+  wire [SQ_W-1:0] word_of_deficit = {{(SQ_W - DEFICIT_W) {1'b0}}, eval_deficit} << SQ_DEFICIT_LSB;
+  wire [SQ_W-1:0] word_of_spent = {{(SQ_W - DEFICIT_W) {1'b0}}, eval_spendable} << SQ_DEFICIT_LSB;
+  wire host_is_current = cur_valid_reg[host_beam] &&
+                         cur_class_reg[host_beam*CLASS_W+:CLASS_W] == host_queue[CLASS_W-1:0];
   wire [SQ_W-1:0] word_of_event = ({{(SQ_W - LEN_W) {1'b0}}, qe_length} << SQ_HEAD_LSB) |
                                   ({{(SQ_W - LEN_W) {1'b0}}, qe_length} << SQ_NEXT_LSB);
 
@@ -465,6 +486,10 @@ module mtm_sched #(
     a_list_tail = list_tail_reg[event_beam*CLASS_W+:CLASS_W];
     a_dirty = dirty_reg[event_beam];
     a_head_write = 1'b0;
+    a_parked = parked_reg[event_beam];
+    a_deficit_we = 1'b0;
+    a_deficit = eval_spendable;
+    a_quantum_we = 1'b0;
 
     a_ram_en = 1'b0;
     a_ram_we = 1'b0;
@@ -574,6 +599,7 @@ module mtm_sched #(
       a_list_valid = list_valid_reg[flush_beam];
       a_list_head = list_head_reg[flush_beam*CLASS_W+:CLASS_W];
       a_list_tail = list_tail_reg[flush_beam*CLASS_W+:CLASS_W];
+      a_parked = parked_reg[flush_beam];
       a_dirty = 1'b1;
       if (resume_fire) begin
         // Forget the lengths of the emptied queue
@@ -605,14 +631,21 @@ module mtm_sched #(
       a_list_head = eval_list_head;
       a_list_tail = eval_list_tail;
       a_dirty = 1'b0;
+      a_parked = 1'b0;
       a_ram_addr = {eval_beam, eval_target};
-      a_ram_wdata = word_of_lengths;
+      a_ram_wdata = word_of_lengths | word_of_spent;
 
       if (!eval_target_valid) begin
         // Keep an idle strict queue, so that its next arrival needs no load
         a_cur_valid = eval_cur_valid && !eval_cur_blocked && !eval_cur_drr;
       end else if (eval_cur_is_target) begin
-        if (eval_cur_drr && eval_leave) begin
+        if (eval_cur_drr && eval_held && ((eval_leave && eval_cur_blocked) ||
+                                          (!eval_leave && eval_no_fit && !turn_reg[eval_beam]))) begin
+          // Under xoff, hold back the steps that only a later decision would take: a turn
+          // that fails at its start and the removal of a flushed queue. A turn ended by a
+          // pop and a queue emptied by its last pop are settled now, as at that pop.
+          a_parked = 1'b1;
+        end else if (eval_cur_drr && eval_leave) begin
           // Remove the head queue and load the next one
           a_queue_we = 1'b1;
           a_on_list = 1'b0;
@@ -632,11 +665,11 @@ module mtm_sched #(
         end else if (eval_cur_drr && eval_no_fit) begin
           a_dirty = 1'b1;
           if (eval_single) begin
-            // Start the next turn of the only queue on the list
-            a_ram_en = 1'b1;
-            a_read = 1'b1;
-            a_read_kind = READ_RESTART;
-            a_read_class = eval_cur_class;
+            // The only queue on the list spends its quantum and starts the next turn
+            a_deficit_we = 1'b1;
+            a_turn = 1'b0;
+            a_dirty = {{(DEFICIT_W - LEN_W) {1'b0}}, eval_cur_head} > eval_spendable +
+                {{(DEFICIT_W - QUANTUM_W) {1'b0}}, quantum_reg[eval_beam*QUANTUM_W+:QUANTUM_W]};
           end else begin
             // Move the head queue to the tail, keeping its deficit
             a_ram_en = 1'b1;
@@ -656,6 +689,7 @@ module mtm_sched #(
         a_ram_en = 1'b1;
         a_ram_we = 1'b1;
         a_ram_addr = eval_cur_queue;
+        a_ram_wdata = word_of_lengths | word_of_deficit;
         a_ram_wmask = eval_cur_drr ? (MASK_DEFICIT | MASK_HEAD | MASK_NEXT) : (MASK_HEAD | MASK_NEXT);
         a_cur_valid = 1'b0;
         a_dirty = 1'b1;
@@ -690,6 +724,7 @@ module mtm_sched #(
         if (host_req_field == `MTM_FLD_SQ_QUANTUM) begin
           a_ram_en = 1'b1;
           a_ram_we = 1'b1;
+          a_quantum_we = host_is_current;
         end else begin
           a_rsp_code = `MTM_RC_BAD_FIELD;
         end
@@ -711,23 +746,10 @@ module mtm_sched #(
   wire c_leave = blocked_reg[c_queue] ||
                  (count_reg[c_queue*2+:2] == 2'd0 && pending_reg[c_queue*2+:2] == 2'd0);
   wire c_turn = turn_reg[c_beam_reg];
-  wire [DEFICIT_W-1:0] c_old_deficit = deficit_reg[c_beam_reg*DEFICIT_W+:DEFICIT_W];
   wire [DEFICIT_W-1:0] c_quantum = {{(DEFICIT_W - QUANTUM_W) {1'b0}}, word_quantum};
-  reg [DEFICIT_W-1:0] c_deficit;
-  reg c_new_turn;
-  always @(*) begin
-    c_deficit  = word_deficit;
-    c_new_turn = c_turn;
-    if (c_kind_reg == READ_RESTART) begin
-      c_deficit = c_old_deficit + c_quantum;
-    end else if (c_drr && !c_turn && !c_leave) begin
-      c_deficit  = word_deficit + c_quantum;
-      c_new_turn = 1'b1;
-    end
-  end
+  wire [DEFICIT_W-1:0] c_spendable = word_deficit + (c_turn ? {DEFICIT_W{1'b0}} : c_quantum);
   wire c_dirty = c_drr && (c_leave || (count_reg[c_queue*2+:2] != 2'd0 &&
-                 {{(DEFICIT_W - LEN_W) {1'b0}}, (c_kind_reg == READ_RESTART) ?
-                  cur_head_reg[c_beam_reg*LEN_W+:LEN_W] : word_head} > c_deficit));
+                 {{(DEFICIT_W - LEN_W) {1'b0}}, word_head} > c_spendable));
 
   // Host read result
   wire host_is_cur = cur_valid_reg[c_beam_reg] &&
@@ -792,6 +814,8 @@ module mtm_sched #(
       cur_next_reg   <= {(NUM_BEAMS * LEN_W) {1'b0}};
       cur_link_reg   <= {(NUM_BEAMS * CLASS_W) {1'b0}};
       deficit_reg    <= {(NUM_BEAMS * DEFICIT_W) {1'b0}};
+      quantum_reg    <= {(NUM_BEAMS * QUANTUM_W) {1'b0}};
+      parked_reg     <= {NUM_BEAMS{1'b0}};
       turn_reg       <= {NUM_BEAMS{1'b0}};
       list_valid_reg <= {NUM_BEAMS{1'b0}};
       list_head_reg  <= {(NUM_BEAMS * CLASS_W) {1'b0}};
@@ -803,6 +827,7 @@ module mtm_sched #(
         cur_head_reg[grant_beam_reg*LEN_W+:LEN_W] <= commit_next;
         if (commit_drr) begin
           deficit_reg[grant_beam_reg*DEFICIT_W+:DEFICIT_W] <= commit_deficit;
+          turn_reg[grant_beam_reg] <= 1'b1;
         end
         if (commit_turn_end) begin
           dirty_reg[grant_beam_reg] <= 1'b1;
@@ -819,6 +844,13 @@ module mtm_sched #(
         list_head_reg[a_beam*CLASS_W+:CLASS_W] <= a_list_head;
         list_tail_reg[a_beam*CLASS_W+:CLASS_W] <= a_list_tail;
         dirty_reg[a_beam]                      <= a_dirty;
+        parked_reg[a_beam]                     <= a_parked;
+        if (a_deficit_we) begin
+          deficit_reg[a_beam*DEFICIT_W+:DEFICIT_W] <= a_deficit;
+        end
+      end
+      if (a_quantum_we) begin
+        quantum_reg[host_beam*QUANTUM_W+:QUANTUM_W] <= host_req_data[QUANTUM_W-1:0];
       end
 
       // Load the current queue of a beam
@@ -831,8 +863,8 @@ module mtm_sched #(
           cur_link_reg[c_beam_reg*CLASS_W+:CLASS_W]  <= word_link;
         end
         if (c_drr) begin
-          deficit_reg[c_beam_reg*DEFICIT_W+:DEFICIT_W] <= c_deficit;
-          turn_reg[c_beam_reg]                         <= c_new_turn;
+          deficit_reg[c_beam_reg*DEFICIT_W+:DEFICIT_W] <= word_deficit;
+          quantum_reg[c_beam_reg*QUANTUM_W+:QUANTUM_W] <= word_quantum;
         end
         dirty_reg[c_beam_reg] <= c_dirty;
       end

@@ -17,8 +17,8 @@ chapter describes, and a count of pops still waiting for their answer. Both coun
 are 2-bit flops, and their sum never exceeds 2.
 
 Each beam has one current queue. Its head length, next length, ActiveList link and,
-for a DRR queue, its deficit are held in flops, so that a decision reads and writes
-flops only. Every other queue keeps these fields in its RAM word. When the beam
+for a DRR queue, its deficit and quantum are held in flops, so that a decision reads
+and writes flops only. Every other queue keeps these fields in its RAM word. When the beam
 moves to another queue, the engine writes the old current queue back and loads the
 new one. An event for a current queue updates the flops, and an event for any other
 queue writes its RAM word.
@@ -44,8 +44,10 @@ committed and unfinished bytes, and shifts the current list. The next grant come
 no earlier than five cycles after a commit, so decisions are at least 6 cycles
 apart. The engine starts no operation in a commit cycle.
 
-For a DRR queue the commit also takes the length from the deficit and compares the
-next length, when it is known, with what is left. If it does not fit, the commit
+A DRR queue's quantum joins its deficit at the first pop of its turn, so the deficit
+that the host reads is always the one that decisions have left. For a DRR queue the
+commit takes the length from the deficit and compares the next length, when it is
+known, with what is left. If it does not fit, the commit
 marks the beam for the engine, which ends the turn. The queue manager answers pops
 in pop order, so every ``POP_DONE`` and ``POP_MISS`` is matched against the head of
 the waiting FIFO. A ``POP_MISS`` returns that pop's length to the beam's committed
@@ -93,8 +95,8 @@ then.
      - Two writes (state, then link)
      - Moves the head to the tail keeping its deficit
    * - Evaluation, restart
-     - One read
-     - Adds the quantum again when the head is alone on the list
+     - None
+     - Spends the quantum and starts the next turn when the head is alone on the list
    * - Host command
      - One read or one write
      - ``SCHED_QUEUE`` access
@@ -159,9 +161,9 @@ State in flops
    * - Per queue
      - List count, pops in flight, on-list bit, blocked bit
    * - Per beam
-     - Current queue (valid, class, head, next, link), deficit, turn started, list
-       head and tail, evaluation mark, registered ``xoff``, unfinished and committed
-       bytes
+     - Current queue (valid, class, head, next, link, deficit, quantum), turn started,
+       list head and tail, evaluation mark, held mark, registered ``xoff``,
+       unfinished and committed bytes
 
 The on-list bit is kept apart from the list count, so a queue that empties or is
 blocked stays linked until it reaches the head, and an arrival to a queue still on
@@ -170,12 +172,18 @@ the list only appends its length.
 DRR rule
 --------
 
-The rule is the one of the interface chapter. A queue's turn starts when the
-engine loads it as the list head, and the quantum is added then. A queue preempted
-by a strict class is saved with its deficit and resumes the same turn. A turn ends
-when the head length exceeds the deficit, either at the commit that left too
-little or when the next length arrives. An emptied queue leaves the list from the
-head with a deficit of 0, which the RAM word takes when the queue joins again.
+The rule is the one of the interface chapter, and the DRR state of a beam changes
+only as its decisions would change it. A queue's turn starts at its first pop. A
+queue preempted by a strict class is saved with its deficit and resumes the same
+turn. A turn ends when the head length exceeds the deficit, either at the commit
+that left too little or when the next length arrives, and the queue then moves to
+the tail. An emptied queue leaves the list from the head with a deficit of 0, which
+the RAM word takes when the queue joins again.
+
+While a beam's ``xoff`` bit is set, a head that fails at the start of its turn and
+a flushed head stay where they are, because only a later decision would take those
+steps. A turn ended by a pop and a queue emptied by its last pop are settled at
+once, as part of that pop.
 
 Flush handshake
 ---------------
@@ -211,9 +219,9 @@ Beam bytes
 Host table
 ----------
 
-``SCHED_QUEUE`` is indexed by queue. A read of ``DEFICIT`` returns the live deficit
-of a current DRR queue, the saved one of a DRR queue on its list, and 0 otherwise.
-A new quantum applies from the queue's next turn. Writes to ``DEFICIT`` and to
+``SCHED_QUEUE`` is indexed by queue. A read of ``DEFICIT`` returns the deficit that
+the last decision left for a DRR queue on its list, and 0 otherwise. A new quantum
+applies from the queue's next turn. Writes to ``DEFICIT`` and to
 unknown fields return BAD_FIELD, operations other than READ and WRITE return
 BAD_OP, and every command returns BUSY during initialization.
 
@@ -244,19 +252,19 @@ a delay, and drains copies through a model of the reader. Its results at seed 1:
    * - Case
      - Result
    * - Worked example, quantum 500, 200 then 750 bytes
-     - Deficit 300 after the first turn, 800 at the start of the second
+     - Deficit 300 after the first turn, the 750 bytes sent in the second
    * - Preloaded beams, strict and DRR classes, 1 to 9,216 bytes
      - Send order equals an independent DRR model
    * - Quanta 1,500, 3,000 and 4,500, 64 to 1,500 bytes
      - Byte shares within 0.2% of the quantum ratios
-   * - 9,216 bytes behind a quantum of 500
-     - Sent after 18 failed turns, 7.3 cycles a decision for the beam
+   * - 9,216 bytes behind a quantum of 500, beside 120 packets of 100 bytes
+     - Sent after 18 failed turns and 90 other packets, 8.0 cycles a decision
    * - Turn ending at every pop
      - 8.3 cycles a decision for the beam
    * - One class 0 queue, 64 bytes
      - 6.0 cycles a pop
    * - One DRR queue, 64 bytes, quantum 1,500
-     - 6.04 cycles a pop
+     - 6.0 cycles a pop
    * - 48 queues over 16 beams, 64 bytes
      - 6.0 cycles a pop
 
@@ -269,5 +277,5 @@ Not built yet
 The shaper's per-beam eligibility joins the decision at ``shaper_ok``, which is
 tied high. Beam-level weighted DRR, quarantine skipping (a quarantined queue is
 now answered with ``POP_MISS``) and the queue rate buckets come with the shaper.
-The scheduler holds about 4,340 flops, above its rough allotment of 4,000, mostly
+The scheduler holds about 5,000 flops, above its rough allotment of 4,000, mostly
 in the per-beam current queue.

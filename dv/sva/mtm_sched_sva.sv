@@ -40,7 +40,7 @@ module mtm_sched_sva #(
     input wire                                                 event_append,
     input wire                                                 c_apply,
     input wire [                                          1:0] c_kind_reg,
-    input wire [                                         16:0] c_deficit,
+    input wire [                                         16:0] c_spendable,
     input wire [                                         15:0] word_quantum,
     input wire                                                 c_drr,
     input wire                                                 ram_en,
@@ -57,6 +57,8 @@ module mtm_sched_sva #(
     input wire [                            (1<<BEAM_W)-1:0] cur_valid_reg,
     input wire [(1<<BEAM_W)*(QUEUE_W-BEAM_W)-1:0] cur_class_reg,
     input wire [             (1<<BEAM_W)*17-1:0] deficit_reg,
+    input wire [             (1<<BEAM_W)*17-1:0] spendable,
+    input wire [             (1<<BEAM_W)*16-1:0] quantum_reg,
     input wire [                            (1<<BEAM_W)-1:0] list_valid_reg,
     input wire [(1<<BEAM_W)*(QUEUE_W-BEAM_W)-1:0] list_head_reg,
     input wire [(1<<BEAM_W)*(QUEUE_W-BEAM_W)-1:0] list_tail_reg,
@@ -129,13 +131,18 @@ module mtm_sched_sva #(
   end
 
   // Deficits stay in [0, quantum + 9216)
+  wire [BEAM_W-1:0] commit_beam = commit_queue[QUEUE_W-1:CLASS_W];
   deficit_covers_pop :
   assert property (@(posedge clk) disable iff (in_reset)
-      commit_fire && commit_drr |->
-      {3'd0, commit_length} <= deficit_reg[(commit_queue>>CLASS_W)*17+:17]);
-  deficit_bounded :
+      commit_fire && commit_drr |-> {3'd0, commit_length} <= spendable[commit_beam*17+:17]);
+  deficit_bounded_at_pop :
   assert property (@(posedge clk) disable iff (in_reset)
-      c_apply && c_drr |-> {1'b0, c_deficit} < {2'd0, word_quantum} + MAX_PKT);
+      commit_fire && commit_drr |->
+      {1'b0, spendable[commit_beam*17+:17]} < {2'd0, quantum_reg[commit_beam*16+:16]} + MAX_PKT);
+  deficit_bounded_at_load :
+  assert property (@(posedge clk) disable iff (in_reset)
+      c_apply && c_kind_reg == 2'd0 && c_drr |->
+      {1'b0, c_spendable} < {2'd0, word_quantum} + MAX_PKT);
 
   // Beam byte counts never go below zero
   always @(posedge clk) begin

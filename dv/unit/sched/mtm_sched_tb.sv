@@ -499,11 +499,9 @@ module mtm_sched_tb;
   int ref_join[NB][$];
   int expected[NB][$];
 
-  // The first packet of a DRR queue fits its first turn, so that no turn fails before
-  // every queue of the beam has joined the list, which the reference assumes
+  // Preloading runs under xoff, so no DRR step happens before every queue has joined
   task automatic preload(input int queue, input int length);
     if (ref_lists[queue].size() == 0 && class_of(queue) >= 2) begin
-      if (length > ref_quantum[queue]) length = $urandom_range(1, ref_quantum[queue]);
       ref_join[beam_of(queue)].push_back(queue);
     end
     ref_lists[queue].push_back(length);
@@ -582,12 +580,13 @@ module mtm_sched_tb;
     if (decisions[0].size() != 1) fail("more than one decision after xoff");
     expect_host(0, 1, queue_a, 0, 0, 300);
 
-    // Queue 3 sends, then the second turn of queue 2 starts at 800
+    // Queue 3 sends. The second turn of queue 2 starts at its next pop, with 800 to
+    // spend, so the host still reads 300 while the beam is held.
     xoff[0] <= 1'b0;
     wait_decisions(0, 2);
     xoff[0] <= 1'b1;
     wait_cycles(60);
-    expect_host(0, 1, queue_a, 0, 0, 800);
+    expect_host(0, 1, queue_a, 0, 0, 300);
     expect_host(0, 1, queue_b, 0, 0, 0);
     xoff[0] <= 1'b0;
     wait_drained(20000);
@@ -705,19 +704,20 @@ module mtm_sched_tb;
     set_quantum(11, 500);
     ref_quantum[10] = 500;
     ref_quantum[11] = 500;
-    preload(11, 64);
-    ref_quantum[10] = MAX_PKT;
     preload(10, 9216);
-    ref_quantum[10] = 500;
-    for (int count = 1; count < 300; count++) preload(11, 64);
+    for (int count = 0; count < 120; count++) preload(11, 100);
+    preload(10, 64);
+    preload(10, 64);
     wait_loaded();
     wait_cycles(100);
+    expect_host(0, 1, 10, 0, 0, 0);
+    expect_host(0, 1, 11, 0, 0, 0);
     xoff[1] <= 1'b0;
     wait_drained(200000);
     reference_order(1);
     compare_order(1);
     for (int position = 0; position < decisions[1].size(); position++) begin
-      if (decisions[1][position] == 10) jumbo_at = position;
+      if (decisions[1][position] == 10 && jumbo_at < 0) jumbo_at = position;
     end
     if (jumbo_at < 0) begin
       fail("jumbo packet never sent");
