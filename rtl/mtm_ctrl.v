@@ -59,16 +59,13 @@ module mtm_ctrl #(
 );
 
   localparam TIME_W = `MTM_TIME_W;
-  localparam LEN_W = `MTM_LEN_W;
-  localparam DROP_W = `MTM_DROP_W;
   localparam RC_W = `MTM_RC_W;
   localparam OWNERS = 3;
-  localparam DROP_SOURCES = 4;
   localparam DROP_REASONS = 7;
 
-  localparam [1:0] OWNER_ADMIT = 2'd0;
-  localparam [1:0] OWNER_SCHED = 2'd1;
-  localparam [1:0] OWNER_QMAN = 2'd2;
+  localparam [OWNERS-1:0] OWNER_ADMIT = 3'b001;
+  localparam [OWNERS-1:0] OWNER_SCHED = 3'b010;
+  localparam [OWNERS-1:0] OWNER_QMAN = 3'b100;
 
   localparam [2:0] RESET_IDLE = 3'd0;
   localparam [2:0] RESET_STOP = 3'd1;
@@ -80,7 +77,6 @@ module mtm_ctrl #(
   localparam [1:0] IND_REQ = 2'd1;
   localparam [1:0] IND_WAIT = 2'd2;
 
-  localparam [31:0] ALL_ONES = 32'hFFFF_FFFF;
   localparam [`MTM_AXIL_ADDR_W-1:0] DROP_BASE = `MTM_REG_DROP_BASE;
 
 
@@ -317,7 +313,7 @@ module mtm_ctrl #(
 
   // Indirect commands
   reg [1:0] ind_state_reg;
-  reg [1:0] ind_owner_reg;
+  reg [OWNERS-1:0] ind_owner_reg;
   reg [`MTM_OP_W-1:0] ind_op_reg;
   reg [`MTM_TABLE_W-1:0] ind_table_reg;
   reg [`MTM_FIELD_W-1:0] ind_field_reg;
@@ -349,7 +345,7 @@ module mtm_ctrl #(
   wire [31:0] ind_data1_word = (ind_data1_reg & ~w_mask) | (w_data_reg & w_mask);
 
   reg cmd_known;
-  reg [1:0] cmd_owner;
+  reg [OWNERS-1:0] cmd_owner;
 
   always @(*) begin
     cmd_known = 1'b1;
@@ -363,12 +359,46 @@ module mtm_ctrl #(
     endcase
   end
 
-  wire owner_ready = host_req_ready_vec[ind_owner_reg];
-  wire owner_answer = host_rsp_valid_vec[ind_owner_reg];
-  wire [RC_W-1:0] owner_code = host_rsp_code_vec[ind_owner_reg*RC_W+:RC_W];
-  wire [63:0] owner_data = host_rsp_data_vec[ind_owner_reg*64+:64];
-  wire owner_done = ((ind_state_reg == IND_REQ) && owner_ready && owner_answer) ||
-      ((ind_state_reg == IND_WAIT) && owner_answer);
+  // Select the owner of the command
+  wire owner_ready = |(host_req_ready_vec & ind_owner_reg);
+  wire owner_answer = |(host_rsp_valid_vec & ind_owner_reg);
+  reg [RC_W-1:0] owner_code;
+  reg [63:0] owner_data;
+  integer owner;
+
+  always @(*) begin
+    owner_code = {RC_W{1'b0}};
+    owner_data = 64'd0;
+    for (owner = 0; owner < OWNERS; owner = owner + 1) begin
+      if (ind_owner_reg[owner]) begin
+        owner_code = owner_code | host_rsp_code_vec[owner*RC_W+:RC_W];
+        owner_data = owner_data | host_rsp_data_vec[owner*64+:64];
+      end
+    end
+  end
+
+  // Register the answer before it reaches the host registers, because the owners
+  // drive it from logic
+  reg answer_valid_reg;
+  reg [RC_W-1:0] answer_code_reg;
+  reg [63:0] answer_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      answer_valid_reg <= 1'b0;
+    end else begin
+      answer_valid_reg <= ind_busy && owner_answer;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (owner_answer) begin
+      answer_code_reg <= owner_code;
+      answer_data_reg <= owner_data;
+    end
+  end
+
+  wire owner_done = (ind_state_reg == IND_WAIT) && answer_valid_reg;
   wire cmd_refused = cmd_start && (!status_init_done || !cmd_known);
   wire ind_done = cmd_refused || owner_done;
 
@@ -389,23 +419,20 @@ module mtm_ctrl #(
             end else begin
               ind_state_reg <= IND_REQ;
               ind_owner_reg <= cmd_owner;
-              req_valid_reg <= {{(OWNERS - 1) {1'b0}}, 1'b1} << cmd_owner;
+              req_valid_reg <= cmd_owner;
             end
           end
         end
         IND_REQ: begin
           if (owner_ready) begin
             req_valid_reg <= {OWNERS{1'b0}};
-            ind_state_reg <= owner_answer ? IND_IDLE : IND_WAIT;
-          end
-          if (owner_done) begin
-            ind_rc_reg <= owner_code;
+            ind_state_reg <= IND_WAIT;
           end
         end
         default: begin
-          if (owner_answer) begin
+          if (owner_done) begin
             ind_state_reg <= IND_IDLE;
-            ind_rc_reg    <= owner_code;
+            ind_rc_reg    <= answer_code_reg;
           end
         end
       endcase
@@ -440,9 +467,9 @@ module mtm_ctrl #(
       if (write_go && (aw_addr_reg == `MTM_REG_IND_INDEX)) begin
         ind_index_reg <= ind_index_word;
       end
-      if (owner_done && (req_op_reg == `MTM_OP_READ) && (owner_code == `MTM_RC_OK)) begin
-        ind_data0_reg <= owner_data[31:0];
-        ind_data1_reg <= owner_data[63:32];
+      if (owner_done && (req_op_reg == `MTM_OP_READ) && (answer_code_reg == `MTM_RC_OK)) begin
+        ind_data0_reg <= answer_data_reg[31:0];
+        ind_data1_reg <= answer_data_reg[63:32];
       end else begin
         if (write_go && (aw_addr_reg == `MTM_REG_IND_DATA0)) begin
           ind_data0_reg <= ind_data0_word;
@@ -485,120 +512,50 @@ module mtm_ctrl #(
       irq_status_reg     <= {`MTM_IRQ_W{1'b0}};
       init_done_seen_reg <= 1'b0;
       fatal_seen_reg     <= 1'b0;
+      meta_error_reg     <= 1'b0;
       irq_reg            <= 1'b0;
     end else begin
       irq_status_reg     <= (irq_status_reg & ~irq_clear) | irq_set;
       init_done_seen_reg <= status_init_done;
       fatal_seen_reg     <= fatal_reg;
+      meta_error_reg     <= meta_error;
       irq_reg            <= |(irq_status_reg & irq_enable_reg);
     end
   end
 
   assign irq = irq_reg;
 
-  // Register the counter events
-  reg enq_count_reg;
-  reg sent_valid_reg;
-  reg [LEN_W-1:0] sent_length_reg;
-  reg [DROP_SOURCES-1:0] drop_valid_reg;
-  reg [DROP_SOURCES*DROP_W-1:0] drop_reason_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      meta_error_reg <= 1'b0;
-      enq_count_reg  <= 1'b0;
-      sent_valid_reg <= 1'b0;
-      drop_valid_reg <= {DROP_SOURCES{1'b0}};
-    end else begin
-      meta_error_reg <= meta_error;
-      enq_count_reg  <= enq_count_valid;
-      sent_valid_reg <= sent_valid;
-      drop_valid_reg <= drop_valid_vec;
-    end
-  end
-
-  always @(posedge clk) begin
-    sent_length_reg <= sent_length;
-    drop_reason_reg <= drop_reason_vec;
-  end
-
-  // Count drops of every source with the same reason in one cycle
-  reg [2:0] drop_increment[0:DROP_REASONS-1];
-  integer reason;
-  integer source;
-
-  always @(*) begin
-    for (reason = 0; reason < DROP_REASONS; reason = reason + 1) begin
-      drop_increment[reason] = 3'd0;
-      for (source = 0; source < DROP_SOURCES; source = source + 1) begin
-        if (drop_valid_reg[source] && (drop_reason_reg[source*DROP_W+:DROP_W] == reason[DROP_W-1:0])) begin
-          drop_increment[reason] = drop_increment[reason] + 1'b1;
-        end
-      end
-    end
-  end
-
   // Global counters
-  reg [63:0] sent_pkts_reg;
-  reg [63:0] sent_bytes_reg;
-  reg [63:0] enq_pkts_reg;
-  reg [31:0] meta_errors_reg;
-  reg [31:0] drop_count_reg[0:DROP_REASONS-1];
-  reg [31:0] sent_pkts_hi_reg;
-  reg [31:0] sent_bytes_hi_reg;
-  reg [31:0] enq_pkts_hi_reg;
-  reg [32:0] drop_sum[0:DROP_REASONS-1];
+  wire [31:0] sent_pkts_lo;
+  wire [31:0] sent_pkts_hi;
+  wire [31:0] sent_bytes_lo;
+  wire [31:0] sent_bytes_hi;
+  wire [31:0] enq_pkts_lo;
+  wire [31:0] enq_pkts_hi;
+  wire [31:0] meta_errors;
+  wire [DROP_REASONS*32-1:0] drop_counts;
 
-  always @(*) begin
-    for (reason = 0; reason < DROP_REASONS; reason = reason + 1) begin
-      drop_sum[reason] = {1'b0, drop_count_reg[reason]} + {30'd0, drop_increment[reason]};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      sent_pkts_reg   <= 64'd0;
-      sent_bytes_reg  <= 64'd0;
-      enq_pkts_reg    <= 64'd0;
-      meta_errors_reg <= 32'd0;
-      for (reason = 0; reason < DROP_REASONS; reason = reason + 1) begin
-        drop_count_reg[reason] <= 32'd0;
-      end
-    end else begin
-      if (sent_valid_reg) begin
-        sent_pkts_reg  <= sent_pkts_reg + 1'b1;
-        sent_bytes_reg <= sent_bytes_reg + {{(64 - LEN_W) {1'b0}}, sent_length_reg};
-      end
-      if (enq_count_reg) begin
-        enq_pkts_reg <= enq_pkts_reg + 1'b1;
-      end
-      if (meta_error_reg && (meta_errors_reg != ALL_ONES)) begin
-        meta_errors_reg <= meta_errors_reg + 1'b1;
-      end
-      for (reason = 0; reason < DROP_REASONS; reason = reason + 1) begin
-        drop_count_reg[reason] <= drop_sum[reason][32] ? ALL_ONES : drop_sum[reason][31:0];
-      end
-    end
-  end
-
-  // Reading a low word latches its high word
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      sent_pkts_hi_reg  <= 32'd0;
-      sent_bytes_hi_reg <= 32'd0;
-      enq_pkts_hi_reg   <= 32'd0;
-    end else begin
-      if (read_at_sent_pkts) begin
-        sent_pkts_hi_reg <= sent_pkts_reg[63:32];
-      end
-      if (read_at_sent_bytes) begin
-        sent_bytes_hi_reg <= sent_bytes_reg[63:32];
-      end
-      if (read_at_enq_pkts) begin
-        enq_pkts_hi_reg <= enq_pkts_reg[63:32];
-      end
-    end
-  end
+  mtm_ctrl_counters u_counters (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .meta_error      (meta_error),
+      .enq_count_valid (enq_count_valid),
+      .sent_valid      (sent_valid),
+      .sent_length     (sent_length),
+      .drop_valid_vec  (drop_valid_vec),
+      .drop_reason_vec (drop_reason_vec),
+      .latch_sent_pkts (read_at_sent_pkts),
+      .latch_sent_bytes(read_at_sent_bytes),
+      .latch_enq_pkts  (read_at_enq_pkts),
+      .sent_pkts_lo    (sent_pkts_lo),
+      .sent_pkts_hi    (sent_pkts_hi),
+      .sent_bytes_lo   (sent_bytes_lo),
+      .sent_bytes_hi   (sent_bytes_hi),
+      .enq_pkts_lo     (enq_pkts_lo),
+      .enq_pkts_hi     (enq_pkts_hi),
+      .meta_errors     (meta_errors),
+      .drop_counts     (drop_counts)
+  );
 
   // Read data
   reg [31:0] read_word;
@@ -623,13 +580,13 @@ module mtm_ctrl #(
       `MTM_REG_IRQ_STATUS: read_word[`MTM_IRQ_W-1:0] = irq_status_reg;
       `MTM_REG_IRQ_ENABLE: read_word[`MTM_IRQ_W-1:0] = irq_enable_reg;
       `MTM_REG_FREE_BUFFERS: read_word[BUF_W:0] = free_buffers;
-      `MTM_REG_SENT_PKTS_LO: read_word = sent_pkts_reg[31:0];
-      `MTM_REG_SENT_PKTS_HI: read_word = sent_pkts_hi_reg;
-      `MTM_REG_SENT_BYTES_LO: read_word = sent_bytes_reg[31:0];
-      `MTM_REG_SENT_BYTES_HI: read_word = sent_bytes_hi_reg;
-      `MTM_REG_ENQ_PKTS_LO: read_word = enq_pkts_reg[31:0];
-      `MTM_REG_ENQ_PKTS_HI: read_word = enq_pkts_hi_reg;
-      `MTM_REG_META_ERRORS: read_word = meta_errors_reg;
+      `MTM_REG_SENT_PKTS_LO: read_word = sent_pkts_lo;
+      `MTM_REG_SENT_PKTS_HI: read_word = sent_pkts_hi;
+      `MTM_REG_SENT_BYTES_LO: read_word = sent_bytes_lo;
+      `MTM_REG_SENT_BYTES_HI: read_word = sent_bytes_hi;
+      `MTM_REG_ENQ_PKTS_LO: read_word = enq_pkts_lo;
+      `MTM_REG_ENQ_PKTS_HI: read_word = enq_pkts_hi;
+      `MTM_REG_META_ERRORS: read_word = meta_errors;
       `MTM_REG_IND_CMD: begin
         read_word[`MTM_IND_OP_MSB:`MTM_IND_OP_LSB] = ind_op_reg;
         read_word[`MTM_IND_TABLE_MSB:`MTM_IND_TABLE_LSB] = ind_table_reg;
@@ -644,7 +601,7 @@ module mtm_ctrl #(
       end
       default: begin
         if (drop_offset < DROP_REASONS) begin
-          read_word = drop_count_reg[drop_offset[2:0]];
+          read_word = drop_counts[drop_offset[2:0]*32+:32];
         end
       end
     endcase

@@ -9,5 +9,6 @@ rtl/mtm_enq_records.v
 rtl/mtm_qman.v
 rtl/mtm_sched.v
 rtl/mtm_deq.v
+rtl/mtm_ctrl_counters.v
 rtl/mtm_ctrl.v
 rtl/mtm_top.v

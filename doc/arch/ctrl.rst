@@ -28,9 +28,17 @@ Counters
 
 Every counter event is registered once on entry, so the adders see flops only.
 Drops arrive from four units, each with a reason, and all four can land in one
-cycle. For each reason the unit adds the number of matching sources (0 to 4) to the
-counter, saturating at 2^32 - 1. ``META_ERRORS`` saturates the same way. The 64-bit
-counters wrap.
+cycle. The number of matching sources (0 to 4) for each reason is registered a
+second time and then added to the counter, which saturates at 2^32 - 1.
+``META_ERRORS`` saturates the same way. The 64-bit counters wrap. An event shows in
+its counter two cycles after its pulse, and a drop three cycles after.
+
+The counters live in ``mtm_ctrl_counters`` and are built from 16-bit pieces. Only
+the lowest piece has an adder. Its carry is registered and applied in the next
+cycle, when each upper piece that it reaches loads a copy of itself plus one. The
+value that you read applies a pending carry through multiplexers, so it is exact in
+every cycle. This works because no step reaches half a piece, so the lowest piece
+never carries twice within two cycles.
 
 .. list-table::
    :header-rows: 1
@@ -85,7 +93,8 @@ picks the owner:
      - 2
 
 The owner's ``host_req_valid`` stays high until its ready, and the command is
-pending until the owner's one-cycle response. A command to any other table ends at
+pending until the owner's one-cycle response. The response is registered before it
+is used, so ``IND_RC`` and the data registers change one cycle after it. A command to any other table ends at
 once with BAD_TABLE, and any command ends at once with BUSY while
 ``STATUS.INIT_DONE`` is low (before initialization, and through a soft reset).
 The response code goes to ``IND_RC``, and an OK response to a READ loads

@@ -380,7 +380,7 @@ module mtm_ctrl_tb;
       while (!s_axil_arready) @(posedge clk);
       s_axil_arvalid <= 1'b0;
       @(posedge clk);
-      snapshot = u_dut.enq_pkts_reg;
+      snapshot = u_dut.u_counters.wide_value[2];
       s_axil_rready <= 1'b1;
       @(posedge clk);
       while (!s_axil_rvalid) @(posedge clk);
@@ -396,16 +396,35 @@ module mtm_ctrl_tb;
   task automatic check_counters;
     integer reason;
     begin
-      check(u_dut.sent_pkts_reg[31:0], model_sent_pkts[31:0], "sent packets");
-      check(u_dut.sent_pkts_reg[63:32], model_sent_pkts[63:32], "sent packets high");
-      check(u_dut.sent_bytes_reg[31:0], model_sent_bytes[31:0], "sent bytes");
-      check(u_dut.sent_bytes_reg[63:32], model_sent_bytes[63:32], "sent bytes high");
-      check(u_dut.enq_pkts_reg[31:0], model_enq_pkts[31:0], "enqueued packets");
-      check(u_dut.enq_pkts_reg[63:32], model_enq_pkts[63:32], "enqueued packets high");
-      check(u_dut.meta_errors_reg, model_meta, "metadata errors");
+      check(u_dut.u_counters.wide_value[0][31:0], model_sent_pkts[31:0], "sent packets");
+      check(u_dut.u_counters.wide_value[0][63:32], model_sent_pkts[63:32],
+            "sent packets high");
+      check(u_dut.u_counters.wide_value[1][31:0], model_sent_bytes[31:0], "sent bytes");
+      check(u_dut.u_counters.wide_value[1][63:32], model_sent_bytes[63:32], "sent bytes high");
+      check(u_dut.u_counters.wide_value[2][31:0], model_enq_pkts[31:0], "enqueued packets");
+      check(u_dut.u_counters.wide_value[2][63:32], model_enq_pkts[63:32],
+            "enqueued packets high");
+      check(u_dut.u_counters.narrow_value[7], model_meta, "metadata errors");
       for (reason = 0; reason < 7; reason = reason + 1) begin
-        check(u_dut.drop_count_reg[reason], model_drop[reason], "drop counter");
+        check(u_dut.u_counters.narrow_value[reason], model_drop[reason], "drop counter");
       end
+    end
+  endtask
+
+  // Load a counter and the plus-one copies of its upper 16-bit pieces
+  task automatic preset_wide(input integer index, input [63:0] value);
+    begin
+      u_dut.u_counters.wide_count_reg[index] = value;
+      u_dut.u_counters.wide_plus_reg[index] = {
+        value[63:48] + 16'd1, value[47:32] + 16'd1, value[31:16] + 16'd1
+      };
+    end
+  endtask
+
+  task automatic preset_narrow(input integer index, input [31:0] value);
+    begin
+      u_dut.u_counters.narrow_count_reg[index] = value;
+      u_dut.u_counters.narrow_plus_reg[index] = value[31:16] + 16'd1;
     end
   endtask
 
@@ -434,10 +453,11 @@ module mtm_ctrl_tb;
     end
   endtask
 
+  // Drops pass one more register than the other events before they are counted
   task automatic stop_events;
     begin
       events_on = 0;
-      repeat (4) @(posedge clk);
+      repeat (6) @(posedge clk);
     end
   endtask
 
@@ -652,14 +672,14 @@ module mtm_ctrl_tb;
     read_counters();
 
     $display("mtm_ctrl_tb: saturation and carries");
-    u_dut.drop_count_reg[5] = 32'hFFFF_FFF0;
+    preset_narrow(5, 32'hFFFF_FFF0);
     model_drop[5] = 32'hFFFF_FFF0;
-    u_dut.meta_errors_reg = 32'hFFFF_FFF8;
+    preset_narrow(7, 32'hFFFF_FFF8);
     model_meta = 32'hFFFF_FFF8;
-    u_dut.sent_bytes_reg = 64'h0000_0000_FFFF_F000;
+    preset_wide(1, 64'h0000_0000_FFFF_F000);
     model_sent_bytes = 64'h0000_0000_FFFF_F000;
-    u_dut.enq_pkts_reg = 64'h0000_0001_FFFF_FFF0;
-    model_enq_pkts = 64'h0000_0001_FFFF_FFF0;
+    preset_wide(2, 64'h0000_FFFF_FFFF_FFF0);
+    model_enq_pkts = 64'h0000_FFFF_FFFF_FFF0;
     events_on = 1;
     event_percent = 80;
     repeat (5) check_latch();
