@@ -52,7 +52,7 @@ module mtm_intake #(
   localparam TU_GROUP_W = `MTM_TU_GROUP_MSB - `MTM_TU_GROUP_LSB + 1;
   localparam [LEN_W-1:0] MAX_LENGTH = `MTM_MAX_PKT;
   localparam [LEN_W-1:0] BEAT_BYTES = `MTM_BEAT_BYTES;
-  localparam KEEP_COUNT_W = 5;
+  localparam LANE_COUNT_W = 5;
   localparam [TU_QUEUE_W-1:0] QUEUE_FIELD_MASK = (1 << QUEUE_W) - 1;
   localparam [TU_BEAM_W-1:0] BEAM_FIELD_MASK = (1 << BEAM_W) - 1;
 
@@ -74,13 +74,14 @@ module mtm_intake #(
   localparam [3:0] IP_VERSION_4 = 4'd4;
   localparam [3:0] IP_VERSION_6 = 4'd6;
 
-  function [KEEP_COUNT_W-1:0] keep_count;
-    input [KEEP_W-1:0] keep;
+  // Lanes below the byte count, so a contiguous TKEEP is compared without a count
+  function [KEEP_W-1:0] lanes_below;
+    input [LANE_COUNT_W-1:0] count;
     integer lane;
     begin
-      keep_count = {KEEP_COUNT_W{1'b0}};
+      lanes_below = {KEEP_W{1'b0}};
       for (lane = 0; lane < KEEP_W; lane = lane + 1) begin
-        keep_count = keep_count + {{(KEEP_COUNT_W - 1) {1'b0}}, keep[lane]};
+        lanes_below[lane] = (lane < count);
       end
     end
   endfunction
@@ -150,8 +151,8 @@ module mtm_intake #(
   wire beam_range_bad = (first_beam & ~BEAM_FIELD_MASK) != {TU_BEAM_W{1'b0}};
   wire beam_mismatch = (first_queue[QUEUE_W-1:CLASS_W] != first_beam[BEAM_W-1:0]);
 
-  wire keep_contiguous = (s1_keep_reg != {KEEP_W{1'b0}}) &&
-      ((s1_keep_reg & (s1_keep_reg + 1'b1)) == {KEEP_W{1'b0}});
+  wire keep_contiguous = s1_keep_reg[0] &&
+      ((s1_keep_reg[KEEP_W-1:1] & ~s1_keep_reg[KEEP_W-2:0]) == {(KEEP_W - 1) {1'b0}});
   wire keep_bad = !keep_contiguous || (!s1_last_reg && !(&s1_keep_reg));
   wire first_bad = length_bad || color_bad || s1_mcast_reg || queue_range_bad ||
       beam_range_bad || beam_mismatch || keep_bad;
@@ -160,7 +161,9 @@ module mtm_intake #(
   wire [LEN_W-1:0] remaining = s1_first_reg ? s1_length_reg : remaining_reg;
   wire remaining_short = (remaining <= BEAT_BYTES);
   wire [LEN_W-1:0] remaining_after = remaining_short ? {LEN_W{1'b0}} : remaining - BEAT_BYTES;
-  wire last_mismatch = (remaining != {{(LEN_W - KEEP_COUNT_W) {1'b0}}, keep_count(s1_keep_reg)});
+  wire last_mismatch = !remaining_short || (s1_keep_reg != lanes_below(
+      remaining[LANE_COUNT_W-1:0]
+  ));
   wire beat_error = keep_bad || (s1_last_reg && last_mismatch);
   wire len_error = beat_error || (!s1_first_reg && len_error_reg);
 

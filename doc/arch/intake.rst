@@ -100,6 +100,11 @@ on the last beat when the two differ, or when any later beat had a TKEEP that wa
 not contiguous from lane 0 or not all ones before the last beat. Such a packet
 still produces its header and all of its beats, and enq abandons it.
 
+Both TKEEP checks are made without an adder. A contiguous TKEEP has no lane set
+above a clear lane, and its count matches the remainder exactly when it equals the
+mask of the lanes below the remainder. A TKEEP that is not contiguous is already an
+error, so the mask compare only has to be right for contiguous ones.
+
 Soft reset
 ----------
 
