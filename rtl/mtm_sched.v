@@ -200,6 +200,7 @@ module mtm_sched #(
   wire [NUM_BEAMS-1:0] eligible;
   reg  [NUM_BEAMS-1:0] fits_reg;
   reg  [NUM_BEAMS-1:0] touched_reg;
+  reg  [NUM_BEAMS-1:0] eligible_reg;
 
   genvar beam;
   generate
@@ -258,7 +259,7 @@ module mtm_sched #(
   // Beam round robin
   wire [NUM_BEAMS-1:0] beam_grant;
   wire grant_take = init_done_reg && !grant_valid_reg && gap_reg == DECISION_GAP[2:0] &&
-                    (|(eligible & beam_grant));
+                    (|(eligible_reg & beam_grant));
   reg [BEAM_W-1:0] beam_grant_index;
   always @(*) begin
     beam_grant_index = {BEAM_W{1'b0}};
@@ -272,7 +273,7 @@ module mtm_sched #(
   ) u_beam_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (eligible),
+      .req    (eligible_reg),
       .grant  (beam_grant),
       .advance(grant_take)
   );
@@ -766,17 +767,20 @@ module mtm_sched #(
     end
   end
 
-  // Register the 9,216-byte test. A beam whose head length was just written waits one
+  // Register the 9,216-byte test and the eligibility that the arbiter sees, and check the
+  // granted beam again at the commit. A beam whose head length was just written waits one
   // cycle, so that its registered test matches the head. A commit is followed by the
   // decision gap, and beats and closes only lower the count, which leaves a registered
   // pass safe.
   integer touch_index;
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
-      fits_reg    <= {NUM_BEAMS{1'b0}};
-      touched_reg <= {NUM_BEAMS{1'b0}};
+      fits_reg     <= {NUM_BEAMS{1'b0}};
+      touched_reg  <= {NUM_BEAMS{1'b0}};
+      eligible_reg <= {NUM_BEAMS{1'b0}};
     end else begin
-      fits_reg <= fits;
+      fits_reg     <= fits;
+      eligible_reg <= eligible;
       for (touch_index = 0; touch_index < NUM_BEAMS; touch_index = touch_index + 1) begin
         touched_reg[touch_index] <= (a_head_write && a_beam == touch_index[BEAM_W-1:0]) ||
             (c_apply && c_kind_reg == READ_LOAD && c_beam_reg == touch_index[BEAM_W-1:0]);

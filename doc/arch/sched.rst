@@ -34,10 +34,10 @@ A beam is eligible when all of these hold:
 * its unfinished bytes plus the head length are at most 9,216,
 * its shaper bit is set (tied high until the shaper exists).
 
-A round-robin arbiter over the eligible beams grants one beam, and the decision
-commits in the next cycle if the beam is still eligible. The 9,216-byte test is
-registered, and a beam whose head length has just been written waits one cycle for
-it. A commit pushes the pop
+A round-robin arbiter over the eligible beams, registered one cycle earlier, grants
+one beam, and the decision commits in the next cycle if the beam is still eligible.
+The 9,216-byte test is registered too, and a beam whose head length has just been
+written waits one cycle for it. A commit pushes the pop
 into a two-entry FIFO toward ``pop_*``, records the queue and length in an
 eight-entry FIFO of pops awaiting their answer, adds the length to the beam's
 committed and unfinished bytes, and shifts the current list. The next grant comes
@@ -258,9 +258,9 @@ a delay, and drains copies through a model of the reader. Its results at seed 1:
    * - Quanta 1,500, 3,000 and 4,500, 64 to 1,500 bytes
      - Byte shares within 0.2% of the quantum ratios
    * - 9,216 bytes behind a quantum of 500, beside 120 packets of 100 bytes
-     - Sent after 18 failed turns and 90 other packets, 8.0 cycles a decision
+     - Sent after 18 failed turns and 90 other packets, 8.3 cycles a decision
    * - Turn ending at every pop
-     - 8.3 cycles a decision for the beam
+     - 8.9 cycles a decision for the beam
    * - One class 0 queue, 64 bytes
      - 6.0 cycles a pop
    * - One DRR queue, 64 bytes, quantum 1,500
