@@ -190,6 +190,9 @@ module mtm_qman #(
   reg                     write3_reg;
   reg                     write4_reg;
   reg                     read3_reg;
+  reg                     bytes_add3_reg;
+  reg                     bytes_sub3_reg;
+  reg  [       LEN_W-1:0] bytes_len3_reg;
   reg                     read4_reg;
   reg  [  ENT_WORD_W-1:0] entry_raw_reg;
   reg                     st5_valid_reg;
@@ -359,6 +362,8 @@ module mtm_qman #(
   reg [`MTM_RC_W-1:0] s2_rsp_code;
   reg [63:0] s2_rsp_data;
   reg s2_remove_done;
+  reg s2_bytes_add;
+  reg s2_bytes_sub;
   reg s2_resume_wait;
 
   always @(*) begin
@@ -384,6 +389,8 @@ module mtm_qman #(
     s2_rsp_code = `MTM_RC_OK;
     s2_rsp_data = 64'd0;
     s2_remove_done = 1'b0;
+    s2_bytes_add = 1'b0;
+    s2_bytes_sub = 1'b0;
     s2_resume_wait = 1'b0;
 
     if (v2_reg) begin
@@ -414,7 +421,7 @@ module mtm_qman #(
             end
             s2_state[QS_TAIL+:ENT_W] = new2_reg;
             s2_state[QS_PACKETS+:PACKETS_W] = packets + 1'b1;
-            s2_state[QS_BYTES+:BYTES_W] = bytes + {{(BYTES_W - LEN_W) {1'b0}}, len2_reg};
+            s2_bytes_add = 1'b1;
             s2_qe = empty || single;
             s2_qe_kind = `MTM_QEV_APPEND;
             s2_qe_length_valid = 1'b1;
@@ -443,7 +450,7 @@ module mtm_qman #(
             s2_state[QS_FIRST_REC+:REC_W] = merged[QS_SECOND_REC+:REC_W];
             s2_state[QS_FIRST_LEN+:LEN_W] = merged[QS_SECOND_LEN+:LEN_W];
             s2_state[QS_PACKETS+:PACKETS_W] = packets - 1'b1;
-            s2_state[QS_BYTES+:BYTES_W] = bytes - {{(BYTES_W - LEN_W) {1'b0}}, first_length};
+            s2_bytes_sub = 1'b1;
             if (!single && !pair) begin
               s2_entry_en = 1'b1;
               s2_entry_addr = second_entry;
@@ -547,6 +554,19 @@ module mtm_qman #(
   wire [LEN_W-1:0] qe_push_length = out_is_enq ? out_enq_length : read_length;
   wire qe_push_length_valid = out_qe_length_valid && !read_lost;
 
+  // Stage 3: apply the byte change, which keeps the adder off the merge in stage 2
+  wire [BYTES_W-1:0] bytes3 = st3_reg[QS_BYTES+:BYTES_W];
+  wire [BYTES_W-1:0] bytes_change3 = {{(BYTES_W - LEN_W) {1'b0}}, bytes_len3_reg};
+  reg  [   QS_W-1:0] st3_bytes;
+  always @(*) begin
+    st3_bytes = st3_reg;
+    if (bytes_add3_reg) begin
+      st3_bytes[QS_BYTES+:BYTES_W] = bytes3 + bytes_change3;
+    end else if (bytes_sub3_reg) begin
+      st3_bytes[QS_BYTES+:BYTES_W] = bytes3 - bytes_change3;
+    end
+  end
+
   // Pipeline registers
   always @(posedge clk) begin
     if (!datapath_rst_n) begin
@@ -589,15 +609,18 @@ module mtm_qman #(
       qs_raw_reg <= qs_rdata;
     end
     if (v2_reg) begin
-      q3_reg     <= q2_reg;
-      st3_reg    <= s2_state;
-      write3_reg <= s2_write;
-      read3_reg  <= s2_read;
-      out3_reg   <= s2_out;
+      q3_reg         <= q2_reg;
+      st3_reg        <= s2_state;
+      write3_reg     <= s2_write;
+      read3_reg      <= s2_read;
+      bytes_add3_reg <= s2_bytes_add;
+      bytes_sub3_reg <= s2_bytes_sub;
+      bytes_len3_reg <= s2_bytes_add ? len2_reg : first_length;
+      out3_reg       <= s2_out;
     end
     if (v3_reg) begin
       q4_reg     <= q3_reg;
-      st4_reg    <= st3_reg;
+      st4_reg    <= st3_bytes;
       write4_reg <= write3_reg;
       read4_reg  <= read3_reg;
       out4_reg   <= out3_reg;
