@@ -167,6 +167,11 @@ def run_checks(evaluation, differences):
                 reasons = [value for value in orders if not isinstance(value, list)]
                 text = "static order of beam %d: %s" % (
                     beam, "fixed" if passed else (reasons[0] if reasons else "no packets"))
+            elif kind == "most":
+                name, limit = words[1], int(words[2])
+                value = evaluation.logs.counters.get(name.upper())
+                passed = value is not None and value <= limit
+                text = "%s %s, at most %d" % (name, "missing" if value is None else value, limit)
             elif kind == "headroom":
                 beam = int(words[1])
                 sent, rise = headroom.get(beam, (0, None))
@@ -199,6 +204,10 @@ def main(argv):
     print("check: %d packets in, %d packets out, exact order on beams %s" % (
         len(lives), len(evaluation.lines),
         ", ".join(str(beam) for beam in sorted(evaluation.static_beams)) or "none"))
+    if evaluation.timing_dependent:
+        print("check: note: the admission of %d packets depends on timing and was taken from "
+              "the output (first: packet %d)" % (len(evaluation.timing_dependent),
+                                                 evaluation.timing_dependent[0]))
     for text in evaluation.notes[:SHOWN_DIFFERENCES]:
         print("check: note: " + text)
 

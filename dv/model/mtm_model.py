@@ -750,6 +750,7 @@ class Evaluation:
         self.xoff = XoffHistory(logs.xoff)
         self.static_orders = {}
         self.expected_counters = {}
+        self.timing_dependent = []
 
     def problem(self, cycle, text):
         self.problems.append(Problem(cycle, text))
@@ -1099,8 +1100,7 @@ class Evaluation:
                 # Release timing decides; follow what came out, and keep both outcomes
                 life.admitted = "maybe"
                 if life.line is None:
-                    self.note("%s: admission depends on timing; taken as dropped (%s)"
-                              % (packet.describe(), ", ".join(sorted(drops))))
+                    self.timing_dependent.append(packet.index)
                     continue
             else:
                 life.admitted = admitted
@@ -1492,10 +1492,14 @@ class Evaluation:
                         position += 1
                     if latest is not None and latest.line.first > life.line.first and \
                             latest.segment == life.segment:
+                        waited = min((other for other in higher[:position]
+                                      if other.line.first > life.line.first
+                                      and other.segment == life.segment),
+                                     key=lambda other: other.packet.index)
                         self.problem(life.line.first, "beam %d strict priority: %s (class %d) "
                                      "was chosen while %s (class %d) waited" % (
                                          beam, life.packet.describe(), life.packet.qclass,
-                                         latest.packet.describe(), latest.packet.qclass))
+                                         waited.packet.describe(), waited.packet.qclass))
                         break
 
     # Global counters

@@ -58,6 +58,7 @@ class Case:
         self.clock = 0
         self.last_start = -model.NEVER
         self.pending_idle = 0
+        self.host_free = 0
 
     # Packets
 
@@ -86,8 +87,7 @@ class Case:
                beam=None, multicast=0, group=0, version=None, ecn=None):
         index = len(self.records)
         data = self.build(index, length if sent_length is None else sent_length, version, ecn)
-        if idle is None:
-            idle = self.pending_idle
+        idle = (0 if idle is None else idle) + self.pending_idle
         self.pending_idle = 0
         self.records.append(data)
         self.meta.append((tuser_of(queue, length, color, beam, multicast, group), idle,
@@ -366,12 +366,15 @@ def strict_priority():
         counts[queue] -= 1
         case.packet(queue, case.rng.randint(64, 1500))
     release = case.settled()
+
+    # Beam 4 builds a backlog that is old by the time it is released, and traffic goes on
     case.pause(release)
     for number in range(800):
+        if number == 300:
+            case.pause(case.clock + 4000)
+            live_release = case.clock + 5000
         queue = live << 3 | (0 if number % 2 else 2)
         case.packet(queue, 64, idle=0)
-        if number == 300:
-            live_release = case.clock
     case.at(release)
     case.xoff(1 << live)
     case.at(live_release)
@@ -648,7 +651,7 @@ def threshold():
     totals = dict((reason, 0) for reason in model.DROP_REASONS)
 
     def phase(arrivals):
-        case.pause(case.clock + 200)
+        case.pause(case.host_free)
         for queue, length in arrivals:
             case.packet(queue, length, idle=0)
         for reason, count in held_admission(case, arrivals).items():
@@ -657,7 +660,7 @@ def threshold():
         case.at(done)
         case.xoff(ALL_BEAMS)
         case.rd(drop_register("THRESHOLD"), totals["THRESHOLD"])
-        return done
+        case.host_free = done + 4000
 
     # Alpha 1/64: one queue alone
     case.wr(ADMIT_CFG, 0)
@@ -896,6 +899,8 @@ def rate_case(name, lengths, count, target, unit, seed):
     case.rd(FREE_BUFFERS, model.BUFFERS)
     case.cmd("end")
     case.check("rate", target, unit)
+    if unit == "Gbps":
+        case.check("most", "tb_w_idle_cycles", 64)
     return case
 
 
