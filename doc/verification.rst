@@ -237,14 +237,243 @@ The testbench writes its results to the run folder.
      - ``<first cycle> <last cycle> hard`` for every ``rst`` (the cycles with
        ``rst_n`` low) and ``<write cycle> <done cycle> soft`` for every ``softrst``
 
+
+``dv/tests/gen_cases.py`` writes every scenario folder except ``smoke``. Besides the
+three input files, each folder holds ``checks.txt``, the measurements that the model
+must make on the run (table under Reference model), and a ``README`` that names the
+scenario and says that its files are generated. Every text file starts with a
+comment line. To change a scenario, edit the generator and run it again, which needs
+scapy (``python3 -m pip install scapy``):
+
+.. code-block:: sh
+
+   python3 dv/tests/gen_cases.py                 # every scenario
+   python3 dv/tests/gen_cases.py drr_example     # one scenario
+
+The output is the same byte for byte on every run. scapy builds IPv4 and IPv6 UDP
+packets with every ECN codepoint, and a packet shorter than its headers is cut to
+its length. The IP identification or flow label and the first payload bytes carry
+the packet's number, so that every packet of a queue can be told apart at the
+output.
+
+The generator places host commands between phases of traffic at cycles that it
+estimates from the packets' beats, with a wide margin. It issues ``xoff`` again with
+an unchanged mask around a command whose cycle matters, because every ``xoff``
+command leaves its cycle in ``xoff.txt``. The model checks these assumptions on every
+run and fails the test when a packet could meet a host command that changes its
+outcome.
+
 Reference model
 ---------------
+
+The reference model is ``dv/model/mtm_model.py``. It is written from :doc:`interface`
+alone and never reads the RTL. ``dv/model/check.py`` runs it on a scenario and a run
+folder and compares its result with the testbench's files:
+
+.. code-block:: sh
+
+   python3 dv/model/check.py dv/tests/cases/<scenario> <run folder>
+
+It prints the counters it expects beside the values read, each measurement that
+``checks.txt`` asks for and the first 20 differences, and ends with ``TEST PASSED``
+(exit status 0) or ``TEST FAILED`` (exit status 1). A missing or unparsable file is a
+failure. The runner calls it as the post command of every top-level test.
+
+The model follows each packet through the block. It applies the intake checks and
+the length rules, then admits or drops the packet in arrival order with the
+arithmetic of the Admission section and the host writes in force at that time. It
+finds the packets hit by ``mem_bresp_err`` and ``mem_slverr`` by counting write
+responses and read beats from the command, decides visibility, flush, age and the
+resets, and orders every beam by strict priority and DRR.
+
+Timing
+~~~~~~
+
+The ports show when a packet arrived and when it left, but not when it was admitted,
+became visible or was chosen. The model therefore works with windows. It takes first
+beats from ``arrivals.txt``, the cycle of every ``xoff`` command and reset from
+``xoff.txt`` and ``resets.txt``, and output cycles from ``out.txt``. A host command
+between two commands with known cycles lies between them. These bounds are not
+given by the specification. They are wide on purpose, and the scenarios keep their
+phases further apart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Event
+     - Bound used by the model
+   * - Admission of a packet
+     - Within 400 cycles after its first beat
+   * - Packet becomes visible
+     - From 2 cycles after its last beat to the write latency plus 3,000 cycles after
+       it
+   * - Last beat of the last packet of a run
+     - Within 4 cycles per beat plus 5,000 cycles after its first beat
+   * - Register access, indirect command
+     - 2 to 40 cycles, 8 to 1,000 cycles
+   * - Decision that chose a sent copy
+     - No later than its first beat less the read latency, and no earlier than the
+       copy became visible, its beam's XOFF bit was clear, and the copies chosen
+       before it on the beam that had not started left room for it within 9,216 bytes
+   * - Release of a copy's buffers and record
+     - Between the first cycle its beam could be served (or its queue flushed) and its
+       last beat
+
+When an outcome depends on timing inside these windows, the model accepts each
+outcome that the specification allows, follows the one seen at ``m_axis`` and widens
+the range of the counters concerned. This happens only where the specification
+leaves the order free, such as a packet that meets a flush handshake.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Check
+     - Rule
+   * - Payload
+     - Every packet on ``m_axis`` equals its pcap record byte for byte and carries
+       its beam, queue and color. A packet with the error flag matches up to its last
+       beat.
+   * - Outcome
+     - Every packet is sent or dropped with the reason that the specification names.
+       None is missing, none is sent twice.
+   * - Order within a queue
+     - Always. Copies of a queue leave in arrival order.
+   * - Order within a beam
+     - Exact where the specification fixes it: when every packet of the beam was
+       visible before its XOFF bit cleared, when the beam had one queue, or after the
+       beam had gone empty. The model replays strict priority and the DRR rule.
+   * - Strict priority
+     - Always. No copy is sent ahead of a copy of a higher class that was visible
+       before the earliest decision that could have chosen it.
+   * - Counters
+     - Every counter in ``counters.txt`` equals the model's count, or lies in its
+       range. ``FREE_BUFFERS`` is 32,768 once the block has drained.
+   * - XOFF headroom
+     - At most 9,216 bytes of a beam leave from the cycle its XOFF bit rises until it
+       falls. A packet that spans the rise counts one beat per cycle, as an upper
+       bound.
+   * - Flush
+     - A sent copy that was queued before a flush never follows a copy of its queue
+       that the flush removed.
+
+``checks.txt`` asks for measurements, one a line:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Line
+     - Measurement and pass rule
+   * - ``rate <min> <Gbps|Mpps> [beam <b>] [queue <q>]``
+     - Least-squares rate of the first beats of the middle 80% of the packets sent.
+       It passes at 99.9% of the target or more, because a rate at exactly the
+       design's limit reads a little either side of it.
+   * - ``shares <beam> [<percent>]``
+     - Bytes of each DRR queue of the beam, from the beam's first packet until the
+       first of its queues runs out, against the queue's share of the quanta. The
+       limit is 1% unless given.
+   * - ``static <beam>``
+     - The exact order of the beam must be known, so that a change of timing cannot
+       turn the order check off.
+   * - ``headroom <beam>``
+     - At least one XOFF episode of the beam saw traffic.
+   * - ``most <counter> <value>``
+     - A count of ``counters.txt`` is at most the value (for example
+       ``tb_w_idle_cycles``, which holds the gaps on W).
+
+The model's own test checks the DRR worked example, the 9,216-byte packet behind a
+500-byte quantum, the on-list rule, strict priority and the admission arithmetic on
+hand-computed cases. Run it with ``python3 dv/model/test_model.py`` or with pytest.
+
+The model does not cover multicast, the policer, WRED, ECN marking, the shaper and
+the integrity functions, because the block does not have them yet. The deficit
+values of the worked example are checked by the testbench, from the expected data of
+``ind`` commands in ``host.txt``.
 
 Unit tests
 ----------
 
 Test plan
 ---------
+
+Each top-level test runs one scenario and is named ``top_<scenario>``. Every one of
+them also makes the checks of the Reference model section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Scenario
+     - What it checks
+   * - ``single_packet``
+     - One packet end to end, ID, STATUS and IRQ_STATUS after initialization, the
+       64-bit counters
+   * - ``sizes``
+     - Sizes 1 to 9,216 bytes (64, 128, 129, 256, 257 and 9,216 among them), IPv4 and
+       IPv6, every ECN codepoint
+   * - ``back_to_back``
+     - 500 packets back to back into one queue
+   * - ``many_queues``
+     - 1,500 packets over all 256 queues and 32 beams
+   * - ``backpressure``
+     - Sinks that take beats 25%, 50% and 75% of the time
+   * - ``drr_example``
+     - The DRR worked example: DEFICIT reads 300 after the first turn and 50 (800
+       less 750) after the second, and the order
+   * - ``drr_jumbo``
+     - A 9,216-byte packet behind a 500-byte quantum is sent in its 19th turn
+   * - ``drr_shares``
+     - Byte shares of four backlogged DRR queues within 1% of the quantum ratio
+   * - ``strict_priority``
+     - Class 0, then class 1, then DRR on a held beam, and strict priority under
+       64-byte traffic with pops in flight (DR-2)
+   * - ``dr2_one_queue``
+     - One queue of 64-byte packets carries 9.8 Mpps or more (DR-2, DR-13)
+   * - ``xoff_headroom``
+     - At most 9,216 bytes after XOFF rises, with packets up to 9,216 bytes
+   * - ``read_error``
+     - Read SLVERR on the first beat of a copy and on beat 100 of another, drop
+       reason error, no buffer lost
+   * - ``write_error``
+     - Write SLVERR on the first and on the last burst of a packet, drop reason
+       error, no buffer lost
+   * - ``length_mismatch``
+     - Packets short and long of their TUSER length, and TKEEP faults after the first
+       beat
+   * - ``metadata_errors``
+     - Each metadata error, META_ERRORS and IRQ_STATUS bit 1 with its clear
+   * - ``exhaust_records``
+     - Records and entries run out at 16,384 packets, then new packets are admitted
+       again
+   * - ``exhaust_buffers``
+     - Buffers run out within reservations, then the last record, then recovery
+   * - ``threshold``
+     - Threshold drops from alpha 1/64 and 8, a reserved minimum, beam caps and a
+       shared pool cut down by a reservation
+   * - ``flush_hold``
+     - Flush of the second queue of a four-queue ActiveList, arrivals while flushed
+       and after RESUME (DR-5)
+   * - ``flush_traffic``
+     - Flush and RESUME of a queue under traffic with a slow sink
+   * - ``age_xoff``
+     - Age drops after a long XOFF, then full traffic on every beam (DR-3)
+   * - ``reset_hard``
+     - Hardware reset in mid-traffic, ID read in the first cycle after it, BUSY
+       before initialization, counters from zero
+   * - ``reset_soft``
+     - Soft reset in mid-traffic, the cut packet, configuration and counters kept,
+       first access after it
+   * - ``rate_64``
+     - 16 Mpps of 64-byte packets with 1 us reads and 10% stalls
+   * - ``rate_128``, ``rate_129``, ``rate_256``, ``rate_1500``, ``rate_9216``, ``rate_mix``
+     - 10 Gb/s sustained with 1 us reads and 10% stalls, and no gap on W between
+       packets (DR-1)
+
 
 Cover points
 ------------
