@@ -88,7 +88,7 @@ on odd ones.
    * - 2
      - Newest state merged in, command applied, entry write or entry read
    * - 3
-     - Entry word registered
+     - Entry word registered, byte count updated
    * - 4
      - Entry decoded into the new second, outputs pushed, pulses registered
    * - 5
@@ -115,8 +115,8 @@ In stage 2 it therefore takes the state of the command in stage 4 when that comm
 has the same queue, else the state written last when it belongs to the same queue,
 else the RAM word. The stage 4 state already holds the decoded new second, so a pop
 may follow a pop of the same queue two cycles later. This path runs from the
-registered entry word through the decoder into the next entry address and is the
-longest of the unit.
+registered entry word through the decoder into the next entry address. The byte
+count is added in stage 3, so that no adder follows the merge.
 
 Enqueues write an entry two cycles before any later command reads one, and the
 free list only uses the entry RAM in cycles without a stage 2 command.
