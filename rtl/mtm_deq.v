@@ -87,12 +87,10 @@ module mtm_deq #(
     output wire [`MTM_DROP_W-1:0] drop_reason
 );
 
-  localparam CLASS_W = QUEUE_W - BEAM_W;
   localparam LEN_W = `MTM_LEN_W;
   localparam TIME_W = `MTM_TIME_W;
   localparam DATA_W = `MTM_DATA_W;
-  localparam KEEP_W = `MTM_KEEP_W;
-  localparam BEATS_W = LEN_W - 3;
+  localparam BEATS_W = LEN_W - 4;
   localparam SLOT_W = 5;
   localparam SLOTS = 1 << SLOT_W;
   localparam STAGE_W = 8;
@@ -103,14 +101,10 @@ module mtm_deq #(
   localparam PEND_DATA_W = QUEUE_W + REC_W + LEN_W;
   localparam REC_DATA_W = BUF_W + `MTM_COLOR_W + 2;
   localparam TRACK_DATA_W = 7;
-  localparam ROOM_W = STAGE_W + 1;
 
   localparam [1:0] KIND_NORMAL = 2'd0;
   localparam [1:0] KIND_AGE = 2'd1;
   localparam [1:0] KIND_ERROR = 2'd2;
-
-  localparam [BEATS_W-1:0] BURST_BEATS = `MTM_BUF_BEATS;
-  localparam [ROOM_W-1:0] ROOM_FULL = STAGE_DEPTH;
 
   wire                    clear = !rst_n || dp_rst;
   wire                    fifo_rst_n = !clear;
@@ -119,6 +113,9 @@ module mtm_deq #(
   reg                     rr_req_valid_reg;
   reg  [       REC_W-1:0] rr_req_record_reg;
   reg  [PEND_COUNT_W-1:0] rr_wait_reg;
+  reg                     pend_push_reg;
+  reg  [     QUEUE_W-1:0] pend_queue_reg;
+  reg  [       LEN_W-1:0] pend_length_reg;
   reg                     rsp_valid_reg;
   reg  [       BUF_W-1:0] rsp_head_reg;
   reg  [      TIME_W-1:0] rsp_time_reg;
@@ -136,6 +133,8 @@ module mtm_deq #(
   wire [PEND_COUNT_W-1:0] pend_count;
   wire [PEND_COUNT_W-1:0] rec_count;
 
+  // A copy is taken at most every two cycles, so the copy registered for the pending
+  // FIFO has been pushed before the next one is taken
   assign pc_ready = !rr_req_valid_reg && pend_s_ready && !dp_stop;
   wire pc_fire = pc_valid && pc_ready;
   wire rr_req_fire = rr_req_valid_reg && rr_req_ready;
@@ -144,16 +143,22 @@ module mtm_deq #(
   always @(posedge clk) begin
     if (clear) begin
       rr_req_valid_reg <= 1'b0;
-    end else if (pc_fire) begin
-      rr_req_valid_reg <= 1'b1;
-    end else if (rr_req_ready) begin
-      rr_req_valid_reg <= 1'b0;
+      pend_push_reg    <= 1'b0;
+    end else begin
+      pend_push_reg <= pc_fire;
+      if (pc_fire) begin
+        rr_req_valid_reg <= 1'b1;
+      end else if (rr_req_ready) begin
+        rr_req_valid_reg <= 1'b0;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (pc_fire) begin
       rr_req_record_reg <= pc_record;
+      pend_queue_reg    <= pc_queue;
+      pend_length_reg   <= pc_length;
     end
   end
 
@@ -198,16 +203,18 @@ module mtm_deq #(
   // side instead of vanishing under a stalled output.
   wire record_pop = take || dp_rst;
 
-  // Copies waiting for their record
+  // Copies waiting for their record, with the length less one
+  wire [LEN_W-1:0] pend_len_m1 = pend_length_reg - 1'b1;
+
   mtm_fifo #(
       .WIDTH(PEND_DATA_W),
       .DEPTH(PEND_DEPTH)
   ) u_pend_fifo (
       .clk    (clk),
       .rst_n  (fifo_rst_n),
-      .s_valid(pc_fire),
+      .s_valid(pend_push_reg),
       .s_ready(pend_s_ready),
-      .s_data ({pc_queue, pc_record, pc_length}),
+      .s_data ({pend_queue_reg, rr_req_record_reg, pend_len_m1}),
       .m_valid(pend_m_valid),
       .m_ready(record_pop),
       .m_data (pend_m_data),
@@ -232,8 +239,7 @@ module mtm_deq #(
 
   wire [QUEUE_W-1:0] take_queue = pend_m_data[PEND_DATA_W-1-:QUEUE_W];
   wire [REC_W-1:0] take_record = pend_m_data[LEN_W+:REC_W];
-  wire [LEN_W-1:0] take_length = pend_m_data[LEN_W-1:0];
-  wire [LEN_W-1:0] take_len_m1 = take_length - 1'b1;
+  wire [LEN_W-1:0] take_len_m1 = pend_m_data[LEN_W-1:0];
   wire [BUF_W-1:0] take_head = rec_m_data[REC_DATA_W-1-:BUF_W];
   wire [`MTM_COLOR_W-1:0] take_color = rec_m_data[2+:`MTM_COLOR_W];
   wire [1:0] take_kind = rec_m_data[1:0];
@@ -255,65 +261,82 @@ module mtm_deq #(
   reg [SLOT_W:0] rd_ptr_reg;
   reg [SLOT_W:0] out_ptr_reg;
   reg [SLOT_W:0] dd_ptr_reg;
+  reg [SLOT_W-1:0] walk_slot_reg;
 
   wire [SLOT_W:0] ring_out_used = wr_ptr_reg - out_ptr_reg;
   wire [SLOT_W:0] ring_dd_used = wr_ptr_reg - dd_ptr_reg;
   wire ring_space = !ring_out_used[SLOT_W] && !ring_dd_used[SLOT_W];
   wire [SLOT_W-1:0] wr_slot = wr_ptr_reg[SLOT_W-1:0];
 
-  // Chain walker
-  reg walk_active_reg;
-  reg walk_abort_reg;
-  reg [SLOT_W-1:0] walk_slot_reg;
-  reg [BUF_W-1:0] cur_buf_reg;
-  reg cur_valid_reg;
-  reg [BUF_W-1:0] next_buf_reg;
-  reg next_valid_reg;
-  reg link_asked_reg;
-  reg [BEATS_W-1:0] beats_left_reg;
-  reg nb_req_valid_reg;
-  reg [BUF_W-1:0] nb_req_buffer_reg;
-  reg nb_wait_reg;
-
-  reg ar_valid_reg;
-  reg [7:0] ar_len_reg;
-  reg [BUF_W-1:0] ar_buffer_reg;
-  reg [ROOM_W-1:0] room_used_reg;
-
+  // Chain walker and read address channel
+  wire walk_active;
   wire track_s_ready;
-  wire track_m_valid;
-  wire [TRACK_DATA_W-1:0] track_m_data;
-  wire track_pop;
-  reg track_push;
-  reg [TRACK_DATA_W-1:0] track_s_data;
-  wire [5:0] track_count;
-
-  wire burst_last = (beats_left_reg <= BURST_BEATS);
-  wire [BEATS_W-1:0] burst_beats = burst_last ? beats_left_reg : BURST_BEATS;
-  wire [3:0] burst_beats_m1 = burst_beats[3:0] - 1'b1;
-  wire ar_free = !ar_valid_reg || m_axi_arready;
-  wire [4:0] burst_room = burst_beats[4:0];
-  wire room_ok = ({1'b0, room_used_reg} + {{(ROOM_W - 4) {1'b0}}, burst_room}) <= {1'b0, ROOM_FULL};
-  wire nb_busy = nb_req_valid_reg || nb_wait_reg;
-  wire nb_rsp_take = nb_rsp_valid && nb_wait_reg;
+  wire burst_load;
+  wire [3:0] burst_beats_m1;
+  wire burst_last;
+  wire abort_push;
+  wire tail_set;
+  wire [BUF_W-1:0] tail_buffer;
+  wire link_error;
+  wire nb_busy;
+  wire [STAGE_W:0] room_release;
+  reg discard_reg;
 
   wire take_marker = (take_kind != KIND_NORMAL);
-  assign take = !walk_active_reg && pend_m_valid && rec_m_valid && ring_space && track_s_ready &&
+  assign take = !walk_active && pend_m_valid && rec_m_valid && ring_space && track_s_ready &&
       !dp_stop;
-  wire ar_load = walk_active_reg && !walk_abort_reg && cur_valid_reg && ar_free && track_s_ready &&
-      room_ok && !dp_stop;
-  wire abort_push = walk_active_reg && walk_abort_reg && track_s_ready;
-  wire link_ask = walk_active_reg && !walk_abort_reg && cur_valid_reg && !link_asked_reg &&
-      !burst_last && !nb_busy && !dp_stop;
+
+  mtm_deq_reader #(
+      .BUF_W  (BUF_W),
+      .BEATS_W(BEATS_W),
+      .ROOM_W (STAGE_W + 1)
+  ) u_reader (
+      .clk            (clk),
+      .clear          (clear),
+      .dp_stop        (dp_stop),
+      .cfg_buffer_base(cfg_buffer_base),
+      .take_walk      (take && !take_marker),
+      .take_head      (take_head),
+      .take_beats_m1  (take_len_m1[LEN_W-1:4]),
+      .walk_active    (walk_active),
+      .track_free     (track_s_ready),
+      .burst_load     (burst_load),
+      .burst_beats_m1 (burst_beats_m1),
+      .burst_last     (burst_last),
+      .abort_push     (abort_push),
+      .tail_set       (tail_set),
+      .tail_buffer    (tail_buffer),
+      .link_error     (link_error),
+      .room_release   (room_release),
+      .discard_release(discard_reg),
+      .nb_req_valid   (nb_req_valid),
+      .nb_req_ready   (nb_req_ready),
+      .nb_req_buffer  (nb_req_buffer),
+      .nb_rsp_valid   (nb_rsp_valid),
+      .nb_rsp_next    (nb_rsp_next),
+      .nb_rsp_error   (nb_rsp_error),
+      .nb_busy        (nb_busy),
+      .m_axi_arvalid  (m_axi_arvalid),
+      .m_axi_arready  (m_axi_arready),
+      .m_axi_araddr   (m_axi_araddr),
+      .m_axi_arlen    (m_axi_arlen)
+  );
+
+  assign m_axi_arid    = {`MTM_AXI_ID_W{1'b0}};
+  assign m_axi_arsize  = 3'd4;
+  assign m_axi_arburst = 2'b01;
 
   // Choose the tracker entry: marker, abort, beats - 1, last burst of the copy
+  reg track_push;
+  reg [TRACK_DATA_W-1:0] track_s_data;
+
   always @(*) begin
     track_push   = 1'b0;
     track_s_data = {TRACK_DATA_W{1'b0}};
     if (take && take_marker) begin
       track_push   = 1'b1;
       track_s_data = {1'b1, 1'b0, 4'd0, 1'b1};
-    end else if (ar_load) begin
+    end else if (burst_load) begin
       track_push   = 1'b1;
       track_s_data = {1'b0, 1'b0, burst_beats_m1, burst_last};
     end else if (abort_push) begin
@@ -322,136 +345,12 @@ module mtm_deq #(
     end
   end
 
-  // Walk the chain of the current copy
-  always @(posedge clk) begin
-    if (clear) begin
-      walk_active_reg <= 1'b0;
-      walk_abort_reg  <= 1'b0;
-      cur_valid_reg   <= 1'b0;
-      next_valid_reg  <= 1'b0;
-      link_asked_reg  <= 1'b0;
-    end else begin
-      if (take && !take_marker) begin
-        walk_active_reg <= 1'b1;
-        walk_abort_reg  <= 1'b0;
-        cur_valid_reg   <= 1'b1;
-        next_valid_reg  <= 1'b0;
-        link_asked_reg  <= 1'b0;
-      end else if (abort_push) begin
-        walk_active_reg <= 1'b0;
-        walk_abort_reg  <= 1'b0;
-        cur_valid_reg   <= 1'b0;
-        next_valid_reg  <= 1'b0;
-      end else begin
-        if (ar_load) begin
-          if (burst_last) begin
-            walk_active_reg <= 1'b0;
-            cur_valid_reg   <= 1'b0;
-          end else if (next_valid_reg) begin
-            next_valid_reg <= 1'b0;
-            link_asked_reg <= 1'b0;
-          end else if (nb_rsp_take && !nb_rsp_error) begin
-            link_asked_reg <= 1'b0;
-          end else begin
-            cur_valid_reg  <= 1'b0;
-            link_asked_reg <= 1'b0;
-          end
-        end else if (nb_rsp_take && !nb_rsp_error) begin
-          if (cur_valid_reg) begin
-            next_valid_reg <= 1'b1;
-          end else begin
-            cur_valid_reg  <= 1'b1;
-            link_asked_reg <= 1'b0;
-          end
-        end
-        if (link_ask) begin
-          link_asked_reg <= 1'b1;
-        end
-        if (nb_rsp_take && nb_rsp_error && walk_active_reg) begin
-          walk_abort_reg <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (take) begin
-      walk_slot_reg  <= wr_slot;
-      cur_buf_reg    <= take_head;
-      beats_left_reg <= {1'b0, take_len_m1[LEN_W-1:4]} + 1'b1;
-    end else begin
-      if (ar_load) begin
-        beats_left_reg <= beats_left_reg - burst_beats;
-        if (next_valid_reg) begin
-          cur_buf_reg <= next_buf_reg;
-        end else if (nb_rsp_take) begin
-          cur_buf_reg <= nb_rsp_next;
-        end
-      end else if (nb_rsp_take && !cur_valid_reg) begin
-        cur_buf_reg <= nb_rsp_next;
-      end
-      if (nb_rsp_take && cur_valid_reg && !ar_load) begin
-        next_buf_reg <= nb_rsp_next;
-      end
-    end
-  end
-
-  // Next-buffer reads, one in flight
-  always @(posedge clk) begin
-    if (clear) begin
-      nb_req_valid_reg <= 1'b0;
-      nb_wait_reg      <= 1'b0;
-    end else begin
-      if (link_ask) begin
-        nb_req_valid_reg <= 1'b1;
-      end else if (nb_req_ready) begin
-        nb_req_valid_reg <= 1'b0;
-      end
-      if (nb_req_valid_reg && nb_req_ready) begin
-        nb_wait_reg <= 1'b1;
-      end else if (nb_rsp_valid) begin
-        nb_wait_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (link_ask) begin
-      nb_req_buffer_reg <= cur_buf_reg;
-    end
-  end
-
-  assign nb_req_valid  = nb_req_valid_reg;
-  assign nb_req_buffer = nb_req_buffer_reg;
-
-  // Read address channel
-  always @(posedge clk) begin
-    if (clear) begin
-      ar_valid_reg <= 1'b0;
-    end else if (ar_load) begin
-      ar_valid_reg <= 1'b1;
-    end else if (m_axi_arready) begin
-      ar_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ar_load) begin
-      ar_len_reg    <= {4'd0, burst_beats_m1};
-      ar_buffer_reg <= cur_buf_reg;
-    end
-  end
-
-  wire [22:0] ar_offset = {{(15 - BUF_W) {1'b0}}, ar_buffer_reg, 8'h00};
-
-  assign m_axi_arvalid = ar_valid_reg;
-  assign m_axi_arid    = {`MTM_AXI_ID_W{1'b0}};
-  assign m_axi_araddr  = {cfg_buffer_base, ar_offset};
-  assign m_axi_arlen   = ar_len_reg;
-  assign m_axi_arsize  = 3'd4;
-  assign m_axi_arburst = 2'b01;
-
   // Burst tracker
+  wire track_m_valid;
+  wire [TRACK_DATA_W-1:0] track_m_data;
+  wire track_pop;
+  wire [5:0] track_count;
+
   mtm_fifo #(
       .WIDTH(TRACK_DATA_W),
       .DEPTH(TRACK_DEPTH)
@@ -467,19 +366,18 @@ module mtm_deq #(
       .count  (track_count)
   );
 
-  wire              track_marker = track_m_data[6];
-  wire              track_abort = track_m_data[5];
-  wire [       3:0] track_beats_m1 = track_m_data[4:1];
-  wire              track_last = track_m_data[0];
+  wire track_marker = track_m_data[6];
+  wire track_abort = track_m_data[5];
+  wire [3:0] track_beats_m1 = track_m_data[4:1];
+  wire track_last = track_m_data[0];
 
   // Read data into staging
-  reg  [       3:0] r_beat_reg;
-  reg  [ STAGE_W:0] stage_wr_reg;
-  reg  [ STAGE_W:0] stage_rd_reg;
+  reg [3:0] r_beat_reg;
+  reg [STAGE_W:0] stage_wr_reg;
 
   wire [SLOT_W-1:0] r_slot = rd_ptr_reg[SLOT_W-1:0];
-  wire              r_aborted = slot_aborted[r_slot];
-  wire              r_marker = track_m_valid && track_marker;
+  wire r_aborted = slot_aborted[r_slot];
+  wire r_marker = track_m_valid && track_marker;
   assign m_axi_rready = track_m_valid && !track_marker;
   wire r_fire = m_axi_rvalid && m_axi_rready;
   wire r_ok = (m_axi_rresp == `MTM_RESP_OKAY);
@@ -492,94 +390,68 @@ module mtm_deq #(
 
   always @(posedge clk) begin
     if (clear) begin
-      r_beat_reg <= 4'd0;
-    end else if (r_burst_end) begin
-      r_beat_reg <= 4'd0;
-    end else if (r_fire) begin
-      r_beat_reg <= r_beat_reg + 1'b1;
-    end
-  end
-
-  // Output engine view of the copy at the output pointer
-  wire [SLOT_W-1:0] out_slot = out_ptr_reg[SLOT_W-1:0];
-  wire out_has = (out_ptr_reg != wr_ptr_reg);
-  wire [1:0] out_kind = slot_kind[out_slot];
-  wire [LEN_W-1:0] out_len_m1 = slot_len_m1[out_slot];
-  wire [QUEUE_W-1:0] out_queue = slot_queue[out_slot];
-  wire [`MTM_COLOR_W-1:0] out_color = slot_color[out_slot];
-  wire out_aborted = slot_aborted[out_slot];
-  wire [STAGE_W:0] out_stage_end = slot_stage_end[out_slot];
-  wire [BEAM_W-1:0] out_beam = out_queue[QUEUE_W-1:CLASS_W];
-
-  reg [BEATS_W-1:0] out_beat_reg;
-  reg out_started_reg;
-  reg [LEN_W-1:0] out_bytes_reg;
-
-  reg o2_valid_reg;
-  reg o2_last_reg;
-  reg o2_error_reg;
-  reg [KEEP_W-1:0] o2_keep_reg;
-  reg [QUEUE_W-1:0] o2_queue_reg;
-  reg [`MTM_COLOR_W-1:0] o2_color_reg;
-  reg [4:0] o2_bytes_reg;
-  reg o2_close_reg;
-  reg o2_drop_reg;
-  reg [LEN_W-1:0] o2_length_reg;
-  reg [LEN_W-1:0] o2_sent_reg;
-
-  wire out_is_last = (out_beat_reg == {1'b0, out_len_m1[LEN_W-1:4]});
-  wire [4:0] out_beat_bytes = out_is_last ? ({1'b0, out_len_m1[3:0]} + 1'b1) : 5'd16;
-  wire [LEN_W-1:0] out_bytes_after = out_bytes_reg + {{(LEN_W - 5) {1'b0}}, out_beat_bytes};
-  wire out_avail = (stage_wr_reg != stage_rd_reg);
-  wire out_advance = !o2_valid_reg || m_axis_tready;
-  wire o2_fire = o2_valid_reg && m_axis_tready;
-  wire o2_close_fire = o2_fire && o2_close_reg;
-  wire out_normal = out_has && (out_kind == KIND_NORMAL);
-
-  wire act_data = out_advance && out_normal && !out_aborted && !dp_stop && out_avail;
-  wire act_error = out_advance && out_normal && out_started_reg && (out_aborted || dp_stop);
-  wire act_quiet = out_has && !dp_stop && !(o2_valid_reg && o2_close_reg) &&
-      (!out_normal || (out_aborted && !out_started_reg));
-  wire out_close = (act_data && out_is_last) || act_error || act_quiet;
-  wire out_skip = (act_error || act_quiet) && out_normal && out_aborted;
-
-  // Keep lanes of the last beat
-  reg [KEEP_W-1:0] last_keep;
-  integer lane;
-  always @(*) begin
-    for (lane = 0; lane < KEEP_W; lane = lane + 1) begin
-      last_keep[lane] = (lane <= out_len_m1[3:0]);
-    end
-  end
-
-  // Staging read pointer and room
-  reg  [STAGE_W:0] stage_rd_next;
-  wire [STAGE_W:0] stage_released = stage_rd_next - stage_rd_reg;
-
-  always @(*) begin
-    stage_rd_next = stage_rd_reg;
-    if (act_data) begin
-      stage_rd_next = stage_rd_reg + 1'b1;
-    end else if (out_skip) begin
-      stage_rd_next = out_stage_end;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (clear) begin
-      stage_wr_reg  <= {(STAGE_W + 1) {1'b0}};
-      stage_rd_reg  <= {(STAGE_W + 1) {1'b0}};
-      room_used_reg <= {ROOM_W{1'b0}};
+      r_beat_reg   <= 4'd0;
+      stage_wr_reg <= {(STAGE_W + 1) {1'b0}};
+      discard_reg  <= 1'b0;
     end else begin
+      if (r_burst_end) begin
+        r_beat_reg <= 4'd0;
+      end else if (r_fire) begin
+        r_beat_reg <= r_beat_reg + 1'b1;
+      end
       if (stage_we) begin
         stage_wr_reg <= stage_wr_reg + 1'b1;
       end
-      stage_rd_reg <= stage_rd_next;
-      room_used_reg <= room_used_reg +
-          (ar_load ? {{(ROOM_W - 5) {1'b0}}, burst_room} : {ROOM_W{1'b0}}) - stage_released -
-          {{(ROOM_W - 1) {1'b0}}, r_discard};
+      discard_reg <= r_discard;
     end
   end
+
+  // Output engine on the copy at the output pointer
+  wire [SLOT_W-1:0] out_slot = out_ptr_reg[SLOT_W-1:0];
+  wire out_close;
+  wire out_started;
+  wire stage_rd_en;
+  wire [STAGE_W-1:0] stage_rd_addr;
+
+  mtm_deq_output #(
+      .QUEUE_W(QUEUE_W),
+      .BEAM_W (BEAM_W),
+      .STAGE_W(STAGE_W)
+  ) u_output (
+      .clk          (clk),
+      .clear        (clear),
+      .dp_stop      (dp_stop),
+      .out_has      (out_ptr_reg != wr_ptr_reg),
+      .out_kind     (slot_kind[out_slot]),
+      .out_len_m1   (slot_len_m1[out_slot]),
+      .out_queue    (slot_queue[out_slot]),
+      .out_color    (slot_color[out_slot]),
+      .out_aborted  (slot_aborted[out_slot]),
+      .out_stage_end(slot_stage_end[out_slot]),
+      .out_close    (out_close),
+      .out_started  (out_started),
+      .stage_wr     (stage_wr_reg),
+      .stage_rd_en  (stage_rd_en),
+      .stage_rd_addr(stage_rd_addr),
+      .room_release (room_release),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tkeep (m_axis_tkeep),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tdest (m_axis_tdest),
+      .m_axis_tuser (m_axis_tuser),
+      .ob_valid     (ob_valid),
+      .ob_beam      (ob_beam),
+      .ob_bytes     (ob_bytes),
+      .sc_valid     (sc_valid),
+      .sc_beam      (sc_beam),
+      .sc_length    (sc_length),
+      .sc_sent      (sc_sent),
+      .sent_valid   (sent_valid),
+      .sent_length  (sent_length),
+      .drop_valid   (drop_valid),
+      .drop_reason  (drop_reason)
+  );
 
   mtm_ram_2p #(
       .DEPTH(STAGE_DEPTH),
@@ -589,8 +461,8 @@ module mtm_deq #(
       .wr_en  (stage_we),
       .wr_addr(stage_wr_reg[STAGE_W-1:0]),
       .wr_data(m_axi_rdata),
-      .rd_en  (act_data),
-      .rd_addr(stage_rd_reg[STAGE_W-1:0]),
+      .rd_en  (stage_rd_en),
+      .rd_addr(stage_rd_addr),
       .rd_data(m_axis_tdata)
   );
 
@@ -616,14 +488,15 @@ module mtm_deq #(
   // Fill a slot at take
   always @(posedge clk) begin
     if (take) begin
+      walk_slot_reg        <= wr_slot;
       slot_record[wr_slot] <= take_record;
       slot_queue[wr_slot]  <= take_queue;
       slot_color[wr_slot]  <= take_color;
       slot_len_m1[wr_slot] <= take_len_m1;
       slot_kind[wr_slot]   <= take_kind;
       slot_tail[wr_slot]   <= take_head;
-    end else if (ar_load && burst_last) begin
-      slot_tail[walk_slot_reg] <= cur_buf_reg;
+    end else if (tail_set) begin
+      slot_tail[walk_slot_reg] <= tail_buffer;
     end
     if (r_abort_now) begin
       slot_stage_end[r_slot] <= stage_wr_reg;
@@ -641,10 +514,10 @@ module mtm_deq #(
         slot_poison[wr_slot]     <= (take_kind == KIND_ERROR);
         slot_aborted[wr_slot]    <= 1'b0;
       end
-      if (ar_load && burst_last) begin
+      if (tail_set) begin
         slot_tail_valid[walk_slot_reg] <= 1'b1;
       end
-      if (nb_rsp_take && nb_rsp_error && walk_active_reg) begin
+      if (link_error) begin
         slot_poison[walk_slot_reg] <= 1'b1;
       end
       if (r_abort_now) begin
@@ -652,109 +525,6 @@ module mtm_deq #(
       end
     end
   end
-
-  // Output progress within the current copy
-  always @(posedge clk) begin
-    if (clear) begin
-      out_beat_reg    <= {BEATS_W{1'b0}};
-      out_started_reg <= 1'b0;
-      out_bytes_reg   <= {LEN_W{1'b0}};
-    end else if (out_close) begin
-      out_beat_reg    <= {BEATS_W{1'b0}};
-      out_started_reg <= 1'b0;
-      out_bytes_reg   <= {LEN_W{1'b0}};
-    end else if (act_data) begin
-      out_beat_reg    <= out_beat_reg + 1'b1;
-      out_started_reg <= 1'b1;
-      out_bytes_reg   <= out_bytes_after;
-    end
-  end
-
-  // Output beat register beside the staging read data
-  always @(posedge clk) begin
-    if (clear) begin
-      o2_valid_reg <= 1'b0;
-    end else if (act_data || act_error) begin
-      o2_valid_reg <= 1'b1;
-    end else if (m_axis_tready) begin
-      o2_valid_reg <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (act_data || act_error) begin
-      o2_last_reg   <= out_is_last || act_error;
-      o2_error_reg  <= act_error;
-      o2_keep_reg   <= (out_is_last && !act_error) ? last_keep : {KEEP_W{1'b1}};
-      o2_queue_reg  <= out_queue;
-      o2_color_reg  <= out_color;
-      o2_bytes_reg  <= out_beat_bytes;
-      o2_close_reg  <= out_close;
-      o2_drop_reg   <= act_error && out_aborted;
-      o2_length_reg <= out_len_m1 + 1'b1;
-      o2_sent_reg   <= out_bytes_after;
-    end
-  end
-
-  assign m_axis_tvalid = o2_valid_reg;
-  assign m_axis_tkeep  = o2_keep_reg;
-  assign m_axis_tlast  = o2_last_reg;
-  assign m_axis_tdest  = {{(`MTM_TDEST_W - BEAM_W) {1'b0}}, o2_queue_reg[QUEUE_W-1:CLASS_W]};
-  assign m_axis_tuser  = {{(8 - QUEUE_W) {1'b0}}, o2_queue_reg, o2_color_reg, o2_error_reg};
-
-  // Beat and copy events
-  reg ob_valid_reg;
-  reg [BEAM_W-1:0] ob_beam_reg;
-  reg [4:0] ob_bytes_reg;
-  reg sc_valid_reg;
-  reg [BEAM_W-1:0] sc_beam_reg;
-  reg [LEN_W-1:0] sc_length_reg;
-  reg [LEN_W-1:0] sc_sent_reg;
-  reg sent_valid_reg;
-  reg drop_valid_reg;
-  reg [`MTM_DROP_W-1:0] drop_reason_reg;
-
-  always @(posedge clk) begin
-    if (clear) begin
-      ob_valid_reg   <= 1'b0;
-      sc_valid_reg   <= 1'b0;
-      sent_valid_reg <= 1'b0;
-      drop_valid_reg <= 1'b0;
-    end else begin
-      ob_valid_reg   <= o2_fire;
-      sc_valid_reg   <= o2_close_fire || act_quiet;
-      sent_valid_reg <= o2_close_fire && !o2_error_reg;
-      drop_valid_reg <= (o2_close_fire && o2_drop_reg) || act_quiet;
-    end
-  end
-
-  always @(posedge clk) begin
-    ob_beam_reg  <= o2_queue_reg[QUEUE_W-1:CLASS_W];
-    ob_bytes_reg <= o2_bytes_reg;
-    if (act_quiet) begin
-      sc_beam_reg     <= out_beam;
-      sc_length_reg   <= out_len_m1 + 1'b1;
-      sc_sent_reg     <= {LEN_W{1'b0}};
-      drop_reason_reg <= (out_kind == KIND_AGE) ? `MTM_DROP_AGE : `MTM_DROP_ERROR;
-    end else begin
-      sc_beam_reg     <= o2_queue_reg[QUEUE_W-1:CLASS_W];
-      sc_length_reg   <= o2_length_reg;
-      sc_sent_reg     <= o2_sent_reg;
-      drop_reason_reg <= `MTM_DROP_ERROR;
-    end
-  end
-
-  assign ob_valid    = ob_valid_reg;
-  assign ob_beam     = ob_beam_reg;
-  assign ob_bytes    = ob_bytes_reg;
-  assign sc_valid    = sc_valid_reg;
-  assign sc_beam     = sc_beam_reg;
-  assign sc_length   = sc_length_reg;
-  assign sc_sent     = sc_sent_reg;
-  assign sent_valid  = sent_valid_reg;
-  assign sent_length = sc_length_reg;
-  assign drop_valid  = drop_valid_reg;
-  assign drop_reason = drop_reason_reg;
 
   // Record decrements in ring order once every read beat of a copy is back
   reg                dd_valid_reg;
@@ -803,8 +573,8 @@ module mtm_deq #(
     if (clear) begin
       idle_reg <= 1'b0;
     end else begin
-      idle_reg <= dp_stop && !ar_valid_reg && !track_m_valid && !rr_req_valid_reg &&
-          (rr_wait_reg == {PEND_COUNT_W{1'b0}}) && !nb_busy && !o2_valid_reg && !out_started_reg;
+      idle_reg <= dp_stop && !m_axi_arvalid && !track_m_valid && !rr_req_valid_reg &&
+          (rr_wait_reg == {PEND_COUNT_W{1'b0}}) && !nb_busy && !m_axis_tvalid && !out_started;
     end
   end
 

@@ -8,6 +8,8 @@ rtl/mtm_enq_writer.v
 rtl/mtm_enq_records.v
 rtl/mtm_qman.v
 rtl/mtm_sched.v
+rtl/mtm_deq_reader.v
+rtl/mtm_deq_output.v
 rtl/mtm_deq.v
 rtl/mtm_ctrl_counters.v
 rtl/mtm_ctrl.v

@@ -8,14 +8,20 @@ moves in pop order: record reads, read bursts, read data, output packets, copy
 closes and record decrements. A copy is held in a 32-slot copy ring from the moment
 its record arrives until both its output and its record decrement are done.
 
+``mtm_deq`` holds the record reads, the copy ring, the burst tracker, the read data
+side and the staging RAM. Two sub-modules do the rest. ``mtm_deq_reader`` walks the
+chain of the current copy, issues the AR and link reads and keeps the staging room.
+``mtm_deq_output`` sends the copy at the output pointer and raises the copy events.
+
 Pipeline
 --------
 
 A popped copy passes these stages:
 
 1. ``pc_*`` is taken into a register that issues the record read on ``rr_*``, and
-   the copy waits in a 4-entry FIFO for its record. At most one copy is taken every
-   two cycles.
+   the copy waits in a 4-entry FIFO for its record. It enters the FIFO one cycle
+   after it was taken, with its length less one, so that no later stage subtracts.
+   At most one copy is taken every two cycles.
 2. The record response is registered, the age check is made on it, and the result
    (head buffer, color and kind) goes into a second 4-entry FIFO. Both FIFOs hold at
    most four copies between them, so a response always finds room.
@@ -115,9 +121,10 @@ Staging RAM
 The staging RAM is ``mtm_ram_2p`` with 256 words of 128 bits, so synthesis maps it
 onto four 256 x 32 two-port macros. A word is one beat of packet data, with byte 0
 in bits 7:0. The write and read pointers are 9 bits wide, the top bit telling a
-full RAM from an empty one. Room is counted in beats: a burst reserves its beats
-when its AR is loaded, and a beat returns its room when the output reads it or when
-the read side discards it.
+full RAM from an empty one. Room is counted in free beats. A burst reserves its
+beats when its AR is loaded, which needs only a compare of the free count with the
+burst length. A beat returns its room one cycle after the output reads or skips it,
+or after the read side discards it, because the returns are registered first.
 
 Engine use per copy
 -------------------

@@ -71,7 +71,7 @@ module mtm_deq_sva #(
     input wire       nb_wait_reg,
     input wire [3:0] r_beat_reg,
     input wire [3:0] track_beats_m1,
-    input wire [8:0] room_used_reg,
+    input wire [8:0] room_free_reg,
     input wire [8:0] stage_wr_reg,
     input wire [8:0] stage_rd_reg,
     input wire [5:0] wr_ptr_reg,
@@ -151,7 +151,7 @@ module mtm_deq_sva #(
 
   // Check staging room and the copy ring
   room_in_range :
-  assert property (room_used_reg <= 9'd256 && staged <= room_used_reg);
+  assert property (room_free_reg <= 9'd256 && {1'b0, staged} + {1'b0, room_free_reg} <= 10'd256);
 
   ring_in_range :
   assert property (ring_written <= 6'd32 && ring_unfreed <= 6'd32 && ring_read <= ring_unfreed &&
@@ -229,4 +229,9 @@ bind mtm_deq mtm_deq_sva #(
     .BEAM_W (BEAM_W),
     .BUF_W  (BUF_W),
     .REC_W  (REC_W)
-) u_mtm_deq_sva (.*);
+) u_mtm_deq_sva (
+    .*,
+    .nb_wait_reg  (u_reader.nb_wait_reg),
+    .room_free_reg(u_reader.room_free_reg),
+    .stage_rd_reg (u_output.stage_rd_reg)
+);

@@ -1,5 +1,7 @@
 +incdir+rtl/include
 -f rtl/mtm_common.f
+rtl/mtm_deq_reader.v
+rtl/mtm_deq_output.v
 rtl/mtm_deq.v
 dv/sva/mtm_fifo_sva.sv
 dv/sva/mtm_deq_sva.sv

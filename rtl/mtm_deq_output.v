@@ -1,0 +1,233 @@
+// Malaga-TM reader output
+
+`include "mtm_defs.vh"
+
+module mtm_deq_output #(
+    parameter QUEUE_W = `MTM_QUEUE_W,
+    parameter BEAM_W  = `MTM_BEAM_W,
+    parameter STAGE_W = 8
+) (
+    input wire clk,
+    input wire clear,
+    input wire dp_stop,
+
+    input  wire                    out_has,
+    input  wire [             1:0] out_kind,
+    input  wire [  `MTM_LEN_W-1:0] out_len_m1,
+    input  wire [     QUEUE_W-1:0] out_queue,
+    input  wire [`MTM_COLOR_W-1:0] out_color,
+    input  wire                    out_aborted,
+    input  wire [       STAGE_W:0] out_stage_end,
+    output wire                    out_close,
+    output wire                    out_started,
+
+    input  wire [  STAGE_W:0] stage_wr,
+    output wire               stage_rd_en,
+    output wire [STAGE_W-1:0] stage_rd_addr,
+    output wire [  STAGE_W:0] room_release,
+
+    output wire                        m_axis_tvalid,
+    input  wire                        m_axis_tready,
+    output wire [     `MTM_KEEP_W-1:0] m_axis_tkeep,
+    output wire                        m_axis_tlast,
+    output wire [    `MTM_TDEST_W-1:0] m_axis_tdest,
+    output wire [`MTM_TUSER_OUT_W-1:0] m_axis_tuser,
+
+    output wire              ob_valid,
+    output wire [BEAM_W-1:0] ob_beam,
+    output wire [       4:0] ob_bytes,
+
+    output wire                  sc_valid,
+    output wire [    BEAM_W-1:0] sc_beam,
+    output wire [`MTM_LEN_W-1:0] sc_length,
+    output wire [`MTM_LEN_W-1:0] sc_sent,
+
+    output wire                  sent_valid,
+    output wire [`MTM_LEN_W-1:0] sent_length,
+
+    output wire                   drop_valid,
+    output wire [`MTM_DROP_W-1:0] drop_reason
+);
+
+  localparam CLASS_W = QUEUE_W - BEAM_W;
+  localparam LEN_W = `MTM_LEN_W;
+  localparam KEEP_W = `MTM_KEEP_W;
+  localparam BEATS_W = LEN_W - 4;
+
+  localparam [1:0] KIND_NORMAL = 2'd0;
+  localparam [1:0] KIND_AGE = 2'd1;
+
+  wire [BEAM_W-1:0] out_beam = out_queue[QUEUE_W-1:CLASS_W];
+
+  reg [BEATS_W-1:0] out_beat_reg;
+  reg out_started_reg;
+  reg [LEN_W-1:0] out_bytes_reg;
+  reg [STAGE_W:0] stage_rd_reg;
+  reg [STAGE_W:0] room_release_reg;
+
+  reg o2_valid_reg;
+  reg o2_last_reg;
+  reg o2_error_reg;
+  reg [KEEP_W-1:0] o2_keep_reg;
+  reg [QUEUE_W-1:0] o2_queue_reg;
+  reg [`MTM_COLOR_W-1:0] o2_color_reg;
+  reg [4:0] o2_bytes_reg;
+  reg o2_close_reg;
+  reg o2_drop_reg;
+  reg [LEN_W-1:0] o2_length_reg;
+  reg [LEN_W-1:0] o2_sent_reg;
+
+  wire out_is_last = (out_beat_reg == out_len_m1[LEN_W-1:4]);
+  wire [4:0] out_beat_bytes = out_is_last ? ({1'b0, out_len_m1[3:0]} + 1'b1) : 5'd16;
+  wire [LEN_W-1:0] out_bytes_after = out_bytes_reg + {{(LEN_W - 5) {1'b0}}, out_beat_bytes};
+  wire out_avail = (stage_wr != stage_rd_reg);
+  wire out_advance = !o2_valid_reg || m_axis_tready;
+  wire o2_fire = o2_valid_reg && m_axis_tready;
+  wire o2_close_fire = o2_fire && o2_close_reg;
+  wire out_normal = out_has && (out_kind == KIND_NORMAL);
+
+  wire act_data = out_advance && out_normal && !out_aborted && !dp_stop && out_avail;
+  wire act_error = out_advance && out_normal && out_started_reg && (out_aborted || dp_stop);
+  wire act_quiet = out_has && !dp_stop && !(o2_valid_reg && o2_close_reg) &&
+      (!out_normal || (out_aborted && !out_started_reg));
+  wire close = (act_data && out_is_last) || act_error || act_quiet;
+  wire skip = (act_error || act_quiet) && out_normal && out_aborted;
+
+  assign out_close    = close;
+  assign out_started  = out_started_reg;
+  assign stage_rd_en  = act_data;
+  assign stage_rd_addr = stage_rd_reg[STAGE_W-1:0];
+  assign room_release = room_release_reg;
+
+  // Keep lanes of the last beat
+  reg [KEEP_W-1:0] last_keep;
+  integer lane;
+  always @(*) begin
+    for (lane = 0; lane < KEEP_W; lane = lane + 1) begin
+      last_keep[lane] = (lane <= out_len_m1[3:0]);
+    end
+  end
+
+  // Staging read pointer and the room it gives back. The gap to the stage end is
+  // subtracted beside the choice of step, not after it.
+  wire [STAGE_W:0] skip_gap = out_stage_end - stage_rd_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      stage_rd_reg     <= {(STAGE_W + 1) {1'b0}};
+      room_release_reg <= {(STAGE_W + 1) {1'b0}};
+    end else if (act_data) begin
+      stage_rd_reg     <= stage_rd_reg + 1'b1;
+      room_release_reg <= {{STAGE_W{1'b0}}, 1'b1};
+    end else if (skip) begin
+      stage_rd_reg     <= out_stage_end;
+      room_release_reg <= skip_gap;
+    end else begin
+      room_release_reg <= {(STAGE_W + 1) {1'b0}};
+    end
+  end
+
+  // Output progress within the current copy
+  always @(posedge clk) begin
+    if (clear) begin
+      out_beat_reg    <= {BEATS_W{1'b0}};
+      out_started_reg <= 1'b0;
+      out_bytes_reg   <= {LEN_W{1'b0}};
+    end else if (close) begin
+      out_beat_reg    <= {BEATS_W{1'b0}};
+      out_started_reg <= 1'b0;
+      out_bytes_reg   <= {LEN_W{1'b0}};
+    end else if (act_data) begin
+      out_beat_reg    <= out_beat_reg + 1'b1;
+      out_started_reg <= 1'b1;
+      out_bytes_reg   <= out_bytes_after;
+    end
+  end
+
+  // Output beat register beside the staging read data
+  always @(posedge clk) begin
+    if (clear) begin
+      o2_valid_reg <= 1'b0;
+    end else if (act_data || act_error) begin
+      o2_valid_reg <= 1'b1;
+    end else if (m_axis_tready) begin
+      o2_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (act_data || act_error) begin
+      o2_last_reg   <= out_is_last || act_error;
+      o2_error_reg  <= act_error;
+      o2_keep_reg   <= (out_is_last && !act_error) ? last_keep : {KEEP_W{1'b1}};
+      o2_queue_reg  <= out_queue;
+      o2_color_reg  <= out_color;
+      o2_bytes_reg  <= out_beat_bytes;
+      o2_close_reg  <= close;
+      o2_drop_reg   <= act_error && out_aborted;
+      o2_length_reg <= out_len_m1 + 1'b1;
+      o2_sent_reg   <= out_bytes_after;
+    end
+  end
+
+  assign m_axis_tvalid = o2_valid_reg;
+  assign m_axis_tkeep  = o2_keep_reg;
+  assign m_axis_tlast  = o2_last_reg;
+  assign m_axis_tdest  = {{(`MTM_TDEST_W - BEAM_W) {1'b0}}, o2_queue_reg[QUEUE_W-1:CLASS_W]};
+  assign m_axis_tuser  = {{(8 - QUEUE_W) {1'b0}}, o2_queue_reg, o2_color_reg, o2_error_reg};
+
+  // Beat and copy events
+  reg ob_valid_reg;
+  reg [BEAM_W-1:0] ob_beam_reg;
+  reg [4:0] ob_bytes_reg;
+  reg sc_valid_reg;
+  reg [BEAM_W-1:0] sc_beam_reg;
+  reg [LEN_W-1:0] sc_length_reg;
+  reg [LEN_W-1:0] sc_sent_reg;
+  reg sent_valid_reg;
+  reg drop_valid_reg;
+  reg [`MTM_DROP_W-1:0] drop_reason_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      ob_valid_reg   <= 1'b0;
+      sc_valid_reg   <= 1'b0;
+      sent_valid_reg <= 1'b0;
+      drop_valid_reg <= 1'b0;
+    end else begin
+      ob_valid_reg   <= o2_fire;
+      sc_valid_reg   <= o2_close_fire || act_quiet;
+      sent_valid_reg <= o2_close_fire && !o2_error_reg;
+      drop_valid_reg <= (o2_close_fire && o2_drop_reg) || act_quiet;
+    end
+  end
+
+  always @(posedge clk) begin
+    ob_beam_reg  <= o2_queue_reg[QUEUE_W-1:CLASS_W];
+    ob_bytes_reg <= o2_bytes_reg;
+    if (act_quiet) begin
+      sc_beam_reg     <= out_beam;
+      sc_length_reg   <= out_len_m1 + 1'b1;
+      sc_sent_reg     <= {LEN_W{1'b0}};
+      drop_reason_reg <= (out_kind == KIND_AGE) ? `MTM_DROP_AGE : `MTM_DROP_ERROR;
+    end else begin
+      sc_beam_reg     <= o2_queue_reg[QUEUE_W-1:CLASS_W];
+      sc_length_reg   <= o2_length_reg;
+      sc_sent_reg     <= o2_sent_reg;
+      drop_reason_reg <= `MTM_DROP_ERROR;
+    end
+  end
+
+  assign ob_valid    = ob_valid_reg;
+  assign ob_beam     = ob_beam_reg;
+  assign ob_bytes    = ob_bytes_reg;
+  assign sc_valid    = sc_valid_reg;
+  assign sc_beam     = sc_beam_reg;
+  assign sc_length   = sc_length_reg;
+  assign sc_sent     = sc_sent_reg;
+  assign sent_valid  = sent_valid_reg;
+  assign sent_length = sc_length_reg;
+  assign drop_valid  = drop_valid_reg;
+  assign drop_reason = drop_reason_reg;
+
+endmodule
