@@ -248,7 +248,7 @@ module mtm_qman #(
   wire             list_rsp_error;
   wire [  ENT_W:0] free_count;
 
-  // Issue arbitration
+  // Arbitrate the issue slot
   wire             issue_slot = ready && !phase_reg && !hold_reg;
   wire [      3:0] issue_request;
   wire [      3:0] issue_grant;
@@ -289,7 +289,7 @@ module mtm_qman #(
     end
   end
 
-  // Stage 4: finish a pop with the entry it read
+  // Finish a pop with the entry it read in stage 4
   wire [ENT_DATA_W-1:0] entry_fields;
   wire                  entry_single;
   wire                  entry_double;
@@ -321,7 +321,7 @@ module mtm_qman #(
     end
   end
 
-  // Stage 2: merge the newest state of the queue
+  // Merge the newest state of the queue in stage 2
   wire forward4 = v4_reg && q4_reg == q2_reg;
   wire forward5 = st5_valid_reg && q5_reg == q2_reg;
   wire [QS_W-1:0] merged = forward4 ? s4_final : forward5 ? st5_reg : qs_raw_reg;
@@ -520,7 +520,7 @@ module mtm_qman #(
     s2_rsp_data
   };
 
-  // Stage 4 results
+  // Unpack the stage 4 results
   wire out_pc;
   wire out_qe;
   wire [REC_W-1:0] out_record;
@@ -554,7 +554,7 @@ module mtm_qman #(
   wire [LEN_W-1:0] qe_push_length = out_is_enq ? out_enq_length : read_length;
   wire qe_push_length_valid = out_qe_length_valid && !read_lost;
 
-  // Stage 3: apply the byte change, which keeps the adder off the merge in stage 2
+  // Apply the byte change in stage 3, which keeps the adder off the merge
   wire [BYTES_W-1:0] bytes3 = st3_reg[QS_BYTES+:BYTES_W];
   wire [BYTES_W-1:0] bytes_change3 = {{(BYTES_W - LEN_W) {1'b0}}, bytes_len3_reg};
   reg  [   QS_W-1:0] st3_bytes;
@@ -567,7 +567,7 @@ module mtm_qman #(
     end
   end
 
-  // Pipeline registers
+  // Advance the pipeline
   always @(posedge clk) begin
     if (!datapath_rst_n) begin
       v1_reg        <= 1'b0;
@@ -634,7 +634,7 @@ module mtm_qman #(
     end
   end
 
-  // Removal, hold and host sequencer
+  // Track removal, the resume hold and host commands
   wire host_table_ok = host_req_table == `MTM_TBL_QUEUE_STATE;
   wire host_index_ok = host_req_index < NUM_QUEUES;
   wire host_read_field_ok = host_req_field == `MTM_FLD_QS_PACKETS ||
@@ -660,7 +660,7 @@ module mtm_qman #(
         removing_reg <= 1'b0;
       end
 
-      // A resume runs alone, so that no later event overtakes it
+      // Run a resume alone, so that no later event overtakes it
       if (issue_host && host_cmd_reg == CMD_RESUME) begin
         hold_reg <= 1'b1;
       end
@@ -788,7 +788,7 @@ module mtm_qman #(
     end
   end
 
-  // Pulses to admit and the counters
+  // Send pulses to admit and the counters
   reg count_reg;
   reg drop_reg;
   reg [`MTM_DROP_W-1:0] drop_reason_reg;
@@ -820,7 +820,7 @@ module mtm_qman #(
     end
   end
 
-  // Queue state RAM
+  // Serve the queue state RAM
   wire qs_en = init_active_reg || issue || write5_reg;
   wire qs_we = init_active_reg || write5_reg;
   wire [QUEUE_W-1:0] qs_addr = init_active_reg ? init_index_reg : write5_reg ? q5_reg : issue_queue;
@@ -840,6 +840,7 @@ module mtm_qman #(
       .rdata(qs_rdata)
   );
 
+  // Clear every queue word after a reset
   always @(posedge clk) begin
     if (!datapath_rst_n) begin
       init_active_reg  <= 1'b1;
@@ -854,7 +855,7 @@ module mtm_qman #(
     end
   end
 
-  // Entry RAM: the pipeline owns even cycles, the free list takes what is left
+  // Give the entry RAM to the pipeline in stage 2 and to the free list otherwise
   wire [ENT_DATA_W-1:0] write_fields = s2_entry_we ? entry_data(
       new2_reg, len2_reg, rec2_reg
   ) : entry_data(
@@ -888,7 +889,7 @@ module mtm_qman #(
       .rdata(entry_rdata)
   );
 
-  // Free-list link reads
+  // Decode free-list link reads
   reg list_read_reg;
   reg list_raw_valid_reg;
   reg [ENT_WORD_W-1:0] list_raw_reg;
@@ -946,7 +947,7 @@ module mtm_qman #(
       .mem_rsp_error(list_rsp_error)
   );
 
-  // Output FIFOs
+  // Buffer the outputs
   mtm_fifo #(
       .WIDTH(QUEUE_W + REC_W + LEN_W),
       .DEPTH(FIFO_DEPTH)

@@ -183,7 +183,7 @@ module mtm_sched #(
     end
   end
 
-  // Beams with a read in flight
+  // Mark beams with a read in flight
   reg     [NUM_BEAMS-1:0] busy;
   integer                 beam_index;
   always @(*) begin
@@ -193,7 +193,7 @@ module mtm_sched #(
     end
   end
 
-  // Candidate and eligibility per beam
+  // Find each beam's candidate and eligibility
   wire [NUM_BEAMS-1:0] shaper_ok = {NUM_BEAMS{1'b1}};
   wire [NUM_BEAMS-1:0] candidate;
   wire [NUM_BEAMS-1:0] fits;
@@ -229,7 +229,7 @@ module mtm_sched #(
   wire [1:0] pop_fill;
   wire [3:0] outstanding_fill;
 
-  // Deficit a DRR head can spend now: its quantum joins at the first pop of a turn
+  // Add the quantum of a turn that has not popped yet
   wire [NUM_BEAMS*DEFICIT_W-1:0] spendable;
   generate
     for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin : g_spendable
@@ -239,7 +239,7 @@ module mtm_sched #(
     end
   endgenerate
 
-  // Decision commit
+  // Commit the granted decision
   wire [QUEUE_W-1:0] commit_queue = {
     grant_beam_reg, cur_class_reg[grant_beam_reg*CLASS_W+:CLASS_W]
   };
@@ -256,7 +256,7 @@ module mtm_sched #(
   wire commit_turn_end = commit_drr && commit_count == 2'd2 &&
                          {{(DEFICIT_W - LEN_W) {1'b0}}, commit_next} > commit_deficit;
 
-  // Beam round robin
+  // Grant one eligible beam
   wire [NUM_BEAMS-1:0] beam_grant;
   wire grant_take = init_done_reg && !grant_valid_reg && gap_reg == DECISION_GAP[2:0] &&
                     (|(eligible_reg & beam_grant));
@@ -278,7 +278,7 @@ module mtm_sched #(
       .advance(grant_take)
   );
 
-  // Eval pick round robin
+  // Pick a marked beam
   wire [NUM_BEAMS-1:0] eval_request = (dirty_reg | (parked_reg & ~xoff_reg)) & ~busy;
   wire [NUM_BEAMS-1:0] eval_grant;
   reg  [   BEAM_W-1:0] eval_grant_index;
@@ -303,7 +303,7 @@ module mtm_sched #(
       .advance(pick_load && (|eval_request))
   );
 
-  // Stage A requests
+  // Collect stage A requests
   wire engine_free = init_done_reg && !grant_valid_reg && !extra_valid_reg;
 
   wire [BEAM_W-1:0] event_beam = qe_queue[QUEUE_W-1:CLASS_W];
@@ -386,7 +386,7 @@ module mtm_sched #(
   reg a_rsp;
   reg [`MTM_RC_W-1:0] a_rsp_code;
 
-  // Fields of the event queue and its beam
+  // Read the event queue and its beam
   wire [CLASS_W-1:0] event_class = qe_queue[CLASS_W-1:0];
   wire [1:0] event_count = count_reg[qe_queue*2+:2];
   wire [1:0] event_pending = pending_reg[qe_queue*2+:2];
@@ -405,7 +405,7 @@ module mtm_sched #(
       event_class
   ) && !on_list_reg[qe_queue] && !blocked_reg[qe_queue];
 
-  // Fields of the eval beam
+  // Read the picked beam
   wire [BEAM_W-1:0] eval_beam = pick_beam_reg;
   wire [QUEUE_W-1:0] eval_queue0 = {eval_beam, CLASS_ZERO};
   wire [QUEUE_W-1:0] eval_queue1 = {eval_beam, CLASS_ONE};
@@ -451,7 +451,7 @@ module mtm_sched #(
   wire eval_single = eval_list_head == eval_list_tail;
   wire eval_need_save = eval_cur_drr || (eval_cur_count != 2'd0 && !eval_cur_blocked);
 
-  // Fields of the flush queue
+  // Read the flush queue
   wire [QUEUE_W-1:0] flush_queue = flush_resume_request ? fq_resume_queue : fq_block_queue;
   wire [BEAM_W-1:0] flush_beam = flush_queue[QUEUE_W-1:CLASS_W];
   wire [CLASS_W-1:0] flush_class = flush_queue[CLASS_W-1:0];
@@ -515,7 +515,7 @@ module mtm_sched #(
       a_queue_we = 1'b1;
       a_beam_we  = 1'b1;
 
-      // Answer to a pop
+      // Answer a pop
       if (event_answer) begin
         a_answer  = 1'b1;
         a_pending = event_pending - 2'd1;
@@ -574,7 +574,7 @@ module mtm_sched #(
         end
       end
 
-      // A drained queue may hand the beam on
+      // Hand the beam on from a drained queue
       if (event_answer && !event_append && !is_drr(
               event_class
           ) && event_count == 2'd0 && event_pending == 2'd1) begin
@@ -666,7 +666,7 @@ module mtm_sched #(
         end else if (eval_cur_drr && eval_no_fit) begin
           a_dirty = 1'b1;
           if (eval_single) begin
-            // The only queue on the list spends its quantum and starts the next turn
+            // Spend the quantum of the only listed queue and start its next turn
             a_deficit_we = 1'b1;
             a_turn = 1'b0;
             a_dirty = {{(DEFICIT_W - LEN_W) {1'b0}}, eval_cur_head} > eval_spendable +
@@ -735,7 +735,7 @@ module mtm_sched #(
     end
   end
 
-  // Stage C: apply a read
+  // Apply a read in stage C
   wire [QUANTUM_W-1:0] word_quantum = word_reg[SQ_QUANTUM_LSB+:QUANTUM_W];
   wire [DEFICIT_W-1:0] word_deficit = word_reg[SQ_DEFICIT_LSB+:DEFICIT_W];
   wire [LEN_W-1:0] word_head = word_reg[SQ_HEAD_LSB+:LEN_W];
@@ -752,7 +752,7 @@ module mtm_sched #(
   wire c_dirty = c_drr && (c_leave || (count_reg[c_queue*2+:2] != 2'd0 &&
                  {{(DEFICIT_W - LEN_W) {1'b0}}, word_head} > c_spendable));
 
-  // Host read result
+  // Pick the host read result
   wire host_is_cur = cur_valid_reg[c_beam_reg] &&
                      cur_class_reg[c_beam_reg*CLASS_W+:CLASS_W] == c_class_reg;
   reg [63:0] c_host_data;
@@ -788,7 +788,7 @@ module mtm_sched #(
     end
   end
 
-  // Per-queue state
+  // Update per-queue state
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
       count_reg   <= {(2 * NUM_QUEUES) {1'b0}};
@@ -809,7 +809,7 @@ module mtm_sched #(
     end
   end
 
-  // Per-beam state
+  // Update per-beam state
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
       cur_valid_reg  <= {NUM_BEAMS{1'b0}};
@@ -826,7 +826,7 @@ module mtm_sched #(
       list_tail_reg  <= {(NUM_BEAMS * CLASS_W) {1'b0}};
       dirty_reg      <= {NUM_BEAMS{1'b0}};
     end else begin
-      // Commit: shift the list and charge the deficit
+      // Shift the list and charge the deficit at a commit
       if (commit_fire) begin
         cur_head_reg[grant_beam_reg*LEN_W+:LEN_W] <= commit_next;
         if (commit_drr) begin
@@ -875,7 +875,7 @@ module mtm_sched #(
     end
   end
 
-  // Beam byte counts, from changes registered one cycle earlier to keep ports and the
+  // Count beam bytes from changes registered one cycle earlier, which keeps ports and the
   // commit off the adders. The next decision for a beam is 6 cycles away, so the delay
   // never lets a decision see a stale count of its own.
   reg              add_valid_reg;
@@ -952,7 +952,7 @@ module mtm_sched #(
     end
   end
 
-  // Decision timing
+  // Space decisions
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
       grant_valid_reg <= 1'b0;
@@ -971,7 +971,7 @@ module mtm_sched #(
     end
   end
 
-  // Eval pick
+  // Register the picked beam
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
       pick_valid_reg <= 1'b0;
@@ -982,7 +982,7 @@ module mtm_sched #(
     end
   end
 
-  // Read pipeline
+  // Carry reads through stages B and C
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
       b_valid_reg <= 1'b0;
@@ -1009,7 +1009,7 @@ module mtm_sched #(
     end
   end
 
-  // Second write
+  // Queue the second write
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
       extra_valid_reg <= 1'b0;
@@ -1024,7 +1024,7 @@ module mtm_sched #(
     end
   end
 
-  // Flush acknowledge
+  // Acknowledge a flush block
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
       ack_wait_reg  <= 1'b0;
@@ -1042,7 +1042,7 @@ module mtm_sched #(
     end
   end
 
-  // Host response
+  // Answer the host
   wire host_busy_fire = host_req_valid && !init_done_reg;
   wire host_read_lost = dp_rst && ((b_valid_reg && b_kind_reg == READ_HOST) ||
                                    (c_valid_reg && c_kind_reg == READ_HOST));
@@ -1069,7 +1069,7 @@ module mtm_sched #(
     end
   end
 
-  // Initialization
+  // Initialize the RAM
   always @(posedge clk) begin
     if (!rst_n) begin
       init_active_reg <= 1'b1;
@@ -1122,7 +1122,7 @@ module mtm_sched #(
       .rdata(ram_rdata)
   );
 
-  // Pop output and outstanding pops
+  // Queue pops and their answers
   mtm_fifo #(
       .WIDTH(QUEUE_W),
       .DEPTH(2)
