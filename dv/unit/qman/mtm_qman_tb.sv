@@ -170,7 +170,7 @@ module mtm_qman_tb #(
   int next_record = 0;
   int eq_percent = 80;
 
-  // Scheduler model: its own list of lengths per queue and the pops it made
+  // Scheduler model, with its own list of lengths per queue and the pops it made
   int sched_list[NQ][$];
   bit blocked[NQ];
   bit held[NQ];
@@ -206,7 +206,7 @@ module mtm_qman_tb #(
     arrival_length.push_back(length);
   endtask
 
-  // Enq driver
+  // Drive enqueues
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
       eq_valid <= 1'b0;
@@ -232,7 +232,7 @@ module mtm_qman_tb #(
     end
   end
 
-  // Scheduler model
+  // Model the scheduler
   always @(posedge clk) begin
     int queue;
     fq_ack_valid <= 1'b0;
@@ -242,7 +242,7 @@ module mtm_qman_tb #(
       fq_block_ready  <= 1'b0;
       fq_resume_ready <= 1'b0;
     end else begin
-      // Answers and appends, in the order the queue manager sent them
+      // Take answers and appends in the order the queue manager sent them
       if (qe_valid && qe_ready) begin
         queue = qe_queue;
         if (qe_kind == QEV_POP_DONE || qe_kind == QEV_POP_MISS) begin
@@ -279,7 +279,7 @@ module mtm_qman_tb #(
       end
       qe_ready <= ($urandom_range(99) < qe_ready_percent);
 
-      // Pops: the head length is committed now and must come back on pc
+      // Commit the head length of each pop, which must come back on pc
       if (pop_valid && pop_ready) begin
         queue = pop_queue;
         pending[queue]++;
@@ -341,7 +341,7 @@ module mtm_qman_tb #(
     end
   end
 
-  // Deq and record engine sinks, and the counter pulses
+  // Check copies, decrements and counter pulses
   always @(posedge clk) begin
     int queue;
     int position;
@@ -383,7 +383,7 @@ module mtm_qman_tb #(
       end
       pc_ready <= ($urandom_range(99) < pc_ready_percent);
 
-      // Removals come from the head, dropped arrivals from the tail
+      // Match removals at the head and dropped arrivals at the tail
       if (qd_valid && qd_ready) begin
         queue = qd_queue;
         position = -1;
@@ -569,7 +569,7 @@ module mtm_qman_tb #(
     check_balance();
   endtask
 
-  // Enqueues and pops offered back to back, with every sink ready
+  // Offer enqueues and pops back to back, with every sink ready
   task automatic rate(input string name, input int queues, input int packets);
     real enq_rate;
     real pop_rate;
@@ -614,7 +614,7 @@ module mtm_qman_tb #(
     check_balance();
   endtask
 
-  // FLUSH while a pop of the queue is in flight and an arrival comes, then RESUME
+  // Flush while a pop of the queue is in flight and an arrival comes, then resume
   task automatic flush_case(input int queue, input bit with_traffic);
     int code;
     longint result;
@@ -640,7 +640,7 @@ module mtm_qman_tb #(
     held[queue] = 1'b0;
     expect_host(0, 2, queue, 0, 1);
 
-    // RESUME is refused while copies remain
+    // Retry RESUME, which is refused while copies remain
     host(3, 0, queue, code, result);
     if (code != 0 && code != 1) fail($sformatf("RESUME returned %0d", code));
     while (code == 1) begin
@@ -649,7 +649,7 @@ module mtm_qman_tb #(
     end
     if (code != 0) fail($sformatf("RESUME returned %0d", code));
 
-    // Decrements may still wait in the output FIFO
+    // Let decrements still in the output FIFO drain
     while (qd_valid) @(posedge clk);
     wait_cycles(4);
     while (qd_valid) @(posedge clk);
@@ -662,7 +662,7 @@ module mtm_qman_tb #(
     end
     expect_host(0, 2, queue, 0, 0);
 
-    // Arrivals after RESUME are queued normally
+    // Queue arrivals after the resume normally
     for (int count = 0; count < 10; count++) enqueue(queue, $urandom_range(64, 2000));
   endtask
 

@@ -196,7 +196,8 @@ module mtm_sched_tb;
       qe_valid  <= 1'b0;
       pop_ready <= 1'b0;
     end else begin
-      // Decisions, checked against what the scheduler knew then
+      // Check each decision against what the scheduler knew then. The commit strobe
+      // inside the scheduler times it, because a pop may then wait in its output FIFO.
       if (dut.commit_fire) begin
         queue = dut.commit_queue;
         beam = beam_of(queue);
@@ -234,18 +235,18 @@ module mtm_sched_tb;
       end
       xoff_seen <= xoff;
 
-      // Beam counts as the scheduler sees them from the next cycle
+      // Lower the beam counts as the scheduler does from the next cycle
       if (ob_valid) unfinished[ob_beam] -= ob_bytes;
       if (sc_valid) unfinished[sc_beam] -= (sc_length - sc_sent);
 
-      // Pops taken by the model
+      // Take pops
       if (pop_valid && pop_ready) begin
         pop_wait_queue.push_back(pop_queue);
         pop_wait_time.push_back(cycle);
       end
       pop_ready <= ($urandom_range(99) < pop_ready_percent);
 
-      // Events taken by the scheduler
+      // Follow the events the scheduler took
       took_event = qe_valid && qe_ready;
       if (took_event) begin
         queue = qe_queue;
@@ -263,7 +264,7 @@ module mtm_sched_tb;
         event_length_valid.delete(0);
       end
 
-      // One command a cycle: a pop that has waited long enough, else an arrival
+      // Process one command a cycle, a pop that has waited long enough before an arrival
       if ($urandom_range(99) < command_percent) begin
         if (pop_wait_queue.size() != 0 && cycle - pop_wait_time[0] >= pop_latency) begin
           queue = pop_wait_queue.pop_front();
@@ -317,7 +318,7 @@ module mtm_sched_tb;
     end
   end
 
-  // Deq model: one copy at a time, beats of 16 bytes
+  // Model the reader with one copy at a time in beats of 16 bytes
   always @(posedge clk) begin
     int beam;
     int bytes;
@@ -661,7 +662,7 @@ module mtm_sched_tb;
     reference_order(5);
     compare_order(5);
 
-    // Shares up to the first queue to empty
+    // Measure shares up to the first queue to empty
     first_empty = decisions[5].size();
     for (int index = 0; index < 3; index++) begin
       int last = -1;
@@ -893,7 +894,7 @@ module mtm_sched_tb;
     if (fq_ack_queue != 19) fail("acknowledge names another queue");
     if (unprocessed[19] != 0 || view_pending[19] != 0) fail("acknowledge with a pop in flight");
 
-    // The queue manager removes every entry and drops arrivals
+    // Remove every entry and drop arrivals, as the queue manager does
     flagged[19] = 1'b1;
     lists[19].delete();
     for (int count = 0; count < 10; count++) enqueue(19, 100);
@@ -908,7 +909,7 @@ module mtm_sched_tb;
     view_blocked[19] = 1'b0;
     view_count[19] = 0;
 
-    // Arrivals to every queue of the list, then all must be served
+    // Send arrivals to every queue of the list, which must all be served
     for (int count = 0; count < 30; count++) begin
       foreach (queues[index]) enqueue(queues[index], $urandom_range(64, 1500));
     end
