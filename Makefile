@@ -40,11 +40,11 @@ MODEL_LIMIT  ?= 300
 MODEL_CFLAGS := -O2 -mcx16
 
 .PHONY: help lint lint-common lint-top elab elab-common elab-top test synth model \
-	mutants pnr eqcheck clean
+	mutants pnr eqcheck eqcheck-units clean
 
 help:
 	@echo "CI targets:    lint elab test mutants"
-	@echo "Other targets: synth model pnr eqcheck clean"
+	@echo "Other targets: synth model pnr eqcheck eqcheck-units clean"
 	@echo "Settings:      TESTS='<name> ...' runs those tests, JOBS=<n>"
 	@echo "               TOP=<module> and SYNTH_PARAMS='<name>=<value> ...' for synth,"
 	@echo "               pnr and eqcheck of one block, for example"
@@ -122,7 +122,7 @@ test:
 	@$(PYTHON) dv/run_tests.py --jobs $(JOBS) --out $(BUILD)/test $(addprefix --only ,$(TESTS))
 
 # Synthesis at full size, or of one block with TOP=<module>
-SYNTH_LIST ?= $(if $(filter mtm_top,$(TOP)),$(TOP_LIST),$(COMMON_LIST))
+SYNTH_LIST ?= $(if $(wildcard rtl/common/$(TOP).v),$(COMMON_LIST),$(TOP_LIST))
 SYNTH_DIR  ?= $(BUILD)/synth$(if $(filter mtm_top,$(TOP)),,/$(TOP))
 
 synth:
@@ -178,8 +178,22 @@ eqcheck:
 	  --synth-dir $(SYNTH_DIR) --out $(SYNTH_DIR)/eqcheck $(addprefix --param ,$(SYNTH_PARAMS)) \
 	  $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --macro-lib ,$(MACRO_LIBS))
 
+# Unit by unit, because the checker does not finish the whole top in reasonable time
+UNIT_MODULES = $(basename $(notdir $(filter-out rtl/mtm_top.v,$(filter rtl/mtm_%.v,\
+	$(shell $(FILELIST) sources $(TOP_LIST))))))
+
+eqcheck-units:
+	@mkdir -p $(BUILD)/eqcheck; \
+	status=0; \
+	for unit in $(UNIT_MODULES); do \
+	  log=$(BUILD)/eqcheck/$$unit.log; \
+	  $(MAKE) synth eqcheck TOP=$$unit > $$log 2>&1 && result=PASS || { result=FAIL; status=1; }; \
+	  echo "eqcheck-units: $$unit $$result, log $$log"; \
+	done; \
+	exit $$status
+
 $(BUILD)/lint $(BUILD)/model:
 	@mkdir -p $@
 
 clean:
-	rm -rf $(addprefix $(BUILD)/,lint elab test synth model mutants pnr venv)
+	rm -rf $(addprefix $(BUILD)/,lint elab test synth model mutants pnr eqcheck venv)
