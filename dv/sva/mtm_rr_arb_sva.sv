@@ -10,9 +10,17 @@ module mtm_rr_arb_sva #(
     input wire         advance
 );
 
+  // Keep checks off for one cycle after reset too, because a property that started
+  // in a one-cycle reset would otherwise see the cleared state as a broken rule
+  reg reset_tail;
+
+  always @(posedge clk) begin
+    reset_tail <= !rst_n;
+  end
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_tail);
 
   // Check the grant
   grant_one_hot :
