@@ -267,6 +267,12 @@ With a quantum of 500 and a 200-byte packet followed by a 750-byte packet, the
 deficit is 300 after the first turn and 800 at the start of the second, when the
 750-byte packet is sent.
 
+DRR state changes only when a decision is made for the beam. The quantum is added
+when a turn's first packet is chosen, and a turn that cannot send its head packet
+is passed to the next queue in the same decision, so ``SCHED_QUEUE.DEFICIT`` reads
+what the last decision left (300 between the two turns of the example). While a
+beam's ``xoff`` bit is set, its DRR queues neither gain quantum nor change places.
+
 Beams are served round robin. A beam can be chosen when it has a packet that its
 classes would send, its ``xoff`` bit is clear, and its unfinished bytes plus that
 packet's length are at most 9,216. A beam's unfinished bytes are the bytes of its
