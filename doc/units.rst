@@ -126,6 +126,10 @@ and remove its entries (each through ``qd_*`` and counted as a flush drop). On a
 RESUME, once q is empty, qman clears the flag and sends ``fq_resume``; the scheduler
 clears its list for q and unblocks it.
 
+qman answers pops in the order it took them, and it sends ``fq_resume`` only after
+every earlier ``qe_*`` event has been taken, because the scheduler matches answers
+to its outstanding pops by order alone.
+
 Popped copies (qman to deq)
 ---------------------------
 
