@@ -27,14 +27,14 @@ module mtm_secded_enc #(
     end
   endfunction
 
-  function [DATA_W-1:0] cover_mask(input integer check_index);
+  function [DATA_W-1:0] cover_mask(input integer check_bit);
     integer bit_index;
     reg [HAMMING_W-1:0] position;
     begin
       cover_mask = {DATA_W{1'b0}};
       for (bit_index = 0; bit_index < DATA_W; bit_index = bit_index + 1) begin
         position = data_position(bit_index);
-        cover_mask[bit_index] = ((position >> check_index) & 1) != 0;
+        cover_mask[bit_index] = ((position >> check_bit) & 1) != 0;
       end
     end
   endfunction
