@@ -401,8 +401,10 @@ Unit tests
 Test plan
 ---------
 
-Each top-level test runs one scenario and is named ``top_<scenario>``. Every one of
-them also makes the checks of the Reference model section.
+Each top-level test runs one scenario and is named ``top_<scenario>``, and the
+scenarios whose outcome depends on the testbench's random draws run again with seed 2
+(``top_<scenario>_seed2``). Every one of them also makes the checks of the Reference
+model section.
 
 .. list-table::
    :header-rows: 1
@@ -455,6 +457,9 @@ them also makes the checks of the Reference model section.
    * - ``threshold``
      - Threshold drops from alpha 1/64 and 8, a reserved minimum, beam caps and a
        shared pool cut down by a reservation
+   * - ``pool_abort``
+     - The shared pool reserved away while a read of a queue within its minimum
+       aborts. Queues within their minimum are still admitted, the others are not.
    * - ``flush_hold``
      - Flush of the second queue of a four-queue ActiveList, arrivals while flushed
        and after RESUME (DR-5)

@@ -1315,30 +1315,32 @@ class Evaluation:
                         event.describe(), life.packet.describe()))
                     continue
                 later.append(life)
-            beams = set(life.packet.beam for life in later)
             if not later:
                 self.problem(event.start, "%s: no copy is read after it" % event.describe())
                 continue
-            order = None
-            if len(beams) == 1:
-                for key, value in self.static_orders.items():
-                    if key[1] in beams and isinstance(value, list):
-                        chosen = set(life.packet.index for life in later)
-                        if chosen <= set(value):
-                            order = [index for index in value if index in chosen]
-            if order is None:
-                self.problem(event.start, "%s: the read order after it is not fixed (one static "
-                             "beam is needed)" % event.describe())
-                continue
+
+            # Order the copies read after the command: each beam in its exact order, and
+            # beams one after another only where one had finished before the next began
+            rank = {}
+            for key in sorted(self.static_orders, key=lambda key: key[2]):
+                order = self.static_orders[key]
+                if isinstance(order, list):
+                    for index in order:
+                        rank[index] = (key[2], len(rank))
+            unplaced = [life for life in later if life.packet.index not in rank]
+            later.sort(key=lambda life: (life.reader_low, rank.get(life.packet.index, (0, 0))))
             beat = 0
-            for index in order:
-                life = self.lives[index]
+            previous = None
+            placed = False
+            for life in later:
+                if life.packet.index not in rank or (
+                        previous is not None and previous.packet.beam != life.packet.beam and
+                        (previous.line is None or previous.line.last >= life.reader_low)):
+                    break
+                previous = life
                 kinds = set(outcome for outcome, _ in life.options)
                 if "DROP_AGE" in kinds:
                     if SENT in kinds:
-                        self.problem(event.start, "%s: %s may be dropped for age, so the read "
-                                     "beats are not fixed" % (event.describe(),
-                                                              life.packet.describe()))
                         break
                     continue
                 beats = read_beats(life.packet)
@@ -1346,11 +1348,14 @@ class Evaluation:
                     life.abort_beat = number - beat
                     life.options = set(option for option in life.options if option[0] != SENT)
                     life.add(ABORT, True, "read SLVERR on beat %d" % life.abort_beat)
+                    placed = True
                     break
                 beat += beats
-            else:
-                self.problem(event.start, "%s: fewer than %d read beats follow it"
-                             % (event.describe(), number + 1))
+            if not placed:
+                self.problem(event.start, "%s: the copy that takes read beat %d is not fixed%s"
+                             % (event.describe(), number,
+                                " (%s has no exact order)" % unplaced[0].packet.describe()
+                                if unplaced else ""))
 
     # Observed outcome of every packet
 

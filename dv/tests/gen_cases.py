@@ -711,6 +711,57 @@ def threshold():
     return case
 
 
+def pool_abort():
+    case = Case("pool_abort", "The shared pool reserved away, so only queues within their "
+                "reserved minimum are admitted, while a read of one of them aborts.", 24)
+    first, second, other, hog = 16 << 3 | 2, 17 << 3 | 2, 18 << 3 | 2, 19 << 3 | 2
+    held = 1 << 16 | 1 << 17 | 1 << 18
+    for queue, reserve in ((first, 40), (second, 40), (hog, model.BUFFERS - 80)):
+        case.ind("WRITE", "ADMIT_QUEUE", "RESERVED", queue, reserve)
+    case.xoff(held)
+    case.cmd("mem_slverr", 128)
+    case.start()
+    for _ in range(10):
+        case.packet(first, 1024)
+    for _ in range(5):
+        case.packet(second, 1024)
+    for _ in range(3):
+        case.packet(other, 1024)
+    case.packet(first, 1024)
+    release = case.settled()
+    case.at(release)
+    case.xoff(held)
+    case.rd(drop_register("THRESHOLD"), 4)
+    case.ind("READ", "ADMIT_QUEUE", "CHARGED", first, expected=40)
+
+    # Release the first queue and abort its third copy while the others keep arriving
+    case.xoff(held & ~(1 << 16))
+    case.pause(release + 100)
+    for _ in range(5):
+        case.packet(second, 1024)
+        case.packet(other, 1024)
+    drained = case.settled()
+    case.at(drained)
+    case.xoff(held & ~(1 << 16))
+    case.ind("READ", "ADMIT_QUEUE", "CHARGED", first, expected=0)
+    case.ind("READ", "ADMIT_QUEUE", "CHARGED", second, expected=40)
+    case.rd(drop_register("ERROR"), 1)
+
+    # The first queue's reservation is whole again
+    case.pause(drained + 3000)
+    for _ in range(10):
+        case.packet(first, 1024)
+    case.packet(other, 1024)
+    case.at(case.settled())
+    case.xoff(0)
+    case.cmd("drain")
+    case.ind("WRITE", "ADMIT_QUEUE", "RESERVED", hog, 0)
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.rd(drop_register("THRESHOLD"), 10)
+    case.cmd("end")
+    return case
+
+
 # Flush
 
 def flush_hold():
@@ -920,7 +971,7 @@ def throughput():
 BUILDERS = [single_packet, sizes, back_to_back, many_queues, backpressure, drr_example,
             drr_jumbo, drr_shares, strict_priority, dr2_one_queue, xoff_headroom, read_error,
             write_error, length_mismatch, metadata_errors, exhaust_records, exhaust_buffers,
-            threshold, flush_hold, flush_traffic, age_xoff, reset_hard, reset_soft]
+            threshold, pool_abort, flush_hold, flush_traffic, age_xoff, reset_hard, reset_soft]
 
 
 def main():
