@@ -1,9 +1,10 @@
 // Two-port RAM wrapper
 
 module mtm_ram_2p #(
-    parameter integer DEPTH  = 256,
-    parameter integer WIDTH  = 32,
-    parameter integer ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter integer DEPTH   = 256,
+    parameter integer WIDTH   = 32,
+    parameter integer OUT_REG = 0,
+    parameter integer ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  wire              clk,
     input  wire              wr_en,
@@ -187,7 +188,22 @@ module mtm_ram_2p #(
       end
 `endif
 
-      assign rd_data = rd_data_reg;
+      if (OUT_REG == 0) begin : g_direct
+        assign rd_data = rd_data_reg;
+      end else begin : g_staged
+        reg             read_reg;
+        reg [WIDTH-1:0] out_reg;
+
+        // Stage the word once more, so that the latency matches the macro build
+        always @(posedge clk) begin
+          read_reg <= rd_en;
+          if (read_reg) begin
+            out_reg <= rd_data_reg;
+          end
+        end
+
+        assign rd_data = out_reg;
+      end
     end else begin : g_macros
       localparam integer COLUMNS = column_count(WIDTH);
       localparam integer PAD_W = column_lsb(COLUMNS);
@@ -221,31 +237,65 @@ module mtm_ram_2p #(
 
         localparam integer SLOTS = 1 << BANK_W;
 
-
         wire [BITS-1:0] macro_rd_data[0:SLOTS-1];
+        wire [BANKS-1:0] bank_read;
         wire [ROW_W-1:0] wr_row = wide_wr_addr[ROW_W-1:0];
         wire [ROW_W-1:0] rd_row = wide_rd_addr[ROW_W-1:0];
         wire [BANK_W-1:0] wr_bank = wide_wr_addr[ROW_W+:BANK_W];
         wire [BANK_W-1:0] rd_bank = wide_rd_addr[ROW_W+:BANK_W];
         wire [BITS-1:0] macro_din = wide_wr_data[LSB+:BITS];
-        reg [BANK_W-1:0] rd_bank_reg;
-
-        // Track the bank of the last read, so rd_data holds between reads
-        always @(posedge clk) begin
-          if (rd_en) begin
-            rd_bank_reg <= rd_bank;
-          end
-        end
-
-        assign wide_rd_data[LSB+:BITS] = macro_rd_data[rd_bank_reg];
-
 
         // Fill the unused slots of the read mux, so that every select value is defined
-
         for (bank = BANKS; bank < SLOTS; bank = bank + 1) begin : g_spare
-
           assign macro_rd_data[bank] = {BITS{1'b0}};
+        end
 
+        if (OUT_REG == 0) begin : g_direct
+          reg [BANK_W-1:0] rd_bank_reg;
+
+          // Track the bank of the last read, so rd_data holds between reads
+          always @(posedge clk) begin
+            if (rd_en) begin
+              rd_bank_reg <= rd_bank;
+            end
+          end
+
+          assign wide_rd_data[LSB+:BITS] = macro_rd_data[rd_bank_reg];
+
+          wire unused_ok = &{1'b0, bank_read};
+        end else begin : g_staged
+          reg     [BANKS-1:0] bank_read_reg;
+          reg     [BANKS-1:0] select_reg;
+          reg     [ BITS-1:0] bank_data_reg [0:BANKS-1];
+          reg     [ BITS-1:0] column_data;
+          integer             slot;
+
+          // Register each macro output with nothing in between, because the large macros
+          // leave little of the cycle after their clock-to-data time
+          always @(posedge clk) begin
+            bank_read_reg <= bank_read;
+            if (bank_read_reg != {BANKS{1'b0}}) begin
+              select_reg <= bank_read_reg;
+            end
+          end
+
+          for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_hold
+            always @(posedge clk) begin
+              if (bank_read_reg[bank]) begin
+                bank_data_reg[bank] <= macro_rd_data[bank];
+              end
+            end
+          end
+
+          // Pick the bank of the last read with a one-hot AND-OR
+          always @(*) begin
+            column_data = {BITS{1'b0}};
+            for (slot = 0; slot < BANKS; slot = slot + 1) begin
+              column_data = column_data | (bank_data_reg[slot] & {BITS{select_reg[slot]}});
+            end
+          end
+
+          assign wide_rd_data[LSB+:BITS] = column_data;
         end
 
         // Leave the read data of the write port open, because that port only writes
@@ -253,6 +303,8 @@ module mtm_ram_2p #(
         for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
           wire wr_hit = wr_en && ((BANKS == 1) || (wr_bank == bank));
           wire rd_hit = rd_en && ((BANKS == 1) || (rd_bank == bank));
+
+          assign bank_read[bank] = rd_hit;
 
           if (TYPE < 2) begin : g_plain
             `define MTM_RAM_2P_PLAIN(NAME) \

@@ -4,6 +4,7 @@ module mtm_ram_sp #(
     parameter integer DEPTH          = 256,
     parameter integer WIDTH          = 32,
     parameter integer PARTIAL_WRITES = 1,
+    parameter integer OUT_REG        = 0,
     parameter integer ADDR_W         = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  wire              clk,
@@ -169,7 +170,22 @@ module mtm_ram_sp #(
         end
       end
 
-      assign rdata = rdata_reg;
+      if (OUT_REG == 0) begin : g_direct
+        assign rdata = rdata_reg;
+      end else begin : g_staged
+        reg             read_reg;
+        reg [WIDTH-1:0] out_reg;
+
+        // Stage the word once more, so that the latency matches the macro build
+        always @(posedge clk) begin
+          read_reg <= en && !we;
+          if (read_reg) begin
+            out_reg <= rdata_reg;
+          end
+        end
+
+        assign rdata = out_reg;
+      end
 
 `ifndef SYNTHESIS
       // Fill with random words so that no test leans on a cleared RAM
@@ -229,28 +245,62 @@ module mtm_ram_sp #(
 
         localparam integer SLOTS = 1 << BANK_W;
 
-
         wire [BITS-1:0] macro_rdata[0:SLOTS-1];
+        wire [BANKS-1:0] bank_read;
         wire [ROW_W-1:0] row = wide_addr[ROW_W-1:0];
         wire [BANK_W-1:0] bank_select = wide_addr[ROW_W+:BANK_W];
-        reg [BANK_W-1:0] bank_reg;
-
-        // Track the bank of the last read, so rdata holds across writes
-        always @(posedge clk) begin
-          if (en && !we) begin
-            bank_reg <= bank_select;
-          end
-        end
-
-        assign wide_rdata[LSB+:BITS] = macro_rdata[bank_reg];
-
 
         // Fill the unused slots of the read mux, so that every select value is defined
-
         for (bank = BANKS; bank < SLOTS; bank = bank + 1) begin : g_spare
-
           assign macro_rdata[bank] = {BITS{1'b0}};
+        end
 
+        if (OUT_REG == 0) begin : g_direct
+          reg [BANK_W-1:0] bank_reg;
+
+          // Track the bank of the last read, so rdata holds across writes
+          always @(posedge clk) begin
+            if (en && !we) begin
+              bank_reg <= bank_select;
+            end
+          end
+
+          assign wide_rdata[LSB+:BITS] = macro_rdata[bank_reg];
+
+          wire unused_ok = &{1'b0, bank_read};
+        end else begin : g_staged
+          reg     [BANKS-1:0] bank_read_reg;
+          reg     [BANKS-1:0] select_reg;
+          reg     [ BITS-1:0] bank_data_reg [0:BANKS-1];
+          reg     [ BITS-1:0] column_data;
+          integer             slot;
+
+          // Register each macro output with nothing in between, because the large macros
+          // leave little of the cycle after their clock-to-data time
+          always @(posedge clk) begin
+            bank_read_reg <= bank_read;
+            if (bank_read_reg != {BANKS{1'b0}}) begin
+              select_reg <= bank_read_reg;
+            end
+          end
+
+          for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_hold
+            always @(posedge clk) begin
+              if (bank_read_reg[bank]) begin
+                bank_data_reg[bank] <= macro_rdata[bank];
+              end
+            end
+          end
+
+          // Pick the bank of the last read with a one-hot AND-OR
+          always @(*) begin
+            column_data = {BITS{1'b0}};
+            for (slot = 0; slot < BANKS; slot = slot + 1) begin
+              column_data = column_data | (bank_data_reg[slot] & {BITS{select_reg[slot]}});
+            end
+          end
+
+          assign wide_rdata[LSB+:BITS] = column_data;
         end
 
         for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
@@ -259,6 +309,8 @@ module mtm_ram_sp #(
           wire macro_wen = en && we && hit;
           wire macro_ren = en && !we && hit;
           wire [BITS-1:0] macro_din = wide_wdata[LSB+:BITS];
+
+          assign bank_read[bank] = macro_ren;
 
           if (TYPE == 17) begin : g_m8192x32
             RM_IHPSG13_1P_8192x32_c4 u_macro (

@@ -3,6 +3,7 @@
 module mtm_ram_2p_tb #(
     parameter integer DEPTH      = 64,
     parameter integer WIDTH      = 150,
+    parameter integer OUT_REG    = 0,
     parameter integer OPERATIONS = 20000
 );
 
@@ -19,8 +20,9 @@ module mtm_ram_2p_tb #(
   wire [ WIDTH-1:0] rd_data;
 
   mtm_ram_2p #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH  (DEPTH),
+      .WIDTH  (WIDTH),
+      .OUT_REG(OUT_REG)
   ) u_dut (
       .clk    (clk),
       .wr_en  (wr_en),
@@ -36,6 +38,9 @@ module mtm_ram_2p_tb #(
   reg                 known          [0:DEPTH-1];
   reg     [WIDTH-1:0] expected;
   reg                 expect_known;
+  reg                 staged;
+  reg     [WIDTH-1:0] staged_value;
+  reg                 staged_known;
   integer             errors = 0;
   integer             operation;
   integer             index;
@@ -54,12 +59,14 @@ module mtm_ram_2p_tb #(
     for (index = 0; index < DEPTH; index = index + 1) known[index] = 1'b0;
     expect_known = 1'b0;
     expected = '0;
+    staged = 1'b0;
     wr_en = 1'b0;
     rd_en = 1'b0;
     wr_addr = '0;
     rd_addr = '0;
     wr_data = '0;
-    $display("mtm_ram_2p_tb: %0d random operations on %0dx%0d", OPERATIONS, DEPTH, WIDTH);
+    $display("mtm_ram_2p_tb: %0d random operations on %0dx%0d, read latency %0d", OPERATIONS,
+             DEPTH, WIDTH, 1 + OUT_REG);
 
     for (operation = 0; operation < OPERATIONS; operation = operation + 1) begin
       wr_en   = ($urandom % 3) != 0;
@@ -70,10 +77,22 @@ module mtm_ram_2p_tb #(
 
       @(posedge clk);
 
+      // Show the word read one cycle ago when the output is staged
+      if (staged) begin
+        expected = staged_value;
+        expect_known = staged_known;
+      end
+      staged = 1'b0;
+
       // A read of the word being written returns undefined data
       if (rd_en) begin
-        expected = model[rd_addr];
-        expect_known = known[rd_addr] && !(wr_en && wr_addr == rd_addr);
+        staged_value = model[rd_addr];
+        staged_known = known[rd_addr] && !(wr_en && wr_addr == rd_addr);
+        staged = (OUT_REG != 0);
+        if (OUT_REG == 0) begin
+          expected = staged_value;
+          expect_known = staged_known;
+        end
         if (wr_en && wr_addr == rd_addr) collisions = collisions + 1;
       end
       if (wr_en) begin

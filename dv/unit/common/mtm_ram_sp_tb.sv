@@ -4,6 +4,7 @@ module mtm_ram_sp_tb #(
     parameter integer LARGE_DEPTH    = 1000,
     parameter integer LARGE_WIDTH    = 70,
     parameter integer PARTIAL_WRITES = 1,
+    parameter integer OUT_REG        = 0,
     parameter integer OPERATIONS     = 20000
 );
 
@@ -25,8 +26,9 @@ module mtm_ram_sp_tb #(
   wire [ SMALL_WIDTH-1:0] small_rdata;
 
   mtm_ram_sp #(
-      .DEPTH(SMALL_DEPTH),
-      .WIDTH(SMALL_WIDTH)
+      .DEPTH  (SMALL_DEPTH),
+      .WIDTH  (SMALL_WIDTH),
+      .OUT_REG(OUT_REG)
   ) u_small (
       .clk  (clk),
       .en   (small_en),
@@ -50,7 +52,8 @@ module mtm_ram_sp_tb #(
   mtm_ram_sp #(
       .DEPTH         (LARGE_DEPTH),
       .WIDTH         (LARGE_WIDTH),
-      .PARTIAL_WRITES(PARTIAL_WRITES)
+      .PARTIAL_WRITES(PARTIAL_WRITES),
+      .OUT_REG       (OUT_REG)
   ) u_large (
       .clk  (clk),
       .en   (large_en),
@@ -70,6 +73,14 @@ module mtm_ram_sp_tb #(
   reg [LARGE_WIDTH-1:0] large_known[0:LARGE_DEPTH-1];
   reg [LARGE_WIDTH-1:0] large_expect;
   reg [LARGE_WIDTH-1:0] large_expect_known;
+
+  // Words read in the last cycle, which a staged RAM shows one edge later
+  reg small_staged;
+  reg large_staged;
+  reg [SMALL_WIDTH-1:0] small_staged_value;
+  reg [SMALL_WIDTH-1:0] small_staged_known;
+  reg [LARGE_WIDTH-1:0] large_staged_value;
+  reg [LARGE_WIDTH-1:0] large_staged_known;
 
   function automatic [LARGE_WIDTH-1:0] random_word();
     integer position;
@@ -103,6 +114,8 @@ module mtm_ram_sp_tb #(
     large_expect_known = '0;
     small_expect = '0;
     large_expect = '0;
+    small_staged = 1'b0;
+    large_staged = 1'b0;
     small_en = 1'b0;
     small_we = 1'b0;
     small_addr = '0;
@@ -115,8 +128,8 @@ module mtm_ram_sp_tb #(
     large_wmask = '0;
     reads = 0;
 
-    $display("mtm_ram_sp_tb: %0d random operations on %0dx%0d and %0dx%0d", OPERATIONS,
-             SMALL_DEPTH, SMALL_WIDTH, LARGE_DEPTH, LARGE_WIDTH);
+    $display("mtm_ram_sp_tb: %0d random operations on %0dx%0d and %0dx%0d, read latency %0d",
+             OPERATIONS, SMALL_DEPTH, SMALL_WIDTH, LARGE_DEPTH, LARGE_WIDTH, 1 + OUT_REG);
 
     for (operation = 0; operation < OPERATIONS; operation = operation + 1) begin
       // Drive one random operation on each RAM
@@ -133,21 +146,43 @@ module mtm_ram_sp_tb #(
 
       @(posedge clk);
 
+      // Show the word read one cycle ago when the output is staged
+      if (small_staged) begin
+        small_expect = small_staged_value;
+        small_expect_known = small_staged_known;
+      end
+      if (large_staged) begin
+        large_expect = large_staged_value;
+        large_expect_known = large_staged_known;
+      end
+      small_staged = 1'b0;
+      large_staged = 1'b0;
+
       // Update the reference at the same edge
       if (small_en && small_we) begin
         small_model[small_addr] = (small_model[small_addr] & ~small_wmask) | (small_wdata & small_wmask);
         small_known[small_addr] = small_known[small_addr] | small_wmask;
       end else if (small_en) begin
-        small_expect = small_model[small_addr];
-        small_expect_known = small_known[small_addr];
+        small_staged_value = small_model[small_addr];
+        small_staged_known = small_known[small_addr];
+        small_staged = (OUT_REG != 0);
+        if (OUT_REG == 0) begin
+          small_expect = small_staged_value;
+          small_expect_known = small_staged_known;
+        end
         reads = reads + 1;
       end
       if (large_en && large_we) begin
         large_model[large_addr] = (large_model[large_addr] & ~large_wmask) | (large_wdata & large_wmask);
         large_known[large_addr] = large_known[large_addr] | large_wmask;
       end else if (large_en) begin
-        large_expect = large_model[large_addr];
-        large_expect_known = large_known[large_addr];
+        large_staged_value = large_model[large_addr];
+        large_staged_known = large_known[large_addr];
+        large_staged = (OUT_REG != 0);
+        if (OUT_REG == 0) begin
+          large_expect = large_staged_value;
+          large_expect_known = large_staged_known;
+        end
       end
 
       // Compare the known bits after the edge
