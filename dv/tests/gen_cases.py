@@ -767,7 +767,8 @@ def pool_abort():
 def flush_hold():
     case = Case("flush_hold", "Flush of queue 19, second of a four-queue ActiveList on held "
                 "beam 2, then arrivals while flushed and after RESUME. The queue keeps its "
-                "place in the list.", 19)
+                "place in the list. A RESUME right after the flush of a long queue returns "
+                "BUSY.", 19)
     beam = 2
     queues = [beam << 3 | cls for cls in (2, 3, 4, 5)]
     flushed = queues[1]
@@ -775,21 +776,31 @@ def flush_hold():
         case.ind("WRITE", "SCHED_QUEUE", "QUANTUM", queue, 1000)
     case.xoff(1 << beam)
     case.start()
+    long_queue = beam << 3 | 6
     for queue in queues:
         case.packet(queue, case.rng.randint(100, 1000))
     for _ in range(76):
         case.packet(case.rng.choice(queues), case.rng.randint(100, 1000))
+    for _ in range(1000):
+        case.packet(long_queue, 16, idle=0)
     flush = case.settled()
     case.at(flush)
     case.xoff(1 << beam)
     case.ind("FLUSH", "QUEUE_STATE", "PACKETS", flushed)
     case.xoff(1 << beam)
-    case.cmd("wait", 5000)
+
+    # A RESUME right after the flush of 1,000 copies finds them still being removed
+    case.ind("FLUSH", "QUEUE_STATE", "PACKETS", long_queue)
+    case.ind("RESUME", "QUEUE_STATE", "PACKETS", long_queue, rc="BUSY")
+    case.cmd("wait", 20000)
     case.ind("READ", "QUEUE_STATE", "PACKETS", flushed, expected=0)
     case.ind("READ", "QUEUE_STATE", "FLAGS", flushed, expected=1)
+    case.ind("READ", "QUEUE_STATE", "PACKETS", long_queue, expected=0)
+    case.ind("RESUME", "QUEUE_STATE", "PACKETS", long_queue)
+    case.xoff(1 << beam)
 
     # Arrivals while the flag is set are dropped
-    case.pause(flush + 8000)
+    case.pause(flush + 24000)
     for _ in range(5):
         case.packet(flushed, case.rng.randint(100, 1000))
         case.packet(queues[2], case.rng.randint(100, 1000))
