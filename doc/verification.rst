@@ -436,6 +436,9 @@ model section.
        64-byte traffic with pops in flight (DR-2)
    * - ``dr2_one_queue``
      - One queue of 64-byte packets carries 9.8 Mpps or more (DR-2, DR-13)
+   * - ``drr_rate``
+     - Three backlogged DRR queues of 64-byte packets on one beam carry 16 Mpps, so
+       no decision slot is lost when a turn ends (DR-13)
    * - ``xoff_headroom``
      - At most 9,216 bytes after XOFF rises, with packets up to 9,216 bytes
    * - ``read_error``

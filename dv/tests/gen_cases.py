@@ -408,6 +408,28 @@ def dr2_one_queue():
     return case
 
 
+def drr_rate():
+    case = Case("drr_rate", "Three backlogged DRR queues of 64-byte packets with the default "
+                "quantum on one beam. No decision slot may be lost at the end of a turn, so "
+                "the beam carries 16 Mpps.", 25)
+    beam = 10
+    queues = [beam << 3 | cls for cls in (2, 3, 4)]
+    case.cmd("mem_latency", 96, 96)
+    case.cmd("mem_stall", 10)
+    case.xoff(1 << beam)
+    case.start()
+    for number in range(2400):
+        case.packet(queues[number % 3], 64, idle=0)
+    case.at(case.settled())
+    case.xoff(0)
+    case.cmd("drain")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("end")
+    case.check("static", beam)
+    case.check("rate", 16, "Mpps", "beam", beam)
+    return case
+
+
 def xoff_headroom():
     case = Case("xoff_headroom", "Beam 8 carries packets up to 9,216 bytes while its XOFF bit "
                 "rises and falls. At most 9,216 bytes may leave after each rise.", 11)
@@ -980,7 +1002,7 @@ def throughput():
 
 
 BUILDERS = [single_packet, sizes, back_to_back, many_queues, backpressure, drr_example,
-            drr_jumbo, drr_shares, strict_priority, dr2_one_queue, xoff_headroom, read_error,
+            drr_jumbo, drr_shares, strict_priority, dr2_one_queue, drr_rate, xoff_headroom, read_error,
             write_error, length_mismatch, metadata_errors, exhaust_records, exhaust_buffers,
             threshold, pool_abort, flush_hold, flush_traffic, age_xoff, reset_hard, reset_soft]
 
