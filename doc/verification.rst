@@ -380,6 +380,9 @@ Checks
    * - ``static <beam>``
      - The exact order of the beam must be known, so that a change of timing cannot
        turn the order check off.
+   * - ``rotation <beam> ...``
+     - While every listed beam still has packets, they are served in one fixed
+       rotation.
    * - ``headroom <beam>``
      - At least one XOFF episode of the beam saw traffic.
    * - ``most <counter> <value>``
@@ -439,6 +442,8 @@ model section.
    * - ``drr_rate``
      - Three backlogged DRR queues of 64-byte packets on one beam carry 16 Mpps, so
        no decision slot is lost when a turn ends (DR-13)
+   * - ``beam_rotation``
+     - Four beams released together are served in a fixed rotation, at 16 Mpps
    * - ``xoff_headroom``
      - At most 9,216 bytes after XOFF rises, with packets up to 9,216 bytes
    * - ``read_error``

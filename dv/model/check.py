@@ -106,6 +106,25 @@ def measure_shares(evaluation, words):
     return worst <= tolerance, text
 
 
+def measure_rotation(evaluation, words):
+    """Beams served in a fixed rotation while every one of them is backlogged"""
+    beams = [int(word) for word in words[1:]]
+    lines = [line for line in evaluation.lines if line.tdest in beams]
+    if len(lines) < 4 * len(beams):
+        return None, "rotation: only %d packets on beams %s" % (len(lines), words[1:])
+    end = min(max(line.first for line in lines if line.tdest == beam) for beam in beams)
+    order = [line.tdest for line in lines if line.first < end]
+    first = order[:len(beams)]
+    if sorted(first) != sorted(beams):
+        return False, "rotation: the first packets come from beams %s" % first
+    for position in range(len(beams), len(order)):
+        if order[position] != order[position - len(beams)]:
+            line = [line for line in lines if line.first < end][position]
+            return False, ("rotation: beam %d at cycle %d breaks the order %s"
+                           % (order[position], line.first, first))
+    return True, "rotation of beams %s held over %d packets" % (first, len(order))
+
+
 def bytes_within(line, start, end):
     """Most bytes of a line that can have left in cycles [start, end)"""
     low = max(line.first, start)
@@ -159,6 +178,8 @@ def run_checks(evaluation, differences):
                 passed, text = measure_rate(evaluation, words)
             elif kind == "shares":
                 passed, text = measure_shares(evaluation, words)
+            elif kind == "rotation":
+                passed, text = measure_rotation(evaluation, words)
             elif kind == "static":
                 beam = int(words[1])
                 orders = [value for key, value in evaluation.static_orders.items()

@@ -430,6 +430,27 @@ def drr_rate():
     return case
 
 
+def beam_rotation():
+    case = Case("beam_rotation", "Four beams held with 64-byte backlogs and released together "
+                "are served in a fixed rotation at 16 Mpps.", 26)
+    beams = [24, 25, 26, 27]
+    mask = sum(1 << beam for beam in beams)
+    case.cmd("mem_latency", 96, 96)
+    case.cmd("mem_stall", 10)
+    case.xoff(mask)
+    case.start()
+    for number in range(1600):
+        case.packet(beams[number % 4] << 3 | 2, 64, idle=0)
+    case.at(case.settled())
+    case.xoff(0)
+    case.cmd("drain")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("end")
+    case.check("rotation", *beams)
+    case.check("rate", 16, "Mpps")
+    return case
+
+
 def xoff_headroom():
     case = Case("xoff_headroom", "Beam 8 carries packets up to 9,216 bytes while its XOFF bit "
                 "rises and falls. At most 9,216 bytes may leave after each rise.", 11)
@@ -1002,9 +1023,10 @@ def throughput():
 
 
 BUILDERS = [single_packet, sizes, back_to_back, many_queues, backpressure, drr_example,
-            drr_jumbo, drr_shares, strict_priority, dr2_one_queue, drr_rate, xoff_headroom, read_error,
-            write_error, length_mismatch, metadata_errors, exhaust_records, exhaust_buffers,
-            threshold, pool_abort, flush_hold, flush_traffic, age_xoff, reset_hard, reset_soft]
+            drr_jumbo, drr_shares, strict_priority, dr2_one_queue, drr_rate, beam_rotation,
+            xoff_headroom, read_error, write_error, length_mismatch, metadata_errors,
+            exhaust_records, exhaust_buffers, threshold, pool_abort, flush_hold, flush_traffic,
+            age_xoff, reset_hard, reset_soft]
 
 
 def main():
