@@ -677,7 +677,7 @@ class RunLogs:
         self.resets = read_resets(os.path.join(folder, "resets.txt"))
 
 
-# Outcomes of one copy: the counter it moves and whether it was linked into a queue
+# Outcomes of a copy
 
 SENT = "SENT"
 ABORT = "ABORT"
@@ -777,9 +777,9 @@ class Evaluation:
     def _timeline(self):
         events = self.scenario.host
 
-        # Pin host commands whose cycle the testbench logged: every xoff command has a
-        # line in xoff.txt, every reset a line in resets.txt, and start precedes the
-        # first arrival. A command lies between the pinned commands around it.
+        # Pin the host commands whose cycle the testbench logged. Each xoff command has a
+        # line in xoff.txt and each reset one in resets.txt, and start comes before the
+        # first arrival. Every other command lies between the pinned ones around it.
         anchors = {}
         xoff_events = [event for event in events if event.kind == "xoff"]
         if len(xoff_events) == len(self.logs.xoff):
@@ -1077,7 +1077,7 @@ class Evaluation:
                 life.replace(META, False, "metadata error: " + fault)
                 continue
 
-            # Apply releases: the pessimistic state at their latest cycle, the other at their earliest
+            # Apply releases, in one state at their latest cycle and in the other at their earliest
             for which, state in enumerate(states):
                 bound = decision if which == 0 else decision + ADMIT_LATENCY
                 heap = releases[which]
@@ -1097,7 +1097,7 @@ class Evaluation:
             for reason in sorted(drops):
                 life.add("DROP_" + reason, False, "admission: " + reason.lower())
             if admitted and drops:
-                # Release timing decides; follow what came out, and keep both outcomes
+                # Follow what came out when release timing decides, and keep both outcomes
                 life.admitted = "maybe"
                 if life.line is None:
                     self.timing_dependent.append(packet.index)
@@ -1319,7 +1319,7 @@ class Evaluation:
                 self.problem(event.start, "%s: no copy is read after it" % event.describe())
                 continue
 
-            # Order the copies read after the command: each beam in its exact order, and
+            # Order the copies read after the command, each beam in its exact order, and
             # beams one after another only where one had finished before the next began
             rank = {}
             for key in sorted(self.static_orders, key=lambda key: key[2]):
@@ -1465,8 +1465,8 @@ class Evaluation:
         for beam, lives in by_beam.items():
             lives.sort(key=lambda life: life.line.first)
 
-            # Earliest decision of each copy: visible, XOFF clear, and the bytes of the
-            # beam's earlier copies that had not started within 9,216 with its own
+            # Find the earliest decision for each copy. It was visible, its XOFF bit was
+            # clear, and the beam's earlier copies that had not started left it room
             total = 0
             sums = [0]
             for life in lives:

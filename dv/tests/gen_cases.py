@@ -275,7 +275,7 @@ def drr_example():
     case.packet(first, 100, version=6)
     release = case.settled()
 
-    # First turn: 200 bytes sent, deficit 300 kept while 9,200 bytes wait on m_axis
+    # Block after the first turn, with 300 kept while 9,200 bytes wait on m_axis
     case.at(release)
     case.ind("READ", "SCHED_QUEUE", "DEFICIT", first, expected=0)
     case.xoff(0)
@@ -283,7 +283,7 @@ def drr_example():
     case.ind("READ", "SCHED_QUEUE", "DEFICIT", first, expected=300)
     case.ind("READ", "SCHED_QUEUE", "DEFICIT", second, expected=0)
 
-    # Second turn: 800 at its start, 750 sent, 50 kept while the next 9,000 cannot fit
+    # Block after the second turn, which starts at 800, sends 750 and keeps 50
     case.xoff(mask)
     case.cmd("tready", beam, 100)
     case.cmd("wait", 3000)
@@ -705,7 +705,7 @@ def threshold():
         case.rd(drop_register("THRESHOLD"), totals["THRESHOLD"])
         case.host_free = done + 4000
 
-    # Alpha 1/64: one queue alone
+    # Alpha 1/64 with one queue alone
     case.wr(ADMIT_CFG, 0)
     state.exponent = 0
     case.xoff(ALL_BEAMS)
