@@ -64,6 +64,9 @@ module mtm_alloc #(
   wire [       BUF_W-1:0] list_in_tail;
   wire [LIST_COUNT_W-1:0] list_in_count;
   wire [LIST_COUNT_W-1:0] list_free_count;
+  wire                    list_out_valid;
+  wire                    list_out_ready;
+  wire [       BUF_W-1:0] list_out_index;
 
   mtm_freelist #(
       .IDX_W(BUF_W)
@@ -73,9 +76,9 @@ module mtm_alloc #(
       .init_done    (init_done),
       .fatal        (fatal),
       .free_count   (list_free_count),
-      .m_valid      (ab_valid),
-      .m_ready      (ab_ready),
-      .m_index      (ab_buffer),
+      .m_valid      (list_out_valid),
+      .m_ready      (list_out_ready),
+      .m_index      (list_out_index),
       .s_valid      (list_in_valid),
       .s_ready      (list_in_ready),
       .s_head       (list_in_head),
@@ -89,6 +92,24 @@ module mtm_alloc #(
       .mem_rsp_valid(list_rsp_valid),
       .mem_rsp_link (list_rsp_link),
       .mem_rsp_error(list_rsp_error)
+  );
+
+  // Hand out buffers from a two-entry queue, so that ab_ready only reaches the queue
+  wire [1:0] handout_fill;
+
+  mtm_fifo #(
+      .WIDTH(BUF_W),
+      .DEPTH(2)
+  ) u_handout_fifo (
+      .clk    (clk),
+      .rst_n  (engine_rst_n),
+      .s_valid(list_out_valid),
+      .s_ready(list_out_ready),
+      .s_data (list_out_index),
+      .m_valid(ab_valid),
+      .m_ready(ab_ready),
+      .m_data (ab_buffer),
+      .count  (handout_fill)
   );
 
   // Tail walk state
@@ -137,7 +158,6 @@ module mtm_alloc #(
   reg [       1:0] access_kind_reg;
   reg [       1:0] read_kind_reg;
   reg [       1:0] word_kind_reg;
-  reg [WORD_W-1:0] word_reg;
 
   always @(posedge clk) begin
     if (!engine_rst_n) begin
@@ -160,9 +180,11 @@ module mtm_alloc #(
     access_word_reg  <= {ram_check, ram_data};
   end
 
+  // Stage the read word in the RAM, so that each macro output goes straight into a flop
   mtm_ram_sp #(
-      .DEPTH(1 << BUF_W),
-      .WIDTH(WORD_W)
+      .DEPTH  (1 << BUF_W),
+      .WIDTH  (WORD_W),
+      .OUT_REG(1)
   ) u_link_ram (
       .clk  (clk),
       .en   (access_enable_reg),
@@ -173,13 +195,6 @@ module mtm_alloc #(
       .rdata(ram_rdata)
   );
 
-  // Register the read word before decoding it
-  always @(posedge clk) begin
-    if (read_kind_reg != READ_NONE) begin
-      word_reg <= ram_rdata;
-    end
-  end
-
   wire [BUF_W-1:0] word_link;
   wire             word_single_error;
   wire             word_double_error;
@@ -187,8 +202,8 @@ module mtm_alloc #(
   mtm_secded_dec #(
       .DATA_W(BUF_W)
   ) u_decoder (
-      .data        (word_reg[BUF_W-1:0]),
-      .check       (word_reg[WORD_W-1:BUF_W]),
+      .data        (ram_rdata[BUF_W-1:0]),
+      .check       (ram_rdata[WORD_W-1:BUF_W]),
       .data_out    (word_link),
       .single_error(word_single_error),
       .double_error(word_double_error)
@@ -255,11 +270,36 @@ module mtm_alloc #(
   // Splice chains with a tail at once, and walk to the tail of the others
   wire walk_take = chain_valid && !chain_direct && !walk_busy_reg;
 
-  assign chain_ready   = chain_direct ? (!walk_done && list_in_ready) : !walk_busy_reg;
-  assign list_in_valid = walk_done || (chain_valid && chain_direct);
-  assign list_in_head  = walk_done ? walk_head_reg : chain_head;
-  assign list_in_tail  = walk_done ? walk_at_reg : chain_tail;
-  assign list_in_count = walk_done ? resize_count(walk_count_reg) : resize_count(chain_count);
+  // Offer one chain at a time to the free list from registers
+  reg offer_valid_reg;
+  reg [BUF_W-1:0] offer_head_reg;
+  reg [BUF_W-1:0] offer_tail_reg;
+  reg [CNT_W-1:0] offer_count_reg;
+
+  wire offer_take = offer_valid_reg && list_in_ready;
+  wire offer_free = !offer_valid_reg || offer_take;
+
+  always @(posedge clk) begin
+    if (!engine_rst_n) begin
+      offer_valid_reg <= 1'b0;
+    end else if (offer_free) begin
+      offer_valid_reg <= walk_done || (chain_valid && chain_direct);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (offer_free) begin
+      offer_head_reg  <= walk_done ? walk_head_reg : chain_head;
+      offer_tail_reg  <= walk_done ? walk_at_reg : chain_tail;
+      offer_count_reg <= walk_done ? walk_count_reg : chain_count;
+    end
+  end
+
+  assign chain_ready   = chain_direct ? (!walk_done && offer_free) : !walk_busy_reg;
+  assign list_in_valid = offer_valid_reg;
+  assign list_in_head  = offer_head_reg;
+  assign list_in_tail  = offer_tail_reg;
+  assign list_in_count = resize_count(offer_count_reg);
 
   function [LIST_COUNT_W-1:0] resize_count(input [CNT_W-1:0] count);
     integer index;
@@ -288,7 +328,7 @@ module mtm_alloc #(
         walk_at_reg    <= chain_head;
         walk_left_reg  <= chain_count - 1'b1;
         walk_count_reg <= chain_count;
-      end else if (walk_done && list_in_ready) begin
+      end else if (walk_done && offer_free) begin
         walk_busy_reg <= 1'b0;
         walk_done_reg <= 1'b0;
       end
@@ -308,28 +348,52 @@ module mtm_alloc #(
     end
   end
 
-  // Count returned buffers as free until the list takes them or a walk drops them
-  reg [LIST_COUNT_W-1:0] waiting_reg;
-  wire walk_drop = (word_kind_reg == READ_WALK) && word_double_error;
-  wire [LIST_COUNT_W-1:0] spliced = (list_in_valid && list_in_ready) ? list_in_count :
-      {LIST_COUNT_W{1'b0}};
-  wire [LIST_COUNT_W-1:0] dropped = walk_drop ? resize_count(walk_count_reg) : {LIST_COUNT_W{1'b0}};
+  // Count returned buffers as free until the list takes them or a walk drops them, and
+  // count the buffers in the handout queue as free too
+  localparam DELTA_W = CNT_W + 3;
 
-  // Add an arrival a cycle late, which is still before the list can take it
+  reg [LIST_COUNT_W-1:0] waiting_reg;
   reg [CNT_W-1:0] arrived_reg;
+  reg [CNT_W-1:0] dropped_reg;
+  reg handed_reg;
+
+  wire walk_drop = (word_kind_reg == READ_WALK) && word_double_error;
+  wire handout_push = list_out_valid && list_out_ready;
+  wire [CNT_W-1:0] spliced = offer_take ? offer_count_reg : {CNT_W{1'b0}};
+
+  // Add a change a cycle late where its source is a port or the decoder. An arrival still
+  // comes before the list can take it, and a late subtraction only overstates the count
+  // for a cycle, never above the buffers that exist.
+  wire [DELTA_W-1:0] delta = {3'b000, arrived_reg} + {{(DELTA_W - 1) {1'b0}}, handout_push} -
+      {3'b000, spliced} - {3'b000, dropped_reg} - {{(DELTA_W - 1) {1'b0}}, handed_reg};
+
+  // Sign-extend or cut the change to the count width, which is exact modulo its size
+  function [LIST_COUNT_W-1:0] extend_delta(input [DELTA_W-1:0] change);
+    integer index;
+    begin
+      extend_delta = {LIST_COUNT_W{1'b0}};
+      for (index = 0; index < LIST_COUNT_W; index = index + 1) begin
+        extend_delta[index] = (index < DELTA_W) ? change[index] : change[DELTA_W-1];
+      end
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (!engine_rst_n) begin
       arrived_reg <= {CNT_W{1'b0}};
+      dropped_reg <= {CNT_W{1'b0}};
+      handed_reg  <= 1'b0;
       waiting_reg <= {LIST_COUNT_W{1'b0}};
     end else begin
       arrived_reg <= (cr_valid && cr_ready) ? cr_count : {CNT_W{1'b0}};
-      waiting_reg <= waiting_reg + resize_count(arrived_reg) - spliced - dropped;
+      dropped_reg <= walk_drop ? walk_count_reg : {CNT_W{1'b0}};
+      handed_reg  <= ab_valid && ab_ready;
+      waiting_reg <= waiting_reg + extend_delta(delta);
     end
   end
 
   assign free_count = list_free_count + waiting_reg;
 
-  wire unused_ok = &{1'b0, word_single_error, chain_fill};
+  wire unused_ok = &{1'b0, word_single_error, chain_fill, handout_fill};
 
 endmodule

@@ -38,17 +38,21 @@ The free list is the shared ``mtm_freelist`` engine. After ``rst_n`` or
 then raises ``init_done``, which takes 32,768 cycles at full size. Until then
 ``ab_valid`` is low and every request port is held off.
 
-Buffers leave through a 16-entry prefetch FIFO on ``ab_*``. A pop of the list
-reads the link of the head, so the list refills the prefetch at one buffer every
-four cycles while the RAM has a free slot. A returned chain of one buffer goes
+Buffers leave through a 16-entry prefetch FIFO and then a two-entry handout
+queue on ``ab_*``, so that ``ab_ready`` only reaches the handout queue. A pop of
+the list reads the link of the head, so the list refills the prefetch at one
+buffer every four cycles while the RAM has a free slot. A returned chain of one buffer goes
 straight back into the prefetch when it has room, which costs no RAM access.
 Longer chains wait in an 8-entry return FIFO and are spliced onto the tail of the
 list with one link write.
 
-``free_count`` counts the buffers on the list, in the prefetch, in the return
-FIFO and in a chain whose tail is being walked. It is what the host reads as
-``FREE_BUFFERS`` and what the leak audit compares against the buffers that
-records hold.
+``free_count`` counts the buffers on the list, in the prefetch, in the handout
+queue, in the return FIFO and in a chain that is queued, offered or walked. It is
+what the host reads as ``FREE_BUFFERS`` and what the leak audit compares against
+the buffers that records hold. A returned chain enters the count one cycle after
+``cr_*`` takes it, and a buffer taken on ``ab_*`` or a chain dropped by the walk
+leaves it one cycle late. The count can therefore read high for one cycle, but
+never above the number of buffers.
 
 Slot order
 ----------
@@ -81,12 +85,13 @@ Access pipeline
 
 The link RAM spans 16 macros, so the granted access is registered before it
 reaches them. A request granted in cycle T accesses the RAM in T+1, and a write
-is visible to every access granted after it. Read data leaves the RAM in T+2 and
-is registered raw, which keeps the decoder off the macro outputs. The word is
-decoded in T+3, where the free list and the tail walk use it. A next-buffer answer
-is registered once more and appears on ``nb_rsp_*`` in T+4, in request order.
-``nb_rsp_error`` is set for an uncorrectable word, and ``nb_rsp_next`` is then
-undefined.
+is visible to every access granted after it. The RAM is built with its read data
+staged (``OUT_REG = 1``): each macro output goes straight into a register of its
+bank in T+2, with no mux in front of it. In T+3 the bank of the read is picked
+with a one-hot AND-OR and the word is decoded, and the free list and the tail walk
+use it. A next-buffer answer is registered once more and appears on ``nb_rsp_*``
+in T+4, in request order. ``nb_rsp_error`` is set for an uncorrectable word, and
+``nb_rsp_next`` is then undefined.
 
 Chain returns
 -------------
@@ -94,7 +99,8 @@ Chain returns
 A chain on ``cr_*`` first enters a two-entry queue, so that no port drives the
 free list in the same cycle. From there it goes to the return FIFO when
 ``cr_tail_valid`` was set or when ``cr_count`` is 1, in which case the head is
-also the tail. Any other chain goes to the walker, which holds one chain at a
+also the tail. Every chain reaches the free list through a one-chain offer
+register, so that the list and the free count see only registered values. Any other chain goes to the walker, which holds one chain at a
 time and reads ``cr_count - 1`` links, one every four cycles, to find the tail.
 A chain waiting for the walker holds up the chains behind it in the queue. A walk
 of a 9,216-byte chain takes about 140 cycles.
@@ -130,6 +136,24 @@ buffer, so in steady state it costs at most the pop that refills the prefetch,
 one slot in six cycles. A packet of ``n`` buffers costs ``n - 1`` link writes,
 ``n - 1`` next-buffer reads, ``n`` pops and one splice, which is far inside the 16
 cycles that each buffer takes on the write stream.
+
+Timing
+------
+
+Synthesis of the unit alone at the slow corner gives these figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Worst setup slack at 96 MHz
+     - 0.61 ns (free list count), 0.85 ns from a macro to its bank register
+   * - Flip-flops
+     - 1,108, of which 184 hold the staged read data
+   * - Link RAM
+     - 8 macros of 4,096 x 16 and 8 of 4,096 x 8, 3.23 mm\ :sup:`2`
 
 Tests
 -----

@@ -31,7 +31,12 @@ module mtm_alloc_sva #(
     input wire             grant_walk,
     input wire             walk_busy_reg,
     input wire [      5:0] walk_left_reg,
-    input wire [      5:0] walk_count_reg
+    input wire [      5:0] walk_count_reg,
+    input wire             offer_valid_reg,
+    input wire             list_in_ready,
+    input wire [BUF_W-1:0] offer_head_reg,
+    input wire [BUF_W-1:0] offer_tail_reg,
+    input wire [      5:0] offer_count_reg
 );
 
   localparam int TOTAL = 1 << BUF_W;
@@ -70,6 +75,19 @@ module mtm_alloc_sva #(
       nb_req_valid && !nb_req_ready |=> nb_req_valid && $stable(
       nb_req_buffer
   ));
+
+  // Hold a chain offered to the free list until the list takes it
+  offer_stable :
+  assert property (@(posedge clk) disable iff (in_reset)
+      offer_valid_reg && !list_in_ready |=> offer_valid_reg && $stable(
+      offer_head_reg
+  ) && $stable(
+      offer_tail_reg
+  ) && $stable(
+      offer_count_reg
+  ));
+  offer_not_empty :
+  assert property (@(posedge clk) disable iff (in_reset) offer_valid_reg |-> offer_count_reg != 0);
 
   // Grant the link RAM to one requester at a time
   one_grant :
