@@ -90,27 +90,17 @@ module mtm_admit #(
   localparam DROP_W = `MTM_DROP_W;
   localparam RC_W = `MTM_RC_W;
 
-  // Counts of buffers, records and entries
+  // Counts of buffers
   localparam CNT_W = BUF_W + 1;
   localparam NBUF_W = LEN_W - 7;
   localparam COUNTS_W = 3 * CNT_W;
-  localparam REC_CNT_W = REC_W + 1;
-  localparam ENT_CNT_W = ENT_W + 1;
-  localparam SUM_W = CNT_W + QUEUE_W;
-  localparam SF_W = SUM_W + 1;
-  localparam SCALED_W = CNT_W + 3;
-  localparam LIMIT_W = SCALED_W + 1;
   localparam [CNT_W-1:0] TOTAL_BUFFERS = 1 << BUF_W;
-  localparam [REC_CNT_W-1:0] TOTAL_RECORDS = 1 << REC_W;
-  localparam [ENT_CNT_W-1:0] TOTAL_ENTRIES = 1 << ENT_W;
-  localparam [3:0] ALPHA_MAX = 4'd9;
 
   // Admit queue word
   localparam USAGE_LSB = 0;
   localparam CHARGED_LSB = CNT_W;
   localparam RESERVED_LSB = 2 * CNT_W;
   localparam FLUSH_BIT = 3 * CNT_W;
-  localparam QUARANTINE_BIT = 3 * CNT_W + 1;
   localparam WORD_W = 3 * CNT_W + 2;
   localparam [WORD_W-1:0] USAGE_MASK = {{(WORD_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << USAGE_LSB;
   localparam [WORD_W-1:0] CHARGED_MASK = {{(WORD_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << CHARGED_LSB;
@@ -119,15 +109,15 @@ module mtm_admit #(
   localparam [WORD_W-1:0] FLAGS_MASK = {{(WORD_W - 2) {1'b0}}, 2'b11} << FLUSH_BIT;
   localparam [WORD_W-1:0] ALL_MASK = {WORD_W{1'b1}};
 
-  // Engine slots: arrival read, other read, arrival write, other write
-  localparam PHASE_W = 3;
-  localparam [PHASE_W-1:0] PHASE_ARRIVAL_READ = 3'd0;
-  localparam [PHASE_W-1:0] PHASE_OTHER_READ = 3'd1;
-  localparam [PHASE_W-1:0] PHASE_OTHER_CAPTURE = 3'd2;
-  localparam [PHASE_W-1:0] PHASE_DECIDE = 3'd3;
-  localparam [PHASE_W-1:0] PHASE_ARRIVAL_WRITE = 3'd4;
-  localparam [PHASE_W-1:0] PHASE_OTHER_WRITE = 3'd5;
-  localparam [PHASE_W-1:0] PHASE_LAST = 3'd5;
+  // Frame phases, one-hot: arrival read, other read, capture, check, decide and
+  // arrival write, other write
+  localparam PHASES = 6;
+  localparam [PHASES-1:0] PHASE_FIRST = 1;
+  localparam P_ARRIVAL = 0;
+  localparam P_OTHER = 1;
+  localparam P_CAPTURE = 2;
+  localparam P_DECIDE = 4;
+  localparam P_COMMIT = 5;
 
   localparam OP_W = 2;
   localparam [OP_W-1:0] OP_RELEASE = 2'd0;
@@ -139,49 +129,10 @@ module mtm_admit #(
   localparam FLAG_EVENT_DEPTH = 2;
   localparam FLAG_EVENT_W = QUEUE_W + 2;
 
-  function [SCALED_W-1:0] alpha_scale;
-    input [CNT_W-1:0] value;
-    input [3:0] exponent;
-    reg [SCALED_W-1:0] wide;
-    begin
-      wide = {{(SCALED_W - CNT_W) {1'b0}}, value};
-      case ((exponent > ALPHA_MAX) ? ALPHA_MAX : exponent)
-        4'd0: alpha_scale = wide >> 6;
-        4'd1: alpha_scale = wide >> 5;
-        4'd2: alpha_scale = wide >> 4;
-        4'd3: alpha_scale = wide >> 3;
-        4'd4: alpha_scale = wide >> 2;
-        4'd5: alpha_scale = wide >> 1;
-        4'd6: alpha_scale = wide;
-        4'd7: alpha_scale = wide << 1;
-        4'd8: alpha_scale = wide << 2;
-        default: alpha_scale = wide << 3;
-      endcase
-    end
-  endfunction
-
-  function [CNT_W-1:0] unused_part;
-    input [CNT_W-1:0] reserved;
-    input [CNT_W-1:0] charged;
-    begin
-      unused_part = (reserved > charged) ? reserved - charged : {CNT_W{1'b0}};
-    end
-  endfunction
-
   function [NBUF_W-1:0] buffers_of;
     input [LEN_W-1:0] length;
     begin
       buffers_of = {1'b0, length[LEN_W-1:8]} + {{(NBUF_W - 1) {1'b0}}, |length[7:0]};
-    end
-  endfunction
-
-  // Saturate so that small builds with fewer buffers than a packet can need still work
-  function [CNT_W-1:0] as_count;
-    input [NBUF_W-1:0] nbuf;
-    reg [NBUF_W+CNT_W-1:0] wide;
-    begin
-      wide = {{CNT_W{1'b0}}, nbuf};
-      as_count = (wide > {{NBUF_W{1'b0}}, {CNT_W{1'b1}}}) ? {CNT_W{1'b1}} : wide[CNT_W-1:0];
     end
   endfunction
 
@@ -192,117 +143,19 @@ module mtm_admit #(
   reg init_full_reg;
   reg [QUEUE_W-1:0] init_index_reg;
   reg init_done_reg;
-  reg [PHASE_W-1:0] phase_reg;
+  reg [PHASES-1:0] phase_reg;
 
   wire running = rst_n && init_done_reg && !dp_rst;
-  wire at_phase_arrival = running && (phase_reg == PHASE_ARRIVAL_READ);
-  wire at_phase_other = running && (phase_reg == PHASE_OTHER_READ);
-  wire at_phase_capture = phase_reg == PHASE_OTHER_CAPTURE;
-  wire at_phase_decide = phase_reg == PHASE_DECIDE;
-  wire at_phase_arrival_write = phase_reg == PHASE_ARRIVAL_WRITE;
-  wire at_phase_other_write = phase_reg == PHASE_OTHER_WRITE;
 
-  // Global counts
-  reg [REC_CNT_W-1:0] free_records_reg;
-  reg [ENT_CNT_W-1:0] free_entries_reg;
-  reg [CNT_W-1:0] free_buffers_reg;
-  reg [SF_W-1:0] shared_free_reg;
-  reg [SUM_W-1:0] reserved_sum_reg;
-  reg [CNT_W-1:0] beam_usage_reg[0:NUM_BEAMS-1];
-  reg [CNT_W-1:0] beam_cap_reg[0:NUM_BEAMS-1];
-
-  // Admit queue RAM port
-  reg ram_en;
-  reg ram_we;
-  reg [QUEUE_W-1:0] ram_addr;
-  reg [WORD_W-1:0] ram_wdata;
-  reg [WORD_W-1:0] ram_wmask;
-  wire [WORD_W-1:0] ram_rdata;
-
-  // Arrival pipeline
-  wire decision_space;
-  reg a_valid_reg;
-  reg [QUEUE_W-1:0] a_queue_reg;
-  reg [LEN_W-1:0] a_length_reg;
-  reg [COLOR_W-1:0] a_color_reg;
-  reg a_policed_reg;
-  reg [NBUF_W-1:0] a_nbuf_reg;
-  reg [WORD_W-1:0] a_word_reg;
-
-  reg c1_valid_reg;
-  reg [CNT_W-1:0] c1_unused_reg;
-  reg [CNT_W:0] c1_usage_plus_reg;
-  reg [CNT_W-1:0] c1_charged_plus_reg;
-  reg [LIMIT_W-1:0] c1_limit_reg;
-  reg [CNT_W:0] c1_beam_plus_reg;
-  reg [CNT_W-1:0] c1_cap_reg;
-  reg [SF_W-1:0] c1_sf_minus_n_reg;
-  reg c1_resources_reg;
-  reg c1_flush_reg;
-  reg c1_quarantine_reg;
-
-  reg a_admit_reg;
-  reg a_within_reg;
-  reg [SF_W-1:0] a_shared_after_reg;
-  reg [3:0] alpha_reg;
-  reg [CNT_W-1:0] a_new_usage_reg;
-  reg [CNT_W-1:0] a_new_charged_reg;
-  reg drop_valid_reg;
-  reg [DROP_W-1:0] drop_reason_reg;
-
-  // Release, flag and host work
-  reg rel_valid_reg;
-  reg [QUEUE_W-1:0] rel_queue_reg;
-  reg [QUEUE_W-1:0] rel_owner_reg;
-  reg [NBUF_W-1:0] rel_nbuf_reg;
-  reg rel_copy_reg;
-  reg rel_entry_reg;
-  reg rel_free_reg;
-
-  wire flag_event_valid;
-  wire [FLAG_EVENT_W-1:0] flag_event_data;
-  wire flag_event_ready;
-
-  reg host_busy_reg;
-  reg host_init_reply_reg;
-  reg [`MTM_TABLE_W-1:0] host_table_reg;
-  reg host_write_reg;
-  reg [`MTM_FIELD_W-1:0] host_field_reg;
-  reg [BEAM_W-1:0] host_index_reg;
-  reg [CNT_W-1:0] host_value_reg;
-  reg [RC_W-1:0] host_code_reg;
-  reg host_rsp_valid_reg;
-  reg [RC_W-1:0] host_rsp_code_reg;
-  reg [CNT_W-1:0] host_rsp_value_reg;
-
-  reg x_valid_reg;
-  reg [OP_W-1:0] x_op_reg;
-  reg [QUEUE_W-1:0] x_addr_reg;
-  reg x_copy_reg;
-  reg x_free_reg;
-  reg x_entry_reg;
-  reg x_flush_reg;
-  reg x_quarantine_reg;
-  reg [COUNTS_W-1:0] x_word_reg;
-  reg x_write_reg;
-  reg [CNT_W-1:0] x_new_usage_reg;
-  reg [CNT_W-1:0] x_new_charged_reg;
-  reg x_same_queue_reg;
-  reg [CNT_W:0] x_shared_delta_reg;
-  reg [CNT_W:0] x_reserved_rise_reg;
-
-  integer beam;
-
-  // Run the frame phase and the RAM initialization
   always @(posedge clk) begin
     if (!rst_n) begin
       init_active_reg <= 1'b1;
       init_full_reg   <= 1'b1;
       init_index_reg  <= {QUEUE_W{1'b0}};
       init_done_reg   <= 1'b0;
-      phase_reg       <= PHASE_ARRIVAL_READ;
+      phase_reg       <= PHASE_FIRST;
     end else begin
-      phase_reg <= (phase_reg == PHASE_LAST) ? PHASE_ARRIVAL_READ : phase_reg + 1'b1;
+      phase_reg <= {phase_reg[PHASES-2:0], phase_reg[PHASES-1]};
       if (dp_rst) begin
         init_active_reg <= 1'b1;
         init_full_reg   <= 1'b0;
@@ -320,7 +173,12 @@ module mtm_admit #(
 
   assign init_done = init_done_reg;
 
+  wire at_arrival = running && phase_reg[P_ARRIVAL];
+  wire at_other = running && phase_reg[P_OTHER];
+
   // Register the alpha exponent, a quasi-static setting
+  reg [3:0] alpha_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       alpha_reg <= 4'd6;
@@ -330,13 +188,23 @@ module mtm_admit #(
   end
 
   // Take one arrival per frame
-  wire arrival_take = at_phase_arrival && hdr_valid && decision_space;
-  assign hdr_ready = at_phase_arrival && decision_space;
+  wire decision_space;
+  reg a_valid_reg;
+  reg [QUEUE_W-1:0] a_queue_reg;
+  reg [LEN_W-1:0] a_length_reg;
+  reg [COLOR_W-1:0] a_color_reg;
+  reg a_policed_reg;
+  reg [NBUF_W-1:0] a_nbuf_reg;
+  reg [WORD_W-1:0] a_word_reg;
+  wire [WORD_W-1:0] ram_rdata;
+
+  wire arrival_take = at_arrival && hdr_valid && decision_space;
+  assign hdr_ready = at_arrival && decision_space;
 
   always @(posedge clk) begin
     if (!local_rst_n) begin
       a_valid_reg <= 1'b0;
-    end else if (phase_reg == PHASE_ARRIVAL_READ) begin
+    end else if (phase_reg[P_ARRIVAL]) begin
       a_valid_reg <= arrival_take;
     end
   end
@@ -349,111 +217,29 @@ module mtm_admit #(
       a_policed_reg <= hdr_policed;
       a_nbuf_reg    <= buffers_of(hdr_length);
     end
-    if (phase_reg == PHASE_OTHER_READ) begin
+    if (phase_reg[P_OTHER]) begin
       a_word_reg <= ram_rdata;
     end
   end
 
-  // Prepare the buffer check
-  wire [CNT_W-1:0] a_usage = a_word_reg[USAGE_LSB+:CNT_W];
-  wire [CNT_W-1:0] a_charged = a_word_reg[CHARGED_LSB+:CNT_W];
-  wire [CNT_W-1:0] a_reserved = a_word_reg[RESERVED_LSB+:CNT_W];
-  wire [CNT_W-1:0] a_nbuf_wide = as_count(a_nbuf_reg);
-  wire [BEAM_W-1:0] a_beam = a_queue_reg[QUEUE_W-1:CLASS_W];
-  wire shared_negative = shared_free_reg[SF_W-1];
-  wire [CNT_W-1:0] shared_floor = shared_negative ? {CNT_W{1'b0}} : shared_free_reg[CNT_W-1:0];
-  wire [SCALED_W-1:0] shared_scaled = alpha_scale(shared_floor, alpha_reg);
-  wire resources_ok = (free_records_reg != {REC_CNT_W{1'b0}}) &&
-      (free_entries_reg != {ENT_CNT_W{1'b0}}) && (free_buffers_reg >= a_nbuf_wide);
-
-  always @(posedge clk) begin
-    if (!local_rst_n) begin
-      c1_valid_reg <= 1'b0;
-    end else begin
-      c1_valid_reg <= a_valid_reg && at_phase_capture;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (at_phase_capture) begin
-      c1_unused_reg       <= unused_part(a_reserved, a_charged);
-      c1_usage_plus_reg   <= {1'b0, a_usage} + {1'b0, a_nbuf_wide};
-      c1_charged_plus_reg <= a_charged + a_nbuf_wide;
-      c1_limit_reg        <= {{(LIMIT_W - CNT_W) {1'b0}}, a_reserved} + {1'b0, shared_scaled};
-      c1_beam_plus_reg    <= {1'b0, beam_usage_reg[a_beam]} + {1'b0, a_nbuf_wide};
-      c1_cap_reg          <= beam_cap_reg[a_beam];
-      c1_sf_minus_n_reg   <= shared_free_reg - {{(SF_W - CNT_W) {1'b0}}, a_nbuf_wide};
-      c1_resources_reg    <= resources_ok;
-      c1_flush_reg        <= a_word_reg[FLUSH_BIT];
-      c1_quarantine_reg   <= a_word_reg[QUARANTINE_BIT];
-    end
-  end
-
-  // Decide the arrival
-  wire within_reservation = (a_nbuf_wide <= c1_unused_reg);
-  wire [SF_W-1:0] shared_after = c1_sf_minus_n_reg + {{(SF_W - CNT_W) {1'b0}}, c1_unused_reg};
-  wire shared_ok = !shared_after[SF_W-1];
-  wire threshold_ok = {{(LIMIT_W - CNT_W - 1) {1'b0}}, c1_usage_plus_reg} <= c1_limit_reg;
-  wire beam_ok = c1_beam_plus_reg <= {1'b0, c1_cap_reg};
-  wire buffer_ok = within_reservation || (threshold_ok && beam_ok && shared_ok);
-
-  reg admit;
-  reg [DROP_W-1:0] reason;
-
-  always @(*) begin
-    admit  = 1'b0;
-    reason = `MTM_DROP_THRESHOLD;
-    if (a_policed_reg) begin
-      reason = `MTM_DROP_POLICED;
-    end else if (c1_flush_reg) begin
-      reason = `MTM_DROP_FLUSH;
-    end else if (c1_quarantine_reg) begin
-      reason = `MTM_DROP_ERROR;
-    end else if (!c1_resources_reg) begin
-      reason = `MTM_DROP_EXHAUSTED;
-    end else if (buffer_ok) begin
-      admit = 1'b1;
-    end
-  end
-
-  wire decide = c1_valid_reg && at_phase_decide;
-
-  // Commit the counts a cycle after the decision, which nothing else reads in between
-  wire commit_arrival = a_admit_reg && at_phase_arrival_write;
-
-  always @(posedge clk) begin
-    if (!local_rst_n) begin
-      a_admit_reg    <= 1'b0;
-      drop_valid_reg <= 1'b0;
-    end else begin
-      if (at_phase_decide) begin
-        a_admit_reg <= decide && admit;
-      end else if (at_phase_other_write) begin
-        a_admit_reg <= 1'b0;
-      end
-      drop_valid_reg <= decide && !admit;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (decide) begin
-      a_within_reg       <= within_reservation;
-      a_shared_after_reg <= shared_after;
-      a_new_usage_reg    <= c1_usage_plus_reg[CNT_W-1:0];
-      a_new_charged_reg  <= c1_charged_plus_reg;
-      drop_reason_reg    <= reason;
-    end
-  end
-
-  assign drop_valid = drop_valid_reg;
-  assign drop_reason = drop_reason_reg;
-
   // Hold one release transfer until its words are updated
+  reg rel_valid_reg;
+  reg [QUEUE_W-1:0] rel_queue_reg;
+  reg [QUEUE_W-1:0] rel_owner_reg;
+  reg [NBUF_W-1:0] rel_nbuf_reg;
+  reg rel_copy_reg;
+  reg rel_entry_reg;
+  reg rel_free_reg;
+
   assign rl_ready = running && !rel_valid_reg;
 
   wire rel_take = rl_valid && rl_ready;
 
   // Queue flag changes from qman
+  wire flag_event_valid;
+  wire [FLAG_EVENT_W-1:0] flag_event_data;
+  wire flag_event_ready;
+
   mtm_fifo #(
       .WIDTH(FLAG_EVENT_W),
       .DEPTH(FLAG_EVENT_DEPTH)
@@ -470,10 +256,12 @@ module mtm_admit #(
   );
 
   // Grant the other slot: flag change, then host, then release
+  reg  host_busy_reg;
+
   wire host_wants_slot = host_req_valid && !host_busy_reg;
-  wire grant_flags = at_phase_other && flag_event_valid;
-  wire grant_host = at_phase_other && !flag_event_valid && host_wants_slot;
-  wire grant_release = at_phase_other && !flag_event_valid && !host_wants_slot && rel_valid_reg;
+  wire grant_flags = at_other && flag_event_valid;
+  wire grant_host = at_other && !flag_event_valid && host_wants_slot;
+  wire grant_release = at_other && !flag_event_valid && !host_wants_slot && rel_valid_reg;
   wire rel_pair = rel_copy_reg && rel_free_reg && (rel_queue_reg == rel_owner_reg);
 
   assign flag_event_ready = grant_flags;
@@ -493,6 +281,16 @@ module mtm_admit #(
   end
 
   // Decode a host request as it is taken
+  reg host_init_reply_reg;
+  reg [`MTM_TABLE_W-1:0] host_table_reg;
+  reg host_write_reg;
+  reg [`MTM_FIELD_W-1:0] host_field_reg;
+  reg [BEAM_W-1:0] host_index_reg;
+  reg [CNT_W-1:0] host_value_reg;
+  reg [RC_W-1:0] host_code_reg;
+  reg host_rsp_valid_reg;
+  reg [RC_W-1:0] host_rsp_code_reg;
+
   wire init_reply = rst_n && !init_done_reg && !host_busy_reg && !dp_rst;
   assign host_req_ready = init_reply || grant_host;
 
@@ -554,18 +352,30 @@ module mtm_admit #(
   end
 
   // Start the other slot
+  reg x_valid_reg;
+  reg [OP_W-1:0] x_op_reg;
+  reg [QUEUE_W-1:0] x_addr_reg;
+  reg x_copy_reg;
+  reg x_free_reg;
+  reg x_entry_reg;
+  reg x_flush_reg;
+  reg x_quarantine_reg;
+  reg [COUNTS_W-1:0] x_word_reg;
+  reg x_same_queue_reg;
+  reg x_write_reg;
+
   always @(posedge clk) begin
     if (!local_rst_n) begin
       x_valid_reg <= 1'b0;
-    end else if (phase_reg == PHASE_OTHER_READ) begin
+    end else if (phase_reg[P_OTHER]) begin
       x_valid_reg <= grant_flags || grant_host || grant_release;
-    end else if (at_phase_other_write) begin
+    end else if (phase_reg[P_COMMIT]) begin
       x_valid_reg <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
-    if (at_phase_other) begin
+    if (at_other) begin
       x_addr_reg <= other_addr;
       x_op_reg <= grant_flags ? OP_FLAGS : grant_host ? OP_HOST : OP_RELEASE;
       x_copy_reg <= rel_copy_reg;
@@ -574,28 +384,96 @@ module mtm_admit #(
       x_flush_reg <= flag_event_data[1];
       x_quarantine_reg <= flag_event_data[0];
     end
-    if (at_phase_capture) begin
+    if (phase_reg[P_CAPTURE]) begin
       x_word_reg <= ram_rdata[COUNTS_W-1:0];
       x_same_queue_reg <= (x_addr_reg == a_queue_reg);
     end
   end
 
-  // Update the other word, after the arrival of the same frame
-  wire forward = a_admit_reg && x_same_queue_reg;
-  wire [CNT_W-1:0] x_usage = forward ? a_new_usage_reg : x_word_reg[USAGE_LSB+:CNT_W];
-  wire [CNT_W-1:0] x_charged = forward ? a_new_charged_reg : x_word_reg[CHARGED_LSB+:CNT_W];
-  wire [CNT_W-1:0] x_reserved = x_word_reg[RESERVED_LSB+:CNT_W];
-  wire [CNT_W-1:0] rel_nbuf_wide = as_count(rel_nbuf_reg);
+  // Counts, checks and the decision
+  wire decide;
+  wire admit;
+  wire [DROP_W-1:0] reason;
+  wire [CNT_W-1:0] arrival_usage;
+  wire [CNT_W-1:0] arrival_charged;
+  wire [CNT_W-1:0] x_new_usage;
+  wire [CNT_W-1:0] x_new_charged;
+  wire [CNT_W-1:0] host_read_value;
+
+  mtm_admit_accounts #(
+      .QUEUE_W(QUEUE_W),
+      .BEAM_W (BEAM_W),
+      .BUF_W  (BUF_W),
+      .REC_W  (REC_W),
+      .ENT_W  (ENT_W),
+      .NBUF_W (NBUF_W)
+  ) u_accounts (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dp_rst         (dp_rst),
+      .running        (running),
+      .phase          (phase_reg),
+      .alpha          (alpha_reg),
+      .a_valid        (a_valid_reg),
+      .a_beam         (a_queue_reg[QUEUE_W-1:CLASS_W]),
+      .a_nbuf         (a_nbuf_reg),
+      .a_policed      (a_policed_reg),
+      .a_word         (a_word_reg),
+      .x_valid        (x_valid_reg),
+      .x_op           (x_op_reg),
+      .x_copy         (x_copy_reg),
+      .x_free         (x_free_reg),
+      .x_entry        (x_entry_reg),
+      .x_same_queue   (x_same_queue_reg),
+      .x_word         (x_word_reg),
+      .rel_beam       (rel_queue_reg[QUEUE_W-1:CLASS_W]),
+      .rel_nbuf       (rel_nbuf_reg),
+      .host_table     (host_table_reg),
+      .host_write     (host_write_reg),
+      .host_field     (host_field_reg),
+      .host_index     (host_index_reg),
+      .host_value     (host_value_reg),
+      .host_code      (host_code_reg),
+      .entry_free     (entry_free),
+      .decide         (decide),
+      .admit          (admit),
+      .reason         (reason),
+      .arrival_usage  (arrival_usage),
+      .arrival_charged(arrival_charged),
+      .x_new_usage    (x_new_usage),
+      .x_new_charged  (x_new_charged),
+      .host_read_value(host_read_value)
+  );
+
+  // Report drops
+  reg drop_valid_reg;
+  reg [DROP_W-1:0] drop_reason_reg;
+
+  always @(posedge clk) begin
+    if (!local_rst_n) begin
+      drop_valid_reg <= 1'b0;
+    end else begin
+      drop_valid_reg <= decide && !admit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (decide) begin
+      drop_reason_reg <= reason;
+    end
+  end
+
+  assign drop_valid  = drop_valid_reg;
+  assign drop_reason = drop_reason_reg;
+
+  // Choose what the other slot writes
   wire host_on_ram = (host_code_reg == `MTM_RC_OK) && (host_table_reg == `MTM_TBL_ADMIT_QUEUE);
-  wire host_cap_write = (host_code_reg == `MTM_RC_OK) && (host_table_reg == `MTM_TBL_BEAM_CAP) &&
-      host_write_reg;
 
   reg x_write;
   reg [WORD_W-1:0] x_wmask;
   wire [WORD_W-1:0] x_wdata = {
-    x_quarantine_reg, x_flush_reg, host_value_reg, x_new_charged_reg, x_new_usage_reg
+    x_quarantine_reg, x_flush_reg, host_value_reg, x_new_charged, x_new_usage
   };
-  reg [CNT_W-1:0] host_read_value;
 
   always @(*) begin
     x_write = 1'b0;
@@ -617,63 +495,17 @@ module mtm_admit #(
     endcase
   end
 
-  always @(*) begin
-    if (host_table_reg == `MTM_TBL_BEAM_CAP) begin
-      host_read_value = (host_field_reg == `MTM_FLD_BC_CAP) ?
-          beam_cap_reg[host_index_reg] : beam_usage_reg[host_index_reg];
-    end else if (host_field_reg == `MTM_FLD_AQ_RESERVED) begin
-      host_read_value = x_reserved;
-    end else if (host_field_reg == `MTM_FLD_AQ_USAGE) begin
-      host_read_value = x_usage;
-    end else begin
-      host_read_value = x_charged;
-    end
-  end
-
-  // Chain buffers charged beyond the reservation go back to the shared pool
-  wire [CNT_W:0] x_excess = {1'b0, x_charged} - {1'b0, x_reserved};
-  wire excess_positive = !x_excess[CNT_W] && (x_excess[CNT_W-1:0] != {CNT_W{1'b0}});
-  wire [CNT_W-1:0] shared_return = !excess_positive ? {CNT_W{1'b0}} :
-      (x_excess[CNT_W-1:0] > rel_nbuf_wide) ? rel_nbuf_wide : x_excess[CNT_W-1:0];
-
-  // A reservation write changes the unused part from max(0, R - c) to max(0, R' - c).
-  // Pick the difference from parallel subtracts instead of chaining the two clamps.
-  wire old_covered = (x_charged >= x_reserved);
-  wire new_covered = (x_charged >= host_value_reg);
-  wire [CNT_W:0] reserved_delta = old_covered ?
-      (new_covered ? {(CNT_W + 1) {1'b0}} : {1'b0, x_charged} - {1'b0, host_value_reg}) :
-      (new_covered ? {1'b0, x_reserved} - {1'b0, x_charged} :
-      {1'b0, x_reserved} - {1'b0, host_value_reg});
-
-  wire x_compute = x_valid_reg && at_phase_arrival_write;
-
   always @(posedge clk) begin
     if (!local_rst_n) begin
       x_write_reg <= 1'b0;
     end else begin
-      x_write_reg <= x_compute && x_write;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (x_compute) begin
-      x_new_usage_reg    <= x_usage - rel_nbuf_wide;
-      x_new_charged_reg  <= x_charged - rel_nbuf_wide;
-      x_shared_delta_reg <= (x_op_reg == OP_RELEASE) ? {1'b0, shared_return} : reserved_delta;
-      x_reserved_rise_reg <= {1'b0, host_value_reg} - {1'b0, x_reserved};
-      host_rsp_value_reg <= host_read_value;
+      x_write_reg <= x_valid_reg && phase_reg[P_DECIDE] && x_write;
     end
   end
 
   // Commit the other slot
-  wire x_commit = x_valid_reg && at_phase_other_write && running;
+  wire x_commit = x_valid_reg && phase_reg[P_COMMIT] && running;
   wire commit_release = x_commit && (x_op_reg == OP_RELEASE);
-  wire commit_reserved = x_commit && (x_op_reg == OP_HOST) && host_on_ram && host_write_reg;
-  wire commit_cap = x_commit && (x_op_reg == OP_HOST) && host_cap_write;
-  wire release_free = commit_release && x_free_reg;
-  wire release_copy = commit_release && x_copy_reg;
-  wire release_entry = commit_release && x_entry_reg;
-
 
   always @(posedge clk) begin
     if (!local_rst_n) begin
@@ -727,82 +559,16 @@ module mtm_admit #(
   wire host_rsp_has_data = (host_rsp_code_reg == `MTM_RC_OK) && !host_write_reg;
 
   assign host_rsp_data = {
-    {(64 - CNT_W) {1'b0}}, host_rsp_has_data ? host_rsp_value_reg : {CNT_W{1'b0}}
+    {(64 - CNT_W) {1'b0}}, host_rsp_has_data ? host_read_value : {CNT_W{1'b0}}
   };
-
-  // Keep the free counts and the shared pool
-  wire [BEAM_W-1:0] release_beam = rel_queue_reg[QUEUE_W-1:CLASS_W];
-  wire [SF_W-1:0] shared_delta = {
-    {(SF_W - CNT_W - 1) {x_shared_delta_reg[CNT_W]}}, x_shared_delta_reg
-  };
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      free_records_reg <= TOTAL_RECORDS;
-      free_buffers_reg <= TOTAL_BUFFERS;
-      shared_free_reg  <= {{(SF_W - CNT_W) {1'b0}}, TOTAL_BUFFERS};
-    end else if (dp_rst) begin
-      free_records_reg <= TOTAL_RECORDS;
-      free_buffers_reg <= TOTAL_BUFFERS;
-      shared_free_reg  <= {{(SF_W - CNT_W) {1'b0}}, TOTAL_BUFFERS} - {1'b0, reserved_sum_reg};
-    end else if (commit_arrival) begin
-      free_records_reg <= free_records_reg - 1'b1;
-      free_buffers_reg <= free_buffers_reg - a_nbuf_wide;
-      shared_free_reg  <= a_within_reg ? shared_free_reg : a_shared_after_reg;
-    end else if (release_free) begin
-      free_records_reg <= free_records_reg + 1'b1;
-      free_buffers_reg <= free_buffers_reg + rel_nbuf_wide;
-      shared_free_reg  <= shared_free_reg + shared_delta;
-    end else if (commit_reserved) begin
-      shared_free_reg <= shared_free_reg + shared_delta;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reserved_sum_reg <= {SUM_W{1'b0}};
-    end else if (commit_reserved) begin
-      reserved_sum_reg <= reserved_sum_reg + {{(QUEUE_W - 1) {x_reserved_rise_reg[CNT_W]}},
-          x_reserved_rise_reg};
-    end
-  end
-
-  wire [ENT_CNT_W-1:0] entries_back = {{(ENT_CNT_W - 1) {1'b0}}, entry_free} +
-      {{(ENT_CNT_W - 1) {1'b0}}, release_entry};
-
-  always @(posedge clk) begin
-    if (!local_rst_n) begin
-      free_entries_reg <= TOTAL_ENTRIES;
-    end else begin
-      free_entries_reg <= free_entries_reg + entries_back -
-          {{(ENT_CNT_W - 1) {1'b0}}, commit_arrival};
-    end
-  end
-
-  // Keep beam usage and caps
-  always @(posedge clk) begin
-    if (!local_rst_n) begin
-      for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
-        beam_usage_reg[beam] <= {CNT_W{1'b0}};
-      end
-    end else if (commit_arrival) begin
-      beam_usage_reg[a_beam] <= c1_beam_plus_reg[CNT_W-1:0];
-    end else if (release_copy) begin
-      beam_usage_reg[release_beam] <= beam_usage_reg[release_beam] - rel_nbuf_wide;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
-        beam_cap_reg[beam] <= TOTAL_BUFFERS;
-      end
-    end else if (commit_cap) begin
-      beam_cap_reg[host_index_reg] <= host_value_reg;
-    end
-  end
 
   // Drive the admit queue RAM
+  reg ram_en;
+  reg ram_we;
+  reg [QUEUE_W-1:0] ram_addr;
+  reg [WORD_W-1:0] ram_wdata;
+  reg [WORD_W-1:0] ram_wmask;
+
   always @(*) begin
     ram_en    = 1'b0;
     ram_we    = 1'b0;
@@ -814,19 +580,19 @@ module mtm_admit #(
       ram_we    = 1'b1;
       ram_addr  = init_index_reg;
       ram_wmask = init_full_reg ? ALL_MASK : ~RESERVED_MASK;
-    end else if (at_phase_arrival) begin
+    end else if (at_arrival) begin
       ram_en = arrival_take;
-    end else if (at_phase_other) begin
+    end else if (at_other) begin
       ram_en   = grant_host || grant_release;
       ram_addr = other_addr;
-    end else if (running && at_phase_arrival_write) begin
-      ram_en    = a_admit_reg;
+    end else if (running && phase_reg[P_DECIDE]) begin
+      ram_en    = decide && admit;
       ram_we    = 1'b1;
       ram_addr  = a_queue_reg;
-      ram_wdata[USAGE_LSB+:CNT_W] = a_new_usage_reg;
-      ram_wdata[CHARGED_LSB+:CNT_W] = a_new_charged_reg;
+      ram_wdata[USAGE_LSB+:CNT_W] = arrival_usage;
+      ram_wdata[CHARGED_LSB+:CNT_W] = arrival_charged;
       ram_wmask = USAGE_MASK | CHARGED_MASK;
-    end else if (running && at_phase_other_write) begin
+    end else if (running && phase_reg[P_COMMIT]) begin
       ram_en    = x_write_reg;
       ram_we    = 1'b1;
       ram_addr  = x_addr_reg;

@@ -7,6 +7,10 @@ of its packet. Per-queue state lives in the admit queue RAM, a single-port
 ``mtm_ram_sp`` of one word per queue. Beam usage and caps, the free counts of
 records, entries and buffers, and the shared pool sum are kept in flops.
 
+``mtm_admit`` runs the frame, the RAM, the host protocol and the beat path. The
+counts, the checks and the decision are in ``mtm_admit_accounts``, which works only
+on registered fields of the frame.
+
 Engine frame
 ------------
 
@@ -26,16 +30,19 @@ slot, and each slot is one read and one write of the RAM.
      - A header is taken (``hdr_ready`` is high only in this cycle)
    * - 1
      - Read other queue
-     - The other slot is granted, the arrival word is registered
+     - The other slot is granted, the arrival word is registered, and the pool,
+       beam and free counts that the check reads are registered
    * - 2
      - 
-     - The buffer check is prepared from the word and the flops
+     - The sums of the buffer check are formed from the word
    * - 3
      - 
-     - The arrival is decided
+     - The compares are registered, and the other slot works out its new word both
+       with and without the arrival
    * - 4
      - Write arrival queue
-     - The arrival counts are committed, the other slot computes its new word
+     - The arrival is decided and its counts are committed, and the other slot
+       picks its new word
    * - 5
      - Write other queue
      - The other slot commits its counts and answers the host
@@ -84,15 +91,26 @@ Decision
 
 The checks run in the order of the interface specification and the first failure
 names the drop reason. ``hdr_policed`` comes first and drops with reason policed.
-The buffer check is split over two cycles. In cycle 2 the unit registers the unused
-part of the reservation, ``usage + n``, ``R + alpha * max(0, shared_free)``,
-``beam_usage + n``, the cap and ``shared_free - n``, with alpha applied as a shift.
-In cycle 3 it makes the compares and the decision, and the counts follow in cycle 4,
-when nothing else reads them. The alpha exponent is registered in the unit, so a
-write to ``ADMIT_CFG`` applies to decisions made two cycles later. A WRED stage will join here,
+The buffer check takes three cycles, so that no cycle holds more than one carry
+chain.
+
+1. In cycle 1 the unit registers ``alpha * max(0, shared_free)`` (alpha applied as
+   a shift, and the product clamped where it can no longer fail the check), the
+   beam's usage and cap, and whether a record, an entry and ``n`` buffers are
+   free.
+2. In cycle 2 it registers ``R - charged``, ``usage + n``, ``charged + n``, ``R``
+   plus the scaled pool and ``beam_usage + n``.
+3. In cycle 3 it registers the compares. A copy beyond its reservation takes
+   ``n - unused`` from the pool, which is below ``n``, so the pool compare and the
+   pool update have an operand no wider than ``n``.
+4. In cycle 4 the decision is a few gates on these registers, and the arrival
+   commits its counts in the same cycle.
+
+The alpha exponent is registered in the unit, so a write to ``ADMIT_CFG`` applies
+to decisions whose cycle 1 comes two cycles later. A WRED stage will join here,
 between the buffer check and the decision FIFO.
 
-``drop_valid`` pulses 4 cycles after the header was taken, once for each dropped
+``drop_valid`` pulses 5 cycles after the header was taken, once for each dropped
 packet. An admitted packet goes into a 4-entry decision FIFO.
 
 Shared pool
@@ -120,17 +138,28 @@ until enough records are freed. While it is negative, the unit admits only withi
 reservation. The checker asserts that only a reservation write takes the sum below
 zero.
 
-The other slot computes its new word and its change of ``shared_free`` in cycle 4
-and applies them in cycle 5, so the sum itself needs only one adder in that cycle.
+The sum is wide enough for every reservation to be unused, so a change is added to
+its low ``BUF_W + 2`` bits only, and the carry or borrow reaches the high bits in
+the next cycle. The arrival changes the sum in cycle 4 and the other slot in cycle
+5, and the sum is next read in cycle 1 of the next frame. The value that
+``dp_rst`` restores, the total buffers less every reservation, is kept in a second
+register in the same way.
+
+The free records and buffers change once per frame, in cycle 5. Their net change
+is registered in cycle 4 from the arrival and the release of the frame. The free
+entries add a registered net change every cycle, so an ``entry_free`` pulse counts
+two cycles after it arrives.
 
 Hazards
 -------
 
 Within a frame the arrival comes first. The other slot reads its word in cycle 1,
 before the arrival has written, so when both slots name the same queue the other
-slot takes usage and charged from the arrival result instead of the RAM word.
-Frames never overlap, so a read always sees the writes of earlier frames. A release
-taken in the same frame as an arrival is counted after that arrival's decision.
+slot takes usage and charged from the arrival result instead of the RAM word. Both
+versions of its new word, of its pool change and of the release beam's usage are
+registered in cycle 3, and the decision picks one in cycle 4. Frames never overlap,
+so a read always sees the writes of earlier frames. A release taken in the same
+frame as an arrival is counted after that arrival's decision.
 
 A release transfer is held until its words are updated, and ``rl_ready`` stays low
 meanwhile, so the unit takes at most one release transfer per frame. When the copy

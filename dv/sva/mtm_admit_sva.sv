@@ -63,31 +63,38 @@ module mtm_admit_sva #(
     input wire                   drop_valid,
     input wire [`MTM_DROP_W-1:0] drop_reason,
 
-    input wire [SF_W-1:0] shared_free,
-    input wire [ BUF_W:0] free_buffers,
-    input wire [ REC_W:0] free_records,
-    input wire [ ENT_W:0] free_entries,
-    input wire            flag_fifo_ready,
-    input wire            decide,
-    input wire            admit,
-    input wire            within_reservation,
-    input wire [SF_W-1:0] shared_after,
-    input wire            commit_reserved,
-    input wire            decision_space,
-    input wire            release_copy,
-    input wire            release_free,
-    input wire [ BUF_W:0] release_beam_usage,
-    input wire [ BUF_W:0] release_nbuf,
-    input wire            x_release_compute,
-    input wire            x_copy,
-    input wire            x_free,
-    input wire [ BUF_W:0] x_usage,
-    input wire [ BUF_W:0] x_charged
+    input wire [  SF_W-1:0] shared_free_raw,
+    input wire [       1:0] shared_carry,
+    input wire [   BUF_W:0] free_buffers,
+    input wire [   REC_W:0] free_records,
+    input wire [   ENT_W:0] free_entries,
+    input wire              flag_fifo_ready,
+    input wire              decide,
+    input wire              admit,
+    input wire              within_reservation,
+    input wire [NBUF_W-1:0] shared_need,
+    input wire              commit_reserved,
+    input wire              decision_space,
+    input wire              release_copy,
+    input wire              release_free,
+    input wire [   BUF_W:0] release_beam_usage,
+    input wire [   BUF_W:0] release_nbuf,
+    input wire              x_release_compute,
+    input wire              x_copy,
+    input wire              x_free,
+    input wire [   BUF_W:0] x_usage,
+    input wire [   BUF_W:0] x_charged
 );
 
   localparam [BUF_W:0] TOTAL_BUFFERS = 1 << BUF_W;
   localparam [REC_W:0] TOTAL_RECORDS = 1 << REC_W;
   localparam [ENT_W:0] TOTAL_ENTRIES = 1 << ENT_W;
+  localparam LOW_W = BUF_W + 2;
+
+  // The pool sum with a pending carry into its high part applied
+  wire [SF_W-1:0] shared_free = shared_free_raw +
+      ({{(SF_W - 2) {shared_carry[1]}}, shared_carry} << LOW_W);
+  wire pool_covers_need = $signed(shared_free) >= $signed({{(SF_W - NBUF_W) {1'b0}}, shared_need});
 
   reg host_pending_reg;
   reg pk_inside_reg;
@@ -198,7 +205,7 @@ module mtm_admit_sva #(
   assert property (release_free |=> $signed(shared_free) >= $signed($past(shared_free)));
 
   shared_free_admit_beyond_reservation :
-  assert property (decide && admit && !within_reservation |-> !shared_after[SF_W-1]);
+  assert property (decide && admit && !within_reservation |-> pool_covers_need);
 
   shared_free_within_free :
   assert property (init_done && !shared_free[SF_W-1] |->
@@ -253,7 +260,6 @@ bind mtm_admit mtm_admit_sva #(
     .BUF_W  (BUF_W),
     .REC_W  (REC_W),
     .ENT_W  (ENT_W),
-    .SF_W   (SF_W),
     .NBUF_W (NBUF_W)
 ) u_mtm_admit_sva (
     .clk               (clk),
@@ -300,24 +306,25 @@ bind mtm_admit mtm_admit_sva #(
     .host_rsp_code     (host_rsp_code),
     .drop_valid        (drop_valid),
     .drop_reason       (drop_reason),
-    .shared_free       (shared_free_reg),
-    .free_buffers      (free_buffers_reg),
-    .free_records      (free_records_reg),
-    .free_entries      (free_entries_reg),
+    .shared_free_raw   (u_accounts.shared_free_reg),
+    .shared_carry      (u_accounts.shared_carry_reg),
+    .free_buffers      (u_accounts.free_buffers_reg),
+    .free_records      (u_accounts.free_records_reg),
+    .free_entries      (u_accounts.free_entries_reg),
     .flag_fifo_ready   (u_flag_fifo.s_ready),
     .decide            (decide),
     .admit             (admit),
-    .within_reservation(within_reservation),
-    .shared_after      (shared_after),
-    .commit_reserved   (commit_reserved),
+    .within_reservation(u_accounts.chk_within_reg),
+    .shared_need       (u_accounts.shared_need_reg),
+    .commit_reserved   (u_accounts.commit_reserved),
     .decision_space    (decision_space),
-    .release_copy      (release_copy),
-    .release_free      (release_free),
-    .release_beam_usage(beam_usage_reg[release_beam]),
-    .release_nbuf      (rel_nbuf_wide),
-    .x_release_compute (x_compute && (x_op_reg == OP_RELEASE)),
+    .release_copy      (u_accounts.release_copy),
+    .release_free      (u_accounts.release_free),
+    .release_beam_usage(u_accounts.beam_usage_reg[u_accounts.rel_beam]),
+    .release_nbuf      (u_accounts.rel_nbuf_count),
+    .x_release_compute (x_valid_reg && phase_reg[P_DECIDE] && (x_op_reg == OP_RELEASE)),
     .x_copy            (x_copy_reg),
     .x_free            (x_free_reg),
-    .x_usage           (x_usage),
-    .x_charged         (x_charged)
+    .x_usage           (u_accounts.x_usage),
+    .x_charged         (u_accounts.x_charged)
 );

@@ -27,8 +27,8 @@ module mtm_admit_tb;
   // Timing of the unit: a decision is made DECISION_DELAY cycles after its header is
   // taken, and any release, entry return, flag change or host write taken at least
   // APPLY_WINDOW cycles before the decision is already counted in it.
-  localparam DECISION_DELAY = 3;
-  localparam DROP_DELAY = 4;
+  localparam DECISION_DELAY = 4;
+  localparam DROP_DELAY = 5;
   localparam RESOLVE_DELAY = 6;
   localparam APPLY_WINDOW = 40;
   localparam WATCHDOG_CYCLES = 4000000;
@@ -1253,7 +1253,8 @@ module mtm_admit_tb;
       end
       wait_idle();
 
-      // Halfway, abort one filler packet as a read error would, and refill the pool
+      // Halfway, abort one packet as a read error would, and refill the pool. The
+      // aborted packet can belong to either queue, so take their use from the model.
       if (index == 0 && used_a >= TOTAL_BUFFERS / 8) begin
         index = live.size();
         release_percent = 100;
@@ -1262,7 +1263,10 @@ module mtm_admit_tb;
         repeat (APPLY_WINDOW) @(negedge clk);
         repeat (2) queue_packet(NQ - 1, MAX_PKT, 0, 0);
         wait_idle();
-        index = 1;
+        settle_all();
+        used_a = base.charged[queue_a];
+        used_b = base.charged[queue_b];
+        index  = 1;
       end
     end
     settle_all();
