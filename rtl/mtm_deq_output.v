@@ -61,7 +61,6 @@ module mtm_deq_output #(
 
   reg [BEATS_W-1:0] out_beat_reg;
   reg out_started_reg;
-  reg [LEN_W-1:0] out_bytes_reg;
   reg [STAGE_W:0] stage_rd_reg;
   reg [STAGE_W:0] room_release_reg;
 
@@ -75,11 +74,14 @@ module mtm_deq_output #(
   reg o2_close_reg;
   reg o2_drop_reg;
   reg [LEN_W-1:0] o2_length_reg;
-  reg [LEN_W-1:0] o2_sent_reg;
+  reg [LEN_W-1:0] o2_sent_m1_reg;
 
   wire out_is_last = (out_beat_reg == out_len_m1[LEN_W-1:4]);
   wire [4:0] out_beat_bytes = out_is_last ? ({1'b0, out_len_m1[3:0]} + 1'b1) : 5'd16;
-  wire [LEN_W-1:0] out_bytes_after = out_bytes_reg + {{(LEN_W - 5) {1'b0}}, out_beat_bytes};
+
+  // Every beat before the last is full, so the bytes sent up to and with this beat,
+  // less one, need no adder
+  wire [LEN_W-1:0] out_sent_m1 = out_is_last ? out_len_m1 : {out_beat_reg, 4'hF};
   wire out_avail = (stage_wr != stage_rd_reg);
   wire out_advance = !o2_valid_reg || m_axis_tready;
   wire o2_fire = o2_valid_reg && m_axis_tready;
@@ -132,15 +134,12 @@ module mtm_deq_output #(
     if (clear) begin
       out_beat_reg    <= {BEATS_W{1'b0}};
       out_started_reg <= 1'b0;
-      out_bytes_reg   <= {LEN_W{1'b0}};
     end else if (close) begin
       out_beat_reg    <= {BEATS_W{1'b0}};
       out_started_reg <= 1'b0;
-      out_bytes_reg   <= {LEN_W{1'b0}};
     end else if (act_data) begin
       out_beat_reg    <= out_beat_reg + 1'b1;
       out_started_reg <= 1'b1;
-      out_bytes_reg   <= out_bytes_after;
     end
   end
 
@@ -157,16 +156,16 @@ module mtm_deq_output #(
 
   always @(posedge clk) begin
     if (act_data || act_error) begin
-      o2_last_reg   <= out_is_last || act_error;
-      o2_error_reg  <= act_error;
-      o2_keep_reg   <= (out_is_last && !act_error) ? last_keep : {KEEP_W{1'b1}};
-      o2_queue_reg  <= out_queue;
-      o2_color_reg  <= out_color;
-      o2_bytes_reg  <= out_beat_bytes;
-      o2_close_reg  <= close;
-      o2_drop_reg   <= act_error && out_aborted;
+      o2_last_reg <= out_is_last || act_error;
+      o2_error_reg <= act_error;
+      o2_keep_reg <= (out_is_last && !act_error) ? last_keep : {KEEP_W{1'b1}};
+      o2_queue_reg <= out_queue;
+      o2_color_reg <= out_color;
+      o2_bytes_reg <= out_beat_bytes;
+      o2_close_reg <= close;
+      o2_drop_reg <= act_error && out_aborted;
       o2_length_reg <= out_len_m1 + 1'b1;
-      o2_sent_reg   <= out_bytes_after;
+      o2_sent_m1_reg <= out_sent_m1;
     end
   end
 
@@ -213,7 +212,7 @@ module mtm_deq_output #(
     end else begin
       sc_beam_reg     <= o2_queue_reg[QUEUE_W-1:CLASS_W];
       sc_length_reg   <= o2_length_reg;
-      sc_sent_reg     <= o2_sent_reg;
+      sc_sent_reg     <= o2_sent_m1_reg + 1'b1;
       drop_reason_reg <= `MTM_DROP_ERROR;
     end
   end
