@@ -1206,7 +1206,8 @@ class Evaluation:
                 life.add(HELD, True, "held by XOFF at the end")
             if life.soft_reset is not None:
                 start, end = life.soft_reset
-                if life.line is None or life.line.last >= start:
+                if (life.line is None or life.line.last >= start) and \
+                        self._later_line(life) >= start:
                     linked = []
                     if life.first_vis <= start:
                         linked.append(True)
@@ -1375,6 +1376,11 @@ class Evaluation:
                     self.problem(line.first, "%s of %s does not end before the hardware "
                                  "reset at cycle %d" % (line.describe(), packet.describe(),
                                                        reset_start))
+                later = self._later_line(life)
+                if line is None and later < reset_start and \
+                        any(outcome == SENT for outcome, _ in life.options):
+                    self.problem(later, "%s is missing, but a later packet of its queue left "
+                                 "before the hardware reset" % packet.describe())
                 life.final = set([(LOST, False)])
                 continue
             options = set(life.options)
