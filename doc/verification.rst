@@ -360,6 +360,11 @@ Checks
    * - Flush
      - A sent copy that was queued before a flush never follows a copy of its queue
        that the flush removed.
+   * - Packet starts
+     - First beats on ``s_axis`` are at least 6 cycles apart.
+   * - Resets
+     - A packet may be lost at a reset only if no later packet of its queue left
+       before the reset. The counters after a hardware reset count from zero.
 
 ``checks.txt`` asks for measurements, one a line:
 

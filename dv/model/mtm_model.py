@@ -20,6 +20,7 @@ MAX_PACKET = 9216
 BUFFER_BYTES = 256
 BEAT_BYTES = 16
 UNFINISHED_LIMIT = 9216
+START_SPACING = 6
 TIME_MODULUS = 1024
 
 # Reset values
@@ -911,6 +912,14 @@ class Evaluation:
             life.segment = self._segment_of(cycle)
         self.final_segment = len(self.hard_resets)
         sent = [life for life in self.lives if life.arrival is not None]
+
+        # Check the spacing of packet starts on s_axis
+        for before, after in zip(sent, sent[1:]):
+            if after.segment == before.segment and after.arrival - before.arrival < START_SPACING:
+                self.problem(after.arrival, "%s started %d cycles after %s, less than %d"
+                             % (after.packet.describe(), after.arrival - before.arrival,
+                                before.packet.describe(), START_SPACING))
+                break
         for position, life in enumerate(sent):
             packet = life.packet
             last_low = life.arrival + packet.beats - 1
