@@ -260,6 +260,7 @@ module mtm_deq #(
   reg [SLOT_W:0] wr_ptr_reg;
   reg [SLOT_W:0] rd_ptr_reg;
   reg [SLOT_W:0] out_ptr_reg;
+  reg [SLOT_W:0] out_next_reg;
   reg [SLOT_W:0] dd_ptr_reg;
   reg [SLOT_W-1:0] walk_slot_reg;
 
@@ -466,12 +467,14 @@ module mtm_deq #(
       .rd_data(m_axis_tdata)
   );
 
-  // Ring pointers
+  // Ring pointers. The output pointer steps to a registered copy of itself plus one,
+  // because the close decision already ends late in the cycle.
   always @(posedge clk) begin
     if (clear) begin
-      wr_ptr_reg  <= {(SLOT_W + 1) {1'b0}};
-      rd_ptr_reg  <= {(SLOT_W + 1) {1'b0}};
-      out_ptr_reg <= {(SLOT_W + 1) {1'b0}};
+      wr_ptr_reg   <= {(SLOT_W + 1) {1'b0}};
+      rd_ptr_reg   <= {(SLOT_W + 1) {1'b0}};
+      out_ptr_reg  <= {(SLOT_W + 1) {1'b0}};
+      out_next_reg <= {{SLOT_W{1'b0}}, 1'b1};
     end else begin
       if (take) begin
         wr_ptr_reg <= wr_ptr_reg + 1'b1;
@@ -480,7 +483,8 @@ module mtm_deq #(
         rd_ptr_reg <= rd_ptr_reg + 1'b1;
       end
       if (out_close) begin
-        out_ptr_reg <= out_ptr_reg + 1'b1;
+        out_ptr_reg  <= out_next_reg;
+        out_next_reg <= out_next_reg + 1'b1;
       end
     end
   end
