@@ -12,10 +12,10 @@ MEASURED_SHARE = 0.8
 SHARE_TOLERANCE = 1.0
 SHOWN_DIFFERENCES = 20
 
-# A rate at exactly the design limit reads a little high or low depending on the
-# latency of the first and last packets measured, so the pass line sits this far
-# below the target.
-RATE_RESOLUTION = 0.001
+# The fitted slope of a rate at exactly the design limit (16 Mpps, where the input
+# itself offers no more) scatters a few parts per million either side of it, so the
+# pass line sits 0.01% below the target and no further.
+RATE_RESOLUTION = 1e-4
 
 
 def usage():
@@ -68,7 +68,7 @@ def measure_rate(evaluation, words):
         where += " beam %d" % beam
     if queue is not None:
         where += " queue %d" % queue
-    text = ("rate%s: %.3f %s over %d packets (cycles %d to %d), target %g %s"
+    text = ("rate%s: %.4f %s over %d packets (cycles %d to %d), target %g %s"
             % (where, measured, unit, len(middle), middle[0].first, middle[-1].first,
                target, unit))
     return measured >= target * (1 - RATE_RESOLUTION), text
