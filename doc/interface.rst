@@ -315,9 +315,10 @@ Read errors
 A read beat with SLVERR aborts its copy. If no beat of the copy has left ``m_axis``
 yet, the copy sends nothing. Otherwise the next beat of the copy on ``m_axis``
 carries TLAST and TUSER error, with TKEEP all ones and undefined data. The rest of
-the copy's read data is discarded as it arrives. An aborted copy counts as a drop
-with reason error and not as sent. Its buffers are released once every read of the
-copy has returned.
+the copy's read data is discarded as it arrives, and whether the reader still
+issues the copy's remaining bursts is free. An aborted copy counts as a drop with
+reason error and not as sent. Its buffers are released once every read of the copy
+has returned.
 
 Multicast references
 ~~~~~~~~~~~~~~~~~~~~
@@ -382,7 +383,8 @@ Requests that meet
    * - Enqueue and FLUSH on one queue
      - A copy linked before the flush flag is set is removed by the flush. A copy
        arriving after it is dropped. Which of the two a copy that arrives during the
-       handshake meets is free, and either way it is counted as a flush drop.
+       handshake meets is free, and either way it is counted as a flush drop and
+       not in ``ENQ_PKTS``.
    * - Host write and datapath use of one table entry
      - The owner of the table serves them one at a time. A write of ``R``, a cap or
        a quantum applies to every decision made after the command returns. Which of
