@@ -381,10 +381,11 @@ Requests that meet
      - Every pop chosen before the FLUSH is answered and sent. No pop is chosen after
        it until RESUME.
    * - Enqueue and FLUSH on one queue
-     - A copy linked before the flush flag is set is removed by the flush. A copy
-       arriving after it is dropped. Which of the two a copy that arrives during the
-       handshake meets is free, and either way it is counted as a flush drop and
-       not in ``ENQ_PKTS``.
+     - A copy linked before the flush flag is set counts in ``ENQ_PKTS`` and is
+       then removed by the flush. A copy arriving after it is dropped without being
+       linked. Either way it counts as a flush drop. Which of the two a copy that
+       arrives during the handshake meets is free, so its count in ``ENQ_PKTS`` is
+       free too.
    * - Host write and datapath use of one table entry
      - The owner of the table serves them one at a time. A write of ``R``, a cap or
        a quantum applies to every decision made after the command returns. Which of

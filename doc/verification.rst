@@ -376,8 +376,9 @@ Checks
      - Measurement and pass rule
    * - ``rate <min> <Gbps|Mpps> [beam <b>] [queue <q>]``
      - Least-squares rate of the first beats of the middle 80% of the packets sent.
-       It passes at 99.9% of the target or more, because a rate at exactly the
-       design's limit reads a little either side of it.
+       It passes at 99.99% of the target or more, because a rate at exactly the
+       design's limit (16 Mpps, which is also all that the input offers) reads a
+       few parts per million either side of it.
    * - ``shares <beam> [<percent>]``
      - Bytes of each DRR queue of the beam, from the beam's first packet until the
        first of its queues runs out, against the queue's share of the quanta. The
