@@ -118,6 +118,8 @@ elab-top:
 
 # Simulation regression
 test:
+	@echo "=== test: reference model self-test"
+	@$(PYTHON) dv/model/test_model.py
 	@echo "=== test: dv/tests.list, $(JOBS) jobs"
 	@$(PYTHON) dv/run_tests.py --jobs $(JOBS) --out $(BUILD)/test $(addprefix --only ,$(TESTS))
 
