@@ -49,7 +49,6 @@ module mtm_intake #(
   localparam COLOR_W = `MTM_COLOR_W;
   localparam TU_QUEUE_W = `MTM_TU_QUEUE_MSB - `MTM_TU_QUEUE_LSB + 1;
   localparam TU_BEAM_W = `MTM_TU_BEAM_MSB - `MTM_TU_BEAM_LSB + 1;
-  localparam TU_GROUP_W = `MTM_TU_GROUP_MSB - `MTM_TU_GROUP_LSB + 1;
   localparam [LEN_W-1:0] MAX_LENGTH = `MTM_MAX_PKT;
   localparam [LEN_W-1:0] BEAT_BYTES = `MTM_BEAT_BYTES;
   localparam LANE_COUNT_W = 5;
@@ -104,7 +103,7 @@ module mtm_intake #(
   reg [TU_QUEUE_W-1:0] s1_queue_reg;
   reg [TU_BEAM_W-1:0] s1_beam_reg;
   reg s1_mcast_reg;
-  reg [TU_GROUP_W-1:0] s1_group_reg;
+  reg [GROUP_W-1:0] s1_group_reg;
   reg [COLOR_W-1:0] s1_color_reg;
   reg [LEN_W-1:0] s1_length_reg;
 
@@ -213,7 +212,7 @@ module mtm_intake #(
       s1_queue_reg  <= s_axis_tuser[`MTM_TU_QUEUE_MSB:`MTM_TU_QUEUE_LSB];
       s1_beam_reg   <= s_axis_tuser[`MTM_TU_BEAM_MSB:`MTM_TU_BEAM_LSB];
       s1_mcast_reg  <= s_axis_tuser[`MTM_TU_MCAST];
-      s1_group_reg  <= s_axis_tuser[`MTM_TU_GROUP_MSB:`MTM_TU_GROUP_LSB];
+      s1_group_reg  <= s_axis_tuser[`MTM_TU_GROUP_LSB+:GROUP_W];
       s1_color_reg  <= s_axis_tuser[`MTM_TU_COLOR_MSB:`MTM_TU_COLOR_LSB];
       s1_length_reg <= s_axis_tuser[`MTM_TU_LEN_MSB:`MTM_TU_LEN_LSB];
     end
@@ -310,7 +309,7 @@ module mtm_intake #(
     first_queue[QUEUE_W-1:0],
     first_beam[BEAM_W-1:0],
     s1_mcast_reg,
-    s1_group_reg[GROUP_W-1:0],
+    s1_group_reg,
     s1_color_reg,
     s1_length_reg,
     ip_version,
