@@ -559,6 +559,8 @@ module mtm_ctrl #(
 
   // Read data
   reg [31:0] read_word;
+  // Pad the drop counters to a power of two so that every index reads a defined word
+  wire [8*32-1:0] drop_words = {32'd0, drop_counts};
   wire [`MTM_AXIL_ADDR_W-3:0] drop_offset = ar_addr_reg[`MTM_AXIL_ADDR_W-1:2] -
       DROP_BASE[`MTM_AXIL_ADDR_W-1:2];
 
@@ -601,7 +603,7 @@ module mtm_ctrl #(
       end
       default: begin
         if (drop_offset < DROP_REASONS) begin
-          read_word = drop_counts[drop_offset[2:0]*32+:32];
+          read_word = drop_words[drop_offset[2:0]*32+:32];
         end
       end
     endcase
