@@ -25,7 +25,7 @@ list in the README carries every case whose test is missing or failing.
      - Target missed
      - A 64-beat input buffer in intake. The header goes ahead while the previous
        packet drains, and the decision joins the first beat as it leaves.
-     - Not yet written
+     - ``top_rate_64``, ``top_rate_128``, ``top_rate_129`` (rate and idle W cycles), ``intake_random`` (no idle beat between packets)
    * - DR-2
      - One beam with class 0 and class 2 backlogged at 64 bytes. While a pop of
        class 0 was in flight the next decision served class 2, which broke strict
@@ -33,7 +33,7 @@ list in the README carries every case whose test is missing or failing.
      - Wrong order, target missed
      - Queue state keeps the first two entries of each queue. The scheduler keeps
        head and next lengths and pops a queue again with a pop in flight.
-     - Not yet written
+     - ``top_dr2_one_queue``, ``top_strict_priority``, ``sched_unit``
    * - DR-3
      - A beam held by XOFF past the age limit. The aged head copies were dropped
        without releasing their committed and unfinished bytes, and the beam stopped
@@ -41,7 +41,7 @@ list in the README carries every case whose test is missing or failing.
      - Hang
      - Every popped copy closes with one event that removes its committed bytes
        and the unfinished bytes that never left. Idle assertions check both counts.
-     - Not yet written
+     - ``top_age_xoff`` with the idle-zero assertions of ``mtm_sched_sva``
    * - DR-4
      - A multicast packet admitted under two reservations raised the shared free
        count with no buffer freed, so queues later lost packets within their
@@ -50,41 +50,41 @@ list in the README carries every case whose test is missing or failing.
      - Each chain is charged to one owner queue kept in its record. Reservations
        use the charged count, and the shared free sum is signed and asserted
        non-negative.
-     - Not yet written
+     - ``admit_small``, ``admit_full`` (two queues within reservation near exhaustion), ``top_pool_abort``. The multicast form waits for multicast groups.
    * - DR-5
      - A flush emptied a queue in the middle of an ActiveList. Unlinking it, or
        leaving it linked and appending it again, cut the list or made a loop.
      - Hang
      - An on-list bit apart from the backlog bit. A queue leaves the list only at
        its head.
-     - Not yet written
+     - ``top_flush_hold``, ``sched_unit``
    * - DR-6
      - A double-bit upset in a link word of a queued packet. Freeing the chain
        walked through the bad pointer and freed another packet's buffers.
      - Data corruption
      - An uncorrectable error poisons the record, no decrement frees a poisoned
        record, and the tail walk stops at an uncorrectable word.
-     - Not yet written
+     - Partly: ``alloc_small`` (the walk stops at an uncorrectable word), ``enq_full`` (poisoned records are never freed). Quarantine is not built.
    * - DR-7
      - An idle policer's refill time wrapped, and a packet held for a whole number
        of arrival-time wraps looked fresh.
      - Lost packets, age limit missed
      - Intake sweeps idle policers. The scrub pass sets an aged bit, and the tick
        makes the time field wrap only after the age limit plus one scrub pass.
-     - Not yet written
+     - Not yet written (policer and scrub not built)
    * - DR-8
      - 16 Mpps across beams while the host changed a beam rate. The beam bucket RAM
        had no slot left for the host or the commit.
      - Target missed or host hang
      - Beam parameters in their own RAM. The sweep writes a bucket back only on an
        epoch change or before its elapsed time could wrap.
-     - Not yet written
+     - Not yet written (shaper not built)
    * - DR-9
      - One beam with packets over 4,608 bytes. Unfinished bytes fell only at packet
        end, so read latency showed as a gap.
      - Minor
      - Unfinished bytes fall as each beat leaves.
-     - Not yet written
+     - ``sched_unit`` (unfinished bytes fall per beat), ``top_xoff_headroom``. The 5 Gb/s single-beam form waits for the shaper.
    * - DR-10
      - Beam A with CIR 1 Gb/s and PIR 5 Gb/s sends alone at 5 Gb/s for 100 ms. Its
        CIR bucket ends about 50 MB in debt, so when other beams become busy it waits
@@ -103,7 +103,7 @@ list in the README carries every case whose test is missing or failing.
      - Before a flush starts, the scheduler stops popping the queue and every pop
        already issued is answered. The queue stays blocked until RESUME, which
        clears the scheduler's lengths.
-     - Not yet written
+     - ``qman_unit`` (a pop in flight and an arrival during the handshake), ``top_flush_traffic``
    * - DR-12
      - A 9,216-byte packet is charged at its first beat. TREADY then stays low for
        75 us, the bucket refills, and the rest of the packet leaves uncharged, so a
@@ -121,7 +121,7 @@ list in the README carries every case whose test is missing or failing.
      - In the slot that sends a packet, the next length is compared with the
        remaining deficit and the turn ends there if it does not fit. An emptied
        queue is removed in the same slot.
-     - Not yet written
+     - ``top_drr_rate``
    * - DR-14
      - A CE-marked packet arrives at a queue whose WRED profile selects it for
        marking. Only ECT(0) and ECT(1) were marked and everything else dropped, so
