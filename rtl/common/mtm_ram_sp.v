@@ -275,8 +275,7 @@ module mtm_ram_sp #(
           reg     [ BITS-1:0] column_data;
           integer             slot;
 
-          // Register each macro output with nothing in between, because the large macros
-          // leave little of the cycle after their clock-to-data time
+          // Follow the bank of the last read
           always @(posedge clk) begin
             bank_read_reg <= bank_read;
             if (bank_read_reg != {BANKS{1'b0}}) begin
@@ -284,11 +283,12 @@ module mtm_ram_sp #(
             end
           end
 
+          // Register each macro output every cycle, with not even an enable in front, because
+          // the large macros leave little of the cycle after their clock-to-data time. A macro
+          // output only changes in a read, so the selected bank still holds the last word read.
           for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_hold
             always @(posedge clk) begin
-              if (bank_read_reg[bank]) begin
-                bank_data_reg[bank] <= macro_rdata[bank];
-              end
+              bank_data_reg[bank] <= macro_rdata[bank];
             end
           end
 
