@@ -415,7 +415,10 @@ module mtm_admit_accounts #(
   reg [1:0] records_step_reg;
 
   always @(posedge clk) begin
-    if (phase[P_DECIDE]) begin
+    if (!local_rst_n) begin
+      buffers_step_reg <= {CNT_W{1'b0}};
+      records_step_reg <= 2'b00;
+    end else if (phase[P_DECIDE]) begin
       buffers_step_reg <= buffers_back - buffers_taken;
       records_step_reg <= {1'b0, release_ahead} - {1'b0, take_now};
     end

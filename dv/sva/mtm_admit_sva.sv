@@ -211,6 +211,11 @@ module mtm_admit_sva #(
   assert property (init_done && !shared_free[SF_W-1] |->
       shared_free[BUF_W:0] <= free_buffers && shared_free[SF_W-1:BUF_W+1] == 0);
 
+  free_counts_full_after_init :
+  assert property ($rose(
+      init_done
+  ) |-> free_buffers == TOTAL_BUFFERS && free_records == TOTAL_RECORDS);
+
   free_counts_in_range :
   assert property (free_buffers <= TOTAL_BUFFERS && free_records <= TOTAL_RECORDS &&
       free_entries <= TOTAL_ENTRIES);
