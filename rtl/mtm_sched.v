@@ -159,6 +159,18 @@ module mtm_sched #(
   reg  [            QUEUE_W-1:0] extra_queue_reg;
   reg  [            CLASS_W-1:0] extra_link_reg;
 
+  // Write-back of the queue that a load replaces
+  reg                            save_valid_reg;
+  reg  [            QUEUE_W-1:0] save_queue_reg;
+  reg                            save_drr_reg;
+  reg  [          DEFICIT_W-1:0] save_deficit_reg;
+  reg  [              LEN_W-1:0] save_head_reg;
+  reg  [              LEN_W-1:0] save_next_reg;
+
+  // Evaluation of the beam that a commit left without a sendable head
+  reg                            force_valid_reg;
+  reg  [             BEAM_W-1:0] force_beam_reg;
+
   // Flush acknowledge
   reg                            ack_wait_reg;
   reg  [            QUEUE_W-1:0] ack_queue_reg;
@@ -255,6 +267,7 @@ module mtm_sched #(
   wire commit_drr = is_drr(commit_class);
   wire commit_turn_end = commit_drr && commit_count == 2'd2 &&
                          {{(DEFICIT_W - LEN_W) {1'b0}}, commit_next} > commit_deficit;
+  wire commit_emptied = commit_drr && commit_count == 2'd1 && commit_pending == 2'd0;
 
   // Grant one eligible beam
   wire [NUM_BEAMS-1:0] beam_grant;
@@ -291,7 +304,7 @@ module mtm_sched #(
 
   wire pick_ok = pick_valid_reg && eval_request[pick_beam_reg];
   wire eval_fire;
-  wire pick_load = !pick_ok || eval_fire;
+  wire pick_load = !pick_ok || (eval_fire && !force_valid_reg);
 
   mtm_rr_arb #(
       .N(NUM_BEAMS)
@@ -304,7 +317,7 @@ module mtm_sched #(
   );
 
   // Collect stage A requests
-  wire engine_free = init_done_reg && !grant_valid_reg && !extra_valid_reg;
+  wire engine_free = init_done_reg && !grant_valid_reg && !extra_valid_reg && !save_valid_reg;
 
   wire [BEAM_W-1:0] event_beam = qe_queue[QUEUE_W-1:CLASS_W];
   wire [BEAM_W-1:0] block_beam = fq_block_queue[QUEUE_W-1:CLASS_W];
@@ -324,13 +337,16 @@ module mtm_sched #(
                                     !(host_table_ok && host_index_ok && busy[host_beam]);
 
   wire [3:0] engine_grant;
-  wire       engine_fire = engine_free && (|(engine_request & engine_grant));
-  wire       event_fire = engine_fire && engine_grant[REQ_EVENT];
-  wire       flush_fire = engine_fire && engine_grant[REQ_FLUSH];
-  wire       host_fire = engine_fire && engine_grant[REQ_HOST];
+  // A forced evaluation takes the engine ahead of the round robin, so that the next queue
+  // is loaded in time for the beam's next decision slot
+  wire       engine_fire = engine_free && (force_valid_reg || (|(engine_request & engine_grant)));
+  wire       shared_fire = engine_fire && !force_valid_reg;
+  wire       event_fire = shared_fire && engine_grant[REQ_EVENT];
+  wire       flush_fire = shared_fire && engine_grant[REQ_FLUSH];
+  wire       host_fire = shared_fire && engine_grant[REQ_HOST];
   wire       resume_fire = flush_fire && flush_resume_request;
   wire       block_fire = flush_fire && !flush_resume_request;
-  assign eval_fire = engine_fire && engine_grant[REQ_EVAL];
+  assign eval_fire = engine_fire && (force_valid_reg || engine_grant[REQ_EVAL]);
 
   mtm_rr_arb #(
       .N(4)
@@ -339,7 +355,7 @@ module mtm_sched #(
       .rst_n  (rst_n),
       .req    (engine_request),
       .grant  (engine_grant),
-      .advance(engine_fire)
+      .advance(shared_fire)
   );
 
   // Stage A operation
@@ -381,6 +397,13 @@ module mtm_sched #(
   reg [QUEUE_W-1:0] a_extra_queue;
   reg [CLASS_W-1:0] a_extra_link;
 
+  reg a_save;
+  reg [QUEUE_W-1:0] a_save_queue;
+  reg a_save_drr;
+  reg [DEFICIT_W-1:0] a_save_deficit;
+  reg [LEN_W-1:0] a_save_head;
+  reg [LEN_W-1:0] a_save_next;
+
   reg a_answer;
   reg a_miss;
   reg a_rsp;
@@ -405,8 +428,24 @@ module mtm_sched #(
       event_class
   ) && !on_list_reg[qe_queue] && !blocked_reg[qe_queue];
 
-  // Read the picked beam
-  wire [BEAM_W-1:0] eval_beam = pick_beam_reg;
+  // Settle a turn end or an emptied queue at the event that reveals it. The pop that
+  // is still unanswered when no length is left is the one of the last known packet, so
+  // its answer carries no length.
+  wire [CLASS_W-1:0] event_list_head = list_head_reg[event_beam*CLASS_W+:CLASS_W];
+  wire [CLASS_W-1:0] event_list_tail = list_tail_reg[event_beam*CLASS_W+:CLASS_W];
+  wire [CLASS_W-1:0] event_cur_link = cur_link_reg[event_beam*CLASS_W+:CLASS_W];
+  wire event_single = event_list_head == event_list_tail;
+  wire event_settle = event_is_cur && is_drr(
+      event_class
+  ) && !blocked_reg[qe_queue] && !dirty_reg[event_beam] && !parked_reg[event_beam];
+  wire event_turn_end = event_settle && turn_reg[event_beam] && !event_single && event_append &&
+                        event_count == 2'd0 && {{(DEFICIT_W - LEN_W) {1'b0}}, qe_length} >
+                        deficit_reg[event_beam*DEFICIT_W+:DEFICIT_W];
+  wire event_emptied = event_settle && event_answer && !event_miss && !event_append &&
+                       event_count == 2'd0;
+
+  // Read the picked or forced beam
+  wire [BEAM_W-1:0] eval_beam = force_valid_reg ? force_beam_reg : pick_beam_reg;
   wire [QUEUE_W-1:0] eval_queue0 = {eval_beam, CLASS_ZERO};
   wire [QUEUE_W-1:0] eval_queue1 = {eval_beam, CLASS_ONE};
   wire eval_want0 = !blocked_reg[eval_queue0] &&
@@ -445,7 +484,7 @@ module mtm_sched #(
 
   wire eval_cur_is_target = eval_cur_valid && eval_target_valid && eval_cur_class == eval_target;
   wire eval_cur_drr = is_drr(eval_cur_class);
-  wire eval_leave = eval_cur_blocked || (eval_cur_count == 2'd0 && eval_cur_pending == 2'd0);
+  wire eval_leave = eval_cur_blocked || (eval_cur_count == 2'd0 && eval_cur_pending != 2'd2);
   wire eval_no_fit = eval_cur_count != 2'd0 &&
                      {{(DEFICIT_W - LEN_W) {1'b0}}, eval_cur_head} > eval_spendable;
   wire eval_single = eval_list_head == eval_list_tail;
@@ -458,10 +497,6 @@ module mtm_sched #(
   wire flush_is_cur = cur_valid_reg[flush_beam] &&
                       cur_class_reg[flush_beam*CLASS_W+:CLASS_W] == flush_class;
 
-  wire [SQ_W-1:0] word_of_lengths = ({{(SQ_W - LEN_W) {1'b0}}, eval_cur_head} << SQ_HEAD_LSB) |
-                                    ({{(SQ_W - LEN_W) {1'b0}}, eval_cur_next} << SQ_NEXT_LSB);
-  wire [SQ_W-1:0] word_of_deficit = {{(SQ_W - DEFICIT_W) {1'b0}}, eval_deficit} << SQ_DEFICIT_LSB;
-  wire [SQ_W-1:0] word_of_spent = {{(SQ_W - DEFICIT_W) {1'b0}}, eval_spendable} << SQ_DEFICIT_LSB;
   wire host_is_current = cur_valid_reg[host_beam] &&
                          cur_class_reg[host_beam*CLASS_W+:CLASS_W] == host_queue[CLASS_W-1:0];
   wire [SQ_W-1:0] word_of_event = ({{(SQ_W - LEN_W) {1'b0}}, qe_length} << SQ_HEAD_LSB) |
@@ -505,6 +540,13 @@ module mtm_sched #(
     a_extra = 1'b0;
     a_extra_queue = {event_beam, list_tail_reg[event_beam*CLASS_W+:CLASS_W]};
     a_extra_link = event_class;
+
+    a_save = 1'b0;
+    a_save_queue = eval_cur_queue;
+    a_save_drr = 1'b1;
+    a_save_deficit = eval_spendable;
+    a_save_head = eval_cur_head;
+    a_save_next = eval_cur_next;
 
     a_answer = 1'b0;
     a_miss = 1'b0;
@@ -584,6 +626,34 @@ module mtm_sched #(
           event_pending == 2'd1) begin
         a_dirty = 1'b1;
       end
+
+      // Leave the list or go to its tail, and load the next queue
+      if (event_turn_end || event_emptied) begin
+        a_on_list = !event_emptied;
+        a_cur_valid = 1'b0;
+        a_turn = 1'b0;
+        a_dirty = 1'b1;
+        if (event_emptied && event_single) begin
+          a_list_valid = 1'b0;
+        end else begin
+          a_list_head = event_cur_link;
+          a_ram_en = 1'b1;
+          a_ram_addr = {event_beam, event_cur_link};
+          a_read = 1'b1;
+          a_read_class = event_cur_link;
+        end
+        if (event_turn_end) begin
+          a_list_tail = event_class;
+          a_extra = 1'b1;
+          a_extra_queue = {event_beam, event_list_tail};
+          a_extra_link = event_class;
+          a_save = 1'b1;
+          a_save_queue = qe_queue;
+          a_save_deficit = deficit_reg[event_beam*DEFICIT_W+:DEFICIT_W];
+          a_save_head = qe_length;
+          a_save_next = qe_length;
+        end
+      end
     end else if (flush_fire) begin
       a_queue_we = 1'b1;
       a_beam_we = 1'b1;
@@ -634,7 +704,6 @@ module mtm_sched #(
       a_dirty = 1'b0;
       a_parked = 1'b0;
       a_ram_addr = {eval_beam, eval_target};
-      a_ram_wdata = word_of_lengths | word_of_spent;
 
       if (!eval_target_valid) begin
         // Keep an idle strict queue, so that its next arrival needs no load
@@ -672,10 +741,12 @@ module mtm_sched #(
             a_dirty = {{(DEFICIT_W - LEN_W) {1'b0}}, eval_cur_head} > eval_spendable +
                 {{(DEFICIT_W - QUANTUM_W) {1'b0}}, quantum_reg[eval_beam*QUANTUM_W+:QUANTUM_W]};
           end else begin
-            // Move the head queue to the tail, keeping its deficit
+            // Move the head queue to the tail keeping its deficit, and load the next one
             a_ram_en = 1'b1;
-            a_ram_we = 1'b1;
-            a_ram_wmask = MASK_DEFICIT | MASK_HEAD | MASK_NEXT;
+            a_ram_addr = {eval_beam, eval_cur_link};
+            a_read = 1'b1;
+            a_read_class = eval_cur_link;
+            a_save = 1'b1;
             a_cur_valid = 1'b0;
             a_turn = 1'b0;
             a_list_head = eval_cur_link;
@@ -685,22 +756,17 @@ module mtm_sched #(
             a_extra_link = eval_cur_class;
           end
         end
-      end else if (eval_cur_valid && eval_need_save) begin
-        // Save the current queue before switching
-        a_ram_en = 1'b1;
-        a_ram_we = 1'b1;
-        a_ram_addr = eval_cur_queue;
-        a_ram_wdata = word_of_lengths | word_of_deficit;
-        a_ram_wmask = eval_cur_drr ? (MASK_DEFICIT | MASK_HEAD | MASK_NEXT) : (MASK_HEAD | MASK_NEXT);
-        a_cur_valid = 1'b0;
-        a_dirty = 1'b1;
       end else begin
+        // Load the class that should send, saving the current queue after the read
         a_cur_valid = 1'b0;
         a_ram_en = 1'b1;
         a_read = 1'b1;
         a_read_kind = READ_LOAD;
         a_read_class = eval_target;
         a_dirty = 1'b1;
+        a_save = eval_cur_valid && eval_need_save;
+        a_save_drr = eval_cur_drr;
+        a_save_deficit = eval_deficit;
       end
     end else if (host_fire) begin
       a_rsp = 1'b1;
@@ -745,8 +811,12 @@ module mtm_sched #(
   wire c_apply = c_valid_reg && c_kind_reg != READ_HOST;
   wire c_drr = is_drr(c_class_reg);
   wire c_leave = blocked_reg[c_queue] ||
-                 (count_reg[c_queue*2+:2] == 2'd0 && pending_reg[c_queue*2+:2] == 2'd0);
+                 (count_reg[c_queue*2+:2] == 2'd0 && pending_reg[c_queue*2+:2] != 2'd2);
   wire c_turn = turn_reg[c_beam_reg];
+  wire [CLASS_W-1:0] c_link = (extra_valid_reg && extra_queue_reg == c_queue) ? extra_link_reg :
+                              word_link;
+  wire [BYTES_W:0] c_demand = {1'b0, unfinished_reg[c_beam_reg*BYTES_W+:BYTES_W]} +
+                              {{(BYTES_W + 1 - LEN_W) {1'b0}}, word_head};
   wire [DEFICIT_W-1:0] c_quantum = {{(DEFICIT_W - QUANTUM_W) {1'b0}}, word_quantum};
   wire [DEFICIT_W-1:0] c_spendable = word_deficit + (c_turn ? {DEFICIT_W{1'b0}} : c_quantum);
   wire c_dirty = c_drr && (c_leave || (count_reg[c_queue*2+:2] != 2'd0 &&
@@ -768,10 +838,10 @@ module mtm_sched #(
   end
 
   // Register the 9,216-byte test and the eligibility that the arbiter sees, and check the
-  // granted beam again at the commit. A beam whose head length was just written waits one
-  // cycle, so that its registered test matches the head. A commit is followed by the
-  // decision gap, and beats and closes only lower the count, which leaves a registered
-  // pass safe.
+  // granted beam again at the commit. A load registers the test of the word it applies. A
+  // beam whose head length an event has just written waits one cycle instead, so that its
+  // registered test matches the head. A commit is followed by the decision gap, and beats
+  // and closes only lower the count, which leaves a registered pass safe.
   integer touch_index;
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
@@ -782,8 +852,10 @@ module mtm_sched #(
       fits_reg     <= fits;
       eligible_reg <= eligible;
       for (touch_index = 0; touch_index < NUM_BEAMS; touch_index = touch_index + 1) begin
-        touched_reg[touch_index] <= (a_head_write && a_beam == touch_index[BEAM_W-1:0]) ||
-            (c_apply && c_kind_reg == READ_LOAD && c_beam_reg == touch_index[BEAM_W-1:0]);
+        touched_reg[touch_index] <= a_head_write && a_beam == touch_index[BEAM_W-1:0];
+      end
+      if (c_apply && c_kind_reg == READ_LOAD) begin
+        fits_reg[c_beam_reg] <= c_demand <= {1'b0, MAX_PKT};
       end
     end
   end
@@ -833,7 +905,7 @@ module mtm_sched #(
           deficit_reg[grant_beam_reg*DEFICIT_W+:DEFICIT_W] <= commit_deficit;
           turn_reg[grant_beam_reg] <= 1'b1;
         end
-        if (commit_turn_end) begin
+        if (commit_turn_end || commit_emptied) begin
           dirty_reg[grant_beam_reg] <= 1'b1;
         end
       end
@@ -864,7 +936,7 @@ module mtm_sched #(
           cur_class_reg[c_beam_reg*CLASS_W+:CLASS_W] <= c_class_reg;
           cur_head_reg[c_beam_reg*LEN_W+:LEN_W]      <= word_head;
           cur_next_reg[c_beam_reg*LEN_W+:LEN_W]      <= word_next;
-          cur_link_reg[c_beam_reg*CLASS_W+:CLASS_W]  <= word_link;
+          cur_link_reg[c_beam_reg*CLASS_W+:CLASS_W]  <= c_link;
         end
         if (c_drr) begin
           deficit_reg[c_beam_reg*DEFICIT_W+:DEFICIT_W] <= word_deficit;
@@ -1016,11 +1088,40 @@ module mtm_sched #(
       extra_queue_reg <= {QUEUE_W{1'b0}};
       extra_link_reg  <= {CLASS_W{1'b0}};
     end else begin
-      extra_valid_reg <= a_extra;
+      extra_valid_reg <= a_extra || (extra_valid_reg && save_valid_reg);
       if (a_extra) begin
         extra_queue_reg <= a_extra_queue;
         extra_link_reg  <= a_extra_link;
       end
+    end
+  end
+
+  // Queue the write-back, which takes the RAM in the cycle after the load's read
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      save_valid_reg <= 1'b0;
+    end else begin
+      save_valid_reg <= a_save;
+    end
+    if (a_save) begin
+      save_queue_reg   <= a_save_queue;
+      save_drr_reg     <= a_save_drr;
+      save_deficit_reg <= a_save_deficit;
+      save_head_reg    <= a_save_head;
+      save_next_reg    <= a_save_next;
+    end
+  end
+
+  // Force the evaluation of a beam whose commit ended the turn or emptied the queue
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      force_valid_reg <= 1'b0;
+      force_beam_reg  <= {BEAM_W{1'b0}};
+    end else if (commit_fire && (commit_turn_end || commit_emptied)) begin
+      force_valid_reg <= 1'b1;
+      force_beam_reg  <= grant_beam_reg;
+    end else if (engine_fire) begin
+      force_valid_reg <= 1'b0;
     end
   end
 
@@ -1091,22 +1192,30 @@ module mtm_sched #(
   end
 
   // Scheduler queue RAM
-  wire               ram_en;
-  wire               ram_we;
+  wire ram_en;
+  wire ram_we;
   wire [QUEUE_W-1:0] ram_addr;
-  wire [   SQ_W-1:0] ram_wdata;
-  wire [   SQ_W-1:0] ram_wmask;
+  wire [SQ_W-1:0] ram_wdata;
+  wire [SQ_W-1:0] ram_wmask;
 
-  wire [   SQ_W-1:0] init_word = {{(SQ_W - QUANTUM_W) {1'b0}}, QUANTUM_RESET};
-  wire [   SQ_W-1:0] extra_word = {{(SQ_W - CLASS_W) {1'b0}}, extra_link_reg} << SQ_LINK_LSB;
+  wire [SQ_W-1:0] init_word = {{(SQ_W - QUANTUM_W) {1'b0}}, QUANTUM_RESET};
+  wire [SQ_W-1:0] extra_word = {{(SQ_W - CLASS_W) {1'b0}}, extra_link_reg} << SQ_LINK_LSB;
+  wire [   SQ_W-1:0] save_word = ({{(SQ_W - DEFICIT_W) {1'b0}}, save_deficit_reg} << SQ_DEFICIT_LSB) |
+                                 ({{(SQ_W - LEN_W) {1'b0}}, save_head_reg} << SQ_HEAD_LSB) |
+                                 ({{(SQ_W - LEN_W) {1'b0}}, save_next_reg} << SQ_NEXT_LSB);
+  wire [   SQ_W-1:0] save_mask = save_drr_reg ? (MASK_DEFICIT | MASK_HEAD | MASK_NEXT) :
+                                               (MASK_HEAD | MASK_NEXT);
+  wire port_write = init_active_reg || save_valid_reg || extra_valid_reg;
 
-  assign ram_en = init_active_reg || extra_valid_reg || a_ram_en;
-  assign ram_we = init_active_reg || extra_valid_reg || a_ram_we;
+  assign ram_en = port_write || a_ram_en;
+  assign ram_we = port_write || a_ram_we;
   assign ram_addr = init_active_reg ? init_index_reg :
+                    save_valid_reg ? save_queue_reg :
                     extra_valid_reg ? extra_queue_reg : a_ram_addr;
-  assign ram_wdata = init_active_reg ? init_word : extra_valid_reg ? extra_word : a_ram_wdata;
+  assign ram_wdata = init_active_reg ? init_word : save_valid_reg ? save_word :
+                     extra_valid_reg ? extra_word : a_ram_wdata;
   assign ram_wmask = init_active_reg ? (init_full_reg ? MASK_ALL : ~MASK_QUANTUM) :
-                     extra_valid_reg ? MASK_LINK : a_ram_wmask;
+                     save_valid_reg ? save_mask : extra_valid_reg ? MASK_LINK : a_ram_wmask;
 
   mtm_ram_sp #(
       .DEPTH         (NUM_QUEUES),

@@ -768,6 +768,35 @@ module mtm_sched_tb;
     event_percent = 90;
   endtask
 
+  // Quanta of 1500 with 64-byte packets end a turn every 23 pops, which must cost no slot
+  task automatic turn_change_rate(input int latency);
+    real rate;
+    scenario = $sformatf("turn changes with answers after %0d cycles", latency);
+    $display("[%0d] %s", cycle, scenario);
+    clear_records();
+    xoff[6] <= 1'b1;
+    pop_ready_percent = 100;
+    event_percent = 100;
+    pop_latency = latency;
+    for (int count = 0; count < 150; count++) begin
+      for (int class_index = 2; class_index < 5; class_index++) preload(6 * NC + class_index, 64);
+    end
+    wait_loaded();
+    wait_cycles(100);
+    xoff[6] <= 1'b0;
+    wait_drained(200000);
+    reference_order(6);
+    compare_order(6);
+    rate = real'(decision_time[decision_time.size()-1] - decision_time[0]) /
+        real'(decision_time.size() - 1);
+    $display("[%0d] %s: %f cycles a pop", cycle, scenario, rate);
+    if (rate > 6.02) fail($sformatf("%f cycles a pop across turn changes", rate));
+    check_idle();
+    pop_ready_percent = 90;
+    event_percent = 90;
+    pop_latency = 4;
+  endtask
+
   task automatic single_queue_rate(input int queue, input int packets, input real limit);
     longint start;
     real rate;
@@ -1009,6 +1038,8 @@ module mtm_sched_tb;
     single_queue_rate(43, 1000, 6.3);
     many_queue_rate(16, 60);
     turn_per_pop();
+    turn_change_rate(2);
+    turn_change_rate(5);
     live_traffic("strict priority and xoff", 3000, 32, 20, 1500);
     deq_stall_percent = 30;
     live_traffic("unfinished bytes limit", 600, 4, 0, 9216);
