@@ -101,7 +101,6 @@ module mtm_enq_records #(
 
   localparam FIFO_DEPTH = 4;
   localparam FIFO_COUNT_W = 3;
-  localparam [FIFO_COUNT_W-1:0] ROOM_FOR_DECREMENT = FIFO_DEPTH - 3;
   localparam [FIFO_COUNT_W-1:0] SURPLUS_FILL = 2;
 
   localparam [1:0] READ_NONE = 2'd0;
@@ -113,25 +112,34 @@ module mtm_enq_records #(
   localparam RL_W = 2 * QUEUE_W + LEN_W + 3;
   localparam CR_W = 2 * BUF_W + CNT_W + 1;
 
-  // Mark every bit that has a set bit below it, in log depth
-  function [NUM_BEAMS-1:0] set_below(input [NUM_BEAMS-1:0] mask);
-    integer shift;
+  // Find the lowest beam of a mask with a tree of pairs, which keeps it in log depth
+  function [BEAM_INDEX_W-1:0] lowest_beam(input [NUM_BEAMS-1:0] mask);
+    reg [NUM_BEAMS-1:0] found;
+    reg [NUM_BEAMS*BEAM_INDEX_W-1:0] index;
+    integer level;
+    integer node;
     begin
-      set_below = mask << 1;
-      for (shift = 1; shift < NUM_BEAMS; shift = shift * 2) begin
-        set_below = set_below | (set_below << shift);
+      found = mask;
+      index = {(NUM_BEAMS * BEAM_INDEX_W) {1'b0}};
+      for (level = 0; level < BEAM_INDEX_W; level = level + 1) begin
+        for (node = 0; node < (NUM_BEAMS >> (level + 1)); node = node + 1) begin
+          if (found[2*node] || !found[2*node+1]) begin
+            index[node*BEAM_INDEX_W+:BEAM_INDEX_W] = index[2*node*BEAM_INDEX_W+:BEAM_INDEX_W];
+          end else begin
+            index[node*BEAM_INDEX_W+:BEAM_INDEX_W] =
+                index[(2*node+1)*BEAM_INDEX_W+:BEAM_INDEX_W] | (1 << level);
+          end
+          found[node] = found[2*node] || found[2*node+1];
+        end
       end
+      lowest_beam = index[BEAM_INDEX_W-1:0];
     end
   endfunction
 
-  // Encode a one-hot beam mask
-  function [BEAM_INDEX_W-1:0] beam_index(input [NUM_BEAMS-1:0] onehot);
-    integer beam;
+  // Mark one beam
+  function [NUM_BEAMS-1:0] beam_bit(input [BEAM_INDEX_W-1:0] beam);
     begin
-      beam_index = {BEAM_INDEX_W{1'b0}};
-      for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
-        beam_index = beam_index | ({BEAM_INDEX_W{onehot[beam]}} & beam[BEAM_INDEX_W-1:0]);
-      end
+      beam_bit = {{(NUM_BEAMS - 1) {1'b0}}, 1'b1} << beam;
     end
   endfunction
 
@@ -178,28 +186,50 @@ module mtm_enq_records #(
       .mem_rsp_error(list_rsp_error)
   );
 
+  // Queue the free list's RAM requests, so that the grant logic never reaches into the list
+  localparam LIST_REQ_W = 1 + 2 * REC_W;
+
+  wire list_access_valid;
+  wire list_access_write;
+  wire [REC_W-1:0] list_access_addr;
+  wire [REC_W-1:0] list_access_link;
+  wire [1:0] list_access_fill;
+
   // Abandon and enqueue state
   reg abandoning_reg;
   reg [NUM_BEAMS-1:0] mask_reg;
+  reg [BEAM_INDEX_W-1:0] copy_beam_reg;
   reg enqueue_busy_reg;
+  reg enqueue_wait_reg;
   reg [NUM_BEAMS-1:0] enqueue_mask_reg;
+  reg [BEAM_INDEX_W-1:0] enqueue_beam_reg;
   reg [CLASS_W-1:0] enqueue_class_reg;
   reg [LEN_W-1:0] enqueue_length_reg;
   reg [REC_W-1:0] record_reg;
 
-  // Decrement pipeline
+  // Decrement pipeline: read access, word staged in the RAM, decode, write
   reg dec_read_reg;
+  reg dec_ram_reg;
+  reg dec_decode_reg;
   reg dec_write_reg;
-  reg [REC_W-1:0] dec_record_reg[0:1];
-  reg [QUEUE_W-1:0] dec_queue_reg[0:1];
-  reg [BUF_W-1:0] dec_tail_reg[0:1];
-  reg dec_tail_valid_reg[0:1];
-  reg dec_poison_reg[0:1];
+  reg [REC_W-1:0] dec_record_reg;
+  reg [QUEUE_W-1:0] dec_queue_reg;
+  reg [BUF_W-1:0] dec_tail_reg;
+  reg dec_tail_valid_reg;
+  reg dec_poison_reg;
+  reg [DATA_W-1:0] dec_data_reg;
+  reg dec_ok_reg;
+  reg dec_free_reg;
 
-  // Read pipeline
+  // Access and read pipeline
+  reg access_enable_reg;
+  reg access_write_reg;
+  reg [REC_W-1:0] access_addr_reg;
+  reg [WORD_W-1:0] access_word_reg;
+  reg [1:0] access_kind_reg;
   reg [1:0] read_kind_reg;
   reg [1:0] word_kind_reg;
-  reg [WORD_W-1:0] word_reg;
+  reg [2:0] forward_poison_reg;
 
   wire [WORD_W-1:0] ram_rdata;
   wire [DATA_W-1:0] word_data;
@@ -221,38 +251,57 @@ module mtm_enq_records #(
   wire release_pending;
   wire release_pop;
   wire [REC_W-1:0] release_index;
-  wire [REC_W-1:0] new_record = release_pending ? release_index : list_out_index;
+  wire list_in_take;
+  wire write_from_release = release_pending && !list_in_take;
+  wire [REC_W-1:0] new_record = write_from_release ? release_index : list_out_index;
 
-  // Grant the record RAM in a fixed order
-  wire engine_free = !dec_read_reg && !dec_write_reg;
-  wire room_for_decrement = (rl_fill <= ROOM_FOR_DECREMENT) && (cr_fill <= ROOM_FOR_DECREMENT) &&
-      (release_fill <= ROOM_FOR_DECREMENT);
-  wire decrement_request = (dd_valid || qd_valid) && room_for_decrement;
+  // Grant the record RAM in a fixed order. The write of a decrement owns its slot, and only
+  // one decrement is in flight, so nothing else can push a release before its write. Queued
+  // free-list requests go before new records, because a pop hands its record out before the
+  // link read that the pop queued.
+  wire slot_free = !dec_write_reg;
+  wire dec_busy = dec_read_reg || dec_ram_reg || dec_decode_reg || dec_write_reg;
+  wire room_for_decrement = rl_push_ready && cr_push_ready && release_push_ready;
+  wire decrement_open = !dec_busy && !abandoning_reg && room_for_decrement;
+  wire decrement_request = (dd_valid || qd_valid) && decrement_open;
   wire write_request = done_valid && done_ok && !enqueue_busy_reg &&
-      (release_pending || list_out_valid);
+      (write_from_release || list_out_valid);
 
-  wire grant_read = init_done && engine_free && rr_req_valid;
-  wire grant_dd = init_done && engine_free && !rr_req_valid && dd_valid && room_for_decrement;
-  wire grant_qd = init_done && engine_free && !rr_req_valid && !dd_valid && qd_valid &&
-      room_for_decrement;
-  wire grant_write = init_done && engine_free && !rr_req_valid && !decrement_request &&
-      write_request;
-  wire grant_list = engine_free && !(init_done && (rr_req_valid || decrement_request ||
-      write_request)) && list_req_valid;
+  wire grant_read = init_done && slot_free && rr_req_valid;
+  wire grant_dd = init_done && !rr_req_valid && dd_valid && decrement_open;
+  wire grant_qd = init_done && !rr_req_valid && !dd_valid && qd_valid && decrement_open;
+  wire grant_list = slot_free && !(init_done && (rr_req_valid || decrement_request)) &&
+      list_access_valid;
+  wire grant_write = init_done && slot_free && !rr_req_valid && !decrement_request &&
+      !list_access_valid && write_request;
   wire grant_decrement = grant_dd || grant_qd;
 
   assign rr_req_ready   = grant_read;
   assign dd_ready       = grant_dd;
   assign qd_ready       = grant_qd;
-  assign list_req_ready = grant_list;
-  assign list_out_ready = grant_write && !release_pending;
+  assign list_out_ready = grant_write && !write_from_release;
 
-  // Decode the word read two cycles ago
+  mtm_fifo #(
+      .WIDTH(LIST_REQ_W),
+      .DEPTH(2)
+  ) u_list_request_fifo (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .s_valid(list_req_valid),
+      .s_ready(list_req_ready),
+      .s_data ({list_req_write, list_req_addr, list_req_link}),
+      .m_valid(list_access_valid),
+      .m_ready(grant_list),
+      .m_data ({list_access_write, list_access_addr, list_access_link}),
+      .count  (list_access_fill)
+  );
+
+  // Decode the word of the access granted three cycles ago
   mtm_secded_dec #(
       .DATA_W(DATA_W)
   ) u_decoder (
-      .data        (word_reg[DATA_W-1:0]),
-      .check       (word_reg[WORD_W-1:DATA_W]),
+      .data        (ram_rdata[DATA_W-1:0]),
+      .check       (ram_rdata[WORD_W-1:DATA_W]),
       .data_out    (word_data),
       .single_error(word_single_error),
       .double_error(word_double_error)
@@ -267,11 +316,9 @@ module mtm_enq_records #(
   wire word_poison = word_data[POISON_BIT];
   wire [COLOR_W-1:0] word_color = word_data[COLOR_LSB+:COLOR_W];
 
-  // Modify the record under decrement
-  wire dec_valid_word = dec_write_reg && !word_double_error;
-  wire dec_poisoned = word_poison || dec_poison_reg[1];
+  // Modify the record under decrement, and register it for the write
+  wire dec_poisoned = word_poison || dec_poison_reg;
   wire dec_last = (word_refcnt == {{(REFCNT_W - 1) {1'b0}}, 1'b1});
-  wire dec_free = dec_valid_word && dec_last && !dec_poisoned;
   wire [REFCNT_W-1:0] dec_refcnt = (word_refcnt == {REFCNT_W{1'b0}}) ? word_refcnt :
       word_refcnt - 1'b1;
 
@@ -281,6 +328,20 @@ module mtm_enq_records #(
     dec_data[REFCNT_LSB+:REFCNT_W] = dec_refcnt;
     dec_data[POISON_BIT] = dec_poisoned;
   end
+
+  always @(posedge clk) begin
+    if (dec_decode_reg) begin
+      dec_data_reg <= dec_data;
+      dec_ok_reg   <= !word_double_error;
+      dec_free_reg <= !word_double_error && dec_last && !dec_poisoned;
+    end
+  end
+
+  wire dec_valid_word = dec_write_reg && dec_ok_reg;
+  wire dec_free = dec_write_reg && dec_free_reg;
+  wire [BUF_W-1:0] dec_head = dec_data_reg[HEAD_LSB+:BUF_W];
+  wire [LEN_W-1:0] dec_length = dec_data_reg[LEN_LSB+:LEN_W];
+  wire [QUEUE_W-1:0] dec_owner = dec_data_reg[OWNER_LSB+:QUEUE_W];
 
   // Build a new record
   reg [DATA_W-1:0] new_data;
@@ -298,35 +359,74 @@ module mtm_enq_records #(
   reg [DATA_W-1:0] link_data;
   always @(*) begin
     link_data = {DATA_W{1'b0}};
-    link_data[LINK_LSB+:REC_W] = list_req_link;
+    link_data[LINK_LSB+:REC_W] = list_access_link;
   end
 
   // Drive the RAM port
-  wire ram_write = dec_valid_word || grant_write || (grant_list && list_req_write);
+  wire ram_write = dec_valid_word || grant_write || (grant_list && list_access_write);
   wire ram_enable = dec_valid_word || grant_read || grant_decrement || grant_write || grant_list;
-  // Pick write data from registered state only, which keeps the port valids out of the encoder
-  wire [DATA_W-1:0] ram_data = dec_write_reg ? dec_data :
-      (init_done && write_request) ? new_data : link_data;
-  wire [CHECK_W-1:0] ram_check;
-  wire [REC_W-1:0] ram_addr = dec_write_reg ? dec_record_reg[1] : grant_read ? rr_req_record :
-      grant_dd ? dd_record : grant_qd ? qd_record : grant_write ? new_record : list_req_addr;
+  // Pick write data from registered state only, which keeps the port valids and the decoder
+  // out of the encoders. Each source has an encoder of its own, so that the selects only
+  // reach the last mux.
+  wire write_new = init_done && write_request && !list_access_valid;
+  wire [CHECK_W-1:0] new_check;
+  wire [CHECK_W-1:0] link_check;
+  wire [CHECK_W-1:0] dec_check;
+  wire [DATA_W-1:0] ram_data = dec_write_reg ? dec_data_reg : write_new ? new_data : link_data;
+  wire [CHECK_W-1:0] ram_check = dec_write_reg ? dec_check : write_new ? new_check : link_check;
+  wire [REC_W-1:0] ram_addr = dec_write_reg ? dec_record_reg : grant_read ? rr_req_record :
+      grant_dd ? dd_record : grant_qd ? qd_record : grant_write ? new_record : list_access_addr;
 
   mtm_secded_enc #(
       .DATA_W(DATA_W)
-  ) u_encoder (
-      .data (ram_data),
-      .check(ram_check)
+  ) u_new_encoder (
+      .data (new_data),
+      .check(new_check)
   );
 
+  mtm_secded_enc #(
+      .DATA_W(DATA_W)
+  ) u_link_encoder (
+      .data (link_data),
+      .check(link_check)
+  );
+
+  mtm_secded_enc #(
+      .DATA_W(DATA_W)
+  ) u_dec_encoder (
+      .data (dec_data_reg),
+      .check(dec_check)
+  );
+
+  // Register the granted access with its encoded word, so that every macro input comes
+  // from a flop
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      access_enable_reg <= 1'b0;
+    end else begin
+      access_enable_reg <= ram_enable;
+    end
+  end
+
+  always @(posedge clk) begin
+    access_write_reg <= ram_write;
+    access_addr_reg  <= ram_addr;
+    access_word_reg  <= {ram_check, ram_data};
+  end
+
+  // Write whole words only, which allows the cheaper macros without a bit mask, and stage
+  // the read word in the RAM so that each macro output goes straight into a flop
   mtm_ram_sp #(
-      .DEPTH(1 << REC_W),
-      .WIDTH(WORD_W)
+      .DEPTH         (1 << REC_W),
+      .WIDTH         (WORD_W),
+      .PARTIAL_WRITES(0),
+      .OUT_REG       (1)
   ) u_record_ram (
       .clk  (clk),
-      .en   (ram_enable),
-      .we   (ram_write),
-      .addr (ram_addr),
-      .wdata({ram_check, ram_data}),
+      .en   (access_enable_reg),
+      .we   (access_write_reg),
+      .addr (access_addr_reg),
+      .wdata(access_word_reg),
       .wmask({WORD_W{1'b1}}),
       .rdata(ram_rdata)
   );
@@ -334,46 +434,52 @@ module mtm_enq_records #(
   // Tag reads through the pipeline
   always @(posedge clk) begin
     if (!rst_n) begin
-      read_kind_reg <= READ_NONE;
-      word_kind_reg <= READ_NONE;
+      access_kind_reg <= READ_NONE;
+      read_kind_reg   <= READ_NONE;
+      word_kind_reg   <= READ_NONE;
     end else begin
-      read_kind_reg <= grant_read ? READ_RECORD : grant_decrement ? READ_DECREMENT :
-          (grant_list && !list_req_write) ? READ_FREE_LIST : READ_NONE;
+      access_kind_reg <= grant_read ? READ_RECORD : grant_decrement ? READ_DECREMENT :
+          (grant_list && !list_access_write) ? READ_FREE_LIST : READ_NONE;
+      read_kind_reg <= access_kind_reg;
       word_kind_reg <= read_kind_reg;
     end
   end
 
-  always @(posedge clk) begin
-    if (read_kind_reg != READ_NONE) begin
-      word_reg <= ram_rdata;
-    end
-  end
-
-  // Hold the engine for the whole decrement
+  // Step a decrement from its read to its write
   always @(posedge clk) begin
     if (!rst_n) begin
-      dec_read_reg  <= 1'b0;
-      dec_write_reg <= 1'b0;
+      dec_read_reg   <= 1'b0;
+      dec_ram_reg    <= 1'b0;
+      dec_decode_reg <= 1'b0;
+      dec_write_reg  <= 1'b0;
     end else begin
-      dec_read_reg  <= grant_decrement;
-      dec_write_reg <= dec_read_reg;
+      dec_read_reg   <= grant_decrement;
+      dec_ram_reg    <= dec_read_reg;
+      dec_decode_reg <= dec_ram_reg;
+      dec_write_reg  <= dec_decode_reg;
     end
   end
 
   always @(posedge clk) begin
     if (grant_decrement) begin
-      dec_record_reg[0]     <= grant_dd ? dd_record : qd_record;
-      dec_queue_reg[0]      <= grant_dd ? dd_queue : qd_queue;
-      dec_tail_reg[0]       <= dd_tail;
-      dec_tail_valid_reg[0] <= grant_dd && dd_tail_valid;
-      dec_poison_reg[0]     <= grant_dd && dd_poison;
+      dec_record_reg     <= grant_dd ? dd_record : qd_record;
+      dec_queue_reg      <= grant_dd ? dd_queue : qd_queue;
+      dec_tail_reg       <= dd_tail;
+      dec_tail_valid_reg <= grant_dd && dd_tail_valid;
+      dec_poison_reg     <= grant_dd && dd_poison;
     end
-    if (dec_read_reg) begin
-      dec_record_reg[1]     <= dec_record_reg[0];
-      dec_queue_reg[1]      <= dec_queue_reg[0];
-      dec_tail_reg[1]       <= dec_tail_reg[0];
-      dec_tail_valid_reg[1] <= dec_tail_valid_reg[0];
-      dec_poison_reg[1]     <= dec_poison_reg[0];
+  end
+
+  // Record reads may pass a decrement between its read and its write. The only field that
+  // the decrement changes and a record read returns is the poison bit, so pass it on.
+  wire forward_poison = (dec_read_reg || dec_ram_reg || dec_decode_reg) && dec_poison_reg &&
+      (rr_req_record == dec_record_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      forward_poison_reg <= 3'b000;
+    end else begin
+      forward_poison_reg <= {forward_poison_reg[1:0], grant_read && forward_poison};
     end
   end
 
@@ -401,42 +507,62 @@ module mtm_enq_records #(
       rr_time_reg   <= word_time;
       rr_aged_reg   <= word_aged;
       rr_color_reg  <= word_color;
-      rr_error_reg  <= word_double_error || word_poison;
+      rr_error_reg  <= word_double_error || word_poison || forward_poison_reg[2];
     end
   end
 
-  assign rr_rsp_valid = rr_valid_reg;
-  assign rr_rsp_head = rr_head_reg;
+  assign rr_rsp_valid  = rr_valid_reg;
+  assign rr_rsp_head   = rr_head_reg;
   assign rr_rsp_length = rr_length_reg;
-  assign rr_rsp_time = rr_time_reg;
-  assign rr_rsp_aged = rr_aged_reg;
-  assign rr_rsp_color = rr_color_reg;
-  assign rr_rsp_error = rr_error_reg;
+  assign rr_rsp_time   = rr_time_reg;
+  assign rr_rsp_aged   = rr_aged_reg;
+  assign rr_rsp_color  = rr_color_reg;
+  assign rr_rsp_error  = rr_error_reg;
 
-  // Answer free-list reads
-  assign list_rsp_valid = (word_kind_reg == READ_FREE_LIST);
-  assign list_rsp_link = word_data[LINK_LSB+:REC_W];
-  assign list_rsp_error = word_double_error;
+  // Answer free-list reads a cycle after the decode, which keeps the decoder off the list state
+  reg             list_rsp_valid_reg;
+  reg [REC_W-1:0] list_rsp_link_reg;
+  reg             list_rsp_error_reg;
 
-  // Abandon failed packets one copy at a time
-  wire [NUM_BEAMS-1:0] mask_below = set_below(mask_reg);
-  wire [BEAM_INDEX_W-1:0] copy_beam = beam_index(mask_reg & ~mask_below);
-  wire [NUM_BEAMS-1:0] mask_rest = mask_reg & mask_below;
-  wire last_copy = (mask_rest == {NUM_BEAMS{1'b0}});
-  wire [QUEUE_W-1:0] copy_queue = {copy_beam[BEAM_W-1:0], done_class};
-  wire abandon_push = abandoning_reg && rl_push_ready && cr_push_ready && !dec_write_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      list_rsp_valid_reg <= 1'b0;
+    end else begin
+      list_rsp_valid_reg <= (word_kind_reg == READ_FREE_LIST);
+    end
+  end
+
+  always @(posedge clk) begin
+    list_rsp_link_reg  <= word_data[LINK_LSB+:REC_W];
+    list_rsp_error_reg <= word_double_error;
+  end
+
+  assign list_rsp_valid = list_rsp_valid_reg;
+  assign list_rsp_link  = list_rsp_link_reg;
+  assign list_rsp_error = list_rsp_error_reg;
+
+  // Abandon failed packets one copy at a time. The beam of the next copy is found a cycle
+  // ahead, like that of the next enqueue command.
+  wire [BEAM_INDEX_W-1:0] done_beam = lowest_beam(done_mask);
+  wire [BEAM_INDEX_W-1:0] mask_beam = lowest_beam(mask_reg);
+  wire last_copy = (mask_reg == {NUM_BEAMS{1'b0}});
+  wire [QUEUE_W-1:0] copy_queue = {copy_beam_reg[BEAM_W-1:0], done_class};
+  wire abandon_push = abandoning_reg && rl_push_ready && cr_push_ready && !dec_busy;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       abandoning_reg <= 1'b0;
       mask_reg       <= {NUM_BEAMS{1'b0}};
+      copy_beam_reg  <= {BEAM_INDEX_W{1'b0}};
     end else if (!abandoning_reg) begin
       if (done_valid && !done_ok) begin
         abandoning_reg <= 1'b1;
-        mask_reg       <= done_mask;
+        mask_reg       <= done_mask & ~beam_bit(done_beam);
+        copy_beam_reg  <= done_beam;
       end
     end else if (abandon_push) begin
-      mask_reg <= mask_rest;
+      mask_reg      <= mask_reg & ~beam_bit(mask_beam);
+      copy_beam_reg <= mask_beam;
       if (last_copy) begin
         abandoning_reg <= 1'b0;
       end
@@ -445,35 +571,46 @@ module mtm_enq_records #(
 
   assign done_ready = grant_write || (abandon_push && last_copy);
 
-  // Send one enqueue command per copy after the record is written
-  wire [NUM_BEAMS-1:0] enqueue_below = set_below(enqueue_mask_reg);
-  wire [BEAM_INDEX_W-1:0] enqueue_beam = beam_index(enqueue_mask_reg & ~enqueue_below);
-  wire [NUM_BEAMS-1:0] enqueue_rest = enqueue_mask_reg & enqueue_below;
-  wire enqueue_take = enqueue_busy_reg && eq_ready;
+  // Send one enqueue command per copy once the record is in the RAM, which is a cycle after
+  // its grant. The beam of the next command is found a cycle ahead, which keeps the priority
+  // encoder off the eq_* outputs.
+  wire [BEAM_INDEX_W-1:0] enqueue_next = lowest_beam(enqueue_mask_reg);
+  wire enqueue_take = enqueue_busy_reg && !enqueue_wait_reg && eq_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enqueue_wait_reg <= 1'b0;
+    end else begin
+      enqueue_wait_reg <= grant_write;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       enqueue_busy_reg   <= 1'b0;
       enqueue_mask_reg   <= {NUM_BEAMS{1'b0}};
+      enqueue_beam_reg   <= {BEAM_INDEX_W{1'b0}};
       enqueue_class_reg  <= {CLASS_W{1'b0}};
       enqueue_length_reg <= {LEN_W{1'b0}};
       record_reg         <= {REC_W{1'b0}};
     end else if (grant_write) begin
       enqueue_busy_reg   <= 1'b1;
-      enqueue_mask_reg   <= done_mask;
+      enqueue_mask_reg   <= done_mask & ~beam_bit(done_beam);
+      enqueue_beam_reg   <= done_beam;
       enqueue_class_reg  <= done_class;
       enqueue_length_reg <= done_length;
       record_reg         <= new_record;
     end else if (enqueue_take) begin
-      enqueue_mask_reg <= enqueue_rest;
-      if (enqueue_rest == {NUM_BEAMS{1'b0}}) begin
+      enqueue_mask_reg <= enqueue_mask_reg & ~beam_bit(enqueue_next);
+      enqueue_beam_reg <= enqueue_next;
+      if (enqueue_mask_reg == {NUM_BEAMS{1'b0}}) begin
         enqueue_busy_reg <= 1'b0;
       end
     end
   end
 
-  assign eq_valid = enqueue_busy_reg;
-  assign eq_queue = {enqueue_beam[BEAM_W-1:0], enqueue_class_reg};
+  assign eq_valid = enqueue_busy_reg && !enqueue_wait_reg;
+  assign eq_queue = {enqueue_beam_reg[BEAM_W-1:0], enqueue_class_reg};
   assign eq_record = record_reg;
   assign eq_length = enqueue_length_reg;
 
@@ -481,13 +618,13 @@ module mtm_enq_records #(
   assign drop_reason = `MTM_DROP_ERROR;
 
   // Releases from decrements and abandoned packets
-  wire [CNT_W-1:0] word_buffers;
-  wire [  LEN_W:0] word_length_plus = {1'b0, word_length} + {{(LEN_W - 7) {1'b0}}, 8'd255};
-  assign word_buffers = word_length_plus[8+:CNT_W];
+  wire [CNT_W-1:0] dec_buffers;
+  wire [  LEN_W:0] dec_length_plus = {1'b0, dec_length} + {{(LEN_W - 7) {1'b0}}, 8'd255};
+  assign dec_buffers = dec_length_plus[8+:CNT_W];
 
   assign rl_push = dec_valid_word || abandon_push;
   assign rl_push_data = dec_write_reg ?
-      {dec_queue_reg[1], word_length, 1'b1, 1'b0, dec_free, word_owner} :
+      {dec_queue_reg, dec_length, 1'b1, 1'b0, dec_free_reg, dec_owner} :
       {copy_queue, done_length, 1'b1, 1'b1, last_copy, done_owner};
 
   mtm_fifo #(
@@ -507,7 +644,7 @@ module mtm_enq_records #(
 
   assign cr_push = dec_free || (abandon_push && last_copy);
   assign cr_push_data = dec_write_reg ?
-      {word_head, word_buffers, dec_tail_reg[1], dec_tail_valid_reg[1]} :
+      {dec_head, dec_buffers, dec_tail_reg, dec_tail_valid_reg} :
       {done_head, done_count, done_tail, 1'b1};
 
   mtm_fifo #(
@@ -536,7 +673,7 @@ module mtm_enq_records #(
       .rst_n  (rst_n),
       .s_valid(release_push),
       .s_ready(release_push_ready),
-      .s_data (dec_record_reg[1]),
+      .s_data (dec_record_reg),
       .m_valid(release_pending),
       .m_ready(release_pop),
       .m_data (release_index),
@@ -544,13 +681,23 @@ module mtm_enq_records #(
   );
 
   // Hand surplus records back to the free list
-  assign list_in_valid = (release_fill >= SURPLUS_FILL) && !grant_write;
+  assign list_in_valid = (release_fill >= SURPLUS_FILL);
   assign list_in_index = release_index;
-  assign release_pop = (grant_write && release_pending) || (list_in_valid && list_in_ready);
+  assign list_in_take = list_in_valid && list_in_ready;
+  assign release_pop = (grant_write && write_from_release) || list_in_take;
 
-  assign busy = abandoning_reg || enqueue_busy_reg || dec_read_reg || dec_write_reg || rl_valid ||
-      cr_valid;
+  assign busy = abandoning_reg || enqueue_busy_reg || dec_busy || rl_valid || cr_valid;
 
-  wire unused_ok = &{1'b0, word_single_error, word_length_plus[LEN_W], word_length_plus[7:0], list_free_count, release_push_ready};
+  wire unused_ok = &{
+    1'b0,
+    word_single_error,
+    word_owner,
+    rl_fill,
+    cr_fill,
+    list_access_fill,
+    dec_length_plus[LEN_W],
+    dec_length_plus[7:0],
+    list_free_count
+  };
 
 endmodule

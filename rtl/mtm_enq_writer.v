@@ -118,7 +118,6 @@ module mtm_enq_writer #(
   wire w_pending;
 
   wire [1:0] aw_fifo_count;
-  wire [1:0] w_fifo_count;
   wire [1:0] lw_fifo_count;
   wire [5:0] packet_fifo_count;
   wire packet_valid;
@@ -134,9 +133,14 @@ module mtm_enq_writer #(
   wire [BEAT_W-1:0] beats_after = first_beat ? after_first : after_reg;
   wire [BURST_BEATS_W-1:0] lane_in_burst = first_beat ? {BURST_BEATS_W{1'b0}} : lane_reg;
   wire buffer_start = (lane_in_burst == {BURST_BEATS_W{1'b0}});
-  wire at_last_index = (beats_after == {BEAT_W{1'b0}});
+
+  // Compare the length of a first beat directly, which keeps the subtraction off the flags
+  wire first_single = (pk_length != {LEN_W{1'b0}}) && (pk_length <= `MTM_BEAT_BYTES);
+  wire first_many = (pk_length == {LEN_W{1'b0}}) || (pk_length > `MTM_BUF_BYTES);
+  wire at_last_index = first_beat ? first_single : (after_reg == {BEAT_W{1'b0}});
   wire burst_end = (lane_in_burst == {BURST_BEATS_W{1'b1}}) || at_last_index;
-  wire many_after = (beats_after[BEAT_W-1:BURST_BEATS_W] != {(BEAT_W - BURST_BEATS_W) {1'b0}});
+  wire many_after = first_beat ? first_many :
+      (after_reg[BEAT_W-1:BURST_BEATS_W] != {(BEAT_W - BURST_BEATS_W) {1'b0}});
   wire [BURST_BEATS_W-1:0] burst_len = many_after ? {BURST_BEATS_W{1'b1}} :
       beats_after[BURST_BEATS_W-1:0];
 
@@ -268,27 +272,42 @@ module mtm_enq_writer #(
   // Queue write data, filler beats carry no strobes
   wire [W_W-1:0] w_data_in = fill_push ?
       {{DATA_W{1'b0}}, {KEEP_W{1'b0}}, fill_left_reg == 1} : {pk_data, pk_keep, burst_end};
-  wire [W_W-1:0] w_data_out;
 
-  mtm_fifo #(
-      .WIDTH(W_W),
-      .DEPTH(2)
-  ) u_w_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(w_push),
-      .s_ready(w_push_ready),
-      .s_data (w_data_in),
-      .m_valid(w_pending),
-      .m_ready(m_axi_wready),
-      .m_data (w_data_out),
-      .count  (w_fifo_count)
-  );
+  // Drive W from an output register with one skid entry behind it, so that no read mux
+  // sits in front of the W outputs
+  reg w_out_valid_reg;
+  reg w_skid_valid_reg;
+  reg [W_W-1:0] w_out_reg;
+  reg [W_W-1:0] w_skid_reg;
+  wire w_out_free = !w_out_valid_reg || m_axi_wready;
 
-  assign m_axi_wvalid = w_pending;
-  assign m_axi_wdata  = w_data_out[W_W-1:KEEP_W+1];
-  assign m_axi_wstrb  = w_data_out[KEEP_W:1];
-  assign m_axi_wlast  = w_data_out[0];
+  assign w_push_ready = !w_skid_valid_reg;
+  assign w_pending = w_out_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      w_out_valid_reg  <= 1'b0;
+      w_skid_valid_reg <= 1'b0;
+    end else if (w_out_free) begin
+      w_out_valid_reg  <= w_skid_valid_reg || w_push;
+      w_skid_valid_reg <= 1'b0;
+    end else if (w_push) begin
+      w_skid_valid_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (w_out_free) begin
+      w_out_reg <= w_skid_valid_reg ? w_skid_reg : w_data_in;
+    end else if (w_push) begin
+      w_skid_reg <= w_data_in;
+    end
+  end
+
+  assign m_axi_wvalid = w_out_valid_reg;
+  assign m_axi_wdata  = w_out_reg[W_W-1:KEEP_W+1];
+  assign m_axi_wstrb  = w_out_reg[KEEP_W:1];
+  assign m_axi_wlast  = w_out_reg[0];
 
   // Queue link writes for every buffer after the first
   wire [LW_W-1:0] lw_data;
@@ -320,15 +339,25 @@ module mtm_enq_writer #(
       first_beat ? {{(CNT_W - 1) {1'b0}}, 1'b1} : buffer_start ? count_reg + 1'b1 : count_reg;
   wire [BUF_W-1:0] packet_head = first_beat ? ab_buffer : head_reg;
 
-  mtm_fifo #(
-      .WIDTH(PACKET_W),
-      .DEPTH(PACKET_DEPTH)
-  ) u_packet_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_valid(packet_push),
-      .s_ready(packet_push_ready),
-      .s_data({
+  // Stage each finished packet for a cycle, which keeps the beat handshake off the write
+  // enables of the packet queue
+  reg packet_stage_valid_reg;
+  reg [PACKET_W-1:0] packet_stage_reg;
+  wire packet_queue_ready;
+
+  assign packet_push_ready = !packet_stage_valid_reg || packet_queue_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      packet_stage_valid_reg <= 1'b0;
+    end else if (packet_push_ready) begin
+      packet_stage_valid_reg <= packet_push;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (packet_push) begin
+      packet_stage_reg <= {
         packet_head,
         packet_tail,
         packet_count,
@@ -339,7 +368,19 @@ module mtm_enq_writer #(
         pk_class,
         pk_owner,
         pk_color
-      }),
+      };
+    end
+  end
+
+  mtm_fifo #(
+      .WIDTH(PACKET_W),
+      .DEPTH(PACKET_DEPTH)
+  ) u_packet_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(packet_stage_valid_reg),
+      .s_ready(packet_queue_ready),
+      .s_data(packet_stage_reg),
       .m_valid(packet_valid),
       .m_ready(packet_pop),
       .m_data(packet_data),
@@ -352,8 +393,11 @@ module mtm_enq_writer #(
   wire             packet_len_error = packet_data[COUNT_LSB-1];
   wire             head_complete = packet_valid && (bresp_count_reg == packet_bursts);
 
-  assign m_axi_bready = enable && !head_complete;
-  assign packet_pop   = head_complete && (!done_valid_reg || done_ready) && !lw_pending;
+  // Take no response while the oldest packet is still in the stage, because it would be
+  // counted against no packet. Hand a packet on only once the record engine has taken the
+  // previous one, which keeps done_ready off the packet queue.
+  assign m_axi_bready = enable && !head_complete && (packet_valid || !packet_stage_valid_reg);
+  assign packet_pop   = head_complete && !done_valid_reg && !lw_pending;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -392,7 +436,8 @@ module mtm_enq_writer #(
   assign pk_ready = beat_ready;
   assign ab_ready = take_buffer;
 
-  assign busy = (mode_reg != MODE_IDLE) || (outstanding_reg != 0) || packet_valid ||
+  assign busy = (mode_reg != MODE_IDLE) || (outstanding_reg != 0) || packet_stage_valid_reg ||
+      packet_valid ||
       done_valid_reg || aw_pending || w_pending || lw_pending;
 
   wire unused_ok = &{
@@ -402,7 +447,6 @@ module mtm_enq_writer #(
     length_less[BURST_BEATS_W-1:0],
     done_packet_reg[COUNT_LSB-1],
     aw_fifo_count,
-    w_fifo_count,
     lw_fifo_count,
     packet_fifo_count
   };

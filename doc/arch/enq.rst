@@ -17,8 +17,9 @@ Beats arrive on ``pk_*`` at up to one per cycle. The first beat of every
 with ``AWLEN`` from the beats that the TUSER length leaves for that buffer (16 at
 most). Every buffer after the first also writes the link from the previous buffer
 on ``lw_*``. W carries the stream with ``WSTRB = TKEEP`` and ``WLAST`` on the last
-beat of each burst. AW, W and link writes each leave through a two-entry queue, so
-the next packet follows the last beat of the previous one with no idle W cycle.
+beat of each burst. AW and link writes each leave through a two-entry queue, and W
+leaves from an output register with one skid entry behind it, so the next packet
+follows the last beat of the previous one with no idle W cycle.
 
 A beat that starts a buffer moves only when a buffer is offered, fewer than 32
 writes are outstanding and all three queues have room. A first beat also waits
@@ -26,19 +27,23 @@ while ``dp_stop`` is high. AWID is 0, AWSIZE is 4 (16 bytes) and AWBURST is INCR
 and the address is ``BUFFER_BASE + 256 * buffer``.
 
 The beat count is kept as the number of beats still to come after the offered
-one, which the first beat takes straight from ``pk_length - 1``. This keeps the
-length arithmetic of the first beat short.
+one, which the first beat takes straight from ``pk_length - 1``. Whether a first
+beat is also the last one, or opens more than one buffer, is found by comparing
+``pk_length`` with 16 and 256 directly, which keeps the subtraction off those
+flags.
 
 Packet tracking
 ~~~~~~~~~~~~~~~
 
-At its last beat each packet enters a 32-entry packet queue with its head, tail,
-buffer count, length fault and descriptor. Write responses return in order, and a
-counter collects the responses of the oldest packet. When that counter reaches the
-packet's buffer count, BREADY drops until the packet has been handed to the record
-engine, so a response is never counted against the wrong packet. A packet is also
-held back until every link write queued before it has been accepted, which makes
-its links readable before anyone can see the packet.
+At its last beat each packet is staged for one cycle and then enters a 32-entry
+packet queue with its head, tail, buffer count, length fault and descriptor. Write
+responses return in order, and a counter collects the responses of the oldest
+packet. When that counter reaches the packet's buffer count, BREADY drops until the
+packet has been handed to the record engine, so a response is never counted
+against the wrong packet. BREADY is also low while the queue is empty and a packet
+waits in the stage. A packet is handed on only when the record engine has taken the
+previous one, and only once every link write queued before it has been accepted,
+which makes its links readable before anyone can see the packet.
 
 A packet is good when all its responses are OKAY and no length fault was seen.
 Otherwise it is abandoned.
@@ -64,7 +69,9 @@ Record word
 
 The record RAM holds 16,384 words of 57 data bits and 7 SECDED check bits. A free
 record uses bits 13:0 as the link of the record free list, and every other data
-bit is zero.
+bit is zero. Every write is a whole word, so the RAM is built without bit masks
+(``PARTIAL_WRITES = 0``) from four macros of 8,192 x 32, which take 3.76 mm\ :sup:`2`
+against 3.93 mm\ :sup:`2` for the eight masked macros of 2,048 x 64.
 
 .. list-table::
    :header-rows: 1
@@ -118,45 +125,59 @@ The engine grants the single RAM port to one requester per cycle in this order.
      - One read for deq
    * - 2
      - Decrement (``dd_*``, then ``qd_*``)
-     - Read, hold, write
+     - Read, then write four cycles later
    * - 3
-     - New record
-     - One write when a good packet becomes visible
-   * - 4
      - Free list
      - Initialization write, pop read or splice write
+   * - 4
+     - New record
+     - One write when a good packet becomes visible
 
-A scrub access will take the slot after the free list. During initialization the
-free list writes every word once, which takes 16,384 cycles, and ``init_done``
-stays low until it has finished.
+The write of a decrement takes its slot ahead of every requester. The free list's
+requests wait in a two-entry queue, so that the grant logic never reaches into the
+list, and a new record is not written while a request waits there. A scrub access
+will take the slot after the new record. During initialization the free list writes
+every word once, which takes 16,384 cycles, and ``init_done`` stays low until it
+has finished.
 
-A read granted in cycle T returns its word in T+1. The word is registered raw and
-decoded in T+2, and a record read answers on ``rr_rsp_*`` in T+3, in request
-order. ``rr_rsp_error`` is set when the word is uncorrectable or poisoned.
+A request granted in cycle T is registered with its encoded word, so every macro
+input comes from a register, and it accesses the RAM in T+1. The RAM is built with
+its read data staged (``OUT_REG = 1``): each macro output goes straight into a
+register of its bank in T+2. In T+3 the bank of the read is picked with a one-hot
+AND-OR and the word is decoded. A record read answers on ``rr_rsp_*`` in T+4, in
+request order, and a free-list read answers the list in T+4 as well.
+``rr_rsp_error`` is set when the word is uncorrectable or poisoned.
 
 Decrement rule
 ~~~~~~~~~~~~~~
 
-A decrement holds the engine for three cycles, with the read in T, no access in
-T+1 and the write in T+2. No other access to the record RAM is granted between a
-decrement's read and its write, so the engine needs no bypass. Every access
-granted after the write reads the new word.
+A decrement is granted its read in T and its write in T+4. Only one decrement is
+in flight, so the next one can be granted from T+5 and reads the new word. Record
+reads, free-list requests and new records may use the slots from T+1 to T+3.
 
-In T+2 the word is decoded, the count falls by one and the poison bit is set when
-``dd_poison`` asks for it. The release for the copy's queue is queued in the same
-cycle. The decrement that takes the count from 1 to 0 of a record that is not
-poisoned also frees the record, returns the chain on ``cr_*`` with
-``ceil(length / 256)`` buffers and ``dd_tail`` when it was valid, and sets
-``rl_free``. A decrement is only granted while the release, chain and freed-record
-queues (four entries each) hold at most one entry, so it can always finish.
+In T+3 the word is decoded, the count falls by one and the poison bit is set when
+``dd_poison`` asks for it, and the new word is registered. In T+4 its write is
+granted and the release for the copy's queue is queued. The decrement that takes the count
+from 1 to 0 of a record that is not poisoned also frees the record, returns the
+chain on ``cr_*`` with ``ceil(length / 256)`` buffers and ``dd_tail`` when it was
+valid, and sets ``rl_free``. A decrement is only granted while the release, chain
+and freed-record queues (four entries each) have room and no abandoned packet is
+being released, and an abandoned packet waits while a decrement is in flight, so
+the decrement can always finish.
+
+A record read that is granted between a decrement's read and its write of the same
+record reads the old word. The poison bit is the only field that a decrement changes
+and a record read returns, so a read of a record whose decrement sets it reports
+``rr_rsp_error`` as if it had come after the write.
 
 Visibility
 ~~~~~~~~~~
 
 A good packet takes a record and writes it in one engine slot, with the count set
-to the number of copies. The enqueue commands follow from the next cycle, one per
-copy in increasing beam order, on the queue ``{beam, class}``. The next good packet
-can be written once the last command of the previous one has been taken.
+to the number of copies. The enqueue commands follow from the second cycle after
+the grant, when the word is in the RAM, one per copy in increasing beam order, on
+the queue ``{beam, class}``. The next good packet can be written once the last
+command of the previous one has been taken.
 
 An abandoned packet never takes a record. It sends one release per copy, with
 ``rl_copy`` and ``rl_entry`` set, ``rl_free`` on the last, and a drop pulse with
@@ -198,17 +219,20 @@ Free list and recycling
 
 Records come from the shared ``mtm_freelist`` engine. A freed record first goes
 into a four-entry queue in the record engine, and the next new record is taken
-from that queue before the free list. Only when the queue holds two records or
-more is one returned to the free list. In steady state every packet reuses a
-record freed by an earlier one, and the free list costs no RAM access.
+from that queue before the free list. While the queue holds two records or more,
+one is returned to the free list each cycle that the list takes it, and a new
+record written in that cycle comes from the free list instead. In steady state
+every packet reuses a record freed by an earlier one, and the free list costs no
+RAM access.
 
 Engine use per packet
 ~~~~~~~~~~~~~~~~~~~~~
 
-A unicast 64-byte packet needs one record write, one record read and one
-decrement of three cycles. That is 5 of the 6 cycles that the packet takes at
-16 Mpps. A packet with ``k`` copies needs ``1 + 4k`` cycles, which the
-one-per-``6k`` cycle rate of multicast packets covers.
+A unicast 64-byte packet needs one record write, one record read and the two
+slots of a decrement. That is 4 of the 6 cycles that the packet takes at 16 Mpps,
+and decrements can follow each other every 5 cycles. A packet with ``k`` copies
+needs ``1 + 3k`` slots and ``5k`` cycles of decrements, which the one-per-``6k``
+cycle rate of multicast packets covers.
 
 Hazards
 -------
@@ -219,10 +243,14 @@ Hazards
 
    * - Hazard
      - How it is handled
-   * - Read or decrement of a record that a decrement is changing
-     - The engine is held from the decrement's read to its write
+   * - Decrement of a record that a decrement is changing
+     - One decrement in flight, the next one is granted after the write
+   * - Read of a record that a decrement is changing
+     - The read returns the old word with the decrement's poison bit
+   * - Link read of a popped record overtaken by its new-record write
+     - No new record is written while a free-list request is queued
    * - Enqueue command ahead of its record
-     - Commands start the cycle after the record write, and later reads queue
+     - Commands start once the record is in the RAM, and later reads queue
        behind it in the engine
    * - Link read ahead of its link write
      - A packet waits until every earlier link write has been accepted
@@ -253,13 +281,27 @@ leak audit. An uncorrectable word popped from the record free list raises
 Timing
 ------
 
-The decrement write is the longest path. The registered word is decoded,
-modified and encoded again in one cycle, and synthesis of the unit alone at the
-slow corner meets 96 MHz on it with about 0.03 ns to spare. The write data is
-chosen from registered state only, so no port valid reaches the encoder.
+Every record RAM input comes from a register, and every macro output goes into
+one. The decode of a word and the encode of the next one sit in different cycles,
+and each source of write data has an encoder of its own, so that the selects of
+the write data only reach the last mux. The next beam of an enqueue command or an
+abandoned copy is found a cycle ahead with a tree of pairs.
 
-The unit synthesizes to about 4,940 flip-flops. The 32-entry packet queue holds
-3,264 of them, which is above the 2,500 first allotted to the unit.
+Synthesis of the unit alone at the slow corner gives these figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Worst setup slack at 96 MHz
+     - 0.24 ns, from the ``dp_rst`` port through its fan-out to the writer
+   * - Worst slack of a path that starts at a register
+     - above 0.3 ns, and 0.45 ns by the estimate with wires and clock tree
+   * - Flip-flops
+     - 5,298. The 32-entry packet queue holds 3,264 of them, which is above the
+       2,500 first allotted to the unit.
 
 Tests
 -----

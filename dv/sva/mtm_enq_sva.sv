@@ -76,9 +76,16 @@ module mtm_enq_sva #(
     input wire               grant_write,
     input wire               grant_list,
     input wire               dec_read,
+    input wire               dec_ram,
+    input wire               dec_decode,
     input wire               dec_write,
     input wire               dec_valid_word,
-    input wire [        5:0] dec_old_count
+    input wire               dec_word_ok,
+    input wire [        5:0] dec_old_count,
+    input wire               rr_forward,
+    input wire               list_queued,
+    input wire               list_write,
+    input wire               list_data_ok
 );
 
   // Extend the datapath reset by a cycle, so that no check starts in the reset cycle
@@ -207,23 +214,38 @@ module mtm_enq_sva #(
   assert property (@(posedge clk) disable iff (in_reset)
       dp_stop && pk_valid && writer_mode == 2'd0 |-> !pk_ready);
 
-  // Give the record RAM to one access at a time and hold it through a decrement
+  // Give the record RAM to one access at a time, and its write slot to the decrement
   one_record_access :
   assert property (@(posedge clk) disable iff (in_reset) $onehot0(
       {grant_read, grant_decrement, grant_write, grant_list}
   ));
-  decrement_holds_engine :
+  decrement_owns_write_slot :
   assert property (@(posedge clk) disable iff (in_reset)
-      dec_read || dec_write |-> !grant_read && !grant_decrement && !grant_write && !grant_list);
+      dec_write |-> !grant_read && !grant_decrement && !grant_write && !grant_list);
+  one_decrement_in_flight :
+  assert property (@(posedge clk) disable iff (in_reset)
+      dec_read || dec_ram || dec_decode || dec_write |-> !grant_decrement);
   decrement_sequence :
   assert property (@(posedge clk) disable iff (in_reset)
-      grant_decrement |=> dec_read ##1 dec_write);
+      grant_decrement |=> dec_read ##1 dec_ram ##1 dec_decode ##1 dec_write);
   no_decrement_below_zero :
-  assert property (@(posedge clk) disable iff (in_reset) dec_valid_word |-> dec_old_count != 6'd0);
+  assert property (@(posedge clk) disable iff (in_reset)
+      dec_decode && dec_word_ok |-> dec_old_count != 6'd0);
+
+  // Keep new records behind queued free-list requests, and write links as links
+  new_record_behind_list :
+  assert property (@(posedge clk) disable iff (in_reset) grant_write |-> !list_queued);
+  list_writes_link :
+  assert property (@(posedge clk) disable iff (in_reset)
+      grant_list && list_write |-> list_data_ok);
+
+  // See a record read pass a poisoning decrement
+  read_passes_poison :
+  cover property (@(posedge clk) disable iff (in_reset) rr_forward);
 
   // Enqueue only behind the record write
   enqueue_after_write :
-  assert property (@(posedge clk) disable iff (in_reset) $rose(eq_valid) |-> $past(grant_write));
+  assert property (@(posedge clk) disable iff (in_reset) $rose(eq_valid) |-> $past(grant_write, 2));
 
   // Keep releases well formed
   release_has_copy :
@@ -260,8 +282,15 @@ bind mtm_enq mtm_enq_sva #(
     .grant_write(u_records.grant_write),
     .grant_list(u_records.grant_list),
     .dec_read(u_records.dec_read_reg),
+    .dec_ram(u_records.dec_ram_reg),
+    .dec_decode(u_records.dec_decode_reg),
     .dec_write(u_records.dec_write_reg),
     .dec_valid_word(u_records.dec_valid_word),
+    .dec_word_ok(!u_records.word_double_error),
     .dec_old_count(u_records.word_refcnt),
+    .rr_forward(u_records.forward_poison_reg[2]),
+    .list_queued(u_records.list_access_valid),
+    .list_write(u_records.list_access_write),
+    .list_data_ok(u_records.ram_data == u_records.link_data),
     .*
 );
