@@ -125,21 +125,44 @@ module mtm_alloc #(
   wire walk_done = walk_done_reg;
   wire last_link = (walk_left_reg == {{(CNT_W - 1) {1'b0}}, 1'b1});
 
-  // Grant the link RAM: next-buffer reads, link writes, free list, walk
-  wire grant_next = init_done && nb_req_valid;
-  wire grant_link = init_done && !nb_req_valid && lw_valid;
-  wire grant_list = !(init_done && (nb_req_valid || lw_valid)) && list_req_valid;
-  wire grant_walk = init_done && !nb_req_valid && !lw_valid && !list_req_valid && walk_request;
+  // Queue the free list's requests, so that the grant logic never reaches into the list
+  wire list_access_valid;
+  wire list_access_write;
+  wire [BUF_W-1:0] list_access_addr;
+  wire [BUF_W-1:0] list_access_link;
+  wire [1:0] list_access_fill;
 
-  assign nb_req_ready   = grant_next;
-  assign lw_ready       = grant_link;
-  assign list_req_ready = grant_list;
+  // Grant the link RAM: next-buffer reads, free list, link writes, walk. Queued free-list
+  // requests go before link writes, because a pop hands its buffer out before the link
+  // read that the pop queued.
+  wire grant_next = init_done && nb_req_valid;
+  wire grant_list = !(init_done && nb_req_valid) && list_access_valid;
+  wire grant_link = init_done && !nb_req_valid && !list_access_valid && lw_valid;
+  wire grant_walk = init_done && !nb_req_valid && !list_access_valid && !lw_valid && walk_request;
+
+  mtm_fifo #(
+      .WIDTH(1 + 2 * BUF_W),
+      .DEPTH(2)
+  ) u_list_request_fifo (
+      .clk    (clk),
+      .rst_n  (engine_rst_n),
+      .s_valid(list_req_valid),
+      .s_ready(list_req_ready),
+      .s_data ({list_req_write, list_req_addr, list_req_link}),
+      .m_valid(list_access_valid),
+      .m_ready(grant_list),
+      .m_data ({list_access_write, list_access_addr, list_access_link}),
+      .count  (list_access_fill)
+  );
+
+  assign nb_req_ready = grant_next;
+  assign lw_ready     = grant_link;
 
   wire ram_enable = grant_next || grant_link || grant_list || grant_walk;
-  wire ram_write = grant_link || (grant_list && list_req_write);
-  wire [  BUF_W-1:0] ram_addr = grant_next ? nb_req_buffer : grant_link ? lw_buffer :
-      grant_list ? list_req_addr : walk_at_reg;
-  wire [BUF_W-1:0] ram_data = grant_link ? lw_next : list_req_link;
+  wire ram_write = grant_link || (grant_list && list_access_write);
+  wire [BUF_W-1:0] ram_addr = grant_next ? nb_req_buffer : grant_list ? list_access_addr :
+      grant_link ? lw_buffer : walk_at_reg;
+  wire [BUF_W-1:0] ram_data = grant_link ? lw_next : list_access_link;
   wire [CHECK_W-1:0] ram_check;
   wire [WORD_W-1:0] ram_rdata;
 
@@ -167,7 +190,7 @@ module mtm_alloc #(
       word_kind_reg     <= READ_NONE;
     end else begin
       access_enable_reg <= ram_enable;
-      access_kind_reg   <= grant_next ? READ_NEXT : (grant_list && !list_req_write) ? READ_LIST :
+      access_kind_reg   <= grant_next ? READ_NEXT : (grant_list && !list_access_write) ? READ_LIST :
           grant_walk ? READ_WALK : READ_NONE;
       read_kind_reg <= access_kind_reg;
       word_kind_reg <= read_kind_reg;
@@ -394,6 +417,6 @@ module mtm_alloc #(
 
   assign free_count = list_free_count + waiting_reg;
 
-  wire unused_ok = &{1'b0, word_single_error, chain_fill, handout_fill};
+  wire unused_ok = &{1'b0, word_single_error, chain_fill, handout_fill, list_access_fill};
 
 endmodule

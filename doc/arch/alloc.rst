@@ -68,17 +68,20 @@ Slot order
      - Next-buffer read (``nb_*``)
      - One read for deq
    * - 2
-     - Link write (``lw_*``)
-     - ``link[lw_buffer] = lw_next``
-   * - 3
      - Free list
      - Initialization write, pop read or splice write
+   * - 3
+     - Link write (``lw_*``)
+     - ``link[lw_buffer] = lw_next``
    * - 4
      - Tail walk
      - One read per link of a chain returned without its tail
 
-A scrub read will take the slot after the tail walk. ``nb_req_ready`` and
-``lw_ready`` are the grants themselves.
+The free list's requests wait in a two-entry queue, so that the grant logic never
+reaches into the list. A link write waits while a request is queued there, because
+a pop hands its buffer out before its link read has been granted. A scrub read
+will take the slot after the tail walk. ``nb_req_ready`` and ``lw_ready`` are the
+grants themselves.
 
 Access pipeline
 ---------------
@@ -149,9 +152,12 @@ Synthesis of the unit alone at the slow corner gives these figures.
    * - Figure
      - Value
    * - Worst setup slack at 96 MHz
-     - 0.61 ns (free list count), 0.85 ns from a macro to its bank register
+     - 0.90 ns, and 0.26 ns by the estimate with wires and clock tree (bank
+       register through the decoder to the tail walk)
+   * - Macro output to its bank register
+     - 1.04 ns by the estimate
    * - Flip-flops
-     - 1,108, of which 184 hold the staged read data
+     - 1,176, of which 184 hold the staged read data
    * - Link RAM
      - 8 macros of 4,096 x 16 and 8 of 4,096 x 8, 3.23 mm\ :sup:`2`
 

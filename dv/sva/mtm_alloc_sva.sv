@@ -36,7 +36,8 @@ module mtm_alloc_sva #(
     input wire             list_in_ready,
     input wire [BUF_W-1:0] offer_head_reg,
     input wire [BUF_W-1:0] offer_tail_reg,
-    input wire [      5:0] offer_count_reg
+    input wire [      5:0] offer_count_reg,
+    input wire             list_access_valid
 );
 
   localparam int TOTAL = 1 << BUF_W;
@@ -94,6 +95,10 @@ module mtm_alloc_sva #(
   assert property (@(posedge clk) disable iff (in_reset) $onehot0(
       {grant_next, grant_link, grant_list, grant_walk}
   ));
+
+  // Keep link writes behind queued free-list requests
+  link_write_behind_list :
+  assert property (@(posedge clk) disable iff (in_reset) grant_link |-> !list_access_valid);
 
   // Take nothing before the free list is threaded
   quiet_before_init :
