@@ -303,8 +303,10 @@ module mtm_admit_accounts #(
   wire [CNT_W-1:0] rel_nbuf_count = as_count(rel_nbuf);
   wire x_release = (x_op == OP_RELEASE);
 
-  reg [CNT_W:0] delta_word_reg;
-  reg [CNT_W:0] delta_forward_reg;
+  reg [CNT_W:0] return_word_reg;
+  reg [CNT_W:0] return_forward_reg;
+  reg [CNT_W:0] change_word_reg;
+  reg [CNT_W:0] change_forward_reg;
   reg [CNT_W:0] init_change_reg;
   reg [CNT_W-1:0] usage_word_reg;
   reg [CNT_W-1:0] usage_forward_reg;
@@ -315,16 +317,10 @@ module mtm_admit_accounts #(
 
   always @(posedge clk) begin
     if (phase[P_CHECK]) begin
-      delta_word_reg <= x_release ? shared_return(
-          x_charged_word, x_reserved, rel_nbuf_count
-      ) : reserved_change(
-          x_charged_word, x_reserved, host_value
-      );
-      delta_forward_reg <= x_release ? shared_return(
-          c1_charged_plus_reg, x_reserved, rel_nbuf_count
-      ) : reserved_change(
-          c1_charged_plus_reg, x_reserved, host_value
-      );
+      return_word_reg <= shared_return(x_charged_word, x_reserved, rel_nbuf_count);
+      return_forward_reg <= shared_return(c1_charged_plus_reg, x_reserved, rel_nbuf_count);
+      change_word_reg <= reserved_change(x_charged_word, x_reserved, host_value);
+      change_forward_reg <= reserved_change(c1_charged_plus_reg, x_reserved, host_value);
       init_change_reg <= {1'b0, x_reserved} - {1'b0, host_value};
       usage_word_reg <= x_usage_word - rel_nbuf_count;
       usage_forward_reg <= c1_usage_plus_reg[CNT_W-1:0] - rel_nbuf_count;
@@ -366,11 +362,12 @@ module mtm_admit_accounts #(
 
   always @(posedge clk) begin
     if (phase[P_DECIDE]) begin
-      x_new_usage_reg   <= forward ? usage_forward_reg : usage_word_reg;
+      x_new_usage_reg <= forward ? usage_forward_reg : usage_word_reg;
       x_new_charged_reg <= forward ? charged_forward_reg : charged_word_reg;
-      x_delta_reg       <= forward ? delta_forward_reg : delta_word_reg;
-      rel_beam_new_reg  <= beam_forward ? beam_forward_reg : beam_word_reg;
-      host_read_reg     <= host_read;
+      x_delta_reg       <= x_release ? (forward ? return_forward_reg : return_word_reg) :
+          (forward ? change_forward_reg : change_word_reg);
+      rel_beam_new_reg <= beam_forward ? beam_forward_reg : beam_word_reg;
+      host_read_reg <= host_read;
     end
   end
 
