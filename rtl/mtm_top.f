@@ -7,6 +7,9 @@ rtl/mtm_alloc.v
 rtl/mtm_enq.v
 rtl/mtm_enq_writer.v
 rtl/mtm_enq_records.v
+rtl/mtm_qman_engine.v
+rtl/mtm_qman_entries.v
+rtl/mtm_qman_flush.v
 rtl/mtm_qman.v
 rtl/mtm_sched.v
 rtl/mtm_deq_reader.v

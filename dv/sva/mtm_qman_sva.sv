@@ -2,13 +2,11 @@
 
 module mtm_qman_sva #(
     parameter QUEUE_W = 8,
-    parameter REC_W   = 14,
-    parameter ENT_W   = 14
+    parameter REC_W   = 14
 ) (
     input wire               clk,
     input wire               rst_n,
     input wire               dp_rst,
-    input wire               init_done,
     input wire               eq_valid,
     input wire               eq_ready,
     input wire [QUEUE_W-1:0] eq_queue,
@@ -46,37 +44,19 @@ module mtm_qman_sva #(
     input wire               issue,
     input wire               issue_remove,
     input wire               phase_reg,
-    input wire               removing_reg,
-    input wire               hold_reg,
-    input wire               write5_reg,
-    input wire               s2_entry_en,
-    input wire               list_grant,
-    input wire               v2_reg,
-    input wire [        2:0] cmd2_reg,
-    input wire               flushing,
-    input wire               quarantined,
-    input wire               s2_write,
-    input wire               s2_read,
-    input wire               s2_qe,
-    input wire [        1:0] s2_qe_kind,
-    input wire               s2_qe_length_valid,
-    input wire [  ENT_W:0]   packets,
-    input wire [ENT_W+13:0]  bytes,
-    input wire               push_pc,
-    input wire               push_qe,
-    input wire               push_qd,
-    input wire               push_return,
+    input wire               removing,
+    input wire               hold,
+    input wire               pc_push,
+    input wire               qe_push,
+    input wire               qd_push,
+    input wire               return_push,
     input wire [        2:0] pc_fill,
     input wire [        2:0] qe_fill,
     input wire [        2:0] qd_fill,
     input wire [        2:0] return_fill
 );
 
-  localparam int ENTRIES = 1 << ENT_W;
   localparam int DEPTH = 4;
-  localparam [2:0] CMD_ENQ = 3'd0;
-  localparam [2:0] CMD_POP = 3'd1;
-  localparam [1:0] QEV_APPEND = 2'd0;
 
   reg dp_rst_seen;
   always @(posedge clk) dp_rst_seen <= dp_rst;
@@ -114,51 +94,24 @@ module mtm_qman_sva #(
 
   // Output FIFOs never overflow
   pc_no_overflow :
-  assert property (@(posedge clk) disable iff (in_reset) push_pc |-> pc_fill < DEPTH);
+  assert property (@(posedge clk) disable iff (in_reset) pc_push |-> pc_fill < DEPTH);
   qe_no_overflow :
-  assert property (@(posedge clk) disable iff (in_reset) push_qe |-> qe_fill < DEPTH);
+  assert property (@(posedge clk) disable iff (in_reset) qe_push |-> qe_fill < DEPTH);
   qd_no_overflow :
-  assert property (@(posedge clk) disable iff (in_reset) push_qd |-> qd_fill < DEPTH);
+  assert property (@(posedge clk) disable iff (in_reset) qd_push |-> qd_fill < DEPTH);
   return_no_overflow :
-  assert property (@(posedge clk) disable iff (in_reset) push_return |-> return_fill < DEPTH);
+  assert property (@(posedge clk) disable iff (in_reset) return_push |-> return_fill < DEPTH);
 
   // Commands issue on even cycles, so that state writes fall between reads
   issue_on_slot :
-  assert property (@(posedge clk) disable iff (in_reset) issue |-> !phase_reg && !hold_reg);
-  state_port_free :
-  assert property (@(posedge clk) disable iff (in_reset) !(issue && write5_reg));
-  entry_port_free :
-  assert property (@(posedge clk) disable iff (in_reset) !(s2_entry_en && list_grant));
+  assert property (@(posedge clk) disable iff (in_reset) issue |-> !phase_reg && !hold);
   remove_only_flushing :
-  assert property (@(posedge clk) disable iff (in_reset) issue_remove |-> removing_reg);
-
-  // Queue state stays consistent
-  packets_bounded :
-  assert property (@(posedge clk) disable iff (in_reset) v2_reg |-> packets <= ENTRIES);
-  empty_has_no_bytes :
-  assert property (@(posedge clk) disable iff (in_reset)
-      v2_reg && packets == 0 |-> bytes == 0);
-  bytes_bounded :
-  assert property (@(posedge clk) disable iff (in_reset)
-      v2_reg |-> bytes <= packets * 9216);
-
-  // A flushed or quarantined queue takes no arrival
-  no_link_when_flagged :
-  assert property (@(posedge clk) disable iff (in_reset)
-      v2_reg && cmd2_reg == CMD_ENQ && (flushing || quarantined) |-> !s2_write);
-
-  // Events follow the two-entry rule
-  append_rule :
-  assert property (@(posedge clk) disable iff (in_reset)
-      v2_reg && s2_qe && s2_qe_kind == QEV_APPEND |-> cmd2_reg == CMD_ENQ && packets <= 1);
-  third_rule :
-  assert property (@(posedge clk) disable iff (in_reset)
-      v2_reg && cmd2_reg == CMD_POP && s2_qe_length_valid |-> s2_read && packets >= 3);
+  assert property (@(posedge clk) disable iff (in_reset) issue_remove |-> removing);
 
   // A resume leaves only after every earlier event
   resume_after_events :
   assert property (@(posedge clk) disable iff (in_reset)
-      fq_resume_valid |-> hold_reg && !qe_valid);
+      fq_resume_valid |-> hold && !qe_valid);
 
   // Every host request gets one response
   int unsigned host_open;
@@ -177,10 +130,128 @@ module mtm_qman_sva #(
 
 endmodule
 
+module mtm_qman_engine_sva #(
+    parameter QUEUE_W = 8,
+    parameter REC_W   = 14,
+    parameter ENT_W   = 14
+) (
+    input wire                        clk,
+    input wire                        rst_n,
+    input wire                        issue,
+    input wire                        write5_reg,
+    input wire                        v2_reg,
+    input wire                        v3_reg,
+    input wire                        v4_reg,
+    input wire                        st5_valid_reg,
+    input wire [         QUEUE_W-1:0] q2_reg,
+    input wire [         QUEUE_W-1:0] q4_reg,
+    input wire [         QUEUE_W-1:0] q5_reg,
+    input wire                        forward4_reg,
+    input wire                        forward5_reg,
+    input wire [                 2:0] cmd2_reg,
+    input wire                        flushing,
+    input wire                        quarantined,
+    input wire                        s2_write,
+    input wire                        s2_read,
+    input wire                        s2_qe,
+    input wire [                 1:0] s2_qe_kind,
+    input wire                        s2_qe_length_valid,
+    input wire [             ENT_W:0] packets,
+    input wire [          ENT_W+13:0] bytes,
+    input wire                        change3_reg,
+    input wire                        change_down3_reg,
+    input wire [                13:0] change_operand3_reg,
+    input wire [5*ENT_W+2*REC_W+44:0] st3_reg,
+    input wire [5*ENT_W+2*REC_W+44:0] s4_final
+);
+
+  localparam int ENTRIES = 1 << ENT_W;
+  localparam [2:0] CMD_ENQ = 3'd0;
+  localparam [2:0] CMD_POP = 3'd1;
+  localparam [1:0] QEV_APPEND = 2'd0;
+
+  state_port_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !(issue && write5_reg));
+
+  // The stage 1 compares pick the same state as compares made in stage 2
+  forward_newest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      v2_reg |-> forward4_reg == (v4_reg && q4_reg == q2_reg));
+  forward_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      v2_reg && !forward4_reg |-> forward5_reg == (st5_valid_reg && q5_reg == q2_reg));
+
+  // Stages 3 and 4 together add or subtract one copy
+  localparam int QS_PACKETS = 3 * ENT_W + 2 * REC_W + 28;
+  localparam int QS_BYTES = QS_PACKETS + ENT_W + 1;
+  wire [ENT_W:0] packets3 = st3_reg[QS_PACKETS+:ENT_W+1];
+  wire [ENT_W+13:0] bytes3 = st3_reg[QS_BYTES+:ENT_W+14];
+  wire [ENT_W+13:0] length3 = {
+    {ENT_W{1'b0}}, change_down3_reg ? ~change_operand3_reg : change_operand3_reg
+  };
+  wire [ENT_W:0] packets_expected = !change3_reg ? packets3 :
+      change_down3_reg ? packets3 - 1'b1 : packets3 + 1'b1;
+  wire [ENT_W+13:0] bytes_expected = !change3_reg ? bytes3 :
+      change_down3_reg ? bytes3 - length3 : bytes3 + length3;
+  count_update :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      v3_reg |=> s4_final[QS_PACKETS+:ENT_W+1] == $past(packets_expected) &&
+      s4_final[QS_BYTES+:ENT_W+14] == $past(bytes_expected));
+
+  // Queue state stays consistent
+  packets_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) v2_reg |-> packets <= ENTRIES);
+  empty_has_no_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      v2_reg && packets == 0 |-> bytes == 0);
+  bytes_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      v2_reg |-> bytes <= packets * 9216);
+
+  // A flushed or quarantined queue takes no arrival
+  no_link_when_flagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      v2_reg && cmd2_reg == CMD_ENQ && (flushing || quarantined) |-> !s2_write);
+
+  // Events follow the two-entry rule
+  append_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      v2_reg && s2_qe && s2_qe_kind == QEV_APPEND |-> cmd2_reg == CMD_ENQ && packets <= 1);
+  third_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      v2_reg && cmd2_reg == CMD_POP && s2_qe_length_valid |-> s2_read && packets >= 3);
+
+endmodule
+
+module mtm_qman_entries_sva (
+    input wire clk,
+    input wire rst_n,
+    input wire stage_access,
+    input wire stage_en,
+    input wire list_grant
+);
+
+  // The free list uses the entry RAM only in cycles without a stage 2 command
+  entry_port_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !(stage_access && list_grant));
+  stage_owns_port :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_en |-> stage_access);
+
+endmodule
+
 bind mtm_qman mtm_qman_sva #(
     .QUEUE_W(QUEUE_W),
-    .REC_W  (REC_W),
-    .ENT_W  (ENT_W)
+    .REC_W  (REC_W)
 ) u_qman_sva (
     .*
 );
+
+bind mtm_qman_engine mtm_qman_engine_sva #(
+    .QUEUE_W(QUEUE_W),
+    .REC_W  (REC_W),
+    .ENT_W  (ENT_W)
+) u_engine_sva (
+    .*
+);
+
+bind mtm_qman_entries mtm_qman_entries_sva u_entries_sva (.*);

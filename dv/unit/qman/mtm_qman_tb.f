@@ -1,9 +1,12 @@
 +incdir+rtl/include
 -f rtl/mtm_common.f
+rtl/mtm_qman_engine.v
+rtl/mtm_qman_entries.v
+rtl/mtm_qman_flush.v
 rtl/mtm_qman.v
 dv/sva/mtm_ram_sva.sv
 dv/sva/mtm_fifo_sva.sv
-dv/sva/mtm_rr_arb_sva.sv
 dv/sva/mtm_freelist_sva.sv
 dv/sva/mtm_qman_sva.sv
+dv/sva/mtm_qman_formal_sva.sv
 dv/unit/qman/mtm_qman_tb.sv

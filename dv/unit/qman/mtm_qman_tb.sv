@@ -151,8 +151,8 @@ module mtm_qman_tb #(
     cycle <= cycle + 1;
     if (cycle > WATCHDOG) begin
       $error("watchdog expired in %s (host state %0d, removing %0d, hold %0d, resume %0d%0d)",
-             scenario, dut.host_state_reg, dut.removing_reg, dut.hold_reg, dut.resume_wait_reg,
-             dut.resume_valid_reg);
+             scenario, dut.u_flush.host_state_reg, dut.u_flush.removing_reg, dut.u_flush.hold_reg,
+             dut.u_flush.resume_wait_reg, dut.u_flush.resume_valid_reg);
       $display("TEST FAILED");
       $finish;
     end
