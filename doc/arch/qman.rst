@@ -6,6 +6,23 @@ It owns the queue state RAM, one word per queue, and the entry RAM, one word per
 entry, with the entry free list threaded through the entry RAM. Enqueues, pops,
 host commands and flush removal share one command pipeline, which serves both RAMs.
 
+The unit is split into four modules, one per file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - ``mtm_qman``
+     - Ports, issue arbitration, the output FIFOs and the event register
+   * - ``mtm_qman_engine``
+     - Command pipeline, queue state RAM and its initialization, counter pulses
+   * - ``mtm_qman_entries``
+     - Entry RAM, its SECDED decoders, the entry free list and its return FIFO
+   * - ``mtm_qman_flush``
+     - Host sequencer, flush handshake, background removal and the resume hold
+
 Queue state
 -----------
 
@@ -66,14 +83,16 @@ and its record in 41:28, with 7 SECDED check bits in 48:42. An entry word descri
 the entry that follows it in its queue. A free entry holds its free-list link in
 the next field and zeros elsewhere.
 
+Both RAMs are built with the staged read of the RAM wrapper, which registers every
+macro output before the bank mux. The entry macros give their data about 9 ns after
+the clock at the slow corner, so no logic may follow them in the same cycle.
+
 Command pipeline
 ----------------
 
-A command issues on every other cycle at most. The issue slot is shared round robin
-among ``eq_*``, ``pop_*``, the host sequencer and flush removal, and ``eq_ready``
-and ``pop_ready`` are the issue itself. A command reads its queue's state when it
-issues and writes it back five cycles later, so reads fall on even cycles and writes
-on odd ones.
+A command issues on every other cycle at most. ``eq_ready`` and ``pop_ready`` are
+the issue itself. A command reads its queue's state when it issues and writes it
+back five cycles later, so reads fall on even cycles and writes on odd ones.
 
 .. list-table::
    :header-rows: 1
@@ -82,17 +101,20 @@ on odd ones.
    * - Stage
      - Work
    * - 0
-     - Queue-state read, free entry taken for an enqueue
+     - Issue, queue-state read, free entry taken for an enqueue
    * - 1
-     - Raw state registered
+     - State word registered in the RAM wrapper, queue compared with the commands
+       in stages 3 and 4, tail link of an enqueue encoded
    * - 2
      - Newest state merged in, command applied, entry write or entry read
    * - 3
-     - Entry word registered, byte count updated
+     - Entry word registered in the RAM wrapper, packets and the low 14 bits of
+       bytes updated
    * - 4
-     - Entry decoded into the new second, outputs pushed, pulses registered
+     - Carry added to the high bits of bytes, entry decoded into the new second,
+       outputs pushed
    * - 5
-     - Queue-state write
+     - Queue-state write, counter pulses
 
 An enqueue to a queue with 0 or 1 copies fills the first or second fields and sends
 ``APPEND``. With 2 or more copies it writes the old tail's entry word, which is the
@@ -103,9 +125,20 @@ empty, flushed or quarantined queue gets ``POP_MISS``. Pops are answered in the
 order they were taken.
 
 All outputs of a command are pushed in stage 4, so ``qe_*`` events leave in command
-order. Each output FIFO holds four transfers, and a command that can push into a
-FIFO issues only while that FIFO holds at most one, which leaves room for every
-command in flight.
+order. Each output holds at least four transfers. ``qe_*`` is driven from a register
+with a four-entry FIFO behind it, and an event goes straight into the register when
+the FIFO is empty, so it leaves one cycle after stage 4 as from a plain FIFO.
+
+Issue
+-----
+
+The issue slot is shared round robin among ``eq_*``, ``pop_*``, the host sequencer
+and flush removal. A command that can push into an output issues only while that
+output holds at most one transfer, which leaves room for every command in flight.
+This room is worked out one cycle ahead from the fill, the push and the take of
+that cycle, and kept in a register per requester. The arbiter compares every
+request with the requests ahead of it in turn, so a ready depends on the other
+valid inputs through a few gates only.
 
 Same-queue hazards
 ------------------
@@ -113,13 +146,24 @@ Same-queue hazards
 A command reads its state before the two commands ahead of it have written theirs.
 In stage 2 it therefore takes the state of the command in stage 4 when that command
 has the same queue, else the state written last when it belongs to the same queue,
-else the RAM word. The stage 4 state already holds the decoded new second, so a pop
-may follow a pop of the same queue two cycles later. This path runs from the
-registered entry word through the decoder into the next entry address. The byte
-count is added in stage 3, so that no adder follows the merge.
+else the RAM word. The queue compares are made in stage 1 and registered, so only
+the state mux lies between the RAM word and the command. The stage 4 state already
+holds the decoded new second and the whole byte count, so a pop may follow a pop of
+the same queue two cycles later. The longest path through the unit's own logic runs
+from the entry word's bank registers through the decoder and the merge into stage 3
+and into the next entry address.
+
+Packets and bytes are counted after the merge. Stage 3 adds or subtracts one packet
+and the copy's length in the low half of the byte count, and stage 4 takes the carry
+into the high half. No carry chain is then longer than a copy length.
 
 Enqueues write an entry two cycles before any later command reads one, and the
-free list only uses the entry RAM in cycles without a stage 2 command.
+free list only uses the entry RAM in cycles without a stage 2 command. The RAM
+enable in stage 2 depends on the command and the packet count alone, not on the
+queue's flags. An arrival dropped from a flagged queue therefore still writes the
+tail's word, and a refused pop still reads the second's word. Both are harmless,
+because a tail's word is only read after a later arrival has written it again,
+and the refused pop never uses its data.
 
 Engine accesses per 64-byte packet
 ----------------------------------
@@ -136,8 +180,9 @@ Engine accesses per 64-byte packet
      - 2 (tail write, pop read), and none for the free list in steady state
 
 A popped entry goes back through a four-entry FIFO into the free list, which puts a
-single entry straight into its 8-entry prefetch when there is room. With enqueues
-and pops offered back to back, each is served every 4 cycles.
+single entry straight into its 8-entry prefetch when there is room. A free-list
+link read reaches the list three cycles after it was granted. With enqueues and
+pops offered back to back, each is served every 4 cycles.
 
 Flush and resume
 ----------------
@@ -160,10 +205,10 @@ scheduler thus clears its list of the queue before it sees any later arrival.
 Host table
 ----------
 
-``QUEUE_STATE`` is indexed by queue and answers READ of ``PACKETS``, ``BYTES`` and
-``FLAGS`` from the merged state in stage 2. WRITE returns BAD_FIELD because every
-field is read-only. FLUSH and RESUME take any field. A datapath reset answers a
-command in progress with BUSY.
+You read ``QUEUE_STATE`` by queue with the fields ``PACKETS``, ``BYTES`` and
+``FLAGS``, and the answer comes from the merged state in stage 2. WRITE returns
+BAD_FIELD because every field is read-only. FLUSH and RESUME take any field. A
+datapath reset answers a command in progress with BUSY.
 
 Pulses
 ------
@@ -201,14 +246,38 @@ and the free list threads all 16,384 entries, which takes as many cycles.
 The datapath is held in reset one cycle past ``dp_rst``, which the simulator's
 checkers need.
 
+Timing
+------
+
+Synthesis of the unit alone at the slow corner gives these figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Worst setup slack at 96 MHz
+     - 0.62 ns, from an 8,192 x 32 entry macro to its bank register
+   * - Worst slack of a path through the unit's own logic
+     - 1.27 ns, from the entry word's bank registers through the decoder and the
+       merge into stage 3
+   * - Flip-flops
+     - 1,959
+   * - Macros
+     - 3 of 256 x 48 for queue state, and 4 of 4,096 x 8, 4 of 4,096 x 16 and 2 of
+       8,192 x 32 for the entries
+
 Checks
 ------
 
-The bound checker asserts handshake stability on every port, no output FIFO
-overflow, issue only on free slots and port-conflict-free RAM use, packet and byte
-counts within their bounds, no arrival linked to a flagged queue, the two-entry
-event rule, ``fq_resume`` only after the last earlier event, and one host response
-per request.
+The bound checkers assert handshake stability on every port, no output overflow,
+issue only on free slots and port-conflict-free RAM use, packet and byte counts
+within their bounds, no arrival linked to a flagged queue, the two-entry event rule,
+``fq_resume`` only after the last earlier event, and one host response per request.
+They also check that the stage 1 compares pick the same state as compares made in
+stage 2, and that stages 3 and 4 together change packets by one and bytes by the
+copy's length.
 
 The unit test checks every copy on ``pc_*`` and ``qd_*`` against a reference of the
 queues in arrival order, and every pop's length against the length that a model of
@@ -217,6 +286,7 @@ the scheduler committed for it from the events. It runs random interleavings ove
 flight and an arrival during the handshake, RESUME while copies remain, pops of
 empty queues, the host return codes and a datapath reset in traffic, at 16,384 and
 at 32 entries. At the end of each case the free list must hold every entry again.
+The rate cases require an enqueue and a pop at least every 5 cycles.
 
 Not built yet
 -------------
