@@ -8,4 +8,5 @@ dv/sva/mtm_ram_sva.sv
 dv/sva/mtm_fifo_sva.sv
 dv/sva/mtm_freelist_sva.sv
 dv/sva/mtm_qman_sva.sv
+dv/sva/mtm_qman_formal_sva.sv
 dv/unit/qman/mtm_qman_tb.sv
