@@ -11,6 +11,11 @@ rtl/mtm_qman_engine.v
 rtl/mtm_qman_entries.v
 rtl/mtm_qman_flush.v
 rtl/mtm_qman.v
+rtl/mtm_sched_arb.v
+rtl/mtm_sched_state.v
+rtl/mtm_sched_beam.v
+rtl/mtm_sched_engine.v
+rtl/mtm_sched_store.v
 rtl/mtm_sched.v
 rtl/mtm_deq_reader.v
 rtl/mtm_deq_output.v

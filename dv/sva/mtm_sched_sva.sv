@@ -35,14 +35,16 @@ module mtm_sched_sva #(
     input wire                                                 outstanding_in_ready,
     input wire                                                 outstanding_valid,
     input wire [                                  QUEUE_W-1:0] outstanding_queue,
-    input wire                                                 a_answer,
+    input wire                                                 answer,
     input wire                                                 event_fire,
     input wire                                                 event_append,
-    input wire                                                 c_apply,
-    input wire [                                          1:0] c_kind_reg,
-    input wire [                                         16:0] c_spendable,
-    input wire [                                         15:0] word_quantum,
-    input wire                                                 c_drr,
+    input wire                                                 load_fire,
+    input wire [                                         16:0] load_spendable,
+    input wire [                                         15:0] load_quantum,
+    input wire                                                 load_drr,
+    input wire                                                 grant_valid,
+    input wire                                                 access_en,
+    input wire                                                 save_valid_reg,
     input wire                                                 ram_en,
     input wire                                                 ram_we,
     input wire [                                  QUEUE_W-1:0] ram_addr,
@@ -56,8 +58,7 @@ module mtm_sched_sva #(
     input wire [                           (1<<QUEUE_W)-1:0] on_list_reg,
     input wire [                            (1<<BEAM_W)-1:0] cur_valid_reg,
     input wire [(1<<BEAM_W)*(QUEUE_W-BEAM_W)-1:0] cur_class_reg,
-    input wire [             (1<<BEAM_W)*17-1:0] deficit_reg,
-    input wire [             (1<<BEAM_W)*17-1:0] spendable,
+    input wire [             (1<<BEAM_W)*17-1:0] spendable_reg,
     input wire [             (1<<BEAM_W)*16-1:0] quantum_reg,
     input wire [                            (1<<BEAM_W)-1:0] list_valid_reg,
     input wire [(1<<BEAM_W)*(QUEUE_W-BEAM_W)-1:0] list_head_reg,
@@ -102,16 +103,16 @@ module mtm_sched_sva #(
   outstanding_no_overflow :
   assert property (@(posedge clk) disable iff (in_reset) commit_fire |-> outstanding_in_ready);
   outstanding_no_underflow :
-  assert property (@(posedge clk) disable iff (in_reset) a_answer |-> outstanding_valid);
+  assert property (@(posedge clk) disable iff (in_reset) answer |-> outstanding_valid);
   answer_in_order :
   assert property (@(posedge clk) disable iff (in_reset)
-      a_answer |-> outstanding_queue == qe_queue);
+      answer |-> outstanding_queue == qe_queue);
 
   // Lists of lengths and pops in flight stay within the queue manager's two entries
   wire [1:0] event_count = count_reg[qe_queue*2+:2];
   wire [1:0] event_pending = pending_reg[qe_queue*2+:2];
   no_answer_without_pop :
-  assert property (@(posedge clk) disable iff (in_reset) a_answer |-> event_pending != 2'd0);
+  assert property (@(posedge clk) disable iff (in_reset) answer |-> event_pending != 2'd0);
   no_third_length :
   assert property (@(posedge clk) disable iff (in_reset)
       event_fire && qe_length_valid && qe_kind != 2'd2 |-> event_append);
@@ -134,15 +135,23 @@ module mtm_sched_sva #(
   wire [BEAM_W-1:0] commit_beam = commit_queue[QUEUE_W-1:CLASS_W];
   deficit_covers_pop :
   assert property (@(posedge clk) disable iff (in_reset)
-      commit_fire && commit_drr |-> {3'd0, commit_length} <= spendable[commit_beam*17+:17]);
+      commit_fire && commit_drr |-> {3'd0, commit_length} <= spendable_reg[commit_beam*17+:17]);
   deficit_bounded_at_pop :
   assert property (@(posedge clk) disable iff (in_reset)
       commit_fire && commit_drr |->
-      {1'b0, spendable[commit_beam*17+:17]} < {2'd0, quantum_reg[commit_beam*16+:16]} + MAX_PKT);
+      {1'b0, spendable_reg[commit_beam*17+:17]} < {2'd0, quantum_reg[commit_beam*16+:16]} + MAX_PKT);
   deficit_bounded_at_load :
   assert property (@(posedge clk) disable iff (in_reset)
-      c_apply && c_kind_reg == 2'd0 && c_drr |->
-      {1'b0, c_spendable} < {2'd0, word_quantum} + MAX_PKT);
+      load_fire && load_drr |-> {1'b0, load_spendable} < {2'd0, load_quantum} + MAX_PKT);
+
+  // The engine leaves the commit cycle and the queued RAM writes alone, and decisions stay
+  // 6 cycles apart
+  engine_idle_at_decision :
+  assert property (@(posedge clk) disable iff (in_reset)
+      grant_valid || save_valid_reg || extra_valid_reg |-> !access_en && !event_fire);
+  decisions_spaced :
+  assert property (@(posedge clk) disable iff (in_reset)
+      commit_fire |=> !commit_fire [* 5]);
 
   // Beam byte counts never go below zero
   always @(posedge clk) begin
@@ -214,5 +223,17 @@ bind mtm_sched mtm_sched_sva #(
     .QUEUE_W(QUEUE_W),
     .BEAM_W (BEAM_W)
 ) u_sched_sva (
-    .*
+    .*,
+    .event_append   (u_engine.event_append),
+    .ram_en         (u_store.ram_en),
+    .ram_we         (u_store.ram_we),
+    .ram_addr       (u_store.ram_addr),
+    .ram_wdata      (u_store.ram_wdata),
+    .ram_wmask      (u_store.ram_wmask),
+    .save_valid_reg (u_store.save_valid_reg),
+    .extra_valid_reg(u_store.extra_valid_reg),
+    .extra_queue_reg(u_store.extra_queue_reg),
+    .extra_link_reg (u_store.extra_link_reg),
+    .unfinished_reg (u_beam.unfinished_reg),
+    .committed_reg  (u_beam.committed_reg)
 );

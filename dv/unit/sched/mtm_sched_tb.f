@@ -1,5 +1,10 @@
 +incdir+rtl/include
 -f rtl/mtm_common.f
+rtl/mtm_sched_arb.v
+rtl/mtm_sched_state.v
+rtl/mtm_sched_beam.v
+rtl/mtm_sched_engine.v
+rtl/mtm_sched_store.v
 rtl/mtm_sched.v
 dv/sva/mtm_ram_sva.sv
 dv/sva/mtm_fifo_sva.sv

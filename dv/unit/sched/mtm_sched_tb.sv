@@ -439,9 +439,9 @@ module mtm_sched_tb;
     if (backlog != 0) fail($sformatf("%0d packets never sent", backlog));
     for (int beam = 0; beam < NB; beam++) begin
       if (unfinished[beam] != 0) fail($sformatf("beam %0d model unfinished %0d", beam, unfinished[beam]));
-      if (dut.unfinished_reg[beam*16+:16] != 0 || dut.committed_reg[beam*16+:16] != 0) begin
+      if (dut.u_beam.unfinished_reg[beam*16+:16] != 0 || dut.u_beam.committed_reg[beam*16+:16] != 0) begin
         fail($sformatf("beam %0d idle with committed %0d unfinished %0d", beam,
-                       dut.committed_reg[beam*16+:16], dut.unfinished_reg[beam*16+:16]));
+                       dut.u_beam.committed_reg[beam*16+:16], dut.u_beam.unfinished_reg[beam*16+:16]));
       end
     end
   endtask
@@ -595,6 +595,36 @@ module mtm_sched_tb;
     if (decisions[0].size() != 3 || decisions[0][0] != queue_a || decisions[0][1] != queue_b ||
         decisions[0][2] != queue_a) begin
       fail("order is not 2, 3, 2");
+    end
+    check_idle();
+    set_quantum(queue_a, 1500);
+    set_quantum(queue_b, 1500);
+  endtask
+
+  // A quantum written while the current queue's turn has not popped applies to that turn
+  task automatic quantum_before_turn();
+    int queue_a = 7 * NC + 2;
+    int queue_b = 7 * NC + 3;
+    scenario = "quantum change before the turn pops";
+    $display("[%0d] %s", cycle, scenario);
+    clear_records();
+    set_quantum(queue_a, 500);
+    set_quantum(queue_b, 500);
+    xoff[7] <= 1'b1;
+    enqueue(queue_a, 400);
+    enqueue(queue_a, 400);
+    enqueue(queue_b, 100);
+    wait_loaded();
+    wait_cycles(60);
+    expect_host(0, 1, queue_a, 0, 0, 0);
+    set_quantum(queue_a, 1000);
+    expect_host(0, 1, queue_a, 0, 0, 0);
+    expect_host(0, 0, queue_a, 0, 0, 1000);
+    xoff[7] <= 1'b0;
+    wait_drained(20000);
+    if (decisions[7].size() != 3 || decisions[7][0] != queue_a || decisions[7][1] != queue_a ||
+        decisions[7][2] != queue_b) begin
+      fail("order is not 58, 58, 59");
     end
     check_idle();
     set_quantum(queue_a, 1500);
@@ -1052,6 +1082,7 @@ module mtm_sched_tb;
     flush_middle();
     reset_in_traffic(1'b0);
     reset_in_traffic(1'b1);
+    quantum_before_turn();
 
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -1,0 +1,310 @@
+// Scheduler queue and beam state
+
+`include "mtm_defs.vh"
+
+module mtm_sched_state #(
+    parameter QUEUE_W   = `MTM_QUEUE_W,
+    parameter BEAM_W    = `MTM_BEAM_W,
+    parameter CLASS_W   = QUEUE_W - BEAM_W,
+    parameter LEN_W     = `MTM_LEN_W,
+    parameter QUANTUM_W = 16,
+    parameter DEFICIT_W = QUANTUM_W + 1
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire dp_rst,
+
+    input wire                 commit_fire,
+    input wire [  QUEUE_W-1:0] commit_queue,
+    input wire [          1:0] commit_count,
+    input wire [          1:0] commit_pending,
+    input wire                 commit_drr,
+    input wire                 commit_mark,
+    input wire [    LEN_W-1:0] commit_next,
+    input wire [DEFICIT_W-1:0] commit_deficit,
+
+    input wire                  event_fire,
+    input wire [   QUEUE_W-1:0] event_queue,
+    input wire [`MTM_QEV_W-1:0] event_kind,
+    input wire                  event_length_valid,
+    input wire                  block_fire,
+    input wire [   QUEUE_W-1:0] block_queue,
+    input wire                  resume_fire,
+    input wire [   QUEUE_W-1:0] resume_queue,
+    input wire                  remove_fire,
+    input wire [   QUEUE_W-1:0] remove_queue,
+
+    input wire [  LEN_W-1:0] event_length,
+    input wire               event_cur_clear,
+    input wire               event_link_we,
+    input wire               event_list_valid_we,
+    input wire               event_list_valid,
+    input wire               event_list_head_we,
+    input wire [CLASS_W-1:0] event_list_head,
+    input wire               event_list_tail_we,
+    input wire               event_dirty_set,
+
+    input wire              flush_fire,
+    input wire [BEAM_W-1:0] flush_beam,
+    input wire              flush_cur_clear,
+    input wire              flush_turn_clear,
+
+    input wire                 eval_fire,
+    input wire [   BEAM_W-1:0] eval_beam,
+    input wire                 eval_cur_valid_we,
+    input wire                 eval_cur_valid,
+    input wire                 eval_turn_clear,
+    input wire                 eval_list_clear,
+    input wire                 eval_list_move,
+    input wire                 eval_list_rotate,
+    input wire [  CLASS_W-1:0] eval_list_head,
+    input wire [  CLASS_W-1:0] eval_list_tail,
+    input wire                 eval_dirty,
+    input wire                 eval_parked,
+    input wire                 eval_spendable_we,
+    input wire [DEFICIT_W-1:0] eval_spendable,
+
+    input wire                 quantum_we,
+    input wire [   BEAM_W-1:0] quantum_beam,
+    input wire [QUANTUM_W-1:0] quantum,
+    input wire                 retune_fire,
+    input wire [   BEAM_W-1:0] retune_beam,
+    input wire [DEFICIT_W-1:0] retune_change,
+
+    input wire                 load_fire,
+    input wire [   BEAM_W-1:0] load_beam,
+    input wire [  CLASS_W-1:0] load_class,
+    input wire [    LEN_W-1:0] load_head,
+    input wire [    LEN_W-1:0] load_next,
+    input wire [  CLASS_W-1:0] load_link,
+    input wire                 load_drr,
+    input wire [DEFICIT_W-1:0] load_spendable,
+    input wire [QUANTUM_W-1:0] load_quantum,
+    input wire                 load_dirty,
+
+    output reg [       2*(1<<QUEUE_W)-1:0] count_reg,
+    output reg [       2*(1<<QUEUE_W)-1:0] pending_reg,
+    output reg [         (1<<QUEUE_W)-1:0] on_list_reg,
+    output reg [         (1<<QUEUE_W)-1:0] blocked_reg,
+    output reg [          (1<<BEAM_W)-1:0] cur_valid_reg,
+    output reg [  (1<<BEAM_W)*CLASS_W-1:0] cur_class_reg,
+    output reg [    (1<<BEAM_W)*LEN_W-1:0] cur_head_reg,
+    output reg [    (1<<BEAM_W)*LEN_W-1:0] cur_next_reg,
+    output reg [  (1<<BEAM_W)*CLASS_W-1:0] cur_link_reg,
+    output reg [(1<<BEAM_W)*DEFICIT_W-1:0] spendable_reg,
+    output reg [(1<<BEAM_W)*QUANTUM_W-1:0] quantum_reg,
+    output reg [          (1<<BEAM_W)-1:0] parked_reg,
+    output reg [          (1<<BEAM_W)-1:0] turn_reg,
+    output reg [          (1<<BEAM_W)-1:0] list_valid_reg,
+    output reg [  (1<<BEAM_W)*CLASS_W-1:0] list_head_reg,
+    output reg [  (1<<BEAM_W)*CLASS_W-1:0] list_tail_reg,
+    output reg [          (1<<BEAM_W)-1:0] dirty_reg
+);
+  localparam NUM_QUEUES = 1 << QUEUE_W;
+  localparam NUM_BEAMS = 1 << BEAM_W;
+
+  localparam [CLASS_W:0] FIRST_DRR_CLASS = 2;
+
+  // Find what an event does to the queue and to the current queue of its beam. Each queue
+  // and beam works this out from its own registers, which keeps the event's wide selects
+  // off these updates. The engine takes the same decisions from the selected state.
+  wire event_answer = event_kind == `MTM_QEV_POP_DONE || event_kind == `MTM_QEV_POP_MISS;
+  wire event_miss = event_kind == `MTM_QEV_POP_MISS;
+  wire [BEAM_W-1:0] event_beam = event_queue[QUEUE_W-1:CLASS_W];
+  wire [CLASS_W-1:0] event_class = event_queue[CLASS_W-1:0];
+
+  // Update per-queue state, each source decoding its own queue. The engine starts nothing
+  // in a commit cycle, so at most one source writes a queue in a cycle.
+  genvar queue;
+  generate
+    for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin : g_queue
+      wire [QUEUE_W-1:0] queue_id = queue;
+      wire [BEAM_W-1:0] beam_id = queue_id[QUEUE_W-1:CLASS_W];
+      wire [CLASS_W-1:0] class_id = queue_id[CLASS_W-1:0];
+      wire drr = {1'b0, class_id} >= FIRST_DRR_CLASS;
+      wire [1:0] count = count_reg[queue*2+:2];
+      wire [1:0] pending = pending_reg[queue*2+:2];
+      wire is_cur = cur_valid_reg[beam_id] && cur_class_reg[beam_id*CLASS_W+:CLASS_W] == class_id;
+      wire append = event_length_valid && !event_miss && count != 2'd2;
+      wire joins = append && drr && !on_list_reg[queue] && !blocked_reg[queue];
+      wire emptied = is_cur && drr && !blocked_reg[queue] && !dirty_reg[beam_id] &&
+                     !parked_reg[beam_id] && event_answer && !event_miss && !append &&
+                     count == 2'd0;
+
+      wire commit_here = commit_fire && commit_queue == queue_id;
+      wire event_here = event_fire && event_queue == queue_id;
+      wire block_here = block_fire && block_queue == queue_id;
+      wire resume_here = resume_fire && resume_queue == queue_id;
+      wire remove_here = remove_fire && remove_queue == queue_id;
+
+      always @(posedge clk) begin
+        if (!rst_n || dp_rst) begin
+          count_reg[queue*2+:2]   <= 2'd0;
+          pending_reg[queue*2+:2] <= 2'd0;
+          on_list_reg[queue]      <= 1'b0;
+          blocked_reg[queue]      <= 1'b0;
+        end else begin
+          if (commit_here) begin
+            count_reg[queue*2+:2]   <= commit_count - 2'd1;
+            pending_reg[queue*2+:2] <= commit_pending + 2'd1;
+          end
+          if (event_here) begin
+            count_reg[queue*2+:2] <= event_miss ? 2'd0 : append ? count + 2'd1 : count;
+            pending_reg[queue*2+:2] <= event_answer ? pending - 2'd1 : pending;
+            on_list_reg[queue] <= joins || (on_list_reg[queue] && !emptied);
+          end
+          if (resume_here) begin
+            count_reg[queue*2+:2] <= 2'd0;
+            blocked_reg[queue]    <= 1'b0;
+          end
+          if (block_here) begin
+            blocked_reg[queue] <= 1'b1;
+          end
+          if (remove_here) begin
+            on_list_reg[queue] <= 1'b0;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // Update per-beam state, each source decoding its own beam. A commit, an engine operation
+  // and a load never meet on one beam in a cycle.
+  wire [BEAM_W-1:0] commit_beam = commit_queue[QUEUE_W-1:CLASS_W];
+
+  genvar beam;
+  generate
+    for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin : g_beam
+      wire [BEAM_W-1:0] beam_id = beam;
+      wire [CLASS_W-1:0] cur_class = cur_class_reg[beam*CLASS_W+:CLASS_W];
+      wire [1:0] cur_count = count_reg[{beam_id, cur_class}*2+:2];
+      wire event_to_cur = event_length_valid && !event_miss && cur_valid_reg[beam] &&
+                          event_class == cur_class;
+      wire commit_here = commit_fire && commit_beam == beam_id;
+      wire event_here = event_fire && event_beam == beam_id;
+      wire flush_here = flush_fire && flush_beam == beam_id;
+      wire eval_here = eval_fire && eval_beam == beam_id;
+      wire quantum_here = quantum_we && quantum_beam == beam_id;
+      wire retune_here = retune_fire && retune_beam == beam_id;
+      wire load_here = load_fire && load_beam == beam_id;
+
+      always @(posedge clk) begin
+        if (!rst_n || dp_rst) begin
+          cur_valid_reg[beam]                      <= 1'b0;
+          cur_class_reg[beam*CLASS_W+:CLASS_W]     <= {CLASS_W{1'b0}};
+          cur_head_reg[beam*LEN_W+:LEN_W]          <= {LEN_W{1'b0}};
+          cur_next_reg[beam*LEN_W+:LEN_W]          <= {LEN_W{1'b0}};
+          cur_link_reg[beam*CLASS_W+:CLASS_W]      <= {CLASS_W{1'b0}};
+          spendable_reg[beam*DEFICIT_W+:DEFICIT_W] <= {DEFICIT_W{1'b0}};
+          quantum_reg[beam*QUANTUM_W+:QUANTUM_W]   <= {QUANTUM_W{1'b0}};
+          parked_reg[beam]                         <= 1'b0;
+          turn_reg[beam]                           <= 1'b0;
+          list_valid_reg[beam]                     <= 1'b0;
+          list_head_reg[beam*CLASS_W+:CLASS_W]     <= {CLASS_W{1'b0}};
+          list_tail_reg[beam*CLASS_W+:CLASS_W]     <= {CLASS_W{1'b0}};
+          dirty_reg[beam]                          <= 1'b0;
+        end else begin
+          // Shift the list and charge the deficit at a commit
+          if (commit_here) begin
+            cur_head_reg[beam*LEN_W+:LEN_W] <= commit_next;
+            if (commit_drr) begin
+              spendable_reg[beam*DEFICIT_W+:DEFICIT_W] <= commit_deficit;
+              turn_reg[beam] <= 1'b1;
+            end
+            if (commit_mark) begin
+              dirty_reg[beam] <= 1'b1;
+            end
+          end
+
+          // Apply an event
+          if (event_here) begin
+            if (event_cur_clear) begin
+              cur_valid_reg[beam] <= 1'b0;
+              turn_reg[beam]      <= 1'b0;
+            end
+            if (event_to_cur && cur_count == 2'd0) begin
+              cur_head_reg[beam*LEN_W+:LEN_W] <= event_length;
+            end
+            if (event_to_cur && cur_count == 2'd1) begin
+              cur_next_reg[beam*LEN_W+:LEN_W] <= event_length;
+            end
+            if (event_link_we) begin
+              cur_link_reg[beam*CLASS_W+:CLASS_W] <= event_class;
+            end
+            if (event_list_valid_we) begin
+              list_valid_reg[beam] <= event_list_valid;
+            end
+            if (event_list_head_we) begin
+              list_head_reg[beam*CLASS_W+:CLASS_W] <= event_list_head;
+            end
+            if (event_list_tail_we) begin
+              list_tail_reg[beam*CLASS_W+:CLASS_W] <= event_class;
+            end
+            if (event_dirty_set) begin
+              dirty_reg[beam] <= 1'b1;
+            end
+          end
+
+          // Apply a flush block or resume
+          if (flush_here) begin
+            dirty_reg[beam] <= 1'b1;
+            if (flush_cur_clear) begin
+              cur_valid_reg[beam] <= 1'b0;
+            end
+            if (flush_turn_clear) begin
+              turn_reg[beam] <= 1'b0;
+            end
+          end
+
+          // Apply an evaluation
+          if (eval_here) begin
+            dirty_reg[beam]  <= eval_dirty;
+            parked_reg[beam] <= eval_parked;
+            if (eval_cur_valid_we) begin
+              cur_valid_reg[beam] <= eval_cur_valid;
+            end
+            if (eval_turn_clear) begin
+              turn_reg[beam] <= 1'b0;
+            end
+            if (eval_list_clear) begin
+              list_valid_reg[beam] <= 1'b0;
+            end
+            if (eval_list_move) begin
+              list_head_reg[beam*CLASS_W+:CLASS_W] <= eval_list_head;
+            end
+            if (eval_list_rotate) begin
+              list_tail_reg[beam*CLASS_W+:CLASS_W] <= eval_list_tail;
+            end
+            if (eval_spendable_we) begin
+              spendable_reg[beam*DEFICIT_W+:DEFICIT_W] <= eval_spendable;
+            end
+          end
+
+          // Apply a host quantum and its change to a turn that has not popped
+          if (quantum_here) begin
+            quantum_reg[beam*QUANTUM_W+:QUANTUM_W] <= quantum;
+          end
+          if (retune_here) begin
+            spendable_reg[beam*DEFICIT_W+:DEFICIT_W] <=
+                spendable_reg[beam*DEFICIT_W+:DEFICIT_W] + retune_change;
+          end
+
+          // Load the current queue
+          if (load_here) begin
+            cur_valid_reg[beam]                  <= 1'b1;
+            cur_class_reg[beam*CLASS_W+:CLASS_W] <= load_class;
+            cur_head_reg[beam*LEN_W+:LEN_W]      <= load_head;
+            cur_next_reg[beam*LEN_W+:LEN_W]      <= load_next;
+            cur_link_reg[beam*CLASS_W+:CLASS_W]  <= load_link;
+            dirty_reg[beam]                      <= load_dirty;
+            if (load_drr) begin
+              spendable_reg[beam*DEFICIT_W+:DEFICIT_W] <= load_spendable;
+              quantum_reg[beam*QUANTUM_W+:QUANTUM_W]   <= load_quantum;
+            end
+          end
+        end
+      end
+    end
+  endgenerate
+
+endmodule

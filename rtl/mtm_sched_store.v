@@ -1,0 +1,338 @@
+// Scheduler queue RAM
+
+`include "mtm_defs.vh"
+
+module mtm_sched_store #(
+    parameter QUEUE_W   = `MTM_QUEUE_W,
+    parameter BEAM_W    = `MTM_BEAM_W,
+    parameter CLASS_W   = QUEUE_W - BEAM_W,
+    parameter LEN_W     = `MTM_LEN_W,
+    parameter QUANTUM_W = 16,
+    parameter DEFICIT_W = QUANTUM_W + 1
+) (
+    input  wire clk,
+    input  wire rst_n,
+    input  wire dp_rst,
+    output wire init_done,
+
+    input wire                    access_en,
+    input wire                    access_we,
+    input wire [     QUEUE_W-1:0] access_queue,
+    input wire                    access_quantum_we,
+    input wire                    access_deficit_we,
+    input wire                    access_head_we,
+    input wire                    access_next_we,
+    input wire [       LEN_W-1:0] access_length,
+    input wire [   QUANTUM_W-1:0] access_quantum,
+    input wire                    access_load,
+    input wire                    access_host,
+    input wire [     CLASS_W-1:0] access_class,
+    input wire [`MTM_FIELD_W-1:0] access_field,
+
+    input  wire                 save_request,
+    input  wire [  QUEUE_W-1:0] save_queue,
+    input  wire                 save_drr,
+    input  wire [DEFICIT_W-1:0] save_spendable,
+    input  wire [QUANTUM_W-1:0] save_unspent,
+    input  wire [    LEN_W-1:0] save_head,
+    input  wire [    LEN_W-1:0] save_next,
+    input  wire                 extra_request,
+    input  wire [  QUEUE_W-1:0] extra_queue,
+    input  wire [  CLASS_W-1:0] extra_link,
+    output wire                 port_busy,
+
+    input wire [       2*(1<<QUEUE_W)-1:0] count_reg,
+    input wire [       2*(1<<QUEUE_W)-1:0] pending_reg,
+    input wire [         (1<<QUEUE_W)-1:0] on_list_reg,
+    input wire [         (1<<QUEUE_W)-1:0] blocked_reg,
+    input wire [          (1<<BEAM_W)-1:0] cur_valid_reg,
+    input wire [  (1<<BEAM_W)*CLASS_W-1:0] cur_class_reg,
+    input wire [(1<<BEAM_W)*DEFICIT_W-1:0] spendable_reg,
+    input wire [(1<<BEAM_W)*QUANTUM_W-1:0] quantum_reg,
+    input wire [          (1<<BEAM_W)-1:0] turn_reg,
+
+    output wire [(1<<BEAM_W)-1:0] busy,
+    output wire                   load_fire,
+    output wire [     BEAM_W-1:0] load_beam,
+    output wire [    CLASS_W-1:0] load_class,
+    output wire [      LEN_W-1:0] load_head,
+    output wire [      LEN_W-1:0] load_next,
+    output wire [    CLASS_W-1:0] load_link,
+    output wire                   load_drr,
+    output wire [  DEFICIT_W-1:0] load_spendable,
+    output wire [  QUANTUM_W-1:0] load_quantum,
+    output wire                   load_dirty,
+
+    input  wire                 rsp_request,
+    input  wire [`MTM_RC_W-1:0] rsp_request_code,
+    input  wire                 rsp_busy,
+    output reg                  host_rsp_valid,
+    output reg  [`MTM_RC_W-1:0] host_rsp_code,
+    output reg  [         63:0] host_rsp_data
+);
+
+  localparam NUM_QUEUES = 1 << QUEUE_W;
+  localparam NUM_BEAMS = 1 << BEAM_W;
+
+  localparam [QUANTUM_W-1:0] QUANTUM_RESET = 16'd1500;
+  localparam [CLASS_W:0] FIRST_DRR_CLASS = 2;
+
+  // Scheduler queue word
+  localparam SQ_QUANTUM_LSB = 0;
+  localparam SQ_DEFICIT_LSB = SQ_QUANTUM_LSB + QUANTUM_W;
+  localparam SQ_HEAD_LSB = SQ_DEFICIT_LSB + DEFICIT_W;
+  localparam SQ_NEXT_LSB = SQ_HEAD_LSB + LEN_W;
+  localparam SQ_LINK_LSB = SQ_NEXT_LSB + LEN_W;
+  localparam SQ_W = SQ_LINK_LSB + CLASS_W;
+
+  localparam [SQ_W-1:0] MASK_QUANTUM = {{(SQ_W - QUANTUM_W) {1'b0}}, {QUANTUM_W{1'b1}}};
+  localparam [SQ_W-1:0] MASK_DEFICIT = {{(SQ_W - DEFICIT_W) {1'b0}}, {DEFICIT_W{1'b1}}} << SQ_DEFICIT_LSB;
+  localparam [SQ_W-1:0] MASK_HEAD = {{(SQ_W - LEN_W) {1'b0}}, {LEN_W{1'b1}}} << SQ_HEAD_LSB;
+  localparam [SQ_W-1:0] MASK_NEXT = {{(SQ_W - LEN_W) {1'b0}}, {LEN_W{1'b1}}} << SQ_NEXT_LSB;
+  localparam [SQ_W-1:0] MASK_LINK = {{(SQ_W - CLASS_W) {1'b0}}, {CLASS_W{1'b1}}} << SQ_LINK_LSB;
+  localparam [SQ_W-1:0] MASK_ALL = {SQ_W{1'b1}};
+
+  // Initialization
+  reg                     init_active_reg;
+  reg                     init_full_reg;
+  reg  [     QUEUE_W-1:0] init_index_reg;
+  reg                     init_done_reg;
+
+  // Write-back of the queue that a load replaces, one cycle after the load's read
+  reg                     save_valid_reg;
+  reg  [     QUEUE_W-1:0] save_queue_reg;
+  reg                     save_drr_reg;
+  reg  [   DEFICIT_W-1:0] save_spendable_reg;
+  reg  [   QUANTUM_W-1:0] save_unspent_reg;
+  reg  [       LEN_W-1:0] save_head_reg;
+  reg  [       LEN_W-1:0] save_next_reg;
+
+  // Link write of a join or a turn end, after the write-back when both are queued
+  reg                     extra_valid_reg;
+  reg  [     QUEUE_W-1:0] extra_queue_reg;
+  reg  [     CLASS_W-1:0] extra_link_reg;
+
+  // Read pipeline
+  reg                     b_valid_reg;
+  reg                     b_host_reg;
+  reg  [      BEAM_W-1:0] b_beam_reg;
+  reg  [     CLASS_W-1:0] b_class_reg;
+  reg  [`MTM_FIELD_W-1:0] b_field_reg;
+  reg                     c_valid_reg;
+  reg                     c_host_reg;
+  reg  [      BEAM_W-1:0] c_beam_reg;
+  reg  [     CLASS_W-1:0] c_class_reg;
+  reg  [`MTM_FIELD_W-1:0] c_field_reg;
+  reg  [        SQ_W-1:0] word_reg;
+  wire [        SQ_W-1:0] ram_rdata;
+
+  assign init_done = init_done_reg;
+  assign port_busy = save_valid_reg || extra_valid_reg;
+
+  // Initialize the RAM
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_active_reg <= 1'b1;
+      init_full_reg   <= 1'b1;
+      init_index_reg  <= {QUEUE_W{1'b0}};
+      init_done_reg   <= 1'b0;
+    end else if (dp_rst) begin
+      init_active_reg <= 1'b1;
+      init_full_reg   <= init_full_reg && init_active_reg;
+      init_index_reg  <= {QUEUE_W{1'b0}};
+      init_done_reg   <= 1'b0;
+    end else if (init_active_reg) begin
+      init_index_reg <= init_index_reg + 1'b1;
+      if (&init_index_reg) begin
+        init_active_reg <= 1'b0;
+        init_done_reg   <= 1'b1;
+      end
+    end
+  end
+
+  // Queue the write-back and the link write. Their fields are taken whenever nothing is
+  // queued, which keeps the request decode off the data registers.
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      save_valid_reg  <= 1'b0;
+      extra_valid_reg <= 1'b0;
+    end else begin
+      save_valid_reg  <= save_request;
+      extra_valid_reg <= extra_request || (extra_valid_reg && save_valid_reg);
+    end
+    if (!save_valid_reg) begin
+      save_queue_reg     <= save_queue;
+      save_drr_reg       <= save_drr;
+      save_spendable_reg <= save_spendable;
+      save_unspent_reg   <= save_unspent;
+      save_head_reg      <= save_head;
+      save_next_reg      <= save_next;
+    end
+    if (!extra_valid_reg) begin
+      extra_queue_reg <= extra_queue;
+      extra_link_reg  <= extra_link;
+    end
+  end
+
+  // Scheduler queue RAM
+  wire ram_en;
+  wire ram_we;
+  wire [QUEUE_W-1:0] ram_addr;
+  wire [SQ_W-1:0] ram_wdata;
+  wire [SQ_W-1:0] ram_wmask;
+
+  wire [SQ_W-1:0] init_word = {{(SQ_W - QUANTUM_W) {1'b0}}, QUANTUM_RESET};
+  wire [SQ_W-1:0] extra_word = {{(SQ_W - CLASS_W) {1'b0}}, extra_link_reg} << SQ_LINK_LSB;
+  wire [DEFICIT_W-1:0] save_deficit = save_spendable_reg -
+                                      {{(DEFICIT_W - QUANTUM_W) {1'b0}}, save_unspent_reg};
+  wire [   SQ_W-1:0] save_word = ({{(SQ_W - DEFICIT_W) {1'b0}}, save_deficit} << SQ_DEFICIT_LSB) |
+                                 ({{(SQ_W - LEN_W) {1'b0}}, save_head_reg} << SQ_HEAD_LSB) |
+                                 ({{(SQ_W - LEN_W) {1'b0}}, save_next_reg} << SQ_NEXT_LSB);
+  wire [   SQ_W-1:0] save_mask = save_drr_reg ? (MASK_DEFICIT | MASK_HEAD | MASK_NEXT) :
+                                               (MASK_HEAD | MASK_NEXT);
+  wire [   SQ_W-1:0] access_word = {{(SQ_W - QUANTUM_W) {1'b0}}, access_quantum} |
+                                   ({{(SQ_W - LEN_W) {1'b0}}, access_length} << SQ_HEAD_LSB) |
+                                   ({{(SQ_W - LEN_W) {1'b0}}, access_length} << SQ_NEXT_LSB);
+  wire [   SQ_W-1:0] access_mask = (access_quantum_we ? MASK_QUANTUM : {SQ_W{1'b0}}) |
+                                   (access_deficit_we ? MASK_DEFICIT : {SQ_W{1'b0}}) |
+                                   (access_head_we ? MASK_HEAD : {SQ_W{1'b0}}) |
+                                   (access_next_we ? MASK_NEXT : {SQ_W{1'b0}});
+  wire port_write = init_active_reg || save_valid_reg || extra_valid_reg;
+
+  assign ram_en = port_write || access_en;
+  assign ram_we = port_write || access_we;
+  assign ram_addr = init_active_reg ? init_index_reg :
+                    save_valid_reg ? save_queue_reg :
+                    extra_valid_reg ? extra_queue_reg : access_queue;
+  assign ram_wdata = init_active_reg ? init_word : save_valid_reg ? save_word :
+                     extra_valid_reg ? extra_word : access_word;
+  assign ram_wmask = init_active_reg ? (init_full_reg ? MASK_ALL : ~MASK_QUANTUM) :
+                     save_valid_reg ? save_mask : extra_valid_reg ? MASK_LINK : access_mask;
+
+  mtm_ram_sp #(
+      .DEPTH         (NUM_QUEUES),
+      .WIDTH         (SQ_W),
+      .PARTIAL_WRITES(1)
+  ) u_queue_ram (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .wmask(ram_wmask),
+      .rdata(ram_rdata)
+  );
+
+  // Carry reads through stages B and C
+  wire access_read = access_load || access_host;
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      b_valid_reg <= 1'b0;
+      c_valid_reg <= 1'b0;
+    end else begin
+      b_valid_reg <= access_read;
+      c_valid_reg <= b_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (access_read) begin
+      b_host_reg  <= access_host;
+      b_beam_reg  <= access_queue[QUEUE_W-1:CLASS_W];
+      b_class_reg <= access_class;
+      b_field_reg <= access_field;
+    end
+    if (b_valid_reg) begin
+      c_host_reg  <= b_host_reg;
+      c_beam_reg  <= b_beam_reg;
+      c_class_reg <= b_class_reg;
+      c_field_reg <= b_field_reg;
+      word_reg    <= ram_rdata;
+    end
+  end
+
+  // Mark beams with a read in flight
+  genvar beam;
+  generate
+    for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin : g_busy
+      wire [BEAM_W-1:0] beam_id = beam;
+      assign busy[beam] = (b_valid_reg && b_beam_reg == beam_id) ||
+                          (c_valid_reg && c_beam_reg == beam_id);
+    end
+  endgenerate
+
+  // Apply a load in stage C. A link written after the read was issued is taken from the
+  // queued link write.
+  wire [QUANTUM_W-1:0] word_quantum = word_reg[SQ_QUANTUM_LSB+:QUANTUM_W];
+  wire [DEFICIT_W-1:0] word_deficit = word_reg[SQ_DEFICIT_LSB+:DEFICIT_W];
+  wire [LEN_W-1:0] word_head = word_reg[SQ_HEAD_LSB+:LEN_W];
+  wire [LEN_W-1:0] word_next = word_reg[SQ_NEXT_LSB+:LEN_W];
+  wire [CLASS_W-1:0] word_link = word_reg[SQ_LINK_LSB+:CLASS_W];
+  wire [QUEUE_W-1:0] c_queue = {c_beam_reg, c_class_reg};
+  wire c_drr = {1'b0, c_class_reg} >= FIRST_DRR_CLASS;
+  wire c_turn = turn_reg[c_beam_reg];
+  wire [1:0] c_count = count_reg[c_queue*2+:2];
+  wire c_leave = blocked_reg[c_queue] || (c_count == 2'd0 && pending_reg[c_queue*2+:2] != 2'd2);
+  wire [DEFICIT_W-1:0] c_quantum = {{(DEFICIT_W - QUANTUM_W) {1'b0}}, word_quantum};
+  wire [DEFICIT_W-1:0] c_spendable = word_deficit + (c_turn ? {DEFICIT_W{1'b0}} : c_quantum);
+
+  assign load_fire = c_valid_reg && !c_host_reg;
+  assign load_beam = c_beam_reg;
+  assign load_class = c_class_reg;
+  assign load_head = word_head;
+  assign load_next = word_next;
+  assign load_link = (extra_valid_reg && extra_queue_reg == c_queue) ? extra_link_reg : word_link;
+  assign load_drr = c_drr;
+  assign load_spendable = c_spendable;
+  assign load_quantum = word_quantum;
+  assign load_dirty = c_drr && (c_leave || (c_count != 2'd0 &&
+                      {{(DEFICIT_W - LEN_W) {1'b0}}, word_head} > c_spendable));
+
+  // Pick the host read result. The current queue holds its deficit with the quantum of a
+  // turn that has not popped yet, which the host does not see.
+  wire host_is_cur = cur_valid_reg[c_beam_reg] &&
+                     cur_class_reg[c_beam_reg*CLASS_W+:CLASS_W] == c_class_reg;
+  wire [DEFICIT_W-1:0] cur_deficit = spendable_reg[c_beam_reg*DEFICIT_W+:DEFICIT_W] -
+      (c_turn ? {DEFICIT_W{1'b0}} :
+                {{(DEFICIT_W - QUANTUM_W) {1'b0}}, quantum_reg[c_beam_reg*QUANTUM_W+:QUANTUM_W]});
+  reg [63:0] c_host_data;
+
+  always @(*) begin
+    c_host_data = 64'd0;
+    if (c_field_reg == `MTM_FLD_SQ_QUANTUM) begin
+      c_host_data[QUANTUM_W-1:0] = word_quantum;
+    end else if (c_drr && host_is_cur) begin
+      c_host_data[DEFICIT_W-1:0] = cur_deficit;
+    end else if (c_drr && on_list_reg[c_queue]) begin
+      c_host_data[DEFICIT_W-1:0] = word_deficit;
+    end
+  end
+
+  // Answer the host
+  wire host_read_lost = dp_rst && ((b_valid_reg && b_host_reg) || (c_valid_reg && c_host_reg));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_rsp_valid <= 1'b0;
+      host_rsp_code  <= `MTM_RC_OK;
+      host_rsp_data  <= 64'd0;
+    end else begin
+      host_rsp_valid <= 1'b0;
+      if (rsp_busy || host_read_lost) begin
+        host_rsp_valid <= 1'b1;
+        host_rsp_code  <= `MTM_RC_BUSY;
+        host_rsp_data  <= 64'd0;
+      end else if (c_valid_reg && c_host_reg) begin
+        host_rsp_valid <= 1'b1;
+        host_rsp_code  <= `MTM_RC_OK;
+        host_rsp_data  <= c_host_data;
+      end else if (rsp_request) begin
+        host_rsp_valid <= 1'b1;
+        host_rsp_code  <= rsp_request_code;
+        host_rsp_data  <= 64'd0;
+      end
+    end
+  end
+
+endmodule
