@@ -494,15 +494,82 @@ model section.
        packets (DR-1)
 
 
+Planned tests
+~~~~~~~~~~~~~
+
+These tests wait for units that are not built yet. Their rules are already in
+:doc:`interface`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it will check
+   * - CIR debt (DR-10)
+     - A beam with CIR 1 Gb/s and PIR 5 Gb/s sends alone at 5 Gb/s, then other beams
+       with 9 Gb/s of CIR become busy. Its CIR bucket never reads below -9,216 bytes
+       and it gets its 1 Gb/s back within one bucket refill.
+   * - Stall in mid-packet (DR-12)
+     - A beam at 1 Gb/s with an 18,432-byte bucket sends a 9,216-byte packet whose
+       output stalls for 75 us after the first beat. In every window the beam's bytes
+       stay within rate times window plus depth plus 9,216.
+   * - CE packet selected by WRED (DR-14)
+     - A CE-marked packet selected by an ECN-enabled profile is forwarded unchanged
+       and counted as marked, never dropped.
+   * - Beam rate change (DR-8)
+     - A rate change by COMMIT during 16 Mpps traffic completes, the new rate holds
+       within 0.5% and the bucket is not reset.
+   * - Shaped rates
+     - Each beam within 0.5% of its rate from 20 Mb/s to 5 Gb/s over 20,000 packets,
+       and the burst bound in every window.
+   * - Multicast flush
+     - A flush of one copy of a multicast packet while another copy is being read.
+       The buffers return once, after the read.
+   * - Upsets (DR-6)
+     - Double-bit errors in a link, an entry and a record word of queued packets:
+       quarantine, no corruption of other queues, the audit report.
+   * - Timestamps (DR-7)
+     - An idle policer past its wrap period colors a conforming burst green, and a
+       packet held past several wraps of the arrival time is dropped for age.
+
 Cover points
 ------------
 
 The coverage run (Verilator line and branch coverage, 90% of the RTL's lines and
-branches) is not in CI yet, because it starts once every unit runs at the top level.
-These cover points are checked then.
+branches) is not in CI yet, because it starts once every unit of the block runs at
+the top level. These cover points are checked then:
+
+* every drop reason that exists (threshold, exhausted, age, error, flush) at least
+  once, and every metadata error case;
+* a write error on the first and on the last burst of a packet, and a read error
+  before and after the first output beat;
+* a FIFO of every unit full, and a push and a pop in the same cycle;
+* the buffer, record and entry free lists empty and refilled by a splice and by
+  recycling;
+* a pop issued while another pop of the same queue is in flight;
+* a DRR turn that ends because the next packet does not fit, and a queue removed at
+  the list head after a flush;
+* a beam held by XOFF, by its unfinished bytes, and released in the same cycle as a
+  new arrival;
+* a host command answered BUSY, and one that meets traffic on the same entry;
+* the soft reset during an output packet and during a write burst.
 
 Mutation testing
 ----------------
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the RTL
+under ``build/mutants`` and runs the test that the row names against it. A row is
+killed when that test fails. A build error counts as no build, and a wall-clock
+time-out counts as neither, while the testbench's own cycle watchdog is a failure
+like any other. ``dv/mutants/draw.py`` drew the lines with ``shuf`` from a fixed
+seed, half of them in control logic, and picked each fault from a fixed list of
+operators. The table was committed before its first run. Rows leave it only when
+they do not build or their line is gone, and later draws only add rows. The units
+listed in ``dv/mutants/enabled_units.txt`` run in CI.
+
+A survivor either gets a new test or is shown equivalent. The table's status column
+says which, and at most two rows are waived.
 
 Formal proofs
 -------------
