@@ -43,8 +43,8 @@ module mtm_sched_formal_sva #(
   localparam NUM_QUEUES = 1 << QUEUE_W;
   localparam NUM_BEAMS = 1 << BEAM_W;
 
-  // Allow one decision slot of 6 cycles for every beam, and 16 cycles of engine work
-  localparam SERVICE_WAIT = 6 * NUM_BEAMS + 16;
+  // Allow one decision slot of 6 cycles for every beam, and 8 cycles to load the queue
+  localparam SERVICE_WAIT = 6 * NUM_BEAMS + 8;
 
   reg dp_rst_seen;
   always @(posedge clk) dp_rst_seen <= dp_rst;
@@ -120,7 +120,7 @@ module mtm_sched_formal_sva #(
         bit servable;
         queue = beam << CLASS_W;
         servable = !xoff[beam] && !xoff_before[beam] && pop_ready && beam_idle(beam) &&
-            idle_before[beam] && pops_open <= 5 && !host_req_valid && !blocked[queue];
+            idle_before[beam] && pops_open <= 5 && !host_req_valid && !qe_valid && !blocked[queue];
         if (known[queue] == 0 || (pop_valid && pop_queue == queue)) begin
           wait_count[beam] = 0;
         end else if (servable) begin
