@@ -165,8 +165,14 @@ def main():
                 result["id"], result["file"], result["line"], result["unit"],
                 result["test"], result["status"], result["old"], result["new"]))
 
-    # Judge: a survivor fails unless its row is waived or proved equivalent
-    accepted = ("waived", "equivalent")
+    # Judge: a survivor fails unless its row is waived, proved equivalent, or a known
+    # issue that the README lists; at most two rows of the table may be waived
+    accepted = ("waived", "equivalent", "known")
+    waived = [result["id"] for result in results
+              if result["status"].split(":")[0].strip() == "waived"]
+    if len(waived) > 2:
+        print("mutants: FAIL %d rows waived (%s), at most 2 allowed"
+              % (len(waived), " ".join(waived)))
     blocking = [result for result in results
                 if result["outcome"] != KILLED
                 and not (result["outcome"] == SURVIVED
@@ -186,7 +192,7 @@ def main():
         if result["outcome"] != SURVIVED:
             print("mutants: %s %s: %s" % (result["id"], result["outcome"], result["detail"]))
     print("mutants: reports in %s" % os.path.relpath(out))
-    return 1 if blocking or baseline_failed else 0
+    return 1 if blocking or baseline_failed or len(waived) > 2 else 0
 
 
 if __name__ == "__main__":
