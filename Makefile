@@ -40,12 +40,13 @@ MODEL_LIMIT  ?= 300
 MODEL_CFLAGS := -O2 -mcx16
 
 .PHONY: help lint lint-common lint-top elab elab-common elab-top test synth model \
-	mutants pnr eqcheck eqcheck-units clean
+	formal mutants pnr eqcheck eqcheck-units clean
 
 help:
 	@echo "CI targets:    lint elab test mutants"
-	@echo "Other targets: synth model pnr eqcheck eqcheck-units clean"
+	@echo "Other targets: synth model formal pnr eqcheck eqcheck-units clean"
 	@echo "Settings:      TESTS='<name> ...' runs those tests, JOBS=<n>"
+	@echo "               PROOFS='<name> ...' runs those proofs of dv/formal"
 	@echo "               TOP=<module> and SYNTH_PARAMS='<name>=<value> ...' for synth,"
 	@echo "               pnr and eqcheck of one block, for example"
 	@echo "               make synth pnr eqcheck TOP=mtm_fifo"
@@ -158,6 +159,15 @@ model: | $(BUILD)/model
 	done; \
 	exit $$status
 
+# Formal proofs at the small size, each with a time limit
+FORMAL_LIMIT ?= 600
+
+formal:
+	@echo "=== formal: dv/formal, $(JOBS) jobs"
+	@command -v sby >/dev/null || { echo "formal: sby not found"; exit 1; }
+	@$(PYTHON) dv/formal/run.py --jobs $(JOBS) --limit $(FORMAL_LIMIT) --out $(BUILD)/formal \
+	  $(addprefix --only ,$(PROOFS))
+
 # Mutation analysis of the enabled units
 mutants:
 	@echo "=== mutants: units in dv/mutants/enabled_units.txt"
@@ -198,4 +208,4 @@ $(BUILD)/lint $(BUILD)/model:
 	@mkdir -p $@
 
 clean:
-	rm -rf $(addprefix $(BUILD)/,lint elab test synth model mutants pnr eqcheck venv)
+	rm -rf $(addprefix $(BUILD)/,lint elab test synth model formal mutants pnr eqcheck venv)
