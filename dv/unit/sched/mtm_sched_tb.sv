@@ -384,6 +384,24 @@ module mtm_sched_tb;
     result = host_rsp_data;
   endtask
 
+  // Check that host answers come only for requests taken, and never during reset
+  int   host_outstanding;
+  logic host_reset_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (host_reset_seen === 1'b1 && host_rsp_valid)
+        fail("host response while the scheduler is in reset");
+      host_reset_seen  <= 1'b1;
+      host_outstanding <= 0;
+    end else begin
+      if (host_rsp_valid && host_outstanding == 0)
+        fail("host response with no request outstanding");
+      host_outstanding <= host_outstanding + int'(host_req_valid && host_req_ready) -
+          int'(host_rsp_valid);
+    end
+  end
+
   task automatic set_quantum(input int queue, input int quantum);
     int code;
     longint result;
