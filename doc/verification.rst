@@ -574,8 +574,179 @@ says which, and at most two rows are waived.
 Formal proofs
 -------------
 
-The SymbiYosys proofs at 4 queues, 2 beams, 16 buffers and 8 records are not written
-yet. The RTL builds at that size, which ``make lint`` checks.
+Each proof is a SymbiYosys task in a folder of ``dv/formal``, one folder per unit. A
+harness module places the unit at a small size, drives its inputs from free
+variables, keeps them legal with assumptions, models the units around it and states
+the properties as immediate assertions. Yosys reads the sources with ``read_slang``,
+which takes no concurrent SVA, so every property is also written as a concurrent
+assertion in a checker under ``dv/sva`` that is bound into the unit and runs in the
+unit's own tests. The harnesses watch the units at their ports only, so a unit can
+be split into modules without touching its proof.
+
+You run every proof with ``make formal``, or some of them with
+``make formal PROOFS='qman sched_deficit'``. Each proof runs in
+``build/formal/<proof>/`` within ``FORMAL_LIMIT`` seconds (600 by default). The
+target prints one line per proof, writes the lines to ``build/formal/summary.txt``
+and fails when a proof fails, stops with an error or ends undecided. A failure names
+the assertion, the step and the trace, ``build/formal/<proof>/engine_0/trace.vcd``.
+
+Proofs
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 62
+
+   * - Proof
+     - Unit and size
+     - Properties
+   * - ``freelist``
+     - ``mtm_freelist``, 16 indexes, prefetch 4, return FIFO 2
+     - The free count plus the indexes that users hold is 16. No index is handed
+       out while a user holds it. The list never writes the link of a held index.
+   * - ``qman``
+     - ``mtm_qman``, 4 queues, 2 beams, 8 entries, 8 records
+     - Two chosen records are sent in that order to one chosen queue. The first
+       never leaves ``pc_*`` after the second. Each leaves ``pc_*`` or ``qd_*`` at
+       most once, only after it was sent, and with its queue.
+   * - ``sched_deficit``
+     - ``mtm_sched``, 8 queues, 2 beams
+     - Every ``DEFICIT`` that the host reads for a DRR queue is below the largest
+       quantum that queue has had plus 9,216. Every pop names a queue with a known
+       length, and no queue is given a third length.
+   * - ``sched_quantum``
+     - As ``sched_deficit``
+     - The same, with quantum writes at any time
+   * - ``sched_service``
+     - ``mtm_sched``, 4 queues, 2 beams
+     - A class 0 queue waits fewer than 20 counted cycles for its pop (see
+       Service bound)
+   * - ``enq_records``
+     - ``mtm_enq_records``, 4 queues, 2 beams, 16 buffers, 8 records
+     - No record goes to a new packet before the last decrement of its copies.
+       Every chain comes back on ``cr_*`` once, after the last decrement of its
+       record or for an abandoned packet. It comes back within 16 cycles of that
+       decrement while ``cr_ready`` and ``rl_ready`` are high.
+
+Classes 0 and 1 are strict, so 4 queues and 2 beams have no DRR class. The deficit
+proofs therefore use 8 queues, where classes 2 and 3 are DRR.
+
+The harnesses assume these environments:
+
+* ``freelist``: users take indexes at will, link any of the indexes they hold into
+  a chain in a link RAM model and return the chain. The RAM grants requests at will
+  and answers a read one or more cycles later, never with an error.
+* ``qman``: enqueues to any queue, pops of any queue and host READ, FLUSH and RESUME
+  commands at any time, with random back-pressure on every output. A request is held
+  until it is taken, and ``dp_rst`` stays low. Lengths are 64 bytes.
+* ``sched_*``: a model of the queue manager answers pops in order, sends APPEND for
+  the first two copies of a queue and the third length with POP_DONE, and holds up
+  to 6 copies of a queue. A model of the reader closes each copy with nothing sent.
+  Lengths are 1 to 9,216 bytes, and 64 bytes in ``sched_service``. The host sends
+  one request at a time, and in ``sched_deficit`` it writes a quantum only before
+  the first enqueue to that queue. There are no flushes.
+* ``enq_records``: packets with one or two copies, some abandoned, each with a head
+  buffer of its own. Decrements come only for copies that have been enqueued, and
+  none poisons its record. Record reads come at any time.
+
+Service bound
+~~~~~~~~~~~~~
+
+A class 0 queue is served within 6 cycles for every beam plus 8 cycles, counted in
+the cycles in which all of these hold:
+
+* the scheduler holds a length of the queue that it has not popped,
+* the beam's ``xoff`` bit is clear in this cycle and the one before,
+* ``pop_ready`` is high,
+* the beam has no pop waiting for its answer and no copy open, in this cycle and
+  the one before, and at most 5 pops of all beams wait for their answers,
+* no host request and no ``qe_*`` event is offered.
+
+The count stops when the pop appears on ``pop_*``. The bound is 20 cycles at 2 beams
+and 200 at 32. Cycles with an event offered are left out because every event can
+mark a beam for the engine again. With them counted, the proof found waits of 24
+cycles at 8 queues and 2 beams. Without them it still finds waits of 16 cycles within
+its depth.
+
+Results
+~~~~~~~
+
+``make formal`` on the 8-core build machine, with all proofs side by side, takes
+about 4 minutes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Proof
+     - Result
+     - Time
+   * - ``freelist``
+     - Passed, bounded at depth 33
+     - 125 s
+   * - ``qman``
+     - Passed, bounded at depth 33
+     - 194 s
+   * - ``sched_deficit``
+     - Passed, bounded at depth 26
+     - 121 s
+   * - ``sched_quantum``
+     - Failed at step 23 (known issue)
+     - 232 s
+   * - ``sched_service``
+     - Passed, bounded at depth 30
+     - 181 s
+   * - ``enq_records``
+     - Passed, bounded at depth 28
+     - 205 s
+
+Every proof is bounded, and the depth counts cycles from reset. The free lists of
+buffers, entries and records are linked lists in RAM, and neither k-induction nor
+``abc pdr`` closed an ownership proof without invariants that tie the list in RAM
+to what the users hold (``abc pdr`` ran 10 minutes on ``freelist`` at 4 indexes
+without an answer). Initialization takes 16 cycles in ``freelist`` and 4 to 8 in the
+others, so the depth leaves about 15 to 20 cycles of traffic. Within it, an index
+is handed out again from step 23 and a chain of three comes back from step 25, the
+second chosen record of ``qman`` is popped after the first from step 23, and a
+record goes to a second packet from step 22. The harnesses hold these as cover
+statements, which a copy of the ``.sby`` file with ``mode cover`` reaches.
+
+``sched_quantum`` fails, and the failure is a known issue. A quantum write to the
+current DRR queue of a beam, after the queue was loaded and before the first pop of
+its turn, takes effect at once, and the pop that follows spends the new quantum
+without a new fit test. With a quantum of 52,188, a 1,024-byte head and a new
+quantum of 988, the host then reads ``DEFICIT`` as 131,036, which is -36 in the
+17-bit field.
+
+Simulation checkers
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Checker
+     - Unit tests
+     - Assertions
+   * - ``mtm_freelist_formal_sva``
+     - ``common_freelist*``
+     - Free count plus held indexes, no handout and no link write of a held index
+   * - ``mtm_qman_formal_sva``
+     - ``qman_unit*``
+     - Pops of every queue in arrival order, every popped or dropped copy queued
+       once
+   * - ``mtm_sched_formal_sva``
+     - ``sched_unit*``
+     - Range of every ``DEFICIT`` read, the class 0 service bound
+   * - ``mtm_enq_formal_sva``
+     - ``enq_*``
+     - No record reused before its last decrement, every chain returned once
+
+The free-list checker sees only the head and the tail of a returned chain, so it
+trusts a held mark only until the next chain of three or more comes back. The queue
+checker keys copies by queue and record, which holds because a record has at most
+one live copy in a queue. Each checker prints at the end of the run how many events
+it checked.
 
 Protocol model
 --------------
