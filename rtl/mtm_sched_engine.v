@@ -20,7 +20,6 @@ module mtm_sched_engine #(
     input  wire [   QUEUE_W-1:0] qe_queue,
     input  wire [`MTM_QEV_W-1:0] qe_kind,
     input  wire [     LEN_W-1:0] qe_length,
-    input  wire                  qe_length_valid,
 
     input  wire               fq_block_valid,
     output wire               fq_block_ready,
@@ -41,7 +40,6 @@ module mtm_sched_engine #(
 
     input wire [       2*(1<<QUEUE_W)-1:0] count_reg,
     input wire [       2*(1<<QUEUE_W)-1:0] pending_reg,
-    input wire [         (1<<QUEUE_W)-1:0] on_list_reg,
     input wire [         (1<<QUEUE_W)-1:0] blocked_reg,
     input wire [          (1<<BEAM_W)-1:0] cur_valid_reg,
     input wire [  (1<<BEAM_W)*CLASS_W-1:0] cur_class_reg,
@@ -56,6 +54,14 @@ module mtm_sched_engine #(
     input wire [  (1<<BEAM_W)*CLASS_W-1:0] list_head_reg,
     input wire [  (1<<BEAM_W)*CLASS_W-1:0] list_tail_reg,
     input wire [          (1<<BEAM_W)-1:0] dirty_reg,
+
+    input wire [(1<<BEAM_W)-1:0] event_store_vec,
+    input wire [(1<<BEAM_W)-1:0] event_first_vec,
+    input wire [(1<<BEAM_W)-1:0] event_join_vec,
+    input wire [(1<<BEAM_W)-1:0] event_head_vec,
+    input wire [(1<<BEAM_W)-1:0] event_turn_end_vec,
+    input wire [(1<<BEAM_W)-1:0] event_emptied_vec,
+    input wire [(1<<BEAM_W)-1:0] event_is_cur_vec,
 
     input wire [(1<<BEAM_W)-1:0] xoff_reg,
     input wire [(1<<BEAM_W)-1:0] busy,
@@ -73,15 +79,7 @@ module mtm_sched_engine #(
 
     output wire                 op_fire,
     output wire [   BEAM_W-1:0] op_beam,
-    output wire                 event_cur_clear,
     output wire                 event_head_we,
-    output wire                 event_link_we,
-    output wire                 event_list_valid_we,
-    output wire                 event_list_valid_next,
-    output wire                 event_list_head_we,
-    output wire [  CLASS_W-1:0] event_list_head_next,
-    output wire                 event_list_tail_we,
-    output wire                 event_dirty_set,
     output wire                 flush_fire,
     output wire [   BEAM_W-1:0] flush_beam,
     output wire                 flush_cur_clear,
@@ -104,8 +102,8 @@ module mtm_sched_engine #(
     output wire [   BEAM_W-1:0] host_beam,
     output reg                  retune_apply_reg,
     output reg  [   BEAM_W-1:0] retune_beam_reg,
-    output reg  [DEFICIT_W-1:0] retune_change_reg,
-    output reg                  retune_valid_reg,
+    output reg  [DEFICIT_W-1:0] retune_spendable_reg,
+    output wire                 retune_hold,
 
     output wire                 access_en,
     output wire                 access_we,
@@ -161,8 +159,12 @@ module mtm_sched_engine #(
   reg     [   BEAM_W-1:0] eval_beam_reg;
   reg     [   BEAM_W-1:0] force_beam_reg;
   reg                     ack_wait_reg;
+  reg                     retune_valid_reg;
+  reg                     retune_sum_reg;
   reg     [QUANTUM_W-1:0] retune_old_reg;
   reg     [QUANTUM_W-1:0] retune_new_reg;
+  reg     [DEFICIT_W-1:0] retune_base_reg;
+  reg     [DEFICIT_W-1:0] retune_change_reg;
 
   // Pick a marked beam. The arbiter sees the marks of the previous cycle, and the pick is
   // checked against the current ones before the engine takes it.
@@ -219,8 +221,7 @@ module mtm_sched_engine #(
 
   assign host_beam = host_queue[QUEUE_W-1:CLASS_W];
 
-  wire engine_free = init_done && !grant_valid && !port_busy && !retune_valid_reg &&
-                     !retune_apply_reg;
+  wire engine_free = init_done && !grant_valid && !port_busy && !retune_hold;
 
   wire [3:0] engine_request;
   assign engine_request[REQ_EVENT] = qe_valid;
@@ -280,53 +281,22 @@ module mtm_sched_engine #(
     end
   end
 
-  // Read the event queue and its beam
+  // Take the decisions for the event's beam
   wire [CLASS_W-1:0] event_class = qe_queue[CLASS_W-1:0];
-  wire event_drr = is_drr(event_class);
-  wire [1:0] event_count = count_reg[qe_queue*2+:2];
-  wire [1:0] event_pending = pending_reg[qe_queue*2+:2];
-  wire event_cur_valid = cur_valid_reg[event_beam];
-  wire [CLASS_W-1:0] event_cur_class = cur_class_reg[event_beam*CLASS_W+:CLASS_W];
-  wire [QUEUE_W-1:0] event_cur_queue = {event_beam, event_cur_class};
-  wire event_is_cur = event_cur_valid && event_cur_class == event_class;
-  wire event_cur_idle = count_reg[event_cur_queue*2+:2] == 2'd0 &&
-                        pending_reg[event_cur_queue*2+:2] == 2'd0;
-  wire event_higher = !event_drr && event_class < event_cur_class;
   wire [DEFICIT_W-1:0] event_deficit = spendable_reg[event_beam*DEFICIT_W+:DEFICIT_W];
   wire event_list_valid = list_valid_reg[event_beam];
   wire [CLASS_W-1:0] event_list_head = list_head_reg[event_beam*CLASS_W+:CLASS_W];
   wire [CLASS_W-1:0] event_list_tail = list_tail_reg[event_beam*CLASS_W+:CLASS_W];
   wire [CLASS_W-1:0] event_cur_link = cur_link_reg[event_beam*CLASS_W+:CLASS_W];
   wire event_single = event_list_head == event_list_tail;
-  wire event_long = {{(DEFICIT_W - LEN_W) {1'b0}}, qe_length} > event_deficit;
-
   wire event_answer = qe_kind == `MTM_QEV_POP_DONE || qe_kind == `MTM_QEV_POP_MISS;
   wire event_miss = qe_kind == `MTM_QEV_POP_MISS;
-  wire event_append = qe_length_valid && !event_miss && event_count != 2'd2;
-  wire event_join = event_append && event_drr && !on_list_reg[qe_queue] && !blocked_reg[qe_queue];
-  wire event_head = event_append && event_is_cur && event_count == 2'd0;
-  wire event_store = event_append && !event_is_cur;
-
-  // Settle a turn end or an emptied queue at the event that reveals it. The pop that is
-  // still unanswered when no length is left is the one of the last known packet, so its
-  // answer carries no length.
-  wire event_settle = event_is_cur && event_drr && !blocked_reg[qe_queue] &&
-                      !dirty_reg[event_beam] && !parked_reg[event_beam];
-  wire event_turn_end = event_settle && turn_reg[event_beam] && !event_single && event_head &&
-                        event_long;
-  wire event_emptied = event_settle && event_answer && !event_miss && !event_append &&
-                       event_count == 2'd0;
-  wire event_switch = event_turn_end || event_emptied;
-  wire event_load = event_switch && !(event_emptied && event_single);
-
-  // Mark the beam when its class or its list may have to change
-  wire event_drained = event_answer && !event_append && event_count == 2'd0 &&
-                       event_pending == 2'd1 && (!event_drr || event_is_cur);
-  wire event_above = !event_cur_valid || event_higher ||
-                     (event_cur_idle && event_cur_class != event_class);
-  wire event_mark = event_miss || (event_head && event_drr && event_long) ||
-                    (event_store && event_above) || (event_join && !event_list_valid) ||
-                    event_drained || event_switch;
+  wire event_is_cur = event_is_cur_vec[event_beam];
+  wire event_store = event_store_vec[event_beam];
+  wire event_join = event_join_vec[event_beam];
+  wire event_turn_end = event_turn_end_vec[event_beam];
+  wire event_emptied = event_emptied_vec[event_beam];
+  wire event_load = event_turn_end || (event_emptied && !event_single);
 
   // Read the picked or forced beam
   assign eval_beam = eval_beam_reg;
@@ -432,16 +402,7 @@ module mtm_sched_engine #(
                    engine_grant[REQ_EVENT] ? event_beam :
                    engine_grant[REQ_FLUSH] ? flush_beam : host_beam;
 
-  assign event_cur_clear = event_switch;
-  assign event_head_we = event_head;
-  assign event_link_we = event_join && event_list_valid && event_cur_valid &&
-                         event_cur_class == event_list_tail;
-  assign event_list_valid_we = (event_join && !event_list_valid) || (event_emptied && event_single);
-  assign event_list_valid_next = event_join;
-  assign event_list_head_we = (event_join && !event_list_valid) || event_load;
-  assign event_list_head_next = event_join ? event_class : event_cur_link;
-  assign event_list_tail_we = event_join || event_turn_end;
-  assign event_dirty_set = event_mark;
+  assign event_head_we = event_head_vec[event_beam];
 
   assign flush_cur_clear = fq_resume_valid && flush_is_cur;
   assign flush_turn_clear = fq_resume_valid && flush_is_cur && is_drr(flush_class);
@@ -461,23 +422,25 @@ module mtm_sched_engine #(
 
   assign quantum_we = host_fire && host_write && host_is_current;
 
-  // Access the scheduler queue RAM
+  // Access the scheduler queue RAM. An event for a current queue reads the next queue on
+  // the list whether or not it ends the turn, so that the length test stays off the RAM
+  // pins; only a load enters the read pipeline.
   wire event_selected = !eval_selected && engine_grant[REQ_EVENT];
   wire host_selected = !eval_selected && engine_grant[REQ_HOST];
-  wire event_access = event_fire && (event_store || event_load);
+  wire event_access = event_fire && (event_store || event_is_cur);
   wire eval_access = eval_fire && eval_load;
   wire host_access = host_fire && (host_read || host_write);
 
   assign access_en = event_access || eval_access || host_access;
   assign access_we = (event_fire && event_store) || (host_fire && host_write);
   assign access_queue = eval_selected ? {eval_beam, access_class} :
-                        engine_grant[REQ_EVENT] ? (event_load ? {event_beam, event_cur_link} :
+                        engine_grant[REQ_EVENT] ? (event_is_cur ? {event_beam, event_cur_link} :
                                                                 qe_queue) :
                         host_queue;
   assign access_quantum_we = host_selected && host_write;
   assign access_deficit_we = event_selected && event_join;
-  assign access_head_we = event_selected && event_store && event_count == 2'd0;
-  assign access_next_we = event_selected && event_store && event_count != 2'd0;
+  assign access_head_we = event_selected && event_store && event_first_vec[event_beam];
+  assign access_next_we = event_selected && event_store && !event_first_vec[event_beam];
   assign access_load = (event_fire && event_load) || eval_access;
   assign access_host = host_fire && host_read;
   assign access_class = eval_selected ? (eval_switch ? eval_target : eval_cur_link) :
@@ -500,24 +463,31 @@ module mtm_sched_engine #(
   assign answer = event_fire && event_answer;
   assign miss = event_fire && event_miss;
 
-  // Carry the quantum change of a current queue whose turn has not popped through two
-  // stages, which keep the subtraction off the host ports. The engine and the decisions
-  // wait for it.
+  // Carry the quantum change of a current queue whose turn has not popped through three
+  // stages (take the old spendable amount and the change, add them, write the sum), which
+  // keep the arithmetic off the host ports and the beam registers. The write marks the
+  // beam, because the head may no longer fit. The engine and the grants wait for it.
+  assign retune_hold = retune_valid_reg || retune_sum_reg || retune_apply_reg;
+
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
       retune_valid_reg <= 1'b0;
+      retune_sum_reg   <= 1'b0;
       retune_apply_reg <= 1'b0;
     end else begin
       retune_valid_reg <= quantum_we && !turn_reg[host_beam];
-      retune_apply_reg <= retune_valid_reg;
+      retune_sum_reg   <= retune_valid_reg;
+      retune_apply_reg <= retune_sum_reg;
     end
     if (quantum_we) begin
       retune_beam_reg <= host_beam;
       retune_old_reg  <= quantum_reg[host_beam*QUANTUM_W+:QUANTUM_W];
       retune_new_reg  <= host_req_quantum;
     end
+    retune_base_reg <= spendable_reg[retune_beam_reg*DEFICIT_W+:DEFICIT_W];
     retune_change_reg <= {{(DEFICIT_W - QUANTUM_W) {1'b0}}, retune_new_reg} -
                          {{(DEFICIT_W - QUANTUM_W) {1'b0}}, retune_old_reg};
+    retune_spendable_reg <= retune_base_reg + retune_change_reg;
   end
 
   // Acknowledge a flush block

@@ -34,15 +34,7 @@ module mtm_sched_state #(
     input wire                  remove_fire,
     input wire [   QUEUE_W-1:0] remove_queue,
 
-    input wire [  LEN_W-1:0] event_length,
-    input wire               event_cur_clear,
-    input wire               event_link_we,
-    input wire               event_list_valid_we,
-    input wire               event_list_valid,
-    input wire               event_list_head_we,
-    input wire [CLASS_W-1:0] event_list_head,
-    input wire               event_list_tail_we,
-    input wire               event_dirty_set,
+    input wire [LEN_W-1:0] event_length,
 
     input wire              flush_fire,
     input wire [BEAM_W-1:0] flush_beam,
@@ -69,7 +61,7 @@ module mtm_sched_state #(
     input wire [QUANTUM_W-1:0] quantum,
     input wire                 retune_fire,
     input wire [   BEAM_W-1:0] retune_beam,
-    input wire [DEFICIT_W-1:0] retune_change,
+    input wire [DEFICIT_W-1:0] retune_spendable,
 
     input wire                 load_fire,
     input wire [   BEAM_W-1:0] load_beam,
@@ -98,16 +90,24 @@ module mtm_sched_state #(
     output reg [          (1<<BEAM_W)-1:0] list_valid_reg,
     output reg [  (1<<BEAM_W)*CLASS_W-1:0] list_head_reg,
     output reg [  (1<<BEAM_W)*CLASS_W-1:0] list_tail_reg,
-    output reg [          (1<<BEAM_W)-1:0] dirty_reg
+    output reg [          (1<<BEAM_W)-1:0] dirty_reg,
+
+    output wire [(1<<BEAM_W)-1:0] event_store_vec,
+    output wire [(1<<BEAM_W)-1:0] event_first_vec,
+    output wire [(1<<BEAM_W)-1:0] event_join_vec,
+    output wire [(1<<BEAM_W)-1:0] event_head_vec,
+    output wire [(1<<BEAM_W)-1:0] event_turn_end_vec,
+    output wire [(1<<BEAM_W)-1:0] event_emptied_vec,
+    output wire [(1<<BEAM_W)-1:0] event_is_cur_vec
 );
   localparam NUM_QUEUES = 1 << QUEUE_W;
   localparam NUM_BEAMS = 1 << BEAM_W;
 
   localparam [CLASS_W:0] FIRST_DRR_CLASS = 2;
 
-  // Find what an event does to the queue and to the current queue of its beam. Each queue
-  // and beam works this out from its own registers, which keeps the event's wide selects
-  // off these updates. The engine takes the same decisions from the selected state.
+  // Decode the event. Each queue and each beam works out what the event would do to it
+  // from its own registers, which keeps the wide selects of the event's queue off these
+  // updates, and the engine takes the decisions of the event's beam from the vectors.
   wire event_answer = event_kind == `MTM_QEV_POP_DONE || event_kind == `MTM_QEV_POP_MISS;
   wire event_miss = event_kind == `MTM_QEV_POP_MISS;
   wire [BEAM_W-1:0] event_beam = event_queue[QUEUE_W-1:CLASS_W];
@@ -120,16 +120,9 @@ module mtm_sched_state #(
     for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin : g_queue
       wire [QUEUE_W-1:0] queue_id = queue;
       wire [BEAM_W-1:0] beam_id = queue_id[QUEUE_W-1:CLASS_W];
-      wire [CLASS_W-1:0] class_id = queue_id[CLASS_W-1:0];
-      wire drr = {1'b0, class_id} >= FIRST_DRR_CLASS;
       wire [1:0] count = count_reg[queue*2+:2];
       wire [1:0] pending = pending_reg[queue*2+:2];
-      wire is_cur = cur_valid_reg[beam_id] && cur_class_reg[beam_id*CLASS_W+:CLASS_W] == class_id;
       wire append = event_length_valid && !event_miss && count != 2'd2;
-      wire joins = append && drr && !on_list_reg[queue] && !blocked_reg[queue];
-      wire emptied = is_cur && drr && !blocked_reg[queue] && !dirty_reg[beam_id] &&
-                     !parked_reg[beam_id] && event_answer && !event_miss && !append &&
-                     count == 2'd0;
 
       wire commit_here = commit_fire && commit_queue == queue_id;
       wire event_here = event_fire && event_queue == queue_id;
@@ -151,7 +144,8 @@ module mtm_sched_state #(
           if (event_here) begin
             count_reg[queue*2+:2] <= event_miss ? 2'd0 : append ? count + 2'd1 : count;
             pending_reg[queue*2+:2] <= event_answer ? pending - 2'd1 : pending;
-            on_list_reg[queue] <= joins || (on_list_reg[queue] && !emptied);
+            on_list_reg[queue] <= event_join_vec[beam_id] ||
+                                  (on_list_reg[queue] && !event_emptied_vec[beam_id]);
           end
           if (resume_here) begin
             count_reg[queue*2+:2] <= 2'd0;
@@ -177,9 +171,54 @@ module mtm_sched_state #(
     for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin : g_beam
       wire [BEAM_W-1:0] beam_id = beam;
       wire [CLASS_W-1:0] cur_class = cur_class_reg[beam*CLASS_W+:CLASS_W];
-      wire [1:0] cur_count = count_reg[{beam_id, cur_class}*2+:2];
-      wire event_to_cur = event_length_valid && !event_miss && cur_valid_reg[beam] &&
-                          event_class == cur_class;
+      wire [CLASS_W-1:0] list_head = list_head_reg[beam*CLASS_W+:CLASS_W];
+      wire [CLASS_W-1:0] list_tail = list_tail_reg[beam*CLASS_W+:CLASS_W];
+      wire [QUEUE_W-1:0] cur_queue = {beam_id, cur_class};
+      wire [QUEUE_W-1:0] event_here_queue = {beam_id, event_class};
+      wire [1:0] event_count = count_reg[event_here_queue*2+:2];
+      wire [1:0] event_pending = pending_reg[event_here_queue*2+:2];
+      wire event_blocked = blocked_reg[event_here_queue];
+      wire event_drr = {1'b0, event_class} >= FIRST_DRR_CLASS;
+      wire event_is_cur = cur_valid_reg[beam] && event_class == cur_class;
+      wire event_append = event_length_valid && !event_miss && event_count != 2'd2;
+      wire event_join = event_append && event_drr && !on_list_reg[event_here_queue] &&
+                        !event_blocked;
+      wire event_head = event_append && event_is_cur && event_count == 2'd0;
+      wire event_next = event_append && event_is_cur && event_count != 2'd0;
+      wire event_store = event_append && !event_is_cur;
+      wire event_long = {{(DEFICIT_W - LEN_W) {1'b0}}, event_length} >
+                        spendable_reg[beam*DEFICIT_W+:DEFICIT_W];
+      wire event_single = list_head == list_tail;
+      wire event_first = event_join && !list_valid_reg[beam];
+
+      // Settle a turn end or an emptied queue at the event that reveals it. The pop that is
+      // still unanswered when no length is left is the one of the last known packet, so its
+      // answer carries no length.
+      wire event_settle = event_is_cur && event_drr && !event_blocked && !dirty_reg[beam] &&
+                          !parked_reg[beam];
+      wire event_turn_end = event_settle && turn_reg[beam] && !event_single && event_head &&
+                            event_long;
+      wire event_emptied = event_settle && event_answer && !event_miss && !event_append &&
+                           event_count == 2'd0;
+
+      // Mark the beam when its class or its list may have to change
+      wire cur_idle = count_reg[cur_queue*2+:2] == 2'd0 && pending_reg[cur_queue*2+:2] == 2'd0;
+      wire event_above = !cur_valid_reg[beam] || (!event_drr && event_class < cur_class) ||
+                         (cur_idle && cur_class != event_class);
+      wire event_drained = event_answer && !event_append && event_count == 2'd0 &&
+                           event_pending == 2'd1 && (!event_drr || event_is_cur);
+      wire event_mark = event_miss || (event_head && event_drr && event_long) ||
+                        (event_store && event_above) || event_first || event_drained ||
+                        event_turn_end || event_emptied;
+
+      assign event_store_vec[beam] = event_store;
+      assign event_first_vec[beam] = event_count == 2'd0;
+      assign event_join_vec[beam] = event_join;
+      assign event_head_vec[beam] = event_head;
+      assign event_turn_end_vec[beam] = event_turn_end;
+      assign event_emptied_vec[beam] = event_emptied;
+      assign event_is_cur_vec[beam] = event_is_cur;
+
       wire commit_here = commit_fire && commit_beam == beam_id;
       wire event_here = event_fire && event_beam == beam_id;
       wire flush_here = flush_fire && flush_beam == beam_id;
@@ -218,29 +257,33 @@ module mtm_sched_state #(
 
           // Apply an event
           if (event_here) begin
-            if (event_cur_clear) begin
+            if (event_turn_end || event_emptied) begin
               cur_valid_reg[beam] <= 1'b0;
               turn_reg[beam]      <= 1'b0;
             end
-            if (event_to_cur && cur_count == 2'd0) begin
+            if (event_head) begin
               cur_head_reg[beam*LEN_W+:LEN_W] <= event_length;
             end
-            if (event_to_cur && cur_count == 2'd1) begin
+            if (event_next) begin
               cur_next_reg[beam*LEN_W+:LEN_W] <= event_length;
             end
-            if (event_link_we) begin
+            if (event_join && list_valid_reg[beam] && cur_valid_reg[beam] &&
+                cur_class == list_tail) begin
               cur_link_reg[beam*CLASS_W+:CLASS_W] <= event_class;
             end
-            if (event_list_valid_we) begin
-              list_valid_reg[beam] <= event_list_valid;
+            if (event_first || (event_emptied && event_single)) begin
+              list_valid_reg[beam] <= event_first;
             end
-            if (event_list_head_we) begin
-              list_head_reg[beam*CLASS_W+:CLASS_W] <= event_list_head;
+            if (event_first) begin
+              list_head_reg[beam*CLASS_W+:CLASS_W] <= event_class;
             end
-            if (event_list_tail_we) begin
+            if (event_turn_end || (event_emptied && !event_single)) begin
+              list_head_reg[beam*CLASS_W+:CLASS_W] <= cur_link_reg[beam*CLASS_W+:CLASS_W];
+            end
+            if (event_join || event_turn_end) begin
               list_tail_reg[beam*CLASS_W+:CLASS_W] <= event_class;
             end
-            if (event_dirty_set) begin
+            if (event_mark) begin
               dirty_reg[beam] <= 1'b1;
             end
           end
@@ -285,8 +328,8 @@ module mtm_sched_state #(
             quantum_reg[beam*QUANTUM_W+:QUANTUM_W] <= quantum;
           end
           if (retune_here) begin
-            spendable_reg[beam*DEFICIT_W+:DEFICIT_W] <=
-                spendable_reg[beam*DEFICIT_W+:DEFICIT_W] + retune_change;
+            spendable_reg[beam*DEFICIT_W+:DEFICIT_W] <= retune_spendable;
+            dirty_reg[beam] <= 1'b1;
           end
 
           // Load the current queue

@@ -37,7 +37,6 @@ module mtm_sched_sva #(
     input wire [                                  QUEUE_W-1:0] outstanding_queue,
     input wire                                                 answer,
     input wire                                                 event_fire,
-    input wire                                                 event_append,
     input wire                                                 load_fire,
     input wire [                                         16:0] load_spendable,
     input wire [                                         15:0] load_quantum,
@@ -115,7 +114,7 @@ module mtm_sched_sva #(
   assert property (@(posedge clk) disable iff (in_reset) answer |-> event_pending != 2'd0);
   no_third_length :
   assert property (@(posedge clk) disable iff (in_reset)
-      event_fire && qe_length_valid && qe_kind != 2'd2 |-> event_append);
+      event_fire && qe_length_valid && qe_kind != 2'd2 |-> event_count != 2'd2);
 
   always @(posedge clk) begin
     if (!in_reset) begin
@@ -224,7 +223,6 @@ bind mtm_sched mtm_sched_sva #(
     .BEAM_W (BEAM_W)
 ) u_sched_sva (
     .*,
-    .event_append   (u_engine.event_append),
     .ram_en         (u_store.ram_en),
     .ram_we         (u_store.ram_we),
     .ram_addr       (u_store.ram_addr),

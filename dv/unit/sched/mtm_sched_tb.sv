@@ -386,7 +386,7 @@ module mtm_sched_tb;
 
   // Check that host answers come only for requests taken, and never during reset
   int   host_outstanding;
-  logic host_reset_seen;
+  logic host_reset_seen = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -647,6 +647,28 @@ module mtm_sched_tb;
     check_idle();
     set_quantum(queue_a, 1500);
     set_quantum(queue_b, 1500);
+  endtask
+
+  // A quantum cut below the head before the turn pops fails that turn
+  task automatic quantum_cut_before_turn();
+    int queue_a = 7 * NC + 2;
+    int queue_b = 7 * NC + 3;
+    scenario = "quantum cut before the turn pops";
+    $display("[%0d] %s", cycle, scenario);
+    clear_records();
+    xoff[7] <= 1'b1;
+    enqueue(queue_a, 1000);
+    enqueue(queue_b, 100);
+    wait_loaded();
+    wait_cycles(60);
+    set_quantum(queue_a, 500);
+    xoff[7] <= 1'b0;
+    wait_drained(20000);
+    if (decisions[7].size() != 2 || decisions[7][0] != queue_b || decisions[7][1] != queue_a) begin
+      fail("order is not 59, 58");
+    end
+    check_idle();
+    set_quantum(queue_a, 1500);
   endtask
 
   task automatic preloaded_order(input string name, input int beams, input int packets,
@@ -1101,6 +1123,7 @@ module mtm_sched_tb;
     reset_in_traffic(1'b0);
     reset_in_traffic(1'b1);
     quantum_before_turn();
+    quantum_cut_before_turn();
 
     if (errors == 0) begin
       $display("TEST PASSED");
