@@ -8,6 +8,31 @@ deficit round robin over an ActiveList. Beams with something to send take turns
 round robin. The scheduler owns the scheduler queue RAM and serves it with one
 engine.
 
+The unit is split into six modules, one per file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - ``mtm_sched``
+     - Ports, the pop and outstanding FIFOs, the FIFO reset hold
+   * - ``mtm_sched_beam``
+     - Eligibility, the beam arbiter, the commit, the decision gap, ``xoff`` and the
+       beam byte counts
+   * - ``mtm_sched_engine``
+     - Request arbitration, the evaluation pick, the operation decode, the flush
+       acknowledge and the quantum change of a current queue
+   * - ``mtm_sched_state``
+     - Per-queue and per-beam registers, and the decode of an event for every queue
+       and beam
+   * - ``mtm_sched_store``
+     - Scheduler queue RAM, its initialization, the queued write-back and link
+       writes, the read pipeline, the load and the host response
+   * - ``mtm_sched_arb``
+     - Round-robin arbiter that marks the requests above the winner in log steps
+
 Lengths and the current queue
 -----------------------------
 
@@ -17,11 +42,12 @@ chapter describes, and a count of pops still waiting for their answer. Both coun
 are 2-bit flops, and their sum never exceeds 2.
 
 Each beam has one current queue. Its head length, next length, ActiveList link and,
-for a DRR queue, its deficit and quantum are held in flops, so that a decision reads
-and writes flops only. Every other queue keeps these fields in its RAM word. When the beam
-moves to another queue, the engine writes the old current queue back and loads the
-new one. An event for a current queue updates the flops, and an event for any other
-queue writes its RAM word.
+for a DRR queue, its spendable amount and quantum are held in flops, so that a
+decision reads and writes flops only. The spendable amount is the deficit plus the
+quantum of a turn that has not popped yet. Every other queue keeps these fields in
+its RAM word, with the plain deficit. When the beam moves to another queue, the
+engine loads the new one and writes the old one back. An event for a current queue
+updates the flops, and an event for any other queue writes its RAM word.
 
 Decisions
 ---------
@@ -29,49 +55,84 @@ Decisions
 A beam is eligible when all of these hold:
 
 * its current queue has a known head length and is not blocked by a flush,
-* no engine operation for the beam is pending or in flight,
+* it is not marked for the engine and has no read in flight,
 * its registered ``xoff`` bit is clear,
 * its unfinished bytes plus the head length are at most 9,216,
 * its shaper bit is set (tied high until the shaper exists).
 
-A round-robin arbiter over the eligible beams, registered one cycle earlier, grants
-one beam, and the decision commits in the next cycle if the beam is still eligible.
-The 9,216-byte test is registered too, and a beam whose head length has just been
-written waits one cycle for it. A commit pushes the pop
-into a two-entry FIFO toward ``pop_*``, records the queue and length in an
-eight-entry FIFO of pops awaiting their answer, adds the length to the beam's
-committed and unfinished bytes, and shifts the current list. The next grant comes
-no earlier than five cycles after a commit, so decisions are at least 6 cycles
-apart. The engine starts no operation in a commit cycle.
+The eligibility vector and the 9,216-byte test are registered. The arbiter grants one
+beam from the registered vector when the pop FIFO and the outstanding FIFO have room,
+and the decision commits in the next cycle if the beam's eligibility registered in
+the grant cycle still holds, its ``xoff`` bit is still clear and no engine operation
+touched the beam in the grant cycle. A load registers the 9,216-byte test of the head
+that it applies, and a beam whose head an event has just written waits one cycle.
 
-A DRR queue's quantum joins its deficit at the first pop of its turn, so the deficit
-that the host reads is always the one that decisions have left. For a DRR queue the
-commit takes the length from the deficit and compares the next length, when it is
-known, with what is left. If it does not fit, the commit
-marks the beam for the engine, which ends the turn. The queue manager answers pops
-in pop order, so every ``POP_DONE`` and ``POP_MISS`` is matched against the head of
-the waiting FIFO. A ``POP_MISS`` returns that pop's length to the beam's committed
-and unfinished bytes and clears the queue's list.
+A commit pushes the pop into a two-entry FIFO toward ``pop_*``, records the queue and
+length in an eight-entry FIFO of pops awaiting their answer, adds the length to the
+beam's committed and unfinished bytes, takes it from the spendable amount of a DRR
+queue, and shifts the current list. The next grant comes no earlier than five cycles
+after a commit, so decisions are at least 6 cycles apart. The engine starts nothing
+in a commit cycle.
 
-A strict class or a DRR turn keeps the beam while it has a known length or a pop
-in flight. When its list is empty and a pop is still unanswered, the beam waits
-for the answer rather than serve a lower class, because the answer may carry the
-next length.
+The queue manager answers pops in pop order, so every ``POP_DONE`` and ``POP_MISS`` is
+matched against the head of the outstanding FIFO. A ``POP_MISS`` returns that pop's
+length to the beam's committed and unfinished bytes and clears the queue's list.
+
+A strict class keeps the beam while it has a known length or a pop in flight. When
+its list is empty and a pop is still unanswered, the beam waits for the answer rather
+than serve a lower class, because the answer may carry the next length.
+
+DRR turns
+---------
+
+The rule is the one of the interface chapter, and the DRR state of a beam changes
+only as its decisions would change it. A queue's turn starts at its first pop. A
+queue preempted by a strict class is saved with its deficit and resumes the same
+turn.
+
+A turn ends in the slot that sends its last packet, and the next slot already sends
+from the next queue. The length that follows the packet sent is compared with what
+is left of the spendable amount as soon as it is known:
+
+* at the commit, when the queue's list holds two lengths,
+* at the event that brings it, when the answer to an earlier pop arrives later.
+
+An emptied queue is removed at the same points. A DRR queue counts as empty when its
+list holds no length and at most one pop is unanswered, because the answer to the pop
+of the last known packet never carries a length. A later arrival then joins the tail
+with a deficit of 0.
+
+At the event, the state and the engine settle the turn in the same cycle: the engine
+reads the next queue's word, writes the old queue back in the next cycle, and links it
+behind the old tail in the cycle after. At the commit, the commit forces an
+evaluation of the beam in the next free engine cycle, which does the same. In both
+cases the load applies three cycles after the commit, in time for the beam's next
+decision slot. A load that meets the link write of its own queue takes the new link.
+
+A queue whose head does not fit its spendable amount at the start of its turn goes
+through its failed turns in engine operations and never in decision slots. While a
+beam's ``xoff`` bit is set, a head that fails at the start of its turn and a flushed
+head stay where they are, because only a later decision would take those steps. A
+turn ended by a pop and a queue emptied by its last pop are settled at once.
 
 Engine
 ------
 
-The engine takes one operation a cycle, round robin among four requesters:
-``qe_*`` events, the flush handshake, evaluation of a marked beam, and host
-commands. An operation uses the RAM at most once, except that a join or a turn end
-adds a link write in the following cycle, in which no other operation starts. A
-load reads the RAM, registers the raw word in the next cycle and applies it one
-cycle later, and the beam stays ineligible and closed to other operations until
-then.
+The engine takes one operation a cycle. A forced evaluation goes first, and the
+others take turns round robin among four requesters: ``qe_*`` events, the flush
+handshake, evaluation of a marked beam, and host commands. A granted request whose
+beam has a read in flight loses its turn. The engine waits while the write-back or
+the link write of an earlier operation holds the RAM, in the commit cycle, and while
+a quantum change is being applied.
+
+Every queue and every beam works out what the current event would do to it from its
+own registers, and the engine takes the decisions of the event's beam from these
+vectors. The evaluation pick is registered, and the arbiter sees the marks of the
+previous cycle.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 28 50
+   :widths: 22 30 48
 
    * - Operation
      - RAM access
@@ -84,16 +145,19 @@ then.
      - ``link[tail] = queue``
    * - Event without a length
      - None
-     - Answers a pop. A drained queue marks its beam.
+     - Answers a pop
+   * - Turn end or removal at an event
+     - One read, then for a turn end a write-back and a link write
+     - Loads the next queue of the list
    * - Evaluation, switch
-     - One write (save) or one read (load)
+     - One read, then a write-back of the current queue
      - Moves the beam to the class that should send
    * - Evaluation, remove
-     - One read (load of the next head)
-     - Takes an emptied or blocked head off the list
+     - One read
+     - Takes an emptied or blocked head off the list and loads the next one
    * - Evaluation, turn end
-     - Two writes (state, then link)
-     - Moves the head to the tail keeping its deficit
+     - One read, a write-back and a link write
+     - Moves the head to the tail keeping its deficit, and loads the next one
    * - Evaluation, restart
      - None
      - Spends the quantum and starts the next turn when the head is alone on the list
@@ -101,10 +165,11 @@ then.
      - One read or one write
      - ``SCHED_QUEUE`` access
 
-Evaluation marks stay set until the beam needs no further step, so a beam whose
-head does not fit its deficit goes through its failed turns in engine operations
-and never in decision slots. For a beam served by one queue of 64-byte packets, the
-continuing turn needs no engine operation at all.
+An event for a current queue reads the next queue's word whether or not it ends the
+turn, which keeps the length test off the RAM pins. Only a load enters the read
+pipeline. A load reads the RAM, registers the raw word in the next cycle and applies
+it one cycle later, and the beam stays ineligible and closed to other operations
+until then.
 
 Engine accesses per 64-byte packet
 ----------------------------------
@@ -120,7 +185,7 @@ Engine accesses per 64-byte packet
    * - Queue that empties every packet
      - Up to 3 (append, join link, load of the next head)
    * - Turn ends at every packet
-     - 3 to 4 (append, two turn-end writes, load)
+     - Up to 4 (append, load, write-back, link)
 
 Scheduler queue word
 --------------------
@@ -161,29 +226,13 @@ State in flops
    * - Per queue
      - List count, pops in flight, on-list bit, blocked bit
    * - Per beam
-     - Current queue (valid, class, head, next, link, deficit, quantum), turn started,
-       list head and tail, evaluation mark, held mark, registered ``xoff``,
-       unfinished and committed bytes
+     - Current queue (valid, class, head, next, link, spendable amount, quantum),
+       turn started, list head and tail, evaluation mark, held mark, registered
+       ``xoff``, unfinished and committed bytes
 
-The on-list bit is kept apart from the list count, so a queue that empties or is
-blocked stays linked until it reaches the head, and an arrival to a queue still on
-the list only appends its length.
-
-DRR rule
---------
-
-The rule is the one of the interface chapter, and the DRR state of a beam changes
-only as its decisions would change it. A queue's turn starts at its first pop. A
-queue preempted by a strict class is saved with its deficit and resumes the same
-turn. A turn ends when the head length exceeds the deficit, either at the commit
-that left too little or when the next length arrives, and the queue then moves to
-the tail. An emptied queue leaves the list from the head with a deficit of 0, which
-the RAM word takes when the queue joins again.
-
-While a beam's ``xoff`` bit is set, a head that fails at the start of its turn and
-a flushed head stay where they are, because only a later decision would take those
-steps. A turn ended by a pop and a queue emptied by its last pop are settled at
-once, as part of that pop.
+The on-list bit is kept apart from the list count, so a queue that is blocked stays
+linked until it reaches the head, and an arrival to a queue still on the list only
+appends its length.
 
 Flush handshake
 ---------------
@@ -195,6 +244,8 @@ the queue's list, and drops the queue from its beam's current slot.
 
 Beam bytes
 ----------
+
+Each change is registered with its beam decoded before it reaches the adders.
 
 .. list-table::
    :header-rows: 1
@@ -221,9 +272,12 @@ Host table
 
 ``SCHED_QUEUE`` is indexed by queue. A read of ``DEFICIT`` returns the deficit that
 the last decision left for a DRR queue on its list, and 0 otherwise. A new quantum
-applies from the queue's next turn. Writes to ``DEFICIT`` and to
-unknown fields return BAD_FIELD, operations other than READ and WRITE return
-BAD_OP, and every command returns BUSY during initialization.
+applies from the queue's next turn, and a turn that has not popped yet counts as the
+next one. For a current queue in that state the change reaches the spendable amount
+three cycles after the command is taken and marks the beam, because the head may no
+longer fit. The engine and the grants wait for it. Writes to ``DEFICIT`` and to
+unknown fields return BAD_FIELD, operations other than READ and WRITE return BAD_OP,
+and every command returns BUSY during initialization.
 
 Reset and initialization
 ------------------------
@@ -233,14 +287,39 @@ After ``rst_n`` the engine writes all 256 words with a quantum of 1,500 and rais
 quantum, and all flops and FIFOs of the datapath are cleared. The FIFOs are held
 in reset one cycle past ``dp_rst``, which the simulator's checkers need.
 
+Timing
+------
+
+Synthesis of the unit alone at the slow corner gives these figures. The path report
+uses an ideal clock and wires estimated by fan-out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Worst slack in the path report at 96 MHz
+     - 0.42 ns, from ``qe_queue`` through the event decode to the RAM's bit mask
+   * - Worst slack of the layout estimate
+     - 0.12 ns
+   * - Flip-flops
+     - 5,482
+   * - Cells
+     - 64,025
+   * - Macros
+     - 1 for the scheduler queue RAM
+
 Checks
 ------
 
 The bound checker asserts handshake stability on every port, no overflow or
 underflow of the two FIFOs, answers in pop order, at most two lengths and pops per
-queue, deficits within [0, quantum + 9,216) at every commit and turn start, beam
-byte counts that never go negative, and, every cycle, that walking each ActiveList
-from its head reaches every queue marked on it exactly once and ends at the tail.
+queue, deficits within [0, quantum + 9,216) at every commit and load, beam byte counts
+that never go negative, decisions at least 6 cycles apart, no engine access in a
+commit cycle or while a queued RAM write is pending, and, every cycle, that walking
+each ActiveList from its head reaches every queue marked on it exactly once and ends
+at the tail.
 
 The unit test drives ``qe_*`` from a model of the queue manager, answers pops after
 a delay, and drains copies through a model of the reader. Its results at seed 1:
@@ -258,15 +337,21 @@ a delay, and drains copies through a model of the reader. Its results at seed 1:
    * - Quanta 1,500, 3,000 and 4,500, 64 to 1,500 bytes
      - Byte shares within 0.2% of the quantum ratios
    * - 9,216 bytes behind a quantum of 500, beside 120 packets of 100 bytes
-     - Sent after 18 failed turns and 90 other packets, 8.3 cycles a decision
+     - Sent after 18 failed turns and 90 other packets, 7.1 cycles a decision
    * - Turn ending at every pop
-     - 8.9 cycles a decision for the beam
+     - 6.0 cycles a decision for the beam
+   * - Three queues, quantum 1,500, 64 bytes, answers after 2 and 5 cycles
+     - 6.0 cycles a decision across the turn changes
    * - One class 0 queue, 64 bytes
      - 6.0 cycles a pop
    * - One DRR queue, 64 bytes, quantum 1,500
      - 6.0 cycles a pop
    * - 48 queues over 16 beams, 64 bytes
      - 6.0 cycles a pop
+   * - Quantum raised from 500 to 1,000 before the turn pops, two 400-byte packets
+     - Both sent in one turn, before the other queue
+   * - Quantum cut from 1,500 to 500 before the turn pops, a 1,000-byte head
+     - The turn fails, the other queue sends first
 
 Strict priority, ``xoff``, the 9,216-byte rule and blocked queues are checked at
 every decision against what the scheduler had been told by then.
@@ -277,5 +362,5 @@ Not built yet
 The shaper's per-beam eligibility joins the decision at ``shaper_ok``, which is
 tied high. Beam-level weighted DRR, quarantine skipping (a quarantined queue is
 now answered with ``POP_MISS``) and the queue rate buckets come with the shaper.
-The scheduler holds about 5,000 flops, above its rough allotment of 4,000, mostly
+The scheduler holds about 5,500 flops, above its rough allotment of 4,000, mostly
 in the per-beam current queue.
