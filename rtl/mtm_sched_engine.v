@@ -424,7 +424,7 @@ module mtm_sched_engine #(
 
   // Access the scheduler queue RAM. An event for a current queue reads the next queue on
   // the list whether or not it ends the turn, so that the length test stays off the RAM
-  // pins; only a load enters the read pipeline.
+  // pins. Only a load enters the read pipeline.
   wire event_selected = !eval_selected && engine_grant[REQ_EVENT];
   wire host_selected = !eval_selected && engine_grant[REQ_HOST];
   wire event_access = event_fire && (event_store || event_is_cur);
