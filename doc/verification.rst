@@ -604,6 +604,11 @@ Proofs
      - ``mtm_freelist``, 16 indexes, prefetch 4, return FIFO 2
      - The free count plus the indexes that users hold is 16. No index is handed
        out while a user holds it. The list never writes the link of a held index.
+   * - ``alloc``
+     - ``mtm_alloc``, 16 buffers
+     - The free count plus the buffers that users held a cycle earlier is 16. No
+       buffer is handed out while a user holds it. A read on ``nb_*`` returns the
+       link that the user wrote.
    * - ``qman``
      - ``mtm_qman``, 4 queues, 2 beams, 8 entries, 8 records
      - Two chosen records are sent in that order to one chosen queue. The first
@@ -628,7 +633,8 @@ Proofs
        record or for an abandoned packet. It comes back within 16 cycles of that
        decrement while ``cr_ready`` and ``rl_ready`` are high.
 
-Classes 0 and 1 are strict, so 4 queues and 2 beams have no DRR class. The deficit
+The allocator registers a handout and a returned chain before it counts them, so
+``free_count`` follows them one cycle later. Classes 0 and 1 are strict, so 4 queues and 2 beams have no DRR class. The deficit
 proofs therefore use 8 queues, where classes 2 and 3 are DRR.
 
 The harnesses assume these environments:
@@ -636,6 +642,10 @@ The harnesses assume these environments:
 * ``freelist``: users take indexes at will, link any of the indexes they hold into
   a chain in a link RAM model and return the chain. The RAM grants requests at will
   and answers a read one or more cycles later, never with an error.
+* ``alloc``: users take buffers at will, link any of the buffers they hold into a
+  chain through ``lw_*``, return it on ``cr_*`` with or without its tail, and read
+  the links they wrote on ``nb_*``, three at most in flight. No link word has an
+  error.
 * ``qman``: enqueues to any queue, pops of any queue and host READ, FLUSH and RESUME
   commands at any time, with random back-pressure on every output. A request is held
   until it is taken, and ``dp_rst`` stays low. Lengths are 64 bytes.
@@ -672,7 +682,7 @@ Results
 ~~~~~~~
 
 ``make formal`` on the 8-core build machine, with all proofs side by side, takes
-about 4 minutes:
+under 5 minutes:
 
 .. list-table::
    :header-rows: 1
@@ -681,35 +691,40 @@ about 4 minutes:
    * - Proof
      - Result
      - Time
+   * - ``alloc``
+     - Passed, bounded at depth 45
+     - 242 s
    * - ``freelist``
      - Passed, bounded at depth 33
-     - 125 s
+     - 160 s
    * - ``qman``
      - Passed, bounded at depth 33
-     - 194 s
+     - 236 s
    * - ``sched_deficit``
      - Passed, bounded at depth 26
-     - 121 s
+     - 144 s
    * - ``sched_quantum``
      - Failed at step 23 (known issue)
-     - 232 s
+     - 277 s
    * - ``sched_service``
      - Passed, bounded at depth 30
-     - 181 s
+     - 225 s
    * - ``enq_records``
      - Passed, bounded at depth 28
-     - 205 s
+     - 245 s
 
 Every proof is bounded, and the depth counts cycles from reset. The free lists of
 buffers, entries and records are linked lists in RAM, and neither k-induction nor
-``abc pdr`` closed an ownership proof without invariants that tie the list in RAM
-to what the users hold (``abc pdr`` ran 10 minutes on ``freelist`` at 4 indexes
-without an answer). Initialization takes 16 cycles in ``freelist`` and 4 to 8 in the
-others, so the depth leaves about 15 to 20 cycles of traffic. Within it, an index
-is handed out again from step 23 and a chain of three comes back from step 25, the
-second chosen record of ``qman`` is popped after the first from step 23, and a
-record goes to a second packet from step 22. The harnesses hold these as cover
-statements, which a copy of the ``.sby`` file with ``mode cover`` reaches.
+``abc pdr`` closed an ownership proof without invariants that tie the list in RAM to
+what the users hold (``abc pdr`` ran 10 minutes on ``freelist`` at 4 indexes without
+an answer). Initialization takes 16 cycles in ``freelist`` and ``alloc`` and 4 to 8
+in the others, so the depth leaves about 15 to 30 cycles of traffic. Within it, an
+index is handed out again from step 23 and a chain of three comes back from step 25,
+a buffer is handed out again from step 27, a chain of three is walked from step 32
+and a link read is answered from step 33, the second chosen record of ``qman`` is
+popped after the first from step 23, and a record goes to a second packet from step
+22. The harnesses hold these as cover statements, which a copy of the ``.sby`` file
+with ``mode cover`` reaches.
 
 ``sched_quantum`` fails, and the failure is a known issue. A quantum write to the
 current DRR queue of a beam, after the queue was loaded and before the first pop of
@@ -731,6 +746,10 @@ Simulation checkers
    * - ``mtm_freelist_formal_sva``
      - ``common_freelist*``
      - Free count plus held indexes, no handout and no link write of a held index
+   * - ``mtm_alloc_formal_sva``
+     - ``alloc_*``
+     - Free count plus held buffers, no handout of a held buffer, every returned
+       chain made of held buffers, links read back as written
    * - ``mtm_qman_formal_sva``
      - ``qman_unit*``
      - Pops of every queue in arrival order, every popped or dropped copy queued
@@ -743,7 +762,10 @@ Simulation checkers
      - No record reused before its last decrement, every chain returned once
 
 The free-list checker sees only the head and the tail of a returned chain, so it
-trusts a held mark only until the next chain of three or more comes back. The queue
+trusts a held mark only until the next chain of three or more comes back. The
+allocator checker follows the links written on ``lw_*`` instead, and stops comparing
+the free count after the tail walk drops a chain, whose buffers are then neither
+free nor held. The queue
 checker keys copies by queue and record, which holds because a record has at most
 one live copy in a queue. Each checker prints at the end of the run how many events
 it checked.
