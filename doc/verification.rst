@@ -715,10 +715,10 @@ under 5 minutes:
 
 Every proof is bounded, and the depth counts cycles from reset. The free lists of
 buffers, entries and records are linked lists in RAM, and neither k-induction nor
-``abc pdr`` closed an ownership proof without invariants that tie the list in RAM to
-what the users hold (on ``freelist``, ``abc pdr`` gave no answer in 10 minutes, and
+``abc pdr`` closed the ``freelist`` proof without invariants that tie the list in
+RAM to what the users hold. ``abc pdr`` gave no answer in 10 minutes, and
 k-induction to depth 20 failed its induction step from states that reset never
-reaches). Initialization takes 16 cycles in ``freelist`` and ``alloc`` and 4 to 8 in
+reaches. Initialization takes 16 cycles in ``freelist`` and ``alloc`` and 4 to 8 in
 the others, so the depth leaves about 15 to 30 cycles of traffic. Within it, an
 index is handed out again from step 23 and a chain of three comes back from step 25,
 a buffer is handed out again from step 27, a chain of three is walked from step 32
