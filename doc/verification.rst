@@ -621,7 +621,9 @@ Proofs
        length, and no queue is given a third length.
    * - ``sched_quantum``
      - As ``sched_deficit``
-     - The same, with quantum writes at any time
+     - The same, with quantum writes at any time. It found a negative deficit when
+       a write to the current queue came before the first pop of its turn, which
+       the scheduler now avoids by staging the change.
    * - ``sched_service``
      - ``mtm_sched``, 4 queues, 2 beams
      - A class 0 queue waits fewer than 20 counted cycles for its pop (see
@@ -682,7 +684,7 @@ Results
 ~~~~~~~
 
 ``make formal`` on the 8-core build machine, with all proofs side by side, takes
-under 5 minutes:
+about 3 minutes:
 
 .. list-table::
    :header-rows: 1
@@ -693,25 +695,25 @@ under 5 minutes:
      - Time
    * - ``alloc``
      - Passed, bounded at depth 45
-     - 242 s
+     - 191 s
    * - ``freelist``
      - Passed, bounded at depth 33
-     - 160 s
+     - 125 s
    * - ``qman``
      - Passed, bounded at depth 33
-     - 236 s
+     - 179 s
    * - ``sched_deficit``
      - Passed, bounded at depth 26
-     - 144 s
+     - 127 s
    * - ``sched_quantum``
-     - Failed at step 23 (known issue)
-     - 277 s
+     - Passed, bounded at depth 26
+     - 157 s
    * - ``sched_service``
      - Passed, bounded at depth 30
-     - 225 s
+     - 182 s
    * - ``enq_records``
      - Passed, bounded at depth 28
-     - 245 s
+     - 191 s
 
 Every proof is bounded, and the depth counts cycles from reset. The free lists of
 buffers, entries and records are linked lists in RAM, and neither k-induction nor
@@ -726,13 +728,6 @@ and a link read is answered from step 33, the second chosen record of ``qman`` i
 popped after the first from step 23, and a record goes to a second packet from step
 22. The harnesses hold these as cover statements, which a copy of the ``.sby`` file
 with ``mode cover`` reaches.
-
-``sched_quantum`` fails, and the failure is a known issue. A quantum write to the
-current DRR queue of a beam, after the queue was loaded and before the first pop of
-its turn, takes effect at once, and the pop that follows spends the new quantum
-without a new fit test. With a quantum of 52,188, a 1,024-byte head and a new
-quantum of 988, the host then reads ``DEFICIT`` as 131,036, which is -36 in the
-17-bit field.
 
 Simulation checkers
 ~~~~~~~~~~~~~~~~~~~
