@@ -9,7 +9,7 @@ export PDK_ROOT FLOW_HOME
 SIM     := tools/sim
 ELAB    := tools/elab
 SYNTH   := tools/synth
-EQCHECK := tools/eqcheck
+EQUIV   := tools/eqcheck
 PNR     := tools/pnr
 
 # Programs behind the wrappers
