@@ -40,16 +40,16 @@ MODEL_LIMIT  ?= 300
 MODEL_CFLAGS := -O2 -mcx16
 
 .PHONY: help lint lint-common lint-top elab elab-common elab-top test synth model \
-	formal mutants pnr eqcheck eqcheck-units clean
+	formal mutants pnr equiv equiv-units clean
 
 help:
 	@echo "CI targets:    lint elab test mutants"
-	@echo "Other targets: synth model formal pnr eqcheck eqcheck-units clean"
+	@echo "Other targets: synth model formal pnr equiv equiv-units clean"
 	@echo "Settings:      TESTS='<name> ...' runs those tests, JOBS=<n>"
 	@echo "               PROOFS='<name> ...' runs those proofs of dv/formal"
 	@echo "               TOP=<module> and SYNTH_PARAMS='<name>=<value> ...' for synth,"
-	@echo "               pnr and eqcheck of one block, for example"
-	@echo "               make synth pnr eqcheck TOP=mtm_fifo"
+	@echo "               pnr and equiv of one block, for example"
+	@echo "               make synth pnr equiv TOP=mtm_fifo"
 	@echo "               PDK_ROOT and FLOW_HOME locate the kit and the layout flow"
 
 # Lint
@@ -183,24 +183,24 @@ pnr:
 	  --config $(PNR_CONFIG) --out $(PNR_DIR)
 
 # Equivalence of the synthesized netlist with the RTL (outside CI)
-eqcheck:
-	@test -f $(SYNTH_DIR)/$(TOP).v || { echo "eqcheck: run make synth TOP=$(TOP) first"; exit 1; }
-	@echo "=== eqcheck: $(TOP)"
-	@$(EQCHECK) --top $(TOP) --filelist $(SYNTH_LIST) --exclude $(MACRO_MODELS) \
-	  --synth-dir $(SYNTH_DIR) --out $(SYNTH_DIR)/eqcheck $(addprefix --param ,$(SYNTH_PARAMS)) \
+equiv:
+	@test -f $(SYNTH_DIR)/$(TOP).v || { echo "equiv: run make synth TOP=$(TOP) first"; exit 1; }
+	@echo "=== equiv: $(TOP)"
+	@$(EQUIV) --top $(TOP) --filelist $(SYNTH_LIST) --exclude $(MACRO_MODELS) \
+	  --synth-dir $(SYNTH_DIR) --out $(SYNTH_DIR)/equiv $(addprefix --param ,$(SYNTH_PARAMS)) \
 	  $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --macro-lib ,$(MACRO_LIBS))
 
 # Unit by unit, because the checker does not finish the whole top in reasonable time
 UNIT_MODULES = $(basename $(notdir $(filter-out rtl/mtm_top.v,$(filter rtl/mtm_%.v,\
 	$(shell $(FILELIST) sources $(TOP_LIST))))))
 
-eqcheck-units:
-	@mkdir -p $(BUILD)/eqcheck; \
+equiv-units:
+	@mkdir -p $(BUILD)/equiv; \
 	status=0; \
 	for unit in $(UNIT_MODULES); do \
-	  log=$(BUILD)/eqcheck/$$unit.log; \
-	  $(MAKE) synth eqcheck TOP=$$unit > $$log 2>&1 && result=PASS || { result=FAIL; status=1; }; \
-	  echo "eqcheck-units: $$unit $$result, log $$log"; \
+	  log=$(BUILD)/equiv/$$unit.log; \
+	  $(MAKE) synth equiv TOP=$$unit > $$log 2>&1 && result=PASS || { result=FAIL; status=1; }; \
+	  echo "equiv-units: $$unit $$result, log $$log"; \
 	done; \
 	exit $$status
 
@@ -208,4 +208,4 @@ $(BUILD)/lint $(BUILD)/model:
 	@mkdir -p $@
 
 clean:
-	rm -rf $(addprefix $(BUILD)/,lint elab test synth model formal mutants pnr eqcheck venv)
+	rm -rf $(addprefix $(BUILD)/,lint elab test synth model formal mutants pnr equiv venv)

@@ -79,7 +79,7 @@ and ends with a line `N passed, N failed`. The other targets are:
 | `make model` | The Murphi protocol models (needs the Debian package rumur) |
 | `make synth` | Full-size synthesis with flop count and timing |
 | `make pnr` | Place and route under OpenROAD-flow-scripts (not in CI) |
-| `make eqcheck` | Equivalence of the synthesized netlist against the RTL (not in CI) |
+| `make equiv` | Equivalence of the synthesized netlist against the RTL (not in CI) |
 
 `.ci/run` installs what it needs and runs lint, elab, test and mutants. The tools that
 run each step, and their versions, are listed in [tools/README.rst](tools/README.rst).
@@ -110,7 +110,7 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | Router DRC errors | 0 | 0 | `make pnr` |
 
 Beam rates within 0.5% and the burst bound in every window need the shaper, which is
-not built, so they are not measured yet. `make pnr` and `make eqcheck` run outside CI;
+not built, so they are not measured yet. `make pnr` and `make equiv` run outside CI;
 the last `make pnr` run routed every net of the full top with no router DRC error and
 met hold at both corners, but missed setup at the slow corner (see the known issues).
 
@@ -160,5 +160,5 @@ Known faults and weaknesses:
 - The scheduler (about 5,400 flops against an allotment of 4,000) and enq (about
   5,300 against 2,500) are over their rough allotments, though the block is well
   under its 30,000 flop target.
-- A whole-top equivalence check does not finish within 15 minutes; `make
-  eqcheck-units` proves each unit instead.
+- A whole-top equivalence check does not finish within 15 minutes, so `make
+  equiv-units` proves each unit instead.
