@@ -1,3 +1,4 @@
++incdir+rtl/include
 rtl/common/mtm_ram_sp.v
 rtl/common/mtm_ram_2p.v
 rtl/common/mtm_fifo.v
