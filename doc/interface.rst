@@ -443,12 +443,11 @@ AW and W may come in either order.
    * - 0x01C
      - ``LFSR_SEED``
      - RW
-     - Bits 15:0, seed of the WRED draw (WRED is not built yet). Reset 1.
+     - Bits 15:0, seed of the WRED draw. A write also loads the LFSR. Reset 1.
    * - 0x020
      - ``IRQ_STATUS``
      - W1C
-     - Bit 0 initialization done, bit 1 metadata error, bit 2 fatal error, bit 5
-       indirect command done
+     - One bit per source, listed under Interrupts
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
@@ -499,6 +498,49 @@ AW and W may come in either order.
      - ``IND_RC``
      - RO
      - Bit 31 pending, bits 3:0 return code of the last command
+   * - 0x094
+     - ``COMMIT``
+     - RW
+     - Write 1 to bit 0 to make the shadow bank of the shaper and scheduler
+       parameters active. Bit 0 reads 1 until the banks are synchronized again,
+       bit 1 is the active bank.
+   * - 0x0A0
+     - ``ERRLOG_STATUS``
+     - RO
+     - Bits 4:0 entries in the error log, bit 8 overflow (cleared by reading
+       ``ERRLOG_DATA`` when the log is empty)
+   * - 0x0A4
+     - ``ERRLOG_DATA``
+     - RO
+     - Oldest error log entry, removed by the read. Bit 31 valid, bits 29:28 RAM,
+       bits 25:24 kind, bits 15:0 word index
+   * - 0x0A8
+     - ``SCRUB_CORRECTED``
+     - RO
+     - Single-bit errors corrected, saturating
+   * - 0x0AC
+     - ``SCRUB_UNCORRECTABLE``
+     - RO
+     - Uncorrectable words found, saturating
+   * - 0x0B0
+     - ``AUDIT_STATUS``
+     - RO
+     - Bits 15:0 free buffers counted at the last audit, bit 30 mismatch at the
+       last audit, bit 31 an audit has completed
+   * - 0x0B4
+     - ``AUDIT_HELD``
+     - RO
+     - Buffers held at the last audit
+   * - 0x0B8
+     - ``INTEG_CFG``
+     - RW
+     - Bit 0 scrub enable, bit 1 audit enable. Reset 3.
+   * - 0x0BC
+     - ``ECC_INJECT``
+     - RW
+     - Bits 1:0 RAM (0 link, 1 record, 2 entry), bit 4 two bits instead of one,
+       bit 8 armed. The next datapath write to that RAM stores its word with data
+       bit 0 (and bit 1) inverted, and bit 8 then clears.
 
 Indirect table access
 ~~~~~~~~~~~~~~~~~~~~~
@@ -535,7 +577,8 @@ command is pending is ignored. Every command returns BUSY until
      - BAD_FIELD
      - No such field, or a write to a read-only field
 
-Operations are 0 READ, 1 WRITE, 2 FLUSH and 3 RESUME. A READ or WRITE acts on one
+Operations are 0 READ, 1 WRITE, 2 FLUSH, 3 RESUME, 4 SNAPSHOT and 5
+SNAPSHOT_CLEAR. A READ or WRITE acts on one
 field of one entry.
 
 .. list-table::
@@ -566,6 +609,18 @@ field of one entry.
      - 2
      - RO
      - Charged buffers
+   * - ``ADMIT_QUEUE``
+     - 1
+     - ``PROFILE``
+     - 3
+     - RW
+     - WRED profile set (0 to 15). Reset 0.
+   * - 
+     - 
+     - ``AVERAGE``
+     - 4
+     - RO
+     - WRED average in buffers, 8 fraction bits
    * - ``BEAM_CAP``
      - 2
      - ``CAP``
@@ -608,6 +663,144 @@ field of one entry.
      - 2
      - RO
      - Bit 0 flush, bit 1 quarantine
+   * - ``SCHED_BEAM``
+     - 5
+     - ``WEIGHT``
+     - 0
+     - RW, shadow
+     - Beam WDRR weight in bytes (0 to 65,535). Reset 1,500.
+   * - 
+     - 
+     - ``DEFICIT``
+     - 1
+     - RO
+     - Beam WDRR deficit in bytes
+   * - ``SHAPE_BEAM``
+     - 6
+     - ``CIR``
+     - 0
+     - RW, shadow
+     - CIR in bytes per clock, 4.20 fixed point. Reset 0.
+   * - 
+     - 
+     - ``PIR``
+     - 1
+     - RW, shadow
+     - PIR, the same way. Reset 0xFFFFFF.
+   * - 
+     - 
+     - ``CBS``
+     - 2
+     - RW, shadow
+     - CIR bucket depth in bytes (up to 2^24-1). Reset 16,384.
+   * - 
+     - 
+     - ``PBS``
+     - 3
+     - RW, shadow
+     - PIR bucket depth in bytes. Reset 16,384.
+   * - 
+     - 
+     - ``CIR_TOKENS``
+     - 4
+     - RO
+     - CIR bucket, signed bytes with 20 fraction bits
+   * - 
+     - 
+     - ``PIR_TOKENS``
+     - 5
+     - RO
+     - PIR bucket, the same way
+   * - ``SHAPE_QUEUE``
+     - 7
+     - ``RATE``
+     - 0
+     - RW, shadow
+     - Queue maximum rate, 4.20 bytes per clock. Reset 0xFFFFFF.
+   * - 
+     - 
+     - ``DEPTH``
+     - 1
+     - RW, shadow
+     - Queue bucket depth in bytes. Reset 16,384.
+   * - 
+     - 
+     - ``TOKENS``
+     - 2
+     - RO
+     - Queue bucket, signed bytes with 20 fraction bits
+   * - ``SHAPE_LINK``
+     - 8
+     - ``RATE``
+     - 0
+     - RW, shadow
+     - Link rate, 4.20 bytes per clock. Reset 0xFFFFFF.
+   * - 
+     - 
+     - ``DEPTH``
+     - 1
+     - RW, shadow
+     - Link bucket depth in bytes. Reset 16,384.
+   * - 
+     - 
+     - ``TOKENS``
+     - 2
+     - RO
+     - Link bucket, signed bytes with 20 fraction bits
+   * - ``GROUP``
+     - 9
+     - ``MASK``
+     - 0
+     - RW
+     - Beam mask of a multicast group, bit b for beam b. Reset 0.
+   * - ``WRED``
+     - 10
+     - ``MIN``, ``MAX``, ``SLOPE``, ``ECN``
+     - 4c + 0 to 3
+     - RW
+     - Profile of color c (0 green, 1 yellow, 2 red) in one profile set. Reset: MIN and MAX 32,768, SLOPE 0, ECN 0.
+   * - 
+     - 
+     - ``SHIFT``
+     - 12
+     - RW
+     - EWMA shift ``w`` of the set (0 to 15). Reset 0.
+   * - ``POLICER``
+     - 11
+     - ``CIR``, ``PIR``
+     - 0, 1
+     - RW
+     - Rates in bytes per clock, 4.20 fixed point. Reset 0xFFFFFF.
+   * - 
+     - 
+     - ``CBS``, ``PBS``
+     - 2, 3
+     - RW
+     - Bucket depths in bytes. Reset 16,384.
+   * - 
+     - 
+     - ``MODE``
+     - 4
+     - RW
+     - Bit 0 color-aware, bit 1 drop red. Reset 0.
+   * - 
+     - 
+     - ``TC``, ``TP``
+     - 5, 6
+     - RO
+     - Committed and peak buckets in bytes with 20 fraction bits
+   * - ``STATS_QUEUE``
+     - 12
+     - counter ``f``
+     - 0 to 25
+     - RO
+     - Counter ``f`` of the last snapshot. SNAPSHOT and SNAPSHOT_CLEAR take the index of the queue.
+   * - ``STATS_BEAM``
+     - 13
+     - counter ``f``
+     - 0 to 25
+     - RO
+     - The same for a beam
 
 ``QUEUE_STATE`` also takes FLUSH and RESUME, with any field. The index of
 ``ADMIT_QUEUE``, ``SCHED_QUEUE`` and ``QUEUE_STATE`` is the queue, and the index of
@@ -650,7 +843,52 @@ Interrupts
 ----------
 
 ``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``. Status bits are set by their events
-and cleared by writing 1.
+and cleared by writing 1. When a clear and a new event of the same source fall in one
+cycle, the bit stays set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Bit
+     - Source
+     - Set when
+   * - 0
+     - ``INIT_DONE``
+     - Initialization finishes
+   * - 1
+     - ``META_ERROR``
+     - A packet is dropped for a metadata error
+   * - 2
+     - ``FATAL``
+     - An uncorrectable word is met in a free list
+   * - 3
+     - ``ECC_SINGLE``
+     - A single-bit error is corrected
+   * - 4
+     - ``ECC_DOUBLE``
+     - An uncorrectable word is met
+   * - 5
+     - ``CMD_DONE``
+     - An indirect command returns
+   * - 6
+     - ``ERRLOG``
+     - An entry is written to the error log
+   * - 7
+     - ``ERRLOG_OVERFLOW``
+     - An entry is lost because the log is full
+   * - 8
+     - ``AUDIT``
+     - The leak audit finds a mismatch
+   * - 9
+     - ``QUARANTINE``
+     - A queue is quarantined
+   * - 10
+     - ``SNAPSHOT``
+     - A counter snapshot is complete
+   * - 11
+     - ``COMMIT``
+     - The shadow banks are synchronized after a commit
 
 Performance
 -----------

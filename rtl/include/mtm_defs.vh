@@ -129,6 +129,15 @@
 `define MTM_REG_IND_DATA0 12'h088
 `define MTM_REG_IND_DATA1 12'h08C
 `define MTM_REG_IND_RC 12'h090
+`define MTM_REG_COMMIT 12'h094
+`define MTM_REG_ERRLOG_STATUS 12'h0A0
+`define MTM_REG_ERRLOG_DATA 12'h0A4
+`define MTM_REG_SCRUB_CORRECTED 12'h0A8
+`define MTM_REG_SCRUB_UNCORRECTABLE 12'h0AC
+`define MTM_REG_AUDIT_STATUS 12'h0B0
+`define MTM_REG_AUDIT_HELD 12'h0B4
+`define MTM_REG_INTEG_CFG 12'h0B8
+`define MTM_REG_ECC_INJECT 12'h0BC
 
 `define MTM_ID_VALUE 32'h4D544D01
 
@@ -139,13 +148,19 @@
 `define MTM_STATUS_FATAL 2
 
 // Interrupt sources
-`define MTM_IRQ_W 8
+`define MTM_IRQ_W 12
 `define MTM_IRQ_INIT_DONE 0
 `define MTM_IRQ_META_ERROR 1
 `define MTM_IRQ_FATAL 2
 `define MTM_IRQ_ECC_SINGLE 3
 `define MTM_IRQ_ECC_DOUBLE 4
 `define MTM_IRQ_CMD_DONE 5
+`define MTM_IRQ_ERRLOG 6
+`define MTM_IRQ_ERRLOG_OVERFLOW 7
+`define MTM_IRQ_AUDIT 8
+`define MTM_IRQ_QUARANTINE 9
+`define MTM_IRQ_SNAPSHOT 10
+`define MTM_IRQ_COMMIT 11
 
 // Indirect command register fields
 `define MTM_IND_OP_LSB 0
@@ -162,6 +177,8 @@
 `define MTM_OP_WRITE 4'd1
 `define MTM_OP_FLUSH 4'd2
 `define MTM_OP_RESUME 4'd3
+`define MTM_OP_SNAPSHOT 4'd4
+`define MTM_OP_SNAPSHOT_CLEAR 4'd5
 
 // Indirect tables
 `define MTM_TABLE_W 4
@@ -169,12 +186,32 @@
 `define MTM_TBL_BEAM_CAP 4'd2
 `define MTM_TBL_SCHED_QUEUE 4'd3
 `define MTM_TBL_QUEUE_STATE 4'd4
+`define MTM_TBL_SCHED_BEAM 4'd5
+`define MTM_TBL_SHAPE_BEAM 4'd6
+`define MTM_TBL_SHAPE_QUEUE 4'd7
+`define MTM_TBL_SHAPE_LINK 4'd8
+`define MTM_TBL_GROUP 4'd9
+`define MTM_TBL_WRED 4'd10
+`define MTM_TBL_POLICER 4'd11
+`define MTM_TBL_STATS_QUEUE 4'd12
+`define MTM_TBL_STATS_BEAM 4'd13
+
+// Table owners, the bit of each owner in the host request vectors
+`define MTM_OWNERS 6
+`define MTM_OWNER_ADMIT 0
+`define MTM_OWNER_SCHED 1
+`define MTM_OWNER_QMAN 2
+`define MTM_OWNER_SHAPE 3
+`define MTM_OWNER_INTAKE 4
+`define MTM_OWNER_STATS 5
 
 // Indirect fields
 `define MTM_FIELD_W 8
 `define MTM_FLD_AQ_RESERVED 8'd0
 `define MTM_FLD_AQ_USAGE 8'd1
 `define MTM_FLD_AQ_CHARGED 8'd2
+`define MTM_FLD_AQ_PROFILE 8'd3
+`define MTM_FLD_AQ_AVERAGE 8'd4
 `define MTM_FLD_BC_CAP 8'd0
 `define MTM_FLD_BC_USAGE 8'd1
 `define MTM_FLD_SQ_QUANTUM 8'd0
@@ -182,6 +219,37 @@
 `define MTM_FLD_QS_PACKETS 8'd0
 `define MTM_FLD_QS_BYTES 8'd1
 `define MTM_FLD_QS_FLAGS 8'd2
+`define MTM_FLD_SB_WEIGHT 8'd0
+`define MTM_FLD_SB_DEFICIT 8'd1
+`define MTM_FLD_SHB_CIR 8'd0
+`define MTM_FLD_SHB_PIR 8'd1
+`define MTM_FLD_SHB_CBS 8'd2
+`define MTM_FLD_SHB_PBS 8'd3
+`define MTM_FLD_SHB_CIR_TOKENS 8'd4
+`define MTM_FLD_SHB_PIR_TOKENS 8'd5
+`define MTM_FLD_SHQ_RATE 8'd0
+`define MTM_FLD_SHQ_DEPTH 8'd1
+`define MTM_FLD_SHQ_TOKENS 8'd2
+`define MTM_FLD_SHL_RATE 8'd0
+`define MTM_FLD_SHL_DEPTH 8'd1
+`define MTM_FLD_SHL_TOKENS 8'd2
+`define MTM_FLD_GR_MASK 8'd0
+`define MTM_FLD_WR_MIN 8'd0
+`define MTM_FLD_WR_MAX 8'd1
+`define MTM_FLD_WR_SLOPE 8'd2
+`define MTM_FLD_WR_ECN 8'd3
+`define MTM_FLD_WR_SHIFT 8'd12
+`define MTM_FLD_PO_CIR 8'd0
+`define MTM_FLD_PO_PIR 8'd1
+`define MTM_FLD_PO_CBS 8'd2
+`define MTM_FLD_PO_PBS 8'd3
+`define MTM_FLD_PO_MODE 8'd4
+`define MTM_FLD_PO_TC 8'd5
+`define MTM_FLD_PO_TP 8'd6
+
+// Policer mode bits
+`define MTM_PO_MODE_AWARE 0
+`define MTM_PO_MODE_DROP_RED 1
 
 // Return codes
 `define MTM_RC_W 4
@@ -192,6 +260,7 @@
 `define MTM_RC_BAD_OP 4'd4
 `define MTM_RC_BAD_FIELD 4'd5
 
+
 // Queue flags as read through QUEUE_STATE.FLAGS
 `define MTM_QFLAG_FLUSH 0
 `define MTM_QFLAG_QUARANTINE 1
@@ -201,5 +270,43 @@
 `define MTM_QEV_APPEND 2'd0
 `define MTM_QEV_POP_DONE 2'd1
 `define MTM_QEV_POP_MISS 2'd2
+
+// Shaper rates, buckets and decisions
+`define MTM_RATE_W 24
+`define MTM_RATE_FRAC 20
+`define MTM_DEPTH_W 24
+`define MTM_TOKEN_W 45
+`define MTM_WEIGHT_W 16
+`define MTM_QUANTUM_W 16
+`define MTM_CIR_FLOOR 9216
+
+// Statistics counters, the field of each in STATS_QUEUE and STATS_BEAM
+`define MTM_CNT_W 64
+`define MTM_CNT_PER_ENTRY 26
+`define MTM_CNT_ENQ_PKTS 0
+`define MTM_CNT_ENQ_BYTES 1
+`define MTM_CNT_SENT_PKTS 2
+`define MTM_CNT_SENT_BYTES 3
+`define MTM_CNT_MARKED 4
+`define MTM_CNT_DROP_BASE 5
+
+// Statistics events: one per copy, with its queue, color and length
+`define MTM_EV_W 3
+`define MTM_EV_ENQ 3'd0
+`define MTM_EV_SENT 3'd1
+`define MTM_EV_DROP 3'd2
+`define MTM_EV_ENQ_MARKED 3'd3
+
+// Error log entries
+`define MTM_ERR_RAM_W 2
+`define MTM_ERR_RAM_LINK 2'd0
+`define MTM_ERR_RAM_RECORD 2'd1
+`define MTM_ERR_RAM_ENTRY 2'd2
+`define MTM_ERR_RAM_AUDIT 2'd3
+`define MTM_ERR_KIND_W 2
+`define MTM_ERR_KIND_CORRECTED 2'd0
+`define MTM_ERR_KIND_UNCORRECTABLE 2'd1
+`define MTM_ERR_KIND_FATAL 2'd2
+`define MTM_ERR_KIND_AUDIT 2'd3
 
 `endif
