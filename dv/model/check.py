@@ -6,6 +6,7 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import mtm_model as model  # noqa: E402
+import shaping  # noqa: E402
 
 CLOCK_HZ = 96e6
 MEASURED_SHARE = 0.8
@@ -199,6 +200,8 @@ def run_checks(evaluation, differences):
                 passed = sent > 0
                 text = "headroom beam %d: at most %d bytes after XOFF%s" % (
                     beam, sent, "" if rise is None else " (rise at cycle %d)" % rise)
+            elif kind in shaping.CHECKS:
+                passed, text = shaping.run_check(evaluation, words)
             else:
                 raise ValueError("unknown check '%s'" % kind)
         except (ValueError, IndexError) as error:

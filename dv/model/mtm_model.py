@@ -42,11 +42,16 @@ REG_ADMIT_CFG = 0x018
 
 OPS = {"READ": 0, "WRITE": 1, "FLUSH": 2, "RESUME": 3}
 TABLES = {"ADMIT_QUEUE": 1, "BEAM_CAP": 2, "SCHED_QUEUE": 3, "QUEUE_STATE": 4}
+TABLES.update({"SCHED_BEAM": 5, "SHAPE_BEAM": 6, "SHAPE_QUEUE": 7, "SHAPE_LINK": 8})
 FIELDS = {
     "ADMIT_QUEUE": {"RESERVED": 0, "USAGE": 1, "CHARGED": 2},
     "BEAM_CAP": {"CAP": 0, "USAGE": 1},
     "SCHED_QUEUE": {"QUANTUM": 0, "DEFICIT": 1},
     "QUEUE_STATE": {"PACKETS": 0, "BYTES": 1, "FLAGS": 2},
+    "SCHED_BEAM": {"WEIGHT": 0, "DEFICIT": 1},
+    "SHAPE_BEAM": {"CIR": 0, "PIR": 1, "CBS": 2, "PBS": 3, "CIR_TOKENS": 4, "PIR_TOKENS": 5},
+    "SHAPE_QUEUE": {"RATE": 0, "DEPTH": 1, "TOKENS": 2},
+    "SHAPE_LINK": {"RATE": 0, "DEPTH": 1, "TOKENS": 2},
 }
 RETURN_CODES = {"OK": 0, "BUSY": 1, "BAD_TABLE": 2, "BAD_INDEX": 3, "BAD_OP": 4, "BAD_FIELD": 5}
 
@@ -514,6 +519,17 @@ def read_resets(path):
     return resets
 
 
+def read_runs(path):
+    """Runs of back-to-back beats of one beam: (first, last, beam, bytes)"""
+    runs = []
+    for number, words in read_numbers(path, 4):
+        try:
+            runs.append(tuple(int(word) for word in words[:4]))
+        except ValueError:
+            raise ScenarioError("%s:%d: cannot parse the line" % (path, number))
+    return runs
+
+
 # Host timeline
 
 class HostEvent:
@@ -572,7 +588,9 @@ def read_host(path):
                     parse_indirect(words)
                     cost = (8, HOST_COMMAND_CYCLES)
                 elif kind == "drain":
-                    cost = (2000, NEVER)
+                    cost = (int(words[1]) if len(words) > 1 else 2000, NEVER)
+                elif kind == "poll":
+                    cost = (2, NEVER)
                 elif kind == "rst":
                     cost = (16, 20)
                 elif kind == "init":
@@ -676,6 +694,8 @@ class RunLogs:
                          read_numbers(os.path.join(folder, "arrivals.txt"), 1)]
         self.xoff = read_xoff(os.path.join(folder, "xoff.txt"))
         self.resets = read_resets(os.path.join(folder, "resets.txt"))
+        runs = os.path.join(folder, "runs.txt")
+        self.runs = read_runs(runs) if os.path.exists(runs) else None
 
 
 # Outcomes of a copy

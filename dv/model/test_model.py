@@ -191,6 +191,72 @@ def test_length_errors():
     assert model.write_bursts(packet(8, 9216)) == 36
 
 
+# Shaping measurements
+
+def shaping_parameters(lines):
+    import types
+    import shaping
+    events = []
+    for number, (start, end, text) in enumerate(lines, 1):
+        events.append(model.HostEvent(number, text.split(), start, end))
+    evaluation = types.SimpleNamespace(scenario=types.SimpleNamespace(host=events))
+    return shaping, shaping.Parameters(evaluation)
+
+
+def test_shaping_commit_makes_the_shadow_active():
+    shaping, parameters = shaping_parameters([
+        (0, 10, "ind WRITE SHAPE_BEAM PIR 3 0000000000000d55 OK"),
+        (20, 30, "wr 094 00000001"),
+        (40, 50, "ind WRITE SHAPE_BEAM PIR 3 0000000000001aab OK"),
+        (100, 120, "wr 094 00000001")])
+    assert parameters.value("PIR", 3, 5) == (0xFFFFFF, True)
+    assert parameters.value("PIR", 3, 25) == (0xFFFFFF, False)
+    assert parameters.value("PIR", 3, 60) == (0xD55, True)
+    assert parameters.value("PIR", 3, 200) == (0x1AAB, True)
+    assert parameters.value("PIR", 4, 200) == (0xFFFFFF, True)
+    assert parameters.value("PBS", 3, 200) == (16384, True)
+    assert parameters.commit_window(1) == (100, 120)
+
+
+def test_shaping_burst_window():
+    shaping, parameters = shaping_parameters([
+        (0, 0, "ind WRITE SHAPE_BEAM PIR 1 0000000000100000 OK"),
+        (0, 0, "wr 094 00000001")])
+    allowance = shaping.Allowance(parameters, "PIR", 1)
+    assert allowance.at(1001) - allowance.at(1) == 1000
+
+    # 20,000 bytes at 16 bytes a cycle against 1 byte a cycle: 18,750 above the rate
+    excess, start, end = shaping.worst_window([(1, 1250, 20000)], allowance)
+    assert (excess, start, end) == (18750, 1, 1250)
+
+    # A stall splits the burst, and the window still spans both halves
+    excess, start, end = shaping.worst_window([(1, 625, 10000), (5626, 6250, 10000)],
+                                              allowance)
+    assert (excess, start, end) == (20000 - 6250, 1, 6250)
+    excess, _, _ = shaping.worst_window([(1, 625, 10000), (5626, 6250, 10000)], allowance,
+                                        low=1000)
+    assert excess == 10000 - 625
+
+
+def test_shaping_allowance_takes_the_higher_rate_while_a_commit_is_unsure():
+    shaping, parameters = shaping_parameters([
+        (0, 0, "ind WRITE SHAPE_BEAM PIR 2 0000000000100000 OK"),
+        (0, 0, "wr 094 00000001"),
+        (0, 0, "ind WRITE SHAPE_BEAM PIR 2 0000000000200000 OK"),
+        (100, 110, "wr 094 00000001")])
+    allowance = shaping.Allowance(parameters, "PIR", 2)
+    assert allowance.at(100) - allowance.at(1) == 99
+    assert allowance.at(111) - allowance.at(100) == 22
+    assert allowance.at(121) - allowance.at(111) == 20
+
+
+def test_shaping_rate_field():
+    sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests"))
+    import shaping
+    assert round(shaping.gbps(0x682AAB), 4) == 5.0
+    assert round(shaping.gbps(27307) * 1000, 2) == 20.0
+
+
 if __name__ == "__main__":
     tests = [(name, value) for name, value in sorted(globals().items())
              if name.startswith("test_") and callable(value)]

@@ -245,6 +245,7 @@ module tb_top;
   bit          init_seen;
   bit          finishing;
   int          resets_fd;
+  int          runs_fd;
 
   // Activity seen at the ports
   int unsigned     quiet_cycles;
@@ -273,6 +274,33 @@ module tb_top;
     if (rst_n && init_seen && !m_axi_wvalid && u_source.beats_sent > u_mem.w_beats)
       w_idle_cycles <= w_idle_cycles + 1;
   end
+
+  // Log runs of back-to-back beats of one beam on m_axis, for the shaping window checks
+  longint      run_first = -1;
+  longint      run_last;
+  logic [4:0]  run_beam;
+  longint      run_bytes;
+
+  always @(posedge clk) begin
+    if (rst_n && m_axis_tvalid && m_axis_tready) begin
+      if (run_first >= 0 && run_beam == m_axis_tdest && run_last == now_cycle() - 1) begin
+        run_last = now_cycle();
+        run_bytes += lanes(m_axis_tkeep);
+      end else begin
+        write_run();
+        run_first = now_cycle();
+        run_last  = now_cycle();
+        run_beam  = m_axis_tdest;
+        run_bytes = lanes(m_axis_tkeep);
+      end
+    end
+  end
+
+  function automatic void write_run();
+    if (run_first >= 0 && runs_fd != 0)
+      $fwrite(runs_fd, "%0d %0d %0d %0d\n", run_first, run_last, run_beam, run_bytes);
+    run_first = -1;
+  endfunction
 
   // Stop a run that hangs or runs past its limit
   always @(posedge clk) begin
@@ -394,6 +422,10 @@ module tb_top;
         "BEAM_CAP": return int'(`MTM_TBL_BEAM_CAP);
         "SCHED_QUEUE": return int'(`MTM_TBL_SCHED_QUEUE);
         "QUEUE_STATE": return int'(`MTM_TBL_QUEUE_STATE);
+        "SCHED_BEAM": return int'(`MTM_TBL_SCHED_BEAM);
+        "SHAPE_BEAM": return int'(`MTM_TBL_SHAPE_BEAM);
+        "SHAPE_QUEUE": return int'(`MTM_TBL_SHAPE_QUEUE);
+        "SHAPE_LINK": return int'(`MTM_TBL_SHAPE_LINK);
         default: ;
       endcase
       "field":
@@ -406,6 +438,16 @@ module tb_top;
         "PACKETS": return int'(`MTM_FLD_QS_PACKETS);
         "BYTES": return int'(`MTM_FLD_QS_BYTES);
         "FLAGS": return int'(`MTM_FLD_QS_FLAGS);
+        "WEIGHT": return int'(`MTM_FLD_SB_WEIGHT);
+        "CIR": return int'(`MTM_FLD_SHB_CIR);
+        "PIR": return int'(`MTM_FLD_SHB_PIR);
+        "CBS": return int'(`MTM_FLD_SHB_CBS);
+        "PBS": return int'(`MTM_FLD_SHB_PBS);
+        "CIR_TOKENS": return int'(`MTM_FLD_SHB_CIR_TOKENS);
+        "PIR_TOKENS": return int'(`MTM_FLD_SHB_PIR_TOKENS);
+        "RATE": return int'(`MTM_FLD_SHQ_RATE);
+        "DEPTH": return int'(`MTM_FLD_SHQ_DEPTH);
+        "TOKENS": return int'(`MTM_FLD_SHQ_TOKENS);
         "USAGE":
         return (table_id == int'(`MTM_TBL_BEAM_CAP)) ? int'(`MTM_FLD_BC_USAGE) :
                                                       int'(`MTM_FLD_AQ_USAGE);
@@ -487,15 +529,43 @@ module tb_top;
     end
   endtask
 
+  // Poll a register until its masked value matches, as for COMMIT
+  task automatic poll(input string words[$]);
+    logic [31:0] value;
+    logic [31:0] mask;
+    logic [31:0] expected;
+    longint      limit = POLL_LIMIT;
+    longint      waited = 0;
+    if (words.size() < 4) begin
+      fail("host.txt: poll needs address, mask and value");
+      return;
+    end
+    mask = 32'(hex(words[2]));
+    expected = 32'(hex(words[3]));
+    if (words.size() > 4) limit = number(words[4]);
+    forever begin
+      reg_read(12'(hex(words[1])), value);
+      if ((value & mask) == expected) break;
+      if (waited > limit) begin
+        fail($sformatf("poll 0x%03h reads 0x%08h after %0d cycles, waiting for 0x%08h under mask 0x%08h",
+                       hex(words[1]), value, waited, expected, mask));
+        return;
+      end
+      repeat (16) @(posedge clk);
+      waited += 16;
+    end
+    note($sformatf("poll 0x%03h reads 0x%08h after %0d cycles", hex(words[1]), value, waited));
+  endtask
+
   // Wait until every packet has been sent and the datapath has been quiet a while
-  task automatic drain();
+  task automatic drain(input int unsigned quiet_limit);
     int unsigned quiet_seen = 0;
-    note("drain: waiting for the block to go idle");
+    note($sformatf("drain: waiting for the block to go idle for %0d cycles", quiet_limit));
     while (u_source.busy()) @(posedge clk);
 
     // Count the quiet cycles from here on, so a command just before the drain (an XOFF
     // release, say) cannot be overtaken by quiet time that passed earlier.
-    while (quiet_seen < DRAIN_QUIET) begin
+    while (quiet_seen < quiet_limit) begin
       @(posedge clk);
       if (quiet_cycles == 0) quiet_seen = 0;
       else quiet_seen++;
@@ -565,6 +635,9 @@ module tb_top;
     else write_results(1'b0);
     u_sink.close_files();
     if (resets_fd != 0) $fclose(resets_fd);
+    write_run();
+    if (runs_fd != 0) $fclose(runs_fd);
+    runs_fd = 0;
     note($sformatf("s_axis %0d packets %0d beats, m_axis %0d packets %0d beats %0d bytes",
                    u_source.packets_sent, u_source.beats_sent, u_sink.packets, u_sink.beats,
                    u_sink.bytes));
@@ -645,7 +718,7 @@ module tb_top;
         "tready":
         u_sink.set_ready((words[1] == "*") ? -1 : int'(number(words[1])), 32'(number(words[2])));
         "start": u_source.begin_sending();
-        "drain": drain();
+        "drain": drain((words.size() > 1) ? int'(number(words[1])) : DRAIN_QUIET);
         "rst": hard_reset(RESET_CYCLES);
         "init": wait_init(1'b0);
         "softrst": soft_reset();
@@ -656,6 +729,7 @@ module tb_top;
           u_mem.write_latency = 32'(number(words[2]));
         end
         "mem_stall": u_mem.stall_percent = 32'(number(words[1]));
+        "poll": poll(words);
         "limit": cycle_limit = number(words[1]);
         "end": break;
         default: fail($sformatf("host.txt line %0d: unknown command '%s'", line_number, command));
@@ -683,6 +757,7 @@ module tb_top;
     u_source.load(case_dir);
     u_sink.open_files(out_dir);
     resets_fd = $fopen({out_dir, "/resets.txt"}, "w");
+    runs_fd = $fopen({out_dir, "/runs.txt"}, "w");
     base_in_script = script_sets_base({case_dir, "/host.txt"});
 
     // Hold reset, then read ID in the first cycle after it
