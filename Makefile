@@ -40,11 +40,12 @@ MODEL_LIMIT  ?= 300
 MODEL_CFLAGS := -O2 -mcx16
 
 .PHONY: help lint lint-common lint-top elab elab-common elab-top test synth model \
-	formal mutants pnr equiv equiv-units clean
+	formal mutants pnr equiv equiv-units clean longrun
 
 help:
 	@echo "CI targets:    lint elab test mutants"
 	@echo "Other targets: synth model formal pnr equiv equiv-units clean"
+	@echo "               longrun (the long shaping runs of dv/tests_long.list)"
 	@echo "Settings:      TESTS='<name> ...' runs those tests, JOBS=<n>"
 	@echo "               PROOFS='<name> ...' runs those proofs of dv/formal"
 	@echo "               TOP=<module> and SYNTH_PARAMS='<name>=<value> ...' for synth,"
@@ -123,6 +124,14 @@ test:
 	@$(PYTHON) dv/model/test_model.py
 	@echo "=== test: dv/tests.list, $(JOBS) jobs"
 	@$(PYTHON) dv/run_tests.py --jobs $(JOBS) --out $(BUILD)/test $(addprefix --only ,$(TESTS))
+
+# Long shaping runs outside CI, with their scenarios generated into the build folder
+longrun:
+	@echo "=== longrun: scenarios of dv/tests/gen_shape.py --long"
+	@$(PYTHON) dv/tests/gen_shape.py --long --out $(BUILD)/cases_long
+	@echo "=== longrun: dv/tests_long.list, $(JOBS) jobs"
+	@$(PYTHON) dv/run_tests.py --list dv/tests_long.list --jobs $(JOBS) --out $(BUILD)/longrun \
+	  $(addprefix --only ,$(TESTS))
 
 # Synthesis at full size, or of one block with TOP=<module>
 SYNTH_LIST ?= $(if $(wildcard rtl/common/$(TOP).v),$(COMMON_LIST),$(TOP_LIST))

@@ -411,7 +411,84 @@ def check_no_reset(evaluation, parameters, words):
     return excess <= slack, text
 
 
+class BeamWdrr:
+    """The PIR tier's weighted DRR across beams, with every beam fresh from reset"""
+
+    BEAMS = 32
+
+    def __init__(self, weights):
+        self.weights = weights
+        self.current = 0
+        self.deficit = dict((beam, 0) for beam in range(self.BEAMS))
+        self.turn = dict((beam, False) for beam in range(self.BEAMS))
+
+    def decide(self, candidates):
+        """Beam chosen for the candidate lengths given per backlogged beam, or None"""
+        ended_current = False
+        order = [(self.current + step) % self.BEAMS for step in range(self.BEAMS)]
+        for position, beam in enumerate(order + [self.current]):
+            if beam not in candidates:
+                continue
+            if position == self.BEAMS and not ended_current:
+                break
+            length = candidates[beam]
+            if not self.turn[beam]:
+                self.deficit[beam] += self.weights[beam]
+                self.turn[beam] = True
+            if length <= self.deficit[beam]:
+                self.current = beam
+                self.deficit[beam] -= length
+                return beam
+            self.turn[beam] = False
+            if position == 0:
+                ended_current = True
+        return None
+
+    def empty(self, beam):
+        self.deficit[beam] = 0
+        self.turn[beam] = False
+
+
+def check_wdrr(evaluation, parameters, words):
+    """wdrr <beam> ...: exact order of beams that only the PIR tier serves, from reset"""
+    beams = [int(word) for word in words[1:]]
+    lines = [line for line in beam_lines(evaluation, None)]
+    if not lines:
+        return False, "wdrr: nothing sent"
+    start = lines[0].first
+    weights = dict((beam, parameters.value("WEIGHT", beam, start)[0])
+                   for beam in range(BeamWdrr.BEAMS))
+    for beam in beams:
+        cir, _ = parameters.value("CIR", beam, start)
+        if cir:
+            raise ShapeError("beam %d has a CIR, so the CIR tier can serve it" % beam)
+    queues = dict((beam, [line for line in lines if line.tdest == beam]) for beam in beams)
+    if any(not queues[beam] for beam in beams):
+        return False, "wdrr: a listed beam sent nothing"
+    end = min(queues[beam][-1].first for beam in beams)
+    position = dict((beam, 0) for beam in beams)
+    replay = BeamWdrr(weights)
+    checked = 0
+    for line in lines:
+        if line.first > end:
+            break
+        if line.tdest not in beams:
+            return False, "wdrr: %s is on a beam outside the list" % line.describe()
+        candidates = dict((beam, queues[beam][position[beam]].count) for beam in beams
+                          if position[beam] < len(queues[beam]))
+        expected = replay.decide(candidates)
+        if expected != line.tdest:
+            return False, ("wdrr: %s, where the weighted DRR replay chooses beam %s after %d "
+                           "packets" % (line.describe(), expected, checked))
+        position[line.tdest] += 1
+        if position[line.tdest] == len(queues[line.tdest]):
+            replay.empty(line.tdest)
+        checked += 1
+    return True, "wdrr: %d packets of beams %s in weighted DRR order" % (checked, words[1:])
+
+
 CHECKS = {
+    "wdrr": check_wdrr,
     "beamrate": check_rate,
     "pktrate": check_packet_rate,
     "beamshares": check_shares,

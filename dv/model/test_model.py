@@ -250,6 +250,23 @@ def test_shaping_allowance_takes_the_higher_rate_while_a_commit_is_unsure():
     assert allowance.at(121) - allowance.at(111) == 20
 
 
+def test_shaping_beam_wdrr():
+    import shaping
+    weights = dict((beam, 1500) for beam in range(32))
+    weights.update({28: 300, 29: 100})
+    replay = shaping.BeamWdrr(weights)
+
+    # 300 bytes take four 64-byte packets with 44 bytes left for the next turn
+    order = [replay.decide({28: 64, 29: 64}) for _ in range(8)]
+    assert order == [28, 28, 28, 28, 29, 28, 28, 28]
+    assert replay.deficit[28] == 300 - 256 + 300 - 192
+    assert replay.deficit[29] == 36
+
+    # Weights below every candidate send nothing
+    stuck = shaping.BeamWdrr(dict((beam, 100) for beam in range(32)))
+    assert stuck.decide({3: 1500}) is None
+
+
 def test_shaping_rate_field():
     sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests"))
     import shaping

@@ -35,6 +35,12 @@ class ShapeCase(gen_cases.Case):
         self.xoff_lines = 0
         self.commits = 0
 
+    def build(self, index, length, version=None, ecn=None):
+        # Keep IPv6 addresses within one group of hex digits in long runs
+        if index > 0xFFFF:
+            version = 4
+        return super().build(index, length, version, ecn)
+
     def xoff(self, mask):
         """Set the XOFF mask and return its line number in xoff.txt, an anchor for checks"""
         self.mask = mask
@@ -428,6 +434,7 @@ def shape_mpps():
     case.finish()
     case.check("rate", 16, "Mpps")
     case.check("beamshares", "1.0", *weights)
+    case.check("wdrr", *weights)
     return case
 
 
