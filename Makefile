@@ -39,12 +39,12 @@ SLANG_LINT        = $(SLANG) --quiet -Wextra -Werror $(SLANG_WAIVERS)
 MODEL_LIMIT  ?= 300
 MODEL_CFLAGS := -O2 -mcx16
 
-.PHONY: help lint lint-common lint-top elab elab-common elab-top test synth model \
+.PHONY: help lint lint-common lint-top elab elab-common elab-top test coverage synth model \
 	formal mutants pnr equiv equiv-units clean
 
 help:
 	@echo "CI targets:    lint elab test mutants"
-	@echo "Other targets: synth model formal pnr equiv equiv-units clean"
+	@echo "Other targets: coverage synth model formal pnr equiv equiv-units clean"
 	@echo "Settings:      TESTS='<name> ...' runs those tests, JOBS=<n>"
 	@echo "               PROOFS='<name> ...' runs those proofs of dv/formal"
 	@echo "               TOP=<module> and SYNTH_PARAMS='<name>=<value> ...' for synth,"
@@ -123,6 +123,12 @@ test:
 	@$(PYTHON) dv/model/test_model.py
 	@echo "=== test: dv/tests.list, $(JOBS) jobs"
 	@$(PYTHON) dv/run_tests.py --jobs $(JOBS) --out $(BUILD)/test $(addprefix --only ,$(TESTS))
+
+# Line and branch coverage of the passing tests under Verilator
+coverage:
+	@echo "=== coverage: dv/tests.list under Verilator, $(JOBS) jobs"
+	@command -v $(VERILATOR) >/dev/null || { echo "coverage: $(VERILATOR) not found"; exit 1; }
+	@$(PYTHON) dv/coverage/run.py --jobs $(JOBS) --out $(BUILD)/coverage $(addprefix --only ,$(TESTS))
 
 # Synthesis at full size, or of one block with TOP=<module>
 SYNTH_LIST ?= $(if $(wildcard rtl/common/$(TOP).v),$(COMMON_LIST),$(TOP_LIST))
@@ -208,4 +214,4 @@ $(BUILD)/lint $(BUILD)/model:
 	@mkdir -p $@
 
 clean:
-	rm -rf $(addprefix $(BUILD)/,lint elab test synth model formal mutants pnr equiv venv)
+	rm -rf $(addprefix $(BUILD)/,lint elab test coverage synth model formal mutants pnr equiv venv)

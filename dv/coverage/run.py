@@ -1,0 +1,300 @@
+#!/usr/bin/env python3
+"""Line and branch coverage of the RTL under Verilator"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+import threading
+import time
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+REPO = os.path.dirname(os.path.dirname(HERE))
+sys.path.insert(0, os.path.join(REPO, "dv"))
+import run_tests  # noqa: E402
+
+VERILATOR = os.environ.get("VERILATOR", "verilator")
+VERILATOR_COVERAGE = os.environ.get("VERILATOR_COVERAGE", "verilator_coverage")
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+FIELD = re.compile(r"\x01([a-z]+)\x02([^\x01]*)")
+
+
+def read_skips(path):
+    """Tests left out of the coverage run, each with its reason"""
+    skips = {}
+    with open(path) as handle:
+        for line_number, raw in enumerate(handle, 1):
+            text = raw.strip()
+            if not text or text.startswith("#"):
+                continue
+            name, _, reason = text.partition(" ")
+            if not reason.strip():
+                raise SystemExit("%s:%d: %s has no reason" % (path, line_number, name))
+            skips[name] = reason.strip()
+    return skips
+
+
+def read_exclusions(path):
+    """RTL lines whose points are not counted, each with its reason"""
+    exclusions = {}
+    with open(path) as handle:
+        for line_number, raw in enumerate(handle, 1):
+            text = raw.strip()
+            if not text or text.startswith("#"):
+                continue
+            where, _, reason = text.partition(" ")
+            source, _, lines = where.rpartition(":")
+            first, _, last = lines.partition("-")
+            last = last or first
+            if not source or not first.isdigit() or not last.isdigit() or not reason.strip():
+                raise SystemExit("%s:%d: expected 'file:line[-line] reason'"
+                                 % (path, line_number))
+            exclusions[(source, int(first), int(last))] = reason.strip()
+    return exclusions
+
+
+def excluded(exclusions, source, line):
+    for key in exclusions:
+        if key[0] == source and key[1] <= line <= key[2]:
+            return key
+    return None
+
+
+def verilator_command(test, folder):
+    command = [VERILATOR, "--binary", "--timing", "--assert", "--coverage-line",
+               "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "--x-assign", "unique", "--x-initial", "unique", "-j", "2",
+               "--top-module", test.top, "--Mdir", folder, "-o", "sim"]
+    for source in test.sources:
+        command += ["-f", source] if source.endswith(".f") else [source]
+    for define in test.defines:
+        command.append("+define+" + define)
+    for param in test.params:
+        command.append("-G" + param)
+    return command
+
+
+def build(tests, folder):
+    os.makedirs(folder, exist_ok=True)
+    log = os.path.join(folder, "build.log")
+    with open(log, "w") as handle:
+        status = subprocess.call(verilator_command(tests[0], folder), cwd=REPO,
+                                 stdout=handle, stderr=subprocess.STDOUT)
+    return status == 0, log
+
+
+def run(test, binary):
+    os.makedirs(test.folder, exist_ok=True)
+    log = os.path.join(test.folder, "sim.log")
+    data = os.path.join(test.folder, "coverage.dat")
+    for stale in (log, data):
+        if os.path.exists(stale):
+            os.remove(stale)
+    command = [binary, "+verilator+seed+%d" % test.seed, "+verilator+rand+reset+2",
+               "+verilator+coverage+file+" + data]
+    command += test.plusargs + ["+outdir=" + test.folder]
+    start = time.monotonic()
+    try:
+        with open(log, "w") as handle:
+            status = subprocess.call(command, cwd=REPO, stdout=handle,
+                                     stderr=subprocess.STDOUT, timeout=test.timeout * 3)
+    except subprocess.TimeoutExpired:
+        status = 124
+    test.seconds = time.monotonic() - start
+    if status == 124:
+        test.outcome, test.detail = "TIMEOUT", "wall-clock limit"
+        return test
+    reason = run_tests.judge_log(log)
+    if status != 0:
+        reason = "exit %d" % status + ("; " + reason if reason else "")
+    if not reason and test.post:
+        reason = run_tests.run_post(test, REPO, log)
+    if not reason and not os.path.isfile(data):
+        reason = "no coverage file"
+    test.outcome = "FAIL" if reason else "PASS"
+    test.detail = reason
+    return test
+
+
+def read_points(path):
+    """Coverage points of one data file as {key: (fields, count)}"""
+    points = {}
+    with open(path, errors="replace") as handle:
+        for raw in handle:
+            match = POINT.match(raw.rstrip("\n"))
+            if not match:
+                continue
+            key, count = match.group(1), int(match.group(2))
+            points[key] = (dict(FIELD.findall(key)), count)
+    return points
+
+
+def by_location(points):
+    """Fold the points of every instance of a module into one point per place"""
+    folded = {}
+    for fields, count in points.values():
+        key = (fields.get("f", ""), fields.get("l", ""), fields.get("n", ""),
+               fields.get("page", "").split("/")[0], fields.get("o", ""))
+        previous = folded.get(key)
+        folded[key] = (fields, count + (previous[1] if previous else 0))
+    return folded
+
+
+def summarize(merged, exclusions, report):
+    files = {}
+    user_missed = []
+    used_exclusions = set()
+    for fields, count in by_location(merged).values():
+        source = fields.get("f", "")
+        kind = fields.get("page", "").split("/")[0]
+        if kind == "v_user":
+            if count == 0:
+                user_missed.append("%s:%s %s" % (source, fields.get("l", "?"),
+                                                 fields.get("o", "")))
+            continue
+        if not source.startswith("rtl/") or kind not in ("v_line", "v_branch"):
+            continue
+        line = int(fields.get("l", "0"))
+        rule = excluded(exclusions, source, line)
+        if rule:
+            used_exclusions.add(rule)
+            continue
+        entry = files.setdefault(source, {"v_line": [0, 0], "v_branch": [0, 0],
+                                          "missed": []})
+        entry[kind][1] += 1
+        if count:
+            entry[kind][0] += 1
+        else:
+            entry["missed"].append("%d %s" % (line, kind[2:]))
+
+    totals = {"v_line": [0, 0], "v_branch": [0, 0]}
+    with open(report, "w") as handle:
+        handle.write("%-40s %16s %16s\n" % ("file", "lines", "branches"))
+        for source in sorted(files):
+            entry = files[source]
+            cells = []
+            for kind in ("v_line", "v_branch"):
+                hit, total = entry[kind]
+                totals[kind][0] += hit
+                totals[kind][1] += total
+                cells.append("%5d/%-5d %5.1f%%" % (hit, total, 100.0 * hit / total)
+                             if total else "%16s" % "-")
+            handle.write("%-40s %s %s\n" % (source, cells[0], cells[1]))
+        for source in sorted(files):
+            for missed in sorted(files[source]["missed"], key=lambda text: int(text.split()[0])):
+                handle.write("missed %s:%s\n" % (source, missed))
+        for item in user_missed:
+            handle.write("cover point not hit: %s\n" % item)
+        for source, first, last in sorted(set(exclusions) - used_exclusions):
+            handle.write("exclusion matches no point: %s:%d-%d\n" % (source, first, last))
+    return totals, user_missed, sorted(set(exclusions) - used_exclusions)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Measure line and branch coverage.")
+    parser.add_argument("--out", default=os.path.join(REPO, "build", "coverage"))
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--only", action="append", default=[])
+    parser.add_argument("--target", type=float, default=90.0)
+    args = parser.parse_args()
+
+    out = os.path.abspath(args.out)
+    skips = read_skips(os.path.join(HERE, "skip.txt"))
+    exclusions = read_exclusions(os.path.join(HERE, "exclusions.txt"))
+    tests = [test for test in run_tests.read_list(os.path.join(REPO, "dv", "tests.list"))
+             if test.status == "pass"]
+    unknown = sorted(set(skips) - {test.name for test in tests})
+    if unknown:
+        print("coverage: skip.txt names tests that are not passing tests: %s"
+              % ", ".join(unknown))
+        return 1
+    if args.only:
+        tests = [test for test in tests if test.name in args.only]
+    for name, reason in sorted(skips.items()):
+        print("coverage: left out %s (%s)" % (name, reason))
+    tests = [test for test in tests if test.name not in skips]
+    if os.path.isdir(out):
+        shutil.rmtree(out)
+    for test in tests:
+        test.folder = os.path.join(out, "run", test.name)
+
+    # Build every distinct testbench once
+    builds = {}
+    for test in tests:
+        builds.setdefault(test.build_key(), []).append(test)
+    print("coverage: %d tests in %d builds" % (len(tests), len(builds)), flush=True)
+    start = time.monotonic()
+    folders = {key: os.path.join(out, "build", "%02d_%s" % (index, members[0].top))
+               for index, (key, members) in enumerate(builds.items())}
+    failed = []
+    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // 2)) as pool:
+        results = {key: pool.submit(build, members, folders[key])
+                   for key, members in builds.items()}
+        runnable = []
+        for key, members in builds.items():
+            ok, log = results[key].result()
+            print("coverage: build %s of %s: %s" % (os.path.basename(folders[key]),
+                  ", ".join(test.name for test in members), "ok" if ok else "FAILED, " + log),
+                  flush=True)
+            if ok:
+                runnable += [(test, os.path.join(folders[key], "sim")) for test in members]
+            else:
+                failed += members
+
+    # Run the tests
+    lock = threading.Lock()
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        futures = [pool.submit(run, test, binary) for test, binary in runnable]
+        for future in concurrent.futures.as_completed(futures):
+            test = future.result()
+            with lock:
+                print("coverage: %-5s %s (%.1f s)%s" % (test.outcome, test.name, test.seconds,
+                      ": " + test.detail if test.detail else ""), flush=True)
+            if test.outcome != "PASS":
+                failed.append(test)
+
+    # Merge and count
+    data = [os.path.join(test.folder, "coverage.dat") for test, _ in runnable
+            if test.outcome == "PASS"]
+    merged_path = os.path.join(out, "merged.dat")
+    if not data:
+        print("coverage: no coverage data")
+        return 1
+    status = subprocess.call([VERILATOR_COVERAGE, "--write", merged_path] + data,
+                             stdout=subprocess.DEVNULL)
+    if status != 0 or not os.path.isfile(merged_path):
+        print("coverage: merging the data failed")
+        return 1
+    report = os.path.join(out, "report.txt")
+    totals, user_missed, stale = summarize(read_points(merged_path), exclusions, report)
+    line_hit, line_total = totals["v_line"]
+    branch_hit, branch_total = totals["v_branch"]
+    if not line_total or not branch_total:
+        print("coverage: no RTL line or branch point found")
+        return 1
+    line_pct = 100.0 * line_hit / line_total
+    branch_pct = 100.0 * branch_hit / branch_total
+    print("coverage: lines %d/%d (%.1f%%), branches %d/%d (%.1f%%), %d cover points missed, "
+          "%.0f s, report %s" % (line_hit, line_total, line_pct, branch_hit, branch_total,
+                                 branch_pct, len(user_missed), time.monotonic() - start,
+                                 os.path.relpath(report, os.getcwd())))
+    problems = []
+    if failed:
+        problems.append("%d tests failed or did not build" % len(failed))
+    if line_pct < args.target:
+        problems.append("lines below %.0f%%" % args.target)
+    if branch_pct < args.target:
+        problems.append("branches below %.0f%%" % args.target)
+    if user_missed:
+        problems.append("%d cover points not hit" % len(user_missed))
+    if stale:
+        problems.append("%d exclusions match no point" % len(stale))
+    print("coverage: %s" % ("FAIL, " + "; ".join(problems) if problems else "PASS"))
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
