@@ -496,7 +496,7 @@ module mtm_ctrl #(
   reg irq_reg;
   reg [`MTM_IRQ_W-1:0] irq_set;
   wire [`MTM_IRQ_W-1:0] irq_clear = (write_go && (aw_addr_reg == `MTM_REG_IRQ_STATUS)) ?
-      w_bits[`MTM_IRQ_W-1:0] : {`MTM_IRQ_W{1'b0}};
+      (w_data_reg[`MTM_IRQ_W-1:0] & w_mask[`MTM_IRQ_W-1:0]) : {`MTM_IRQ_W{1'b0}};
 
   always @(*) begin
     irq_set = {`MTM_IRQ_W{1'b0}};

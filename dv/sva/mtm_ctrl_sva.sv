@@ -37,8 +37,8 @@ module mtm_ctrl_sva (
     input wire [ 2:0] host_req_valid_vec,
     input wire [ 2:0] host_req_ready_vec,
 
-    input wire [7:0] irq_status_reg,
-    input wire [7:0] irq_enable_reg,
+    input wire [`MTM_IRQ_W-1:0] irq_status_reg,
+    input wire [`MTM_IRQ_W-1:0] irq_enable_reg,
     input wire       idle_all_reg,
     input wire       aw_held_reg,
     input wire       w_held_reg,
