@@ -6,6 +6,8 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import mtm_model as model  # noqa: E402
+import integ  # noqa: E402
+import stats  # noqa: E402
 
 CLOCK_HZ = 96e6
 MEASURED_SHARE = 0.8
@@ -199,6 +201,12 @@ def run_checks(evaluation, differences):
                 passed = sent > 0
                 text = "headroom beam %d: at most %d bytes after XOFF%s" % (
                     beam, sent, "" if rise is None else " (rise at cycle %d)" % rise)
+            elif kind == "stats":
+                passed, text = stats.check(evaluation, words, differences)
+            elif kind == "irq_race":
+                passed, text = integ.check_irq_race(evaluation, words, differences)
+            elif kind == "quarantine":
+                passed, text = True, "quarantine of queue %s from packet %s" % (words[1], words[2])
             else:
                 raise ValueError("unknown check '%s'" % kind)
         except (ValueError, IndexError) as error:

@@ -62,6 +62,18 @@ INIT_CYCLES = 60000
 NEVER = float("inf")
 
 
+# Host commands of the statistics, interrupt and integrity checks, whose length the
+# model does not bound. A scenario pins the commands after them with xoff.
+LONG_COMMANDS = {
+    "stats": (100, NEVER),
+    "poll": (2, NEVER),
+    "errlog": (2, NEVER),
+    "audit": (2, NEVER),
+    "irq": (0, 0),
+    "irq_race": (10, NEVER),
+}
+
+
 class ScenarioError(Exception):
     pass
 
@@ -579,6 +591,8 @@ def read_host(path):
                     cost = (30000, INIT_CYCLES)
                 elif kind == "softrst":
                     cost = (100, INIT_CYCLES + HOST_COMMAND_CYCLES)
+                elif kind in LONG_COMMANDS:
+                    cost = LONG_COMMANDS[kind]
                 elif kind in ("xoff", "tready", "start", "mem_slverr", "mem_bresp_err",
                               "mem_latency", "mem_stall", "limit", "end"):
                     cost = (0, 2)
@@ -686,6 +700,7 @@ CUT = "CUT"
 META = "META"
 LOST = "LOST"
 HELD = "HELD"
+POISONED = "POISONED"
 
 
 def outcome_counters(packet, outcome, linked):
@@ -693,7 +708,7 @@ def outcome_counters(packet, outcome, linked):
     if outcome == SENT:
         deltas["SENT_PKTS"] += 1
         deltas["SENT_BYTES"] += packet.length
-    elif outcome == ABORT:
+    elif outcome in (ABORT, POISONED):
         deltas["DROP_ERROR"] += 1
     elif outcome == META:
         deltas["META_ERRORS"] += 1
@@ -765,6 +780,8 @@ class Evaluation:
         self._match_output()
         self._admission()
         self._downstream()
+        import integ
+        integ.apply(self)
         self._static_orders()
         self._read_errors()
         self._resolve()
@@ -1175,6 +1192,10 @@ class Evaluation:
         reader_high = life.line.first if life.line is not None else self._later_line(life)
         age_low = max(0, reader_low - life.last_vis) // tick
         age_high = NEVER if reader_high == NEVER else ceil_div(reader_high - life.first_vis, tick)
+
+        # The scrub marks a record aged before its time field wraps
+        if age_low >= TIME_MODULUS:
+            return "drop"
         if age_high >= TIME_MODULUS:
             return "maybe"
         if age_low >= limit:
@@ -1408,6 +1429,8 @@ class Evaluation:
                                                packet.beam, packet.color))
             elif line is not None:
                 keep = set()
+                if (POISONED, True) in options:
+                    keep.add((POISONED, True))
                 if (ABORT, True) in options and life.abort_beat and \
                         line.count <= BEAT_BYTES * (life.abort_beat + 1):
                     keep.add((ABORT, True))
@@ -1537,7 +1560,8 @@ class Evaluation:
                 values = [delta[name] for delta in deltas]
                 low[name] += min(values)
                 high[name] += max(values)
-            holds = [life.packet.buffers if outcome == HELD else 0 for outcome, _ in life.final]
+            holds = [life.packet.buffers if outcome in (HELD, POISONED) else 0
+                     for outcome, _ in life.final]
             held[0] += min(holds)
             held[1] += max(holds)
         self.expected_counters = {name: (low[name], high[name]) for name in COUNTERS}

@@ -11,6 +11,7 @@ module tb_top;
   localparam int POLL_LIMIT = 200_000;
   localparam int DRAIN_QUIET = 2000;
   localparam int RESET_CYCLES = 16;
+  localparam int BUFFER_COUNT = 32768;
   localparam logic [31:0] DEFAULT_BUFFER_BASE = 32'h8000_0000;
 
   // Clock and reset. Time units are left to the simulator, because every check
@@ -245,6 +246,10 @@ module tb_top;
   bit          init_seen;
   bit          finishing;
   int          resets_fd;
+  bit          audit_at_end;
+  int          stats_fd;
+  int          errlog_fd;
+  int          irq_fd;
 
   // Activity seen at the ports
   int unsigned     quiet_cycles;
@@ -272,6 +277,26 @@ module tb_top;
 
     if (rst_n && init_seen && !m_axi_wvalid && u_source.beats_sent > u_mem.w_beats)
       w_idle_cycles <= w_idle_cycles + 1;
+  end
+
+  // Count first beats on s_axis and remember the last rise of irq
+  bit     in_packet;
+  longint sop_count;
+  longint irq_rise_cycle = -1;
+  logic   irq_seen;
+  longint axil_aw_cycle;
+  longint axil_w_cycle;
+
+  always @(posedge clk) begin
+    if (!rst_n) in_packet <= 1'b0;
+    else if (s_axis_tvalid && s_axis_tready) begin
+      if (!in_packet) sop_count <= sop_count + 1;
+      in_packet <= !s_axis_tlast;
+    end
+    irq_seen <= irq;
+    if (s_axil_awvalid && s_axil_awready) axil_aw_cycle <= now_cycle();
+    if (s_axil_wvalid && s_axil_wready) axil_w_cycle <= now_cycle();
+    if (irq && !irq_seen) irq_rise_cycle <= now_cycle();
   end
 
   // Stop a run that hangs or runs past its limit
@@ -386,6 +411,8 @@ module tb_top;
         "WRITE": return int'(`MTM_OP_WRITE);
         "FLUSH": return int'(`MTM_OP_FLUSH);
         "RESUME": return int'(`MTM_OP_RESUME);
+        "SNAPSHOT": return int'(`MTM_OP_SNAPSHOT);
+        "SNAPSHOT_CLEAR": return int'(`MTM_OP_SNAPSHOT_CLEAR);
         default: ;
       endcase
       "table":
@@ -394,6 +421,8 @@ module tb_top;
         "BEAM_CAP": return int'(`MTM_TBL_BEAM_CAP);
         "SCHED_QUEUE": return int'(`MTM_TBL_SCHED_QUEUE);
         "QUEUE_STATE": return int'(`MTM_TBL_QUEUE_STATE);
+        "STATS_QUEUE": return int'(`MTM_TBL_STATS_QUEUE);
+        "STATS_BEAM": return int'(`MTM_TBL_STATS_BEAM);
         default: ;
       endcase
       "field":
@@ -487,6 +516,195 @@ module tb_top;
     end
   endtask
 
+  // Start an indirect command whose index is already written and wait for its code.
+  // BUSY is retried as in indirect().
+  task automatic command_wait(input logic [31:0] command, output logic [3:0] code);
+    logic [31:0] rc;
+    int tries = 0;
+    forever begin
+      int waited = 0;
+      reg_write(`MTM_REG_IND_CMD, command);
+      forever begin
+        reg_read(`MTM_REG_IND_RC, rc);
+        if (!rc[`MTM_IND_RC_PENDING]) break;
+        if (waited > POLL_LIMIT) begin
+          fail($sformatf("indirect command 0x%08h still pending after %0d cycles", command, waited));
+          code = 4'hF;
+          return;
+        end
+        repeat (4) @(posedge clk);
+        waited += 4;
+      end
+      if (rc[3:0] != `MTM_RC_BUSY || tries >= 1000) break;
+      tries++;
+      repeat (100) @(posedge clk);
+    end
+    code = rc[3:0];
+  endtask
+
+  // Snapshot one queue or beam, read its counters and append them to stats.txt as
+  // <start> <done> <queue|beam> <index> <clear> <counter 0> ... <counter 25>
+  task automatic stats_entry(input bit beam, input int index, input bit clear);
+    int table_id;
+    int op;
+    longint start;
+    logic [3:0] code;
+    logic [63:0] value;
+    string line;
+
+    table_id = beam ? int'(`MTM_TBL_STATS_BEAM) : int'(`MTM_TBL_STATS_QUEUE);
+    op = clear ? int'(`MTM_OP_SNAPSHOT_CLEAR) : int'(`MTM_OP_SNAPSHOT);
+    start = now_cycle();
+    reg_write(`MTM_REG_IND_INDEX, index);
+    command_wait(32'(op) | (32'(table_id) << 8), code);
+    if (code != `MTM_RC_OK) begin
+      fail($sformatf("%s of %s %0d returned code %0d", clear ? "SNAPSHOT_CLEAR" : "SNAPSHOT",
+                     beam ? "beam" : "queue", index, code));
+      return;
+    end
+    line = $sformatf("%0d %0d %s %0d %0d", start, now_cycle(), beam ? "beam" : "queue", index,
+                     clear);
+    for (int field = 0; field < `MTM_CNT_PER_ENTRY; field++) begin
+      command_wait(32'(`MTM_OP_READ) | (32'(table_id) << 8) | (32'(field) << 16), code);
+      if (code != `MTM_RC_OK) begin
+        fail($sformatf("READ of counter %0d of %s %0d returned code %0d", field,
+                       beam ? "beam" : "queue", index, code));
+        value = '1;
+      end else read64(`MTM_REG_IND_DATA0, value);
+      line = {line, $sformatf(" %0d", value)};
+    end
+    if (stats_fd == 0) stats_fd = $fopen({out_dir, "/stats.txt"}, "w");
+    $fwrite(stats_fd, "%s\n", line);
+    $fflush(stats_fd);
+  endtask
+
+  // stats <queue|beam|all> [<index>] [clear]
+  task automatic stats_command(input string words[$]);
+    bit clear;
+    clear = (words[words.size()-1] == "clear");
+    if (words.size() >= 2 && words[1] == "all") begin
+      for (int queue = 0; queue < 256; queue++) stats_entry(1'b0, queue, clear);
+      for (int beam = 0; beam < BEAMS; beam++) stats_entry(1'b1, beam, clear);
+    end else if (words.size() >= 3 && (words[1] == "queue" || words[1] == "beam"))
+      stats_entry(words[1] == "beam", int'(number(words[2])), clear);
+    else fail("host.txt: stats needs all, or queue or beam and an index");
+    note($sformatf("stats: snapshots written, %s", clear ? "with clear" : "without clear"));
+  endtask
+
+  // Read a register until (value & mask) == expected, within a cycle limit
+  task automatic poll(input logic [11:0] address, input logic [31:0] mask,
+                      input logic [31:0] expected, input longint limit);
+    logic [31:0] value;
+    longint start = now_cycle();
+    forever begin
+      reg_read(address, value);
+      if ((value & mask) == expected) break;
+      if (now_cycle() - start > limit) begin
+        fail($sformatf("poll 0x%03h: reads 0x%08h after %0d cycles, expected 0x%08h in mask 0x%08h",
+                       address, value, now_cycle() - start, expected, mask));
+        return;
+      end
+      repeat (16) @(posedge clk);
+    end
+    note($sformatf("poll 0x%03h: 0x%08h after %0d cycles", address, value, now_cycle() - start));
+  endtask
+
+  // Empty the error log into errlog.txt and check it for an entry of one RAM and kind
+  // (errlog <ram> <kind>), or check that it is empty (errlog none)
+  task automatic errlog_command(input string words[$]);
+    logic [31:0] status;
+    logic [31:0] entry;
+    int count = 0;
+    bit found = 1'b0;
+    bit want_none;
+    int ram = -1;
+    int kind = -1;
+
+    want_none = (words.size() >= 2 && words[1] == "none");
+    if (!want_none) begin
+      if (words.size() < 3) begin
+        fail("host.txt: errlog needs a RAM and a kind, or none");
+        return;
+      end
+      ram = int'(number(words[1]));
+      kind = int'(number(words[2]));
+    end
+    if (errlog_fd == 0) errlog_fd = $fopen({out_dir, "/errlog.txt"}, "w");
+    reg_read(`MTM_REG_ERRLOG_STATUS, status);
+    forever begin
+      reg_read(`MTM_REG_ERRLOG_DATA, entry);
+      if (!entry[31]) break;
+      count++;
+      $fwrite(errlog_fd, "%0d %08h\n", now_cycle(), entry);
+      note($sformatf("errlog: RAM %0d kind %0d word %0d", entry[29:28], entry[25:24],
+                     entry[15:0]));
+      if (32'(entry[29:28]) == ram && 32'(entry[25:24]) == kind) found = 1'b1;
+      if (count > 64) begin
+        fail("errlog: more than 64 entries read, the log does not empty");
+        break;
+      end
+    end
+    if (!status[8] && count != int'(status[4:0]))
+      fail($sformatf("errlog: ERRLOG_STATUS 0x%08h counts %0d entries, %0d were read", status,
+                     status[4:0], count));
+    if (want_none && count != 0) fail($sformatf("errlog: %0d entries, expected none", count));
+    if (!want_none && !found)
+      fail($sformatf("errlog: no entry of RAM %0d kind %0d among %0d", ram, kind, count));
+  endtask
+
+  // Wait for an audit that counts the given free buffers, then check its report.
+  // held and mismatch take '-' for no check.
+  task automatic audit(input int free, input string held, input string mismatch);
+    logic [31:0] status;
+    logic [31:0] count;
+    logic [31:0] irq_status;
+    longint start = now_cycle();
+    forever begin
+      reg_read(`MTM_REG_AUDIT_STATUS, status);
+      if (status[31] && status[15:0] == 16'(free)) break;
+      if (now_cycle() - start > POLL_LIMIT) begin
+        fail($sformatf("audit: AUDIT_STATUS reads 0x%08h after %0d cycles, expected an audit of %0d free buffers",
+                       status, now_cycle() - start, free));
+        return;
+      end
+      repeat (64) @(posedge clk);
+    end
+    reg_read(`MTM_REG_AUDIT_HELD, count);
+    reg_read(`MTM_REG_IRQ_STATUS, irq_status);
+    note($sformatf("audit: AUDIT_STATUS 0x%08h AUDIT_HELD %0d IRQ_STATUS 0x%08h", status, count,
+                   irq_status));
+    if (held != "-" && count != 32'(number(held)))
+      fail($sformatf("audit: AUDIT_HELD reads %0d, expected %s", count, held));
+    if (mismatch != "-" && 32'(status[30]) != 32'(number(mismatch)))
+      fail($sformatf("audit: mismatch bit %0d, expected %s", status[30], mismatch));
+    if (mismatch == "0" && irq_status[`MTM_IRQ_AUDIT])
+      fail("audit: IRQ_STATUS.AUDIT is set without a mismatch expected");
+  endtask
+
+  // Clear one interrupt bit, wait for the next first beat on s_axis and the given delay,
+  // clear the bit again and read it back 64 cycles later. Each trial is a line of
+  // irq_race.txt: <delay> <first beat> <clear taken> <irq rise> <bit read>, where the
+  // clear is taken in the later of its AW and W handshakes.
+  task automatic irq_race(input int bit_index, input int delay);
+    logic [31:0] value;
+    longint sops;
+    longint first;
+    longint cleared;
+    reg_write(`MTM_REG_IRQ_STATUS, 32'h1 << bit_index);
+    sops = sop_count;
+    while (sop_count == sops) @(posedge clk);
+    first = now_cycle() - 1;
+    repeat (delay) @(posedge clk);
+    reg_write(`MTM_REG_IRQ_STATUS, 32'h1 << bit_index);
+    cleared = (axil_aw_cycle > axil_w_cycle) ? axil_aw_cycle : axil_w_cycle;
+    repeat (64) @(posedge clk);
+    reg_read(`MTM_REG_IRQ_STATUS, value);
+    if (irq_fd == 0) irq_fd = $fopen({out_dir, "/irq_race.txt"}, "w");
+    $fwrite(irq_fd, "%0d %0d %0d %0d %0d\n", delay, first, cleared,
+            (irq_rise_cycle >= first) ? irq_rise_cycle : -1, value[bit_index]);
+    $fflush(irq_fd);
+  endtask
+
   // Wait until every packet has been sent and the datapath has been quiet a while
   task automatic drain();
     int unsigned quiet_seen = 0;
@@ -565,6 +783,9 @@ module tb_top;
     else write_results(1'b0);
     u_sink.close_files();
     if (resets_fd != 0) $fclose(resets_fd);
+    if (stats_fd != 0) $fclose(stats_fd);
+    if (errlog_fd != 0) $fclose(errlog_fd);
+    if (irq_fd != 0) $fclose(irq_fd);
     note($sformatf("s_axis %0d packets %0d beats, m_axis %0d packets %0d beats %0d bytes",
                    u_source.packets_sent, u_source.beats_sent, u_sink.packets, u_sink.beats,
                    u_sink.bytes));
@@ -656,6 +877,19 @@ module tb_top;
           u_mem.write_latency = 32'(number(words[2]));
         end
         "mem_stall": u_mem.stall_percent = 32'(number(words[1]));
+        "stats": stats_command(words);
+        "poll":
+        poll(12'(hex(words[1])), 32'(hex(words[2])), 32'(hex(words[3])),
+             (words.size() > 4) ? number(words[4]) : longint'(POLL_LIMIT));
+        "errlog": errlog_command(words);
+        "audit":
+        audit(int'(number(words[1])), (words.size() > 2) ? words[2] : "-",
+              (words.size() > 3) ? words[3] : "-");
+        "irq": begin
+          if (words.size() < 2 || 32'(irq) != 32'(number(words[1])))
+            fail($sformatf("irq is %0d, expected %s", irq, (words.size() < 2) ? "?" : words[1]));
+        end
+        "irq_race": irq_race(int'(number(words[1])), int'(number(words[2])));
         "limit": cycle_limit = number(words[1]);
         "end": break;
         default: fail($sformatf("host.txt line %0d: unknown command '%s'", line_number, command));
@@ -670,6 +904,7 @@ module tb_top;
     if (!$value$plusargs("case=%s", case_dir)) case_dir = "dv/tests/cases/smoke";
     if (!$value$plusargs("out=%s", out_dir) && !$value$plusargs("outdir=%s", out_dir)) out_dir = ".";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    audit_at_end = $test$plusargs("audit");
     error_count = 0;
     error_limit = 20;
     void'($urandom(seed));
@@ -693,6 +928,10 @@ module tb_top;
 
     wait_init(1'b1);
     run_script({case_dir, "/host.txt"});
+    if (audit_at_end) begin
+      note("audit: end-of-test leak audit");
+      audit(BUFFER_COUNT, "0", "0");
+    end
     finish_run(1'b1);
   end
 

@@ -1,0 +1,72 @@
+# Integrity and interrupt rules of the reference model
+
+import os
+
+import mtm_model as model
+
+
+def apply(evaluation):
+    """Outcomes of the copies of a quarantined queue, from checks.txt lines
+    'quarantine <queue> <first packet> <first may be sent> <release> <settled>'"""
+    for number, words in evaluation.scenario.checks:
+        if words[0] != "quarantine":
+            continue
+        try:
+            queue, first, may_send, release, settled = (int(word) for word in words[1:6])
+        except (ValueError, IndexError):
+            evaluation.problem(None, "checks.txt line %d: cannot parse '%s'"
+                               % (number, " ".join(words)))
+            continue
+        for life in evaluation.queue_lives.get(queue, []):
+            packet = life.packet
+            if packet.index < first or life.arrival is None or not life.counted:
+                continue
+            if model.metadata_error(packet) is not None or not life.admitted:
+                continue
+            reset = life.soft_reset is not None
+            held = model.LOST if reset else model.HELD
+            if life.last_vis is not None and life.last_vis < release:
+                # Queued behind the bad word: held until a soft reset. The copy that meets
+                # it is aborted or dropped with reason error and keeps its buffers.
+                if packet.index == first:
+                    life.replace("DROP_ERROR" if reset else model.POISONED, True,
+                                 "met the uncorrectable word")
+                    life.add(held, True, "quarantined before it was read")
+                    if may_send:
+                        life.add(model.SENT, True, "read before the bad word was met")
+                else:
+                    life.replace(held, True, "queued in a quarantined queue")
+            elif life.arrival > settled:
+                life.replace("DROP_ERROR", False, "arrival to a quarantined queue")
+            else:
+                evaluation.problem(life.arrival, "%s arrives while queue %d may be quarantined"
+                                   % (packet.describe(), queue))
+
+
+def check_irq_race(evaluation, words, differences):
+    """checks.txt line 'irq_race': a clear swept across an event in one-cycle steps"""
+    path = os.path.join(evaluation.logs.folder, "irq_race.txt")
+    if not os.path.exists(path):
+        return False, "irq_race: %s is missing" % path
+    trials = []
+    for number, fields in model.read_numbers(path, 5):
+        try:
+            trials.append(tuple(int(word) for word in fields[:5]))
+        except ValueError:
+            return False, "irq_race: %s:%d cannot be parsed" % (path, number)
+    if not trials:
+        return False, "irq_race: no trials"
+
+    # Offsets are counted from the first beat of the packet that raises the event
+    trials.sort(key=lambda trial: trial[2] - trial[1])
+    bits = [trial[4] for trial in trials]
+    offsets = [trial[2] - trial[1] for trial in trials]
+    text = "irq_race: %d trials, clear at %d to %d cycles after the first beat, bits %s" % (
+        len(trials), offsets[0], offsets[-1], "".join(str(bit) for bit in bits))
+    if 1 not in bits or 0 not in bits:
+        return False, text + ", the sweep does not cross the event"
+    last_one = max(position for position, bit in enumerate(bits) if bit)
+    first_zero = min(position for position, bit in enumerate(bits) if not bit)
+    if first_zero < last_one and offsets[first_zero] != offsets[last_one]:
+        return False, text + ", a clear lost an event that came later"
+    return True, text
