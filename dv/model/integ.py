@@ -7,7 +7,8 @@ import mtm_model as model
 
 def apply(evaluation):
     """Outcomes of the copies of a quarantined queue, from checks.txt lines
-    'quarantine <queue> <first packet> <first may be sent> <release> <settled>'"""
+    'quarantine <queue> <first packet> <first may be sent> <release> <settled>'.
+    The quarantine lasts until the next soft reset."""
     for number, words in evaluation.scenario.checks:
         if words[0] != "quarantine":
             continue
@@ -22,6 +23,9 @@ def apply(evaluation):
             if packet.index < first or life.arrival is None or not life.counted:
                 continue
             if model.metadata_error(packet) is not None or not life.admitted:
+                continue
+            if any(end < life.arrival and start > release
+                   for start, end in evaluation.soft_resets):
                 continue
             reset = life.soft_reset is not None
             held = model.LOST if reset else model.HELD

@@ -69,7 +69,7 @@ LONG_COMMANDS = {
     "poll": (2, NEVER),
     "errlog": (2, NEVER),
     "audit": (2, NEVER),
-    "irq": (0, 0),
+    "irq": (2, 2),
     "irq_race": (10, NEVER),
 }
 

@@ -12,6 +12,7 @@ module tb_top;
   localparam int DRAIN_QUIET = 2000;
   localparam int RESET_CYCLES = 16;
   localparam int BUFFER_COUNT = 32768;
+  localparam int RACE_LEAD = 16;
   localparam logic [31:0] DEFAULT_BUFFER_BASE = 32'h8000_0000;
 
   // Clock and reset. Time units are left to the simulator, because every check
@@ -282,6 +283,7 @@ module tb_top;
   // Count first beats on s_axis and remember the last rise of irq
   bit     in_packet;
   longint sop_count;
+  longint sop_cycle;
   longint irq_rise_cycle = -1;
   logic   irq_seen;
   longint axil_aw_cycle;
@@ -290,7 +292,10 @@ module tb_top;
   always @(posedge clk) begin
     if (!rst_n) in_packet <= 1'b0;
     else if (s_axis_tvalid && s_axis_tready) begin
-      if (!in_packet) sop_count <= sop_count + 1;
+      if (!in_packet) begin
+        sop_count <= sop_count + 1;
+        sop_cycle <= now_cycle();
+      end
       in_packet <= !s_axis_tlast;
     end
     irq_seen <= irq;
@@ -609,25 +614,19 @@ module tb_top;
     note($sformatf("poll 0x%03h: 0x%08h after %0d cycles", address, value, now_cycle() - start));
   endtask
 
-  // Empty the error log into errlog.txt and check it for an entry of one RAM and kind
-  // (errlog <ram> <kind>), or check that it is empty (errlog none)
+  // Empty the error log into errlog.txt and check that it holds an entry of each
+  // RAM and kind pair given (errlog <ram> <kind> ...), or nothing (errlog none)
   task automatic errlog_command(input string words[$]);
     logic [31:0] status;
     logic [31:0] entry;
+    logic [31:0] entries[$];
     int count = 0;
-    bit found = 1'b0;
     bit want_none;
-    int ram = -1;
-    int kind = -1;
 
     want_none = (words.size() >= 2 && words[1] == "none");
-    if (!want_none) begin
-      if (words.size() < 3) begin
-        fail("host.txt: errlog needs a RAM and a kind, or none");
-        return;
-      end
-      ram = int'(number(words[1]));
-      kind = int'(number(words[2]));
+    if (!want_none && (words.size() < 3 || words.size() % 2 == 0)) begin
+      fail("host.txt: errlog needs RAM and kind pairs, or none");
+      return;
     end
     if (errlog_fd == 0) errlog_fd = $fopen({out_dir, "/errlog.txt"}, "w");
     reg_read(`MTM_REG_ERRLOG_STATUS, status);
@@ -635,10 +634,10 @@ module tb_top;
       reg_read(`MTM_REG_ERRLOG_DATA, entry);
       if (!entry[31]) break;
       count++;
+      entries.push_back(entry);
       $fwrite(errlog_fd, "%0d %08h\n", now_cycle(), entry);
       note($sformatf("errlog: RAM %0d kind %0d word %0d", entry[29:28], entry[25:24],
                      entry[15:0]));
-      if (32'(entry[29:28]) == ram && 32'(entry[25:24]) == kind) found = 1'b1;
       if (count > 64) begin
         fail("errlog: more than 64 entries read, the log does not empty");
         break;
@@ -648,17 +647,31 @@ module tb_top;
       fail($sformatf("errlog: ERRLOG_STATUS 0x%08h counts %0d entries, %0d were read", status,
                      status[4:0], count));
     if (want_none && count != 0) fail($sformatf("errlog: %0d entries, expected none", count));
-    if (!want_none && !found)
-      fail($sformatf("errlog: no entry of RAM %0d kind %0d among %0d", ram, kind, count));
+    if (!want_none)
+      for (int pair = 1; pair + 1 < words.size(); pair += 2) begin
+        bit found = 1'b0;
+        foreach (entries[i])
+          if (32'(entries[i][29:28]) == 32'(number(words[pair])) &&
+              32'(entries[i][25:24]) == 32'(number(words[pair+1])))
+            found = 1'b1;
+        if (!found)
+          fail($sformatf("errlog: no entry of RAM %s kind %s among %0d", words[pair],
+                         words[pair+1], count));
+      end
   endtask
 
-  // Wait for an audit that counts the given free buffers, then check its report.
-  // held and mismatch take '-' for no check.
-  task automatic audit(input int free, input string held, input string mismatch);
+  // Wait for an audit that counts the given free buffers ('=' for what FREE_BUFFERS
+  // reads now), then check its report. held and mismatch take '-' for no check.
+  task automatic audit(input string free_word, input string held, input string mismatch);
+    int free;
     logic [31:0] status;
     logic [31:0] count;
     logic [31:0] irq_status;
     longint start = now_cycle();
+    if (free_word == "=") begin
+      reg_read(`MTM_REG_FREE_BUFFERS, count);
+      free = int'(count);
+    end else free = int'(number(free_word));
     forever begin
       reg_read(`MTM_REG_AUDIT_STATUS, status);
       if (status[31] && status[15:0] == 16'(free)) break;
@@ -679,29 +692,31 @@ module tb_top;
       fail($sformatf("audit: mismatch bit %0d, expected %s", status[30], mismatch));
     if (mismatch == "0" && irq_status[`MTM_IRQ_AUDIT])
       fail("audit: IRQ_STATUS.AUDIT is set without a mismatch expected");
+    if (status[30] && !irq_status[`MTM_IRQ_AUDIT])
+      fail("audit: a mismatch is reported but IRQ_STATUS.AUDIT is clear");
   endtask
 
-  // Clear one interrupt bit, wait for the next first beat on s_axis and the given delay,
-  // clear the bit again and read it back 64 cycles later. Each trial is a line of
-  // irq_race.txt: <delay> <first beat> <clear taken> <irq rise> <bit read>, where the
-  // clear is taken in the later of its AW and W handshakes.
+  // Clear one interrupt bit and wait until the source is RACE_LEAD cycles before its
+  // next first beat. After the given delay, clear the bit again and read it back 64
+  // cycles after that first beat. Each trial is a line of irq_race.txt: <delay> <first
+  // beat> <clear taken> <irq rise> <bit read>, where the clear is taken in the later of
+  // its AW and W handshakes.
   task automatic irq_race(input int bit_index, input int delay);
     logic [31:0] value;
     longint sops;
-    longint first;
     longint cleared;
     reg_write(`MTM_REG_IRQ_STATUS, 32'h1 << bit_index);
     sops = sop_count;
-    while (sop_count == sops) @(posedge clk);
-    first = now_cycle() - 1;
+    while (u_source.driving || u_source.idle_left != RACE_LEAD) @(posedge clk);
     repeat (delay) @(posedge clk);
     reg_write(`MTM_REG_IRQ_STATUS, 32'h1 << bit_index);
     cleared = (axil_aw_cycle > axil_w_cycle) ? axil_aw_cycle : axil_w_cycle;
+    while (sop_count == sops) @(posedge clk);
     repeat (64) @(posedge clk);
     reg_read(`MTM_REG_IRQ_STATUS, value);
     if (irq_fd == 0) irq_fd = $fopen({out_dir, "/irq_race.txt"}, "w");
-    $fwrite(irq_fd, "%0d %0d %0d %0d %0d\n", delay, first, cleared,
-            (irq_rise_cycle >= first) ? irq_rise_cycle : -1, value[bit_index]);
+    $fwrite(irq_fd, "%0d %0d %0d %0d %0d\n", delay, sop_cycle, cleared,
+            (irq_rise_cycle >= sop_cycle) ? irq_rise_cycle : -1, value[bit_index]);
     $fflush(irq_fd);
   endtask
 
@@ -883,9 +898,11 @@ module tb_top;
              (words.size() > 4) ? number(words[4]) : longint'(POLL_LIMIT));
         "errlog": errlog_command(words);
         "audit":
-        audit(int'(number(words[1])), (words.size() > 2) ? words[2] : "-",
+        audit(words[1], (words.size() > 2) ? words[2] : "-",
               (words.size() > 3) ? words[3] : "-");
         "irq": begin
+          // Leave two cycles for a registered irq output
+          repeat (2) @(posedge clk);
           if (words.size() < 2 || 32'(irq) != 32'(number(words[1])))
             fail($sformatf("irq is %0d, expected %s", irq, (words.size() < 2) ? "?" : words[1]));
         end
@@ -930,7 +947,7 @@ module tb_top;
     run_script({case_dir, "/host.txt"});
     if (audit_at_end) begin
       note("audit: end-of-test leak audit");
-      audit(BUFFER_COUNT, "0", "0");
+      audit($sformatf("%0d", BUFFER_COUNT), "0", "0");
     end
     finish_run(1'b1);
   end
