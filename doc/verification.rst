@@ -203,6 +203,26 @@ Testbench and never restart, not even after ``rst``.
      - Share of beats on every AXI4 channel that wait one cycle
    * - ``limit <cycles>``
      - Cycle limit of the run
+   * - ``stats <all | queue q | beam b> [clear]``
+     - Takes a ``SNAPSHOT`` (``SNAPSHOT_CLEAR`` with ``clear``) of each entry, reads
+       its 26 counters and writes them to ``stats.txt``
+   * - ``poll <addr> <mask> <value> [<cycles>]``
+     - Reads a register every 16 cycles until its bits under the mask equal the value
+       (hex), and fails after the limit (200,000 cycles unless given)
+   * - ``errlog <ram> <kind> ... | none``
+     - Reads ``ERRLOG_DATA`` until it returns no valid entry, writes the entries to
+       ``errlog.txt`` and checks that one entry of each RAM and kind pair was read, or
+       none. The count must equal ``ERRLOG_STATUS`` unless that shows an overflow.
+   * - ``audit <free | => [<held>] [<mismatch>]``
+     - Polls ``AUDIT_STATUS`` until an audit has completed with that free count (``=``
+       takes ``FREE_BUFFERS`` as read now), then checks ``AUDIT_HELD`` and the
+       mismatch bit unless given as ``-``. A mismatch must have set IRQ_STATUS.AUDIT.
+   * - ``irq <0|1>``
+     - Checks the ``irq`` output two cycles later
+   * - ``irq_race <bit> <delay>``
+     - Clears the bit, waits until the source is 16 cycles before its next first
+       beat, waits the delay, clears the bit again and reads it 64 cycles after that
+       first beat. Each trial is a line of ``irq_race.txt``.
    * - ``end``
      - Reads the counters and ends the run. The end of the file does the same.
 
@@ -236,6 +256,13 @@ The testbench writes its results to the run folder.
    * - ``resets.txt``
      - ``<first cycle> <last cycle> hard`` for every ``rst`` (the cycles with
        ``rst_n`` low) and ``<write cycle> <done cycle> soft`` for every ``softrst``
+   * - ``stats.txt``
+     - ``<start> <done> <queue|beam> <index> <clear> <counter 0> ... <counter 25>``
+       for every snapshot of a ``stats`` command
+   * - ``errlog.txt``, ``irq_race.txt``
+     - The error log entries read by ``errlog`` (cycle and hex word), and ``<delay>
+       <first beat> <clear> <irq rise> <bit>`` for every ``irq_race`` trial, where the
+       clear is the cycle of the later of its AW and W handshakes
 
 
 ``dv/tests/gen_cases.py`` writes every scenario folder except ``smoke``. Besides the
@@ -394,15 +421,69 @@ Checks
    * - ``most <counter> <value>``
      - A count of ``counters.txt`` is at most the value (for example
        ``tb_w_idle_cycles``, which holds the gaps on W).
+   * - ``stats all``, ``stats queue <q> ...``, ``stats beam <b> ...``
+     - Per entry, the sum of the clearing snapshots and of a last snapshot that did
+       not clear lies in the model's range for every counter. With ``all``, each beam
+       equals the sum of its queues, and the queues add up to ``ENQ_PKTS``,
+       ``SENT_PKTS``, ``SENT_BYTES`` and every ``DROP`` register.
+   * - ``quarantine <queue> <first> <may send> <release> <settled>``
+     - The queue is quarantined by an uncorrectable word of packet ``first`` once its
+       beam is released at cycle ``release``. That copy is dropped with reason error
+       (or sent, when ``may send`` is 1), keeps its buffers and may carry the error
+       flag. Later copies queued before the release stay in place, arrivals after
+       ``settled`` are dropped with reason error, and a soft reset ends it all.
+   * - ``irq_race``
+     - Ordered by the clear's offset from the first beat, the bits read back are ones
+       then zeros, with both present, so that the sweep crossed the event and no
+       clear after a miss set the bit again.
 
 The model's own test checks the DRR worked example, the 9,216-byte packet behind a
 500-byte quantum, the on-list rule, strict priority and the admission arithmetic on
 hand-computed cases. Run it with ``python3 dv/model/test_model.py`` or with pytest.
 
-The model does not cover multicast, the policer, WRED, ECN marking, the shaper and
-the integrity functions, because the block does not have them yet. The deficit
-values of the worked example are checked by the testbench, from the expected data of
-``ind`` commands in ``host.txt``.
+The model does not cover multicast, the policer, WRED, ECN marking and the shaper,
+because the block does not have them yet. The deficit values of the worked example
+are checked by the testbench, from the expected data of ``ind`` commands in
+``host.txt``.
+
+Statistics, interrupts and integrity
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/model/stats.py`` derives the 26 counters of every queue and beam from the
+outcome of each copy, as a range where the outcome is left open. A copy aborted by a
+read error or by an uncorrectable word counts as a drop with reason error. The
+``MARKED`` counter is 0 until the model has WRED. ``dv/model/integ.py`` gives the
+copies of a quarantined queue their outcomes (the ``quarantine`` line of
+``checks.txt``) and checks the interrupt clear sweep. The model also takes every
+copy that waited for 1,024 ticks or more as aged, because the scrub marks a record
+aged before its time field wraps.
+
+``dv/tests/gen_integ.py`` writes these scenarios, in the format of the others. Any
+test can end with a leak audit by adding ``+audit`` to its line in
+``dv/tests.list``. After its script, the testbench then waits for an audit of 32,768
+free buffers with nothing held and no mismatch.
+
+Where the specification leaves a point open, the scenarios assume this:
+
+* An injected error lands in the first RAM write after the arming write, so the
+  scenarios arm it in a quiet window right before the packets that should take it.
+  For the entry RAM, that word may belong to the packet ahead, so the first copy of
+  the queue may still be sent.
+* The scrub needs at most 2,000,000 cycles to reach every word, and a word that it
+  corrected is never counted again. A copy held in the block keeps its words, so the
+  scrub, not the datapath, finds the single-bit errors of ``integ_single``.
+* What ``AUDIT_HELD`` and the mismatch bit show for the buffers kept by a
+  quarantined queue is not stated, so the double-bit scenarios only require an audit
+  of the free count that ``FREE_BUFFERS`` shows.
+* The ``irq`` output may follow ``IRQ_STATUS`` and ``IRQ_ENABLE`` two cycles late.
+* The host cannot place a clear exactly in the cycle of an event, because neither
+  the event's latency nor the register write's is specified. ``irq_race`` therefore
+  sweeps the clear in one-cycle steps from 15 cycles before the first beat of a
+  metadata-error packet to 26 after it, so that one trial meets the event's cycle,
+  and requires a consistent result. A design in which the clear wins looks the same
+  as one whose event comes a cycle later.
+* ``FATAL`` is not tested, because which link word of a free list a splice writes
+  first is not specified.
 
 Unit tests
 ----------
@@ -492,6 +573,40 @@ model section.
    * - ``rate_128``, ``rate_129``, ``rate_256``, ``rate_1500``, ``rate_9216``, ``rate_mix``
      - 10 Gb/s sustained with 1 us reads and 10% stalls, and no gap on W between
        packets (DR-1)
+   * - ``stats_mixed``
+     - Every counter of every queue and beam after traffic of every color that is sent
+       or dropped for threshold, exhausted, age, error and flush, against the model,
+       the beam sums and the global registers
+   * - ``stats_b2b``
+     - 64-byte packets back to back into one queue at 16 Mpps while the queue and its
+       beam are snapshot with clear-on-read 14 times. The snapshots add up to the
+       model's totals.
+   * - ``irq_basic``
+     - INIT_DONE, META_ERROR and CMD_DONE raised, masked, cleared and raised again,
+       and a clear of META_ERROR swept across the event (see Interrupts below)
+   * - ``irq_sources``
+     - SNAPSHOT and COMMIT raised, masked, cleared and raised again
+   * - ``integ_single``
+     - A single-bit error in a held packet's link, record and entry word under
+       traffic. ``SCRUB_CORRECTED`` reaches 3 and stays there for a further long
+       wait, which shows the write back. The log holds one corrected entry per RAM,
+       and the packets leave unchanged.
+   * - ``integ_double_link``, ``integ_double_record``, ``integ_double_entry``
+     - A double-bit error in a queued packet's word, twice, on two queues (DR-6). The
+       queue is quarantined, its copies stay and its arrivals are dropped with reason
+       error, the log, ECC_DOUBLE, ERRLOG and QUARANTINE are raised, and the audit
+       counts the free buffers that FREE_BUFFERS shows. Other queues, one of them on
+       the same beam, are unaffected, and a soft reset frees every buffer.
+   * - ``dr7_age_wrap``
+     - Packets held by XOFF for three and a half wraps of the arrival time are
+       dropped for age, and a packet held for less than the limit is sent (DR-7)
+   * - ``reset_integ``
+     - A soft reset while the scrub has a corrected word pending, and two soft resets
+       in quiet windows while the audit runs, each followed by an access in the first
+       cycle after it and a clean audit
+   * - ``errlog_overflow``
+     - Twice 40 corrected errors fill the error log. ERRLOG_OVERFLOW and the overflow
+       flag are raised, masked and cleared, and reading the empty log clears the flag.
 
 
 Planned tests
@@ -526,12 +641,8 @@ These tests wait for units that are not built yet. Their rules are already in
    * - Multicast flush
      - A flush of one copy of a multicast packet while another copy is being read.
        The buffers return once, after the read.
-   * - Upsets (DR-6)
-     - Double-bit errors in a link, an entry and a record word of queued packets:
-       quarantine, no corruption of other queues, the audit report.
-   * - Timestamps (DR-7)
-     - An idle policer past its wrap period colors a conforming burst green, and a
-       packet held past several wraps of the arrival time is dropped for age.
+   * - Policer timestamps (DR-7)
+     - An idle policer past its wrap period colors a conforming burst green
 
 Cover points
 ------------

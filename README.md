@@ -135,6 +135,18 @@ Features not built yet:
 
 Known faults and weaknesses:
 
+- `top_irq_basic` fails: IRQ_STATUS bit 5 (CMD_DONE) still reads 1 after a write of 1
+  clears it, and `irq` stays high while it is enabled.
+- `top_stats_mixed`, `top_stats_b2b`, `top_irq_sources`, `top_integ_single`,
+  `top_integ_double_link`, `top_integ_double_record`, `top_integ_double_entry`,
+  `top_dr7_age_wrap`, `top_reset_integ` and `top_errlog_overflow` fail until the
+  statistics, the commit and the integrity unit are in the block (`top_dr7_age_wrap`
+  sends packets held for three wraps of the arrival time).
+- The double-bit scenarios accept any `AUDIT_HELD` and mismatch bit for the buffers
+  of a quarantined queue, and no test raises `FATAL`, because the specification does
+  not say what to expect. The clear sweep of `top_irq_basic` cannot tell a clear that
+  wins over a same-cycle event from an event that comes one cycle later.
+
 - The arrival time is 10 bits of 1 us ticks by default, so a packet held for more than
   1,024 ticks can look fresh to the age check until the scrub sets the aged bit (DR-7).
 - An uncorrectable record word met by a decrement sends no release, because its length
