@@ -135,8 +135,6 @@ Features not built yet:
 
 Known faults and weaknesses:
 
-- `top_irq_basic` fails: IRQ_STATUS bit 5 (CMD_DONE) still reads 1 after a write of 1
-  clears it, and `irq` stays high while it is enabled.
 - `top_stats_mixed`, `top_stats_b2b`, `top_irq_sources`, `top_integ_single`,
   `top_integ_double_link`, `top_integ_double_record`, `top_integ_double_entry`,
   `top_dr7_age_wrap`, `top_reset_integ` and `top_errlog_overflow` fail until the
