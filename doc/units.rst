@@ -154,6 +154,51 @@ ctrl drives ``host_req_table/op/field/index/data`` to every owner and raises the
 ``host_req_ready`` and later answers with a one-cycle ``host_rsp_valid`` with a return
 code and read data. An owner answers BUSY while it is initializing.
 
+The request and response vectors are ``MTM_OWNERS`` (6) wide, one bit per owner:
+0 admit (``ADMIT_QUEUE``, ``BEAM_CAP``, ``GROUP``, ``WRED``), 1 sched
+(``SCHED_QUEUE``, ``SCHED_BEAM``), 2 qman (``QUEUE_STATE``), 3 shape
+(``SHAPE_BEAM``, ``SHAPE_QUEUE``, ``SHAPE_LINK``), 4 intake (``POLICER``) and 5
+stats (``STATS_QUEUE``, ``STATS_BEAM``). ctrl answers BAD_TABLE itself for a table
+id with no owner. Until an owner's unit is wired, the top answers its bit with
+BAD_TABLE from a one-register responder, which the owner's unit replaces.
+
+Shadow banks (ctrl to shape and sched)
+--------------------------------------
+
+ctrl pulses ``commit_pulse`` for one cycle when ``COMMIT`` is written with bit 0 set
+and no commit is pending. shape and sched each keep a bank select, reset to 0 by
+``rst_n`` and flipped by the pulse, and each raises its bit of ``shadow_busy``
+(bit 0 shape, bit 1 sched) from the cycle after the pulse until its sweep has copied
+the new active bank into the shadow bank. ctrl ends the commit at the first low
+``shadow_busy`` from the fourth cycle after the write. While busy, an owner answers
+a write to a shadow field with BUSY.
+
+Integrity (ctrl and integ)
+--------------------------
+
+ctrl drives ``cfg_scrub_en``, ``cfg_audit_en`` (``INTEG_CFG``) and ``inject_ram``,
+``inject_double``, ``inject_arm`` (``ECC_INJECT``). The owner of the RAM that takes
+the injection pulses ``inject_done``, which clears the armed bit. integ drives
+``errlog_head`` (in the ``ERRLOG_DATA`` format), ``errlog_count``,
+``errlog_overflow``, ``scrub_corrected``, ``scrub_uncorrectable``,
+``audit_status`` and ``audit_held`` from flops, and ctrl pulses ``errlog_pop`` in
+the cycle that it samples ``errlog_head`` for a read of ``ERRLOG_DATA``.
+
+Interrupt events (units to ctrl)
+--------------------------------
+
+``irq_event[MTM_IRQ_W-1:0]`` takes a one-cycle pulse from a flop on the bit of each
+source that ctrl does not raise itself: ``ECC_SINGLE``, ``ECC_DOUBLE``, ``ERRLOG``,
+``ERRLOG_OVERFLOW`` and ``AUDIT`` from integ, ``QUARANTINE`` from sched and
+``SNAPSHOT`` from stats. ctrl ORs the bit into ``IRQ_STATUS`` two cycles after the
+pulse. The top drives each bit on a line of its own.
+
+WRED seed (ctrl to admit)
+-------------------------
+
+``cfg_lfsr_seed`` holds ``LFSR_SEED``, and ``lfsr_load`` pulses in the cycle after
+a write of ``LFSR_SEED``, with the new seed already on ``cfg_lfsr_seed``.
+
 Counter events
 --------------
 

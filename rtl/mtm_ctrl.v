@@ -39,16 +39,39 @@ module mtm_ctrl #(
     input  wire [            2:0] fatal_vec,
     input  wire [        BUF_W:0] free_buffers,
 
-    output wire [`MTM_TABLE_W-1:0] host_req_table,
-    output wire [   `MTM_OP_W-1:0] host_req_op,
-    output wire [`MTM_FIELD_W-1:0] host_req_field,
-    output wire [            15:0] host_req_index,
-    output wire [            63:0] host_req_data,
-    output wire [             2:0] host_req_valid_vec,
-    input  wire [             2:0] host_req_ready_vec,
-    input  wire [             2:0] host_rsp_valid_vec,
-    input  wire [ 3*`MTM_RC_W-1:0] host_rsp_code_vec,
-    input  wire [           191:0] host_rsp_data_vec,
+    output wire [15:0] cfg_lfsr_seed,
+    output wire        lfsr_load,
+
+    output wire       commit_pulse,
+    input  wire [1:0] shadow_busy,
+
+    output wire [         `MTM_TABLE_W-1:0] host_req_table,
+    output wire [            `MTM_OP_W-1:0] host_req_op,
+    output wire [         `MTM_FIELD_W-1:0] host_req_field,
+    output wire [                     15:0] host_req_index,
+    output wire [                     63:0] host_req_data,
+    output wire [          `MTM_OWNERS-1:0] host_req_valid_vec,
+    input  wire [          `MTM_OWNERS-1:0] host_req_ready_vec,
+    input  wire [          `MTM_OWNERS-1:0] host_rsp_valid_vec,
+    input  wire [`MTM_OWNERS*`MTM_RC_W-1:0] host_rsp_code_vec,
+    input  wire [       `MTM_OWNERS*64-1:0] host_rsp_data_vec,
+
+    output wire                      cfg_scrub_en,
+    output wire                      cfg_audit_en,
+    output wire [`MTM_ERR_RAM_W-1:0] inject_ram,
+    output wire                      inject_double,
+    output wire                      inject_arm,
+    input  wire                      inject_done,
+    input  wire [              31:0] errlog_head,
+    input  wire [               4:0] errlog_count,
+    input  wire                      errlog_overflow,
+    output wire                      errlog_pop,
+    input  wire [              31:0] scrub_corrected,
+    input  wire [              31:0] scrub_uncorrectable,
+    input  wire [              31:0] audit_status,
+    input  wire [              31:0] audit_held,
+
+    input wire [`MTM_IRQ_W-1:0] irq_event,
 
     input wire                     meta_error,
     input wire                     enq_count_valid,
@@ -60,12 +83,20 @@ module mtm_ctrl #(
 
   localparam TIME_W = `MTM_TIME_W;
   localparam RC_W = `MTM_RC_W;
-  localparam OWNERS = 3;
+  localparam OWNERS = `MTM_OWNERS;
   localparam DROP_REASONS = 7;
+  localparam IRQ_W = `MTM_IRQ_W;
 
-  localparam [OWNERS-1:0] OWNER_ADMIT = 3'b001;
-  localparam [OWNERS-1:0] OWNER_SCHED = 3'b010;
-  localparam [OWNERS-1:0] OWNER_QMAN = 3'b100;
+  localparam [OWNERS-1:0] OWNER_ADMIT = 1 << `MTM_OWNER_ADMIT;
+  localparam [OWNERS-1:0] OWNER_SCHED = 1 << `MTM_OWNER_SCHED;
+  localparam [OWNERS-1:0] OWNER_QMAN = 1 << `MTM_OWNER_QMAN;
+  localparam [OWNERS-1:0] OWNER_SHAPE = 1 << `MTM_OWNER_SHAPE;
+  localparam [OWNERS-1:0] OWNER_INTAKE = 1 << `MTM_OWNER_INTAKE;
+  localparam [OWNERS-1:0] OWNER_STATS = 1 << `MTM_OWNER_STATS;
+
+  // ECC_INJECT bits
+  localparam INJECT_DOUBLE_BIT = 4;
+  localparam INJECT_ARM_BIT = 8;
 
   localparam [2:0] RESET_IDLE = 3'd0;
   localparam [2:0] RESET_STOP = 3'd1;
@@ -134,7 +165,7 @@ module mtm_ctrl #(
   wire [31:0] w_mask = {
     {8{w_strb_reg[3]}}, {8{w_strb_reg[2]}}, {8{w_strb_reg[1]}}, {8{w_strb_reg[0]}}
   };
-  wire [7:0] w_bits = w_data_reg[7:0] & w_mask[7:0];
+  wire [1:0] w_bits = w_data_reg[1:0] & w_mask[1:0];
 
   // Read channel: address in one cycle, data the next
   reg ar_held_reg;
@@ -218,9 +249,107 @@ module mtm_ctrl #(
 
   assign cfg_buffer_base = buffer_base_reg;
   assign cfg_age_limit   = age_limit_reg;
+  assign cfg_lfsr_seed   = lfsr_seed_reg;
+
+  // Load the WRED LFSR with the seed just written
+  reg lfsr_load_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lfsr_load_reg <= 1'b0;
+    end else begin
+      lfsr_load_reg <= write_go && (aw_addr_reg == `MTM_REG_LFSR_SEED);
+    end
+  end
+
+  assign lfsr_load = lfsr_load_reg;
+
+  // Integrity configuration and error injection
+  reg [1:0] integ_cfg_reg;
+  reg [`MTM_ERR_RAM_W-1:0] inject_ram_reg;
+  reg inject_double_reg;
+  reg inject_arm_reg;
+
+  wire [31:0] inject_word = {
+    {(31 - INJECT_ARM_BIT) {1'b0}},
+    inject_arm_reg,
+    {(INJECT_ARM_BIT - INJECT_DOUBLE_BIT - 1) {1'b0}},
+    inject_double_reg,
+    {(INJECT_DOUBLE_BIT - `MTM_ERR_RAM_W) {1'b0}},
+    inject_ram_reg
+  };
+  wire [31:0] inject_written = (inject_word & ~w_mask) | (w_data_reg & w_mask);
+  wire write_at_inject = write_go && (aw_addr_reg == `MTM_REG_ECC_INJECT);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      integ_cfg_reg     <= 2'b11;
+      inject_ram_reg    <= {`MTM_ERR_RAM_W{1'b0}};
+      inject_double_reg <= 1'b0;
+      inject_arm_reg    <= 1'b0;
+    end else begin
+      if (write_go && (aw_addr_reg == `MTM_REG_INTEG_CFG)) begin
+        integ_cfg_reg <= (integ_cfg_reg & ~w_mask[1:0]) | (w_data_reg[1:0] & w_mask[1:0]);
+      end
+      if (write_at_inject) begin
+        inject_ram_reg    <= inject_written[`MTM_ERR_RAM_W-1:0];
+        inject_double_reg <= inject_written[INJECT_DOUBLE_BIT];
+        inject_arm_reg    <= inject_written[INJECT_ARM_BIT];
+      end else if (inject_done) begin
+        inject_arm_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign cfg_scrub_en  = integ_cfg_reg[0];
+  assign cfg_audit_en  = integ_cfg_reg[1];
+  assign inject_ram    = inject_ram_reg;
+  assign inject_double = inject_double_reg;
+  assign inject_arm    = inject_arm_reg;
+
+  // Shadow bank commit
+  reg commit_pulse_reg;
+  reg commit_pending_reg;
+  reg active_bank_reg;
+  reg [1:0] commit_wait_reg;
+  reg shadow_busy_reg;
+  reg commit_done;
+
+  wire commit_start = write_go && (aw_addr_reg == `MTM_REG_COMMIT) && w_bits[0] &&
+      !commit_pending_reg;
+
+  // Owners raise busy the cycle after the pulse, and busy is registered here, so
+  // wait two cycles before taking a low busy as the end of the sweep.
+  always @(*) begin
+    commit_done = commit_pending_reg && (commit_wait_reg == 2'd0) && !shadow_busy_reg;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commit_pulse_reg   <= 1'b0;
+      commit_pending_reg <= 1'b0;
+      active_bank_reg    <= 1'b0;
+      commit_wait_reg    <= 2'd0;
+      shadow_busy_reg    <= 1'b0;
+    end else begin
+      commit_pulse_reg <= commit_start;
+      shadow_busy_reg  <= |shadow_busy;
+      if (commit_start) begin
+        commit_pending_reg <= 1'b1;
+        active_bank_reg    <= !active_bank_reg;
+        commit_wait_reg    <= 2'd3;
+      end else if (commit_done) begin
+        commit_pending_reg <= 1'b0;
+      end else if (commit_wait_reg != 2'd0) begin
+        commit_wait_reg <= commit_wait_reg - 1'b1;
+      end
+    end
+  end
+
+  assign commit_pulse = commit_pulse_reg;
 
   // Exponents above 9 read back as written and act as 9
-  assign cfg_alpha       = (admit_cfg_reg > 4'd9) ? 4'd9 : admit_cfg_reg;
+  assign cfg_alpha    = (admit_cfg_reg > 4'd9) ? 4'd9 : admit_cfg_reg;
 
   // Arrival time base
   reg [15:0] tick_count_reg;
@@ -355,6 +484,15 @@ module mtm_ctrl #(
       `MTM_TBL_BEAM_CAP:    cmd_owner = OWNER_ADMIT;
       `MTM_TBL_SCHED_QUEUE: cmd_owner = OWNER_SCHED;
       `MTM_TBL_QUEUE_STATE: cmd_owner = OWNER_QMAN;
+      `MTM_TBL_SCHED_BEAM:  cmd_owner = OWNER_SCHED;
+      `MTM_TBL_SHAPE_BEAM:  cmd_owner = OWNER_SHAPE;
+      `MTM_TBL_SHAPE_QUEUE: cmd_owner = OWNER_SHAPE;
+      `MTM_TBL_SHAPE_LINK:  cmd_owner = OWNER_SHAPE;
+      `MTM_TBL_GROUP:       cmd_owner = OWNER_ADMIT;
+      `MTM_TBL_WRED:        cmd_owner = OWNER_ADMIT;
+      `MTM_TBL_POLICER:     cmd_owner = OWNER_INTAKE;
+      `MTM_TBL_STATS_QUEUE: cmd_owner = OWNER_STATS;
+      `MTM_TBL_STATS_BEAM:  cmd_owner = OWNER_STATS;
       default:              cmd_known = 1'b0;
     endcase
   end
@@ -489,33 +627,38 @@ module mtm_ctrl #(
   assign host_req_valid_vec = req_valid_reg;
 
   // Interrupts
-  reg [`MTM_IRQ_W-1:0] irq_status_reg;
+  reg [IRQ_W-1:0] irq_status_reg;
+  reg [IRQ_W-1:0] irq_event_reg;
   reg init_done_seen_reg;
   reg fatal_seen_reg;
   reg meta_error_reg;
   reg irq_reg;
-  reg [`MTM_IRQ_W-1:0] irq_set;
-  wire [`MTM_IRQ_W-1:0] irq_clear = (write_go && (aw_addr_reg == `MTM_REG_IRQ_STATUS)) ?
-      w_bits[`MTM_IRQ_W-1:0] : {`MTM_IRQ_W{1'b0}};
+  reg [IRQ_W-1:0] irq_set;
+  wire [IRQ_W-1:0] irq_write_bits = w_data_reg[IRQ_W-1:0] & w_mask[IRQ_W-1:0];
+  wire [IRQ_W-1:0] irq_clear = (write_go && (aw_addr_reg == `MTM_REG_IRQ_STATUS)) ?
+      irq_write_bits : {IRQ_W{1'b0}};
 
   always @(*) begin
-    irq_set = {`MTM_IRQ_W{1'b0}};
+    irq_set = irq_event_reg;
     irq_set[`MTM_IRQ_INIT_DONE] = status_init_done && !init_done_seen_reg;
     irq_set[`MTM_IRQ_META_ERROR] = meta_error_reg;
     irq_set[`MTM_IRQ_FATAL] = fatal_reg && !fatal_seen_reg;
     irq_set[`MTM_IRQ_CMD_DONE] = ind_done;
+    irq_set[`MTM_IRQ_COMMIT] = commit_done;
   end
 
   // A set in the same cycle as a clear wins, so that no event is lost
   always @(posedge clk) begin
     if (!rst_n) begin
-      irq_status_reg     <= {`MTM_IRQ_W{1'b0}};
+      irq_status_reg     <= {IRQ_W{1'b0}};
+      irq_event_reg      <= {IRQ_W{1'b0}};
       init_done_seen_reg <= 1'b0;
       fatal_seen_reg     <= 1'b0;
       meta_error_reg     <= 1'b0;
       irq_reg            <= 1'b0;
     end else begin
       irq_status_reg     <= (irq_status_reg & ~irq_clear) | irq_set;
+      irq_event_reg      <= irq_event;
       init_done_seen_reg <= status_init_done;
       fatal_seen_reg     <= fatal_reg;
       meta_error_reg     <= meta_error;
@@ -579,8 +722,8 @@ module mtm_ctrl #(
       `MTM_REG_TIME_TICK: read_word[15:0] = time_tick_reg;
       `MTM_REG_ADMIT_CFG: read_word[3:0] = admit_cfg_reg;
       `MTM_REG_LFSR_SEED: read_word[15:0] = lfsr_seed_reg;
-      `MTM_REG_IRQ_STATUS: read_word[`MTM_IRQ_W-1:0] = irq_status_reg;
-      `MTM_REG_IRQ_ENABLE: read_word[`MTM_IRQ_W-1:0] = irq_enable_reg;
+      `MTM_REG_IRQ_STATUS: read_word[IRQ_W-1:0] = irq_status_reg;
+      `MTM_REG_IRQ_ENABLE: read_word[IRQ_W-1:0] = irq_enable_reg;
       `MTM_REG_FREE_BUFFERS: read_word[BUF_W:0] = free_buffers;
       `MTM_REG_SENT_PKTS_LO: read_word = sent_pkts_lo;
       `MTM_REG_SENT_PKTS_HI: read_word = sent_pkts_hi;
@@ -601,6 +744,21 @@ module mtm_ctrl #(
         read_word[`MTM_IND_RC_PENDING] = ind_busy;
         read_word[RC_W-1:0] = ind_rc_reg;
       end
+      `MTM_REG_COMMIT: begin
+        read_word[0] = commit_pending_reg;
+        read_word[1] = active_bank_reg;
+      end
+      `MTM_REG_ERRLOG_STATUS: begin
+        read_word[4:0] = errlog_count;
+        read_word[8]   = errlog_overflow;
+      end
+      `MTM_REG_ERRLOG_DATA: read_word = errlog_head;
+      `MTM_REG_SCRUB_CORRECTED: read_word = scrub_corrected;
+      `MTM_REG_SCRUB_UNCORRECTABLE: read_word = scrub_uncorrectable;
+      `MTM_REG_AUDIT_STATUS: read_word = audit_status;
+      `MTM_REG_AUDIT_HELD: read_word = audit_held;
+      `MTM_REG_INTEG_CFG: read_word[1:0] = integ_cfg_reg;
+      `MTM_REG_ECC_INJECT: read_word = inject_word;
       default: begin
         if (drop_offset < DROP_REASONS) begin
           read_word = drop_words[drop_offset[2:0]*32+:32];
@@ -614,5 +772,8 @@ module mtm_ctrl #(
       r_data_reg <= read_word;
     end
   end
+
+  // Remove the error log entry that this read returns
+  assign errlog_pop = ar_held_reg && (ar_addr_reg == `MTM_REG_ERRLOG_DATA);
 
 endmodule

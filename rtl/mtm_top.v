@@ -139,6 +139,45 @@ module mtm_top #(
   wire                    qman_host_rsp_valid;
   wire [   `MTM_RC_W-1:0] qman_host_rsp_code;
   wire [            63:0] qman_host_rsp_data;
+  wire                    shape_host_req_valid;
+  wire                    shape_host_req_ready;
+  wire                    shape_host_rsp_valid;
+  wire [   `MTM_RC_W-1:0] shape_host_rsp_code;
+  wire [            63:0] shape_host_rsp_data;
+  wire                    intake_host_req_valid;
+  wire                    intake_host_req_ready;
+  wire                    intake_host_rsp_valid;
+  wire [   `MTM_RC_W-1:0] intake_host_rsp_code;
+  wire [            63:0] intake_host_rsp_data;
+  wire                    stats_host_req_valid;
+  wire                    stats_host_req_ready;
+  wire                    stats_host_rsp_valid;
+  wire [   `MTM_RC_W-1:0] stats_host_rsp_code;
+  wire [            63:0] stats_host_rsp_data;
+
+  // Control outputs to the units
+  wire [            15:0] cfg_lfsr_seed;
+  wire                    lfsr_load;
+  wire                    commit_pulse;
+  wire                    shape_shadow_busy;
+  wire                    sched_shadow_busy;
+  wire [`MTM_IRQ_W-1:0]   irq_event;
+
+  // Integrity registers
+  wire                       cfg_scrub_en;
+  wire                       cfg_audit_en;
+  wire [`MTM_ERR_RAM_W-1:0] inject_ram;
+  wire                       inject_double;
+  wire                       inject_arm;
+  wire                       inject_done;
+  wire [               31:0] errlog_head;
+  wire [                4:0] errlog_count;
+  wire                       errlog_overflow;
+  wire                       errlog_pop;
+  wire [               31:0] scrub_corrected;
+  wire [               31:0] scrub_uncorrectable;
+  wire [               31:0] audit_status;
+  wire [               31:0] audit_held;
 
   // Global counter events
   wire              meta_error;
@@ -715,6 +754,82 @@ module mtm_top #(
       .drop_reason    (deq_drop_reason)
   );
 
+  // Answer BAD_TABLE for the shaper tables until the shaper is built
+  reg shape_host_rsp_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shape_host_rsp_valid_reg <= 1'b0;
+    end else begin
+      shape_host_rsp_valid_reg <= shape_host_req_valid;
+    end
+  end
+
+  assign shape_host_req_ready = 1'b1;
+  assign shape_host_rsp_valid = shape_host_rsp_valid_reg;
+  assign shape_host_rsp_code  = `MTM_RC_BAD_TABLE;
+  assign shape_host_rsp_data  = 64'd0;
+  assign shape_shadow_busy    = 1'b0;
+
+  // Answer BAD_TABLE for the policer table until the policers are built
+  reg intake_host_rsp_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      intake_host_rsp_valid_reg <= 1'b0;
+    end else begin
+      intake_host_rsp_valid_reg <= intake_host_req_valid;
+    end
+  end
+
+  assign intake_host_req_ready = 1'b1;
+  assign intake_host_rsp_valid = intake_host_rsp_valid_reg;
+  assign intake_host_rsp_code  = `MTM_RC_BAD_TABLE;
+  assign intake_host_rsp_data  = 64'd0;
+
+  // Answer BAD_TABLE for the statistics tables until the statistics unit is built
+  reg stats_host_rsp_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stats_host_rsp_valid_reg <= 1'b0;
+    end else begin
+      stats_host_rsp_valid_reg <= stats_host_req_valid;
+    end
+  end
+
+  assign stats_host_req_ready = 1'b1;
+  assign stats_host_rsp_valid = stats_host_rsp_valid_reg;
+  assign stats_host_rsp_code  = `MTM_RC_BAD_TABLE;
+  assign stats_host_rsp_data  = 64'd0;
+
+  // Hold the scheduler's commit sweep idle until its shadow bank is built
+  assign sched_shadow_busy = 1'b0;
+
+  // Hold the integrity inputs idle until the integrity unit is built
+  assign inject_done         = 1'b0;
+  assign errlog_head         = 32'd0;
+  assign errlog_count        = 5'd0;
+  assign errlog_overflow     = 1'b0;
+  assign scrub_corrected     = 32'd0;
+  assign scrub_uncorrectable = 32'd0;
+  assign audit_status        = 32'd0;
+  assign audit_held          = 32'd0;
+
+  // Interrupt events from the units, one line per source
+  assign irq_event[`MTM_IRQ_INIT_DONE]       = 1'b0;
+  assign irq_event[`MTM_IRQ_META_ERROR]      = 1'b0;
+  assign irq_event[`MTM_IRQ_FATAL]           = 1'b0;
+  assign irq_event[`MTM_IRQ_ECC_SINGLE]      = 1'b0;
+  assign irq_event[`MTM_IRQ_ECC_DOUBLE]      = 1'b0;
+  assign irq_event[`MTM_IRQ_CMD_DONE]        = 1'b0;
+  assign irq_event[`MTM_IRQ_ERRLOG]          = 1'b0;
+  assign irq_event[`MTM_IRQ_ERRLOG_OVERFLOW] = 1'b0;
+  assign irq_event[`MTM_IRQ_AUDIT]           = 1'b0;
+  assign irq_event[`MTM_IRQ_QUARANTINE]      = 1'b0;
+  assign irq_event[`MTM_IRQ_SNAPSHOT]        = 1'b0;
+  assign irq_event[`MTM_IRQ_COMMIT]          = 1'b0;
+
   mtm_ctrl #(
       .BUF_W(BUF_W)
   ) u_ctrl (
@@ -754,11 +869,35 @@ module mtm_top #(
       .host_req_field      (host_req_field),
       .host_req_index      (host_req_index),
       .host_req_data       (host_req_data),
-      .host_req_valid_vec  ({qman_host_req_valid, sched_host_req_valid, admit_host_req_valid}),
-      .host_req_ready_vec  ({qman_host_req_ready, sched_host_req_ready, admit_host_req_ready}),
-      .host_rsp_valid_vec  ({qman_host_rsp_valid, sched_host_rsp_valid, admit_host_rsp_valid}),
-      .host_rsp_code_vec   ({qman_host_rsp_code, sched_host_rsp_code, admit_host_rsp_code}),
-      .host_rsp_data_vec   ({qman_host_rsp_data, sched_host_rsp_data, admit_host_rsp_data}),
+      .host_req_valid_vec  ({stats_host_req_valid, intake_host_req_valid, shape_host_req_valid,
+                             qman_host_req_valid, sched_host_req_valid, admit_host_req_valid}),
+      .host_req_ready_vec  ({stats_host_req_ready, intake_host_req_ready, shape_host_req_ready,
+                             qman_host_req_ready, sched_host_req_ready, admit_host_req_ready}),
+      .host_rsp_valid_vec  ({stats_host_rsp_valid, intake_host_rsp_valid, shape_host_rsp_valid,
+                             qman_host_rsp_valid, sched_host_rsp_valid, admit_host_rsp_valid}),
+      .host_rsp_code_vec   ({stats_host_rsp_code, intake_host_rsp_code, shape_host_rsp_code,
+                             qman_host_rsp_code, sched_host_rsp_code, admit_host_rsp_code}),
+      .host_rsp_data_vec   ({stats_host_rsp_data, intake_host_rsp_data, shape_host_rsp_data,
+                             qman_host_rsp_data, sched_host_rsp_data, admit_host_rsp_data}),
+      .cfg_lfsr_seed       (cfg_lfsr_seed),
+      .lfsr_load           (lfsr_load),
+      .commit_pulse        (commit_pulse),
+      .shadow_busy         ({sched_shadow_busy, shape_shadow_busy}),
+      .cfg_scrub_en        (cfg_scrub_en),
+      .cfg_audit_en        (cfg_audit_en),
+      .inject_ram          (inject_ram),
+      .inject_double       (inject_double),
+      .inject_arm          (inject_arm),
+      .inject_done         (inject_done),
+      .errlog_head         (errlog_head),
+      .errlog_count        (errlog_count),
+      .errlog_overflow     (errlog_overflow),
+      .errlog_pop          (errlog_pop),
+      .scrub_corrected     (scrub_corrected),
+      .scrub_uncorrectable (scrub_uncorrectable),
+      .audit_status        (audit_status),
+      .audit_held          (audit_held),
+      .irq_event           (irq_event),
       .meta_error          (meta_error),
       .enq_count_valid     (enq_count_valid),
       .sent_valid          (sent_valid),

@@ -82,20 +82,29 @@ picks the owner:
    * - Table
      - Owner
      - Vector index
-   * - ``ADMIT_QUEUE``, ``BEAM_CAP``
+   * - ``ADMIT_QUEUE``, ``BEAM_CAP``, ``GROUP``, ``WRED``
      - admit
      - 0
-   * - ``SCHED_QUEUE``
+   * - ``SCHED_QUEUE``, ``SCHED_BEAM``
      - sched
      - 1
    * - ``QUEUE_STATE``
      - qman
      - 2
+   * - ``SHAPE_BEAM``, ``SHAPE_QUEUE``, ``SHAPE_LINK``
+     - shape
+     - 3
+   * - ``POLICER``
+     - intake
+     - 4
+   * - ``STATS_QUEUE``, ``STATS_BEAM``
+     - stats
+     - 5
 
 The owner's ``host_req_valid`` stays high until its ready, and the command is
 pending until the owner's one-cycle response. The response is registered before it
-is used, so ``IND_RC`` and the data registers change one cycle after it. A command to any other table ends at
-once with BAD_TABLE, and any command ends at once with BUSY while
+is used, so ``IND_RC`` and the data registers change one cycle after it. A command
+to table 0, 14 or 15 ends at once with BAD_TABLE, and any command ends at once with BUSY while
 ``STATUS.INIT_DONE`` is low (before initialization, and through a soft reset).
 The response code goes to ``IND_RC``, and an OK response to a READ loads
 ``IND_DATA0`` and ``IND_DATA1``. Every finished command sets ``IRQ_STATUS`` bit 5.
@@ -103,9 +112,49 @@ The response code goes to ``IND_RC``, and an OK response to a READ loads
 Interrupts and time
 -------------------
 
-``IRQ_STATUS`` bits are set by a rising ``STATUS.INIT_DONE``, a ``meta_error``
-pulse, a rising ``STATUS.FATAL`` and a finished command. A write of 1 clears a bit,
-and a set in the same cycle wins over the clear. ``irq`` is registered.
+The unit raises five sources itself: a rising ``STATUS.INIT_DONE``, a
+``meta_error`` pulse, a rising ``STATUS.FATAL``, a finished command and a finished
+commit. Every other source arrives as a one-cycle pulse on its bit of
+``irq_event`` from the unit that sees the event. ``irq_event`` is registered once,
+and the registered bits are ORed into the set vector. A write of 1 to
+``IRQ_STATUS`` clears a bit in the cycle after both AW and W are in, and a set in
+that same cycle wins over the clear, so no event is lost. ``irq`` is registered
+from ``IRQ_STATUS & IRQ_ENABLE``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - Bit
+     - Source
+     - Raised by
+   * - 0
+     - ``INIT_DONE``
+     - ctrl, rising ``STATUS.INIT_DONE``
+   * - 1
+     - ``META_ERROR``
+     - ctrl, ``meta_error`` from intake
+   * - 2
+     - ``FATAL``
+     - ctrl, rising OR of ``fatal_vec``
+   * - 3, 4
+     - ``ECC_SINGLE``, ``ECC_DOUBLE``
+     - ``irq_event`` from integ
+   * - 5
+     - ``CMD_DONE``
+     - ctrl, a command returns
+   * - 6, 7, 8
+     - ``ERRLOG``, ``ERRLOG_OVERFLOW``, ``AUDIT``
+     - ``irq_event`` from integ
+   * - 9
+     - ``QUARANTINE``
+     - ``irq_event`` from sched
+   * - 10
+     - ``SNAPSHOT``
+     - ``irq_event`` from stats
+   * - 11
+     - ``COMMIT``
+     - ctrl, the commit ends
 
 ``time_now`` advances once every ``TIME_TICK`` cycles, or every cycle when
 ``TIME_TICK`` is 0 or 1. Lowering ``TIME_TICK`` takes effect at once, because the
@@ -139,8 +188,29 @@ state ends. The reset waits for a pending indirect command because an owner coul
 otherwise lose a request in the middle of its own reset. Registers, counters,
 ``IND_*`` and ``time_now`` keep their values.
 
-Not built yet
--------------
+Shadow bank commit
+------------------
 
-Shadow banks and their commit, the error log and the ECC interrupt sources (bits 3
-and 4) belong to later units. ``LFSR_SEED`` is stored but drives nothing yet.
+A write to ``COMMIT`` with bit 0 set, while no commit is pending, raises
+``commit_pulse`` for one cycle, flips the active bank bit and sets the pending bit.
+The shaper and the scheduler flip their own bank selects on the pulse and raise
+their bits of ``shadow_busy`` from the next cycle until each has copied the new
+active bank into its shadow bank. ``shadow_busy`` is registered here, so the unit
+ignores it for four cycles after the write and then ends the commit in the first
+cycle that it reads low. The end clears the pending bit and sets ``IRQ_STATUS``
+bit 11. A write to ``COMMIT`` while a commit is pending is ignored. The active bank
+bit is reset by ``rst_n`` only, like the owners' bank selects.
+
+Integrity registers
+-------------------
+
+``INTEG_CFG`` drives ``cfg_scrub_en`` and ``cfg_audit_en``. ``ECC_INJECT`` drives
+``inject_ram``, ``inject_double`` and ``inject_arm``, and ``inject_done`` from the
+owner that used the injection clears the armed bit unless a write to ``ECC_INJECT``
+lands in the same cycle. ``ERRLOG_STATUS``, ``ERRLOG_DATA``, ``SCRUB_*`` and
+``AUDIT_*`` read the inputs from integ through the read multiplexer. A read of
+``ERRLOG_DATA`` samples ``errlog_head`` and pulses ``errlog_pop`` in the same cycle,
+so integ moves to the next entry after the one that the host has.
+
+A write to ``LFSR_SEED`` stores the seed on ``cfg_lfsr_seed`` and pulses
+``lfsr_load`` in the next cycle, when the new seed is already on the output.

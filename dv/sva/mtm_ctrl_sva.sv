@@ -34,11 +34,16 @@ module mtm_ctrl_sva (
     input wire [ 7:0] host_req_field,
     input wire [15:0] host_req_index,
     input wire [63:0] host_req_data,
-    input wire [ 2:0] host_req_valid_vec,
-    input wire [ 2:0] host_req_ready_vec,
+    input wire [ 5:0] host_req_valid_vec,
+    input wire [ 5:0] host_req_ready_vec,
 
-    input wire [7:0] irq_status_reg,
-    input wire [7:0] irq_enable_reg,
+    input wire        commit_pulse,
+    input wire        commit_pending_reg,
+
+    input wire [11:0] irq_status_reg,
+    input wire [11:0] irq_set,
+    input wire [11:0] irq_clear,
+    input wire [11:0] irq_enable_reg,
     input wire       idle_all_reg,
     input wire       aw_held_reg,
     input wire       w_held_reg,
@@ -70,7 +75,7 @@ module mtm_ctrl_sva (
   assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata));
 
   host_req_held :
-  assert property ((host_req_valid_vec & ~host_req_ready_vec) != 3'd0 |=> $stable(
+  assert property ((host_req_valid_vec & ~host_req_ready_vec) != 6'd0 |=> $stable(
       {
         host_req_valid_vec,
         host_req_table,
@@ -94,7 +99,7 @@ module mtm_ctrl_sva (
 
   // One owner at a time
   one_owner :
-  assert property ((host_req_valid_vec & (host_req_valid_vec - 3'd1)) == 3'd0);
+  assert property ((host_req_valid_vec & (host_req_valid_vec - 6'd1)) == 6'd0);
 
   // Soft reset pulse
   reset_pulse_single :
@@ -106,6 +111,16 @@ module mtm_ctrl_sva (
   // Interrupt line and time base
   irq_follows_status :
   assert property (irq == $past(|(irq_status_reg & irq_enable_reg)));
+
+  irq_set_wins :
+  assert property (irq_status_reg == ($past(irq_status_reg) & ~$past(irq_clear) | $past(irq_set)));
+
+  // Commit pulse
+  commit_pulse_single :
+  assert property (commit_pulse |=> !commit_pulse);
+
+  commit_pulse_pending :
+  assert property (commit_pulse |-> commit_pending_reg);
 
   time_steps_by_one :
   assert property (time_now == $past(time_now) || time_now == $past(time_now) + 10'd1);

@@ -8,7 +8,7 @@ module mtm_ctrl_tb;
 
   localparam BUF_W = 15;
   localparam TIME_W = 10;
-  localparam OWNERS = 3;
+  localparam OWNERS = 6;
 
   reg clk = 1'b0;
   always #5 clk = ~clk;
@@ -50,11 +50,31 @@ module mtm_ctrl_tb;
   wire [7:0] host_req_field;
   wire [15:0] host_req_index;
   wire [63:0] host_req_data;
-  wire [2:0] host_req_valid_vec;
-  reg [2:0] host_req_ready_vec;
-  reg [2:0] host_rsp_valid_vec;
-  reg [11:0] host_rsp_code_vec;
-  reg [191:0] host_rsp_data_vec;
+  wire [OWNERS-1:0] host_req_valid_vec;
+  reg [OWNERS-1:0] host_req_ready_vec;
+  reg [OWNERS-1:0] host_rsp_valid_vec;
+  reg [OWNERS*4-1:0] host_rsp_code_vec;
+  reg [OWNERS*64-1:0] host_rsp_data_vec;
+
+  wire [15:0] cfg_lfsr_seed;
+  wire lfsr_load;
+  wire commit_pulse;
+  reg [1:0] shadow_busy;
+  wire cfg_scrub_en;
+  wire cfg_audit_en;
+  wire [1:0] inject_ram;
+  wire inject_double;
+  wire inject_arm;
+  reg inject_done;
+  reg [31:0] errlog_head;
+  reg [4:0] errlog_count;
+  reg errlog_overflow;
+  wire errlog_pop;
+  reg [31:0] scrub_corrected;
+  reg [31:0] scrub_uncorrectable;
+  reg [31:0] audit_status;
+  reg [31:0] audit_held;
+  reg [11:0] irq_event;
 
   reg meta_error;
   reg enq_count_valid;
@@ -106,6 +126,25 @@ module mtm_ctrl_tb;
       .host_rsp_valid_vec(host_rsp_valid_vec),
       .host_rsp_code_vec (host_rsp_code_vec),
       .host_rsp_data_vec (host_rsp_data_vec),
+      .cfg_lfsr_seed     (cfg_lfsr_seed),
+      .lfsr_load         (lfsr_load),
+      .commit_pulse      (commit_pulse),
+      .shadow_busy       (shadow_busy),
+      .cfg_scrub_en      (cfg_scrub_en),
+      .cfg_audit_en      (cfg_audit_en),
+      .inject_ram        (inject_ram),
+      .inject_double     (inject_double),
+      .inject_arm        (inject_arm),
+      .inject_done       (inject_done),
+      .errlog_head       (errlog_head),
+      .errlog_count      (errlog_count),
+      .errlog_overflow   (errlog_overflow),
+      .errlog_pop        (errlog_pop),
+      .scrub_corrected   (scrub_corrected),
+      .scrub_uncorrectable(scrub_uncorrectable),
+      .audit_status      (audit_status),
+      .audit_held        (audit_held),
+      .irq_event         (irq_event),
       .meta_error        (meta_error),
       .enq_count_valid   (enq_count_valid),
       .sent_valid        (sent_valid),
@@ -216,7 +255,7 @@ module mtm_ctrl_tb;
   reg [3:0] owner_code[0:OWNERS-1];
   reg [63:0] owner_data[0:OWNERS-1];
   integer owner_requests[0:OWNERS-1];
-  reg [OWNERS-1:0] owner_stall = 3'b000;
+  reg [OWNERS-1:0] owner_stall = 6'b000000;
   reg [3:0] last_table;
   reg [3:0] last_op;
   reg [7:0] last_field;
@@ -226,13 +265,13 @@ module mtm_ctrl_tb;
   always @(posedge clk) begin
     integer owner;
     if (!rst_n) begin
-      host_req_ready_vec <= 3'd0;
-      host_rsp_valid_vec <= 3'd0;
+      host_req_ready_vec <= 6'd0;
+      host_rsp_valid_vec <= 6'd0;
       for (owner = 0; owner < OWNERS; owner = owner + 1) begin
         owner_busy[owner] = 0;
       end
     end else begin
-      host_rsp_valid_vec <= 3'd0;
+      host_rsp_valid_vec <= 6'd0;
       for (owner = 0; owner < OWNERS; owner = owner + 1) begin
         if (host_req_valid_vec[owner] && host_req_ready_vec[owner]) begin
           owner_requests[owner] = owner_requests[owner] + 1;
@@ -361,9 +400,12 @@ module mtm_ctrl_tb;
 
   function integer owner_of(input [3:0] table_id);
     case (table_id)
-      `MTM_TBL_ADMIT_QUEUE, `MTM_TBL_BEAM_CAP: owner_of = 0;
-      `MTM_TBL_SCHED_QUEUE: owner_of = 1;
+      `MTM_TBL_ADMIT_QUEUE, `MTM_TBL_BEAM_CAP, `MTM_TBL_GROUP, `MTM_TBL_WRED: owner_of = 0;
+      `MTM_TBL_SCHED_QUEUE, `MTM_TBL_SCHED_BEAM: owner_of = 1;
       `MTM_TBL_QUEUE_STATE: owner_of = 2;
+      `MTM_TBL_SHAPE_BEAM, `MTM_TBL_SHAPE_QUEUE, `MTM_TBL_SHAPE_LINK: owner_of = 3;
+      `MTM_TBL_POLICER: owner_of = 4;
+      `MTM_TBL_STATS_QUEUE, `MTM_TBL_STATS_BEAM: owner_of = 5;
       default: owner_of = -1;
     endcase
   endfunction
@@ -476,6 +518,185 @@ module mtm_ctrl_tb;
     end
   endtask
 
+  // Count the one-cycle pulses that the block sends to the other units
+  integer errlog_pops = 0;
+  integer commit_pulses = 0;
+  integer lfsr_loads = 0;
+
+  always @(posedge clk) begin
+    if (errlog_pop) errlog_pops = errlog_pops + 1;
+    if (commit_pulse) commit_pulses = commit_pulses + 1;
+    if (lfsr_load) lfsr_loads = lfsr_loads + 1;
+  end
+
+  task automatic integrity_registers;
+    reg [31:0] data;
+    integer pops;
+    begin
+      $display("mtm_ctrl_tb: integrity registers and error injection");
+      errlog_head <= 32'h9100_0ABC;
+      errlog_count <= 5'd17;
+      errlog_overflow <= 1'b1;
+      scrub_corrected <= 32'h0000_0123;
+      scrub_uncorrectable <= 32'hFFFF_FFFF;
+      audit_status <= 32'hC000_7FFE;
+      audit_held <= 32'h0000_0002;
+      @(posedge clk);
+      read_check(`MTM_REG_ERRLOG_STATUS, 32'h111, "ERRLOG_STATUS");
+      read_check(`MTM_REG_SCRUB_CORRECTED, 32'h123, "SCRUB_CORRECTED");
+      read_check(`MTM_REG_SCRUB_UNCORRECTABLE, 32'hFFFF_FFFF, "SCRUB_UNCORRECTABLE");
+      read_check(`MTM_REG_AUDIT_STATUS, 32'hC000_7FFE, "AUDIT_STATUS");
+      read_check(`MTM_REG_AUDIT_HELD, 2, "AUDIT_HELD");
+      if (errlog_pops != 0) begin
+        $error("error log popped by reads of other registers");
+        errors = errors + 1;
+      end
+      pops = errlog_pops;
+      read_check(`MTM_REG_ERRLOG_DATA, 32'h9100_0ABC, "ERRLOG_DATA");
+      read_check(`MTM_REG_ERRLOG_DATA, 32'h9100_0ABC, "ERRLOG_DATA again");
+      check(errlog_pops - pops, 2, "one pop per ERRLOG_DATA read");
+      errlog_count <= 5'd0;
+      errlog_overflow <= 1'b0;
+      errlog_head <= 32'd0;
+
+      axil_write(`MTM_REG_INTEG_CFG, 32'hFFFF_FFFE, 4'hF);
+      read_check(`MTM_REG_INTEG_CFG, 2, "INTEG_CFG");
+      check({cfg_audit_en, cfg_scrub_en}, 2'b10, "scrub and audit enables");
+      axil_write(`MTM_REG_INTEG_CFG, 32'h1, 4'hF);
+      check({cfg_audit_en, cfg_scrub_en}, 2'b01, "scrub and audit enables");
+      axil_write(`MTM_REG_INTEG_CFG, 32'h3, 4'hF);
+
+      axil_write(`MTM_REG_ECC_INJECT, 32'hFFFF_FE12, 4'hF);
+      read_check(`MTM_REG_ECC_INJECT, 32'h0000_0012, "ECC_INJECT not armed");
+      axil_write(`MTM_REG_ECC_INJECT, 32'h0000_0100, 4'b0010);
+      read_check(`MTM_REG_ECC_INJECT, 32'h0000_0112, "ECC_INJECT armed by its second byte");
+      check({inject_arm, inject_double, 2'b00, inject_ram}, 32'h0000_0012 | 32'h20,
+            "injection outputs");
+      @(posedge clk);
+      inject_done <= 1'b1;
+      @(posedge clk);
+      inject_done <= 1'b0;
+      @(posedge clk);
+      read_check(`MTM_REG_ECC_INJECT, 32'h0000_0012, "ECC_INJECT after its use");
+      check(inject_arm, 0, "inject_arm after inject_done");
+      axil_write(`MTM_REG_ECC_INJECT, 32'h0000_0000, 4'hF);
+
+      pops = lfsr_loads;
+      axil_write(`MTM_REG_LFSR_SEED, 32'h1234, 4'hF);
+      repeat (2) @(posedge clk);
+      check(lfsr_loads - pops, 1, "one LFSR load per seed write");
+      check(cfg_lfsr_seed, 32'h1234, "seed output");
+      axil_write(`MTM_REG_IRQ_STATUS, 32'hFFF, 4'hF);
+    end
+  endtask
+
+  task automatic commit_sequence;
+    reg [31:0] data;
+    integer polls;
+    begin
+      $display("mtm_ctrl_tb: shadow bank commit");
+      axil_write(`MTM_REG_IRQ_STATUS, 32'hFFF, 4'hF);
+      commit_pulses = 0;
+      axil_write(`MTM_REG_COMMIT, 32'h0, 4'hF);
+      repeat (6) @(posedge clk);
+      check(commit_pulses, 0, "commit pulses for a write of 0");
+      read_check(`MTM_REG_COMMIT, 0, "COMMIT after a write of 0");
+      fork
+        axil_write(`MTM_REG_COMMIT, 32'h1, 4'hF);
+        begin
+          @(posedge commit_pulse);
+          @(posedge clk);
+          shadow_busy <= 2'b10;
+        end
+      join
+      read_check(`MTM_REG_COMMIT, 32'h3, "COMMIT pending on bank 1");
+      axil_write(`MTM_REG_COMMIT, 32'h1, 4'hF);
+      repeat (20) @(posedge clk);
+      read_check(`MTM_REG_COMMIT, 32'h3, "COMMIT still pending");
+      check(commit_pulses, 1, "no pulse while a commit is pending");
+      read_check(`MTM_REG_IRQ_STATUS, 32'h20 & 32'h0, "no commit interrupt while busy");
+      shadow_busy <= 2'b01;
+      repeat (20) @(posedge clk);
+      read_check(`MTM_REG_COMMIT, 32'h3, "COMMIT pending while the shaper is busy");
+      shadow_busy <= 2'b00;
+      repeat (6) @(posedge clk);
+      read_check(`MTM_REG_COMMIT, 32'h2, "COMMIT done on bank 1");
+      read_check(`MTM_REG_IRQ_STATUS, 32'h800, "commit interrupt");
+      axil_write(`MTM_REG_IRQ_STATUS, 32'h800, 4'hF);
+
+      // Owners that never raise busy still finish the commit
+      axil_write(`MTM_REG_COMMIT, 32'h1, 4'hF);
+      repeat (8) @(posedge clk);
+      read_check(`MTM_REG_COMMIT, 32'h0, "COMMIT done on bank 0");
+      check(commit_pulses, 2, "commit pulses");
+      read_check(`MTM_REG_IRQ_STATUS, 32'h800, "commit interrupt again");
+      axil_write(`MTM_REG_IRQ_STATUS, 32'h800, 4'hF);
+    end
+  endtask
+
+  // Raise an event in the cycle that the W1C write reaches the status register. The
+  // event passes one register first, so it is driven in the cycle before the write.
+  task automatic clear_meets_event(input integer source);
+    begin
+      fork
+        axil_write(`MTM_REG_IRQ_STATUS, 32'h1 << source, 4'hF);
+        begin
+          @(negedge clk);
+          while (!((u_dut.aw_held_reg || u_dut.aw_fire) && (u_dut.w_held_reg || u_dut.w_fire) &&
+                   !u_dut.write_go))
+            @(negedge clk);
+          irq_event[source] <= 1'b1;
+          @(negedge clk);
+          irq_event[source] <= 1'b0;
+          check(u_dut.write_go && u_dut.irq_event_reg[source], 1, "event meets the clear");
+        end
+      join
+    end
+  endtask
+
+  task automatic interrupt_sources;
+    integer source;
+    reg [31:0] data;
+    begin
+      $display("mtm_ctrl_tb: interrupt events raised, masked, cleared and raised again");
+      axil_write(`MTM_REG_IRQ_STATUS, 32'hFFF, 4'hF);
+      axil_write(`MTM_REG_IRQ_ENABLE, 32'h0, 4'hF);
+      for (source = 3; source < 11; source = source + 1) begin
+        if (source == `MTM_IRQ_CMD_DONE) continue;
+        @(posedge clk);
+        irq_event[source] <= 1'b1;
+        @(posedge clk);
+        irq_event[source] <= 1'b0;
+        repeat (4) @(posedge clk);
+        read_check(`MTM_REG_IRQ_STATUS, 32'h1 << source, "event sets its bit");
+        check(irq, 0, "irq with the source masked");
+        axil_write(`MTM_REG_IRQ_ENABLE, 32'h1 << source, 4'hF);
+        repeat (2) @(posedge clk);
+        check(irq, 1, "irq with the source enabled");
+        axil_write(`MTM_REG_IRQ_STATUS, ~(32'h1 << source), 4'hF);
+        read_check(`MTM_REG_IRQ_STATUS, 32'h1 << source, "clear of other bits");
+        axil_write(`MTM_REG_IRQ_STATUS, 32'h1 << source, 4'hF);
+        repeat (2) @(posedge clk);
+        read_check(`MTM_REG_IRQ_STATUS, 0, "clear");
+        check(irq, 0, "irq after the clear");
+        irq_event[source] <= 1'b1;
+        @(posedge clk);
+        irq_event[source] <= 1'b0;
+        repeat (4) @(posedge clk);
+        read_check(`MTM_REG_IRQ_STATUS, 32'h1 << source, "event sets its bit again");
+        check(irq, 1, "irq raised again");
+        clear_meets_event(source);
+        repeat (3) @(posedge clk);
+        read_check(`MTM_REG_IRQ_STATUS, 32'h1 << source, "clear that meets a new event");
+        axil_write(`MTM_REG_IRQ_STATUS, 32'h1 << source, 4'hF);
+        repeat (2) @(posedge clk);
+        read_check(`MTM_REG_IRQ_STATUS, 0, "clear after the event");
+        axil_write(`MTM_REG_IRQ_ENABLE, 32'h0, 4'hF);
+      end
+      axil_write(`MTM_REG_IRQ_ENABLE, 32'hFF, 4'hF);
+    end
+  endtask
+
   reg [31:0] word;
   reg [63:0] result;
   reg [3:0] code;
@@ -499,6 +720,16 @@ module mtm_ctrl_tb;
     idle_vec <= 2'd0;
     fatal_vec <= 3'd0;
     free_buffers <= 16'd32768;
+    shadow_busy <= 2'b00;
+    inject_done <= 1'b0;
+    errlog_head <= 32'd0;
+    errlog_count <= 5'd0;
+    errlog_overflow <= 1'b0;
+    scrub_corrected <= 32'd0;
+    scrub_uncorrectable <= 32'd0;
+    audit_status <= 32'd0;
+    audit_held <= 32'd0;
+    irq_event <= 12'd0;
     for (owner = 0; owner < OWNERS; owner = owner + 1) begin
       owner_requests[owner] = 0;
       for (index = 0; index < 16; index = index + 1) begin
@@ -522,6 +753,10 @@ module mtm_ctrl_tb;
     read_check(`MTM_REG_IRQ_ENABLE, 0, "IRQ_ENABLE");
     read_check(`MTM_REG_FREE_BUFFERS, 32768, "FREE_BUFFERS");
     read_check(`MTM_REG_IND_RC, 0, "IND_RC");
+    read_check(`MTM_REG_COMMIT, 0, "COMMIT");
+    read_check(`MTM_REG_INTEG_CFG, 3, "INTEG_CFG");
+    read_check(`MTM_REG_ECC_INJECT, 0, "ECC_INJECT");
+    read_check(`MTM_REG_ERRLOG_STATUS, 0, "ERRLOG_STATUS");
     read_check(12'h02C, 0, "unmapped");
     read_check(12'h06C, 0, "unmapped past the drop counters");
     read_check(12'hFFC, 0, "unmapped top");
@@ -645,12 +880,12 @@ module mtm_ctrl_tb;
 
     // A second command while one is pending is ignored
     owner_requests[2] = 0;
-    owner_stall = 3'b100;
+    owner_stall = 6'b000100;
     axil_write(`MTM_REG_IND_CMD, {8'd0, 8'd1, 4'd0, 4'(`MTM_TBL_QUEUE_STATE), 4'd0, 4'd0}, 4'hF);
     axil_write(`MTM_REG_IND_CMD, {8'd0, 8'd2, 4'd0, 4'(`MTM_TBL_ADMIT_QUEUE), 4'd0, 4'd0}, 4'hF);
     repeat (30) @(posedge clk);
     read_check(`MTM_REG_IND_RC, 32'h8000_0000 | `MTM_RC_BAD_OP, "IND_RC while pending");
-    owner_stall = 3'b000;
+    owner_stall = 6'b000000;
     repeat (30) @(posedge clk);
     read_check(`MTM_REG_IND_CMD, {8'd0, 8'd1, 4'd0, 4'(`MTM_TBL_QUEUE_STATE), 4'd0, 4'd0},
                "IND_CMD after an ignored write");
@@ -658,6 +893,10 @@ module mtm_ctrl_tb;
       $error("second command while pending was not ignored");
       errors = errors + 1;
     end
+
+    integrity_registers();
+    commit_sequence();
+    interrupt_sources();
 
     $display("mtm_ctrl_tb: counters with up to four drops in one cycle");
     bready_percent = 100;
@@ -691,7 +930,7 @@ module mtm_ctrl_tb;
     check(model_meta, 32'hFFFF_FFFF, "metadata errors saturated");
 
     $display("mtm_ctrl_tb: metadata error and fatal interrupts");
-    axil_write(`MTM_REG_IRQ_STATUS, 32'hFF, 4'hF);
+    axil_write(`MTM_REG_IRQ_STATUS, 32'hFFF, 4'hF);
     repeat (2) @(posedge clk);
     read_check(`MTM_REG_IRQ_STATUS, 0, "IRQ_STATUS cleared");
     axil_write(`MTM_REG_IRQ_ENABLE, 32'h02, 4'hF);
@@ -781,10 +1020,11 @@ module mtm_ctrl_tb;
       end
       begin
         repeat (37) @(posedge clk);
-        hard_reset();
       end
     join_any
+    // Stop the writer before the reset, so that no write of it lands afterwards
     disable fork;
+    hard_reset();
     s_axil_awvalid <= 1'b0;
     s_axil_wvalid  <= 1'b0;
     s_axil_bready  <= 1'b0;

@@ -128,7 +128,8 @@ Features not built yet:
   round robin with no rate limit.
 - Per-queue and per-beam statistics with snapshot and clear-on-read. Only the global
   counters exist.
-- Register shadows and COMMIT.
+- Register shadows. `COMMIT` and its pulse exist in the control unit, but the shaper
+  and the scheduler keep no shadow banks yet, so a commit ends at once.
 - The integrity unit: scrub, the aged bit, the leak audit, the error log and
   quarantine (DR-6, DR-7). An uncorrectable entry word sets the queue's quarantine
   flag, but the scheduler does not skip a quarantined queue yet.
