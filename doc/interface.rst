@@ -365,6 +365,93 @@ that the tests can be written against them.
   (CE) is forwarded unchanged and counted as marked.
 
 
+Statistics
+----------
+
+Every queue and every beam has 26 counters of 64 bits. An event of a copy for queue
+``q`` counts in queue ``q`` and in beam ``q / 8``, so the counters of a beam are the
+sums of those of its eight queues until a snapshot clears one of them. The counters
+count the same events as the global counters, which are never cleared. Metadata
+errors have no trustworthy queue and are counted only in ``META_ERRORS``. Every
+counter wraps at 2^64, which no test reaches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - Field
+     - Counter
+     - Counts
+   * - 0
+     - ``ENQ_PKTS``
+     - Copies linked into the queue, when the global ``ENQ_PKTS`` counts them
+   * - 1
+     - ``ENQ_BYTES``
+     - The packet length of each of those copies
+   * - 2
+     - ``SENT_PKTS``
+     - Copies whose last beat left ``m_axis`` without the TUSER error flag
+   * - 3
+     - ``SENT_BYTES``
+     - The packet length of each of those copies
+   * - 4
+     - ``MARKED``
+     - Copies linked into the queue whose packet WRED selected for marking,
+       including a CE packet forwarded unchanged. Each is also in ``ENQ_PKTS``.
+   * - 5 + 3r + c
+     - ``DROP[r][c]``
+     - Copies dropped with reason ``r`` (the numbering of the ``DROP`` registers)
+       whose packet has color ``c`` (0 green, 1 yellow, 2 red)
+
+The color of a drop is the packet's color after policing, so a policed drop is red.
+A packet dropped by its policer has no copies yet and counts once, in the queue of
+its TUSER queue field. Every other drop counts once per copy, in the queue of that
+copy, for the reasons of the ``DROP`` registers: WRED, threshold, exhausted and an
+arrival to a flushed or quarantined queue at admission, error for each copy of an
+abandoned packet, age and error at the output, and flush for each copy removed from
+a flushed queue.
+
+Snapshots
+~~~~~~~~~
+
+You read the counters through a snapshot. The ``SNAPSHOT`` operation on
+``STATS_QUEUE`` with index ``q`` copies the 26 counters of queue ``q`` into the
+queue snapshot buffer, and ``SNAPSHOT_CLEAR`` also sets those counters to 0. Both
+copy and clear happen at one instant between the command's start and its return,
+and the command returns OK once the buffer holds the copy. Every event of the
+queue counts either before that instant, in the copy, or after it, in the counters
+that stay, and never in both, so the sum of the copies taken with
+``SNAPSHOT_CLEAR`` and the counters left over is the total. ``STATS_BEAM`` works the
+same way for a beam and has its own buffer.
+
+A ``READ`` of field ``f`` returns counter ``f`` of the last snapshot of that table in
+``IND_DATA0`` (bits 31:0) and ``IND_DATA1`` (bits 63:32), whatever the index. The
+buffers read 0 until the first snapshot. A completed snapshot sets ``IRQ_STATUS``
+bit 10 as well as bit 5.
+
+An event is counted at most 256 cycles after it happens at the ports (the packet
+linked, its last beat on ``m_axis``, its drop). A snapshot started later than that
+after the block has gone idle therefore holds every event.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Command
+     - Return code
+   * - ``READ`` with field 0 to 25
+     - OK
+   * - ``READ`` with field 26 or more, any ``WRITE``
+     - BAD_FIELD
+   * - ``SNAPSHOT``, ``SNAPSHOT_CLEAR`` with an index of 256 or more
+       (``STATS_QUEUE``) or 32 or more (``STATS_BEAM``)
+     - BAD_INDEX
+   * - ``FLUSH``, ``RESUME`` or an operation above 5
+     - BAD_OP
+
+The counters and both buffers are 0 after ``rst_n`` and keep their values through a
+soft reset.
+
 Requests that meet
 ------------------
 
@@ -392,6 +479,9 @@ Requests that meet
        the two comes first for a decision made while the command is pending is free.
    * - Host read of a counting field while traffic runs
      - Returns the value at one instant between the command's start and its return.
+   * - Snapshot of a queue or beam while its events arrive
+     - Each event counts once, before or after the snapshot's instant, as set out
+       under Statistics.
    * - Last copy finish and flush of another copy of one packet
      - Each decrements the reference count once, atomically. Whichever comes last
        frees the record and the buffers, exactly once.
