@@ -78,13 +78,13 @@ list in the README carries every case whose test is missing or failing.
      - Target missed or host hang
      - Beam parameters in their own RAM. The sweep writes a bucket back only on an
        epoch change or before its elapsed time could wrap.
-     - Not yet written (shaper not built)
+     - ``top_shape_commit_mpps`` (rate raised by COMMIT at 16 Mpps, both rates, no reset), ``top_shape_change``. Known until the shaper is built.
    * - DR-9
      - One beam with packets over 4,608 bytes. Unfinished bytes fell only at packet
        end, so read latency showed as a gap.
      - Minor
      - Unfinished bytes fall as each beat leaves.
-     - ``sched_unit`` (unfinished bytes fall per beat), ``top_xoff_headroom``. The 5 Gb/s single-beam form waits for the shaper.
+     - ``sched_unit`` (unfinished bytes fall per beat), ``top_xoff_headroom``, ``top_shape_dr9`` and the long run ``top_shape_dr9_long`` (one beam at 5 Gb/s of 9,216-byte packets, known until the shaper is built)
    * - DR-10
      - Beam A with CIR 1 Gb/s and PIR 5 Gb/s sends alone at 5 Gb/s for 100 ms. Its
        CIR bucket ends about 50 MB in debt, so when other beams become busy it waits
@@ -92,7 +92,7 @@ list in the README carries every case whose test is missing or failing.
      - Guarantee lost
      - The CIR bucket saturates at minus one maximum packet (9,216 bytes) when it is
        charged. PIR and link buckets are unchanged.
-     - Not yet written (shaper not built)
+     - ``top_shape_cir_debt`` (CIR back within one refill after an excess phase). Known until the shaper is built.
    * - DR-11
      - Queue q holds one 9,000-byte packet and a 64-byte packet for q waits for its
        write response. The scheduler pops q, then the queue manager's round robin
@@ -112,7 +112,7 @@ list in the README carries every case whose test is missing or failing.
      - Burst bound exceeded
      - A packet stays committed until its last beat leaves, and the beam and link
        buckets are charged then with the bytes that left.
-     - Not yet written (shaper not built)
+     - ``top_shape_burst`` and ``top_shape_burst_seed2`` (burst bound in every window with TREADY stalls inside packets). Known until the shaper is built.
    * - DR-13
      - Backlogged DRR queues of 64-byte packets with a quantum of 1,500. Every 24th
        decision slot found 28 bytes of deficit and sent nothing, which gives about
@@ -121,7 +121,7 @@ list in the README carries every case whose test is missing or failing.
      - In the slot that sends a packet, the next length is compared with the
        remaining deficit and the turn ends there if it does not fit. An emptied
        queue is removed in the same slot.
-     - ``top_drr_rate``
+     - ``top_drr_rate``, and at beam level ``top_shape_mpps`` (known until the beam-level weighted DRR is built)
    * - DR-14
      - A CE-marked packet arrives at a queue whose WRED profile selects it for
        marking. Only ECT(0) and ECT(1) were marked and everything else dropped, so

@@ -178,10 +178,12 @@ Testbench and never restart, not even after ``rst``.
      - Sets the chance that a sink takes a beat of that beam in a cycle
    * - ``start``
      - The source begins sending
-   * - ``drain``
-     - Waits until the source has sent every packet, then for 2,000 cycles in a row,
-       counted from the command, without a transfer on ``s_axis``, ``m_axis`` or AXI4
-       and with no burst open. Then it reads the counters and writes the result files.
+   * - ``drain [<cycles>]``
+     - Waits until the source has sent every packet, then for 2,000 cycles (or the
+       number given) in a row, counted from the command, without a transfer on
+       ``s_axis``, ``m_axis`` or AXI4 and with no burst open. Then it reads the
+       counters and writes the result files. A beam shaped below about 50 Mb/s needs
+       more than 2,000 cycles between packets.
    * - ``rst``
      - Holds ``rst_n`` low for 16 cycles and resets the memory. The next command acts
        in the first cycle after reset. A packet that the source was sending is sent
@@ -259,6 +261,10 @@ The testbench writes its results to the run folder.
    * - ``stats.txt``
      - ``<start> <done> <queue|beam> <index> <clear> <counter 0> ... <counter 25>``
        for every snapshot of a ``stats`` command
+   * - ``runs.txt``
+     - ``<first cycle> <last cycle> <tdest> <bytes>`` for every run of beats of one
+       beam on ``m_axis`` in consecutive cycles, so that a TREADY stall or a change of
+       beam starts a new line. It gives the bytes that left in every window exactly.
    * - ``errlog.txt``, ``irq_race.txt``
      - The error log entries read by ``errlog`` (cycle and hex word), and ``<delay>
        <first beat> <clear> <irq rise> <bit>`` for every ``irq_race`` trial, where the
@@ -276,6 +282,13 @@ scapy (``python3 -m pip install scapy``):
 
    python3 dv/tests/gen_cases.py                 # every scenario
    python3 dv/tests/gen_cases.py drr_example     # one scenario
+
+``dv/tests/gen_shape.py`` writes the ``shape_*`` scenarios the same way, with the
+same classes. Each of its scenarios stays below 1 MB, and it refuses to write one
+that does not. Its scenarios configure the shadow tables and then write ``COMMIT``,
+poll until bit 0 reads 0, wait for COMMIT in ``IRQ_STATUS`` and clear it. Every
+commit sits between two ``xoff`` commands with an unchanged mask, so that the checks
+can place it.
 
 The output is the same byte for byte on every run. scapy builds IPv4 and IPv6 UDP
 packets with every ECN codepoint, and a packet shorter than its headers is cut to
@@ -441,10 +454,90 @@ The model's own test checks the DRR worked example, the 9,216-byte packet behind
 500-byte quantum, the on-list rule, strict priority and the admission arithmetic on
 hand-computed cases. Run it with ``python3 dv/model/test_model.py`` or with pytest.
 
-The model does not cover multicast, the policer, WRED, ECN marking and the shaper,
-because the block does not have them yet. The deficit values of the worked example
+The model does not cover multicast, the policer, WRED and ECN marking, because the
+block does not have them yet. The shaper is covered by the measurements under
+Shaping below rather than by a replay of every bucket. The deficit values of the worked example
 are checked by the testbench, from the expected data of ``ind`` commands in
 ``host.txt``.
+
+Shaping
+~~~~~~~
+
+``dv/model/shaping.py`` follows the shadow tables and ``COMMIT`` through
+``host.txt``. A WRITE of ``SCHED_BEAM``, ``SHAPE_BEAM``, ``SHAPE_QUEUE`` or
+``SHAPE_LINK`` goes to the shadow bank, a write of 1 to ``COMMIT`` bit 0 makes the
+whole shadow bank active at one cycle inside the write's window, and a hardware reset
+returns both banks to the reset values. The checks then compare what left
+``m_axis`` with the settings in force. A rate is a least-squares fit of cumulative
+bytes against the first beats of a beam's packets. It leaves out the first 10% and
+the last 10% of the packets of the phase, and at the start of a run at least the
+bucket's depth plus the largest packet, which a full bucket may send at once. A rate
+is measured only while the beam is backlogged, so the check fails when the next
+packet of the beam may not yet have been visible at a measured packet's first beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Line
+     - Measurement and pass rule
+   * - ``beamrate <beam|*> <CIR|PIR|LINK> [<percent>] [min] [steady] [from <anchor>
+       [<offset>]] [to <anchor> [<offset>]]``
+     - The beam's rate (every beam's with ``*``) against the named setting, within
+       the percentage (0.5 unless given) either side, or not below it with ``min``.
+       ``steady`` skips no depth, because the bucket was in use when the phase
+       began. An anchor is ``start``, ``xoff<n>`` (the cycle of line n of
+       ``xoff.txt``, from 0) or ``commit<n>`` (the end of the n-th ``COMMIT`` write
+       after ``from``, its start after ``to``). The setting must not change inside
+       the phase.
+   * - ``pktrate <Mpps> [from ...] [to ...]``
+     - Packets of every beam per second in the phase, fitted as for ``rate``, at
+       99.99% of the target or more
+   * - ``beamshares [<percent>] <beam> ...``
+     - Bytes of each listed beam from the first packet until the first of them sends
+       its last, against its share of the beam weights, within 1% unless given
+   * - ``wdrr <beam> ...``
+     - The exact order of the listed beams, by a replay of the PIR tier's weighted DRR
+       from reset on the lengths that each beam sent, until the first of them runs
+       out. The beams must have no CIR and no other beam may send meanwhile.
+   * - ``burst <beam>``
+     - In every window ``[s, e]`` of ``runs.txt``, the beam's bytes are at most the
+       PIR integrated over the window plus the largest PBS plus 9,216 (DR-12). While a
+       commit is in flight the higher of the two rates counts.
+   * - ``noreset <beam> <n>``
+     - In every window that starts at or after the n-th ``COMMIT`` write, the beam's
+       bytes are at most the PIR integrated over the window plus 2 x 9,216 bytes plus
+       1,000 cycles of the highest rate. The beam must be backlogged across the
+       commit. The scenarios set a depth far above this slack, so a bucket that a
+       commit refilled to its depth fails the check.
+
+The rules that the specification leaves open are taken as follows. Each is a
+question to the specification until it says otherwise.
+
+* A bucket starts full (at its depth) after reset, and a CIR of 0 keeps its beam out
+  of the CIR tier for good, even while its bucket still holds tokens. The ``wdrr``
+  check of ``shape_mpps`` depends on it.
+* A beam's output is bounded by its PIR bucket, which holds when CIR is at most PIR
+  and CBS at most PBS, as in every scenario. The specification bounds "a beam's
+  output" by "its rate and its depth" without naming the bucket.
+* Packets leave ``m_axis`` in the order in which they were chosen, across beams as
+  well as within one.
+* "Not reset" is read as the bucket continuing across the commit. It is seen at the
+  ports only as the absence of a burst after the commit, so the scenarios commit
+  while the beam is backlogged and its bucket is nearly empty.
+* The rate requirement "over 20,000 packets" counts the packets of the run. In
+  ``shape_rates_long`` the beams send about 109,000 packets in all and the slowest
+  beam about 2,000.
+
+Long runs
+~~~~~~~~~
+
+``make longrun`` writes the long scenarios into ``build/cases_long`` with
+``dv/tests/gen_shape.py --long`` and runs ``dv/tests_long.list``. They are kept out
+of CI for their length. ``shape_rates_long`` runs every rate from 20 Mb/s to 5 Gb/s
+at once for 4.8 million cycles (50 ms), and ``shape_dr9_long`` sends 2,000 packets
+of 9,216 bytes on one beam at 5 Gb/s. The CI forms are ``shape_rates_fast``,
+``shape_rates_slow`` and ``shape_dr9`` with the same beams and rates.
 
 Statistics, interrupts and integrity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -573,6 +666,48 @@ model section.
    * - ``rate_128``, ``rate_129``, ``rate_256``, ``rate_1500``, ``rate_9216``, ``rate_mix``
      - 10 Gb/s sustained with 1 us reads and 10% stalls, and no gap on W between
        packets (DR-1)
+   * - ``shape_rates_fast``, ``shape_rates_slow``
+     - Beams at 5, 2 and 1 Gb/s, and at 500, 200, 100, 50 and 20 Mb/s, fed 5% above
+       their rates, each within 0.5% of its PIR with 1 us reads and 10% stalls
+   * - ``shape_burst``
+     - Two beams at 1 Gb/s with 18,432-byte buckets, packets up to 9,216 bytes, sinks
+       that take 2% and 3% of beats for 20,000 cycles inside packets, idle gaps that
+       refill the buckets, and the burst bound in every window (DR-12). It runs
+       again with seed 2.
+   * - ``shape_cir_debt``
+     - A beam with CIR 1 Gb/s and PIR 5 Gb/s sends alone at 5 Gb/s for 260 us, then
+       two beams with 3.5 Gb/s of CIR each fill an 8 Gb/s link. From one refill of
+       9,216 bytes after that, the first beam gets at least its CIR (DR-10).
+   * - ``shape_tiers``
+     - A beam with CIR 3 Gb/s and weight 1,500 against one with no CIR and weight
+       15,000 on a 6 Gb/s link. The first gets at least 3 Gb/s and the link runs at
+       its rate.
+   * - ``shape_wdrr``
+     - Four beams with weights 1,200 to 5,100 bytes on a 9 Gb/s link, byte shares
+       within 1% of the weights and the link rate within 0.5%
+   * - ``shape_drr_shaped``
+     - Four DRR queues in a beam shaped to 3 Gb/s, byte shares within 1% of the
+       quanta, the DRR order and the beam's rate
+   * - ``shape_jumbo``
+     - A 9,216-byte packet behind a 500-byte quantum in a beam shaped to 2 Gb/s, in
+       DRR order, within the burst bound
+   * - ``shape_change``
+     - A backlogged beam's bucket deepened to 65,536 bytes, then its PIR raised from
+       1 to 3 Gb/s by ``COMMIT``. Both rates within 0.5% and no burst after either
+       commit.
+   * - ``shape_commit_mpps``
+     - 16 Mpps of 64-byte packets over four beams while one beam's bucket is deepened
+       and its rate raised from 1 to 2 Gb/s by ``COMMIT`` (DR-8). Every command and
+       commit completes and raises COMMIT in ``IRQ_STATUS``, both rates hold within
+       0.5%, the bucket is not reset, and the block keeps 16 Mpps.
+   * - ``shape_mpps``
+     - 64-byte packets over four beams with weights 1,500 to 300 bytes, 16 Mpps with
+       no failed slot (DR-13), the shares and the exact weighted DRR order
+   * - ``shape_xoff``
+     - Four beams shaped to 2 Gb/s under weighted DRR with packets up to 9,216 bytes
+       and XOFF rising and falling, at most 9,216 bytes after each rise
+   * - ``shape_dr9``
+     - One beam at 5 Gb/s of 9,216-byte packets within 0.5% (DR-9)
    * - ``stats_mixed``
      - Every counter of every queue and beam after traffic of every color that is sent
        or dropped for threshold, exhausted, age, error and flush, against the model,
@@ -621,23 +756,9 @@ These tests wait for units that are not built yet. Their rules are already in
 
    * - Test
      - What it will check
-   * - CIR debt (DR-10)
-     - A beam with CIR 1 Gb/s and PIR 5 Gb/s sends alone at 5 Gb/s, then other beams
-       with 9 Gb/s of CIR become busy. Its CIR bucket never reads below -9,216 bytes
-       and it gets its 1 Gb/s back within one bucket refill.
-   * - Stall in mid-packet (DR-12)
-     - A beam at 1 Gb/s with an 18,432-byte bucket sends a 9,216-byte packet whose
-       output stalls for 75 us after the first beat. In every window the beam's bytes
-       stay within rate times window plus depth plus 9,216.
    * - CE packet selected by WRED (DR-14)
      - A CE-marked packet selected by an ECN-enabled profile is forwarded unchanged
        and counted as marked, never dropped.
-   * - Beam rate change (DR-8)
-     - A rate change by COMMIT during 16 Mpps traffic completes, the new rate holds
-       within 0.5% and the bucket is not reset.
-   * - Shaped rates
-     - Each beam within 0.5% of its rate from 20 Mb/s to 5 Gb/s over 20,000 packets,
-       and the burst bound in every window.
    * - Multicast flush
      - A flush of one copy of a multicast packet while another copy is being read.
        The buffers return once, after the read.

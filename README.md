@@ -80,6 +80,7 @@ and ends with a line `N passed, N failed`. The other targets are:
 | `make synth` | Full-size synthesis with flop count and timing |
 | `make pnr` | Place and route under OpenROAD-flow-scripts (not in CI) |
 | `make equiv` | Equivalence of the synthesized netlist against the RTL (not in CI) |
+| `make longrun` | The long shaping runs of `dv/tests_long.list`, generated into `build/` (not in CI) |
 
 `.ci/run` installs what it needs and runs lint, elab, test and mutants. The tools that
 run each step, and their versions, are listed in [tools/README.rst](tools/README.rst).
@@ -103,14 +104,21 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | 64-byte packets to one queue | 9.8 Mpps | 15.97 Mpps | `make test` (`top_dr2_one_queue`) |
 | DRR byte shares against quantum ratio | within 1% | within 0.15% | `make test` (`top_drr_shares`) |
 | Bytes sent on a beam after its XOFF rises | at most 9,216 | 8,720 | `make test` (`top_xoff_headroom`) |
+| Beam rates from 20 Mb/s to 5 Gb/s | within 0.5% | not measured (shaper not built) | `make test` (`top_shape_rates_fast`, `top_shape_rates_slow`), `make longrun` (`top_shape_rates_long`) |
+| One beam at 5 Gb/s, 9,216-byte packets | within 0.5% | not measured (shaper not built) | `make test` (`top_shape_dr9`), `make longrun` (`top_shape_dr9_long`) |
+| Bytes of a beam in any window above rate times window | at most depth + 9,216 | not measured (shaper not built) | `make test` (`top_shape_burst`) |
+| WDRR byte shares against beam weights | within 1% | not measured (beam WDRR not built) | `make test` (`top_shape_wdrr`, `top_shape_mpps`) |
+| DRR byte shares in a beam shaped to 3 Gb/s | within 1% | not measured (shaper not built) | `make test` (`top_shape_drr_shaped`) |
+| 64-byte packets across beams under beam WDRR | 16 Mpps | not measured (beam WDRR not built) | `make test` (`top_shape_mpps`) |
+| 64-byte packets across beams during a rate commit | 16 Mpps | not measured (shaper not built) | `make test` (`top_shape_commit_mpps`) |
 | Flip-flops | below 30,000 | 20,787 | `make synth` |
 | Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +0.02 ns (-1.22 ns with ideal clock and fan-out wires) | `make synth` |
 | Setup slack after layout, slow corner | 0 or more | -0.27 ns (-0.13 ns on an earlier RTL) | `make pnr` |
 | Hold slack after layout, fast corner | 0 or more | +0.08 ns | `make pnr` |
 | Router DRC errors | 0 | 0 | `make pnr` |
 
-Beam rates within 0.5% and the burst bound in every window need the shaper, which is
-not built, so they are not measured yet. `make pnr` and `make equiv` run outside CI;
+The shaping rows need the shaper and the beam-level weighted DRR, which are not built,
+so they are not measured yet. `make pnr` and `make equiv` run outside CI;
 the last `make pnr` run routed every net of the full top with no router DRC error and
 met hold at both corners, but missed setup at the slow corner (see the known issues).
 
@@ -141,6 +149,14 @@ Known faults and weaknesses:
   `top_dr7_age_wrap`, `top_reset_integ` and `top_errlog_overflow` fail until the
   statistics, the commit and the integrity unit are in the block (`top_dr7_age_wrap`
   sends packets held for three wraps of the arrival time).
+- The shaping scenarios `top_shape_rates_fast`, `top_shape_rates_slow`,
+  `top_shape_burst` (and its seed 2), `top_shape_cir_debt`, `top_shape_tiers`,
+  `top_shape_wdrr`, `top_shape_drr_shaped`, `top_shape_jumbo`, `top_shape_change`,
+  `top_shape_commit_mpps`, `top_shape_mpps`, `top_shape_xoff` and `top_shape_dr9`,
+  and the long runs of `make longrun`, fail until the shaper, the shadow banks and the
+  beam-level weighted DRR are in the block. Their model checks rest on a few readings
+  of the specification (the initial bucket, a CIR of 0, the bucket that bounds a
+  beam's bursts), which the verification guide lists under Shaping.
 - The double-bit scenarios accept any `AUDIT_HELD` and mismatch bit for the buffers
   of a quarantined queue, and no test raises `FATAL`, because the specification does
   not say what to expect. The clear sweep of `top_irq_basic` cannot tell a clear that
