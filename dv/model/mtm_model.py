@@ -1060,7 +1060,12 @@ class Evaluation:
         releases = None
         segment = None
         soft_index = 0
-        config = sorted(self.config, key=lambda entry: entry[0].start)
+        # Shaper and beam tables never change an admission decision
+        shaper_tables = (TABLES["SCHED_BEAM"], TABLES["SHAPE_BEAM"], TABLES["SHAPE_QUEUE"],
+                         TABLES["SHAPE_LINK"])
+        config = sorted((entry for entry in self.config
+                         if not (isinstance(entry[1], tuple) and entry[1][1] in shaper_tables)),
+                        key=lambda entry: entry[0].start)
         applied = 0
         write_targets = [[event, target, 0] for event, target in self.write_errors]
         sequence = itertools.count()

@@ -45,6 +45,8 @@ WIDTH_MASK = 0xFFFFFF
 # late, taken here as 1,000 cycles of the highest rate.
 NO_RESET_PACKETS = 2
 LATE_CYCLES = 1000
+STEADY_CYCLES = 192
+BACKLOG_BEFORE = 10
 
 
 def bytes_per_cycle(value):
@@ -213,6 +215,12 @@ def check_rate(evaluation, parameters, words):
         rest = rest[1:]
     low, high = phase_bounds(evaluation, parameters, rest)
 
+    lines = [line for line in beam_lines(evaluation, beam) if low <= line.first <= high]
+    if not lines:
+        return False, "beamrate beam %s: nothing sent in cycles %s to %s" % (words[1], low, high)
+
+    # The setting must hold from the first packet of the phase to its last
+    low, high = lines[0].first, lines[-1].first
     index = 0 if name == "LINK" else beam
     setting, sure_low = parameters.value(name, index, low)
     _, sure_high = parameters.value(name, index, high)
@@ -222,23 +230,29 @@ def check_rate(evaluation, parameters, words):
         raise ShapeError("%s of beam %s changes inside the measured phase" % (name, words[1]))
     depth, _ = parameters.value(DEPTH_OF[name], index, low)
 
-    lines = [line for line in beam_lines(evaluation, beam) if low <= line.first <= high]
-
-    # Skip the burst of a full bucket, unless the scenario starts the phase in steady state
-    largest = max([line.count for line in lines] or [0])
-    depth_left = 0 if steady else depth + largest
+    # Skip the packets that a full bucket could have paid for, unless the scenario starts
+    # the phase in steady state. The replay starts the bucket at its depth and refills it
+    # without a cap, so it never holds less than the real bucket. The measurement starts
+    # once even the replay is down to what a backlogged beam keeps in its bucket: the
+    # largest packet and 2 us of refill, for the bytes in flight and a late decision.
     skip = 0
-    while skip < len(lines) and depth_left > 0:
-        depth_left -= lines[skip].count
-        skip += 1
+    if not steady:
+        tokens = depth
+        time = lines[0].first
+        largest = max(line.count for line in lines)
+        level = largest + STEADY_CYCLES * bytes_per_cycle(setting)
+        while skip < len(lines) and tokens > level:
+            tokens += (lines[skip].last - time) * bytes_per_cycle(setting) - lines[skip].count
+            time = lines[skip].last
+            skip += 1
     skip = max(skip, len(lines) // 10)
     middle = lines[skip:len(lines) - len(lines) // 10]
     where = "beam %s" % words[1]
     if len(middle) < 20:
         return False, "beamrate %s: only %d packets to measure in cycles %s to %s" % (
             where, len(middle), low, high)
-    gap = backlog_gap(evaluation, lines[:len(lines) - len(lines) // 10])
-    if gap is not None and gap.first >= middle[0].first:
+    gap = backlog_gap(evaluation, lines[skip:len(lines) - len(lines) // 10 + 1])
+    if gap is not None:
         return False, ("beamrate %s: the beam may have run empty after %s, so the phase "
                        "does not measure the shaper" % (where, gap.describe()))
     points = []
@@ -400,7 +414,7 @@ def check_no_reset(evaluation, parameters, words):
     before = [line for line in lines if line.last < start]
     if len(before) < 2:
         return False, "noreset beam %d: too few packets before commit %d" % (beam, commit)
-    gap = backlog_gap(evaluation, before[-len(before) // 2:] +
+    gap = backlog_gap(evaluation, before[-BACKLOG_BEFORE:] +
                       [line for line in lines if line.last >= start][:1])
     if gap is not None:
         return False, ("noreset beam %d: the beam may have been empty at commit %d (%s)"

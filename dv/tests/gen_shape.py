@@ -158,11 +158,17 @@ def rates(name, beams, cycles, seed, small_depth, quiet, title):
         depth = small_depth if small_depth else None
         case.beam(beam, cir=rate if both else None, pir=rate, cbs=depth, pbs=depth)
     case.commit()
+    mask = sum(1 << beam for beam, _, _, _ in beams)
+    case.xoff(mask)
     case.start()
 
-    # Queue a few packets of every beam, then feed each 5% above its rate
-    case.preload([(queue_of(beam), 4 * sizes[1] + (small_depth or 16384), sizes)
+    # Queue more than a bucket of every beam while they are held, so that each beam
+    # stays backlogged through the burst of its full bucket, then feed each 5% above
+    # its rate
+    case.preload([(queue_of(beam), 8 * sizes[1] + 2 * (small_depth or 16384), sizes)
                   for beam, _, sizes, _ in beams])
+    case.at(case.settled())
+    case.xoff(0)
     case.paced([(queue_of(beam), rate, sizes) for beam, rate, sizes, _ in beams],
                case.clock, case.started + cycles)
     case.finish(quiet)
@@ -172,9 +178,9 @@ def rates(name, beams, cycles, seed, small_depth, quiet, title):
 
 
 def shape_rates_fast():
-    return rates("shape_rates_fast", FAST_BEAMS, 60000, 101, None, None,
-                 "Beams at 5, 2 and 1 Gb/s stay backlogged with the memory answering after "
-                 "1 us and stalling 10% of beats. Each beam's rate must be within 0.5% of "
+    return rates("shape_rates_fast", FAST_BEAMS, 60000, 101, 2048, None,
+                 "Beams at 5, 2 and 1 Gb/s with 2,048-byte buckets stay backlogged with the "
+                 "memory answering after 1 us and stalling 10% of beats. Each beam's rate must be within 0.5% of "
                  "its PIR.")
 
 
@@ -238,16 +244,19 @@ def shape_cir_debt():
     case.beam(14, cir=3.5e9)
     case.link(rate=8e9)
     case.commit()
-    case.xoff(1 << 13 | 1 << 14)
+    case.xoff(1 << 12 | 1 << 13 | 1 << 14)
     case.start()
     case.preload([(queue_of(13), 220000, (1400, 1500)), (queue_of(14), 220000, (1400, 1500))])
-    alone = case.clock + 400
-    case.paced([(queue_of(12), 5e9, (900, 1000))], alone, alone + 25000, over=1.1)
-    case.at(alone + 25000)
+    case.preload([(queue_of(12), 60000, (900, 1000))])
+    begin = case.settled()
+    case.at(begin)
+    alone = case.xoff(1 << 13 | 1 << 14)
+    case.paced([(queue_of(12), 5e9, (900, 1000))], begin, begin + 25000, over=1.1)
+    case.at(begin + 25000)
     release = case.xoff(0)
-    case.paced([(queue_of(12), 1.5e9, (900, 1000))], case.clock, alone + 25000 + 50000)
+    case.paced([(queue_of(12), 1.5e9, (900, 1000))], case.clock, begin + 75000)
     case.finish()
-    case.check("beamrate", 12, "PIR", "0.5", "to", release)
+    case.check("beamrate", 12, "PIR", "0.5", "from", alone, "to", release)
     case.check("beamrate", 12, "CIR", "0.5", "min", "steady", "from", release, 8000, "to",
                release, 40000)
     return case
@@ -362,6 +371,7 @@ def shape_change():
     case.beam(beam, pbs=65536)
     case.commit()
     case.at(begin + 100000)
+    case.beam(beam, pir=3e9)
     case.commit()
     case.paced([(queue_of(beam), 3e9, sizes)], case.clock, begin + 160000, over=1.1)
     case.finish()
@@ -389,7 +399,7 @@ def shape_commit_mpps():
     case.at(case.clock - 3000)
     case.beam(0, cbs=131072, pbs=131072)
     case.commit()
-    case.at(case.settled())
+    case.at(case.clock + 100)
     release = case.xoff(0)
     for number in range(5600):
         beam = beams[number % 4]
@@ -412,9 +422,9 @@ def shape_commit_mpps():
 # Decision rate and XOFF
 
 def shape_mpps():
-    weights = {28: 1500, 29: 1000, 30: 700, 31: 300}
-    case = ShapeCase("shape_mpps", "64-byte packets over beams 28 to 31 with weights 1,500, "
-                     "1,000, 700 and 300 bytes. Turns end when the next packet does not fit, "
+    weights = {28: 600, 29: 420, 30: 290, 31: 130}
+    case = ShapeCase("shape_mpps", "64-byte packets over beams 28 to 31 with weights 600, "
+                     "420, 290 and 130 bytes. Turns end when the next packet does not fit, "
                      "with no failed slot, so the block carries 16 Mpps (DR-13).", 112)
     memory(case)
     for beam, weight in weights.items():
