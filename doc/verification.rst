@@ -470,10 +470,14 @@ whole shadow bank active at one cycle inside the write's window, and a hardware 
 returns both banks to the reset values. The checks then compare what left
 ``m_axis`` with the settings in force. A rate is a least-squares fit of cumulative
 bytes against the first beats of a beam's packets. It leaves out the first 10% and
-the last 10% of the packets of the phase, and at the start of a run at least the
-bucket's depth plus the largest packet, which a full bucket may send at once. A rate
-is measured only while the beam is backlogged, so the check fails when the next
-packet of the beam may not yet have been visible at a measured packet's first beat.
+the last 10% of the packets of the phase, and at least the packets that a full bucket
+could have paid for. For that the model replays the bucket from its depth at the
+phase's first packet, refilled without a cap and charged at each last beat, and
+starts the fit once the replay is down to the largest packet plus 192 cycles (2 us)
+of refill, which is what a backlogged beam holds for its bytes in flight and a late
+decision. The replay never holds less than the real bucket. A rate is measured only
+while the beam is backlogged, so the check fails when the next packet of the beam
+may not yet have been visible at a measured packet's first beat.
 
 .. list-table::
    :header-rows: 1
@@ -485,7 +489,7 @@ packet of the beam may not yet have been visible at a measured packet's first be
        [<offset>]] [to <anchor> [<offset>]]``
      - The beam's rate (every beam's with ``*``) against the named setting, within
        the percentage (0.5 unless given) either side, or not below it with ``min``.
-       ``steady`` skips no depth, because the bucket was in use when the phase
+       ``steady`` skips no bucket, because the bucket was in use when the phase
        began. An anchor is ``start``, ``xoff<n>`` (the cycle of line n of
        ``xoff.txt``, from 0) or ``commit<n>`` (the end of the n-th ``COMMIT`` write
        after ``from``, its start after ``to``). The setting must not change inside
@@ -507,8 +511,8 @@ packet of the beam may not yet have been visible at a measured packet's first be
    * - ``noreset <beam> <n>``
      - In every window that starts at or after the n-th ``COMMIT`` write, the beam's
        bytes are at most the PIR integrated over the window plus 2 x 9,216 bytes plus
-       1,000 cycles of the highest rate. The beam must be backlogged across the
-       commit. The scenarios set a depth far above this slack, so a bucket that a
+       1,000 cycles of the highest rate. The beam must be backlogged over its last
+       10 packets before the commit and the first after it. The scenarios set a depth far above this slack, so a bucket that a
        commit refilled to its depth fails the check.
 
 The rules that the specification leaves open are taken as follows. Each is a
