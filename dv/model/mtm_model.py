@@ -2,11 +2,15 @@
 
 import bisect
 import collections
+import copy as copying
 import heapq
 import itertools
 import math
 import os
 import struct
+
+import policer as policing
+import wred
 
 # Block sizes
 BUFFERS = 32768
@@ -39,11 +43,16 @@ REG_CTRL = 0x004
 REG_AGE_LIMIT = 0x010
 REG_TIME_TICK = 0x014
 REG_ADMIT_CFG = 0x018
+REG_LFSR_SEED = 0x01C
 
 OPS = {"READ": 0, "WRITE": 1, "FLUSH": 2, "RESUME": 3}
-TABLES = {"ADMIT_QUEUE": 1, "BEAM_CAP": 2, "SCHED_QUEUE": 3, "QUEUE_STATE": 4}
+TABLES = {"ADMIT_QUEUE": 1, "BEAM_CAP": 2, "SCHED_QUEUE": 3, "QUEUE_STATE": 4,
+          "GROUP": 9, "WRED": 10, "POLICER": 11}
 FIELDS = {
-    "ADMIT_QUEUE": {"RESERVED": 0, "USAGE": 1, "CHARGED": 2},
+    "ADMIT_QUEUE": {"RESERVED": 0, "USAGE": 1, "CHARGED": 2, "PROFILE": 3, "AVERAGE": 4},
+    "GROUP": {"MASK": 0},
+    "WRED": {"SHIFT": wred.FIELD_SHIFT},
+    "POLICER": {"CIR": 0, "PIR": 1, "CBS": 2, "PBS": 3, "MODE": 4, "TC": 5, "TP": 6},
     "BEAM_CAP": {"CAP": 0, "USAGE": 1},
     "SCHED_QUEUE": {"QUANTUM": 0, "DEFICIT": 1},
     "QUEUE_STATE": {"PACKETS": 0, "BYTES": 1, "FLAGS": 2},
@@ -60,6 +69,16 @@ HOST_ACCESS_CYCLES = 40
 HOST_COMMAND_CYCLES = 1000
 INIT_CYCLES = 60000
 NEVER = float("inf")
+
+# A soft reset takes effect a few cycles after its CTRL write, and a packet whose first
+# beat falls in that time may still be taken and then lost.
+SOFT_RESET_TAKE = 8
+
+# The policer updates a packet's buckets some cycles after its first beat. The model
+# tries every fixed delay up to POLICE_LATENCY and lets a packet take either color
+# when POLICE_JITTER cycles of refill would change it.
+POLICE_LATENCY = 64
+POLICE_JITTER = 12
 
 
 class ScenarioError(Exception):
@@ -173,13 +192,20 @@ class Packet:
         self.length = (tuser >> 34) & 0x3FFF
         self.beats = max(1, ceil_div(len(data), BEAT_BYTES))
         self.buffers = ceil_div(self.length, BUFFER_BYTES)
+        self.number = index
+        self.mask = 0
+        self.copy_rank = 0
+        self.copies = 1
 
     @property
     def qclass(self):
         return class_of(self.queue)
 
     def describe(self):
-        return "packet %d (queue %d, %d bytes)" % (self.index, self.queue, self.length)
+        if self.multicast:
+            return "packet %d (copy to queue %d, %d bytes)" % (self.number, self.queue,
+                                                              self.length)
+        return "packet %d (queue %d, %d bytes)" % (self.number, self.queue, self.length)
 
 
 def metadata_error(packet):
@@ -189,8 +215,9 @@ def metadata_error(packet):
     if packet.color == 3:
         return "color 3"
     if packet.multicast:
-        return "multicast"
-    if beam_of(packet.queue) != packet.beam:
+        if not packet.mask:
+            return "multicast group %d has no beam" % packet.group
+    elif beam_of(packet.queue) != packet.beam:
         return "queue %d is not on beam %d" % (packet.queue, packet.beam)
     if packet.keep_error == 0:
         return "TKEEP of the first beat"
@@ -232,9 +259,11 @@ class AdmitState:
         self.reserved = [0] * QUEUES
         self.cap = [BUFFERS] * BEAMS
         self.exponent = DEFAULT_ALPHA_EXPONENT
+        self.wred = wred.WredState(QUEUES)
         self.clear_datapath()
 
     def clear_datapath(self):
+        self.wred.clear_datapath()
         self.free = BUFFERS
         self.records = RECORDS
         self.entries = ENTRIES
@@ -259,12 +288,26 @@ class AdmitState:
         self.charged[queue] += delta
         self.unused_total += self.unused(queue)
 
-    def decide(self, queue, buffers, flushing=False, quarantined=False):
-        """Return None when the copy is admitted, else the drop reason"""
+    def decide(self, queue, buffers, flushing=False, quarantined=False, owner=None):
+        """Return None when the copy is admitted, else the drop reason
+
+        owner names the queue that a multicast packet's chain is already charged to, for
+        every copy after the first admitted one. Such a copy needs only an entry, and its
+        queue and beam limits, because its buffers and record are already taken."""
         if flushing:
             return "FLUSH"
         if quarantined:
             return "ERROR"
+        if owner is not None:
+            if self.entries < 1:
+                return "EXHAUSTED"
+            shared = self.shared_free()
+            beam = beam_of(queue)
+            if (self.usage[queue] + buffers <= self.reserved[queue]
+                    + alpha_times(self.exponent, shared)
+                    and self.beam_usage[beam] + buffers <= self.cap[beam]):
+                return None
+            return "THRESHOLD"
         if self.records < 1 or self.entries < 1 or self.free < buffers:
             return "EXHAUSTED"
         unused = self.unused(queue)
@@ -278,12 +321,14 @@ class AdmitState:
             return None
         return "THRESHOLD"
 
-    def admit(self, queue, buffers):
+    def admit(self, queue, buffers, owner=True):
+        """Admit a copy; owner is False for a later copy of a charged multicast chain"""
         self.usage[queue] += buffers
         self.beam_usage[beam_of(queue)] += buffers
-        self._charge(queue, buffers)
-        self.free -= buffers
-        self.records -= 1
+        if owner:
+            self._charge(queue, buffers)
+            self.free -= buffers
+            self.records -= 1
         self.entries -= 1
 
     def release_entry(self):
@@ -514,6 +559,19 @@ def read_resets(path):
     return resets
 
 
+def read_host_log(path):
+    """{host.txt line: (kind, first cycle, last cycle)}, or None without the file"""
+    if not os.path.exists(path):
+        return None
+    entries = {}
+    for number, words in read_numbers(path, 4):
+        try:
+            entries[int(words[0])] = (words[1], int(words[2]), int(words[3]))
+        except ValueError:
+            raise ScenarioError("%s:%d: cannot parse the line" % (path, number))
+    return entries
+
+
 # Host timeline
 
 class HostEvent:
@@ -676,6 +734,12 @@ class RunLogs:
                          read_numbers(os.path.join(folder, "arrivals.txt"), 1)]
         self.xoff = read_xoff(os.path.join(folder, "xoff.txt"))
         self.resets = read_resets(os.path.join(folder, "resets.txt"))
+        self.host_log = read_host_log(os.path.join(folder, "host_log.txt"))
+
+
+def admission_key(key):
+    """False for the tables that admission never reads (groups are read at arrival)"""
+    return not (isinstance(key, tuple) and key[1] in (TABLES["GROUP"], TABLES["POLICER"]))
 
 
 # Outcomes of a copy
@@ -686,6 +750,9 @@ CUT = "CUT"
 META = "META"
 LOST = "LOST"
 HELD = "HELD"
+
+# A copy of a multicast packet that intake dropped whole, counted on its first copy
+GONE = "GONE"
 
 
 def outcome_counters(packet, outcome, linked):
@@ -724,6 +791,8 @@ class Life:
         self.last_vis = None
         self.reader_low = None
         self.abort_beat = None
+        self.marked = False
+        self.police_free = False
 
     def add(self, outcome, linked, reason=""):
         self.options.add((outcome, linked))
@@ -761,13 +830,16 @@ class Evaluation:
 
     def run(self):
         self._timeline()
+        self._copies()
         self._arrivals()
         self._match_output()
+        self._police()
         self._admission()
         self._downstream()
         self._static_orders()
         self._read_errors()
         self._resolve()
+        self._marks()
         self._queue_order()
         self._strict_priority()
         self._counters()
@@ -796,6 +868,18 @@ class Evaluation:
                 anchors[id(event)] = (start, end)
         elif reset_events:
             self.note("resets.txt does not list every reset, so reset cycles are estimated")
+        # Pin register writes and indirect commands from host_log.txt, and keep the cycle
+        # in which each soft reset's CTRL write was taken
+        self.soft_accepts = []
+        host_log = self.logs.host_log or {}
+        for event in events:
+            logged = host_log.get(event.number)
+            if logged is None or logged[0] != event.kind:
+                continue
+            if event.kind in ("wr", "ind"):
+                anchors[id(event)] = (logged[1], max(logged[1], logged[2]))
+            elif event.kind == "softrst":
+                self.soft_accepts.append(logged[1])
         start_events = [event for event in events if event.kind == "start"]
         if start_events and self.logs.arrivals:
             anchors.setdefault(id(start_events[0]), (None, self.logs.arrivals[0] - 1))
@@ -836,7 +920,7 @@ class Evaluation:
             if event.kind == "wr":
                 address = int(words[1], 16)
                 value = int(words[2], 16)
-                if address in (REG_AGE_LIMIT, REG_TIME_TICK, REG_ADMIT_CFG):
+                if address in (REG_AGE_LIMIT, REG_TIME_TICK, REG_ADMIT_CFG, REG_LFSR_SEED):
                     self.config.append((event, address, 0, value))
             elif event.kind == "ind":
                 op, table, field, index, data = parse_indirect(words)
@@ -897,6 +981,54 @@ class Evaluation:
         """Index of the hard-reset epoch that a cycle falls in"""
         return sum(1 for start, _ in self.hard_resets if start <= cycle)
 
+    # Copies of each packet
+
+    def table_at(self, table, field, index, cycle, default):
+        """Value of a table field that every write done before a cycle leaves"""
+        key = ("table", table, field)
+        value = default
+        for event, name, entry, data in self.config:
+            if name != key or entry != index:
+                continue
+            if self._segment_of(event.start) != self._segment_of(cycle):
+                continue
+            if event.end < cycle:
+                value = data
+            elif event.start <= cycle:
+                self.problem(cycle, "%s may be pending when a packet needs it" % event.describe())
+        return value
+
+    def _copies(self):
+        """One life per copy. A multicast packet has one per beam of its group, in beam
+        order, with the class of its TUSER queue."""
+        arrivals = self.logs.arrivals
+        lives = []
+        self.copies_of = []
+        for packet in self.scenario.packets:
+            copies = [copying.copy(packet)]
+            if packet.multicast and packet.index < len(arrivals):
+                mask = self.table_at(TABLES["GROUP"], 0, packet.group, arrivals[packet.index], 0)
+                copies[0].mask = mask
+                beams = [beam for beam in range(BEAMS) if mask >> beam & 1]
+                if metadata_error(copies[0]) is None:
+                    copies = []
+                    for rank, beam in enumerate(beams):
+                        duplicate = copying.copy(packet)
+                        duplicate.mask = mask
+                        duplicate.beam = beam
+                        duplicate.queue = beam << CLASS_BITS | class_of(packet.queue)
+                        duplicate.copy_rank = rank
+                        copies.append(duplicate)
+            group = []
+            for duplicate in copies:
+                duplicate.index = len(lives)
+                duplicate.copies = len(copies)
+                life = Life(duplicate)
+                lives.append(life)
+                group.append(life)
+            self.copies_of.append(group)
+        self.lives = lives
+
     # Arrivals and visibility windows
 
     def _arrivals(self):
@@ -907,11 +1039,13 @@ class Evaluation:
                          % (len(arrivals), len(packets)))
         if len(arrivals) < len(packets):
             self.problem(None, "the source sent %d of %d packets" % (len(arrivals), len(packets)))
-        for life, cycle in zip(self.lives, arrivals):
-            life.arrival = cycle
-            life.segment = self._segment_of(cycle)
+        for life in self.lives:
+            if life.packet.number < len(arrivals):
+                life.arrival = arrivals[life.packet.number]
+                life.segment = self._segment_of(life.arrival)
         self.final_segment = len(self.hard_resets)
-        sent = [life for life in self.lives if life.arrival is not None]
+        sent = [life for life in self.lives if life.arrival is not None
+                and life.packet.copy_rank == 0]
 
         # Check the spacing of packet starts on s_axis
         for before, after in zip(sent, sent[1:]):
@@ -935,10 +1069,25 @@ class Evaluation:
             life.last_vis = last_high + self.write_latency_at(life.arrival) + VISIBLE_MARGIN
             life.counted = life.segment == self.final_segment
             life.soft_reset = None
-            for start, end in self.soft_resets:
-                if life.arrival < start and self._segment_of(start) == life.segment:
+            for position, (start, end) in enumerate(self.soft_resets):
+                taken = start + HOST_ACCESS_CYCLES
+                if position < len(self.soft_accepts):
+                    taken = self.soft_accepts[position]
+                if self._segment_of(start) != life.segment:
+                    continue
+                if life.arrival < start or start <= life.arrival <= taken + SOFT_RESET_TAKE:
                     life.soft_reset = (start, end)
                     break
+                if life.arrival <= end:
+                    self.problem(life.arrival, "%s was taken during the soft reset of cycles "
+                                 "%d to %d" % (life.packet.describe(), start, end))
+
+        # Copies share the timing of their packet
+        for group in self.copies_of:
+            for life in group[1:]:
+                for name in ("last_low", "last_high", "first_vis", "last_vis", "counted",
+                             "soft_reset"):
+                    setattr(life, name, getattr(group[0], name))
 
     # Output lines matched to packets, per queue in order
 
@@ -982,13 +1131,97 @@ class Evaluation:
 
     @staticmethod
     def _line_matches(line, packet):
+        # A copy may leave as sent or marked CE, and _marks checks which one it had to be
         data = packet.data[:packet.length]
+        variants = set([data, wred.mark(data)])
         if not line.error:
-            return line.payload == data
+            return line.payload in variants
         if line.count % BEAT_BYTES or line.count > ceil_div(packet.length, BEAT_BYTES) * BEAT_BYTES:
             return False
         keep = line.count - BEAT_BYTES
-        return keep >= 0 and line.payload[:keep] == data[:keep]
+        return keep >= 0 and any(line.payload[:keep] == variant[:keep] for variant in variants)
+
+    # Policers
+
+    @staticmethod
+    def _seen_color(group):
+        for life in group:
+            if life.line is not None and not life.line.error:
+                return life.line.color
+        return None
+
+    def _police_run(self, groups, writes, latency):
+        """Color the policed packets with a fixed update delay; return the mismatches"""
+        policers = collections.defaultdict(policing.Policer)
+        pending = list(writes)
+        mismatches = []
+        results = []
+        for group in groups:
+            packet = group[0].packet
+            cycle = group[0].arrival + latency
+            while pending and pending[0][0].end < cycle:
+                _, index, field, value = pending.pop(0)
+                policers[index].write(field, value)
+            racing = any(event.start <= cycle and index == packet.policer
+                         for event, index, _, _ in pending)
+            bucket = policers[packet.policer]
+            bucket.refill(cycle)
+            color, margin = bucket.color(packet.length, packet.color)
+            drop_red = bool(bucket.mode & policing.MODE_DROP_RED)
+            seen = self._seen_color(group)
+            free = racing or (margin is not None
+                              and margin <= bucket.jitter_bytes(POLICE_JITTER))
+            if free:
+                # Timing inside the allowed window decides, so follow the output
+                if seen is not None:
+                    color = seen
+                elif drop_red:
+                    color = policing.RED
+            elif seen is None and not (color == policing.RED and drop_red):
+                mismatches.append("%s is missing, expected %s" % (
+                    packet.describe(), policing.color_name(color)))
+            elif seen is not None and (seen != color or (color == policing.RED and drop_red)):
+                mismatches.append("%s left %s, expected %s%s" % (
+                    packet.describe(), policing.color_name(seen), policing.color_name(color),
+                    " and dropped" if color == policing.RED and drop_red else ""))
+            bucket.charge(packet.length, color)
+            results.append((group, color, color == policing.RED and drop_red and seen is None,
+                            free))
+        return mismatches, results
+
+    def _police(self):
+        """Color every policed packet by RFC 2698, and drop red ones where the mode says"""
+        self.police_latency = None
+        self.police_results = []
+        groups = [group for group in self.copies_of if group and group[0].arrival is not None
+                  and group[0].packet.police_enable and metadata_error(group[0].packet) is None]
+        if not groups:
+            return
+        writes = sorted(((event, index, key[2], data) for event, key, index, data in self.config
+                         if isinstance(key, tuple) and key[1] == TABLES["POLICER"]),
+                        key=lambda write: write[0].end)
+        best = None
+        for latency in range(POLICE_LATENCY + 1):
+            mismatches, results = self._police_run(groups, writes, latency)
+            if best is None or len(mismatches) < len(best[1]):
+                best = (latency, mismatches, results)
+            if not mismatches:
+                break
+        latency, mismatches, results = best
+        self.police_latency = latency
+        self.police_results = results
+        self.note("policer update %d cycles after the first beat explains %d of %d colors"
+                  % (latency, len(results) - len(mismatches), len(results)))
+        for text in mismatches:
+            self.problem(None, "policer: " + text)
+        for group, color, dropped, free in results:
+            for life in group:
+                life.packet.color = color
+                life.police_free = free
+            if dropped:
+                group[0].replace("DROP_POLICED", False, "policed red")
+                for life in group[1:]:
+                    life.replace(GONE, False, "policed red")
 
     # Admission replay with release windows
 
@@ -1033,6 +1266,12 @@ class Evaluation:
         def apply_config(state, key, index, value):
             if key == REG_ADMIT_CFG:
                 state.exponent = value & 0xF
+            elif key == REG_LFSR_SEED:
+                state.wred.lfsr.load(value)
+            elif key == ("table", TABLES["ADMIT_QUEUE"], FIELDS["ADMIT_QUEUE"]["PROFILE"]):
+                state.wred.profile_of[index] = value & 0xF
+            elif isinstance(key, tuple) and key[1] == TABLES["WRED"]:
+                state.wred.write(index, key[2], value)
             elif key == ("table", TABLES["ADMIT_QUEUE"], FIELDS["ADMIT_QUEUE"]["RESERVED"]):
                 state.set_reserved(index, value & 0xFFFFFFFF)
             elif key == ("table", TABLES["BEAM_CAP"], FIELDS["BEAM_CAP"]["CAP"]):
@@ -1047,9 +1286,10 @@ class Evaluation:
             else:
                 state.release_record(queue, buffers)
 
-        for life in self.lives:
-            if life.arrival is None:
+        for group in self.copies_of:
+            if not group or group[0].arrival is None:
                 continue
+            life = group[0]
             packet = life.packet
             if life.segment != segment:
                 segment = life.segment
@@ -1074,8 +1314,9 @@ class Evaluation:
                     for state in states:
                         apply_config(state, key, index, value)
                 applied += 1
-            if applied < len(config) and config[applied][0].start <= decision + ADMIT_LATENCY:
-                event = config[applied][0]
+            racing = [entry for entry in config[applied:] if admission_key(entry[1])]
+            if racing and racing[0][0].start <= decision + ADMIT_LATENCY:
+                event = racing[0][0]
                 self.problem(life.arrival, "%s arrives while %s may still be pending, so the "
                              "scenario does not fix its admission" % (packet.describe(),
                                                                     event.describe()))
@@ -1085,6 +1326,8 @@ class Evaluation:
             if fault is not None:
                 life.replace(META, False, "metadata error: " + fault)
                 continue
+            if life.options:
+                continue
 
             # Apply releases, in one state at their latest cycle and in the other at their earliest
             for which, state in enumerate(states):
@@ -1093,50 +1336,96 @@ class Evaluation:
                 while heap and heap[0][0] < bound:
                     release(state, heapq.heappop(heap)[2])
 
-            flag = self._flag_state(packet.queue, decision, decision + ADMIT_LATENCY)
-            verdicts = []
-            for state in states:
-                if flag is None:
-                    verdicts.append(state.decide(packet.queue, packet.buffers))
-                    verdicts.append("FLUSH")
+            # Decide each copy in beam order. The first admitted copy takes the record
+            # and the buffers and charges its queue, and later copies take an entry each.
+            owners = [None, None]
+            capable = wred.capable(packet.data[:packet.length])
+            admitted_lives = []
+            marks = set()
+            for life in group:
+                packet = life.packet
+                flag = self._flag_state(packet.queue, decision, decision + ADMIT_LATENCY)
+                verdicts = []
+                for which, state in enumerate(states):
+                    usage = state.usage[packet.queue]
+                    if flag is None:
+                        verdict = state.decide(packet.queue, packet.buffers, owner=owners[which])
+                        extra = ["FLUSH"]
+                    else:
+                        verdict = state.decide(packet.queue, packet.buffers, flushing=bool(flag),
+                                               owner=owners[which])
+                        extra = []
+                    if verdict is None:
+                        outcome = state.wred.decide(packet.queue, usage, packet.color, capable)
+                        if outcome == wred.DROP:
+                            verdict = "WRED"
+                        elif outcome == wred.MARK:
+                            verdict = "MARK"
+                    else:
+                        state.wred.update_average(packet.queue, usage)
+                    verdicts += [verdict] + extra
+                drops = set(verdict for verdict in verdicts if verdict not in (None, "MARK"))
+                passes = set(verdict for verdict in verdicts if verdict in (None, "MARK"))
+                for reason in sorted(drops):
+                    life.add("DROP_" + reason, False, "admission: " + reason.lower())
+                if passes and drops:
+                    # Follow what came out when release timing decides, and keep both outcomes
+                    life.admitted = "maybe"
+                    if life.line is None:
+                        self.timing_dependent.append(packet.number)
+                        continue
                 else:
-                    verdicts.append(state.decide(packet.queue, packet.buffers, flushing=bool(flag)))
-            drops = set(verdict for verdict in verdicts if verdict is not None)
-            admitted = None in verdicts
-            for reason in sorted(drops):
-                life.add("DROP_" + reason, False, "admission: " + reason.lower())
-            if admitted and drops:
-                # Follow what came out when release timing decides, and keep both outcomes
-                life.admitted = "maybe"
-                if life.line is None:
-                    self.timing_dependent.append(packet.index)
-                    continue
-            else:
-                life.admitted = admitted
-                if not admitted:
-                    continue
-            for state in states:
-                state.admit(packet.queue, packet.buffers)
+                    life.admitted = bool(passes)
+                    if not passes:
+                        continue
+                marks.add(True if passes == set(["MARK"]) else (None if "MARK" in passes
+                                                                else False))
+                for which, state in enumerate(states):
+                    state.admit(packet.queue, packet.buffers, owner=owners[which] is None)
+                    if owners[which] is None:
+                        owners[which] = packet.queue
+                admitted_lives.append(life)
+            if not admitted_lives:
+                continue
+
+            # A multicast packet is marked when any admitted copy was marked
+            marked = True if True in marks else (None if None in marks else False)
+            for life in admitted_lives:
+                life.marked = marked
 
             # Count write responses from each pending write-error injection
+            packet = group[0].packet
             responses = write_bursts(packet)
             for target in write_targets:
                 event, number, seen = target
-                if event.end < life.arrival:
+                if event.end < group[0].arrival:
                     if seen <= number < seen + responses:
-                        life.write_error = True
+                        for life in group:
+                            life.write_error = True
                     target[2] = seen + responses
-                elif event.start < life.last_vis:
-                    self.problem(life.arrival, "%s may race %s" % (packet.describe(),
-                                                                  event.describe()))
+                elif event.start < group[0].last_vis:
+                    self.problem(group[0].arrival, "%s may race %s" % (packet.describe(),
+                                                                      event.describe()))
 
-            entry, record = self._release_windows(life)
-            actions = [(entry, ("entry", packet.queue, 0)),
-                       (record, ("copy", packet.queue, packet.buffers)),
-                       (record, ("record", packet.queue, packet.buffers))]
-            for window, action in actions:
-                heapq.heappush(releases[0], (window[1], next(sequence), action))
-                heapq.heappush(releases[1], (window[0], next(sequence), action))
+            # Each copy returns its entry and usage, and the last copy the chain
+            record_low = record_high = 0
+            for life in admitted_lives:
+                packet = life.packet
+                entry, record = self._release_windows(life)
+                record_low = max(record_low, record[0])
+                record_high = max(record_high, record[1])
+                actions = [(entry, ("entry", packet.queue, 0)),
+                           (record, ("copy", packet.queue, packet.buffers))]
+                for window, action in actions:
+                    heapq.heappush(releases[0], (window[1], next(sequence), action))
+                    heapq.heappush(releases[1], (window[0], next(sequence), action))
+            for which in (0, 1):
+                owner = owners[which]
+                if owner is None:
+                    continue
+                action = ("record", owner, packet.buffers)
+                bound = record_high if which == 0 else record_low
+                heapq.heappush(releases[which], (bound, next(sequence), action))
 
     # Fates after admission
 
@@ -1434,6 +1723,28 @@ class Evaluation:
             text += " (" + ", ".join(sorted(set(life.reasons))) + ")"
         return text
 
+    # Marked copies carry the CE bytes
+
+    def _marks(self):
+        self.marked_lives = []
+        for life in self.lives:
+            line = life.line
+            if line is None or line.error or not life.admitted or life.admitted == "maybe":
+                continue
+            data = life.packet.data[:life.packet.length]
+            marked = wred.mark(data)
+            if life.marked is None or marked == data:
+                if life.marked and marked == data:
+                    self.marked_lives.append(life)
+                continue
+            expected = marked if life.marked else data
+            if line.payload != expected:
+                self.problem(line.first, "%s left %s, but the model %s it" % (
+                    life.packet.describe(), "marked" if line.payload == marked else "unmarked",
+                    "marks" if life.marked else "does not mark"))
+            if life.marked:
+                self.marked_lives.append(life)
+
     # Order within each queue and within each static beam
 
     def _queue_order(self):
@@ -1528,6 +1839,7 @@ class Evaluation:
         low = collections.Counter()
         high = collections.Counter()
         held = [0, 0]
+        chains = {}
         for life in self.lives:
             if life.arrival is None or not life.counted or not life.final:
                 continue
@@ -1537,9 +1849,15 @@ class Evaluation:
                 values = [delta[name] for delta in deltas]
                 low[name] += min(values)
                 high[name] += max(values)
+            # A multicast chain is held once, however many of its copies wait
             holds = [life.packet.buffers if outcome == HELD else 0 for outcome, _ in life.final]
-            held[0] += min(holds)
-            held[1] += max(holds)
+            number = life.packet.number
+            chain = chains.setdefault(number, [0, 0])
+            chain[0] = max(chain[0], min(holds))
+            chain[1] = max(chain[1], max(holds))
+        for low_hold, high_hold in chains.values():
+            held[0] += low_hold
+            held[1] += high_hold
         self.expected_counters = {name: (low[name], high[name]) for name in COUNTERS}
         self.expected_counters["FREE_BUFFERS"] = (BUFFERS - held[1], BUFFERS - held[0])
 

@@ -25,6 +25,7 @@ module mtm_tb_host (
 
   int unsigned seed;
   int unsigned accesses;
+  longint      write_cycle;
 
   initial begin
     awvalid = 1'b0;
@@ -104,6 +105,9 @@ module mtm_tb_host (
         wvalid <= 1'b1;
       end
     end
+
+    // Note the cycle that both phases were taken in
+    write_cycle = now_cycle();
 
     // Take the response after a short random delay
     repeat ($urandom_range(0, 2)) begin

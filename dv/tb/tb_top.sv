@@ -245,6 +245,8 @@ module tb_top;
   bit          init_seen;
   bit          finishing;
   int          resets_fd;
+  int          host_log_fd;
+  longint      command_cycle;
 
   // Activity seen at the ports
   int unsigned     quiet_cycles;
@@ -342,8 +344,8 @@ module tb_top;
     if (resets_fd != 0) $fwrite(resets_fd, "%0d %0d hard\n", start, now_cycle());
   endtask
 
-  // Datapath reset through CTRL.SOFT_RESET
-  task automatic soft_reset();
+  // Datapath reset through CTRL.SOFT_RESET, polled every poll_cycles
+  task automatic soft_reset(input int poll_cycles = 16);
     logic [31:0] status;
     logic [31:0] control;
     longint start;
@@ -351,6 +353,7 @@ module tb_top;
 
     start = now_cycle() + 1;
     reg_write(`MTM_REG_CTRL, 32'h1 << `MTM_CTRL_SOFT_RESET);
+    command_cycle = u_host.write_cycle;
     reg_read(`MTM_REG_STATUS, status);
     reg_read(`MTM_REG_CTRL, control);
     if (!status[`MTM_STATUS_RESETTING])
@@ -363,8 +366,8 @@ module tb_top;
         fail($sformatf("STATUS.RESETTING still set %0d cycles after soft reset", waited));
         finish_run(1'b0);
       end
-      repeat (16) @(posedge clk);
-      waited += 16;
+      repeat (poll_cycles) @(posedge clk);
+      waited += poll_cycles;
       reg_read(`MTM_REG_STATUS, status);
     end
     reg_read(`MTM_REG_CTRL, control);
@@ -394,6 +397,9 @@ module tb_top;
         "BEAM_CAP": return int'(`MTM_TBL_BEAM_CAP);
         "SCHED_QUEUE": return int'(`MTM_TBL_SCHED_QUEUE);
         "QUEUE_STATE": return int'(`MTM_TBL_QUEUE_STATE);
+        "GROUP": return int'(`MTM_TBL_GROUP);
+        "WRED": return int'(`MTM_TBL_WRED);
+        "POLICER": return int'(`MTM_TBL_POLICER);
         default: ;
       endcase
       "field":
@@ -406,6 +412,13 @@ module tb_top;
         "PACKETS": return int'(`MTM_FLD_QS_PACKETS);
         "BYTES": return int'(`MTM_FLD_QS_BYTES);
         "FLAGS": return int'(`MTM_FLD_QS_FLAGS);
+        "PROFILE": return int'(`MTM_FLD_AQ_PROFILE);
+        "AVERAGE": return int'(`MTM_FLD_AQ_AVERAGE);
+        "MASK": return int'(`MTM_FLD_GR_MASK);
+        "SHIFT": return int'(`MTM_FLD_WR_SHIFT);
+        "MODE": return int'(`MTM_FLD_PO_MODE);
+        "TC": return int'(`MTM_FLD_PO_TC);
+        "TP": return int'(`MTM_FLD_PO_TP);
         "USAGE":
         return (table_id == int'(`MTM_TBL_BEAM_CAP)) ? int'(`MTM_FLD_BC_USAGE) :
                                                       int'(`MTM_FLD_AQ_USAGE);
@@ -459,6 +472,7 @@ module tb_top;
       reg_write(`MTM_REG_IND_DATA0, data[31:0]);
       reg_write(`MTM_REG_IND_DATA1, data[63:32]);
       reg_write(`MTM_REG_IND_CMD, command);
+      command_cycle = u_host.write_cycle;
       forever begin
         reg_read(`MTM_REG_IND_RC, rc);
         if (!rc[`MTM_IND_RC_PENDING]) break;
@@ -565,6 +579,7 @@ module tb_top;
     else write_results(1'b0);
     u_sink.close_files();
     if (resets_fd != 0) $fclose(resets_fd);
+    if (host_log_fd != 0) $fclose(host_log_fd);
     note($sformatf("s_axis %0d packets %0d beats, m_axis %0d packets %0d beats %0d bytes",
                    u_source.packets_sent, u_source.beats_sent, u_sink.packets, u_sink.beats,
                    u_sink.bytes));
@@ -621,6 +636,7 @@ module tb_top;
       while (line.len() != 0 && (line[line.len()-1] == 8'd10 || line[line.len()-1] == 8'd13))
         line = line.substr(0, line.len() - 2);
       note($sformatf("host.txt %0d: %s", line_number, line));
+      command_cycle = now_cycle() + 1;
 
       case (command)
         "at": begin
@@ -648,7 +664,7 @@ module tb_top;
         "drain": drain();
         "rst": hard_reset(RESET_CYCLES);
         "init": wait_init(1'b0);
-        "softrst": soft_reset();
+        "softrst": soft_reset((words.size() > 1 && words[1] == "tight") ? 1 : 16);
         "mem_slverr": u_mem.inject_read_error(32'(number(words[1])));
         "mem_bresp_err": u_mem.inject_write_error(32'(number(words[1])));
         "mem_latency": begin
@@ -660,6 +676,11 @@ module tb_top;
         "end": break;
         default: fail($sformatf("host.txt line %0d: unknown command '%s'", line_number, command));
       endcase
+
+      // Log when the command took effect and when it ended
+      if (command == "wr") command_cycle = u_host.write_cycle;
+      if (host_log_fd != 0)
+        $fwrite(host_log_fd, "%0d %s %0d %0d\n", line_number, command, command_cycle, now_cycle());
     end
     $fclose(fd);
   endtask
@@ -683,6 +704,7 @@ module tb_top;
     u_source.load(case_dir);
     u_sink.open_files(out_dir);
     resets_fd = $fopen({out_dir, "/resets.txt"}, "w");
+    host_log_fd = $fopen({out_dir, "/host_log.txt"}, "w");
     base_in_script = script_sets_base({case_dir, "/host.txt"});
 
     // Hold reset, then read ID in the first cycle after it
