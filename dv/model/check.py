@@ -6,6 +6,8 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import mtm_model as model  # noqa: E402
+import policer as policing  # noqa: E402
+import wred  # noqa: E402
 
 CLOCK_HZ = 96e6
 MEASURED_SHARE = 0.8
@@ -151,6 +153,130 @@ def xoff_headroom(evaluation):
     return results
 
 
+def measure_wred(evaluation, words):
+    """Selections of one queue and color against the mean WRED probability"""
+    queue, color = int(words[1]), int(words[2])
+    compared = [life for life in evaluation.lives if life.packet.queue == queue
+                and life.packet.color == color and life.wred_probability is not None
+                and life.final]
+    if len(compared) < 20:
+        return False, "wred queue %d color %d: only %d copies compared" % (queue, color,
+                                                                           len(compared))
+    expected = sum(min(1.0, life.wred_probability / 65536.0) for life in compared)
+    spread = sum(min(1.0, life.wred_probability / 65536.0)
+                 * (1 - min(1.0, life.wred_probability / 65536.0)) for life in compared) ** 0.5
+    selected = 0
+    for life in compared:
+        outcomes = set(outcome for outcome, _ in life.final)
+        if outcomes == set(["DROP_WRED"]) or life.marked:
+            selected += 1
+    passed = abs(selected - expected) <= 4 * spread + 1
+    return passed, ("wred queue %d color %d: %d of %d compared copies selected, %.1f expected "
+                    "(spread %.1f)" % (queue, color, selected, len(compared), expected, spread))
+
+
+def check_checksums(evaluation):
+    """Recompute with scapy the IPv4 checksum of every marked copy that left"""
+    marked = []
+    for life in evaluation.lives:
+        line = life.line
+        if line is None or line.error:
+            continue
+        data = life.packet.data[:life.packet.length]
+        version, ecn = wred.ecn_of(data)
+        if version == 4 and line.payload != data and line.payload == wred.mark(data):
+            marked.append(line)
+    if not marked:
+        return 0, []
+    try:
+        from scapy.layers.inet import IP
+    except ImportError as error:
+        return len(marked), ["scapy is needed to check marked IPv4 checksums: %s" % error]
+    failures = []
+    for line in marked:
+        header = IP(line.payload)
+        seen = header.chksum
+        del header.chksum
+        recomputed = IP(bytes(header)).chksum
+        if seen != recomputed or line.payload[1] & 3 != 3:
+            failures.append("%s: IPv4 checksum 0x%04x, scapy computes 0x%04x" % (
+                line.describe(), seen, recomputed))
+    return len(marked), failures
+
+
+def measure_phases(evaluation, words):
+    """Phases of the 6-cycle frame that the soft reset writes fell in"""
+    wanted = int(words[1])
+    arrivals = sorted(evaluation.logs.arrivals)
+    phases = set()
+    for accept in evaluation.soft_accepts:
+        position = model.bisect.bisect_right(arrivals, accept) - 1
+        if position >= 0 and accept - arrivals[position] < 60:
+            phases.add((accept - arrivals[position]) % model.START_SPACING)
+    text = "soft reset writes fell in phases %s of the frame after a first beat (%d resets)" % (
+        sorted(phases), len(evaluation.soft_accepts))
+    return len(phases) >= wanted, text
+
+
+def police_groups(evaluation, index):
+    return [(group, color) for group, color, _, _ in evaluation.police_results
+            if group[0].packet.policer == index]
+
+
+def measure_police(evaluation, words):
+    texts = []
+    passed = True
+    for index in (int(word) for word in words[1:]):
+        groups = police_groups(evaluation, index)
+        counts = [0, 0, 0]
+        for _, color in groups:
+            counts[color] += 1
+        passed = passed and bool(groups)
+        texts.append("%d: %d green, %d yellow, %d red" % (index, counts[0], counts[1],
+                                                            counts[2]))
+    return passed, "policers (update %s cycles after the first beat) %s" % (
+        evaluation.police_latency, "; ".join(texts))
+
+
+def measure_police_rate(evaluation, words):
+    """Green bytes of a policer over the middle of the run against its CIR"""
+    index = int(words[1])
+    groups = police_groups(evaluation, index)
+    if len(groups) < 100:
+        return False, "police_rate %d: only %d packets" % (index, len(groups))
+    skip = len(groups) // 10
+    middle = groups[skip:len(groups) - skip]
+    first, last = middle[0][0][0].arrival, middle[-1][0][0].arrival
+    green = sum(group[0].packet.length for group, color in middle[:-1] if color == 0)
+    cir = policing.DEFAULT_RATE
+    depth = policing.DEFAULT_DEPTH
+    for event, key, entry, data in evaluation.config:
+        if isinstance(key, tuple) and key[1] == model.TABLES["POLICER"] and entry == index:
+            if key[2] == policing.FIELD_CIR:
+                cir = data & 0xFFFFFF
+            elif key[2] == policing.FIELD_CBS:
+                depth = data & 0xFFFFFF
+    allowed = cir * (last - first) / float(1 << policing.RATE_FRACTION)
+    error = (green - allowed) / allowed * 100 if allowed else 100.0
+    bound = depth + model.MAX_PACKET
+    text = ("police_rate %d: %d green bytes in cycles %d to %d against %.0f at the CIR "
+            "(%.3f Gb/s), %+.3f%%, bound %d bytes" % (
+                index, green, first, last, allowed,
+                cir / float(1 << policing.RATE_FRACTION) * 8 * CLOCK_HZ / 1e9, error, bound))
+    return abs(green - allowed) <= bound, text
+
+
+def measure_green_tail(evaluation, words):
+    count = int(words[1])
+    groups = evaluation.police_results[-count:]
+    colors = [color for _, color, _, _ in groups]
+    seen = [evaluation._seen_color(group) for group, _, _, _ in groups]
+    passed = len(groups) == count and all(color == 0 for color in colors + seen)
+    return passed, "the last %d policed packets are %s (model %s)" % (
+        count, [policing.color_name(color) if color is not None else "missing"
+                for color in seen], [policing.color_name(color) for color in colors])
+
+
 def compare_counters(evaluation, counters):
     differences = []
     for name, (low, high) in evaluation.expected_counters.items():
@@ -165,6 +291,10 @@ def compare_counters(evaluation, counters):
 
 
 def run_checks(evaluation, differences):
+    count, failures = check_checksums(evaluation)
+    if count:
+        print("check: %d marked IPv4 copies left, %d checksum failures" % (count, len(failures)))
+    differences += failures
     headroom = xoff_headroom(evaluation)
     for beam, (sent, rise) in sorted(headroom.items()):
         if sent > model.UNFINISHED_LIMIT:
@@ -193,6 +323,21 @@ def run_checks(evaluation, differences):
                 value = evaluation.logs.counters.get(name.upper())
                 passed = value is not None and value <= limit
                 text = "%s %s, at most %d" % (name, "missing" if value is None else value, limit)
+            elif kind == "wred":
+                passed, text = measure_wred(evaluation, words)
+            elif kind == "ecn":
+                count, failures = check_checksums(evaluation)
+                passed = count >= int(words[1]) and not failures
+                text = "ecn: %d marked IPv4 copies left, checksums recomputed by scapy, " \
+                       "at least %s needed" % (count, words[1])
+            elif kind == "phases":
+                passed, text = measure_phases(evaluation, words)
+            elif kind == "police":
+                passed, text = measure_police(evaluation, words)
+            elif kind == "police_rate":
+                passed, text = measure_police_rate(evaluation, words)
+            elif kind == "green_tail":
+                passed, text = measure_green_tail(evaluation, words)
             elif kind == "headroom":
                 beam = int(words[1])
                 sent, rise = headroom.get(beam, (0, None))

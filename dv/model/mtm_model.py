@@ -74,6 +74,10 @@ NEVER = float("inf")
 # beat falls in that time may still be taken and then lost.
 SOFT_RESET_TAKE = 8
 
+# RESETTING may clear up to a poll interval and a register read before the testbench
+# sees it, so traffic may start again that much before the logged end of a soft reset.
+SOFT_RESET_POLL = 60
+
 # The policer updates a packet's buckets some cycles after its first beat. The model
 # tries every fixed delay up to POLICE_LATENCY and lets a packet take either color
 # when POLICE_JITTER cycles of refill would change it.
@@ -793,6 +797,7 @@ class Life:
         self.abort_beat = None
         self.marked = False
         self.police_free = False
+        self.wred_probability = None
 
     def add(self, outcome, linked, reason=""):
         self.options.add((outcome, linked))
@@ -1078,7 +1083,7 @@ class Evaluation:
                 if life.arrival < start or start <= life.arrival <= taken + SOFT_RESET_TAKE:
                     life.soft_reset = (start, end)
                     break
-                if life.arrival <= end:
+                if life.arrival <= end - SOFT_RESET_POLL:
                     self.problem(life.arrival, "%s was taken during the soft reset of cycles "
                                  "%d to %d" % (life.packet.describe(), start, end))
 
@@ -1299,7 +1304,8 @@ class Evaluation:
                 while applied < len(config) and self._segment_of(config[applied][0].start) < segment:
                     applied += 1
             decision = life.arrival
-            while soft_index < len(self.soft_resets) and self.soft_resets[soft_index][1] < decision:
+            while soft_index < len(self.soft_resets) and \
+                    self.soft_resets[soft_index][1] - SOFT_RESET_POLL < decision:
                 start, end = self.soft_resets[soft_index]
                 if self._segment_of(start) == segment:
                     for state in states:
@@ -1357,6 +1363,8 @@ class Evaluation:
                         extra = []
                     if verdict is None:
                         outcome = state.wred.decide(packet.queue, usage, packet.color, capable)
+                        if which == 0:
+                            life.wred_probability = state.wred.last_probability
                         if outcome == wred.DROP:
                             verdict = "WRED"
                         elif outcome == wred.MARK:

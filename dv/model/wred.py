@@ -73,6 +73,7 @@ class WredState:
         self.average = [0] * queues
         self.lfsr = Lfsr()
         self.queues = queues
+        self.last_probability = None
 
     def clear_datapath(self):
         self.average = [0] * self.queues
@@ -105,13 +106,13 @@ class WredState:
         """Update the average and return PASS, DROP or MARK for one copy"""
         average = self.update_average(queue, usage)
         profile = self.sets[self.profile_of[queue]][color]
+        self.last_probability = None
         if average >= profile.maximum << AVERAGE_FRACTION:
-            selected = True
-        elif average < profile.minimum << AVERAGE_FRACTION:
-            selected = False
-        else:
-            selected = self.lfsr.draw() < probability(average, profile)
-        if not selected:
+            return DROP
+        if average < profile.minimum << AVERAGE_FRACTION:
+            return PASS
+        self.last_probability = probability(average, profile)
+        if self.lfsr.draw() >= self.last_probability:
             return PASS
         if profile.ecn and capable:
             return MARK

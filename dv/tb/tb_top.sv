@@ -419,6 +419,10 @@ module tb_top;
         "MODE": return int'(`MTM_FLD_PO_MODE);
         "TC": return int'(`MTM_FLD_PO_TC);
         "TP": return int'(`MTM_FLD_PO_TP);
+        "CIR": return int'(`MTM_FLD_PO_CIR);
+        "PIR": return int'(`MTM_FLD_PO_PIR);
+        "CBS": return int'(`MTM_FLD_PO_CBS);
+        "PBS": return int'(`MTM_FLD_PO_PBS);
         "USAGE":
         return (table_id == int'(`MTM_TBL_BEAM_CAP)) ? int'(`MTM_FLD_BC_USAGE) :
                                                       int'(`MTM_FLD_AQ_USAGE);
