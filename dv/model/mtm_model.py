@@ -218,10 +218,7 @@ def metadata_error(packet):
         return "length %d" % packet.length
     if packet.color == 3:
         return "color 3"
-    if packet.multicast:
-        if not packet.mask:
-            return "multicast group %d has no beam" % packet.group
-    elif beam_of(packet.queue) != packet.beam:
+    if not packet.multicast and beam_of(packet.queue) != packet.beam:
         return "queue %d is not on beam %d" % (packet.queue, packet.beam)
     if packet.keep_error == 0:
         return "TKEEP of the first beat"
@@ -1015,7 +1012,7 @@ class Evaluation:
                 mask = self.table_at(TABLES["GROUP"], 0, packet.group, arrivals[packet.index], 0)
                 copies[0].mask = mask
                 beams = [beam for beam in range(BEAMS) if mask >> beam & 1]
-                if metadata_error(copies[0]) is None:
+                if metadata_error(copies[0]) is None and beams:
                     copies = []
                     for rank, beam in enumerate(beams):
                         duplicate = copying.copy(packet)
@@ -1333,6 +1330,9 @@ class Evaluation:
                 life.replace(META, False, "metadata error: " + fault)
                 continue
             if life.options:
+                continue
+            if packet.multicast and not packet.mask:
+                life.replace("DROP_ERROR", False, "multicast group %d has no beam" % packet.group)
                 continue
 
             # Apply releases, in one state at their latest cycle and in the other at their earliest

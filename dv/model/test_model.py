@@ -6,6 +6,8 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import mtm_model as model  # noqa: E402
+import policer as policing  # noqa: E402
+import wred  # noqa: E402
 
 
 def scheduler(quanta=None, beam=5):
@@ -175,7 +177,8 @@ def test_metadata_errors():
     assert model.metadata_error(packet(8, 9217, 64)) is not None
     assert model.metadata_error(packet(8, 64, color=3)) is not None
     assert model.metadata_error(packet(8, 64, beam=2)) is not None
-    assert model.metadata_error(packet(8, 64, multicast=1)) is not None
+    assert model.metadata_error(packet(8, 64, multicast=1)) is None
+    assert model.metadata_error(packet(8, 64, beam=2, multicast=1)) is None
     assert model.metadata_error(packet(8, 64, keep_error=0)) is not None
     assert model.metadata_error(packet(8, 9216)) is None
 
@@ -189,6 +192,122 @@ def test_length_errors():
     assert model.write_bursts(packet(8, 300, 100)) == 1
     assert model.write_bursts(packet(8, 300, 600)) == 2
     assert model.write_bursts(packet(8, 9216)) == 36
+
+
+# Multicast admission
+
+def test_multicast_charged_once():
+    state = model.AdmitState()
+    a, b, c, hog = 130, 138, 146, 154
+    for queue, reserve in ((a, 100), (b, 100), (hog, model.BUFFERS - 200)):
+        state.set_reserved(queue, reserve)
+    assert state.decide(a, 36) is None
+    state.admit(a, 36)
+    assert state.decide(b, 36, owner=a) is None
+    state.admit(b, 36, owner=False)
+    assert (state.charged[a], state.charged[b], state.usage[b]) == (36, 0, 36)
+    assert state.shared_free() == 0
+    assert state.decide(c, 4) == "THRESHOLD"
+    assert state.decide(b, 4) is None
+    state.release_copy(a, 36)
+    state.release_copy(b, 36)
+    state.release_record(a, 36)
+    assert state.shared_free() == 0 and state.charged[a] == 0
+
+
+def test_multicast_later_copy_needs_an_entry_only():
+    state = model.AdmitState()
+    state.entries = 1
+    assert state.decide(8, 4) is None
+    state.admit(8, 4)
+    assert state.decide(16, 4, owner=8) == "EXHAUSTED"
+    state.records = 0
+    state.entries = 1
+    assert state.decide(16, 4, owner=8) is None
+
+
+# WRED and ECN
+
+def test_lfsr_period_and_seed_zero():
+    lfsr = wred.Lfsr()
+    seen = set()
+    for _ in range(65535):
+        seen.add(lfsr.draw())
+    assert len(seen) == 65535 and 0 not in seen and lfsr.state == 1
+    lfsr.load(0)
+    assert lfsr.draw() == 1 and lfsr.state == 0xB400
+
+
+def test_wred_uses_the_average_before_the_copy():
+    state = wred.WredState(8)
+    state.sets[0][0].minimum, state.sets[0][0].maximum = 2, 4
+    state.sets[0][0].slope = 0x8000
+    state.lfsr.load(0x7FFF)
+    assert state.decide(0, 3, 0, False) == wred.PASS
+    assert state.average[0] == 3 * 256 and state.lfsr.draws == 0
+    assert state.decide(0, 3, 0, False) == wred.DROP
+    assert state.lfsr.draws == 1
+    state.lfsr.load(0x8000)
+    assert state.decide(0, 3, 0, True) == wred.PASS
+    state.average[0] = 4 * 256
+    state.sets[0][0].ecn = 1
+    assert state.decide(0, 9, 0, True) == wred.MARK
+    assert state.decide(0, 9, 0, False) == wred.DROP
+
+
+def test_ewma_shift():
+    state = wred.WredState(8)
+    state.shift[0] = 2
+    for usage, average in ((4, 256), (4, 448), (0, 336), (0, 252)):
+        assert state.update_average(0, usage) == average
+    state.average[0] = 5
+    assert state.update_average(0, 0) == 3
+
+
+def ipv4(tos):
+    header = bytearray([0x45, tos, 0, 40, 0x12, 0x34, 0, 0, 64, 17, 0, 0,
+                        10, 1, 2, 3, 10, 2, 0, 9])
+    total = sum(header[i] << 8 | header[i + 1] for i in range(0, 20, 2))
+    while total >> 16:
+        total = (total & 0xFFFF) + (total >> 16)
+    header[10:12] = (~total & 0xFFFF).to_bytes(2, "big")
+    return bytes(header) + bytes(20)
+
+
+def test_mark_updates_the_ipv4_checksum():
+    for tos in (0x01, 0x02, 0xB9, 0xFE):
+        assert wred.mark(ipv4(tos)) == ipv4(tos | 3)
+    assert wred.mark(ipv4(0x03)) == ipv4(0x03)
+    assert not wred.capable(ipv4(0x00)) and wred.capable(ipv4(0x03))
+    assert not wred.capable(ipv4(0x02)[:19])
+    six = bytes([0x60, 0x20]) + bytes(38)
+    assert wred.capable(six) and wred.mark(six)[:2] == bytes([0x60, 0x30])
+    assert not wred.capable(bytes([0x50, 0x03]) + bytes(62))
+
+
+# Policers
+
+def test_policer_color_blind_and_aware():
+    bucket = policing.Policer()
+    bucket.cir = bucket.pir = 0
+    bucket.cbs, bucket.pbs = 1000, 2000
+    bucket.refill(0)
+    colors = []
+    for _ in range(4):
+        color, _ = bucket.color(600, policing.GREEN)
+        bucket.charge(600, color)
+        colors.append(color)
+    assert colors == [policing.GREEN, policing.YELLOW, policing.YELLOW, policing.RED]
+    bucket.mode = policing.MODE_AWARE
+    bucket.tc, bucket.tp = 1000 << 20, 2000 << 20
+    assert bucket.color(100, policing.YELLOW)[0] == policing.YELLOW
+    assert bucket.color(100, policing.RED)[0] == policing.RED
+    bucket.cir = 1 << 20
+    bucket.refill(500)
+    assert bucket.tc == 1000 << 20
+    bucket.tc = 0
+    bucket.refill(700)
+    assert bucket.tc == 200 << 20
 
 
 if __name__ == "__main__":

@@ -38,7 +38,7 @@ class Lfsr:
         self.draws = 0
 
     def load(self, seed):
-        self.state = seed & LFSR_MASK
+        self.state = (seed & LFSR_MASK) or 1
 
     def draw(self):
         value = self.state
@@ -58,9 +58,8 @@ class Profile:
 
 
 def probability(average, profile):
-    """Selection probability in 1/65536 for an average with fraction bits"""
-    excess = average - (profile.minimum << AVERAGE_FRACTION)
-    return (excess * profile.slope) >> AVERAGE_FRACTION
+    """Selection threshold in 1/65536 for an average in whole buffers"""
+    return (average - profile.minimum) * profile.slope
 
 
 class WredState:
@@ -103,17 +102,19 @@ class WredState:
         return self.average[queue]
 
     def decide(self, queue, usage, color, capable):
-        """Update the average and return PASS, DROP or MARK for one copy"""
-        average = self.update_average(queue, usage)
+        """Return PASS, DROP or MARK for one copy, then update the average
+
+        The decision uses the whole buffers of the average as it was before the copy."""
+        average = self.average[queue] >> AVERAGE_FRACTION
+        self.update_average(queue, usage)
         profile = self.sets[self.profile_of[queue]][color]
         self.last_probability = None
-        if average >= profile.maximum << AVERAGE_FRACTION:
-            return DROP
-        if average < profile.minimum << AVERAGE_FRACTION:
+        if average < profile.minimum:
             return PASS
-        self.last_probability = probability(average, profile)
-        if self.lfsr.draw() >= self.last_probability:
-            return PASS
+        if average < profile.maximum:
+            self.last_probability = probability(average, profile)
+            if self.lfsr.draw() >= self.last_probability:
+                return PASS
         if profile.ecn and capable:
             return MARK
         return DROP
@@ -126,9 +127,9 @@ def ecn_of(data):
     if len(data) < 2:
         return None, None
     version = data[0] >> 4
-    if version == 4 and len(data) >= 12:
+    if version == 4 and len(data) >= 20:
         return 4, data[1] & 3
-    if version == 6:
+    if version == 6 and len(data) >= 40:
         return 6, (data[1] >> 4) & 3
     return version, None
 

@@ -108,6 +108,28 @@ def group_queues(beams, cls):
     return [beam << 3 | cls for beam in beams]
 
 
+def held_copies(state, packets):
+    """Decide copies against the model's admission state while every beam is held, so
+    nothing is released; return the drop counts"""
+    drops = dict((reason, 0) for reason in model.DROP_REASONS)
+    for queues, buffers, color, capable in packets:
+        owner = None
+        for queue in queues:
+            usage = state.usage[queue]
+            verdict = state.decide(queue, buffers, owner=owner)
+            if verdict is None:
+                if state.wred.decide(queue, usage, color, capable) == wred.DROP:
+                    verdict = "WRED"
+            else:
+                state.wred.update_average(queue, usage)
+            if verdict is not None:
+                drops[verdict] += 1
+                continue
+            state.admit(queue, buffers, owner=owner is None)
+            owner = queue if owner is None else owner
+    return drops
+
+
 # Multicast
 
 def mc_beams():
@@ -123,35 +145,44 @@ def mc_beams():
         length = case.rng.randint(40, 1500)
         kind = number % 4
         if kind == 0:
-            queue = case.rng.randrange(model.QUEUES)
+            queue = case.rng.randrange(model.QUEUES) & ~4
             case.send(queue, length)
             touched.append(queue)
         else:
             group, beams = ((one, [5]), (two, [3, 20]), (every, range(model.BEAMS)))[kind - 1]
-            cls = case.rng.randrange(8)
+            cls = case.rng.randrange(4)
             case.send(cls, length, group=group)
             touched += group_queues(beams, cls)
     copies = 0
     for record, (tuser, _, _) in zip(case.records, case.meta):
         copies += bin(case.masks[tuser >> 24 & 0xFF]).count("1") if tuser >> 23 & 1 else 1
-    case.at(case.settled() + copies * 100 + 20000)
+    ready = case.settled() + copies * 100 + 20000
+    case.at(ready)
 
-    # Refuse beam 7's copy by its cap and beam 9's copy by WRED
+    # Refuse beam 7's copy by its cap and beam 9's copy by WRED. Class 4 queues were
+    # not used above, so their averages start from 0.
+    state = model.AdmitState()
     case.ind("WRITE", "BEAM_CAP", "CAP", 7, 4)
     case.profile(1, 0, 0, 1, 0)
     case.ind("WRITE", "ADMIT_QUEUE", "PROFILE", 9 << 3 | 4, 1)
+    state.cap[7] = 4
+    state.wred.write(1, wred.field_of(0, wred.FIELD_MAX), 1)
+    state.wred.write(1, wred.field_of(0, wred.FIELD_MIN), 0)
+    state.wred.profile_of[9 << 3 | 4] = 1
     case.xoff(ALL_BEAMS)
-    case.pause(case.settled() + 4000)
+    case.pause(ready + 4000)
     for _ in range(6):
         case.send(4, 1024, group=every)
-    touched += group_queues(range(model.BEAMS), 4)
+    queues = group_queues(range(model.BEAMS), 4)
+    touched += queues
+    drops = held_copies(state, [(queues, 4, 0, False)] * 6)
     case.settle_and_hold(ALL_BEAMS)
-    case.rd(drop_register("THRESHOLD"), 5)
-    case.rd(drop_register("WRED"), 5)
-    case.ind("READ", "BEAM_CAP", "USAGE", 7, expected=4)
-    case.ind("READ", "ADMIT_QUEUE", "USAGE", 9 << 3 | 4, expected=4)
-    case.ind("READ", "ADMIT_QUEUE", "CHARGED", 0 << 3 | 4, expected=6 * 4)
-    case.ind("READ", "ADMIT_QUEUE", "USAGE", 31 << 3 | 4, expected=6 * 4)
+    case.rd(drop_register("THRESHOLD"), drops["THRESHOLD"])
+    case.rd(drop_register("WRED"), drops["WRED"])
+    case.ind("READ", "BEAM_CAP", "USAGE", 7, expected=state.beam_usage[7])
+    case.ind("READ", "ADMIT_QUEUE", "USAGE", 9 << 3 | 4, expected=state.usage[9 << 3 | 4])
+    case.ind("READ", "ADMIT_QUEUE", "CHARGED", 0 << 3 | 4, expected=state.charged[4])
+    case.ind("READ", "ADMIT_QUEUE", "USAGE", 31 << 3 | 4, expected=state.usage[31 << 3 | 4])
     case.xoff(0)
     case.cmd("drain")
     case.idle_queues(touched)
@@ -280,7 +311,7 @@ def mc_pool_abort():
     # Abort A's copy on its 100th read beat while more copies arrive
     case.cmd("mem_slverr", 100)
     case.xoff(held & ~(1 << a_beam))
-    case.pause(settled + 200)
+    case.pause(settled + 2000)
     for _ in range(3):
         case.send(cls, 1024, group=group)
         case.send(c, 1024)
