@@ -510,8 +510,10 @@ may not yet have been visible at a measured packet's first beat.
        commit is in flight the higher of the two rates counts.
    * - ``noreset <beam> <n>``
      - In every window that starts at or after the n-th ``COMMIT`` write, the beam's
-       bytes are at most the PIR integrated over the window plus 2 x 9,216 bytes plus
-       1,000 cycles of the highest rate. The beam must be backlogged over its last
+       bytes are at most the PIR integrated over the window plus 9,216 bytes, twice
+       the beam's largest packet and 1,000 cycles of the highest rate. That is what a
+       backlogged beam can hold in its bucket (its committed bytes and a late
+       decision's refill) plus one packet that overdraws it. The beam must be backlogged over its last
        10 packets before the commit and the first after it. The scenarios set a depth far above this slack, so a bucket that a
        commit refilled to its depth fails the check.
 
@@ -532,6 +534,12 @@ question to the specification until it says otherwise.
 * The rate requirement "over 20,000 packets" counts the packets of the run. In
   ``shape_rates_long`` the beams send about 109,000 packets in all and the slowest
   beam about 2,000.
+
+The scenarios and checks were tried against an ideal shaper written in Python for
+the purpose (not part of the project), which passes them, and against four faults
+planted in copies of it, which they catch: charging at the first beat
+(``shape_burst``), a CIR bucket that does not saturate (``shape_cir_debt``), and a
+bucket refilled to its depth by a commit (``shape_change``, ``shape_commit_mpps``).
 
 Long runs
 ~~~~~~~~~
@@ -674,10 +682,12 @@ model section.
      - Beams at 5, 2 and 1 Gb/s, and at 500, 200, 100, 50 and 20 Mb/s, fed 5% above
        their rates, each within 0.5% of its PIR with 1 us reads and 10% stalls
    * - ``shape_burst``
-     - Two beams at 1 Gb/s with 18,432-byte buckets, packets up to 9,216 bytes, sinks
-       that take 2% and 3% of beats for 20,000 cycles inside packets, idle gaps that
-       refill the buckets, and the burst bound in every window (DR-12). It runs
-       again with seed 2.
+     - Two beams at 1 Gb/s with 18,432-byte buckets. Each starts full with six
+       9,216-byte packets queued and a sink that takes 1% of beats for 20,000 or
+       30,000 cycles, so its bucket refills while the first packet is still
+       committed. Mixed sizes with a sink at 30% and idle gaps that refill the
+       buckets follow. The burst bound holds in every window (DR-12). It runs again
+       with seed 2.
    * - ``shape_cir_debt``
      - A beam with CIR 1 Gb/s and PIR 5 Gb/s sends alone at 5 Gb/s for 260 us, then
        two beams with 3.5 Gb/s of CIR each fill an 8 Gb/s link. From one refill of

@@ -40,10 +40,10 @@ PARAMETERS = {
 DEPTH_OF = {"CIR": "CBS", "PIR": "PBS", "LINK": "LDEPTH", "QRATE": "QDEPTH"}
 WIDTH_MASK = 0xFFFFFF
 
-# Slack of the no-reset check: the bucket at the commit (at most the bytes committed
-# and one maximum packet for a backlogged beam) plus eligibility that is up to 1 us
-# late, taken here as 1,000 cycles of the highest rate.
-NO_RESET_PACKETS = 2
+# Slack of the no-reset check. A backlogged beam holds in its bucket at most its
+# committed bytes (the 9,216 unfinished bytes and one packet partly sent) and the refill
+# of a late decision, taken as 1,000 cycles of the highest rate, and one more packet may
+# overdraw it.
 LATE_CYCLES = 1000
 STEADY_CYCLES = 192
 BACKLOG_BEFORE = 10
@@ -408,9 +408,12 @@ def check_no_reset(evaluation, parameters, words):
     commit = int(words[2])
     start, _ = parameters.commit_window(commit)
     allowance = Allowance(parameters, "PIR", beam)
-    slack = NO_RESET_PACKETS * MAX_PACKET + LATE_CYCLES * allowance.highest()
     runs = beam_runs(evaluation, beam)
     lines = beam_lines(evaluation, beam)
+    if not lines:
+        return False, "noreset beam %d: nothing sent" % beam
+    largest = max(line.count for line in lines)
+    slack = MAX_PACKET + 2 * largest + LATE_CYCLES * allowance.highest()
     before = [line for line in lines if line.last < start]
     if len(before) < 2:
         return False, "noreset beam %d: too few packets before commit %d" % (beam, commit)

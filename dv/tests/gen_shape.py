@@ -201,29 +201,41 @@ def shape_rates_long():
 # Burst bound
 
 def shape_burst():
-    case = ShapeCase("shape_burst", "Beams 9 and 10 at 1 Gb/s with 18,432-byte buckets carry "
-                     "packets up to 9,216 bytes while their sinks stall inside packets, and "
-                     "idle gaps refill the buckets. In every window a beam sends at most its "
-                     "rate times the window plus its depth plus 9,216 bytes (DR-12).", 104)
+    case = ShapeCase("shape_burst", "Beams 9 and 10 at 1 Gb/s with 18,432-byte buckets send "
+                     "9,216-byte packets. Each round starts with full buckets and the sink "
+                     "taking 1% of the beats for a long stretch inside the first packet, "
+                     "then sends the backlog at full speed. Mixed sizes and a sink taking "
+                     "30% of beats follow. In every window a beam sends at most its rate "
+                     "times the window plus its depth plus 9,216 bytes (DR-12).", 104)
     memory(case)
     case.beam(9, pir=1e9, pbs=18432)
     case.beam(10, cir=1e9, pir=1e9, cbs=18432, pbs=18432)
     case.commit()
     case.start()
+    for beam, stall in ((9, 20000), (10, 30000)):
+        # Queue six jumbo packets while the beam is held and its bucket fills
+        case.xoff(1 << beam)
+        for _ in range(6):
+            case.packet(queue_of(beam), 9216)
+        case.at(case.settled())
+        case.cmd("tready", beam, 1)
+        case.xoff(0)
+        case.at(case.settled() + stall)
+        case.cmd("tready", beam, 100)
+        case.pause(case.settled() + stall + 60000)
+
+    # Mixed sizes with a slow sink, then idle gaps that refill the buckets
     sizes = [9216, 1500, 64, 9216, 4000, 700, 9216]
-    for burst in range(4):
+    for burst in range(2):
         for number in range(14):
             beam = 9 + number % 2
             case.packet(queue_of(beam, 2 + burst % 3), sizes[(number + burst) % len(sizes)])
         begin = case.clock + 2000
         case.at(begin)
-        case.cmd("tready", 9, 2)
-        case.cmd("tready", 10, 3)
+        case.cmd("tready", 9, 30)
+        case.cmd("tready", 10, 30)
         case.at(begin + 20000)
         case.cmd("tready", "*", 100)
-        case.at(begin + 60000)
-
-        # Let the buckets refill to their depth before the next burst
         case.pause(begin + 100000)
     case.finish()
     case.check("burst", 9)
@@ -235,13 +247,13 @@ def shape_burst():
 
 def shape_cir_debt():
     case = ShapeCase("shape_cir_debt", "Beam 12 (CIR 1 Gb/s, PIR 5 Gb/s) sends alone at 5 Gb/s "
-                     "for 260 us, then beams 13 and 14 with 3.5 Gb/s of CIR each take the rest "
-                     "of an 8 Gb/s link. Beam 12 must get its CIR back within one refill of "
+                     "for 260 us, then beams 13 and 14 with 3.5 Gb/s of CIR each and ten times "
+                     "its weight take the rest of an 8 Gb/s link. Beam 12 must get its CIR back within one refill of "
                      "9,216 bytes (DR-10).", 105)
     memory(case)
     case.beam(12, cir=1e9, pir=5e9)
-    case.beam(13, cir=3.5e9)
-    case.beam(14, cir=3.5e9)
+    case.beam(13, cir=3.5e9, weight=15000)
+    case.beam(14, cir=3.5e9, weight=15000)
     case.link(rate=8e9)
     case.commit()
     case.xoff(1 << 12 | 1 << 13 | 1 << 14)
