@@ -202,6 +202,8 @@ def check_rate(evaluation, parameters, words):
     name = words[2].upper()
     if name not in ("CIR", "PIR", "LINK"):
         raise ShapeError("beamrate measures against CIR, PIR or LINK, not %s" % name)
+    if (beam is None) != (name == "LINK"):
+        raise ShapeError("beamrate takes LINK with every beam (*) and CIR or PIR with one")
     rest = words[3:]
     tolerance = RATE_TOLERANCE
     if rest and rest[0].replace(".", "", 1).isdigit():
@@ -229,6 +231,8 @@ def check_rate(evaluation, parameters, words):
     if changes or not sure_low or not sure_high:
         raise ShapeError("%s of beam %s changes inside the measured phase" % (name, words[1]))
     depth, _ = parameters.value(DEPTH_OF[name], index, low)
+    if not setting:
+        raise ShapeError("%s of beam %s is 0, which measures nothing" % (name, words[1]))
 
     # Skip the packets that a full bucket could have paid for, unless the scenario starts
     # the phase in steady state. The replay starts the bucket at its depth and refills it
