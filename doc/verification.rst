@@ -513,9 +513,10 @@ may not yet have been visible at a measured packet's first beat.
        bytes are at most the PIR integrated over the window plus 9,216 bytes, twice
        the beam's largest packet and 1,000 cycles of the highest rate. That is what a
        backlogged beam can hold in its bucket (its committed bytes and a late
-       decision's refill) plus one packet that overdraws it. The beam must be backlogged over its last
-       10 packets before the commit and the first after it. The scenarios set a depth far above this slack, so a bucket that a
-       commit refilled to its depth fails the check.
+       decision's refill) plus one packet that overdraws it. The beam must be
+       backlogged over its last 10 packets before the commit and the first after
+       it. The scenarios set a depth far above this slack, so a bucket that a commit
+       refilled to its depth fails the check.
 
 The rules that the specification leaves open are taken as follows. Each is a
 question to the specification until it says otherwise.
@@ -534,12 +535,6 @@ question to the specification until it says otherwise.
 * The rate requirement "over 20,000 packets" counts the packets of the run. In
   ``shape_rates_long`` the beams send about 109,000 packets in all and the slowest
   beam about 2,000.
-
-The scenarios and checks were tried against an ideal shaper written in Python for
-the purpose (not part of the project), which passes them, and against four faults
-planted in copies of it, which they catch: charging at the first beat
-(``shape_burst``), a CIR bucket that does not saturate (``shape_cir_debt``), and a
-bucket refilled to its depth by a commit (``shape_change``, ``shape_commit_mpps``).
 
 Long runs
 ~~~~~~~~~
