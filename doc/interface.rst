@@ -154,6 +154,13 @@ bytes in lanes 0 upward. At most one packet may start in any 6 cycles:
 ``s_axis_tready`` is held low on a first beat that comes earlier, so 64-byte packets
 enter at up to 16 Mpps.
 
+Admission makes one copy decision per 6 cycles. A multicast packet whose group
+has ``k`` beams takes ``k`` decisions, and a policed packet or a multicast packet
+to an empty group takes one. Packets therefore enter at up to one per ``6 * k``
+cycles on average: a stream of 64-byte packets to a 32-beam group enters at 0.5
+Mpps and carries 16 Mpps of copies. The intake buffer of 64 beats absorbs the
+difference, and ``s_axis_tready`` falls when it is full.
+
 Metadata errors
 ~~~~~~~~~~~~~~~
 
@@ -164,9 +171,8 @@ queue.
 
 * The length is 0 or more than 9,216.
 * The color is 3.
-* A unicast packet whose queue bits 7:3 differ from its beam.
-* A multicast packet. Multicast groups are not built yet, so every multicast
-  packet counts as a metadata error (the known-issues list says so).
+* A unicast packet whose queue bits 7:3 differ from its beam. The beam and queue
+  bits 7:3 of a multicast packet are not checked.
 * The first beat's TKEEP is zero or not contiguous from lane 0, or the first beat is
   not the last beat and its TKEEP is not all ones.
 
@@ -184,15 +190,24 @@ with WSTRB zero. When it is long, the beats past the TUSER length are discarded.
 Admission
 ---------
 
-Each packet is admitted or dropped as a whole when its header reaches the front of
-the admission pipeline. A unicast packet has one copy. The checks below run in
-order and the first that fails gives the drop reason.
+Admission decides each copy of a packet when the packet's header reaches the front
+of the admission pipeline. A unicast packet has one copy, to its TUSER queue. A
+multicast packet has one copy per beam of its group (see Multicast groups), and its
+copies are decided one after the other in increasing beam order. A packet with the
+policed flag is dropped whole before any copy is decided, and counts one drop with
+reason policed. For every other copy, the checks below run in order and the first
+that fails gives the drop reason of that copy.
 
 1. The queue is being flushed (reason flush) or quarantined (reason error).
 2. Resources (reason exhausted). The block must have a free packet record (16,384
    in all), a free queue entry per copy (16,384 in all) and ``n = ceil(length/256)``
-   free buffers (32,768 in all).
+   free buffers (32,768 in all). A copy decided after another copy of its packet
+   was admitted needs only the queue entry.
 3. Shared buffer threshold (reason threshold), as described next.
+4. WRED (reason WRED), as described under WRED and ECN marking.
+
+Each copy is counted once in ``DROP[r]`` when it is dropped. A packet with no
+admitted copy writes nothing to the memory.
 
 Buffer accounting
 ~~~~~~~~~~~~~~~~~
@@ -227,6 +242,32 @@ Admissions and releases never take ``shared_free`` below zero. A write that rais
 ``R`` can, because the new reservation is taken from buffers that other queues may
 hold. While ``shared_free`` is negative, copies are admitted only within their
 owner's reservation, and it rises again as packets are freed.
+
+The rules above apply to the first admitted copy of a packet, which makes its
+queue the owner. A copy decided after another copy of the same packet was admitted
+takes no new buffers. It passes the buffer check, for queue q on beam b, when both
+of these hold:
+
+* ``usage_q + n <= R_q + alpha * max(0, shared_free)``
+* ``beam_usage_b + n <= cap_b``
+
+When it is admitted, ``usage_q`` and ``beam_usage_b`` grow by ``n``, and
+``charged``, ``free`` and ``shared_free`` do not change. A multicast packet is thus
+charged once, to its owner, however many copies it has.
+
+Multicast groups
+~~~~~~~~~~~~~~~~
+
+Table ``GROUP`` holds a 32-bit beam mask for each of the 256 groups. A multicast
+packet of group g has a copy on every beam b whose bit b is set in the mask of g,
+and that copy goes to queue ``8 * b + c``, where c is TUSER queue bits 2:0. The mask
+is read when admission takes the packet's header, so a write to ``GROUP`` applies
+to packets taken after the command returns. A multicast packet whose mask is 0 is
+dropped as one copy with reason error on its TUSER queue.
+
+The packet is stored once. Its record holds a reference count equal to its
+admitted copies, and each admitted copy is linked to its queue, one after the other
+in increasing beam order. Each copy is counted in ``ENQ_PKTS``.
 
 Write and enqueue
 -----------------
@@ -327,6 +368,14 @@ Every copy of a packet holds a reference on the packet's record and buffers. A
 packet's buffers return to the free list exactly once, after its last copy has been
 sent, dropped or flushed, and after every read of them has returned.
 
+Each copy ends on its own (sent, dropped for age, aborted by a read error, flushed
+or abandoned) and lowers ``usage`` of its queue and ``beam_usage`` of its beam as it
+ends. The copy that ends last frees the record, and only then does ``charged`` of
+the owner fall and ``free`` rise, as for a unicast packet. A copy flushed while
+another copy of the same packet is being read only drops its own reference. A read
+error aborts only the copy that met it. A packet abandoned after a length mismatch
+or a write error is counted once per admitted copy as a drop with reason error.
+
 Flush
 -----
 
@@ -347,8 +396,8 @@ RESUME are queued normally. ``QUEUE_STATE.FLAGS`` bit 0 shows the flag.
 Shaping and WRED
 ----------------
 
-The shaper, WRED and ECN marking are not built yet. These rules are fixed now so
-that the tests can be written against them.
+The shaper is not built yet. These rules are fixed now so that the tests can be
+written against them.
 
 * Rates are bytes per clock in unsigned 4.20 fixed point. Buckets hold signed bytes
   with 20 fraction bits and are refilled lazily as elapsed cycles times rate, capped
@@ -360,9 +409,63 @@ that the tests can be written against them.
   ``m_axis_tready`` stalls in the middle of a packet.
 * When a charge would take a CIR bucket below -9,216 bytes, the bucket is set to
   -9,216 bytes. PIR and link buckets are charged in full.
-* WRED marks a selected copy instead of dropping it when its profile enables ECN
-  and the packet's ECN field is 01, 10 or 11. A packet whose field is already 11
-  (CE) is forwarded unchanged and counted as marked.
+
+WRED and ECN marking
+~~~~~~~~~~~~~~~~~~~~
+
+Every queue has a profile set (``ADMIT_QUEUE.PROFILE``, 0 to 15) and an average
+queue size ``avg`` (``ADMIT_QUEUE.AVERAGE``) in units of 1/256 buffer. Each of the 16
+sets in table ``WRED`` holds a profile for each color (``MIN``, ``MAX``, ``SLOPE`` and
+``ECN``) and an EWMA shift ``w``. A copy uses the profile of its packet's color in
+the set of its queue.
+
+The average is updated at every copy decision for the queue, whatever its outcome
+(admitted, or dropped for any reason after the policed check), as
+
+``avg = avg + ((256 * u - avg) >> w)``
+
+where ``u`` is ``usage_q`` before the copy and ``>>`` shifts the signed difference
+right with rounding toward minus infinity. ``u`` counts every earlier copy decision;
+a copy release that ends within a few cycles of the decision may or may not be in
+it. A policed packet and a multicast packet to an empty group change no average.
+
+WRED is checked last, only for a copy that passed checks 1 to 3, on
+``a = floor(avg / 256)`` taken before the copy's own update:
+
+* When ``a >= MAX``, the copy is selected.
+* Otherwise, when ``a >= MIN``, the copy draws. The draw ``d`` is the 16-bit state of
+  the WRED LFSR, which then takes one step. The copy is selected when
+  ``d < (a - MIN) * SLOPE``, with the product taken exactly (it can exceed 2^16).
+* Otherwise the copy is not selected and draws nothing.
+
+The LFSR is a 16-bit Galois register for x^16 + x^14 + x^13 + x^11 + 1. A step
+shifts the state right by one bit and, when the bit shifted out was 1, XORs 0xB400
+into the result. The state is 1 after ``rst_n``, and a write of ``LFSR_SEED`` loads
+its value (0 loads 1). A soft reset does not change it. The state changes only
+through these, and by exactly one step per draw, so the draws of a run can be
+replayed in decision order from the seed. Copies decided while a write of
+``LFSR_SEED`` is in progress may draw from either sequence.
+
+A selected copy is dropped with reason WRED, unless its profile has ``ECN`` set and
+the packet is ECN-capable, in which case it is admitted and its decision is a mark.
+A packet is ECN-capable when its ECN field is 01 (ECT(1)), 10 (ECT(0)) or 11 (CE),
+and it is IPv4 (version nibble 4) of at least 20 bytes or IPv6 (version nibble 6) of
+at least 40 bytes. The ECN field is IPv4 byte 1 bits 1:0 and IPv6 byte 1 bits 5:4.
+Other versions are never ECN-capable.
+
+A packet is marked when the decision of any of its admitted copies is a mark,
+because its copies share one stored packet. A marked packet's ECN field is set to
+11 on its way into the memory, so every copy leaves with it. For IPv4, the header
+checksum ``HC`` (bytes 10 and 11) becomes
+
+``HC' = ~(~HC + ~m + m')``
+
+in 16-bit one's complement arithmetic with end-around carry (RFC 1624, equation 3),
+where ``m`` and ``m'`` are the 16-bit word of bytes 0 and 1 before and after the
+change, byte 0 being the upper byte. A packet whose field is already 11 is stored
+unchanged and is still marked. Every linked copy of a marked packet counts as
+marked in the statistics. A write to ``PROFILE`` or to ``WRED`` applies to copies
+decided after the command returns.
 
 
 Requests that meet
@@ -614,13 +717,13 @@ field of one entry.
      - ``PROFILE``
      - 3
      - RW
-     - WRED profile set (0 to 15). Reset 0.
+     - WRED profile set (bits 3:0). Reset 0.
    * - 
      - 
      - ``AVERAGE``
      - 4
      - RO
-     - WRED average in buffers, 8 fraction bits
+     - WRED average in buffers, 8 fraction bits (bits 23:0)
    * - ``BEAM_CAP``
      - 2
      - ``CAP``
@@ -758,7 +861,10 @@ field of one entry.
      - ``MIN``, ``MAX``, ``SLOPE``, ``ECN``
      - 4c + 0 to 3
      - RW
-     - Profile of color c (0 green, 1 yellow, 2 red) in one profile set. Reset: MIN and MAX 32,768, SLOPE 0, ECN 0.
+     - Profile of color c (0 green, 1 yellow, 2 red) in one profile set. ``MIN``
+       and ``MAX`` in buffers (0 to 32,768, values above 32,768 are stored as
+       32,768), ``SLOPE`` in units of 2^-16 per buffer (bits 15:0), ``ECN`` bit 0.
+       Reset: MIN and MAX 32,768, SLOPE 0, ECN 0.
    * - 
      - 
      - ``SHIFT``
@@ -804,7 +910,8 @@ field of one entry.
 
 ``QUEUE_STATE`` also takes FLUSH and RESUME, with any field. The index of
 ``ADMIT_QUEUE``, ``SCHED_QUEUE`` and ``QUEUE_STATE`` is the queue, and the index of
-``BEAM_CAP`` is the beam.
+``BEAM_CAP`` is the beam. The index of ``GROUP`` is the group (0 to 255), and the
+index of ``WRED`` is the profile set (0 to 15).
 
 Reset and initialization
 ------------------------
@@ -833,7 +940,8 @@ set at once, and then:
 ``STATUS.INIT_DONE`` reads 0 from step 4 until the free lists are threaded again,
 and indirect commands return BUSY in that time. Then ``RESETTING`` clears and
 ``SOFT_RESET`` reads 0. Registers, configuration fields of the tables
-(``RESERVED``, ``CAP``, ``QUANTUM``) and the global counters keep their values.
+(``RESERVED``, ``CAP``, ``QUANTUM``, ``PROFILE``, ``GROUP`` and ``WRED``), the WRED
+LFSR and the global counters keep their values. ``AVERAGE`` returns to 0.
 Packets that were queued, and the copy cut short on ``m_axis`` in step 2, are lost
 without being counted as sent or as drops. From step 1 until ``RESETTING`` clears,
 ``s_axis_tready`` is low outside the packet that was being received, and after
