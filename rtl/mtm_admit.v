@@ -13,8 +13,10 @@ module mtm_admit #(
     input  wire       clk,
     input  wire       rst_n,
     input  wire       dp_rst,
-    output wire       init_done,
-    input  wire [3:0] cfg_alpha,
+    output wire        init_done,
+    input  wire [ 3:0] cfg_alpha,
+    input  wire [15:0] cfg_lfsr_seed,
+    input  wire        lfsr_load,
 
     input  wire                    hdr_valid,
     output wire                    hdr_ready,
@@ -48,6 +50,7 @@ module mtm_admit #(
     output wire [       QUEUE_W-1:0] pk_owner,
     output wire [    `MTM_LEN_W-1:0] pk_length,
     output wire [  `MTM_COLOR_W-1:0] pk_color,
+    output wire                      pk_marked,
 
     input  wire                  rl_valid,
     output wire                  rl_ready,
@@ -76,7 +79,14 @@ module mtm_admit #(
     output wire [            63:0] host_rsp_data,
 
     output wire                   drop_valid,
-    output wire [`MTM_DROP_W-1:0] drop_reason
+    output wire [`MTM_DROP_W-1:0] drop_reason,
+
+    output wire                    ev_valid,
+    output wire [   `MTM_EV_W-1:0] ev_kind,
+    output wire [ `MTM_DROP_W-1:0] ev_reason,
+    output wire [     QUEUE_W-1:0] ev_queue,
+    output wire [`MTM_COLOR_W-1:0] ev_color,
+    output wire [  `MTM_LEN_W-1:0] ev_length
 );
 
   localparam CLASS_W = QUEUE_W - BEAM_W;
@@ -101,13 +111,20 @@ module mtm_admit #(
   localparam CHARGED_LSB = CNT_W;
   localparam RESERVED_LSB = 2 * CNT_W;
   localparam FLUSH_BIT = 3 * CNT_W;
-  localparam WORD_W = 3 * CNT_W + 2;
+  localparam PROFILE_LSB = 3 * CNT_W + 2;
+  localparam AVERAGE_LSB = 3 * CNT_W + 6;
+  localparam AVG_W = CNT_W + 8;
+  localparam WORD_W = 3 * CNT_W + 6 + AVG_W;
   localparam [WORD_W-1:0] USAGE_MASK = {{(WORD_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << USAGE_LSB;
   localparam [WORD_W-1:0] CHARGED_MASK = {{(WORD_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} << CHARGED_LSB;
   localparam [WORD_W-1:0] RESERVED_MASK = {{(WORD_W - CNT_W) {1'b0}}, {CNT_W{1'b1}}} <<
       RESERVED_LSB;
   localparam [WORD_W-1:0] FLAGS_MASK = {{(WORD_W - 2) {1'b0}}, 2'b11} << FLUSH_BIT;
+  localparam [WORD_W-1:0] PROFILE_MASK = {{(WORD_W - 4) {1'b0}}, 4'hF} << PROFILE_LSB;
+  localparam [WORD_W-1:0] AVERAGE_MASK = {{(WORD_W - AVG_W) {1'b0}}, {AVG_W{1'b1}}} <<
+      AVERAGE_LSB;
   localparam [WORD_W-1:0] ALL_MASK = {WORD_W{1'b1}};
+  localparam [WORD_W-1:0] SETTINGS_MASK = RESERVED_MASK | PROFILE_MASK;
 
   // Frame phases, one-hot: arrival read, other read, capture, check, decide and
   // arrival write, other write
@@ -125,7 +142,7 @@ module mtm_admit #(
   localparam [OP_W-1:0] OP_HOST = 2'd2;
 
   localparam DECISION_DEPTH = 4;
-  localparam DECISION_W = 1 + QUEUE_W + LEN_W + COLOR_W;
+  localparam DECISION_W = 4 + QUEUE_W + NUM_BEAMS + REFCNT_W + LEN_W + COLOR_W;
   localparam FLAG_EVENT_DEPTH = 2;
   localparam FLAG_EVENT_W = QUEUE_W + 2;
 
@@ -145,7 +162,8 @@ module mtm_admit #(
   reg init_done_reg;
   reg [PHASES-1:0] phase_reg;
 
-  wire running = rst_n && init_done_reg && !dp_rst;
+  wire copies_init_done;
+  wire running = rst_n && init_done_reg && copies_init_done && !dp_rst;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -171,7 +189,7 @@ module mtm_admit #(
     end
   end
 
-  assign init_done = init_done_reg;
+  assign init_done = init_done_reg && copies_init_done;
 
   wire at_arrival = running && phase_reg[P_ARRIVAL];
   wire at_other = running && phase_reg[P_OTHER];
@@ -187,19 +205,47 @@ module mtm_admit #(
     end
   end
 
-  // Take one arrival per frame
+  // Fan packets out into copies and look up their WRED profiles a frame ahead
+  wire e_valid;
+  wire [QUEUE_W-1:0] e_queue;
+  wire [COLOR_W-1:0] e_color;
+  wire [LEN_W-1:0] e_length;
+  wire e_first;
+  wire e_last;
+  wire e_pseudo;
+  wire e_policed;
+  wire e_capable;
+  wire e_rewrite4;
+  wire e_rewrite6;
+  wire w_below;
+  wire w_above;
+  wire w_select;
+  wire w_ecn;
+  wire [3:0] w_shift;
+  wire w_draw;
+  wire [AVG_W-1:0] average_new;
+  wire [31:0] config_read;
+  wire host_config_access;
+  wire [WORD_W-1:0] ram_rdata;
+
+  // Take one copy per frame
   wire decision_space;
   reg a_valid_reg;
   reg [QUEUE_W-1:0] a_queue_reg;
   reg [LEN_W-1:0] a_length_reg;
   reg [COLOR_W-1:0] a_color_reg;
+  reg a_first_reg;
+  reg a_last_reg;
+  reg a_pseudo_reg;
   reg a_policed_reg;
+  reg a_capable_reg;
+  reg a_rewrite4_reg;
+  reg a_rewrite6_reg;
   reg [NBUF_W-1:0] a_nbuf_reg;
-  reg [WORD_W-1:0] a_word_reg;
-  wire [WORD_W-1:0] ram_rdata;
+  reg [COUNTS_W+1:0] a_word_reg;
+  reg [AVG_W-1:0] a_average_reg;
 
-  wire arrival_take = at_arrival && hdr_valid && decision_space;
-  assign hdr_ready = at_arrival && decision_space;
+  wire arrival_take = at_arrival && e_valid && decision_space;
 
   always @(posedge clk) begin
     if (!local_rst_n) begin
@@ -211,16 +257,27 @@ module mtm_admit #(
 
   always @(posedge clk) begin
     if (arrival_take) begin
-      a_queue_reg   <= hdr_queue;
-      a_length_reg  <= hdr_length;
-      a_color_reg   <= hdr_color;
-      a_policed_reg <= hdr_policed;
-      a_nbuf_reg    <= buffers_of(hdr_length);
+      a_queue_reg    <= e_queue;
+      a_length_reg   <= e_length;
+      a_color_reg    <= e_color;
+      a_first_reg    <= e_first;
+      a_last_reg     <= e_last;
+      a_pseudo_reg   <= e_pseudo;
+      a_policed_reg  <= e_policed;
+      a_capable_reg  <= e_capable;
+      a_rewrite4_reg <= e_rewrite4;
+      a_rewrite6_reg <= e_rewrite6;
+      a_nbuf_reg     <= buffers_of(e_length);
     end
     if (phase_reg[P_OTHER]) begin
-      a_word_reg <= ram_rdata;
+      a_word_reg    <= ram_rdata[COUNTS_W+1:0];
+      a_average_reg <= ram_rdata[AVERAGE_LSB+:AVG_W];
     end
   end
+
+  // A copy that stands for a whole dropped packet writes no average
+  wire a_real = a_valid_reg && !a_pseudo_reg;
+
 
   // Hold one release transfer until its words are updated
   reg rel_valid_reg;
@@ -286,6 +343,8 @@ module mtm_admit #(
   reg host_write_reg;
   reg [`MTM_FIELD_W-1:0] host_field_reg;
   reg [BEAM_W-1:0] host_index_reg;
+  reg [7:0] host_group_reg;
+  reg [31:0] host_data_reg;
   reg [CNT_W-1:0] host_value_reg;
   reg [RC_W-1:0] host_code_reg;
   reg host_rsp_valid_reg;
@@ -296,21 +355,43 @@ module mtm_admit #(
 
   wire table_admit = (host_req_table == `MTM_TBL_ADMIT_QUEUE);
   wire table_cap = (host_req_table == `MTM_TBL_BEAM_CAP);
+  wire table_group = (host_req_table == `MTM_TBL_GROUP);
+  wire table_wred = (host_req_table == `MTM_TBL_WRED);
   wire op_read = (host_req_op == `MTM_OP_READ);
   wire op_write = (host_req_op == `MTM_OP_WRITE);
-  wire field_known = table_admit ? (host_req_field == `MTM_FLD_AQ_RESERVED ||
-      host_req_field == `MTM_FLD_AQ_USAGE || host_req_field == `MTM_FLD_AQ_CHARGED) :
-      (host_req_field == `MTM_FLD_BC_CAP || host_req_field == `MTM_FLD_BC_USAGE);
-  wire field_writable = table_admit ? (host_req_field == `MTM_FLD_AQ_RESERVED) :
-      (host_req_field == `MTM_FLD_BC_CAP);
-  wire index_ok = table_admit ? (host_req_index < NUM_QUEUES) : (host_req_index < NUM_BEAMS);
+
+  reg field_known;
+  reg field_writable;
+  reg index_ok;
+
+  always @(*) begin
+    if (table_admit) begin
+      field_known = (host_req_field <= `MTM_FLD_AQ_AVERAGE);
+      field_writable = (host_req_field == `MTM_FLD_AQ_RESERVED) ||
+          (host_req_field == `MTM_FLD_AQ_PROFILE);
+      index_ok = (host_req_index < NUM_QUEUES);
+    end else if (table_cap) begin
+      field_known = (host_req_field == `MTM_FLD_BC_CAP) || (host_req_field == `MTM_FLD_BC_USAGE);
+      field_writable = (host_req_field == `MTM_FLD_BC_CAP);
+      index_ok = (host_req_index < NUM_BEAMS);
+    end else if (table_group) begin
+      field_known = (host_req_field == `MTM_FLD_GR_MASK);
+      field_writable = 1'b1;
+      index_ok = (host_req_index < (1 << GROUP_W));
+    end else begin
+      field_known = (host_req_field <= `MTM_FLD_WR_SHIFT);
+      field_writable = 1'b1;
+      index_ok = (host_req_index < 16'd16);
+    end
+  end
+
   wire [CNT_W-1:0] host_value = (host_req_data > {{(64 - CNT_W) {1'b0}}, TOTAL_BUFFERS}) ?
       TOTAL_BUFFERS : host_req_data[CNT_W-1:0];
 
   reg [RC_W-1:0] host_code;
 
   always @(*) begin
-    if (!table_admit && !table_cap) begin
+    if (!table_admit && !table_cap && !table_group && !table_wred) begin
       host_code = `MTM_RC_BAD_TABLE;
     end else if (!op_read && !op_write) begin
       host_code = `MTM_RC_BAD_OP;
@@ -346,10 +427,68 @@ module mtm_admit #(
       host_write_reg <= op_write;
       host_field_reg <= host_req_field;
       host_index_reg <= host_req_index[BEAM_W-1:0];
+      host_group_reg <= host_req_index[7:0];
+      host_data_reg  <= host_req_data[31:0];
       host_value_reg <= host_value;
       host_code_reg  <= host_code;
     end
   end
+
+  mtm_admit_copies #(
+      .QUEUE_W(QUEUE_W),
+      .BEAM_W (BEAM_W),
+      .BUF_W  (BUF_W),
+      .GROUP_W(GROUP_W)
+  ) u_copies (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dp_rst        (dp_rst),
+      .running       (running),
+      .phase         (phase_reg),
+      .init_done     (copies_init_done),
+      .hdr_valid     (hdr_valid),
+      .hdr_ready     (hdr_ready),
+      .hdr_queue     (hdr_queue),
+      .hdr_mcast     (hdr_mcast),
+      .hdr_group     (hdr_group),
+      .hdr_color     (hdr_color),
+      .hdr_length    (hdr_length),
+      .hdr_policed   (hdr_policed),
+      .hdr_ip_version(hdr_ip_version),
+      .hdr_ecn       (hdr_ecn),
+      .e_valid       (e_valid),
+      .e_take        (arrival_take),
+      .e_queue       (e_queue),
+      .e_color       (e_color),
+      .e_length      (e_length),
+      .e_first       (e_first),
+      .e_last        (e_last),
+      .e_pseudo      (e_pseudo),
+      .e_policed     (e_policed),
+      .e_capable     (e_capable),
+      .e_rewrite4    (e_rewrite4),
+      .e_rewrite6    (e_rewrite6),
+      .q_profile     (ram_rdata[PROFILE_LSB+:4]),
+      .q_level       (ram_rdata[AVERAGE_LSB+8+:CNT_W]),
+      .a_real        (a_real),
+      .a_queue       (a_queue_reg),
+      .a_level_new   (average_new[AVG_W-1:8]),
+      .w_below       (w_below),
+      .w_above       (w_above),
+      .w_select      (w_select),
+      .w_ecn         (w_ecn),
+      .w_shift       (w_shift),
+      .w_draw        (w_draw),
+      .lfsr_seed     (cfg_lfsr_seed),
+      .lfsr_load     (lfsr_load),
+      .host_access   (host_config_access),
+      .host_table    (host_table_reg),
+      .host_write    (host_write_reg),
+      .host_field    (host_field_reg[3:0]),
+      .host_index    (host_group_reg),
+      .host_data     (host_data_reg),
+      .host_read     (config_read)
+  );
 
   // Start the other slot
   reg x_valid_reg;
@@ -361,6 +500,8 @@ module mtm_admit #(
   reg x_flush_reg;
   reg x_quarantine_reg;
   reg [COUNTS_W-1:0] x_word_reg;
+  reg [3:0] x_profile_reg;
+  reg [AVG_W-1:0] x_average_reg;
   reg x_same_queue_reg;
   reg x_write_reg;
 
@@ -386,13 +527,33 @@ module mtm_admit #(
     end
     if (phase_reg[P_CAPTURE]) begin
       x_word_reg <= ram_rdata[COUNTS_W-1:0];
+      x_profile_reg <= ram_rdata[PROFILE_LSB+:4];
+      x_average_reg <= ram_rdata[AVERAGE_LSB+:AVG_W];
       x_same_queue_reg <= (x_addr_reg == a_queue_reg);
     end
   end
 
+  // The group and WRED tables are served from their own RAM in the capture cycle
+  wire host_config_table = (host_table_reg == `MTM_TBL_GROUP) ||
+      (host_table_reg == `MTM_TBL_WRED);
+
+  assign host_config_access = x_valid_reg && (x_op_reg == OP_HOST) &&
+      (host_code_reg == `MTM_RC_OK) && host_config_table;
+
+  // Packet built from its copy decisions
+  reg acc_owner_valid_reg;
+  reg [QUEUE_W-1:0] acc_owner_reg;
+  reg [NUM_BEAMS-1:0] acc_mask_reg;
+  reg [REFCNT_W-1:0] acc_copies_reg;
+  reg acc_marked_reg;
+
+  wire owner_exists = !a_first_reg && acc_owner_valid_reg;
+
   // Counts, checks and the decision
   wire decide;
   wire admit;
+  wire charge;
+  wire mark;
   wire [DROP_W-1:0] reason;
   wire [CNT_W-1:0] arrival_usage;
   wire [CNT_W-1:0] arrival_charged;
@@ -417,8 +578,17 @@ module mtm_admit #(
       .a_valid        (a_valid_reg),
       .a_beam         (a_queue_reg[QUEUE_W-1:CLASS_W]),
       .a_nbuf         (a_nbuf_reg),
+      .a_pseudo       (a_pseudo_reg),
       .a_policed      (a_policed_reg),
+      .a_owner_exists (owner_exists),
+      .a_capable      (a_capable_reg),
       .a_word         (a_word_reg),
+      .a_average      (a_average_reg),
+      .w_below        (w_below),
+      .w_above        (w_above),
+      .w_select       (w_select),
+      .w_ecn          (w_ecn),
+      .w_shift        (w_shift),
       .x_valid        (x_valid_reg),
       .x_op           (x_op_reg),
       .x_copy         (x_copy_reg),
@@ -437,7 +607,11 @@ module mtm_admit #(
       .entry_free     (entry_free),
       .decide         (decide),
       .admit          (admit),
+      .charge         (charge),
+      .mark           (mark),
+      .draw           (w_draw),
       .reason         (reason),
+      .average_new    (average_new),
       .arrival_usage  (arrival_usage),
       .arrival_charged(arrival_charged),
       .x_new_usage    (x_new_usage),
@@ -445,34 +619,57 @@ module mtm_admit #(
       .host_read_value(host_read_value)
   );
 
-  // Report drops
+  // Report drops, each copy once, and the statistics events without the policed
+  // drops, which intake reports
   reg drop_valid_reg;
   reg [DROP_W-1:0] drop_reason_reg;
+  reg ev_valid_reg;
+  reg [QUEUE_W-1:0] ev_queue_reg;
+  reg [COLOR_W-1:0] ev_color_reg;
+  reg [LEN_W-1:0] ev_length_reg;
 
   always @(posedge clk) begin
     if (!local_rst_n) begin
       drop_valid_reg <= 1'b0;
+      ev_valid_reg   <= 1'b0;
     end else begin
       drop_valid_reg <= decide && !admit;
+      ev_valid_reg   <= decide && !admit && !(a_pseudo_reg && a_policed_reg);
     end
   end
 
   always @(posedge clk) begin
     if (decide) begin
       drop_reason_reg <= reason;
+      ev_queue_reg    <= a_queue_reg;
+      ev_color_reg    <= a_color_reg;
+      ev_length_reg   <= a_length_reg;
     end
   end
 
   assign drop_valid  = drop_valid_reg;
   assign drop_reason = drop_reason_reg;
+  assign ev_valid    = ev_valid_reg;
+  assign ev_kind     = `MTM_EV_DROP;
+  assign ev_reason   = drop_reason_reg;
+  assign ev_queue    = ev_queue_reg;
+  assign ev_color    = ev_color_reg;
+  assign ev_length   = ev_length_reg;
 
   // Choose what the other slot writes
   wire host_on_ram = (host_code_reg == `MTM_RC_OK) && (host_table_reg == `MTM_TBL_ADMIT_QUEUE);
+  wire host_profile = (host_field_reg == `MTM_FLD_AQ_PROFILE);
 
   reg x_write;
   reg [WORD_W-1:0] x_wmask;
   wire [WORD_W-1:0] x_wdata = {
-    x_quarantine_reg, x_flush_reg, host_value_reg, x_new_charged, x_new_usage
+    {AVG_W{1'b0}},
+    host_data_reg[3:0],
+    x_quarantine_reg,
+    x_flush_reg,
+    host_value_reg,
+    x_new_charged,
+    x_new_usage
   };
 
   always @(*) begin
@@ -490,7 +687,7 @@ module mtm_admit #(
       end
       default: begin
         x_write = host_on_ram && host_write_reg;
-        x_wmask = RESERVED_MASK;
+        x_wmask = host_profile ? PROFILE_MASK : RESERVED_MASK;
       end
     endcase
   end
@@ -534,6 +731,26 @@ module mtm_admit #(
     end
   end
 
+  // Pick the fields that the accounts do not keep, taking the average that the
+  // arrival of the frame has just written
+  reg [31:0] host_extra_reg;
+
+  always @(posedge clk) begin
+    if (phase_reg[P_DECIDE]) begin
+      if (host_config_table) begin
+        host_extra_reg <= config_read;
+      end else if (host_profile) begin
+        host_extra_reg <= {28'd0, x_profile_reg};
+      end else begin
+        host_extra_reg <= {{(32 - AVG_W) {1'b0}},
+                           (a_real && x_same_queue_reg) ? average_new : x_average_reg};
+      end
+    end
+  end
+
+  wire host_extra = host_config_table || ((host_table_reg == `MTM_TBL_ADMIT_QUEUE) &&
+      (host_field_reg >= `MTM_FLD_AQ_PROFILE));
+
   // Answer the host
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -557,12 +774,17 @@ module mtm_admit #(
   assign host_rsp_valid = host_rsp_valid_reg;
   assign host_rsp_code  = host_rsp_code_reg;
   wire host_rsp_has_data = (host_rsp_code_reg == `MTM_RC_OK) && !host_write_reg;
+  wire [31:0] host_rsp_word = host_extra ? host_extra_reg :
+      {{(32 - CNT_W) {1'b0}}, host_read_value};
 
-  assign host_rsp_data = {
-    {(64 - CNT_W) {1'b0}}, host_rsp_has_data ? host_read_value : {CNT_W{1'b0}}
-  };
+  assign host_rsp_data = {32'd0, host_rsp_has_data ? host_rsp_word : 32'd0};
 
-  // Drive the admit queue RAM
+  // Drive the admit queue RAM: the arrival reads in cycle 0 and writes in cycle 4,
+  // the other slot reads in cycle 1 and writes in cycle 5, and the copy a frame
+  // ahead reads in cycle 2
+  wire [WORD_W-1:0] arrival_mask = AVERAGE_MASK | (admit ? USAGE_MASK : {WORD_W{1'b0}}) |
+      (charge ? CHARGED_MASK : {WORD_W{1'b0}});
+
   reg ram_en;
   reg ram_we;
   reg [QUEUE_W-1:0] ram_addr;
@@ -572,26 +794,29 @@ module mtm_admit #(
   always @(*) begin
     ram_en    = 1'b0;
     ram_we    = 1'b0;
-    ram_addr  = hdr_queue;
+    ram_addr  = e_queue;
     ram_wdata = {WORD_W{1'b0}};
     ram_wmask = {WORD_W{1'b0}};
     if (init_active_reg) begin
       ram_en    = !dp_rst;
       ram_we    = 1'b1;
       ram_addr  = init_index_reg;
-      ram_wmask = init_full_reg ? ALL_MASK : ~RESERVED_MASK;
+      ram_wmask = init_full_reg ? ALL_MASK : ~SETTINGS_MASK;
     end else if (at_arrival) begin
       ram_en = arrival_take;
     end else if (at_other) begin
       ram_en   = grant_host || grant_release;
       ram_addr = other_addr;
+    end else if (running && phase_reg[P_CAPTURE]) begin
+      ram_en = e_valid;
     end else if (running && phase_reg[P_DECIDE]) begin
-      ram_en    = decide && admit;
+      ram_en    = decide && !a_pseudo_reg;
       ram_we    = 1'b1;
       ram_addr  = a_queue_reg;
       ram_wdata[USAGE_LSB+:CNT_W] = arrival_usage;
       ram_wdata[CHARGED_LSB+:CNT_W] = arrival_charged;
-      ram_wmask = USAGE_MASK | CHARGED_MASK;
+      ram_wdata[AVERAGE_LSB+:AVG_W] = average_new;
+      ram_wmask = arrival_mask;
     end else if (running && phase_reg[P_COMMIT]) begin
       ram_en    = x_write_reg;
       ram_we    = 1'b1;
@@ -614,7 +839,38 @@ module mtm_admit #(
       .rdata(ram_rdata)
   );
 
-  // Queue decisions in packet order
+  // Gather the copies of a packet. The last copy's decision completes it.
+  wire [NUM_BEAMS-1:0] a_beam_bit = {{(NUM_BEAMS - 1) {1'b0}}, 1'b1} <<
+      a_queue_reg[QUEUE_W-1:CLASS_W];
+  wire base_owner_valid = !a_first_reg && acc_owner_valid_reg;
+  wire [NUM_BEAMS-1:0] base_mask = a_first_reg ? {NUM_BEAMS{1'b0}} : acc_mask_reg;
+  wire [REFCNT_W-1:0] base_copies = a_first_reg ? {REFCNT_W{1'b0}} : acc_copies_reg;
+  wire base_marked = !a_first_reg && acc_marked_reg;
+
+  wire packet_owner_valid = base_owner_valid || admit;
+  wire [QUEUE_W-1:0] packet_owner = base_owner_valid ? acc_owner_reg : a_queue_reg;
+  wire [NUM_BEAMS-1:0] packet_mask = base_mask | (admit ? a_beam_bit : {NUM_BEAMS{1'b0}});
+  wire [REFCNT_W-1:0] packet_copies = base_copies + {{(REFCNT_W - 1) {1'b0}}, admit};
+  wire packet_marked = base_marked || mark;
+
+  always @(posedge clk) begin
+    if (!local_rst_n) begin
+      acc_owner_valid_reg <= 1'b0;
+    end else if (decide) begin
+      acc_owner_valid_reg <= packet_owner_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (decide) begin
+      acc_owner_reg  <= packet_owner;
+      acc_mask_reg   <= packet_mask;
+      acc_copies_reg <= packet_copies;
+      acc_marked_reg <= packet_marked;
+    end
+  end
+
+  // Queue packet decisions in packet order
   wire decision_valid;
   wire decision_pop;
   wire [DECISION_W-1:0] decision_data;
@@ -625,19 +881,58 @@ module mtm_admit #(
   ) u_decision_fifo (
       .clk    (clk),
       .rst_n  (local_rst_n),
-      .s_valid(decide),
+      .s_valid(decide && a_last_reg),
       .s_ready(decision_space),
-      .s_data ({admit, a_queue_reg, a_length_reg, a_color_reg}),
+      .s_data ({
+        packet_owner_valid,
+        packet_marked,
+        packet_marked && a_rewrite4_reg,
+        packet_marked && a_rewrite6_reg,
+        packet_owner,
+        packet_mask,
+        packet_copies,
+        a_length_reg,
+        a_color_reg
+      }),
       .m_valid(decision_valid),
       .m_ready(decision_pop),
       .m_data (decision_data),
       .count  ()
   );
 
-  wire decision_admit = decision_data[DECISION_W-1];
-  wire [QUEUE_W-1:0] decision_queue = decision_data[LEN_W+COLOR_W+:QUEUE_W];
-  wire [LEN_W-1:0] decision_length = decision_data[COLOR_W+:LEN_W];
-  wire [COLOR_W-1:0] decision_color = decision_data[COLOR_W-1:0];
+  wire decision_admit;
+  wire decision_marked;
+  wire decision_rewrite4;
+  wire decision_rewrite6;
+  wire [QUEUE_W-1:0] decision_owner;
+  wire [NUM_BEAMS-1:0] decision_mask;
+  wire [REFCNT_W-1:0] decision_copies;
+  wire [LEN_W-1:0] decision_length;
+  wire [COLOR_W-1:0] decision_color;
+
+  assign {decision_admit, decision_marked, decision_rewrite4, decision_rewrite6, decision_owner,
+          decision_mask, decision_copies, decision_length, decision_color} = decision_data;
+
+  // Mark the first beat on its way out. For IPv4 only the two ECN bits of byte 1 rise,
+  // by 3 - ECN, so the equation of RFC 1624 reduces to one end-around add.
+  wire [15:0] checksum_old = {ib_data[87:80], ib_data[95:88]};
+  wire [1:0] ecn_raise = 2'd3 - ib_data[9:8];
+  wire [16:0] checksum_sum = {1'b0, ~checksum_old} + {15'd0, ecn_raise};
+  wire [15:0] checksum_fold = checksum_sum[15:0] + {15'd0, checksum_sum[16]};
+  wire [15:0] checksum_new = ~checksum_fold;
+
+  reg [DATA_W-1:0] beat_data;
+
+  always @(*) begin
+    beat_data = ib_data;
+    if (beat_first_reg && decision_rewrite4) begin
+      beat_data[9:8]   = 2'b11;
+      beat_data[87:80] = checksum_new[15:8];
+      beat_data[95:88] = checksum_new[7:0];
+    end else if (beat_first_reg && decision_rewrite6) begin
+      beat_data[13:12] = 2'b11;
+    end
+  end
 
   // Join decisions to beats
   reg pk_valid_reg;
@@ -646,7 +941,10 @@ module mtm_admit #(
   reg pk_last_reg;
   reg pk_len_error_reg;
   reg pk_first_reg;
-  reg [QUEUE_W-1:0] pk_queue_reg;
+  reg [QUEUE_W-1:0] pk_owner_reg;
+  reg [NUM_BEAMS-1:0] pk_mask_reg;
+  reg [REFCNT_W-1:0] pk_copies_reg;
+  reg pk_marked_reg;
   reg [LEN_W-1:0] pk_length_reg;
   reg [COLOR_W-1:0] pk_color_reg;
   reg beat_first_reg;
@@ -676,12 +974,15 @@ module mtm_admit #(
 
   always @(posedge clk) begin
     if (pk_load) begin
-      pk_data_reg      <= ib_data;
+      pk_data_reg      <= beat_data;
       pk_keep_reg      <= ib_keep;
       pk_last_reg      <= ib_last;
       pk_len_error_reg <= ib_len_error;
       pk_first_reg     <= beat_first_reg;
-      pk_queue_reg     <= decision_queue;
+      pk_owner_reg     <= decision_owner;
+      pk_mask_reg      <= decision_mask;
+      pk_copies_reg    <= decision_copies;
+      pk_marked_reg    <= decision_marked;
       pk_length_reg    <= decision_length;
       pk_color_reg     <= decision_color;
     end
@@ -693,10 +994,11 @@ module mtm_admit #(
   assign pk_last = pk_last_reg;
   assign pk_len_error = pk_len_error_reg;
   assign pk_first = pk_first_reg;
-  assign pk_class = pk_queue_reg[CLASS_W-1:0];
-  assign pk_copy_mask = {{(NUM_BEAMS - 1) {1'b0}}, 1'b1} << pk_queue_reg[QUEUE_W-1:CLASS_W];
-  assign pk_copies = {{(REFCNT_W - 1) {1'b0}}, 1'b1};
-  assign pk_owner = pk_queue_reg;
+  assign pk_class = pk_owner_reg[CLASS_W-1:0];
+  assign pk_copy_mask = pk_mask_reg;
+  assign pk_copies = pk_copies_reg;
+  assign pk_owner = pk_owner_reg;
+  assign pk_marked = pk_marked_reg;
   assign pk_length = pk_length_reg;
   assign pk_color = pk_color_reg;
 

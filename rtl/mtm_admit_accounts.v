@@ -20,8 +20,18 @@ module mtm_admit_accounts #(
     input wire                   a_valid,
     input wire [     BEAM_W-1:0] a_beam,
     input wire [     NBUF_W-1:0] a_nbuf,
+    input wire                   a_pseudo,
     input wire                   a_policed,
+    input wire                   a_owner_exists,
+    input wire                   a_capable,
     input wire [3*(BUF_W+1)+1:0] a_word,
+    input wire [        BUF_W+8:0] a_average,
+
+    input wire       w_below,
+    input wire       w_above,
+    input wire       w_select,
+    input wire       w_ecn,
+    input wire [3:0] w_shift,
 
     input wire                   x_valid,
     input wire [            1:0] x_op,
@@ -45,7 +55,11 @@ module mtm_admit_accounts #(
 
     output wire                   decide,
     output wire                   admit,
+    output wire                   charge,
+    output wire                   mark,
+    output wire                   draw,
     output wire [`MTM_DROP_W-1:0] reason,
+    output wire [      BUF_W+8:0] average_new,
     output wire [        BUF_W:0] arrival_usage,
     output wire [        BUF_W:0] arrival_charged,
     output wire [        BUF_W:0] x_new_usage,
@@ -55,6 +69,7 @@ module mtm_admit_accounts #(
 
   localparam NUM_BEAMS = 1 << BEAM_W;
   localparam CNT_W = BUF_W + 1;
+  localparam AVG_W = CNT_W + 8;
   localparam REC_CNT_W = REC_W + 1;
   localparam ENT_CNT_W = ENT_W + 1;
   localparam SF_W = CNT_W + QUEUE_W + 1;
@@ -200,8 +215,8 @@ module mtm_admit_accounts #(
       s_scaled_reg <= scaled_big ? {CLAMP_W{1'b1}} : shared_scaled[CLAMP_W-1:0];
       s_beam_usage_reg <= beam_usage_reg[a_beam];
       s_beam_cap_reg <= beam_cap_reg[a_beam];
-      s_resources_reg  <= (free_records_reg != {REC_CNT_W{1'b0}}) &&
-          (free_entries_reg != {ENT_CNT_W{1'b0}}) && (free_buffers_reg >= a_nbuf_count);
+      s_resources_reg  <= (free_entries_reg != {ENT_CNT_W{1'b0}}) && (a_owner_exists ||
+          ((free_records_reg != {REC_CNT_W{1'b0}}) && (free_buffers_reg >= a_nbuf_count)));
     end
   end
 
@@ -254,24 +269,58 @@ module mtm_admit_accounts #(
 
   always @(posedge clk) begin
     if (phase[P_CHECK]) begin
-      chk_within_reg    <= within_reservation;
+      chk_within_reg    <= within_reservation && !a_owner_exists;
       chk_threshold_reg <= {1'b0, c1_usage_plus_reg} <= c1_limit_reg;
       chk_beam_reg      <= c1_beam_plus_reg <= {1'b0, s_beam_cap_reg};
-      chk_shared_reg    <= !shared_negative && shared_enough;
+      chk_shared_reg    <= a_owner_exists || (!shared_negative && shared_enough);
       shared_need_reg   <= need;
     end
   end
 
-  // Decide the arrival
+  // Shift the signed difference, rounding toward minus infinity
+  function [AVG_W-1:0] ewma_step;
+    input [AVG_W:0] difference;
+    input [3:0] shift;
+    integer bit_index;
+    integer source;
+    begin
+      for (bit_index = 0; bit_index < AVG_W; bit_index = bit_index + 1) begin
+        source = bit_index + {28'd0, shift};
+        ewma_step[bit_index] = (source >= AVG_W) ? difference[AVG_W] : difference[source];
+      end
+    end
+  endfunction
+
+  // Update the average of the queue with its usage before the copy
+  wire [AVG_W-1:0] a_usage_scaled = {a_usage, 8'd0};
+  reg [AVG_W:0] ewma_step_reg;
+  reg [AVG_W-1:0] average_new_reg;
+
+  always @(posedge clk) begin
+    if (phase[P_CAPTURE]) begin
+      ewma_step_reg <= {1'b0, a_usage_scaled} - {1'b0, a_average};
+    end
+    if (phase[P_CHECK]) begin
+      average_new_reg <= a_average + ewma_step(ewma_step_reg, w_shift);
+    end
+  end
+
+  assign average_new = average_new_reg;
+
+  // Decide the arrival. WRED comes last and draws only between its thresholds.
   wire buffer_ok = chk_within_reg || (chk_threshold_reg && chk_beam_reg && chk_shared_reg);
+  wire wred_select = w_above || (!w_below && w_select);
+  wire wred_mark = wred_select && w_ecn && a_capable;
   reg admit_now;
+  reg reached_wred;
   reg [`MTM_DROP_W-1:0] reason_now;
 
   always @(*) begin
-    admit_now  = 1'b0;
-    reason_now = `MTM_DROP_THRESHOLD;
-    if (a_policed) begin
-      reason_now = `MTM_DROP_POLICED;
+    admit_now    = 1'b0;
+    reached_wred = 1'b0;
+    reason_now   = `MTM_DROP_THRESHOLD;
+    if (a_pseudo) begin
+      reason_now = a_policed ? `MTM_DROP_POLICED : `MTM_DROP_ERROR;
     end else if (a_flush) begin
       reason_now = `MTM_DROP_FLUSH;
     end else if (a_quarantine) begin
@@ -279,7 +328,9 @@ module mtm_admit_accounts #(
     end else if (!s_resources_reg) begin
       reason_now = `MTM_DROP_EXHAUSTED;
     end else if (buffer_ok) begin
-      admit_now = 1'b1;
+      reached_wred = 1'b1;
+      reason_now   = `MTM_DROP_WRED;
+      admit_now    = !wred_select || wred_mark;
     end
   end
 
@@ -287,9 +338,13 @@ module mtm_admit_accounts #(
   // register that it moves is cleared by dp_rst first.
   wire decide_now = a_valid && phase[P_DECIDE];
   wire take_now = decide_now && admit_now;
+  wire charge_now = take_now && !a_owner_exists;
 
   assign decide          = decide_now;
   assign admit           = admit_now;
+  assign charge          = admit_now && !a_owner_exists;
+  assign mark            = admit_now && wred_mark;
+  assign draw            = decide_now && reached_wred && !w_below && !w_above;
   assign reason          = reason_now;
   assign arrival_usage   = c1_usage_plus_reg[CNT_W-1:0];
   assign arrival_charged = c1_charged_plus_reg;
@@ -335,8 +390,9 @@ module mtm_admit_accounts #(
   // phase out
   wire admit_here = a_valid && admit_now;
   wire forward = admit_here && x_same_queue;
+  wire forward_charged = forward && !a_owner_exists;
   wire [CNT_W-1:0] x_usage = forward ? c1_usage_plus_reg[CNT_W-1:0] : x_usage_word;
-  wire [CNT_W-1:0] x_charged = forward ? c1_charged_plus_reg : x_charged_word;
+  wire [CNT_W-1:0] x_charged = forward_charged ? c1_charged_plus_reg : x_charged_word;
   wire beam_forward = admit_here && (rel_beam == a_beam);
 
   reg [CNT_W-1:0] host_read;
@@ -363,9 +419,9 @@ module mtm_admit_accounts #(
   always @(posedge clk) begin
     if (phase[P_DECIDE]) begin
       x_new_usage_reg <= forward ? usage_forward_reg : usage_word_reg;
-      x_new_charged_reg <= forward ? charged_forward_reg : charged_word_reg;
-      x_delta_reg       <= x_release ? (forward ? return_forward_reg : return_word_reg) :
-          (forward ? change_forward_reg : change_word_reg);
+      x_new_charged_reg <= forward_charged ? charged_forward_reg : charged_word_reg;
+      x_delta_reg       <= x_release ? (forward_charged ? return_forward_reg : return_word_reg) :
+          (forward_charged ? change_forward_reg : change_word_reg);
       rel_beam_new_reg <= beam_forward ? beam_forward_reg : beam_word_reg;
       host_read_reg <= host_read;
     end
@@ -382,7 +438,7 @@ module mtm_admit_accounts #(
   wire release_copy = x_commit && x_release && x_copy;
   wire release_entry = x_commit && x_release && x_entry;
   wire commit_reserved = x_commit && (x_op == OP_HOST) && host_ok && host_write &&
-      (host_table == `MTM_TBL_ADMIT_QUEUE);
+      (host_table == `MTM_TBL_ADMIT_QUEUE) && (host_field == `MTM_FLD_AQ_RESERVED);
   wire commit_cap = x_commit && (x_op == OP_HOST) && host_ok && host_write &&
       (host_table == `MTM_TBL_BEAM_CAP);
 
@@ -406,7 +462,7 @@ module mtm_admit_accounts #(
   // select in front of the carry chain.
   wire release_ahead = x_valid && x_release && x_free;
   wire [CNT_W-1:0] buffers_back = release_ahead ? rel_nbuf_count : {CNT_W{1'b0}};
-  wire [CNT_W-1:0] buffers_taken = take_now ? a_nbuf_count : {CNT_W{1'b0}};
+  wire [CNT_W-1:0] buffers_taken = charge_now ? a_nbuf_count : {CNT_W{1'b0}};
 
   reg [CNT_W-1:0] buffers_step_reg;
   reg [1:0] records_step_reg;
@@ -417,7 +473,7 @@ module mtm_admit_accounts #(
       records_step_reg <= 2'b00;
     end else if (phase[P_DECIDE]) begin
       buffers_step_reg <= buffers_back - buffers_taken;
-      records_step_reg <= {1'b0, release_ahead} - {1'b0, take_now};
+      records_step_reg <= {1'b0, release_ahead} - {1'b0, charge_now};
     end
   end
 
@@ -466,7 +522,7 @@ module mtm_admit_accounts #(
     end else begin
       shared_free_reg[SF_W-1:LOW_W] <= shared_free_reg[SF_W-1:LOW_W] + shared_high_step;
       shared_carry_reg <= 2'b00;
-      if (take_now && !chk_within_reg) begin
+      if (charge_now && !chk_within_reg) begin
         shared_free_reg[LOW_W-1:0] <= shared_low_less[LOW_W-1:0];
         shared_carry_reg <= {2{shared_low_less[LOW_W]}};
       end else if (release_free || commit_reserved) begin

@@ -31,6 +31,7 @@ module mtm_enq #(
     input  wire [       QUEUE_W-1:0] pk_owner,
     input  wire [    `MTM_LEN_W-1:0] pk_length,
     input  wire [  `MTM_COLOR_W-1:0] pk_color,
+    input  wire                      pk_marked,
 
     input  wire             ab_valid,
     output wire             ab_ready,

@@ -148,12 +148,12 @@ module mtm_intake #(
   wire color_bad = (s1_color_reg == 2'd3);
   wire queue_range_bad = (first_queue & ~QUEUE_FIELD_MASK) != {TU_QUEUE_W{1'b0}};
   wire beam_range_bad = (first_beam & ~BEAM_FIELD_MASK) != {TU_BEAM_W{1'b0}};
-  wire beam_mismatch = (first_queue[QUEUE_W-1:CLASS_W] != first_beam[BEAM_W-1:0]);
+  wire beam_mismatch = !s1_mcast_reg && (first_queue[QUEUE_W-1:CLASS_W] != first_beam[BEAM_W-1:0]);
 
   wire keep_contiguous = s1_keep_reg[0] &&
       ((s1_keep_reg[KEEP_W-1:1] & ~s1_keep_reg[KEEP_W-2:0]) == {(KEEP_W - 1) {1'b0}});
   wire keep_bad = !keep_contiguous || (!s1_last_reg && !(&s1_keep_reg));
-  wire first_bad = length_bad || color_bad || s1_mcast_reg || queue_range_bad ||
+  wire first_bad = length_bad || color_bad || queue_range_bad ||
       beam_range_bad || beam_mismatch || keep_bad;
 
   // Count bytes against the TUSER length

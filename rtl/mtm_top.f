@@ -2,6 +2,7 @@
 -f rtl/mtm_common.f
 rtl/mtm_intake.v
 rtl/mtm_admit_accounts.v
+rtl/mtm_admit_copies.v
 rtl/mtm_admit.v
 rtl/mtm_alloc.v
 rtl/mtm_enq.v

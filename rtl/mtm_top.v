@@ -189,6 +189,19 @@ module mtm_top #(
   wire [     QUEUE_W-1:0] pk_owner;
   wire [       LEN_W-1:0] pk_length;
   wire [`MTM_COLOR_W-1:0] pk_color;
+  wire                    pk_marked;
+
+  // WRED seed, held at its reset value until the control unit drives it
+  wire [            15:0] cfg_lfsr_seed = 16'd1;
+  wire                    lfsr_load = 1'b0;
+
+  // Drop events of admit, one per dropped copy, for the statistics
+  wire                    admit_ev_valid;
+  wire [   `MTM_EV_W-1:0] admit_ev_kind;
+  wire [ `MTM_DROP_W-1:0] admit_ev_reason;
+  wire [     QUEUE_W-1:0] admit_ev_queue;
+  wire [`MTM_COLOR_W-1:0] admit_ev_color;
+  wire [       LEN_W-1:0] admit_ev_length;
 
   // Releases from the record engine to admit
   wire               rl_valid;
@@ -351,6 +364,8 @@ module mtm_top #(
       .dp_rst          (dp_rst),
       .init_done       (admit_init_done),
       .cfg_alpha       (cfg_alpha),
+      .cfg_lfsr_seed   (cfg_lfsr_seed),
+      .lfsr_load       (lfsr_load),
       .hdr_valid       (hdr_valid),
       .hdr_ready       (hdr_ready),
       .hdr_queue       (hdr_queue),
@@ -381,6 +396,7 @@ module mtm_top #(
       .pk_owner        (pk_owner),
       .pk_length       (pk_length),
       .pk_color        (pk_color),
+      .pk_marked       (pk_marked),
       .rl_valid        (rl_valid),
       .rl_ready        (rl_ready),
       .rl_queue        (rl_queue),
@@ -405,7 +421,13 @@ module mtm_top #(
       .host_rsp_code   (admit_host_rsp_code),
       .host_rsp_data   (admit_host_rsp_data),
       .drop_valid      (admit_drop_valid),
-      .drop_reason     (admit_drop_reason)
+      .drop_reason     (admit_drop_reason),
+      .ev_valid        (admit_ev_valid),
+      .ev_kind         (admit_ev_kind),
+      .ev_reason       (admit_ev_reason),
+      .ev_queue        (admit_ev_queue),
+      .ev_color        (admit_ev_color),
+      .ev_length       (admit_ev_length)
   );
 
   mtm_alloc #(
@@ -466,6 +488,7 @@ module mtm_top #(
       .pk_owner       (pk_owner),
       .pk_length      (pk_length),
       .pk_color       (pk_color),
+      .pk_marked      (pk_marked),
       .ab_valid       (ab_valid),
       .ab_ready       (ab_ready),
       .ab_buffer      (ab_buffer),

@@ -1,12 +1,11 @@
 `verilator_config
 
-// Multicast groups, WRED and ECN are not built yet, so these header fields have no
-// reader. The beam of a unicast packet is taken from its queue, which intake checks.
+// The beam of a unicast packet is taken from its queue, which intake checks
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_admit.v" -match "*hdr_beam*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_admit.v" -match "*hdr_mcast*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_admit.v" -match "*hdr_group*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_admit.v" -match "*hdr_ip_version*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_admit.v" -match "*hdr_ecn*"
+
+// The mark of a packet is read by the statistics events of the record engine, which
+// do not exist yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_enq.v" -match "*pk_marked*"
 
 // Flag events come at most once per host command, far below the FIFO depth (the
 // checker asserts no overflow), and no FIFO level is needed

@@ -188,9 +188,7 @@ def metadata_error(packet):
         return "length %d" % packet.length
     if packet.color == 3:
         return "color 3"
-    if packet.multicast:
-        return "multicast"
-    if beam_of(packet.queue) != packet.beam:
+    if not packet.multicast and beam_of(packet.queue) != packet.beam:
         return "queue %d is not on beam %d" % (packet.queue, packet.beam)
     if packet.keep_error == 0:
         return "TKEEP of the first beat"
@@ -1084,6 +1082,13 @@ class Evaluation:
             fault = metadata_error(packet)
             if fault is not None:
                 life.replace(META, False, "metadata error: " + fault)
+                continue
+
+            # No scenario writes a multicast group, so a multicast packet has no copy and
+            # drops once with reason error
+            if packet.multicast:
+                life.replace("DROP_ERROR", False, "admission: multicast group without beams")
+                life.admitted = False
                 continue
 
             # Apply releases, in one state at their latest cycle and in the other at their earliest

@@ -71,6 +71,7 @@ module mtm_admit_sva #(
     input wire              flag_fifo_ready,
     input wire              decide,
     input wire              admit,
+    input wire              charge,
     input wire              within_reservation,
     input wire [NBUF_W-1:0] shared_need,
     input wire              commit_reserved,
@@ -205,7 +206,7 @@ module mtm_admit_sva #(
   assert property (release_free |=> $signed(shared_free) >= $signed($past(shared_free)));
 
   shared_free_admit_beyond_reservation :
-  assert property (decide && admit && !within_reservation |-> pool_covers_need);
+  assert property (decide && charge && !within_reservation |-> pool_covers_need);
 
   shared_free_within_free :
   assert property (init_done && !shared_free[SF_W-1] |->
@@ -233,7 +234,7 @@ module mtm_admit_sva #(
   assert property (release_free |=> free_records != 0);
 
   drop_reason_legal :
-  assert property (drop_valid |-> drop_reason != `MTM_DROP_WRED && drop_reason != `MTM_DROP_AGE);
+  assert property (drop_valid |-> drop_reason != `MTM_DROP_AGE);
 
   ready_only_when_initialized :
   assert property (!init_done |-> !hdr_ready && !rl_ready);
@@ -319,6 +320,7 @@ bind mtm_admit mtm_admit_sva #(
     .flag_fifo_ready   (u_flag_fifo.s_ready),
     .decide            (decide),
     .admit             (admit),
+    .charge            (charge),
     .within_reservation(u_accounts.chk_within_reg),
     .shared_need       (u_accounts.shared_need_reg),
     .commit_reserved   (u_accounts.commit_reserved),

@@ -117,11 +117,11 @@ module mtm_intake_sva #(
   assert property (push_header |-> hdr_space);
 
   // Check what leaves
-  header_is_unicast :
-  assert property (hdr_valid |-> !hdr_mcast && !hdr_policed);
+  header_not_policed :
+  assert property (hdr_valid |-> !hdr_policed);
 
   header_queue_on_beam :
-  assert property (hdr_valid |-> hdr_queue[QUEUE_W-1:QUEUE_W-BEAM_W] == hdr_beam);
+  assert property (hdr_valid && !hdr_mcast |-> hdr_queue[QUEUE_W-1:QUEUE_W-BEAM_W] == hdr_beam);
 
   header_length_legal :
   assert property (hdr_valid |-> hdr_length != 0 && hdr_length <= `MTM_MAX_PKT);

@@ -579,7 +579,9 @@ def metadata_errors():
         case.packet(queue, idle=10, **fault)
     case.packet(queue, 128, idle=10, color=2)
     case.at(case.settled())
-    case.rd(META_ERRORS, len(faults))
+    # The multicast packet is no metadata error: its group has no beams, so it
+    # drops as one copy with reason error
+    case.rd(META_ERRORS, len(faults) - 1)
     case.rd(IRQ_STATUS, 0x3)
     case.wr(IRQ_STATUS, 0x2)
     case.rd(IRQ_STATUS, 0x1)

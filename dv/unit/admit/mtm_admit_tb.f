@@ -1,6 +1,7 @@
 +incdir+rtl/include
 -f rtl/mtm_common.f
 rtl/mtm_admit_accounts.v
+rtl/mtm_admit_copies.v
 rtl/mtm_admit.v
 dv/sva/mtm_fifo_sva.sv
 dv/sva/mtm_ram_sva.sv

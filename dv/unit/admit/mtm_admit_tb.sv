@@ -24,12 +24,9 @@ module mtm_admit_tb;
   localparam MAX_PKT = `MTM_MAX_PKT;
   localparam ADMIT = 7;
 
-  // Timing of the unit: a decision is made DECISION_DELAY cycles after its header is
-  // taken, and any release, entry return, flag change or host write taken at least
+  // Timing of the unit: the decision of each copy is seen on the unit's decide strobe,
+  // and any release, entry return, flag change or host write taken at least
   // APPLY_WINDOW cycles before the decision is already counted in it.
-  localparam DECISION_DELAY = 4;
-  localparam DROP_DELAY = 5;
-  localparam RESOLVE_DELAY = 6;
   localparam APPLY_WINDOW = 40;
   localparam WATCHDOG_CYCLES = 4000000;
 
@@ -102,6 +99,15 @@ module mtm_admit_tb;
 
   wire drop_valid;
   wire [`MTM_DROP_W-1:0] drop_reason;
+  wire pk_marked;
+  reg [15:0] cfg_lfsr_seed = 16'd1;
+  reg lfsr_load = 1'b0;
+  wire ev_valid;
+  wire [`MTM_EV_W-1:0] ev_kind;
+  wire [`MTM_DROP_W-1:0] ev_reason;
+  wire [QUEUE_W-1:0] ev_queue;
+  wire [1:0] ev_color;
+  wire [LEN_W-1:0] ev_length;
 
   mtm_admit #(
       .QUEUE_W(QUEUE_W),
@@ -116,6 +122,8 @@ module mtm_admit_tb;
       .dp_rst        (dp_rst),
       .init_done     (init_done),
       .cfg_alpha     (cfg_alpha),
+      .cfg_lfsr_seed (cfg_lfsr_seed),
+      .lfsr_load     (lfsr_load),
       .hdr_valid     (hdr_valid),
       .hdr_ready     (hdr_ready),
       .hdr_queue     (hdr_queue),
@@ -146,6 +154,7 @@ module mtm_admit_tb;
       .pk_owner      (pk_owner),
       .pk_length     (pk_length),
       .pk_color      (pk_color),
+      .pk_marked     (pk_marked),
       .rl_valid      (rl_valid),
       .rl_ready      (rl_ready),
       .rl_queue      (rl_queue),
@@ -170,7 +179,13 @@ module mtm_admit_tb;
       .host_rsp_code (host_rsp_code),
       .host_rsp_data (host_rsp_data),
       .drop_valid    (drop_valid),
-      .drop_reason   (drop_reason)
+      .drop_reason   (drop_reason),
+      .ev_valid      (ev_valid),
+      .ev_kind       (ev_kind),
+      .ev_reason     (ev_reason),
+      .ev_queue      (ev_queue),
+      .ev_color      (ev_color),
+      .ev_length     (ev_length)
   );
 
   integer errors = 0;
@@ -207,7 +222,30 @@ module mtm_admit_tb;
 
   state_t base;
   state_t scratch;
+  bit capable_now = 0;
   integer alpha_k = 6;
+
+  // Groups, WRED profiles and averages as the host set them
+  bit [31:0] group_mask[256];
+  integer profile_of[NQ];
+  integer wred_min[16][3];
+  integer wred_max[16][3];
+  integer wred_slope[16][3];
+  integer wred_ecn[16][3];
+  integer wred_shift[16];
+  longint average[NQ];
+  integer lfsr_state = 1;
+  integer draws_made = 0;
+  integer marks_made = 0;
+  integer wred_drops = 0;
+  integer copies_decided = 0;
+
+  // Copies of the packet being decided
+  bit pkt_owner_valid = 0;
+  integer pkt_owner = 0;
+  integer pkt_mask = 0;
+  integer pkt_copies = 0;
+  bit pkt_marked = 0;
 
   // Events that the unit may or may not have counted yet
   localparam EV_RELEASE = 0;
@@ -252,8 +290,57 @@ module mtm_admit_tb;
       base.free_buffers = TOTAL_BUFFERS;
       base.free_records = TOTAL_RECORDS;
       base.free_entries = TOTAL_ENTRIES;
+      for (index = 0; index < NQ; index = index + 1) begin
+        average[index] = 0;
+        if (full) profile_of[index] = 0;
+      end
+      if (full) begin
+        for (index = 0; index < 256; index = index + 1) group_mask[index] = 0;
+        for (index = 0; index < 16; index = index + 1) begin
+          for (int color = 0; color < 3; color++) begin
+            wred_min[index][color] = 32768;
+            wred_max[index][color] = 32768;
+            wred_slope[index][color] = 0;
+            wred_ecn[index][color] = 0;
+          end
+          wred_shift[index] = 0;
+        end
+        lfsr_state = 1;
+      end
+      pkt_owner_valid = 0;
     end
   endtask
+
+  function automatic integer lfsr_step(input integer state);
+    lfsr_step = (state >> 1) ^ ((state & 1) ? 32'hB400 : 0);
+  endfunction
+
+  // The WRED check of a copy on the average before its own update
+  typedef struct {
+    bit in_range;
+    bit selected;
+    bit ecn;
+  } wred_t;
+
+  function automatic wred_t wred_check(input integer queue, input integer color);
+    wred_t result;
+    integer set;
+    longint level;
+    begin
+      set = profile_of[queue];
+      level = average[queue] >> 8;
+      result.in_range = 0;
+      result.selected = 0;
+      result.ecn = wred_ecn[set][color];
+      if (level >= wred_max[set][color]) result.selected = 1;
+      else if (level >= wred_min[set][color]) begin
+        result.in_range = 1;
+        result.selected = longint'(lfsr_state) < (level - wred_min[set][color]) *
+            longint'(wred_slope[set][color]);
+      end
+      wred_check = result;
+    end
+  endfunction
 
   task automatic apply_event(inout state_t state, input event_t item);
     begin
@@ -296,7 +383,9 @@ module mtm_admit_tb;
 
   // The admission rule, in the order the checks are made
   function automatic integer decide_model(input state_t state, input integer queue,
-                                          input integer length, input bit policed);
+                                          input integer length, input bit policed,
+                                          input bit pseudo, input bit owner_exists,
+                                          input wred_t wred);
     integer nbuf;
     integer beam;
     integer unused;
@@ -311,29 +400,38 @@ module mtm_admit_tb;
       scaled = (shared < 0) ? 0 : shared;
       scaled = (alpha_k >= 6) ? scaled * (1 << ((alpha_k > 9 ? 9 : alpha_k) - 6)) :
           scaled / (1 << (6 - alpha_k));
-      if (policed) decide_model = `MTM_DROP_POLICED;
+      if (pseudo) decide_model = policed ? `MTM_DROP_POLICED : `MTM_DROP_ERROR;
       else if (state.flush[queue]) decide_model = `MTM_DROP_FLUSH;
       else if (state.quarantine[queue]) decide_model = `MTM_DROP_ERROR;
-      else if (state.free_records < 1 || state.free_entries < 1 || state.free_buffers < nbuf)
+      else if (state.free_entries < 1 ||
+               (!owner_exists && (state.free_records < 1 || state.free_buffers < nbuf)))
         decide_model = `MTM_DROP_EXHAUSTED;
-      else if (nbuf <= unused) decide_model = ADMIT;
-      else if (state.usage[queue] + nbuf <= state.reserved[queue] + scaled &&
+      else if (owner_exists && state.usage[queue] + nbuf <= state.reserved[queue] + scaled &&
+               state.beam_usage[beam] + nbuf <= state.cap[beam])
+        decide_model = ADMIT;
+      else if (!owner_exists && nbuf <= unused) decide_model = ADMIT;
+      else if (!owner_exists && state.usage[queue] + nbuf <= state.reserved[queue] + scaled &&
                state.beam_usage[beam] + nbuf <= state.cap[beam] && shared >= nbuf - unused)
         decide_model = ADMIT;
       else decide_model = `MTM_DROP_THRESHOLD;
+      if (decide_model == ADMIT && wred.selected && !(wred.ecn && !pseudo && capable_now))
+        decide_model = `MTM_DROP_WRED;
     end
   endfunction
 
-  task automatic apply_admit(inout state_t state, input integer queue, input integer length);
+  task automatic apply_admit(inout state_t state, input integer queue, input integer length,
+                             input bit owner_exists);
     integer nbuf;
     begin
       nbuf = buffers_of(length);
       state.usage[queue] = state.usage[queue] + nbuf;
-      state.charged[queue] = state.charged[queue] + nbuf;
       state.beam_usage[queue>>CLASS_W] = state.beam_usage[queue>>CLASS_W] + nbuf;
-      state.free_buffers = state.free_buffers - nbuf;
-      state.free_records = state.free_records - 1;
       state.free_entries = state.free_entries - 1;
+      if (!owner_exists) begin
+        state.charged[queue] = state.charged[queue] + nbuf;
+        state.free_buffers = state.free_buffers - nbuf;
+        state.free_records = state.free_records - 1;
+      end
     end
   endtask
 
@@ -381,6 +479,22 @@ module mtm_admit_tb;
     integer time_taken;
     integer dropped;
     integer reason;
+    bit mcast;
+    integer group;
+    integer version;
+    integer ecn;
+    bit capable;
+    bit rewrite4;
+    bit rewrite6;
+    reg [127:0] first_data;
+    integer copy_queue;
+    bit copy_first;
+    bit copy_last;
+    bit pseudo;
+    integer owner;
+    integer mask;
+    integer copies;
+    bit marked;
   } packet_t;
 
   integer policed_per_mille = 5;
@@ -399,9 +513,14 @@ module mtm_admit_tb;
   integer candidates_max = 0;
   integer decisions = 0;
 
+  integer mcast_percent = 0;
+  integer mcast_groups = 1;
+  integer ip_mix = 0;
+
   task automatic queue_packet(input integer queue, input integer length, input bit must_admit,
                               input bit must_drop);
     packet_t item;
+    integer pick;
     begin
       item.seq = next_seq;
       item.queue = queue;
@@ -415,16 +534,35 @@ module mtm_admit_tb;
       item.reason = 0;
       item.time_taken = 0;
       if (must_admit || must_drop) item.policed = 0;
+      item.mcast = !must_admit && !must_drop && ($urandom_range(0, 99) < mcast_percent);
+      item.group = $urandom_range(0, mcast_groups - 1);
+      item.first_data = {32'(item.seq), $urandom, 32'd0, $urandom};
+      item.version = 4;
+      item.ecn = $urandom_range(0, 3);
+      if (ip_mix != 0) begin
+        pick = $urandom_range(0, 9);
+        item.version = (pick < 4) ? 4 : (pick < 8) ? 6 : $urandom_range(0, 15);
+      end
+      item.first_data[7:4] = item.version;
+      if (item.version == 6) item.first_data[13:12] = item.ecn;
+      else item.first_data[9:8] = item.ecn;
+      item.capable = (item.ecn != 0) && ((item.version == 4 && length >= 20) ||
+                                         (item.version == 6 && length >= 40));
+      item.rewrite4 = item.capable && item.version == 4 && item.ecn != 3;
+      item.rewrite6 = item.capable && item.version == 6 && item.ecn != 3;
       next_seq = next_seq + 1;
       header_queue.push_back(item);
       beat_queue.push_back(item);
     end
   endtask
 
+  bit short_lengths = 0;
+
   function automatic integer random_length();
     integer pick;
     begin
       pick = $urandom_range(0, 99);
+      if (short_lengths) pick = pick % 50;
       if (pick < 35) random_length = $urandom_range(1, 256);
       else if (pick < 60) random_length = $urandom_range(257, 2048);
       else random_length = $urandom_range(2049, MAX_PKT);
@@ -447,8 +585,16 @@ module mtm_admit_tb;
     integer hardware;
     bit possible[8];
     integer candidates;
+    integer queue;
+    bit owner_exists;
+    wred_t wred;
+    integer nbuf;
     begin
-      decision_time = item.time_taken + DECISION_DELAY;
+      decision_time = item.time_taken;
+      queue = item.copy_queue;
+      owner_exists = !item.copy_first && pkt_owner_valid;
+      wred = wred_check(queue, item.color);
+      capable_now = item.capable;
       settle(releases, decision_time - APPLY_WINDOW);
       settle(entries, decision_time - APPLY_WINDOW);
       settle(flag_events, decision_time - APPLY_WINDOW);
@@ -472,7 +618,8 @@ module mtm_admit_tb;
         for (index = 0; index < host_index; index = index + 1)
         apply_event(scratch, host_events[index]);
         if (entry_choice != 0) scratch.free_entries = scratch.free_entries + entry_count;
-        outcome = decide_model(scratch, item.queue, item.length, item.policed);
+        outcome = decide_model(scratch, queue, item.length, item.policed, item.pseudo,
+                               owner_exists, wred);
         possible[outcome] = 1;
         candidates = candidates + 1;
       end
@@ -483,9 +630,9 @@ module mtm_admit_tb;
       outcome_count[hardware] = outcome_count[hardware] + 1;
       if (!possible[hardware]) begin
         fail($sformatf(
-             "packet %0d to queue %0d, %0d bytes: unit gave %0d, model allows %b (usage %0d charged %0d R %0d shared %0d free %0d)",
+             "packet %0d copy to queue %0d, %0d bytes: unit gave %0d, model allows %b (usage %0d charged %0d R %0d shared %0d free %0d)",
              item.seq,
-             item.queue,
+             queue,
              item.length,
              hardware,
              {
@@ -498,14 +645,20 @@ module mtm_admit_tb;
                possible[1],
                possible[0]
              },
-             base.usage[item.queue],
-             base.charged[item.queue],
-             base.reserved[item.queue],
+             base.usage[queue],
+             base.charged[queue],
+             base.reserved[queue],
              shared_free_of(
                  base
              ),
              base.free_buffers
              ));
+        $display("  unit: within %0d threshold %0d beam %0d shared %0d resources %0d, scaled %0d limit %0d usage+ %0d beam+ %0d cap %0d",
+                 u_dut.u_accounts.chk_within_reg, u_dut.u_accounts.chk_threshold_reg,
+                 u_dut.u_accounts.chk_beam_reg, u_dut.u_accounts.chk_shared_reg,
+                 u_dut.u_accounts.s_resources_reg, u_dut.u_accounts.s_scaled_reg,
+                 u_dut.u_accounts.c1_limit_reg, u_dut.u_accounts.c1_usage_plus_reg,
+                 u_dut.u_accounts.c1_beam_plus_reg, u_dut.u_accounts.s_beam_cap_reg);
       end
       if (item.must_admit) begin
         must_admit_seen = must_admit_seen + 1;
@@ -520,10 +673,107 @@ module mtm_admit_tb;
       if (item.must_drop && hardware == ADMIT)
         fail($sformatf(
              "packet %0d to queue %0d was admitted past an empty pool", item.seq, item.queue));
+      copies_decided = copies_decided + 1;
+
+      // The draw, the mark and the average follow the copy's outcome
+      if (!item.pseudo && wred.in_range && (hardware == ADMIT || hardware == `MTM_DROP_WRED)) begin
+        lfsr_state = lfsr_step(lfsr_state);
+        draws_made = draws_made + 1;
+      end
+      if (hardware == `MTM_DROP_WRED) wred_drops = wred_drops + 1;
+      if (hardware == ADMIT && wred.selected) marks_made = marks_made + 1;
+      if (hardware == ADMIT && (u_dut.mark != wred.selected))
+        fail($sformatf("packet %0d copy to queue %0d: mark %0d, expected %0d (level %0d, lfsr %h, unit below %0d above %0d select %0d product %0d draw %h)",
+                       item.seq, queue, u_dut.mark, wred.selected, average[queue] >> 8, lfsr_state,
+                       u_dut.w_below, u_dut.w_above, u_dut.w_select,
+                       u_dut.u_copies.product_reg, u_dut.u_copies.draw));
+      if (!item.pseudo) begin
+        average[queue] = average[queue] + ((longint'(base.usage[queue]) * 256 - average[queue]) >>>
+                                           wred_shift[profile_of[queue]]);
+      end
+
+      // Gather the packet
+      if (item.copy_first) begin
+        pkt_owner_valid = 0;
+        pkt_mask = 0;
+        pkt_copies = 0;
+        pkt_marked = 0;
+      end
       if (hardware == ADMIT) begin
-        apply_admit(base, item.queue, item.length);
+        nbuf = buffers_of(item.length);
+        apply_admit(base, queue, item.length, owner_exists);
+        if (!owner_exists) pkt_owner = queue;
+        pkt_owner_valid = 1;
+        pkt_mask = pkt_mask | (1 << (queue >> CLASS_W));
+        pkt_copies = pkt_copies + 1;
+        pkt_marked = pkt_marked || wred.selected;
+      end
+      if (item.copy_last && pkt_owner_valid) begin
+        item.owner = pkt_owner;
+        item.mask = pkt_mask;
+        item.copies = pkt_copies;
+        item.marked = pkt_marked;
         expected_pk.push_back(item);
       end
+    end
+  endtask
+
+  // The RFC 1624 update of the IPv4 checksum, with the whole equation
+  function automatic reg [127:0] marked_beat(input reg [127:0] data, input bit ip4);
+    reg [127:0] out;
+    integer old_word;
+    integer new_word;
+    integer checksum;
+    longint total;
+    begin
+      out = data;
+      if (ip4) begin
+        old_word = {data[7:0], data[15:8]};
+        out[9:8] = 2'b11;
+        new_word = {out[7:0], out[15:8]};
+        checksum = {data[87:80], data[95:88]};
+        total = (~checksum & 16'hFFFF) + (~old_word & 16'hFFFF) + new_word;
+        while (total >> 16) total = (total & 16'hFFFF) + (total >> 16);
+        checksum = ~total & 16'hFFFF;
+        out[87:80] = checksum[15:8];
+        out[95:88] = checksum[7:0];
+      end else begin
+        out[13:12] = 2'b11;
+      end
+      marked_beat = out;
+    end
+  endfunction
+
+  // One copy per beam of the group in beam order, or one copy that stands for the
+  // whole packet when it is policed or its group is empty
+  task automatic expand(input packet_t packet);
+    integer mask;
+    integer beam;
+    bit first;
+    begin
+      packet.pseudo = 0;
+      packet.copy_first = 1;
+      packet.copy_last = 1;
+      packet.copy_queue = packet.queue;
+      if (packet.policed) packet.pseudo = 1;
+      else if (packet.mcast) begin
+        mask = group_mask[packet.group] & ((1 << NB) - 1);
+        if (mask == 0) packet.pseudo = 1;
+        else begin
+          first = 1;
+          for (beam = 0; beam < NB; beam = beam + 1) begin
+            if (mask[beam]) begin
+              packet.copy_queue = (beam << CLASS_W) | (packet.queue & ((1 << CLASS_W) - 1));
+              packet.copy_first = first;
+              packet.copy_last = (mask >> (beam + 1)) == 0;
+              undecided.push_back(packet);
+              first = 0;
+            end
+          end
+          return;
+        end
+      end
+      undecided.push_back(packet);
     end
   endtask
 
@@ -559,8 +809,10 @@ module mtm_admit_tb;
       hdr_length = item.length;
       hdr_color = item.color;
       hdr_policed = item.policed;
-      hdr_group = $urandom;
-      hdr_ecn = $urandom;
+      hdr_mcast = item.mcast;
+      hdr_group = item.group;
+      hdr_ip_version = item.version;
+      hdr_ecn = item.ecn;
       do @(negedge clk); while (!hdr_taken && epoch == my_epoch);
       hdr_valid = 1'b0;
       if (epoch == my_epoch) void'(header_queue.pop_front());
@@ -589,7 +841,7 @@ module mtm_admit_tb;
         end
         if (epoch != my_epoch) break;
         ib_valid = 1'b1;
-        ib_data = {$urandom, $urandom, 32'(beat), 32'(item.seq)};
+        ib_data = (beat == 0) ? item.first_data : {32'(item.seq), $urandom, 32'(beat), $urandom};
         ib_keep = (beat == item.beats - 1) ? {KEEP_W{1'b1}} >> $urandom_range(0, 15) : '1;
         ib_last = (beat == item.beats - 1);
         ib_len_error = (beat == item.beats - 1) && ($urandom_range(0, 9) == 0);
@@ -611,6 +863,8 @@ module mtm_admit_tb;
   bit flags_busy = 0;
 
   integer pairs_sent = 0;
+  packet_t copy_releases[$];
+  integer copy_release_beam = 0;
 
   initial begin : release_agent
     packet_t item;
@@ -622,6 +876,30 @@ module mtm_admit_tb;
     forever begin
       @(negedge clk);
       rl_valid = 1'b0;
+      if (copy_releases.size() != 0 && $urandom_range(0, 99) < release_percent) begin
+        // End the copies of a multicast packet in beam order, the last one freeing it
+        item = copy_releases[0];
+        my_epoch = epoch;
+        while (!item.mask[copy_release_beam]) copy_release_beam = copy_release_beam + 1;
+        rl_queue = (copy_release_beam << CLASS_W) | (item.owner & ((1 << CLASS_W) - 1));
+        rl_owner = item.owner;
+        rl_length = item.length;
+        rl_copy = 1'b1;
+        rl_entry = 1'b0;
+        rl_free = (item.mask >> (copy_release_beam + 1)) == 0;
+        entry_due.push_back(cycle + $urandom_range(0, 30));
+        rl_valid = 1'b1;
+        do @(negedge clk); while (!rl_taken && epoch == my_epoch);
+        rl_valid = 1'b0;
+        if (epoch == my_epoch) begin
+          copy_release_beam = copy_release_beam + 1;
+          if (rl_free) begin
+            void'(copy_releases.pop_front());
+            copy_release_beam = 0;
+          end
+        end
+        continue;
+      end
       if (live.size() == 0 || $urandom_range(0, 99) >= release_percent) continue;
       pick = $urandom_range(0, live.size() - 1);
       item = live[pick];
@@ -838,6 +1116,8 @@ module mtm_admit_tb;
     integer copies;
     integer length;
     integer color;
+    bit marked;
+    reg [127:0] data;
   } beat_t;
 
   beat_t observed_pk[$];
@@ -848,9 +1128,12 @@ module mtm_admit_tb;
   integer packets_out = 0;
   integer line_rate_start = 0;
   integer drops_seen = 0;
+  bit drop_due = 0;
+  integer drop_due_reason = 0;
   integer host_request_time = 0;
   reg [`MTM_OP_W-1:0] host_request_op;
   reg [`MTM_TABLE_W-1:0] host_request_table;
+  reg [`MTM_FIELD_W-1:0] host_request_field;
   reg [15:0] host_request_index;
   reg [63:0] host_request_data;
 
@@ -875,28 +1158,31 @@ module mtm_admit_tb;
       // Headers taken
       if (hdr_taken) begin
         packet = header_queue[0];
-        packet.time_taken = cycle;
-        undecided.push_back(packet);
+        expand(packet);
       end
 
-      // Drop pulses belong to the oldest header still open
-      if (drop_valid) begin
-        drops_seen = drops_seen + 1;
-        matched = 0;
-        for (index = 0; index < undecided.size() && !matched; index = index + 1) begin
-          if (!undecided[index].dropped && cycle - undecided[index].time_taken == DROP_DELAY) begin
-            undecided[index].dropped = 1;
-            undecided[index].reason = drop_reason;
-            matched = 1;
-          end
+      // A drop pulse and a statistics event follow each dropped copy by one cycle
+      if (drop_valid != drop_due || (drop_valid && drop_reason != drop_due_reason))
+        fail($sformatf("drop pulse %0d (reason %0d), expected %0d (reason %0d)", drop_valid,
+                       drop_reason, drop_due, drop_due_reason));
+      if (ev_valid != (drop_due && drop_due_reason != `MTM_DROP_POLICED) ||
+          (ev_valid && (ev_kind != `MTM_EV_DROP || ev_reason != drop_due_reason)))
+        fail("statistics event does not follow the drop");
+      if (drop_valid) drops_seen = drops_seen + 1;
+      drop_due = 0;
+
+      // Judge each decision as the unit makes it, in header order
+      if (u_dut.decide) begin
+        if (undecided.size() == 0) fail("decision with no header open");
+        else begin
+          packet = undecided.pop_front();
+          packet.time_taken = cycle;
+          packet.dropped = !u_dut.admit;
+          packet.reason = u_dut.reason;
+          drop_due = !u_dut.admit;
+          drop_due_reason = u_dut.reason;
+          resolve(packet);
         end
-        if (!matched) fail($sformatf("drop pulse (reason %0d) with no header due", drop_reason));
-      end
-
-      // Decide headers whose outcome is known
-      while (undecided.size() != 0 && cycle - undecided[0].time_taken >= RESOLVE_DELAY) begin
-        resolve(undecided[0]);
-        void'(undecided.pop_front());
       end
 
       // At line rate, pk_* must not idle while later packets are on their way
@@ -907,7 +1193,9 @@ module mtm_admit_tb;
 
       // Admitted beats, matched once their decision has been judged
       if (pk_valid && pk_ready) begin
-        beat_seen.seq = pk_data[31:0];
+        beat_seen.seq = pk_data[127:96];
+        beat_seen.marked = pk_marked;
+        beat_seen.data = pk_data;
         beat_seen.beat = pk_data[63:32];
         beat_seen.first = pk_first;
         beat_seen.last = pk_last;
@@ -935,17 +1223,29 @@ module mtm_admit_tb;
                ));
         if (beat_seen.first != !pk_inside) fail("pk_first wrong");
         if (beat_seen.last != (pk_beat == pk_current.beats - 1)) fail("pk_last wrong");
-        if (beat_seen.owner != pk_current.queue ||
-            beat_seen.class_id != (pk_current.queue & ((1 << CLASS_W) - 1)) ||
-            beat_seen.mask != (1 << (pk_current.queue >> CLASS_W)) || beat_seen.copies != 1 ||
-            beat_seen.length != pk_current.length || beat_seen.color != pk_current.color)
-          fail($sformatf("descriptor of packet %0d wrong", pk_current.seq));
+        if (beat_seen.owner != pk_current.owner ||
+            beat_seen.class_id != (pk_current.owner & ((1 << CLASS_W) - 1)) ||
+            beat_seen.mask != pk_current.mask || beat_seen.copies != pk_current.copies ||
+            beat_seen.length != pk_current.length || beat_seen.color != pk_current.color ||
+            beat_seen.marked != pk_current.marked)
+          fail($sformatf("descriptor of packet %0d wrong: owner %0d mask %h copies %0d marked %0d",
+                         pk_current.seq, beat_seen.owner, beat_seen.mask, beat_seen.copies,
+                         beat_seen.marked));
+        if (!pk_inside && beat_seen.data != ((pk_current.marked &&
+            (pk_current.rewrite4 || pk_current.rewrite6)) ?
+            marked_beat(pk_current.first_data, pk_current.rewrite4) : pk_current.first_data))
+          fail($sformatf("first beat of packet %0d: %h", pk_current.seq, beat_seen.data));
         pk_beat   = pk_beat + 1;
         pk_inside = !beat_seen.last;
         if (beat_seen.last) begin
           packets_out = packets_out + 1;
           pk_current.reason = 0;
-          live.push_back(pk_current);
+          if (pk_current.copies == 1) begin
+            pk_current.queue = pk_current.owner;
+            live.push_back(pk_current);
+          end else begin
+            copy_releases.push_back(pk_current);
+          end
         end
       end
 
@@ -981,6 +1281,7 @@ module mtm_admit_tb;
       host_request_time = cycle;
       host_request_op = host_req_op;
       host_request_table = host_req_table;
+      host_request_field = host_req_field;
       host_request_index = host_req_index;
       host_request_data = host_req_data;
     end
@@ -989,7 +1290,10 @@ module mtm_admit_tb;
       host_rsp_code_seen = host_rsp_code;
       host_rsp_data_seen = host_rsp_data;
       if (host_rsp_code == `MTM_RC_BUSY) host_busy_seen = host_busy_seen + 1;
-      if (host_rsp_code == `MTM_RC_OK && host_request_op == `MTM_OP_WRITE && !dp_rst) begin
+      if (host_rsp_code == `MTM_RC_OK && host_request_op == `MTM_OP_WRITE && !dp_rst &&
+          ((host_request_table == `MTM_TBL_ADMIT_QUEUE &&
+            host_request_field == `MTM_FLD_AQ_RESERVED) ||
+           host_request_table == `MTM_TBL_BEAM_CAP)) begin
         item.time_taken = host_request_time;
         item.queue = host_request_index;
         item.value = saturate(host_request_data);
@@ -1012,8 +1316,11 @@ module mtm_admit_tb;
       header_queue.delete();
       beat_queue.delete();
       live.delete();
+      copy_releases.delete();
+      copy_release_beam = 0;
       entry_due.delete();
       pk_inside = 0;
+      drop_due = 0;
     end
   end
 
@@ -1043,12 +1350,106 @@ module mtm_admit_tb;
       saved = release_percent;
       release_percent = 100;
       waited = 0;
-      while ((live.size() != 0 || rl_valid || entry_due.size() != 0) && waited < 500000) begin
+      while ((live.size() != 0 || copy_releases.size() != 0 || rl_valid || entry_due.size() != 0) &&
+             waited < 500000) begin
         @(negedge clk);
         waited = waited + 1;
       end
       repeat (APPLY_WINDOW) @(negedge clk);
       release_percent = saved;
+    end
+  endtask
+
+  // Settings of groups and WRED, written while no copy is being decided
+  task automatic host_ok(input integer table_id, input integer field, input integer index,
+                         input longint value);
+    integer code;
+    longint result;
+    begin
+      host_access(table_id, `MTM_OP_WRITE, field, index, value, code, result);
+      if (code != `MTM_RC_OK)
+        fail($sformatf("write of table %0d field %0d index %0d returned %0d", table_id, field,
+                       index, code));
+    end
+  endtask
+
+  task automatic write_group(input integer group, input integer mask);
+    begin
+      host_ok(`MTM_TBL_GROUP, `MTM_FLD_GR_MASK, group, mask);
+      group_mask[group] = mask;
+    end
+  endtask
+
+  task automatic write_profile_of(input integer queue, input integer set);
+    begin
+      host_ok(`MTM_TBL_ADMIT_QUEUE, `MTM_FLD_AQ_PROFILE, queue, set);
+      profile_of[queue] = set & 15;
+    end
+  endtask
+
+  task automatic write_wred(input integer set, input integer color, input integer minimum,
+                            input integer maximum, input integer slope, input integer ecn);
+    begin
+      host_ok(`MTM_TBL_WRED, 4 * color + `MTM_FLD_WR_MIN, set, minimum);
+      host_ok(`MTM_TBL_WRED, 4 * color + `MTM_FLD_WR_MAX, set, maximum);
+      host_ok(`MTM_TBL_WRED, 4 * color + `MTM_FLD_WR_SLOPE, set, slope);
+      host_ok(`MTM_TBL_WRED, 4 * color + `MTM_FLD_WR_ECN, set, ecn);
+      wred_min[set][color] = (minimum > 32768) ? 32768 : minimum;
+      wred_max[set][color] = (maximum > 32768) ? 32768 : maximum;
+      wred_slope[set][color] = slope & 16'hFFFF;
+      wred_ecn[set][color] = ecn & 1;
+    end
+  endtask
+
+  task automatic write_shift(input integer set, input integer shift);
+    begin
+      host_ok(`MTM_TBL_WRED, `MTM_FLD_WR_SHIFT, set, shift);
+      wred_shift[set] = shift & 15;
+    end
+  endtask
+
+  task automatic load_seed(input integer seed);
+    begin
+      @(negedge clk);
+      cfg_lfsr_seed = seed;
+      lfsr_load = 1'b1;
+      @(negedge clk);
+      lfsr_load = 1'b0;
+      lfsr_state = (seed == 0) ? 1 : seed;
+    end
+  endtask
+
+  // Read the group, WRED and average fields back
+  task automatic check_wred_tables(input string when, input bit check_average);
+    integer index;
+    integer color;
+    begin
+      for (index = 0; index < 8; index = index + 1)
+      expect_host(`MTM_TBL_GROUP, `MTM_OP_READ, `MTM_FLD_GR_MASK, index, 0, `MTM_RC_OK,
+                  group_mask[index], 1);
+      for (index = 0; index < 16; index = index + 1) begin
+        for (color = 0; color < 3; color = color + 1) begin
+          expect_host(`MTM_TBL_WRED, `MTM_OP_READ, 4 * color + `MTM_FLD_WR_MIN, index, 0,
+                      `MTM_RC_OK, wred_min[index][color], 1);
+          expect_host(`MTM_TBL_WRED, `MTM_OP_READ, 4 * color + `MTM_FLD_WR_MAX, index, 0,
+                      `MTM_RC_OK, wred_max[index][color], 1);
+          expect_host(`MTM_TBL_WRED, `MTM_OP_READ, 4 * color + `MTM_FLD_WR_SLOPE, index, 0,
+                      `MTM_RC_OK, wred_slope[index][color], 1);
+          expect_host(`MTM_TBL_WRED, `MTM_OP_READ, 4 * color + `MTM_FLD_WR_ECN, index, 0,
+                      `MTM_RC_OK, wred_ecn[index][color], 1);
+        end
+        expect_host(`MTM_TBL_WRED, `MTM_OP_READ, `MTM_FLD_WR_SHIFT, index, 0, `MTM_RC_OK,
+                    wred_shift[index], 1);
+      end
+      for (index = 0; index < NQ; index = index + 1) begin
+        expect_host(`MTM_TBL_ADMIT_QUEUE, `MTM_OP_READ, `MTM_FLD_AQ_PROFILE, index, 0, `MTM_RC_OK,
+                    profile_of[index], 1);
+        expect_host(`MTM_TBL_ADMIT_QUEUE, `MTM_OP_READ, `MTM_FLD_AQ_AVERAGE, index, 0, `MTM_RC_OK,
+                    average[index], check_average);
+      end
+      if (u_dut.u_copies.u_lfsr.state_reg != lfsr_state)
+        fail($sformatf("LFSR at %h, replay at %h", u_dut.u_copies.u_lfsr.state_reg, lfsr_state));
+      $display("%s: groups, profiles, averages and LFSR match (%0d draws)", when, draws_made);
     end
   endtask
 
@@ -1127,7 +1528,7 @@ module mtm_admit_tb;
     expect_host(`MTM_TBL_QUEUE_STATE, `MTM_OP_READ, 0, 0, 0, `MTM_RC_BAD_TABLE, 0, 0);
     expect_host(`MTM_TBL_ADMIT_QUEUE, `MTM_OP_FLUSH, 0, 0, 0, `MTM_RC_BAD_OP, 0, 0);
     expect_host(`MTM_TBL_BEAM_CAP, 4'd7, 0, 0, 0, `MTM_RC_BAD_OP, 0, 0);
-    expect_host(`MTM_TBL_ADMIT_QUEUE, `MTM_OP_READ, 3, 0, 0, `MTM_RC_BAD_FIELD, 0, 0);
+    expect_host(`MTM_TBL_ADMIT_QUEUE, `MTM_OP_READ, 5, 0, 0, `MTM_RC_BAD_FIELD, 0, 0);
     expect_host(`MTM_TBL_BEAM_CAP, `MTM_OP_READ, 2, 0, 0, `MTM_RC_BAD_FIELD, 0, 0);
     expect_host(`MTM_TBL_ADMIT_QUEUE, `MTM_OP_WRITE, `MTM_FLD_AQ_USAGE, 0, 5, `MTM_RC_BAD_FIELD, 0,
                 0);
@@ -1142,6 +1543,16 @@ module mtm_admit_tb;
     expect_host(`MTM_TBL_ADMIT_QUEUE, `MTM_OP_READ, `MTM_FLD_AQ_RESERVED, 1, 0, `MTM_RC_OK,
                 TOTAL_BUFFERS, 1);
     write_reserved(1, 0);
+    expect_host(`MTM_TBL_GROUP, `MTM_OP_READ, 0, 256, 0, `MTM_RC_BAD_INDEX, 0, 0);
+    expect_host(`MTM_TBL_GROUP, `MTM_OP_READ, 1, 0, 0, `MTM_RC_BAD_FIELD, 0, 0);
+    expect_host(`MTM_TBL_WRED, `MTM_OP_READ, 0, 16, 0, `MTM_RC_BAD_INDEX, 0, 0);
+    expect_host(`MTM_TBL_WRED, `MTM_OP_READ, 13, 0, 0, `MTM_RC_BAD_FIELD, 0, 0);
+    expect_host(`MTM_TBL_WRED, `MTM_OP_FLUSH, 0, 0, 0, `MTM_RC_BAD_OP, 0, 0);
+    expect_host(`MTM_TBL_ADMIT_QUEUE, `MTM_OP_WRITE, `MTM_FLD_AQ_AVERAGE, 0, 5, `MTM_RC_BAD_FIELD,
+                0, 0);
+    write_wred(2, 1, 70000, 40000, 32'h1_2345, 3);
+    check_wred_tables("after reset", 1);
+    write_wred(2, 1, 32768, 32768, 0, 0);
 
     // Flag changes and host requests that want the same engine slot
     for (index = 0; index < 24; index = index + 1) begin
@@ -1380,6 +1791,108 @@ module mtm_admit_tb;
     release_everything();
     check_tables("end");
 
+    // Phase 9: multicast groups, mixed with unicast, with releases per copy
+    $display("phase 9: multicast groups");
+    write_group(0, (1 << NB) - 1);
+    write_group(1, 1);
+    write_group(2, (1 << (NB - 1)) | 1);
+    write_group(3, 0);
+    write_group(4, 32'hFFFF_FFFF);
+    write_group(5, 6 & ((1 << NB) - 1));
+    mcast_groups = 6;
+    mcast_percent = 60;
+    write_reserved(2, TOTAL_BUFFERS / 8);
+    write_reserved(NQ - 3, TOTAL_BUFFERS / 8);
+    release_percent = 12;
+    traffic_done = 0;
+    fork
+      begin
+        random_traffic(1500, 0);
+        traffic_done = 1;
+      end
+      begin
+        while (!traffic_done) begin
+          repeat ($urandom_range(50, 400)) @(negedge clk);
+          random_host_write();
+        end
+      end
+    join
+    wait_idle();
+    release_everything();
+    check_tables("phase 9");
+
+    // Phase 10: WRED on three profile sets with two shifts, ECN marking on IPv4 and IPv6
+    $display("phase 10: WRED and ECN marking");
+    @(negedge clk);
+    dp_rst = 1'b1;
+    @(negedge clk);
+    dp_rst = 1'b0;
+    wait_init();
+    for (index = 0; index < NQ; index = index + 1) write_reserved(index, 0);
+    for (index = 0; index < NB; index = index + 1) write_cap(index, TOTAL_BUFFERS);
+    load_seed(16'hACE1);
+    write_shift(3, 2);
+    write_shift(5, 0);
+    write_shift(7, 4);
+    write_wred(3, 0, 2, 30, 3000, 1);
+    write_wred(3, 1, 1, 16, 9000, 0);
+    write_wred(3, 2, 0, 6, 30000, 1);
+    write_wred(5, 0, 0, 40000, 65535, 1);
+    write_wred(5, 1, 4, 12, 12000, 1);
+    write_wred(5, 2, 1, 3, 50000, 0);
+    write_wred(7, 0, 6, 60, 2000, 1);
+    write_wred(7, 1, 3, 30, 4000, 1);
+    write_wred(7, 2, 1, 10, 8000, 0);
+    for (index = 0; index < NQ; index = index + 1)
+    write_profile_of(index, (index % 3 == 0) ? 3 : (index % 3 == 1) ? 5 : 7);
+    ip_mix = 1;
+    mcast_percent = 30;
+    short_lengths = 1;
+    alpha_k = 9;
+    cfg_alpha = 9;
+    for (index = 0; index < 8; index = index + 1) begin
+      release_percent = 0;
+      random_traffic(60, (index % 2 == 0) ? NQ : 4);
+      wait_idle();
+      check_wred_tables($sformatf("phase 10 round %0d", index), 1);
+      release_everything();
+    end
+    check_tables("phase 10");
+
+    // Phase 11: datapath reset in each cycle of the decision frame, with an access in
+    // the first cycle after it. Releases now meet decisions, so WRED is left off.
+    $display("phase 11: dp_rst in every phase of the frame");
+    for (index = 0; index < NQ; index = index + 1) write_profile_of(index, 0);
+    mcast_percent = 50;
+    for (index = 0; index < 6; index = index + 1) begin
+      release_percent = 10;
+      fork
+        random_traffic(150, 0);
+        begin
+          repeat ($urandom_range(200, 600)) @(negedge clk);
+          while (!u_dut.phase_reg[index]) @(negedge clk);
+          dp_rst = 1'b1;
+          @(negedge clk);
+          dp_rst = 1'b0;
+          expect_host(`MTM_TBL_GROUP, `MTM_OP_READ, `MTM_FLD_GR_MASK, 0, 0, `MTM_RC_BUSY, 0, 0);
+        end
+      join
+      wait_idle();
+      release_everything();
+      check_tables($sformatf("dp_rst in phase %0d", index));
+    end
+    for (index = 0; index < NQ; index = index + 1) average[index] = 0;
+    check_wred_tables("phase 11", 0);
+    ip_mix = 0;
+    mcast_percent = 0;
+    short_lengths = 0;
+    alpha_k = 6;
+    cfg_alpha = 6;
+
+    $display("admit test: %0d copies decided, %0d draws, %0d marks, %0d WRED drops",
+             copies_decided, draws_made, marks_made, wred_drops);
+    if (draws_made == 0 || marks_made == 0 || wred_drops == 0)
+      fail("WRED never drew, marked or dropped");
     $display(
         "admit test: %0d decisions (%0d admitted, %0d threshold, %0d exhausted, %0d flush, %0d error, %0d policed), %0d within reservation",
         decisions, outcome_count[ADMIT], outcome_count[`MTM_DROP_THRESHOLD],

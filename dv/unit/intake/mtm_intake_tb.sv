@@ -198,6 +198,7 @@ module mtm_intake_tb;
       color = $urandom_range(0, 2);
       if (kind == KIND_BEAM) beam = (beam + $urandom_range(1, (1 << BEAM_W) - 1)) % (1 << BEAM_W);
       if (kind == KIND_COLOR) color = 3;
+      if (kind == KIND_MCAST) beam = $urandom_range(0, (1 << BEAM_W) - 1);
       if (kind == KIND_RANGE) begin
         if (QUEUE_W < 8 && $urandom_range(0, 1) == 0)
           queue = queue | (1 << $urandom_range(QUEUE_W, 7));
@@ -273,6 +274,7 @@ module mtm_intake_tb;
     reg [QUEUE_W-1:0] queue;
     reg [BEAM_W-1:0]  beam;
     reg [GROUP_W-1:0] group;
+    reg               mcast;
     reg [1:0]         color;
     reg [LEN_W-1:0]   length;
     reg [3:0]         version;
@@ -338,8 +340,8 @@ module mtm_intake_tb;
         model_length = s_axis_tuser[`MTM_TU_LEN_MSB:`MTM_TU_LEN_LSB];
         bad = (model_length == 0) || (model_length > MAX_PKT) ||
             (s_axis_tuser[`MTM_TU_COLOR_MSB:`MTM_TU_COLOR_LSB] == 3) ||
-            s_axis_tuser[`MTM_TU_MCAST] || (queue >= (1 << QUEUE_W)) ||
-            (beam >= (1 << BEAM_W)) || ((queue >> CLASS_W) != beam) ||
+            (queue >= (1 << QUEUE_W)) || (beam >= (1 << BEAM_W)) ||
+            (!s_axis_tuser[`MTM_TU_MCAST] && ((queue >> CLASS_W) != beam)) ||
             !keep_legal(s_axis_tkeep, s_axis_tlast);
         model_discard = bad;
         model_bytes = 0;
@@ -351,6 +353,7 @@ module mtm_intake_tb;
           header.queue = queue;
           header.beam = beam;
           header.group = s_axis_tuser[`MTM_TU_GROUP_MSB:`MTM_TU_GROUP_LSB];
+          header.mcast = s_axis_tuser[`MTM_TU_MCAST];
           header.color = s_axis_tuser[`MTM_TU_COLOR_MSB:`MTM_TU_COLOR_LSB];
           header.length = model_length;
           header.version = version;
@@ -414,7 +417,7 @@ module mtm_intake_tb;
             if (hdr_queue !== header.queue || hdr_beam !== header.beam ||
                 hdr_group !== header.group || hdr_color !== header.color ||
                 hdr_length !== header.length || hdr_ip_version !== header.version ||
-                hdr_ecn !== header.ecn || hdr_mcast !== 1'b0 || hdr_policed !== 1'b0)
+                hdr_ecn !== header.ecn || hdr_mcast !== header.mcast || hdr_policed !== 1'b0)
               fail($sformatf(
                    "header q%0d b%0d c%0d len %0d v%0d ecn%0d, expected q%0d b%0d c%0d len %0d v%0d ecn%0d",
                    hdr_queue,
