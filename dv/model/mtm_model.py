@@ -42,11 +42,16 @@ REG_ADMIT_CFG = 0x018
 
 OPS = {"READ": 0, "WRITE": 1, "FLUSH": 2, "RESUME": 3}
 TABLES = {"ADMIT_QUEUE": 1, "BEAM_CAP": 2, "SCHED_QUEUE": 3, "QUEUE_STATE": 4}
+TABLES.update({"SCHED_BEAM": 5, "SHAPE_BEAM": 6, "SHAPE_QUEUE": 7, "SHAPE_LINK": 8})
 FIELDS = {
     "ADMIT_QUEUE": {"RESERVED": 0, "USAGE": 1, "CHARGED": 2},
     "BEAM_CAP": {"CAP": 0, "USAGE": 1},
     "SCHED_QUEUE": {"QUANTUM": 0, "DEFICIT": 1},
     "QUEUE_STATE": {"PACKETS": 0, "BYTES": 1, "FLAGS": 2},
+    "SCHED_BEAM": {"WEIGHT": 0, "DEFICIT": 1},
+    "SHAPE_BEAM": {"CIR": 0, "PIR": 1, "CBS": 2, "PBS": 3, "CIR_TOKENS": 4, "PIR_TOKENS": 5},
+    "SHAPE_QUEUE": {"RATE": 0, "DEPTH": 1, "TOKENS": 2},
+    "SHAPE_LINK": {"RATE": 0, "DEPTH": 1, "TOKENS": 2},
 }
 RETURN_CODES = {"OK": 0, "BUSY": 1, "BAD_TABLE": 2, "BAD_INDEX": 3, "BAD_OP": 4, "BAD_FIELD": 5}
 
@@ -60,6 +65,18 @@ HOST_ACCESS_CYCLES = 40
 HOST_COMMAND_CYCLES = 1000
 INIT_CYCLES = 60000
 NEVER = float("inf")
+
+
+# Host commands of the statistics, interrupt and integrity checks, whose length the
+# model does not bound. A scenario pins the commands after them with xoff.
+LONG_COMMANDS = {
+    "stats": (100, NEVER),
+    "poll": (2, NEVER),
+    "errlog": (2, NEVER),
+    "audit": (2, NEVER),
+    "irq": (2, 2),
+    "irq_race": (10, NEVER),
+}
 
 
 class ScenarioError(Exception):
@@ -512,6 +529,17 @@ def read_resets(path):
     return resets
 
 
+def read_runs(path):
+    """Runs of back-to-back beats of one beam: (first, last, beam, bytes)"""
+    runs = []
+    for number, words in read_numbers(path, 4):
+        try:
+            runs.append(tuple(int(word) for word in words[:4]))
+        except ValueError:
+            raise ScenarioError("%s:%d: cannot parse the line" % (path, number))
+    return runs
+
+
 # Host timeline
 
 class HostEvent:
@@ -570,13 +598,17 @@ def read_host(path):
                     parse_indirect(words)
                     cost = (8, HOST_COMMAND_CYCLES)
                 elif kind == "drain":
-                    cost = (2000, NEVER)
+                    cost = (int(words[1]) if len(words) > 1 else 2000, NEVER)
+                elif kind == "poll":
+                    cost = (2, NEVER)
                 elif kind == "rst":
                     cost = (16, 20)
                 elif kind == "init":
                     cost = (30000, INIT_CYCLES)
                 elif kind == "softrst":
                     cost = (100, INIT_CYCLES + HOST_COMMAND_CYCLES)
+                elif kind in LONG_COMMANDS:
+                    cost = LONG_COMMANDS[kind]
                 elif kind in ("xoff", "tready", "start", "mem_slverr", "mem_bresp_err",
                               "mem_latency", "mem_stall", "limit", "end"):
                     cost = (0, 2)
@@ -674,6 +706,8 @@ class RunLogs:
                          read_numbers(os.path.join(folder, "arrivals.txt"), 1)]
         self.xoff = read_xoff(os.path.join(folder, "xoff.txt"))
         self.resets = read_resets(os.path.join(folder, "resets.txt"))
+        runs = os.path.join(folder, "runs.txt")
+        self.runs = read_runs(runs) if os.path.exists(runs) else None
 
 
 # Outcomes of a copy
@@ -684,6 +718,7 @@ CUT = "CUT"
 META = "META"
 LOST = "LOST"
 HELD = "HELD"
+POISONED = "POISONED"
 
 
 def outcome_counters(packet, outcome, linked):
@@ -691,7 +726,7 @@ def outcome_counters(packet, outcome, linked):
     if outcome == SENT:
         deltas["SENT_PKTS"] += 1
         deltas["SENT_BYTES"] += packet.length
-    elif outcome == ABORT:
+    elif outcome in (ABORT, POISONED):
         deltas["DROP_ERROR"] += 1
     elif outcome == META:
         deltas["META_ERRORS"] += 1
@@ -763,6 +798,8 @@ class Evaluation:
         self._match_output()
         self._admission()
         self._downstream()
+        import integ
+        integ.apply(self)
         self._static_orders()
         self._read_errors()
         self._resolve()
@@ -1180,6 +1217,10 @@ class Evaluation:
         reader_high = life.line.first if life.line is not None else self._later_line(life)
         age_low = max(0, reader_low - life.last_vis) // tick
         age_high = NEVER if reader_high == NEVER else ceil_div(reader_high - life.first_vis, tick)
+
+        # The scrub marks a record aged before its time field wraps
+        if age_low >= TIME_MODULUS:
+            return "drop"
         if age_high >= TIME_MODULUS:
             return "maybe"
         if age_low >= limit:
@@ -1413,6 +1454,8 @@ class Evaluation:
                                                packet.beam, packet.color))
             elif line is not None:
                 keep = set()
+                if (POISONED, True) in options:
+                    keep.add((POISONED, True))
                 if (ABORT, True) in options and life.abort_beat and \
                         line.count <= BEAT_BYTES * (life.abort_beat + 1):
                     keep.add((ABORT, True))
@@ -1542,7 +1585,8 @@ class Evaluation:
                 values = [delta[name] for delta in deltas]
                 low[name] += min(values)
                 high[name] += max(values)
-            holds = [life.packet.buffers if outcome == HELD else 0 for outcome, _ in life.final]
+            holds = [life.packet.buffers if outcome in (HELD, POISONED) else 0
+                     for outcome, _ in life.final]
             held[0] += min(holds)
             held[1] += max(holds)
         self.expected_counters = {name: (low[name], high[name]) for name in COUNTERS}
