@@ -913,6 +913,8 @@ module mtm_admit #(
   assign {decision_admit, decision_marked, decision_rewrite4, decision_rewrite6, decision_owner,
           decision_mask, decision_copies, decision_length, decision_color} = decision_data;
 
+  reg beat_first_reg;
+
   // Mark the first beat on its way out. For IPv4 only the two ECN bits of byte 1 rise,
   // by 3 - ECN, so the equation of RFC 1624 reduces to one end-around add.
   wire [15:0] checksum_old = {ib_data[87:80], ib_data[95:88]};
@@ -947,7 +949,6 @@ module mtm_admit #(
   reg pk_marked_reg;
   reg [LEN_W-1:0] pk_length_reg;
   reg [COLOR_W-1:0] pk_color_reg;
-  reg beat_first_reg;
 
   wire pk_space = !pk_valid_reg || pk_ready;
   assign ib_ready = local_rst_n && decision_valid && (!decision_admit || pk_space);

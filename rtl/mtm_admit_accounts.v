@@ -284,6 +284,7 @@ module mtm_admit_accounts #(
     integer bit_index;
     integer source;
     begin
+      ewma_step = {AVG_W{1'b0}};
       for (bit_index = 0; bit_index < AVG_W; bit_index = bit_index + 1) begin
         source = bit_index + {28'd0, shift};
         ewma_step[bit_index] = (source >= AVG_W) ? difference[AVG_W] : difference[source];
@@ -293,15 +294,16 @@ module mtm_admit_accounts #(
 
   // Update the average of the queue with its usage before the copy
   wire [AVG_W-1:0] a_usage_scaled = {a_usage, 8'd0};
-  reg [AVG_W:0] ewma_step_reg;
+  wire [AVG_W:0] ewma_difference = {1'b0, a_usage_scaled} - {1'b0, a_average};
+  reg [AVG_W-1:0] ewma_step_reg;
   reg [AVG_W-1:0] average_new_reg;
 
   always @(posedge clk) begin
     if (phase[P_CAPTURE]) begin
-      ewma_step_reg <= {1'b0, a_usage_scaled} - {1'b0, a_average};
+      ewma_step_reg <= ewma_step(ewma_difference, w_shift);
     end
     if (phase[P_CHECK]) begin
-      average_new_reg <= a_average + ewma_step(ewma_step_reg, w_shift);
+      average_new_reg <= a_average + ewma_step_reg;
     end
   end
 

@@ -69,7 +69,7 @@ module mtm_admit_copies #(
   localparam COLOR_W = `MTM_COLOR_W;
   localparam CNT_W = BUF_W + 1;
   localparam LEVEL_W = 16;
-  localparam PRODUCT_W = 2 * LEVEL_W;
+  localparam PRODUCT_W = LEVEL_W + 8;
 
   // Group and WRED RAM: groups in the lower half, then eight words per profile set,
   // two per color and the shift word in place of a fourth color
@@ -111,6 +111,47 @@ module mtm_admit_copies #(
       for (bit_index = 0; bit_index < CNT_W; bit_index = bit_index + 1) begin
         as_level[bit_index] = count[bit_index];
       end
+    end
+  endfunction
+
+  // Add three rows into a sum row and a carry row
+  function [2*PRODUCT_W-1:0] carry_save;
+    input [PRODUCT_W-1:0] first;
+    input [PRODUCT_W-1:0] second;
+    input [PRODUCT_W-1:0] third;
+    reg [PRODUCT_W-1:0] carry;
+    begin
+      carry = (first & second) | (first & third) | (second & third);
+      carry_save = {carry << 1, first ^ second ^ third};
+    end
+  endfunction
+
+  function [PRODUCT_W-1:0] product_of;
+    input [LEVEL_W-1:0] factor;
+    input [7:0] multiplier;
+    reg [PRODUCT_W-1:0] row[0:7];
+    reg [2*PRODUCT_W-1:0] level_a;
+    reg [2*PRODUCT_W-1:0] level_b;
+    reg [2*PRODUCT_W-1:0] level_c;
+    reg [2*PRODUCT_W-1:0] level_d;
+    reg [2*PRODUCT_W-1:0] level_e;
+    reg [2*PRODUCT_W-1:0] level_f;
+    integer bit_index;
+    begin
+      for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
+        row[bit_index] = multiplier[bit_index] ?
+            ({{(PRODUCT_W - LEVEL_W) {1'b0}}, factor} << bit_index) : {PRODUCT_W{1'b0}};
+      end
+      level_a = carry_save(row[0], row[1], row[2]);
+      level_b = carry_save(row[3], row[4], row[5]);
+      level_c = carry_save(level_a[PRODUCT_W-1:0], level_a[2*PRODUCT_W-1:PRODUCT_W],
+                           level_b[PRODUCT_W-1:0]);
+      level_d = carry_save(level_b[2*PRODUCT_W-1:PRODUCT_W], row[6], row[7]);
+      level_e = carry_save(level_c[PRODUCT_W-1:0], level_c[2*PRODUCT_W-1:PRODUCT_W],
+                           level_d[PRODUCT_W-1:0]);
+      level_f = carry_save(level_e[PRODUCT_W-1:0], level_e[2*PRODUCT_W-1:PRODUCT_W],
+                           level_d[2*PRODUCT_W-1:PRODUCT_W]);
+      product_of = level_f[PRODUCT_W-1:0] + level_f[2*PRODUCT_W-1:PRODUCT_W];
     end
   endfunction
 
@@ -288,43 +329,47 @@ module mtm_admit_copies #(
     end
   end
 
-  // Compare the level with the thresholds, then form the probability over two cycles,
-  // one half of the slope in each, because a whole 16 x 16 product misses the clock
+  // Compare the level with the thresholds, then form the probability. The macro of this
+  // RAM is slow, so its words pass through at most a mux before a register. When both
+  // the excess and the slope reach 256 the product is at least 65,536 and every draw
+  // selects, so only a 16 x 8 product is formed, by a carry-save tree and one add,
+  // because the synthesized multiply operator misses the clock.
+  reg [LEVEL_W-1:0] level_min_reg;
+  reg [LEVEL_W-1:0] level_max_reg;
   reg below_reg;
   reg above_reg;
-  reg [LEVEL_W-1:0] excess_reg;
-  reg [LEVEL_W-1:0] slope_reg;
   reg ecn_reg;
   reg [3:0] shift_reg;
-  reg [PRODUCT_W-9:0] product_low_reg;
+  reg [LEVEL_W-1:0] factor_reg;
+  reg [7:0] multiplier_reg;
+  reg product_big_reg;
   reg [PRODUCT_W-1:0] product_reg;
   reg select_reg;
 
-  wire [PRODUCT_W-9:0] product_high = excess_reg * slope_reg[15:8];
-
-  wire [LEVEL_W-1:0] level_min = cfg_rdata[LEVEL_W-1:0];
-  wire [LEVEL_W-1:0] level_max = cfg_rdata[CFG_W-1:LEVEL_W];
   wire [15:0] draw;
+  wire [LEVEL_W-1:0] slope = cfg_rdata[LEVEL_W-1:0];
+  wire [LEVEL_W-1:0] excess = e_level - level_min_reg;
+  wire excess_small = (excess[LEVEL_W-1:8] == 8'd0);
 
   always @(posedge clk) begin
     if (phase[P_COMMIT]) begin
-      below_reg  <= e_level < level_min;
-      above_reg  <= e_level >= level_max;
-      excess_reg <= e_level - level_min;
+      level_min_reg <= cfg_rdata[LEVEL_W-1:0];
+      level_max_reg <= cfg_rdata[CFG_W-1:LEVEL_W];
     end
     if (phase[P_ARRIVAL]) begin
-      slope_reg <= cfg_rdata[LEVEL_W-1:0];
-      ecn_reg   <= cfg_rdata[LEVEL_W];
+      ecn_reg         <= cfg_rdata[LEVEL_W];
+      below_reg       <= e_level < level_min_reg;
+      above_reg       <= e_level >= level_max_reg;
+      factor_reg      <= excess_small ? slope : excess;
+      multiplier_reg  <= excess_small ? excess[7:0] : slope[7:0];
+      product_big_reg <= !excess_small && (slope[LEVEL_W-1:8] != 8'd0);
     end
     if (phase[P_OTHER]) begin
-      product_low_reg <= excess_reg * slope_reg[7:0];
-      shift_reg       <= cfg_rdata[3:0];
-    end
-    if (phase[P_CAPTURE]) begin
-      product_reg <= {8'd0, product_low_reg} + {product_high, 8'd0};
+      shift_reg   <= cfg_rdata[3:0];
+      product_reg <= product_of(factor_reg, multiplier_reg);
     end
     if (phase[P_CHECK]) begin
-      select_reg <= {{(PRODUCT_W - 16) {1'b0}}, draw} < product_reg;
+      select_reg <= product_big_reg || ({8'd0, draw} < product_reg);
     end
   end
 
@@ -410,10 +455,12 @@ module mtm_admit_copies #(
   wire cfg_init_wred = cfg_init_index_reg[CFG_ADDR_W-1] && !cfg_init_index_reg[0] &&
       (cfg_init_index_reg[2:1] != 2'd3);
 
+  wire [CFG_ADDR_W-1:0] group_addr = {{(CFG_ADDR_W - GROUP_W) {1'b0}}, hdr_group};
+
   always @(*) begin
     cfg_en    = 1'b0;
     cfg_we    = 1'b0;
-    cfg_addr  = {1'b0, hdr_group};
+    cfg_addr  = group_addr;
     cfg_wdata = host_wdata;
     cfg_wmask = host_wmask;
     if (cfg_init_active_reg) begin

@@ -230,10 +230,6 @@ module mtm_top #(
   wire [`MTM_COLOR_W-1:0] pk_color;
   wire                    pk_marked;
 
-  // WRED seed, held at its reset value until the control unit drives it
-  wire [            15:0] cfg_lfsr_seed = 16'd1;
-  wire                    lfsr_load = 1'b0;
-
   // Drop events of admit, one per dropped copy, for the statistics
   wire                    admit_ev_valid;
   wire [   `MTM_EV_W-1:0] admit_ev_kind;

@@ -11,3 +11,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_enq.v" -match "*pk_marked*"
 // checker asserts no overflow), and no FIFO level is needed
 lint_off -rule PINCONNECTEMPTY -file "*rtl/mtm_admit.v" -match "*s_ready*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/mtm_admit.v" -match "*count*"
+
+// The drop events of admit are read by the statistics unit, which is wired in separately
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_top.v" -match "*admit_ev_*"

@@ -2,6 +2,8 @@
 +incdir+rtl/include
 dv/tb/mtm_tb_pkg.sv
 dv/sva/mtm_ports_sva.sv
+dv/sva/mtm_alloc_formal_sva.sv
+dv/sva/mtm_enq_formal_sva.sv
 dv/tb/mtm_tb_host.sv
 dv/tb/mtm_tb_source.sv
 dv/tb/mtm_tb_sink.sv

@@ -760,6 +760,8 @@ module tb_top;
     $fwrite(irq_fd, "%0d %0d %0d %0d %0d\n", delay, sop_cycle, cleared,
             (irq_rise_cycle >= sop_cycle) ? irq_rise_cycle : -1, value[bit_index]);
     $fflush(irq_fd);
+  endtask
+
   // Wait until every packet has been sent and the datapath has been quiet a while
   task automatic drain(input int unsigned quiet_limit);
     int unsigned quiet_seen = 0;
