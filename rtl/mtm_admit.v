@@ -133,6 +133,7 @@ module mtm_admit #(
   localparam P_ARRIVAL = 0;
   localparam P_OTHER = 1;
   localparam P_CAPTURE = 2;
+  localparam P_CHECK = 3;
   localparam P_DECIDE = 4;
   localparam P_COMMIT = 5;
 
@@ -292,6 +293,40 @@ module mtm_admit #(
 
   wire rel_take = rl_valid && rl_ready;
 
+  // A record free whose owner is not the queue of the copy in the same transfer goes to
+  // the free slot, through a short queue, so that the port can take the next transfer
+  localparam FREE_QUEUE_W = QUEUE_W + NBUF_W;
+  localparam FREE_QUEUE_DEPTH = 2;
+
+  wire free_space;
+  wire free_waiting;
+  wire [FREE_QUEUE_W-1:0] free_head;
+  wire free_start;
+  wire rl_split = rl_copy && rl_free && (rl_queue != rl_owner);
+  wire free_push = rel_take && rl_split && free_space;
+
+  mtm_fifo #(
+      .WIDTH(FREE_QUEUE_W),
+      .DEPTH(FREE_QUEUE_DEPTH)
+  ) u_free_fifo (
+      .clk    (clk),
+      .rst_n  (local_rst_n),
+      .s_valid(free_push),
+      .s_ready(free_space),
+      .s_data ({rl_owner, buffers_of(rl_length)}),
+      .m_valid(free_waiting),
+      .m_ready(free_start),
+      .m_data (free_head),
+      .count  ()
+  );
+
+  wire [QUEUE_W-1:0] free_head_owner = free_head[FREE_QUEUE_W-1:NBUF_W];
+
+  // Free slot: a read in cycle 3 and the write in cycle 3 of the next frame
+  reg free_pending_reg;
+  reg [QUEUE_W-1:0] free_owner_reg;
+  reg [NBUF_W-1:0] free_nbuf_reg;
+
   // Queue flag changes from qman
   wire flag_event_valid;
   wire [FLAG_EVENT_W-1:0] flag_event_data;
@@ -315,10 +350,16 @@ module mtm_admit #(
   // Grant the other slot: flag change, then host, then release
   reg  host_busy_reg;
 
-  wire host_wants_slot = host_req_valid && !host_busy_reg;
+  // A word that the free slot has read and not yet written takes no release and no host
+  // request, which could change its charged count or reservation
+  wire [QUEUE_W-1:0] release_addr = rel_copy_reg ? rel_queue_reg : rel_owner_reg;
+  wire host_conflict = free_pending_reg && (host_req_index[QUEUE_W-1:0] == free_owner_reg);
+  wire release_conflict = free_pending_reg && (release_addr == free_owner_reg);
+  wire host_wants_slot = host_req_valid && !host_busy_reg && !host_conflict;
   wire grant_flags = at_other && flag_event_valid;
   wire grant_host = at_other && !flag_event_valid && host_wants_slot;
-  wire grant_release = at_other && !flag_event_valid && !host_wants_slot && rel_valid_reg;
+  wire grant_release = at_other && !flag_event_valid && !host_wants_slot && rel_valid_reg &&
+      !release_conflict;
   wire rel_pair = rel_copy_reg && rel_free_reg && (rel_queue_reg == rel_owner_reg);
 
   assign flag_event_ready = grant_flags;
@@ -540,6 +581,29 @@ module mtm_admit #(
   assign host_config_access = x_valid_reg && (x_op_reg == OP_HOST) &&
       (host_code_reg == `MTM_RC_OK) && host_config_table;
 
+  // Start a queued record free when the other slot of the frame leaves its word alone.
+  // The arrival of the frame and the next one take the new charged count forward.
+  assign free_start = running && phase_reg[P_CHECK] && !free_pending_reg && free_waiting &&
+      !(x_valid_reg && (x_addr_reg == free_head_owner));
+  wire free_commit = running && phase_reg[P_CHECK] && free_pending_reg;
+
+  always @(posedge clk) begin
+    if (!local_rst_n) begin
+      free_pending_reg <= 1'b0;
+    end else if (free_start) begin
+      free_pending_reg <= 1'b1;
+    end else if (free_commit) begin
+      free_pending_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (free_start) begin
+      free_owner_reg <= free_head_owner;
+      free_nbuf_reg  <= free_head[NBUF_W-1:0];
+    end
+  end
+
   // Packet built from its copy decisions
   reg acc_owner_valid_reg;
   reg [QUEUE_W-1:0] acc_owner_reg;
@@ -554,6 +618,7 @@ module mtm_admit #(
   wire admit;
   wire charge;
   wire mark;
+  wire [CNT_W-1:0] free_charged_new;
   wire [DROP_W-1:0] reason;
   wire [CNT_W-1:0] arrival_usage;
   wire [CNT_W-1:0] arrival_charged;
@@ -596,6 +661,12 @@ module mtm_admit #(
       .x_entry        (x_entry_reg),
       .x_same_queue   (x_same_queue_reg),
       .x_word         (x_word_reg),
+      .free_pending   (free_pending_reg),
+      .free_commit    (free_commit),
+      .free_nbuf      (free_nbuf_reg),
+      .free_word      (ram_rdata[COUNTS_W-1:CHARGED_LSB]),
+      .free_arrival   (a_valid_reg && (a_queue_reg == free_owner_reg)),
+      .free_charged_new(free_charged_new),
       .rel_beam       (rel_queue_reg[QUEUE_W-1:CLASS_W]),
       .rel_nbuf       (rel_nbuf_reg),
       .host_table     (host_table_reg),
@@ -708,7 +779,7 @@ module mtm_admit #(
     if (!local_rst_n) begin
       rel_valid_reg <= 1'b0;
     end else if (rel_take) begin
-      rel_valid_reg <= 1'b1;
+      rel_valid_reg <= !(free_push && !rl_copy);
     end else if (commit_release) begin
       rel_valid_reg <= rel_free_reg && !x_free_reg;
     end
@@ -721,7 +792,7 @@ module mtm_admit #(
       rel_nbuf_reg  <= buffers_of(rl_length);
       rel_copy_reg  <= rl_copy;
       rel_entry_reg <= rl_entry;
-      rel_free_reg  <= rl_free;
+      rel_free_reg  <= rl_free && !free_push;
     end else if (commit_release) begin
       rel_copy_reg  <= 1'b0;
       rel_entry_reg <= 1'b0;
@@ -809,6 +880,12 @@ module mtm_admit #(
       ram_addr = other_addr;
     end else if (running && phase_reg[P_CAPTURE]) begin
       ram_en = e_valid;
+    end else if (running && phase_reg[P_CHECK]) begin
+      ram_en    = free_start || free_commit;
+      ram_we    = free_commit;
+      ram_addr  = free_commit ? free_owner_reg : free_head_owner;
+      ram_wdata[CHARGED_LSB+:CNT_W] = free_charged_new;
+      ram_wmask = CHARGED_MASK;
     end else if (running && phase_reg[P_DECIDE]) begin
       ram_en    = decide && !a_pseudo_reg;
       ram_we    = 1'b1;

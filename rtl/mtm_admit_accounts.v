@@ -41,6 +41,13 @@ module mtm_admit_accounts #(
     input wire                   x_same_queue,
     input wire [3*(BUF_W+1)-1:0] x_word,
 
+    input wire                   free_pending,
+    input wire                   free_commit,
+    input wire [     NBUF_W-1:0] free_nbuf,
+    input wire [2*(BUF_W+1)-1:0] free_word,
+    input wire                   free_arrival,
+    output wire [       BUF_W:0] free_charged_new,
+
     input wire [BEAM_W-1:0] rel_beam,
     input wire [NBUF_W-1:0] rel_nbuf,
 
@@ -191,7 +198,7 @@ module mtm_admit_accounts #(
 
   // Arrival fields
   wire [CNT_W-1:0] a_usage = a_word[USAGE_LSB+:CNT_W];
-  wire [CNT_W-1:0] a_charged = a_word[CHARGED_LSB+:CNT_W];
+  wire [CNT_W-1:0] a_charged_word = a_word[CHARGED_LSB+:CNT_W];
   wire [CNT_W-1:0] a_reserved = a_word[RESERVED_LSB+:CNT_W];
   wire a_flush = a_word[FLUSH_BIT];
   wire a_quarantine = a_word[QUARANTINE_BIT];
@@ -219,6 +226,19 @@ module mtm_admit_accounts #(
           ((free_records_reg != {REC_CNT_W{1'b0}}) && (free_buffers_reg >= a_nbuf_count)));
     end
   end
+
+  // Take the charged count from the free slot when it holds the same word. The free slot
+  // read the word after the previous arrival read it and writes it only in cycle 3.
+  reg [CNT_W-1:0] free_charged_new_reg;
+  reg free_same_reg;
+
+  always @(posedge clk) begin
+    if (phase[P_SNAPSHOT]) begin
+      free_same_reg <= free_pending && free_arrival;
+    end
+  end
+
+  wire [CNT_W-1:0] a_charged = free_same_reg ? free_charged_new_reg : a_charged_word;
 
   // Prepare the buffer check from the arrival word
   reg [CNT_W:0] c1_gap_reg;
@@ -433,6 +453,30 @@ module mtm_admit_accounts #(
   assign x_new_charged   = x_new_charged_reg;
   assign host_read_value = host_read_reg;
 
+  // Work out the record free of the free slot. The arrival of the frame it was read in
+  // may have charged the same word, and then its count is taken instead.
+  reg [CNT_W-1:0] free_charged_word_reg;
+  reg [CNT_W-1:0] free_reserved_reg;
+  reg free_forward_reg;
+  reg [CNT_W:0] free_return_reg;
+
+  wire [CNT_W-1:0] free_nbuf_count = as_count(free_nbuf);
+  wire [CNT_W-1:0] free_charged = free_forward_reg ? c1_charged_plus_reg : free_charged_word_reg;
+
+  always @(posedge clk) begin
+    if (free_pending && phase[P_DECIDE]) begin
+      free_charged_word_reg <= free_word[CNT_W-1:0];
+      free_reserved_reg     <= free_word[2*CNT_W-1:CNT_W];
+      free_forward_reg      <= charge_now && free_arrival;
+    end
+    if (free_pending && phase[P_COMMIT]) begin
+      free_return_reg      <= shared_return(free_charged, free_reserved_reg, free_nbuf_count);
+      free_charged_new_reg <= free_charged - free_nbuf_count;
+    end
+  end
+
+  assign free_charged_new = free_charged_new_reg;
+
   // Commit the other slot
   wire host_ok = (host_code == `MTM_RC_OK);
   wire x_commit = x_valid && phase[P_COMMIT] && running;
@@ -487,6 +531,9 @@ module mtm_admit_accounts #(
       free_records_reg <= free_records_reg +
           {{(REC_CNT_W - 1) {records_step_reg[1]}}, records_step_reg[0]};
       free_buffers_reg <= free_buffers_reg + buffers_step_reg;
+    end else if (free_commit) begin
+      free_records_reg <= free_records_reg + 1'b1;
+      free_buffers_reg <= free_buffers_reg + free_nbuf_count;
     end
   end
 
@@ -507,6 +554,7 @@ module mtm_admit_accounts #(
       {{(LOW_W + 1 - NEED_W) {1'b0}}, shared_need_reg};
   wire [LOW_W:0] shared_low_sum = {1'b0, shared_free_reg[LOW_W-1:0]} + {1'b0, x_delta_reg};
   wire [1:0] shared_low_carry = {1'b0, shared_low_sum[LOW_W]} - {1'b0, x_delta_reg[CNT_W]};
+  wire [LOW_W:0] shared_low_freed = {1'b0, shared_free_reg[LOW_W-1:0]} + {1'b0, free_return_reg};
   wire [LOW_W:0] init_low_sum = {1'b0, shared_init_reg[LOW_W-1:0]} + {1'b0, init_change_reg};
   wire [1:0] init_low_carry = {1'b0, init_low_sum[LOW_W]} - {1'b0, init_change_reg[CNT_W]};
   wire [HIGH_W-1:0] shared_high_step = {{(HIGH_W - 1) {shared_carry_reg[1]}}, shared_carry_reg[0]};
@@ -530,6 +578,9 @@ module mtm_admit_accounts #(
       end else if (release_free || commit_reserved) begin
         shared_free_reg[LOW_W-1:0] <= shared_low_sum[LOW_W-1:0];
         shared_carry_reg <= shared_low_carry;
+      end else if (free_commit) begin
+        shared_free_reg[LOW_W-1:0] <= shared_low_freed[LOW_W-1:0];
+        shared_carry_reg <= {1'b0, shared_low_freed[LOW_W]};
       end
     end
   end
