@@ -464,8 +464,8 @@ in 16-bit one's complement arithmetic with end-around carry (RFC 1624, equation 
 where ``m`` and ``m'`` are the 16-bit word of bytes 0 and 1 before and after the
 change, byte 0 being the upper byte. A packet whose field is already 11 is stored
 unchanged and is still marked. Every linked copy of a marked packet counts as
-marked in the statistics. A write to ``PROFILE`` or to ``WRED`` applies to copies
-decided after the command returns.
+marked in the statistics. A write to ``PROFILE`` or to ``WRED`` applies to packets
+taken by admission after the command returns.
 
 
 Statistics

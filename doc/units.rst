@@ -23,7 +23,9 @@ be decided while the beats of packet n are still draining. Metadata errors never
 produce a header and never put beats into the input buffer. ``hdr_policed`` is set
 for a red packet of a policer set to drop red (always 0 until the policer exists).
 ``hdr_ip_version`` and ``hdr_ecn`` are taken from byte 0 (version nibble) and byte 1
-of the packet (bits 1:0 for IPv4, bits 5:4 for IPv6).
+of the packet (bits 1:0 for IPv4, bits 5:4 for IPv6). A multicast header carries
+``hdr_mcast`` and ``hdr_group``, and only bits 2:0 of its ``hdr_queue`` (the class)
+have a meaning; intake does not compare its beam with its queue.
 
 ``ib_*`` carries every beat of every packet that produced a header, in order.
 ``ib_len_error`` is valid with ``ib_last`` and is set when the byte count at TLAST
@@ -40,6 +42,9 @@ on every beat of the packet. Each set bit ``b`` of ``pk_copy_mask`` is one admit
 copy for queue ``{b, pk_class}``; a unicast packet has exactly one bit set.
 ``pk_copies`` is the number of set bits. ``pk_owner`` is the queue whose chain
 charge the packet carries (the first admitted copy, lowest beam first).
+``pk_marked`` is set on every beat of a packet that WRED marked for any of its
+copies. Its first beat already carries the CE codepoint and, for IPv4, the updated
+checksum, so enq counts each linked copy of it as ``ENQ_MARKED``.
 
 Admit has reserved, for every packet it passes on, one record, one entry per copy
 and ``ceil(pk_length / 256)`` buffers, so enq never finds a free list empty for
@@ -198,6 +203,16 @@ WRED seed (ctrl to admit)
 
 ``cfg_lfsr_seed`` holds ``LFSR_SEED``, and ``lfsr_load`` pulses in the cycle after
 a write of ``LFSR_SEED``, with the new seed already on ``cfg_lfsr_seed``.
+
+Drop events of admit (admit to stats)
+-------------------------------------
+
+Admit raises ``ev_valid`` with ``ev_kind`` DROP for every copy it drops, except for
+policed packets, which intake reports, at most once per 6 cycles and one cycle after
+its ``drop_valid``. ``ev_reason`` is WRED, threshold, exhausted, flush or error,
+``ev_queue`` is the copy's queue (the TUSER queue for a multicast packet to an empty
+group), and ``ev_color`` and ``ev_length`` are the packet's. The top names these nets
+``admit_ev_*``.
 
 Counter events
 --------------

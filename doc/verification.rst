@@ -745,6 +745,13 @@ Proofs
        Every chain comes back on ``cr_*`` once, after the last decrement of its
        record or for an abandoned packet. It comes back within 16 cycles of that
        decrement while ``cr_ready`` and ``rl_ready`` are high.
+   * - ``mcast``
+     - ``mtm_enq_records`` and ``mtm_alloc`` together, 4 queues, 2 beams, 16
+       buffers, 8 records
+     - A packet's chain comes back once, after the last decrement of its copies
+       (from the reader or from a flush, in either order or in one cycle) or for an
+       abandoned packet, and it holds exactly the buffers of that packet. No buffer
+       is handed out while held, and the free count plus the held buffers is 16.
 
 The allocator registers a handout and a returned chain before it counts them, so
 ``free_count`` follows them one cycle later. Classes 0 and 1 are strict, so 4 queues and 2 beams have no DRR class. The deficit
@@ -771,6 +778,12 @@ The harnesses assume these environments:
 * ``enq_records``: packets with one or two copies, some abandoned, each with a head
   buffer of its own. Decrements come only for copies that have been enqueued, and
   none poisons its record. Record reads come at any time.
+* ``mcast``: a writer takes one or two buffers from the allocator, links them and
+  hands the packet to the record engine with a copy mask of one or both beams, or
+  abandons it. A reader decrement and a flush decrement each name any enqueued copy
+  not already being decremented, at any time, so the two copies of a packet can end
+  in either order or together. Chains go back to the allocator on ``cr_*``. No link
+  is read and no decrement poisons its record.
 
 Service bound
 ~~~~~~~~~~~~~
@@ -825,6 +838,9 @@ about 3 minutes:
    * - ``enq_records``
      - Passed, bounded at depth 28
      - 191 s
+   * - ``mcast``
+     - Passed, bounded at depth 44
+     - MCAST_TIME
 
 Every proof is bounded, and the depth counts cycles from reset. The free lists of
 buffers, entries and records are linked lists in RAM, and neither k-induction nor
@@ -837,8 +853,9 @@ index is handed out again from step 23 and a chain of three comes back from step
 a buffer is handed out again from step 27, a chain of three is walked from step 32
 and a link read is answered from step 33, the second chosen record of ``qman`` is
 popped after the first from step 23, and a record goes to a second packet from step
-22. The harnesses hold these as cover statements, which a copy of the ``.sby`` file
-with ``mode cover`` reaches.
+22. In ``mcast`` the chain of a two-copy packet whose copies ended by a flush and a
+read comes back from step 36. The harnesses hold these as cover statements, which a
+copy of the ``.sby`` file with ``mode cover`` reaches.
 
 Simulation checkers
 ~~~~~~~~~~~~~~~~~~~
@@ -868,6 +885,8 @@ Simulation checkers
      - ``enq_*``
      - No record reused before its last decrement, every chain returned once
 
+The allocator and record checkers are also bound in every top-level test, so the
+properties of the ``mcast`` proof are checked under multicast traffic at full size.
 The free-list checker sees only the head and the tail of a returned chain, so it
 trusts a held mark only until the next chain of three or more comes back. The
 allocator checker follows the links written on ``lw_*`` instead, and stops comparing

@@ -1,56 +1,75 @@
 Admission
 =========
 
-The admission unit (``mtm_admit``) decides every packet header from intake, keeps
-the buffer accounting of every queue and beam, and joins each decision to the beats
-of its packet. Per-queue state lives in the admit queue RAM, a single-port
-``mtm_ram_sp`` of one word per queue. Beam usage and caps, the free counts of
+The admission unit (``mtm_admit``) turns every packet header from intake into one
+decision per copy, keeps the buffer accounting of every queue and beam, runs WRED with
+its queue averages, and joins each packet's decisions to its beats, marking them for
+ECN on the way. Per-queue state lives in the admit queue RAM, a single-port
+``mtm_ram_sp`` of one word per queue. The multicast groups and the WRED profiles share
+a second single-port RAM, the group RAM. Beam usage and caps, the free counts of
 records, entries and buffers, and the shared pool sum are kept in flops.
 
-``mtm_admit`` runs the frame, the RAM, the host protocol and the beat path. The
-counts, the checks and the decision are in ``mtm_admit_accounts``, which works only
-on registered fields of the frame.
+The unit has three modules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - ``mtm_admit``
+     - Frame, admit queue RAM, other slot, free slot, host protocol, packet
+       accumulator, decision FIFO and beat path with the ECN rewrite
+   * - ``mtm_admit_copies``
+     - Header fan-out into copies, group RAM and its host access, WRED profile
+       lookup, probability and LFSR draw, one frame ahead of the decision
+   * - ``mtm_admit_accounts``
+     - Counts, buffer checks, EWMA, the decision, the pool and free counts
 
 Engine frame
 ------------
 
 One engine serves the admit queue RAM in a fixed frame of 6 cycles, which is the
-time budget of one 64-byte packet. Each frame has an arrival slot and one other
-slot, and each slot is one read and one write of the RAM.
+time budget of one 64-byte packet and of one copy. Every cycle of the frame has one
+access of that RAM.
 
 .. list-table::
    :header-rows: 1
    :widths: 10 30 60
 
    * - Cycle
-     - RAM access
+     - Queue RAM access
      - Work
    * - 0
      - Read arrival queue
-     - A header is taken (``hdr_ready`` is high only in this cycle)
+     - The copy looked up in the previous frame becomes the arrival
    * - 1
      - Read other queue
      - The other slot is granted, the arrival word is registered, and the pool,
-       beam and free counts that the check reads are registered
+       beam and free counts are registered. A header is taken into the fan-out
+       (``hdr_ready`` is high only in this cycle) and its group is read.
    * - 2
-     - 
-     - The sums of the buffer check are formed from the word
+     - Read the next copy's queue
+     - The buffer sums and the EWMA step are formed
    * - 3
-     - 
-     - The compares are registered, and the other slot works out its new word both
-       with and without the arrival
+     - Free slot, read or write
+     - The compares are registered, the new average is formed, and the other slot
+       works out its new word both with and without the arrival
    * - 4
      - Write arrival queue
-     - The arrival is decided and its counts are committed, and the other slot
+     - The copy is decided, its counts and average are written, and the other slot
        picks its new word
    * - 5
      - Write other queue
      - The other slot commits its counts and answers the host
 
 The other slot goes to the first of these that is waiting: a queue flag change
-from qman (``qf_*``), a host request, a release (``rl_*``). A unicast 64-byte packet
-therefore costs 4 accesses, its arrival and its release, and there is a spare slot
-of the same size in every frame that has no release.
+from qman (``qf_*``), a host request, a release (``rl_*``). A release whose copy and
+record free name the same queue takes one other slot. A release whose record free
+names another queue (the last copy of a multicast packet, or a copy that ends after
+another) sends the free part to a two-entry queue, and the free slot serves it. A
+64-byte packet therefore costs one frame for each copy, and the release side keeps up
+with one copy per frame.
 
 Admit queue word
 ----------------
@@ -80,38 +99,116 @@ count takes ``BUF_W + 1`` bits and the fields are packed in the same order.
    * - 49
      - quarantine
      - Quarantine flag, from qman
+   * - 53:50
+     - profile
+     - WRED profile set, host-set
+   * - 77:54
+     - average
+     - WRED average in 1/256 buffers
 
 Every write uses the RAM bit mask and writes only the fields it owns: the arrival
-writes usage and charged, a release writes usage or charged, a flag change writes
-the flags and a host write writes reserved. The WRED average and profile will be
-added above bit 49.
+writes the average, and usage and charged when it admits; a release writes usage or
+charged; the free slot writes charged; a flag change writes the flags; and a host
+write writes reserved or profile.
+
+Copies
+------
+
+``mtm_admit_copies`` holds one header at a time in its fan-out register. A unicast
+header becomes one copy to its queue. A multicast header reads its group's mask from
+the group RAM in cycle 1 and becomes one copy per set beam, lowest beam first, on the
+queue ``{beam, class}``. A policed header, and a multicast header whose mask is 0,
+become one copy on the TUSER queue that only carries a drop (reason policed or error)
+and writes nothing. The next header is taken in the frame in which the last copy
+leaves the fan-out.
+
+A copy moves into the lookup stage in cycle 1 and reads its queue's profile and
+average in cycle 2. The arrival of the same frame writes its average in cycle 4, so
+when it names the same queue its new average is taken instead. The lookup then reads
+three words of the group RAM and forms the WRED result, which the decision of the
+next frame uses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Lookup step
+   * - 4
+     - Read the ``MIN``/``MAX`` word of the copy's color
+   * - 5
+     - Register ``MIN`` and ``MAX``, read the ``SLOPE``/``ECN`` word
+   * - 0
+     - Compare the level with ``MIN`` and ``MAX``, pick the factors of the product,
+       read the shift word
+   * - 1
+     - Form the product with a carry-save tree and one add, register the shift
+   * - 3
+     - Compare the LFSR state with the product
+
+The group RAM macro (512 x 32) gives its data about 6.4 ns after the clock at the slow
+corner, so its words pass through at most a mux before a register. When both the
+excess ``a - MIN`` and ``SLOPE`` reach 256 the product is at least 65,536 and every
+draw selects, so only a 16 x 8 product is formed.
+
+Group RAM
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Address
+     - Word
+   * - ``g``, 0 to 255
+     - Beam mask of group ``g``
+   * - ``256 + 8s + 2c``
+     - ``MAX`` in bits 31:16 and ``MIN`` in bits 15:0 of color ``c`` in set ``s``
+   * - ``256 + 8s + 2c + 1``
+     - ``ECN`` in bit 16 and ``SLOPE`` in bits 15:0
+   * - ``256 + 8s + 6``
+     - Shift ``w`` of set ``s`` in bits 3:0
+
+The RAM is initialized after ``rst_n`` only, in 512 cycles, to masks of 0, ``MIN`` and
+``MAX`` of 32,768 and every other field 0. One access per cycle of the frame: the
+group read in cycle 1, the host access in cycle 2 and the three profile reads in
+cycles 4, 5 and 0.
 
 Decision
 --------
 
 The checks run in the order of the interface specification and the first failure
-names the drop reason. ``hdr_policed`` comes first and drops with reason policed.
-The buffer check takes three cycles, so that no cycle holds more than one carry
-chain.
+names the drop reason: policed (the whole packet), flush, quarantine (error),
+resources (exhausted), buffer threshold, WRED. The buffer check takes three cycles,
+so that no cycle holds more than one carry chain.
 
 1. In cycle 1 the unit registers ``alpha * max(0, shared_free)`` (alpha applied as
    a shift, and the product clamped where it can no longer fail the check), the
    beam's usage and cap, and whether a record, an entry and ``n`` buffers are
-   free.
+   free. A copy after the packet's first admitted copy needs only the entry.
 2. In cycle 2 it registers ``R - charged``, ``usage + n``, ``charged + n``, ``R``
-   plus the scaled pool and ``beam_usage + n``.
-3. In cycle 3 it registers the compares. A copy beyond its reservation takes
-   ``n - unused`` from the pool, which is below ``n``, so the pool compare and the
-   pool update have an operand no wider than ``n``.
-4. In cycle 4 the decision is a few gates on these registers, and the arrival
-   commits its counts in the same cycle.
+   plus the scaled pool and ``beam_usage + n``, and the shifted EWMA step.
+3. In cycle 3 it registers the compares and the new average. A copy beyond its
+   reservation takes ``n - unused`` from the pool, which is below ``n``, so the
+   pool compare and the pool update have an operand no wider than ``n``. A later
+   copy of a packet never passes by reservation and takes nothing from the pool.
+4. In cycle 4 the decision is a few gates on these registers and on the WRED result
+   of the lookup, and the arrival commits its counts in the same cycle.
+
+WRED selects a copy that reaches it when the level is at or above ``MAX``, or when it
+lies in ``[MIN, MAX)`` and the LFSR state is below the product. Only a copy in that
+range steps the LFSR, in cycle 4. A selected copy is a mark when its profile has
+``ECN`` set and the packet is ECN-capable, and is dropped otherwise.
 
 The alpha exponent is registered in the unit, so a write to ``ADMIT_CFG`` applies
-to decisions whose cycle 1 comes two cycles later. A WRED stage will join here,
-between the buffer check and the decision FIFO.
+to decisions whose cycle 1 comes two cycles later. ``drop_valid`` and the statistics
+event ``ev_*`` pulse the cycle after each dropped copy, ``ev_*`` for every reason but
+policed, which intake reports.
 
-``drop_valid`` pulses 5 cycles after the header was taken, once for each dropped
-packet. An admitted packet goes into a 4-entry decision FIFO.
+The decisions of a packet's copies are gathered into its owner (the first admitted
+copy), copy mask, copy count and mark. The last copy's decision puts the packet into
+a 4-entry decision FIFO, and a copy is taken into a frame only while that FIFO has
+room.
 
 Shared pool
 -----------
@@ -125,7 +222,7 @@ word of the slot that makes it.
 
    * - Event
      - Change of ``shared_free``
-   * - Admission of n buffers
+   * - First admitted copy of n buffers
      - ``-max(0, n - unused)``
    * - Record free of n buffers
      - ``+min(n, max(0, charged - R))``, the buffers charged beyond the reservation
@@ -140,32 +237,41 @@ zero.
 
 The sum is wide enough for every reservation to be unused, so a change is added to
 its low ``BUF_W + 2`` bits only, and the carry or borrow reaches the high bits in
-the next cycle. The arrival changes the sum in cycle 4 and the other slot in cycle
-5, and the sum is next read in cycle 1 of the next frame. The value that
-``dp_rst`` restores, the total buffers less every reservation, is kept in a second
-register in the same way.
+the next cycle. The free slot changes the sum in cycle 3, the arrival in cycle 4 and
+the other slot in cycle 5, and the sum is next read in cycle 1 of the next frame. The
+value that ``dp_rst`` restores, the total buffers less every reservation, is kept in
+a second register in the same way.
 
-The free records and buffers change once per frame, in cycle 5. Their net change
-is registered in cycle 4 from the arrival and the release of the frame. The free
-entries add a registered net change every cycle, so an ``entry_free`` pulse counts
-two cycles after it arrives.
+The free records and buffers change in cycle 5 by the net change of the arrival and
+the other slot, and in cycle 3 by the free slot. The free entries add a registered net
+change every cycle, so an ``entry_free`` pulse counts two cycles after it arrives.
 
 Hazards
 -------
 
-Within a frame the arrival comes first. The other slot reads its word in cycle 1,
-before the arrival has written, so when both slots name the same queue the other
-slot takes usage and charged from the arrival result instead of the RAM word. Both
-versions of its new word, of its pool change and of the release beam's usage are
-registered in cycle 3, and the decision picks one in cycle 4. Frames never overlap,
-so a read always sees the writes of earlier frames. A release taken in the same
-frame as an arrival is counted after that arrival's decision.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Hazard
+     - How it is handled
+   * - Other slot reads a word that the arrival of its frame writes later
+     - Both versions of its new word, pool change and beam usage are registered in
+       cycle 3, and the decision picks one in cycle 4
+   * - Lookup reads an average that the arrival of its frame writes later
+     - The arrival's new average is taken when the queues match
+   * - Free slot reads charged in cycle 3 and writes it a frame later
+     - The arrival of the read frame forwards its charged count into the free, and
+       the arrival of the next frame takes the new count from the free slot. The
+       free slot does not start on the word of the frame's other slot, and the
+       other slot takes no release or host request on a word the free slot holds.
+   * - Release taken in the frame of an arrival
+     - Counted after that arrival's decision
+   * - Host write of a group, profile or WRED field
+     - Applies to packets whose header is taken after the command returns
 
 A release transfer is held until its words are updated, and ``rl_ready`` stays low
-meanwhile, so the unit takes at most one release transfer per frame. When the copy
-and the record free of one transfer name different queues, the copy uses one frame
-and the record free the next. Enq should therefore send the copy end and the record
-free of a unicast packet in one transfer.
+meanwhile, so the unit takes at most one release transfer per frame.
 
 Joining decisions to beats
 --------------------------
@@ -173,8 +279,14 @@ Joining decisions to beats
 The head of the decision FIFO takes the beats on ``ib_*`` up to ``ib_last``. The
 beats of a dropped packet are consumed at one per cycle. The beats of an admitted
 packet are registered onto ``pk_*`` with the descriptor: ``pk_class`` and
-``pk_owner`` from the queue, ``pk_copy_mask`` with the bit of the queue's beam,
-``pk_copies`` of 1, the TUSER length and the color.
+``pk_owner`` from the owner, ``pk_copy_mask`` and ``pk_copies`` from the admitted
+copies, ``pk_marked``, the TUSER length and the color.
+
+The first beat of a marked packet is rewritten as it is registered. For IPv4 the two
+ECN bits of byte 1 rise from ``e`` to 11, so ``m' - m = 3 - e`` and the RFC 1624
+update reduces to ``HC' = ~(~HC + (3 - e))`` with one end-around carry, which gives
+the same bits as the full equation for ``e`` of 01 and 10. For IPv6 bits 5:4 of
+byte 1 are set. A packet whose field is already 11 is not rewritten.
 
 Host access
 -----------
@@ -192,13 +304,17 @@ Host access
      - RW
      - Word field, values above 32,768 are stored as 32,768
    * - ``ADMIT_QUEUE``
-     - ``USAGE``
+     - ``USAGE``, ``CHARGED``
      - RO
      - Word field
    * - ``ADMIT_QUEUE``
-     - ``CHARGED``
+     - ``PROFILE``
+     - RW
+     - Word field, bits 3:0
+   * - ``ADMIT_QUEUE``
+     - ``AVERAGE``
      - RO
-     - Word field
+     - Word field, with the new average of the frame's arrival
    * - ``BEAM_CAP``
      - ``CAP``
      - RW
@@ -207,6 +323,14 @@ Host access
      - ``USAGE``
      - RO
      - Flops
+   * - ``GROUP``
+     - ``MASK``
+     - RW
+     - Group RAM
+   * - ``WRED``
+     - 0 to 12
+     - RW
+     - Group RAM, one masked write per field
 
 Every request takes the other slot of one frame and is answered in cycle 5, after
 that frame's arrival. The return code is chosen in this order: BAD_TABLE, BAD_OP
@@ -217,18 +341,51 @@ BAD_INDEX, OK. A request taken while the unit initializes, or one in progress at
 Initialization
 --------------
 
-After ``rst_n`` the unit writes every word to zero, one word per cycle (256 cycles
-at full size), sets the caps to 32,768, the free counts to their totals and
-``shared_free`` to the total buffers, and then raises ``init_done``. After
-``dp_rst`` it clears usage, charged and the flags but keeps the reserved minimums
-and the caps. ``shared_free`` then starts from the total buffers less the sum of
-the reservations, which the unit keeps in a register for this purpose. No ready is
-high until ``init_done``.
+After ``rst_n`` the unit writes every queue word to zero, one word per cycle, sets the
+caps to 32,768, the free counts to their totals and ``shared_free`` to the total
+buffers, and initializes the group RAM in 512 cycles. Then it raises ``init_done``.
+After ``dp_rst`` it clears usage, charged, the average and the flags but keeps the
+reserved minimums, the profiles, the caps, the group RAM and the LFSR.
+``shared_free`` then starts from the total buffers less the sum of the reservations,
+which the unit keeps in a register for this purpose. No ready is high until
+``init_done``.
 
-Not built yet
--------------
+Timing and size
+---------------
 
-Multicast expansion, the group RAM, WRED with its profiles and LFSR, and ECN marking
-come later. Until then ``hdr_mcast``, ``hdr_group``, ``hdr_ip_version`` and
-``hdr_ecn`` are not used, every admitted packet has one copy, and ``pk_copy_mask``
-has one bit set.
+``make synth TOP=mtm_admit`` at the slow corner gives these figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Worst setup slack at 96 MHz, ideal wires
+     - 0.24 ns, into the EWMA step
+   * - Worst setup slack, layout estimate
+     - 0.09 ns
+   * - Flip-flops
+     - 2,759, against about 2,000 allotted. The decision FIFO holds 264 of them
+       and the beam usage and caps 1,024.
+   * - Macros
+     - 256 x 64 and 256 x 16 for the queue words, 512 x 32 for the group RAM
+
+Tests
+-----
+
+The testbench in ``dv/unit/admit`` drives headers, beats, releases, entry returns,
+flag changes and host commands with random gaps, and judges every copy decision
+against every order in which the releases and host writes near it could have been
+counted. Its phases cover the host return codes of every table, random traffic with
+releases and host writes, every alpha, the beam cap boundary, two queues within
+reservation near exhaustion, exhausted records and entries, line rate with no idle
+``pk_*`` cycle, ``dp_rst`` and ``rst_n`` under traffic, multicast groups of 0, 1, 2
+and all beams mixed with unicast, WRED and ECN on three profile sets with shifts of
+0, 2 and 4 (every average, profile and the LFSR state compared with a replay), and a
+``dp_rst`` in each of the 6 cycles of the frame followed by a host access. It checks
+the descriptor, the mark and the first beat of every admitted packet, recomputing the
+IPv4 checksum with the whole RFC 1624 equation.
+
+Run it with ``python3 dv/run_tests.py --only admit_small --only admit_small_2 --only
+admit_full --only admit_formal``.

@@ -84,7 +84,17 @@ module mtm_admit_sva #(
     input wire              x_copy,
     input wire              x_free,
     input wire [   BUF_W:0] x_usage,
-    input wire [   BUF_W:0] x_charged
+    input wire [   BUF_W:0] x_charged,
+
+    input wire               free_start,
+    input wire               free_pending,
+    input wire [QUEUE_W-1:0] free_owner,
+    input wire               x_valid,
+    input wire               x_flags,
+    input wire [QUEUE_W-1:0] x_addr,
+    input wire               mark,
+    input wire               draw,
+    input wire               pk_marked
 );
 
   localparam [BUF_W:0] TOTAL_BUFFERS = 1 << BUF_W;
@@ -239,6 +249,23 @@ module mtm_admit_sva #(
   ready_only_when_initialized :
   assert property (!init_done |-> !hdr_ready && !rl_ready);
 
+  // The free slot holds a word that no other slot may change
+  free_slot_word_alone :
+  assert property (free_pending && x_valid && !x_flags |-> x_addr != free_owner);
+
+  free_slot_one_at_a_time :
+  assert property (free_start |-> !free_pending);
+
+  // A mark comes only with an admitted copy that drew or lay above its maximum
+  mark_only_admitted :
+  assert property (decide && mark |-> admit);
+
+  draw_only_on_decision :
+  assert property (draw |-> decide);
+
+  marked_packet_has_copies :
+  assert property (pk_valid && pk_marked |-> pk_copies != 0);
+
   // Cover the decisions
   threshold_drop_seen :
   cover property (drop_valid && drop_reason == `MTM_DROP_THRESHOLD);
@@ -257,6 +284,18 @@ module mtm_admit_sva #(
 
   pk_stall_seen :
   cover property (pk_valid && !pk_ready);
+
+  free_slot_used :
+  cover property (free_start);
+
+  multicast_packet_seen :
+  cover property (pk_valid && pk_first && pk_copies > 1);
+
+  marked_packet_seen :
+  cover property (pk_valid && pk_first && pk_marked);
+
+  wred_drop_seen :
+  cover property (drop_valid && drop_reason == `MTM_DROP_WRED);
 
 endmodule
 
@@ -333,5 +372,14 @@ bind mtm_admit mtm_admit_sva #(
     .x_copy            (x_copy_reg),
     .x_free            (x_free_reg),
     .x_usage           (u_accounts.x_usage),
-    .x_charged         (u_accounts.x_charged)
+    .x_charged         (u_accounts.x_charged),
+    .free_start        (free_start),
+    .free_pending      (free_pending_reg),
+    .free_owner        (free_owner_reg),
+    .x_valid           (x_valid_reg),
+    .x_flags           (x_op_reg == OP_FLAGS),
+    .x_addr            (x_addr_reg),
+    .mark              (mark),
+    .draw              (w_draw),
+    .pk_marked         (pk_marked)
 );

@@ -34,6 +34,12 @@ What works now, at the ports:
 - Admission with a reserved minimum per queue, a dynamic threshold of a power-of-two
   alpha times the shared free buffers, a per-beam cap, and record, entry and buffer
   exhaustion.
+- Multicast by reference: 256 groups of up to 32 beams, one decision per copy in beam
+  order, one stored packet charged to the queue of its first admitted copy, and copies
+  at 16 Mpps for 64-byte packets to a 32-beam group.
+- WRED per queue with 16 profile sets of three colors, an EWMA average with a shift per
+  set, draws of a 16-bit Galois LFSR from `LFSR_SEED`, and ECN marking of IPv4 (with
+  the RFC 1624 checksum update) and IPv6 packets, CE counted as ECN-capable.
 - 32,768 buffers of 256 bytes with the free list threaded through a SECDED link RAM,
   16-entry prefetch and batched chain returns.
 - Write bursts of up to 16 beats with 32 outstanding, visibility after the last write
@@ -47,7 +53,7 @@ What works now, at the ports:
 - AXI4-Lite registers, indirect tables, 64-bit global packet and byte counters, drop
   counters by reason, interrupts and the datapath soft reset.
 
-Not built yet: policers, WRED and ECN marking, multicast groups, the shaper and the
+Not built yet: policers, the shaper and the
 beam-level weighted DRR, per-queue and per-beam statistics, register shadows, and the
 integrity unit (scrub, leak audit, error log, quarantine). The known-issues list
 below carries each of them.
@@ -119,10 +125,6 @@ met hold at both corners, but missed setup at the slow corner (see the known iss
 Features not built yet:
 
 - Policers: `hdr_policed` is always 0 and the idle-policer sweep of DR-7 does not exist.
-- WRED, the EWMA average and ECN marking (with the CE rule of DR-14), and the LFSR
-  seed register has no user yet.
-- Multicast groups: every multicast packet is dropped as a metadata error, and the
-  multicast forms of DR-4 and of the flush corner case are not tested.
 - The shaper (CIR, PIR, queue and link buckets, lazy refill, rate commit), the
   beam-level weighted DRR and the rules of DR-8, DR-10 and DR-12. Beams are served
   round robin with no rate limit.
@@ -135,6 +137,14 @@ Features not built yet:
   flag, but the scheduler does not skip a quarantined queue yet.
 
 Known faults and weaknesses:
+
+- Top-level scenarios of multicast, WRED and ECN (the multicast form of DR-4, DR-14,
+  the flush of one copy while another is read, the 32-beam rate, EWMA convergence)
+  are written from the specification separately and are not in the suite yet. The
+  admit unit test, the bounded multicast proof and the release checkers that run in
+  every top test cover them at the unit level.
+- mtm_admit has about 2,870 flops against an allotment of about 2,000 (2,080 before
+  multicast and WRED). The 4-entry decision FIFO holds 264 of them.
 
 - `top_stats_mixed`, `top_stats_b2b`, `top_irq_sources`, `top_integ_single`,
   `top_integ_double_link`, `top_integ_double_record`, `top_integ_double_entry`,
@@ -161,8 +171,9 @@ Known faults and weaknesses:
 - Mutants M012 and M031 survive their tests (their rows in `dv/mutants/mutants.tsv`
   give the reasons). M012 is equivalent by the read-ready rule but not proved, and M031
   only adds scheduler evaluations, which no test loads enough to see.
-- A datapath soft reset in every phase of the admit decision frame is not in the
-  suite; the regression pulses it only in the soft-reset scenarios and unit tests.
+- A datapath soft reset in every phase of the admit decision frame, with an access in
+  the first cycle after it, is covered by the admit unit test (`admit_small`); its
+  top-level scenario is not in the suite yet.
 - Line and branch coverage is not measured yet.
 - The simulation checker of class 0 service in the scheduler test allows 6 cycles per
   beam plus 16, but round robin can pass a beam whose XOFF is set at its turn, so the
