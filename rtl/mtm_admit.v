@@ -469,7 +469,6 @@ module mtm_admit #(
       host_field_reg <= host_req_field;
       host_index_reg <= host_req_index[BEAM_W-1:0];
       host_group_reg <= host_req_index[7:0];
-      host_data_reg  <= host_req_data[31:0];
       host_value_reg <= host_value;
       host_code_reg  <= host_code;
     end
@@ -541,8 +540,6 @@ module mtm_admit #(
   reg x_flush_reg;
   reg x_quarantine_reg;
   reg [COUNTS_W-1:0] x_word_reg;
-  reg [3:0] x_profile_reg;
-  reg [AVG_W-1:0] x_average_reg;
   reg x_same_queue_reg;
   reg x_write_reg;
 
@@ -568,8 +565,6 @@ module mtm_admit #(
     end
     if (phase_reg[P_CAPTURE]) begin
       x_word_reg <= ram_rdata[COUNTS_W-1:0];
-      x_profile_reg <= ram_rdata[PROFILE_LSB+:4];
-      x_average_reg <= ram_rdata[AVERAGE_LSB+:AVG_W];
       x_same_queue_reg <= (x_addr_reg == a_queue_reg);
     end
   end
@@ -580,6 +575,28 @@ module mtm_admit #(
 
   assign host_config_access = x_valid_reg && (x_op_reg == OP_HOST) &&
       (host_code_reg == `MTM_RC_OK) && host_config_table;
+
+  // The data register of a read collects the fields that the accounts do not keep: the
+  // profile or the average from the word read in cycle 1, then in cycle 4 a group or
+  // WRED word, or the average that the arrival of the frame has just written
+  wire host_read_slot = x_valid_reg && (x_op_reg == OP_HOST) && !host_write_reg;
+  wire host_profile = (host_field_reg == `MTM_FLD_AQ_PROFILE);
+  wire host_queue_table = (host_table_reg == `MTM_TBL_ADMIT_QUEUE);
+
+  always @(posedge clk) begin
+    if (grant_host) begin
+      host_data_reg <= host_req_data[31:0];
+    end else if (host_read_slot && phase_reg[P_CAPTURE] && host_queue_table) begin
+      host_data_reg <= host_profile ? {28'd0, ram_rdata[PROFILE_LSB+:4]} :
+          {{(32 - AVG_W) {1'b0}}, ram_rdata[AVERAGE_LSB+:AVG_W]};
+    end else if (host_read_slot && phase_reg[P_DECIDE]) begin
+      if (host_config_table) begin
+        host_data_reg <= config_read;
+      end else if (host_queue_table && !host_profile && a_real && x_same_queue_reg) begin
+        host_data_reg <= {{(32 - AVG_W) {1'b0}}, average_new};
+      end
+    end
+  end
 
   // Start a queued record free when the other slot of the frame leaves its word alone.
   // The arrival of the frame and the next one take the new charged count forward.
@@ -729,7 +746,6 @@ module mtm_admit #(
 
   // Choose what the other slot writes
   wire host_on_ram = (host_code_reg == `MTM_RC_OK) && (host_table_reg == `MTM_TBL_ADMIT_QUEUE);
-  wire host_profile = (host_field_reg == `MTM_FLD_AQ_PROFILE);
 
   reg x_write;
   reg [WORD_W-1:0] x_wmask;
@@ -802,23 +818,6 @@ module mtm_admit #(
     end
   end
 
-  // Pick the fields that the accounts do not keep, taking the average that the
-  // arrival of the frame has just written
-  reg [31:0] host_extra_reg;
-
-  always @(posedge clk) begin
-    if (phase_reg[P_DECIDE]) begin
-      if (host_config_table) begin
-        host_extra_reg <= config_read;
-      end else if (host_profile) begin
-        host_extra_reg <= {28'd0, x_profile_reg};
-      end else begin
-        host_extra_reg <= {{(32 - AVG_W) {1'b0}},
-                           (a_real && x_same_queue_reg) ? average_new : x_average_reg};
-      end
-    end
-  end
-
   wire host_extra = host_config_table || ((host_table_reg == `MTM_TBL_ADMIT_QUEUE) &&
       (host_field_reg >= `MTM_FLD_AQ_PROFILE));
 
@@ -845,7 +844,7 @@ module mtm_admit #(
   assign host_rsp_valid = host_rsp_valid_reg;
   assign host_rsp_code  = host_rsp_code_reg;
   wire host_rsp_has_data = (host_rsp_code_reg == `MTM_RC_OK) && !host_write_reg;
-  wire [31:0] host_rsp_word = host_extra ? host_extra_reg :
+  wire [31:0] host_rsp_word = host_extra ? host_data_reg :
       {{(32 - CNT_W) {1'b0}}, host_read_value};
 
   assign host_rsp_data = {32'd0, host_rsp_has_data ? host_rsp_word : 32'd0};
