@@ -44,6 +44,7 @@ REG_AGE_LIMIT = 0x010
 REG_TIME_TICK = 0x014
 REG_ADMIT_CFG = 0x018
 REG_LFSR_SEED = 0x01C
+REG_COMMIT = 0x094
 
 OPS = {"READ": 0, "WRITE": 1, "FLUSH": 2, "RESUME": 3}
 TABLES = {"ADMIT_QUEUE": 1, "BEAM_CAP": 2, "SCHED_QUEUE": 3, "QUEUE_STATE": 4,
@@ -1295,11 +1296,12 @@ class Evaluation:
         releases = None
         segment = None
         soft_index = 0
-        # Shaper and beam tables never change an admission decision
+        # Shaper and beam tables and COMMIT never change an admission decision
         shaper_tables = (TABLES["SCHED_BEAM"], TABLES["SHAPE_BEAM"], TABLES["SHAPE_QUEUE"],
                          TABLES["SHAPE_LINK"])
         config = sorted((entry for entry in self.config
-                         if not (isinstance(entry[1], tuple) and entry[1][1] in shaper_tables)),
+                         if entry[1] != REG_COMMIT
+                         and not (isinstance(entry[1], tuple) and entry[1][1] in shaper_tables)),
                         key=lambda entry: entry[0].start)
         applied = 0
         write_targets = [[event, target, 0] for event, target in self.write_errors]
