@@ -496,7 +496,10 @@ may not yet have been visible at a measured packet's first beat.
        the phase.
    * - ``pktrate <Mpps> [from ...] [to ...]``
      - Packets of every beam per second in the phase, fitted as for ``rate``, at
-       99.99% of the target or more
+       99.99% of the target or more, or short of it by no more than two decision
+       slots (12 cycles) over the fitted span. Memory stalls let the output fall a
+       slot behind the 6-cycle grid and catch up, which moves the slope of a short
+       phase that much, while one failed slot in 24 (DR-13) is 4%.
    * - ``beamshares [<percent>] <beam> ...``
      - Bytes of each listed beam from the first packet until the first of them sends
        its last, against its share of the beam weights, within 1% unless given
@@ -710,11 +713,12 @@ model section.
        commit completes and raises COMMIT in ``IRQ_STATUS``, both rates hold within
        0.5%, the bucket is not reset, and the block keeps 16 Mpps.
    * - ``shape_mpps``
-     - 64-byte packets over four beams with weights 1,500 to 300 bytes, 16 Mpps with
-       no failed slot (DR-13), the shares and the exact weighted DRR order
+     - 64-byte packets over four beams with weights 600 to 130 bytes and three DRR
+       queues each, 16 Mpps with no failed slot (DR-13), the shares and the exact
+       weighted DRR order
    * - ``shape_xoff``
-     - Four beams shaped to 2 Gb/s under weighted DRR with packets up to 9,216 bytes
-       and XOFF rising and falling, at most 9,216 bytes after each rise
+     - Four beams under weighted DRR on a 9 Gb/s link with packets up to 9,216 bytes
+       and XOFF rising and falling 40 times, at most 9,216 bytes after each rise
    * - ``shape_dr9``
      - One beam at 5 Gb/s of 9,216-byte packets within 0.5% (DR-9)
    * - ``stats_mixed``

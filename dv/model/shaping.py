@@ -46,6 +46,9 @@ WIDTH_MASK = 0xFFFFFF
 # overdraw it.
 LATE_CYCLES = 1000
 STEADY_CYCLES = 192
+RATE_RESOLUTION = 1e-4
+DECISION_CYCLES = 6
+SLOT_SLACK = 2
 BACKLOG_BEFORE = 10
 
 
@@ -286,9 +289,15 @@ def check_packet_rate(evaluation, parameters, words):
         return False, "pktrate: only %d packets in cycles %s to %s" % (len(middle), low, high)
     measured = fit_slope([(line.first, number) for number, line in enumerate(middle)])
     mpps = measured * CLOCK_HZ / 1e6
-    text = "pktrate: %.4f Mpps over %d packets (cycles %d to %d), target %g Mpps" % (
-        mpps, len(middle), middle[0].first, middle[-1].first, target)
-    return mpps >= target * (1 - 1e-4), text
+
+    # Memory stalls let the output lag the 6-cycle grid by a slot and catch up, which
+    # moves the fitted slope of a short phase by that slot over the phase's span.
+    resolution = max(RATE_RESOLUTION, SLOT_SLACK * DECISION_CYCLES
+                     / (middle[-1].first - middle[0].first))
+    text = ("pktrate: %.4f Mpps over %d packets (cycles %d to %d), target %g Mpps, "
+            "resolution %.3f%%" % (mpps, len(middle), middle[0].first, middle[-1].first,
+                                   target, resolution * 100))
+    return mpps >= target * (1 - resolution), text
 
 
 def check_shares(evaluation, parameters, words):

@@ -18,6 +18,10 @@ IRQ_COMMIT = 1 << 11
 FREE_BUFFERS = 0x028
 SIZE_LIMIT = 1 << 20
 
+# A shaped beam can wait longer than the default 2,000 quiet cycles between packets (a
+# 9,216-byte packet at 1 Gb/s pays back for 7,000 cycles), so drains wait longer.
+DRAIN_QUIET = 20000
+
 
 def rate_field(bits_per_second):
     """4.20 bytes per clock of a rate in bits per second"""
@@ -108,11 +112,8 @@ class ShapeCase(gen_cases.Case):
                     self.packet(queue, lengths[position], idle=0)
             position += 1
 
-    def finish(self, quiet=None):
-        if quiet is None:
-            self.cmd("drain")
-        else:
-            self.cmd("drain", quiet)
+    def finish(self, quiet=DRAIN_QUIET):
+        self.cmd("drain", quiet)
         self.rd(FREE_BUFFERS, model.BUFFERS)
         self.cmd("end")
 
@@ -178,21 +179,21 @@ def rates(name, beams, cycles, seed, small_depth, quiet, title):
 
 
 def shape_rates_fast():
-    return rates("shape_rates_fast", FAST_BEAMS, 60000, 101, 2048, None,
+    return rates("shape_rates_fast", FAST_BEAMS, 60000, 101, 2048, DRAIN_QUIET,
                  "Beams at 5, 2 and 1 Gb/s with 2,048-byte buckets stay backlogged with the "
                  "memory answering after 1 us and stalling 10% of beats. Each beam's rate must be within 0.5% of "
                  "its PIR.")
 
 
 def shape_rates_slow():
-    return rates("shape_rates_slow", SLOW_BEAMS, 480000, 102, 2048, 5000,
+    return rates("shape_rates_slow", SLOW_BEAMS, 480000, 102, 2048, DRAIN_QUIET,
                  "Beams at 500, 200, 100, 50 and 20 Mb/s with 2,048-byte buckets stay "
                  "backlogged with the memory answering after 1 us and stalling 10% of beats. "
                  "Each beam's rate must be within 0.5% of its PIR.")
 
 
 def shape_rates_long():
-    return rates("shape_rates_long", FAST_BEAMS + SLOW_BEAMS, 4800000, 103, 2048, 5000,
+    return rates("shape_rates_long", FAST_BEAMS + SLOW_BEAMS, 4800000, 103, 2048, DRAIN_QUIET,
                  "Every rate from 20 Mb/s to 5 Gb/s at once for 50 ms (tens of thousands of "
                  "packets), the memory answering after 1 us and stalling 10% of beats. Each "
                  "beam's rate must be within 0.5% of its PIR.")
@@ -436,8 +437,9 @@ def shape_commit_mpps():
 def shape_mpps():
     weights = {28: 600, 29: 420, 30: 290, 31: 130}
     case = ShapeCase("shape_mpps", "64-byte packets over beams 28 to 31 with weights 600, "
-                     "420, 290 and 130 bytes. Turns end when the next packet does not fit, "
-                     "with no failed slot, so the block carries 16 Mpps (DR-13).", 112)
+                     "420, 290 and 130 bytes, three DRR queues each so that every beam always has "
+                     "a candidate. Turns end when the next packet does not fit, with no failed "
+                     "slot, so the block carries 16 Mpps (DR-13).", 112)
     memory(case)
     for beam, weight in weights.items():
         case.beam(beam, weight=weight)
@@ -449,8 +451,10 @@ def shape_mpps():
     order = []
     for beam, count in counts.items():
         order += [(position / count, beam) for position in range(count)]
+    sent = dict((beam, 0) for beam in weights)
     for _, beam in sorted(order):
-        case.packet(queue_of(beam), 64, idle=0)
+        case.packet(queue_of(beam, 2 + sent[beam] % 3), 64, idle=0)
+        sent[beam] += 1
     case.at(case.settled())
     case.xoff(0)
     case.finish()
@@ -462,22 +466,24 @@ def shape_mpps():
 
 def shape_xoff():
     beams = [8, 11, 15, 18]
-    case = ShapeCase("shape_xoff", "Beams 8, 11, 15 and 18 shaped to 2 Gb/s under weighted DRR "
-                     "carry packets up to 9,216 bytes while their XOFF bits rise and fall. XOFF "
-                     "is honored at the next decision, so at most 9,216 bytes leave after each "
-                     "rise.", 113)
+    case = ShapeCase("shape_xoff", "Beams 8, 11, 15 and 18 under weighted DRR on a 9 Gb/s "
+                     "link carry packets up to 9,216 bytes while their XOFF bits rise and "
+                     "fall. XOFF is honored at the next decision, so at most 9,216 bytes "
+                     "leave after each rise.", 113)
     memory(case)
-    for beam in beams:
-        case.beam(beam, pir=2e9, weight=1500 + 1000 * beams.index(beam))
+    for position, beam in enumerate(beams):
+        case.beam(beam, weight=1500 + 1000 * position)
+    case.link(rate=9e9)
     case.commit()
+    case.xoff(sum(1 << beam for beam in beams))
     case.start()
     sizes = [9216, 64, 1500, 9000, 300, 4096]
     for number in range(160):
         beam = beams[number % 4]
         case.packet(queue_of(beam, 2 + number % 2), sizes[number % len(sizes)], idle=0)
-    begin = case.clock - 30000
-    for step in range(12):
-        case.at(begin + 3000 * step)
+    begin = case.settled()
+    for step in range(40):
+        case.at(begin + 1000 * step)
         case.xoff(sum(1 << beam for position, beam in enumerate(beams)
                       if (step + position) % 3 == 0))
     case.xoff(0)
