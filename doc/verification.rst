@@ -532,6 +532,12 @@ question to the specification until it says otherwise.
   output" by "its rate and its depth" without naming the bucket.
 * Packets leave ``m_axis`` in the order in which they were chosen, across beams as
   well as within one.
+* A beam whose queues hold packets keeps its deficit and turn in the PIR tier even
+  in a slot where the scheduler does not yet hold its next length (a pop in flight).
+  The specification defines "no packet in any queue" and "backlogged but not in the
+  PIR tier" but not this case. ``shape_mpps`` gives every beam three queues so that a
+  length is always known, while ``shape_wdrr`` has one queue per beam and so relies
+  on this reading.
 * "Not reset" is read as the bucket continuing across the commit. It is seen at the
   ports only as the absence of a burst after the commit, so the scenarios commit
   while the beam is backlogged and its bucket is nearly empty.
