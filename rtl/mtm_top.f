@@ -20,6 +20,8 @@ rtl/mtm_sched.v
 rtl/mtm_deq_reader.v
 rtl/mtm_deq_output.v
 rtl/mtm_deq.v
+rtl/mtm_stats_pipe.v
+rtl/mtm_stats.v
 rtl/mtm_ctrl_counters.v
 rtl/mtm_ctrl.v
 rtl/mtm_top.v

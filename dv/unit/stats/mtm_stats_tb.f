@@ -1,0 +1,8 @@
++incdir+rtl/include
+-f rtl/mtm_common.f
+rtl/mtm_stats_pipe.v
+rtl/mtm_stats.v
+dv/sva/mtm_ram_sva.sv
+dv/sva/mtm_fifo_sva.sv
+dv/sva/mtm_stats_sva.sv
+dv/unit/stats/mtm_stats_tb.sv
