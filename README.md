@@ -35,8 +35,8 @@ What works now, at the ports:
   alpha times the shared free buffers, a per-beam cap, and record, entry and buffer
   exhaustion.
 - Multicast by reference: 256 groups of up to 32 beams, one decision per copy in beam
-  order, one stored packet charged to the queue of its first admitted copy, and copies
-  at 16 Mpps for 64-byte packets to a 32-beam group.
+  order, one stored packet charged to the queue of its first admitted copy, and one
+  copy decision and one copy release per 6 cycles, the budget of 16 Mpps of copies.
 - WRED per queue with 16 profile sets of three colors, an EWMA average with a shift per
   set, draws of a 16-bit Galois LFSR from `LFSR_SEED`, and ECN marking of IPv4 (with
   the RFC 1624 checksum update) and IPv6 packets, CE counted as ECN-capable.
