@@ -839,8 +839,8 @@ about 3 minutes:
      - Passed, bounded at depth 28
      - 191 s
    * - ``mcast``
-     - Passed, bounded at depth 44
-     - MCAST_TIME
+     - Passed, bounded at depth 40
+     - 56 s, run alone
 
 Every proof is bounded, and the depth counts cycles from reset. The free lists of
 buffers, entries and records are linked lists in RAM, and neither k-induction nor
@@ -854,8 +854,9 @@ a buffer is handed out again from step 27, a chain of three is walked from step 
 and a link read is answered from step 33, the second chosen record of ``qman`` is
 popped after the first from step 23, and a record goes to a second packet from step
 22. In ``mcast`` the chain of a two-copy packet whose copies ended by a flush and a
-read comes back from step 36. The harnesses hold these as cover statements, which a
-copy of the ``.sby`` file with ``mode cover`` reaches.
+read comes back from step 36, which leaves that proof 4 cycles past its first such
+return. At depth 44 it had not finished after 6 minutes. The harnesses hold these as
+cover statements, which a copy of the ``.sby`` file with ``mode cover`` reaches.
 
 Simulation checkers
 ~~~~~~~~~~~~~~~~~~~
