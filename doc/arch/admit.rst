@@ -362,12 +362,14 @@ Timing and size
    * - Figure
      - Value
    * - Worst setup slack at 96 MHz, ideal wires
-     - 0.24 ns, into the EWMA step
+     - 0.66 ns, to ``hdr_ready``. The slowest register path is the group RAM word
+       into the fan-out mask, with 0.78 ns.
    * - Worst setup slack, layout estimate
-     - 0.09 ns
+     - 0.06 ns, from the ``dp_rst`` port through its fan-out to the ``pk_*``
+       registers
    * - Flip-flops
-     - 2,759, against about 2,000 allotted. The decision FIFO holds 264 of them
-       and the beam usage and caps 1,024.
+     - 2,808 (2,078 before multicast and WRED), against about 2,000 allotted. The
+       decision FIFO holds 264 of them and the beam usage and caps 1,024.
    * - Macros
      - 256 x 64 and 256 x 16 for the queue words, 512 x 32 for the group RAM
 

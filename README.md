@@ -143,8 +143,9 @@ Known faults and weaknesses:
   are written from the specification separately and are not in the suite yet. The
   admit unit test, the bounded multicast proof and the release checkers that run in
   every top test cover them at the unit level.
-- mtm_admit has about 2,870 flops against an allotment of about 2,000 (2,080 before
-  multicast and WRED). The 4-entry decision FIFO holds 264 of them.
+- mtm_admit has 2,808 flops in `make synth TOP=mtm_admit` against an allotment of
+  about 2,000 (2,078 before multicast and WRED). The 4-entry decision FIFO holds 264
+  of them.
 
 - `top_stats_mixed`, `top_stats_b2b`, `top_irq_sources`, `top_integ_single`,
   `top_integ_double_link`, `top_integ_double_record`, `top_integ_double_entry`,
