@@ -301,14 +301,14 @@ module mtm_admit_accounts #(
   function [AVG_W-1:0] ewma_step;
     input [AVG_W:0] difference;
     input [3:0] shift;
-    integer bit_index;
-    integer source;
+    reg [AVG_W:0] value;
     begin
-      ewma_step = {AVG_W{1'b0}};
-      for (bit_index = 0; bit_index < AVG_W; bit_index = bit_index + 1) begin
-        source = bit_index + {28'd0, shift};
-        ewma_step[bit_index] = (source >= AVG_W) ? difference[AVG_W] : difference[source];
-      end
+      value = difference;
+      if (shift[0]) value = {value[AVG_W], value[AVG_W:1]};
+      if (shift[1]) value = {{2{value[AVG_W]}}, value[AVG_W:2]};
+      if (shift[2]) value = {{4{value[AVG_W]}}, value[AVG_W:4]};
+      if (shift[3]) value = {{8{value[AVG_W]}}, value[AVG_W:8]};
+      ewma_step = value[AVG_W-1:0];
     end
   endfunction
 
