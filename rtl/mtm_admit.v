@@ -10,9 +10,9 @@ module mtm_admit #(
     parameter ENT_W   = `MTM_ENT_W,
     parameter GROUP_W = `MTM_GROUP_W
 ) (
-    input  wire       clk,
-    input  wire       rst_n,
-    input  wire       dp_rst,
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        dp_rst,
     output wire        init_done,
     input  wire [ 3:0] cfg_alpha,
     input  wire [15:0] cfg_lfsr_seed,
@@ -121,8 +121,7 @@ module mtm_admit #(
       RESERVED_LSB;
   localparam [WORD_W-1:0] FLAGS_MASK = {{(WORD_W - 2) {1'b0}}, 2'b11} << FLUSH_BIT;
   localparam [WORD_W-1:0] PROFILE_MASK = {{(WORD_W - 4) {1'b0}}, 4'hF} << PROFILE_LSB;
-  localparam [WORD_W-1:0] AVERAGE_MASK = {{(WORD_W - AVG_W) {1'b0}}, {AVG_W{1'b1}}} <<
-      AVERAGE_LSB;
+  localparam [WORD_W-1:0] AVERAGE_MASK = {{(WORD_W - AVG_W) {1'b0}}, {AVG_W{1'b1}}} << AVERAGE_LSB;
   localparam [WORD_W-1:0] ALL_MASK = {WORD_W{1'b1}};
   localparam [WORD_W-1:0] SETTINGS_MASK = RESERVED_MASK | PROFILE_MASK;
 
@@ -348,7 +347,7 @@ module mtm_admit #(
   );
 
   // Grant the other slot: flag change, then host, then release
-  reg  host_busy_reg;
+  reg host_busy_reg;
 
   // A word that the free slot has read and not yet written takes no release and no host
   // request, which could change its charged count or reservation
@@ -401,9 +400,9 @@ module mtm_admit #(
   wire op_read = (host_req_op == `MTM_OP_READ);
   wire op_write = (host_req_op == `MTM_OP_WRITE);
 
-  reg field_known;
-  reg field_writable;
-  reg index_ok;
+  reg  field_known;
+  reg  field_writable;
+  reg  index_ok;
 
   always @(*) begin
     if (table_admit) begin
@@ -570,8 +569,7 @@ module mtm_admit #(
   end
 
   // The group and WRED tables are served from their own RAM in the capture cycle
-  wire host_config_table = (host_table_reg == `MTM_TBL_GROUP) ||
-      (host_table_reg == `MTM_TBL_WRED);
+  wire host_config_table = (host_table_reg == `MTM_TBL_GROUP) || (host_table_reg == `MTM_TBL_WRED);
 
   assign host_config_access = x_valid_reg && (x_op_reg == OP_HOST) &&
       (host_code_reg == `MTM_RC_OK) && host_config_table;
@@ -651,60 +649,60 @@ module mtm_admit #(
       .ENT_W  (ENT_W),
       .NBUF_W (NBUF_W)
   ) u_accounts (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .dp_rst         (dp_rst),
-      .running        (running),
-      .phase          (phase_reg),
-      .alpha          (alpha_reg),
-      .a_valid        (a_valid_reg),
-      .a_beam         (a_queue_reg[QUEUE_W-1:CLASS_W]),
-      .a_nbuf         (a_nbuf_reg),
-      .a_pseudo       (a_pseudo_reg),
-      .a_policed      (a_policed_reg),
-      .a_owner_exists (owner_exists),
-      .a_capable      (a_capable_reg),
-      .a_word         (a_word_reg),
-      .a_average      (a_average_reg),
-      .w_below        (w_below),
-      .w_above        (w_above),
-      .w_select       (w_select),
-      .w_ecn          (w_ecn),
-      .w_shift        (w_shift),
-      .x_valid        (x_valid_reg),
-      .x_op           (x_op_reg),
-      .x_copy         (x_copy_reg),
-      .x_free         (x_free_reg),
-      .x_entry        (x_entry_reg),
-      .x_same_queue   (x_same_queue_reg),
-      .x_word         (x_word_reg),
-      .free_pending   (free_pending_reg),
-      .free_commit    (free_commit),
-      .free_nbuf      (free_nbuf_reg),
-      .free_word      (ram_rdata[COUNTS_W-1:CHARGED_LSB]),
-      .free_arrival   (a_valid_reg && (a_queue_reg == free_owner_reg)),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .dp_rst          (dp_rst),
+      .running         (running),
+      .phase           (phase_reg),
+      .alpha           (alpha_reg),
+      .a_valid         (a_valid_reg),
+      .a_beam          (a_queue_reg[QUEUE_W-1:CLASS_W]),
+      .a_nbuf          (a_nbuf_reg),
+      .a_pseudo        (a_pseudo_reg),
+      .a_policed       (a_policed_reg),
+      .a_owner_exists  (owner_exists),
+      .a_capable       (a_capable_reg),
+      .a_word          (a_word_reg),
+      .a_average       (a_average_reg),
+      .w_below         (w_below),
+      .w_above         (w_above),
+      .w_select        (w_select),
+      .w_ecn           (w_ecn),
+      .w_shift         (w_shift),
+      .x_valid         (x_valid_reg),
+      .x_op            (x_op_reg),
+      .x_copy          (x_copy_reg),
+      .x_free          (x_free_reg),
+      .x_entry         (x_entry_reg),
+      .x_same_queue    (x_same_queue_reg),
+      .x_word          (x_word_reg),
+      .free_pending    (free_pending_reg),
+      .free_commit     (free_commit),
+      .free_nbuf       (free_nbuf_reg),
+      .free_word       (ram_rdata[COUNTS_W-1:CHARGED_LSB]),
+      .free_arrival    (a_valid_reg && (a_queue_reg == free_owner_reg)),
       .free_charged_new(free_charged_new),
-      .rel_beam       (rel_queue_reg[QUEUE_W-1:CLASS_W]),
-      .rel_nbuf       (rel_nbuf_reg),
-      .host_table     (host_table_reg),
-      .host_write     (host_write_reg),
-      .host_field     (host_field_reg),
-      .host_index     (host_index_reg),
-      .host_value     (host_value_reg),
-      .host_code      (host_code_reg),
-      .entry_free     (entry_free),
-      .decide         (decide),
-      .admit          (admit),
-      .charge         (charge),
-      .mark           (mark),
-      .draw           (w_draw),
-      .reason         (reason),
-      .average_new    (average_new),
-      .arrival_usage  (arrival_usage),
-      .arrival_charged(arrival_charged),
-      .x_new_usage    (x_new_usage),
-      .x_new_charged  (x_new_charged),
-      .host_read_value(host_read_value)
+      .rel_beam        (rel_queue_reg[QUEUE_W-1:CLASS_W]),
+      .rel_nbuf        (rel_nbuf_reg),
+      .host_table      (host_table_reg),
+      .host_write      (host_write_reg),
+      .host_field      (host_field_reg),
+      .host_index      (host_index_reg),
+      .host_value      (host_value_reg),
+      .host_code       (host_code_reg),
+      .entry_free      (entry_free),
+      .decide          (decide),
+      .admit           (admit),
+      .charge          (charge),
+      .mark            (mark),
+      .draw            (w_draw),
+      .reason          (reason),
+      .average_new     (average_new),
+      .arrival_usage   (arrival_usage),
+      .arrival_charged (arrival_charged),
+      .x_new_usage     (x_new_usage),
+      .x_new_charged   (x_new_charged),
+      .host_read_value (host_read_value)
   );
 
   // Report drops, each copy once, and the statistics events without the policed
@@ -844,8 +842,7 @@ module mtm_admit #(
   assign host_rsp_valid = host_rsp_valid_reg;
   assign host_rsp_code  = host_rsp_code_reg;
   wire host_rsp_has_data = (host_rsp_code_reg == `MTM_RC_OK) && !host_write_reg;
-  wire [31:0] host_rsp_word = host_extra ? host_data_reg :
-      {{(32 - CNT_W) {1'b0}}, host_read_value};
+  wire [31:0] host_rsp_word = host_extra ? host_data_reg : {{(32 - CNT_W) {1'b0}}, host_read_value};
 
   assign host_rsp_data = {32'd0, host_rsp_has_data ? host_rsp_word : 32'd0};
 
@@ -955,11 +952,11 @@ module mtm_admit #(
       .WIDTH(DECISION_W),
       .DEPTH(DECISION_DEPTH)
   ) u_decision_fifo (
-      .clk    (clk),
-      .rst_n  (local_rst_n),
+      .clk(clk),
+      .rst_n(local_rst_n),
       .s_valid(decide && a_last_reg),
       .s_ready(decision_space),
-      .s_data ({
+      .s_data({
         packet_owner_valid,
         packet_marked,
         packet_marked && a_rewrite4_reg,
@@ -972,8 +969,8 @@ module mtm_admit #(
       }),
       .m_valid(decision_valid),
       .m_ready(decision_pop),
-      .m_data (decision_data),
-      .count  ()
+      .m_data(decision_data),
+      .count()
   );
 
   wire decision_admit;

@@ -25,7 +25,7 @@ module mtm_admit_accounts #(
     input wire                   a_owner_exists,
     input wire                   a_capable,
     input wire [3*(BUF_W+1)+1:0] a_word,
-    input wire [        BUF_W+8:0] a_average,
+    input wire [      BUF_W+8:0] a_average,
 
     input wire       w_below,
     input wire       w_above,
@@ -41,12 +41,12 @@ module mtm_admit_accounts #(
     input wire                   x_same_queue,
     input wire [3*(BUF_W+1)-1:0] x_word,
 
-    input wire                   free_pending,
-    input wire                   free_commit,
-    input wire [     NBUF_W-1:0] free_nbuf,
-    input wire [2*(BUF_W+1)-1:0] free_word,
-    input wire                   free_arrival,
-    output wire [       BUF_W:0] free_charged_new,
+    input  wire                   free_pending,
+    input  wire                   free_commit,
+    input  wire [     NBUF_W-1:0] free_nbuf,
+    input  wire [2*(BUF_W+1)-1:0] free_word,
+    input  wire                   free_arrival,
+    output wire [        BUF_W:0] free_charged_new,
 
     input wire [BEAM_W-1:0] rel_beam,
     input wire [NBUF_W-1:0] rel_nbuf,
@@ -314,9 +314,9 @@ module mtm_admit_accounts #(
 
   // Update the average of the queue with its usage before the copy
   wire [AVG_W-1:0] a_usage_scaled = {a_usage, 8'd0};
-  wire [AVG_W:0] ewma_difference = {1'b0, a_usage_scaled} - {1'b0, a_average};
-  reg [AVG_W-1:0] ewma_step_reg;
-  reg [AVG_W-1:0] average_new_reg;
+  wire [  AVG_W:0] ewma_difference = {1'b0, a_usage_scaled} - {1'b0, a_average};
+  reg  [AVG_W-1:0] ewma_step_reg;
+  reg  [AVG_W-1:0] average_new_reg;
 
   always @(posedge clk) begin
     if (phase[P_CAPTURE]) begin

@@ -40,10 +40,10 @@ module mtm_admit_copies #(
     output wire                    e_rewrite6,
 
     input wire [        3:0] q_profile,
-    input wire [      BUF_W:0] q_level,
+    input wire [    BUF_W:0] q_level,
     input wire               a_real,
     input wire [QUEUE_W-1:0] a_queue,
-    input wire [      BUF_W:0] a_level_new,
+    input wire [    BUF_W:0] a_level_new,
 
     output wire        w_below,
     output wire        w_above,
@@ -395,8 +395,9 @@ module mtm_admit_copies #(
   wire host_group = (host_table == `MTM_TBL_GROUP);
   wire [1:0] host_kind = host_field[1:0];
   wire [15:0] host_level = (host_data > {16'd0, LEVEL_NEVER}) ? LEVEL_NEVER : host_data[15:0];
-  wire [CFG_ADDR_W-1:0] host_addr = host_group ? {1'b0, host_index} :
-      wred_addr(host_index[3:0], host_field[3:2], host_kind[1]);
+  wire [CFG_ADDR_W-1:0] host_addr = host_group ? {1'b0, host_index} : wred_addr(
+      host_index[3:0], host_field[3:2], host_kind[1]
+  );
 
   reg [CFG_W-1:0] host_wdata;
   reg [CFG_W-1:0] host_wmask;
