@@ -121,5 +121,6 @@ The header path has a pass-through register where the RFC 2698 policer will sit.
 It takes one header at a time from a 4-entry header FIFO, which is the stage that
 will hold a header for its 6-cycle policer slot without touching the beat path.
 Until the policer exists, ``hdr_policed`` is 0 and ``hdr_color`` is the TUSER color.
-The policer index, police enable and group are carried but not used, and every
-multicast packet is a metadata error because the group table does not exist yet.
+The policer index and police enable are carried but not used. A multicast header
+carries its group on to admission, which reads the group's beams, and its beam field
+is not compared with its queue.
