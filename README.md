@@ -169,6 +169,8 @@ Known faults and weaknesses:
   with ideal wires, although its layout estimate meets the clock.
 - The formal proofs run with `make formal` and are not in CI yet. Their depths and
   results are in the verification guide.
+- Mutant M037 (the reset value of the admit other slot's write flag) survives
+  `admit_small`. It is equivalent by the reasoning in its row but not proved.
 - Mutants M012 and M031 survive their tests (their rows in `dv/mutants/mutants.tsv`
   give the reasons). M012 is equivalent by the read-ready rule but not proved, and M031
   only adds scheduler evaluations, which no test loads enough to see.
