@@ -840,7 +840,7 @@ about 3 minutes:
      - 191 s
    * - ``mcast``
      - Passed, bounded at depth 40
-     - 56 s, run alone
+     - 56 s alone, 327 s on a loaded machine
 
 Every proof is bounded, and the depth counts cycles from reset. The free lists of
 buffers, entries and records are linked lists in RAM, and neither k-induction nor
