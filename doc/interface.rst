@@ -261,9 +261,10 @@ Multicast groups
 Table ``GROUP`` holds a 32-bit beam mask for each of the 256 groups. A multicast
 packet of group g has a copy on every beam b whose bit b is set in the mask of g,
 and that copy goes to queue ``8 * b + c``, where c is TUSER queue bits 2:0. The mask
-is read when admission takes the packet's header, so a write to ``GROUP`` applies
-to packets taken after the command returns. Which mask a packet taken while the
-command is pending gets is free. A multicast packet whose mask is 0 is
+is read when admission takes the packet's header from the input buffer. A packet
+whose first beat is taken on ``s_axis`` after a write to ``GROUP`` returns uses the
+new mask. A packet that entered earlier may use either, because it can still wait in
+the input buffer. A multicast packet whose mask is 0 is
 dropped as one copy with reason error on its TUSER queue.
 
 The packet is stored once. Its record holds a reference count equal to its
@@ -465,9 +466,9 @@ in 16-bit one's complement arithmetic with end-around carry (RFC 1624, equation 
 where ``m`` and ``m'`` are the 16-bit word of bytes 0 and 1 before and after the
 change, byte 0 being the upper byte. A packet whose field is already 11 is stored
 unchanged and is still marked. Every linked copy of a marked packet counts as
-marked in the statistics. A write to ``PROFILE`` or to ``WRED`` applies to packets
-taken by admission after the command returns, and which setting a packet taken while
-the command is pending gets is free.
+marked in the statistics. A write to ``PROFILE`` or to ``WRED`` applies in the same
+way as a write to ``GROUP``: to every packet whose first beat is taken after the
+command returns, and to an earlier packet or not.
 
 
 Statistics
