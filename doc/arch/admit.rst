@@ -362,10 +362,9 @@ Timing and size
    * - Figure
      - Value
    * - Worst setup slack at 96 MHz, ideal wires
-     - 0.66 ns, to ``hdr_ready``. The slowest register path is the group RAM word
-       into the fan-out mask, with 0.78 ns.
+     - 0.89 ns, through the carry-save product
    * - Worst setup slack, layout estimate
-     - 0.06 ns, from the ``dp_rst`` port through its fan-out to the ``pk_*``
+     - 0.25 ns, from the ``dp_rst`` port through its fan-out to the ``pk_*``
        registers
    * - Flip-flops
      - 2,808 (2,078 before multicast and WRED), against about 2,000 allotted. The
