@@ -35,8 +35,8 @@ What works now, at the ports:
   alpha times the shared free buffers, a per-beam cap, and record, entry and buffer
   exhaustion.
 - Multicast by reference: 256 groups of up to 32 beams, one decision per copy in beam
-  order, one stored packet charged to the queue of its first admitted copy, and copies
-  at 16 Mpps for 64-byte packets to a 32-beam group.
+  order, one stored packet charged to the queue of its first admitted copy, and one
+  copy decision and one copy release per 6 cycles, the budget of 16 Mpps of copies.
 - WRED per queue with 16 profile sets of three colors, an EWMA average with a shift per
   set, draws of a 16-bit Galois LFSR from `LFSR_SEED`, and ECN marking of IPv4 (with
   the RFC 1624 checksum update) and IPv6 packets, CE counted as ECN-capable.
@@ -143,8 +143,9 @@ Known faults and weaknesses:
   are written from the specification separately and are not in the suite yet. The
   admit unit test, the bounded multicast proof and the release checkers that run in
   every top test cover them at the unit level.
-- mtm_admit has about 2,870 flops against an allotment of about 2,000 (2,080 before
-  multicast and WRED). The 4-entry decision FIFO holds 264 of them.
+- mtm_admit has 2,808 flops in `make synth TOP=mtm_admit` against an allotment of
+  about 2,000 (2,078 before multicast and WRED). The 4-entry decision FIFO holds 264
+  of them.
 
 - `top_stats_mixed`, `top_stats_b2b`, `top_irq_sources`, `top_integ_single`,
   `top_integ_double_link`, `top_integ_double_record`, `top_integ_double_entry`,
@@ -168,6 +169,8 @@ Known faults and weaknesses:
   with ideal wires, although its layout estimate meets the clock.
 - The formal proofs run with `make formal` and are not in CI yet. Their depths and
   results are in the verification guide.
+- Mutant M037 (the reset value of the admit other slot's write flag) survives
+  `admit_small`. It is equivalent by the reasoning in its row but not proved.
 - Mutants M012 and M031 survive their tests (their rows in `dv/mutants/mutants.tsv`
   give the reasons). M012 is equivalent by the read-ready rule but not proved, and M031
   only adds scheduler evaluations, which no test loads enough to see.
