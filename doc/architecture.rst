@@ -60,6 +60,9 @@ Units
    * - mtm_deq
      - staging RAM (256 x 128 bits, two-port)
      - Record read, age drop, read bursts with next-buffer prefetch, output, abort
+   * - mtm_stats
+     - queue and beam counter RAMs
+     - Per-queue and per-beam counters, snapshots and clear-on-read
    * - mtm_ctrl
      - registers
      - AXI4-Lite, indirect tables, global counters, interrupts, soft reset, time base
@@ -174,4 +177,5 @@ Unit details
 .. include:: arch/qman.rst
 .. include:: arch/sched.rst
 .. include:: arch/deq.rst
+.. include:: arch/stats.rst
 .. include:: arch/ctrl.rst

@@ -199,6 +199,38 @@ WRED seed (ctrl to admit)
 ``cfg_lfsr_seed`` holds ``LFSR_SEED``, and ``lfsr_load`` pulses in the cycle after
 a write of ``LFSR_SEED``, with the new seed already on ``cfg_lfsr_seed``.
 
+Statistics events (units to stats)
+----------------------------------
+
+Each source has one event bus with no ready: ``ev_valid``, ``ev_kind`` (ENQ,
+ENQ_MARKED, SENT, DROP), ``ev_reason`` (for DROP), ``ev_queue``, ``ev_color`` and
+``ev_length``, at most one event per cycle. Every copy gives exactly one event where
+it is linked and one where it leaves, and every packet dropped before it has copies
+gives one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Source
+     - Events
+   * - intake
+     - DROP policed, per packet
+   * - admit
+     - DROP per copy for WRED, threshold, exhausted, flush and error
+   * - enq
+     - DROP error per copy of an abandoned packet, and DROP with the reason that
+       ``qd_reason`` carries (flush or error) for each copy that qman dropped, sent
+       when its decrement writes the record, whose color it then has
+   * - qman
+     - ENQ or ENQ_MARKED per copy linked, in the cycle of ``count_valid``
+   * - deq
+     - SENT per copy sent, DROP age and error
+
+qman knows whether a copy is linked but not the color of a copy that it removes or
+refuses, which only the record holds, so its drops reach stats through enq. The
+``qd_*`` bus from qman to enq carries ``qd_reason`` for this.
+
 Counter events
 --------------
 

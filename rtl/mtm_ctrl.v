@@ -34,7 +34,7 @@ module mtm_ctrl #(
     output wire [`MTM_TIME_W-1:0] time_now,
     output wire                   dp_stop,
     output wire                   dp_rst,
-    input  wire [            4:0] init_done_vec,
+    input  wire [            5:0] init_done_vec,
     input  wire [            1:0] idle_vec,
     input  wire [            2:0] fatal_vec,
     input  wire [        BUF_W:0] free_buffers,

@@ -84,7 +84,14 @@ module mtm_deq #(
     output wire [`MTM_LEN_W-1:0] sent_length,
 
     output wire                   drop_valid,
-    output wire [`MTM_DROP_W-1:0] drop_reason
+    output wire [`MTM_DROP_W-1:0] drop_reason,
+
+    output wire                   ev_valid,
+    output wire [  `MTM_EV_W-1:0] ev_kind,
+    output wire [`MTM_DROP_W-1:0] ev_reason,
+    output wire [    QUEUE_W-1:0] ev_queue,
+    output wire [            1:0] ev_color,
+    output wire [ `MTM_LEN_W-1:0] ev_length
 );
 
   localparam LEN_W = `MTM_LEN_W;
@@ -451,7 +458,13 @@ module mtm_deq #(
       .sent_valid   (sent_valid),
       .sent_length  (sent_length),
       .drop_valid   (drop_valid),
-      .drop_reason  (drop_reason)
+      .drop_reason  (drop_reason),
+      .ev_valid     (ev_valid),
+      .ev_kind      (ev_kind),
+      .ev_reason    (ev_reason),
+      .ev_queue     (ev_queue),
+      .ev_color     (ev_color),
+      .ev_length    (ev_length)
   );
 
   mtm_ram_2p #(

@@ -46,7 +46,14 @@ module mtm_deq_output #(
     output wire [`MTM_LEN_W-1:0] sent_length,
 
     output wire                   drop_valid,
-    output wire [`MTM_DROP_W-1:0] drop_reason
+    output wire [`MTM_DROP_W-1:0] drop_reason,
+
+    output wire                   ev_valid,
+    output wire [  `MTM_EV_W-1:0] ev_kind,
+    output wire [`MTM_DROP_W-1:0] ev_reason,
+    output wire [    QUEUE_W-1:0] ev_queue,
+    output wire [            1:0] ev_color,
+    output wire [ `MTM_LEN_W-1:0] ev_length
 );
 
   localparam CLASS_W = QUEUE_W - BEAM_W;
@@ -186,6 +193,8 @@ module mtm_deq_output #(
   reg sent_valid_reg;
   reg drop_valid_reg;
   reg [`MTM_DROP_W-1:0] drop_reason_reg;
+  reg [QUEUE_W-1:0] ev_queue_reg;
+  reg [`MTM_COLOR_W-1:0] ev_color_reg;
 
   always @(posedge clk) begin
     if (clear) begin
@@ -209,11 +218,15 @@ module mtm_deq_output #(
       sc_length_reg   <= out_len_m1 + 1'b1;
       sc_sent_reg     <= {LEN_W{1'b0}};
       drop_reason_reg <= (out_kind == KIND_AGE) ? `MTM_DROP_AGE : `MTM_DROP_ERROR;
+      ev_queue_reg    <= out_queue;
+      ev_color_reg    <= out_color;
     end else begin
       sc_beam_reg     <= o2_queue_reg[QUEUE_W-1:CLASS_W];
       sc_length_reg   <= o2_length_reg;
       sc_sent_reg     <= o2_sent_m1_reg + 1'b1;
       drop_reason_reg <= `MTM_DROP_ERROR;
+      ev_queue_reg    <= o2_queue_reg;
+      ev_color_reg    <= o2_color_reg;
     end
   end
 
@@ -228,5 +241,13 @@ module mtm_deq_output #(
   assign sent_length = sc_length_reg;
   assign drop_valid  = drop_valid_reg;
   assign drop_reason = drop_reason_reg;
+
+  // Statistics event of each closed copy
+  assign ev_valid    = sent_valid_reg || drop_valid_reg;
+  assign ev_kind     = sent_valid_reg ? `MTM_EV_SENT : `MTM_EV_DROP;
+  assign ev_reason   = drop_reason_reg;
+  assign ev_queue    = ev_queue_reg;
+  assign ev_color    = ev_color_reg;
+  assign ev_length   = sc_length_reg;
 
 endmodule

@@ -93,6 +93,7 @@ module mtm_enq #(
     output wire               qd_ready,
     input  wire [  REC_W-1:0] qd_record,
     input  wire [QUEUE_W-1:0] qd_queue,
+    input  wire [`MTM_DROP_W-1:0] qd_reason,
 
     output wire                  rl_valid,
     input  wire                  rl_ready,
@@ -104,7 +105,14 @@ module mtm_enq #(
     output wire [   QUEUE_W-1:0] rl_owner,
 
     output wire                   drop_valid,
-    output wire [`MTM_DROP_W-1:0] drop_reason
+    output wire [`MTM_DROP_W-1:0] drop_reason,
+
+    output wire                   ev_valid,
+    output wire [  `MTM_EV_W-1:0] ev_kind,
+    output wire [`MTM_DROP_W-1:0] ev_reason,
+    output wire [    QUEUE_W-1:0] ev_queue,
+    output wire [            1:0] ev_color,
+    output wire [ `MTM_LEN_W-1:0] ev_length
 );
 
   localparam CLASS_W = QUEUE_W - BEAM_W;
@@ -239,6 +247,7 @@ module mtm_enq #(
       .qd_ready     (qd_ready),
       .qd_record    (qd_record),
       .qd_queue     (qd_queue),
+      .qd_reason    (qd_reason),
       .cr_valid     (cr_valid),
       .cr_ready     (cr_ready),
       .cr_head      (cr_head),
@@ -254,7 +263,13 @@ module mtm_enq #(
       .rl_free      (rl_free),
       .rl_owner     (rl_owner),
       .drop_valid   (drop_valid),
-      .drop_reason  (drop_reason)
+      .drop_reason  (drop_reason),
+      .ev_valid     (ev_valid),
+      .ev_kind      (ev_kind),
+      .ev_reason    (ev_reason),
+      .ev_queue     (ev_queue),
+      .ev_color     (ev_color),
+      .ev_length    (ev_length)
   );
 
   assign idle = !writer_busy && !records_busy;

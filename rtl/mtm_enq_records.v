@@ -58,6 +58,7 @@ module mtm_enq_records #(
     output wire               qd_ready,
     input  wire [  REC_W-1:0] qd_record,
     input  wire [QUEUE_W-1:0] qd_queue,
+    input  wire [`MTM_DROP_W-1:0] qd_reason,
 
     output wire                        cr_valid,
     input  wire                        cr_ready,
@@ -76,7 +77,14 @@ module mtm_enq_records #(
     output wire [   QUEUE_W-1:0] rl_owner,
 
     output wire                   drop_valid,
-    output wire [`MTM_DROP_W-1:0] drop_reason
+    output wire [`MTM_DROP_W-1:0] drop_reason,
+
+    output wire                   ev_valid,
+    output wire [  `MTM_EV_W-1:0] ev_kind,
+    output wire [`MTM_DROP_W-1:0] ev_reason,
+    output wire [    QUEUE_W-1:0] ev_queue,
+    output wire [            1:0] ev_color,
+    output wire [ `MTM_LEN_W-1:0] ev_length
 );
 
   localparam LEN_W = `MTM_LEN_W;
@@ -212,6 +220,8 @@ module mtm_enq_records #(
   reg dec_ram_reg;
   reg dec_decode_reg;
   reg dec_write_reg;
+  reg dec_dropped_reg;
+  reg [`MTM_DROP_W-1:0] dec_reason_reg;
   reg [REC_W-1:0] dec_record_reg;
   reg [QUEUE_W-1:0] dec_queue_reg;
   reg [BUF_W-1:0] dec_tail_reg;
@@ -467,6 +477,8 @@ module mtm_enq_records #(
       dec_tail_reg       <= dd_tail;
       dec_tail_valid_reg <= grant_dd && dd_tail_valid;
       dec_poison_reg     <= grant_dd && dd_poison;
+      dec_dropped_reg    <= grant_qd;
+      dec_reason_reg     <= qd_reason;
     end
   end
 
@@ -616,6 +628,44 @@ module mtm_enq_records #(
 
   assign drop_valid = abandon_push;
   assign drop_reason = `MTM_DROP_ERROR;
+
+  // Count each copy that qman dropped when its decrement writes the record, whose color
+  // it now has, and each copy of an abandoned packet. Abandons wait for an idle decrement.
+  reg ev_valid_reg;
+  reg [`MTM_DROP_W-1:0] ev_reason_reg;
+  reg [QUEUE_W-1:0] ev_queue_reg;
+  reg [COLOR_W-1:0] ev_color_reg;
+  reg [LEN_W-1:0] ev_length_reg;
+  wire dec_drop_event = dec_write_reg && dec_dropped_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_valid_reg <= 1'b0;
+    end else begin
+      ev_valid_reg <= dec_drop_event || abandon_push;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dec_drop_event) begin
+      ev_reason_reg <= dec_reason_reg;
+      ev_queue_reg  <= dec_queue_reg;
+      ev_color_reg  <= dec_ok_reg ? dec_data_reg[COLOR_LSB+:COLOR_W] : `MTM_COLOR_RED;
+      ev_length_reg <= dec_length;
+    end else begin
+      ev_reason_reg <= `MTM_DROP_ERROR;
+      ev_queue_reg  <= copy_queue;
+      ev_color_reg  <= done_color;
+      ev_length_reg <= done_length;
+    end
+  end
+
+  assign ev_valid  = ev_valid_reg;
+  assign ev_kind   = `MTM_EV_DROP;
+  assign ev_reason = ev_reason_reg;
+  assign ev_queue  = ev_queue_reg;
+  assign ev_color  = ev_color_reg;
+  assign ev_length = ev_length_reg;
 
   // Releases from decrements and abandoned packets
   wire [CNT_W-1:0] dec_buffers;

@@ -50,6 +50,7 @@ module mtm_qman #(
     input  wire               qd_ready,
     output wire [  REC_W-1:0] qd_record,
     output wire [QUEUE_W-1:0] qd_queue,
+    output wire [`MTM_DROP_W-1:0] qd_reason,
 
     output wire               qf_valid,
     output wire [QUEUE_W-1:0] qf_queue,
@@ -70,7 +71,14 @@ module mtm_qman #(
 
     output wire                   count_valid,
     output wire                   drop_valid,
-    output wire [`MTM_DROP_W-1:0] drop_reason
+    output wire [`MTM_DROP_W-1:0] drop_reason,
+
+    output wire                   ev_valid,
+    output wire [  `MTM_EV_W-1:0] ev_kind,
+    output wire [`MTM_DROP_W-1:0] ev_reason,
+    output wire [    QUEUE_W-1:0] ev_queue,
+    output wire [            1:0] ev_color,
+    output wire [ `MTM_LEN_W-1:0] ev_length
 );
 
   localparam LEN_W = `MTM_LEN_W;
@@ -130,6 +138,7 @@ module mtm_qman #(
   wire [          LEN_W-1:0] qe_push_length;
   wire                       qe_push_length_valid;
   wire                       qd_push;
+  wire [    `MTM_DROP_W-1:0] qd_push_reason;
   wire                       return_push;
   wire [          ENT_W-1:0] return_entry;
   wire                       flush_set;
@@ -272,6 +281,7 @@ module mtm_qman #(
       .qe_push_length      (qe_push_length),
       .qe_push_length_valid(qe_push_length_valid),
       .qd_push             (qd_push),
+      .qd_push_reason      (qd_push_reason),
       .return_push         (return_push),
       .return_entry        (return_entry),
       .flush_set           (flush_set),
@@ -284,6 +294,8 @@ module mtm_qman #(
       .rsp_code            (stage_rsp_code),
       .rsp_data            (stage_rsp_data),
       .count_valid         (count_valid),
+      .count_queue         (ev_queue),
+      .count_length        (ev_length),
       .drop_valid          (drop_valid),
       .drop_reason         (drop_reason),
       .entry_free          (entry_free),
@@ -383,19 +395,26 @@ module mtm_qman #(
   );
 
   mtm_fifo #(
-      .WIDTH(QUEUE_W + REC_W),
+      .WIDTH(`MTM_DROP_W + QUEUE_W + REC_W),
       .DEPTH(FIFO_DEPTH)
   ) u_qd_fifo (
       .clk    (clk),
       .rst_n  (datapath_rst_n),
       .s_valid(qd_push),
       .s_ready(),
-      .s_data ({out_queue, out_record}),
+      .s_data ({qd_push_reason, out_queue, out_record}),
       .m_valid(qd_valid),
       .m_ready(qd_ready),
-      .m_data ({qd_queue, qd_record}),
+      .m_data ({qd_reason, qd_queue, qd_record}),
       .count  (qd_fill)
   );
+
+  // Count each copy linked. A dropped copy is counted by enq, which reads its color from
+  // the record when it takes the decrement from qd_*.
+  assign ev_valid = count_valid;
+  assign ev_kind = `MTM_EV_ENQ;
+  assign ev_reason = `MTM_DROP_FLUSH;
+  assign ev_color = `MTM_COLOR_GREEN;
 
   // Send events from a register, with a FIFO behind it for the times the scheduler waits.
   // An event goes straight into the register when the FIFO is empty, which keeps the

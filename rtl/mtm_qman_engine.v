@@ -39,6 +39,7 @@ module mtm_qman_engine #(
     output wire [`MTM_LEN_W-1:0] qe_push_length,
     output wire                  qe_push_length_valid,
     output wire                  qd_push,
+    output wire [`MTM_DROP_W-1:0] qd_push_reason,
     output wire                  return_push,
     output wire [     ENT_W-1:0] return_entry,
 
@@ -53,6 +54,8 @@ module mtm_qman_engine #(
     output wire [         63:0] rsp_data,
 
     output wire                   count_valid,
+    output wire [    QUEUE_W-1:0] count_queue,
+    output wire [ `MTM_LEN_W-1:0] count_length,
     output wire                   drop_valid,
     output wire [`MTM_DROP_W-1:0] drop_reason,
     output wire                   entry_free,
@@ -496,6 +499,8 @@ module mtm_qman_engine #(
 
   // Send pulses to admit and the counters
   reg count_reg;
+  reg [QUEUE_W-1:0] count_queue_reg;
+  reg [LEN_W-1:0] count_length_reg;
   reg drop_reg;
   reg [`MTM_DROP_W-1:0] drop_reason_reg;
   reg free_reg;
@@ -507,6 +512,8 @@ module mtm_qman_engine #(
   always @(posedge clk) begin
     if (!rst_n) begin
       count_reg         <= 1'b0;
+      count_queue_reg   <= {QUEUE_W{1'b0}};
+      count_length_reg  <= {LEN_W{1'b0}};
       drop_reg          <= 1'b0;
       drop_reason_reg   <= `MTM_DROP_FLUSH;
       free_reg          <= 1'b0;
@@ -516,6 +523,8 @@ module mtm_qman_engine #(
       qf_quarantine_reg <= 1'b0;
     end else begin
       count_reg         <= v4_reg && out_count;
+      count_queue_reg   <= q4_reg;
+      count_length_reg  <= out_enq_length;
       drop_reg          <= v4_reg && out_drop;
       drop_reason_reg   <= out_drop_reason;
       free_reg          <= v4_reg && out_free;
@@ -575,6 +584,7 @@ module mtm_qman_engine #(
   assign pc_push = v4_reg && out_pc;
   assign qe_push = v4_reg && out_qe;
   assign qd_push = v4_reg && out_qd;
+  assign qd_push_reason = out_drop_reason;
   assign return_push = v4_reg && out_return;
   assign out_queue = q4_reg;
   assign qe_push_kind = out_qe_kind;
@@ -590,6 +600,8 @@ module mtm_qman_engine #(
   assign rsp_valid = v4_reg && out_rsp;
 
   assign count_valid = count_reg;
+  assign count_queue = count_queue_reg;
+  assign count_length = count_length_reg;
   assign drop_valid = drop_reg;
   assign drop_reason = drop_reason_reg;
   assign entry_free = free_reg;

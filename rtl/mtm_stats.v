@@ -137,8 +137,8 @@ module mtm_stats #(
   wire [SOURCES*COUNT_W-1:0] fifo_count;
   wire [NARROW_W-1:0] intake_head;
   wire [NARROW_W-1:0] admit_head;
-  wire [WIDE_W-1:0] enq_head;
-  wire [NARROW_W-1:0] qman_head;
+  wire [NARROW_W-1:0] enq_head;
+  wire [WIDE_W-1:0] qman_head;
   wire [WIDE_W-1:0] deq_head;
   wire [$clog2(INTAKE_DEPTH+1)-1:0] intake_count;
   wire [$clog2(ADMIT_DEPTH+1)-1:0] admit_count;
@@ -177,38 +177,38 @@ module mtm_stats #(
   );
 
   mtm_fifo #(
-      .WIDTH(WIDE_W),
+      .WIDTH(NARROW_W),
       .DEPTH(ENQ_DEPTH)
   ) u_enq_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
+      .clk    (clk),
+      .rst_n  (rst_n),
       .s_valid(enq_ev_valid),
       .s_ready(fifo_full_n[ENQ]),
-      .s_data({
-        event_row(enq_ev_kind, enq_ev_reason),
-        enq_ev_kind == `MTM_EV_ENQ_MARKED,
-        enq_ev_queue,
-        event_value(enq_ev_kind, enq_ev_color, enq_ev_length)
-      }),
+      .s_data ({event_row(enq_ev_kind, enq_ev_reason), enq_ev_queue, enq_ev_color}),
       .m_valid(fifo_valid[ENQ]),
       .m_ready(fifo_ready[ENQ]),
-      .m_data(enq_head),
-      .count(enq_count)
+      .m_data (enq_head),
+      .count  (enq_count)
   );
 
   mtm_fifo #(
-      .WIDTH(NARROW_W),
+      .WIDTH(WIDE_W),
       .DEPTH(QMAN_DEPTH)
   ) u_qman_fifo (
-      .clk    (clk),
-      .rst_n  (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .s_valid(qman_ev_valid),
       .s_ready(fifo_full_n[QMAN]),
-      .s_data ({event_row(qman_ev_kind, qman_ev_reason), qman_ev_queue, qman_ev_color}),
+      .s_data({
+        event_row(qman_ev_kind, qman_ev_reason),
+        qman_ev_kind == `MTM_EV_ENQ_MARKED,
+        qman_ev_queue,
+        event_value(qman_ev_kind, qman_ev_color, qman_ev_length)
+      }),
       .m_valid(fifo_valid[QMAN]),
       .m_ready(fifo_ready[QMAN]),
-      .m_data (qman_head),
-      .count  (qman_count)
+      .m_data(qman_head),
+      .count(qman_count)
   );
 
   mtm_fifo #(
@@ -252,7 +252,7 @@ module mtm_stats #(
   endfunction
 
   wire [SOURCES*WIDE_W-1:0] heads = {
-    deq_head, widen(qman_head), enq_head, widen(admit_head), widen(intake_head)
+    deq_head, qman_head, widen(enq_head), widen(admit_head), widen(intake_head)
   };
 
   // Issue one event every other cycle, so that reads and writes of the pipelines

@@ -52,12 +52,12 @@ module mtm_stats_pipe #(
   reg [ENTRY_W-1:0] stage2_entry_reg;
   reg [3*LEN_W-1:0] stage2_add_reg;
   reg [3*LEN_W-1:0] lane_add;
+  reg [ROW_W-1:0] sum;
   integer lane;
   reg stage2_bypass_reg;
   reg stage3_valid_reg;
   reg [3:0] stage3_row_reg;
   reg [ENTRY_W-1:0] stage3_entry_reg;
-  reg [ROW_W-1:0] sum_reg;
 
   // An op issued two cycles earlier is still in its add stage and has not written its
   // row, so a following op on the same row takes the sum instead of the RAM word
@@ -100,13 +100,13 @@ module mtm_stats_pipe #(
   wire big_we = write_big || (acc_big && acc_big_write);
   wire [BIG_ADDR_W-1:0] big_addr = op_big ? {op_row[2:0], op_entry} :
       write_big ? {stage3_row_reg[2:0], stage3_entry_reg} : acc_big_addr;
-  wire [ROW_W-1:0] big_wdata = write_big ? sum_reg : {ROW_W{1'b0}};
+  wire [ROW_W-1:0] big_wdata = write_big ? sum : {ROW_W{1'b0}};
 
   wire small_en = op_small || write_small || acc_small;
   wire small_we = write_small || (acc_small && acc_small_write);
   wire [SMALL_W-1:0] small_addr = op_small ? {{(SMALL_W - ENTRY_W) {1'b0}}, op_entry} :
       write_small ? {{(SMALL_W - ENTRY_W) {1'b0}}, stage3_entry_reg} : acc_small_addr;
-  wire [ROW_W-1:0] small_wdata = write_small ? sum_reg : acc_small_wdata;
+  wire [ROW_W-1:0] small_wdata = write_small ? sum : acc_small_wdata;
 
   wire [ROW_W-1:0] big_rdata;
   wire [ROW_W-1:0] small_rdata;
@@ -189,40 +189,57 @@ module mtm_stats_pipe #(
     endcase
   end
 
-  // Add in 16-bit pieces: the lowest takes the step, and each piece above picks its
-  // own plus one when the carry reaches it, which keeps the 64-bit add short
+  // Add the step to the low 16 bits of each counter, and find each 16-bit piece above
+  // plus one beside it, with no carry between pieces. The write stage picks each piece by
+  // the carry that reaches it, so no carry chain is longer than 16 bits in any cycle.
   localparam integer PIECE_W = 16;
   localparam integer PIECES = CNT_W / PIECE_W;
+  localparam integer HIGH_W = CNT_W - PIECE_W;
+  localparam integer UPPER = PIECES - 1;
 
-  function [CNT_W-1:0] add_step(input [CNT_W-1:0] count, input [LEN_W-1:0] step);
-    reg [PIECE_W:0] low;
-    reg carry;
-    integer piece;
-    begin
-      low = {1'b0, count[PIECE_W-1:0]} + {{(PIECE_W + 1 - LEN_W) {1'b0}}, step};
-      add_step[PIECE_W-1:0] = low[PIECE_W-1:0];
-      carry = low[PIECE_W];
-      for (piece = 1; piece < PIECES; piece = piece + 1) begin
-        add_step[piece*PIECE_W+:PIECE_W] = carry ? count[piece*PIECE_W+:PIECE_W] + 1'b1 :
-            count[piece*PIECE_W+:PIECE_W];
-        carry = carry && (count[piece*PIECE_W+:PIECE_W] == {PIECE_W{1'b1}});
-      end
-    end
-  endfunction
-
+  reg [3*(PIECE_W+1)-1:0] low_reg;
+  reg [3*HIGH_W-1:0] high_reg;
+  reg [3*HIGH_W-1:0] high_plus_reg;
+  reg [3*UPPER-1:0] high_full_reg;
   reg [ROW_W-1:0] base;
-  reg [ROW_W-1:0] sum;
+  reg [3*(PIECE_W+1)-1:0] low_next;
+  reg [3*HIGH_W-1:0] high_plus_next;
+  reg [3*UPPER-1:0] high_full_next;
+  reg carry;
+  integer piece;
 
   always @(*) begin
-    base = stage2_bypass_reg ? sum_reg : data_reg;
     for (lane = 0; lane < 3; lane = lane + 1) begin
-      sum[lane*CNT_W+:CNT_W] = add_step(base[lane*CNT_W+:CNT_W], stage2_add_reg[lane*LEN_W+:LEN_W]);
+      sum[lane*CNT_W+:PIECE_W] = low_reg[lane*(PIECE_W+1)+:PIECE_W];
+      carry = low_reg[lane*(PIECE_W+1)+PIECE_W];
+      for (piece = 0; piece < UPPER; piece = piece + 1) begin
+        sum[lane*CNT_W+PIECE_W+piece*PIECE_W+:PIECE_W] = carry ?
+            high_plus_reg[lane*HIGH_W+piece*PIECE_W+:PIECE_W] :
+            high_reg[lane*HIGH_W+piece*PIECE_W+:PIECE_W];
+        carry = carry && high_full_reg[lane*UPPER+piece];
+      end
+    end
+    base = stage2_bypass_reg ? sum : data_reg;
+    for (lane = 0; lane < 3; lane = lane + 1) begin
+      low_next[lane*(PIECE_W+1)+:PIECE_W+1] = {1'b0, base[lane*CNT_W+:PIECE_W]} +
+          {{(PIECE_W + 1 - LEN_W) {1'b0}}, stage2_add_reg[lane*LEN_W+:LEN_W]};
+      for (piece = 0; piece < UPPER; piece = piece + 1) begin
+        high_plus_next[lane*HIGH_W+piece*PIECE_W+:PIECE_W] =
+            base[lane*CNT_W+PIECE_W+piece*PIECE_W+:PIECE_W] + 1'b1;
+        high_full_next[lane*UPPER+piece] =
+            (base[lane*CNT_W+PIECE_W+piece*PIECE_W+:PIECE_W] == {PIECE_W{1'b1}});
+      end
     end
   end
 
   always @(posedge clk) begin
     if (stage2_valid_reg) begin
-      sum_reg <= sum;
+      low_reg <= low_next;
+      for (lane = 0; lane < 3; lane = lane + 1) begin
+        high_reg[lane*HIGH_W+:HIGH_W] <= base[lane*CNT_W+PIECE_W+:HIGH_W];
+      end
+      high_plus_reg <= high_plus_next;
+      high_full_reg <= high_full_next;
     end
   end
 

@@ -190,6 +190,28 @@ module mtm_top #(
   wire              deq_drop_valid;
   wire [`MTM_DROP_W-1:0] deq_drop_reason;
   wire              enq_count_valid;
+
+  // Statistics events of enq, qman and deq
+  wire                   enq_ev_valid;
+  wire [  `MTM_EV_W-1:0] enq_ev_kind;
+  wire [`MTM_DROP_W-1:0] enq_ev_reason;
+  wire [    QUEUE_W-1:0] enq_ev_queue;
+  wire [            1:0] enq_ev_color;
+  wire [      LEN_W-1:0] enq_ev_length;
+  wire                   qman_ev_valid;
+  wire [  `MTM_EV_W-1:0] qman_ev_kind;
+  wire [`MTM_DROP_W-1:0] qman_ev_reason;
+  wire [    QUEUE_W-1:0] qman_ev_queue;
+  wire [            1:0] qman_ev_color;
+  wire [      LEN_W-1:0] qman_ev_length;
+  wire                   deq_ev_valid;
+  wire [  `MTM_EV_W-1:0] deq_ev_kind;
+  wire [`MTM_DROP_W-1:0] deq_ev_reason;
+  wire [    QUEUE_W-1:0] deq_ev_queue;
+  wire [            1:0] deq_ev_color;
+  wire [      LEN_W-1:0] deq_ev_length;
+  wire                   stats_snapshot_done;
+  wire                   stats_init_done;
   wire              sent_valid;
   wire [LEN_W-1:0]  sent_length;
 
@@ -296,6 +318,7 @@ module mtm_top #(
   wire                    qd_ready;
   wire [       REC_W-1:0] qd_record;
   wire [     QUEUE_W-1:0] qd_queue;
+  wire [ `MTM_DROP_W-1:0] qd_reason;
 
   // Pops, queue events and flush handshake between sched and qman
   wire                   pop_valid;
@@ -560,6 +583,7 @@ module mtm_top #(
       .qd_ready       (qd_ready),
       .qd_record      (qd_record),
       .qd_queue       (qd_queue),
+      .qd_reason      (qd_reason),
       .rl_valid       (rl_valid),
       .rl_ready       (rl_ready),
       .rl_queue       (rl_queue),
@@ -569,7 +593,13 @@ module mtm_top #(
       .rl_free        (rl_free),
       .rl_owner       (rl_owner),
       .drop_valid     (enq_drop_valid),
-      .drop_reason    (enq_drop_reason)
+      .drop_reason    (enq_drop_reason),
+      .ev_valid       (enq_ev_valid),
+      .ev_kind        (enq_ev_kind),
+      .ev_reason      (enq_ev_reason),
+      .ev_queue       (enq_ev_queue),
+      .ev_color       (enq_ev_color),
+      .ev_length      (enq_ev_length)
   );
 
   mtm_qman #(
@@ -614,6 +644,7 @@ module mtm_top #(
       .qd_ready       (qd_ready),
       .qd_record      (qd_record),
       .qd_queue       (qd_queue),
+      .qd_reason      (qd_reason),
       .qf_valid       (qf_valid),
       .qf_queue       (qf_queue),
       .qf_flush       (qf_flush),
@@ -631,7 +662,13 @@ module mtm_top #(
       .host_rsp_data  (qman_host_rsp_data),
       .count_valid    (enq_count_valid),
       .drop_valid     (qman_drop_valid),
-      .drop_reason    (qman_drop_reason)
+      .drop_reason    (qman_drop_reason),
+      .ev_valid       (qman_ev_valid),
+      .ev_kind        (qman_ev_kind),
+      .ev_reason      (qman_ev_reason),
+      .ev_queue       (qman_ev_queue),
+      .ev_color       (qman_ev_color),
+      .ev_length      (qman_ev_length)
   );
 
   mtm_sched #(
@@ -751,7 +788,13 @@ module mtm_top #(
       .sent_valid     (sent_valid),
       .sent_length    (sent_length),
       .drop_valid     (deq_drop_valid),
-      .drop_reason    (deq_drop_reason)
+      .drop_reason    (deq_drop_reason),
+      .ev_valid       (deq_ev_valid),
+      .ev_kind        (deq_ev_kind),
+      .ev_reason      (deq_ev_reason),
+      .ev_queue       (deq_ev_queue),
+      .ev_color       (deq_ev_color),
+      .ev_length      (deq_ev_length)
   );
 
   // Answer BAD_TABLE for the shaper tables until the shaper is built
@@ -787,21 +830,57 @@ module mtm_top #(
   assign intake_host_rsp_code  = `MTM_RC_BAD_TABLE;
   assign intake_host_rsp_data  = 64'd0;
 
-  // Answer BAD_TABLE for the statistics tables until the statistics unit is built
-  reg stats_host_rsp_valid_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      stats_host_rsp_valid_reg <= 1'b0;
-    end else begin
-      stats_host_rsp_valid_reg <= stats_host_req_valid;
-    end
-  end
-
-  assign stats_host_req_ready = 1'b1;
-  assign stats_host_rsp_valid = stats_host_rsp_valid_reg;
-  assign stats_host_rsp_code  = `MTM_RC_BAD_TABLE;
-  assign stats_host_rsp_data  = 64'd0;
+  // Per-queue and per-beam statistics. The events of intake and admit join here when
+  // their buses exist.
+  mtm_stats #(
+      .QUEUE_W(QUEUE_W),
+      .BEAM_W (BEAM_W)
+  ) u_stats (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .intake_ev_valid (1'b0),
+      .intake_ev_kind  (`MTM_EV_DROP),
+      .intake_ev_reason(`MTM_DROP_POLICED),
+      .intake_ev_queue ({QUEUE_W{1'b0}}),
+      .intake_ev_color (`MTM_COLOR_RED),
+      .intake_ev_length({LEN_W{1'b0}}),
+      .admit_ev_valid  (1'b0),
+      .admit_ev_kind   (`MTM_EV_DROP),
+      .admit_ev_reason (`MTM_DROP_WRED),
+      .admit_ev_queue  ({QUEUE_W{1'b0}}),
+      .admit_ev_color  (`MTM_COLOR_GREEN),
+      .admit_ev_length ({LEN_W{1'b0}}),
+      .enq_ev_valid    (enq_ev_valid),
+      .enq_ev_kind     (enq_ev_kind),
+      .enq_ev_reason   (enq_ev_reason),
+      .enq_ev_queue    (enq_ev_queue),
+      .enq_ev_color    (enq_ev_color),
+      .enq_ev_length   (enq_ev_length),
+      .qman_ev_valid   (qman_ev_valid),
+      .qman_ev_kind    (qman_ev_kind),
+      .qman_ev_reason  (qman_ev_reason),
+      .qman_ev_queue   (qman_ev_queue),
+      .qman_ev_color   (qman_ev_color),
+      .qman_ev_length  (qman_ev_length),
+      .deq_ev_valid    (deq_ev_valid),
+      .deq_ev_kind     (deq_ev_kind),
+      .deq_ev_reason   (deq_ev_reason),
+      .deq_ev_queue    (deq_ev_queue),
+      .deq_ev_color    (deq_ev_color),
+      .deq_ev_length   (deq_ev_length),
+      .host_req_valid  (stats_host_req_valid),
+      .host_req_ready  (stats_host_req_ready),
+      .host_req_table  (host_req_table),
+      .host_req_op     (host_req_op),
+      .host_req_field  (host_req_field),
+      .host_req_index  (host_req_index),
+      .host_req_data   (host_req_data),
+      .host_rsp_valid  (stats_host_rsp_valid),
+      .host_rsp_code   (stats_host_rsp_code),
+      .host_rsp_data   (stats_host_rsp_data),
+      .snapshot_done   (stats_snapshot_done),
+      .init_done       (stats_init_done)
+  );
 
   // Hold the scheduler's commit sweep idle until its shadow bank is built
   assign sched_shadow_busy = 1'b0;
@@ -827,7 +906,7 @@ module mtm_top #(
   assign irq_event[`MTM_IRQ_ERRLOG_OVERFLOW] = 1'b0;
   assign irq_event[`MTM_IRQ_AUDIT]           = 1'b0;
   assign irq_event[`MTM_IRQ_QUARANTINE]      = 1'b0;
-  assign irq_event[`MTM_IRQ_SNAPSHOT]        = 1'b0;
+  assign irq_event[`MTM_IRQ_SNAPSHOT]        = stats_snapshot_done;
   assign irq_event[`MTM_IRQ_COMMIT]          = 1'b0;
 
   mtm_ctrl #(
@@ -859,8 +938,8 @@ module mtm_top #(
       .time_now            (time_now),
       .dp_stop             (dp_stop),
       .dp_rst              (dp_rst),
-      .init_done_vec       ({sched_init_done, qman_init_done, enq_init_done, alloc_init_done,
-                             admit_init_done}),
+      .init_done_vec       ({stats_init_done, sched_init_done, qman_init_done, enq_init_done,
+                             alloc_init_done, admit_init_done}),
       .idle_vec            ({deq_idle, enq_idle}),
       .fatal_vec           ({qman_fatal, enq_fatal, alloc_fatal}),
       .free_buffers        (free_buffers),

@@ -26,7 +26,7 @@ module mtm_ctrl_sva (
     input wire [9:0] time_now,
     input wire       dp_stop,
     input wire       dp_rst,
-    input wire [4:0] init_done_vec,
+    input wire [5:0] init_done_vec,
     input wire [1:0] idle_vec,
 
     input wire [ 3:0] host_req_table,

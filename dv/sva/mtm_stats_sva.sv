@@ -18,8 +18,7 @@ module mtm_stats_sva (
     input wire [1:0] enq_ev_color,
     input wire       qman_ev_valid,
     input wire [2:0] qman_ev_kind,
-    input wire [2:0] qman_ev_reason,
-    input wire [1:0] qman_ev_color,
+
     input wire       deq_ev_valid,
     input wire [2:0] deq_ev_kind,
     input wire [2:0] deq_ev_reason,
@@ -89,12 +88,11 @@ module mtm_stats_sva (
       admit_ev_reason != DROP_AGE && admit_ev_reason <= DROP_FLUSH && admit_ev_color != 2'd3);
 
   enq_kinds :
-  assert property (enq_ev_valid |-> enq_ev_kind == EV_ENQ || enq_ev_kind == EV_ENQ_MARKED ||
-      (enq_ev_kind == EV_DROP && enq_ev_reason == DROP_ERROR && enq_ev_color != 2'd3));
+  assert property (enq_ev_valid |-> enq_ev_kind == EV_DROP &&
+      (enq_ev_reason == DROP_ERROR || enq_ev_reason == DROP_FLUSH) && enq_ev_color != 2'd3);
 
   qman_kinds :
-  assert property (qman_ev_valid |->
-      qman_ev_kind == EV_DROP && qman_ev_reason == DROP_FLUSH && qman_ev_color != 2'd3);
+  assert property (qman_ev_valid |-> qman_ev_kind == EV_ENQ || qman_ev_kind == EV_ENQ_MARKED);
 
   deq_kinds :
   assert property (deq_ev_valid |-> deq_ev_kind == EV_SENT || (deq_ev_kind == EV_DROP &&

@@ -40,7 +40,7 @@ module mtm_ctrl_tb;
   wire [TIME_W-1:0] time_now;
   wire dp_stop;
   wire dp_rst;
-  reg [4:0] init_done_vec;
+  reg [5:0] init_done_vec;
   reg [1:0] idle_vec;
   reg [2:0] fatal_vec;
   reg [BUF_W:0] free_buffers;
@@ -716,7 +716,7 @@ module mtm_ctrl_tb;
     s_axil_arvalid = 1'b0;
     s_axil_bready = 1'b0;
     s_axil_rready = 1'b0;
-    init_done_vec <= 5'd0;
+    init_done_vec <= 6'd0;
     idle_vec <= 2'd0;
     fatal_vec <= 3'd0;
     free_buffers <= 16'd32768;
@@ -769,10 +769,10 @@ module mtm_ctrl_tb;
 
     $display("mtm_ctrl_tb: init done and its interrupt");
     axil_write(`MTM_REG_IRQ_ENABLE, 32'hFF, 4'hF);
-    init_done_vec <= 5'b01111;
+    init_done_vec <= 6'b011111;
     repeat (5) @(posedge clk);
     read_check(`MTM_REG_STATUS, 0, "STATUS with one unit still initializing");
-    init_done_vec <= 5'b11111;
+    init_done_vec <= 6'b111111;
     repeat (3) @(posedge clk);
     read_check(`MTM_REG_STATUS, 1, "STATUS after init");
     read_check(`MTM_REG_IRQ_STATUS, 32'h21, "init done and BUSY command interrupts");
@@ -990,7 +990,7 @@ module mtm_ctrl_tb;
       $error("dp_rst longer than one cycle");
       errors = errors + 1;
     end
-    init_done_vec <= 5'b00000;
+    init_done_vec <= 6'b000000;
     idle_vec <= 2'b00;
     repeat (100) @(posedge clk);
     read_check(`MTM_REG_STATUS, 32'h2, "STATUS while initializing again");
@@ -998,7 +998,7 @@ module mtm_ctrl_tb;
       $error("dp_stop fell before init done");
       errors = errors + 1;
     end
-    init_done_vec <= 5'b11111;
+    init_done_vec <= 6'b111111;
     repeat (5) @(posedge clk);
     if (dp_stop) begin
       $error("dp_stop still high after init done");

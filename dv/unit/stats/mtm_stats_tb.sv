@@ -204,18 +204,11 @@ module mtm_stats_tb;
             endcase
           end
           ENQ: begin
-            case ($urandom % 4)
-              0: kind = `MTM_EV_ENQ_MARKED;
-              1: begin
-                kind   = `MTM_EV_DROP;
-                reason = `MTM_DROP_ERROR;
-              end
-              default: kind = `MTM_EV_ENQ;
-            endcase
+            kind   = `MTM_EV_DROP;
+            reason = ($urandom % 2) ? `MTM_DROP_ERROR : `MTM_DROP_FLUSH;
           end
           QMAN: begin
-            kind   = `MTM_EV_DROP;
-            reason = `MTM_DROP_FLUSH;
+            kind = ($urandom % 4 == 0) ? `MTM_EV_ENQ_MARKED : `MTM_EV_ENQ;
           end
           default: begin
             case ($urandom % 4)
@@ -456,7 +449,7 @@ module mtm_stats_tb;
 
     levels();
     $display("mtm_stats_tb: 16 Mpps of enqueues and sends on one queue, one packet per 6 cycles");
-    percent = '{0, 0, 100, 0, 100};
+    percent = '{0, 0, 0, 100, 100};
     traffic = 1;
     min_gap = '{6, 6, 6, 6, 6};
     repeat (18000) @(posedge clk);
@@ -491,7 +484,7 @@ module mtm_stats_tb;
     u_dut.u_queue_pipe.u_big.g_flops.mem[{3'd0, 8'd9}][127:64] = 64'hFFFF_FFFF_FFFF_FFF0;
     queue_model[9][`MTM_CNT_ENQ_BYTES] = 64'hFFFF_FFFF_FFFF_FFF0;
     focus = 9;
-    percent = '{0, 0, 100, 0, 0};
+    percent = '{0, 0, 0, 100, 0};
     traffic = 1;
     repeat (100) @(posedge clk);
     quiesce();

@@ -46,9 +46,11 @@ What works now, at the ports:
   buffer, age drop, SLVERR abort with the TUSER error flag.
 - AXI4-Lite registers, indirect tables, 64-bit global packet and byte counters, drop
   counters by reason, interrupts and the datapath soft reset.
+- Per-queue and per-beam statistics: 26 counters of 64 bits for each of 256 queues and
+  32 beams in SRAM, with snapshot and clear-on-read.
 
 Not built yet: policers, WRED and ECN marking, multicast groups, the shaper and the
-beam-level weighted DRR, per-queue and per-beam statistics, register shadows, and the
+beam-level weighted DRR, register shadows, and the
 integrity unit (scrub, leak audit, error log, quarantine). The known-issues list
 below carries each of them.
 
@@ -126,8 +128,10 @@ Features not built yet:
 - The shaper (CIR, PIR, queue and link buckets, lazy refill, rate commit), the
   beam-level weighted DRR and the rules of DR-8, DR-10 and DR-12. Beams are served
   round robin with no rate limit.
-- Per-queue and per-beam statistics with snapshot and clear-on-read. Only the global
-  counters exist.
+- Statistics events of intake and admit (policed, WRED, threshold, exhausted, and
+  flush and error drops at admission) do not reach the statistics unit yet, and ENQ_MARKED
+  is never sent, because the marked bit does not reach qman yet. `top_stats_mixed`
+  shows only those differences.
 - Register shadows. `COMMIT` and its pulse exist in the control unit, but the shaper
   and the scheduler keep no shadow banks yet, so a commit ends at once.
 - The integrity unit: scrub, the aged bit, the leak audit, the error log and
@@ -136,10 +140,10 @@ Features not built yet:
 
 Known faults and weaknesses:
 
-- `top_stats_mixed`, `top_stats_b2b`, `top_irq_sources`, `top_integ_single`,
+- `top_stats_mixed`, `top_stats_b2b`, `top_integ_single`,
   `top_integ_double_link`, `top_integ_double_record`, `top_integ_double_entry`,
   `top_dr7_age_wrap`, `top_reset_integ` and `top_errlog_overflow` fail until the
-  statistics, the commit and the integrity unit are in the block (`top_dr7_age_wrap`
+  admission events and the integrity unit are in the block (`top_dr7_age_wrap`
   sends packets held for three wraps of the arrival time).
 - The double-bit scenarios accept any `AUDIT_HELD` and mismatch bit for the buffers
   of a quarantined queue, and no test raises `FATAL`, because the specification does
