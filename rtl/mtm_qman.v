@@ -19,6 +19,7 @@ module mtm_qman #(
     input  wire [   QUEUE_W-1:0] eq_queue,
     input  wire [     REC_W-1:0] eq_record,
     input  wire [`MTM_LEN_W-1:0] eq_length,
+    input  wire                  eq_marked,
 
     input  wire               pop_valid,
     output wire               pop_ready,
@@ -139,6 +140,7 @@ module mtm_qman #(
   wire                       qe_push_length_valid;
   wire                       qd_push;
   wire [    `MTM_DROP_W-1:0] qd_push_reason;
+  wire                       count_marked;
   wire                       return_push;
   wire [          ENT_W-1:0] return_entry;
   wire                       flush_set;
@@ -260,6 +262,7 @@ module mtm_qman #(
       .issue_queue         (issue_queue),
       .issue_record        (eq_record),
       .issue_length        (eq_length),
+      .issue_marked        (eq_marked),
       .issue_entry         (free_index),
       .issue_field         (host_field),
       .entry_access        (entry_access),
@@ -296,6 +299,7 @@ module mtm_qman #(
       .count_valid         (count_valid),
       .count_queue         (ev_queue),
       .count_length        (ev_length),
+      .count_marked        (count_marked),
       .drop_valid          (drop_valid),
       .drop_reason         (drop_reason),
       .entry_free          (entry_free),
@@ -412,7 +416,7 @@ module mtm_qman #(
   // Count each copy linked. A dropped copy is counted by enq, which reads its color from
   // the record when it takes the decrement from qd_*.
   assign ev_valid = count_valid;
-  assign ev_kind = `MTM_EV_ENQ;
+  assign ev_kind = count_marked ? `MTM_EV_ENQ_MARKED : `MTM_EV_ENQ;
   assign ev_reason = `MTM_DROP_FLUSH;
   assign ev_color = `MTM_COLOR_GREEN;
 

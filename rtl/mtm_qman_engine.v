@@ -16,6 +16,7 @@ module mtm_qman_engine #(
     input wire [     QUEUE_W-1:0] issue_queue,
     input wire [       REC_W-1:0] issue_record,
     input wire [  `MTM_LEN_W-1:0] issue_length,
+    input wire                    issue_marked,
     input wire [       ENT_W-1:0] issue_entry,
     input wire [`MTM_FIELD_W-1:0] issue_field,
 
@@ -56,6 +57,7 @@ module mtm_qman_engine #(
     output wire                   count_valid,
     output wire [    QUEUE_W-1:0] count_queue,
     output wire [ `MTM_LEN_W-1:0] count_length,
+    output wire                   count_marked,
     output wire                   drop_valid,
     output wire [`MTM_DROP_W-1:0] drop_reason,
     output wire                   entry_free,
@@ -114,6 +116,10 @@ module mtm_qman_engine #(
   reg  [       REC_W-1:0] rec1_reg;
   reg  [       REC_W-1:0] rec2_reg;
   reg  [       LEN_W-1:0] len1_reg;
+  reg                      marked1_reg;
+  reg                      marked2_reg;
+  reg                      marked3_reg;
+  reg                      marked4_reg;
   reg  [       LEN_W-1:0] len2_reg;
   reg  [       ENT_W-1:0] new1_reg;
   reg  [       ENT_W-1:0] new2_reg;
@@ -453,6 +459,7 @@ module mtm_qman_engine #(
     q1_reg     <= issue_queue;
     rec1_reg   <= issue_record;
     len1_reg   <= issue_length;
+    marked1_reg <= issue_marked;
     new1_reg   <= issue_entry;
     field1_reg <= issue_field;
 
@@ -462,6 +469,7 @@ module mtm_qman_engine #(
       q2_reg          <= q1_reg;
       rec2_reg        <= rec1_reg;
       len2_reg        <= len1_reg;
+      marked2_reg     <= marked1_reg;
       new2_reg        <= new1_reg;
       field2_reg      <= field1_reg;
       link2_reg       <= link_fields;
@@ -472,6 +480,7 @@ module mtm_qman_engine #(
 
     if (v2_reg) begin
       q3_reg              <= q2_reg;
+      marked3_reg         <= marked2_reg;
       st3_reg             <= s2_state;
       write3_reg          <= s2_write;
       read3_reg           <= s2_read;
@@ -483,6 +492,7 @@ module mtm_qman_engine #(
 
     if (v3_reg) begin
       q4_reg         <= q3_reg;
+      marked4_reg    <= marked3_reg;
       st4_reg        <= st3_next;
       high_up4_reg   <= change3_reg && !change_down3_reg && low_carry;
       high_down4_reg <= change3_reg && change_down3_reg && !low_carry;
@@ -501,6 +511,7 @@ module mtm_qman_engine #(
   reg count_reg;
   reg [QUEUE_W-1:0] count_queue_reg;
   reg [LEN_W-1:0] count_length_reg;
+  reg count_marked_reg;
   reg drop_reg;
   reg [`MTM_DROP_W-1:0] drop_reason_reg;
   reg free_reg;
@@ -514,6 +525,7 @@ module mtm_qman_engine #(
       count_reg         <= 1'b0;
       count_queue_reg   <= {QUEUE_W{1'b0}};
       count_length_reg  <= {LEN_W{1'b0}};
+      count_marked_reg  <= 1'b0;
       drop_reg          <= 1'b0;
       drop_reason_reg   <= `MTM_DROP_FLUSH;
       free_reg          <= 1'b0;
@@ -525,6 +537,7 @@ module mtm_qman_engine #(
       count_reg         <= v4_reg && out_count;
       count_queue_reg   <= q4_reg;
       count_length_reg  <= out_enq_length;
+      count_marked_reg  <= marked4_reg;
       drop_reg          <= v4_reg && out_drop;
       drop_reason_reg   <= out_drop_reason;
       free_reg          <= v4_reg && out_free;
@@ -602,6 +615,7 @@ module mtm_qman_engine #(
   assign count_valid = count_reg;
   assign count_queue = count_queue_reg;
   assign count_length = count_length_reg;
+  assign count_marked = count_marked_reg;
   assign drop_valid = drop_reg;
   assign drop_reason = drop_reason_reg;
   assign entry_free = free_reg;

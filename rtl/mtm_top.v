@@ -183,13 +183,6 @@ module mtm_top #(
   wire              meta_error;
   wire              admit_drop_valid;
   wire [`MTM_DROP_W-1:0] admit_drop_reason;
-  wire              enq_drop_valid;
-  wire [`MTM_DROP_W-1:0] enq_drop_reason;
-  wire              qman_drop_valid;
-  wire [`MTM_DROP_W-1:0] qman_drop_reason;
-  wire              deq_drop_valid;
-  wire [`MTM_DROP_W-1:0] deq_drop_reason;
-  wire              enq_count_valid;
 
   // Statistics events of enq, qman and deq
   wire                   enq_ev_valid;
@@ -212,8 +205,6 @@ module mtm_top #(
   wire [      LEN_W-1:0] deq_ev_length;
   wire                   stats_snapshot_done;
   wire                   stats_init_done;
-  wire              sent_valid;
-  wire [LEN_W-1:0]  sent_length;
 
   // Header from intake to admit
   wire                     hdr_valid;
@@ -295,6 +286,7 @@ module mtm_top #(
   wire [QUEUE_W-1:0] eq_queue;
   wire [  REC_W-1:0] eq_record;
   wire [  LEN_W-1:0] eq_length;
+  wire               eq_marked;
 
   // Record reads and decrements at the record engine
   wire                    rr_req_valid;
@@ -592,8 +584,8 @@ module mtm_top #(
       .rl_entry       (rl_entry),
       .rl_free        (rl_free),
       .rl_owner       (rl_owner),
-      .drop_valid     (enq_drop_valid),
-      .drop_reason    (enq_drop_reason),
+      .drop_valid     (),
+      .drop_reason    (),
       .ev_valid       (enq_ev_valid),
       .ev_kind        (enq_ev_kind),
       .ev_reason      (enq_ev_reason),
@@ -618,6 +610,7 @@ module mtm_top #(
       .eq_queue       (eq_queue),
       .eq_record      (eq_record),
       .eq_length      (eq_length),
+      .eq_marked      (eq_marked),
       .pop_valid      (pop_valid),
       .pop_ready      (pop_ready),
       .pop_queue      (pop_queue),
@@ -660,9 +653,9 @@ module mtm_top #(
       .host_rsp_valid (qman_host_rsp_valid),
       .host_rsp_code  (qman_host_rsp_code),
       .host_rsp_data  (qman_host_rsp_data),
-      .count_valid    (enq_count_valid),
-      .drop_valid     (qman_drop_valid),
-      .drop_reason    (qman_drop_reason),
+      .count_valid    (),
+      .drop_valid     (),
+      .drop_reason    (),
       .ev_valid       (qman_ev_valid),
       .ev_kind        (qman_ev_kind),
       .ev_reason      (qman_ev_reason),
@@ -785,10 +778,10 @@ module mtm_top #(
       .sc_beam        (sc_beam),
       .sc_length      (sc_length),
       .sc_sent        (sc_sent),
-      .sent_valid     (sent_valid),
-      .sent_length    (sent_length),
-      .drop_valid     (deq_drop_valid),
-      .drop_reason    (deq_drop_reason),
+      .sent_valid     (),
+      .sent_length    (),
+      .drop_valid     (),
+      .drop_reason    (),
       .ev_valid       (deq_ev_valid),
       .ev_kind        (deq_ev_kind),
       .ev_reason      (deq_ev_reason),
@@ -895,6 +888,16 @@ module mtm_top #(
   assign audit_status        = 32'd0;
   assign audit_held          = 32'd0;
 
+  // No copy is marked until the marked bit of admit reaches the enqueue commands
+  assign eq_marked = 1'b0;
+
+  // Global counters from the event buses: ENQ events come only from qman, SENT only
+  // from deq, and the drops of qman reach the enq bus with their color
+  wire deq_sent = deq_ev_valid && (deq_ev_kind == `MTM_EV_SENT);
+  wire deq_drop = deq_ev_valid && (deq_ev_kind == `MTM_EV_DROP);
+  wire enq_drop = enq_ev_valid && (enq_ev_kind == `MTM_EV_DROP);
+  wire intake_drop = 1'b0;
+
   // Interrupt events from the units, one line per source
   assign irq_event[`MTM_IRQ_INIT_DONE]       = 1'b0;
   assign irq_event[`MTM_IRQ_META_ERROR]      = 1'b0;
@@ -978,12 +981,11 @@ module mtm_top #(
       .audit_held          (audit_held),
       .irq_event           (irq_event),
       .meta_error          (meta_error),
-      .enq_count_valid     (enq_count_valid),
-      .sent_valid          (sent_valid),
-      .sent_length         (sent_length),
-      .drop_valid_vec      ({deq_drop_valid, qman_drop_valid, enq_drop_valid, admit_drop_valid}),
-      .drop_reason_vec     ({deq_drop_reason, qman_drop_reason, enq_drop_reason,
-                             admit_drop_reason})
+      .enq_count_valid     (qman_ev_valid),
+      .sent_valid          (deq_sent),
+      .sent_length         (deq_ev_length),
+      .drop_valid_vec      ({deq_drop, intake_drop, enq_drop, admit_drop_valid}),
+      .drop_reason_vec     ({deq_ev_reason, `MTM_DROP_POLICED, enq_ev_reason, admit_drop_reason})
   );
 
 endmodule

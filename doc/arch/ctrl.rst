@@ -48,19 +48,20 @@ never carries twice within two cycles.
      - Source
      - Step
    * - ``SENT_PKTS``
-     - ``sent_valid`` (deq)
+     - SENT events of deq
      - 1
    * - ``SENT_BYTES``
-     - ``sent_valid`` (deq)
-     - ``sent_length``
+     - SENT events of deq
+     - ``ev_length``
    * - ``ENQ_PKTS``
-     - ``count_valid`` (qman)
+     - ENQ and ENQ_MARKED events of qman
      - 1
    * - ``META_ERRORS``
      - ``meta_error`` (intake)
      - 1
    * - ``DROP[r]``
-     - ``drop_valid_vec``, ``drop_reason_vec``
+     - DROP events of deq, intake, enq and admit (``drop_valid_vec``,
+       ``drop_reason_vec``)
      - Sources with reason ``r``
 
 A read of a low word copies the high word into a latch in the same cycle as the low
