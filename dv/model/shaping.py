@@ -8,7 +8,6 @@ MAX_PACKET = 9216
 REG_COMMIT = 0x094
 RATE_TOLERANCE = 0.5
 SHARE_TOLERANCE = 1.0
-MEASURED_SHARE = 0.8
 
 # Shadow tables and the reset values of their fields
 SCHED_BEAM = 5
@@ -43,13 +42,17 @@ WIDTH_MASK = 0xFFFFFF
 # Slack of the no-reset check. A backlogged beam holds in its bucket at most its
 # committed bytes (the 9,216 unfinished bytes and one packet partly sent) and the refill
 # of a late decision, taken as 1,000 cycles of the highest rate, and one more packet may
-# overdraw it.
+# overdraw it. The beam must be backlogged over its last 10 packets before the commit.
 LATE_CYCLES = 1000
+BACKLOG_BEFORE = 10
+
+# Refill that a backlogged beam keeps for its bytes in flight and a late decision (2 us)
 STEADY_CYCLES = 192
+
+# Resolution of a packet rate fit: 0.01%, or two decision slots over the fitted span
 RATE_RESOLUTION = 1e-4
 DECISION_CYCLES = 6
 SLOT_SLACK = 2
-BACKLOG_BEFORE = 10
 
 
 def bytes_per_cycle(value):
@@ -107,7 +110,7 @@ class Parameters:
         return value, sure
 
     def steps(self, name, index):
-        """(start, end, value after) of every change of a parameter"""
+        """(start, end, value before, value after) of every change of a parameter"""
         table, field = PARAMETERS[name]
         value = RESET_VALUES[(table, field)]
         changes = []
