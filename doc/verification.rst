@@ -494,6 +494,9 @@ may not yet have been visible at a measured packet's first beat.
        ``xoff.txt``, from 0) or ``commit<n>`` (the end of the n-th ``COMMIT`` write
        after ``from``, its start after ``to``). The setting must not change inside
        the phase.
+   * - ``queuerate <queue> [<percent>] [min] [steady] [from ...] [to ...]``
+     - The queue's rate against its maximum rate (``SHAPE_QUEUE.RATE``), measured as
+       for ``beamrate``
    * - ``pktrate <Mpps> [from ...] [to ...]``
      - Packets of every beam per second in the phase, fitted as for ``rate``, at
        99.99% of the target or more, or short of it by no more than two decision
@@ -532,6 +535,10 @@ question to the specification until it says otherwise.
   output" by "its rate and its depth" without naming the bucket.
 * Packets leave ``m_axis`` in the order in which they were chosen, across beams as
   well as within one.
+* The exact order of a beam leaves out a class 0 or class 1 queue that has a maximum
+  rate, and strict priority does not hold the other classes behind it, because the
+  beam passes it over while its bucket is negative. The DRR classes keep their exact
+  order, since they wait for a limited queue's tokens.
 * A beam whose queues hold packets keeps its deficit and turn in the PIR tier even
   in a slot where the scheduler does not yet hold its next length (a pop in flight).
   The specification defines "no packet in any queue" and "backlogged but not in the
@@ -727,6 +734,10 @@ model section.
        and XOFF rising and falling 40 times, at most 9,216 bytes after each rise
    * - ``shape_dr9``
      - One beam at 5 Gb/s of 9,216-byte packets within 0.5% (DR-9)
+   * - ``shape_queue_rate``
+     - A class 0 queue limited to 1 Gb/s and a DRR queue limited to 500 Mb/s each
+       within 0.5% of its maximum rate, and the DRR classes waiting for the limited
+       queue's tokens, so that the other DRR queue keeps its quantum share
    * - ``stats_mixed``
      - Every counter of every queue and beam after traffic of every color that is sent
        or dropped for threshold, exhausted, age, error and flush, against the model,

@@ -1604,8 +1604,15 @@ class Evaluation:
                 elif finished is not None:
                     finished = max(finished, life.line.last)
             periods.append((group, beam, current))
+        limited = self._passed_over_queues()
         for number, (group, beam, lives) in enumerate(periods):
             key = (group, beam, number)
+
+            # A strict queue with a maximum rate is passed over while its bucket is
+            # negative, so only the order of the other queues is fixed
+            lives = [life for life in lives if life.packet.queue not in limited]
+            if not lives:
+                continue
             queues = set(life.packet.queue for life in lives)
             if len(queues) == 1:
                 self.static_orders[key] = [life.packet.index for life in lives]
@@ -1845,8 +1852,15 @@ class Evaluation:
                                                   flushed.packet.describe()))
                         break
 
+    def _passed_over_queues(self):
+        """Strict queues given a maximum rate, which their beam may pass over"""
+        key = ("table", TABLES["SHAPE_QUEUE"], FIELDS["SHAPE_QUEUE"]["RATE"])
+        return set(index for event, name, index, value in self.config
+                   if name == key and class_of(index) < 2 and value & 0xFFFFFF != 0xFFFFFF)
+
     def _strict_priority(self):
         """A copy never leaves after a lower class copy chosen once it was visible"""
+        limited = self._passed_over_queues()
         by_beam = collections.defaultdict(list)
         for life in self.lives:
             if life.line is not None and life.counted and life.first_vis is not None:
@@ -1871,7 +1885,8 @@ class Evaluation:
 
             for level in (1, 2):
                 higher = sorted((life for life in lives if min(life.packet.qclass, 2) < level
-                                 and self._flush_fate(life) is None),
+                                 and self._flush_fate(life) is None
+                                 and life.packet.queue not in limited),
                                 key=lambda life: life.last_vis)
                 lower = sorted((life for life in lives if min(life.packet.qclass, 2) == level),
                                key=lambda life: earliest[life.packet.index])

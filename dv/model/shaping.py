@@ -203,14 +203,22 @@ def backlog_gap(evaluation, lines):
 # Checks
 
 def check_rate(evaluation, parameters, words):
-    """beamrate <beam|*> <CIR|PIR|LINK> [tolerance] [min] [steady] [from ...] [to ...]"""
-    beam = None if words[1] == "*" else int(words[1])
-    name = words[2].upper()
-    if name not in ("CIR", "PIR", "LINK"):
-        raise ShapeError("beamrate measures against CIR, PIR or LINK, not %s" % name)
-    if (beam is None) != (name == "LINK"):
-        raise ShapeError("beamrate takes LINK with every beam (*) and CIR or PIR with one")
-    rest = words[3:]
+    """beamrate <beam|*> <CIR|PIR|LINK> [tolerance] [min] [steady] [from ...] [to ...],
+    or queuerate <queue> [tolerance] [min] [steady] [from ...] [to ...]"""
+    queue = None
+    if words[0] == "queuerate":
+        queue = int(words[1])
+        beam = queue >> 3
+        name = "QRATE"
+        rest = words[2:]
+    else:
+        beam = None if words[1] == "*" else int(words[1])
+        name = words[2].upper()
+        if name not in ("CIR", "PIR", "LINK"):
+            raise ShapeError("beamrate measures against CIR, PIR or LINK, not %s" % name)
+        if (beam is None) != (name == "LINK"):
+            raise ShapeError("beamrate takes LINK with every beam (*) and CIR or PIR with one")
+        rest = words[3:]
     tolerance = RATE_TOLERANCE
     if rest and rest[0].replace(".", "", 1).isdigit():
         tolerance = float(rest[0])
@@ -223,22 +231,24 @@ def check_rate(evaluation, parameters, words):
         rest = rest[1:]
     low, high = phase_bounds(evaluation, parameters, rest)
 
-    lines = [line for line in beam_lines(evaluation, beam) if low <= line.first <= high]
+    lines = [line for line in beam_lines(evaluation, beam) if low <= line.first <= high
+             and (queue is None or line.queue == queue)]
+    where = ("queue %d" % queue) if queue is not None else ("beam %s" % words[1])
     if not lines:
-        return False, "beamrate beam %s: nothing sent in cycles %s to %s" % (words[1], low, high)
+        return False, "%s %s: nothing sent in cycles %s to %s" % (words[0], where, low, high)
 
     # The setting must hold from the first packet of the phase to its last
     low, high = lines[0].first, lines[-1].first
-    index = 0 if name == "LINK" else beam
+    index = 0 if name == "LINK" else (queue if queue is not None else beam)
     setting, sure_low = parameters.value(name, index, low)
     _, sure_high = parameters.value(name, index, high)
     changes = [change for change in parameters.steps(name, index)
                if low <= change[1] and change[0] <= high]
     if changes or not sure_low or not sure_high:
-        raise ShapeError("%s of beam %s changes inside the measured phase" % (name, words[1]))
+        raise ShapeError("%s of %s changes inside the measured phase" % (name, where))
     depth, _ = parameters.value(DEPTH_OF[name], index, low)
     if not setting:
-        raise ShapeError("%s of beam %s is 0, which measures nothing" % (name, words[1]))
+        raise ShapeError("%s of %s is 0, which measures nothing" % (name, where))
 
     # Skip the packets that a full bucket could have paid for, unless the scenario starts
     # the phase in steady state. The replay starts the bucket at its depth and refills it
@@ -257,14 +267,13 @@ def check_rate(evaluation, parameters, words):
             skip += 1
     skip = max(skip, len(lines) // 10)
     middle = lines[skip:len(lines) - len(lines) // 10]
-    where = "beam %s" % words[1]
     if len(middle) < 20:
-        return False, "beamrate %s: only %d packets to measure in cycles %s to %s" % (
-            where, len(middle), low, high)
+        return False, "%s %s: only %d packets to measure in cycles %s to %s" % (
+            words[0], where, len(middle), low, high)
     gap = backlog_gap(evaluation, lines[skip:len(lines) - len(lines) // 10 + 1])
     if gap is not None:
-        return False, ("beamrate %s: the beam may have run empty after %s, so the phase "
-                       "does not measure the shaper" % (where, gap.describe()))
+        return False, ("%s %s: it may have run empty after %s, so the phase does not "
+                       "measure the shaper" % (words[0], where, gap.describe()))
     points = []
     total = 0
     for line in middle:
@@ -273,8 +282,9 @@ def check_rate(evaluation, parameters, words):
     measured = fit_slope(points)
     expected = bytes_per_cycle(setting)
     error = (measured / expected - 1) * 100 if expected else float("inf")
-    text = ("beamrate %s: %.5f Gb/s over %d packets (cycles %d to %d), %s %.5f Gb/s, "
-            "%+.3f%%, limit %s%g%%" % (where, measured * 8 * CLOCK_HZ / 1e9, len(middle),
+    text = ("%s %s: %.5f Gb/s over %d packets (cycles %d to %d), %s %.5f Gb/s, "
+            "%+.3f%%, limit %s%g%%" % (words[0], where, measured * 8 * CLOCK_HZ / 1e9,
+                                       len(middle),
                                        middle[0].first, middle[-1].first, name, gbps(setting),
                                        error, "-" if floor_only else "+-", tolerance))
     passed = error >= -tolerance if floor_only else abs(error) <= tolerance
@@ -521,6 +531,7 @@ def check_wdrr(evaluation, parameters, words):
 
 
 CHECKS = {
+    "queuerate": check_rate,
     "wdrr": check_wdrr,
     "beamrate": check_rate,
     "pktrate": check_packet_rate,

@@ -364,6 +364,36 @@ def shape_jumbo():
     return case
 
 
+def shape_queue_rate():
+    beam = 19
+    strict, limited, follower = queue_of(beam, 0), queue_of(beam, 2), queue_of(beam, 3)
+    case = ShapeCase("shape_queue_rate", "Beam 19 with a class 0 queue limited to 1 Gb/s and "
+                     "a DRR queue limited to 500 Mb/s with quantum 1,000, beside a DRR queue "
+                     "with quantum 3,000 and no limit. The limited queues hold their rates "
+                     "within 0.5%, and the DRR classes wait for the limited queue's tokens, so "
+                     "the third queue gets three times its rate.", 116)
+    memory(case)
+    case.ind("WRITE", "SCHED_QUEUE", "QUANTUM", limited, 1000)
+    case.ind("WRITE", "SCHED_QUEUE", "QUANTUM", follower, 3000)
+    case.ind("WRITE", "SHAPE_QUEUE", "RATE", strict, rate_field(1e9))
+    case.ind("WRITE", "SHAPE_QUEUE", "DEPTH", strict, 2048)
+    case.ind("WRITE", "SHAPE_QUEUE", "RATE", limited, rate_field(500e6))
+    case.ind("WRITE", "SHAPE_QUEUE", "DEPTH", limited, 2048)
+    case.commit()
+    case.xoff(1 << beam)
+    case.start()
+    case.preload([(strict, 60000, (500, 1000)), (limited, 30000, (200, 600)),
+                  (follower, 90000, (200, 600))])
+    case.at(case.settled())
+    case.xoff(0)
+    case.finish()
+    case.check("queuerate", strict, "0.5")
+    case.check("queuerate", limited, "0.5")
+    case.check("shares", beam)
+    case.check("static", beam)
+    return case
+
+
 # Rate changes by COMMIT
 
 def shape_change():
@@ -528,7 +558,7 @@ def shape_dr9_long():
 
 BUILDERS = [shape_rates_fast, shape_rates_slow, shape_burst, shape_cir_debt, shape_tiers,
             shape_wdrr, shape_drr_shaped, shape_jumbo, shape_change, shape_commit_mpps,
-            shape_mpps, shape_xoff, shape_dr9]
+            shape_mpps, shape_xoff, shape_dr9, shape_queue_rate]
 LONG_BUILDERS = [shape_rates_long, shape_dr9_long]
 
 

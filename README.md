@@ -168,7 +168,8 @@ Known faults and weaknesses:
 - The shaping scenarios `top_shape_rates_fast`, `top_shape_rates_slow`,
   `top_shape_burst` (and its seed 2), `top_shape_cir_debt`, `top_shape_tiers`,
   `top_shape_wdrr`, `top_shape_drr_shaped`, `top_shape_jumbo`, `top_shape_change`,
-  `top_shape_commit_mpps`, `top_shape_mpps`, `top_shape_xoff` and `top_shape_dr9`,
+  `top_shape_commit_mpps`, `top_shape_mpps`, `top_shape_xoff`, `top_shape_dr9` and
+  `top_shape_queue_rate`,
   and the long runs of `make longrun`, fail until the shaper, the shadow banks and the
   beam-level weighted DRR are in the block. Their model checks rest on a few readings
   of the specification (the initial bucket, a CIR of 0, the bucket that bounds a
