@@ -724,7 +724,8 @@ model section.
      - 16 Mpps of 64-byte packets over four beams while one beam's bucket is deepened
        and its rate raised from 1 to 2 Gb/s by ``COMMIT`` (DR-8). Every command and
        commit completes and raises COMMIT in ``IRQ_STATUS``, both rates hold within
-       0.5%, the bucket is not reset, and the block keeps 16 Mpps.
+       0.5%, the bucket is not reset, and the block keeps 16 Mpps. It runs again with
+       seed 2, as does ``shape_rates_fast``.
    * - ``shape_mpps``
      - 64-byte packets over four beams with weights 600 to 130 bytes and three DRR
        queues each, 16 Mpps with no failed slot (DR-13), the shares and the exact

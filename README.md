@@ -165,15 +165,13 @@ Known faults and weaknesses:
   `top_dr7_age_wrap`, `top_reset_integ` and `top_errlog_overflow` fail until the
   admission events and the integrity unit are in the block (`top_dr7_age_wrap`
   sends packets held for three wraps of the arrival time).
-- The shaping scenarios `top_shape_rates_fast`, `top_shape_rates_slow`,
-  `top_shape_burst` (and its seed 2), `top_shape_cir_debt`, `top_shape_tiers`,
-  `top_shape_wdrr`, `top_shape_drr_shaped`, `top_shape_jumbo`, `top_shape_change`,
-  `top_shape_commit_mpps`, `top_shape_mpps`, `top_shape_xoff`, `top_shape_dr9` and
-  `top_shape_queue_rate`,
-  and the long runs of `make longrun`, fail until the shaper, the shadow banks and the
-  beam-level weighted DRR are in the block. Their model checks rest on a few readings
-  of the specification (the initial bucket, a CIR of 0, the bucket that bounds a
-  beam's bursts), which the verification guide lists under Shaping.
+- The shaping scenarios (the `top_shape_*` tests of `dv/tests.list`, with seed 2 for
+  `top_shape_rates_fast`, `top_shape_commit_mpps` and `top_shape_burst`) and the long
+  runs of `make longrun` fail until the shaper, the shadow banks and the beam-level
+  weighted DRR are in the block. Their model checks rest on a few readings of the
+  specification (the initial bucket, a CIR of 0, the bucket that bounds a beam's
+  bursts, a beam whose next length is not yet known), which the verification guide
+  lists under Shaping.
 - The double-bit scenarios accept any `AUDIT_HELD` and mismatch bit for the buffers
   of a quarantined queue, and no test raises `FATAL`, because the specification does
   not say what to expect. The clear sweep of `top_irq_basic` cannot tell a clear that
