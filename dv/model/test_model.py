@@ -270,6 +270,49 @@ def test_shaping_beam_wdrr():
     assert stuck.decide({3: 1500}) is None
 
 
+def shaping_run(host_lines, packets):
+    """A stand-in evaluation: packets are (first, last, beam, bytes, visible by)"""
+    import types
+    import shaping
+    events = [model.HostEvent(number, text.split(), start, end)
+              for number, (start, end, text) in enumerate(host_lines, 1)]
+    lines = []
+    lives = []
+    for index, (first, last, beam, count, visible) in enumerate(packets):
+        packet = types.SimpleNamespace(index=index)
+        lives.append(types.SimpleNamespace(packet=packet, last_vis=visible))
+        lines.append(model.OutLine(index + 1, first, last, beam, (beam << 3 | 2) << 3, count,
+                                   bytes(count)))
+        lines[-1].packet = packet
+    evaluation = types.SimpleNamespace(scenario=types.SimpleNamespace(host=events),
+                                       lines=lines, lives=lives,
+                                       logs=types.SimpleNamespace(xoff=[], runs=None))
+    return shaping, evaluation
+
+
+def test_shaping_rate_skips_the_full_bucket():
+    # 1 byte a cycle with a 65,536-byte bucket: 1,000-byte packets, the first 69 at
+    # once, then one every 1,000 cycles, every packet visible from cycle 0
+    host = [(0, 0, "ind WRITE SHAPE_BEAM PIR 3 0000000000100000 OK"),
+            (0, 0, "ind WRITE SHAPE_BEAM PBS 3 0000000000010000 OK"),
+            (0, 0, "wr 094 00000001")]
+    packets = [(100 + 63 * number, 162 + 63 * number, 3, 1000, 0) for number in range(69)]
+    packets += [(5000 + 1000 * number, 5062 + 1000 * number, 3, 1000, 0)
+                for number in range(200)]
+    shaping, evaluation = shaping_run(host, packets)
+    passed, text = shaping.run_check(evaluation, ["beamrate", "3", "PIR", "0.5"])
+    assert passed, text
+    assert "+0.000%" in text or "-0.000%" in text, text
+
+    # Without the skip the burst would count, and a beam that runs dry is refused
+    passed, text = shaping.run_check(evaluation, ["beamrate", "3", "PIR", "0.5", "steady"])
+    assert not passed, text
+    packets[150] = packets[150][:4] + (10 ** 9,)
+    shaping, evaluation = shaping_run(host, packets)
+    passed, text = shaping.run_check(evaluation, ["beamrate", "3", "PIR", "0.5"])
+    assert not passed and "run empty" in text, text
+
+
 def test_shaping_rate_field():
     sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests"))
     import shaping
