@@ -8,10 +8,11 @@ module mtm_intake #(
     parameter POLICER_W = `MTM_POLICER_W,
     parameter GROUP_W   = `MTM_GROUP_W
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire dp_rst,
-    input wire accept_enable,
+    input  wire clk,
+    input  wire rst_n,
+    input  wire dp_rst,
+    input  wire accept_enable,
+    output wire init_done,
 
     input  wire                       s_axis_tvalid,
     output wire                       s_axis_tready,
@@ -39,7 +40,25 @@ module mtm_intake #(
     output wire                   ib_last,
     output wire                   ib_len_error,
 
-    output wire meta_error
+    output wire meta_error,
+
+    input  wire                    host_req_valid,
+    output wire                    host_req_ready,
+    input  wire [`MTM_TABLE_W-1:0] host_req_table,
+    input  wire [   `MTM_OP_W-1:0] host_req_op,
+    input  wire [`MTM_FIELD_W-1:0] host_req_field,
+    input  wire [            15:0] host_req_index,
+    input  wire [            63:0] host_req_data,
+    output wire                    host_rsp_valid,
+    output wire [   `MTM_RC_W-1:0] host_rsp_code,
+    output wire [            63:0] host_rsp_data,
+
+    output wire                    ev_valid,
+    output wire [   `MTM_EV_W-1:0] ev_kind,
+    output wire [ `MTM_DROP_W-1:0] ev_reason,
+    output wire [     QUEUE_W-1:0] ev_queue,
+    output wire [`MTM_COLOR_W-1:0] ev_color,
+    output wire [  `MTM_LEN_W-1:0] ev_length
 );
 
   localparam CLASS_W = QUEUE_W - BEAM_W;
@@ -54,6 +73,8 @@ module mtm_intake #(
   localparam LANE_COUNT_W = 5;
   localparam [TU_QUEUE_W-1:0] QUEUE_FIELD_MASK = (1 << QUEUE_W) - 1;
   localparam [TU_BEAM_W-1:0] BEAM_FIELD_MASK = (1 << BEAM_W) - 1;
+  localparam TU_POLICER_W = `MTM_TU_POLICER_MSB - `MTM_TU_POLICER_LSB + 1;
+  localparam [TU_POLICER_W-1:0] POLICER_FIELD_MASK = (1 << POLICER_W) - 1;
 
   localparam BUF_DEPTH = 64;
   localparam BUF_ADDR_W = 6;
@@ -63,9 +84,6 @@ module mtm_intake #(
   localparam OUT_DEPTH = 3;
   localparam OUT_COUNT_W = 2;
   localparam [OUT_COUNT_W:0] OUT_LIMIT = OUT_DEPTH;
-
-  localparam HDR_DEPTH = 4;
-  localparam HDR_W = QUEUE_W + BEAM_W + 1 + GROUP_W + COLOR_W + LEN_W + 4 + 2;
 
   localparam GAP_W = 3;
   localparam [GAP_W-1:0] START_GAP_LAST = 3'd5;
@@ -106,6 +124,8 @@ module mtm_intake #(
   reg [GROUP_W-1:0] s1_group_reg;
   reg [COLOR_W-1:0] s1_color_reg;
   reg [LEN_W-1:0] s1_length_reg;
+  reg s1_police_reg;
+  reg [TU_POLICER_W-1:0] s1_policer_reg;
 
   // Packet check state
   reg [LEN_W-1:0] remaining_reg;
@@ -121,16 +141,9 @@ module mtm_intake #(
   wire [WORD_W-1:0] rd_data;
   wire [OUT_COUNT_W-1:0] out_count;
 
-  // Header pass-through stage
-  wire hdr_fifo_valid;
-  wire [HDR_W-1:0] hdr_fifo_data;
-  wire hdr_fifo_ready;
-  reg police_valid_reg;
-  reg [HDR_W-1:0] police_hdr_reg;
-
   // Decide acceptance
   wire buffer_full = (reserved_reg == BUF_FULL);
-  wire start_allowed = accept_enable && hdr_space && !buffer_full &&
+  wire start_allowed = accept_enable && init_done && hdr_space && !buffer_full &&
       (start_gap_reg == START_GAP_LAST);
   wire continue_allowed = orphan_reg ? accept_enable : !buffer_full;
 
@@ -148,13 +161,15 @@ module mtm_intake #(
   wire color_bad = (s1_color_reg == 2'd3);
   wire queue_range_bad = (first_queue & ~QUEUE_FIELD_MASK) != {TU_QUEUE_W{1'b0}};
   wire beam_range_bad = (first_beam & ~BEAM_FIELD_MASK) != {TU_BEAM_W{1'b0}};
+  wire policer_range_bad = s1_police_reg &&
+      ((s1_policer_reg & ~POLICER_FIELD_MASK) != {TU_POLICER_W{1'b0}});
   wire beam_mismatch = (first_queue[QUEUE_W-1:CLASS_W] != first_beam[BEAM_W-1:0]);
 
   wire keep_contiguous = s1_keep_reg[0] &&
       ((s1_keep_reg[KEEP_W-1:1] & ~s1_keep_reg[KEEP_W-2:0]) == {(KEEP_W - 1) {1'b0}});
   wire keep_bad = !keep_contiguous || (!s1_last_reg && !(&s1_keep_reg));
   wire first_bad = length_bad || color_bad || s1_mcast_reg || queue_range_bad ||
-      beam_range_bad || beam_mismatch || keep_bad;
+      beam_range_bad || policer_range_bad || beam_mismatch || keep_bad;
 
   // Count bytes against the TUSER length
   wire [LEN_W-1:0] remaining = s1_first_reg ? s1_length_reg : remaining_reg;
@@ -215,6 +230,8 @@ module mtm_intake #(
       s1_group_reg  <= s_axis_tuser[`MTM_TU_GROUP_LSB+:GROUP_W];
       s1_color_reg  <= s_axis_tuser[`MTM_TU_COLOR_MSB:`MTM_TU_COLOR_LSB];
       s1_length_reg <= s_axis_tuser[`MTM_TU_LEN_MSB:`MTM_TU_LEN_LSB];
+      s1_police_reg <= s_axis_tuser[`MTM_TU_POLICE_EN];
+      s1_policer_reg <= s_axis_tuser[`MTM_TU_POLICER_MSB:`MTM_TU_POLICER_LSB];
     end
   end
 
@@ -305,51 +322,57 @@ module mtm_intake #(
   wire [1:0] ecn_field = !s1_keep_reg[1] ? 2'd0 :
       (ip_version == IP_VERSION_4) ? s1_data_reg[9:8] :
       (ip_version == IP_VERSION_6) ? s1_data_reg[13:12] : 2'd0;
-  wire [HDR_W-1:0] header = {
-    first_queue[QUEUE_W-1:0],
-    first_beam[BEAM_W-1:0],
-    s1_mcast_reg,
-    s1_group_reg,
-    s1_color_reg,
-    s1_length_reg,
-    ip_version,
-    ecn_field
-  };
-  mtm_fifo #(
-      .WIDTH(HDR_W),
-      .DEPTH(HDR_DEPTH)
-  ) u_hdr_fifo (
-      .clk    (clk),
-      .rst_n  (local_rst_n),
-      .s_valid(push_header),
-      .s_ready(hdr_space),
-      .s_data (header),
-      .m_valid(hdr_fifo_valid),
-      .m_ready(hdr_fifo_ready),
-      .m_data (hdr_fifo_data),
-      .count  ()
+
+  // Police the header and queue it for admit
+  mtm_intake_policer #(
+      .QUEUE_W  (QUEUE_W),
+      .BEAM_W   (BEAM_W),
+      .POLICER_W(POLICER_W),
+      .GROUP_W  (GROUP_W)
+  ) u_policer (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dp_rst         (dp_rst),
+      .init_done      (init_done),
+      .push_valid     (push_header),
+      .push_space     (hdr_space),
+      .push_queue     (first_queue[QUEUE_W-1:0]),
+      .push_beam      (first_beam[BEAM_W-1:0]),
+      .push_mcast     (s1_mcast_reg),
+      .push_group     (s1_group_reg),
+      .push_color     (s1_color_reg),
+      .push_length    (s1_length_reg),
+      .push_ip_version(ip_version),
+      .push_ecn       (ecn_field),
+      .push_police    (s1_police_reg),
+      .push_policer   (s1_policer_reg[POLICER_W-1:0]),
+      .hdr_valid      (hdr_valid),
+      .hdr_ready      (hdr_ready),
+      .hdr_queue      (hdr_queue),
+      .hdr_beam       (hdr_beam),
+      .hdr_mcast      (hdr_mcast),
+      .hdr_group      (hdr_group),
+      .hdr_color      (hdr_color),
+      .hdr_length     (hdr_length),
+      .hdr_policed    (hdr_policed),
+      .hdr_ip_version (hdr_ip_version),
+      .hdr_ecn        (hdr_ecn),
+      .host_req_valid (host_req_valid),
+      .host_req_ready (host_req_ready),
+      .host_req_table (host_req_table),
+      .host_req_op    (host_req_op),
+      .host_req_field (host_req_field),
+      .host_req_index (host_req_index),
+      .host_req_data  (host_req_data),
+      .host_rsp_valid (host_rsp_valid),
+      .host_rsp_code  (host_rsp_code),
+      .host_rsp_data  (host_rsp_data),
+      .ev_valid       (ev_valid),
+      .ev_kind        (ev_kind),
+      .ev_reason      (ev_reason),
+      .ev_queue       (ev_queue),
+      .ev_color       (ev_color),
+      .ev_length      (ev_length)
   );
-
-  // Pass headers through the policer slot
-  assign hdr_fifo_ready = !police_valid_reg || hdr_ready;
-
-  always @(posedge clk) begin
-    if (!local_rst_n) begin
-      police_valid_reg <= 1'b0;
-    end else if (hdr_fifo_ready) begin
-      police_valid_reg <= hdr_fifo_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (hdr_fifo_valid && hdr_fifo_ready) begin
-      police_hdr_reg <= hdr_fifo_data;
-    end
-  end
-
-  assign hdr_valid = police_valid_reg;
-  assign {hdr_queue, hdr_beam, hdr_mcast, hdr_group, hdr_color, hdr_length, hdr_ip_version,
-          hdr_ecn} = police_hdr_reg;
-  assign hdr_policed = 1'b0;
 
 endmodule

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 -f rtl/mtm_common.f
+rtl/mtm_intake_policer.v
 rtl/mtm_intake.v
 rtl/mtm_admit_accounts.v
 rtl/mtm_admit.v

@@ -106,6 +106,7 @@ module mtm_top #(
   wire                all_init_done;
   wire                enq_bready;
   wire                deq_rready;
+  wire                intake_init_done;
   wire                admit_init_done;
   wire                alloc_init_done;
   wire                enq_init_done;
@@ -134,6 +135,11 @@ module mtm_top #(
   wire                    sched_host_rsp_valid;
   wire [   `MTM_RC_W-1:0] sched_host_rsp_code;
   wire [            63:0] sched_host_rsp_data;
+  wire                    intake_host_req_valid;
+  wire                    intake_host_req_ready;
+  wire                    intake_host_rsp_valid;
+  wire [   `MTM_RC_W-1:0] intake_host_rsp_code;
+  wire [            63:0] intake_host_rsp_data;
   wire                    qman_host_req_valid;
   wire                    qman_host_req_ready;
   wire                    qman_host_rsp_valid;
@@ -166,6 +172,14 @@ module mtm_top #(
   wire                     hdr_policed;
   wire [              3:0] hdr_ip_version;
   wire [              1:0] hdr_ecn;
+
+  // Statistics events from intake
+  wire                     intake_ev_valid;
+  wire [    `MTM_EV_W-1:0] intake_ev_kind;
+  wire [  `MTM_DROP_W-1:0] intake_ev_reason;
+  wire [      QUEUE_W-1:0] intake_ev_queue;
+  wire [ `MTM_COLOR_W-1:0] intake_ev_color;
+  wire [       LEN_W-1:0] intake_ev_length;
 
   // Beats from intake to admit
   wire              ib_valid;
@@ -293,14 +307,17 @@ module mtm_top #(
   wire [ LEN_W-1:0] sc_length;
   wire [ LEN_W-1:0] sc_sent;
 
-  assign all_init_done = admit_init_done & alloc_init_done & enq_init_done &
-                         qman_init_done & sched_init_done;
+  assign all_init_done = intake_init_done & admit_init_done & alloc_init_done &
+                         enq_init_done & qman_init_done & sched_init_done;
   assign accept_enable = all_init_done & ~dp_stop;
 
   // Hold B and R off until every owner has initialized, because the owners finish at
   // different times and the memory may not see a ready before the block is up
   assign m_axi_bready  = enq_bready & all_init_done;
   assign m_axi_rready  = deq_rready & all_init_done;
+
+  // The controller routes POLICER requests to intake once it has an owner bit for it
+  assign intake_host_req_valid = 1'b0;
 
   mtm_intake #(
       .QUEUE_W  (QUEUE_W),
@@ -312,6 +329,7 @@ module mtm_top #(
       .rst_n         (rst_n),
       .dp_rst        (dp_rst),
       .accept_enable (accept_enable),
+      .init_done     (intake_init_done),
       .s_axis_tvalid (s_axis_tvalid),
       .s_axis_tready (s_axis_tready),
       .s_axis_tdata  (s_axis_tdata),
@@ -335,7 +353,23 @@ module mtm_top #(
       .ib_keep       (ib_keep),
       .ib_last       (ib_last),
       .ib_len_error  (ib_len_error),
-      .meta_error    (meta_error)
+      .meta_error    (meta_error),
+      .host_req_valid(intake_host_req_valid),
+      .host_req_ready(intake_host_req_ready),
+      .host_req_table(host_req_table),
+      .host_req_op   (host_req_op),
+      .host_req_field(host_req_field),
+      .host_req_index(host_req_index),
+      .host_req_data (host_req_data),
+      .host_rsp_valid(intake_host_rsp_valid),
+      .host_rsp_code (intake_host_rsp_code),
+      .host_rsp_data (intake_host_rsp_data),
+      .ev_valid      (intake_ev_valid),
+      .ev_kind       (intake_ev_kind),
+      .ev_reason     (intake_ev_reason),
+      .ev_queue      (intake_ev_queue),
+      .ev_color      (intake_ev_color),
+      .ev_length     (intake_ev_length)
   );
 
   mtm_admit #(

@@ -1,10 +1,16 @@
 `verilator_config
 
-// The policer is not built yet, so its index width and TUSER fields have no reader
-lint_off -rule UNUSEDPARAM -file "*rtl/mtm_intake.v" -match "*POLICER_W*"
+// At reduced group widths the upper group bits of TUSER have no reader
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_intake.v" -match "*s_axis_tuser*"
 
-// The output FIFO cannot overflow because reads are issued against its free slots,
-// and the header FIFO level is not needed
+// A policer write keeps the low 24 bits of its value, the width of the widest field
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_intake_policer.v" -match "*'host_req_data'*"
+
+// The output FIFO cannot overflow because reads are issued against its free slots
 lint_off -rule PINCONNECTEMPTY -file "*rtl/mtm_intake.v" -match "*s_ready*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/mtm_intake.v" -match "*count*"
+
+// The controller has no owner bit for intake yet, and the statistics unit does not
+// take intake's events yet
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_top.v" -match "*'intake_host_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_top.v" -match "*'intake_ev_*"

@@ -118,7 +118,10 @@ module mtm_intake_sva #(
 
   // Check what leaves
   header_is_unicast :
-  assert property (hdr_valid |-> !hdr_mcast && !hdr_policed);
+  assert property (hdr_valid |-> !hdr_mcast);
+
+  policed_is_red :
+  assert property (hdr_valid && hdr_policed |-> hdr_color == `MTM_COLOR_RED);
 
   header_queue_on_beam :
   assert property (hdr_valid |-> hdr_queue[QUEUE_W-1:QUEUE_W-BEAM_W] == hdr_beam);

@@ -1,0 +1,125 @@
+// Intake policer checker
+
+`include "mtm_defs.vh"
+
+module mtm_intake_policer_sva #(
+    parameter POLICER_W = `MTM_POLICER_W
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire dp_rst,
+
+    input wire push_valid,
+    input wire push_space,
+    input wire hdr_valid,
+    input wire hdr_ready,
+    input wire host_req_valid,
+    input wire host_req_ready,
+    input wire host_rsp_valid,
+    input wire ev_valid,
+
+    input wire       init_busy,
+    input wire [1:0] phase,
+    input wire       issue,
+    input wire       issue_packet,
+    input wire       packet_pending,
+    input wire       host_busy,
+    input wire       ram_en,
+    input wire       ram_we,
+    input wire       a_valid,
+    input wire       a_same,
+    input wire [POLICER_W-1:0] a_index,
+    input wire [POLICER_W-1:0] w_index,
+    input wire       w_valid,
+    input wire [13:0] elapsed,
+    input wire       load_work,
+    input wire [3:0] hq_valid,
+    input wire [3:0] hq_done,
+    input wire [3:0] hq_issued
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Check the header queue
+  push_has_space :
+  assert property (push_valid |-> push_space);
+
+  done_only_when_valid :
+  assert property ((hq_done & ~hq_valid) == 4'd0 || dp_rst);
+
+  issued_only_when_valid :
+  assert property ((hq_issued & ~hq_valid) == 4'd0 || dp_rst);
+
+  // Check the slot plan: operations start only at phase 0 and every write is one
+  // cycle after a slot start
+  issue_at_slot_start :
+  assert property (issue |-> phase == 2'd0 && !init_busy);
+
+  packet_first :
+  assert property (issue && !issue_packet |-> !packet_pending);
+
+  write_after_start :
+  assert property (!init_busy && ram_en && ram_we |-> phase == 2'd1);
+
+  // No refill time wraps: every operation finds its policer updated within half the
+  // range of the time field
+  elapsed_in_range :
+  assert property (load_work |-> elapsed < 14'd8192);
+
+  // Check the host handshake
+  host_one_at_a_time :
+  assert property (host_req_valid && host_req_ready |=> !host_req_ready throughout host_rsp_valid [-> 1]);
+
+  host_answer_needs_request :
+  assert property (host_rsp_valid |-> host_busy || $past(host_req_valid && host_req_ready));
+
+  ev_single :
+  assert property (ev_valid |=> !ev_valid);
+
+  // Cover the bypass and the corners
+  bypass_seen :
+  cover property (a_valid && a_same);
+
+  host_during_traffic_seen :
+  cover property (host_req_valid && host_req_ready && |hq_valid);
+
+  queue_full_seen :
+  cover property (hq_valid == 4'hF);
+
+endmodule
+
+bind mtm_intake_policer mtm_intake_policer_sva #(
+    .POLICER_W(POLICER_W)
+) u_mtm_intake_policer_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .dp_rst        (dp_rst),
+    .push_valid    (push_valid),
+    .push_space    (push_space),
+    .hdr_valid     (hdr_valid),
+    .hdr_ready     (hdr_ready),
+    .host_req_valid(host_req_valid),
+    .host_req_ready(host_req_ready),
+    .host_rsp_valid(host_rsp_valid),
+    .ev_valid      (ev_valid),
+    .init_busy     (init_busy_reg),
+    .phase         (phase_reg),
+    .issue         (issue),
+    .issue_packet  (issue_packet),
+    .packet_pending(packet_pending),
+    .host_busy     (host_busy_reg),
+    .ram_en        (ram_en),
+    .ram_we        (ram_we),
+    .a_valid       (a_valid_reg),
+    .a_same        (a_same_reg),
+    .a_index       (a_index_reg),
+    .w_index       (w_index_reg),
+    .w_valid       (w_valid_reg),
+    .elapsed       (a_time_reg - last_time),
+    .load_work     (phase_reg == 2'd1 && a_valid_reg),
+    .hq_valid      (hq_valid_reg),
+    .hq_done       (hq_done_reg),
+    .hq_issued     (hq_issued_reg)
+);
