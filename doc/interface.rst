@@ -165,6 +165,8 @@ queue.
 * The length is 0 or more than 9,216.
 * The color is 3.
 * A unicast packet whose queue bits 7:3 differ from its beam.
+* The police enable is set and the policer index is beyond the policer table. This
+  happens only in builds with fewer than 512 policers.
 * A multicast packet. Multicast groups are not built yet, so every multicast
   packet counts as a metadata error (the known-issues list says so).
 * The first beat's TKEEP is zero or not contiguous from lane 0, or the first beat is
@@ -180,6 +182,57 @@ When the bytes received up to TLAST differ from the TUSER length, the packet is
 written as far as its buffers allow and then abandoned. It is counted once per copy
 as a drop with reason error. When the packet is short, the open burst is completed
 with WSTRB zero. When it is long, the beats past the TUSER length are discarded.
+
+Policers
+--------
+
+The block holds 512 two-rate three-color policers (RFC 2698). Policer ``p`` has a
+committed bucket ``Tc`` of depth ``CBS`` that fills at ``CIR``, and a peak bucket
+``Tp`` of depth ``PBS`` that fills at ``PIR``. A packet whose TUSER police enable is
+set is policed by the policer that its TUSER policer field names, with its TUSER
+length, before anything of it is stored. The result color replaces the TUSER color
+for admission, for WRED and in the output TUSER. A packet whose police enable is
+clear keeps its TUSER color.
+
+Rates are bytes per clock in unsigned 4.20 fixed point and depths are bytes, 24 bits
+each. Buckets hold bytes with 20 fraction bits and never go below zero or above
+their depth. All arithmetic below is exact, in units of 2^-20 bytes.
+
+Let ``t`` be the cycle in which a packet's first beat is accepted on ``s_axis``,
+``L`` its TUSER length and ``B = L * 2^20``. The packets of one policer are policed
+in the order of ``t``. For each packet, with ``t0`` the ``t`` of the policer's
+previous packet:
+
+1. Refill: ``Tc = min(CBS * 2^20, Tc + (t - t0) * CIR)`` and
+   ``Tp = min(PBS * 2^20, Tp + (t - t0) * PIR)``.
+2. Take the input color: the TUSER color when ``MODE`` bit 0 (color-aware) is set,
+   green when it is clear.
+3. If the input color is red or ``Tp < B``, the result is red and neither bucket
+   changes. Otherwise, if the input color is yellow or ``Tc < B``, the result is
+   yellow and ``Tp`` falls by ``B``. Otherwise the result is green and both buckets
+   fall by ``B``.
+4. When the result is red and ``MODE`` bit 1 (drop red) is set, the packet is
+   dropped whole before admission. It is counted once in ``DROP[0]`` (policed) with
+   color red, against its TUSER queue and that queue's beam, and never reaches the
+   admission checks. Otherwise it goes on with its result color.
+
+Because the refill is capped only at the depth, its result does not depend on how
+often the block brings a bucket up to date between packets. A policer that has been
+idle for any length of time is refilled for the whole of it (DR-7).
+
+After ``rst_n`` every policer has the reset values of the ``POLICER`` table and full
+buckets. A soft reset keeps the whole table, buckets included. Whether a packet cut
+off by a soft reset was charged to its policer is free.
+
+A READ or WRITE of policer ``p`` through the ``POLICER`` table acts at one cycle
+``h``. The buckets are refilled with the old values up to ``h``, exactly as for a
+packet arriving at ``h``, and a written value applies from ``h`` on, so the next
+refill uses it for the time after ``h``. A packet with ``t >= h`` sees the new value
+and a packet with ``t < h`` the old one. ``h`` lies after the cycle in which the
+``IND_CMD`` write is accepted and no later than the cycle in which ``IND_RC`` bit 31
+clears. ``TC`` and ``TP`` read the buckets as refilled to ``h``. A write takes the
+low 24 bits of ``IND_DATA0`` for ``CIR``, ``PIR``, ``CBS`` and ``PBS``, and the low
+2 bits for ``MODE``.
 
 Admission
 ---------
@@ -392,6 +445,10 @@ Requests that meet
        the two comes first for a decision made while the command is pending is free.
    * - Host read of a counting field while traffic runs
      - Returns the value at one instant between the command's start and its return.
+   * - Host READ or WRITE and packets of one policer
+     - The command acts at one cycle ``h`` as described under Policers. Packets
+       accepted up to the cycle of the ``IND_CMD`` write see the old values, and
+       packets accepted after ``IND_RC`` bit 31 clears see the new ones.
    * - Last copy finish and flush of another copy of one packet
      - Each decrements the reference count once, atomically. Whichever comes last
        frees the record and the buffers, exactly once.

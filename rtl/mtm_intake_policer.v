@@ -67,10 +67,11 @@ module mtm_intake_policer #(
   localparam DEPTH_W = `MTM_DEPTH_W;
   localparam FRAC_W = `MTM_RATE_FRAC;
   localparam TOKEN_W = DEPTH_W + FRAC_W;
-  localparam SUM_W = TOKEN_W + 1;
+  localparam EXT_W = TOKEN_W + 2;
   localparam TIME_W = 14;
   localparam MODE_W = 2;
-  localparam GROW_W = TIME_W + RATE_W;
+  localparam HALF_W = RATE_W / 2;
+  localparam PART_W = TIME_W + HALF_W;
 
   localparam TC_LSB = 0;
   localparam TP_LSB = TC_LSB + TOKEN_W;
@@ -97,11 +98,12 @@ module mtm_intake_policer #(
   localparam [OP_W-1:0] OP_SWEEP = 2'd1;
   localparam [OP_W-1:0] OP_HOST = 2'd2;
 
-  // Slot phases: read, write of the previous operation, spare
+  // Slot phases: read, load the word and decide the previous operation, write the
+  // previous operation
   localparam PHASE_W = 2;
   localparam [PHASE_W-1:0] PHASE_READ = 2'd0;
-  localparam [PHASE_W-1:0] PHASE_WRITE = 2'd1;
-  localparam [PHASE_W-1:0] PHASE_LAST = 2'd2;
+  localparam [PHASE_W-1:0] PHASE_LOAD = 2'd1;
+  localparam [PHASE_W-1:0] PHASE_WRITE = 2'd2;
 
   localparam [POLICER_W-1:0] LAST_POLICER = NUM_POLICERS - 1;
 
@@ -153,9 +155,11 @@ module mtm_intake_policer #(
   reg [TIME_W-1:0] a_time_reg;
   reg a_same_reg;
 
-  // Operation in its write cycle
+  // Operation from its decision to its write
   reg w_valid_reg;
   reg [OP_W-1:0] w_kind_reg;
+  reg w_packet_reg;
+  reg [HQ_PTR_W-1:0] w_entry_reg;
   reg [POLICER_W-1:0] w_index_reg;
   reg [TIME_W-1:0] w_time_reg;
 
@@ -166,8 +170,12 @@ module mtm_intake_policer #(
   reg [DEPTH_W-1:0] wk_cbs_reg;
   reg [DEPTH_W-1:0] wk_pbs_reg;
   reg [MODE_W-1:0] wk_mode_reg;
-  reg [SUM_W-1:0] wk_tc_reg;
-  reg [SUM_W-1:0] wk_tp_reg;
+  reg [TOKEN_W:0] wk_tc_reg;
+  reg [TOKEN_W:0] wk_tp_reg;
+  reg [PART_W-1:0] wk_tc_low_reg;
+  reg [PART_W-1:0] wk_tc_high_reg;
+  reg [PART_W-1:0] wk_tp_low_reg;
+  reg [PART_W-1:0] wk_tp_high_reg;
 
   // Buckets after the decision
   reg [TOKEN_W-1:0] res_tc_reg;
@@ -229,7 +237,7 @@ module mtm_intake_policer #(
       sweep_index_reg <= {POLICER_W{1'b0}};
       host_turn_reg   <= 1'b0;
     end else if (!init_busy_reg) begin
-      phase_reg <= (phase_reg == PHASE_LAST) ? PHASE_READ : phase_reg + 1'b1;
+      phase_reg <= (phase_reg == PHASE_WRITE) ? PHASE_READ : phase_reg + 1'b1;
       if (issue_sweep) begin
         sweep_index_reg <= sweep_index_reg + 1'b1;
         host_turn_reg   <= 1'b1;
@@ -264,8 +272,6 @@ module mtm_intake_policer #(
       if (slot_start) begin
         a_valid_reg <= issue;
         w_valid_reg <= a_valid_reg;
-      end else if (phase_reg == PHASE_WRITE) begin
-        w_valid_reg <= 1'b0;
       end
     end
   end
@@ -273,8 +279,10 @@ module mtm_intake_policer #(
   always @(posedge clk) begin
     if (!local_rst_n) begin
       a_packet_reg <= 1'b0;
+      w_packet_reg <= 1'b0;
     end else if (slot_start) begin
       a_packet_reg <= issue_packet;
+      w_packet_reg <= a_packet_reg;
     end
   end
 
@@ -286,6 +294,7 @@ module mtm_intake_policer #(
       a_time_reg  <= issue_time;
       a_same_reg  <= a_valid_reg && (a_index_reg == issue_index);
       w_kind_reg  <= a_kind_reg;
+      w_entry_reg <= a_entry_reg;
       w_index_reg <= a_index_reg;
       w_time_reg  <= a_time_reg;
     end
@@ -368,7 +377,7 @@ module mtm_intake_policer #(
   wire [TIME_W-1:0] last_time = a_same_reg ? w_time_reg : read_word[TIME_LSB+:TIME_W];
 
   always @(posedge clk) begin
-    if (phase_reg == PHASE_WRITE && a_valid_reg) begin
+    if (phase_reg == PHASE_LOAD && a_valid_reg) begin
       wk_elapsed_reg <= a_time_reg - last_time;
       wk_cir_reg     <= read_word[CIR_LSB+:RATE_W];
       wk_pir_reg     <= read_word[PIR_LSB+:RATE_W];
@@ -378,39 +387,70 @@ module mtm_intake_policer #(
     end
   end
 
-  // Refill both buckets. A word read before the previous operation on the same
-  // policer was written takes that operation's buckets instead.
-  wire [TOKEN_W-1:0] base_tc = a_same_reg ? res_tc_reg : wk_tc_reg[TOKEN_W-1:0];
-  wire [TOKEN_W-1:0] base_tp = a_same_reg ? res_tp_reg : wk_tp_reg[TOKEN_W-1:0];
-  wire [GROW_W-1:0] grow_tc = wk_elapsed_reg * wk_cir_reg;
-  wire [GROW_W-1:0] grow_tp = wk_elapsed_reg * wk_pir_reg;
-  wire [SUM_W-1:0] refill_tc = {1'b0, base_tc} + {{(SUM_W - GROW_W) {1'b0}}, grow_tc};
-  wire [SUM_W-1:0] refill_tp = {1'b0, base_tp} + {{(SUM_W - GROW_W) {1'b0}}, grow_tp};
+  // Take the buckets, multiply the elapsed time by each half of the rate, and add
+  // both products to the bucket. A word read before the previous operation on the
+  // same policer was written takes that operation's buckets instead, which are in
+  // the result registers from the cycle after this one's load.
+  wire [HALF_W-1:0] cir_low = wk_cir_reg[HALF_W-1:0];
+  wire [HALF_W-1:0] cir_high = wk_cir_reg[RATE_W-1:HALF_W];
+  wire [HALF_W-1:0] pir_low = wk_pir_reg[HALF_W-1:0];
+  wire [HALF_W-1:0] pir_high = wk_pir_reg[RATE_W-1:HALF_W];
+  wire [TOKEN_W:0] grown_tc = wk_tc_reg + {{(TOKEN_W + 1 - PART_W) {1'b0}}, wk_tc_low_reg} +
+      {{(TOKEN_W + 1 - PART_W - HALF_W) {1'b0}}, wk_tc_high_reg, {HALF_W{1'b0}}};
+  wire [TOKEN_W:0] grown_tp = wk_tp_reg + {{(TOKEN_W + 1 - PART_W) {1'b0}}, wk_tp_low_reg} +
+      {{(TOKEN_W + 1 - PART_W - HALF_W) {1'b0}}, wk_tp_high_reg, {HALF_W{1'b0}}};
 
   always @(posedge clk) begin
-    if (phase_reg == PHASE_WRITE && a_valid_reg) begin
+    if (phase_reg == PHASE_LOAD && a_valid_reg) begin
       wk_tc_reg <= {1'b0, read_word[TC_LSB+:TOKEN_W]};
       wk_tp_reg <= {1'b0, read_word[TP_LSB+:TOKEN_W]};
-    end else if (phase_reg == PHASE_LAST && a_valid_reg) begin
-      wk_tc_reg <= refill_tc;
-      wk_tp_reg <= refill_tp;
+    end else if (phase_reg == PHASE_WRITE && a_valid_reg && a_same_reg) begin
+      wk_tc_reg <= {1'b0, res_tc_reg};
+      wk_tp_reg <= {1'b0, res_tp_reg};
+    end else if (slot_start && a_valid_reg) begin
+      wk_tc_reg <= grown_tc;
+      wk_tp_reg <= grown_tp;
     end
   end
 
-  // Cap the buckets at their depths and test the packet against them
-  wire [LEN_W-1:0] packet_length = hq_length[a_entry_reg];
-  wire [COLOR_W-1:0] given_color = wk_mode_reg[`MTM_PO_MODE_AWARE] ?
-      hq_color[a_entry_reg] : `MTM_COLOR_GREEN;
+  always @(posedge clk) begin
+    if (phase_reg == PHASE_WRITE && a_valid_reg) begin
+      wk_tc_low_reg  <= wk_elapsed_reg * cir_low;
+      wk_tc_high_reg <= wk_elapsed_reg * cir_high;
+      wk_tp_low_reg  <= wk_elapsed_reg * pir_low;
+      wk_tp_high_reg <= wk_elapsed_reg * pir_high;
+    end
+  end
 
-  wire tc_full = wk_tc_reg > {1'b0, wk_cbs_reg, {FRAC_W{1'b0}}};
-  wire tp_full = wk_tp_reg > {1'b0, wk_pbs_reg, {FRAC_W{1'b0}}};
-  wire [TOKEN_W-1:0] cap_tc = tc_full ? {wk_cbs_reg, {FRAC_W{1'b0}}} : wk_tc_reg[TOKEN_W-1:0];
-  wire [TOKEN_W-1:0] cap_tp = tp_full ? {wk_pbs_reg, {FRAC_W{1'b0}}} : wk_tp_reg[TOKEN_W-1:0];
-  wire [DEPTH_W-1:0] whole_tc = tc_full ? wk_cbs_reg : wk_tc_reg[FRAC_W+:DEPTH_W];
-  wire [DEPTH_W-1:0] whole_tp = tp_full ? wk_pbs_reg : wk_tp_reg[FRAC_W+:DEPTH_W];
+  // Cap and test the packet in one cycle. The sums against the depth and against the
+  // packet are formed side by side from the refilled bucket, so that only one carry
+  // chain lies before the color.
+  wire [LEN_W-1:0] packet_length = hq_length[w_entry_reg];
+  wire [COLOR_W-1:0] given_color = wk_mode_reg[`MTM_PO_MODE_AWARE] ?
+      hq_color[w_entry_reg] : `MTM_COLOR_GREEN;
   wire [DEPTH_W-1:0] bytes = {{(DEPTH_W - LEN_W) {1'b0}}, packet_length};
-  wire fits_tc = whole_tc >= bytes;
-  wire fits_tp = whole_tp >= bytes;
+
+  wire [EXT_W-1:0] tc_ext = {1'b0, wk_tc_reg};
+  wire [EXT_W-1:0] tp_ext = {1'b0, wk_tp_reg};
+  wire [EXT_W-1:0] cbs_ext = {2'b00, wk_cbs_reg, {FRAC_W{1'b0}}};
+  wire [EXT_W-1:0] pbs_ext = {2'b00, wk_pbs_reg, {FRAC_W{1'b0}}};
+  wire [EXT_W-1:0] bytes_ext = {2'b00, bytes, {FRAC_W{1'b0}}};
+
+  wire [EXT_W-1:0] over_tc = tc_ext + ~cbs_ext;
+  wire [EXT_W-1:0] over_tp = tp_ext + ~pbs_ext;
+  wire [EXT_W-1:0] rest_tc = tc_ext - bytes_ext;
+  wire [EXT_W-1:0] rest_tp = tp_ext - bytes_ext;
+
+  wire tc_full = !over_tc[EXT_W-1];
+  wire tp_full = !over_tp[EXT_W-1];
+  wire fits_tc = tc_full ? (wk_cbs_reg >= bytes) : !rest_tc[EXT_W-1];
+  wire fits_tp = tp_full ? (wk_pbs_reg >= bytes) : !rest_tp[EXT_W-1];
+  wire [TOKEN_W-1:0] cap_tc = tc_full ? cbs_ext[TOKEN_W-1:0] : wk_tc_reg[TOKEN_W-1:0];
+  wire [TOKEN_W-1:0] cap_tp = tp_full ? pbs_ext[TOKEN_W-1:0] : wk_tp_reg[TOKEN_W-1:0];
+  wire [TOKEN_W-1:0] paid_tc = tc_full ?
+      {wk_cbs_reg - bytes, {FRAC_W{1'b0}}} : rest_tc[TOKEN_W-1:0];
+  wire [TOKEN_W-1:0] paid_tp = tp_full ?
+      {wk_pbs_reg - bytes, {FRAC_W{1'b0}}} : rest_tp[TOKEN_W-1:0];
 
   wire red = (given_color == `MTM_COLOR_RED) || !fits_tp;
   wire yellow = !red && ((given_color == `MTM_COLOR_YELLOW) || !fits_tc);
@@ -419,19 +459,33 @@ module mtm_intake_policer #(
       yellow ? `MTM_COLOR_YELLOW : `MTM_COLOR_GREEN;
   wire result_drop = red && wk_mode_reg[`MTM_PO_MODE_DROP_RED];
 
-  wire charge_tc = a_packet_reg && green;
-  wire charge_tp = a_packet_reg && !red;
-  wire [TOKEN_W-1:0] next_tc = charge_tc ?
-      {whole_tc - bytes, cap_tc[FRAC_W-1:0]} : cap_tc;
-  wire [TOKEN_W-1:0] next_tp = charge_tp ?
-      {whole_tp - bytes, cap_tp[FRAC_W-1:0]} : cap_tp;
+  wire charge_tc = w_packet_reg && green;
+  wire charge_tp = w_packet_reg && !red;
+  wire [TOKEN_W-1:0] next_tc = charge_tc ? paid_tc : cap_tc;
+  wire [TOKEN_W-1:0] next_tp = charge_tp ? paid_tp : cap_tp;
 
-  wire decide = slot_start && a_valid_reg;
+  wire decide = (phase_reg == PHASE_LOAD) && w_valid_reg;
 
   always @(posedge clk) begin
     if (decide) begin
       res_tc_reg <= next_tc;
       res_tp_reg <= next_tp;
+    end
+  end
+
+  // Keep the parameter that a host read asked for, because the next operation loads
+  // the working word before the answer
+  reg [DEPTH_W-1:0] host_param_reg;
+
+  always @(posedge clk) begin
+    if (decide && w_kind_reg == OP_HOST) begin
+      case ({{(`MTM_FIELD_W - 3) {1'b0}}, host_field_reg})
+        `MTM_FLD_PO_CIR: host_param_reg <= wk_cir_reg;
+        `MTM_FLD_PO_PIR: host_param_reg <= wk_pir_reg;
+        `MTM_FLD_PO_CBS: host_param_reg <= wk_cbs_reg;
+        `MTM_FLD_PO_PBS: host_param_reg <= wk_pbs_reg;
+        default:         host_param_reg <= {{(DEPTH_W - MODE_W) {1'b0}}, wk_mode_reg};
+      endcase
     end
   end
 
@@ -457,8 +511,8 @@ module mtm_intake_policer #(
       if (issue_packet || police_skip) begin
         police_ptr_reg <= police_ptr_reg + 1'b1;
       end
-      if (decide && a_packet_reg) begin
-        hq_done_reg[a_entry_reg] <= 1'b1;
+      if (decide && w_packet_reg) begin
+        hq_done_reg[w_entry_reg] <= 1'b1;
       end
       if (pop) begin
         hq_valid_reg[rd_ptr_reg]  <= 1'b0;
@@ -487,7 +541,7 @@ module mtm_intake_policer #(
           hq_policer[slot]    <= push_policer;
           hq_stamp[slot]      <= now_reg;
           hq_drop[slot]       <= 1'b0;
-        end else if (decide && a_packet_reg && a_entry_reg == SLOT_PTR) begin
+        end else if (decide && w_packet_reg && w_entry_reg == SLOT_PTR) begin
           hq_color[slot] <= result_color;
           hq_drop[slot]  <= result_drop;
         end
@@ -550,13 +604,9 @@ module mtm_intake_policer #(
     host_data = 64'd0;
     if (!host_write_reg) begin
       case ({{(`MTM_FIELD_W - 3) {1'b0}}, host_field_reg})
-        `MTM_FLD_PO_CIR:  host_data[RATE_W-1:0] = wk_cir_reg;
-        `MTM_FLD_PO_PIR:  host_data[RATE_W-1:0] = wk_pir_reg;
-        `MTM_FLD_PO_CBS:  host_data[DEPTH_W-1:0] = wk_cbs_reg;
-        `MTM_FLD_PO_PBS:  host_data[DEPTH_W-1:0] = wk_pbs_reg;
-        `MTM_FLD_PO_MODE: host_data[MODE_W-1:0] = wk_mode_reg;
-        `MTM_FLD_PO_TC:   host_data[TOKEN_W-1:0] = res_tc_reg;
-        default:          host_data[TOKEN_W-1:0] = res_tp_reg;
+        `MTM_FLD_PO_TC: host_data[TOKEN_W-1:0] = res_tc_reg;
+        `MTM_FLD_PO_TP: host_data[TOKEN_W-1:0] = res_tp_reg;
+        default:        host_data[DEPTH_W-1:0] = host_param_reg;
       endcase
     end
   end

@@ -27,8 +27,10 @@ needs a stall and ``ib_ready`` reaches no RAM pin.
      - t
    * - ``meta_error`` pulse for a bad packet
      - t + 2
-   * - Header on ``hdr_*`` at the earliest
-     - t + 3
+   * - Header on ``hdr_*`` at the earliest, police enable clear
+     - t + 2
+   * - Header on ``hdr_*`` at the earliest, police enable set
+     - t + 6 to t + 8, by the phase of the policer slot
    * - Beat on ``ib_*`` at the earliest
      - t + 4
 
@@ -114,12 +116,103 @@ up to its TLAST, so that its later beats are never taken for a new packet. Those
 beats wait for ``accept_enable`` like a packet start, so nothing is accepted while
 the datapath initializes.
 
-Not built yet
--------------
+Header queue
+------------
 
-The header path has a pass-through register where the RFC 2698 policer will sit.
-It takes one header at a time from a 4-entry header FIFO, which is the stage that
-will hold a header for its 6-cycle policer slot without touching the beat path.
-Until the policer exists, ``hdr_policed`` is 0 and ``hdr_color`` is the TUSER color.
-The policer index, police enable and group are carried but not used, and every
-multicast packet is a metadata error because the group table does not exist yet.
+A header that passed its checks is pushed into a 4-entry header queue
+(``mtm_intake_policer``) with a 14-bit arrival stamp from a free-running cycle
+counter. Each entry has a valid, an issued and a done bit. A header whose police
+enable is clear is done at once. Any other header is done when the policer has
+decided its color, which replaces the TUSER color in the entry, and whether it is to
+be dropped. ``hdr_*`` shows the oldest entry once it is done, so headers leave in
+arrival order. A policer pointer walks the queue in order, skips entries that are
+already done and issues the others to the policer engine. ``hdr_policed`` marks a
+red packet of a policer set to drop red, and admit drops it with reason policed.
+Intake raises the statistics event of the drop (``ev_*``) one cycle after such a
+header leaves.
+
+Policer engine
+--------------
+
+The 512 policers sit in one single-port RAM of 200-bit words, which the wrapper maps
+onto three 512x64 macros and one 512x8 macro.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 43:0
+     - tc
+     - Committed bucket, bytes with 20 fraction bits
+   * - 87:44
+     - tp
+     - Peak bucket
+   * - 101:88
+     - time
+     - Stamp of the last update
+   * - 125:102, 149:126
+     - cir, pir
+     - Rates, 4.20 bytes per clock
+   * - 173:150, 197:174
+     - cbs, pbs
+     - Depths in bytes
+   * - 199:198
+     - mode
+     - Bit 0 color-aware, bit 1 drop red
+
+The engine runs slots of 3 cycles and starts at most one operation per slot. An
+operation reads its word in the slot's first cycle and writes the buckets and the
+time back (and, for a host write, the one field) in the second cycle of the next
+slot, so the RAM sees a read and a write every 3 cycles and is idle in the third.
+The arithmetic takes three cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Step
+   * - c
+     - Read the word
+   * - c + 1
+     - Register the word and the elapsed time (operation stamp less word time)
+   * - c + 2
+     - Refill: bucket plus elapsed times rate, for both buckets (a 14 by 24 bit
+       product and a 45-bit sum)
+   * - c + 3
+     - Cap at the depth, test the length, choose the color, charge, and mark the
+       header done. The next operation is read in this cycle.
+   * - c + 4
+     - Write the buckets and the time
+
+Because the next operation reads at c + 3, before this one writes at c + 4, an
+operation on the same policer as the one before it takes that operation's buckets
+from the result registers and its time from the write stage instead of the word it
+read. A host write just before it also replaces the written field. This bypass is
+what lets back-to-back packets to one policer see each other's charges. An
+operation two slots later reads the written word.
+
+Slots go to a waiting packet first. When no header is waiting for the policer, a
+slot goes to the host or to the idle sweep, which take turns when both want it. The
+sweep refreshes policer after policer with the current time. An operation other than
+a packet is never started while a header waits for the policer, so its time is never
+later than the stamp of a packet still to come, and the elapsed time of every
+operation is zero or more. Packets start at most once in 6 cycles on ``s_axis``, so
+at least every fourth slot goes to the sweep, which therefore visits every policer
+within 512 x 12 = 6,144 cycles. The 14-bit time field wraps after 16,384 cycles, so
+no elapsed time ever wraps, and the checker asserts that it stays below 8,192. The
+refill arithmetic is exact, so the sweep never changes a color.
+
+Host requests are decoded when taken, run as an operation of their own and are
+answered in the write cycle. ``TC`` and ``TP`` read the buckets as that operation
+refilled them. Before the engine has initialized every word (512 cycles after
+``rst_n``), requests are answered with BUSY and packet starts wait. ``dp_rst``
+clears the header queue, and an operation already started for a packet then
+finishes as a refresh, without charging.
+
+The policer adds about 560 flip-flops: the working word (202), the result buckets
+(88), the header queue's stamps, policer indices and drop bits, and the operation
+stages.

@@ -52,8 +52,8 @@ module mtm_intake_policer_sva #(
   issued_only_when_valid :
   assert property ((hq_issued & ~hq_valid) == 4'd0 || dp_rst);
 
-  // Check the slot plan: operations start only at phase 0 and every write is one
-  // cycle after a slot start
+  // Check the slot plan: operations start only at phase 0 and every write falls in
+  // phase 2
   issue_at_slot_start :
   assert property (issue |-> phase == 2'd0 && !init_busy);
 
@@ -61,7 +61,7 @@ module mtm_intake_policer_sva #(
   assert property (issue && !issue_packet |-> !packet_pending);
 
   write_after_start :
-  assert property (!init_busy && ram_en && ram_we |-> phase == 2'd1);
+  assert property (!init_busy && ram_en && ram_we |-> phase == 2'd2);
 
   // No refill time wraps: every operation finds its policer updated within half the
   // range of the time field
