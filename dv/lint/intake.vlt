@@ -10,7 +10,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_intake_policer.v" -match "*'host_req
 lint_off -rule PINCONNECTEMPTY -file "*rtl/mtm_intake.v" -match "*s_ready*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/mtm_intake.v" -match "*count*"
 
-// The controller has no owner bit for intake yet, and the statistics unit does not
-// take intake's events yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_top.v" -match "*'intake_host_*"
+// The statistics unit does not take intake's events yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_top.v" -match "*'intake_ev_*"

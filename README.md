@@ -128,15 +128,14 @@ Features not built yet:
   round robin with no rate limit.
 - Per-queue and per-beam statistics with snapshot and clear-on-read. Only the global
   counters exist.
-- Register shadows and COMMIT.
+- Register shadows. `COMMIT` and its pulse exist in the control unit, but the shaper
+  and the scheduler keep no shadow banks yet, so a commit ends at once.
 - The integrity unit: scrub, the aged bit, the leak audit, the error log and
   quarantine (DR-6, DR-7). An uncorrectable entry word sets the queue's quarantine
   flag, but the scheduler does not skip a quarantined queue yet.
 
 Known faults and weaknesses:
 
-- `top_irq_basic` fails: IRQ_STATUS bit 5 (CMD_DONE) still reads 1 after a write of 1
-  clears it, and `irq` stays high while it is enabled.
 - `top_stats_mixed`, `top_stats_b2b`, `top_irq_sources`, `top_integ_single`,
   `top_integ_double_link`, `top_integ_double_record`, `top_integ_double_entry`,
   `top_dr7_age_wrap`, `top_reset_integ` and `top_errlog_overflow` fail until the
