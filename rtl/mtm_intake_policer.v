@@ -72,6 +72,8 @@ module mtm_intake_policer #(
   localparam MODE_W = 2;
   localparam HALF_W = RATE_W / 2;
   localparam PART_W = TIME_W + HALF_W;
+  localparam PROD_W = 2 * PART_W;
+  localparam GROW_W = TIME_W + RATE_W;
 
   localparam TC_LSB = 0;
   localparam TP_LSB = TC_LSB + TOKEN_W;
@@ -172,10 +174,8 @@ module mtm_intake_policer #(
   reg [MODE_W-1:0] wk_mode_reg;
   reg [TOKEN_W:0] wk_tc_reg;
   reg [TOKEN_W:0] wk_tp_reg;
-  reg [PART_W-1:0] wk_tc_low_reg;
-  reg [PART_W-1:0] wk_tc_high_reg;
-  reg [PART_W-1:0] wk_tp_low_reg;
-  reg [PART_W-1:0] wk_tp_high_reg;
+  reg [PROD_W-1:0] wk_tc_grow_reg;
+  reg [PROD_W-1:0] wk_tp_grow_reg;
 
   // Buckets after the decision
   reg [TOKEN_W-1:0] res_tc_reg;
@@ -387,19 +387,33 @@ module mtm_intake_policer #(
     end
   end
 
-  // Take the buckets, multiply the elapsed time by each half of the rate, and add
-  // both products to the bucket. A word read before the previous operation on the
-  // same policer was written takes that operation's buckets instead, which are in
-  // the result registers from the cycle after this one's load.
-  wire [HALF_W-1:0] cir_low = wk_cir_reg[HALF_W-1:0];
-  wire [HALF_W-1:0] cir_high = wk_cir_reg[RATE_W-1:HALF_W];
-  wire [HALF_W-1:0] pir_low = wk_pir_reg[HALF_W-1:0];
-  wire [HALF_W-1:0] pir_high = wk_pir_reg[RATE_W-1:HALF_W];
-  wire [TOKEN_W:0] grown_tc = wk_tc_reg + {{(TOKEN_W + 1 - PART_W) {1'b0}}, wk_tc_low_reg} +
-      {{(TOKEN_W + 1 - PART_W - HALF_W) {1'b0}}, wk_tc_high_reg, {HALF_W{1'b0}}};
-  wire [TOKEN_W:0] grown_tp = wk_tp_reg + {{(TOKEN_W + 1 - PART_W) {1'b0}}, wk_tp_low_reg} +
-      {{(TOKEN_W + 1 - PART_W - HALF_W) {1'b0}}, wk_tp_high_reg, {HALF_W{1'b0}}};
+  // Multiply the elapsed time by each half of the rate, and add the two products to
+  // the bucket in the next cycle, because the whole product does not fit one cycle
+  wire [PART_W-1:0] tc_low = wk_tc_grow_reg[PART_W-1:0];
+  wire [PART_W-1:0] tc_high = wk_tc_grow_reg[PROD_W-1:PART_W];
+  wire [PART_W-1:0] tp_low = wk_tp_grow_reg[PART_W-1:0];
+  wire [PART_W-1:0] tp_high = wk_tp_grow_reg[PROD_W-1:PART_W];
+  wire [GROW_W-1:0] tc_grow = {{(GROW_W - PART_W) {1'b0}}, tc_low} +
+      {tc_high, {HALF_W{1'b0}}};
+  wire [GROW_W-1:0] tp_grow = {{(GROW_W - PART_W) {1'b0}}, tp_low} +
+      {tp_high, {HALF_W{1'b0}}};
 
+  wire [PART_W-1:0] cir_high_product = wk_elapsed_reg * wk_cir_reg[RATE_W-1:HALF_W];
+  wire [PART_W-1:0] cir_low_product = wk_elapsed_reg * wk_cir_reg[HALF_W-1:0];
+  wire [PART_W-1:0] pir_high_product = wk_elapsed_reg * wk_pir_reg[RATE_W-1:HALF_W];
+  wire [PART_W-1:0] pir_low_product = wk_elapsed_reg * wk_pir_reg[HALF_W-1:0];
+
+  always @(posedge clk) begin
+    if (phase_reg == PHASE_WRITE && a_valid_reg) begin
+      wk_tc_grow_reg <= {cir_high_product, cir_low_product};
+      wk_tp_grow_reg <= {pir_high_product, pir_low_product};
+    end
+  end
+
+  // Take the buckets, and refill them once their growth is known. A word read before
+  // the previous operation on the same policer was written takes that operation's
+  // buckets instead, which are in the result registers from the cycle after this
+  // one's load.
   always @(posedge clk) begin
     if (phase_reg == PHASE_LOAD && a_valid_reg) begin
       wk_tc_reg <= {1'b0, read_word[TC_LSB+:TOKEN_W]};
@@ -408,23 +422,14 @@ module mtm_intake_policer #(
       wk_tc_reg <= {1'b0, res_tc_reg};
       wk_tp_reg <= {1'b0, res_tp_reg};
     end else if (slot_start && a_valid_reg) begin
-      wk_tc_reg <= grown_tc;
-      wk_tp_reg <= grown_tp;
+      wk_tc_reg <= wk_tc_reg + {{(TOKEN_W + 1 - GROW_W) {1'b0}}, tc_grow};
+      wk_tp_reg <= wk_tp_reg + {{(TOKEN_W + 1 - GROW_W) {1'b0}}, tp_grow};
     end
   end
 
-  always @(posedge clk) begin
-    if (phase_reg == PHASE_WRITE && a_valid_reg) begin
-      wk_tc_low_reg  <= wk_elapsed_reg * cir_low;
-      wk_tc_high_reg <= wk_elapsed_reg * cir_high;
-      wk_tp_low_reg  <= wk_elapsed_reg * pir_low;
-      wk_tp_high_reg <= wk_elapsed_reg * pir_high;
-    end
-  end
-
-  // Cap and test the packet in one cycle. The sums against the depth and against the
-  // packet are formed side by side from the refilled bucket, so that only one carry
-  // chain lies before the color.
+  // Cap and test the packet in one cycle. The differences against the depth and
+  // against the packet are formed side by side, so that only one carry chain lies
+  // before the color.
   wire [LEN_W-1:0] packet_length = hq_length[w_entry_reg];
   wire [COLOR_W-1:0] given_color = wk_mode_reg[`MTM_PO_MODE_AWARE] ?
       hq_color[w_entry_reg] : `MTM_COLOR_GREEN;

@@ -30,7 +30,7 @@ needs a stall and ``ib_ready`` reaches no RAM pin.
    * - Header on ``hdr_*`` at the earliest, police enable clear
      - t + 2
    * - Header on ``hdr_*`` at the earliest, police enable set
-     - t + 6 to t + 8, by the phase of the policer slot
+     - t + 7 to t + 9, by the phase of the policer slot
    * - Beat on ``ib_*`` at the earliest
      - t + 4
 
@@ -165,9 +165,8 @@ onto three 512x64 macros and one 512x8 macro.
 
 The engine runs slots of 3 cycles and starts at most one operation per slot. An
 operation reads its word in the slot's first cycle and writes the buckets and the
-time back (and, for a host write, the one field) in the second cycle of the next
-slot, so the RAM sees a read and a write every 3 cycles and is idle in the third.
-The arithmetic takes three cycles.
+time back (and, for a host write, the one field) in the third cycle of the next
+slot, so the RAM sees a read and a write in every slot.
 
 .. list-table::
    :header-rows: 1
@@ -180,18 +179,22 @@ The arithmetic takes three cycles.
    * - c + 1
      - Register the word and the elapsed time (operation stamp less word time)
    * - c + 2
-     - Refill: bucket plus elapsed times rate, for both buckets (a 14 by 24 bit
-       product and a 45-bit sum)
+     - Multiply the elapsed time by the upper and the lower 12 bits of each rate
    * - c + 3
-     - Cap at the depth, test the length, choose the color, charge, and mark the
-       header done. The next operation is read in this cycle.
+     - Add both products to each bucket. The next operation is read in this cycle.
    * - c + 4
+     - Cap at the depth, test the length, choose the color and charge, and mark the
+       header done
+   * - c + 5
      - Write the buckets and the time
 
-Because the next operation reads at c + 3, before this one writes at c + 4, an
+The product is split in two because the whole 14 by 24 bit product and the add do
+not fit one cycle.
+
+Because the next operation reads at c + 3, before this one writes at c + 5, an
 operation on the same policer as the one before it takes that operation's buckets
-from the result registers and its time from the write stage instead of the word it
-read. A host write just before it also replaces the written field. This bypass is
+from the result registers (at its own c + 2) and its time from the write stage
+instead of the word it read. A host write just before it also replaces the written field. This bypass is
 what lets back-to-back packets to one policer see each other's charges. An
 operation two slots later reads the written word.
 
@@ -213,6 +216,8 @@ refilled them. Before the engine has initialized every word (512 cycles after
 clears the header queue, and an operation already started for a packet then
 finishes as a refresh, without charging.
 
-The policer adds about 560 flip-flops: the working word (202), the result buckets
-(88), the header queue's stamps, policer indices and drop bits, and the operation
-stages.
+``make synth TOP=mtm_intake`` counts 1,558 flip-flops for the whole intake, of
+which the policer takes about 640: the working word with the split products (306),
+the result buckets (88), the header queue's stamps, policer indices and drop bits,
+and the operation stages. The layout estimate meets 96 MHz with 0.12 ns to spare,
+and with ideal wires the split products still miss by 0.79 ns.
