@@ -199,8 +199,9 @@ their depth. All arithmetic below is exact, in units of 2^-20 bytes.
 
 Let ``t`` be the cycle in which a packet's first beat is accepted on ``s_axis``,
 ``L`` its TUSER length and ``B = L * 2^20``. The packets of one policer are policed
-in the order of ``t``. For each packet, with ``t0`` the ``t`` of the policer's
-previous packet:
+in the order of ``t``. For each packet, with ``t0`` the later of the ``t`` of the
+policer's previous packet and the cycle ``h`` of the last READ or WRITE of the
+policer (see below), or the end of reset when there is neither:
 
 1. Refill: ``Tc = min(CBS * 2^20, Tc + (t - t0) * CIR)`` and
    ``Tp = min(PBS * 2^20, Tp + (t - t0) * PIR)``.
@@ -219,8 +220,10 @@ Because the refill is capped only at the depth, its result does not depend on ho
 often the block brings a bucket up to date between packets. A policer that has been
 idle for any length of time is refilled for the whole of it (DR-7).
 
-After ``rst_n`` every policer has the reset values of the ``POLICER`` table and full
-buckets. A soft reset keeps the whole table, buckets included. Whether a packet cut
+When ``rst_n`` ends, every policer has the reset values of the ``POLICER`` table and
+full buckets, and from then on its buckets refill at its rates, also before its
+first packet. A write that raises a depth therefore lets the bucket grow to the new
+depth while the policer is idle. A soft reset keeps the whole table, buckets included. Whether a packet cut
 off by a soft reset was charged to its policer is free.
 
 A READ or WRITE of policer ``p`` through the ``POLICER`` table acts at one cycle
