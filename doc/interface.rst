@@ -358,11 +358,14 @@ Age limit
 
 ``time_now`` is a 10-bit counter that advances once every ``TIME_TICK`` cycles (every
 cycle when ``TIME_TICK`` is 0 or 1). When a copy reaches the reader and
-``AGE_LIMIT`` is not 0, the copy is dropped with reason age if
-``(time_now - arrival time) mod 1024 >= AGE_LIMIT``. It sends nothing and its
-buffers are released as for a sent copy. A packet held for longer than 1,024 ticks
-can look fresh again until the scrub pass that marks aged records exists (see the
-known-issues list).
+``AGE_LIMIT`` is not 0, the copy is dropped with reason age if its record is marked
+aged or ``(time_now - arrival time) mod 1024 >= AGE_LIMIT``. It sends nothing and
+its buffers are released as for a sent copy. The scrub marks records aged (see
+Integrity), which keeps a packet held for whole wraps of ``time_now`` from looking
+fresh, provided that ``TIME_TICK * (1023 - AGE_LIMIT) >= 131,072`` (DR-7). With the
+reset ``TIME_TICK`` of 96 no age limit meets that rule, so raise ``TIME_TICK`` to at
+least 129 before you set ``AGE_LIMIT`` (for example 256 cycles with a limit of up to
+511 ticks).
 
 Read errors
 ~~~~~~~~~~~
@@ -381,6 +384,109 @@ Multicast references
 Every copy of a packet holds a reference on the packet's record and buffers. A
 packet's buffers return to the free list exactly once, after its last copy has been
 sent, dropped or flushed, and after every read of them has returned.
+
+Integrity
+---------
+
+The link, record and entry RAMs hold each word with SECDED check bits. Every read
+corrects a single-bit error in what it returns, and finds a word with two or more
+bad bits uncorrectable.
+
+Scrub
+~~~~~
+
+While ``INTEG_CFG`` bit 0 is set, the block reads every word of the three RAMs in
+turn, from word 0 to the last and around again, each RAM on its own and one word at
+a time, in cycles that the datapath does not use. A word with a single-bit error is
+written back corrected before the next word of that RAM is read, unless the datapath
+has written the word since the scrub read it, in which case the new word stands. Each
+corrected word counts once in ``SCRUB_CORRECTED``, writes an error log entry of kind
+0 and raises ``ECC_SINGLE``. A word corrected by a datapath read is not written back
+and is not counted until the scrub reaches it.
+
+In an idle block a pass takes about 5 cycles a word: 163,840 cycles over the link RAM
+and 81,920 over the record and entry RAMs. Traffic stretches a pass by the share of
+cycles that it takes from the RAM. The rule under Age limit allows 131,072 cycles
+for a pass over the record RAM. Clearing bit 0 stops the scrub after the word in
+hand. Setting it again goes on from the next word. A soft reset starts every pass
+again at word 0.
+
+The record pass also marks aged every record in use (reference count above 0) for
+which ``AGE_LIMIT`` is not 0 and ``(time_now - arrival time) mod 1024 >= AGE_LIMIT``.
+The mark is written like a correction, and a decrement of the record between the
+scrub's read and its write leaves the mark to the next pass.
+
+Uncorrectable words
+~~~~~~~~~~~~~~~~~~~
+
+An uncorrectable word counts in ``SCRUB_UNCORRECTABLE``, writes an error log entry
+of kind 1 and raises ``ECC_DOUBLE``, once per word: the block remembers the last four
+uncorrectable words it reported and does not report them again until a soft reset.
+What else happens depends on where the word is met.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Met by
+     - Outcome
+   * - The reader, in a copy's record or in a link word of its chain
+     - The copy is aborted as for a read error (TUSER error if a beat has left,
+       otherwise nothing is sent) and counted as a drop with reason error. The record
+       is poisoned and the queue of the copy is quarantined.
+   * - The queue manager, in an entry of a queue
+     - The queue is quarantined.
+   * - A decrement of a record's reference count
+     - The copy's usage is released as usual. The record is left as it is, and the
+       queue of the copy is quarantined.
+   * - The walk to a chain's tail when a record is freed
+     - The walk stops and the rest of the chain is left in place (DR-6).
+   * - A free list
+     - Fatal: ``STATUS.FATAL`` is set, ``FATAL`` is raised, an error log entry of
+       kind 2 (word index 0) is written, and no packet starts on ``s_axis`` until
+       ``rst_n``.
+   * - The scrub
+     - Logged and counted only. The queue is quarantined when the datapath meets
+       the word.
+
+A quarantined queue is never chosen by the scheduler again, every later arrival to it
+is dropped with reason error, and ``QUEUE_STATE.FLAGS`` bit 1 shows it. Its copies and
+their buffers stay where they are until a soft reset, and no decrement frees a
+poisoned record or its chain. ``QUARANTINE`` is raised when a queue is quarantined.
+
+Error log
+~~~~~~~~~
+
+The error log is a FIFO of 16 entries in the ``ERRLOG_DATA`` format: RAM (0 link,
+1 record, 2 entry, 3 audit), kind (0 corrected, 1 uncorrectable, 2 fatal, 3 audit
+mismatch) and word index (0 for fatal and audit entries). ``ERRLOG`` is raised for
+every entry written. An entry that finds the log full is lost, sets the overflow
+flag and raises ``ERRLOG_OVERFLOW``. When two sources write in one cycle, they are
+logged one after the other, the scrub's entries last.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+Write ``ECC_INJECT`` with bit 8 set to arm it. The next datapath write to the RAM that
+bits 1:0 name stores its word with data bit 0 inverted, and bit 1 as well when bit 4
+is set, and bit 8 then clears. The check bits are those of the true word, so a later
+read finds a single-bit or an uncorrectable error. Scrub write-backs never take the
+injection. A write to ``ECC_INJECT`` while it is armed replaces the setting.
+
+Leak audit
+~~~~~~~~~~
+
+While ``INTEG_CFG`` bit 1 is set, the block audits its buffers once in every quiet
+window: when no packet has been received, written, returned or read for 256 cycles.
+Copies held in queues do not prevent a quiet window. The audit takes the free count
+that ``FREE_BUFFERS`` shows and, counted on its own, the buffers held by records in
+use and by packets still being written. ``AUDIT_STATUS`` bits 15:0 then hold the free
+count, bit 31 is set, and bit 30 is set when the free count plus ``AUDIT_HELD``
+differs from 32,768. A mismatch writes an error log entry of RAM 3 and kind 3 and
+raises ``AUDIT``. The buffers of a quarantined queue's copies count as held, and a
+chain left in place by a stopped walk counts as neither, so it shows as a mismatch.
+The next audit waits for the next quiet window. A soft reset clears ``AUDIT_STATUS``
+and ``AUDIT_HELD``.
 
 Flush
 -----
