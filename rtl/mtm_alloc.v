@@ -33,7 +33,21 @@ module mtm_alloc #(
     input  wire [BUF_W-1:0] nb_req_buffer,
     output wire             nb_rsp_valid,
     output wire [BUF_W-1:0] nb_rsp_next,
-    output wire             nb_rsp_error
+    output wire             nb_rsp_error,
+
+    input  wire             sc_req_valid,
+    output wire             sc_req_ready,
+    input  wire [BUF_W-1:0] sc_req_index,
+    output wire             sc_rsp_valid,
+    output wire             sc_rsp_single,
+    output wire             sc_rsp_double,
+
+    input  wire inject_arm,
+    input  wire inject_double,
+    output wire inject_done,
+
+    output wire             walk_error_valid,
+    output wire [BUF_W-1:0] walk_error_buffer
 );
 
   localparam CNT_W = `MTM_BUF_COUNT_W;
@@ -41,10 +55,11 @@ module mtm_alloc #(
   localparam WORD_W = BUF_W + CHECK_W;
   localparam LIST_COUNT_W = BUF_W + 1;
 
-  localparam [1:0] READ_NONE = 2'd0;
-  localparam [1:0] READ_NEXT = 2'd1;
-  localparam [1:0] READ_LIST = 2'd2;
-  localparam [1:0] READ_WALK = 2'd3;
+  localparam [2:0] READ_NONE = 3'd0;
+  localparam [2:0] READ_NEXT = 3'd1;
+  localparam [2:0] READ_LIST = 3'd2;
+  localparam [2:0] READ_WALK = 3'd3;
+  localparam [2:0] READ_SCRUB = 3'd4;
 
   // Every piece of buffer state restarts on a datapath reset
   wire                    engine_rst_n = rst_n && !dp_rst;
@@ -158,11 +173,72 @@ module mtm_alloc #(
   assign nb_req_ready = grant_next;
   assign lw_ready     = grant_link;
 
-  wire ram_enable = grant_next || grant_link || grant_list || grant_walk;
-  wire ram_write = grant_link || (grant_list && list_access_write);
+  // Give the scrub the cycles that nothing else wants
+  wire scrub_slot = init_done && !nb_req_valid && !list_access_valid && !lw_valid &&
+      !walk_request;
+  wire scrub_read;
+  wire scrub_write;
+  wire [BUF_W-1:0] scrub_addr;
+  wire [WORD_W-1:0] scrub_word;
+  wire scrub_return;
+  wire [BUF_W-1:0] word_link;
+  wire word_single_error;
+  wire word_double_error;
+
+  wire datapath_write = grant_link || (grant_list && list_access_write);
+  wire ram_enable = grant_next || grant_link || grant_list || grant_walk || scrub_read ||
+      scrub_write;
+  wire ram_write = datapath_write || scrub_write;
   wire [BUF_W-1:0] ram_addr = grant_next ? nb_req_buffer : grant_list ? list_access_addr :
-      grant_link ? lw_buffer : walk_at_reg;
+      grant_link ? lw_buffer : grant_walk ? walk_at_reg : scrub_addr;
   wire [BUF_W-1:0] ram_data = grant_link ? lw_next : list_access_link;
+
+  mtm_scrub_port #(
+      .ADDR_W (BUF_W),
+      .DATA_W (BUF_W),
+      .CHECK_W(CHECK_W)
+  ) u_scrub (
+      .clk        (clk),
+      .rst_n      (engine_rst_n),
+      .req_valid  (sc_req_valid),
+      .req_ready  (sc_req_ready),
+      .req_index  (sc_req_index),
+      .rsp_valid  (sc_rsp_valid),
+      .rsp_single (sc_rsp_single),
+      .rsp_double (sc_rsp_double),
+      .slot_free  (scrub_slot),
+      .grant_read (scrub_read),
+      .grant_write(scrub_write),
+      .addr       (scrub_addr),
+      .wdata      (scrub_word),
+      .write_seen (datapath_write),
+      .write_addr (ram_addr),
+      .read_return(scrub_return),
+      .read_data  (word_link),
+      .read_single(word_single_error),
+      .read_double(word_double_error),
+      .read_modify(1'b0)
+  );
+
+  // Spoil the next datapath write when the host has armed an injection. The flip sits
+  // after the encoder, so the word keeps the check bits of the true data.
+  // The arm stays up until the controller sees inject_done, so remember the use.
+  reg inject_used_reg;
+  reg inject_done_reg;
+  wire inject_now = inject_arm && !inject_used_reg && datapath_write;
+  wire [BUF_W-1:0] inject_flip = {{(BUF_W - 2) {1'b0}}, inject_double, 1'b1};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inject_used_reg <= 1'b0;
+      inject_done_reg <= 1'b0;
+    end else begin
+      inject_used_reg <= inject_arm && (inject_used_reg || inject_now);
+      inject_done_reg <= inject_now;
+    end
+  end
+
+  assign inject_done = inject_done_reg;
   wire [CHECK_W-1:0] ram_check;
   wire [WORD_W-1:0] ram_rdata;
 
@@ -178,9 +254,9 @@ module mtm_alloc #(
   reg              access_write_reg;
   reg [ BUF_W-1:0] access_addr_reg;
   reg [WORD_W-1:0] access_word_reg;
-  reg [       1:0] access_kind_reg;
-  reg [       1:0] read_kind_reg;
-  reg [       1:0] word_kind_reg;
+  reg [       2:0] access_kind_reg;
+  reg [       2:0] read_kind_reg;
+  reg [       2:0] word_kind_reg;
 
   always @(posedge clk) begin
     if (!engine_rst_n) begin
@@ -191,7 +267,7 @@ module mtm_alloc #(
     end else begin
       access_enable_reg <= ram_enable;
       access_kind_reg   <= grant_next ? READ_NEXT : (grant_list && !list_access_write) ? READ_LIST :
-          grant_walk ? READ_WALK : READ_NONE;
+          grant_walk ? READ_WALK : scrub_read ? READ_SCRUB : READ_NONE;
       read_kind_reg <= access_kind_reg;
       word_kind_reg <= read_kind_reg;
     end
@@ -200,7 +276,8 @@ module mtm_alloc #(
   always @(posedge clk) begin
     access_write_reg <= ram_write;
     access_addr_reg  <= ram_addr;
-    access_word_reg  <= {ram_check, ram_data};
+    access_word_reg  <= scrub_write ? scrub_word :
+        {ram_check, ram_data ^ (inject_now ? inject_flip : {BUF_W{1'b0}})};
   end
 
   // Stage the read word in the RAM, so that each macro output goes straight into a flop
@@ -218,10 +295,6 @@ module mtm_alloc #(
       .rdata(ram_rdata)
   );
 
-  wire [BUF_W-1:0] word_link;
-  wire             word_single_error;
-  wire             word_double_error;
-
   mtm_secded_dec #(
       .DATA_W(BUF_W)
   ) u_decoder (
@@ -231,6 +304,8 @@ module mtm_alloc #(
       .single_error(word_single_error),
       .double_error(word_double_error)
   );
+
+  assign scrub_return = (word_kind_reg == READ_SCRUB);
 
   assign list_rsp_valid = (word_kind_reg == READ_LIST);
   assign list_rsp_link  = word_link;
@@ -417,6 +492,27 @@ module mtm_alloc #(
 
   assign free_count = list_free_count + waiting_reg;
 
-  wire unused_ok = &{1'b0, word_single_error, chain_fill, handout_fill, list_access_fill};
+  // Report a walk stopped by an uncorrectable word
+  reg walk_error_reg;
+  reg [BUF_W-1:0] walk_error_buffer_reg;
+
+  always @(posedge clk) begin
+    if (!engine_rst_n) begin
+      walk_error_reg <= 1'b0;
+    end else begin
+      walk_error_reg <= walk_drop;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (walk_drop) begin
+      walk_error_buffer_reg <= walk_at_reg;
+    end
+  end
+
+  assign walk_error_valid  = walk_error_reg;
+  assign walk_error_buffer = walk_error_buffer_reg;
+
+  wire unused_ok = &{1'b0, chain_fill, handout_fill, list_access_fill};
 
 endmodule

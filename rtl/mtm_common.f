@@ -7,3 +7,4 @@ rtl/common/mtm_secded_enc.v
 rtl/common/mtm_secded_dec.v
 rtl/common/mtm_lfsr.v
 rtl/common/mtm_freelist.v
+rtl/common/mtm_scrub_port.v

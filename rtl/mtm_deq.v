@@ -38,6 +38,7 @@ module mtm_deq #(
     input  wire               dd_ready,
     output wire [  REC_W-1:0] dd_record,
     output wire [QUEUE_W-1:0] dd_queue,
+    output wire [`MTM_LEN_W-1:0] dd_length,
     output wire [  BUF_W-1:0] dd_tail,
     output wire               dd_tail_valid,
     output wire               dd_poison,
@@ -48,6 +49,11 @@ module mtm_deq #(
     input  wire             nb_rsp_valid,
     input  wire [BUF_W-1:0] nb_rsp_next,
     input  wire             nb_rsp_error,
+
+    output wire                      read_error_valid,
+    output wire [`MTM_ERR_RAM_W-1:0] read_error_ram,
+    output wire [              15:0] read_error_index,
+    output wire [       QUEUE_W-1:0] read_error_queue,
 
     output wire                       m_axi_arvalid,
     input  wire                       m_axi_arready,
@@ -534,6 +540,7 @@ module mtm_deq #(
   reg                dd_valid_reg;
   reg  [  REC_W-1:0] dd_record_reg;
   reg  [QUEUE_W-1:0] dd_queue_reg;
+  reg  [  LEN_W-1:0] dd_length_reg;
   reg  [  BUF_W-1:0] dd_tail_reg;
   reg                dd_tail_valid_reg;
   reg                dd_poison_reg;
@@ -557,6 +564,7 @@ module mtm_deq #(
     if (dd_load) begin
       dd_record_reg     <= slot_record[dd_slot];
       dd_queue_reg      <= slot_queue[dd_slot];
+      dd_length_reg     <= slot_len_m1[dd_slot] + 1'b1;
       dd_tail_reg       <= slot_tail[dd_slot];
       dd_tail_valid_reg <= slot_tail_valid[dd_slot];
       dd_poison_reg     <= slot_poison[dd_slot];
@@ -566,9 +574,49 @@ module mtm_deq #(
   assign dd_valid      = dd_valid_reg;
   assign dd_record     = dd_record_reg;
   assign dd_queue      = dd_queue_reg;
+  assign dd_length     = dd_length_reg;
   assign dd_tail       = dd_tail_reg;
   assign dd_tail_valid = dd_tail_valid_reg;
   assign dd_poison     = dd_poison_reg;
+
+  // Report an uncorrectable record or link word, so that the copy's queue is
+  // quarantined and the word logged
+  reg read_error_reg;
+  reg [`MTM_ERR_RAM_W-1:0] read_error_ram_reg;
+  reg [15:0] read_error_index_reg;
+  reg [QUEUE_W-1:0] read_error_queue_reg;
+  reg [BUF_W-1:0] nb_asked_reg;
+
+  always @(posedge clk) begin
+    if (nb_req_valid && nb_req_ready) begin
+      nb_asked_reg <= nb_req_buffer;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (clear) begin
+      read_error_reg <= 1'b0;
+    end else begin
+      read_error_reg <= (take && take_kind == KIND_ERROR) || link_error;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take && take_kind == KIND_ERROR) begin
+      read_error_ram_reg   <= `MTM_ERR_RAM_RECORD;
+      read_error_index_reg <= {{(16 - REC_W) {1'b0}}, take_record};
+      read_error_queue_reg <= take_queue;
+    end else if (link_error) begin
+      read_error_ram_reg   <= `MTM_ERR_RAM_LINK;
+      read_error_index_reg <= {{(16 - BUF_W) {1'b0}}, nb_asked_reg};
+      read_error_queue_reg <= slot_queue[walk_slot_reg];
+    end
+  end
+
+  assign read_error_valid = read_error_reg;
+  assign read_error_ram   = read_error_ram_reg;
+  assign read_error_index = read_error_index_reg;
+  assign read_error_queue = read_error_queue_reg;
 
   // Idle once stopped with nothing in flight
   reg idle_reg;

@@ -17,6 +17,7 @@ module mtm_enq #(
     output wire                   fatal,
     input  wire [            8:0] cfg_buffer_base,
     input  wire [`MTM_TIME_W-1:0] time_now,
+    input  wire [`MTM_TIME_W-1:0] cfg_age_limit,
 
     input  wire                      pk_valid,
     output wire                      pk_ready,
@@ -86,6 +87,7 @@ module mtm_enq #(
     output wire               dd_ready,
     input  wire [  REC_W-1:0] dd_record,
     input  wire [QUEUE_W-1:0] dd_queue,
+    input  wire [`MTM_LEN_W-1:0] dd_length,
     input  wire [  BUF_W-1:0] dd_tail,
     input  wire               dd_tail_valid,
     input  wire               dd_poison,
@@ -93,6 +95,7 @@ module mtm_enq #(
     output wire               qd_ready,
     input  wire [  REC_W-1:0] qd_record,
     input  wire [QUEUE_W-1:0] qd_queue,
+    input  wire [`MTM_LEN_W-1:0] qd_length,
 
     output wire                  rl_valid,
     input  wire                  rl_ready,
@@ -104,7 +107,23 @@ module mtm_enq #(
     output wire [   QUEUE_W-1:0] rl_owner,
 
     output wire                   drop_valid,
-    output wire [`MTM_DROP_W-1:0] drop_reason
+    output wire [`MTM_DROP_W-1:0] drop_reason,
+
+    input  wire             sc_req_valid,
+    output wire             sc_req_ready,
+    input  wire [REC_W-1:0] sc_req_index,
+    output wire             sc_rsp_valid,
+    output wire             sc_rsp_single,
+    output wire             sc_rsp_double,
+
+    input  wire inject_arm,
+    input  wire inject_double,
+    output wire inject_done,
+
+    output wire               dec_error_valid,
+    output wire [  REC_W-1:0] dec_error_record,
+    output wire [QUEUE_W-1:0] dec_error_queue,
+    output wire [    BUF_W:0] held_count
 );
 
   localparam CLASS_W = QUEUE_W - BEAM_W;
@@ -198,6 +217,7 @@ module mtm_enq #(
       .clk          (clk),
       .rst_n        (engine_rst_n),
       .time_now     (time_now),
+      .cfg_age_limit(cfg_age_limit),
       .init_done    (init_done),
       .fatal        (fatal),
       .busy         (records_busy),
@@ -232,6 +252,7 @@ module mtm_enq #(
       .dd_ready     (dd_ready),
       .dd_record    (dd_record),
       .dd_queue     (dd_queue),
+      .dd_length    (dd_length),
       .dd_tail      (dd_tail),
       .dd_tail_valid(dd_tail_valid),
       .dd_poison    (dd_poison),
@@ -239,6 +260,7 @@ module mtm_enq #(
       .qd_ready     (qd_ready),
       .qd_record    (qd_record),
       .qd_queue     (qd_queue),
+      .qd_length    (qd_length),
       .cr_valid     (cr_valid),
       .cr_ready     (cr_ready),
       .cr_head      (cr_head),
@@ -254,8 +276,50 @@ module mtm_enq #(
       .rl_free      (rl_free),
       .rl_owner     (rl_owner),
       .drop_valid   (drop_valid),
-      .drop_reason  (drop_reason)
+      .drop_reason  (drop_reason),
+      .sc_req_valid (sc_req_valid),
+      .sc_req_ready (sc_req_ready),
+      .sc_req_index (sc_req_index),
+      .sc_rsp_valid (sc_rsp_valid),
+      .sc_rsp_single(sc_rsp_single),
+      .sc_rsp_double(sc_rsp_double),
+      .inject_arm   (inject_arm),
+      .inject_double(inject_double),
+      .inject_done  (inject_done),
+      .dec_error_valid (dec_error_valid),
+      .dec_error_record(dec_error_record),
+      .dec_error_queue (dec_error_queue)
   );
+
+  // Count the buffers held by packets, from their allocation until their chain is
+  // returned, for the leak audit. It is kept apart from the allocator's free count.
+  reg [BUF_W:0] held_reg;
+  wire [BUF_W:0] taken = {{BUF_W{1'b0}}, ab_valid && ab_ready};
+  wire [BUF_W:0] returned = (cr_valid && cr_ready) ? chain_buffers(cr_count) :
+      {(BUF_W + 1) {1'b0}};
+
+  // Fit a chain's buffer count to the held count, which is narrower at small sizes
+  function [BUF_W:0] chain_buffers;
+    input [`MTM_BUF_COUNT_W-1:0] count;
+    integer bit_index;
+    begin
+      chain_buffers = {(BUF_W + 1) {1'b0}};
+      for (bit_index = 0; bit_index <= BUF_W && bit_index < `MTM_BUF_COUNT_W;
+           bit_index = bit_index + 1) begin
+        chain_buffers[bit_index] = count[bit_index];
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!engine_rst_n) begin
+      held_reg <= {(BUF_W + 1) {1'b0}};
+    end else begin
+      held_reg <= held_reg + taken - returned;
+    end
+  end
+
+  assign held_count = held_reg;
 
   assign idle = !writer_busy && !records_busy;
 

@@ -13,6 +13,7 @@ module mtm_enq_records #(
     input  wire                   clk,
     input  wire                   rst_n,
     input  wire [`MTM_TIME_W-1:0] time_now,
+    input  wire [`MTM_TIME_W-1:0] cfg_age_limit,
     output wire                   init_done,
     output wire                   fatal,
     output wire                   busy,
@@ -51,6 +52,7 @@ module mtm_enq_records #(
     output wire               dd_ready,
     input  wire [  REC_W-1:0] dd_record,
     input  wire [QUEUE_W-1:0] dd_queue,
+    input  wire [`MTM_LEN_W-1:0] dd_length,
     input  wire [  BUF_W-1:0] dd_tail,
     input  wire               dd_tail_valid,
     input  wire               dd_poison,
@@ -58,6 +60,7 @@ module mtm_enq_records #(
     output wire               qd_ready,
     input  wire [  REC_W-1:0] qd_record,
     input  wire [QUEUE_W-1:0] qd_queue,
+    input  wire [`MTM_LEN_W-1:0] qd_length,
 
     output wire                        cr_valid,
     input  wire                        cr_ready,
@@ -76,7 +79,22 @@ module mtm_enq_records #(
     output wire [   QUEUE_W-1:0] rl_owner,
 
     output wire                   drop_valid,
-    output wire [`MTM_DROP_W-1:0] drop_reason
+    output wire [`MTM_DROP_W-1:0] drop_reason,
+
+    input  wire             sc_req_valid,
+    output wire             sc_req_ready,
+    input  wire [REC_W-1:0] sc_req_index,
+    output wire             sc_rsp_valid,
+    output wire             sc_rsp_single,
+    output wire             sc_rsp_double,
+
+    input  wire inject_arm,
+    input  wire inject_double,
+    output wire inject_done,
+
+    output wire               dec_error_valid,
+    output wire [  REC_W-1:0] dec_error_record,
+    output wire [QUEUE_W-1:0] dec_error_queue
 );
 
   localparam LEN_W = `MTM_LEN_W;
@@ -103,10 +121,11 @@ module mtm_enq_records #(
   localparam FIFO_COUNT_W = 3;
   localparam [FIFO_COUNT_W-1:0] SURPLUS_FILL = 2;
 
-  localparam [1:0] READ_NONE = 2'd0;
-  localparam [1:0] READ_RECORD = 2'd1;
-  localparam [1:0] READ_DECREMENT = 2'd2;
-  localparam [1:0] READ_FREE_LIST = 2'd3;
+  localparam [2:0] READ_NONE = 3'd0;
+  localparam [2:0] READ_RECORD = 3'd1;
+  localparam [2:0] READ_DECREMENT = 3'd2;
+  localparam [2:0] READ_FREE_LIST = 3'd3;
+  localparam [2:0] READ_SCRUB = 3'd4;
 
 
   localparam RL_W = 2 * QUEUE_W + LEN_W + 3;
@@ -214,6 +233,7 @@ module mtm_enq_records #(
   reg dec_write_reg;
   reg [REC_W-1:0] dec_record_reg;
   reg [QUEUE_W-1:0] dec_queue_reg;
+  reg [LEN_W-1:0] dec_req_length_reg;
   reg [BUF_W-1:0] dec_tail_reg;
   reg dec_tail_valid_reg;
   reg dec_poison_reg;
@@ -226,9 +246,9 @@ module mtm_enq_records #(
   reg access_write_reg;
   reg [REC_W-1:0] access_addr_reg;
   reg [WORD_W-1:0] access_word_reg;
-  reg [1:0] access_kind_reg;
-  reg [1:0] read_kind_reg;
-  reg [1:0] word_kind_reg;
+  reg [2:0] access_kind_reg;
+  reg [2:0] read_kind_reg;
+  reg [2:0] word_kind_reg;
   reg [2:0] forward_poison_reg;
 
   wire [WORD_W-1:0] ram_rdata;
@@ -362,9 +382,29 @@ module mtm_enq_records #(
     link_data[LINK_LSB+:REC_W] = list_access_link;
   end
 
+  // Give the scrub the cycles that nothing else wants
+  wire scrub_slot = init_done && slot_free && !rr_req_valid && !decrement_request &&
+      !list_access_valid && !write_request;
+  wire scrub_read;
+  wire scrub_write;
+  wire [REC_W-1:0] scrub_addr;
+  wire [WORD_W-1:0] scrub_word;
+
+  // Mark a record in use aged once it has waited for the age limit
+  wire [TIME_W-1:0] word_age = time_now - word_time;
+  wire age_due = (cfg_age_limit != {TIME_W{1'b0}}) && (word_age >= cfg_age_limit) &&
+      (word_refcnt != {REFCNT_W{1'b0}}) && !word_aged;
+  reg [DATA_W-1:0] scrub_data;
+  always @(*) begin
+    scrub_data = word_data;
+    scrub_data[AGED_BIT] = word_aged || age_due;
+  end
+
   // Drive the RAM port
-  wire ram_write = dec_valid_word || grant_write || (grant_list && list_access_write);
-  wire ram_enable = dec_valid_word || grant_read || grant_decrement || grant_write || grant_list;
+  wire datapath_write = dec_valid_word || grant_write || (grant_list && list_access_write);
+  wire ram_write = datapath_write || scrub_write;
+  wire ram_enable = dec_valid_word || grant_read || grant_decrement || grant_write || grant_list ||
+      scrub_read || scrub_write;
   // Pick write data from registered state only, which keeps the port valids and the decoder
   // out of the encoders. Each source has an encoder of its own, so that the selects only
   // reach the last mux.
@@ -375,7 +415,55 @@ module mtm_enq_records #(
   wire [DATA_W-1:0] ram_data = dec_write_reg ? dec_data_reg : write_new ? new_data : link_data;
   wire [CHECK_W-1:0] ram_check = dec_write_reg ? dec_check : write_new ? new_check : link_check;
   wire [REC_W-1:0] ram_addr = dec_write_reg ? dec_record_reg : grant_read ? rr_req_record :
-      grant_dd ? dd_record : grant_qd ? qd_record : grant_write ? new_record : list_access_addr;
+      grant_dd ? dd_record : grant_qd ? qd_record : grant_write ? new_record :
+      grant_list ? list_access_addr : scrub_addr;
+
+  mtm_scrub_port #(
+      .ADDR_W (REC_W),
+      .DATA_W (DATA_W),
+      .CHECK_W(CHECK_W)
+  ) u_scrub (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_valid  (sc_req_valid),
+      .req_ready  (sc_req_ready),
+      .req_index  (sc_req_index),
+      .rsp_valid  (sc_rsp_valid),
+      .rsp_single (sc_rsp_single),
+      .rsp_double (sc_rsp_double),
+      .slot_free  (scrub_slot),
+      .grant_read (scrub_read),
+      .grant_write(scrub_write),
+      .addr       (scrub_addr),
+      .wdata      (scrub_word),
+      .write_seen (datapath_write),
+      .write_addr (ram_addr),
+      .read_return(word_kind_reg == READ_SCRUB),
+      .read_data  (scrub_data),
+      .read_single(word_single_error),
+      .read_double(word_double_error),
+      .read_modify(age_due && !word_poison)
+  );
+
+  // Spoil the next datapath write when the host has armed an injection. The flip sits
+  // after the encoders, so the word keeps the check bits of the true data. The arm
+  // stays up until the controller sees inject_done, so remember the use.
+  reg inject_used_reg;
+  reg inject_done_reg;
+  wire inject_now = inject_arm && !inject_used_reg && datapath_write;
+  wire [DATA_W-1:0] inject_flip = {{(DATA_W - 2) {1'b0}}, inject_double, 1'b1};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inject_used_reg <= 1'b0;
+      inject_done_reg <= 1'b0;
+    end else begin
+      inject_used_reg <= inject_arm && (inject_used_reg || inject_now);
+      inject_done_reg <= inject_now;
+    end
+  end
+
+  assign inject_done = inject_done_reg;
 
   mtm_secded_enc #(
       .DATA_W(DATA_W)
@@ -411,7 +499,8 @@ module mtm_enq_records #(
   always @(posedge clk) begin
     access_write_reg <= ram_write;
     access_addr_reg  <= ram_addr;
-    access_word_reg  <= {ram_check, ram_data};
+    access_word_reg  <= scrub_write ? scrub_word :
+        {ram_check, ram_data ^ (inject_now ? inject_flip : {DATA_W{1'b0}})};
   end
 
   // Write whole words only, which allows the cheaper macros without a bit mask, and stage
@@ -439,7 +528,8 @@ module mtm_enq_records #(
       word_kind_reg   <= READ_NONE;
     end else begin
       access_kind_reg <= grant_read ? READ_RECORD : grant_decrement ? READ_DECREMENT :
-          (grant_list && !list_access_write) ? READ_FREE_LIST : READ_NONE;
+          (grant_list && !list_access_write) ? READ_FREE_LIST :
+          scrub_read ? READ_SCRUB : READ_NONE;
       read_kind_reg <= access_kind_reg;
       word_kind_reg <= read_kind_reg;
     end
@@ -464,6 +554,7 @@ module mtm_enq_records #(
     if (grant_decrement) begin
       dec_record_reg     <= grant_dd ? dd_record : qd_record;
       dec_queue_reg      <= grant_dd ? dd_queue : qd_queue;
+      dec_req_length_reg <= grant_dd ? dd_length : qd_length;
       dec_tail_reg       <= dd_tail;
       dec_tail_valid_reg <= grant_dd && dd_tail_valid;
       dec_poison_reg     <= grant_dd && dd_poison;
@@ -622,9 +713,11 @@ module mtm_enq_records #(
   wire [  LEN_W:0] dec_length_plus = {1'b0, dec_length} + {{(LEN_W - 7) {1'b0}}, 8'd255};
   assign dec_buffers = dec_length_plus[8+:CNT_W];
 
-  assign rl_push = dec_valid_word || abandon_push;
+  // Release every decrement's copy with the length that came with the request, so that
+  // an unreadable record still gives its usage back
+  assign rl_push = dec_write_reg || abandon_push;
   assign rl_push_data = dec_write_reg ?
-      {dec_queue_reg, dec_length, 1'b1, 1'b0, dec_free_reg, dec_owner} :
+      {dec_queue_reg, dec_req_length_reg, 1'b1, 1'b0, dec_free_reg, dec_owner} :
       {copy_queue, done_length, 1'b1, 1'b1, last_copy, done_owner};
 
   mtm_fifo #(
@@ -686,11 +779,25 @@ module mtm_enq_records #(
   assign list_in_take = list_in_valid && list_in_ready;
   assign release_pop = (grant_write && write_from_release) || list_in_take;
 
+  // Report a decrement that found its record unreadable
+  reg dec_error_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dec_error_reg <= 1'b0;
+    end else begin
+      dec_error_reg <= dec_write_reg && !dec_ok_reg;
+    end
+  end
+
+  assign dec_error_valid  = dec_error_reg;
+  assign dec_error_record = dec_record_reg;
+  assign dec_error_queue  = dec_queue_reg;
+
   assign busy = abandoning_reg || enqueue_busy_reg || dec_busy || rl_valid || cr_valid;
 
   wire unused_ok = &{
     1'b0,
-    word_single_error,
     word_owner,
     rl_fill,
     cr_fill,

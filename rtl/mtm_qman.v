@@ -50,6 +50,7 @@ module mtm_qman #(
     input  wire               qd_ready,
     output wire [  REC_W-1:0] qd_record,
     output wire [QUEUE_W-1:0] qd_queue,
+    output wire [`MTM_LEN_W-1:0] qd_length,
 
     output wire               qf_valid,
     output wire [QUEUE_W-1:0] qf_queue,
@@ -70,7 +71,23 @@ module mtm_qman #(
 
     output wire                   count_valid,
     output wire                   drop_valid,
-    output wire [`MTM_DROP_W-1:0] drop_reason
+    output wire [`MTM_DROP_W-1:0] drop_reason,
+
+    input  wire               qr_valid,
+    output wire               qr_ready,
+    input  wire [QUEUE_W-1:0] qr_queue,
+    output wire               entry_error_valid,
+
+    input  wire             sc_req_valid,
+    output wire             sc_req_ready,
+    input  wire [ENT_W-1:0] sc_req_index,
+    output wire             sc_rsp_valid,
+    output wire             sc_rsp_single,
+    output wire             sc_rsp_double,
+
+    input  wire inject_arm,
+    input  wire inject_double,
+    output wire inject_done
 );
 
   localparam LEN_W = `MTM_LEN_W;
@@ -83,6 +100,7 @@ module mtm_qman #(
   localparam [2:0] CMD_ENQ = 3'd0;
   localparam [2:0] CMD_POP = 3'd1;
   localparam [2:0] CMD_REMOVE = 3'd2;
+  localparam [2:0] CMD_QUARANTINE = 3'd6;
 
   // Issue requesters
   localparam REQ_ENQ = 0;
@@ -212,6 +230,10 @@ module mtm_qman #(
   wire issue_host = issue_slot && win[REQ_HOST];
   wire issue_remove = issue_slot && win[REQ_REMOVE];
 
+  // Quarantine a queue in a slot that no other requester wants
+  wire issue_quarantine = issue_slot && !(|request) && qr_valid;
+  assign qr_ready = issue_quarantine;
+
   // Start the next turn above the winner
   always @(posedge clk) begin
     if (!datapath_rst_n) begin
@@ -235,6 +257,9 @@ module mtm_qman #(
     end else if (issue_remove) begin
       issue_cmd   = CMD_REMOVE;
       issue_queue = remove_queue;
+    end else if (issue_quarantine) begin
+      issue_cmd   = CMD_QUARANTINE;
+      issue_queue = qr_queue;
     end
   end
 
@@ -246,7 +271,7 @@ module mtm_qman #(
       .clk                 (clk),
       .rst_n               (datapath_rst_n),
       .init_done           (state_init_done),
-      .issue               (issue),
+      .issue               (issue || issue_quarantine),
       .issue_cmd           (issue_cmd),
       .issue_queue         (issue_queue),
       .issue_record        (eq_record),
@@ -290,7 +315,8 @@ module mtm_qman #(
       .qf_valid            (qf_valid),
       .qf_queue            (qf_queue),
       .qf_flush            (qf_flush),
-      .qf_quarantine       (qf_quarantine)
+      .qf_quarantine       (qf_quarantine),
+      .entry_lost          (entry_error_valid)
   );
 
   mtm_qman_entries #(
@@ -318,7 +344,16 @@ module mtm_qman #(
       .read_next    (read_next),
       .read_length  (read_length),
       .read_record  (read_record),
-      .read_double  (read_double)
+      .read_double  (read_double),
+      .sc_req_valid (sc_req_valid),
+      .sc_req_ready (sc_req_ready),
+      .sc_req_index (sc_req_index),
+      .sc_rsp_valid (sc_rsp_valid),
+      .sc_rsp_single(sc_rsp_single),
+      .sc_rsp_double(sc_rsp_double),
+      .inject_arm   (inject_arm),
+      .inject_double(inject_double),
+      .inject_done  (inject_done)
   );
 
   mtm_qman_flush #(
@@ -383,17 +418,17 @@ module mtm_qman #(
   );
 
   mtm_fifo #(
-      .WIDTH(QUEUE_W + REC_W),
+      .WIDTH(QUEUE_W + REC_W + LEN_W),
       .DEPTH(FIFO_DEPTH)
   ) u_qd_fifo (
       .clk    (clk),
       .rst_n  (datapath_rst_n),
       .s_valid(qd_push),
       .s_ready(),
-      .s_data ({out_queue, out_record}),
+      .s_data ({out_queue, out_record, out_length}),
       .m_valid(qd_valid),
       .m_ready(qd_ready),
-      .m_data ({qd_queue, qd_record}),
+      .m_data ({qd_queue, qd_record, qd_length}),
       .count  (qd_fill)
   );
 

@@ -59,7 +59,8 @@ module mtm_qman_engine #(
     output wire                   qf_valid,
     output wire [    QUEUE_W-1:0] qf_queue,
     output wire                   qf_flush,
-    output wire                   qf_quarantine
+    output wire                   qf_quarantine,
+    output wire                   entry_lost
 );
 
   localparam NUM_QUEUES = 1 << QUEUE_W;
@@ -93,6 +94,7 @@ module mtm_qman_engine #(
   localparam [2:0] CMD_READ = 3'd3;
   localparam [2:0] CMD_FLUSH = 3'd4;
   localparam [2:0] CMD_RESUME = 3'd5;
+  localparam [2:0] CMD_QUARANTINE = 3'd6;
 
   localparam [PACKETS_W-1:0] PACKETS_ONE = 1;
   localparam [PACKETS_W-1:0] PACKETS_TWO = 2;
@@ -332,6 +334,12 @@ module mtm_qman_engine #(
           s2_state[QS_FLUSH] = 1'b1;
           s2_qf = 1'b1;
           s2_rsp = 1'b1;
+        end
+
+        CMD_QUARANTINE: begin
+          s2_write = 1'b1;
+          s2_state[QS_QUARANTINE] = 1'b1;
+          s2_qf = 1'b1;
         end
 
         default: begin
@@ -597,5 +605,6 @@ module mtm_qman_engine #(
   assign qf_queue = qf_queue_reg;
   assign qf_flush = qf_flush_reg;
   assign qf_quarantine = qf_quarantine_reg;
+  assign entry_lost = read_lost;
 
 endmodule

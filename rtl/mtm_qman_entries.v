@@ -29,7 +29,18 @@ module mtm_qman_entries #(
     output wire [          ENT_W-1:0] read_next,
     output wire [     `MTM_LEN_W-1:0] read_length,
     output wire [          REC_W-1:0] read_record,
-    output wire                       read_double
+    output wire                       read_double,
+
+    input  wire             sc_req_valid,
+    output wire             sc_req_ready,
+    input  wire [ENT_W-1:0] sc_req_index,
+    output wire             sc_rsp_valid,
+    output wire             sc_rsp_single,
+    output wire             sc_rsp_double,
+
+    input  wire inject_arm,
+    input  wire inject_double,
+    output wire inject_done
 );
 
   localparam NUM_ENTRIES = 1 << ENT_W;
@@ -66,14 +77,45 @@ module mtm_qman_entries #(
       .check(list_check)
   );
 
-  // Give the RAM to stage 2 of the pipeline and to the free list otherwise
+  // Give the RAM to stage 2 of the pipeline, to the free list otherwise, and to the
+  // scrub when neither wants it
   assign list_req_ready = !stage_access;
   wire list_grant = list_req_valid && list_req_ready;
-  wire ram_en = stage_access ? stage_en : list_grant;
-  wire ram_we = stage_access ? stage_we : list_req_write;
-  wire [ENT_W-1:0] ram_addr = stage_access ? stage_addr : list_req_addr;
-  wire [ENT_WORD_W-1:0] ram_wdata = stage_access ? {stage_wcheck, stage_wfields} :
+  wire scrub_slot = init_done && !stage_access && !list_req_valid;
+  wire scrub_read;
+  wire scrub_write;
+  wire [ENT_W-1:0] scrub_addr;
+  wire [ENT_WORD_W-1:0] scrub_word;
+  wire datapath_write = stage_access ? (stage_en && stage_we) : (list_grant && list_req_write);
+
+  // Spoil the next datapath write when the host has armed an injection. The flip sits
+  // after the encoder, so the word keeps the check bits of the true data. The arm
+  // stays up until the controller sees inject_done, so remember the use.
+  reg inject_used_reg;
+  reg inject_done_reg;
+  wire inject_now = inject_arm && !inject_used_reg && datapath_write;
+  wire [ENT_WORD_W-1:0] inject_flip = {{(ENT_WORD_W - 2) {1'b0}}, inject_double, inject_now};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inject_used_reg <= 1'b0;
+      inject_done_reg <= 1'b0;
+    end else begin
+      inject_used_reg <= inject_arm && (inject_used_reg || inject_now);
+      inject_done_reg <= inject_now;
+    end
+  end
+
+  assign inject_done = inject_done_reg;
+
+  wire ram_en = stage_access ? stage_en : (list_grant || scrub_read || scrub_write);
+  wire ram_we = stage_access ? stage_we : list_grant ? list_req_write : scrub_write;
+  wire [ENT_W-1:0] ram_addr = stage_access ? stage_addr : list_grant ? list_req_addr :
+      scrub_addr;
+  wire [ENT_WORD_W-1:0] datapath_wdata = stage_access ? {stage_wcheck, stage_wfields} :
       {list_check, list_fields};
+  wire [ENT_WORD_W-1:0] ram_wdata = scrub_write ? scrub_word :
+      datapath_wdata ^ (inject_now ? inject_flip : {ENT_WORD_W{1'b0}});
   wire [ENT_WORD_W-1:0] ram_rdata;
 
   // Register each macro output in the wrapper, because the large macros give their data
@@ -115,17 +157,26 @@ module mtm_qman_entries #(
   reg list_read2_reg;
   reg list_raw_valid_reg;
   reg [ENT_WORD_W-1:0] list_raw_reg;
+  reg scrub_read1_reg;
+  reg scrub_read2_reg;
+  reg scrub_raw_valid_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
-      list_read1_reg     <= 1'b0;
-      list_read2_reg     <= 1'b0;
-      list_raw_valid_reg <= 1'b0;
+      list_read1_reg      <= 1'b0;
+      list_read2_reg      <= 1'b0;
+      list_raw_valid_reg  <= 1'b0;
+      scrub_read1_reg     <= 1'b0;
+      scrub_read2_reg     <= 1'b0;
+      scrub_raw_valid_reg <= 1'b0;
     end else begin
-      list_read1_reg     <= list_grant && !list_req_write;
-      list_read2_reg     <= list_read1_reg;
-      list_raw_valid_reg <= list_read2_reg;
+      list_read1_reg      <= list_grant && !list_req_write;
+      list_read2_reg      <= list_read1_reg;
+      list_raw_valid_reg  <= list_read2_reg;
+      scrub_read1_reg     <= scrub_read;
+      scrub_read2_reg     <= scrub_read1_reg;
+      scrub_raw_valid_reg <= scrub_read2_reg;
     end
-    if (list_read2_reg) begin
+    if (list_read2_reg || scrub_read2_reg) begin
       list_raw_reg <= ram_rdata;
     end
   end
@@ -143,9 +194,37 @@ module mtm_qman_entries #(
   );
   assign list_rsp_link = list_read_fields[`MTM_ENT_NEXT_LSB+:ENT_W];
 
-  // Corrected errors are counted once the scrub exists, and the entry word keeps the
+  // Scrub reads share the free list's raw register and decoder
+  mtm_scrub_port #(
+      .ADDR_W (ENT_W),
+      .DATA_W (ENT_DATA_W),
+      .CHECK_W(ENT_CHECK_W)
+  ) u_scrub (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req_valid  (sc_req_valid),
+      .req_ready  (sc_req_ready),
+      .req_index  (sc_req_index),
+      .rsp_valid  (sc_rsp_valid),
+      .rsp_single (sc_rsp_single),
+      .rsp_double (sc_rsp_double),
+      .slot_free  (scrub_slot),
+      .grant_read (scrub_read),
+      .grant_write(scrub_write),
+      .addr       (scrub_addr),
+      .wdata      (scrub_word),
+      .write_seen (datapath_write),
+      .write_addr (ram_addr),
+      .read_return(scrub_raw_valid_reg),
+      .read_data  (list_read_fields),
+      .read_single(list_single),
+      .read_double(list_rsp_error),
+      .read_modify(1'b0)
+  );
+
+  // Datapath reads correct a single-bit error on the fly, and the entry word keeps the
   // full-size field positions, so some decoded bits have no reader at small sizes
-  wire unused_decode = &{1'b0, read_single, list_single, read_fields, list_read_fields};
+  wire unused_decode = &{1'b0, read_single, read_fields};
 
   mtm_freelist #(
       .IDX_W       (ENT_W),

@@ -21,6 +21,7 @@ rtl/mtm_sched.v
 rtl/mtm_deq_reader.v
 rtl/mtm_deq_output.v
 rtl/mtm_deq.v
+rtl/mtm_integ.v
 rtl/mtm_ctrl_counters.v
 rtl/mtm_ctrl.v
 rtl/mtm_top.v

@@ -180,6 +180,51 @@ module mtm_top #(
   wire [               31:0] audit_status;
   wire [               31:0] audit_held;
 
+  // Integrity unit connections
+  wire                      link_sc_req_valid;
+  wire                      link_sc_req_ready;
+  wire [         BUF_W-1:0] link_sc_req_index;
+  wire                      link_sc_rsp_valid;
+  wire                      link_sc_rsp_single;
+  wire                      link_sc_rsp_double;
+  wire                      record_sc_req_valid;
+  wire                      record_sc_req_ready;
+  wire [         REC_W-1:0] record_sc_req_index;
+  wire                      record_sc_rsp_valid;
+  wire                      record_sc_rsp_single;
+  wire                      record_sc_rsp_double;
+  wire                      entry_sc_req_valid;
+  wire                      entry_sc_req_ready;
+  wire [         ENT_W-1:0] entry_sc_req_index;
+  wire                      entry_sc_rsp_valid;
+  wire                      entry_sc_rsp_single;
+  wire                      entry_sc_rsp_double;
+  wire                      link_inject_done;
+  wire                      record_inject_done;
+  wire                      entry_inject_done;
+  wire                      read_error_valid;
+  wire [`MTM_ERR_RAM_W-1:0] read_error_ram;
+  wire [              15:0] read_error_index;
+  wire [       QUEUE_W-1:0] read_error_queue;
+  wire                      dec_error_valid;
+  wire [         REC_W-1:0] dec_error_record;
+  wire [       QUEUE_W-1:0] dec_error_queue;
+  wire                      entry_error_valid;
+  wire                      walk_error_valid;
+  wire [         BUF_W-1:0] walk_error_buffer;
+  wire                      qr_valid;
+  wire                      qr_ready;
+  wire [       QUEUE_W-1:0] qr_queue;
+  wire [           BUF_W:0] held_buffers;
+  wire                      datapath_quiet;
+  wire                      integ_irq_ecc_single;
+  wire                      integ_irq_ecc_double;
+  wire                      integ_irq_errlog;
+  wire                      integ_irq_errlog_overflow;
+  wire                      integ_irq_audit;
+  wire                      any_fatal;
+  wire                      quarantine_event;
+
   // Global counter events
   wire              meta_error;
   wire              admit_drop_valid;
@@ -298,6 +343,7 @@ module mtm_top #(
   wire                    dd_ready;
   wire [       REC_W-1:0] dd_record;
   wire [     QUEUE_W-1:0] dd_queue;
+  wire [       LEN_W-1:0] dd_length;
   wire [       BUF_W-1:0] dd_tail;
   wire                    dd_tail_valid;
   wire                    dd_poison;
@@ -305,6 +351,7 @@ module mtm_top #(
   wire                    qd_ready;
   wire [       REC_W-1:0] qd_record;
   wire [     QUEUE_W-1:0] qd_queue;
+  wire [       LEN_W-1:0] qd_length;
 
   // Pops, queue events and flush handshake between sched and qman
   wire                   pop_valid;
@@ -343,7 +390,9 @@ module mtm_top #(
 
   assign all_init_done = intake_init_done & admit_init_done & alloc_init_done &
                          enq_init_done & qman_init_done & sched_init_done;
-  assign accept_enable = all_init_done & ~dp_stop;
+  // Stop taking packets for good once a free list is broken
+  assign any_fatal     = alloc_fatal | enq_fatal | qman_fatal;
+  assign accept_enable = all_init_done & ~dp_stop & ~any_fatal;
 
   // Hold B and R off until every owner has initialized, because the owners finish at
   // different times and the memory may not see a ready before the block is up
@@ -500,7 +549,18 @@ module mtm_top #(
       .nb_req_buffer(nb_req_buffer),
       .nb_rsp_valid (nb_rsp_valid),
       .nb_rsp_next  (nb_rsp_next),
-      .nb_rsp_error (nb_rsp_error)
+      .nb_rsp_error (nb_rsp_error),
+      .sc_req_valid (link_sc_req_valid),
+      .sc_req_ready (link_sc_req_ready),
+      .sc_req_index (link_sc_req_index),
+      .sc_rsp_valid (link_sc_rsp_valid),
+      .sc_rsp_single(link_sc_rsp_single),
+      .sc_rsp_double(link_sc_rsp_double),
+      .inject_arm   (inject_arm && inject_ram == `MTM_ERR_RAM_LINK),
+      .inject_double(inject_double),
+      .inject_done  (link_inject_done),
+      .walk_error_valid (walk_error_valid),
+      .walk_error_buffer(walk_error_buffer)
   );
 
   mtm_enq #(
@@ -518,6 +578,7 @@ module mtm_top #(
       .fatal          (enq_fatal),
       .cfg_buffer_base(cfg_buffer_base),
       .time_now       (time_now),
+      .cfg_age_limit  (cfg_age_limit),
       .pk_valid       (pk_valid),
       .pk_ready       (pk_ready),
       .pk_data        (pk_data),
@@ -579,6 +640,7 @@ module mtm_top #(
       .dd_ready       (dd_ready),
       .dd_record      (dd_record),
       .dd_queue       (dd_queue),
+      .dd_length      (dd_length),
       .dd_tail        (dd_tail),
       .dd_tail_valid  (dd_tail_valid),
       .dd_poison      (dd_poison),
@@ -586,6 +648,7 @@ module mtm_top #(
       .qd_ready       (qd_ready),
       .qd_record      (qd_record),
       .qd_queue       (qd_queue),
+      .qd_length      (qd_length),
       .rl_valid       (rl_valid),
       .rl_ready       (rl_ready),
       .rl_queue       (rl_queue),
@@ -595,7 +658,20 @@ module mtm_top #(
       .rl_free        (rl_free),
       .rl_owner       (rl_owner),
       .drop_valid     (enq_drop_valid),
-      .drop_reason    (enq_drop_reason)
+      .drop_reason    (enq_drop_reason),
+      .sc_req_valid   (record_sc_req_valid),
+      .sc_req_ready   (record_sc_req_ready),
+      .sc_req_index   (record_sc_req_index),
+      .sc_rsp_valid   (record_sc_rsp_valid),
+      .sc_rsp_single  (record_sc_rsp_single),
+      .sc_rsp_double  (record_sc_rsp_double),
+      .inject_arm     (inject_arm && inject_ram == `MTM_ERR_RAM_RECORD),
+      .inject_double  (inject_double),
+      .inject_done    (record_inject_done),
+      .dec_error_valid (dec_error_valid),
+      .dec_error_record(dec_error_record),
+      .dec_error_queue (dec_error_queue),
+      .held_count     (held_buffers)
   );
 
   mtm_qman #(
@@ -640,6 +716,7 @@ module mtm_top #(
       .qd_ready       (qd_ready),
       .qd_record      (qd_record),
       .qd_queue       (qd_queue),
+      .qd_length      (qd_length),
       .qf_valid       (qf_valid),
       .qf_queue       (qf_queue),
       .qf_flush       (qf_flush),
@@ -657,7 +734,20 @@ module mtm_top #(
       .host_rsp_data  (qman_host_rsp_data),
       .count_valid    (enq_count_valid),
       .drop_valid     (qman_drop_valid),
-      .drop_reason    (qman_drop_reason)
+      .drop_reason    (qman_drop_reason),
+      .qr_valid       (qr_valid),
+      .qr_ready       (qr_ready),
+      .qr_queue       (qr_queue),
+      .entry_error_valid(entry_error_valid),
+      .sc_req_valid   (entry_sc_req_valid),
+      .sc_req_ready   (entry_sc_req_ready),
+      .sc_req_index   (entry_sc_req_index),
+      .sc_rsp_valid   (entry_sc_rsp_valid),
+      .sc_rsp_single  (entry_sc_rsp_single),
+      .sc_rsp_double  (entry_sc_rsp_double),
+      .inject_arm     (inject_arm && inject_ram == `MTM_ERR_RAM_ENTRY),
+      .inject_double  (inject_double),
+      .inject_done    (entry_inject_done)
   );
 
   mtm_sched #(
@@ -738,6 +828,7 @@ module mtm_top #(
       .dd_ready       (dd_ready),
       .dd_record      (dd_record),
       .dd_queue       (dd_queue),
+      .dd_length      (dd_length),
       .dd_tail        (dd_tail),
       .dd_tail_valid  (dd_tail_valid),
       .dd_poison      (dd_poison),
@@ -747,6 +838,10 @@ module mtm_top #(
       .nb_rsp_valid   (nb_rsp_valid),
       .nb_rsp_next    (nb_rsp_next),
       .nb_rsp_error   (nb_rsp_error),
+      .read_error_valid(read_error_valid),
+      .read_error_ram  (read_error_ram),
+      .read_error_index(read_error_index),
+      .read_error_queue(read_error_queue),
       .m_axi_arvalid  (m_axi_arvalid),
       .m_axi_arready  (m_axi_arready),
       .m_axi_arid     (m_axi_arid),
@@ -816,27 +911,90 @@ module mtm_top #(
   // Hold the scheduler's commit sweep idle until its shadow bank is built
   assign sched_shadow_busy = 1'b0;
 
-  // Hold the integrity inputs idle until the integrity unit is built
-  assign inject_done         = 1'b0;
-  assign errlog_head         = 32'd0;
-  assign errlog_count        = 5'd0;
-  assign errlog_overflow     = 1'b0;
-  assign scrub_corrected     = 32'd0;
-  assign scrub_uncorrectable = 32'd0;
-  assign audit_status        = 32'd0;
-  assign audit_held          = 32'd0;
+  // Call the datapath quiet while no packet is being received, written, read or
+  // returned, for the leak audit
+  assign datapath_quiet = enq_idle & ~ib_valid & ~hdr_valid & ~m_axis_tvalid &
+                          ~m_axi_arvalid & ~m_axi_rvalid;
+
+  mtm_integ #(
+      .QUEUE_W(QUEUE_W),
+      .BUF_W  (BUF_W),
+      .REC_W  (REC_W),
+      .ENT_W  (ENT_W)
+  ) u_integ (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .dp_rst              (dp_rst),
+      .init_done           (all_init_done),
+      .cfg_scrub_en        (cfg_scrub_en),
+      .cfg_audit_en        (cfg_audit_en),
+      .link_sc_req_valid   (link_sc_req_valid),
+      .link_sc_req_ready   (link_sc_req_ready),
+      .link_sc_req_index   (link_sc_req_index),
+      .link_sc_rsp_valid   (link_sc_rsp_valid),
+      .link_sc_rsp_single  (link_sc_rsp_single),
+      .link_sc_rsp_double  (link_sc_rsp_double),
+      .record_sc_req_valid (record_sc_req_valid),
+      .record_sc_req_ready (record_sc_req_ready),
+      .record_sc_req_index (record_sc_req_index),
+      .record_sc_rsp_valid (record_sc_rsp_valid),
+      .record_sc_rsp_single(record_sc_rsp_single),
+      .record_sc_rsp_double(record_sc_rsp_double),
+      .entry_sc_req_valid  (entry_sc_req_valid),
+      .entry_sc_req_ready  (entry_sc_req_ready),
+      .entry_sc_req_index  (entry_sc_req_index),
+      .entry_sc_rsp_valid  (entry_sc_rsp_valid),
+      .entry_sc_rsp_single (entry_sc_rsp_single),
+      .entry_sc_rsp_double (entry_sc_rsp_double),
+      .read_error_valid    (read_error_valid),
+      .read_error_ram      (read_error_ram),
+      .read_error_index    (read_error_index),
+      .read_error_queue    (read_error_queue),
+      .dec_error_valid     (dec_error_valid),
+      .dec_error_record    (dec_error_record),
+      .dec_error_queue     (dec_error_queue),
+      .entry_error_valid   (entry_error_valid),
+      .walk_error_valid    (walk_error_valid),
+      .walk_error_buffer   (walk_error_buffer),
+      .fatal_vec           ({qman_fatal, enq_fatal, alloc_fatal}),
+      .qr_valid            (qr_valid),
+      .qr_ready            (qr_ready),
+      .qr_queue            (qr_queue),
+      .quiet               (datapath_quiet),
+      .free_count          (free_buffers),
+      .held_count          (held_buffers),
+      .errlog_head         (errlog_head),
+      .errlog_count        (errlog_count),
+      .errlog_overflow     (errlog_overflow),
+      .errlog_pop          (errlog_pop),
+      .scrub_corrected     (scrub_corrected),
+      .scrub_uncorrectable (scrub_uncorrectable),
+      .audit_status        (audit_status),
+      .audit_held          (audit_held),
+      .irq_ecc_single      (integ_irq_ecc_single),
+      .irq_ecc_double      (integ_irq_ecc_double),
+      .irq_errlog          (integ_irq_errlog),
+      .irq_errlog_overflow (integ_irq_errlog_overflow),
+      .irq_audit           (integ_irq_audit)
+  );
+
+  assign inject_done = link_inject_done | record_inject_done | entry_inject_done;
+
+  // Every quarantine, from the datapath or the entry RAM, sets the queue's flag in the
+  // queue manager, whose flag event reports it
+  assign quarantine_event = qf_valid & qf_quarantine;
 
   // Interrupt events from the units, one line per source
   assign irq_event[`MTM_IRQ_INIT_DONE]       = 1'b0;
   assign irq_event[`MTM_IRQ_META_ERROR]      = 1'b0;
   assign irq_event[`MTM_IRQ_FATAL]           = 1'b0;
-  assign irq_event[`MTM_IRQ_ECC_SINGLE]      = 1'b0;
-  assign irq_event[`MTM_IRQ_ECC_DOUBLE]      = 1'b0;
+  assign irq_event[`MTM_IRQ_ECC_SINGLE]      = integ_irq_ecc_single;
+  assign irq_event[`MTM_IRQ_ECC_DOUBLE]      = integ_irq_ecc_double;
   assign irq_event[`MTM_IRQ_CMD_DONE]        = 1'b0;
-  assign irq_event[`MTM_IRQ_ERRLOG]          = 1'b0;
-  assign irq_event[`MTM_IRQ_ERRLOG_OVERFLOW] = 1'b0;
-  assign irq_event[`MTM_IRQ_AUDIT]           = 1'b0;
-  assign irq_event[`MTM_IRQ_QUARANTINE]      = 1'b0;
+  assign irq_event[`MTM_IRQ_ERRLOG]          = integ_irq_errlog;
+  assign irq_event[`MTM_IRQ_ERRLOG_OVERFLOW] = integ_irq_errlog_overflow;
+  assign irq_event[`MTM_IRQ_AUDIT]           = integ_irq_audit;
+  assign irq_event[`MTM_IRQ_QUARANTINE]      = quarantine_event;
   assign irq_event[`MTM_IRQ_SNAPSHOT]        = 1'b0;
   assign irq_event[`MTM_IRQ_COMMIT]          = 1'b0;
 
