@@ -717,7 +717,8 @@ module mtm_enq_records #(
   // an unreadable record still gives its usage back
   assign rl_push = dec_write_reg || abandon_push;
   assign rl_push_data = dec_write_reg ?
-      {dec_queue_reg, dec_req_length_reg, 1'b1, 1'b0, dec_free_reg, dec_owner} :
+      {dec_queue_reg, dec_req_length_reg, 1'b1, 1'b0, dec_free_reg,
+       dec_ok_reg ? dec_owner : dec_queue_reg} :
       {copy_queue, done_length, 1'b1, 1'b1, last_copy, done_owner};
 
   mtm_fifo #(

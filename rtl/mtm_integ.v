@@ -44,6 +44,7 @@ module mtm_integ #(
     input wire [         REC_W-1:0] dec_error_record,
     input wire [       QUEUE_W-1:0] dec_error_queue,
     input wire                      entry_error_valid,
+    input wire [         ENT_W-1:0] entry_error_index,
     input wire                      walk_error_valid,
     input wire [         BUF_W-1:0] walk_error_buffer,
     input wire [               2:0] fatal_vec,
@@ -238,7 +239,7 @@ module mtm_integ #(
   assign event_valid[SRC_READ] = read_error_valid || entry_error_valid;
   assign event_entry[SRC_READ] = read_error_valid ?
       {read_error_ram, `MTM_ERR_KIND_UNCORRECTABLE, read_error_index} :
-      {`MTM_ERR_RAM_ENTRY, `MTM_ERR_KIND_UNCORRECTABLE, {INDEX_W{1'b0}}};
+      {`MTM_ERR_RAM_ENTRY, `MTM_ERR_KIND_UNCORRECTABLE, widen({{(INDEX_W - ENT_W) {1'b0}}, entry_error_index})};
   assign event_valid[SRC_DEC] = dec_error_valid;
   assign event_entry[SRC_DEC] = {
     `MTM_ERR_RAM_RECORD, `MTM_ERR_KIND_UNCORRECTABLE, widen({{(INDEX_W - REC_W) {1'b0}}, dec_error_record})

@@ -77,6 +77,7 @@ module mtm_qman #(
     output wire               qr_ready,
     input  wire [QUEUE_W-1:0] qr_queue,
     output wire               entry_error_valid,
+    output wire [  ENT_W-1:0] entry_error_index,
 
     input  wire             sc_req_valid,
     output wire             sc_req_ready,
@@ -316,7 +317,8 @@ module mtm_qman #(
       .qf_queue            (qf_queue),
       .qf_flush            (qf_flush),
       .qf_quarantine       (qf_quarantine),
-      .entry_lost          (entry_error_valid)
+      .entry_lost          (entry_error_valid),
+      .entry_lost_index    (entry_error_index)
   );
 
   mtm_qman_entries #(

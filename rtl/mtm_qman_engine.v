@@ -60,7 +60,8 @@ module mtm_qman_engine #(
     output wire [    QUEUE_W-1:0] qf_queue,
     output wire                   qf_flush,
     output wire                   qf_quarantine,
-    output wire                   entry_lost
+    output wire                   entry_lost,
+    output wire [      ENT_W-1:0] entry_lost_index
 );
 
   localparam NUM_QUEUES = 1 << QUEUE_W;
@@ -130,6 +131,8 @@ module mtm_qman_engine #(
   reg                     write3_reg;
   reg                     write4_reg;
   reg                     read3_reg;
+  reg [ENT_W-1:0] read_entry3_reg;
+  reg [ENT_W-1:0] read_entry4_reg;
   reg                     read4_reg;
   reg                     change3_reg;
   reg                     change_down3_reg;
@@ -480,6 +483,7 @@ module mtm_qman_engine #(
       st3_reg             <= s2_state;
       write3_reg          <= s2_write;
       read3_reg           <= s2_read;
+      read_entry3_reg     <= entry_addr;
       change3_reg         <= s2_count || s2_take;
       change_down3_reg    <= s2_take;
       change_operand3_reg <= s2_take ? ~first_length : len2_reg;
@@ -493,6 +497,7 @@ module mtm_qman_engine #(
       high_down4_reg <= change3_reg && change_down3_reg && !low_carry;
       write4_reg     <= write3_reg;
       read4_reg      <= read3_reg;
+      read_entry4_reg <= read_entry3_reg;
       out4_reg       <= out3_reg;
     end
 
@@ -605,6 +610,7 @@ module mtm_qman_engine #(
   assign qf_queue = qf_queue_reg;
   assign qf_flush = qf_flush_reg;
   assign qf_quarantine = qf_quarantine_reg;
-  assign entry_lost = read_lost;
+  assign entry_lost = v4_reg && read_lost;
+  assign entry_lost_index = read_entry4_reg;
 
 endmodule

@@ -210,6 +210,7 @@ module mtm_top #(
   wire [         REC_W-1:0] dec_error_record;
   wire [       QUEUE_W-1:0] dec_error_queue;
   wire                      entry_error_valid;
+  wire [         ENT_W-1:0] entry_error_index;
   wire                      walk_error_valid;
   wire [         BUF_W-1:0] walk_error_buffer;
   wire                      qr_valid;
@@ -739,6 +740,7 @@ module mtm_top #(
       .qr_ready       (qr_ready),
       .qr_queue       (qr_queue),
       .entry_error_valid(entry_error_valid),
+      .entry_error_index(entry_error_index),
       .sc_req_valid   (entry_sc_req_valid),
       .sc_req_ready   (entry_sc_req_ready),
       .sc_req_index   (entry_sc_req_index),
@@ -954,6 +956,7 @@ module mtm_top #(
       .dec_error_record    (dec_error_record),
       .dec_error_queue     (dec_error_queue),
       .entry_error_valid   (entry_error_valid),
+      .entry_error_index   (entry_error_index),
       .walk_error_valid    (walk_error_valid),
       .walk_error_buffer   (walk_error_buffer),
       .fatal_vec           ({qman_fatal, enq_fatal, alloc_fatal}),

@@ -90,6 +90,7 @@ module mtm_enq_tb #(
   wire                         dd_ready;
   logic [           REC_W-1:0] dd_record;
   logic [         QUEUE_W-1:0] dd_queue;
+  logic [      `MTM_LEN_W-1:0] dd_length;
   logic [           BUF_W-1:0] dd_tail;
   logic                        dd_tail_valid;
   logic                        dd_poison;
@@ -97,6 +98,7 @@ module mtm_enq_tb #(
   wire                         qd_ready;
   logic [           REC_W-1:0] qd_record;
   logic [         QUEUE_W-1:0] qd_queue;
+  logic [      `MTM_LEN_W-1:0] qd_length;
   wire                         rl_valid;
   logic                        rl_ready;
   wire  [         QUEUE_W-1:0] rl_queue;
@@ -123,6 +125,7 @@ module mtm_enq_tb #(
       .fatal          (fatal),
       .cfg_buffer_base(BASE),
       .time_now       (time_now),
+      .cfg_age_limit  ('0),
       .pk_valid       (pk_valid),
       .pk_ready       (pk_ready),
       .pk_data        (pk_data),
@@ -184,6 +187,7 @@ module mtm_enq_tb #(
       .dd_ready       (dd_ready),
       .dd_record      (dd_record),
       .dd_queue       (dd_queue),
+      .dd_length      (dd_length),
       .dd_tail        (dd_tail),
       .dd_tail_valid  (dd_tail_valid),
       .dd_poison      (dd_poison),
@@ -191,6 +195,7 @@ module mtm_enq_tb #(
       .qd_ready       (qd_ready),
       .qd_record      (qd_record),
       .qd_queue       (qd_queue),
+      .qd_length      (qd_length),
       .rl_valid       (rl_valid),
       .rl_ready       (rl_ready),
       .rl_queue       (rl_queue),
@@ -200,7 +205,20 @@ module mtm_enq_tb #(
       .rl_free        (rl_free),
       .rl_owner       (rl_owner),
       .drop_valid     (drop_valid),
-      .drop_reason    (drop_reason)
+      .drop_reason    (drop_reason),
+      .sc_req_valid   (1'b0),
+      .sc_req_ready   (),
+      .sc_req_index   ('0),
+      .sc_rsp_valid   (),
+      .sc_rsp_single  (),
+      .sc_rsp_double  (),
+      .inject_arm     (1'b0),
+      .inject_double  (1'b0),
+      .inject_done    (),
+      .dec_error_valid (),
+      .dec_error_record(),
+      .dec_error_queue (),
+      .held_count     ()
   );
 
   // One packet as the test sees it
@@ -525,8 +543,16 @@ module mtm_enq_tb #(
     Release expect_release = new();
     packet.live--;
 
-    // An uncorrectable record is left alone and releases nothing
+    // An uncorrectable record is left alone, and the copy's usage is still released
+    // with the length that came with the decrement
     if (packet.upset == 2) begin
+      expect_release.queue = item.queue;
+      expect_release.length = packet.length;
+      expect_release.copy = 1'b1;
+      expect_release.entry = 1'b0;
+      expect_release.free = 1'b0;
+      expect_release.owner = item.queue;
+      release_expect.push_back(expect_release);
       if (packet.live == 0) begin
         leaked_buffers += packet.buffers;
         packets_done++;
@@ -880,6 +906,7 @@ module mtm_enq_tb #(
           dd_valid      <= 1'b1;
           dd_record     <= item.packet.record;
           dd_queue      <= item.queue;
+          dd_length     <= item.packet.length;
           dd_tail       <= item.tail_valid ? item.packet.bufs[item.packet.buffers-1] : '0;
           dd_tail_valid <= item.tail_valid;
           dd_poison     <= item.poison;
@@ -894,6 +921,7 @@ module mtm_enq_tb #(
           qd_valid  <= 1'b1;
           qd_record <= item.packet.record;
           qd_queue  <= item.queue;
+          qd_length <= item.packet.length;
           item.due  = -1;
         end else begin
           qd_valid <= 1'b0;

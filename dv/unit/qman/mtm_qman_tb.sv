@@ -118,6 +118,7 @@ module mtm_qman_tb #(
       .qd_ready       (qd_ready),
       .qd_record      (qd_record),
       .qd_queue       (qd_queue),
+      .qd_length      (),
       .qf_valid       (qf_valid),
       .qf_queue       (qf_queue),
       .qf_flush       (qf_flush),
@@ -135,7 +136,21 @@ module mtm_qman_tb #(
       .host_rsp_data  (host_rsp_data),
       .count_valid    (count_valid),
       .drop_valid     (drop_valid),
-      .drop_reason    (drop_reason)
+      .drop_reason    (drop_reason),
+      .qr_valid       (1'b0),
+      .qr_ready       (),
+      .qr_queue       ('0),
+      .entry_error_valid(),
+      .entry_error_index(),
+      .sc_req_valid   (1'b0),
+      .sc_req_ready   (),
+      .sc_req_index   ('0),
+      .sc_rsp_valid   (),
+      .sc_rsp_single  (),
+      .sc_rsp_double  (),
+      .inject_arm     (1'b0),
+      .inject_double  (1'b0),
+      .inject_done    ()
   );
 
   int errors = 0;
