@@ -175,3 +175,4 @@ Unit details
 .. include:: arch/sched.rst
 .. include:: arch/deq.rst
 .. include:: arch/ctrl.rst
+.. include:: arch/integ.rst

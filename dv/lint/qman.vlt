@@ -3,10 +3,7 @@
 // QUEUE_STATE has no writable field
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_qman.v" -match "*'host_req_data'*"
 
-// Corrected single-bit errors are counted once the scrub exists, and the free count
-// is read only by the bound checker
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_qman.v" -match "*'entry_single'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_qman.v" -match "*'list_single'*"
+// The free count is read only by the bound checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_qman.v" -match "*'free_count'*"
 
 // The entry word keeps the full-size field positions, so at small sizes some decoded

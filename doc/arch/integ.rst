@@ -1,0 +1,101 @@
+Integrity unit
+==============
+
+The integrity unit (``mtm_integ``) drives the scrub of the link, record and entry
+RAMs, keeps the error log and its counters, collects the uncorrectable words that the
+datapath meets, asks the queue manager to quarantine their queues and runs the leak
+audit. It owns no RAM. Each RAM owner carries an ``mtm_scrub_port``, the shared block
+that reads a word for the scrub and writes it back.
+
+Scrub
+-----
+
+The unit holds one word index per RAM and asks each owner for one word at a time
+(``*_sc_req_*``). The owner grants the request in a cycle that every other requester
+of its RAM leaves idle, which is its lowest priority, and tags the read through its
+read pipeline. When the word comes out of the decoder, the scrub port answers
+(``*_sc_rsp_*``) with the single and double error flags and, when the word needs it,
+keeps the corrected data, encodes it again and writes it back in the next idle cycle.
+The port takes no new request while a write back waits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 35 45
+
+   * - RAM
+     - Owner and slot
+     - Read return
+   * - link
+     - ``mtm_alloc``, after next-buffer reads, free-list accesses, link writes and
+       tail walks
+     - 3 cycles after the grant, from the shared decoder
+   * - record
+     - ``mtm_enq_records``, after record reads, decrements, free-list accesses and
+       new records, and never in a decrement's write cycle
+     - 3 cycles after the grant, from the shared decoder
+   * - entry
+     - ``mtm_qman_entries``, when the engine's stage 2 and the free list leave the
+       RAM idle
+     - 3 cycles after the grant, through the free list's raw register and decoder
+
+A datapath write to the word between the scrub's grant and its write back makes the
+write back stale, so the port compares the address of every datapath write with the
+word it holds and drops the write back on a match. This keeps the rule that no
+datapath write is lost between the read and the write without holding the RAM for
+the 4 to 5 cycles of the read pipeline.
+
+The record port also sets the aged bit. At the decode, a record whose reference
+count is not zero, whose aged bit is clear and whose age reaches ``AGE_LIMIT`` is
+written back with the bit set. A decrement in flight on the same record writes its
+own word, which is built from the word it read before the scrub's write, so the mark
+can be lost once and is made again in the next pass.
+
+Error log
+---------
+
+Every event first goes to a one-entry slot of its source, so events of one cycle are
+never lost. A priority encoder moves one slot a cycle into the log, in the order
+fatal, audit, reader, decrement, walk, then the three scrub channels. A scrub channel
+asks for its next word only once its slot is empty. An uncorrectable word is compared
+with a list of the last four reported words (RAM and index) and dropped when it is
+there, because a bad word stays bad and would otherwise be logged on every pass and
+by every copy that meets it. The log itself is an ``mtm_fifo`` of 16 entries of 20
+bits. ``SCRUB_CORRECTED``, ``SCRUB_UNCORRECTABLE`` and the interrupt pulses are
+counted from what enters the log. The log and the counters keep their values over a
+soft reset, the word indexes, the list of reported words and the audit start again.
+
+Quarantine
+----------
+
+The reader reports an uncorrectable record word (a record read that returned the
+error flag) and an uncorrectable link word (a next-buffer read during a chain walk)
+with the copy's queue. The record engine reports a decrement whose read found the
+record uncorrectable. Both go through a 4-entry FIFO to the queue manager's new
+``qr_*`` port, which issues a quarantine command in an issue slot that no other
+requester wants. The command sets the queue's quarantine flag and sends the flag
+event that admit already uses to drop arrivals and that raises ``QUARANTINE``. The
+queue manager quarantines a queue on its own when an entry read is uncorrectable,
+and reports the entry index for the log.
+
+A decrement request now carries the copy's length (``dd_length`` from the reader,
+``qd_length`` from the flush), so the record engine sends the copy's release even
+when the record word is uncorrectable. The chain of such a record is never freed.
+
+Leak audit
+----------
+
+``mtm_enq`` counts the buffers that it holds, from each allocation to the return of
+the chain, apart from the allocator's free count. The top calls the datapath quiet
+while enq is idle and no header, input beat, output beat, read request or read beat
+is in flight. After 256 quiet cycles the unit compares the free count with the held
+count once, and waits for the next quiet window before it audits again. A chain
+dropped by a stopped tail walk leaves both counts, so it shows as a mismatch.
+
+Error injection
+---------------
+
+Each owner spoils one datapath write when ``inject_arm`` is set for its RAM. The flip
+is applied to the data bits after the encoder, on the registered write word in the
+allocator and the record engine and on the write data of the entry RAM, so it adds
+one XOR gate to the write data and no logic to any read path. The owner remembers
+that it used the arm until the controller clears it after ``inject_done``.

@@ -1,0 +1,87 @@
+// Integrity unit checker
+
+`include "mtm_defs.vh"
+
+module mtm_integ_sva (
+    input wire clk,
+    input wire rst_n,
+    input wire dp_rst,
+
+    input wire [2:0] sc_req_valid,
+    input wire [2:0] sc_req_ready,
+    input wire [2:0] sc_wait,
+    input wire [2:0] sc_rsp_valid,
+    input wire [7:0] pend_take,
+    input wire       log_write,
+    input wire [4:0] errlog_count,
+    input wire [31:0] errlog_head,
+    input wire [31:0] scrub_corrected,
+    input wire [31:0] scrub_uncorrectable,
+    input wire       audit_done,
+    input wire       qr_valid,
+    input wire       qr_ready
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Check the scrub channels: one word in flight per RAM, and no answer unasked
+  genvar ram;
+  generate
+    for (ram = 0; ram < 3; ram = ram + 1) begin : g_channel
+      one_word_at_a_time :
+      assert property (sc_wait[ram] |-> !sc_req_valid[ram]);
+
+      answer_needs_request :
+      assert property (sc_rsp_valid[ram] && !dp_rst |-> sc_wait[ram]);
+
+      scrub_answer_seen :
+      cover property (sc_req_valid[ram] && sc_req_ready[ram] ##[1:8] sc_rsp_valid[ram]);
+    end
+  endgenerate
+
+  // Check the log
+  one_entry_a_cycle :
+  assert property ($onehot0(pend_take));
+
+  log_within_depth :
+  assert property (errlog_count <= 5'd16);
+
+  head_valid_when_filled :
+  assert property (errlog_head[31] == (errlog_count != 5'd0));
+
+  counters_only_rise :
+  assert property ($past(rst_n) |-> scrub_corrected >= $past(scrub_corrected) &&
+                   scrub_uncorrectable >= $past(scrub_uncorrectable));
+
+  audit_kept :
+  assert property (audit_done && !dp_rst |=> audit_done || $past(dp_rst));
+
+  // Check the quarantine handshake
+  quarantine_held :
+  assert property (qr_valid && !qr_ready && !dp_rst |=> qr_valid);
+
+  log_full_seen :
+  cover property (errlog_count == 5'd16 && log_write);
+
+endmodule
+
+bind mtm_integ mtm_integ_sva u_mtm_integ_sva (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .dp_rst             (dp_rst),
+    .sc_req_valid       ({entry_sc_req_valid, record_sc_req_valid, link_sc_req_valid}),
+    .sc_req_ready       ({entry_sc_req_ready, record_sc_req_ready, link_sc_req_ready}),
+    .sc_wait            ({entry_wait_reg, record_wait_reg, link_wait_reg}),
+    .sc_rsp_valid       ({entry_sc_rsp_valid, record_sc_rsp_valid, link_sc_rsp_valid}),
+    .pend_take          (pend_take),
+    .log_write          (log_write),
+    .errlog_count       (errlog_count),
+    .errlog_head        (errlog_head),
+    .scrub_corrected    (scrub_corrected),
+    .scrub_uncorrectable(scrub_uncorrectable),
+    .audit_done         (audit_done_reg),
+    .qr_valid           (qr_valid),
+    .qr_ready           (qr_ready)
+);
