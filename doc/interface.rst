@@ -450,7 +450,9 @@ What else happens depends on where the word is met.
        the word.
 
 A quarantined queue is never chosen by the scheduler again, every later arrival to it
-is dropped with reason error, and ``QUEUE_STATE.FLAGS`` bit 1 shows it. Its copies and
+is dropped with reason error, and ``QUEUE_STATE.FLAGS`` bit 1 shows it. The flag is
+set a few cycles after the word is met, and copies of the queue that the scheduler
+chose before then are sent as usual, like copies chosen before a flush. Its copies and
 their buffers stay where they are until a soft reset, and no decrement frees a
 poisoned record or its chain. ``QUARANTINE`` is raised when a queue is quarantined.
 
