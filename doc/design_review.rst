@@ -64,14 +64,14 @@ list in the README carries every case whose test is missing or failing.
      - Data corruption
      - An uncorrectable error poisons the record, no decrement frees a poisoned
        record, and the tail walk stops at an uncorrectable word.
-     - Partly: ``alloc_small`` (the walk stops at an uncorrectable word), ``enq_full`` (poisoned records are never freed). ``top_integ_double_link``, ``top_integ_double_record`` and ``top_integ_double_entry`` (quarantine, kept buffers, log, interrupts, audit) fail until quarantine is built.
+     - ``alloc_small`` (the walk stops at an uncorrectable word), ``enq_full`` (poisoned records are never freed, and their copies still release their usage), ``integ_unit`` (log, quarantine requests, audit). ``top_integ_double_link``, ``top_integ_double_record`` and ``top_integ_double_entry`` (quarantine, kept buffers, log, interrupts, audit) are known failures of their checker (see the README).
    * - DR-7
      - An idle policer's refill time wrapped, and a packet held for a whole number
        of arrival-time wraps looked fresh.
      - Lost packets, age limit missed
      - Intake sweeps idle policers. The scrub pass sets an aged bit, and the tick
        makes the time field wrap only after the age limit plus one scrub pass.
-     - Age half: ``top_dr7_age_wrap`` (three and a half wraps under XOFF, dropped for age), failing until the scrub sets the aged bit. Policer half: not yet written (policer not built)
+     - Age half: ``top_dr7_age_wrap`` (three and a half wraps under XOFF, dropped for age). Policer half: ``top_police_idle`` and ``intake_random`` (an idle policer across four wraps of its time field, then a conforming burst colored green).
    * - DR-8
      - 16 Mpps across beams while the host changed a beam rate. The beam bucket RAM
        had no slot left for the host or the commit.

@@ -74,7 +74,18 @@ module mtm_alloc_formal #(
       .nb_req_buffer(read_buffer_reg),
       .nb_rsp_valid (nb_rsp_valid),
       .nb_rsp_next  (nb_rsp_next),
-      .nb_rsp_error (nb_rsp_error)
+      .nb_rsp_error (nb_rsp_error),
+      .sc_req_valid (1'b0),
+      .sc_req_ready (),
+      .sc_req_index ({BUF_W{1'b0}}),
+      .sc_rsp_valid (),
+      .sc_rsp_single(),
+      .sc_rsp_double(),
+      .inject_arm   (1'b0),
+      .inject_double(1'b0),
+      .inject_done  (),
+      .walk_error_valid (),
+      .walk_error_buffer()
   );
 
   wire ab_fire = ab_valid && take;

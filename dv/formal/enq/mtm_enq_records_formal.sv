@@ -73,6 +73,7 @@ module mtm_enq_records_formal #(
       .clk(clk),
       .rst_n(rst_n),
       .time_now({`MTM_TIME_W{1'b0}}),
+      .cfg_age_limit({`MTM_TIME_W{1'b0}}),
       .init_done(),
       .fatal(),
       .busy(),
@@ -111,6 +112,7 @@ module mtm_enq_records_formal #(
       .dd_ready(dd_ready),
       .dd_record(decrement_record),
       .dd_queue({QUEUE_W{1'b0}}),
+      .dd_length({`MTM_LEN_W{1'b0}}),
       .dd_tail(decrement_head),
       .dd_tail_valid(1'b1),
       .dd_poison(1'b0),
@@ -118,6 +120,7 @@ module mtm_enq_records_formal #(
       .qd_ready(qd_ready),
       .qd_record(decrement_record),
       .qd_queue({QUEUE_W{1'b0}}),
+      .qd_length({`MTM_LEN_W{1'b0}}),
       .cr_valid(cr_valid),
       .cr_ready(cr_ready),
       .cr_head(cr_head),
@@ -131,7 +134,19 @@ module mtm_enq_records_formal #(
       .rl_copy(),
       .rl_entry(),
       .rl_free(),
-      .rl_owner()
+      .rl_owner(),
+      .sc_req_valid(1'b0),
+      .sc_req_ready(),
+      .sc_req_index({REC_W{1'b0}}),
+      .sc_rsp_valid(),
+      .sc_rsp_single(),
+      .sc_rsp_double(),
+      .inject_arm(1'b0),
+      .inject_double(1'b0),
+      .inject_done(),
+      .dec_error_valid(),
+      .dec_error_record(),
+      .dec_error_queue()
   );
 
   wire done_fire = done_valid_reg && done_ready;

@@ -102,6 +102,7 @@ module mtm_qman_formal #(
       .qd_ready       (qd_ready),
       .qd_record      (qd_record),
       .qd_queue       (qd_queue),
+      .qd_length      (),
       .qf_valid       (),
       .qf_queue       (),
       .qf_flush       (),
@@ -119,7 +120,21 @@ module mtm_qman_formal #(
       .host_rsp_data  (),
       .count_valid    (),
       .drop_valid     (),
-      .drop_reason    ()
+      .drop_reason    (),
+      .qr_valid       (1'b0),
+      .qr_ready       (),
+      .qr_queue       ({QUEUE_W{1'b0}}),
+      .entry_error_valid(),
+      .entry_error_index(),
+      .sc_req_valid   (1'b0),
+      .sc_req_ready   (),
+      .sc_req_index   ({ENT_W{1'b0}}),
+      .sc_rsp_valid   (),
+      .sc_rsp_single  (),
+      .sc_rsp_double  (),
+      .inject_arm     (1'b0),
+      .inject_double  (1'b0),
+      .inject_done    ()
   );
 
   // Follow the two chosen records to the pop and removal ports

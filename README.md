@@ -46,10 +46,17 @@ What works now, at the ports:
   buffer, age drop, SLVERR abort with the TUSER error flag.
 - AXI4-Lite registers, indirect tables, 64-bit global packet and byte counters, drop
   counters by reason, interrupts and the datapath soft reset.
+- 512 two-rate three-color policers (RFC 2698), color-blind or color-aware, with red
+  dropped or passed per policer, refilled exactly from the arrival cycles and swept so
+  that no refill time wraps (DR-7).
+- Integrity: a scrub of the link, record and entry RAMs with write-back of corrected
+  words, aged marking of records (DR-7), a 16-entry error log with overflow, error
+  injection through `ECC_INJECT`, quarantine of the queue of an uncorrectable word with
+  a poisoned record and kept buffers (DR-6), a stop on a broken free list, and a leak
+  audit in quiet windows.
 
-Not built yet: policers, WRED and ECN marking, multicast groups, the shaper and the
-beam-level weighted DRR, per-queue and per-beam statistics, register shadows, and the
-integrity unit (scrub, leak audit, error log, quarantine). The known-issues list
+Not built yet: WRED and ECN marking, multicast groups, the shaper and the beam-level
+weighted DRR, per-queue and per-beam statistics and register shadows. The known-issues list
 below carries each of them.
 
 ## Documents
@@ -118,7 +125,6 @@ met hold at both corners, but missed setup at the slow corner (see the known iss
 
 Features not built yet:
 
-- Policers: `hdr_policed` is always 0 and the idle-policer sweep of DR-7 does not exist.
 - WRED, the EWMA average and ECN marking (with the CE rule of DR-14), and the LFSR
   seed register has no user yet.
 - Multicast groups: every multicast packet is dropped as a metadata error, and the
@@ -130,27 +136,38 @@ Features not built yet:
   counters exist.
 - Register shadows. `COMMIT` and its pulse exist in the control unit, but the shaper
   and the scheduler keep no shadow banks yet, so a commit ends at once.
-- The integrity unit: scrub, the aged bit, the leak audit, the error log and
-  quarantine (DR-6, DR-7). An uncorrectable entry word sets the queue's quarantine
-  flag, but the scheduler does not skip a quarantined queue yet.
+- The scheduler does not skip a quarantined queue yet. Its pops of such a queue miss
+  in the queue manager, so no copy is sent, but they take decision slots.
 
 Known faults and weaknesses:
 
-- `top_stats_mixed`, `top_stats_b2b`, `top_irq_sources`, `top_integ_single`,
-  `top_integ_double_link`, `top_integ_double_record`, `top_integ_double_entry`,
-  `top_dr7_age_wrap`, `top_reset_integ` and `top_errlog_overflow` fail until the
-  statistics, the commit and the integrity unit are in the block (`top_dr7_age_wrap`
-  sends packets held for three wraps of the arrival time).
+- `top_stats_mixed`, `top_stats_b2b` and `top_irq_sources` fail until the statistics
+  and the commit are in the block.
+- `top_integ_double_link`, `top_integ_double_record` and `top_integ_double_entry` fail
+  their checker: it expects a copy that meets a bad link word after its first beat to
+  send nothing (the specification aborts it with the TUSER error flag), and copies
+  chosen before the quarantine to be lost (the specification sends them).
+- `top_police_blind`, `top_police_aware` and `top_police_host_write` fail because the
+  reference model starts a policer's refill at its first packet and does not refill at
+  a host write, where the specification refills from the end of reset and at each
+  command. `top_police_many` reports one more policed drop than the model, although
+  the block's colors of all its 1,500 policed packets equal the model's RFC 2698
+  replay on the logged arrivals; the cause is not found yet.
 - The double-bit scenarios accept any `AUDIT_HELD` and mismatch bit for the buffers
   of a quarantined queue, and no test raises `FATAL`, because the specification does
   not say what to expect. The clear sweep of `top_irq_basic` cannot tell a clear that
   wins over a same-cycle event from an event that comes one cycle later.
 
-- The arrival time is 10 bits of 1 us ticks by default, so a packet held for more than
-  1,024 ticks can look fresh to the age check until the scrub sets the aged bit (DR-7).
-- An uncorrectable record word met by a decrement sends no release, because its length
-  cannot be trusted, so that queue's usage stays high until a soft reset. Carrying the
-  length on the decrement request would fix it.
+- Aged marking keeps a held packet from looking fresh only when `TIME_TICK` and
+  `AGE_LIMIT` meet the rule of the specification, which no age limit meets at the
+  reset tick of 96 cycles. The 131,072-cycle record pass that the rule allows is the
+  idle pass time doubled, and is not measured under full traffic.
+- The policer's split product misses 96 MHz by 0.79 ns with ideal wires in `make synth
+  TOP=mtm_intake`, although the layout estimate meets the clock, and intake counts
+  1,558 flops against its allotment of about 1,500.
+- An error log source that raises a second event while its first still waits for the
+  log loses it (the overflow flag is set), and a fifth quarantine request while four
+  wait for the queue manager is lost. Neither happened in the tests.
 - `make pnr` misses setup at the slow corner after two attempts: -0.13 ns on the first
   run (a link RAM read into alloc, since registered) and -0.27 ns on the second (the
   scheduler's turn state, `u_sched.u_state.turn_reg`). Both routed with no DRC error
