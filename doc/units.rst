@@ -21,7 +21,8 @@ Header path (intake to admit)
 when the first beat of the packet has been checked, so the header of packet n+1 can
 be decided while the beats of packet n are still draining. Metadata errors never
 produce a header and never put beats into the input buffer. ``hdr_policed`` is set
-for a red packet of a policer set to drop red (always 0 until the policer exists).
+for a red packet of a policer set to drop red, and ``hdr_color`` is then the
+policer's result color.
 ``hdr_ip_version`` and ``hdr_ecn`` are taken from byte 0 (version nibble) and byte 1
 of the packet (bits 1:0 for IPv4, bits 5:4 for IPv6).
 
@@ -93,8 +94,9 @@ Record engine (in enq)
 ``rr_rsp_error`` is set when the record word is uncorrectable or poisoned.
 
 ``dd_*`` (from deq) and ``qd_*`` (from qman) decrement a record's reference count by
-one, atomically. ``dd_queue``/``qd_queue`` is the copy's queue, for the usage
-release. ``dd_tail`` is the last buffer of the chain when deq read the whole chain
+one, atomically. ``dd_queue``/``qd_queue`` is the copy's queue and
+``dd_length``/``qd_length`` its length, for the usage release, which is sent for
+every decrement, also when the record word is uncorrectable. ``dd_tail`` is the last buffer of the chain when deq read the whole chain
 (``dd_tail_valid``). ``dd_poison`` marks the record poisoned: no decrement frees a
 poisoned record or its chain. The decrement that reaches zero frees the record (the
 record index returns to the record free list), returns the chain on ``cr_*`` and
@@ -184,12 +186,31 @@ the injection pulses ``inject_done``, which clears the armed bit. integ drives
 ``audit_status`` and ``audit_held`` from flops, and ctrl pulses ``errlog_pop`` in
 the cycle that it samples ``errlog_head`` for a read of ``ERRLOG_DATA``.
 
+Scrub and error reports (owners and integ)
+------------------------------------------
+
+Each of alloc, enq and qman takes ``sc_req_valid``/``sc_req_ready``/``sc_req_index``
+from integ and answers every granted request, in order, with one ``sc_rsp_valid``
+pulse that carries ``sc_rsp_single`` and ``sc_rsp_double``. integ has one request of
+each RAM in flight at a time. The owner writes a corrected (or, for a record, aged)
+word back before it grants the next request.
+
+deq pulses ``read_error_valid`` with ``read_error_ram``, ``read_error_index`` and
+``read_error_queue`` for an uncorrectable record or link word that a copy met. enq
+pulses ``dec_error_valid`` with the record and the copy's queue for a decrement that
+found its record uncorrectable. qman pulses ``entry_error_valid`` with the entry
+index when an entry read is uncorrectable, and takes quarantine commands from integ on
+``qr_valid``/``qr_ready``/``qr_queue``, in a slot that no other requester wants. alloc
+pulses ``walk_error_valid`` with the buffer where a tail walk stopped. enq keeps
+``held_count``, the buffers allocated to packets and not yet returned, for the audit.
+
 Interrupt events (units to ctrl)
 --------------------------------
 
 ``irq_event[MTM_IRQ_W-1:0]`` takes a one-cycle pulse from a flop on the bit of each
 source that ctrl does not raise itself: ``ECC_SINGLE``, ``ECC_DOUBLE``, ``ERRLOG``,
-``ERRLOG_OVERFLOW`` and ``AUDIT`` from integ, ``QUARANTINE`` from sched and
+``ERRLOG_OVERFLOW`` and ``AUDIT`` from integ, ``QUARANTINE`` from qman's flag event
+(``qf_valid`` with ``qf_quarantine``) and
 ``SNAPSHOT`` from stats. ctrl ORs the bit into ``IRQ_STATUS`` two cycles after the
 pulse. The top drives each bit on a line of its own.
 

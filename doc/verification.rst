@@ -488,6 +488,26 @@ Where the specification leaves a point open, the scenarios assume this:
 Unit tests
 ----------
 
+The intake test (``intake_random``, ``intake_random_2``, ``intake_small`` and
+``intake_policers_small`` with 4 policers, where the sweep and the bypass meet most
+often) carries its own RFC 2698 model in the arithmetic of the specification. It
+stamps each packet with its acceptance cycle and each host command with the cycle its
+request is taken, applies them in time order and checks every color, every policed
+drop and its statistics event, every ``TC`` and ``TP`` read, and the return codes.
+Its policer phase runs one policer at line rate color-blind, color-aware with red
+dropped, 64-byte packets back to back, 16 policers under header backpressure, host
+writes and reads during traffic, and an idle policer across four wraps of its time
+field. After a ``dp_rst`` the model no longer knows whether a cut packet was charged,
+so it follows the block's colors until the next ``rst_n``.
+
+The integrity test (``integ_unit``, ``integ_unit_seed2``, ``integ_small``) drives
+``mtm_integ`` with three random owners that answer scrub reads with single and double
+errors, and with datapath error reports, fatal flags and audit windows. It checks the
+word order of each scrub channel, every log entry against a model of the log order and
+the list of reported words, the counters and interrupt pulses, overflow and its clear,
+the quarantine requests, the audit (once per quiet window), and a soft reset in
+mid-scrub and mid-audit followed by a request in the first cycle after it.
+
 Test plan
 ---------
 
