@@ -71,9 +71,11 @@ module mtm_intake_policer #(
   localparam TIME_W = 14;
   localparam MODE_W = 2;
   localparam HALF_W = RATE_W / 2;
-  localparam PART_W = TIME_W + HALF_W;
-  localparam PROD_W = 2 * PART_W;
+  localparam SPAN_W = TIME_W / 2;
+  localparam PART_W = SPAN_W + HALF_W;
   localparam GROW_W = TIME_W + RATE_W;
+  localparam PROD_W = 2 * GROW_W;
+  localparam SUM_W = TOKEN_W + 1;
 
   localparam TC_LSB = 0;
   localparam TP_LSB = TC_LSB + TOKEN_W;
@@ -387,26 +389,63 @@ module mtm_intake_policer #(
     end
   end
 
-  // Multiply the elapsed time by each half of the rate, and add the two products to
-  // the bucket in the next cycle, because the whole product does not fit one cycle
-  wire [PART_W-1:0] tc_low = wk_tc_grow_reg[PART_W-1:0];
-  wire [PART_W-1:0] tc_high = wk_tc_grow_reg[PROD_W-1:PART_W];
-  wire [PART_W-1:0] tp_low = wk_tp_grow_reg[PART_W-1:0];
-  wire [PART_W-1:0] tp_high = wk_tp_grow_reg[PROD_W-1:PART_W];
-  wire [GROW_W-1:0] tc_grow = {{(GROW_W - PART_W) {1'b0}}, tc_low} +
-      {tc_high, {HALF_W{1'b0}}};
-  wire [GROW_W-1:0] tp_grow = {{(GROW_W - PART_W) {1'b0}}, tp_low} +
-      {tp_high, {HALF_W{1'b0}}};
+  // Multiply each half of the elapsed time by each half of the rate and reduce the
+  // four products to a sum and a carry word. The next cycle adds both to the bucket,
+  // because the whole product and the add do not fit one cycle.
+  function [PROD_W-1:0] products;
+    input [TIME_W-1:0] elapsed;
+    input [RATE_W-1:0] rate;
+    reg [PART_W-1:0] low_low;
+    reg [PART_W-1:0] low_high;
+    reg [PART_W-1:0] high_low;
+    reg [PART_W-1:0] high_high;
+    reg [GROW_W-1:0] term_a;
+    reg [GROW_W-1:0] term_b;
+    reg [GROW_W-1:0] term_c;
+    reg [GROW_W-1:0] term_d;
+    reg [GROW_W-1:0] sum_1;
+    reg [GROW_W-1:0] carry_1;
+    reg [GROW_W-1:0] sum_2;
+    reg [GROW_W-1:0] carry_2;
+    begin
+      low_low   = elapsed[SPAN_W-1:0] * rate[HALF_W-1:0];
+      low_high  = elapsed[SPAN_W-1:0] * rate[RATE_W-1:HALF_W];
+      high_low  = elapsed[TIME_W-1:SPAN_W] * rate[HALF_W-1:0];
+      high_high = elapsed[TIME_W-1:SPAN_W] * rate[RATE_W-1:HALF_W];
+      term_a    = {{(GROW_W - PART_W) {1'b0}}, low_low};
+      term_b    = {{(GROW_W - PART_W) {1'b0}}, low_high} << HALF_W;
+      term_c    = {{(GROW_W - PART_W) {1'b0}}, high_low} << SPAN_W;
+      term_d    = {{(GROW_W - PART_W) {1'b0}}, high_high} << (SPAN_W + HALF_W);
+      sum_1     = term_a ^ term_b ^ term_c;
+      carry_1   = ((term_a & term_b) | (term_a & term_c) | (term_b & term_c)) << 1;
+      sum_2     = sum_1 ^ carry_1 ^ term_d;
+      carry_2   = ((sum_1 & carry_1) | (sum_1 & term_d) | (carry_1 & term_d)) << 1;
+      products  = {carry_2, sum_2};
+    end
+  endfunction
 
-  wire [PART_W-1:0] cir_high_product = wk_elapsed_reg * wk_cir_reg[RATE_W-1:HALF_W];
-  wire [PART_W-1:0] cir_low_product = wk_elapsed_reg * wk_cir_reg[HALF_W-1:0];
-  wire [PART_W-1:0] pir_high_product = wk_elapsed_reg * wk_pir_reg[RATE_W-1:HALF_W];
-  wire [PART_W-1:0] pir_low_product = wk_elapsed_reg * wk_pir_reg[HALF_W-1:0];
+  function [SUM_W-1:0] refill;
+    input [TOKEN_W-1:0] tokens;
+    input [PROD_W-1:0] parts;
+    reg [SUM_W-1:0] term_a;
+    reg [SUM_W-1:0] term_b;
+    reg [SUM_W-1:0] term_c;
+    reg [SUM_W-1:0] sum_1;
+    reg [SUM_W-1:0] carry_1;
+    begin
+      term_a  = {1'b0, tokens};
+      term_b  = {{(SUM_W - GROW_W) {1'b0}}, parts[GROW_W-1:0]};
+      term_c  = {{(SUM_W - GROW_W) {1'b0}}, parts[PROD_W-1:GROW_W]};
+      sum_1   = term_a ^ term_b ^ term_c;
+      carry_1 = ((term_a & term_b) | (term_a & term_c) | (term_b & term_c)) << 1;
+      refill  = sum_1 + carry_1;
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (phase_reg == PHASE_WRITE && a_valid_reg) begin
-      wk_tc_grow_reg <= {cir_high_product, cir_low_product};
-      wk_tp_grow_reg <= {pir_high_product, pir_low_product};
+      wk_tc_grow_reg <= products(wk_elapsed_reg, wk_cir_reg);
+      wk_tp_grow_reg <= products(wk_elapsed_reg, wk_pir_reg);
     end
   end
 
@@ -422,8 +461,8 @@ module mtm_intake_policer #(
       wk_tc_reg <= {1'b0, res_tc_reg};
       wk_tp_reg <= {1'b0, res_tp_reg};
     end else if (slot_start && a_valid_reg) begin
-      wk_tc_reg <= wk_tc_reg + {{(TOKEN_W + 1 - GROW_W) {1'b0}}, tc_grow};
-      wk_tp_reg <= wk_tp_reg + {{(TOKEN_W + 1 - GROW_W) {1'b0}}, tp_grow};
+      wk_tc_reg <= refill(wk_tc_reg[TOKEN_W-1:0], wk_tc_grow_reg);
+      wk_tp_reg <= refill(wk_tp_reg[TOKEN_W-1:0], wk_tp_grow_reg);
     end
   end
 
