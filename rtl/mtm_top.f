@@ -3,6 +3,7 @@
 rtl/mtm_intake_policer.v
 rtl/mtm_intake.v
 rtl/mtm_admit_accounts.v
+rtl/mtm_admit_copies.v
 rtl/mtm_admit.v
 rtl/mtm_alloc.v
 rtl/mtm_enq.v
@@ -21,6 +22,8 @@ rtl/mtm_sched.v
 rtl/mtm_deq_reader.v
 rtl/mtm_deq_output.v
 rtl/mtm_deq.v
+rtl/mtm_stats_pipe.v
+rtl/mtm_stats.v
 rtl/mtm_integ.v
 rtl/mtm_ctrl_counters.v
 rtl/mtm_ctrl.v
