@@ -179,3 +179,4 @@ Unit details
 .. include:: arch/deq.rst
 .. include:: arch/stats.rst
 .. include:: arch/ctrl.rst
+.. include:: arch/integ.rst
