@@ -1181,21 +1181,27 @@ class Evaluation:
             while pending and pending[0][0].end < cycle:
                 _, index, field, value = pending.pop(0)
                 policers[index].write(field, value)
-            racing = any(event.start <= cycle and index == packet.policer
-                         for event, index, _, _ in pending)
+            racing = [(field, value) for event, index, field, value in pending
+                      if event.start <= cycle and index == packet.policer]
             bucket = policers[packet.policer]
             bucket.refill(cycle)
             color, margin = bucket.color(packet.length, packet.color)
             drop_red = bool(bucket.mode & policing.MODE_DROP_RED)
-            seen = self._seen_color(group)
-            free = racing or (margin is not None
-                              and margin <= bucket.jitter_bytes(POLICE_JITTER))
+            seen = observed = self._seen_color(group)
+            free = bool(racing) or (margin is not None
+                                    and margin <= bucket.jitter_bytes(POLICE_JITTER))
             if free:
-                # Timing inside the allowed window decides, so follow the output
+                # Timing inside the allowed window decides, so follow the output and move
+                # the buckets by the least amount that explains it. A racing MODE write
+                # may turn red drop on or off for this packet.
+                drop_red = drop_red or any(field == policing.FIELD_MODE
+                                           and value & policing.MODE_DROP_RED
+                                           for field, value in racing)
+                if seen is None and drop_red:
+                    seen = policing.RED
                 if seen is not None:
+                    bucket.follow(packet.length, packet.color, seen)
                     color = seen
-                elif drop_red:
-                    color = policing.RED
             elif seen is None and not (color == policing.RED and drop_red):
                 mismatches.append("%s is missing, expected %s" % (
                     packet.describe(), policing.color_name(color)))
@@ -1204,7 +1210,7 @@ class Evaluation:
                     packet.describe(), policing.color_name(seen), policing.color_name(color),
                     " and dropped" if color == policing.RED and drop_red else ""))
             bucket.charge(packet.length, color)
-            results.append((group, color, color == policing.RED and drop_red and seen is None,
+            results.append((group, color, color == policing.RED and drop_red and observed is None,
                             free))
         return mismatches, results
 

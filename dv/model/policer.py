@@ -62,6 +62,20 @@ class Policer:
             return YELLOW, margin if margin is None else min(margin, self.tp - size)
         return GREEN, min(self.tc - size, self.tp - size)
 
+    def follow(self, length, color_in, color):
+        """Move the buckets by the least amount that makes the decision give a color"""
+        size = length << RATE_FRACTION
+        aware = self.mode & MODE_AWARE
+        if color == RED:
+            if not (aware and color_in == RED):
+                self.tp = min(self.tp, size - 1)
+            return
+        self.tp = max(self.tp, size)
+        if color == GREEN:
+            self.tc = max(self.tc, size)
+        elif not (aware and color_in == YELLOW):
+            self.tc = min(self.tc, size - 1)
+
     def charge(self, length, color):
         size = length << RATE_FRACTION
         if color in (GREEN, YELLOW):

@@ -557,8 +557,7 @@ def police_case(name, title, seed, count, policers, mode, colors, spread=1):
         pbs = cbs * 2
         configs[index] = (cir, pir, cbs, pbs)
         case.police(index, cir, pir, cbs, pbs, mode)
-    case.cmd("wait", 20000)
-    case.start()
+    case.start(START + 20000)
     order = list(policers)
     for number in range(count):
         index = order[(number // spread) % len(order)] if spread else case.rng.choice(order)
@@ -568,7 +567,8 @@ def police_case(name, title, seed, count, policers, mode, colors, spread=1):
     case.cmd("drain")
     case.rd(FREE_BUFFERS, model.BUFFERS)
     case.cmd("end")
-    case.check("police", *sorted(policers)[:8])
+    used = sorted(set(tuser >> 13 & 0x1FF for tuser, _, _ in case.meta))
+    case.check("police", *used[:8])
     return case
 
 
@@ -593,8 +593,7 @@ def police_rate():
                 "yellow bytes the PIR.", 116)
     index = 77
     case.police(index, 2.0, 4.0, 2048, 2048, 0)
-    case.cmd("wait", 20000)
-    case.start()
+    case.start(START + 20000)
     for number in range(8000):
         case.send(number % model.QUEUES, 64, policer=index)
     case.cmd("drain")
@@ -612,8 +611,7 @@ def police_idle():
                 "that must be green (DR-7).", 117)
     index = 200
     case.police(index, 0.04, 0.08, 16000, 16000, 0)
-    case.cmd("wait", 20000)
-    case.start()
+    case.start(START + 20000)
     for _ in range(40):
         case.send(index, 1500, policer=index)
     case.pause(case.clock + idle)
@@ -634,18 +632,17 @@ def police_host_write():
                 "10 meets its traffic. Both writes read back as written.", 118)
     case.police(9, 15.5, 15.5, 16000, 16000, policing.MODE_AWARE)
     case.police(10, 1.0, 2.0, 4000, 8000, 0)
-    case.cmd("wait", 20000)
-    case.start()
+    case.start(START + 20000)
     for number in range(1200):
         if number % 2:
             case.send(number % model.QUEUES, 128, color=2, policer=9)
         else:
             case.send(number % model.QUEUES, 128, policer=10)
-    span = case.clock - START
-    case.at(START + span // 3)
+    span = case.clock - case.started
+    case.at(case.started + span // 3)
     case.ind("WRITE", "POLICER", "MODE", 9, policing.MODE_AWARE | policing.MODE_DROP_RED)
     case.ind("WRITE", "POLICER", "CIR", 10, rate_of(0.25))
-    case.at(START + 2 * span // 3)
+    case.at(case.started + 2 * span // 3)
     case.ind("READ", "POLICER", "MODE", 9, expected=policing.MODE_AWARE | policing.MODE_DROP_RED)
     case.ind("READ", "POLICER", "CIR", 10, expected=rate_of(0.25))
     case.cmd("drain")
