@@ -6,10 +6,11 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import mtm_model as model  # noqa: E402
-import policer as policing  # noqa: E402
-import wred  # noqa: E402
 import integ  # noqa: E402
 import stats  # noqa: E402
+import shaping  # noqa: E402
+import policer as policing  # noqa: E402
+import wred  # noqa: E402
 
 CLOCK_HZ = 96e6
 MEASURED_SHARE = 0.8
@@ -352,6 +353,8 @@ def run_checks(evaluation, differences):
                 passed, text = integ.check_irq_race(evaluation, words, differences)
             elif kind == "quarantine":
                 passed, text = True, "quarantine of queue %s from packet %s" % (words[1], words[2])
+            elif kind in shaping.CHECKS:
+                passed, text = shaping.run_check(evaluation, words)
             else:
                 raise ValueError("unknown check '%s'" % kind)
         except (ValueError, IndexError) as error:

@@ -48,6 +48,7 @@ REG_LFSR_SEED = 0x01C
 OPS = {"READ": 0, "WRITE": 1, "FLUSH": 2, "RESUME": 3}
 TABLES = {"ADMIT_QUEUE": 1, "BEAM_CAP": 2, "SCHED_QUEUE": 3, "QUEUE_STATE": 4,
           "GROUP": 9, "WRED": 10, "POLICER": 11}
+TABLES.update({"SCHED_BEAM": 5, "SHAPE_BEAM": 6, "SHAPE_QUEUE": 7, "SHAPE_LINK": 8})
 FIELDS = {
     "ADMIT_QUEUE": {"RESERVED": 0, "USAGE": 1, "CHARGED": 2, "PROFILE": 3, "AVERAGE": 4},
     "GROUP": {"MASK": 0},
@@ -56,6 +57,10 @@ FIELDS = {
     "BEAM_CAP": {"CAP": 0, "USAGE": 1},
     "SCHED_QUEUE": {"QUANTUM": 0, "DEFICIT": 1},
     "QUEUE_STATE": {"PACKETS": 0, "BYTES": 1, "FLAGS": 2},
+    "SCHED_BEAM": {"WEIGHT": 0, "DEFICIT": 1},
+    "SHAPE_BEAM": {"CIR": 0, "PIR": 1, "CBS": 2, "PBS": 3, "CIR_TOKENS": 4, "PIR_TOKENS": 5},
+    "SHAPE_QUEUE": {"RATE": 0, "DEPTH": 1, "TOKENS": 2},
+    "SHAPE_LINK": {"RATE": 0, "DEPTH": 1, "TOKENS": 2},
 }
 RETURN_CODES = {"OK": 0, "BUSY": 1, "BAD_TABLE": 2, "BAD_INDEX": 3, "BAD_OP": 4, "BAD_FIELD": 5}
 
@@ -572,6 +577,17 @@ def read_resets(path):
     return resets
 
 
+def read_runs(path):
+    """Runs of back-to-back beats of one beam: (first, last, beam, bytes)"""
+    runs = []
+    for number, words in read_numbers(path, 4):
+        try:
+            runs.append(tuple(int(word) for word in words[:4]))
+        except ValueError:
+            raise ScenarioError("%s:%d: cannot parse the line" % (path, number))
+    return runs
+
+
 def read_host_log(path):
     """{host.txt line: (kind, first cycle, last cycle)}, or None without the file"""
     if not os.path.exists(path):
@@ -643,7 +659,9 @@ def read_host(path):
                     parse_indirect(words)
                     cost = (8, HOST_COMMAND_CYCLES)
                 elif kind == "drain":
-                    cost = (2000, NEVER)
+                    cost = (int(words[1]) if len(words) > 1 else 2000, NEVER)
+                elif kind == "poll":
+                    cost = (2, NEVER)
                 elif kind == "rst":
                     cost = (16, 20)
                 elif kind == "init":
@@ -749,6 +767,8 @@ class RunLogs:
                          read_numbers(os.path.join(folder, "arrivals.txt"), 1)]
         self.xoff = read_xoff(os.path.join(folder, "xoff.txt"))
         self.resets = read_resets(os.path.join(folder, "resets.txt"))
+        runs = os.path.join(folder, "runs.txt")
+        self.runs = read_runs(runs) if os.path.exists(runs) else None
         self.host_log = read_host_log(os.path.join(folder, "host_log.txt"))
 
 
@@ -1887,7 +1907,7 @@ class Evaluation:
                 low[name] += min(values)
                 high[name] += max(values)
             # A multicast chain is held once, however many of its copies wait
-            holds = [life.packet.buffers if outcome == HELD else 0 for outcome, _ in life.final]
+            holds = [life.packet.buffers if outcome in (HELD, POISONED) else 0 for outcome, _ in life.final]
             number = life.packet.number
             chain = chains.setdefault(number, [0, 0])
             chain[0] = max(chain[0], min(holds))
@@ -1895,10 +1915,6 @@ class Evaluation:
         for low_hold, high_hold in chains.values():
             held[0] += low_hold
             held[1] += high_hold
-            holds = [life.packet.buffers if outcome in (HELD, POISONED) else 0
-                     for outcome, _ in life.final]
-            held[0] += min(holds)
-            held[1] += max(holds)
         self.expected_counters = {name: (low[name], high[name]) for name in COUNTERS}
         self.expected_counters["FREE_BUFFERS"] = (BUFFERS - held[1], BUFFERS - held[0])
 

@@ -247,12 +247,13 @@ module tb_top;
   bit          init_seen;
   bit          finishing;
   int          resets_fd;
-  int          host_log_fd;
-  longint      command_cycle;
   bit          audit_at_end;
   int          stats_fd;
   int          errlog_fd;
   int          irq_fd;
+  int          runs_fd;
+  int          host_log_fd;
+  longint      command_cycle;
 
   // Activity seen at the ports
   int unsigned     quiet_cycles;
@@ -305,6 +306,33 @@ module tb_top;
     if (s_axil_wvalid && s_axil_wready) axil_w_cycle <= now_cycle();
     if (irq && !irq_seen) irq_rise_cycle <= now_cycle();
   end
+
+  // Log runs of back-to-back beats of one beam on m_axis, for the shaping window checks
+  longint      run_first = -1;
+  longint      run_last;
+  logic [4:0]  run_beam;
+  longint      run_bytes;
+
+  always @(posedge clk) begin
+    if (rst_n && m_axis_tvalid && m_axis_tready) begin
+      if (run_first >= 0 && run_beam == m_axis_tdest && run_last == now_cycle() - 1) begin
+        run_last = now_cycle();
+        run_bytes += lanes(m_axis_tkeep);
+      end else begin
+        write_run();
+        run_first = now_cycle();
+        run_last  = now_cycle();
+        run_beam  = m_axis_tdest;
+        run_bytes = lanes(m_axis_tkeep);
+      end
+    end
+  end
+
+  function automatic void write_run();
+    if (run_first >= 0 && runs_fd != 0)
+      $fwrite(runs_fd, "%0d %0d %0d %0d\n", run_first, run_last, run_beam, run_bytes);
+    run_first = -1;
+  endfunction
 
   // Stop a run that hangs or runs past its limit
   always @(posedge clk) begin
@@ -429,11 +457,15 @@ module tb_top;
         "BEAM_CAP": return int'(`MTM_TBL_BEAM_CAP);
         "SCHED_QUEUE": return int'(`MTM_TBL_SCHED_QUEUE);
         "QUEUE_STATE": return int'(`MTM_TBL_QUEUE_STATE);
+        "STATS_QUEUE": return int'(`MTM_TBL_STATS_QUEUE);
+        "STATS_BEAM": return int'(`MTM_TBL_STATS_BEAM);
+        "SCHED_BEAM": return int'(`MTM_TBL_SCHED_BEAM);
+        "SHAPE_BEAM": return int'(`MTM_TBL_SHAPE_BEAM);
+        "SHAPE_QUEUE": return int'(`MTM_TBL_SHAPE_QUEUE);
+        "SHAPE_LINK": return int'(`MTM_TBL_SHAPE_LINK);
         "GROUP": return int'(`MTM_TBL_GROUP);
         "WRED": return int'(`MTM_TBL_WRED);
         "POLICER": return int'(`MTM_TBL_POLICER);
-        "STATS_QUEUE": return int'(`MTM_TBL_STATS_QUEUE);
-        "STATS_BEAM": return int'(`MTM_TBL_STATS_BEAM);
         default: ;
       endcase
       "field":
@@ -446,6 +478,16 @@ module tb_top;
         "PACKETS": return int'(`MTM_FLD_QS_PACKETS);
         "BYTES": return int'(`MTM_FLD_QS_BYTES);
         "FLAGS": return int'(`MTM_FLD_QS_FLAGS);
+        "WEIGHT": return int'(`MTM_FLD_SB_WEIGHT);
+        "CIR": return int'(`MTM_FLD_SHB_CIR);
+        "PIR": return int'(`MTM_FLD_SHB_PIR);
+        "CBS": return int'(`MTM_FLD_SHB_CBS);
+        "PBS": return int'(`MTM_FLD_SHB_PBS);
+        "CIR_TOKENS": return int'(`MTM_FLD_SHB_CIR_TOKENS);
+        "PIR_TOKENS": return int'(`MTM_FLD_SHB_PIR_TOKENS);
+        "RATE": return int'(`MTM_FLD_SHQ_RATE);
+        "DEPTH": return int'(`MTM_FLD_SHQ_DEPTH);
+        "TOKENS": return int'(`MTM_FLD_SHQ_TOKENS);
         "PROFILE": return int'(`MTM_FLD_AQ_PROFILE);
         "AVERAGE": return int'(`MTM_FLD_AQ_AVERAGE);
         "MASK": return int'(`MTM_FLD_GR_MASK);
@@ -739,14 +781,14 @@ module tb_top;
   endtask
 
   // Wait until every packet has been sent and the datapath has been quiet a while
-  task automatic drain();
+  task automatic drain(input int unsigned quiet_limit);
     int unsigned quiet_seen = 0;
-    note("drain: waiting for the block to go idle");
+    note($sformatf("drain: waiting for the block to go idle for %0d cycles", quiet_limit));
     while (u_source.busy()) @(posedge clk);
 
     // Count the quiet cycles from here on, so a command just before the drain (an XOFF
     // release, say) cannot be overtaken by quiet time that passed earlier.
-    while (quiet_seen < DRAIN_QUIET) begin
+    while (quiet_seen < quiet_limit) begin
       @(posedge clk);
       if (quiet_cycles == 0) quiet_seen = 0;
       else quiet_seen++;
@@ -816,10 +858,13 @@ module tb_top;
     else write_results(1'b0);
     u_sink.close_files();
     if (resets_fd != 0) $fclose(resets_fd);
-    if (host_log_fd != 0) $fclose(host_log_fd);
     if (stats_fd != 0) $fclose(stats_fd);
     if (errlog_fd != 0) $fclose(errlog_fd);
     if (irq_fd != 0) $fclose(irq_fd);
+    write_run();
+    if (runs_fd != 0) $fclose(runs_fd);
+    runs_fd = 0;
+    if (host_log_fd != 0) $fclose(host_log_fd);
     note($sformatf("s_axis %0d packets %0d beats, m_axis %0d packets %0d beats %0d bytes",
                    u_source.packets_sent, u_source.beats_sent, u_sink.packets, u_sink.beats,
                    u_sink.bytes));
@@ -901,7 +946,7 @@ module tb_top;
         "tready":
         u_sink.set_ready((words[1] == "*") ? -1 : int'(number(words[1])), 32'(number(words[2])));
         "start": u_source.begin_sending();
-        "drain": drain();
+        "drain": drain((words.size() > 1) ? int'(number(words[1])) : DRAIN_QUIET);
         "rst": hard_reset(RESET_CYCLES);
         "init": wait_init(1'b0);
         "softrst": soft_reset((words.size() > 1 && words[1] == "tight") ? 1 : 16);
@@ -960,6 +1005,7 @@ module tb_top;
     u_source.load(case_dir);
     u_sink.open_files(out_dir);
     resets_fd = $fopen({out_dir, "/resets.txt"}, "w");
+    runs_fd = $fopen({out_dir, "/runs.txt"}, "w");
     host_log_fd = $fopen({out_dir, "/host_log.txt"}, "w");
     base_in_script = script_sets_base({case_dir, "/host.txt"});
 
