@@ -83,11 +83,11 @@ SOFT_RESET_TAKE = 8
 # sees it, so traffic may start again that much before the logged end of a soft reset.
 SOFT_RESET_POLL = 60
 
-# The policer updates a packet's buckets some cycles after its first beat. The model
-# tries every fixed delay up to POLICE_LATENCY and lets a packet take either color
-# when POLICE_JITTER cycles of refill would change it.
-POLICE_LATENCY = 64
-POLICE_JITTER = 12
+# A packet is policed at the cycle of its first beat, exactly. The model can try later
+# fixed delays (up to POLICE_LATENCY) and let a packet take either color when
+# POLICE_JITTER cycles of refill would change it, but the specification allows neither.
+POLICE_LATENCY = 0
+POLICE_JITTER = 0
 
 
 # Host commands of the statistics, interrupt and integrity checks, whose length the
@@ -1198,9 +1198,11 @@ class Evaluation:
         for group in groups:
             packet = group[0].packet
             cycle = group[0].arrival + latency
+            # A host command acts at one cycle h within its window, and the buckets are
+            # refilled with the old values up to h
             while pending and pending[0][0].end < cycle:
-                _, index, field, value = pending.pop(0)
-                policers[index].write(field, value)
+                event, index, field, value = pending.pop(0)
+                policers[index].write_at(event.start + 1, event.end, field, value)
             racing = [(field, value) for event, index, field, value in pending
                       if event.start <= cycle and index == packet.policer]
             bucket = policers[packet.policer]
@@ -1208,8 +1210,9 @@ class Evaluation:
             color, margin = bucket.color(packet.length, packet.color)
             drop_red = bool(bucket.mode & policing.MODE_DROP_RED)
             seen = observed = self._seen_color(group)
-            free = bool(racing) or (margin is not None
-                                    and margin <= bucket.jitter_bytes(POLICE_JITTER))
+            reach = bucket.jitter_bytes(POLICE_JITTER) + bucket.uncertain
+            bucket.uncertain = 0
+            free = bool(racing) or (margin is not None and margin <= reach)
             if free:
                 # Timing inside the allowed window decides, so follow the output and move
                 # the buckets by the least amount that explains it. A racing MODE write

@@ -21,6 +21,7 @@ class Policer:
         self.tc = self.cbs << RATE_FRACTION
         self.tp = self.pbs << RATE_FRACTION
         self.time = None
+        self.uncertain = 0
 
     def write(self, field, value):
         if field == FIELD_CIR:
@@ -33,6 +34,15 @@ class Policer:
             self.pbs = value & 0xFFFFFF
         elif field == FIELD_MODE:
             self.mode = value & 3
+
+    def write_at(self, first, last, field, value):
+        """A host write that acts at one cycle from first to last. The model refills to
+        last and keeps the refill that the unknown cycle can change as uncertainty."""
+        rates = (self.cir, self.pir)
+        self.refill(last)
+        self.write(field, value)
+        change = max(abs(rates[0] - self.cir), abs(rates[1] - self.pir))
+        self.uncertain += (last - first) * change
 
     def refill(self, cycle):
         """Lazy refill up to a cycle, capped at each depth"""
