@@ -50,7 +50,7 @@ list in the README carries every case whose test is missing or failing.
      - Each chain is charged to one owner queue kept in its record. Reservations
        use the charged count, and the shared free sum is signed and asserted
        non-negative.
-     - ``admit_small``, ``admit_full`` (two queues within reservation near exhaustion), ``top_pool_abort``. The multicast form waits for multicast groups.
+     - ``admit_small``, ``admit_full`` (two queues within reservation near exhaustion), ``top_pool_abort``, and the multicast form in ``top_mc_pool_abort`` (known until multicast groups land)
    * - DR-5
      - A flush emptied a queue in the middle of an ActiveList. Unlinking it, or
        leaving it linked and appending it again, cut the list or made a loop.
@@ -71,7 +71,7 @@ list in the README carries every case whose test is missing or failing.
      - Lost packets, age limit missed
      - Intake sweeps idle policers. The scrub pass sets an aged bit, and the tick
        makes the time field wrap only after the age limit plus one scrub pass.
-     - Age half: ``top_dr7_age_wrap`` (three and a half wraps under XOFF, dropped for age), failing until the scrub sets the aged bit. Policer half: not yet written (policer not built)
+     - Age half: ``top_dr7_age_wrap`` (three and a half wraps under XOFF, dropped for age), failing until the scrub sets the aged bit. Policer half: ``top_police_idle`` (2^20 + 64 idle cycles, then a conforming burst colored green), known until the policers land
    * - DR-8
      - 16 Mpps across beams while the host changed a beam rate. The beam bucket RAM
        had no slot left for the host or the commit.
@@ -129,4 +129,4 @@ list in the README carries every case whose test is missing or failing.
      - Lost packets
      - ECN field 11 counts as ECN-capable. A CE packet selected by WRED is forwarded
        unchanged and counted as marked.
-     - Not yet written (WRED not built)
+     - ``top_ecn_dr14`` (CE, ECT and non-ECT IPv4 and IPv6 copies with scapy checksums), known until WRED lands

@@ -192,6 +192,9 @@ Testbench and never restart, not even after ``rst``.
    * - ``softrst``
      - Writes ``CTRL.SOFT_RESET``, checks that ``STATUS.RESETTING`` and
        ``CTRL.SOFT_RESET`` read 1, and polls until ``RESETTING`` clears
+   * - ``softrst tight``
+     - The same, polling ``STATUS`` back to back instead of every 16 cycles, so that
+       the next command starts within a register read of the reset's end
    * - ``mem_slverr <n>``
      - Read beat n from now (0 is the next beat the memory offers) returns SLVERR
    * - ``mem_bresp_err <n>``
@@ -256,6 +259,11 @@ The testbench writes its results to the run folder.
    * - ``resets.txt``
      - ``<first cycle> <last cycle> hard`` for every ``rst`` (the cycles with
        ``rst_n`` low) and ``<write cycle> <done cycle> soft`` for every ``softrst``
+   * - ``host_log.txt``
+     - ``<line> <command> <first cycle> <last cycle>`` for every command of
+       ``host.txt``. For ``wr`` both cycles are the cycle of the later of its AW and W
+       handshakes, for ``ind`` and ``softrst`` the first cycle is that of the
+       ``IND_CMD`` or ``CTRL`` write, and the last cycle is when the command ended.
    * - ``stats.txt``
      - ``<start> <done> <queue|beam> <index> <clear> <counter 0> ... <counter 25>``
        for every snapshot of a ``stats`` command
@@ -436,15 +444,69 @@ Checks
      - Ordered by the clear's offset from the first beat, the bits read back are ones
        then zeros, with both present, so that the sweep crossed the event and no
        clear after a miss set the bit again.
+   * - ``wred <queue> <color>``
+     - Of the copies of that queue and color that drew, the share selected (dropped
+       or marked) lies within four standard deviations plus one of the sum of their
+       probabilities. The replay already fixes each copy's outcome.
+   * - ``ecn <n>``
+     - At least n marked IPv4 copies left, and scapy computes the same checksum for
+       each
+   * - ``phases <n>``
+     - The ``CTRL`` writes of the soft resets fell in at least n phases of the frame
+       after a first beat
+   * - ``police <policer> ...``
+     - Every listed policer colored packets, and every color matched the model
+   * - ``police_rate <policer>``
+     - Green bytes of the middle 80% of the packets against the CIR times their span.
+       They must lie within the CBS plus 9,216 bytes of it, the bound of RFC 2698
+       under overload.
+   * - ``green_tail <n>``
+     - The last n policed packets leave green, in the model and at the output
 
 The model's own test checks the DRR worked example, the 9,216-byte packet behind a
 500-byte quantum, the on-list rule, strict priority and the admission arithmetic on
 hand-computed cases. Run it with ``python3 dv/model/test_model.py`` or with pytest.
 
-The model does not cover multicast, the policer, WRED, ECN marking and the shaper,
-because the block does not have them yet. The deficit values of the worked example
+The model does not cover the shaper, because the block does not have it yet. The deficit values of the worked example
 are checked by the testbench, from the expected data of ``ind`` commands in
 ``host.txt``.
+
+Multicast, WRED, ECN and policers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The model follows every copy of a packet. A multicast packet has one copy per beam
+of the group mask in force at its first beat, decided in beam order with the later
+copy rule of the Admission section, and its chain returns to the free count when the
+last of its copies has ended. ``dv/model/wred.py`` keeps the averages, the profile
+sets and the LFSR of every admission replay and replays each draw in decision order.
+A copy whose outcome the model cannot fix (because a release may fall on either side
+of a decision) is followed as it came out, as for unicast admission. Each copy that
+leaves must carry the bytes of its packet, marked CE where the model marks the
+packet and unchanged otherwise. Independently of the model, ``check.py`` recomputes
+with scapy the header checksum of every marked IPv4 copy that leaves and fails the
+test on any difference or when scapy cannot be imported.
+
+``dv/model/policer.py`` colors every policed packet at the cycle of its first beat
+from ``arrivals.txt``, with the exact arithmetic of the Policers section. A host
+command on a policer acts at one cycle between its ``IND_CMD`` write and its end,
+taken from ``host_log.txt``, so a packet of that policer within that window, and the
+first packet after it within the refill that the window spans, may take either color
+and is followed as it came out. The buckets are then moved by the least amount that
+explains that color.
+
+``dv/tests/gen_admit.py`` writes these scenarios. Where the specification leaves a
+point open, they assume this:
+
+* The phase of admission's 6-cycle decision frame is not visible at the ports. The
+  soft reset sweeps take the phase of each ``CTRL`` write from the last first beat
+  before it, modulo 6, which is the frame's phase as long as packets arrive every 6
+  cycles, and require all six phases.
+* A soft reset may still take a packet whose first beat comes within 8 cycles after
+  its ``CTRL`` write, and traffic may restart up to 60 cycles (a poll and a register
+  read) before the testbench sees ``RESETTING`` clear.
+* Buffer counts are checked through ``FREE_BUFFERS``, ``USAGE`` and ``CHARGED``. The
+  specification gives no register for records or entries, so ``mc_exhaust`` shows
+  that every entry came back by admitting the full load of entries a second time.
 
 Statistics, interrupts and integrity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -607,6 +669,55 @@ model section.
    * - ``errlog_overflow``
      - Twice 40 corrected errors fill the error log. ERRLOG_OVERFLOW and the overflow
        flag are raised, masked and cleared, and reading the empty log clears the flag.
+   * - ``mc_beams``
+     - Multicast to 1, 2 and 32 beams mixed with unicast, then held 32-beam copies
+       refused by a beam cap and by WRED. Usage and charged counts return to 0.
+   * - ``mc_exhaust``
+     - Held 32-beam multicast takes every queue entry, so the last copy of one packet
+       and every copy of the next are refused as exhausted. After the beams drain the
+       same load is admitted whole again.
+   * - ``mc_flush``
+     - The copy of a 9,216-byte packet on a held beam is flushed while another copy
+       is read into a slow sink. The chain stays held until that read ends and
+       returns once. Then the mirror case, the flush after the other copies left.
+   * - ``mc_pool_abort``
+     - The pool reserved down to two queues' minimums. A 36-buffer multicast to both
+       is charged to its owner alone, so a third queue is still refused (DR-4). The
+       owner's copy aborts on a read error, and both queues are admitted within their
+       minimum afterwards.
+   * - ``mc_mixed_rate``
+     - Unicast and multicast to two to four beams at line rate carry 10 Gb/s out
+   * - ``mc_rate_32``
+     - 64-byte packets to a 32-beam group carry 16 Mpps of copies
+   * - ``softrst_phase``, ``mc_softrst_phase``
+     - 16 soft resets into 64-byte traffic, unicast or with 4-beam multicast, whose
+       writes cover every phase of the 6-cycle frame, each followed at once by a
+       table read and an ID read
+   * - ``wred_colors``
+     - Green, yellow and red copies of two held queues on their WRED slopes, one
+       dropping and one marking, against the LFSR replay
+   * - ``wred_ewma``
+     - AVERAGE with shifts 2 and 6 under a rising usage, and after it converges to a
+       usage held at a beam cap
+   * - ``ecn_dr14``
+     - CE, ECT(0), ECT(1) and non-ECT IPv4 and IPv6 copies, and version 5 packets,
+       selected by an ECN-enabled profile. CE leaves unchanged, ECT leaves marked
+       with the checksum that scapy computes, the others are dropped, and a multicast
+       packet is marked on both beams (DR-14).
+   * - ``police_blind``, ``police_aware``
+     - One color-blind and one color-aware policer at line rate against the RFC 2698
+       model
+   * - ``police_drop_red``, ``police_many``
+     - Traffic spread over eight color-aware policers that drop red, and over all 512
+       color-blind policers
+   * - ``police_rate``
+     - 8,000 64-byte packets to one policer at 16 Mpps. Green bytes follow the CIR.
+   * - ``police_idle``
+     - A policer emptied by a burst and idle for 2^20 + 64 cycles colors a
+       conforming burst green (DR-7)
+   * - ``police_host_write``
+     - Writes of MODE and CIR during traffic, with the packets around each write
+       taking either outcome and the values read back
 
 
 Planned tests
@@ -629,20 +740,12 @@ These tests wait for units that are not built yet. Their rules are already in
      - A beam at 1 Gb/s with an 18,432-byte bucket sends a 9,216-byte packet whose
        output stalls for 75 us after the first beat. In every window the beam's bytes
        stay within rate times window plus depth plus 9,216.
-   * - CE packet selected by WRED (DR-14)
-     - A CE-marked packet selected by an ECN-enabled profile is forwarded unchanged
-       and counted as marked, never dropped.
    * - Beam rate change (DR-8)
      - A rate change by COMMIT during 16 Mpps traffic completes, the new rate holds
        within 0.5% and the bucket is not reset.
    * - Shaped rates
      - Each beam within 0.5% of its rate from 20 Mb/s to 5 Gb/s over 20,000 packets,
        and the burst bound in every window.
-   * - Multicast flush
-     - A flush of one copy of a multicast packet while another copy is being read.
-       The buffers return once, after the read.
-   * - Policer timestamps (DR-7)
-     - An idle policer past its wrap period colors a conforming burst green
 
 Cover points
 ------------

@@ -161,8 +161,22 @@ Known faults and weaknesses:
 - Mutants M012 and M031 survive their tests (their rows in `dv/mutants/mutants.tsv`
   give the reasons). M012 is equivalent by the read-ready rule but not proved, and M031
   only adds scheduler evaluations, which no test loads enough to see.
-- A datapath soft reset in every phase of the admit decision frame is not in the
-  suite; the regression pulses it only in the soft-reset scenarios and unit tests.
+- `top_softrst_phase` pulses the datapath soft reset in every phase of the 6-cycle
+  decision frame with unicast traffic. Its multicast form, `top_mc_softrst_phase`,
+  fails until multicast groups are in the block.
+- `top_mc_beams`, `top_mc_exhaust`, `top_mc_flush`, `top_mc_pool_abort`,
+  `top_mc_mixed_rate` and `top_mc_rate_32` fail until multicast groups are in the
+  block, `top_wred_colors`, `top_wred_ewma` and `top_ecn_dr14` until WRED and ECN
+  marking are, and `top_police_blind`, `top_police_aware`, `top_police_drop_red`,
+  `top_police_many`, `top_police_rate`, `top_police_idle` and `top_police_host_write`
+  until the policers are.
+- `top_metadata_errors` follows the multicast rules, in which a multicast packet to
+  an empty group is a drop with reason error and no metadata error, so it fails until
+  multicast groups are in the block.
+- The specification does not say in which phase of its 6-cycle frame admission
+  decides, so the soft reset sweeps take the phase from the last first beat before
+  each reset, and no register shows records or entries, so only `top_mc_exhaust`
+  shows that they all come back.
 - Line and branch coverage is not measured yet.
 - The simulation checker of class 0 service in the scheduler test allows 6 cycles per
   beam plus 16, but round robin can pass a beam whose XOFF is set at its turn, so the
