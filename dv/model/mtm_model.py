@@ -830,6 +830,7 @@ class Life:
         self.marked = False
         self.police_free = False
         self.wred_probability = None
+        self.admit_high = None
 
     def add(self, outcome, linked, reason=""):
         self.options.add((outcome, linked))
@@ -1121,11 +1122,25 @@ class Evaluation:
                     self.problem(life.arrival, "%s was taken during the soft reset of cycles "
                                  "%d to %d" % (life.packet.describe(), start, end))
 
+        # Admission decides one copy per 6 cycles, so the copies of the packets ahead
+        # can hold a packet's decision, and all that follows it, back beyond the usual
+        # bound. Unicast traffic never does.
+        backlog = -NEVER
+        previous = -NEVER
+        for life in sent:
+            if any(previous < start <= life.arrival for start, _, _ in self.resets):
+                backlog = -NEVER
+            previous = life.arrival
+            copies = len(self.copies_of[life.packet.number])
+            backlog = max(life.arrival + ADMIT_LATENCY, backlog + START_SPACING * copies)
+            life.admit_high = backlog
+            life.last_vis += backlog - (life.arrival + ADMIT_LATENCY)
+
         # Copies share the timing of their packet
         for group in self.copies_of:
             for life in group[1:]:
                 for name in ("last_low", "last_high", "first_vis", "last_vis", "counted",
-                             "soft_reset"):
+                             "soft_reset", "admit_high"):
                     setattr(life, name, getattr(group[0], name))
 
     # Output lines matched to packets, per queue in order
@@ -1364,7 +1379,7 @@ class Evaluation:
                         apply_config(state, key, index, value)
                 applied += 1
             racing = [entry for entry in config[applied:] if admission_key(entry[1])]
-            if racing and racing[0][0].start <= decision + ADMIT_LATENCY:
+            if racing and racing[0][0].start <= life.admit_high:
                 event = racing[0][0]
                 self.problem(life.arrival, "%s arrives while %s may still be pending, so the "
                              "scenario does not fix its admission" % (packet.describe(),
@@ -1383,7 +1398,7 @@ class Evaluation:
 
             # Apply releases, in one state at their latest cycle and in the other at their earliest
             for which, state in enumerate(states):
-                bound = decision if which == 0 else decision + ADMIT_LATENCY
+                bound = decision if which == 0 else life.admit_high
                 heap = releases[which]
                 while heap and heap[0][0] < bound:
                     release(state, heapq.heappop(heap)[2])
@@ -1396,7 +1411,7 @@ class Evaluation:
             marks = set()
             for life in group:
                 packet = life.packet
-                flag = self._flag_state(packet.queue, decision, decision + ADMIT_LATENCY)
+                flag = self._flag_state(packet.queue, decision, group[0].admit_high)
                 verdicts = []
                 for which, state in enumerate(states):
                     usage = state.usage[packet.queue]
