@@ -690,7 +690,7 @@ model section.
    * - ``mc_rate_32``
      - 64-byte packets to a 32-beam group carry 16 Mpps of copies
    * - ``softrst_phase``, ``mc_softrst_phase``
-     - 16 soft resets into 64-byte traffic, unicast or with 4-beam multicast, whose
+     - 24 soft resets into 64-byte traffic, unicast or with 4-beam multicast, whose
        writes cover every phase of the 6-cycle frame, each followed at once by a
        table read and an ID read
    * - ``wred_colors``

@@ -273,6 +273,9 @@ def mc_flush():
     case.xoff(1 << flushed)
     case.ind("FLUSH", "QUEUE_STATE", "PACKETS", flushed << 3 | cls)
     case.xoff(1 << flushed)
+
+    # Copies are removed after FLUSH returns, so give the last reference time to go
+    case.cmd("wait", 1000)
     case.rd(FREE_BUFFERS, model.BUFFERS)
     case.ind("RESUME", "QUEUE_STATE", "PACKETS", flushed << 3 | cls)
     case.xoff(0)
@@ -518,10 +521,14 @@ def softrst_phase(name, title, seed, multicast):
     for number in range(2500):
         if multicast and number % 3 == 0:
             case.send(6, 64, group=40)
+        elif multicast and number % 3 == 1:
+            # Leave the four decisions of the multicast packet their 24 cycles, so that
+            # first beats stay in step with the decision frame
+            case.send(queues[number % len(queues)], 64, idle=20)
         else:
             case.send(queues[number % len(queues)], 64, idle=0)
     case.cmd("wait", 400)
-    for phase in range(16):
+    for phase in range(24):
         case.cmd("softrst", "tight")
         case.ind("READ", "ADMIT_QUEUE", "RESERVED", queues[phase % len(queues)], expected=40)
         case.rd(ID, 0x4D544D01)
@@ -536,7 +543,7 @@ def softrst_phase(name, title, seed, multicast):
 
 def softrst_phases():
     return [
-        softrst_phase("softrst_phase", "A datapath soft reset pulsed 16 times into 64-byte "
+        softrst_phase("softrst_phase", "A datapath soft reset pulsed 24 times into 64-byte "
                       "unicast traffic, its CTRL write falling in every phase of the 6-cycle "
                       "decision frame, and a table access as soon as each reset ends.",
                       110, False),
