@@ -704,6 +704,9 @@ model section.
        selected by an ECN-enabled profile. CE leaves unchanged, ECT leaves marked
        with the checksum that scapy computes, the others are dropped, and a multicast
        packet is marked on both beams (DR-14).
+   * - ``ecn_counted``
+     - A few CE, ECT and non-ECT copies selected for marking, with statistics
+       snapshots of their queues and beam, so that CE copies count as marked (DR-14)
    * - ``police_blind``, ``police_aware``
      - One color-blind and one color-aware policer at line rate against the RFC 2698
        model

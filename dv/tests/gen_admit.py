@@ -508,6 +508,36 @@ def ecn_dr14():
     return case
 
 
+def ecn_counted():
+    case = Case("ecn_counted", "A few CE, ECT and non-ECT copies selected by an ECN-enabled "
+                "profile, with the statistics snapshot of their queues, so that CE copies "
+                "count as marked and not as dropped (DR-14).", 119)
+    beam, other = 12, 19
+    marked = beam << 3 | 6
+    case.profile(6, 0, 0, model.BUFFERS, 0xFFFF, 1)
+    case.ind("WRITE", "ADMIT_QUEUE", "PROFILE", marked, 6)
+    case.group(31, [beam, other])
+    case.xoff(1 << beam | 1 << other)
+    case.start()
+    for number in range(24):
+        version, ecn = (4, 6)[number % 2], (number // 2) % 4
+        if number % 6 == 5:
+            case.send(6, 200, group=31, version=version, ecn=ecn)
+        else:
+            case.send(marked, 200, version=version, ecn=ecn)
+    case.settle_and_hold(1 << beam | 1 << other)
+    case.xoff(0)
+    case.cmd("drain")
+    case.cmd("stats", "queue", marked)
+    case.cmd("stats", "queue", other << 3 | 6)
+    case.cmd("stats", "beam", beam)
+    case.idle_queues([marked, other << 3 | 6])
+    case.cmd("end")
+    case.check("stats", "queue", marked, other << 3 | 6)
+    case.check("stats", "beam", beam)
+    return case
+
+
 # Soft reset in every phase of the decision frame
 
 def softrst_phase(name, title, seed, multicast):
@@ -660,7 +690,7 @@ def police_host_write():
 
 
 BUILDERS = [mc_beams, mc_exhaust, mc_flush, mc_pool_abort, mc_mixed_rate, mc_rate_32,
-            wred_colors, wred_ewma, ecn_dr14, police_rate, police_idle, police_host_write]
+            wred_colors, wred_ewma, ecn_dr14, ecn_counted, police_rate, police_idle, police_host_write]
 
 
 def main():

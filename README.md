@@ -167,7 +167,7 @@ Known faults and weaknesses:
 - `top_mc_beams`, `top_mc_exhaust`, `top_mc_flush`, `top_mc_pool_abort`,
   `top_mc_mixed_rate` and `top_mc_rate_32` fail until multicast groups are in the
   block, `top_wred_colors`, `top_wred_ewma` and `top_ecn_dr14` until WRED and ECN
-  marking are, and `top_police_blind`, `top_police_aware`, `top_police_drop_red`,
+  marking are (`top_ecn_counted` also until the statistics are), and `top_police_blind`, `top_police_aware`, `top_police_drop_red`,
   `top_police_many`, `top_police_rate`, `top_police_idle` and `top_police_host_write`
   until the policers are.
 - `top_metadata_errors` follows the multicast rules, in which a multicast packet to
