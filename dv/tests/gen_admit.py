@@ -689,8 +689,30 @@ def police_host_write():
     return case
 
 
+def police_mc():
+    case = Case("police_mc", "Multicast packets to three beams through a color-blind policer "
+                "that drops red. A red packet is dropped once as policed, and the policer's "
+                "color picks the WRED profile, which drops every yellow copy.", 120)
+    index, group, cls = 50, 9, 1
+    beams = [2, 17, 29]
+    case.group(group, beams)
+    case.police(index, 1.0, 2.0, 2000, 4000, policing.MODE_DROP_RED)
+    case.profile(7, 1, 0, 0, 0)
+    for queue in group_queues(beams, cls):
+        case.ind("WRITE", "ADMIT_QUEUE", "PROFILE", queue, 7)
+    case.start(START + 20000)
+    for _ in range(300):
+        case.send(cls, 256, color=case.rng.randrange(3), group=group, policer=index)
+    case.cmd("drain")
+    case.idle_queues(group_queues(beams, cls))
+    case.cmd("end")
+    case.check("police", index)
+    return case
+
+
 BUILDERS = [mc_beams, mc_exhaust, mc_flush, mc_pool_abort, mc_mixed_rate, mc_rate_32,
-            wred_colors, wred_ewma, ecn_dr14, ecn_counted, police_rate, police_idle, police_host_write]
+            wred_colors, wred_ewma, ecn_dr14, ecn_counted, police_rate, police_idle,
+            police_host_write, police_mc]
 
 
 def main():
