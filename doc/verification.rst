@@ -721,6 +721,9 @@ model section.
    * - ``police_host_write``
      - Writes of MODE and CIR during traffic, with the packets around each write
        taking either outcome and the values read back
+   * - ``police_mc``
+     - Multicast through a policer that drops red: a red packet is one policed drop,
+       and the policed color picks the WRED profile of each copy
 
 
 Planned tests

@@ -169,7 +169,7 @@ Known faults and weaknesses:
   block, `top_wred_colors`, `top_wred_ewma` and `top_ecn_dr14` until WRED and ECN
   marking are (`top_ecn_counted` also until the statistics are), and `top_police_blind`, `top_police_aware`, `top_police_drop_red`,
   `top_police_many`, `top_police_rate`, `top_police_idle` and `top_police_host_write`
-  until the policers are.
+  until the policers are (`top_police_mc` until both the policers and multicast).
 - `top_metadata_errors` follows the multicast rules, in which a multicast packet to
   an empty group is a drop with reason error and no metadata error, so it fails until
   multicast groups are in the block.
