@@ -110,7 +110,10 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | Router DRC errors | 0 | 0 | `make pnr` |
 
 Beam rates within 0.5% and the burst bound in every window need the shaper, which is
-not built, so they are not measured yet. `make pnr` and `make equiv` run outside CI;
+not built, so they are not measured yet. The rate of multicast copies (16 Mpps of
+64-byte copies to a 32-beam group, `top_mc_rate_32`) and the policer's green rate
+against its CIR (`top_police_rate`) are measured once multicast groups and the
+policers are in the block. `make pnr` and `make equiv` run outside CI;
 the last `make pnr` run routed every net of the full top with no router DRC error and
 met hold at both corners, but missed setup at the slow corner (see the known issues).
 
