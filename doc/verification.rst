@@ -494,8 +494,10 @@ first packet after it within the refill that the window spans, may take either c
 and is followed as it came out. The buckets are then moved by the least amount that
 explains that color.
 
-``dv/tests/gen_admit.py`` writes these scenarios. Where the specification leaves a
-point open, they assume this:
+``dv/tests/gen_admit.py`` writes these scenarios. With ``--long`` it writes
+``police_rate_long`` instead, 150,000 packets to one policer that ``make longrun``
+generates into ``build/cases_long`` and runs from ``dv/tests_long.list``, outside CI.
+Where the specification leaves a point open, the scenarios assume this:
 
 * The phase of admission's 6-cycle decision frame is not visible at the ports. The
   soft reset sweeps take the phase of each ``CTRL`` write from the last first beat

@@ -641,6 +641,25 @@ def police_rate():
     return case
 
 
+def police_rate_long():
+    count = 150000
+    case = Case("police_rate_long", "%d 64-byte IPv4 packets at 16 Mpps to one policer with "
+                "CIR 2 and PIR 4 bytes per cycle, for the green rate over a long run."
+                % count, 121)
+    index = 77
+    case.police(index, 2.0, 4.0, 2048, 2048, 0)
+    case.start(START + 20000)
+    for number in range(count):
+        case.send(number % model.QUEUES, 64, policer=index, version=4)
+    case.cmd("drain")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("end")
+    case.cmd("limit", 3000000)
+    case.check("police", index)
+    case.check("police_rate", index)
+    return case
+
+
 def police_idle():
     idle = (1 << 20) + 64
     case = Case("police_idle", "Policer 200 drained by a burst, idle for 2^20 + 64 cycles, "
@@ -715,14 +734,22 @@ BUILDERS = [mc_beams, mc_exhaust, mc_flush, mc_pool_abort, mc_mixed_rate, mc_rat
             police_host_write, police_mc]
 
 
+LONG_BUILDERS = [police_rate_long]
+
+
 def main():
     parser = argparse.ArgumentParser(description="Write the multicast, WRED, ECN, policer "
                                      "and soft reset scenarios.")
     parser.add_argument("--out", default=os.path.join(HERE, "cases"))
+    parser.add_argument("--long", action="store_true",
+                        help="write the long runs instead (into build/, never committed)")
     parser.add_argument("names", nargs="*", help="scenarios to write (default: all)")
     options = parser.parse_args()
-    cases = [builder() for builder in BUILDERS]
-    cases += softrst_phases() + police_cases()
+    if options.long:
+        cases = [builder() for builder in LONG_BUILDERS]
+    else:
+        cases = [builder() for builder in BUILDERS]
+        cases += softrst_phases() + police_cases()
     if options.names:
         cases = [case for case in cases if case.name in options.names]
     for case in cases:
