@@ -1273,8 +1273,9 @@ class Evaluation:
         latency, mismatches, results = best
         self.police_latency = latency
         self.police_results = results
-        self.note("policer update %d cycles after the first beat explains %d of %d colors"
-                  % (latency, len(results) - len(mismatches), len(results)))
+        self.note("policers: %d of %d colors as the model gives them (policed %d cycles "
+                  "after the first beat)" % (len(results) - len(mismatches), len(results),
+                                             latency))
         for text in mismatches:
             self.problem(None, "policer: " + text)
         for group, color, dropped, free in results:
@@ -1282,6 +1283,10 @@ class Evaluation:
                 life.packet.color = color
                 life.police_free = free
             if dropped:
+                # A policed drop counts once, against the packet's TUSER queue
+                first = group[0].packet
+                first.queue = first.tuser & 0xFF
+                first.beam = beam_of(first.queue)
                 group[0].replace("DROP_POLICED", False, "policed red")
                 for life in group[1:]:
                     life.replace(GONE, False, "policed red")
