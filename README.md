@@ -109,6 +109,8 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | 64-byte packets to one queue | 9.8 Mpps | 15.97 Mpps | `make test` (`top_dr2_one_queue`) |
 | DRR byte shares against quantum ratio | within 1% | within 0.15% | `make test` (`top_drr_shares`) |
 | Bytes sent on a beam after its XOFF rises | at most 9,216 | 8,720 | `make test` (`top_xoff_headroom`) |
+| 64-byte copies to a 32-beam multicast group | 16 Mpps | 16.00 Mpps | `make test` (`top_mc_rate_32`) |
+| Mixed unicast and multicast, 128 to 1,500 bytes | 10 Gb/s | 11.16 Gb/s | `make test` (`top_mc_mixed_rate`) |
 | Flip-flops | below 30,000 | 20,787 | `make synth` |
 | Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +0.02 ns (-1.22 ns with ideal clock and fan-out wires) | `make synth` |
 | Setup slack after layout, slow corner | 0 or more | -0.27 ns (-0.13 ns on an earlier RTL) | `make pnr` |
@@ -116,10 +118,8 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | Router DRC errors | 0 | 0 | `make pnr` |
 
 Beam rates within 0.5% and the burst bound in every window need the shaper, which is
-not built, so they are not measured yet. The rate of multicast copies (16 Mpps of
-64-byte copies to a 32-beam group, `top_mc_rate_32`) and the policer's green rate
-against its CIR (`top_police_rate`) are measured once multicast groups and the
-policers are in the block. `make pnr` and `make equiv` run outside CI;
+not built, so they are not measured yet. The policer's green rate against its CIR
+(`top_police_rate`) is measured once the policers are in the block. `make pnr` and `make equiv` run outside CI;
 the last `make pnr` run routed every net of the full top with no router DRC error and
 met hold at both corners, but missed setup at the slow corner (see the known issues).
 
@@ -141,11 +141,6 @@ Features not built yet:
 
 Known faults and weaknesses:
 
-- Top-level scenarios of multicast, WRED and ECN (the multicast form of DR-4, DR-14,
-  the flush of one copy while another is read, the 32-beam rate, EWMA convergence)
-  are written from the specification separately and are not in the suite yet. The
-  admit unit test, the bounded multicast proof and the release checkers that run in
-  every top test cover them at the unit level.
 - mtm_admit has about 2,870 flops against an allotment of about 2,000 (2,080 before
   multicast and WRED). The 4-entry decision FIFO holds 264 of them.
 
@@ -174,18 +169,11 @@ Known faults and weaknesses:
 - Mutants M012 and M031 survive their tests (their rows in `dv/mutants/mutants.tsv`
   give the reasons). M012 is equivalent by the read-ready rule but not proved, and M031
   only adds scheduler evaluations, which no test loads enough to see.
-- `top_softrst_phase` pulses the datapath soft reset in every phase of the 6-cycle
-  decision frame with unicast traffic. Its multicast form, `top_mc_softrst_phase`,
-  fails until multicast groups are in the block.
-- `top_mc_beams`, `top_mc_exhaust`, `top_mc_flush`, `top_mc_pool_abort`,
-  `top_mc_mixed_rate` and `top_mc_rate_32` fail until multicast groups are in the
-  block, `top_wred_colors`, `top_wred_ewma` and `top_ecn_dr14` until WRED and ECN
-  marking are (`top_ecn_counted` also until the statistics are), and `top_police_blind`, `top_police_aware`, `top_police_drop_red`,
-  `top_police_many`, `top_police_rate`, `top_police_idle` and `top_police_host_write`
-  until the policers are (`top_police_mc` until both the policers and multicast).
-- `top_metadata_errors` follows the multicast rules, in which a multicast packet to
-  an empty group is a drop with reason error and no metadata error, so it fails until
-  multicast groups are in the block.
+- `top_police_blind`, `top_police_aware`, `top_police_drop_red`, `top_police_many`,
+  `top_police_rate`, `top_police_idle`, `top_police_host_write` and `top_police_mc`
+  fail until the policers are in the block, and `top_ecn_counted` until the
+  statistics answer `SNAPSHOT` (it returns BAD_TABLE), so that CE copies can be seen
+  counted as marked.
 - The specification does not say in which phase of its 6-cycle frame admission
   decides, so the soft reset sweeps take the phase from the last first beat before
   each reset, and no register shows records or entries, so only `top_mc_exhaust`
