@@ -35,8 +35,8 @@ What works now, at the ports:
   alpha times the shared free buffers, a per-beam cap, and record, entry and buffer
   exhaustion.
 - Multicast by reference: 256 groups of up to 32 beams, one decision per copy in beam
-  order, one stored packet charged to the queue of its first admitted copy, and copies
-  at 16 Mpps for 64-byte packets to a 32-beam group.
+  order, one stored packet charged to the queue of its first admitted copy, and one
+  copy decision and one copy release per 6 cycles, the budget of 16 Mpps of copies.
 - WRED per queue with 16 profile sets of three colors, an EWMA average with a shift per
   set, draws of a 16-bit Galois LFSR from `LFSR_SEED`, and ECN marking of IPv4 (with
   the RFC 1624 checksum update) and IPv6 packets, CE counted as ECN-capable.
@@ -52,9 +52,11 @@ What works now, at the ports:
   buffer, age drop, SLVERR abort with the TUSER error flag.
 - AXI4-Lite registers, indirect tables, 64-bit global packet and byte counters, drop
   counters by reason, interrupts and the datapath soft reset.
+- Per-queue and per-beam statistics: 26 counters of 64 bits for each of 256 queues and
+  32 beams in SRAM, with snapshot and clear-on-read.
 
 Not built yet: policers, the shaper and the
-beam-level weighted DRR, per-queue and per-beam statistics, register shadows, and the
+beam-level weighted DRR, register shadows, and the
 integrity unit (scrub, leak audit, error log, quarantine). The known-issues list
 below carries each of them.
 
@@ -131,8 +133,10 @@ Features not built yet:
 - The shaper (CIR, PIR, queue and link buckets, lazy refill, rate commit), the
   beam-level weighted DRR and the rules of DR-8, DR-10 and DR-12. Beams are served
   round robin with no rate limit.
-- Per-queue and per-beam statistics with snapshot and clear-on-read. Only the global
-  counters exist.
+- Statistics events of intake and admit (policed, WRED, threshold, exhausted, and
+  flush and error drops at admission) do not reach the statistics unit yet, and ENQ_MARKED
+  is never sent, because the marked bit does not reach qman yet. `top_stats_mixed`
+  shows only those differences.
 - Register shadows. `COMMIT` and its pulse exist in the control unit, but the shaper
   and the scheduler keep no shadow banks yet, so a commit ends at once.
 - The integrity unit: scrub, the aged bit, the leak audit, the error log and
@@ -141,13 +145,14 @@ Features not built yet:
 
 Known faults and weaknesses:
 
-- mtm_admit has about 2,870 flops against an allotment of about 2,000 (2,080 before
-  multicast and WRED). The 4-entry decision FIFO holds 264 of them.
+- mtm_admit has 2,808 flops in `make synth TOP=mtm_admit` against an allotment of
+  about 2,000 (2,078 before multicast and WRED). The 4-entry decision FIFO holds 264
+  of them.
 
-- `top_stats_mixed`, `top_stats_b2b`, `top_irq_sources`, `top_integ_single`,
+- `top_stats_mixed`, `top_stats_b2b`, `top_integ_single`,
   `top_integ_double_link`, `top_integ_double_record`, `top_integ_double_entry`,
   `top_dr7_age_wrap`, `top_reset_integ` and `top_errlog_overflow` fail until the
-  statistics, the commit and the integrity unit are in the block (`top_dr7_age_wrap`
+  admission events and the integrity unit are in the block (`top_dr7_age_wrap`
   sends packets held for three wraps of the arrival time).
 - The double-bit scenarios accept any `AUDIT_HELD` and mismatch bit for the buffers
   of a quarantined queue, and no test raises `FATAL`, because the specification does
@@ -166,6 +171,8 @@ Known faults and weaknesses:
   with ideal wires, although its layout estimate meets the clock.
 - The formal proofs run with `make formal` and are not in CI yet. Their depths and
   results are in the verification guide.
+- Mutant M037 (the reset value of the admit other slot's write flag) survives
+  `admit_small`. It is equivalent by the reasoning in its row but not proved.
 - Mutants M012 and M031 survive their tests (their rows in `dv/mutants/mutants.tsv`
   give the reasons). M012 is equivalent by the read-ready rule but not proved, and M031
   only adds scheduler evaluations, which no test loads enough to see.
