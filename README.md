@@ -178,9 +178,10 @@ Known faults and weaknesses:
   only adds scheduler evaluations, which no test loads enough to see.
 - `top_police_blind`, `top_police_aware`, `top_police_drop_red`, `top_police_many`,
   `top_police_rate`, `top_police_idle`, `top_police_host_write` and `top_police_mc`
-  fail until the policers are in the block, and `top_ecn_counted` until the
-  statistics answer `SNAPSHOT` (it returns BAD_TABLE), so that CE copies can be seen
-  counted as marked.
+  fail until the policers are in the block. `top_ecn_counted` fails because the
+  per-queue and per-beam `MARKED` counters read 0 for marked and CE copies (DR-14
+  asks that a CE copy count as marked), and the `DROP` counters of reason WRED read 0
+  although the global `DROP_WRED` counts the same drops.
 - The specification does not say in which phase of its 6-cycle frame admission
   decides, so the soft reset sweeps take the phase from the last first beat before
   each reset, and no register shows records or entries, so only `top_mc_exhaust`
