@@ -701,6 +701,10 @@ model section.
    * - ``wred_ewma``
      - AVERAGE with shifts 2 and 6 under a rising usage, and after it converges to a
        usage held at a beam cap
+   * - ``wred_softrst``
+     - WRED draws on a held queue before and after a soft reset: AVERAGE reads 0
+       after it, PROFILE and LFSR_SEED are kept, and the draws go on in the LFSR's
+       sequence
    * - ``ecn_dr14``
      - CE, ECT(0), ECT(1) and non-ECT IPv4 and IPv6 copies, and version 5 packets,
        selected by an ECN-enabled profile. CE leaves unchanged, ECT leaves marked

@@ -417,6 +417,37 @@ def wred_colors():
     return case
 
 
+def wred_softrst():
+    case = Case("wred_softrst", "WRED draws on a held queue before and after a soft reset. "
+                "The averages start again from 0 and the LFSR goes on from where it was.", 122)
+    beam = 22
+    queue = beam << 3 | 4
+    case.wr(LFSR_SEED, 0x5EED)
+    case.profile(4, 0, 5, 300, 150)
+    case.ind("WRITE", "WRED", "SHIFT", 4, 1)
+    case.ind("WRITE", "ADMIT_QUEUE", "PROFILE", queue, 4)
+    case.xoff(1 << beam)
+    case.start()
+    for _ in range(250):
+        case.send(queue, 64)
+    settled = case.settle_and_hold(1 << beam)
+    case.cmd("softrst")
+    case.rd(LFSR_SEED, 0x5EED)
+    case.ind("READ", "ADMIT_QUEUE", "AVERAGE", queue, expected=0)
+    case.ind("READ", "ADMIT_QUEUE", "PROFILE", queue, expected=4)
+    case.xoff(1 << beam)
+    case.pause(settled + 60000)
+    for _ in range(250):
+        case.send(queue, 64)
+    case.settle_and_hold(1 << beam)
+    case.xoff(0)
+    case.cmd("drain")
+    case.idle_queues([queue])
+    case.cmd("end")
+    case.check("wred", queue, 0)
+    return case
+
+
 def expected_averages(shifts, arrivals):
     """Averages of held queues that take one buffer per arrival, as the model keeps them"""
     state = wred.WredState(model.QUEUES)
@@ -730,7 +761,7 @@ def police_mc():
 
 
 BUILDERS = [mc_beams, mc_exhaust, mc_flush, mc_pool_abort, mc_mixed_rate, mc_rate_32,
-            wred_colors, wred_ewma, ecn_dr14, ecn_counted, police_rate, police_idle,
+            wred_colors, wred_ewma, wred_softrst, ecn_dr14, ecn_counted, police_rate, police_idle,
             police_host_write, police_mc]
 
 
