@@ -83,11 +83,11 @@ SOFT_RESET_TAKE = 8
 # sees it, so traffic may start again that much before the logged end of a soft reset.
 SOFT_RESET_POLL = 60
 
-# The policer updates a packet's buckets some cycles after its first beat. The model
-# tries every fixed delay up to POLICE_LATENCY and lets a packet take either color
-# when POLICE_JITTER cycles of refill would change it.
-POLICE_LATENCY = 64
-POLICE_JITTER = 12
+# A packet is policed at the cycle of its first beat, exactly. The model can try later
+# fixed delays (up to POLICE_LATENCY) and let a packet take either color when
+# POLICE_JITTER cycles of refill would change it, but the specification allows neither.
+POLICE_LATENCY = 0
+POLICE_JITTER = 0
 
 
 # Host commands of the statistics, interrupt and integrity checks, whose length the
@@ -830,6 +830,7 @@ class Life:
         self.marked = False
         self.police_free = False
         self.wred_probability = None
+        self.admit_high = None
 
     def add(self, outcome, linked, reason=""):
         self.options.add((outcome, linked))
@@ -1121,11 +1122,25 @@ class Evaluation:
                     self.problem(life.arrival, "%s was taken during the soft reset of cycles "
                                  "%d to %d" % (life.packet.describe(), start, end))
 
+        # Admission decides one copy per 6 cycles, so the copies of the packets ahead
+        # can hold a packet's decision, and all that follows it, back beyond the usual
+        # bound. Unicast traffic never does.
+        backlog = -NEVER
+        previous = -NEVER
+        for life in sent:
+            if any(previous < start <= life.arrival for start, _, _ in self.resets):
+                backlog = -NEVER
+            previous = life.arrival
+            copies = len(self.copies_of[life.packet.number])
+            backlog = max(life.arrival + ADMIT_LATENCY, backlog + START_SPACING * copies)
+            life.admit_high = backlog
+            life.last_vis += backlog - (life.arrival + ADMIT_LATENCY)
+
         # Copies share the timing of their packet
         for group in self.copies_of:
             for life in group[1:]:
                 for name in ("last_low", "last_high", "first_vis", "last_vis", "counted",
-                             "soft_reset"):
+                             "soft_reset", "admit_high"):
                     setattr(life, name, getattr(group[0], name))
 
     # Output lines matched to packets, per queue in order
@@ -1198,33 +1213,42 @@ class Evaluation:
         for group in groups:
             packet = group[0].packet
             cycle = group[0].arrival + latency
+            # A host command acts at one cycle h within its window, and the buckets are
+            # refilled with the old values up to h
             while pending and pending[0][0].end < cycle:
-                _, index, field, value = pending.pop(0)
-                policers[index].write(field, value)
-            racing = any(event.start <= cycle and index == packet.policer
-                         for event, index, _, _ in pending)
+                event, index, field, value = pending.pop(0)
+                policers[index].write_at(event.start + 1, event.end, field, value)
+            racing = [(field, value) for event, index, field, value in pending
+                      if event.start <= cycle and index == packet.policer]
             bucket = policers[packet.policer]
             bucket.refill(cycle)
             color, margin = bucket.color(packet.length, packet.color)
             drop_red = bool(bucket.mode & policing.MODE_DROP_RED)
-            seen = self._seen_color(group)
-            free = racing or (margin is not None
-                              and margin <= bucket.jitter_bytes(POLICE_JITTER))
+            seen = observed = self._seen_color(group)
+            reach = bucket.jitter_bytes(POLICE_JITTER) + bucket.uncertain
+            bucket.uncertain = 0
+            free = bool(racing) or (margin is not None and margin <= reach)
             if free:
-                # Timing inside the allowed window decides, so follow the output
+                # Timing inside the allowed window decides, so follow the output and move
+                # the buckets by the least amount that explains it. A racing MODE write
+                # may turn red drop on or off for this packet.
+                drop_red = drop_red or any(field == policing.FIELD_MODE
+                                           and value & policing.MODE_DROP_RED
+                                           for field, value in racing)
+                if seen is None and drop_red:
+                    seen = policing.RED
                 if seen is not None:
+                    bucket.follow(packet.length, packet.color, seen)
                     color = seen
-                elif drop_red:
-                    color = policing.RED
-            elif seen is None and not (color == policing.RED and drop_red):
-                mismatches.append("%s is missing, expected %s" % (
-                    packet.describe(), policing.color_name(color)))
+            elif seen is None:
+                # No copy left, so the counters and the admission replay judge the color
+                pass
             elif seen is not None and (seen != color or (color == policing.RED and drop_red)):
                 mismatches.append("%s left %s, expected %s%s" % (
                     packet.describe(), policing.color_name(seen), policing.color_name(color),
                     " and dropped" if color == policing.RED and drop_red else ""))
             bucket.charge(packet.length, color)
-            results.append((group, color, color == policing.RED and drop_red and seen is None,
+            results.append((group, color, color == policing.RED and drop_red and observed is None,
                             free))
         return mismatches, results
 
@@ -1249,8 +1273,9 @@ class Evaluation:
         latency, mismatches, results = best
         self.police_latency = latency
         self.police_results = results
-        self.note("policer update %d cycles after the first beat explains %d of %d colors"
-                  % (latency, len(results) - len(mismatches), len(results)))
+        self.note("policers: %d of %d colors as the model gives them (policed %d cycles "
+                  "after the first beat)" % (len(results) - len(mismatches), len(results),
+                                             latency))
         for text in mismatches:
             self.problem(None, "policer: " + text)
         for group, color, dropped, free in results:
@@ -1258,6 +1283,10 @@ class Evaluation:
                 life.packet.color = color
                 life.police_free = free
             if dropped:
+                # A policed drop counts once, against the packet's TUSER queue
+                first = group[0].packet
+                first.queue = first.tuser & 0xFF
+                first.beam = beam_of(first.queue)
                 group[0].replace("DROP_POLICED", False, "policed red")
                 for life in group[1:]:
                     life.replace(GONE, False, "policed red")
@@ -1355,7 +1384,7 @@ class Evaluation:
                         apply_config(state, key, index, value)
                 applied += 1
             racing = [entry for entry in config[applied:] if admission_key(entry[1])]
-            if racing and racing[0][0].start <= decision + ADMIT_LATENCY:
+            if racing and racing[0][0].start <= life.admit_high:
                 event = racing[0][0]
                 self.problem(life.arrival, "%s arrives while %s may still be pending, so the "
                              "scenario does not fix its admission" % (packet.describe(),
@@ -1372,16 +1401,9 @@ class Evaluation:
                 life.replace("DROP_ERROR", False, "multicast group %d has no beam" % packet.group)
                 continue
 
-            # No scenario writes a multicast group, so a multicast packet has no copy and
-            # drops once with reason error
-            if packet.multicast:
-                life.replace("DROP_ERROR", False, "admission: multicast group without beams")
-                life.admitted = False
-                continue
-
             # Apply releases, in one state at their latest cycle and in the other at their earliest
             for which, state in enumerate(states):
-                bound = decision if which == 0 else decision + ADMIT_LATENCY
+                bound = decision if which == 0 else life.admit_high
                 heap = releases[which]
                 while heap and heap[0][0] < bound:
                     release(state, heapq.heappop(heap)[2])
@@ -1394,7 +1416,7 @@ class Evaluation:
             marks = set()
             for life in group:
                 packet = life.packet
-                flag = self._flag_state(packet.queue, decision, decision + ADMIT_LATENCY)
+                flag = self._flag_state(packet.queue, decision, group[0].admit_high)
                 verdicts = []
                 for which, state in enumerate(states):
                     usage = state.usage[packet.queue]

@@ -57,6 +57,16 @@ def expected_ranges(evaluation):
         if any(outcome == model.META for outcome, _ in life.final):
             continue
         deltas = [outcome_fields(packet, outcome, linked) for outcome, linked in life.final]
+
+        # A linked copy of a packet that WRED marked counts as marked
+        for delta in deltas:
+            if delta[ENQ_PKTS] and life.marked:
+                delta[MARKED] += 1
+        if life.marked is None:
+            deltas += [collections.Counter(delta) for delta in deltas]
+            for delta in deltas[len(deltas) // 2:]:
+                if delta[ENQ_PKTS]:
+                    delta[MARKED] += 1
         for key in (("queue", packet.queue), ("beam", packet.beam)):
             for field in range(COUNTERS_PER_ENTRY):
                 values = [delta[field] for delta in deltas]

@@ -119,6 +119,8 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | 64-byte packets to one queue | 9.8 Mpps | 15.97 Mpps | `make test` (`top_dr2_one_queue`) |
 | DRR byte shares against quantum ratio | within 1% | within 0.15% | `make test` (`top_drr_shares`) |
 | Bytes sent on a beam after its XOFF rises | at most 9,216 | 8,720 | `make test` (`top_xoff_headroom`) |
+| 64-byte copies to a 32-beam multicast group | 16 Mpps | 16.00 Mpps | `make test` (`top_mc_rate_32`) |
+| Mixed unicast and multicast, 128 to 1,500 bytes | 10 Gb/s | 11.16 Gb/s | `make test` (`top_mc_mixed_rate`) |
 | Flip-flops | below 30,000 | 20,787 | `make synth` |
 | Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +0.02 ns (-1.22 ns with ideal clock and fan-out wires) | `make synth` |
 | Setup slack after layout, slow corner | 0 or more | -0.27 ns (-0.13 ns on an earlier RTL) | `make pnr` |
@@ -126,7 +128,8 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | Router DRC errors | 0 | 0 | `make pnr` |
 
 Beam rates within 0.5% and the burst bound in every window need the shaper, which is
-not built, so they are not measured yet. `make pnr` and `make equiv` run outside CI;
+not built, so they are not measured yet. The policer's green rate against its CIR
+(`top_police_rate`) is measured once the policers are in the block. `make pnr` and `make equiv` run outside CI;
 the last `make pnr` run routed every net of the full top with no router DRC error and
 met hold at both corners, but missed setup at the slow corner (see the known issues).
 
@@ -148,11 +151,6 @@ Features not built yet:
 
 Known faults and weaknesses:
 
-- Top-level scenarios of multicast, WRED and ECN (the multicast form of DR-4, DR-14,
-  the flush of one copy while another is read, the 32-beam rate, EWMA convergence)
-  are written from the specification separately and are not in the suite yet. The
-  admit unit test, the bounded multicast proof and the release checkers that run in
-  every top test cover them at the unit level.
 - mtm_admit has about 2,870 flops against an allotment of about 2,000 (2,080 before
   multicast and WRED). The 4-entry decision FIFO holds 264 of them.
 - `top_stats_mixed`, `top_stats_b2b` and `top_irq_sources` fail until the statistics
@@ -194,9 +192,16 @@ Known faults and weaknesses:
 - Mutants M012 and M031 survive their tests (their rows in `dv/mutants/mutants.tsv`
   give the reasons). M012 is equivalent by the read-ready rule but not proved, and M031
   only adds scheduler evaluations, which no test loads enough to see.
-- A datapath soft reset in every phase of the admit decision frame, with an access in
-  the first cycle after it, is covered by the admit unit test (`admit_small`); its
-  top-level scenario is not in the suite yet.
+- `top_police_blind`, `top_police_aware`, `top_police_drop_red`, `top_police_many`,
+  `top_police_rate`, `top_police_idle`, `top_police_host_write` and `top_police_mc`
+  fail until the policers are in the block. `top_ecn_counted` fails because the
+  per-queue and per-beam `MARKED` counters read 0 for marked and CE copies (DR-14
+  asks that a CE copy count as marked), and the `DROP` counters of reason WRED read 0
+  although the global `DROP_WRED` counts the same drops.
+- The specification does not say in which phase of its 6-cycle frame admission
+  decides, so the soft reset sweeps take the phase from the last first beat before
+  each reset, and no register shows records or entries, so only `top_mc_exhaust`
+  shows that they all come back.
 - Line and branch coverage is not measured yet.
 - The simulation checker of class 0 service in the scheduler test allows 6 cycles per
   beam plus 16, but round robin can pass a beam whose XOFF is set at its turn, so the
