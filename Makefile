@@ -45,7 +45,7 @@ MODEL_CFLAGS := -O2 -mcx16
 help:
 	@echo "CI targets:    lint elab test mutants"
 	@echo "Other targets: coverage synth model formal pnr equiv equiv-units clean"
-	@echo "               longrun (the long shaping runs of dv/tests_long.list)"
+	@echo "               longrun (the long runs of dv/tests_long.list)"
 	@echo "Settings:      TESTS='<name> ...' runs those tests, JOBS=<n>"
 	@echo "               PROOFS='<name> ...' runs those proofs of dv/formal"
 	@echo "               TOP=<module> and SYNTH_PARAMS='<name>=<value> ...' for synth,"
@@ -135,6 +135,8 @@ coverage:
 longrun:
 	@echo "=== longrun: scenarios of dv/tests/gen_shape.py --long"
 	@$(PYTHON) dv/tests/gen_shape.py --long --out $(BUILD)/cases_long
+	@echo "=== longrun: scenarios of dv/tests/gen_admit.py --long"
+	@$(PYTHON) dv/tests/gen_admit.py --long --out $(BUILD)/cases_long
 	@echo "=== longrun: dv/tests_long.list, $(JOBS) jobs"
 	@$(PYTHON) dv/run_tests.py --list dv/tests_long.list --jobs $(JOBS) --out $(BUILD)/longrun \
 	  $(addprefix --only ,$(TESTS))

@@ -1,6 +1,5 @@
 Malaga-TM interface specification
-=================================
-
+==========================
 Malaga-TM takes IP packets on a 128-bit AXI4-Stream slave, stores them in 256-byte
 buffers in external DRAM through an AXI4 master, queues them in 256 class queues
 and sends them on a 128-bit AXI4-Stream master to 32 beams. You configure it and
@@ -173,6 +172,8 @@ queue.
 * The color is 3.
 * A unicast packet whose queue bits 7:3 differ from its beam. The beam and queue
   bits 7:3 of a multicast packet are not checked.
+* The police enable is set and the policer index is beyond the policer table. This
+  happens only in builds with fewer than 512 policers.
 * The first beat's TKEEP is zero or not contiguous from lane 0, or the first beat is
   not the last beat and its TKEEP is not all ones.
 
@@ -186,6 +187,60 @@ When the bytes received up to TLAST differ from the TUSER length, the packet is
 written as far as its buffers allow and then abandoned. It is counted once per copy
 as a drop with reason error. When the packet is short, the open burst is completed
 with WSTRB zero. When it is long, the beats past the TUSER length are discarded.
+
+Policers
+--------
+
+The block holds 512 two-rate three-color policers (RFC 2698). Policer ``p`` has a
+committed bucket ``Tc`` of depth ``CBS`` that fills at ``CIR``, and a peak bucket
+``Tp`` of depth ``PBS`` that fills at ``PIR``. A packet whose TUSER police enable is
+set is policed by the policer that its TUSER policer field names, with its TUSER
+length, before anything of it is stored. The result color replaces the TUSER color
+for admission, for WRED and in the output TUSER. A packet whose police enable is
+clear keeps its TUSER color.
+
+Rates are bytes per clock in unsigned 4.20 fixed point and depths are bytes, 24 bits
+each. Buckets hold bytes with 20 fraction bits and never go below zero or above
+their depth. All arithmetic below is exact, in units of 2^-20 bytes.
+
+Let ``t`` be the cycle in which a packet's first beat is accepted on ``s_axis``,
+``L`` its TUSER length and ``B = L * 2^20``. The packets of one policer are policed
+in the order of ``t``. For each packet, with ``t0`` the later of the ``t`` of the
+policer's previous packet and the cycle ``h`` of the last READ or WRITE of the
+policer (see below), or the end of reset when there is neither:
+
+1. Refill: ``Tc = min(CBS * 2^20, Tc + (t - t0) * CIR)`` and
+   ``Tp = min(PBS * 2^20, Tp + (t - t0) * PIR)``.
+2. Take the input color: the TUSER color when ``MODE`` bit 0 (color-aware) is set,
+   green when it is clear.
+3. If the input color is red or ``Tp < B``, the result is red and neither bucket
+   changes. Otherwise, if the input color is yellow or ``Tc < B``, the result is
+   yellow and ``Tp`` falls by ``B``. Otherwise the result is green and both buckets
+   fall by ``B``.
+4. When the result is red and ``MODE`` bit 1 (drop red) is set, the packet is
+   dropped whole before admission. It is counted once in ``DROP[0]`` (policed) with
+   color red, against its TUSER queue and that queue's beam, and never reaches the
+   admission checks. Otherwise it goes on with its result color.
+
+Because the refill is capped only at the depth, its result does not depend on how
+often the block brings a bucket up to date between packets. A policer that has been
+idle for any length of time is refilled for the whole of it (DR-7).
+
+When ``rst_n`` ends, every policer has the reset values of the ``POLICER`` table and
+full buckets, and from then on its buckets refill at its rates, also before its
+first packet. A write that raises a depth therefore lets the bucket grow to the new
+depth while the policer is idle. A soft reset keeps the whole table, buckets included. Whether a packet cut
+off by a soft reset was charged to its policer is free.
+
+A READ or WRITE of policer ``p`` through the ``POLICER`` table acts at one cycle
+``h``. The buckets are refilled with the old values up to ``h``, exactly as for a
+packet arriving at ``h``, and a written value applies from ``h`` on, so the next
+refill uses it for the time after ``h``. A packet with ``t >= h`` sees the new value
+and a packet with ``t < h`` the old one. ``h`` lies after the cycle in which the
+``IND_CMD`` write is accepted and no later than the cycle in which ``IND_RC`` bit 31
+clears. ``TC`` and ``TP`` read the buckets as refilled to ``h``. A write takes the
+low 24 bits of ``IND_DATA0`` for ``CIR``, ``PIR``, ``CBS`` and ``PBS``, and the low
+2 bits for ``MODE``.
 
 Admission
 ---------
@@ -346,11 +401,14 @@ Age limit
 
 ``time_now`` is a 10-bit counter that advances once every ``TIME_TICK`` cycles (every
 cycle when ``TIME_TICK`` is 0 or 1). When a copy reaches the reader and
-``AGE_LIMIT`` is not 0, the copy is dropped with reason age if
-``(time_now - arrival time) mod 1024 >= AGE_LIMIT``. It sends nothing and its
-buffers are released as for a sent copy. A packet held for longer than 1,024 ticks
-can look fresh again until the scrub pass that marks aged records exists (see the
-known-issues list).
+``AGE_LIMIT`` is not 0, the copy is dropped with reason age if its record is marked
+aged or ``(time_now - arrival time) mod 1024 >= AGE_LIMIT``. It sends nothing and
+its buffers are released as for a sent copy. The scrub marks records aged (see
+Integrity), which keeps a packet held for whole wraps of ``time_now`` from looking
+fresh, provided that ``TIME_TICK * (1023 - AGE_LIMIT) >= 131,072`` (DR-7). With the
+reset ``TIME_TICK`` of 96 no age limit meets that rule, so raise ``TIME_TICK`` to at
+least 129 before you set ``AGE_LIMIT`` (for example 256 cycles with a limit of up to
+511 ticks).
 
 Read errors
 ~~~~~~~~~~~
@@ -377,6 +435,111 @@ the owner fall and ``free`` rise, as for a unicast packet. A copy flushed while
 another copy of the same packet is being read only drops its own reference. A read
 error aborts only the copy that met it. A packet abandoned after a length mismatch
 or a write error is counted once per admitted copy as a drop with reason error.
+
+Integrity
+---------
+
+The link, record and entry RAMs hold each word with SECDED check bits. Every read
+corrects a single-bit error in what it returns, and finds a word with two or more
+bad bits uncorrectable.
+
+Scrub
+~~~~~
+
+While ``INTEG_CFG`` bit 0 is set, the block reads every word of the three RAMs in
+turn, from word 0 to the last and around again, each RAM on its own and one word at
+a time, in cycles that the datapath does not use. A word with a single-bit error is
+written back corrected before the next word of that RAM is read, unless the datapath
+has written the word since the scrub read it, in which case the new word stands. Each
+corrected word counts once in ``SCRUB_CORRECTED``, writes an error log entry of kind
+0 and raises ``ECC_SINGLE``. A word corrected by a datapath read is not written back
+and is not counted until the scrub reaches it.
+
+In an idle block a pass takes about 5 cycles a word: 163,840 cycles over the link RAM
+and 81,920 over the record and entry RAMs. Traffic stretches a pass by the share of
+cycles that it takes from the RAM. The rule under Age limit allows 131,072 cycles
+for a pass over the record RAM. Clearing bit 0 stops the scrub after the word in
+hand. Setting it again goes on from the next word. A soft reset starts every pass
+again at word 0.
+
+The record pass also marks aged every record in use (reference count above 0) for
+which ``AGE_LIMIT`` is not 0 and ``(time_now - arrival time) mod 1024 >= AGE_LIMIT``.
+The mark is written like a correction, and a decrement of the record between the
+scrub's read and its write leaves the mark to the next pass.
+
+Uncorrectable words
+~~~~~~~~~~~~~~~~~~~
+
+An uncorrectable word counts in ``SCRUB_UNCORRECTABLE``, writes an error log entry
+of kind 1 and raises ``ECC_DOUBLE``, once per word: the block remembers the last four
+uncorrectable words it reported and does not report them again until a soft reset.
+What else happens depends on where the word is met.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Met by
+     - Outcome
+   * - The reader, in a copy's record or in a link word of its chain
+     - The copy is aborted as for a read error (TUSER error if a beat has left,
+       otherwise nothing is sent) and counted as a drop with reason error. The record
+       is poisoned and the queue of the copy is quarantined.
+   * - The queue manager, in an entry of a queue
+     - The queue is quarantined.
+   * - A decrement of a record's reference count
+     - The copy's usage is released as usual. The record is left as it is, and the
+       queue of the copy is quarantined.
+   * - The walk to a chain's tail when a record is freed
+     - The walk stops and the rest of the chain is left in place (DR-6).
+   * - A free list
+     - Fatal: ``STATUS.FATAL`` is set, ``FATAL`` is raised, an error log entry of
+       kind 2 (word index 0) is written, and no packet starts on ``s_axis`` until
+       ``rst_n``.
+   * - The scrub
+     - Logged and counted only. The queue is quarantined when the datapath meets
+       the word.
+
+A quarantined queue is never chosen by the scheduler again, every later arrival to it
+is dropped with reason error, and ``QUEUE_STATE.FLAGS`` bit 1 shows it. The flag is
+set a few cycles after the word is met, and copies of the queue that the scheduler
+chose before then are sent as usual, like copies chosen before a flush. Its copies and
+their buffers stay where they are until a soft reset, and no decrement frees a
+poisoned record or its chain. ``QUARANTINE`` is raised when a queue is quarantined.
+
+Error log
+~~~~~~~~~
+
+The error log is a FIFO of 16 entries in the ``ERRLOG_DATA`` format: RAM (0 link,
+1 record, 2 entry, 3 audit), kind (0 corrected, 1 uncorrectable, 2 fatal, 3 audit
+mismatch) and word index (0 for fatal and audit entries). ``ERRLOG`` is raised for
+every entry written. An entry that finds the log full is lost, sets the overflow
+flag and raises ``ERRLOG_OVERFLOW``. When two sources write in one cycle, they are
+logged one after the other, the scrub's entries last.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+Write ``ECC_INJECT`` with bit 8 set to arm it. The next datapath write to the RAM that
+bits 1:0 name stores its word with data bit 0 inverted, and bit 1 as well when bit 4
+is set, and bit 8 then clears. The check bits are those of the true word, so a later
+read finds a single-bit or an uncorrectable error. Scrub write-backs never take the
+injection. A write to ``ECC_INJECT`` while it is armed replaces the setting.
+
+Leak audit
+~~~~~~~~~~
+
+While ``INTEG_CFG`` bit 1 is set, the block audits its buffers once in every quiet
+window: when no packet has been received, written, returned or read for 256 cycles.
+Copies held in queues do not prevent a quiet window. The audit takes the free count
+that ``FREE_BUFFERS`` shows and, counted on its own, the buffers held by records in
+use and by packets still being written. ``AUDIT_STATUS`` bits 15:0 then hold the free
+count, bit 31 is set, and bit 30 is set when the free count plus ``AUDIT_HELD``
+differs from 32,768. A mismatch writes an error log entry of RAM 3 and kind 3 and
+raises ``AUDIT``. The buffers of a quarantined queue's copies count as held, and a
+chain left in place by a stopped walk counts as neither, so it shows as a mismatch.
+The next audit waits for the next quiet window. A soft reset clears ``AUDIT_STATUS``
+and ``AUDIT_HELD``.
 
 Flush
 -----
@@ -585,6 +748,11 @@ Requests that meet
        the two comes first for a decision made while the command is pending is free.
    * - Host read of a counting field while traffic runs
      - Returns the value at one instant between the command's start and its return.
+   * - Host READ or WRITE and packets of one policer
+     - The command acts at one cycle ``h`` as described under Policers. Packets
+       accepted up to the cycle of the ``IND_CMD`` write see the old values, and
+       packets accepted after ``IND_RC`` bit 31 clears see the new ones.
+=======
    * - Snapshot of a queue or beam while its events arrive
      - Each event counts once, before or after the snapshot's instant, as set out
        under Statistics.

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 -f rtl/mtm_common.f
+rtl/mtm_intake_policer.v
 rtl/mtm_intake.v
 rtl/mtm_admit_accounts.v
 rtl/mtm_admit_copies.v
@@ -23,6 +24,7 @@ rtl/mtm_deq_output.v
 rtl/mtm_deq.v
 rtl/mtm_stats_pipe.v
 rtl/mtm_stats.v
+rtl/mtm_integ.v
 rtl/mtm_ctrl_counters.v
 rtl/mtm_ctrl.v
 rtl/mtm_top.v

@@ -273,6 +273,9 @@ def mc_flush():
     case.xoff(1 << flushed)
     case.ind("FLUSH", "QUEUE_STATE", "PACKETS", flushed << 3 | cls)
     case.xoff(1 << flushed)
+
+    # Copies are removed after FLUSH returns, so give the last reference time to go
+    case.cmd("wait", 1000)
     case.rd(FREE_BUFFERS, model.BUFFERS)
     case.ind("RESUME", "QUEUE_STATE", "PACKETS", flushed << 3 | cls)
     case.xoff(0)
@@ -414,6 +417,37 @@ def wred_colors():
     return case
 
 
+def wred_softrst():
+    case = Case("wred_softrst", "WRED draws on a held queue before and after a soft reset. "
+                "The averages start again from 0 and the LFSR goes on from where it was.", 122)
+    beam = 22
+    queue = beam << 3 | 4
+    case.wr(LFSR_SEED, 0x5EED)
+    case.profile(4, 0, 5, 300, 150)
+    case.ind("WRITE", "WRED", "SHIFT", 4, 1)
+    case.ind("WRITE", "ADMIT_QUEUE", "PROFILE", queue, 4)
+    case.xoff(1 << beam)
+    case.start()
+    for _ in range(250):
+        case.send(queue, 64)
+    settled = case.settle_and_hold(1 << beam)
+    case.cmd("softrst")
+    case.rd(LFSR_SEED, 0x5EED)
+    case.ind("READ", "ADMIT_QUEUE", "AVERAGE", queue, expected=0)
+    case.ind("READ", "ADMIT_QUEUE", "PROFILE", queue, expected=4)
+    case.xoff(1 << beam)
+    case.pause(settled + 60000)
+    for _ in range(250):
+        case.send(queue, 64)
+    case.settle_and_hold(1 << beam)
+    case.xoff(0)
+    case.cmd("drain")
+    case.idle_queues([queue])
+    case.cmd("end")
+    case.check("wred", queue, 0)
+    return case
+
+
 def expected_averages(shifts, arrivals):
     """Averages of held queues that take one buffer per arrival, as the model keeps them"""
     state = wred.WredState(model.QUEUES)
@@ -505,6 +539,36 @@ def ecn_dr14():
     return case
 
 
+def ecn_counted():
+    case = Case("ecn_counted", "A few CE, ECT and non-ECT copies selected by an ECN-enabled "
+                "profile, with the statistics snapshot of their queues, so that CE copies "
+                "count as marked and not as dropped (DR-14).", 119)
+    beam, other = 12, 19
+    marked = beam << 3 | 6
+    case.profile(6, 0, 0, model.BUFFERS, 0xFFFF, 1)
+    case.ind("WRITE", "ADMIT_QUEUE", "PROFILE", marked, 6)
+    case.group(31, [beam, other])
+    case.xoff(1 << beam | 1 << other)
+    case.start()
+    for number in range(24):
+        version, ecn = (4, 6)[number % 2], (number // 2) % 4
+        if number % 6 == 5:
+            case.send(6, 200, group=31, version=version, ecn=ecn)
+        else:
+            case.send(marked, 200, version=version, ecn=ecn)
+    case.settle_and_hold(1 << beam | 1 << other)
+    case.xoff(0)
+    case.cmd("drain")
+    case.cmd("stats", "queue", marked)
+    case.cmd("stats", "queue", other << 3 | 6)
+    case.cmd("stats", "beam", beam)
+    case.idle_queues([marked, other << 3 | 6])
+    case.cmd("end")
+    case.check("stats", "queue", marked, other << 3 | 6)
+    case.check("stats", "beam", beam)
+    return case
+
+
 # Soft reset in every phase of the decision frame
 
 def softrst_phase(name, title, seed, multicast):
@@ -518,10 +582,14 @@ def softrst_phase(name, title, seed, multicast):
     for number in range(2500):
         if multicast and number % 3 == 0:
             case.send(6, 64, group=40)
+        elif multicast and number % 3 == 1:
+            # Leave the four decisions of the multicast packet their 24 cycles, so that
+            # first beats stay in step with the decision frame
+            case.send(queues[number % len(queues)], 64, idle=20)
         else:
             case.send(queues[number % len(queues)], 64, idle=0)
     case.cmd("wait", 400)
-    for phase in range(16):
+    for phase in range(24):
         case.cmd("softrst", "tight")
         case.ind("READ", "ADMIT_QUEUE", "RESERVED", queues[phase % len(queues)], expected=40)
         case.rd(ID, 0x4D544D01)
@@ -536,7 +604,7 @@ def softrst_phase(name, title, seed, multicast):
 
 def softrst_phases():
     return [
-        softrst_phase("softrst_phase", "A datapath soft reset pulsed 16 times into 64-byte "
+        softrst_phase("softrst_phase", "A datapath soft reset pulsed 24 times into 64-byte "
                       "unicast traffic, its CTRL write falling in every phase of the 6-cycle "
                       "decision frame, and a table access as soon as each reset ends.",
                       110, False),
@@ -557,8 +625,7 @@ def police_case(name, title, seed, count, policers, mode, colors, spread=1):
         pbs = cbs * 2
         configs[index] = (cir, pir, cbs, pbs)
         case.police(index, cir, pir, cbs, pbs, mode)
-    case.cmd("wait", 20000)
-    case.start()
+    case.start(START + 20000)
     order = list(policers)
     for number in range(count):
         index = order[(number // spread) % len(order)] if spread else case.rng.choice(order)
@@ -568,7 +635,8 @@ def police_case(name, title, seed, count, policers, mode, colors, spread=1):
     case.cmd("drain")
     case.rd(FREE_BUFFERS, model.BUFFERS)
     case.cmd("end")
-    case.check("police", *sorted(policers)[:8])
+    used = sorted(set(tuser >> 13 & 0x1FF for tuser, _, _ in case.meta))
+    case.check("police", *used[:8])
     return case
 
 
@@ -593,13 +661,31 @@ def police_rate():
                 "yellow bytes the PIR.", 116)
     index = 77
     case.police(index, 2.0, 4.0, 2048, 2048, 0)
-    case.cmd("wait", 20000)
-    case.start()
+    case.start(START + 20000)
     for number in range(8000):
         case.send(number % model.QUEUES, 64, policer=index)
     case.cmd("drain")
     case.rd(FREE_BUFFERS, model.BUFFERS)
     case.cmd("end")
+    case.check("police", index)
+    case.check("police_rate", index)
+    return case
+
+
+def police_rate_long():
+    count = 150000
+    case = Case("police_rate_long", "%d 64-byte IPv4 packets at 16 Mpps to one policer with "
+                "CIR 2 and PIR 4 bytes per cycle, for the green rate over a long run."
+                % count, 121)
+    index = 77
+    case.police(index, 2.0, 4.0, 2048, 2048, 0)
+    case.start(START + 20000)
+    for number in range(count):
+        case.send(number % model.QUEUES, 64, policer=index, version=4)
+    case.cmd("drain")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("end")
+    case.cmd("limit", 3000000)
     case.check("police", index)
     case.check("police_rate", index)
     return case
@@ -612,8 +698,7 @@ def police_idle():
                 "that must be green (DR-7).", 117)
     index = 200
     case.police(index, 0.04, 0.08, 16000, 16000, 0)
-    case.cmd("wait", 20000)
-    case.start()
+    case.start(START + 20000)
     for _ in range(40):
         case.send(index, 1500, policer=index)
     case.pause(case.clock + idle)
@@ -634,18 +719,17 @@ def police_host_write():
                 "10 meets its traffic. Both writes read back as written.", 118)
     case.police(9, 15.5, 15.5, 16000, 16000, policing.MODE_AWARE)
     case.police(10, 1.0, 2.0, 4000, 8000, 0)
-    case.cmd("wait", 20000)
-    case.start()
+    case.start(START + 20000)
     for number in range(1200):
         if number % 2:
             case.send(number % model.QUEUES, 128, color=2, policer=9)
         else:
             case.send(number % model.QUEUES, 128, policer=10)
-    span = case.clock - START
-    case.at(START + span // 3)
+    span = case.clock - case.started
+    case.at(case.started + span // 3)
     case.ind("WRITE", "POLICER", "MODE", 9, policing.MODE_AWARE | policing.MODE_DROP_RED)
     case.ind("WRITE", "POLICER", "CIR", 10, rate_of(0.25))
-    case.at(START + 2 * span // 3)
+    case.at(case.started + 2 * span // 3)
     case.ind("READ", "POLICER", "MODE", 9, expected=policing.MODE_AWARE | policing.MODE_DROP_RED)
     case.ind("READ", "POLICER", "CIR", 10, expected=rate_of(0.25))
     case.cmd("drain")
@@ -655,18 +739,48 @@ def police_host_write():
     return case
 
 
+def police_mc():
+    case = Case("police_mc", "Multicast packets to three beams through a color-blind policer "
+                "that drops red. A red packet is dropped once as policed, and the policer's "
+                "color picks the WRED profile, which drops every yellow copy.", 120)
+    index, group, cls = 50, 9, 1
+    beams = [2, 17, 29]
+    case.group(group, beams)
+    case.police(index, 1.0, 2.0, 2000, 4000, policing.MODE_DROP_RED)
+    case.profile(7, 1, 0, 0, 0)
+    for queue in group_queues(beams, cls):
+        case.ind("WRITE", "ADMIT_QUEUE", "PROFILE", queue, 7)
+    case.start(START + 20000)
+    for _ in range(300):
+        case.send(cls, 256, color=case.rng.randrange(3), group=group, policer=index)
+    case.cmd("drain")
+    case.idle_queues(group_queues(beams, cls))
+    case.cmd("end")
+    case.check("police", index)
+    return case
+
+
 BUILDERS = [mc_beams, mc_exhaust, mc_flush, mc_pool_abort, mc_mixed_rate, mc_rate_32,
-            wred_colors, wred_ewma, ecn_dr14, police_rate, police_idle, police_host_write]
+            wred_colors, wred_ewma, wred_softrst, ecn_dr14, ecn_counted, police_rate, police_idle,
+            police_host_write, police_mc]
+
+
+LONG_BUILDERS = [police_rate_long]
 
 
 def main():
     parser = argparse.ArgumentParser(description="Write the multicast, WRED, ECN, policer "
                                      "and soft reset scenarios.")
     parser.add_argument("--out", default=os.path.join(HERE, "cases"))
+    parser.add_argument("--long", action="store_true",
+                        help="write the long runs instead (into build/, never committed)")
     parser.add_argument("names", nargs="*", help="scenarios to write (default: all)")
     options = parser.parse_args()
-    cases = [builder() for builder in BUILDERS]
-    cases += softrst_phases() + police_cases()
+    if options.long:
+        cases = [builder() for builder in LONG_BUILDERS]
+    else:
+        cases = [builder() for builder in BUILDERS]
+        cases += softrst_phases() + police_cases()
     if options.names:
         cases = [case for case in cases if case.name in options.names]
     for case in cases:
