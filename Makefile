@@ -131,7 +131,7 @@ coverage:
 	@command -v $(VERILATOR) >/dev/null || { echo "coverage: $(VERILATOR) not found"; exit 1; }
 	@$(PYTHON) dv/coverage/run.py --jobs $(JOBS) --out $(BUILD)/coverage $(addprefix --only ,$(TESTS))
 
-# Long shaping runs outside CI, with their scenarios generated into the build folder
+# Long runs outside CI, with their scenarios generated into the build folder
 longrun:
 	@echo "=== longrun: scenarios of dv/tests/gen_shape.py --long"
 	@$(PYTHON) dv/tests/gen_shape.py --long --out $(BUILD)/cases_long
