@@ -50,7 +50,7 @@ list in the README carries every case whose test is missing or failing.
      - Each chain is charged to one owner queue kept in its record. Reservations
        use the charged count, and the shared free sum is signed and asserted
        non-negative.
-     - ``admit_small``, ``admit_full`` (two queues within reservation near exhaustion), ``top_pool_abort``. The multicast form: ``admit_small``, ``admit_formal`` (phase 9, copies after the owner charge nothing) and the ``mcast`` proof. Its top-level scenario is not written yet.
+     - ``admit_small``, ``admit_full`` (two queues within reservation near exhaustion), ``top_pool_abort``. The multicast form: ``top_mc_pool_abort``, ``admit_small``, ``admit_formal`` (phase 9, copies after the owner charge nothing) and the ``mcast`` proof.
    * - DR-5
      - A flush emptied a queue in the middle of an ActiveList. Unlinking it, or
        leaving it linked and appending it again, cut the list or made a loop.
@@ -129,4 +129,4 @@ list in the README carries every case whose test is missing or failing.
      - Lost packets
      - ECN field 11 counts as ECN-capable. A CE packet selected by WRED is forwarded
        unchanged and counted as marked.
-     - ``admit_small``, ``admit_full`` (phase 10, CE packets marked and passed unchanged). Its top-level scenario is not written yet.
+     - ``top_ecn_dr14``, ``admit_small``, ``admit_full`` (phase 10, CE packets marked and passed unchanged)

@@ -1372,13 +1372,6 @@ class Evaluation:
                 life.replace("DROP_ERROR", False, "multicast group %d has no beam" % packet.group)
                 continue
 
-            # No scenario writes a multicast group, so a multicast packet has no copy and
-            # drops once with reason error
-            if packet.multicast:
-                life.replace("DROP_ERROR", False, "admission: multicast group without beams")
-                life.admitted = False
-                continue
-
             # Apply releases, in one state at their latest cycle and in the other at their earliest
             for which, state in enumerate(states):
                 bound = decision if which == 0 else decision + ADMIT_LATENCY

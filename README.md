@@ -142,16 +142,10 @@ Features not built yet:
 
 Known faults and weaknesses:
 
-- Top-level scenarios of multicast, WRED and ECN (the multicast form of DR-4, DR-14,
-  the flush of one copy while another is read, the 32-beam rate, EWMA convergence)
-  are written from the specification separately and are not in the suite yet. The
-  admit unit test, the bounded multicast proof and the release checkers that run in
-  every top test cover them at the unit level.
 - mtm_admit has 2,808 flops in `make synth TOP=mtm_admit` against an allotment of
   about 2,000 (2,078 before multicast and WRED). The 4-entry decision FIFO holds 264
   of them.
 
-- `top_stats_mixed`, `top_stats_b2b`, `top_irq_sources`, `top_integ_single`,
 - `top_stats_mixed`, `top_stats_b2b`, `top_integ_single`,
   `top_integ_double_link`, `top_integ_double_record`, `top_integ_double_entry`,
   `top_dr7_age_wrap`, `top_reset_integ` and `top_errlog_overflow` fail until the
