@@ -36,7 +36,7 @@ What works now, at the ports:
   exhaustion.
 - Multicast by reference: 256 groups of up to 32 beams, one decision per copy in beam
   order, one stored packet charged to the queue of its first admitted copy, and one
-  copy decision and one copy release per 6 cycles, the budget of 16 Mpps of copies.
+  copy decision and one copy release per 6 cycles, so copies leave at 16 Mpps.
 - WRED per queue with 16 profile sets of three colors, an EWMA average with a shift per
   set, draws of a 16-bit Galois LFSR from `LFSR_SEED`, and ECN marking of IPv4 (with
   the RFC 1624 checksum update) and IPv6 packets, CE counted as ECN-capable.
@@ -109,6 +109,7 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | 64-byte packets across queues | 16 Mpps | 16.00 Mpps | `make test` (`top_rate_64`) |
 | 64-byte packets in DRR classes of one beam | 16 Mpps | 16.00 Mpps | `make test` (`top_drr_rate`) |
 | 64-byte packets to one queue | 9.8 Mpps | 15.97 Mpps | `make test` (`top_dr2_one_queue`) |
+| Copies of 64-byte packets to a 32-beam group | 16 Mpps | 16.00 Mpps | `make test` (`top_mc_rate_32`) |
 | DRR byte shares against quantum ratio | within 1% | within 0.15% | `make test` (`top_drr_shares`) |
 | Bytes sent on a beam after its XOFF rises | at most 9,216 | 8,720 | `make test` (`top_xoff_headroom`) |
 | Flip-flops | below 30,000 | 20,787 | `make synth` |
