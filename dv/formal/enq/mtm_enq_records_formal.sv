@@ -120,6 +120,7 @@ module mtm_enq_records_formal #(
       .qd_ready(qd_ready),
       .qd_record(decrement_record),
       .qd_queue({QUEUE_W{1'b0}}),
+      .qd_reason(`MTM_DROP_FLUSH),
       .qd_length({`MTM_LEN_W{1'b0}}),
       .cr_valid(cr_valid),
       .cr_ready(cr_ready),

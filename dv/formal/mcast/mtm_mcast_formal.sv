@@ -114,7 +114,18 @@ module mtm_mcast_formal #(
       .nb_req_buffer({BUF_W{1'b0}}),
       .nb_rsp_valid (),
       .nb_rsp_next  (),
-      .nb_rsp_error ()
+      .nb_rsp_error (),
+      .sc_req_valid (1'b0),
+      .sc_req_ready (),
+      .sc_req_index ({BUF_W{1'b0}}),
+      .sc_rsp_valid (),
+      .sc_rsp_single(),
+      .sc_rsp_double(),
+      .inject_arm   (1'b0),
+      .inject_double(1'b0),
+      .inject_done  (),
+      .walk_error_valid (),
+      .walk_error_buffer()
   );
 
   mtm_enq_records #(
@@ -126,6 +137,7 @@ module mtm_mcast_formal #(
       .clk          (clk),
       .rst_n        (rst_n),
       .time_now     ({`MTM_TIME_W{1'b0}}),
+      .cfg_age_limit({`MTM_TIME_W{1'b0}}),
       .init_done    (records_init_done),
       .fatal        (records_fatal),
       .busy         (),
@@ -162,11 +174,14 @@ module mtm_mcast_formal #(
       .dd_queue     ({QUEUE_W{1'b0}}),
       .dd_tail      (second[dd_head_reg]),
       .dd_tail_valid(1'b1),
+      .dd_length    ({`MTM_LEN_W{1'b0}}),
       .dd_poison    (1'b0),
       .qd_valid     (qd_valid_reg),
       .qd_ready     (qd_ready),
       .qd_record    (record_of[qd_head_reg]),
       .qd_queue     ({QUEUE_W{1'b0}}),
+      .qd_reason    (`MTM_DROP_FLUSH),
+      .qd_length    ({`MTM_LEN_W{1'b0}}),
       .cr_valid     (cr_valid),
       .cr_ready     (cr_ready),
       .cr_head      (cr_head),
@@ -182,7 +197,25 @@ module mtm_mcast_formal #(
       .rl_free      (),
       .rl_owner     (),
       .drop_valid   (),
-      .drop_reason  ()
+      .drop_reason  (),
+      .ev_valid     (),
+      .ev_kind      (),
+      .ev_reason    (),
+      .ev_queue     (),
+      .ev_color     (),
+      .ev_length    (),
+      .sc_req_valid (1'b0),
+      .sc_req_ready (),
+      .sc_req_index ({REC_W{1'b0}}),
+      .sc_rsp_valid (),
+      .sc_rsp_single(),
+      .sc_rsp_double(),
+      .inject_arm   (1'b0),
+      .inject_double(1'b0),
+      .inject_done  (),
+      .dec_error_valid (),
+      .dec_error_record(),
+      .dec_error_queue ()
   );
 
   wire ab_fire = ab_valid && take && !building_reg;

@@ -76,6 +76,7 @@ module mtm_qman_formal #(
       .eq_queue       (eq_queue),
       .eq_record      (eq_record),
       .eq_length      (`MTM_LEN_W'd64),
+      .eq_marked      (1'b0),
       .pop_valid      (pop_valid),
       .pop_ready      (pop_ready),
       .pop_queue      (pop_queue),
