@@ -102,8 +102,10 @@ class ShapeCase(gen_cases.Case):
         lists = []
         for queue, total, (low, high) in flows:
             lengths = []
-            while sum(lengths) < total:
+            queued = 0
+            while queued < total:
                 lengths.append(self.rng.randint(low, high))
+                queued += lengths[-1]
             lists.append((queue, lengths))
         position = 0
         while any(position < len(lengths) for _, lengths in lists):
