@@ -120,8 +120,8 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | Copies of 64-byte packets to a 32-beam group | 16 Mpps | 16.00 Mpps | `make test` (`top_mc_rate_32`) |
 | DRR byte shares against quantum ratio | within 1% | within 0.15% | `make test` (`top_drr_shares`) |
 | Bytes sent on a beam after its XOFF rises | at most 9,216 | 8,720 | `make test` (`top_xoff_headroom`) |
-| 64-byte copies to a 32-beam multicast group | 16 Mpps | 16.00 Mpps | `make test` (`top_mc_rate_32`) |
 | Mixed unicast and multicast, 128 to 1,500 bytes | 10 Gb/s | 11.16 Gb/s | `make test` (`top_mc_mixed_rate`) |
+| Policer green bytes against its CIR (1.536 Gb/s) under 16 Mpps of 64-byte packets | none stated (RFC 2698 bound: CBS plus 9,216 bytes) | +0.026% (20 of 77,100 bytes) | `make test` (`top_police_rate`) |
 | Flip-flops | below 30,000 | 20,787 | `make synth` |
 | Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +0.02 ns (-1.22 ns with ideal clock and fan-out wires) | `make synth` |
 | Setup slack after layout, slow corner | 0 or more | -0.27 ns (-0.13 ns on an earlier RTL) | `make pnr` |
@@ -129,8 +129,7 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | Router DRC errors | 0 | 0 | `make pnr` |
 
 Beam rates within 0.5% and the burst bound in every window need the shaper, which is
-not built, so they are not measured yet. The policer's green rate against its CIR
-(`top_police_rate`) is measured once the policers are in the block. `make pnr` and `make equiv` run outside CI;
+not built, so they are not measured yet. `make pnr` and `make equiv` run outside CI;
 the last `make pnr` run routed every net of the full top with no router DRC error and
 met hold at both corners, but missed setup at the slow corner (see the known issues).
 
@@ -160,12 +159,6 @@ Known faults and weaknesses:
   their checker: it expects a copy that meets a bad link word after its first beat to
   send nothing (the specification aborts it with the TUSER error flag), and copies
   chosen before the quarantine to be lost (the specification sends them).
-- `top_police_blind`, `top_police_aware` and `top_police_host_write` fail because the
-  reference model starts a policer's refill at its first packet and does not refill at
-  a host write, where the specification refills from the end of reset and at each
-  command. `top_police_many` reports one more policed drop than the model, although
-  the block's colors of all its 1,500 policed packets equal the model's RFC 2698
-  replay on the logged arrivals; the cause is not found yet.
 - The double-bit scenarios accept any `AUDIT_HELD` and mismatch bit for the buffers
   of a quarantined queue, and no test raises `FATAL`, because the specification does
   not say what to expect. The clear sweep of `top_irq_basic` cannot tell a clear that
@@ -193,12 +186,9 @@ Known faults and weaknesses:
 - Mutants M012 and M031 survive their tests (their rows in `dv/mutants/mutants.tsv`
   give the reasons). M012 is equivalent by the read-ready rule but not proved, and M031
   only adds scheduler evaluations, which no test loads enough to see.
-- `top_police_blind`, `top_police_aware`, `top_police_drop_red`, `top_police_many`,
-  `top_police_rate`, `top_police_idle`, `top_police_host_write` and `top_police_mc`
-  fail until the policers are in the block. `top_ecn_counted` fails because the
-  per-queue and per-beam `MARKED` counters read 0 for marked and CE copies (DR-14
-  asks that a CE copy count as marked), and the `DROP` counters of reason WRED read 0
-  although the global `DROP_WRED` counts the same drops.
+- `top_ecn_counted` fails because the per-queue and per-beam `MARKED` counters read 0
+  for marked and CE copies (DR-14 asks that a CE copy count as marked), the
+  ENQ_MARKED gap listed above.
 - The specification does not say in which phase of its 6-cycle frame admission
   decides, so the soft reset sweeps take the phase from the last first beat before
   each reset, and no register shows records or entries, so only `top_mc_exhaust`
