@@ -509,6 +509,12 @@ Where the specification leaves a point open, the scenarios assume this:
 * Buffer counts are checked through ``FREE_BUFFERS``, ``USAGE`` and ``CHARGED``. The
   specification gives no register for records or entries, so ``mc_exhaust`` shows
   that every entry came back by admitting the full load of entries a second time.
+* The specification does not bound how long after ``FLUSH`` returns the removed
+  copies give back their references, so ``mc_flush`` reads ``FREE_BUFFERS`` 1,000
+  cycles after the command.
+* Packets that meet a host write of their policer may take either value, each on its
+  own. The model does not check that once one packet has seen the new value every
+  later packet does.
 
 Statistics, interrupts and integrity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
