@@ -589,7 +589,9 @@ def softrst_phase(name, title, seed, multicast):
         else:
             case.send(queues[number % len(queues)], 64, idle=0)
     case.cmd("wait", 400)
-    for phase in range(24):
+    # Step each reset's write a cycle later in the frame, over six rounds, so that every
+    # phase is met even where a reset's own initialization shifts the next one
+    for phase in range(36):
         case.cmd("softrst", "tight")
         case.ind("READ", "ADMIT_QUEUE", "RESERVED", queues[phase % len(queues)], expected=40)
         case.rd(ID, 0x4D544D01)
@@ -597,14 +599,14 @@ def softrst_phase(name, title, seed, multicast):
     case.cmd("drain")
     case.rd(FREE_BUFFERS, model.BUFFERS)
     case.cmd("end")
-    case.cmd("limit", 2000000)
+    case.cmd("limit", 3000000)
     case.check("phases", 6)
     return case
 
 
 def softrst_phases():
     return [
-        softrst_phase("softrst_phase", "A datapath soft reset pulsed 24 times into 64-byte "
+        softrst_phase("softrst_phase", "A datapath soft reset pulsed 36 times into 64-byte "
                       "unicast traffic, its CTRL write falling in every phase of the 6-cycle "
                       "decision frame, and a table access as soon as each reset ends.",
                       110, False),
