@@ -181,8 +181,6 @@ module mtm_top #(
 
   // Global counter events
   wire              meta_error;
-  wire              admit_drop_valid;
-  wire [`MTM_DROP_W-1:0] admit_drop_reason;
 
   // Statistics events of enq, qman and deq
   wire                   enq_ev_valid;
@@ -241,6 +239,15 @@ module mtm_top #(
   wire [     QUEUE_W-1:0] pk_owner;
   wire [       LEN_W-1:0] pk_length;
   wire [`MTM_COLOR_W-1:0] pk_color;
+  wire                    pk_marked;
+
+  // Drop events of admit, one per dropped copy, for the statistics
+  wire                    admit_ev_valid;
+  wire [   `MTM_EV_W-1:0] admit_ev_kind;
+  wire [ `MTM_DROP_W-1:0] admit_ev_reason;
+  wire [     QUEUE_W-1:0] admit_ev_queue;
+  wire [`MTM_COLOR_W-1:0] admit_ev_color;
+  wire [       LEN_W-1:0] admit_ev_length;
 
   // Releases from the record engine to admit
   wire               rl_valid;
@@ -405,6 +412,8 @@ module mtm_top #(
       .dp_rst          (dp_rst),
       .init_done       (admit_init_done),
       .cfg_alpha       (cfg_alpha),
+      .cfg_lfsr_seed   (cfg_lfsr_seed),
+      .lfsr_load       (lfsr_load),
       .hdr_valid       (hdr_valid),
       .hdr_ready       (hdr_ready),
       .hdr_queue       (hdr_queue),
@@ -435,6 +444,7 @@ module mtm_top #(
       .pk_owner        (pk_owner),
       .pk_length       (pk_length),
       .pk_color        (pk_color),
+      .pk_marked       (pk_marked),
       .rl_valid        (rl_valid),
       .rl_ready        (rl_ready),
       .rl_queue        (rl_queue),
@@ -458,8 +468,14 @@ module mtm_top #(
       .host_rsp_valid  (admit_host_rsp_valid),
       .host_rsp_code   (admit_host_rsp_code),
       .host_rsp_data   (admit_host_rsp_data),
-      .drop_valid      (admit_drop_valid),
-      .drop_reason     (admit_drop_reason)
+      .drop_valid      (),
+      .drop_reason     (),
+      .ev_valid        (admit_ev_valid),
+      .ev_kind         (admit_ev_kind),
+      .ev_reason       (admit_ev_reason),
+      .ev_queue        (admit_ev_queue),
+      .ev_color        (admit_ev_color),
+      .ev_length       (admit_ev_length)
   );
 
   mtm_alloc #(
@@ -520,6 +536,7 @@ module mtm_top #(
       .pk_owner       (pk_owner),
       .pk_length      (pk_length),
       .pk_color       (pk_color),
+      .pk_marked      (pk_marked),
       .ab_valid       (ab_valid),
       .ab_ready       (ab_ready),
       .ab_buffer      (ab_buffer),
@@ -554,6 +571,7 @@ module mtm_top #(
       .eq_queue       (eq_queue),
       .eq_record      (eq_record),
       .eq_length      (eq_length),
+      .eq_marked      (eq_marked),
       .rr_req_valid   (rr_req_valid),
       .rr_req_ready   (rr_req_ready),
       .rr_req_record  (rr_req_record),
@@ -823,8 +841,8 @@ module mtm_top #(
   assign intake_host_rsp_code  = `MTM_RC_BAD_TABLE;
   assign intake_host_rsp_data  = 64'd0;
 
-  // Per-queue and per-beam statistics. The events of intake and admit join here when
-  // their buses exist.
+  // Per-queue and per-beam statistics. The events of intake join here when its bus
+  // exists.
   mtm_stats #(
       .QUEUE_W(QUEUE_W),
       .BEAM_W (BEAM_W)
@@ -837,12 +855,12 @@ module mtm_top #(
       .intake_ev_queue ({QUEUE_W{1'b0}}),
       .intake_ev_color (`MTM_COLOR_RED),
       .intake_ev_length({LEN_W{1'b0}}),
-      .admit_ev_valid  (1'b0),
-      .admit_ev_kind   (`MTM_EV_DROP),
-      .admit_ev_reason (`MTM_DROP_WRED),
-      .admit_ev_queue  ({QUEUE_W{1'b0}}),
-      .admit_ev_color  (`MTM_COLOR_GREEN),
-      .admit_ev_length ({LEN_W{1'b0}}),
+      .admit_ev_valid  (admit_ev_valid),
+      .admit_ev_kind   (admit_ev_kind),
+      .admit_ev_reason (admit_ev_reason),
+      .admit_ev_queue  (admit_ev_queue),
+      .admit_ev_color  (admit_ev_color),
+      .admit_ev_length (admit_ev_length),
       .enq_ev_valid    (enq_ev_valid),
       .enq_ev_kind     (enq_ev_kind),
       .enq_ev_reason   (enq_ev_reason),
@@ -888,14 +906,12 @@ module mtm_top #(
   assign audit_status        = 32'd0;
   assign audit_held          = 32'd0;
 
-  // No copy is marked until the marked bit of admit reaches the enqueue commands
-  assign eq_marked = 1'b0;
-
   // Global counters from the event buses: ENQ events come only from qman, SENT only
   // from deq, and the drops of qman reach the enq bus with their color
   wire deq_sent = deq_ev_valid && (deq_ev_kind == `MTM_EV_SENT);
   wire deq_drop = deq_ev_valid && (deq_ev_kind == `MTM_EV_DROP);
   wire enq_drop = enq_ev_valid && (enq_ev_kind == `MTM_EV_DROP);
+  wire admit_drop = admit_ev_valid && (admit_ev_kind == `MTM_EV_DROP);
   wire intake_drop = 1'b0;
 
   // Interrupt events from the units, one line per source
@@ -984,8 +1000,8 @@ module mtm_top #(
       .enq_count_valid     (qman_ev_valid),
       .sent_valid          (deq_sent),
       .sent_length         (deq_ev_length),
-      .drop_valid_vec      ({deq_drop, intake_drop, enq_drop, admit_drop_valid}),
-      .drop_reason_vec     ({deq_ev_reason, `MTM_DROP_POLICED, enq_ev_reason, admit_drop_reason})
+      .drop_valid_vec      ({deq_drop, intake_drop, enq_drop, admit_drop}),
+      .drop_reason_vec     ({deq_ev_reason, `MTM_DROP_POLICED, enq_ev_reason, admit_ev_reason})
   );
 
 endmodule
