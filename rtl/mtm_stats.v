@@ -308,7 +308,7 @@ module mtm_stats #(
     end
   end
 
-  // Clear every word after rst_n; a soft reset keeps the counters
+  // Clear every word after rst_n, but not after a soft reset, which keeps the counters
   localparam integer QUEUE_BIG = 8 * QUEUES;
   localparam integer BEAM_BIG = 8 * BEAMS;
   localparam integer BEAM_SMALL = BEAMS + BUFFER_ROWS;
@@ -425,7 +425,7 @@ module mtm_stats #(
     end
   end
 
-  // Every FIFO at or below the start level
+  // Check that every FIFO is at or below the start level
   reg fifos_low;
 
   always @(*) begin

@@ -40,7 +40,7 @@ module mtm_stats_pipe #(
   localparam [3:0] ROW_SENT = 4'd1;
   localparam [3:0] ROW_SMALL = 4'd8;
 
-  // Stage registers: 1 read data on the way, 2 add, 3 write
+  // Step an op: 1 word on its way, 2 add, 3 write
   reg stage1_valid_reg;
   reg [3:0] stage1_row_reg;
   reg [ENTRY_W-1:0] stage1_entry_reg;

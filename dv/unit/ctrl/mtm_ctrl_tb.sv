@@ -377,6 +377,7 @@ module mtm_ctrl_tb;
     integer polls;
     begin
       axil_write(`MTM_REG_IND_INDEX, {16'd0, index}, 4'hF);
+      read_check(`MTM_REG_IND_INDEX, {16'd0, index}, "IND_INDEX");
       axil_write(`MTM_REG_IND_DATA0, data[31:0], 4'hF);
       axil_write(`MTM_REG_IND_DATA1, data[63:32], 4'hF);
       axil_write(`MTM_REG_IND_CMD, {8'd0, field, 4'd0, table_id, 4'd0, op}, 4'hF);
@@ -754,6 +755,7 @@ module mtm_ctrl_tb;
     read_check(`MTM_REG_FREE_BUFFERS, 32768, "FREE_BUFFERS");
     read_check(`MTM_REG_IND_RC, 0, "IND_RC");
     read_check(`MTM_REG_COMMIT, 0, "COMMIT");
+    read_check(`MTM_REG_IND_INDEX, 0, "IND_INDEX");
     read_check(`MTM_REG_INTEG_CFG, 3, "INTEG_CFG");
     read_check(`MTM_REG_ECC_INJECT, 0, "ECC_INJECT");
     read_check(`MTM_REG_ERRLOG_STATUS, 0, "ERRLOG_STATUS");
