@@ -4,10 +4,8 @@
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_ctrl.v" -match "*'s_axil_awaddr'[1:0]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_ctrl.v" -match "*'s_axil_araddr'[1:0]*"
 
-// Control outputs whose readers (admit's WRED draw, the shadow banks of shape and
-// sched, integ) are not wired in the top yet. Each line goes when its reader lands.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_top.v" -match "*'cfg_lfsr_seed'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_top.v" -match "*'lfsr_load'*"
+// Control outputs whose readers (the shadow banks of shape and sched, integ) are not
+// wired in the top yet. Each line goes when its reader lands.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_top.v" -match "*'commit_pulse'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_top.v" -match "*'cfg_scrub_en'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_top.v" -match "*'cfg_audit_en'*"
