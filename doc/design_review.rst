@@ -50,7 +50,7 @@ list in the README carries every case whose test is missing or failing.
      - Each chain is charged to one owner queue kept in its record. Reservations
        use the charged count, and the shared free sum is signed and asserted
        non-negative.
-     - ``admit_small``, ``admit_full`` (two queues within reservation near exhaustion), ``top_pool_abort``. The multicast form: ``admit_small``, ``admit_formal`` (phase 9, copies after the owner charge nothing) and the ``mcast`` proof. Its top-level scenario is not written yet.
+     - ``admit_small``, ``admit_full`` (two queues within reservation near exhaustion), ``top_pool_abort``. The multicast form: ``admit_small``, ``admit_formal`` (phase 9, copies after the owner charge nothing), the ``mcast`` proof and ``top_mc_pool_abort``.
    * - DR-5
      - A flush emptied a queue in the middle of an ActiveList. Unlinking it, or
        leaving it linked and appending it again, cut the list or made a loop.
@@ -64,14 +64,14 @@ list in the README carries every case whose test is missing or failing.
      - Data corruption
      - An uncorrectable error poisons the record, no decrement frees a poisoned
        record, and the tail walk stops at an uncorrectable word.
-     - Partly: ``alloc_small`` (the walk stops at an uncorrectable word), ``enq_full`` (poisoned records are never freed). ``top_integ_double_link``, ``top_integ_double_record`` and ``top_integ_double_entry`` (quarantine, kept buffers, log, interrupts, audit) fail until quarantine is built.
+     - ``alloc_small`` (the walk stops at an uncorrectable word), ``enq_full`` (poisoned records are never freed, and their copies still release their usage), ``integ_unit`` (log, quarantine requests, audit). ``top_integ_double_link``, ``top_integ_double_record`` and ``top_integ_double_entry`` (quarantine, kept buffers, log, interrupts, audit) are known failures of their checker (see the README).
    * - DR-7
      - An idle policer's refill time wrapped, and a packet held for a whole number
        of arrival-time wraps looked fresh.
      - Lost packets, age limit missed
      - Intake sweeps idle policers. The scrub pass sets an aged bit, and the tick
        makes the time field wrap only after the age limit plus one scrub pass.
-     - Age half: ``top_dr7_age_wrap`` (three and a half wraps under XOFF, dropped for age), failing until the scrub sets the aged bit. Policer half: not yet written (policer not built)
+     - Age half: ``top_dr7_age_wrap`` (three and a half wraps under XOFF, dropped for age). Policer half: ``top_police_idle`` and ``intake_random`` (an idle policer across four wraps of its time field, then a conforming burst colored green).
    * - DR-8
      - 16 Mpps across beams while the host changed a beam rate. The beam bucket RAM
        had no slot left for the host or the commit.
@@ -129,4 +129,4 @@ list in the README carries every case whose test is missing or failing.
      - Lost packets
      - ECN field 11 counts as ECN-capable. A CE packet selected by WRED is forwarded
        unchanged and counted as marked.
-     - ``admit_small``, ``admit_full`` (phase 10, CE packets marked and passed unchanged). Its top-level scenario is not written yet.
+     - ``admit_small``, ``admit_full`` (phase 10, CE packets marked and passed unchanged), ``top_ecn_dr14`` (CE, ECT and non-ECT IPv4 and IPv6 copies with scapy checksums) and ``top_ecn_counted`` (CE copies counted as marked).

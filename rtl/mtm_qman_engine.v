@@ -64,7 +64,9 @@ module mtm_qman_engine #(
     output wire                   qf_valid,
     output wire [    QUEUE_W-1:0] qf_queue,
     output wire                   qf_flush,
-    output wire                   qf_quarantine
+    output wire                   qf_quarantine,
+    output wire                   entry_lost,
+    output wire [      ENT_W-1:0] entry_lost_index
 );
 
   localparam NUM_QUEUES = 1 << QUEUE_W;
@@ -98,6 +100,7 @@ module mtm_qman_engine #(
   localparam [2:0] CMD_READ = 3'd3;
   localparam [2:0] CMD_FLUSH = 3'd4;
   localparam [2:0] CMD_RESUME = 3'd5;
+  localparam [2:0] CMD_QUARANTINE = 3'd6;
 
   localparam [PACKETS_W-1:0] PACKETS_ONE = 1;
   localparam [PACKETS_W-1:0] PACKETS_TWO = 2;
@@ -137,6 +140,8 @@ module mtm_qman_engine #(
   reg                     write3_reg;
   reg                     write4_reg;
   reg                     read3_reg;
+  reg [ENT_W-1:0] read_entry3_reg;
+  reg [ENT_W-1:0] read_entry4_reg;
   reg                     read4_reg;
   reg                     change3_reg;
   reg                     change_down3_reg;
@@ -343,6 +348,12 @@ module mtm_qman_engine #(
           s2_rsp = 1'b1;
         end
 
+        CMD_QUARANTINE: begin
+          s2_write = 1'b1;
+          s2_state[QS_QUARANTINE] = 1'b1;
+          s2_qf = 1'b1;
+        end
+
         default: begin
           if (!empty) begin
             s2_rsp = 1'b1;
@@ -484,6 +495,7 @@ module mtm_qman_engine #(
       st3_reg             <= s2_state;
       write3_reg          <= s2_write;
       read3_reg           <= s2_read;
+      read_entry3_reg     <= entry_addr;
       change3_reg         <= s2_count || s2_take;
       change_down3_reg    <= s2_take;
       change_operand3_reg <= s2_take ? ~first_length : len2_reg;
@@ -498,6 +510,7 @@ module mtm_qman_engine #(
       high_down4_reg <= change3_reg && change_down3_reg && !low_carry;
       write4_reg     <= write3_reg;
       read4_reg      <= read3_reg;
+      read_entry4_reg <= read_entry3_reg;
       out4_reg       <= out3_reg;
     end
 
@@ -623,5 +636,7 @@ module mtm_qman_engine #(
   assign qf_queue = qf_queue_reg;
   assign qf_flush = qf_flush_reg;
   assign qf_quarantine = qf_quarantine_reg;
+  assign entry_lost = v4_reg && read_lost;
+  assign entry_lost_index = read_entry4_reg;
 
 endmodule
