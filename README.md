@@ -148,6 +148,16 @@ Features not built yet:
 
 Known faults and weaknesses:
 
+- The event FIFOs of mtm_stats are sized for the rates in its design notes: each source
+  within its own peak and all of them together within 2 events in 5 cycles, with bursts
+  of 8. A long run of copies of 16 bytes or less closing at one per cycle after the
+  output was stalled is not covered, and the bound checker would fail on the overflow.
+  mtm_stats has 2,662 flops in `make synth TOP=mtm_stats` against an allotment of about
+  2,500.
+- A copy that qman removed or refused is counted as a drop when enq takes its record
+  decrement. A soft reset that falls between the two loses that count.
+- Mutant M040 of mtm_stats survives and is marked equivalent by reasoning, not by a
+  proof.
 - mtm_admit has 2,808 flops in `make synth TOP=mtm_admit` against an allotment of about 2,000 (2,078 before
   multicast and WRED). The 4-entry decision FIFO holds 264 of them.
 - `top_stats_mixed` fails because its host script expects `DROP[4]` to read 16,384 at
@@ -192,10 +202,7 @@ Known faults and weaknesses:
   only adds scheduler evaluations, which no test loads enough to see.
 - `top_police_blind`, `top_police_aware`, `top_police_drop_red`, `top_police_many`,
   `top_police_rate`, `top_police_idle`, `top_police_host_write` and `top_police_mc`
-  fail until the policers are in the block. `top_ecn_counted` fails because the
-  per-queue and per-beam `MARKED` counters read 0 for marked and CE copies (DR-14
-  asks that a CE copy count as marked), and the `DROP` counters of reason WRED read 0
-  although the global `DROP_WRED` counts the same drops.
+  fail until the policers are in the block.
 - The specification does not say in which phase of its 6-cycle frame admission
   decides, so the soft reset sweeps take the phase from the last first beat before
   each reset, and no register shows records or entries, so only `top_mc_exhaust`
