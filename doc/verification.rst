@@ -572,6 +572,25 @@ the list of reported words, the counters and interrupt pulses, overflow and its 
 the quarantine requests, the audit (once per quiet window), and a soft reset in
 mid-scrub and mid-audit followed by a request in the first cycle after it.
 
+The statistics test (``stats_unit``, ``stats_unit_seed4``) drives the five event
+buses of ``mtm_stats``, each at its peak rate and all of them within 2 events in 5
+cycles with bursts of 8, and keeps its own model of all 26 counters of every queue and
+beam. It checks the return codes and the buffers before any snapshot, every counter
+of every queue and beam after mixed traffic, back-to-back events on one queue, one
+packet's enqueue and send every 6 cycles on one queue (16 Mpps), 80 snapshots with
+clear under traffic whose sum plus the last snapshot equals the model, snapshots
+without clear under traffic that lie between the model's values before and after the
+command, and a counter that wraps at 2^64. It reports the highest level of each event
+FIFO.
+
+The control test (``ctrl_registers``, ``ctrl_registers_seed5``) checks every register
+and its byte strobes, indirect commands to all six owners with random ready and answer
+delays, the commit with the shadow busy bits, the integrity registers and the error
+log pop, every interrupt source raised, masked, cleared and raised again with a clear
+that meets a new event in the same cycle, the global counters with up to four drops
+in one cycle, saturation and carries, the soft reset sequence and a hard reset in the
+middle of a write.
+
 Test plan
 ---------
 
