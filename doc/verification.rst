@@ -577,7 +577,7 @@ buses of ``mtm_stats``, each at its peak rate and all of them within 2 events in
 cycles with bursts of 8, and keeps its own model of all 26 counters of every queue and
 beam. It checks the return codes and the buffers before any snapshot, every counter
 of every queue and beam after mixed traffic, back-to-back events on one queue, one
-packet's enqueue and send every 6 cycles on one queue (16 Mpps), 80 snapshots with
+packet's enqueue and send every 6 cycles on one queue (16 Mpps), 100 snapshots with
 clear under traffic whose sum plus the last snapshot equals the model, snapshots
 without clear under traffic that lie between the model's values before and after the
 command, and a counter that wraps at 2^64. It reports the highest level of each event

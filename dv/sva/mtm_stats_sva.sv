@@ -109,6 +109,10 @@ module mtm_stats_sva (
   steal_free_slot :
   assert property (steal |-> !phase_reg && !issue);
 
+  // A snapshot stops events for at most 24 cycles
+  snapshot_stall_bound :
+  assert property ($rose(hold) |-> ##[1:24] !hold);
+
   // One response per request
   response_when_busy :
   assert property (host_rsp_valid |-> job_state_reg == JOB_IDLE);
