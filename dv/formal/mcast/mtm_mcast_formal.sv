@@ -153,6 +153,7 @@ module mtm_mcast_formal #(
       .done_class   ({CLASS_W{1'b0}}),
       .done_owner   ({QUEUE_W{1'b0}}),
       .done_color   (`MTM_COLOR_GREEN),
+      .done_marked  (1'b0),
       .eq_valid     (eq_valid),
       .eq_ready     (eq_ready),
       .eq_queue     (),
