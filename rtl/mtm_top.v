@@ -659,6 +659,7 @@ module mtm_top #(
       .eq_queue       (eq_queue),
       .eq_record      (eq_record),
       .eq_length      (eq_length),
+      .eq_marked      (eq_marked),
       .rr_req_valid   (rr_req_valid),
       .rr_req_ready   (rr_req_ready),
       .rr_req_record  (rr_req_record),
@@ -1074,9 +1075,6 @@ module mtm_top #(
   // Every quarantine, from the datapath or the entry RAM, sets the queue's flag in the
   // queue manager, whose flag event reports it
   assign quarantine_event = qf_valid & qf_quarantine;
-
-  // No copy is marked until the marked bit of admit reaches the enqueue commands
-  assign eq_marked = 1'b0;
 
   // Global counters from the event buses: ENQ events come only from qman, SENT only
   // from deq, and the drops of qman reach the enq bus with their color

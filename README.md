@@ -141,10 +141,6 @@ Features not built yet:
 - The shaper (CIR, PIR, queue and link buckets, lazy refill, rate commit), the
   beam-level weighted DRR and the rules of DR-8, DR-10 and DR-12. Beams are served
   round robin with no rate limit.
-- Statistics events of intake and admit (policed, WRED, threshold, exhausted, and
-  flush and error drops at admission) do not reach the statistics unit yet, and ENQ_MARKED
-  is never sent, because the marked bit does not reach qman yet. `top_stats_mixed`
-  shows only those differences.
 - Register shadows. `COMMIT` and its pulse exist in the control unit, but the shaper
   and the scheduler keep no shadow banks yet, so a commit ends at once.
 - The scheduler does not skip a quarantined queue yet. Its pops of such a queue miss
@@ -152,10 +148,21 @@ Features not built yet:
 
 Known faults and weaknesses:
 
+- The event FIFOs of mtm_stats are sized for the rates in its design notes: each source
+  within its own peak and all of them together within 2 events in 5 cycles, with bursts
+  of 8. A long run of copies of 16 bytes or less closing at one per cycle after the
+  output was stalled is not covered, and the bound checker would fail on the overflow.
+  mtm_stats has 2,662 flops in `make synth TOP=mtm_stats` against an allotment of about
+  2,500.
+- A copy that qman removed or refused is counted as a drop when enq takes its record
+  decrement. A soft reset that falls between the two loses that count.
+- Mutant M040 of mtm_stats survives and is marked equivalent by reasoning, not by a
+  proof.
 - mtm_admit has 2,808 flops in `make synth TOP=mtm_admit` against an allotment of about 2,000 (2,078 before
   multicast and WRED). The 4-entry decision FIFO holds 264 of them.
-- `top_stats_mixed`, `top_stats_b2b` and `top_irq_sources` fail until the statistics
-  and the commit are in the block.
+- `top_stats_mixed` fails because its host script expects `DROP[4]` to read 16,384 at
+  one point where the model allows 16,384 to 16,393. Every counter of its statistics
+  matches the model.
 - `top_integ_double_link`, `top_integ_double_record` and `top_integ_double_entry` fail
   their checker: it expects a copy that meets a bad link word after its first beat to
   send nothing (the specification aborts it with the TUSER error flag), and copies
@@ -187,9 +194,6 @@ Known faults and weaknesses:
 - Mutants M012 and M031 survive their tests (their rows in `dv/mutants/mutants.tsv`
   give the reasons). M012 is equivalent by the read-ready rule but not proved, and M031
   only adds scheduler evaluations, which no test loads enough to see.
-- `top_ecn_counted` fails because the per-queue and per-beam `MARKED` counters read 0
-  for marked and CE copies (DR-14 asks that a CE copy count as marked), the
-  ENQ_MARKED gap listed above.
 - The specification does not say in which phase of its 6-cycle frame admission
   decides, so the soft reset sweeps take the phase from the last first beat before
   each reset, and no register shows records or entries, so only `top_mc_exhaust`
