@@ -70,9 +70,6 @@ module mtm_intake_policer #(
   localparam EXT_W = TOKEN_W + 2;
   localparam TIME_W = 14;
   localparam MODE_W = 2;
-  localparam HALF_W = RATE_W / 2;
-  localparam SPAN_W = TIME_W / 2;
-  localparam PART_W = SPAN_W + HALF_W;
   localparam GROW_W = TIME_W + RATE_W;
   localparam PROD_W = 2 * GROW_W;
   localparam SUM_W = TOKEN_W + 1;
@@ -176,8 +173,8 @@ module mtm_intake_policer #(
   reg [MODE_W-1:0] wk_mode_reg;
   reg [TOKEN_W:0] wk_tc_reg;
   reg [TOKEN_W:0] wk_tp_reg;
-  reg [PROD_W-1:0] wk_tc_grow_reg;
-  reg [PROD_W-1:0] wk_tp_grow_reg;
+  reg [SUM_W-1:0] wk_tc_carry_reg;
+  reg [SUM_W-1:0] wk_tp_carry_reg;
 
   // Buckets after the decision
   reg [TOKEN_W-1:0] res_tc_reg;
@@ -389,80 +386,119 @@ module mtm_intake_policer #(
     end
   end
 
-  // Multiply each half of the elapsed time by each half of the rate and reduce the
-  // four products to a sum and a carry word. The next cycle adds both to the bucket,
-  // because the whole product and the add do not fit one cycle.
+  // Multiply the elapsed time by a rate into a sum and a carry word: one shifted copy
+  // of the rate per elapsed-time bit, reduced by a tree of carry-save adders. The
+  // carries are resolved a cycle later by a parallel-prefix adder, because a product
+  // and an add do not fit one cycle.
   function [PROD_W-1:0] products;
     input [TIME_W-1:0] elapsed;
     input [RATE_W-1:0] rate;
-    reg [PART_W-1:0] low_low;
-    reg [PART_W-1:0] low_high;
-    reg [PART_W-1:0] high_low;
-    reg [PART_W-1:0] high_high;
-    reg [GROW_W-1:0] term_a;
-    reg [GROW_W-1:0] term_b;
-    reg [GROW_W-1:0] term_c;
-    reg [GROW_W-1:0] term_d;
-    reg [GROW_W-1:0] sum_1;
-    reg [GROW_W-1:0] carry_1;
-    reg [GROW_W-1:0] sum_2;
-    reg [GROW_W-1:0] carry_2;
+    reg [GROW_W-1:0] rows[0:TIME_W-1];
+    reg [GROW_W-1:0] next_rows[0:TIME_W-1];
+    reg [GROW_W-1:0] sum_word;
+    reg [GROW_W-1:0] carry_word;
+    integer count;
+    integer next_count;
+    integer level;
+    integer row;
     begin
-      low_low   = elapsed[SPAN_W-1:0] * rate[HALF_W-1:0];
-      low_high  = elapsed[SPAN_W-1:0] * rate[RATE_W-1:HALF_W];
-      high_low  = elapsed[TIME_W-1:SPAN_W] * rate[HALF_W-1:0];
-      high_high = elapsed[TIME_W-1:SPAN_W] * rate[RATE_W-1:HALF_W];
-      term_a    = {{(GROW_W - PART_W) {1'b0}}, low_low};
-      term_b    = {{(GROW_W - PART_W) {1'b0}}, low_high} << HALF_W;
-      term_c    = {{(GROW_W - PART_W) {1'b0}}, high_low} << SPAN_W;
-      term_d    = {{(GROW_W - PART_W) {1'b0}}, high_high} << (SPAN_W + HALF_W);
-      sum_1     = term_a ^ term_b ^ term_c;
-      carry_1   = ((term_a & term_b) | (term_a & term_c) | (term_b & term_c)) << 1;
-      sum_2     = sum_1 ^ carry_1 ^ term_d;
-      carry_2   = ((sum_1 & carry_1) | (sum_1 & term_d) | (carry_1 & term_d)) << 1;
-      products  = {carry_2, sum_2};
+      for (row = 0; row < TIME_W; row = row + 1) begin
+        rows[row] = elapsed[row] ? ({{(GROW_W - RATE_W) {1'b0}}, rate} << row) :
+            {GROW_W{1'b0}};
+        next_rows[row] = {GROW_W{1'b0}};
+      end
+      count = TIME_W;
+      for (level = 0; level < TIME_W; level = level + 1) begin
+        if (count > 2) begin
+          next_count = 0;
+          for (row = 0; row + 2 < TIME_W; row = row + 3) begin
+            if (row + 2 < count) begin
+              sum_word = rows[row] ^ rows[row+1] ^ rows[row+2];
+              carry_word = ((rows[row] & rows[row+1]) | (rows[row] & rows[row+2]) |
+                            (rows[row+1] & rows[row+2])) << 1;
+              next_rows[next_count] = sum_word;
+              next_rows[next_count+1] = carry_word;
+              next_count = next_count + 2;
+            end
+          end
+          for (row = 0; row < TIME_W; row = row + 1) begin
+            if (row >= count - (count % 3) && row < count) begin
+              next_rows[next_count] = rows[row];
+              next_count = next_count + 1;
+            end
+          end
+          for (row = 0; row < TIME_W; row = row + 1) begin
+            rows[row] = next_rows[row];
+          end
+          count = next_count;
+        end
+      end
+      products = {rows[1], rows[0]};
     end
   endfunction
 
-  function [SUM_W-1:0] refill;
+  // Add a bucket and a product in carry-save form into a new sum and carry word
+  function [2*SUM_W-1:0] add_product;
     input [TOKEN_W-1:0] tokens;
-    input [PROD_W-1:0] parts;
+    input [PROD_W-1:0] product;
     reg [SUM_W-1:0] term_a;
     reg [SUM_W-1:0] term_b;
     reg [SUM_W-1:0] term_c;
-    reg [SUM_W-1:0] sum_1;
-    reg [SUM_W-1:0] carry_1;
     begin
-      term_a  = {1'b0, tokens};
-      term_b  = {{(SUM_W - GROW_W) {1'b0}}, parts[GROW_W-1:0]};
-      term_c  = {{(SUM_W - GROW_W) {1'b0}}, parts[PROD_W-1:GROW_W]};
-      sum_1   = term_a ^ term_b ^ term_c;
-      carry_1 = ((term_a & term_b) | (term_a & term_c) | (term_b & term_c)) << 1;
-      refill  = sum_1 + carry_1;
+      term_a = {1'b0, tokens};
+      term_b = {{(SUM_W - GROW_W) {1'b0}}, product[GROW_W-1:0]};
+      term_c = {{(SUM_W - GROW_W) {1'b0}}, product[PROD_W-1:GROW_W]};
+      add_product = {
+        ((term_a & term_b) | (term_a & term_c) | (term_b & term_c)) << 1,
+        term_a ^ term_b ^ term_c
+      };
     end
   endfunction
 
-  always @(posedge clk) begin
-    if (phase_reg == PHASE_WRITE && a_valid_reg) begin
-      wk_tc_grow_reg <= products(wk_elapsed_reg, wk_cir_reg);
-      wk_tp_grow_reg <= products(wk_elapsed_reg, wk_pir_reg);
-    end
-  end
+  // Take the buckets, and add the products to them in carry-save form. A word read
+  // before the previous operation on the same policer was written takes that
+  // operation's buckets instead, which are in the result registers from the cycle
+  // after this one's load. The next cycle resolves the carries.
+  wire [TOKEN_W-1:0] tc_base = a_same_reg ? res_tc_reg : wk_tc_reg[TOKEN_W-1:0];
+  wire [TOKEN_W-1:0] tp_base = a_same_reg ? res_tp_reg : wk_tp_reg[TOKEN_W-1:0];
+  wire [2*SUM_W-1:0] tc_saved = add_product(tc_base, products(wk_elapsed_reg, wk_cir_reg));
+  wire [2*SUM_W-1:0] tp_saved = add_product(tp_base, products(wk_elapsed_reg, wk_pir_reg));
+  wire [SUM_W-1:0] tc_refill;
+  wire [SUM_W-1:0] tp_refill;
 
-  // Take the buckets, and refill them once their growth is known. A word read before
-  // the previous operation on the same policer was written takes that operation's
-  // buckets instead, which are in the result registers from the cycle after this
-  // one's load.
+  mtm_prefix_add #(
+      .WIDTH(SUM_W)
+  ) u_tc_add (
+      .left (wk_tc_reg),
+      .right(wk_tc_carry_reg),
+      .sum  (tc_refill)
+  );
+
+  mtm_prefix_add #(
+      .WIDTH(SUM_W)
+  ) u_tp_add (
+      .left (wk_tp_reg),
+      .right(wk_tp_carry_reg),
+      .sum  (tp_refill)
+  );
+
   always @(posedge clk) begin
     if (phase_reg == PHASE_LOAD && a_valid_reg) begin
       wk_tc_reg <= {1'b0, read_word[TC_LSB+:TOKEN_W]};
       wk_tp_reg <= {1'b0, read_word[TP_LSB+:TOKEN_W]};
-    end else if (phase_reg == PHASE_WRITE && a_valid_reg && a_same_reg) begin
-      wk_tc_reg <= {1'b0, res_tc_reg};
-      wk_tp_reg <= {1'b0, res_tp_reg};
+    end else if (phase_reg == PHASE_WRITE && a_valid_reg) begin
+      wk_tc_reg <= tc_saved[SUM_W-1:0];
+      wk_tp_reg <= tp_saved[SUM_W-1:0];
     end else if (slot_start && a_valid_reg) begin
-      wk_tc_reg <= refill(wk_tc_reg[TOKEN_W-1:0], wk_tc_grow_reg);
-      wk_tp_reg <= refill(wk_tp_reg[TOKEN_W-1:0], wk_tp_grow_reg);
+      wk_tc_reg <= tc_refill;
+      wk_tp_reg <= tp_refill;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (phase_reg == PHASE_WRITE && a_valid_reg) begin
+      wk_tc_carry_reg <= tc_saved[2*SUM_W-1:SUM_W];
+      wk_tp_carry_reg <= tp_saved[2*SUM_W-1:SUM_W];
     end
   end
 

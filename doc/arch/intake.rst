@@ -179,20 +179,20 @@ slot, so the RAM sees a read and a write in every slot.
    * - c + 1
      - Register the word and the elapsed time (operation stamp less word time)
    * - c + 2
-     - Multiply each 7-bit half of the elapsed time by each 12-bit half of each rate,
-       and reduce the four products to a sum and a carry word with two carry-save
-       adders
+     - Multiply the elapsed time by each rate as 14 shifted copies of the rate
+       reduced by a tree of carry-save adders, and add the bucket in the same
+       carry-save form
    * - c + 3
-     - Add the sum and the carry word to each bucket through one more carry-save
-       adder and one carry chain. The next operation is read in this cycle.
+     - Resolve the carries of each refilled bucket with a parallel-prefix adder
+       (``mtm_prefix_add``). The next operation is read in this cycle.
    * - c + 4
      - Cap at the depth, test the length, choose the color and charge, and mark the
        header done
    * - c + 5
      - Write the buckets and the time
 
-The product is split this way because the whole 14 by 24 bit product and the add do
-not fit one cycle.
+The product is kept in carry-save form because a 14 by 24 bit product and a 45-bit
+add do not fit one cycle.
 
 Because the next operation reads at c + 3, before this one writes at c + 5, an
 operation on the same policer as the one before it takes that operation's buckets
@@ -219,8 +219,9 @@ refilled them. Before the engine has initialized every word (512 cycles after
 clears the header queue, and an operation already started for a packet then
 finishes as a refresh, without charging.
 
-``make synth TOP=mtm_intake`` counts 1,576 flip-flops for the whole intake, of
-which the policer takes about 660: the working word with the products in carry-save
-form (328), the result buckets (88), the header queue's stamps, policer indices and
-drop bits, and the operation stages. The layout estimate meets 96 MHz with 0.24 ns
-to spare, and with ideal wires the add of cycle c + 3 still misses by 0.33 ns.
+``make synth TOP=mtm_intake`` counts 1,530 flip-flops for the whole intake, of
+which the policer takes about 615: the working word with the buckets in carry-save
+form (292), the result buckets (88), the header queue's stamps, policer indices and
+drop bits, and the operation stages. The layout estimate meets 96 MHz with 0.26 ns
+to spare. With ideal wires the carry resolution of cycle c + 3 misses by 0.30 ns,
+because synthesis maps the prefix adder to a chain that meets its own estimate.

@@ -171,9 +171,9 @@ Known faults and weaknesses:
   `AGE_LIMIT` meet the rule of the specification, which no age limit meets at the
   reset tick of 96 cycles. The 131,072-cycle record pass that the rule allows is the
   idle pass time doubled, and is not measured under full traffic.
-- The policer's refill add misses 96 MHz by 0.33 ns with ideal wires in `make synth
+- The policer's refill add misses 96 MHz by 0.30 ns with ideal wires in `make synth
   TOP=mtm_intake`, although the layout estimate meets the clock, and intake counts
-  1,576 flops against its allotment of about 1,500.
+  1,530 flops against its allotment of about 1,500.
 - An error log source that raises a second event while its first still waits for the
   log loses it (the overflow flag is set), and a fifth quarantine request while four
   wait for the queue manager is lost. Neither happened in the tests.
