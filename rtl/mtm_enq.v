@@ -97,6 +97,7 @@ module mtm_enq #(
     input  wire [  REC_W-1:0] qd_record,
     input  wire [QUEUE_W-1:0] qd_queue,
     input  wire [`MTM_LEN_W-1:0] qd_length,
+    input  wire [`MTM_DROP_W-1:0] qd_reason,
 
     output wire                  rl_valid,
     input  wire                  rl_ready,
@@ -124,7 +125,13 @@ module mtm_enq #(
     output wire               dec_error_valid,
     output wire [  REC_W-1:0] dec_error_record,
     output wire [QUEUE_W-1:0] dec_error_queue,
-    output wire [    BUF_W:0] held_count
+    output wire [    BUF_W:0] held_count,
+    output wire                   ev_valid,
+    output wire [  `MTM_EV_W-1:0] ev_kind,
+    output wire [`MTM_DROP_W-1:0] ev_reason,
+    output wire [    QUEUE_W-1:0] ev_queue,
+    output wire [            1:0] ev_color,
+    output wire [ `MTM_LEN_W-1:0] ev_length
 );
 
   localparam CLASS_W = QUEUE_W - BEAM_W;
@@ -262,6 +269,7 @@ module mtm_enq #(
       .qd_record    (qd_record),
       .qd_queue     (qd_queue),
       .qd_length    (qd_length),
+      .qd_reason    (qd_reason),
       .cr_valid     (cr_valid),
       .cr_ready     (cr_ready),
       .cr_head      (cr_head),
@@ -289,7 +297,13 @@ module mtm_enq #(
       .inject_done  (inject_done),
       .dec_error_valid (dec_error_valid),
       .dec_error_record(dec_error_record),
-      .dec_error_queue (dec_error_queue)
+      .dec_error_queue (dec_error_queue),
+      .ev_valid     (ev_valid),
+      .ev_kind      (ev_kind),
+      .ev_reason    (ev_reason),
+      .ev_queue     (ev_queue),
+      .ev_color     (ev_color),
+      .ev_length    (ev_length)
   );
 
   // Count the buffers held by packets, from their allocation until their chain is

@@ -127,7 +127,9 @@ decided its color, which replaces the TUSER color in the entry, and whether it i
 be dropped. ``hdr_*`` shows the oldest entry once it is done, so headers leave in
 arrival order. A policer pointer walks the queue in order, skips entries that are
 already done and issues the others to the policer engine. ``hdr_policed`` marks a
-red packet of a policer set to drop red, and admit drops it with reason policed.
+red packet of a policer set to drop red, and admit drops it with reason policed. A
+multicast header carries its group on to admission, which reads the group's beams,
+and its beam field is not compared with its queue.
 Intake raises the statistics event of the drop (``ev_*``) one cycle after such a
 header leaves.
 

@@ -35,8 +35,8 @@ What works now, at the ports:
   alpha times the shared free buffers, a per-beam cap, and record, entry and buffer
   exhaustion.
 - Multicast by reference: 256 groups of up to 32 beams, one decision per copy in beam
-  order, one stored packet charged to the queue of its first admitted copy, and copies
-  at 16 Mpps for 64-byte packets to a 32-beam group.
+  order, one stored packet charged to the queue of its first admitted copy, and one
+  copy decision and one copy release per 6 cycles, the budget of 16 Mpps of copies.
 - WRED per queue with 16 profile sets of three colors, an EWMA average with a shift per
   set, draws of a 16-bit Galois LFSR from `LFSR_SEED`, and ECN marking of IPv4 (with
   the RFC 1624 checksum update) and IPv6 packets, CE counted as ECN-capable.
@@ -52,6 +52,8 @@ What works now, at the ports:
   buffer, age drop, SLVERR abort with the TUSER error flag.
 - AXI4-Lite registers, indirect tables, 64-bit global packet and byte counters, drop
   counters by reason, interrupts and the datapath soft reset.
+- Per-queue and per-beam statistics: 26 counters of 64 bits for each of 256 queues and
+  32 beams in SRAM, with snapshot and clear-on-read.
 - 512 two-rate three-color policers (RFC 2698), color-blind or color-aware, with red
   dropped or passed per policer, refilled exactly from the arrival cycles and swept so
   that no refill time wraps (DR-7).
@@ -61,8 +63,8 @@ What works now, at the ports:
   a poisoned record and kept buffers (DR-6), a stop on a broken free list, and a leak
   audit in quiet windows.
 
-Not built yet: the shaper and the beam-level weighted DRR, per-queue and per-beam
-statistics and register shadows. The known-issues list
+Not built yet: the shaper and the beam-level weighted DRR and register shadows. The
+known-issues list
 below carries each of them.
 
 ## Documents
@@ -134,8 +136,10 @@ Features not built yet:
 - The shaper (CIR, PIR, queue and link buckets, lazy refill, rate commit), the
   beam-level weighted DRR and the rules of DR-8, DR-10 and DR-12. Beams are served
   round robin with no rate limit.
-- Per-queue and per-beam statistics with snapshot and clear-on-read. Only the global
-  counters exist.
+- Statistics events of intake and admit (policed, WRED, threshold, exhausted, and
+  flush and error drops at admission) do not reach the statistics unit yet, and ENQ_MARKED
+  is never sent, because the marked bit does not reach qman yet. `top_stats_mixed`
+  shows only those differences.
 - Register shadows. `COMMIT` and its pulse exist in the control unit, but the shaper
   and the scheduler keep no shadow banks yet, so a commit ends at once.
 - The scheduler does not skip a quarantined queue yet. Its pops of such a queue miss
@@ -148,10 +152,11 @@ Known faults and weaknesses:
   are written from the specification separately and are not in the suite yet. The
   admit unit test, the bounded multicast proof and the release checkers that run in
   every top test cover them at the unit level.
-- mtm_admit has about 2,870 flops against an allotment of about 2,000 (2,080 before
-  multicast and WRED). The 4-entry decision FIFO holds 264 of them.
-- `top_stats_mixed`, `top_stats_b2b` and `top_irq_sources` fail until the statistics
-  and the commit are in the block.
+- mtm_admit has 2,808 flops in `make synth TOP=mtm_admit` against an allotment of
+  about 2,000 (2,078 before multicast and WRED). The 4-entry decision FIFO holds 264
+  of them.
+- `top_stats_mixed` and `top_stats_b2b` fail until the admission events are in the
+  block.
 - `top_integ_double_link`, `top_integ_double_record` and `top_integ_double_entry` fail
   their checker: it expects a copy that meets a bad link word after its first beat to
   send nothing (the specification aborts it with the TUSER error flag), and copies
@@ -184,6 +189,8 @@ Known faults and weaknesses:
   with ideal wires, although its layout estimate meets the clock.
 - The formal proofs run with `make formal` and are not in CI yet. Their depths and
   results are in the verification guide.
+- Mutant M037 (the reset value of the admit other slot's write flag) survives
+  `admit_small`. It is equivalent by the reasoning in its row but not proved.
 - Mutants M012 and M031 survive their tests (their rows in `dv/mutants/mutants.tsv`
   give the reasons). M012 is equivalent by the read-ready rule but not proved, and M031
   only adds scheduler evaluations, which no test loads enough to see.
