@@ -494,8 +494,8 @@ What else happens depends on where the word is met.
      - The walk stops and the rest of the chain is left in place (DR-6).
    * - A free list
      - Fatal: ``STATUS.FATAL`` is set, ``FATAL`` is raised, an error log entry of
-       kind 2 (word index 0) is written, and no packet starts on ``s_axis`` until
-       ``rst_n``.
+       kind 2 (word index 0) is written, and no packet starts on ``s_axis`` until a
+       soft reset or ``rst_n`` threads the free lists again.
    * - The scrub
      - Logged and counted only. The queue is quarantined when the datapath meets
        the word.
