@@ -99,3 +99,11 @@ is applied to the data bits after the encoder, on the registered write word in t
 allocator and the record engine and on the write data of the entry RAM, so it adds
 one XOR gate to the write data and no logic to any read path. The owner remembers
 that it used the arm until the controller clears it after ``inject_done``.
+
+Size and timing
+---------------
+
+``make synth TOP=mtm_integ`` counts 728 flip-flops, of which the error log takes
+320, and meets 96 MHz with 0.19 ns to spare on the layout estimate and 0.11 ns with
+ideal wires. The scrub ports add about 135 flip-flops to their owners, mostly the
+word that waits for its write back.
