@@ -67,6 +67,7 @@ module mtm_intake_policer #(
   localparam DEPTH_W = `MTM_DEPTH_W;
   localparam FRAC_W = `MTM_RATE_FRAC;
   localparam TOKEN_W = DEPTH_W + FRAC_W;
+  localparam EXT_W = TOKEN_W + 2;
   localparam TIME_W = 14;
   localparam MODE_W = 2;
   localparam GROW_W = TIME_W + RATE_W;
@@ -501,33 +502,35 @@ module mtm_intake_policer #(
     end
   end
 
-  // Cap and test the packet in one cycle. Depths and lengths are whole bytes, so only
-  // the whole-byte part of a bucket takes part in the compares and the charge, which
-  // keeps every carry chain to 25 bits.
+  // Cap and test the packet in one cycle. The differences against the depth and
+  // against the packet are formed side by side, so that only one carry chain lies
+  // before the color.
   wire [LEN_W-1:0] packet_length = hq_length[w_entry_reg];
   wire [COLOR_W-1:0] given_color = wk_mode_reg[`MTM_PO_MODE_AWARE] ?
       hq_color[w_entry_reg] : `MTM_COLOR_GREEN;
-  wire [DEPTH_W:0] bytes = {{(DEPTH_W + 1 - LEN_W) {1'b0}}, packet_length};
+  wire [DEPTH_W-1:0] bytes = {{(DEPTH_W - LEN_W) {1'b0}}, packet_length};
 
-  wire [DEPTH_W:0] whole_tc = wk_tc_reg[SUM_W-1:FRAC_W];
-  wire [DEPTH_W:0] whole_tp = wk_tp_reg[SUM_W-1:FRAC_W];
-  wire part_tc = |wk_tc_reg[FRAC_W-1:0];
-  wire part_tp = |wk_tp_reg[FRAC_W-1:0];
-  wire [DEPTH_W:0] cbs_whole = {1'b0, wk_cbs_reg};
-  wire [DEPTH_W:0] pbs_whole = {1'b0, wk_pbs_reg};
+  wire [EXT_W-1:0] tc_ext = {1'b0, wk_tc_reg};
+  wire [EXT_W-1:0] tp_ext = {1'b0, wk_tp_reg};
+  wire [EXT_W-1:0] cbs_ext = {2'b00, wk_cbs_reg, {FRAC_W{1'b0}}};
+  wire [EXT_W-1:0] pbs_ext = {2'b00, wk_pbs_reg, {FRAC_W{1'b0}}};
+  wire [EXT_W-1:0] bytes_ext = {2'b00, bytes, {FRAC_W{1'b0}}};
 
-  wire tc_full = (whole_tc > cbs_whole) || ((whole_tc == cbs_whole) && part_tc);
-  wire tp_full = (whole_tp > pbs_whole) || ((whole_tp == pbs_whole) && part_tp);
-  wire fits_tc = tc_full ? (cbs_whole >= bytes) : (whole_tc >= bytes);
-  wire fits_tp = tp_full ? (pbs_whole >= bytes) : (whole_tp >= bytes);
-  wire [TOKEN_W-1:0] cap_tc = tc_full ? {wk_cbs_reg, {FRAC_W{1'b0}}} : wk_tc_reg[TOKEN_W-1:0];
-  wire [TOKEN_W-1:0] cap_tp = tp_full ? {wk_pbs_reg, {FRAC_W{1'b0}}} : wk_tp_reg[TOKEN_W-1:0];
-  wire [DEPTH_W-1:0] left_tc = tc_full ? wk_cbs_reg - bytes[DEPTH_W-1:0] :
-      whole_tc[DEPTH_W-1:0] - bytes[DEPTH_W-1:0];
-  wire [DEPTH_W-1:0] left_tp = tp_full ? wk_pbs_reg - bytes[DEPTH_W-1:0] :
-      whole_tp[DEPTH_W-1:0] - bytes[DEPTH_W-1:0];
-  wire [TOKEN_W-1:0] paid_tc = {left_tc, tc_full ? {FRAC_W{1'b0}} : wk_tc_reg[FRAC_W-1:0]};
-  wire [TOKEN_W-1:0] paid_tp = {left_tp, tp_full ? {FRAC_W{1'b0}} : wk_tp_reg[FRAC_W-1:0]};
+  wire [EXT_W-1:0] over_tc = tc_ext + ~cbs_ext;
+  wire [EXT_W-1:0] over_tp = tp_ext + ~pbs_ext;
+  wire [EXT_W-1:0] rest_tc = tc_ext - bytes_ext;
+  wire [EXT_W-1:0] rest_tp = tp_ext - bytes_ext;
+
+  wire tc_full = !over_tc[EXT_W-1];
+  wire tp_full = !over_tp[EXT_W-1];
+  wire fits_tc = tc_full ? (wk_cbs_reg >= bytes) : !rest_tc[EXT_W-1];
+  wire fits_tp = tp_full ? (wk_pbs_reg >= bytes) : !rest_tp[EXT_W-1];
+  wire [TOKEN_W-1:0] cap_tc = tc_full ? cbs_ext[TOKEN_W-1:0] : wk_tc_reg[TOKEN_W-1:0];
+  wire [TOKEN_W-1:0] cap_tp = tp_full ? pbs_ext[TOKEN_W-1:0] : wk_tp_reg[TOKEN_W-1:0];
+  wire [TOKEN_W-1:0] paid_tc = tc_full ?
+      {wk_cbs_reg - bytes, {FRAC_W{1'b0}}} : rest_tc[TOKEN_W-1:0];
+  wire [TOKEN_W-1:0] paid_tp = tp_full ?
+      {wk_pbs_reg - bytes, {FRAC_W{1'b0}}} : rest_tp[TOKEN_W-1:0];
 
   wire red = (given_color == `MTM_COLOR_RED) || !fits_tp;
   wire yellow = !red && ((given_color == `MTM_COLOR_YELLOW) || !fits_tc);
