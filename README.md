@@ -118,8 +118,8 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | 64-byte packets to one queue | 9.8 Mpps | 15.97 Mpps | `make test` (`top_dr2_one_queue`) |
 | DRR byte shares against quantum ratio | within 1% | within 0.15% | `make test` (`top_drr_shares`) |
 | Bytes sent on a beam after its XOFF rises | at most 9,216 | 8,720 | `make test` (`top_xoff_headroom`) |
-| Flip-flops | below 30,000 | 20,787 | `make synth` |
-| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +0.02 ns (-1.22 ns with ideal clock and fan-out wires) | `make synth` |
+| Flip-flops | below 30,000 | 25,901 | `make synth` |
+| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +0.14 ns (-1.72 ns with ideal clock and fan-out wires) | `make synth` |
 | Setup slack after layout, slow corner | 0 or more | -0.27 ns (-0.13 ns on an earlier RTL) | `make pnr` |
 | Hold slack after layout, fast corner | 0 or more | +0.08 ns | `make pnr` |
 | Router DRC errors | 0 | 0 | `make pnr` |
@@ -176,9 +176,10 @@ Known faults and weaknesses:
   `AGE_LIMIT` meet the rule of the specification, which no age limit meets at the
   reset tick of 96 cycles. The 131,072-cycle record pass that the rule allows is the
   idle pass time doubled, and is not measured under full traffic.
-- The policer's refill add misses 96 MHz by 0.30 ns with ideal wires in `make synth
-  TOP=mtm_intake`, although the layout estimate meets the clock, and intake counts
-  1,530 flops against its allotment of about 1,500.
+- The policer's decision and refill paths miss 96 MHz with ideal wires: by 0.30 ns in
+  `make synth TOP=mtm_intake` and by 1.72 ns in the full-top `make synth`, where they
+  are the worst paths of the block, although the layout estimate meets the clock in
+  both. Intake counts 1,530 flops against its allotment of about 1,500.
 - An error log source that raises a second event while its first still waits for the
   log loses it (the overflow flag is set), and a fifth quarantine request while four
   wait for the queue manager is lost. Neither happened in the tests.
