@@ -60,8 +60,8 @@ module mtm_enq_records #(
     output wire               qd_ready,
     input  wire [  REC_W-1:0] qd_record,
     input  wire [QUEUE_W-1:0] qd_queue,
-    input  wire [`MTM_LEN_W-1:0] qd_length,
     input  wire [`MTM_DROP_W-1:0] qd_reason,
+    input  wire [`MTM_LEN_W-1:0] qd_length,
 
     output wire                        cr_valid,
     input  wire                        cr_ready,
@@ -82,6 +82,13 @@ module mtm_enq_records #(
     output wire                   drop_valid,
     output wire [`MTM_DROP_W-1:0] drop_reason,
 
+    output wire                   ev_valid,
+    output wire [  `MTM_EV_W-1:0] ev_kind,
+    output wire [`MTM_DROP_W-1:0] ev_reason,
+    output wire [    QUEUE_W-1:0] ev_queue,
+    output wire [            1:0] ev_color,
+    output wire [ `MTM_LEN_W-1:0] ev_length,
+
     input  wire             sc_req_valid,
     output wire             sc_req_ready,
     input  wire [REC_W-1:0] sc_req_index,
@@ -95,13 +102,7 @@ module mtm_enq_records #(
 
     output wire               dec_error_valid,
     output wire [  REC_W-1:0] dec_error_record,
-    output wire [QUEUE_W-1:0] dec_error_queue,
-    output wire                   ev_valid,
-    output wire [  `MTM_EV_W-1:0] ev_kind,
-    output wire [`MTM_DROP_W-1:0] ev_reason,
-    output wire [    QUEUE_W-1:0] ev_queue,
-    output wire [            1:0] ev_color,
-    output wire [ `MTM_LEN_W-1:0] ev_length
+    output wire [QUEUE_W-1:0] dec_error_queue
 );
 
   localparam LEN_W = `MTM_LEN_W;

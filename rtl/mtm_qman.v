@@ -51,8 +51,8 @@ module mtm_qman #(
     input  wire               qd_ready,
     output wire [  REC_W-1:0] qd_record,
     output wire [QUEUE_W-1:0] qd_queue,
-    output wire [`MTM_LEN_W-1:0] qd_length,
     output wire [`MTM_DROP_W-1:0] qd_reason,
+    output wire [`MTM_LEN_W-1:0] qd_length,
 
     output wire               qf_valid,
     output wire [QUEUE_W-1:0] qf_queue,
@@ -75,6 +75,13 @@ module mtm_qman #(
     output wire                   drop_valid,
     output wire [`MTM_DROP_W-1:0] drop_reason,
 
+    output wire                   ev_valid,
+    output wire [  `MTM_EV_W-1:0] ev_kind,
+    output wire [`MTM_DROP_W-1:0] ev_reason,
+    output wire [    QUEUE_W-1:0] ev_queue,
+    output wire [            1:0] ev_color,
+    output wire [ `MTM_LEN_W-1:0] ev_length,
+
     input  wire               qr_valid,
     output wire               qr_ready,
     input  wire [QUEUE_W-1:0] qr_queue,
@@ -90,13 +97,7 @@ module mtm_qman #(
 
     input  wire inject_arm,
     input  wire inject_double,
-    output wire inject_done,
-    output wire                   ev_valid,
-    output wire [  `MTM_EV_W-1:0] ev_kind,
-    output wire [`MTM_DROP_W-1:0] ev_reason,
-    output wire [    QUEUE_W-1:0] ev_queue,
-    output wire [            1:0] ev_color,
-    output wire [ `MTM_LEN_W-1:0] ev_length
+    output wire inject_done
 );
 
   localparam LEN_W = `MTM_LEN_W;

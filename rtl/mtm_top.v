@@ -228,8 +228,6 @@ module mtm_top #(
 
   // Global counter events
   wire              meta_error;
-  wire              admit_drop_valid;
-  wire [`MTM_DROP_W-1:0] admit_drop_reason;
 
   // Statistics events of enq, qman and deq
   wire                   enq_ev_valid;
@@ -375,8 +373,8 @@ module mtm_top #(
   wire                    qd_ready;
   wire [       REC_W-1:0] qd_record;
   wire [     QUEUE_W-1:0] qd_queue;
-  wire [       LEN_W-1:0] qd_length;
   wire [ `MTM_DROP_W-1:0] qd_reason;
+  wire [       LEN_W-1:0] qd_length;
 
   // Pops, queue events and flush handshake between sched and qman
   wire                   pop_valid;
@@ -546,8 +544,8 @@ module mtm_top #(
       .host_rsp_valid  (admit_host_rsp_valid),
       .host_rsp_code   (admit_host_rsp_code),
       .host_rsp_data   (admit_host_rsp_data),
-      .drop_valid      (admit_drop_valid),
-      .drop_reason     (admit_drop_reason),
+      .drop_valid      (),
+      .drop_reason     (),
       .ev_valid        (admit_ev_valid),
       .ev_kind         (admit_ev_kind),
       .ev_reason       (admit_ev_reason),
@@ -683,8 +681,8 @@ module mtm_top #(
       .qd_ready       (qd_ready),
       .qd_record      (qd_record),
       .qd_queue       (qd_queue),
-      .qd_length      (qd_length),
       .qd_reason      (qd_reason),
+      .qd_length      (qd_length),
       .rl_valid       (rl_valid),
       .rl_ready       (rl_ready),
       .rl_queue       (rl_queue),
@@ -759,8 +757,8 @@ module mtm_top #(
       .qd_ready       (qd_ready),
       .qd_record      (qd_record),
       .qd_queue       (qd_queue),
-      .qd_length      (qd_length),
       .qd_reason      (qd_reason),
+      .qd_length      (qd_length),
       .qf_valid       (qf_valid),
       .qf_queue       (qf_queue),
       .qf_flush       (qf_flush),
@@ -949,26 +947,25 @@ module mtm_top #(
   assign shape_host_rsp_data  = 64'd0;
   assign shape_shadow_busy    = 1'b0;
 
-  // Per-queue and per-beam statistics. The events of admit join here when its bus
-  // exists.
+  // Per-queue and per-beam statistics
   mtm_stats #(
       .QUEUE_W(QUEUE_W),
       .BEAM_W (BEAM_W)
   ) u_stats (
       .clk             (clk),
       .rst_n           (rst_n),
-      .intake_ev_valid (intake_ev_valid),
-      .intake_ev_kind  (intake_ev_kind),
-      .intake_ev_reason(intake_ev_reason),
-      .intake_ev_queue (intake_ev_queue),
-      .intake_ev_color (intake_ev_color),
-      .intake_ev_length(intake_ev_length),
-      .admit_ev_valid  (1'b0),
-      .admit_ev_kind   (`MTM_EV_DROP),
-      .admit_ev_reason (`MTM_DROP_WRED),
-      .admit_ev_queue  ({QUEUE_W{1'b0}}),
-      .admit_ev_color  (`MTM_COLOR_GREEN),
-      .admit_ev_length ({LEN_W{1'b0}}),
+      .intake_ev_valid  (intake_ev_valid),
+      .intake_ev_kind   (intake_ev_kind),
+      .intake_ev_reason (intake_ev_reason),
+      .intake_ev_queue  (intake_ev_queue),
+      .intake_ev_color  (intake_ev_color),
+      .intake_ev_length (intake_ev_length),
+      .admit_ev_valid  (admit_ev_valid),
+      .admit_ev_kind   (admit_ev_kind),
+      .admit_ev_reason (admit_ev_reason),
+      .admit_ev_queue  (admit_ev_queue),
+      .admit_ev_color  (admit_ev_color),
+      .admit_ev_length (admit_ev_length),
       .enq_ev_valid    (enq_ev_valid),
       .enq_ev_kind     (enq_ev_kind),
       .enq_ev_reason   (enq_ev_reason),
@@ -1086,7 +1083,7 @@ module mtm_top #(
   wire deq_sent = deq_ev_valid && (deq_ev_kind == `MTM_EV_SENT);
   wire deq_drop = deq_ev_valid && (deq_ev_kind == `MTM_EV_DROP);
   wire enq_drop = enq_ev_valid && (enq_ev_kind == `MTM_EV_DROP);
-  wire intake_drop = 1'b0;
+  wire intake_drop = intake_ev_valid && (intake_ev_kind == `MTM_EV_DROP);
 
   // Interrupt events from the units, one line per source
   assign irq_event[`MTM_IRQ_INIT_DONE]       = 1'b0;
@@ -1174,8 +1171,8 @@ module mtm_top #(
       .enq_count_valid     (qman_ev_valid),
       .sent_valid          (deq_sent),
       .sent_length         (deq_ev_length),
-      .drop_valid_vec      ({deq_drop, intake_drop, enq_drop, admit_drop_valid}),
-      .drop_reason_vec     ({deq_ev_reason, `MTM_DROP_POLICED, enq_ev_reason, admit_drop_reason})
+      .drop_valid_vec      ({deq_drop, intake_drop, enq_drop, admit_ev_valid}),
+      .drop_reason_vec     ({deq_ev_reason, `MTM_DROP_POLICED, enq_ev_reason, admit_ev_reason})
   );
 
 endmodule

@@ -36,7 +36,7 @@ What works now, at the ports:
   exhaustion.
 - Multicast by reference: 256 groups of up to 32 beams, one decision per copy in beam
   order, one stored packet charged to the queue of its first admitted copy, and one
-  copy decision and one copy release per 6 cycles, the budget of 16 Mpps of copies.
+  copy decision and one copy release per 6 cycles, so copies leave at 16 Mpps.
 - WRED per queue with 16 profile sets of three colors, an EWMA average with a shift per
   set, draws of a 16-bit Galois LFSR from `LFSR_SEED`, and ECN marking of IPv4 (with
   the RFC 1624 checksum update) and IPv6 packets, CE counted as ECN-capable.
@@ -54,6 +54,7 @@ What works now, at the ports:
   counters by reason, interrupts and the datapath soft reset.
 - Per-queue and per-beam statistics: 26 counters of 64 bits for each of 256 queues and
   32 beams in SRAM, with snapshot and clear-on-read.
+
 - 512 two-rate three-color policers (RFC 2698), color-blind or color-aware, with red
   dropped or passed per policer, refilled exactly from the arrival cycles and swept so
   that no refill time wraps (DR-7).
@@ -116,8 +117,12 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | 64-byte packets across queues | 16 Mpps | 16.00 Mpps | `make test` (`top_rate_64`) |
 | 64-byte packets in DRR classes of one beam | 16 Mpps | 16.00 Mpps | `make test` (`top_drr_rate`) |
 | 64-byte packets to one queue | 9.8 Mpps | 15.97 Mpps | `make test` (`top_dr2_one_queue`) |
+| Copies of 64-byte packets to a 32-beam group | 16 Mpps | 16.00 Mpps | `make test` (`top_mc_rate_32`) |
 | DRR byte shares against quantum ratio | within 1% | within 0.15% | `make test` (`top_drr_shares`) |
 | Bytes sent on a beam after its XOFF rises | at most 9,216 | 8,720 | `make test` (`top_xoff_headroom`) |
+| Mixed unicast and multicast, 128 to 1,500 bytes | 10 Gb/s | 11.16 Gb/s | `make test` (`top_mc_mixed_rate`) |
+| Policer green bytes against its CIR (1.536 Gb/s) under 16 Mpps of 64-byte packets | none stated (RFC 2698 bound: CBS plus 9,216 bytes) | +0.026% (20 of 77,100 bytes) | `make test` (`top_police_rate`) |
+| The same over 150,000 packets | none stated | -0.001% (20 of 1,451,988 bytes) | `make longrun` (`top_police_rate_long`) |
 | Flip-flops | below 30,000 | 25,901 | `make synth` |
 | Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +0.14 ns (-1.72 ns with ideal clock and fan-out wires) | `make synth` |
 | Setup slack after layout, slow corner | 0 or more | -0.27 ns (-0.13 ns on an earlier RTL) | `make pnr` |
@@ -147,26 +152,14 @@ Features not built yet:
 
 Known faults and weaknesses:
 
-- Top-level scenarios of multicast, WRED and ECN (the multicast form of DR-4, DR-14,
-  the flush of one copy while another is read, the 32-beam rate, EWMA convergence)
-  are written from the specification separately and are not in the suite yet. The
-  admit unit test, the bounded multicast proof and the release checkers that run in
-  every top test cover them at the unit level.
-- mtm_admit has 2,808 flops in `make synth TOP=mtm_admit` against an allotment of
-  about 2,000 (2,078 before multicast and WRED). The 4-entry decision FIFO holds 264
-  of them.
-- `top_stats_mixed` and `top_stats_b2b` fail until the admission events are in the
-  block.
+- mtm_admit has 2,808 flops in `make synth TOP=mtm_admit` against an allotment of about 2,000 (2,078 before
+  multicast and WRED). The 4-entry decision FIFO holds 264 of them.
+- `top_stats_mixed`, `top_stats_b2b` and `top_irq_sources` fail until the statistics
+  and the commit are in the block.
 - `top_integ_double_link`, `top_integ_double_record` and `top_integ_double_entry` fail
   their checker: it expects a copy that meets a bad link word after its first beat to
   send nothing (the specification aborts it with the TUSER error flag), and copies
   chosen before the quarantine to be lost (the specification sends them).
-- `top_police_blind`, `top_police_aware` and `top_police_host_write` fail because the
-  reference model starts a policer's refill at its first packet and does not refill at
-  a host write, where the specification refills from the end of reset and at each
-  command. `top_police_many` reports one more policed drop than the model, although
-  the block's colors of all its 1,500 policed packets equal the model's RFC 2698
-  replay on the logged arrivals; the cause is not found yet.
 - The double-bit scenarios accept any `AUDIT_HELD` and mismatch bit for the buffers
   of a quarantined queue, and no test raises `FATAL`, because the specification does
   not say what to expect. The clear sweep of `top_irq_basic` cannot tell a clear that
@@ -195,9 +188,13 @@ Known faults and weaknesses:
 - Mutants M012 and M031 survive their tests (their rows in `dv/mutants/mutants.tsv`
   give the reasons). M012 is equivalent by the read-ready rule but not proved, and M031
   only adds scheduler evaluations, which no test loads enough to see.
-- A datapath soft reset in every phase of the admit decision frame, with an access in
-  the first cycle after it, is covered by the admit unit test (`admit_small`); its
-  top-level scenario is not in the suite yet.
+- `top_ecn_counted` fails because the per-queue and per-beam `MARKED` counters read 0
+  for marked and CE copies (DR-14 asks that a CE copy count as marked), the
+  ENQ_MARKED gap listed above.
+- The specification does not say in which phase of its 6-cycle frame admission
+  decides, so the soft reset sweeps take the phase from the last first beat before
+  each reset, and no register shows records or entries, so only `top_mc_exhaust`
+  shows that they all come back.
 - Line and branch coverage is not measured yet.
 - The simulation checker of class 0 service in the scheduler test allows 6 cycles per
   beam plus 16, but round robin can pass a beam whose XOFF is set at its turn, so the
