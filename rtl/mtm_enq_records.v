@@ -748,7 +748,7 @@ module mtm_enq_records #(
       ev_reason_reg <= dec_reason_reg;
       ev_queue_reg  <= dec_queue_reg;
       ev_color_reg  <= dec_ok_reg ? dec_data_reg[COLOR_LSB+:COLOR_W] : `MTM_COLOR_RED;
-      ev_length_reg <= dec_length;
+      ev_length_reg <= dec_req_length_reg;
     end else begin
       ev_reason_reg <= `MTM_DROP_ERROR;
       ev_queue_reg  <= copy_queue;

@@ -9,6 +9,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_intake_policer.v" -match "*'host_req
 // The output FIFO cannot overflow because reads are issued against its free slots
 lint_off -rule PINCONNECTEMPTY -file "*rtl/mtm_intake.v" -match "*s_ready*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/mtm_intake.v" -match "*count*"
-
-// The statistics unit does not take intake's events yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_top.v" -match "*'intake_ev_*"

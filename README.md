@@ -123,8 +123,8 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | Mixed unicast and multicast, 128 to 1,500 bytes | 10 Gb/s | 11.16 Gb/s | `make test` (`top_mc_mixed_rate`) |
 | Policer green bytes against its CIR (1.536 Gb/s) under 16 Mpps of 64-byte packets | none stated (RFC 2698 bound: CBS plus 9,216 bytes) | +0.026% (20 of 77,100 bytes) | `make test` (`top_police_rate`) |
 | The same over 150,000 packets | none stated | -0.001% (20 of 1,451,988 bytes) | `make longrun` (`top_police_rate_long`) |
-| Flip-flops | below 30,000 | 20,787 | `make synth` |
-| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +0.02 ns (-1.22 ns with ideal clock and fan-out wires) | `make synth` |
+| Flip-flops | below 30,000 | 25,901 | `make synth` |
+| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +0.14 ns (-1.72 ns with ideal clock and fan-out wires) | `make synth` |
 | Setup slack after layout, slow corner | 0 or more | -0.27 ns (-0.13 ns on an earlier RTL) | `make pnr` |
 | Hold slack after layout, fast corner | 0 or more | +0.08 ns | `make pnr` |
 | Router DRC errors | 0 | 0 | `make pnr` |
@@ -176,9 +176,10 @@ Known faults and weaknesses:
   `AGE_LIMIT` meet the rule of the specification, which no age limit meets at the
   reset tick of 96 cycles. The 131,072-cycle record pass that the rule allows is the
   idle pass time doubled, and is not measured under full traffic.
-- The policer's refill add misses 96 MHz by 0.33 ns with ideal wires in `make synth
-  TOP=mtm_intake`, although the layout estimate meets the clock, and intake counts
-  1,576 flops against its allotment of about 1,500.
+- The policer's decision and refill paths miss 96 MHz with ideal wires: by 0.30 ns in
+  `make synth TOP=mtm_intake` and by 1.72 ns in the full-top `make synth`, where they
+  are the worst paths of the block, although the layout estimate meets the clock in
+  both. Intake counts 1,530 flops against its allotment of about 1,500.
 - An error log source that raises a second event while its first still waits for the
   log loses it (the overflow flag is set), and a fifth quarantine request while four
   wait for the queue manager is lost. Neither happened in the tests.
