@@ -30,12 +30,14 @@ module mtm_enq_records #(
     input  wire [         CLASS_W-1:0] done_class,
     input  wire [         QUEUE_W-1:0] done_owner,
     input  wire [    `MTM_COLOR_W-1:0] done_color,
+    input  wire                        done_marked,
 
     output wire                  eq_valid,
     input  wire                  eq_ready,
     output wire [   QUEUE_W-1:0] eq_queue,
     output wire [     REC_W-1:0] eq_record,
     output wire [`MTM_LEN_W-1:0] eq_length,
+    output wire                  eq_marked,
 
     input  wire                    rr_req_valid,
     output wire                    rr_req_ready,
@@ -232,6 +234,7 @@ module mtm_enq_records #(
   reg [BEAM_INDEX_W-1:0] enqueue_beam_reg;
   reg [CLASS_W-1:0] enqueue_class_reg;
   reg [LEN_W-1:0] enqueue_length_reg;
+  reg enqueue_marked_reg;
   reg [REC_W-1:0] record_reg;
 
   // Decrement pipeline: read access, word staged in the RAM, decode, write
@@ -695,6 +698,7 @@ module mtm_enq_records #(
       enqueue_beam_reg   <= {BEAM_INDEX_W{1'b0}};
       enqueue_class_reg  <= {CLASS_W{1'b0}};
       enqueue_length_reg <= {LEN_W{1'b0}};
+      enqueue_marked_reg <= 1'b0;
       record_reg         <= {REC_W{1'b0}};
     end else if (grant_write) begin
       enqueue_busy_reg   <= 1'b1;
@@ -702,6 +706,7 @@ module mtm_enq_records #(
       enqueue_beam_reg   <= done_beam;
       enqueue_class_reg  <= done_class;
       enqueue_length_reg <= done_length;
+      enqueue_marked_reg <= done_marked;
       record_reg         <= new_record;
     end else if (enqueue_take) begin
       enqueue_mask_reg <= enqueue_mask_reg & ~beam_bit(enqueue_next);
@@ -716,6 +721,7 @@ module mtm_enq_records #(
   assign eq_queue = {enqueue_beam_reg[BEAM_W-1:0], enqueue_class_reg};
   assign eq_record = record_reg;
   assign eq_length = enqueue_length_reg;
+  assign eq_marked = enqueue_marked_reg;
 
   assign drop_valid = abandon_push;
   assign drop_reason = `MTM_DROP_ERROR;
@@ -742,7 +748,7 @@ module mtm_enq_records #(
       ev_reason_reg <= dec_reason_reg;
       ev_queue_reg  <= dec_queue_reg;
       ev_color_reg  <= dec_ok_reg ? dec_data_reg[COLOR_LSB+:COLOR_W] : `MTM_COLOR_RED;
-      ev_length_reg <= dec_length;
+      ev_length_reg <= dec_req_length_reg;
     end else begin
       ev_reason_reg <= `MTM_DROP_ERROR;
       ev_queue_reg  <= copy_queue;

@@ -28,6 +28,7 @@ module mtm_enq_writer #(
     input  wire [      QUEUE_W-1:0] pk_owner,
     input  wire [   `MTM_LEN_W-1:0] pk_length,
     input  wire [ `MTM_COLOR_W-1:0] pk_color,
+    input  wire                     pk_marked,
 
     input  wire             ab_valid,
     output wire             ab_ready,
@@ -67,6 +68,7 @@ module mtm_enq_writer #(
     output wire [         CLASS_W-1:0] done_class,
     output wire [         QUEUE_W-1:0] done_owner,
     output wire [    `MTM_COLOR_W-1:0] done_color,
+    output wire                        done_marked,
 
     output wire busy
 );
@@ -92,7 +94,7 @@ module mtm_enq_writer #(
   localparam W_W = DATA_W + KEEP_W + 1;
   localparam LW_W = 2 * BUF_W;
   localparam PACKET_W = 2 * BUF_W + CNT_W + 1 + LEN_W + REFCNT_W + NUM_BEAMS + CLASS_W + QUEUE_W +
-      COLOR_W;
+      COLOR_W + 1;
 
   reg [1:0] mode_reg;
   reg [BEAT_W-1:0] after_reg;
@@ -367,7 +369,8 @@ module mtm_enq_writer #(
         pk_copy_mask,
         pk_class,
         pk_owner,
-        pk_color
+        pk_color,
+        pk_marked
       };
     end
   end
@@ -430,7 +433,7 @@ module mtm_enq_writer #(
   assign done_valid = done_valid_reg;
   assign done_ok = done_ok_reg;
   assign {done_head, done_tail, done_count} = done_packet_reg[PACKET_W-1:COUNT_LSB];
-  assign {done_length, done_copies, done_mask, done_class, done_owner, done_color} =
+  assign {done_length, done_copies, done_mask, done_class, done_owner, done_color, done_marked} =
       done_packet_reg[COUNT_LSB-2:0];
 
   assign pk_ready = beat_ready;

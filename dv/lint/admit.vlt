@@ -3,9 +3,6 @@
 // The beam of a unicast packet is taken from its queue, which intake checks
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_admit.v" -match "*hdr_beam*"
 
-// The mark of a packet is not yet carried from the writer to the enqueue commands
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_enq.v" -match "*pk_marked*"
-
 // Flag events come at most once per host command, far below the FIFO depth (the
 // checker asserts no overflow), and no FIFO level is needed
 lint_off -rule PINCONNECTEMPTY -file "*rtl/mtm_admit.v" -match "*s_ready*"

@@ -128,17 +128,17 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | DRR byte shares in a beam shaped to 3 Gb/s | within 1% | not measured (shaper not built) | `make test` (`top_shape_drr_shaped`) |
 | 64-byte packets across beams under beam WDRR | 16 Mpps | not measured (beam WDRR not built) | `make test` (`top_shape_mpps`) |
 | 64-byte packets across beams during a rate commit | 16 Mpps | not measured (shaper not built) | `make test` (`top_shape_commit_mpps`) |
-| 64-byte copies to a 32-beam multicast group | 16 Mpps | 16.00 Mpps | `make test` (`top_mc_rate_32`) |
 | Mixed unicast and multicast, 128 to 1,500 bytes | 10 Gb/s | 11.16 Gb/s | `make test` (`top_mc_mixed_rate`) |
-| Flip-flops | below 30,000 | 20,787 | `make synth` |
-| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +0.02 ns (-1.22 ns with ideal clock and fan-out wires) | `make synth` |
+| Policer green bytes against its CIR (1.536 Gb/s) under 16 Mpps of 64-byte packets | none stated (RFC 2698 bound: CBS plus 9,216 bytes) | +0.026% (20 of 77,100 bytes) | `make test` (`top_police_rate`) |
+| The same over 150,000 packets | none stated | -0.001% (20 of 1,451,988 bytes) | `make longrun` (`top_police_rate_long`) |
+| Flip-flops | below 30,000 | 25,901 | `make synth` |
+| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +0.14 ns (-1.72 ns with ideal clock and fan-out wires) | `make synth` |
 | Setup slack after layout, slow corner | 0 or more | -0.27 ns (-0.13 ns on an earlier RTL) | `make pnr` |
 | Hold slack after layout, fast corner | 0 or more | +0.08 ns | `make pnr` |
 | Router DRC errors | 0 | 0 | `make pnr` |
 
 The shaping rows need the shaper and the beam-level weighted DRR, which are not built,
-so they are not measured yet. The policer's green rate against its CIR
-(`top_police_rate`) is measured once the policers are in the block. `make pnr` and `make equiv` run outside CI;
+so they are not measured yet. `make pnr` and `make equiv` run outside CI;
 the last `make pnr` run routed every net of the full top with no router DRC error and
 met hold at both corners, but missed setup at the slow corner (see the known issues).
 
@@ -149,10 +149,6 @@ Features not built yet:
 - The shaper (CIR, PIR, queue and link buckets, lazy refill, rate commit), the
   beam-level weighted DRR and the rules of DR-8, DR-10 and DR-12. Beams are served
   round robin with no rate limit.
-- Statistics events of intake and admit (policed, WRED, threshold, exhausted, and
-  flush and error drops at admission) do not reach the statistics unit yet, and ENQ_MARKED
-  is never sent, because the marked bit does not reach qman yet. `top_stats_mixed`
-  shows only those differences.
 - Register shadows. `COMMIT` and its pulse exist in the control unit, but the shaper
   and the scheduler keep no shadow banks yet, so a commit ends at once.
 - The scheduler does not skip a quarantined queue yet. Its pops of such a queue miss
@@ -160,20 +156,25 @@ Features not built yet:
 
 Known faults and weaknesses:
 
+- The event FIFOs of mtm_stats are sized for the rates in its design notes: each source
+  within its own peak and all of them together within 2 events in 5 cycles, with bursts
+  of 8. A long run of copies of 16 bytes or less closing at one per cycle after the
+  output was stalled is not covered, and the bound checker would fail on the overflow.
+  mtm_stats has 2,662 flops in `make synth TOP=mtm_stats` against an allotment of about
+  2,500.
+- A copy that qman removed or refused is counted as a drop when enq takes its record
+  decrement. A soft reset that falls between the two loses that count.
+- Mutant M040 of mtm_stats survives and is marked equivalent by reasoning, not by a
+  proof.
 - mtm_admit has 2,808 flops in `make synth TOP=mtm_admit` against an allotment of about 2,000 (2,078 before
   multicast and WRED). The 4-entry decision FIFO holds 264 of them.
-- `top_stats_mixed`, `top_stats_b2b` and `top_irq_sources` fail until the statistics
-  and the commit are in the block.
+- `top_stats_mixed` fails because its host script expects `DROP[4]` to read 16,384 at
+  one point where the model allows 16,384 to 16,393. Every counter of its statistics
+  matches the model.
 - `top_integ_double_link`, `top_integ_double_record` and `top_integ_double_entry` fail
   their checker: it expects a copy that meets a bad link word after its first beat to
   send nothing (the specification aborts it with the TUSER error flag), and copies
   chosen before the quarantine to be lost (the specification sends them).
-- `top_police_blind`, `top_police_aware` and `top_police_host_write` fail because the
-  reference model starts a policer's refill at its first packet and does not refill at
-  a host write, where the specification refills from the end of reset and at each
-  command. `top_police_many` reports one more policed drop than the model, although
-  the block's colors of all its 1,500 policed packets equal the model's RFC 2698
-  replay on the logged arrivals; the cause is not found yet.
 - The shaping scenarios (the `top_shape_*` tests of `dv/tests.list`, with seed 2 for
   `top_shape_rates_fast`, `top_shape_commit_mpps` and `top_shape_burst`) and the long
   runs of `make longrun` fail until the shaper, the shadow banks and the beam-level
@@ -190,9 +191,10 @@ Known faults and weaknesses:
   `AGE_LIMIT` meet the rule of the specification, which no age limit meets at the
   reset tick of 96 cycles. The 131,072-cycle record pass that the rule allows is the
   idle pass time doubled, and is not measured under full traffic.
-- The policer's refill add misses 96 MHz by 0.33 ns with ideal wires in `make synth
-  TOP=mtm_intake`, although the layout estimate meets the clock, and intake counts
-  1,576 flops against its allotment of about 1,500.
+- The policer's decision and refill paths miss 96 MHz with ideal wires: by 0.30 ns in
+  `make synth TOP=mtm_intake` and by 1.72 ns in the full-top `make synth`, where they
+  are the worst paths of the block, although the layout estimate meets the clock in
+  both. Intake counts 1,530 flops against its allotment of about 1,500.
 - An error log source that raises a second event while its first still waits for the
   log loses it (the overflow flag is set), and a fifth quarantine request while four
   wait for the queue manager is lost. Neither happened in the tests.
@@ -208,12 +210,6 @@ Known faults and weaknesses:
 - Mutants M012 and M031 survive their tests (their rows in `dv/mutants/mutants.tsv`
   give the reasons). M012 is equivalent by the read-ready rule but not proved, and M031
   only adds scheduler evaluations, which no test loads enough to see.
-- `top_police_blind`, `top_police_aware`, `top_police_drop_red`, `top_police_many`,
-  `top_police_rate`, `top_police_idle`, `top_police_host_write` and `top_police_mc`
-  fail until the policers are in the block. `top_ecn_counted` fails because the
-  per-queue and per-beam `MARKED` counters read 0 for marked and CE copies (DR-14
-  asks that a CE copy count as marked), and the `DROP` counters of reason WRED read 0
-  although the global `DROP_WRED` counts the same drops.
 - The specification does not say in which phase of its 6-cycle frame admission
   decides, so the soft reset sweeps take the phase from the last first beat before
   each reset, and no register shows records or entries, so only `top_mc_exhaust`
