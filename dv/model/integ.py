@@ -36,11 +36,15 @@ def apply(evaluation):
                     life.replace("DROP_ERROR" if reset else model.POISONED, True,
                                  "met the uncorrectable word")
                     life.add(held, True, "quarantined before it was read")
+                    life.bad_word = True
                     if may_send:
                         life.add(model.SENT, True, "read before the bad word was met")
                 else:
+                    # The flag is set a few cycles after the word is met, and copies chosen
+                    # before then are sent, so a copy queued behind the bad one may leave.
                     life.replace(held, True, "queued in a quarantined queue")
-            elif life.arrival > settled:
+                    life.add(model.SENT, True, "chosen before the quarantine")
+            elif life.arrival >= settled:
                 life.replace("DROP_ERROR", False, "arrival to a quarantined queue")
             else:
                 evaluation.problem(life.arrival, "%s arrives while queue %d may be quarantined"

@@ -828,6 +828,7 @@ class Life:
         self.reader_low = None
         self.abort_beat = None
         self.marked = False
+        self.bad_word = False
         self.police_free = False
         self.wred_probability = None
 
@@ -1755,6 +1756,8 @@ class Evaluation:
                 keep = set()
                 if (POISONED, True) in options:
                     keep.add((POISONED, True))
+                if life.bad_word and ("DROP_ERROR", True) in options:
+                    keep.add(("DROP_ERROR", True))
                 if (ABORT, True) in options and life.abort_beat and \
                         line.count <= BEAT_BYTES * (life.abort_beat + 1):
                     keep.add((ABORT, True))

@@ -39,6 +39,7 @@ IRQ_ECC_DOUBLE = 4
 IRQ_CMD_DONE = 5
 IRQ_ERRLOG = 6
 IRQ_ERRLOG_OVERFLOW = 7
+IRQ_AUDIT = 8
 IRQ_QUARANTINE = 9
 IRQ_SNAPSHOT = 10
 IRQ_COMMIT = 11
@@ -173,7 +174,8 @@ def stats_mixed():
     case.cmd("drain")
     case.rd(FREE_BUFFERS, model.BUFFERS)
     case.rd(drop_register("EXHAUSTED"), 12)
-    case.rd(drop_register("AGE"), model.RECORDS)
+    # The copies of the unflushed queue on the flushed beam also wait past the age limit
+    case.rd(drop_register("AGE"), model.RECORDS + 9)
     case.cmd("stats", "all")
     case.cmd("end")
     case.cmd("limit", 4000000)
@@ -421,7 +423,7 @@ def integ_double(ram):
     case.cmd("drain")
 
     # The audit counts the kept buffers, and the soft reset frees them
-    case.cmd("audit", "=", "-", "-")
+    case.cmd("audit", "=", "-", 0)
     case.rd(AUDIT_HELD, None)
     case.rd(SCRUB_UNCORRECTABLE, None)
     case.xoff(0)
@@ -444,6 +446,75 @@ def integ_double(ram):
     may_send = 1 if ram == RAM_ENTRY else 0
     case.check("quarantine", first, victim, may_send, release, settled + 3000)
     case.check("quarantine", second, second_victim, may_send, second_release, second_settled)
+    return case
+
+
+def integ_double_walk():
+    case = IntegCase("integ_double_walk", "A double-bit error injected into a link word of "
+                     "packets held on queue 194, which is then flushed. The walk to the chain's "
+                     "tail stops at the bad word and leaves the rest of the chain in place, "
+                     "which the audit shows as a mismatch until the soft reset (DR-6).", 52)
+    held = 24
+    queue = held << 3 | 2
+    beams = other_beams(held)
+    case.mask = 1 << held
+    case.wr(INTEG_CFG, 0x2)
+    case.xoff(case.mask)
+    case.start()
+    case.background(80, beams)
+
+    # Two chains of several buffers, one of which takes the bad link word
+    cycle = case.settled()
+    case.at(cycle)
+    case.xoff(case.mask)
+    case.inject(RAM_LINK, True)
+    quiet_packets(case, cycle + 200, [(queue, 1000), (queue, 900)])
+    case.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
+
+    # Flush the held queue, so that its records are freed without a read
+    flush = case.settled()
+    case.at(flush)
+    case.xoff(case.mask)
+    case.ind("FLUSH", "QUEUE_STATE", "PACKETS", queue)
+    case.xoff(case.mask)
+    case.poll_irq(IRQ_ECC_DOUBLE)
+    case.cmd("errlog", RAM_LINK, KIND_UNCORRECTABLE)
+    case.rd(SCRUB_UNCORRECTABLE, 1)
+    case.poll(IRQ_STATUS, 1 << IRQ_QUARANTINE, 0, 100)
+    case.ind("READ", "QUEUE_STATE", "FLAGS", queue, expected=1)
+    case.ind("RESUME", "QUEUE_STATE", "PACKETS", queue)
+    case.ind("READ", "QUEUE_STATE", "FLAGS", queue, expected=0)
+    case.xoff(case.mask)
+
+    # The queue is not quarantined, and the lost chain shows in the audit
+    case.pause(flush + 20000)
+    case.background(40, beams)
+    for number in range(3):
+        case.packet(queue, case.rng.randint(64, 900), color=number)
+    resume = case.settled()
+    case.at(resume)
+    case.xoff(case.mask)
+    case.xoff(0)
+    case.cmd("drain")
+    case.cmd("audit", "=", "-", 1)
+    case.rd(FREE_BUFFERS, None)
+
+    # The soft reset returns every buffer. Clear AUDIT only now, because every audit
+    # before the reset finds the lost chain again.
+    case.xoff(0)
+    case.cmd("softrst")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.wr(IRQ_STATUS, 1 << IRQ_AUDIT)
+    case.xoff(0)
+    case.cmd("wait", 2000)
+    case.xoff(0)
+    case.pause(case.settled() + 400000)
+    case.background(30, beams + [held])
+    case.cmd("drain")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("audit", model.BUFFERS, 0, 0)
+    case.cmd("end")
+    case.cmd("limit", 3000000)
     return case
 
 
@@ -582,7 +653,8 @@ def errlog_overflow():
 
 BUILDERS = [stats_mixed, stats_b2b, irq_basic, irq_sources, integ_single,
             lambda: integ_double(RAM_LINK), lambda: integ_double(RAM_RECORD),
-            lambda: integ_double(RAM_ENTRY), dr7_age_wrap, reset_integ, errlog_overflow]
+            lambda: integ_double(RAM_ENTRY), dr7_age_wrap, reset_integ, errlog_overflow,
+            integ_double_walk]
 
 
 def main():
