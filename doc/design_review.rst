@@ -64,7 +64,7 @@ list in the README carries every case whose test is missing or failing.
      - Data corruption
      - An uncorrectable error poisons the record, no decrement frees a poisoned
        record, and the tail walk stops at an uncorrectable word.
-     - ``alloc_small`` (the walk stops at an uncorrectable word), ``enq_full`` (poisoned records are never freed, and their copies still release their usage), ``integ_unit`` (log, quarantine requests, audit). ``top_integ_double_link``, ``top_integ_double_record`` and ``top_integ_double_entry`` (quarantine, kept buffers, log, interrupts, audit) are known failures of their checker (see the README).
+     - ``alloc_small`` (the walk stops at an uncorrectable word), ``enq_full`` (poisoned records are never freed, and their copies still release their usage), ``integ_unit`` (log, quarantine requests, audit). ``top_integ_double_link``, ``top_integ_double_record`` and ``top_integ_double_entry`` (quarantine, kept buffers, log, interrupts, audit). ``top_integ_double_walk`` (a flushed chain whose walk stops at a bad link word, shown as an audit mismatch until a soft reset).
    * - DR-7
      - An idle policer's refill time wrapped, and a packet held for a whole number
        of arrival-time wraps looked fresh.

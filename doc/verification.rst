@@ -430,8 +430,9 @@ Checks
      - The queue is quarantined by an uncorrectable word of packet ``first`` once its
        beam is released at cycle ``release``. That copy is dropped with reason error
        (or sent, when ``may send`` is 1), keeps its buffers and may carry the error
-       flag. Later copies queued before the release stay in place, arrivals after
-       ``settled`` are dropped with reason error, and a soft reset ends it all.
+       flag. Later copies queued before the release stay in place or are sent,
+       arrivals from ``settled`` on are dropped with reason error, and a soft reset
+       ends it all.
    * - ``irq_race``
      - Ordered by the clear's offset from the first beat, the bits read back are ones
        then zeros, with both present, so that the sweep crossed the event and no
@@ -461,7 +462,9 @@ aged before its time field wraps.
 ``dv/tests/gen_integ.py`` writes these scenarios, in the format of the others. Any
 test can end with a leak audit by adding ``+audit`` to its line in
 ``dv/tests.list``. After its script, the testbench then waits for an audit of 32,768
-free buffers with nothing held and no mismatch.
+free buffers with nothing held and no mismatch. Every top-level test marked pass
+runs with it. The known shaping, multicast, WRED and policer tests also pass the
+audit, and take ``+audit`` once they are marked pass.
 
 Where the specification leaves a point open, the scenarios assume this:
 
@@ -472,9 +475,23 @@ Where the specification leaves a point open, the scenarios assume this:
 * The scrub needs at most 2,000,000 cycles to reach every word, and a word that it
   corrected is never counted again. A copy held in the block keeps its words, so the
   scrub, not the datapath, finds the single-bit errors of ``integ_single``.
-* What ``AUDIT_HELD`` and the mismatch bit show for the buffers kept by a
-  quarantined queue is not stated, so the double-bit scenarios only require an audit
-  of the free count that ``FREE_BUFFERS`` shows.
+* The buffers of a quarantined queue count as held, so the double-bit scenarios
+  require an audit of the free count that ``FREE_BUFFERS`` shows and no mismatch.
+  They give no fixed ``AUDIT_HELD``, because it depends on which copies behind the
+  bad one were still sent.
+* The ports do not show when the scheduler chose a copy, so the model cannot tell
+  whether a copy queued behind the bad one was chosen before the quarantine flag was
+  set. It accepts such a copy as sent or as kept, in queue order, and does not bound
+  how many are sent.
+* A flushed copy's record is freed without a read, so in ``integ_double_walk`` the
+  walk to the chain's tail, not the reader, meets the bad link word. How many
+  buffers the stopped walk leaves is not stated, so the scenario requires only a
+  mismatch, with the free count that ``FREE_BUFFERS`` shows.
+* An audit is not timed by the specification beyond one per quiet window, so
+  ``reset_integ`` cannot show that its soft resets fall inside an audit. It places
+  them 500 and 20,000 cycles after a 2,000-cycle drain, and its first access follows
+  the ``softrst`` poll, up to 16 cycles after ``RESETTING`` clears. The integrity
+  unit test makes the access in the first cycle.
 * The ``irq`` output may follow ``IRQ_STATUS`` and ``IRQ_ENABLE`` two cycles late.
 * The host cannot place a clear exactly in the cycle of an event, because neither
   the event's latency nor the register write's is specified. ``irq_race`` therefore
@@ -483,7 +500,8 @@ Where the specification leaves a point open, the scenarios assume this:
   and requires a consistent result. A design in which the clear wins looks the same
   as one whose event comes a cycle later.
 * ``FATAL`` is not tested, because which link word of a free list a splice writes
-  first is not specified.
+  first is not specified. ``ECC_INJECT`` names only the next datapath write to a RAM,
+  and the specification does not say where the free lists are kept.
 
 Unit tests
 ----------
@@ -615,8 +633,15 @@ model section.
      - A double-bit error in a queued packet's word, twice, on two queues (DR-6). The
        queue is quarantined, its copies stay and its arrivals are dropped with reason
        error, the log, ECC_DOUBLE, ERRLOG and QUARANTINE are raised, and the audit
-       counts the free buffers that FREE_BUFFERS shows. Other queues, one of them on
-       the same beam, are unaffected, and a soft reset frees every buffer.
+       counts the free buffers that FREE_BUFFERS shows, without a mismatch. A copy
+       that meets a bad link word after its first beat ends with the error flag.
+       Other queues, one of them on the same beam, are unaffected, and a soft reset
+       frees every buffer.
+   * - ``integ_double_walk``
+     - A double-bit error in a link word of a held queue's chain, which a flush frees
+       without a read (DR-6). The walk stops, the word is logged once, the queue is not
+       quarantined, and the audit shows a mismatch and raises AUDIT until a soft reset
+       returns every buffer.
    * - ``dr7_age_wrap``
      - Packets held by XOFF for three and a half wraps of the arrival time are
        dropped for age, and a packet held for less than the limit is sent (DR-7)

@@ -137,10 +137,7 @@ Features not built yet:
 - The shaper (CIR, PIR, queue and link buckets, lazy refill, rate commit), the
   beam-level weighted DRR and the rules of DR-8, DR-10 and DR-12. Beams are served
   round robin with no rate limit.
-- Statistics events of intake and admit (policed, WRED, threshold, exhausted, and
-  flush and error drops at admission) do not reach the statistics unit yet, and ENQ_MARKED
-  is never sent, because the marked bit does not reach qman yet. `top_stats_mixed`
-  shows only those differences.
+- ENQ_MARKED is never sent, because the marked bit does not reach qman yet.
 - Register shadows. `COMMIT` and its pulse exist in the control unit, but the shaper
   and the scheduler keep no shadow banks yet, so a commit ends at once.
 - The scheduler does not skip a quarantined queue yet. Its pops of such a queue miss
@@ -155,21 +152,18 @@ Known faults and weaknesses:
   every top test cover them at the unit level.
 - mtm_admit has about 2,870 flops against an allotment of about 2,000 (2,080 before
   multicast and WRED). The 4-entry decision FIFO holds 264 of them.
-- `top_stats_mixed`, `top_stats_b2b` and `top_irq_sources` fail until the statistics
-  and the commit are in the block.
-- `top_integ_double_link`, `top_integ_double_record` and `top_integ_double_entry` fail
-  their checker: it expects a copy that meets a bad link word after its first beat to
-  send nothing (the specification aborts it with the TUSER error flag), and copies
-  chosen before the quarantine to be lost (the specification sends them).
 - `top_police_blind`, `top_police_aware` and `top_police_host_write` fail because the
   reference model starts a policer's refill at its first packet and does not refill at
   a host write, where the specification refills from the end of reset and at each
   command. `top_police_many` reports one more policed drop than the model, although
   the block's colors of all its 1,500 policed packets equal the model's RFC 2698
   replay on the logged arrivals; the cause is not found yet.
-- The double-bit scenarios accept any `AUDIT_HELD` and mismatch bit for the buffers
-  of a quarantined queue, and no test raises `FATAL`, because the specification does
-  not say what to expect. The clear sweep of `top_irq_basic` cannot tell a clear that
+- No top-level test checks the per-queue statistics of policed drops. `top_stats_mixed`
+  covers sent copies and drops for threshold, exhausted, age, error and flush.
+- No test raises `FATAL`, because the specification does not say how to place an
+  uncorrectable word in a free list. The double-bit scenarios give no fixed
+  `AUDIT_HELD`, because it depends on which copies behind the bad one were chosen
+  before the quarantine. The clear sweep of `top_irq_basic` cannot tell a clear that
   wins over a same-cycle event from an event that comes one cycle later.
 
 - Aged marking keeps a held packet from looking fresh only when `TIME_TICK` and
