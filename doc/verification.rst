@@ -527,7 +527,7 @@ aged before its time field wraps.
 test can end with a leak audit by adding ``+audit`` to its line in
 ``dv/tests.list``. After its script, the testbench then waits for an audit of 32,768
 free buffers with nothing held and no mismatch. Every top-level test marked pass
-runs with it. The known shaping, multicast, WRED and policer tests also pass the
+runs with it. The known shaping, policer and ``ecn_counted`` tests also pass the
 audit, and take ``+audit`` once they are marked pass.
 
 Where the specification leaves a point open, the scenarios assume this:
