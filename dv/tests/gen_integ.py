@@ -518,6 +518,68 @@ def integ_double_walk():
     return case
 
 
+def integ_double_strict():
+    case = IntegCase("integ_double_strict", "A double-bit error injected into the record of a "
+                     "packet queued on class 0 of beam 24, which quarantines the queue with "
+                     "copies still in it. A backlog of 64-byte packets on class 1 of the same "
+                     "beam must then leave at 9.8 Mpps, and class 2 must be served too.", 53)
+    held = 24
+    strict, backlog, drr = held << 3 | 0, held << 3 | 1, held << 3 | 2
+    beams = other_beams(held)
+    case.mask = 1 << held
+    case.cmd("mem_latency", 96, 96)
+    case.cmd("mem_stall", 10)
+    case.wr(INTEG_CFG, 0x2)
+    case.xoff(case.mask)
+    case.start()
+    case.background(60, beams)
+
+    # Quarantine class 0 with copies behind the bad record. The beam's 9,216 unfinished
+    # bytes let the scheduler choose only the first two of them before the flag is set.
+    cycle = case.settled()
+    case.at(cycle)
+    case.xoff(case.mask)
+    case.inject(RAM_RECORD, True)
+    victim = len(case.records)
+    quiet_packets(case, cycle + 200, [(strict, 700)] + [(strict, 3000)] * 5)
+    case.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
+    release = case.settled()
+    case.at(release)
+    case.xoff(case.mask)
+    case.xoff(0)
+    settled = release + 3000
+    case.at(settled)
+    case.xoff(case.mask)
+    case.poll_irq(IRQ_QUARANTINE)
+    case.ind("READ", "QUEUE_STATE", "FLAGS", strict, expected=QUARANTINE_FLAG)
+    case.cmd("errlog", RAM_RECORD, KIND_UNCORRECTABLE)
+    case.xoff(case.mask)
+
+    # A held backlog on class 1 and a few DRR packets, released together
+    case.pause(settled + 3000)
+    for number in range(2400):
+        case.packet(backlog, 64, idle=0)
+        if number == 1200:
+            backlog_release = case.clock
+        if number % 200 == 0:
+            case.packet(drr, case.rng.randint(64, 600))
+    case.at(backlog_release)
+    case.xoff(case.mask)
+    case.xoff(0)
+    case.cmd("drain")
+    case.cmd("audit", "=", "-", 0)
+
+    # The soft reset frees the quarantined copies
+    case.xoff(0)
+    case.cmd("softrst")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("end")
+    case.cmd("limit", 2000000)
+    case.check("quarantine", strict, victim, 0, release, settled)
+    case.check("rate", 9.8, "Mpps", "queue", backlog)
+    return case
+
+
 def dr7_age_wrap():
     case = IntegCase("dr7_age_wrap", "Packets held by XOFF on beam 6 for three and a half "
                      "wraps of the arrival time, with a 256-cycle tick and an age limit of 24 "
@@ -654,7 +716,7 @@ def errlog_overflow():
 BUILDERS = [stats_mixed, stats_b2b, irq_basic, irq_sources, integ_single,
             lambda: integ_double(RAM_LINK), lambda: integ_double(RAM_RECORD),
             lambda: integ_double(RAM_ENTRY), dr7_age_wrap, reset_integ, errlog_overflow,
-            integ_double_walk]
+            integ_double_walk, integ_double_strict]
 
 
 def main():
