@@ -707,8 +707,8 @@ model section.
        quarantined, and the audit shows a mismatch and raises AUDIT until a soft reset
        returns every buffer.
    * - ``integ_double_strict``
-     - A double-bit error in the record of a class 0 packet quarantines the queue with
-       three copies left in it. A class 1 backlog of 64-byte packets on the same beam
+     - A double-bit error in the record of a class 0 packet quarantines the queue while
+       copies are left in it. A class 1 backlog of 64-byte packets on the same beam
        then leaves at 9.8 Mpps or more, class 2 is served too, and the audit shows no
        mismatch.
    * - ``dr7_age_wrap``
