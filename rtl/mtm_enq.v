@@ -72,6 +72,7 @@ module mtm_enq #(
     output wire [   QUEUE_W-1:0] eq_queue,
     output wire [     REC_W-1:0] eq_record,
     output wire [`MTM_LEN_W-1:0] eq_length,
+    output wire                  eq_marked,
 
     input  wire                    rr_req_valid,
     output wire                    rr_req_ready,
@@ -153,6 +154,7 @@ module mtm_enq #(
   wire [         CLASS_W-1:0] done_class;
   wire [         QUEUE_W-1:0] done_owner;
   wire [    `MTM_COLOR_W-1:0] done_color;
+  wire                        done_marked;
   wire                        writer_busy;
   wire                        records_busy;
 
@@ -179,6 +181,7 @@ module mtm_enq #(
       .pk_owner       (pk_owner),
       .pk_length      (pk_length),
       .pk_color       (pk_color),
+      .pk_marked      (pk_marked),
       .ab_valid       (ab_valid),
       .ab_ready       (ab_ready),
       .ab_buffer      (ab_buffer),
@@ -214,6 +217,7 @@ module mtm_enq #(
       .done_class     (done_class),
       .done_owner     (done_owner),
       .done_color     (done_color),
+      .done_marked    (done_marked),
       .busy           (writer_busy)
   );
 
@@ -242,11 +246,13 @@ module mtm_enq #(
       .done_class   (done_class),
       .done_owner   (done_owner),
       .done_color   (done_color),
+      .done_marked  (done_marked),
       .eq_valid     (eq_valid),
       .eq_ready     (eq_ready),
       .eq_queue     (eq_queue),
       .eq_record    (eq_record),
       .eq_length    (eq_length),
+      .eq_marked    (eq_marked),
       .rr_req_valid (rr_req_valid),
       .rr_req_ready (rr_req_ready),
       .rr_req_record(rr_req_record),
