@@ -160,16 +160,12 @@ Known faults and weaknesses:
   proof.
 - mtm_admit has 2,808 flops in `make synth TOP=mtm_admit` against an allotment of about 2,000 (2,078 before
   multicast and WRED). The 4-entry decision FIFO holds 264 of them.
-- `top_stats_mixed` fails because its host script expects `DROP[4]` to read 16,384 at
-  one point where the model allows 16,384 to 16,393. Every counter of its statistics
-  matches the model.
-- `top_integ_double_link`, `top_integ_double_record` and `top_integ_double_entry` fail
-  their checker: it expects a copy that meets a bad link word after its first beat to
-  send nothing (the specification aborts it with the TUSER error flag), and copies
-  chosen before the quarantine to be lost (the specification sends them).
-- The double-bit scenarios accept any `AUDIT_HELD` and mismatch bit for the buffers
-  of a quarantined queue, and no test raises `FATAL`, because the specification does
-  not say what to expect. The clear sweep of `top_irq_basic` cannot tell a clear that
+- No top-level test checks the per-queue statistics of policed drops. `top_stats_mixed`
+  covers sent copies and drops for threshold, exhausted, age, error and flush.
+- No test raises `FATAL`, because the specification does not say how to place an
+  uncorrectable word in a free list. The double-bit scenarios give no fixed
+  `AUDIT_HELD`, because it depends on which copies behind the bad one were chosen
+  before the quarantine. The clear sweep of `top_irq_basic` cannot tell a clear that
   wins over a same-cycle event from an event that comes one cycle later.
 
 - Aged marking keeps a held packet from looking fresh only when `TIME_TICK` and
