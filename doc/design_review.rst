@@ -129,4 +129,4 @@ list in the README carries every case whose test is missing or failing.
      - Lost packets
      - ECN field 11 counts as ECN-capable. A CE packet selected by WRED is forwarded
        unchanged and counted as marked.
-     - ``admit_small``, ``admit_full`` (phase 10, CE packets marked and passed unchanged), ``top_ecn_dr14`` (CE, ECT and non-ECT IPv4 and IPv6 copies with scapy checksums) and ``top_ecn_counted`` (CE copies counted as marked, failing while the per-queue MARKED counters stay 0).
+     - ``admit_small``, ``admit_full`` (phase 10, CE packets marked and passed unchanged), ``top_ecn_dr14`` (CE, ECT and non-ECT IPv4 and IPv6 copies with scapy checksums) and ``top_ecn_counted`` (CE copies counted as marked in the per-queue and per-beam MARKED counters).
