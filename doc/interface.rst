@@ -273,18 +273,100 @@ is passed to the next queue in the same decision, so ``SCHED_QUEUE.DEFICIT`` rea
 what the last decision left (300 between the two turns of the example). While a
 beam's ``xoff`` bit is set, its DRR queues neither gain quantum nor change places.
 
-Beams are served round robin. A beam can be chosen when it has a packet that its
-classes would send, its ``xoff`` bit is clear, and its unfinished bytes plus that
-packet's length are at most 9,216. A beam's unfinished bytes are the bytes of its
-chosen packets that have not yet left ``m_axis``. They rise by the packet length
-when the packet is chosen and fall as each beat leaves.
+A queue can send only while its maximum-rate bucket (table ``SHAPE_QUEUE``) is not
+negative. A class 0 or class 1 queue with a negative bucket is passed over, and the
+beam serves the next class that has a packet. A DRR queue whose turn it is and
+whose bucket is negative keeps its place at the head of the list and its deficit,
+and the DRR classes of its beam wait for it. It does not gain quantum while it
+waits. A queue that is being flushed, and a quarantined queue, is never chosen. A
+quarantined queue stays out of scheduling until a datapath reset.
+
+With these rules every beam has at most one candidate, the packet that its classes
+would send next.
+
+Scheduling across beams
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A beam is eligible when all of these hold:
+
+* it has a candidate,
+* its ``xoff`` bit is clear,
+* the link bucket covers the link's committed bytes (table ``SHAPE_LINK``),
+* its unfinished bytes plus the candidate's length are at most 9,216.
+
+A beam's unfinished bytes are the bytes of its chosen packets that have not yet
+left ``m_axis``. They rise by the packet length when the packet is chosen and fall
+as each beat leaves. A beam's committed bytes are defined in the shaping section.
+
+Each decision serves one of two tiers. The CIR tier holds the eligible beams whose
+CIR bucket covers their committed bytes. When it is not empty, the decision takes
+the first of them in beam order after the beam that the CIR tier chose last (round
+robin). Otherwise the PIR tier, the eligible beams whose PIR bucket covers their
+committed bytes, is served by weighted deficit round robin. An eligible beam in
+neither tier waits.
+
+In the PIR tier every beam has a weight ``W`` in bytes (``SCHED_BEAM.WEIGHT``), a
+deficit ``D`` and a turn flag, and the tier has a current beam ``P`` (beam 0 after
+reset). A decision looks at the beams of the PIR tier in the order ``P``, ``P+1``
+and so on up to ``P-1`` (beam numbers modulo 32), and then at ``P`` once more if its
+turn ended in the first look. ``L`` is the length of the beam's candidate.
+
+* A beam whose turn has started is chosen if ``L <= D``. Otherwise its turn ends and
+  it keeps ``D``.
+* A beam whose turn has not started gets ``W`` added to ``D`` and its turn starts.
+  It is chosen if ``L <= D``. Otherwise its turn ends at once and it keeps ``D``.
+* The chosen beam becomes ``P`` and ``D`` falls by ``L``. The beams after it are
+  not looked at.
+* When no beam is chosen, the decision sends nothing. This happens only when every
+  weight in the tier is below its candidate's length.
+
+Packets chosen in the CIR tier leave ``D`` and the turn flags alone. A beam that has
+no packet in any queue that may be chosen (every queue empty, flushed or
+quarantined) has ``D = 0`` and no turn. A beam that is backlogged but not in the
+PIR tier (held by ``xoff``, its buckets or the 9,216-byte rule) keeps ``D`` and its
+turn flag and is simply not looked at. ``D`` stays below ``W + 9,216`` and never
+goes negative, and every queue deficit stays below its quantum plus 9,216 bytes.
+``SCHED_BEAM.DEFICIT`` reads ``D`` as the last decision left it.
 
 The block makes at most one decision per 6 cycles. ``xoff`` is registered once at
-the input and is honored at the next decision, so a beam sends at most 9,216 bytes
-after its ``xoff`` bit rises (the packets already chosen).
+the input, and no packet of a beam is chosen from the second cycle after its
+``xoff`` bit rises, so a beam sends at most 9,216 bytes after that (the packets
+already chosen). The shaper's view of a decision is at most 2 cycles old when the
+next decision for the same beam is made, so every decision sees the buckets
+charged by all earlier decisions.
 
-A queue with a quantum of 0 takes turns without ever sending and blocks the DRR
-classes of its beam. Do not configure a quantum of 0.
+Service bound
+~~~~~~~~~~~~~
+
+A class 0 queue ``q`` of beam ``b`` is served within a bound when its beam is
+served in the CIR tier. If, in every cycle from cycle ``t`` on,
+
+* ``q`` holds a packet and is neither flushed nor quarantined,
+* ``b``'s ``xoff`` bit is clear,
+* ``q``'s bucket is not negative, the link bucket covers the link's committed
+  bytes and ``b``'s CIR bucket covers its committed bytes,
+* ``b``'s unfinished bytes plus ``q``'s head length are at most 9,216,
+* the queue manager takes every pop at once and answers it within 16 cycles,
+
+then a packet of ``q`` is chosen no later than cycle ``t + 6 * (B + 1) + 16``, where
+``B`` is the number of beams (32). No bound is given for a beam in the PIR tier,
+which waits as long as the CIR tier is busy and then for the turns of the beams
+ahead of it.
+
+A queue with a quantum of 0, and a beam with a weight of 0, takes turns without
+ever sending in the PIR tier. Do not configure either.
+
+Parameter banks
+~~~~~~~~~~~~~~~
+
+Quanta (``SCHED_QUEUE.QUANTUM``) and beam weights (``SCHED_BEAM.WEIGHT``) are kept in
+two banks like the shaper's rates. A host WRITE goes to the shadow bank, and a READ
+of either field returns the shadow bank. Writing 1 to bit 0 of ``COMMIT`` makes the
+shadow bank active. The scheduler then copies the new active bank into the new
+shadow bank, and a WRITE to either field returns BUSY until the copy is done, which
+takes at most 600 cycles. A new quantum or weight applies to every turn that starts
+after the copy is done. For a turn that starts between the ``COMMIT`` write and the
+end of the copy, either the old or the new value applies.
 
 Output
 ------
@@ -387,9 +469,14 @@ Requests that meet
        arrives during the handshake meets is free, so its count in ``ENQ_PKTS`` is
        free too.
    * - Host write and datapath use of one table entry
-     - The owner of the table serves them one at a time. A write of ``R``, a cap or
-       a quantum applies to every decision made after the command returns. Which of
+     - The owner of the table serves them one at a time. A write of ``R`` or a cap
+       applies to every decision made after the command returns. Which of
        the two comes first for a decision made while the command is pending is free.
+       A quantum or weight goes to the shadow bank and applies only after ``COMMIT``.
+   * - Host WRITE of a quantum or weight and ``COMMIT``
+     - A WRITE that returns OK before the ``COMMIT`` write is in the bank that the
+       commit makes active. A WRITE taken while the banks are being copied returns
+       BUSY and changes nothing. A WRITE and a copy never meet on one entry.
    * - Host read of a counting field while traffic runs
      - Returns the value at one instant between the command's start and its return.
    * - Last copy finish and flush of another copy of one packet
@@ -637,7 +724,7 @@ field of one entry.
      - 3
      - ``QUANTUM``
      - 0
-     - RW
+     - RW, shadow
      - DRR quantum in bytes (0 to 65,535). Reset 1,500.
    * - 
      - 
