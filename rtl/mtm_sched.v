@@ -13,6 +13,21 @@ module mtm_sched #(
 
     input wire [(1<<BEAM_W)-1:0] xoff,
 
+    input wire [(1<<QUEUE_W)-1:0] sh_queue_ok,
+    input wire [ (1<<BEAM_W)-1:0] sh_cir_ok,
+    input wire [ (1<<BEAM_W)-1:0] sh_pir_ok,
+    input wire                    sh_link_ok,
+
+    output wire                  dc_valid,
+    output wire [   QUEUE_W-1:0] dc_queue,
+    output wire [`MTM_LEN_W-1:0] dc_length,
+
+    input wire               qq_valid,
+    input wire [QUEUE_W-1:0] qq_queue,
+
+    input  wire commit_pulse,
+    output wire shadow_busy,
+
     output wire               pop_valid,
     input  wire               pop_ready,
     output wire [QUEUE_W-1:0] pop_queue,
@@ -66,6 +81,7 @@ module mtm_sched #(
   wire [       2*NUM_QUEUES-1:0] pending_reg;
   wire [         NUM_QUEUES-1:0] on_list_reg;
   wire [         NUM_QUEUES-1:0] blocked_reg;
+  wire [         NUM_QUEUES-1:0] quarantined_reg;
   wire [          NUM_BEAMS-1:0] cur_valid_reg;
   wire [  NUM_BEAMS*CLASS_W-1:0] cur_class_reg;
   wire [    NUM_BEAMS*LEN_W-1:0] cur_head_reg;
@@ -83,6 +99,7 @@ module mtm_sched #(
   wire [          NUM_BEAMS-1:0] event_first_vec;
   wire [          NUM_BEAMS-1:0] event_join_vec;
   wire [          NUM_BEAMS-1:0] event_head_vec;
+  wire [          NUM_BEAMS-1:0] event_next_vec;
   wire [          NUM_BEAMS-1:0] event_turn_end_vec;
   wire [          NUM_BEAMS-1:0] event_emptied_vec;
   wire [          NUM_BEAMS-1:0] event_is_cur_vec;
@@ -90,6 +107,7 @@ module mtm_sched #(
   // Decisions
   wire [          NUM_BEAMS-1:0] xoff_reg;
   wire                           grant_valid;
+  wire                           slot_valid;
   wire                           commit_fire;
   wire [             BEAM_W-1:0] commit_beam;
   wire [            QUEUE_W-1:0] commit_queue;
@@ -100,6 +118,7 @@ module mtm_sched #(
   wire                           commit_drr;
   wire [          DEFICIT_W-1:0] commit_deficit;
   wire                           commit_mark;
+  wire [NUM_BEAMS*DEFICIT_W-1:0] beam_deficit_reg;
 
   // Engine operations
   wire                           event_fire;
@@ -108,6 +127,7 @@ module mtm_sched #(
   wire                           remove_fire;
   wire [            QUEUE_W-1:0] remove_queue;
   wire                           op_fire;
+  wire                           op_quiet;
   wire [             BEAM_W-1:0] op_beam;
   wire                           event_head_we;
   wire                           flush_fire;
@@ -129,7 +149,11 @@ module mtm_sched #(
   wire                           eval_spendable_we;
   wire [          DEFICIT_W-1:0] eval_spendable_next;
   wire                           quantum_we;
-  wire [             BEAM_W-1:0] host_beam;
+  wire [             BEAM_W-1:0] quantum_beam;
+  wire [          QUANTUM_W-1:0] quantum_new;
+  wire                           weight_we;
+  wire [             BEAM_W-1:0] weight_beam;
+  wire [          QUANTUM_W-1:0] weight;
   wire                           retune_apply;
   wire [             BEAM_W-1:0] retune_beam;
   wire [          DEFICIT_W-1:0] retune_spendable;
@@ -147,6 +171,9 @@ module mtm_sched #(
   wire                           access_next_we;
   wire                           access_load;
   wire                           access_host;
+  wire                           access_sweep;
+  wire                           access_weight_we;
+  wire                           access_beam_table;
   wire [            CLASS_W-1:0] access_class;
   wire                           save_request;
   wire [            QUEUE_W-1:0] save_queue;
@@ -170,9 +197,20 @@ module mtm_sched #(
   wire [          DEFICIT_W-1:0] load_spendable;
   wire [          QUANTUM_W-1:0] load_quantum;
   wire                           load_dirty;
+  wire                           early_fire;
+  wire [             BEAM_W-1:0] early_beam;
+  wire [            CLASS_W-1:0] early_class;
+  wire [              LEN_W-1:0] early_head;
+  wire                           early_dirty;
   wire                           rsp_request;
   wire [          `MTM_RC_W-1:0] rsp_request_code;
+  wire [                   63:0] rsp_request_data;
   wire                           rsp_busy;
+
+  // Parameter banks
+  wire                           bank;
+  wire                           sweep_request;
+  wire [            QUEUE_W-1:0] sweep_queue;
 
   // Pops and their answers
   wire                           pop_in_ready;
@@ -207,6 +245,10 @@ module mtm_sched #(
       .dp_rst              (dp_rst),
       .init_done           (init_done),
       .xoff                (xoff),
+      .sh_queue_ok         (sh_queue_ok),
+      .sh_cir_ok           (sh_cir_ok),
+      .sh_pir_ok           (sh_pir_ok),
+      .sh_link_ok          (sh_link_ok),
       .count_reg           (count_reg),
       .pending_reg         (pending_reg),
       .blocked_reg         (blocked_reg),
@@ -219,15 +261,28 @@ module mtm_sched #(
       .dirty_reg           (dirty_reg),
       .busy                (busy),
       .op_fire             (op_fire),
+      .op_quiet            (op_quiet),
       .op_beam             (op_beam),
+      .quiet_answer        (answer),
+      .quiet_length        (qe_length),
       .head_written        (event_fire && event_head_we),
       .head_beam           (qe_queue[QUEUE_W-1:CLASS_W]),
       .load_fire           (load_fire),
       .load_beam           (load_beam),
+      .load_class          (load_class),
       .load_head           (load_head),
+      .load_dirty          (load_dirty),
+      .early_fire          (early_fire),
+      .early_beam          (early_beam),
+      .early_class         (early_class),
+      .early_head          (early_head),
+      .early_dirty         (early_dirty),
       .hold                (retune_hold),
       .pop_in_ready        (pop_in_ready),
       .outstanding_in_ready(outstanding_in_ready),
+      .weight_we           (weight_we),
+      .weight_beam         (weight_beam),
+      .weight              (weight),
       .miss_fire           (miss),
       .miss_beam           (outstanding_queue[QUEUE_W-1:CLASS_W]),
       .miss_length         (outstanding_length),
@@ -240,8 +295,9 @@ module mtm_sched #(
       .sc_sent             (sc_sent),
       .xoff_reg            (xoff_reg),
       .grant_valid_reg     (grant_valid),
+      .slot_valid_reg      (slot_valid),
       .commit_fire         (commit_fire),
-      .grant_beam_reg      (commit_beam),
+      .commit_beam         (commit_beam),
       .commit_queue        (commit_queue),
       .commit_length       (commit_length),
       .commit_next         (commit_next),
@@ -249,7 +305,11 @@ module mtm_sched #(
       .commit_pending      (commit_pending),
       .commit_drr          (commit_drr),
       .commit_deficit      (commit_deficit),
-      .commit_mark         (commit_mark)
+      .commit_mark         (commit_mark),
+      .beam_deficit_reg    (beam_deficit_reg),
+      .dc_valid            (dc_valid),
+      .dc_queue            (dc_queue),
+      .dc_length           (dc_length)
   );
 
   mtm_sched_engine #(
@@ -279,7 +339,15 @@ module mtm_sched #(
       .host_req_op         (host_req_op),
       .host_req_field      (host_req_field),
       .host_req_index      (host_req_index),
-      .host_req_quantum    (host_req_data[QUANTUM_W-1:0]),
+      .sh_queue_ok         (sh_queue_ok),
+      .bank                (bank),
+      .shadow_busy         (shadow_busy),
+      .sweep_request       (sweep_request),
+      .sweep_queue         (sweep_queue),
+      .quantum_we          (quantum_we),
+      .quantum_beam        (quantum_beam),
+      .quantum_new         (quantum_new),
+      .beam_deficit_reg    (beam_deficit_reg),
       .count_reg           (count_reg),
       .pending_reg         (pending_reg),
       .blocked_reg         (blocked_reg),
@@ -300,13 +368,14 @@ module mtm_sched #(
       .event_first_vec     (event_first_vec),
       .event_join_vec      (event_join_vec),
       .event_head_vec      (event_head_vec),
+      .event_next_vec      (event_next_vec),
       .event_turn_end_vec  (event_turn_end_vec),
       .event_emptied_vec   (event_emptied_vec),
       .event_is_cur_vec    (event_is_cur_vec),
       .xoff_reg            (xoff_reg),
       .busy                (busy),
       .port_busy           (port_busy),
-      .grant_valid         (grant_valid),
+      .commit_slot         (slot_valid),
       .commit_fire         (commit_fire),
       .commit_mark         (commit_mark),
       .commit_beam         (commit_beam),
@@ -316,6 +385,7 @@ module mtm_sched #(
       .remove_fire         (remove_fire),
       .remove_queue        (remove_queue),
       .op_fire             (op_fire),
+      .op_quiet            (op_quiet),
       .op_beam             (op_beam),
       .event_head_we       (event_head_we),
       .flush_fire          (flush_fire),
@@ -336,8 +406,6 @@ module mtm_sched #(
       .eval_parked         (eval_parked),
       .eval_spendable_we   (eval_spendable_we),
       .eval_spendable_next (eval_spendable_next),
-      .quantum_we          (quantum_we),
-      .host_beam           (host_beam),
       .retune_apply_reg    (retune_apply),
       .retune_beam_reg     (retune_beam),
       .retune_spendable_reg(retune_spendable),
@@ -351,6 +419,9 @@ module mtm_sched #(
       .access_next_we      (access_next_we),
       .access_load         (access_load),
       .access_host         (access_host),
+      .access_sweep        (access_sweep),
+      .access_weight_we    (access_weight_we),
+      .access_beam_table   (access_beam_table),
       .access_class        (access_class),
       .save_request        (save_request),
       .save_queue          (save_queue),
@@ -366,6 +437,7 @@ module mtm_sched #(
       .miss                (miss),
       .rsp_request         (rsp_request),
       .rsp_request_code    (rsp_request_code),
+      .rsp_request_data    (rsp_request_data),
       .rsp_busy            (rsp_busy)
   );
 
@@ -394,6 +466,8 @@ module mtm_sched #(
       .resume_queue      (fq_resume_queue),
       .remove_fire       (remove_fire),
       .remove_queue      (remove_queue),
+      .quarantine_fire   (qq_valid),
+      .quarantine_queue  (qq_queue),
       .event_length      (qe_length),
       .flush_fire        (flush_fire),
       .flush_beam        (flush_beam),
@@ -414,8 +488,8 @@ module mtm_sched #(
       .eval_spendable_we (eval_spendable_we),
       .eval_spendable    (eval_spendable_next),
       .quantum_we        (quantum_we),
-      .quantum_beam      (host_beam),
-      .quantum           (host_req_data[QUANTUM_W-1:0]),
+      .quantum_beam      (quantum_beam),
+      .quantum           (quantum_new),
       .retune_fire       (retune_apply),
       .retune_beam       (retune_beam),
       .retune_spendable  (retune_spendable),
@@ -433,6 +507,7 @@ module mtm_sched #(
       .pending_reg       (pending_reg),
       .on_list_reg       (on_list_reg),
       .blocked_reg       (blocked_reg),
+      .quarantined_reg   (quarantined_reg),
       .cur_valid_reg     (cur_valid_reg),
       .cur_class_reg     (cur_class_reg),
       .cur_head_reg      (cur_head_reg),
@@ -450,6 +525,7 @@ module mtm_sched #(
       .event_first_vec   (event_first_vec),
       .event_join_vec    (event_join_vec),
       .event_head_vec    (event_head_vec),
+      .event_next_vec    (event_next_vec),
       .event_turn_end_vec(event_turn_end_vec),
       .event_emptied_vec (event_emptied_vec),
       .event_is_cur_vec  (event_is_cur_vec)
@@ -474,8 +550,17 @@ module mtm_sched #(
       .access_quantum   (host_req_data[QUANTUM_W-1:0]),
       .access_load      (access_load),
       .access_host      (access_host),
+      .access_sweep     (access_sweep),
+      .access_weight_we (access_weight_we),
+      .access_beam_table(access_beam_table),
       .access_class     (access_class),
       .access_field     (host_req_field),
+      .commit_pulse     (commit_pulse),
+      .bank_reg         (bank),
+      .sweep_active_reg (shadow_busy),
+      .sweep_request    (sweep_request),
+      .sweep_queue      (sweep_queue),
+      .sweep_fire       (access_sweep),
       .save_request     (save_request),
       .save_queue       (save_queue),
       .save_drr         (save_drr),
@@ -507,8 +592,20 @@ module mtm_sched #(
       .load_spendable   (load_spendable),
       .load_quantum     (load_quantum),
       .load_dirty       (load_dirty),
+      .early_fire       (early_fire),
+      .early_beam       (early_beam),
+      .early_class      (early_class),
+      .early_head       (early_head),
+      .early_dirty      (early_dirty),
+      .quantum_we       (quantum_we),
+      .quantum_beam     (quantum_beam),
+      .quantum_new      (quantum_new),
+      .weight_we        (weight_we),
+      .weight_beam      (weight_beam),
+      .weight           (weight),
       .rsp_request      (rsp_request),
       .rsp_request_code (rsp_request_code),
+      .rsp_request_data (rsp_request_data),
       .rsp_busy         (rsp_busy),
       .host_rsp_valid   (host_rsp_valid),
       .host_rsp_code    (host_rsp_code),

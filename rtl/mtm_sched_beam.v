@@ -17,6 +17,11 @@ module mtm_sched_beam #(
 
     input wire [(1<<BEAM_W)-1:0] xoff,
 
+    input wire [(1<<QUEUE_W)-1:0] sh_queue_ok,
+    input wire [ (1<<BEAM_W)-1:0] sh_cir_ok,
+    input wire [ (1<<BEAM_W)-1:0] sh_pir_ok,
+    input wire                    sh_link_ok,
+
     input wire [       2*(1<<QUEUE_W)-1:0] count_reg,
     input wire [       2*(1<<QUEUE_W)-1:0] pending_reg,
     input wire [         (1<<QUEUE_W)-1:0] blocked_reg,
@@ -30,15 +35,29 @@ module mtm_sched_beam #(
 
     input wire [(1<<BEAM_W)-1:0] busy,
     input wire                   op_fire,
+    input wire                   op_quiet,
     input wire [     BEAM_W-1:0] op_beam,
+    input wire                   quiet_answer,
+    input wire [      LEN_W-1:0] quiet_length,
     input wire                   head_written,
     input wire [     BEAM_W-1:0] head_beam,
     input wire                   load_fire,
     input wire [     BEAM_W-1:0] load_beam,
+    input wire [    CLASS_W-1:0] load_class,
     input wire [      LEN_W-1:0] load_head,
+    input wire                   load_dirty,
+    input wire                   early_fire,
+    input wire [     BEAM_W-1:0] early_beam,
+    input wire [    CLASS_W-1:0] early_class,
+    input wire [      LEN_W-1:0] early_head,
+    input wire                   early_dirty,
     input wire                   hold,
     input wire                   pop_in_ready,
     input wire                   outstanding_in_ready,
+
+    input wire                 weight_we,
+    input wire [   BEAM_W-1:0] weight_beam,
+    input wire [QUANTUM_W-1:0] weight,
 
     input wire              miss_fire,
     input wire [BEAM_W-1:0] miss_beam,
@@ -51,78 +70,153 @@ module mtm_sched_beam #(
     input wire [ LEN_W-1:0] sc_length,
     input wire [ LEN_W-1:0] sc_sent,
 
-    output reg  [(1<<BEAM_W)-1:0] xoff_reg,
-    output reg                    grant_valid_reg,
-    output wire                   commit_fire,
-    output reg  [     BEAM_W-1:0] grant_beam_reg,
-    output wire [    QUEUE_W-1:0] commit_queue,
-    output wire [      LEN_W-1:0] commit_length,
-    output wire [      LEN_W-1:0] commit_next,
-    output wire [            1:0] commit_count,
-    output wire [            1:0] commit_pending,
-    output wire                   commit_drr,
-    output wire [  DEFICIT_W-1:0] commit_deficit,
-    output wire                   commit_mark
+    output reg  [            (1<<BEAM_W)-1:0] xoff_reg,
+    output reg                                grant_valid_reg,
+    output reg                                slot_valid_reg,
+    output wire                               commit_fire,
+    output wire [               BEAM_W-1:0] commit_beam,
+    output wire [              QUEUE_W-1:0] commit_queue,
+    output wire [                LEN_W-1:0] commit_length,
+    output wire [                LEN_W-1:0] commit_next,
+    output wire [                      1:0] commit_count,
+    output wire [                      1:0] commit_pending,
+    output wire                               commit_drr,
+    output wire [            DEFICIT_W-1:0] commit_deficit,
+    output wire                               commit_mark,
+    output reg  [(1<<BEAM_W)*DEFICIT_W-1:0] beam_deficit_reg,
+
+    output reg               dc_valid,
+    output reg [QUEUE_W-1:0] dc_queue,
+    output reg [  LEN_W-1:0] dc_length
 );
 
   localparam NUM_BEAMS = 1 << BEAM_W;
   localparam BYTES_W = 16;
-  localparam DECISION_GAP = 4;
+  localparam DECISION_GAP = 3;
 
   localparam [BYTES_W-1:0] MAX_PKT = `MTM_MAX_PKT;
   localparam [CLASS_W:0] FIRST_DRR_CLASS = 2;
+  localparam [QUANTUM_W-1:0] WEIGHT_RESET = 16'd1500;
 
   reg  [NUM_BEAMS*BYTES_W-1:0] unfinished_reg;
-  reg  [NUM_BEAMS*BYTES_W-1:0] committed_reg;
   reg  [                  2:0] gap_reg;
 
+  // Beam weighted DRR state
+  reg  [NUM_BEAMS*QUANTUM_W-1:0] weight_reg;
+  reg  [        NUM_BEAMS-1:0] beam_turn_reg;
+  reg  [           BEAM_W-1:0] pir_beam_reg;
+
   // Find each beam's candidate and eligibility
-  wire [        NUM_BEAMS-1:0] shaper_ok = {NUM_BEAMS{1'b1}};
   wire [        NUM_BEAMS-1:0] fits;
   wire [        NUM_BEAMS-1:0] eligible;
+  wire [        NUM_BEAMS-1:0] backlogged;
+  wire [        NUM_BEAMS-1:0] fit_turn;
+  wire [        NUM_BEAMS-1:0] fit_new;
+  wire [NUM_BEAMS*DEFICIT_W-1:0] renewed;
   reg  [        NUM_BEAMS-1:0] fits_reg;
   reg  [        NUM_BEAMS-1:0] touched_reg;
   reg  [        NUM_BEAMS-1:0] eligible_reg;
+  reg  [        NUM_BEAMS-1:0] cir_request_reg;
+  reg  [        NUM_BEAMS-1:0] pir_request_reg;
+  reg  [        NUM_BEAMS-1:0] fit_turn_reg;
+  reg  [        NUM_BEAMS-1:0] fit_new_reg;
 
   genvar beam;
   generate
     for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin : g_eligible
       wire [BEAM_W-1:0] beam_id = beam;
       wire [QUEUE_W-1:0] cur_queue = {beam_id, cur_class_reg[beam*CLASS_W+:CLASS_W]};
+      wire [LEN_W-1:0] head = cur_head_reg[beam*LEN_W+:LEN_W];
       wire [BYTES_W:0] demand = {1'b0, unfinished_reg[beam*BYTES_W+:BYTES_W]} +
-                                {{(BYTES_W + 1 - LEN_W) {1'b0}}, cur_head_reg[beam*LEN_W+:LEN_W]};
+                                {{(BYTES_W + 1 - LEN_W) {1'b0}}, head};
       wire candidate = cur_valid_reg[beam] && !dirty_reg[beam] && !parked_reg[beam] &&
                        !busy[beam] && count_reg[cur_queue*2+:2] != 2'd0 &&
-                       !blocked_reg[cur_queue];
+                       !blocked_reg[cur_queue] && sh_queue_ok[cur_queue];
+      wire [DEFICIT_W-1:0] deficit = beam_deficit_reg[beam*DEFICIT_W+:DEFICIT_W];
+      wire [(1<<CLASS_W)-1:0] queue_backlogged;
+
+      genvar class_index;
+      for (class_index = 0; class_index < (1 << CLASS_W); class_index = class_index + 1)
+      begin : g_class
+        localparam QUEUE = beam * (1 << CLASS_W) + class_index;
+        assign queue_backlogged[class_index] = !blocked_reg[QUEUE] &&
+            (count_reg[QUEUE*2+:2] != 2'd0 || pending_reg[QUEUE*2+:2] == 2'd2);
+      end
 
       assign fits[beam] = demand <= {1'b0, MAX_PKT};
       assign eligible[beam] = candidate && fits_reg[beam] && !touched_reg[beam] &&
-                              !xoff_reg[beam] && shaper_ok[beam];
+                              !xoff_reg[beam] && sh_link_ok;
+      assign backlogged[beam] = |queue_backlogged;
+      assign renewed[beam*DEFICIT_W+:DEFICIT_W] = deficit +
+          {{(DEFICIT_W - QUANTUM_W) {1'b0}}, weight_reg[beam*QUANTUM_W+:QUANTUM_W]};
+      assign fit_turn[beam] = {{(DEFICIT_W - LEN_W) {1'b0}}, head} <= deficit;
+      assign fit_new[beam] = {{(DEFICIT_W - LEN_W) {1'b0}}, head} <=
+                             renewed[beam*DEFICIT_W+:DEFICIT_W];
     end
   endgenerate
 
-  // Register the 9,216-byte test and the eligibility that the arbiter sees. A load
-  // registers the test of the head it applies. A beam whose head length an event has just
+  // Register the 9,216-byte test and the eligibility that the arbiters see. A load
+  // registers the tests of the queue it applies, one cycle ahead of the beam's own
+  // registers, so that a turn change at a pop costs no decision slot. The capture cycle
+  // checks the beam's own eligibility again. A beam whose head length an event has just
   // written waits one cycle instead, so that its registered test matches the head. A
   // commit is followed by the decision gap, and beats and closes only lower the count,
   // which leaves a registered pass safe.
   wire [BYTES_W:0] load_demand = {1'b0, unfinished_reg[load_beam*BYTES_W+:BYTES_W]} +
                                  {{(BYTES_W + 1 - LEN_W) {1'b0}}, load_head};
+  wire load_fits = load_demand <= {1'b0, MAX_PKT};
+  wire [QUEUE_W-1:0] load_queue = {load_beam, load_class};
+  wire load_eligible = !load_dirty && !parked_reg[load_beam] && !blocked_reg[load_queue] &&
+                       count_reg[load_queue*2+:2] != 2'd0 && sh_queue_ok[load_queue] &&
+                       load_fits && !xoff_reg[load_beam] && sh_link_ok;
+  wire [DEFICIT_W-1:0] load_length = {{(DEFICIT_W - LEN_W) {1'b0}}, load_head};
+
+  // Register the same tests one cycle earlier from the RAM's output, which lets the
+  // arbiters grant the beam in the cycle that its load applies
+  wire [BYTES_W:0] early_demand = {1'b0, unfinished_reg[early_beam*BYTES_W+:BYTES_W]} +
+                                  {{(BYTES_W + 1 - LEN_W) {1'b0}}, early_head};
+  wire [QUEUE_W-1:0] early_queue = {early_beam, early_class};
+  wire early_eligible = !early_dirty && !parked_reg[early_beam] && !blocked_reg[early_queue] &&
+                        count_reg[early_queue*2+:2] != 2'd0 && sh_queue_ok[early_queue] &&
+                        early_demand <= {1'b0, MAX_PKT} && !xoff_reg[early_beam] && sh_link_ok;
+  wire [DEFICIT_W-1:0] early_length = {{(DEFICIT_W - LEN_W) {1'b0}}, early_head};
 
   integer beam_index;
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
-      fits_reg     <= {NUM_BEAMS{1'b0}};
-      touched_reg  <= {NUM_BEAMS{1'b0}};
-      eligible_reg <= {NUM_BEAMS{1'b0}};
+      fits_reg        <= {NUM_BEAMS{1'b0}};
+      touched_reg     <= {NUM_BEAMS{1'b0}};
+      eligible_reg    <= {NUM_BEAMS{1'b0}};
+      cir_request_reg <= {NUM_BEAMS{1'b0}};
+      pir_request_reg <= {NUM_BEAMS{1'b0}};
+      fit_turn_reg    <= {NUM_BEAMS{1'b0}};
+      fit_new_reg     <= {NUM_BEAMS{1'b0}};
     end else begin
-      fits_reg     <= fits;
-      eligible_reg <= eligible;
+      fits_reg        <= fits;
+      eligible_reg    <= eligible;
+      cir_request_reg <= eligible & sh_cir_ok;
+      pir_request_reg <= eligible & sh_pir_ok;
+      fit_turn_reg    <= fit_turn;
+      fit_new_reg     <= fit_new;
       for (beam_index = 0; beam_index < NUM_BEAMS; beam_index = beam_index + 1) begin
         touched_reg[beam_index] <= head_written && head_beam == beam_index[BEAM_W-1:0];
       end
+      if (early_fire) begin
+        eligible_reg[early_beam]    <= early_eligible;
+        cir_request_reg[early_beam] <= early_eligible && sh_cir_ok[early_beam];
+        pir_request_reg[early_beam] <= early_eligible && sh_pir_ok[early_beam];
+        fit_turn_reg[early_beam]    <= early_length <=
+                                       beam_deficit_reg[early_beam*DEFICIT_W+:DEFICIT_W];
+        fit_new_reg[early_beam]     <= early_length <= renewed[early_beam*DEFICIT_W+:DEFICIT_W];
+      end
       if (load_fire) begin
-        fits_reg[load_beam] <= load_demand <= {1'b0, MAX_PKT};
+        fits_reg[load_beam]        <= load_fits;
+        eligible_reg[load_beam]    <= load_eligible;
+        cir_request_reg[load_beam] <= load_eligible && sh_cir_ok[load_beam];
+        pir_request_reg[load_beam] <= load_eligible && sh_pir_ok[load_beam];
+        fit_turn_reg[load_beam]    <= load_length <=
+                                      beam_deficit_reg[load_beam*DEFICIT_W+:DEFICIT_W];
+        fit_new_reg[load_beam]     <= load_length <= renewed[load_beam*DEFICIT_W+:DEFICIT_W];
       end
     end
   end
@@ -136,25 +230,44 @@ module mtm_sched_beam #(
     end
   end
 
-  // Grant one eligible beam. The eligibility registered in the grant cycle still holds at
-  // the commit unless xoff rose or an engine operation touched the beam in that cycle.
-  wire [NUM_BEAMS-1:0] beam_grant;
-  reg  [   BEAM_W-1:0] beam_grant_index;
+  // Take the CIR tier round robin
+  wire [NUM_BEAMS-1:0] cir_grant;
+  wire                 cir_any = |cir_request_reg;
   wire                 grant_take;
-  reg                  touch_valid_reg;
-  reg  [   BEAM_W-1:0] touch_beam_reg;
 
-  always @(posedge clk) begin
-    if (!rst_n || dp_rst) begin
-      touch_valid_reg <= 1'b0;
-    end else begin
-      touch_valid_reg <= op_fire;
-    end
-    touch_beam_reg <= op_beam;
-  end
+  mtm_sched_arb #(
+      .N(NUM_BEAMS)
+  ) u_cir_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (cir_request_reg),
+      .advance(grant_take && cir_any),
+      .grant  (cir_grant)
+  );
 
-  assign grant_take = init_done && !grant_valid_reg && gap_reg == DECISION_GAP[2:0] &&
-                      (|eligible_reg) && pop_in_ready && outstanding_in_ready && !hold;
+  // Look at the PIR tier from the current beam upward. A beam in its turn competes with
+  // the test against its deficit, any other with the test after its weight is added. The
+  // current beam gets a second look with a new turn when no other beam can send.
+  wire [NUM_BEAMS-1:0] pir_fit = (beam_turn_reg & fit_turn_reg) | (~beam_turn_reg & fit_new_reg);
+  wire [NUM_BEAMS-1:0] pir_ready = pir_request_reg & pir_fit;
+  wire [NUM_BEAMS-1:0] pir_from = {NUM_BEAMS{1'b1}} << pir_beam_reg;
+  wire [NUM_BEAMS-1:0] pir_upper = pir_ready & pir_from;
+  wire                 pir_wrap = !(|pir_upper);
+  wire [NUM_BEAMS-1:0] pir_search = pir_wrap ? pir_ready : pir_upper;
+  wire [NUM_BEAMS-1:0] pir_first = pir_search & ~(pir_search - 1'b1);
+  wire [NUM_BEAMS-1:0] pir_current = {{(NUM_BEAMS - 1) {1'b0}}, 1'b1} << pir_beam_reg;
+  wire                 pir_restart = !(|pir_ready) && (|(pir_request_reg & pir_current)) &&
+                                     (|(beam_turn_reg & fit_new_reg & pir_current));
+  wire                 pir_any = |pir_ready;
+  wire [NUM_BEAMS-1:0] pir_below = pir_first - 1'b1;
+  wire [NUM_BEAMS-1:0] pir_skipped = !pir_any ? pir_request_reg & ~(pir_restart ? pir_current :
+                                                                         {NUM_BEAMS{1'b0}}) :
+                                     pir_wrap ? pir_request_reg & (pir_from | pir_below) :
+                                                pir_request_reg & pir_from & pir_below;
+  wire [NUM_BEAMS-1:0] beam_grant = cir_any ? cir_grant : pir_restart ? pir_current : pir_first;
+  wire                 grant_pop = cir_any || pir_any || pir_restart;
+  wire                 grant_pass = !cir_any && (|pir_request_reg);
+  reg  [   BEAM_W-1:0] beam_grant_index;
 
   always @(*) begin
     beam_grant_index = {BEAM_W{1'b0}};
@@ -163,51 +276,121 @@ module mtm_sched_beam #(
     end
   end
 
-  mtm_sched_arb #(
-      .N(NUM_BEAMS)
-  ) u_beam_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (eligible_reg),
-      .advance(grant_take),
-      .grant  (beam_grant)
-  );
+  // Run a decision over three cycles: grant from the registered vectors, capture the
+  // granted beam's state, commit. The commit checks the eligibility registered in the
+  // capture cycle, which covers any engine operation of the grant cycle. An engine
+  // operation on the beam in the capture cycle, other than one that only brings the next
+  // length, or a rise of its xoff, cancels the decision, which then starts again.
+  reg                  grant_pop_reg;
+  reg                  grant_pir_reg;
+  reg                  grant_restart_reg;
+  reg  [NUM_BEAMS-1:0] grant_skipped_reg;
+  reg  [   BEAM_W-1:0] grant_beam_reg;
+  reg                  touch_valid_reg;
+  reg  [   BEAM_W-1:0] touch_beam_reg;
 
-  // Space decisions
+  assign grant_take = init_done && !grant_valid_reg && !slot_valid_reg &&
+                      gap_reg == DECISION_GAP[2:0] && (grant_pop || grant_pass) &&
+                      pop_in_ready && outstanding_in_ready && !hold;
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      touch_valid_reg <= 1'b0;
+    end else begin
+      touch_valid_reg <= op_fire && !op_quiet;
+    end
+    touch_beam_reg <= op_beam;
+  end
+
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
       grant_valid_reg <= 1'b0;
-      grant_beam_reg  <= {BEAM_W{1'b0}};
-      gap_reg         <= DECISION_GAP[2:0];
     end else begin
       grant_valid_reg <= grant_take;
-      if (grant_take) begin
-        grant_beam_reg <= beam_grant_index;
-      end
-      if (commit_fire) begin
-        gap_reg <= 3'd0;
-      end else if (gap_reg != DECISION_GAP[2:0]) begin
-        gap_reg <= gap_reg + 3'd1;
-      end
+    end
+    if (grant_take) begin
+      grant_beam_reg    <= beam_grant_index;
+      grant_pop_reg     <= grant_pop;
+      grant_pir_reg     <= !cir_any;
+      grant_restart_reg <= pir_restart;
+      grant_skipped_reg <= cir_any ? {NUM_BEAMS{1'b0}} : pir_skipped;
     end
   end
 
-  // Commit the granted decision. The remaining deficit is compared with the next length,
-  // and a turn that cannot go on or a queue left empty marks the beam.
-  wire [CLASS_W-1:0] commit_class = cur_class_reg[grant_beam_reg*CLASS_W+:CLASS_W];
-  wire [ BEAM_W-1:0] commit_beam = grant_beam_reg;
+  // Capture the granted beam
+  wire [ CLASS_W-1:0] grant_class = cur_class_reg[grant_beam_reg*CLASS_W+:CLASS_W];
+  wire [ QUEUE_W-1:0] grant_queue = {grant_beam_reg, grant_class};
+  wire [   LEN_W-1:0] grant_head = cur_head_reg[grant_beam_reg*LEN_W+:LEN_W];
+  wire [DEFICIT_W-1:0] grant_spendable = spendable_reg[grant_beam_reg*DEFICIT_W+:DEFICIT_W];
+  wire [DEFICIT_W-1:0] grant_beam_deficit =
+      (beam_turn_reg[grant_beam_reg] && !grant_restart_reg) ?
+      beam_deficit_reg[grant_beam_reg*DEFICIT_W+:DEFICIT_W] :
+      renewed[grant_beam_reg*DEFICIT_W+:DEFICIT_W];
+  wire grant_ok = eligible_reg[grant_beam_reg];
 
-  assign commit_queue = {commit_beam, commit_class};
-  assign commit_length = cur_head_reg[commit_beam*LEN_W+:LEN_W];
-  assign commit_next = cur_next_reg[commit_beam*LEN_W+:LEN_W];
-  assign commit_count = count_reg[commit_queue*2+:2];
-  assign commit_pending = pending_reg[commit_queue*2+:2];
-  assign commit_deficit = spendable_reg[commit_beam*DEFICIT_W+:DEFICIT_W] -
-                          {{(DEFICIT_W - LEN_W) {1'b0}}, commit_length};
-  assign commit_fire = grant_valid_reg && eligible_reg[commit_beam] && !xoff_reg[commit_beam] &&
-                       !(touch_valid_reg && touch_beam_reg == commit_beam) && pop_in_ready &&
+  reg                  slot_pop_reg;
+  reg                  slot_pir_reg;
+  reg  [NUM_BEAMS-1:0] slot_skipped_reg;
+  reg  [   BEAM_W-1:0] slot_beam_reg;
+  reg  [  CLASS_W-1:0] slot_class_reg;
+  reg  [    LEN_W-1:0] slot_head_reg;
+  reg  [    LEN_W-1:0] slot_next_reg;
+  reg  [          1:0] slot_count_reg;
+  reg  [          1:0] slot_pending_reg;
+  reg  [DEFICIT_W-1:0] slot_deficit_reg;
+  reg  [DEFICIT_W-1:0] slot_beam_deficit_reg;
+  reg                  patch_valid_reg;
+  reg                  patch_answer_reg;
+  reg  [    LEN_W-1:0] patch_length_reg;
+
+  // Patch the capture with a next length that arrives in the capture cycle
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      patch_valid_reg <= 1'b0;
+    end else begin
+      patch_valid_reg <= grant_valid_reg && op_quiet && op_beam == grant_beam_reg;
+    end
+    patch_answer_reg <= quiet_answer;
+    patch_length_reg <= quiet_length;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      slot_valid_reg <= 1'b0;
+    end else begin
+      slot_valid_reg <= grant_valid_reg && (grant_ok || !grant_pop_reg);
+    end
+    if (grant_valid_reg) begin
+      slot_pop_reg          <= grant_pop_reg;
+      slot_pir_reg          <= grant_pir_reg;
+      slot_skipped_reg      <= grant_skipped_reg;
+      slot_beam_reg         <= grant_beam_reg;
+      slot_class_reg        <= grant_class;
+      slot_head_reg         <= grant_head;
+      slot_next_reg         <= cur_next_reg[grant_beam_reg*LEN_W+:LEN_W];
+      slot_count_reg        <= count_reg[grant_queue*2+:2];
+      slot_pending_reg      <= pending_reg[grant_queue*2+:2];
+      slot_deficit_reg      <= grant_spendable - {{(DEFICIT_W - LEN_W) {1'b0}}, grant_head};
+      slot_beam_deficit_reg <= grant_beam_deficit - {{(DEFICIT_W - LEN_W) {1'b0}}, grant_head};
+    end
+  end
+
+  // Commit the decision. The remaining deficit is compared with the next length, and a
+  // turn that cannot go on or a queue left empty marks the beam.
+  wire slot_touched = touch_valid_reg && touch_beam_reg == slot_beam_reg;
+  wire slot_pass = slot_valid_reg && !slot_pop_reg;
+
+  assign commit_beam = slot_beam_reg;
+  assign commit_queue = {slot_beam_reg, slot_class_reg};
+  assign commit_length = slot_head_reg;
+  assign commit_next = patch_valid_reg ? patch_length_reg : slot_next_reg;
+  assign commit_count = slot_count_reg + {1'b0, patch_valid_reg};
+  assign commit_pending = slot_pending_reg - {1'b0, patch_valid_reg && patch_answer_reg};
+  assign commit_deficit = slot_deficit_reg;
+  assign commit_fire = slot_valid_reg && slot_pop_reg && eligible_reg[slot_beam_reg] &&
+                       !xoff_reg[slot_beam_reg] && !slot_touched && pop_in_ready &&
                        outstanding_in_ready;
-  assign commit_drr = {1'b0, commit_class} >= FIRST_DRR_CLASS;
+  assign commit_drr = {1'b0, slot_class_reg} >= FIRST_DRR_CLASS;
 
   wire commit_turn_end = commit_count == 2'd2 &&
                          {{(DEFICIT_W - LEN_W) {1'b0}}, commit_next} > commit_deficit;
@@ -215,9 +398,76 @@ module mtm_sched_beam #(
 
   assign commit_mark = commit_drr && (commit_turn_end || commit_emptied);
 
-  // Register each change of the beam bytes with its beam decoded, which keeps the ports,
-  // the commit and the decoders off the adders. The next decision for a beam is 6 cycles
-  // away, so the delay never lets a decision see a stale count of its own.
+  // Space decisions. A pass that sends nothing takes a slot as well, so that the beams it
+  // passed see their new deficits before the next look.
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      gap_reg <= DECISION_GAP[2:0];
+    end else if (commit_fire || slot_pass) begin
+      gap_reg <= 3'd0;
+    end else if (gap_reg != DECISION_GAP[2:0]) begin
+      gap_reg <= gap_reg + 3'd1;
+    end
+  end
+
+  // Update the beam deficits. The beam sent from the PIR tier becomes the current beam
+  // and spends its deficit. A beam passed over ends its turn, and one whose turn had not
+  // started gains its weight first. A beam with nothing to send drops its deficit.
+  wire slot_apply = commit_fire || slot_pass;
+
+  generate
+    for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin : g_deficit
+      wire [BEAM_W-1:0] beam_id = beam;
+      wire sent_here = commit_fire && slot_pir_reg && slot_beam_reg == beam_id;
+      wire skipped_here = slot_apply && slot_skipped_reg[beam] && !sent_here;
+
+      always @(posedge clk) begin
+        if (!rst_n || dp_rst || !backlogged[beam]) begin
+          beam_deficit_reg[beam*DEFICIT_W+:DEFICIT_W] <= {DEFICIT_W{1'b0}};
+          beam_turn_reg[beam] <= 1'b0;
+        end else if (sent_here) begin
+          beam_deficit_reg[beam*DEFICIT_W+:DEFICIT_W] <= slot_beam_deficit_reg;
+          beam_turn_reg[beam] <= 1'b1;
+        end else if (skipped_here) begin
+          if (!beam_turn_reg[beam]) begin
+            beam_deficit_reg[beam*DEFICIT_W+:DEFICIT_W] <= renewed[beam*DEFICIT_W+:DEFICIT_W];
+          end
+          beam_turn_reg[beam] <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          weight_reg[beam*QUANTUM_W+:QUANTUM_W] <= WEIGHT_RESET;
+        end else if (weight_we && weight_beam == beam_id) begin
+          weight_reg[beam*QUANTUM_W+:QUANTUM_W] <= weight;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      pir_beam_reg <= {BEAM_W{1'b0}};
+    end else if (commit_fire && slot_pir_reg) begin
+      pir_beam_reg <= slot_beam_reg;
+    end
+  end
+
+  // Tell the shaper
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      dc_valid <= 1'b0;
+    end else begin
+      dc_valid <= commit_fire;
+    end
+    dc_queue  <= commit_queue;
+    dc_length <= commit_length;
+  end
+
+  // Register each change of the unfinished bytes with its beam decoded, which keeps the
+  // ports, the commit and the decoders off the adders. The next decision for a beam is 6
+  // cycles away, so the delay never lets a decision see a stale count of its own.
   reg [NUM_BEAMS-1:0] add_select_reg;
   reg [NUM_BEAMS-1:0] miss_select_reg;
   reg [NUM_BEAMS-1:0] beat_select_reg;
@@ -225,7 +475,6 @@ module mtm_sched_beam #(
   reg [    LEN_W-1:0] add_length_reg;
   reg [    LEN_W-1:0] miss_length_reg;
   reg [          4:0] beat_bytes_reg;
-  reg [    LEN_W-1:0] close_length_reg;
   reg [    LEN_W-1:0] close_unsent_reg;
 
   always @(posedge clk) begin
@@ -245,7 +494,6 @@ module mtm_sched_beam #(
     add_length_reg   <= commit_length;
     miss_length_reg  <= miss_length;
     beat_bytes_reg   <= ob_bytes;
-    close_length_reg <= sc_length;
     close_unsent_reg <= sc_length - sc_sent;
   end
 
@@ -257,20 +505,15 @@ module mtm_sched_beam #(
                                 {{(BYTES_W - LEN_W) {1'b0}}, miss_length_reg} : {BYTES_W{1'b0}};
       wire [BYTES_W-1:0] beat = beat_select_reg[beam] ?
                                 {{(BYTES_W - 5) {1'b0}}, beat_bytes_reg} : {BYTES_W{1'b0}};
-      wire [BYTES_W-1:0] closed = close_select_reg[beam] ?
-                                  {{(BYTES_W - LEN_W) {1'b0}}, close_length_reg} : {BYTES_W{1'b0}};
       wire [BYTES_W-1:0] unsent = close_select_reg[beam] ?
                                   {{(BYTES_W - LEN_W) {1'b0}}, close_unsent_reg} : {BYTES_W{1'b0}};
 
       always @(posedge clk) begin
         if (!rst_n || dp_rst) begin
           unfinished_reg[beam*BYTES_W+:BYTES_W] <= {BYTES_W{1'b0}};
-          committed_reg[beam*BYTES_W+:BYTES_W]  <= {BYTES_W{1'b0}};
         end else begin
           unfinished_reg[beam*BYTES_W+:BYTES_W] <= unfinished_reg[beam*BYTES_W+:BYTES_W] + add -
                                                    (miss + beat + unsent);
-          committed_reg[beam*BYTES_W+:BYTES_W] <= committed_reg[beam*BYTES_W+:BYTES_W] + add -
-                                                  (miss + closed);
         end
       end
     end

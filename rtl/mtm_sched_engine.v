@@ -36,7 +36,16 @@ module mtm_sched_engine #(
     input  wire [   `MTM_OP_W-1:0] host_req_op,
     input  wire [`MTM_FIELD_W-1:0] host_req_field,
     input  wire [            15:0] host_req_index,
-    input  wire [   QUANTUM_W-1:0] host_req_quantum,
+
+    input wire [(1<<QUEUE_W)-1:0] sh_queue_ok,
+    input wire                    bank,
+    input wire                    shadow_busy,
+    input wire                    sweep_request,
+    input wire [     QUEUE_W-1:0] sweep_queue,
+    input wire                    quantum_we,
+    input wire [      BEAM_W-1:0] quantum_beam,
+    input wire [   QUANTUM_W-1:0] quantum_new,
+    input wire [(1<<BEAM_W)*DEFICIT_W-1:0] beam_deficit_reg,
 
     input wire [       2*(1<<QUEUE_W)-1:0] count_reg,
     input wire [       2*(1<<QUEUE_W)-1:0] pending_reg,
@@ -59,6 +68,7 @@ module mtm_sched_engine #(
     input wire [(1<<BEAM_W)-1:0] event_first_vec,
     input wire [(1<<BEAM_W)-1:0] event_join_vec,
     input wire [(1<<BEAM_W)-1:0] event_head_vec,
+    input wire [(1<<BEAM_W)-1:0] event_next_vec,
     input wire [(1<<BEAM_W)-1:0] event_turn_end_vec,
     input wire [(1<<BEAM_W)-1:0] event_emptied_vec,
     input wire [(1<<BEAM_W)-1:0] event_is_cur_vec,
@@ -66,7 +76,7 @@ module mtm_sched_engine #(
     input wire [(1<<BEAM_W)-1:0] xoff_reg,
     input wire [(1<<BEAM_W)-1:0] busy,
     input wire                   port_busy,
-    input wire                   grant_valid,
+    input wire                   commit_slot,
     input wire                   commit_fire,
     input wire                   commit_mark,
     input wire [     BEAM_W-1:0] commit_beam,
@@ -78,6 +88,7 @@ module mtm_sched_engine #(
     output wire [QUEUE_W-1:0] remove_queue,
 
     output wire                 op_fire,
+    output wire                 op_quiet,
     output wire [   BEAM_W-1:0] op_beam,
     output wire                 event_head_we,
     output wire                 flush_fire,
@@ -98,8 +109,6 @@ module mtm_sched_engine #(
     output wire                 eval_parked,
     output wire                 eval_spendable_we,
     output wire [DEFICIT_W-1:0] eval_spendable_next,
-    output wire                 quantum_we,
-    output wire [   BEAM_W-1:0] host_beam,
     output reg                  retune_apply_reg,
     output reg  [   BEAM_W-1:0] retune_beam_reg,
     output reg  [DEFICIT_W-1:0] retune_spendable_reg,
@@ -114,6 +123,9 @@ module mtm_sched_engine #(
     output wire                 access_next_we,
     output wire                 access_load,
     output wire                 access_host,
+    output wire                 access_sweep,
+    output wire                 access_weight_we,
+    output wire                 access_beam_table,
     output wire [  CLASS_W-1:0] access_class,
     output wire                 save_request,
     output wire [  QUEUE_W-1:0] save_queue,
@@ -130,6 +142,7 @@ module mtm_sched_engine #(
     output wire                 miss,
     output wire                 rsp_request,
     output reg  [`MTM_RC_W-1:0] rsp_request_code,
+    output wire [         63:0] rsp_request_data,
     output wire                 rsp_busy
 );
 
@@ -145,6 +158,8 @@ module mtm_sched_engine #(
   localparam REQ_FLUSH = 1;
   localparam REQ_EVAL = 2;
   localparam REQ_HOST = 3;
+  localparam REQ_SWEEP = 4;
+  localparam REQUESTERS = 5;
 
   function is_drr;
     input [CLASS_W-1:0] class_index;
@@ -166,9 +181,37 @@ module mtm_sched_engine #(
   reg     [DEFICIT_W-1:0] retune_base_reg;
   reg     [DEFICIT_W-1:0] retune_change_reg;
 
+  // Find the beams whose current class is not the one that should send, which happens
+  // when a strict class gains or loses its rate tokens, and the beams held by xoff or by
+  // a current queue without tokens
+  wire    [NUM_BEAMS-1:0] held;
+  wire    [NUM_BEAMS-1:0] misplaced;
+
+  genvar beam;
+  generate
+    for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin : g_view
+      wire [BEAM_W-1:0] beam_id = beam;
+      wire [CLASS_W-1:0] cur_class = cur_class_reg[beam*CLASS_W+:CLASS_W];
+      wire [QUEUE_W-1:0] cur_queue = {beam_id, cur_class};
+      wire [QUEUE_W-1:0] queue0 = {beam_id, CLASS_ZERO};
+      wire [QUEUE_W-1:0] queue1 = {beam_id, CLASS_ONE};
+      wire want0 = !blocked_reg[queue0] && sh_queue_ok[queue0] &&
+                   (count_reg[queue0*2+:2] != 2'd0 || pending_reg[queue0*2+:2] != 2'd0);
+      wire want1 = !blocked_reg[queue1] && sh_queue_ok[queue1] &&
+                   (count_reg[queue1*2+:2] != 2'd0 || pending_reg[queue1*2+:2] != 2'd0);
+      wire cur0 = cur_valid_reg[beam] && cur_class == CLASS_ZERO;
+      wire cur1 = cur_valid_reg[beam] && cur_class == CLASS_ONE;
+      wire cur_drr = cur_valid_reg[beam] && is_drr(cur_class);
+
+      assign held[beam] = xoff_reg[beam] || !sh_queue_ok[cur_queue];
+      assign misplaced[beam] = (want0 && !cur0) || (!want0 && want1 && !cur1) ||
+                               (!want0 && !want1 && list_valid_reg[beam] && !cur_drr);
+    end
+  endgenerate
+
   // Pick a marked beam. The arbiter sees the marks of the previous cycle, and the pick is
   // checked against the current ones before the engine takes it.
-  wire    [NUM_BEAMS-1:0] eval_request = (dirty_reg | (parked_reg & ~xoff_reg)) & ~busy;
+  wire    [NUM_BEAMS-1:0] eval_request = (dirty_reg | (parked_reg & ~held) | misplaced) & ~busy;
   reg     [NUM_BEAMS-1:0] eval_request_reg;
   wire    [NUM_BEAMS-1:0] eval_grant;
   reg     [   BEAM_W-1:0] eval_grant_index;
@@ -215,33 +258,44 @@ module mtm_sched_engine #(
   wire [BEAM_W-1:0] event_beam = qe_queue[QUEUE_W-1:CLASS_W];
   wire [BEAM_W-1:0] block_beam = fq_block_queue[QUEUE_W-1:CLASS_W];
   wire [BEAM_W-1:0] resume_beam = fq_resume_queue[QUEUE_W-1:CLASS_W];
-  wire host_table_ok = host_req_table == `MTM_TBL_SCHED_QUEUE;
-  wire host_index_ok = host_req_index < NUM_QUEUES;
-  wire [QUEUE_W-1:0] host_queue = host_req_index[QUEUE_W-1:0];
+  // A beam's weight banks sit in the deficit fields of its class 0 (bank 0) and class 1
+  // (bank 1) words, which strict classes do not use
+  wire host_queue_table = host_req_table == `MTM_TBL_SCHED_QUEUE;
+  wire host_beam_table = host_req_table == `MTM_TBL_SCHED_BEAM;
+  wire host_table_ok = host_queue_table || host_beam_table;
+  wire host_index_ok = host_beam_table ? host_req_index < NUM_BEAMS : host_req_index < NUM_QUEUES;
+  wire [CLASS_W-1:0] shadow_class = bank ? CLASS_ZERO : CLASS_ONE;
+  wire [QUEUE_W-1:0] host_queue = host_beam_table ?
+                                  {host_req_index[BEAM_W-1:0], shadow_class} :
+                                  host_req_index[QUEUE_W-1:0];
+  wire [BEAM_W-1:0] host_beam = host_queue[QUEUE_W-1:CLASS_W];
+  wire [BEAM_W-1:0] sweep_beam = sweep_queue[QUEUE_W-1:CLASS_W];
 
-  assign host_beam = host_queue[QUEUE_W-1:CLASS_W];
+  wire engine_free = init_done && !commit_slot && !port_busy && !retune_hold;
 
-  wire engine_free = init_done && !grant_valid && !port_busy && !retune_hold;
-
-  wire [3:0] engine_request;
+  wire [REQUESTERS-1:0] engine_request;
   assign engine_request[REQ_EVENT] = qe_valid;
   assign engine_request[REQ_FLUSH] = fq_resume_valid || (fq_block_valid && !ack_wait_reg);
   assign engine_request[REQ_EVAL]  = pick_ok;
   assign engine_request[REQ_HOST]  = host_req_valid;
+  assign engine_request[REQ_SWEEP] = sweep_request;
 
-  wire [3:0] engine_ok;
+  wire [REQUESTERS-1:0] engine_ok;
   assign engine_ok[REQ_EVENT] = !busy[event_beam];
   assign engine_ok[REQ_FLUSH] = fq_resume_valid ? !busy[resume_beam] : !busy[block_beam];
   assign engine_ok[REQ_EVAL]  = 1'b1;
   assign engine_ok[REQ_HOST]  = !(host_table_ok && host_index_ok && busy[host_beam]);
+  assign engine_ok[REQ_SWEEP] = !busy[sweep_beam];
 
   // A forced evaluation takes the engine ahead of the round robin, so that the next queue
   // is loaded in time for the beam's next decision slot
-  wire [3:0] engine_grant;
+  wire [REQUESTERS-1:0] engine_grant;
   wire eval_selected = force_valid_reg || engine_grant[REQ_EVAL];
   wire shared_free = engine_free && !force_valid_reg;
-  wire [3:0] shared_fires = {4{shared_free}} & engine_request & engine_grant & engine_ok;
+  wire [REQUESTERS-1:0] shared_fires = {REQUESTERS{shared_free}} & engine_request & engine_grant &
+                                       engine_ok;
   wire host_fire = shared_fires[REQ_HOST];
+  wire sweep_fire = shared_fires[REQ_SWEEP];
   wire shared_fire = |shared_fires;
   wire engine_fire = shared_fire || (engine_free && force_valid_reg);
 
@@ -253,7 +307,7 @@ module mtm_sched_engine #(
   assign op_fire = engine_fire;
 
   mtm_rr_arb #(
-      .N(4)
+      .N(REQUESTERS)
   ) u_engine_arb (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -303,9 +357,9 @@ module mtm_sched_engine #(
 
   wire [QUEUE_W-1:0] eval_queue0 = {eval_beam, CLASS_ZERO};
   wire [QUEUE_W-1:0] eval_queue1 = {eval_beam, CLASS_ONE};
-  wire eval_want0 = !blocked_reg[eval_queue0] &&
+  wire eval_want0 = !blocked_reg[eval_queue0] && sh_queue_ok[eval_queue0] &&
                     (count_reg[eval_queue0*2+:2] != 2'd0 || pending_reg[eval_queue0*2+:2] != 2'd0);
-  wire eval_want1 = !blocked_reg[eval_queue1] &&
+  wire eval_want1 = !blocked_reg[eval_queue1] && sh_queue_ok[eval_queue1] &&
                     (count_reg[eval_queue1*2+:2] != 2'd0 || pending_reg[eval_queue1*2+:2] != 2'd0);
   wire eval_list_valid = list_valid_reg[eval_beam];
   wire [CLASS_W-1:0] eval_list_head = list_head_reg[eval_beam*CLASS_W+:CLASS_W];
@@ -323,7 +377,7 @@ module mtm_sched_engine #(
   wire [DEFICIT_W-1:0] eval_renewed = eval_spendable +
                                       {{(DEFICIT_W - QUANTUM_W) {1'b0}}, eval_quantum};
   wire eval_turn = turn_reg[eval_beam];
-  wire eval_held = xoff_reg[eval_beam];
+  wire eval_held = held[eval_beam];
 
   reg eval_target_valid;
   reg [CLASS_W-1:0] eval_target;
@@ -346,8 +400,9 @@ module mtm_sched_engine #(
   wire eval_single = eval_list_head == eval_list_tail;
   wire eval_need_save = eval_cur_drr || (eval_cur_count != 2'd0 && !eval_cur_blocked);
 
-  // Choose the evaluation step. Under xoff the steps that only a later decision would
-  // take wait: a turn that fails at its start and the removal of a flushed queue. A turn
+  // Choose the evaluation step. Under xoff, or while the current queue has no rate
+  // tokens, the steps that only a later decision would take wait: a turn that fails at
+  // its start and the removal of a flushed queue. A turn
   // ended by a pop and a queue emptied by its last pop are settled now, as at that pop.
   wire eval_idle = !eval_target_valid;
   wire eval_stay = eval_target_valid && eval_cur_valid && eval_cur_class == eval_target;
@@ -374,13 +429,18 @@ module mtm_sched_engine #(
 
   assign flush_beam = flush_queue[QUEUE_W-1:CLASS_W];
 
-  // Decode the host command
-  wire host_is_current = cur_valid_reg[host_beam] &&
-                         cur_class_reg[host_beam*CLASS_W+:CLASS_W] == host_queue[CLASS_W-1:0];
-  wire host_read = host_table_ok && host_index_ok && host_req_op == `MTM_OP_READ &&
-                   (host_req_field == `MTM_FLD_SQ_QUANTUM || host_req_field == `MTM_FLD_SQ_DEFICIT);
-  wire host_write = host_table_ok && host_index_ok && host_req_op == `MTM_OP_WRITE &&
-                    host_req_field == `MTM_FLD_SQ_QUANTUM;
+  // Decode the host command. Writes go to the shadow bank and wait for the copy after a
+  // commit. A beam deficit is answered from its register.
+  wire host_entry_ok = host_table_ok && host_index_ok;
+  wire host_read = host_entry_ok && host_req_op == `MTM_OP_READ &&
+                   (host_beam_table ? host_req_field == `MTM_FLD_SB_WEIGHT :
+                    (host_req_field == `MTM_FLD_SQ_QUANTUM || host_req_field == `MTM_FLD_SQ_DEFICIT));
+  wire host_read_deficit = host_entry_ok && host_beam_table && host_req_op == `MTM_OP_READ &&
+                           host_req_field == `MTM_FLD_SB_DEFICIT;
+  wire host_write_field = host_entry_ok && host_req_op == `MTM_OP_WRITE &&
+                          (host_beam_table ? host_req_field == `MTM_FLD_SB_WEIGHT :
+                                             host_req_field == `MTM_FLD_SQ_QUANTUM);
+  wire host_write = host_write_field && !shadow_busy;
 
   always @(*) begin
     if (!host_table_ok) begin
@@ -388,21 +448,29 @@ module mtm_sched_engine #(
     end else if (!host_index_ok) begin
       rsp_request_code = `MTM_RC_BAD_INDEX;
     end else if (host_req_op == `MTM_OP_READ || host_req_op == `MTM_OP_WRITE) begin
-      rsp_request_code = host_write ? `MTM_RC_OK : `MTM_RC_BAD_FIELD;
+      rsp_request_code = host_write ? `MTM_RC_OK : host_write_field ? `MTM_RC_BUSY :
+                         host_read_deficit ? `MTM_RC_OK : `MTM_RC_BAD_FIELD;
     end else begin
       rsp_request_code = `MTM_RC_BAD_OP;
     end
   end
 
   assign rsp_request = host_fire && !host_read;
+  assign rsp_request_data = host_read_deficit ?
+      {{(64 - DEFICIT_W) {1'b0}}, beam_deficit_reg[host_beam*DEFICIT_W+:DEFICIT_W]} : 64'd0;
   assign rsp_busy = host_req_valid && !init_done;
 
   // Write the beam state, each operation naming its own beam
   assign op_beam = eval_selected ? eval_beam :
                    engine_grant[REQ_EVENT] ? event_beam :
-                   engine_grant[REQ_FLUSH] ? flush_beam : host_beam;
+                   engine_grant[REQ_FLUSH] ? flush_beam :
+                   engine_grant[REQ_SWEEP] ? sweep_beam : host_beam;
 
   assign event_head_we = event_head_vec[event_beam];
+
+  // An answer that only brings the current queue's next length leaves the beam's
+  // decision standing
+  assign op_quiet = event_fire && event_next_vec[event_beam];
 
   assign flush_cur_clear = fq_resume_valid && flush_is_cur;
   assign flush_turn_clear = fq_resume_valid && flush_is_cur && is_drr(flush_class);
@@ -420,8 +488,6 @@ module mtm_sched_engine #(
   assign eval_spendable_we = eval_restart;
   assign eval_spendable_next = eval_renewed;
 
-  assign quantum_we = host_fire && host_write && host_is_current;
-
   // Access the scheduler queue RAM. An event for a current queue reads the next queue on
   // the list whether or not it ends the turn, so that the length test stays off the RAM
   // pins. Only a load enters the read pipeline.
@@ -431,20 +497,25 @@ module mtm_sched_engine #(
   wire eval_access = eval_fire && eval_load;
   wire host_access = host_fire && (host_read || host_write);
 
-  assign access_en = event_access || eval_access || host_access;
+  assign access_en = event_access || eval_access || host_access || sweep_fire;
   assign access_we = (event_fire && event_store) || (host_fire && host_write);
   assign access_queue = eval_selected ? {eval_beam, access_class} :
                         engine_grant[REQ_EVENT] ? (event_is_cur ? {event_beam, event_cur_link} :
                                                                 qe_queue) :
-                        host_queue;
-  assign access_quantum_we = host_selected && host_write;
+                        engine_grant[REQ_SWEEP] ? sweep_queue : host_queue;
+  assign access_quantum_we = host_selected && host_write && host_queue_table;
+  assign access_weight_we = host_selected && host_write && host_beam_table;
+  assign access_sweep = sweep_fire;
+  assign access_beam_table = host_beam_table;
   assign access_deficit_we = event_selected && event_join;
   assign access_head_we = event_selected && event_store && event_first_vec[event_beam];
   assign access_next_we = event_selected && event_store && !event_first_vec[event_beam];
   assign access_load = (event_fire && event_load) || eval_access;
   assign access_host = host_fire && host_read;
   assign access_class = eval_selected ? (eval_switch ? eval_target : eval_cur_link) :
-                        engine_grant[REQ_EVENT] ? event_cur_link : host_queue[CLASS_W-1:0];
+                        engine_grant[REQ_EVENT] ? event_cur_link :
+                        engine_grant[REQ_SWEEP] ? sweep_queue[CLASS_W-1:0] :
+                        host_queue[CLASS_W-1:0];
 
   // Write back the queue that a load replaces, and link a queue behind the tail
   assign save_request = (event_fire && event_turn_end) || (eval_fire && eval_save);
@@ -463,10 +534,11 @@ module mtm_sched_engine #(
   assign answer = event_fire && event_answer;
   assign miss = event_fire && event_miss;
 
-  // Carry the quantum change of a current queue whose turn has not popped through three
-  // stages (take the old spendable amount and the change, add them, write the sum), which
-  // keep the arithmetic off the host ports and the beam registers. The write marks the
-  // beam, because the head may no longer fit. The engine and the grants wait for it.
+  // Carry the committed quantum change of a current queue whose turn has not popped
+  // through three stages (take the old spendable amount and the change, add them, write
+  // the sum), which keep the arithmetic off the sweep and the beam registers. The write
+  // marks the beam, because the head may no longer fit. The engine and the grants wait
+  // for it.
   assign retune_hold = retune_valid_reg || retune_sum_reg || retune_apply_reg;
 
   always @(posedge clk) begin
@@ -475,14 +547,14 @@ module mtm_sched_engine #(
       retune_sum_reg   <= 1'b0;
       retune_apply_reg <= 1'b0;
     end else begin
-      retune_valid_reg <= quantum_we && !turn_reg[host_beam];
+      retune_valid_reg <= quantum_we && !turn_reg[quantum_beam];
       retune_sum_reg   <= retune_valid_reg;
       retune_apply_reg <= retune_sum_reg;
     end
     if (quantum_we) begin
-      retune_beam_reg <= host_beam;
-      retune_old_reg  <= quantum_reg[host_beam*QUANTUM_W+:QUANTUM_W];
-      retune_new_reg  <= host_req_quantum;
+      retune_beam_reg <= quantum_beam;
+      retune_old_reg  <= quantum_reg[quantum_beam*QUANTUM_W+:QUANTUM_W];
+      retune_new_reg  <= quantum_new;
     end
     retune_base_reg <= spendable_reg[retune_beam_reg*DEFICIT_W+:DEFICIT_W];
     retune_change_reg <= {{(DEFICIT_W - QUANTUM_W) {1'b0}}, retune_new_reg} -

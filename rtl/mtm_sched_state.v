@@ -33,6 +33,8 @@ module mtm_sched_state #(
     input wire [   QUEUE_W-1:0] resume_queue,
     input wire                  remove_fire,
     input wire [   QUEUE_W-1:0] remove_queue,
+    input wire                  quarantine_fire,
+    input wire [   QUEUE_W-1:0] quarantine_queue,
 
     input wire [LEN_W-1:0] event_length,
 
@@ -78,6 +80,7 @@ module mtm_sched_state #(
     output reg [       2*(1<<QUEUE_W)-1:0] pending_reg,
     output reg [         (1<<QUEUE_W)-1:0] on_list_reg,
     output reg [         (1<<QUEUE_W)-1:0] blocked_reg,
+    output reg [         (1<<QUEUE_W)-1:0] quarantined_reg,
     output reg [          (1<<BEAM_W)-1:0] cur_valid_reg,
     output reg [  (1<<BEAM_W)*CLASS_W-1:0] cur_class_reg,
     output reg [    (1<<BEAM_W)*LEN_W-1:0] cur_head_reg,
@@ -96,6 +99,7 @@ module mtm_sched_state #(
     output wire [(1<<BEAM_W)-1:0] event_first_vec,
     output wire [(1<<BEAM_W)-1:0] event_join_vec,
     output wire [(1<<BEAM_W)-1:0] event_head_vec,
+    output wire [(1<<BEAM_W)-1:0] event_next_vec,
     output wire [(1<<BEAM_W)-1:0] event_turn_end_vec,
     output wire [(1<<BEAM_W)-1:0] event_emptied_vec,
     output wire [(1<<BEAM_W)-1:0] event_is_cur_vec
@@ -114,7 +118,8 @@ module mtm_sched_state #(
   wire [CLASS_W-1:0] event_class = event_queue[CLASS_W-1:0];
 
   // Update per-queue state, each source decoding its own queue. The engine starts nothing
-  // in a commit cycle, so at most one source writes a queue in a cycle.
+  // in a commit cycle, so at most one source writes a queue's counts in a cycle. A
+  // quarantine only sets flags and can meet any of them.
   genvar queue;
   generate
     for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin : g_queue
@@ -129,6 +134,7 @@ module mtm_sched_state #(
       wire block_here = block_fire && block_queue == queue_id;
       wire resume_here = resume_fire && resume_queue == queue_id;
       wire remove_here = remove_fire && remove_queue == queue_id;
+      wire quarantine_here = quarantine_fire && quarantine_queue == queue_id;
 
       always @(posedge clk) begin
         if (!rst_n || dp_rst) begin
@@ -136,6 +142,7 @@ module mtm_sched_state #(
           pending_reg[queue*2+:2] <= 2'd0;
           on_list_reg[queue]      <= 1'b0;
           blocked_reg[queue]      <= 1'b0;
+          quarantined_reg[queue]  <= 1'b0;
         end else begin
           if (commit_here) begin
             count_reg[queue*2+:2]   <= commit_count - 2'd1;
@@ -149,10 +156,13 @@ module mtm_sched_state #(
           end
           if (resume_here) begin
             count_reg[queue*2+:2] <= 2'd0;
-            blocked_reg[queue]    <= 1'b0;
+            blocked_reg[queue]    <= quarantined_reg[queue];
           end
-          if (block_here) begin
+          if (block_here || quarantine_here) begin
             blocked_reg[queue] <= 1'b1;
+          end
+          if (quarantine_here) begin
+            quarantined_reg[queue] <= 1'b1;
           end
           if (remove_here) begin
             on_list_reg[queue] <= 1'b0;
@@ -215,6 +225,7 @@ module mtm_sched_state #(
       assign event_first_vec[beam] = event_count == 2'd0;
       assign event_join_vec[beam] = event_join;
       assign event_head_vec[beam] = event_head;
+      assign event_next_vec[beam] = event_next;
       assign event_turn_end_vec[beam] = event_turn_end;
       assign event_emptied_vec[beam] = event_emptied;
       assign event_is_cur_vec[beam] = event_is_cur;
@@ -226,6 +237,7 @@ module mtm_sched_state #(
       wire quantum_here = quantum_we && quantum_beam == beam_id;
       wire retune_here = retune_fire && retune_beam == beam_id;
       wire load_here = load_fire && load_beam == beam_id;
+      wire quarantine_here = quarantine_fire && quarantine_queue[QUEUE_W-1:CLASS_W] == beam_id;
 
       always @(posedge clk) begin
         if (!rst_n || dp_rst) begin
@@ -323,7 +335,7 @@ module mtm_sched_state #(
             end
           end
 
-          // Apply a host quantum and its change to a turn that has not popped
+          // Apply a committed quantum and its change to a turn that has not popped
           if (quantum_here) begin
             quantum_reg[beam*QUANTUM_W+:QUANTUM_W] <= quantum;
           end
@@ -344,6 +356,12 @@ module mtm_sched_state #(
               spendable_reg[beam*DEFICIT_W+:DEFICIT_W] <= load_spendable;
               quantum_reg[beam*QUANTUM_W+:QUANTUM_W]   <= load_quantum;
             end
+          end
+
+          // Mark the beam of a quarantined queue, after every other source so that the
+          // mark is never lost
+          if (quarantine_here) begin
+            dirty_reg[beam] <= 1'b1;
           end
         end
       end

@@ -26,8 +26,18 @@ module mtm_sched_store #(
     input wire [   QUANTUM_W-1:0] access_quantum,
     input wire                    access_load,
     input wire                    access_host,
+    input wire                    access_sweep,
+    input wire                    access_weight_we,
+    input wire                    access_beam_table,
     input wire [     CLASS_W-1:0] access_class,
     input wire [`MTM_FIELD_W-1:0] access_field,
+
+    input  wire               commit_pulse,
+    output reg                bank_reg,
+    output reg                sweep_active_reg,
+    output wire               sweep_request,
+    output wire [QUEUE_W-1:0] sweep_queue,
+    input  wire               sweep_fire,
 
     input  wire                 save_request,
     input  wire [  QUEUE_W-1:0] save_queue,
@@ -62,9 +72,22 @@ module mtm_sched_store #(
     output wire [  DEFICIT_W-1:0] load_spendable,
     output wire [  QUANTUM_W-1:0] load_quantum,
     output wire                   load_dirty,
+    output wire                   early_fire,
+    output wire [     BEAM_W-1:0] early_beam,
+    output wire [    CLASS_W-1:0] early_class,
+    output wire [      LEN_W-1:0] early_head,
+    output wire                   early_dirty,
+
+    output wire                 quantum_we,
+    output wire [   BEAM_W-1:0] quantum_beam,
+    output wire [QUANTUM_W-1:0] quantum_new,
+    output wire                 weight_we,
+    output wire [   BEAM_W-1:0] weight_beam,
+    output wire [QUANTUM_W-1:0] weight,
 
     input  wire                 rsp_request,
     input  wire [`MTM_RC_W-1:0] rsp_request_code,
+    input  wire [         63:0] rsp_request_data,
     input  wire                 rsp_busy,
     output reg                  host_rsp_valid,
     output reg  [`MTM_RC_W-1:0] host_rsp_code,
@@ -76,16 +99,22 @@ module mtm_sched_store #(
 
   localparam [QUANTUM_W-1:0] QUANTUM_RESET = 16'd1500;
   localparam [CLASS_W:0] FIRST_DRR_CLASS = 2;
+  localparam [CLASS_W-1:0] CLASS_ZERO = 0;
+  localparam [CLASS_W-1:0] CLASS_ONE = 1;
 
-  // Scheduler queue word
+  // Scheduler queue word, with the quantum in two banks. The deficit field of a class 0
+  // or class 1 word holds bank 0 or bank 1 of the beam weight.
   localparam SQ_QUANTUM_LSB = 0;
-  localparam SQ_DEFICIT_LSB = SQ_QUANTUM_LSB + QUANTUM_W;
+  localparam SQ_SHADOW_LSB = SQ_QUANTUM_LSB + QUANTUM_W;
+  localparam SQ_DEFICIT_LSB = SQ_SHADOW_LSB + QUANTUM_W;
   localparam SQ_HEAD_LSB = SQ_DEFICIT_LSB + DEFICIT_W;
   localparam SQ_NEXT_LSB = SQ_HEAD_LSB + LEN_W;
   localparam SQ_LINK_LSB = SQ_NEXT_LSB + LEN_W;
   localparam SQ_W = SQ_LINK_LSB + CLASS_W;
 
-  localparam [SQ_W-1:0] MASK_QUANTUM = {{(SQ_W - QUANTUM_W) {1'b0}}, {QUANTUM_W{1'b1}}};
+  localparam [SQ_W-1:0] MASK_QUANTUM0 = {{(SQ_W - QUANTUM_W) {1'b0}}, {QUANTUM_W{1'b1}}};
+  localparam [SQ_W-1:0] MASK_QUANTUM1 = MASK_QUANTUM0 << SQ_SHADOW_LSB;
+  localparam [SQ_W-1:0] MASK_QUANTUM = MASK_QUANTUM0 | MASK_QUANTUM1;
   localparam [SQ_W-1:0] MASK_DEFICIT = {{(SQ_W - DEFICIT_W) {1'b0}}, {DEFICIT_W{1'b1}}} << SQ_DEFICIT_LSB;
   localparam [SQ_W-1:0] MASK_HEAD = {{(SQ_W - LEN_W) {1'b0}}, {LEN_W{1'b1}}} << SQ_HEAD_LSB;
   localparam [SQ_W-1:0] MASK_NEXT = {{(SQ_W - LEN_W) {1'b0}}, {LEN_W{1'b1}}} << SQ_NEXT_LSB;
@@ -112,14 +141,28 @@ module mtm_sched_store #(
   reg  [     QUEUE_W-1:0] extra_queue_reg;
   reg  [     CLASS_W-1:0] extra_link_reg;
 
+  // Copy of the active bank into the shadow bank after a commit
+  reg     [  QUEUE_W-1:0] sweep_index_reg;
+  reg                     sweep_wait_reg;
+  reg                     sweep_issued_reg;
+  reg     [QUANTUM_W-1:0] sweep_weight_reg;
+  reg                     copy_valid_reg;
+  reg     [  QUEUE_W-1:0] copy_queue_reg;
+  reg     [     SQ_W-1:0] copy_word_reg;
+  reg     [     SQ_W-1:0] copy_mask_reg;
+
   // Read pipeline
   reg                     b_valid_reg;
   reg                     b_host_reg;
+  reg                     b_sweep_reg;
+  reg                     b_beam_table_reg;
   reg  [      BEAM_W-1:0] b_beam_reg;
   reg  [     CLASS_W-1:0] b_class_reg;
   reg  [`MTM_FIELD_W-1:0] b_field_reg;
   reg                     c_valid_reg;
   reg                     c_host_reg;
+  reg                     c_sweep_reg;
+  reg                     c_beam_table_reg;
   reg  [      BEAM_W-1:0] c_beam_reg;
   reg  [     CLASS_W-1:0] c_class_reg;
   reg  [`MTM_FIELD_W-1:0] c_field_reg;
@@ -127,7 +170,7 @@ module mtm_sched_store #(
   wire [        SQ_W-1:0] ram_rdata;
 
   assign init_done = init_done_reg;
-  assign port_busy = save_valid_reg || extra_valid_reg;
+  assign port_busy = save_valid_reg || extra_valid_reg || copy_valid_reg;
 
   // Initialize the RAM
   always @(posedge clk) begin
@@ -181,7 +224,13 @@ module mtm_sched_store #(
   wire [SQ_W-1:0] ram_wdata;
   wire [SQ_W-1:0] ram_wmask;
 
-  wire [SQ_W-1:0] init_word = {{(SQ_W - QUANTUM_W) {1'b0}}, QUANTUM_RESET};
+  wire init_weight_word = {1'b0, init_index_reg[CLASS_W-1:0]} < FIRST_DRR_CLASS;
+  wire [SQ_W-1:0] init_word = ({{(SQ_W - QUANTUM_W) {1'b0}}, QUANTUM_RESET} << SQ_QUANTUM_LSB) |
+                              ({{(SQ_W - QUANTUM_W) {1'b0}}, QUANTUM_RESET} << SQ_SHADOW_LSB) |
+                              (init_weight_word ?
+                               ({{(SQ_W - QUANTUM_W) {1'b0}}, QUANTUM_RESET} << SQ_DEFICIT_LSB) :
+                               {SQ_W{1'b0}});
+  wire [SQ_W-1:0] init_keep = MASK_QUANTUM | (init_weight_word ? MASK_DEFICIT : {SQ_W{1'b0}});
   wire [SQ_W-1:0] extra_word = {{(SQ_W - CLASS_W) {1'b0}}, extra_link_reg} << SQ_LINK_LSB;
   wire [DEFICIT_W-1:0] save_deficit = save_spendable_reg -
                                       {{(DEFICIT_W - QUANTUM_W) {1'b0}}, save_unspent_reg};
@@ -190,24 +239,32 @@ module mtm_sched_store #(
                                  ({{(SQ_W - LEN_W) {1'b0}}, save_next_reg} << SQ_NEXT_LSB);
   wire [   SQ_W-1:0] save_mask = save_drr_reg ? (MASK_DEFICIT | MASK_HEAD | MASK_NEXT) :
                                                (MASK_HEAD | MASK_NEXT);
-  wire [   SQ_W-1:0] access_word = {{(SQ_W - QUANTUM_W) {1'b0}}, access_quantum} |
+  wire [   SQ_W-1:0] access_word = ({{(SQ_W - QUANTUM_W) {1'b0}}, access_quantum} << SQ_QUANTUM_LSB) |
+                                   ({{(SQ_W - QUANTUM_W) {1'b0}}, access_quantum} << SQ_SHADOW_LSB) |
+                                   (access_weight_we ?
+                                    ({{(SQ_W - QUANTUM_W) {1'b0}}, access_quantum} << SQ_DEFICIT_LSB) :
+                                    {SQ_W{1'b0}}) |
                                    ({{(SQ_W - LEN_W) {1'b0}}, access_length} << SQ_HEAD_LSB) |
                                    ({{(SQ_W - LEN_W) {1'b0}}, access_length} << SQ_NEXT_LSB);
-  wire [   SQ_W-1:0] access_mask = (access_quantum_we ? MASK_QUANTUM : {SQ_W{1'b0}}) |
+  wire [   SQ_W-1:0] shadow_quantum_mask = bank_reg ? MASK_QUANTUM0 : MASK_QUANTUM1;
+  wire [   SQ_W-1:0] access_mask = (access_quantum_we ? shadow_quantum_mask : {SQ_W{1'b0}}) |
+                                   (access_weight_we ? MASK_DEFICIT : {SQ_W{1'b0}}) |
                                    (access_deficit_we ? MASK_DEFICIT : {SQ_W{1'b0}}) |
                                    (access_head_we ? MASK_HEAD : {SQ_W{1'b0}}) |
                                    (access_next_we ? MASK_NEXT : {SQ_W{1'b0}});
-  wire port_write = init_active_reg || save_valid_reg || extra_valid_reg;
+  wire port_write = init_active_reg || save_valid_reg || extra_valid_reg || copy_valid_reg;
 
   assign ram_en = port_write || access_en;
   assign ram_we = port_write || access_we;
   assign ram_addr = init_active_reg ? init_index_reg :
                     save_valid_reg ? save_queue_reg :
-                    extra_valid_reg ? extra_queue_reg : access_queue;
+                    extra_valid_reg ? extra_queue_reg :
+                    copy_valid_reg ? copy_queue_reg : access_queue;
   assign ram_wdata = init_active_reg ? init_word : save_valid_reg ? save_word :
-                     extra_valid_reg ? extra_word : access_word;
-  assign ram_wmask = init_active_reg ? (init_full_reg ? MASK_ALL : ~MASK_QUANTUM) :
-                     save_valid_reg ? save_mask : extra_valid_reg ? MASK_LINK : access_mask;
+                     extra_valid_reg ? extra_word : copy_valid_reg ? copy_word_reg : access_word;
+  assign ram_wmask = init_active_reg ? (init_full_reg ? MASK_ALL : ~init_keep) :
+                     save_valid_reg ? save_mask : extra_valid_reg ? MASK_LINK :
+                     copy_valid_reg ? copy_mask_reg : access_mask;
 
   mtm_ram_sp #(
       .DEPTH         (NUM_QUEUES),
@@ -224,7 +281,7 @@ module mtm_sched_store #(
   );
 
   // Carry reads through stages B and C
-  wire access_read = access_load || access_host;
+  wire access_read = access_load || access_host || access_sweep;
 
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
@@ -239,12 +296,16 @@ module mtm_sched_store #(
   always @(posedge clk) begin
     if (access_read) begin
       b_host_reg  <= access_host;
+      b_sweep_reg <= access_sweep;
+      b_beam_table_reg <= access_beam_table;
       b_beam_reg  <= access_queue[QUEUE_W-1:CLASS_W];
       b_class_reg <= access_class;
       b_field_reg <= access_field;
     end
     if (b_valid_reg) begin
       c_host_reg  <= b_host_reg;
+      c_sweep_reg <= b_sweep_reg;
+      c_beam_table_reg <= b_beam_table_reg;
       c_beam_reg  <= b_beam_reg;
       c_class_reg <= b_class_reg;
       c_field_reg <= b_field_reg;
@@ -264,7 +325,10 @@ module mtm_sched_store #(
 
   // Apply a load in stage C. A link written after the read was issued is taken from the
   // queued link write.
-  wire [QUANTUM_W-1:0] word_quantum = word_reg[SQ_QUANTUM_LSB+:QUANTUM_W];
+  wire [QUANTUM_W-1:0] word_quantum0 = word_reg[SQ_QUANTUM_LSB+:QUANTUM_W];
+  wire [QUANTUM_W-1:0] word_quantum1 = word_reg[SQ_SHADOW_LSB+:QUANTUM_W];
+  wire [QUANTUM_W-1:0] word_quantum = bank_reg ? word_quantum1 : word_quantum0;
+  wire [QUANTUM_W-1:0] word_shadow = bank_reg ? word_quantum0 : word_quantum1;
   wire [DEFICIT_W-1:0] word_deficit = word_reg[SQ_DEFICIT_LSB+:DEFICIT_W];
   wire [LEN_W-1:0] word_head = word_reg[SQ_HEAD_LSB+:LEN_W];
   wire [LEN_W-1:0] word_next = word_reg[SQ_NEXT_LSB+:LEN_W];
@@ -277,7 +341,7 @@ module mtm_sched_store #(
   wire [DEFICIT_W-1:0] c_quantum = {{(DEFICIT_W - QUANTUM_W) {1'b0}}, word_quantum};
   wire [DEFICIT_W-1:0] c_spendable = word_deficit + (c_turn ? {DEFICIT_W{1'b0}} : c_quantum);
 
-  assign load_fire = c_valid_reg && !c_host_reg;
+  assign load_fire = c_valid_reg && !c_host_reg && !c_sweep_reg;
   assign load_beam = c_beam_reg;
   assign load_class = c_class_reg;
   assign load_head = word_head;
@@ -288,6 +352,96 @@ module mtm_sched_store #(
   assign load_quantum = word_quantum;
   assign load_dirty = c_drr && (c_leave || (c_count != 2'd0 &&
                       {{(DEFICIT_W - LEN_W) {1'b0}}, word_head} > c_spendable));
+
+  // Copy the active bank into the shadow bank after a commit. The sweep visits the word
+  // of a beam's active weight bank before the word of its shadow bank, which takes the
+  // weight from the first visit. A read lost to a datapath reset is issued again.
+  wire [QUEUE_W-1:0] sweep_step = sweep_index_reg + 1'b1;
+  wire sweep_back = c_valid_reg && c_sweep_reg && !dp_rst;
+  wire [CLASS_W-1:0] active_class = bank_reg ? CLASS_ONE : CLASS_ZERO;
+  wire [CLASS_W-1:0] shadow_class = bank_reg ? CLASS_ZERO : CLASS_ONE;
+  wire c_weight_active = c_class_reg == active_class;
+  wire c_weight_shadow = c_class_reg == shadow_class;
+  wire c_current = cur_valid_reg[c_beam_reg] &&
+                   cur_class_reg[c_beam_reg*CLASS_W+:CLASS_W] == c_class_reg;
+
+  assign sweep_request = sweep_active_reg && !sweep_wait_reg && !sweep_issued_reg;
+  wire [CLASS_W-1:0] bank_class = bank_reg ? CLASS_ONE : CLASS_ZERO;
+
+  assign sweep_queue = {sweep_index_reg[QUEUE_W-1:CLASS_W], sweep_index_reg[CLASS_W-1:0] ^ bank_class};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bank_reg         <= 1'b0;
+      sweep_active_reg <= 1'b0;
+      sweep_index_reg  <= {QUEUE_W{1'b0}};
+      sweep_wait_reg   <= 1'b0;
+      sweep_issued_reg <= 1'b0;
+      copy_valid_reg   <= 1'b0;
+    end else begin
+      if (commit_pulse && !sweep_active_reg) begin
+        bank_reg         <= ~bank_reg;
+        sweep_active_reg <= 1'b1;
+        sweep_index_reg  <= {QUEUE_W{1'b0}};
+        sweep_issued_reg <= 1'b0;
+      end else if (sweep_active_reg && sweep_issued_reg && !copy_valid_reg) begin
+        sweep_active_reg <= 1'b0;
+      end
+      if (dp_rst) begin
+        sweep_wait_reg <= 1'b0;
+      end else if (sweep_fire) begin
+        sweep_wait_reg <= 1'b1;
+      end else if (sweep_back) begin
+        sweep_wait_reg  <= 1'b0;
+        sweep_index_reg <= sweep_step;
+        if (&sweep_index_reg) begin
+          sweep_issued_reg <= 1'b1;
+        end
+      end
+      if (sweep_back) begin
+        copy_valid_reg <= 1'b1;
+      end else if (!init_active_reg && !save_valid_reg && !extra_valid_reg) begin
+        copy_valid_reg <= 1'b0;
+      end
+    end
+    if (sweep_back) begin
+      copy_queue_reg <= c_queue;
+      copy_word_reg  <= ({{(SQ_W - QUANTUM_W) {1'b0}}, word_quantum} << SQ_QUANTUM_LSB) |
+                        ({{(SQ_W - QUANTUM_W) {1'b0}}, word_quantum} << SQ_SHADOW_LSB) |
+                        ({{(SQ_W - QUANTUM_W) {1'b0}}, sweep_weight_reg} << SQ_DEFICIT_LSB);
+      copy_mask_reg  <= shadow_quantum_mask | (c_weight_shadow ? MASK_DEFICIT : {SQ_W{1'b0}});
+    end
+    if (sweep_back && c_weight_active) begin
+      sweep_weight_reg <= word_deficit[QUANTUM_W-1:0];
+    end
+  end
+
+  // Refresh the weight and the current quantum that the beams keep in registers
+  assign weight_we = sweep_back && c_weight_active;
+  assign weight_beam = c_beam_reg;
+  assign weight = word_deficit[QUANTUM_W-1:0];
+  assign quantum_we = sweep_back && c_drr && c_current;
+  assign quantum_beam = c_beam_reg;
+  assign quantum_new = word_quantum;
+
+  // Tell the beams in stage B what a load will apply, from the RAM's output, so that the
+  // beam can be granted in the cycle that the load applies
+  wire [QUANTUM_W-1:0] early_quantum = bank_reg ? ram_rdata[SQ_SHADOW_LSB+:QUANTUM_W] :
+                                                  ram_rdata[SQ_QUANTUM_LSB+:QUANTUM_W];
+  wire [DEFICIT_W-1:0] early_deficit = ram_rdata[SQ_DEFICIT_LSB+:DEFICIT_W];
+  wire [QUEUE_W-1:0] b_queue = {b_beam_reg, b_class_reg};
+  wire b_drr = {1'b0, b_class_reg} >= FIRST_DRR_CLASS;
+  wire [1:0] b_count = count_reg[b_queue*2+:2];
+  wire b_leave = blocked_reg[b_queue] || (b_count == 2'd0 && pending_reg[b_queue*2+:2] != 2'd2);
+  wire [DEFICIT_W-1:0] early_spendable = early_deficit +
+      (turn_reg[b_beam_reg] ? {DEFICIT_W{1'b0}} : {{(DEFICIT_W - QUANTUM_W) {1'b0}}, early_quantum});
+
+  assign early_fire = b_valid_reg && !b_host_reg && !b_sweep_reg;
+  assign early_beam = b_beam_reg;
+  assign early_class = b_class_reg;
+  assign early_head = ram_rdata[SQ_HEAD_LSB+:LEN_W];
+  assign early_dirty = b_drr && (b_leave || (b_count != 2'd0 &&
+                       {{(DEFICIT_W - LEN_W) {1'b0}}, early_head} > early_spendable));
 
   // Pick the host read result. The current queue holds its deficit with the quantum of a
   // turn that has not popped yet, which the host does not see.
@@ -300,8 +454,10 @@ module mtm_sched_store #(
 
   always @(*) begin
     c_host_data = 64'd0;
-    if (c_field_reg == `MTM_FLD_SQ_QUANTUM) begin
-      c_host_data[QUANTUM_W-1:0] = word_quantum;
+    if (c_beam_table_reg) begin
+      c_host_data[QUANTUM_W-1:0] = word_deficit[QUANTUM_W-1:0];
+    end else if (c_field_reg == `MTM_FLD_SQ_QUANTUM) begin
+      c_host_data[QUANTUM_W-1:0] = word_shadow;
     end else if (c_drr && host_is_cur) begin
       c_host_data[DEFICIT_W-1:0] = cur_deficit;
     end else if (c_drr && on_list_reg[c_queue]) begin
@@ -330,7 +486,7 @@ module mtm_sched_store #(
       end else if (rsp_request) begin
         host_rsp_valid <= 1'b1;
         host_rsp_code  <= rsp_request_code;
-        host_rsp_data  <= 64'd0;
+        host_rsp_data  <= rsp_request_data;
       end
     end
   end

@@ -41,15 +41,16 @@ module mtm_sched_sva #(
     input wire [                                         16:0] load_spendable,
     input wire [                                         15:0] load_quantum,
     input wire                                                 load_drr,
-    input wire                                                 grant_valid,
+    input wire                                                 slot_valid,
     input wire                                                 access_en,
     input wire                                                 save_valid_reg,
     input wire                                                 ram_en,
     input wire                                                 ram_we,
     input wire [                                  QUEUE_W-1:0] ram_addr,
-    input wire [                           QUEUE_W-BEAM_W+60:0] ram_wdata,
-    input wire [                           QUEUE_W-BEAM_W+60:0] ram_wmask,
+    input wire [                           QUEUE_W-BEAM_W+76:0] ram_wdata,
+    input wire [                           QUEUE_W-BEAM_W+76:0] ram_wmask,
     input wire                                                 extra_valid_reg,
+    input wire                                                 copy_valid_reg,
     input wire [                                  QUEUE_W-1:0] extra_queue_reg,
     input wire [                               QUEUE_W-BEAM_W-1:0] extra_link_reg,
     input wire [                       2*(1<<QUEUE_W)-1:0] count_reg,
@@ -63,7 +64,12 @@ module mtm_sched_sva #(
     input wire [(1<<BEAM_W)*(QUEUE_W-BEAM_W)-1:0] list_head_reg,
     input wire [(1<<BEAM_W)*(QUEUE_W-BEAM_W)-1:0] list_tail_reg,
     input wire [             (1<<BEAM_W)*16-1:0] unfinished_reg,
-    input wire [             (1<<BEAM_W)*16-1:0] committed_reg
+    input wire [                           (1<<QUEUE_W)-1:0] quarantined_reg,
+    input wire [             (1<<BEAM_W)*17-1:0] beam_deficit_reg,
+    input wire [             (1<<BEAM_W)*16-1:0] weight_reg,
+    input wire                                                 dc_valid,
+    input wire [                                  QUEUE_W-1:0] dc_queue,
+    input wire [                                         13:0] dc_length
 );
 
   localparam int CLASS_W = QUEUE_W - BEAM_W;
@@ -71,7 +77,7 @@ module mtm_sched_sva #(
   localparam int NB = 1 << BEAM_W;
   localparam int NC = 1 << CLASS_W;
   localparam int MAX_PKT = 9216;
-  localparam int LINK_LSB = 61;
+  localparam int LINK_LSB = 77;
 
   reg dp_rst_seen;
   always @(posedge clk) dp_rst_seen <= dp_rst;
@@ -147,7 +153,8 @@ module mtm_sched_sva #(
   // 6 cycles apart
   engine_idle_at_decision :
   assert property (@(posedge clk) disable iff (in_reset)
-      grant_valid || save_valid_reg || extra_valid_reg |-> !access_en && !event_fire);
+      slot_valid || save_valid_reg || extra_valid_reg || copy_valid_reg |->
+      !access_en && !event_fire);
   decisions_spaced :
   assert property (@(posedge clk) disable iff (in_reset)
       commit_fire |=> !commit_fire [* 5]);
@@ -159,15 +166,40 @@ module mtm_sched_sva #(
         unfinished_bounded :
         assert (unfinished_reg[beam*16+:16] <= MAX_PKT)
         else $error("beam %0d unfinished bytes %0d", beam, unfinished_reg[beam*16+:16]);
-        committed_bounded :
-        assert (committed_reg[beam*16+:16] < 16'd32768)
-        else $error("beam %0d committed bytes %0d", beam, committed_reg[beam*16+:16]);
-        committed_covers_unfinished :
-        assert (committed_reg[beam*16+:16] >= unfinished_reg[beam*16+:16])
-        else $error("beam %0d committed below unfinished", beam);
       end
     end
   end
+
+  // A beam deficit only grows at the start of a turn or when a turn ends unused, and then
+  // stays below the weight plus 9,216, so it lies in [0, weight + 9,216) whenever the
+  // weight is unchanged
+  reg [NB*17-1:0] beam_deficit_last;
+  reg [NB*16-1:0] weight_last;
+  always @(posedge clk) begin
+    beam_deficit_last <= beam_deficit_reg;
+    weight_last <= weight_reg;
+    if (!in_reset && rst_n && !dp_rst_seen) begin
+      for (int beam = 0; beam < NB; beam++) begin
+        beam_deficit_bounded :
+        assert (beam_deficit_reg[beam*17+:17] <= beam_deficit_last[beam*17+:17] ||
+                {1'b0, beam_deficit_reg[beam*17+:17]} <
+                {2'd0, weight_last[beam*16+:16]} + MAX_PKT)
+        else $error("beam %0d deficit grew to %0d with weight %0d", beam,
+                    beam_deficit_reg[beam*17+:17], weight_last[beam*16+:16]);
+      end
+    end
+  end
+
+  // A quarantined queue is never chosen, and the shaper sees every decision once
+  quarantined_never_chosen :
+  assert property (@(posedge clk) disable iff (in_reset)
+      commit_fire |-> !quarantined_reg[commit_queue]);
+  decision_reported :
+  assert property (@(posedge clk) disable iff (in_reset)
+      commit_fire |=> dc_valid && dc_queue == $past(commit_queue) &&
+      dc_length == $past(commit_length));
+  decision_not_invented :
+  assert property (@(posedge clk) disable iff (in_reset) dc_valid |-> $past(commit_fire));
 
   // Follow the links the engine writes and walk every ActiveList: each queue marked on
   // the list is reached exactly once from the head, and the walk ends at the tail. A
@@ -232,6 +264,7 @@ bind mtm_sched mtm_sched_sva #(
     .extra_valid_reg(u_store.extra_valid_reg),
     .extra_queue_reg(u_store.extra_queue_reg),
     .extra_link_reg (u_store.extra_link_reg),
+    .copy_valid_reg (u_store.copy_valid_reg),
     .unfinished_reg (u_beam.unfinished_reg),
-    .committed_reg  (u_beam.committed_reg)
+    .weight_reg     (u_beam.weight_reg)
 );

@@ -26,6 +26,17 @@ module mtm_sched_tb;
   logic                dp_rst;
   wire                 init_done;
   logic [      NB-1:0] xoff;
+  logic [      NQ-1:0] sh_queue_ok;
+  logic [      NB-1:0] sh_cir_ok;
+  logic [      NB-1:0] sh_pir_ok;
+  logic                sh_link_ok;
+  wire                 dc_valid;
+  wire  [ QUEUE_W-1:0] dc_queue;
+  wire  [   LEN_W-1:0] dc_length;
+  logic                qq_valid;
+  logic [ QUEUE_W-1:0] qq_queue;
+  logic                commit_pulse;
+  wire                 shadow_busy;
   wire                 pop_valid;
   logic                pop_ready;
   wire  [ QUEUE_W-1:0] pop_queue;
@@ -70,6 +81,17 @@ module mtm_sched_tb;
       .dp_rst         (dp_rst),
       .init_done      (init_done),
       .xoff           (xoff),
+      .sh_queue_ok    (sh_queue_ok),
+      .sh_cir_ok      (sh_cir_ok),
+      .sh_pir_ok      (sh_pir_ok),
+      .sh_link_ok     (sh_link_ok),
+      .dc_valid       (dc_valid),
+      .dc_queue       (dc_queue),
+      .dc_length      (dc_length),
+      .qq_valid       (qq_valid),
+      .qq_queue       (qq_queue),
+      .commit_pulse   (commit_pulse),
+      .shadow_busy    (shadow_busy),
       .pop_valid      (pop_valid),
       .pop_ready      (pop_ready),
       .pop_queue      (pop_queue),
@@ -368,11 +390,13 @@ module mtm_sched_tb;
   end
 
   // Host access
+  logic [3:0] host_table = 4'd3;
+
   task automatic host(input int op, input int field, input int index, input longint data,
                       output int code, output longint result);
     @(posedge clk);
     host_req_valid <= 1'b1;
-    host_req_table <= 4'd3;
+    host_req_table <= host_table;
     host_req_op    <= op;
     host_req_field <= field;
     host_req_index <= index;
@@ -402,11 +426,30 @@ module mtm_sched_tb;
     end
   end
 
+  // Write the shadow bank, then commit and wait until the banks are copied
+  task automatic commit_banks();
+    int waited = 0;
+    @(posedge clk);
+    commit_pulse <= 1'b1;
+    @(posedge clk);
+    commit_pulse <= 1'b0;
+    @(posedge clk);
+    while (shadow_busy) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 20000) begin
+        fail("bank copy did not finish");
+        break;
+      end
+    end
+  endtask
+
   task automatic set_quantum(input int queue, input int quantum);
     int code;
     longint result;
     host(1, 0, queue, quantum, code, result);
     if (code != 0) fail($sformatf("quantum write to queue %0d returned %0d", queue, code));
+    commit_banks();
   endtask
 
   task automatic expect_host(input int op, input int field, input int index, input longint data,
@@ -457,9 +500,9 @@ module mtm_sched_tb;
     if (backlog != 0) fail($sformatf("%0d packets never sent", backlog));
     for (int beam = 0; beam < NB; beam++) begin
       if (unfinished[beam] != 0) fail($sformatf("beam %0d model unfinished %0d", beam, unfinished[beam]));
-      if (dut.u_beam.unfinished_reg[beam*16+:16] != 0 || dut.u_beam.committed_reg[beam*16+:16] != 0) begin
-        fail($sformatf("beam %0d idle with committed %0d unfinished %0d", beam,
-                       dut.u_beam.committed_reg[beam*16+:16], dut.u_beam.unfinished_reg[beam*16+:16]));
+      if (dut.u_beam.unfinished_reg[beam*16+:16] != 0) begin
+        fail($sformatf("beam %0d idle with unfinished %0d", beam,
+                       dut.u_beam.unfinished_reg[beam*16+:16]));
       end
     end
   endtask
@@ -1069,6 +1112,13 @@ module mtm_sched_tb;
     rst_n = 1'b0;
     dp_rst = 1'b0;
     xoff = '0;
+    sh_queue_ok = '1;
+    sh_cir_ok = '1;
+    sh_pir_ok = '1;
+    sh_link_ok = 1'b1;
+    qq_valid = 1'b0;
+    qq_queue = '0;
+    commit_pulse = 1'b0;
     fq_block_valid = 1'b0;
     fq_block_queue = '0;
     fq_resume_valid = 1'b0;
