@@ -104,7 +104,7 @@ module mtm_sched_beam #(
   // Beam weighted DRR state
   reg  [NUM_BEAMS*QUANTUM_W-1:0] weight_reg;
   reg  [        NUM_BEAMS-1:0] beam_turn_reg;
-  reg  [           BEAM_W-1:0] pir_beam_reg;
+  reg  [        NUM_BEAMS-1:0] pir_from_reg;
 
   // Find each beam's candidate and eligibility
   wire [        NUM_BEAMS-1:0] fits;
@@ -116,8 +116,6 @@ module mtm_sched_beam #(
   reg  [        NUM_BEAMS-1:0] fits_reg;
   reg  [        NUM_BEAMS-1:0] touched_reg;
   reg  [        NUM_BEAMS-1:0] eligible_reg;
-  reg  [        NUM_BEAMS-1:0] cir_request_reg;
-  reg  [        NUM_BEAMS-1:0] pir_request_reg;
   reg  [        NUM_BEAMS-1:0] fit_turn_reg;
   reg  [        NUM_BEAMS-1:0] fit_new_reg;
 
@@ -187,15 +185,11 @@ module mtm_sched_beam #(
       fits_reg        <= {NUM_BEAMS{1'b0}};
       touched_reg     <= {NUM_BEAMS{1'b0}};
       eligible_reg    <= {NUM_BEAMS{1'b0}};
-      cir_request_reg <= {NUM_BEAMS{1'b0}};
-      pir_request_reg <= {NUM_BEAMS{1'b0}};
       fit_turn_reg    <= {NUM_BEAMS{1'b0}};
       fit_new_reg     <= {NUM_BEAMS{1'b0}};
     end else begin
       fits_reg        <= fits;
       eligible_reg    <= eligible;
-      cir_request_reg <= eligible & sh_cir_ok;
-      pir_request_reg <= eligible & sh_pir_ok;
       fit_turn_reg    <= fit_turn;
       fit_new_reg     <= fit_new;
       for (beam_index = 0; beam_index < NUM_BEAMS; beam_index = beam_index + 1) begin
@@ -203,8 +197,6 @@ module mtm_sched_beam #(
       end
       if (early_fire) begin
         eligible_reg[early_beam]    <= early_eligible;
-        cir_request_reg[early_beam] <= early_eligible && sh_cir_ok[early_beam];
-        pir_request_reg[early_beam] <= early_eligible && sh_pir_ok[early_beam];
         fit_turn_reg[early_beam]    <= early_length <=
                                        beam_deficit_reg[early_beam*DEFICIT_W+:DEFICIT_W];
         fit_new_reg[early_beam]     <= early_length <= renewed[early_beam*DEFICIT_W+:DEFICIT_W];
@@ -212,8 +204,6 @@ module mtm_sched_beam #(
       if (load_fire) begin
         fits_reg[load_beam]        <= load_fits;
         eligible_reg[load_beam]    <= load_eligible;
-        cir_request_reg[load_beam] <= load_eligible && sh_cir_ok[load_beam];
-        pir_request_reg[load_beam] <= load_eligible && sh_pir_ok[load_beam];
         fit_turn_reg[load_beam]    <= load_length <=
                                       beam_deficit_reg[load_beam*DEFICIT_W+:DEFICIT_W];
         fit_new_reg[load_beam]     <= load_length <= renewed[load_beam*DEFICIT_W+:DEFICIT_W];
@@ -231,8 +221,10 @@ module mtm_sched_beam #(
   end
 
   // Take the CIR tier round robin
+  wire [NUM_BEAMS-1:0] cir_request = eligible_reg & sh_cir_ok;
+  wire [NUM_BEAMS-1:0] pir_request = eligible_reg & sh_pir_ok;
   wire [NUM_BEAMS-1:0] cir_grant;
-  wire                 cir_any = |cir_request_reg;
+  wire                 cir_any = |cir_request;
   wire                 grant_take;
 
   mtm_sched_arb #(
@@ -240,39 +232,70 @@ module mtm_sched_beam #(
   ) u_cir_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (cir_request_reg),
+      .req    (cir_request),
       .advance(grant_take && cir_any),
       .grant  (cir_grant)
   );
 
   // Look at the PIR tier from the current beam upward. A beam in its turn competes with
-  // the test against its deficit, any other with the test after its weight is added. The
-  // current beam gets a second look with a new turn when no other beam can send.
+  // the test against its deficit, any other with the test after its weight is added. When
+  // no beam can send, the beams whose turn ended in that look get a second look with a new
+  // turn, in the same order.
   wire [NUM_BEAMS-1:0] pir_fit = (beam_turn_reg & fit_turn_reg) | (~beam_turn_reg & fit_new_reg);
-  wire [NUM_BEAMS-1:0] pir_ready = pir_request_reg & pir_fit;
-  wire [NUM_BEAMS-1:0] pir_from = {NUM_BEAMS{1'b1}} << pir_beam_reg;
-  wire [NUM_BEAMS-1:0] pir_upper = pir_ready & pir_from;
+  wire [NUM_BEAMS-1:0] pir_ready = pir_request & pir_fit;
+  wire [NUM_BEAMS-1:0] pir_upper = pir_ready & pir_from_reg;
   wire                 pir_wrap = !(|pir_upper);
-  wire [NUM_BEAMS-1:0] pir_search = pir_wrap ? pir_ready : pir_upper;
-  wire [NUM_BEAMS-1:0] pir_first = pir_search & ~(pir_search - 1'b1);
-  wire [NUM_BEAMS-1:0] pir_current = {{(NUM_BEAMS - 1) {1'b0}}, 1'b1} << pir_beam_reg;
-  wire                 pir_restart = !(|pir_ready) && (|(pir_request_reg & pir_current)) &&
-                                     (|(beam_turn_reg & fit_new_reg & pir_current));
   wire                 pir_any = |pir_ready;
-  wire [NUM_BEAMS-1:0] pir_below = pir_first - 1'b1;
-  wire [NUM_BEAMS-1:0] pir_skipped = !pir_any ? pir_request_reg & ~(pir_restart ? pir_current :
-                                                                         {NUM_BEAMS{1'b0}}) :
-                                     pir_wrap ? pir_request_reg & (pir_from | pir_below) :
-                                                pir_request_reg & pir_from & pir_below;
-  wire [NUM_BEAMS-1:0] beam_grant = cir_any ? cir_grant : pir_restart ? pir_current : pir_first;
+  wire [NUM_BEAMS-1:0] again_ready = pir_request & beam_turn_reg & fit_new_reg;
+  wire [NUM_BEAMS-1:0] again_upper = again_ready & pir_from_reg;
+  wire                 again_wrap = !(|again_upper);
+  wire                 pir_restart = !pir_any && (|again_ready);
+
+  // Mark the bits at and above the lowest request in log steps, once for the requests
+  // from the current beam up and once for all of them
+  wire [NUM_BEAMS-1:0] upper_reach[0:BEAM_W];
+  wire [NUM_BEAMS-1:0] ready_reach[0:BEAM_W];
+  wire [NUM_BEAMS-1:0] again_upper_reach[0:BEAM_W];
+  wire [NUM_BEAMS-1:0] again_ready_reach[0:BEAM_W];
+
+  assign upper_reach[0] = pir_upper;
+  assign ready_reach[0] = pir_ready;
+  assign again_upper_reach[0] = again_upper;
+  assign again_ready_reach[0] = again_ready;
+
+  genvar level;
+  generate
+    for (level = 0; level < BEAM_W; level = level + 1) begin : g_reach
+      assign upper_reach[level+1] = upper_reach[level] | (upper_reach[level] << (1 << level));
+      assign ready_reach[level+1] = ready_reach[level] | (ready_reach[level] << (1 << level));
+      assign again_upper_reach[level+1] = again_upper_reach[level] |
+                                          (again_upper_reach[level] << (1 << level));
+      assign again_ready_reach[level+1] = again_ready_reach[level] |
+                                          (again_ready_reach[level] << (1 << level));
+    end
+  endgenerate
+
+  wire [NUM_BEAMS-1:0] pir_reach = pir_wrap ? ready_reach[BEAM_W] : upper_reach[BEAM_W];
+  wire [NUM_BEAMS-1:0] pir_first = (pir_wrap ? pir_ready : pir_upper) & ~(pir_reach << 1);
+  wire [NUM_BEAMS-1:0] pir_below = ~pir_reach;
+  wire [NUM_BEAMS-1:0] again_reach = again_wrap ? again_ready_reach[BEAM_W] :
+                                                  again_upper_reach[BEAM_W];
+  wire [NUM_BEAMS-1:0] again_first = (again_wrap ? again_ready : again_upper) &
+                                     ~(again_reach << 1);
+  wire [NUM_BEAMS-1:0] pir_skipped = !pir_any ? pir_request & ~again_first :
+                                     pir_wrap ? pir_request & (pir_from_reg | pir_below) :
+                                                pir_request & pir_from_reg & pir_below;
+  wire [NUM_BEAMS-1:0] beam_grant = cir_any ? cir_grant : pir_any ? pir_first : again_first;
   wire                 grant_pop = cir_any || pir_any || pir_restart;
-  wire                 grant_pass = !cir_any && (|pir_request_reg);
+  wire                 grant_pass = !cir_any && (|pir_request);
   reg  [   BEAM_W-1:0] beam_grant_index;
 
+  // Encode the one-hot grant with OR gates
   always @(*) begin
     beam_grant_index = {BEAM_W{1'b0}};
     for (beam_index = 0; beam_index < NUM_BEAMS; beam_index = beam_index + 1) begin
-      if (beam_grant[beam_index]) beam_grant_index = beam_index[BEAM_W-1:0];
+      beam_grant_index = beam_grant_index |
+                         ({BEAM_W{beam_grant[beam_index]}} & beam_index[BEAM_W-1:0]);
     end
   end
 
@@ -448,9 +471,9 @@ module mtm_sched_beam #(
 
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
-      pir_beam_reg <= {BEAM_W{1'b0}};
+      pir_from_reg    <= {NUM_BEAMS{1'b1}};
     end else if (commit_fire && slot_pir_reg) begin
-      pir_beam_reg <= slot_beam_reg;
+      pir_from_reg    <= {NUM_BEAMS{1'b1}} << slot_beam_reg;
     end
   end
 

@@ -148,8 +148,8 @@ module mtm_sched_store #(
   reg     [QUANTUM_W-1:0] sweep_weight_reg;
   reg                     copy_valid_reg;
   reg     [  QUEUE_W-1:0] copy_queue_reg;
-  reg     [     SQ_W-1:0] copy_word_reg;
-  reg     [     SQ_W-1:0] copy_mask_reg;
+  reg     [QUANTUM_W-1:0] copy_quantum_reg;
+  reg                     copy_weight_reg;
 
   // Read pipeline
   reg                     b_valid_reg;
@@ -252,6 +252,10 @@ module mtm_sched_store #(
                                    (access_deficit_we ? MASK_DEFICIT : {SQ_W{1'b0}}) |
                                    (access_head_we ? MASK_HEAD : {SQ_W{1'b0}}) |
                                    (access_next_we ? MASK_NEXT : {SQ_W{1'b0}});
+  wire [SQ_W-1:0] copy_word = ({{(SQ_W - QUANTUM_W) {1'b0}}, copy_quantum_reg} << SQ_QUANTUM_LSB) |
+                              ({{(SQ_W - QUANTUM_W) {1'b0}}, copy_quantum_reg} << SQ_SHADOW_LSB) |
+                              ({{(SQ_W - QUANTUM_W) {1'b0}}, sweep_weight_reg} << SQ_DEFICIT_LSB);
+  wire [SQ_W-1:0] copy_mask = shadow_quantum_mask | (copy_weight_reg ? MASK_DEFICIT : {SQ_W{1'b0}});
   wire port_write = init_active_reg || save_valid_reg || extra_valid_reg || copy_valid_reg;
 
   assign ram_en = port_write || access_en;
@@ -261,10 +265,10 @@ module mtm_sched_store #(
                     extra_valid_reg ? extra_queue_reg :
                     copy_valid_reg ? copy_queue_reg : access_queue;
   assign ram_wdata = init_active_reg ? init_word : save_valid_reg ? save_word :
-                     extra_valid_reg ? extra_word : copy_valid_reg ? copy_word_reg : access_word;
+                     extra_valid_reg ? extra_word : copy_valid_reg ? copy_word : access_word;
   assign ram_wmask = init_active_reg ? (init_full_reg ? MASK_ALL : ~init_keep) :
                      save_valid_reg ? save_mask : extra_valid_reg ? MASK_LINK :
-                     copy_valid_reg ? copy_mask_reg : access_mask;
+                     copy_valid_reg ? copy_mask : access_mask;
 
   mtm_ram_sp #(
       .DEPTH         (NUM_QUEUES),
@@ -406,10 +410,8 @@ module mtm_sched_store #(
     end
     if (sweep_back) begin
       copy_queue_reg <= c_queue;
-      copy_word_reg  <= ({{(SQ_W - QUANTUM_W) {1'b0}}, word_quantum} << SQ_QUANTUM_LSB) |
-                        ({{(SQ_W - QUANTUM_W) {1'b0}}, word_quantum} << SQ_SHADOW_LSB) |
-                        ({{(SQ_W - QUANTUM_W) {1'b0}}, sweep_weight_reg} << SQ_DEFICIT_LSB);
-      copy_mask_reg  <= shadow_quantum_mask | (c_weight_shadow ? MASK_DEFICIT : {SQ_W{1'b0}});
+      copy_quantum_reg <= word_quantum;
+      copy_weight_reg  <= c_weight_shadow;
     end
     if (sweep_back && c_weight_active) begin
       sweep_weight_reg <= word_deficit[QUANTUM_W-1:0];

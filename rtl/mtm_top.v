@@ -284,6 +284,26 @@ module mtm_top #(
   wire [  REC_W-1:0] pc_record;
   wire [  LEN_W-1:0] pc_length;
 
+  // Decisions, eligibility and parameter banks between sched, shape and ctrl
+  wire                         dc_valid;
+  wire [          QUEUE_W-1:0] dc_queue;
+  wire [            LEN_W-1:0] dc_length;
+  wire [(1<<QUEUE_W)-1:0]      sh_queue_ok;
+  wire [        NUM_BEAMS-1:0] sh_cir_ok;
+  wire [        NUM_BEAMS-1:0] sh_pir_ok;
+  wire                         sh_link_ok;
+  wire                         commit_pulse;
+  wire [                  1:0] shadow_busy;
+
+  // Hold the shaper's reset view (every queue and the link allowed, every beam in the PIR
+  // tier) and no commit until the shaper and the commit register are in the design
+  assign sh_queue_ok     = {(1 << QUEUE_W) {1'b1}};
+  assign sh_cir_ok       = {NUM_BEAMS{1'b0}};
+  assign sh_pir_ok       = {NUM_BEAMS{1'b1}};
+  assign sh_link_ok      = 1'b1;
+  assign commit_pulse    = 1'b0;
+  assign shadow_busy[0]  = 1'b0;
+
   // Beam accounting from deq to sched
   wire              ob_valid;
   wire [BEAM_W-1:0] ob_beam;
@@ -604,6 +624,17 @@ module mtm_top #(
       .dp_rst         (dp_rst),
       .init_done      (sched_init_done),
       .xoff           (xoff),
+      .sh_queue_ok    (sh_queue_ok),
+      .sh_cir_ok      (sh_cir_ok),
+      .sh_pir_ok      (sh_pir_ok),
+      .sh_link_ok     (sh_link_ok),
+      .dc_valid       (dc_valid),
+      .dc_queue       (dc_queue),
+      .dc_length      (dc_length),
+      .qq_valid       (qf_valid && qf_quarantine),
+      .qq_queue       (qf_queue),
+      .commit_pulse   (commit_pulse),
+      .shadow_busy    (shadow_busy[1]),
       .pop_valid      (pop_valid),
       .pop_ready      (pop_ready),
       .pop_queue      (pop_queue),
