@@ -1,0 +1,127 @@
+// Shaper checker
+
+`include "mtm_defs.vh"
+
+module mtm_shape_sva #(
+    parameter QUEUE_W = `MTM_QUEUE_W,
+    parameter BEAM_W  = `MTM_BEAM_W
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire dp_rst,
+    input wire init_done,
+
+    input wire                  dc_valid,
+    input wire [   QUEUE_W-1:0] dc_queue,
+    input wire [`MTM_LEN_W-1:0] dc_length,
+    input wire                  sc_valid,
+    input wire [    BEAM_W-1:0] sc_beam,
+    input wire [`MTM_LEN_W-1:0] sc_length,
+    input wire [`MTM_LEN_W-1:0] sc_sent,
+    input wire                  commit_pulse,
+    input wire                  shadow_busy,
+
+    input wire host_req_valid,
+    input wire host_req_ready,
+    input wire host_rsp_valid,
+
+    input wire [((1<<BEAM_W)*(`MTM_LEN_W+2))-1:0] owed_reg,
+    input wire [          `MTM_LEN_W+BEAM_W+1:0] link_owed_reg,
+    input wire                                    charge_space,
+    input wire [                             1:0] wait_valid_reg,
+    input wire                                    charge_pop
+);
+
+  localparam NUM_BEAMS = 1 << BEAM_W;
+  localparam OWED_W = `MTM_LEN_W + 2;
+  localparam LINK_OWED_W = `MTM_LEN_W + BEAM_W + 2;
+
+  reg reset_tail;
+
+  always @(posedge clk) begin
+    reset_tail <= !rst_n;
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || reset_tail);
+
+  // Committed bytes never go below zero: a close or charge never removes more
+  // than its beam holds, and the counts never wrap
+  genvar beam;
+  generate
+    for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin : g_beam
+      wire [OWED_W-1:0] owed = owed_reg[beam*OWED_W+:OWED_W];
+
+      owed_in_range :
+      assert property (!owed[OWED_W-1]);
+
+      close_within_owed :
+      assert property (sc_valid && sc_beam == beam && !dp_rst |-> owed >= sc_length - sc_sent);
+    end
+  endgenerate
+
+  link_owed_in_range :
+  assert property (!link_owed_reg[LINK_OWED_W-1]);
+
+  link_close_within_owed :
+  assert property (sc_valid && !dp_rst |-> link_owed_reg >= sc_length);
+
+  // The close is a release or sends at most its length
+  close_sent_within_length :
+  assert property (sc_valid |-> sc_sent <= sc_length);
+
+  // Every charge finds room in the FIFO and every decision in the buffer
+  charge_fifo_room :
+  assert property (sc_valid && sc_sent != 0 |-> charge_space);
+
+  decision_buffer_room :
+  assert property (dc_valid && !charge_pop |-> wait_valid_reg != 2'b11);
+
+  // Busy protocol: a commit raises busy in the next cycle, and no commit comes
+  // while busy
+  busy_after_commit :
+  assert property (commit_pulse |=> shadow_busy);
+
+  no_commit_while_busy :
+  assert property (shadow_busy |-> !commit_pulse);
+
+  no_commit_before_init :
+  assert property (!init_done |-> !commit_pulse);
+
+  // Host handshake: one answer for each request taken, none without one
+  reg host_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_open <= 1'b0;
+    end else if (host_req_valid && host_req_ready) begin
+      host_open <= 1'b1;
+    end else if (host_rsp_valid) begin
+      host_open <= 1'b0;
+    end
+  end
+
+  answer_only_when_open :
+  assert property (host_rsp_valid |-> host_open);
+
+  no_take_while_open :
+  assert property (host_open && !host_rsp_valid |-> !(host_req_valid && host_req_ready));
+
+  // Decisions keep the contract's spacing of 6 cycles
+  decision_spacing :
+  assert property (dc_valid |=> !dc_valid [* 5]);
+
+endmodule
+
+bind mtm_shape mtm_shape_sva #(
+    .QUEUE_W(QUEUE_W),
+    .BEAM_W (BEAM_W)
+) u_shape_sva (
+    .*,
+    .owed_reg      (u_beams.owed_reg),
+    .link_owed_reg (link_owed_reg),
+    .charge_space  (u_beams.charge_space),
+    .wait_valid_reg(u_queues.wait_valid_reg),
+    .charge_pop    (u_queues.charge_pop)
+);

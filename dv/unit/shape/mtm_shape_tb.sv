@@ -1,0 +1,865 @@
+// Shaper test
+
+`timescale 1ns / 1ps
+
+module mtm_shape_tb;
+
+  localparam int QUEUE_W = 8;
+  localparam int BEAM_W = 5;
+  localparam int CLASS_W = QUEUE_W - BEAM_W;
+  localparam int NQ = 1 << QUEUE_W;
+  localparam int NB = 1 << BEAM_W;
+  localparam int LEN_W = 14;
+  localparam int MAX_PKT = 9216;
+  localparam longint ONE = 64'd1 << 20;
+  localparam int MAX_VALUE = 24'hFFFFFF;
+
+  // Lateness allowed before a bit grants, in cycles
+  localparam int LATE_BEAM = 200;
+  localparam int LATE_QUEUE = 700;
+  localparam int LATE_LINK = 8;
+  // Checks paused after a commit, while the sweep brings the bits to the new bank
+  localparam int COMMIT_SETTLE = 2500;
+  // Tokens of slack for a grant, because charges reach the buckets a few cycles late
+  localparam longint SLACK = 2048 * ONE;
+
+  localparam int TBL_BEAM = 6;
+  localparam int TBL_QUEUE = 7;
+  localparam int TBL_LINK = 8;
+  localparam int RC_OK = 0;
+  localparam int RC_BUSY = 1;
+  localparam int RC_BAD_TABLE = 2;
+  localparam int RC_BAD_INDEX = 3;
+  localparam int RC_BAD_OP = 4;
+  localparam int RC_BAD_FIELD = 5;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT ports
+  logic               rst_n;
+  logic               dp_rst;
+  wire                init_done;
+  logic               dc_valid;
+  logic [QUEUE_W-1:0] dc_queue;
+  logic [  LEN_W-1:0] dc_length;
+  wire  [     NQ-1:0] sh_queue_ok;
+  wire  [     NB-1:0] sh_cir_ok;
+  wire  [     NB-1:0] sh_pir_ok;
+  wire                sh_link_ok;
+  logic               sc_valid;
+  logic [ BEAM_W-1:0] sc_beam;
+  logic [  LEN_W-1:0] sc_length;
+  logic [  LEN_W-1:0] sc_sent;
+  logic               commit_pulse;
+  wire                shadow_busy;
+  logic               host_req_valid;
+  wire                host_req_ready;
+  logic [        3:0] host_req_table;
+  logic [        3:0] host_req_op;
+  logic [        7:0] host_req_field;
+  logic [       15:0] host_req_index;
+  logic [       63:0] host_req_data;
+  wire                host_rsp_valid;
+  wire  [        3:0] host_rsp_code;
+  wire  [       63:0] host_rsp_data;
+
+  mtm_shape #(
+      .QUEUE_W(QUEUE_W),
+      .BEAM_W (BEAM_W)
+  ) dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dp_rst        (dp_rst),
+      .init_done     (init_done),
+      .dc_valid      (dc_valid),
+      .dc_queue      (dc_queue),
+      .dc_length     (dc_length),
+      .sh_queue_ok   (sh_queue_ok),
+      .sh_cir_ok     (sh_cir_ok),
+      .sh_pir_ok     (sh_pir_ok),
+      .sh_link_ok    (sh_link_ok),
+      .sc_valid      (sc_valid),
+      .sc_beam       (sc_beam),
+      .sc_length     (sc_length),
+      .sc_sent       (sc_sent),
+      .commit_pulse  (commit_pulse),
+      .shadow_busy   (shadow_busy),
+      .host_req_valid(host_req_valid),
+      .host_req_ready(host_req_ready),
+      .host_req_table(host_req_table),
+      .host_req_op   (host_req_op),
+      .host_req_field(host_req_field),
+      .host_req_index(host_req_index),
+      .host_req_data (host_req_data),
+      .host_rsp_valid(host_rsp_valid),
+      .host_rsp_code (host_rsp_code),
+      .host_rsp_data (host_rsp_data)
+  );
+
+  // Reference model, written from the shaping section of the interface
+  // specification. Buckets are refilled every cycle, which is what the lazy
+  // refill must equal, and charged at the close (beams, link) or the decision
+  // (queues). Values are in 2^-20 bytes.
+  typedef struct {
+    longint rate[2];
+    longint depth[2];
+  } bank_pair_t;
+
+  longint cir_tokens[NB];
+  longint pir_tokens[NB];
+  longint queue_tokens[NQ];
+  longint link_tokens;
+  longint cir_rate[2][NB];
+  longint pir_rate[2][NB];
+  longint cbs[2][NB];
+  longint pbs[2][NB];
+  longint queue_rate[2][NQ];
+  longint queue_depth[2][NQ];
+  longint link_rate[2];
+  longint link_depth[2];
+  int active;
+  int committed[NB];
+  int link_committed;
+
+  // Copies in flight: beam, length, bytes to send, close cycle
+  typedef struct {
+    int beam;
+    int length;
+    int sent;
+    longint close_at;
+  } copy_t;
+
+  copy_t copies[$];
+
+  // Decisions of the last two cycles, not yet due in the bits
+  int recent_queue[2];
+  int recent_length[2];
+  bit recent_valid[2];
+
+  // Lateness counters and the settle window after a commit
+  int cir_grant_age[NB];
+  int pir_grant_age[NB];
+  int queue_grant_age[NQ];
+  int link_grant_age;
+  longint settle_until;
+
+  longint cycle;
+  int errors;
+  int mode;
+  longint run_cycles;
+  int decisions;
+  int closes;
+  int host_commands;
+  int commits;
+  int busy_answers;
+  int lateness_checked;
+
+  task automatic fail(input string text);
+    errors++;
+    $error("[%0d] %s", cycle, text);
+    if (errors > 20) begin
+      $display("TEST FAILED");
+      $finish;
+    end
+  endtask
+
+  function automatic longint capped(input longint value, input longint depth);
+    return (value > (depth << 20)) ? (depth << 20) : value;
+  endfunction
+
+  // Reset the model to the specification's reset values
+  task automatic model_reset();
+    for (int b = 0; b < NB; b++) begin
+      for (int k = 0; k < 2; k++) begin
+        cir_rate[k][b] = 0;
+        pir_rate[k][b] = MAX_VALUE;
+        cbs[k][b] = 16384;
+        pbs[k][b] = 16384;
+      end
+      cir_tokens[b] = 16384 * ONE;
+      pir_tokens[b] = 16384 * ONE;
+      committed[b] = 0;
+      cir_grant_age[b] = 0;
+      pir_grant_age[b] = 0;
+    end
+    for (int q = 0; q < NQ; q++) begin
+      for (int k = 0; k < 2; k++) begin
+        queue_rate[k][q]  = MAX_VALUE;
+        queue_depth[k][q] = 16384;
+      end
+      queue_tokens[q] = 16384 * ONE;
+      queue_grant_age[q] = 0;
+    end
+    link_rate[0] = MAX_VALUE;
+    link_rate[1] = MAX_VALUE;
+    link_depth[0] = 16384;
+    link_depth[1] = 16384;
+    link_tokens = 16384 * ONE;
+    link_committed = 0;
+    link_grant_age = 0;
+    active = 0;
+    recent_valid[0] = 0;
+    recent_valid[1] = 0;
+    settle_until = 0;
+  endtask
+
+  // Step the model by one cycle with the inputs that the DUT took in it
+  task automatic model_step(input bit took_dc, input int q, input int len, input bit took_sc,
+                            input int beam, input int length, input int sent, input bit took_commit);
+    for (int b = 0; b < NB; b++) begin
+      cir_tokens[b] = capped(cir_tokens[b] + cir_rate[active][b], cbs[active][b]);
+      pir_tokens[b] = capped(pir_tokens[b] + pir_rate[active][b], pbs[active][b]);
+    end
+    for (int k = 0; k < NQ; k++) begin
+      queue_tokens[k] = capped(queue_tokens[k] + queue_rate[active][k], queue_depth[active][k]);
+    end
+    link_tokens = capped(link_tokens + link_rate[active], link_depth[active]);
+
+    // Queue charges come due two cycles after their decision
+    if (recent_valid[1]) begin
+      queue_tokens[recent_queue[1]] -= longint'(recent_length[1]) * ONE;
+    end
+    recent_valid[1]  = recent_valid[0];
+    recent_queue[1]  = recent_queue[0];
+    recent_length[1] = recent_length[0];
+    recent_valid[0]  = took_dc;
+    recent_queue[0]  = q;
+    recent_length[0] = len;
+
+    if (took_dc) begin
+      committed[q>>CLASS_W] += len;
+      link_committed += len;
+    end
+    if (took_sc) begin
+      committed[beam] -= length;
+      link_committed -= length;
+      cir_tokens[beam] -= longint'(sent) * ONE;
+      if (cir_tokens[beam] < -longint'(MAX_PKT) * ONE) begin
+        cir_tokens[beam] = -longint'(MAX_PKT) * ONE;
+      end
+      pir_tokens[beam] -= longint'(sent) * ONE;
+      link_tokens -= longint'(sent) * ONE;
+    end
+
+    // A commit copies the shadow bank into the active one
+    if (took_commit) begin
+      for (int b = 0; b < NB; b++) begin
+        cir_rate[active][b] = cir_rate[1-active][b];
+        pir_rate[active][b] = pir_rate[1-active][b];
+        cbs[active][b] = cbs[1-active][b];
+        pbs[active][b] = pbs[1-active][b];
+      end
+      for (int k = 0; k < NQ; k++) begin
+        queue_rate[active][k]  = queue_rate[1-active][k];
+        queue_depth[active][k] = queue_depth[1-active][k];
+      end
+      link_rate[active]  = link_rate[1-active];
+      link_depth[active] = link_depth[1-active];
+      settle_until = cycle + COMMIT_SETTLE;
+    end
+  endtask
+
+  // Check the bits against the model: a set bit is never wrong, and a bit
+  // whose bucket has covered its demand for long enough must be set
+  task automatic check_bits();
+    bit settled = cycle >= settle_until;
+    int due[NB];
+    longint queue_due[NQ];
+    int link_due = link_committed;
+
+    for (int b = 0; b < NB; b++) due[b] = committed[b];
+    for (int k = 0; k < NQ; k++) queue_due[k] = queue_tokens[k];
+    if (recent_valid[0]) begin
+      due[recent_queue[0]>>CLASS_W] -= recent_length[0];
+      link_due -= recent_length[0];
+    end
+    if (recent_valid[1]) begin
+      queue_due[recent_queue[1]] -= longint'(recent_length[1]) * ONE;
+    end
+
+    for (int b = 0; b < NB; b++) begin
+      if (settled && sh_cir_ok[b] && (cir_rate[active][b] == 0 ||
+                                       cir_tokens[b] < longint'(due[b]) * ONE)) begin
+        fail($sformatf("beam %0d CIR bit set with %0d bytes of tokens against %0d committed",
+                       b, cir_tokens[b] >>> 20, due[b]));
+      end
+      if (settled && sh_pir_ok[b] && (pir_rate[active][b] == 0 ||
+                                       pir_tokens[b] < longint'(due[b]) * ONE)) begin
+        fail($sformatf("beam %0d PIR bit set with %0d bytes of tokens against %0d committed",
+                       b, pir_tokens[b] >>> 20, due[b]));
+      end
+      cir_grant_age[b] = (settled && cir_rate[active][b] != 0 &&
+                          cir_tokens[b] >= longint'(committed[b]) * ONE + SLACK && !sh_cir_ok[b]) ?
+          cir_grant_age[b] + 1 : 0;
+      pir_grant_age[b] = (settled && pir_rate[active][b] != 0 &&
+                          pir_tokens[b] >= longint'(committed[b]) * ONE + SLACK && !sh_pir_ok[b]) ?
+          pir_grant_age[b] + 1 : 0;
+      if (cir_grant_age[b] > LATE_BEAM && !sh_cir_ok[b]) begin
+        fail($sformatf("beam %0d CIR bit still clear %0d cycles after it was due", b, LATE_BEAM));
+        cir_grant_age[b] = 0;
+      end
+      if (pir_grant_age[b] > LATE_BEAM && !sh_pir_ok[b]) begin
+        fail($sformatf("beam %0d PIR bit still clear %0d cycles after it was due", b, LATE_BEAM));
+        pir_grant_age[b] = 0;
+      end
+      if (cir_grant_age[b] == 1 || pir_grant_age[b] == 1) lateness_checked++;
+    end
+
+    for (int k = 0; k < NQ; k++) begin
+      if (settled && sh_queue_ok[k] && (queue_rate[active][k] == 0 || queue_due[k] < 0)) begin
+        fail($sformatf("queue %0d bit set with %0d bytes of tokens", k, queue_due[k] >>> 20));
+      end
+      queue_grant_age[k] = (settled && queue_rate[active][k] != 0 && queue_tokens[k] >= SLACK &&
+                            !sh_queue_ok[k]) ?
+          queue_grant_age[k] + 1 : 0;
+      if (queue_grant_age[k] > LATE_QUEUE && !sh_queue_ok[k]) begin
+        fail($sformatf("queue %0d bit still clear %0d cycles after it was due", k, LATE_QUEUE));
+        queue_grant_age[k] = 0;
+      end
+    end
+
+    if (settled && sh_link_ok && (link_rate[active] == 0 || link_tokens < longint'(link_due) * ONE)) begin
+      fail($sformatf("link bit set with %0d bytes against %0d committed", link_tokens >>> 20, link_due));
+    end
+    link_grant_age = (settled && link_rate[active] != 0 &&
+                      link_tokens >= longint'(link_committed) * ONE + SLACK && !sh_link_ok) ?
+        link_grant_age + 1 : 0;
+    if (link_grant_age > LATE_LINK && !sh_link_ok) begin
+      fail("link bit still clear after it was due");
+      link_grant_age = 0;
+    end
+  endtask
+
+  // Stimulus state, driven at the falling edge and taken at the next rising edge
+  longint last_dc_cycle;
+  int sc_gap;
+  bit commit_wanted;
+  int burst_closes;
+  int traffic_on;
+  int max_committed;
+  longint commit_seen_at;
+  int busy_length;
+  int longest_busy;
+
+  // One cycle of stimulus and checking
+  task automatic tick();
+    bit do_dc;
+    bit do_sc;
+    int q;
+    int len;
+    copy_t copy;
+    bit do_commit;
+
+    @(negedge clk);
+
+    // Decision: one per 6 cycles at most, within the committed limit
+    do_dc = 0;
+    if (traffic_on != 0 && cycle - last_dc_cycle >= 6 && $urandom_range(0, 3) != 0) begin
+      q = $urandom_range(0, NQ - 1);
+      if (mode == 1) q = $urandom_range(0, 3) << CLASS_W;
+      len = ($urandom_range(0, 3) == 0) ? $urandom_range(1, MAX_PKT) : $urandom_range(1, 1500);
+      if (committed[q>>CLASS_W] + len <= max_committed) do_dc = 1;
+    end
+    dc_valid  <= do_dc;
+    dc_queue  <= do_dc ? q[QUEUE_W-1:0] : 'x;
+    dc_length <= do_dc ? len[LEN_W-1:0] : 'x;
+    if (do_dc) begin
+      last_dc_cycle = cycle;
+      decisions++;
+      copy.beam = q >> CLASS_W;
+      copy.length = len;
+      case ($urandom_range(0, 9))
+        0: copy.sent = 0;
+        1: copy.sent = $urandom_range(1, len);
+        default: copy.sent = len;
+      endcase
+      copy.close_at = cycle + $urandom_range(3, 300);
+      copies.push_back(copy);
+    end
+
+    // Close: at most one a cycle, sent closes at least sc_gap cycles apart
+    do_sc = 0;
+    if (sc_gap > 0) sc_gap--;
+    foreach (copies[index]) begin
+      if (!do_sc && copies[index].close_at <= cycle && (copies[index].sent == 0 || sc_gap == 0)) begin
+        copy = copies[index];
+        copies.delete(index);
+        do_sc = 1;
+        break;
+      end
+    end
+    sc_valid  <= do_sc;
+    sc_beam   <= do_sc ? copy.beam[BEAM_W-1:0] : 'x;
+    sc_length <= do_sc ? copy.length[LEN_W-1:0] : 'x;
+    sc_sent   <= do_sc ? copy.sent[LEN_W-1:0] : 'x;
+    if (do_sc) begin
+      closes++;
+      if (copy.sent != 0) begin
+        if (burst_closes > 0) begin
+          burst_closes--;
+        end else begin
+          sc_gap = 2;
+          if ($urandom_range(0, 200) == 0) burst_closes = $urandom_range(1, 6);
+        end
+      end
+    end
+
+    // Measure how long the banks take to synchronize
+    if (shadow_busy) busy_length++;
+    else begin
+      if (busy_length > longest_busy) longest_busy = busy_length;
+      busy_length = 0;
+    end
+
+    // Commit when asked and the banks are synchronized
+    do_commit = commit_wanted && !shadow_busy;
+    commit_pulse <= do_commit;
+    if (do_commit) begin
+      commit_wanted = 0;
+      commits++;
+      commit_seen_at = cycle;
+    end
+
+    @(posedge clk);
+
+    // End every pulse after its cycle, in case no tick follows
+    dc_valid <= 1'b0;
+    sc_valid <= 1'b0;
+    commit_pulse <= 1'b0;
+  endtask
+
+  // Host commands run beside the traffic
+  int host_code;
+  longint host_value;
+  longint host_issue_cycle;
+
+  task automatic host_command(input int table_id, input int op, input int field, input int index,
+                              input longint data);
+    @(negedge clk);
+    host_req_valid <= 1'b1;
+    host_req_table <= table_id[3:0];
+    host_req_op    <= op[3:0];
+    host_req_field <= field[7:0];
+    host_req_index <= index[15:0];
+    host_req_data  <= data;
+    host_issue_cycle = cycle;
+    do @(posedge clk); while (!host_req_ready);
+    @(negedge clk);
+    host_req_valid <= 1'b0;
+    while (!host_rsp_valid) @(posedge clk);
+    host_code  = host_rsp_code;
+    host_value = host_rsp_data;
+    host_commands++;
+    if (host_code == RC_BUSY) busy_answers++;
+  endtask
+
+  // Shadow value that a read returns, as the model holds it
+  function automatic longint shadow_value(input int table_id, input int field, input int index);
+    int shadow = 1 - active;
+    case (table_id)
+      TBL_BEAM:
+      case (field)
+        0: return cir_rate[shadow][index];
+        1: return pir_rate[shadow][index];
+        2: return cbs[shadow][index];
+        default: return pbs[shadow][index];
+      endcase
+      TBL_QUEUE: return (field == 0) ? queue_rate[shadow][index] : queue_depth[shadow][index];
+      default: return (field == 0) ? link_rate[shadow] : link_depth[shadow];
+    endcase
+  endfunction
+
+  task automatic set_shadow(input int table_id, input int field, input int index, input longint value,
+                            input int bank);
+    case (table_id)
+      TBL_BEAM:
+      case (field)
+        0: cir_rate[bank][index] = value;
+        1: pir_rate[bank][index] = value;
+        2: cbs[bank][index] = value;
+        default: pbs[bank][index] = value;
+      endcase
+      TBL_QUEUE:
+      if (field == 0) queue_rate[bank][index] = value;
+      else queue_depth[bank][index] = value;
+      default:
+      if (field == 0) link_rate[bank] = value;
+      else link_depth[bank] = value;
+    endcase
+  endtask
+
+  // Write a shadow field and check the outcome: OK puts the value in the bank
+  // that was the shadow when the write was done, BUSY changes nothing
+  task automatic host_write(input int table_id, input int field, input int index, input longint value);
+    bit was_busy = shadow_busy;
+    longint committed_before = commits;
+    longint stored = (value > MAX_VALUE) ? MAX_VALUE : value;
+    host_command(table_id, 1, field, index, value);
+    if (host_code == RC_OK) begin
+      set_shadow(table_id, field, index, stored, 1 - active);
+      if (commits != committed_before) begin
+        set_shadow(table_id, field, index, stored, active);
+      end
+    end else if (host_code == RC_BUSY) begin
+      if (!was_busy && commits == committed_before && !shadow_busy) begin
+        fail($sformatf("write of table %0d field %0d answered BUSY with the banks synchronized",
+                       table_id, field));
+      end
+    end else begin
+      fail($sformatf("write of table %0d field %0d index %0d returned %0d", table_id, field, index,
+                     host_code));
+    end
+  endtask
+
+  task automatic host_read_param(input int table_id, input int field, input int index);
+    bit was_busy = shadow_busy;
+    longint committed_before = commits;
+    host_command(table_id, 0, field, index, 0);
+    if (host_code == RC_OK) begin
+      if (commits == committed_before && host_value != shadow_value(table_id, field, index)) begin
+        fail($sformatf("read of table %0d field %0d index %0d gave %0d, expected %0d", table_id,
+                       field, index, host_value, shadow_value(table_id, field, index)));
+      end
+    end else if (!(host_code == RC_BUSY && (was_busy || shadow_busy || commits != committed_before))) begin
+      fail($sformatf("read of table %0d field %0d returned %0d", table_id, field, host_code));
+    end
+  endtask
+
+  // A stored bucket is never above the model's bucket, which was charged as
+  // early as the specification allows
+  task automatic host_read_tokens(input int table_id, input int index);
+    longint model_value;
+    int field = (table_id == TBL_BEAM) ? 4 + $urandom_range(0, 1) : 2;
+    host_command(table_id, 0, field, index, 0);
+    if (host_code != RC_OK) begin
+      fail($sformatf("tokens read of table %0d returned %0d", table_id, host_code));
+      return;
+    end
+    case (table_id)
+      TBL_BEAM: model_value = (field == 4) ? cir_tokens[index] : pir_tokens[index];
+      TBL_QUEUE: model_value = queue_tokens[index];
+      default: model_value = link_tokens;
+    endcase
+    // The link is read at the cycle the command is taken, a cycle or two before
+    // the model's value, so closes in between may still be in it
+    if (table_id == TBL_LINK) model_value += 2 * MAX_PKT * ONE;
+    if (host_value > model_value + 64 * ONE && cycle >= settle_until) begin
+      fail($sformatf("table %0d index %0d holds %0d bytes, above the model's %0d", table_id, index,
+                     host_value >>> 20, model_value >>> 20));
+    end
+  endtask
+
+  // Random rates and depths: slow, fast, zero and full scale
+  function automatic longint random_rate();
+    case ($urandom_range(0, 7))
+      0: return 0;
+      1: return MAX_VALUE;
+      2: return $urandom_range(1, 1 << 14);
+      default: return $urandom_range(1 << 16, 6 << 20);
+    endcase
+  endfunction
+
+  function automatic longint random_depth();
+    case ($urandom_range(0, 3))
+      0: return 0;
+      1: return $urandom_range(1, 20000);
+      default: return $urandom_range(9216, 65536);
+    endcase
+  endfunction
+
+  task automatic random_host();
+    int table_id;
+    int field;
+    int index;
+    case ($urandom_range(0, 9))
+      0, 1, 2: begin
+        index = $urandom_range(0, NB - 1);
+        field = $urandom_range(0, 3);
+        host_write(TBL_BEAM, field, index, field < 2 ? random_rate() : random_depth());
+      end
+      3, 4: begin
+        index = $urandom_range(0, NQ - 1);
+        field = $urandom_range(0, 1);
+        host_write(TBL_QUEUE, field, index, field == 0 ? random_rate() : random_depth());
+      end
+      5: begin
+        field = $urandom_range(0, 1);
+        host_write(TBL_LINK, field, 0, field == 0 ? random_rate() + (1 << 20) : random_depth() + 9216);
+      end
+      6: host_read_param(TBL_BEAM, $urandom_range(0, 3), $urandom_range(0, NB - 1));
+      7: host_read_param(TBL_QUEUE, $urandom_range(0, 1), $urandom_range(0, NQ - 1));
+      8: begin
+        if ($urandom_range(0, 1) == 0) host_read_tokens(TBL_BEAM, $urandom_range(0, NB - 1));
+        else host_read_tokens(TBL_QUEUE, $urandom_range(0, NQ - 1));
+      end
+      default: begin
+        host_read_tokens(TBL_LINK, 0);
+        if ($urandom_range(0, 2) == 0) commit_wanted = 1;
+      end
+    endcase
+  endtask
+
+  // Requests that must be refused
+  task automatic check_refusals();
+    host_command(3, 0, 0, 0, 0);
+    if (host_code != RC_BAD_TABLE) fail($sformatf("foreign table returned %0d", host_code));
+    host_command(TBL_BEAM, 2, 0, 0, 0);
+    if (host_code != RC_BAD_OP) fail($sformatf("FLUSH returned %0d", host_code));
+    host_command(TBL_BEAM, 1, 4, 0, 0);
+    if (host_code != RC_BAD_FIELD) fail($sformatf("write of CIR_TOKENS returned %0d", host_code));
+    host_command(TBL_QUEUE, 0, 3, 0, 0);
+    if (host_code != RC_BAD_FIELD) fail($sformatf("queue field 3 returned %0d", host_code));
+    host_command(TBL_BEAM, 0, 0, NB, 0);
+    if (host_code != RC_BAD_INDEX) fail($sformatf("beam index %0d returned %0d", NB, host_code));
+    host_command(TBL_QUEUE, 0, 0, NQ, 0);
+    if (host_code != RC_BAD_INDEX) fail($sformatf("queue index %0d returned %0d", NQ, host_code));
+    host_command(TBL_LINK, 0, 0, 1, 0);
+    if (host_code != RC_BAD_INDEX) fail($sformatf("link index 1 returned %0d", host_code));
+  endtask
+
+  // Run traffic and host commands side by side for a number of cycles
+  task automatic run_traffic(input longint length, input int host_rate);
+    longint stop = cycle + length;
+    bit host_active = 1;
+    fork
+      begin
+        while (cycle < stop || host_active) tick();
+      end
+      begin
+        while (cycle < stop) begin
+          if ($urandom_range(0, host_rate) == 0) random_host();
+          else @(posedge clk);
+        end
+        host_active = 0;
+      end
+    join
+  endtask
+
+  // Let every copy close and check that nothing stays committed
+  task automatic drain();
+    traffic_on = 0;
+    while (copies.size() != 0) tick();
+    repeat (20) tick();
+    for (int b = 0; b < NB; b++) begin
+      if (dut.u_beams.owed_reg[b*16+:16] != 0) begin
+        fail($sformatf("beam %0d still owes %0d bytes when idle (model %0d)", b, dut.u_beams.owed_reg[b*16+:16], committed[b]));
+      end
+    end
+    if (dut.link_owed_reg != 0) fail("link still owes bytes when idle");
+    traffic_on = 1;
+  endtask
+
+  // Rate test: every beam of a set sends whenever its PIR bit and its queue's
+  // bit allow, and the bytes over a long run must match the configured rate
+  longint rate_bytes[4];
+  longint rate_first[4];
+  longint rate_last[4];
+  longint window_excess[4];
+  int rate_sent_from[4];
+
+  task automatic rate_run(input longint length, input longint rates[4], input longint depth);
+    longint stop;
+    longint warm;
+    int beam;
+    int len;
+    int index;
+    copy_t copy;
+    longint excess;
+    for (int b = 0; b < 4; b++) begin
+      host_write(TBL_BEAM, 1, b, rates[b]);
+      host_write(TBL_BEAM, 3, b, depth);
+      host_write(TBL_QUEUE, 0, b << CLASS_W, MAX_VALUE);
+      rate_bytes[b] = 0;
+      window_excess[b] = 0;
+    end
+    commit_wanted = 1;
+    while (commit_wanted || shadow_busy) tick();
+    stop = cycle + length;
+    warm = cycle + length / 10;
+    for (int b = 0; b < 4; b++) rate_sent_from[b] = 0;
+    while (cycle < stop) begin
+      @(negedge clk);
+      dc_valid <= 1'b0;
+      beam = $urandom_range(0, 3);
+      len = 64 + $urandom_range(0, 1436);
+      if (cycle - last_dc_cycle >= 6 && sh_pir_ok[beam] && sh_queue_ok[beam<<CLASS_W] && sh_link_ok &&
+          committed[beam] + len <= 2 * MAX_PKT) begin
+        dc_valid  <= 1'b1;
+        dc_queue  <= beam << CLASS_W;
+        dc_length <= len[LEN_W-1:0];
+        last_dc_cycle = cycle;
+        copy.beam = beam;
+        copy.length = len;
+        copy.sent = len;
+        copy.close_at = cycle + 100 + len / 16;
+        copies.push_back(copy);
+      end
+      sc_valid <= 1'b0;
+      if (copies.size() != 0 && copies[0].close_at <= cycle) begin
+        copy = copies.pop_front();
+        sc_valid  <= 1'b1;
+        sc_beam   <= copy.beam[BEAM_W-1:0];
+        sc_length <= copy.length[LEN_W-1:0];
+        sc_sent   <= copy.sent[LEN_W-1:0];
+        // Count from the first close after the warm-up, when the bucket is drained
+        if (cycle >= warm) begin
+          if (rate_sent_from[copy.beam] == 0) begin
+            rate_sent_from[copy.beam] = 1;
+            rate_first[copy.beam] = cycle;
+          end else begin
+            rate_bytes[copy.beam] += copy.length;
+            rate_last[copy.beam] = cycle;
+          end
+        end
+      end
+      @(posedge clk);
+      // Track the largest excess over rate times window
+      for (int b = 0; b < 4; b++) begin
+        excess = window_excess[b] - rates[b];
+        if (excess < 0) excess = 0;
+        if (sc_valid && sc_beam == b) excess += longint'(sc_sent) * ONE;
+        window_excess[b] = excess;
+        if (excess > (depth + MAX_PKT) * ONE) begin
+          fail($sformatf("beam %0d sent %0d bytes above rate times window", b, excess >>> 20));
+          window_excess[b] = 0;
+        end
+      end
+    end
+    dc_valid <= 1'b0;
+    sc_valid <= 1'b0;
+    for (int b = 0; b < 4; b++) begin
+      real expected = real'(rates[b]) / real'(ONE) * real'(rate_last[b] - rate_first[b]);
+      real measured = real'(rate_bytes[b]);
+      real error_ratio = (measured - expected) / expected;
+      $display("beam %0d: rate %0.4f B/cycle, measured %0.4f B/cycle, error %0.3f%%", b,
+               real'(rates[b]) / real'(ONE), measured / real'(rate_last[b] - rate_first[b]),
+               100.0 * error_ratio);
+      if (error_ratio > 0.005 || error_ratio < -0.005) begin
+        fail($sformatf("beam %0d rate off by %0.3f%%", b, 100.0 * error_ratio));
+      end
+    end
+  endtask
+
+  // Step the model with what the DUT takes at each rising edge, and check the
+  // bits in the middle of each cycle
+  bit model_running = 0;
+
+  always @(posedge clk) begin
+    if (model_running) begin
+      model_step(dc_valid, int'(dc_queue), int'(dc_length), sc_valid, int'(sc_beam), int'(sc_length),
+                 int'(sc_sent), commit_pulse);
+      if (commit_pulse) active = 1 - active;
+      if (sc_valid && sc_sent != 0 && !dut.u_beams.charge_space) fail("charge FIFO overflow");
+    end
+  end
+
+  always @(negedge clk) begin
+    if (model_running) begin
+      cycle++;
+      check_bits();
+    end
+  end
+
+  // Main sequence
+  longint rates[4];
+  initial begin
+    errors = 0;
+    cycle = 0;
+    decisions = 0;
+    closes = 0;
+    host_commands = 0;
+    commits = 0;
+    busy_answers = 0;
+    lateness_checked = 0;
+    last_dc_cycle = -100;
+    sc_gap = 0;
+    burst_closes = 0;
+    busy_length = 0;
+    longest_busy = 0;
+    commit_wanted = 0;
+    traffic_on = 1;
+    max_committed = 2 * MAX_PKT;
+    if (!$value$plusargs("mode=%d", mode)) mode = 0;
+    if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 60000;
+
+    rst_n          = 1'b0;
+    dp_rst         = 1'b0;
+    dc_valid       = 1'b0;
+    sc_valid       = 1'b0;
+    commit_pulse   = 1'b0;
+    host_req_valid = 1'b0;
+    host_req_table = '0;
+    host_req_op    = '0;
+    host_req_field = '0;
+    host_req_index = '0;
+    host_req_data  = '0;
+    model_reset();
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    model_running = 1;
+    $display("reset released, waiting for initialization");
+
+    // Commands during initialization are answered BUSY
+    host_command(TBL_BEAM, 0, 0, 0, 0);
+    if (host_code != RC_BUSY) fail($sformatf("command during initialization returned %0d", host_code));
+    while (!init_done) @(posedge clk);
+    settle_until = cycle + 2 * COMMIT_SETTLE;
+    repeat (2 * COMMIT_SETTLE) tick();
+    check_refusals();
+
+    if (mode == 1) begin
+      $display("rate run");
+      // Keep the sum below the link's full rate of 16 bytes a cycle
+      rates[0] = 64'd2 << 20;
+      rates[1] = 64'd3 << 20;
+      rates[2] = 64'd4 << 20;
+      rates[3] = 64'd5 << 20;
+      traffic_on = 0;
+      rate_run(run_cycles / 2, rates, 16384);
+      $display("rate change by commit in mid-backlog");
+      rates[0] = 64'd5 << 20;
+      rates[1] = 64'd9 << 19;
+      rates[2] = 64'd3 << 20;
+      rates[3] = 64'd5 << 19;
+      rate_run(run_cycles / 2, rates, 16384);
+    end else begin
+      $display("random traffic with host commands and commits");
+      run_traffic(run_cycles / 2, 40);
+      drain();
+      $display("soft reset in traffic");
+      run_traffic(3000, 40);
+      traffic_on = 0;
+      repeat (40) tick();
+      @(negedge clk);
+      dp_rst <= 1'b1;
+      @(negedge clk);
+      dp_rst <= 1'b0;
+      copies.delete();
+      for (int b = 0; b < NB; b++) committed[b] = 0;
+      link_committed = 0;
+      recent_valid[0] = 0;
+      recent_valid[1] = 0;
+      traffic_on = 1;
+      $display("traffic after the soft reset");
+      run_traffic(run_cycles / 2, 20);
+      drain();
+    end
+
+    $display("longest synchronization after a commit: %0d cycles", longest_busy);
+    $display("%0d decisions, %0d closes, %0d host commands (%0d BUSY), %0d commits, %0d grants waited for",
+             decisions, closes, host_commands, busy_answers, commits, lateness_checked);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(64'd200_000_000);
+    $error("watchdog expired");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

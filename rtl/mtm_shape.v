@@ -1,0 +1,360 @@
+// Malaga-TM shaper
+
+`include "mtm_defs.vh"
+
+module mtm_shape #(
+    parameter QUEUE_W = `MTM_QUEUE_W,
+    parameter BEAM_W  = `MTM_BEAM_W
+) (
+    input  wire clk,
+    input  wire rst_n,
+    input  wire dp_rst,
+    output wire init_done,
+
+    input wire                  dc_valid,
+    input wire [   QUEUE_W-1:0] dc_queue,
+    input wire [`MTM_LEN_W-1:0] dc_length,
+
+    output wire [(1<<QUEUE_W)-1:0] sh_queue_ok,
+    output wire [ (1<<BEAM_W)-1:0] sh_cir_ok,
+    output wire [ (1<<BEAM_W)-1:0] sh_pir_ok,
+    output wire                    sh_link_ok,
+
+    input wire                  sc_valid,
+    input wire [    BEAM_W-1:0] sc_beam,
+    input wire [`MTM_LEN_W-1:0] sc_length,
+    input wire [`MTM_LEN_W-1:0] sc_sent,
+
+    input  wire commit_pulse,
+    output wire shadow_busy,
+
+    input  wire                    host_req_valid,
+    output wire                    host_req_ready,
+    input  wire [`MTM_TABLE_W-1:0] host_req_table,
+    input  wire [   `MTM_OP_W-1:0] host_req_op,
+    input  wire [`MTM_FIELD_W-1:0] host_req_field,
+    input  wire [            15:0] host_req_index,
+    input  wire [            63:0] host_req_data,
+    output wire                    host_rsp_valid,
+    output wire [   `MTM_RC_W-1:0] host_rsp_code,
+    output wire [            63:0] host_rsp_data
+);
+
+  localparam CLASS_W = QUEUE_W - BEAM_W;
+  localparam NUM_QUEUES = 1 << QUEUE_W;
+  localparam NUM_BEAMS = 1 << BEAM_W;
+  localparam LEN_W = `MTM_LEN_W;
+  localparam TOKEN_W = `MTM_TOKEN_W;
+  localparam RATE_W = `MTM_RATE_W;
+  localparam DEPTH_W = `MTM_DEPTH_W;
+  localparam FRAC = `MTM_RATE_FRAC;
+  localparam RC_W = `MTM_RC_W;
+  localparam INT_W = TOKEN_W - FRAC;
+  localparam TIME_W = 16;
+  localparam LINK_OWED_W = LEN_W + BEAM_W + 2;
+  localparam SUM_W = TOKEN_W + 1;
+
+  localparam [RATE_W-1:0] RESET_RATE = {RATE_W{1'b1}};
+  localparam [DEPTH_W-1:0] RESET_DEPTH = 24'd16384;
+  localparam [RATE_W-1:0] MAX_VALUE = {RATE_W{1'b1}};
+
+  localparam [1:0] HOST_TOKENS = 2'd0;
+  localparam [1:0] HOST_READ = 2'd1;
+  localparam [1:0] HOST_WRITE = 2'd2;
+
+  // Cycle counter, commit cycle and bank select
+  reg [TIME_W-1:0] time_reg;
+  reg [TIME_W-1:0] commit_time_reg;
+  reg bank_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      time_reg        <= {TIME_W{1'b0}};
+      commit_time_reg <= {TIME_W{1'b0}};
+      bank_reg        <= 1'b0;
+    end else begin
+      time_reg <= time_reg + 1'b1;
+      if (commit_pulse) begin
+        commit_time_reg <= time_reg;
+        bank_reg        <= !bank_reg;
+      end
+    end
+  end
+
+  wire beam_sync_busy;
+  wire queue_sync_busy;
+  wire shadow_locked = beam_sync_busy || queue_sync_busy;
+
+  assign shadow_busy = shadow_locked;
+
+  // Decode a host request
+  wire table_beam = host_req_table == `MTM_TBL_SHAPE_BEAM;
+  wire table_queue = host_req_table == `MTM_TBL_SHAPE_QUEUE;
+  wire table_link = host_req_table == `MTM_TBL_SHAPE_LINK;
+  wire op_read = host_req_op == `MTM_OP_READ;
+  wire op_write = host_req_op == `MTM_OP_WRITE;
+  wire beam_tokens = host_req_field == `MTM_FLD_SHB_CIR_TOKENS ||
+      host_req_field == `MTM_FLD_SHB_PIR_TOKENS;
+  wire beam_param = host_req_field <= `MTM_FLD_SHB_PBS;
+  wire other_tokens = host_req_field == `MTM_FLD_SHQ_TOKENS;
+  wire other_param = host_req_field <= `MTM_FLD_SHQ_DEPTH;
+  wire field_tokens = table_beam ? beam_tokens : other_tokens;
+  wire field_param = table_beam ? beam_param : other_param;
+  wire index_ok = table_beam ? host_req_index < NUM_BEAMS :
+      table_queue ? host_req_index < NUM_QUEUES : host_req_index == 16'd0;
+  wire [RATE_W-1:0] host_value = (host_req_data > {{(64 - RATE_W) {1'b0}}, MAX_VALUE}) ?
+      MAX_VALUE : host_req_data[RATE_W-1:0];
+
+  reg [RC_W-1:0] request_code;
+
+  always @(*) begin
+    if (!init_done) begin
+      request_code = `MTM_RC_BUSY;
+    end else if (!table_beam && !table_queue && !table_link) begin
+      request_code = `MTM_RC_BAD_TABLE;
+    end else if (!op_read && !op_write) begin
+      request_code = `MTM_RC_BAD_OP;
+    end else if (!(field_param || (field_tokens && op_read))) begin
+      request_code = `MTM_RC_BAD_FIELD;
+    end else if (!index_ok) begin
+      request_code = `MTM_RC_BAD_INDEX;
+    end else begin
+      request_code = `MTM_RC_OK;
+    end
+  end
+
+  // Hold one request for an engine; every other request is answered at once
+  reg pend_beam_reg;
+  reg pend_queue_reg;
+  reg [1:0] pend_kind_reg;
+  reg [1:0] pend_field_reg;
+  reg [QUEUE_W-1:0] pend_index_reg;
+  reg [RATE_W-1:0] pend_value_reg;
+  wire beam_ready;
+  wire queue_ready;
+  wire beam_done;
+  wire queue_done;
+  wire beam_busy;
+  wire queue_busy;
+  wire [TOKEN_W-1:0] beam_data;
+  wire [TOKEN_W-1:0] queue_data;
+
+  wire idle = !pend_beam_reg && !pend_queue_reg;
+  assign host_req_ready = idle;
+  wire take = host_req_valid && idle;
+  wire to_engine = request_code == `MTM_RC_OK && !table_link;
+  wire [1:0] request_kind = field_tokens ? HOST_TOKENS : op_write ? HOST_WRITE : HOST_READ;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_beam_reg  <= 1'b0;
+      pend_queue_reg <= 1'b0;
+    end else begin
+      if (take && to_engine) begin
+        pend_beam_reg  <= table_beam;
+        pend_queue_reg <= table_queue;
+      end else begin
+        if (beam_ready) begin
+          pend_beam_reg <= 1'b0;
+        end
+        if (queue_ready) begin
+          pend_queue_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      pend_kind_reg  <= request_kind;
+      pend_field_reg <= table_beam ? (field_tokens ? {1'b0, host_req_field == `MTM_FLD_SHB_PIR_TOKENS} :
+                                      host_req_field[1:0]) : {1'b0, host_req_field[0]};
+      pend_index_reg <= host_req_index[QUEUE_W-1:0];
+      pend_value_reg <= host_value;
+    end
+  end
+
+  // Link parameters in flops; a commit copies the shadow into the active set
+  reg [RATE_W-1:0] link_rate_reg;
+  reg [DEPTH_W-1:0] link_depth_reg;
+  reg [RATE_W-1:0] link_shadow_rate_reg;
+  reg [DEPTH_W-1:0] link_shadow_depth_reg;
+  wire link_locked = shadow_locked || commit_pulse;
+  wire link_access = take && request_code == `MTM_RC_OK && table_link;
+  wire link_write = link_access && op_write && !link_locked;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_rate_reg         <= RESET_RATE;
+      link_depth_reg        <= RESET_DEPTH;
+      link_shadow_rate_reg  <= RESET_RATE;
+      link_shadow_depth_reg <= RESET_DEPTH;
+    end else begin
+      if (commit_pulse) begin
+        link_rate_reg  <= link_shadow_rate_reg;
+        link_depth_reg <= link_shadow_depth_reg;
+      end
+      if (link_write && host_req_field == `MTM_FLD_SHL_RATE) begin
+        link_shadow_rate_reg <= host_value;
+      end
+      if (link_write && host_req_field == `MTM_FLD_SHL_DEPTH) begin
+        link_shadow_depth_reg <= host_value;
+      end
+    end
+  end
+
+  // Refill the link bucket every cycle and charge it as each copy closes
+  reg signed [TOKEN_W-1:0] link_tokens_reg;
+  reg [LINK_OWED_W-1:0] link_owed_reg;
+  reg link_ok_reg;
+
+  wire signed [SUM_W-1:0] link_sum = {link_tokens_reg[TOKEN_W-1], link_tokens_reg} +
+      $signed({{(SUM_W - RATE_W) {1'b0}}, link_rate_reg});
+  wire signed [SUM_W-1:0] link_cap = $signed({{(SUM_W - DEPTH_W - FRAC) {1'b0}}, link_depth_reg, {FRAC{1'b0}}});
+  wire signed [SUM_W-1:0] link_capped = (link_sum > link_cap) ? link_cap : link_sum;
+  wire [LEN_W-1:0] link_charge = sc_valid ? sc_sent : {LEN_W{1'b0}};
+  wire signed [SUM_W-1:0] link_next = link_capped -
+      $signed({{(SUM_W - LEN_W - FRAC) {1'b0}}, link_charge, {FRAC{1'b0}}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_tokens_reg <= $signed({{(TOKEN_W - DEPTH_W - FRAC) {1'b0}}, RESET_DEPTH, {FRAC{1'b0}}});
+    end else begin
+      link_tokens_reg <= link_next[TOKEN_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      link_owed_reg <= {LINK_OWED_W{1'b0}};
+    end else begin
+      link_owed_reg <= link_owed_reg +
+          (dc_valid ? {{(LINK_OWED_W - LEN_W) {1'b0}}, dc_length} : {LINK_OWED_W{1'b0}}) -
+          (sc_valid ? {{(LINK_OWED_W - LEN_W) {1'b0}}, sc_length} : {LINK_OWED_W{1'b0}});
+    end
+  end
+
+  wire unused_ok = &{1'b0, link_next[SUM_W-1]};
+  wire signed [INT_W-1:0] link_whole = link_tokens_reg[TOKEN_W-1:FRAC];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_ok_reg <= 1'b0;
+    end else begin
+      link_ok_reg <= link_rate_reg != {RATE_W{1'b0}} &&
+          link_whole >= $signed({{(INT_W - LINK_OWED_W) {1'b0}}, link_owed_reg});
+    end
+  end
+
+  assign sh_link_ok = link_ok_reg;
+
+  // Beam and queue engines
+  wire beam_init_done;
+  wire queue_init_done;
+
+  assign init_done = beam_init_done && queue_init_done;
+
+  mtm_shape_beams #(
+      .BEAM_W(BEAM_W),
+      .TIME_W(TIME_W)
+  ) u_beams (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dp_rst       (dp_rst),
+      .init_done    (beam_init_done),
+      .time_now     (time_reg),
+      .commit_time  (commit_time_reg),
+      .bank         (bank_reg),
+      .commit_pulse (commit_pulse),
+      .shadow_locked(shadow_locked),
+      .dc_valid     (dc_valid),
+      .dc_beam      (dc_queue[QUEUE_W-1:CLASS_W]),
+      .dc_length    (dc_length),
+      .sc_valid     (sc_valid),
+      .sc_beam      (sc_beam),
+      .sc_length    (sc_length),
+      .sc_sent      (sc_sent),
+      .host_valid   (pend_beam_reg),
+      .host_ready   (beam_ready),
+      .host_kind    (pend_kind_reg),
+      .host_field   (pend_field_reg),
+      .host_beam    (pend_index_reg[BEAM_W-1:0]),
+      .host_value   (pend_value_reg),
+      .host_done    (beam_done),
+      .host_busy    (beam_busy),
+      .host_data    (beam_data),
+      .cir_ok       (sh_cir_ok),
+      .pir_ok       (sh_pir_ok),
+      .sync_busy    (beam_sync_busy)
+  );
+
+  mtm_shape_queues #(
+      .QUEUE_W(QUEUE_W),
+      .TIME_W (TIME_W)
+  ) u_queues (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dp_rst       (dp_rst),
+      .init_done    (queue_init_done),
+      .time_now     (time_reg),
+      .commit_time  (commit_time_reg),
+      .bank         (bank_reg),
+      .commit_pulse (commit_pulse),
+      .shadow_locked(shadow_locked),
+      .dc_valid     (dc_valid),
+      .dc_queue     (dc_queue),
+      .dc_length    (dc_length),
+      .host_valid   (pend_queue_reg),
+      .host_ready   (queue_ready),
+      .host_kind    (pend_kind_reg),
+      .host_field   (pend_field_reg[0]),
+      .host_queue   (pend_index_reg),
+      .host_value   (pend_value_reg),
+      .host_done    (queue_done),
+      .host_busy    (queue_busy),
+      .host_data    (queue_data),
+      .queue_ok     (sh_queue_ok),
+      .sync_busy    (queue_sync_busy)
+  );
+
+  // Answer: at once for errors and the link, from the engine otherwise
+  reg quick_valid_reg;
+  reg [RC_W-1:0] quick_code_reg;
+  reg signed [TOKEN_W-1:0] quick_data_reg;
+
+  reg [TOKEN_W-1:0] link_read;
+
+  always @(*) begin
+    case (host_req_field)
+      `MTM_FLD_SHL_RATE:  link_read = {{(TOKEN_W - RATE_W) {1'b0}}, link_shadow_rate_reg};
+      `MTM_FLD_SHL_DEPTH: link_read = {{(TOKEN_W - DEPTH_W) {1'b0}}, link_shadow_depth_reg};
+      default:            link_read = link_tokens_reg;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      quick_valid_reg <= 1'b0;
+    end else begin
+      quick_valid_reg <= take && !to_engine;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      quick_code_reg <= (link_access && !other_tokens && link_locked) ? `MTM_RC_BUSY : request_code;
+      quick_data_reg <= (link_access && op_read) ? link_read : {TOKEN_W{1'b0}};
+    end
+  end
+
+  wire engine_busy = (beam_done && beam_busy) || (queue_done && queue_busy);
+  wire [RC_W-1:0] engine_code = engine_busy ? `MTM_RC_BUSY : `MTM_RC_OK;
+  wire signed [TOKEN_W-1:0] engine_data = beam_done ? beam_data : queue_data;
+  wire signed [TOKEN_W-1:0] answer_data = quick_valid_reg ? quick_data_reg :
+      engine_busy ? {TOKEN_W{1'b0}} : engine_data;
+
+  assign host_rsp_valid = quick_valid_reg || beam_done || queue_done;
+  assign host_rsp_code  = quick_valid_reg ? quick_code_reg : engine_code;
+  assign host_rsp_data  = {{(64 - TOKEN_W) {answer_data[TOKEN_W-1]}}, answer_data};
+
+endmodule

@@ -1,0 +1,568 @@
+// Malaga-TM shaper beam engine
+
+`include "mtm_defs.vh"
+
+module mtm_shape_beams #(
+    parameter BEAM_W = `MTM_BEAM_W,
+    parameter TIME_W = 16
+) (
+    input  wire clk,
+    input  wire rst_n,
+    input  wire dp_rst,
+    output wire init_done,
+
+    input wire [TIME_W-1:0] time_now,
+    input wire [TIME_W-1:0] commit_time,
+    input wire              bank,
+    input wire              commit_pulse,
+    input wire              shadow_locked,
+
+    input wire                  dc_valid,
+    input wire [    BEAM_W-1:0] dc_beam,
+    input wire [`MTM_LEN_W-1:0] dc_length,
+
+    input wire                  sc_valid,
+    input wire [    BEAM_W-1:0] sc_beam,
+    input wire [`MTM_LEN_W-1:0] sc_length,
+    input wire [`MTM_LEN_W-1:0] sc_sent,
+
+    input  wire                     host_valid,
+    output wire                     host_ready,
+    input  wire [              1:0] host_kind,
+    input  wire [              1:0] host_field,
+    input  wire [       BEAM_W-1:0] host_beam,
+    input  wire [ `MTM_RATE_W-1:0] host_value,
+    output wire                     host_done,
+    output wire                     host_busy,
+    output wire [`MTM_TOKEN_W-1:0] host_data,
+
+    output wire [(1<<BEAM_W)-1:0] cir_ok,
+    output wire [(1<<BEAM_W)-1:0] pir_ok,
+    output wire                   sync_busy
+);
+
+  localparam NUM_BEAMS = 1 << BEAM_W;
+  localparam LEN_W = `MTM_LEN_W;
+  localparam TOKEN_W = `MTM_TOKEN_W;
+  localparam RATE_W = `MTM_RATE_W;
+  localparam DEPTH_W = `MTM_DEPTH_W;
+  localparam FRAC = `MTM_RATE_FRAC;
+  localparam OWED_W = LEN_W + 2;
+  localparam CHARGE_W = LEN_W;
+  localparam INT_W = TOKEN_W - FRAC;
+
+  // Bucket word: CIR tokens, PIR tokens, refill time, epoch
+  localparam BUCKET_W = 2 * TOKEN_W + TIME_W + 1;
+  localparam STAMP_LSB = 2 * TOKEN_W;
+  localparam EPOCH_BIT = 2 * TOKEN_W + TIME_W;
+
+  // Parameter word: one half per bank, each CIR, PIR, CBS and PBS
+  localparam HALF_W = 2 * RATE_W + 2 * DEPTH_W;
+  localparam PARAM_W = 2 * HALF_W;
+
+  // The smallest macro is 64 words deep, and a 32-word bucket array would
+  // otherwise become 3,424 flops
+  localparam BUCKET_DEPTH = (NUM_BEAMS < 64) ? 64 : NUM_BEAMS;
+  localparam BUCKET_ADDR_W = $clog2(BUCKET_DEPTH);
+
+  // Reset values
+  localparam [RATE_W-1:0] RESET_CIR = {RATE_W{1'b0}};
+  localparam [RATE_W-1:0] RESET_PIR = {RATE_W{1'b1}};
+  localparam [DEPTH_W-1:0] RESET_DEPTH = 24'd16384;
+  localparam [TOKEN_W-1:0] RESET_TOKENS = {{(TOKEN_W - DEPTH_W - FRAC) {1'b0}}, RESET_DEPTH, {FRAC{1'b0}}};
+  localparam [HALF_W-1:0] RESET_HALF = {RESET_DEPTH, RESET_DEPTH, RESET_PIR, RESET_CIR};
+
+  // Operations
+  localparam KIND_W = 2;
+  localparam [KIND_W-1:0] OP_EVAL = 2'd0;
+  localparam [KIND_W-1:0] OP_CHARGE = 2'd1;
+  localparam [KIND_W-1:0] OP_TOKENS = 2'd2;
+
+  localparam [1:0] HOST_TOKENS = 2'd0;
+  localparam [1:0] HOST_READ = 2'd1;
+  localparam [1:0] HOST_WRITE = 2'd2;
+
+  localparam [TIME_W-1:0] HALF_WRAP = {1'b1, {(TIME_W - 1) {1'b0}}};
+  localparam [TIME_W-1:0] STAGE_TIME = 3;
+  localparam [OWED_W-1:0] MAX_PKT = `MTM_MAX_PKT;
+
+  integer beam;
+
+  // Initialization
+  reg init_active_reg;
+  reg [BEAM_W-1:0] init_index_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_active_reg <= 1'b1;
+      init_index_reg  <= {BEAM_W{1'b0}};
+    end else if (init_active_reg) begin
+      init_index_reg <= init_index_reg + 1'b1;
+      if (&init_index_reg) begin
+        init_active_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign init_done = !init_active_reg;
+
+  // Charges waiting for the bucket RAM
+  wire charge_valid;
+  wire [BEAM_W-1:0] charge_beam;
+  wire [CHARGE_W-1:0] charge_sent;
+  wire charge_pop;
+  wire charge_space;
+  wire [3:0] charge_count;
+
+  mtm_fifo #(
+      .WIDTH(BEAM_W + CHARGE_W),
+      .DEPTH(8)
+  ) u_charges (
+      .clk    (clk),
+      .rst_n  (rst_n && !dp_rst),
+      .s_valid(sc_valid && sc_sent != {LEN_W{1'b0}}),
+      .s_ready(charge_space),
+      .s_data ({sc_beam, sc_sent}),
+      .m_valid(charge_valid),
+      .m_ready(charge_pop),
+      .m_data ({charge_beam, charge_sent}),
+      .count  (charge_count)
+  );
+
+  // Pipeline stages 1 to 4
+  reg p1_valid_reg;
+  reg [KIND_W-1:0] p1_kind_reg;
+  reg [BEAM_W-1:0] p1_beam_reg;
+  reg p1_sync_reg;
+  reg p1_last_reg;
+  reg p1_charge_reg;
+  reg p2_valid_reg;
+  reg [BEAM_W-1:0] p2_beam_reg;
+  reg p2_sync_last_reg;
+  reg p2_write_reg;
+  reg p2_cross_reg;
+  reg p2_epoch_reg;
+  reg p2_owes_reg;
+  reg [CHARGE_W-1:0] p2_charge_reg;
+  reg [1:0] p2_rate_ok_reg;
+  reg p3_valid_reg;
+  reg [BEAM_W-1:0] p3_beam_reg;
+  reg p3_sync_last_reg;
+  reg p3_write_reg;
+  reg p3_cross_reg;
+  reg p3_epoch_reg;
+  reg p3_owes_reg;
+  reg [CHARGE_W-1:0] p3_charge_reg;
+  reg [1:0] p3_rate_ok_reg;
+  reg p4_valid_reg;
+  reg [BEAM_W-1:0] p4_beam_reg;
+  reg p4_sync_last_reg;
+  reg p4_write_reg;
+  reg p4_cross_reg;
+  reg p4_epoch_reg;
+  reg p4_owes_reg;
+  reg [CHARGE_W-1:0] p4_charge_reg;
+  reg [1:0] p4_rate_ok_reg;
+  reg [OWED_W-1:0] p4_owed_reg;
+  reg p4_decided_reg;
+
+  // Committed bytes not yet charged, eligibility and margins
+  reg [NUM_BEAMS*OWED_W-1:0] owed_reg;
+  reg [NUM_BEAMS-1:0] cir_ok_reg;
+  reg [NUM_BEAMS-1:0] pir_ok_reg;
+  reg [NUM_BEAMS-1:0] cir_margin_reg;
+  reg [NUM_BEAMS-1:0] pir_margin_reg;
+  reg [NUM_BEAMS-1:0] recheck_reg;
+
+  // Sweep and bank synchronization
+  reg [BEAM_W-1:0] sweep_reg;
+  reg sync_reg;
+
+  // Find beams with an operation in flight
+  wire [NUM_BEAMS-1:0] in_flight;
+  genvar slot;
+  generate
+    for (slot = 0; slot < NUM_BEAMS; slot = slot + 1) begin : g_flight
+      assign in_flight[slot] =
+          (p1_valid_reg && p1_kind_reg != OP_TOKENS && p1_beam_reg == slot) ||
+          (p2_valid_reg && p2_beam_reg == slot) ||
+          (p3_valid_reg && p3_beam_reg == slot) ||
+          (p4_valid_reg && p4_beam_reg == slot);
+    end
+  endgenerate
+
+  // Pick the lowest beam waiting for a check after a decision
+  reg recheck_found;
+  reg [BEAM_W-1:0] recheck_beam;
+
+  always @(*) begin
+    recheck_found = 1'b0;
+    recheck_beam  = {BEAM_W{1'b0}};
+    for (beam = NUM_BEAMS - 1; beam >= 0; beam = beam - 1) begin
+      if (recheck_reg[beam] && !in_flight[beam]) begin
+        recheck_found = 1'b1;
+        recheck_beam  = beam[BEAM_W-1:0];
+      end
+    end
+  end
+
+  // Issue one operation a cycle: charge, host, recheck, then sweep. Nothing
+  // issues while stage 4 writes the bucket RAM or stage 1 copies a parameter word.
+  wire port_free = init_done && !(p4_valid_reg && p4_write_reg) && !(p1_valid_reg && p1_sync_reg);
+  wire host_locked = shadow_locked || commit_pulse;
+  wire host_param = host_kind != HOST_TOKENS;
+  wire host_refused = host_param && host_locked;
+
+  wire issue_charge = port_free && charge_valid && !in_flight[charge_beam];
+  wire issue_host = port_free && !issue_charge && host_valid;
+  wire issue_recheck = port_free && !issue_charge && !host_valid && recheck_found;
+  wire issue_sweep = port_free && !issue_charge && !host_valid && !recheck_found &&
+      !in_flight[sweep_reg];
+  wire issue_bucket = issue_charge || issue_recheck || issue_sweep ||
+      (issue_host && host_kind == HOST_TOKENS);
+
+  reg [BEAM_W-1:0] issue_beam;
+  reg [KIND_W-1:0] issue_kind;
+
+  always @(*) begin
+    if (issue_charge) begin
+      issue_beam = charge_beam;
+      issue_kind = OP_CHARGE;
+    end else if (issue_host) begin
+      issue_beam = host_beam;
+      issue_kind = OP_TOKENS;
+    end else if (issue_recheck) begin
+      issue_beam = recheck_beam;
+      issue_kind = OP_EVAL;
+    end else begin
+      issue_beam = sweep_reg;
+      issue_kind = OP_EVAL;
+    end
+  end
+
+  assign host_ready = issue_host;
+
+  // Bucket RAM
+  wire [BUCKET_W-1:0] bucket_rdata;
+  wire signed [TOKEN_W-1:0] cir_tokens_next;
+  wire signed [TOKEN_W-1:0] pir_tokens_next;
+  wire [TIME_W-1:0] write_stamp = p4_cross_reg ? commit_time : time_now - STAGE_TIME;
+  wire bucket_write = init_active_reg || (p4_valid_reg && p4_write_reg);
+  wire [BEAM_W-1:0] bucket_beam = init_active_reg ? init_index_reg :
+      bucket_write ? p4_beam_reg : issue_beam;
+  wire [BUCKET_W-1:0] bucket_wdata = init_active_reg ?
+      {1'b0, {TIME_W{1'b0}}, RESET_TOKENS, RESET_TOKENS} :
+      {p4_epoch_reg, write_stamp, pir_tokens_next, cir_tokens_next};
+
+  mtm_ram_sp #(
+      .DEPTH         (BUCKET_DEPTH),
+      .WIDTH         (BUCKET_W),
+      .PARTIAL_WRITES(0)
+  ) u_buckets (
+      .clk  (clk),
+      .en   (bucket_write || issue_bucket),
+      .we   (bucket_write),
+      .addr ({{(BUCKET_ADDR_W - BEAM_W) {1'b0}}, bucket_beam}),
+      .wdata(bucket_wdata),
+      .wmask({BUCKET_W{1'b1}}),
+      .rdata(bucket_rdata)
+  );
+
+  // Parameter RAM
+  wire [PARAM_W-1:0] param_rdata;
+  wire [HALF_W-1:0] half0 = param_rdata[HALF_W-1:0];
+  wire [HALF_W-1:0] half1 = param_rdata[PARAM_W-1:HALF_W];
+  wire [HALF_W-1:0] active_half = bank ? half1 : half0;
+  wire copy_write = p1_valid_reg && p1_sync_reg;
+  wire host_write = issue_host && host_kind == HOST_WRITE && !host_refused;
+  wire param_write = init_active_reg || copy_write || host_write;
+  wire [BEAM_W-1:0] param_beam = init_active_reg ? init_index_reg :
+      copy_write ? p1_beam_reg : issue_beam;
+  wire [HALF_W-1:0] host_field_mask = {{(HALF_W - RATE_W) {1'b0}}, {RATE_W{1'b1}}} << (host_field * RATE_W);
+  wire [HALF_W-1:0] host_field_data = {{(HALF_W - RATE_W) {1'b0}}, host_value} << (host_field * RATE_W);
+  reg [PARAM_W-1:0] param_wdata;
+  reg [PARAM_W-1:0] param_wmask;
+
+  always @(*) begin
+    if (init_active_reg) begin
+      param_wdata = {RESET_HALF, RESET_HALF};
+      param_wmask = {PARAM_W{1'b1}};
+    end else if (copy_write) begin
+      param_wdata = {active_half, active_half};
+      param_wmask = bank ? {{HALF_W{1'b0}}, {HALF_W{1'b1}}} : {{HALF_W{1'b1}}, {HALF_W{1'b0}}};
+    end else begin
+      param_wdata = {host_field_data, host_field_data};
+      param_wmask = bank ? {{HALF_W{1'b0}}, host_field_mask} : {host_field_mask, {HALF_W{1'b0}}};
+    end
+  end
+
+  mtm_ram_sp #(
+      .DEPTH(NUM_BEAMS),
+      .WIDTH(PARAM_W)
+  ) u_params (
+      .clk  (clk),
+      .en   (param_write || issue_bucket || (issue_host && host_kind == HOST_READ)),
+      .we   (param_write),
+      .addr (param_beam),
+      .wdata(param_wdata),
+      .wmask(param_wmask),
+      .rdata(param_rdata)
+  );
+
+  // Stage 1: the words arrive. A bucket last refilled in the other bank's epoch
+  // is only brought up to the commit cycle with its old rate, and a charge that
+  // finds it so stays in its FIFO and issues again.
+  wire word_epoch = bucket_rdata[EPOCH_BIT];
+  wire [TIME_W-1:0] word_stamp = bucket_rdata[EPOCH_BIT-1:STAMP_LSB];
+  wire [HALF_W-1:0] refill_half = word_epoch ? half1 : half0;
+  wire crossing = word_epoch != bank;
+  wire [TIME_W-1:0] refill_until = crossing ? commit_time : time_now;
+  wire [TIME_W-1:0] elapsed = refill_until - word_stamp;
+  wire p1_bucket_op = p1_valid_reg && p1_kind_reg != OP_TOKENS;
+  wire p1_charge_now = p1_valid_reg && p1_charge_reg && !crossing;
+
+  assign charge_pop = p1_charge_now;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      p1_valid_reg <= 1'b0;
+      p2_valid_reg <= 1'b0;
+      p3_valid_reg <= 1'b0;
+      p4_valid_reg <= 1'b0;
+    end else begin
+      p1_valid_reg <= issue_bucket;
+      p2_valid_reg <= p1_bucket_op;
+      p3_valid_reg <= p2_valid_reg;
+      p4_valid_reg <= p3_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    p1_kind_reg <= issue_kind;
+    p1_beam_reg <= issue_beam;
+    p1_sync_reg <= issue_sweep && sync_reg;
+    p1_last_reg <= issue_sweep && sync_reg && (&sweep_reg);
+  end
+
+  // Drop the charges in flight at a soft reset
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      p1_charge_reg <= 1'b0;
+      p2_owes_reg   <= 1'b0;
+      p3_owes_reg   <= 1'b0;
+      p4_owes_reg   <= 1'b0;
+    end else begin
+      p1_charge_reg <= issue_charge;
+      p2_owes_reg   <= p1_charge_now;
+      p3_owes_reg   <= p2_owes_reg;
+      p4_owes_reg   <= p3_owes_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    p2_beam_reg      <= p1_beam_reg;
+    p2_sync_last_reg <= p1_last_reg;
+    p2_write_reg     <= (p1_kind_reg == OP_CHARGE) || crossing || (elapsed >= HALF_WRAP);
+    p2_cross_reg     <= crossing;
+    p2_epoch_reg     <= crossing ? bank : word_epoch;
+    p2_charge_reg    <= p1_charge_now ? charge_sent : {CHARGE_W{1'b0}};
+    p2_rate_ok_reg   <= {active_half[2*RATE_W-1:RATE_W] != {RATE_W{1'b0}},
+                         active_half[RATE_W-1:0] != {RATE_W{1'b0}}};
+    p3_beam_reg      <= p2_beam_reg;
+    p3_sync_last_reg <= p2_sync_last_reg;
+    p3_write_reg     <= p2_write_reg;
+    p3_cross_reg     <= p2_cross_reg;
+    p3_epoch_reg     <= p2_epoch_reg;
+    p3_charge_reg    <= p2_charge_reg;
+    p3_rate_ok_reg   <= p2_rate_ok_reg;
+    p4_beam_reg      <= p3_beam_reg;
+    p4_sync_last_reg <= p3_sync_last_reg;
+    p4_write_reg     <= p3_write_reg;
+    p4_cross_reg     <= p3_cross_reg;
+    p4_epoch_reg     <= p3_epoch_reg;
+    p4_charge_reg    <= p3_charge_reg;
+    p4_rate_ok_reg   <= p3_rate_ok_reg;
+  end
+
+  // Refill and charge both buckets
+  mtm_shape_refill #(
+      .TIME_W  (TIME_W),
+      .CHARGE_W(CHARGE_W)
+  ) u_cir (
+      .clk         (clk),
+      .in_tokens   (bucket_rdata[TOKEN_W-1:0]),
+      .in_elapsed  (elapsed),
+      .in_rate     (refill_half[RATE_W-1:0]),
+      .in_depth    (refill_half[2*RATE_W+DEPTH_W-1:2*RATE_W]),
+      .charge      (p3_charge_reg),
+      .floor_enable(1'b1),
+      .out_tokens  (cir_tokens_next)
+  );
+
+  mtm_shape_refill #(
+      .TIME_W  (TIME_W),
+      .CHARGE_W(CHARGE_W)
+  ) u_pir (
+      .clk         (clk),
+      .in_tokens   (bucket_rdata[2*TOKEN_W-1:TOKEN_W]),
+      .in_elapsed  (elapsed),
+      .in_rate     (refill_half[2*RATE_W-1:RATE_W]),
+      .in_depth    (refill_half[HALF_W-1:2*RATE_W+DEPTH_W]),
+      .charge      (p3_charge_reg),
+      .floor_enable(1'b0),
+      .out_tokens  (pir_tokens_next)
+  );
+
+  // Stage 4 takes the committed bytes as they stand in stage 3, less its own
+  // charge. A decision on the beam in stage 3 or 4 is not in that figure, so
+  // it takes the margin as for any decision.
+  wire dc_at_p3 = dc_valid && p3_valid_reg && dc_beam == p3_beam_reg;
+  wire dc_at_p4 = dc_valid && p4_valid_reg && dc_beam == p4_beam_reg;
+  wire [OWED_W-1:0] p3_owed = owed_reg[p3_beam_reg*OWED_W+:OWED_W];
+
+  always @(posedge clk) begin
+    p4_owed_reg    <= p3_owed - (p3_owes_reg ? {{(OWED_W - CHARGE_W) {1'b0}}, p3_charge_reg} : {OWED_W{1'b0}});
+    p4_decided_reg <= dc_at_p3;
+  end
+
+  wire signed [INT_W-1:0] cir_whole = cir_tokens_next[TOKEN_W-1:FRAC];
+  wire signed [INT_W-1:0] pir_whole = pir_tokens_next[TOKEN_W-1:FRAC];
+  wire signed [INT_W-1:0] owed_whole = $signed({{(INT_W - OWED_W) {1'b0}}, p4_owed_reg});
+  wire signed [INT_W-1:0] owed_margin = owed_whole + $signed({{(INT_W - OWED_W) {1'b0}}, MAX_PKT});
+  wire eval_cir_ok = p4_rate_ok_reg[0] && (cir_whole >= owed_whole);
+  wire eval_pir_ok = p4_rate_ok_reg[1] && (pir_whole >= owed_whole);
+  wire eval_cir_margin = p4_rate_ok_reg[0] && (cir_whole >= owed_margin);
+  wire eval_pir_margin = p4_rate_ok_reg[1] && (pir_whole >= owed_margin);
+  wire eval_decided = p4_decided_reg || dc_at_p4;
+
+  // Update the bits: a decision keeps each bit from its margin and clears the
+  // margin, and an evaluation in stage 4 overrides the decision on its beam
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cir_ok_reg     <= {NUM_BEAMS{1'b0}};
+      pir_ok_reg     <= {NUM_BEAMS{1'b0}};
+      cir_margin_reg <= {NUM_BEAMS{1'b0}};
+      pir_margin_reg <= {NUM_BEAMS{1'b0}};
+    end else begin
+      for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
+        if (p4_valid_reg && p4_beam_reg == beam[BEAM_W-1:0]) begin
+          cir_ok_reg[beam]     <= eval_decided ? eval_cir_margin : eval_cir_ok;
+          pir_ok_reg[beam]     <= eval_decided ? eval_pir_margin : eval_pir_ok;
+          cir_margin_reg[beam] <= eval_decided ? 1'b0 : eval_cir_margin;
+          pir_margin_reg[beam] <= eval_decided ? 1'b0 : eval_pir_margin;
+        end else if (dc_valid && dc_beam == beam[BEAM_W-1:0]) begin
+          cir_ok_reg[beam]     <= cir_margin_reg[beam];
+          pir_ok_reg[beam]     <= pir_margin_reg[beam];
+          cir_margin_reg[beam] <= 1'b0;
+          pir_margin_reg[beam] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Committed bytes: a decision adds its length, a close removes what was not
+  // sent, and the charge removes what was sent as it reaches the bucket
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      owed_reg <= {(NUM_BEAMS * OWED_W) {1'b0}};
+    end else begin
+      for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
+        owed_reg[beam*OWED_W+:OWED_W] <= owed_reg[beam*OWED_W+:OWED_W] +
+            ((dc_valid && dc_beam == beam[BEAM_W-1:0]) ? {{(OWED_W - LEN_W) {1'b0}}, dc_length} : {OWED_W{1'b0}}) -
+            ((sc_valid && sc_beam == beam[BEAM_W-1:0]) ? {{(OWED_W - LEN_W) {1'b0}}, sc_length - sc_sent} : {OWED_W{1'b0}}) -
+            ((p4_valid_reg && p4_owes_reg && p4_beam_reg == beam[BEAM_W-1:0]) ?
+             {{(OWED_W - CHARGE_W) {1'b0}}, p4_charge_reg} : {OWED_W{1'b0}});
+      end
+    end
+  end
+
+  // Ask for a prompt check of every decided beam, ahead of the sweep
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      recheck_reg <= {NUM_BEAMS{1'b0}};
+    end else begin
+      for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
+        if (dc_valid && dc_beam == beam[BEAM_W-1:0]) begin
+          recheck_reg[beam] <= 1'b1;
+        end else if (issue_recheck && recheck_beam == beam[BEAM_W-1:0]) begin
+          recheck_reg[beam] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Sweep every beam in turn. A commit restarts the sweep at beam 0, and the
+  // banks are synchronized when its pass has finished the last beam.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_reg <= {BEAM_W{1'b0}};
+      sync_reg  <= 1'b0;
+    end else begin
+      if (commit_pulse) begin
+        sweep_reg <= {BEAM_W{1'b0}};
+        sync_reg  <= 1'b1;
+      end else begin
+        if (issue_sweep) begin
+          sweep_reg <= sweep_reg + 1'b1;
+        end
+        if (issue_sweep && (&sweep_reg)) begin
+          sync_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  reg sync_tail_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sync_tail_reg <= 1'b0;
+    end else if (commit_pulse) begin
+      sync_tail_reg <= 1'b1;
+    end else if (p4_valid_reg && p4_sync_last_reg) begin
+      sync_tail_reg <= 1'b0;
+    end
+  end
+
+  assign sync_busy = sync_tail_reg;
+
+  // Answer the host: parameters at once, tokens from stage 1
+  reg host_done_reg;
+  reg host_busy_reg;
+  reg host_read_reg;
+  reg [1:0] host_field_reg;
+  reg host_tokens_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_done_reg <= 1'b0;
+    end else begin
+      host_done_reg <= issue_host;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue_host) begin
+      host_busy_reg   <= host_refused;
+      host_read_reg   <= host_kind == HOST_READ;
+      host_tokens_reg <= host_kind == HOST_TOKENS;
+      host_field_reg  <= host_field;
+    end
+  end
+
+  wire [HALF_W-1:0] shadow_half = bank ? half0 : half1;
+  wire [RATE_W-1:0] shadow_field = shadow_half[host_field_reg*RATE_W+:RATE_W];
+  wire [TOKEN_W-1:0] stored_tokens = host_field_reg[0] ? bucket_rdata[2*TOKEN_W-1:TOKEN_W] :
+      bucket_rdata[TOKEN_W-1:0];
+
+  assign host_done = host_done_reg;
+  assign host_busy = host_busy_reg;
+  assign host_data = host_tokens_reg ? stored_tokens :
+      host_read_reg ? {{(TOKEN_W - RATE_W) {1'b0}}, shadow_field} : {TOKEN_W{1'b0}};
+
+  assign cir_ok = cir_ok_reg;
+  assign pir_ok = pir_ok_reg;
+
+  wire unused_ok = &{1'b0, charge_space, charge_count};
+
+endmodule

@@ -1,0 +1,513 @@
+// Malaga-TM shaper queue engine
+
+`include "mtm_defs.vh"
+
+module mtm_shape_queues #(
+    parameter QUEUE_W = `MTM_QUEUE_W,
+    parameter TIME_W  = 16
+) (
+    input  wire clk,
+    input  wire rst_n,
+    input  wire dp_rst,
+    output wire init_done,
+
+    input wire [TIME_W-1:0] time_now,
+    input wire [TIME_W-1:0] commit_time,
+    input wire              bank,
+    input wire              commit_pulse,
+    input wire              shadow_locked,
+
+    input wire                  dc_valid,
+    input wire [   QUEUE_W-1:0] dc_queue,
+    input wire [`MTM_LEN_W-1:0] dc_length,
+
+    input  wire                    host_valid,
+    output wire                    host_ready,
+    input  wire [             1:0] host_kind,
+    input  wire                    host_field,
+    input  wire [     QUEUE_W-1:0] host_queue,
+    input  wire [ `MTM_RATE_W-1:0] host_value,
+    output wire                    host_done,
+    output wire                    host_busy,
+    output wire [`MTM_TOKEN_W-1:0] host_data,
+
+    output wire [(1<<QUEUE_W)-1:0] queue_ok,
+    output wire                    sync_busy
+);
+
+  localparam NUM_QUEUES = 1 << QUEUE_W;
+  localparam LEN_W = `MTM_LEN_W;
+  localparam TOKEN_W = `MTM_TOKEN_W;
+  localparam RATE_W = `MTM_RATE_W;
+  localparam DEPTH_W = `MTM_DEPTH_W;
+  localparam FRAC = `MTM_RATE_FRAC;
+  localparam INT_W = TOKEN_W - FRAC;
+
+  // Bucket word: tokens, refill time, epoch
+  localparam BUCKET_W = TOKEN_W + TIME_W + 1;
+  localparam EPOCH_BIT = TOKEN_W + TIME_W;
+
+  // Parameter word: one half per bank, each rate and depth
+  localparam HALF_W = RATE_W + DEPTH_W;
+  localparam PARAM_W = 2 * HALF_W;
+
+  // Reset values
+  localparam [RATE_W-1:0] RESET_RATE = {RATE_W{1'b1}};
+  localparam [DEPTH_W-1:0] RESET_DEPTH = 24'd16384;
+  localparam [TOKEN_W-1:0] RESET_TOKENS = {{(TOKEN_W - DEPTH_W - FRAC) {1'b0}}, RESET_DEPTH, {FRAC{1'b0}}};
+  localparam [HALF_W-1:0] RESET_HALF = {RESET_DEPTH, RESET_RATE};
+
+  // Operations
+  localparam KIND_W = 2;
+  localparam [KIND_W-1:0] OP_EVAL = 2'd0;
+  localparam [KIND_W-1:0] OP_CHARGE = 2'd1;
+  localparam [KIND_W-1:0] OP_TOKENS = 2'd2;
+
+  localparam [1:0] HOST_TOKENS = 2'd0;
+  localparam [1:0] HOST_READ = 2'd1;
+  localparam [1:0] HOST_WRITE = 2'd2;
+
+  localparam [TIME_W-1:0] HALF_WRAP = {1'b1, {(TIME_W - 1) {1'b0}}};
+  localparam [TIME_W-1:0] STAGE_TIME = 3;
+  localparam signed [INT_W-1:0] MAX_PKT = `MTM_MAX_PKT;
+  localparam REFRESH_W = TIME_W - 2;
+
+  integer queue;
+
+  // Initialization
+  reg init_active_reg;
+  reg [QUEUE_W-1:0] init_index_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_active_reg <= 1'b1;
+      init_index_reg  <= {QUEUE_W{1'b0}};
+    end else if (init_active_reg) begin
+      init_index_reg <= init_index_reg + 1'b1;
+      if (&init_index_reg) begin
+        init_active_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign init_done = !init_active_reg;
+
+  // Decisions waiting for their charge, oldest in slot 0. Slot 1 may go first
+  // while slot 0 waits for its queue, which a commit makes common.
+  reg [1:0] wait_valid_reg;
+  reg [QUEUE_W-1:0] wait_queue_reg[0:1];
+  reg [LEN_W-1:0] wait_length_reg[0:1];
+  wire charge_pop;
+  reg p1_slot_reg;
+  wire pop_first = charge_pop && !p1_slot_reg;
+  wire pop_second = charge_pop && p1_slot_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      wait_valid_reg <= 2'b00;
+    end else if (pop_first) begin
+      wait_valid_reg <= {dc_valid && wait_valid_reg[1], wait_valid_reg[1] || dc_valid};
+    end else if (pop_second) begin
+      wait_valid_reg <= {dc_valid, 1'b1};
+    end else if (dc_valid) begin
+      wait_valid_reg <= {wait_valid_reg[0], 1'b1};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pop_first) begin
+      wait_queue_reg[0]  <= wait_valid_reg[1] ? wait_queue_reg[1] : dc_queue;
+      wait_length_reg[0] <= wait_valid_reg[1] ? wait_length_reg[1] : dc_length;
+      if (dc_valid) begin
+        wait_queue_reg[1]  <= dc_queue;
+        wait_length_reg[1] <= dc_length;
+      end
+    end else if (dc_valid) begin
+      if (wait_valid_reg[0] && !pop_second) begin
+        wait_queue_reg[1]  <= dc_queue;
+        wait_length_reg[1] <= dc_length;
+      end else if (!wait_valid_reg[0]) begin
+        wait_queue_reg[0]  <= dc_queue;
+        wait_length_reg[0] <= dc_length;
+      end else begin
+        wait_queue_reg[1]  <= dc_queue;
+        wait_length_reg[1] <= dc_length;
+      end
+    end
+  end
+
+  // Pipeline stages 1 to 4
+  reg p1_valid_reg;
+  reg [KIND_W-1:0] p1_kind_reg;
+  reg [QUEUE_W-1:0] p1_queue_reg;
+  reg p1_sync_reg;
+  reg p1_last_reg;
+  reg p1_charge_reg;
+  reg p2_valid_reg;
+  reg [QUEUE_W-1:0] p2_queue_reg;
+  reg p2_last_reg;
+  reg p2_write_reg;
+  reg p2_cross_reg;
+  reg p2_epoch_reg;
+  reg [LEN_W-1:0] p2_charge_reg;
+  reg p2_rate_ok_reg;
+  reg p3_valid_reg;
+  reg [QUEUE_W-1:0] p3_queue_reg;
+  reg p3_last_reg;
+  reg p3_write_reg;
+  reg p3_cross_reg;
+  reg p3_epoch_reg;
+  reg [LEN_W-1:0] p3_charge_reg;
+  reg p3_rate_ok_reg;
+  reg p4_valid_reg;
+  reg [QUEUE_W-1:0] p4_queue_reg;
+  reg p4_last_reg;
+  reg p4_write_reg;
+  reg p4_cross_reg;
+  reg p4_epoch_reg;
+  reg p4_rate_ok_reg;
+
+  // Eligibility and margins
+  reg [NUM_QUEUES-1:0] ok_reg;
+  reg [NUM_QUEUES-1:0] margin_reg;
+
+  // Sweep: the next queue to check, and full passes for a commit or a refresh
+  reg [QUEUE_W-1:0] sweep_reg;
+  reg sweep_found_reg;
+  reg full_reg;
+  reg sync_reg;
+  reg sync_tail_reg;
+
+  // Find a queue among the operations in flight
+  function automatic busy_queue(input [QUEUE_W-1:0] candidate);
+    begin
+      busy_queue = (p1_valid_reg && p1_kind_reg != OP_TOKENS && p1_queue_reg == candidate) ||
+          (p2_valid_reg && p2_queue_reg == candidate) ||
+          (p3_valid_reg && p3_queue_reg == candidate) ||
+          (p4_valid_reg && p4_queue_reg == candidate);
+    end
+  endfunction
+
+  // Issue one operation a cycle: charge, host, then sweep. Nothing issues while
+  // stage 4 writes the bucket RAM or stage 1 copies a parameter word.
+  wire port_free = init_done && !(p4_valid_reg && p4_write_reg) && !(p1_valid_reg && p1_sync_reg);
+  wire host_locked = shadow_locked || commit_pulse;
+  wire host_param = host_kind != HOST_TOKENS;
+  wire host_refused = host_param && host_locked;
+
+  wire issue_first = port_free && wait_valid_reg[0] && !busy_queue(wait_queue_reg[0]);
+  wire issue_second = port_free && !issue_first && wait_valid_reg[1] &&
+      wait_queue_reg[1] != wait_queue_reg[0] && !busy_queue(wait_queue_reg[1]) &&
+      !(p1_valid_reg && p1_charge_reg);
+  wire issue_charge = issue_first || issue_second;
+  wire issue_host = port_free && !issue_charge && host_valid;
+  wire issue_sweep = port_free && !issue_charge && !host_valid && sweep_found_reg &&
+      !busy_queue(sweep_reg);
+  wire issue_bucket = issue_charge || issue_sweep || (issue_host && host_kind == HOST_TOKENS);
+
+  reg [QUEUE_W-1:0] issue_queue;
+  reg [ KIND_W-1:0] issue_kind;
+
+  always @(*) begin
+    if (issue_charge) begin
+      issue_queue = wait_queue_reg[issue_second];
+      issue_kind  = OP_CHARGE;
+    end else if (issue_host) begin
+      issue_queue = host_queue;
+      issue_kind  = OP_TOKENS;
+    end else begin
+      issue_queue = sweep_reg;
+      issue_kind  = OP_EVAL;
+    end
+  end
+
+  assign host_ready = issue_host;
+
+  // Bucket RAM
+  wire [BUCKET_W-1:0] bucket_rdata;
+  wire signed [TOKEN_W-1:0] tokens_next;
+  wire [TIME_W-1:0] write_stamp = p4_cross_reg ? commit_time : time_now - STAGE_TIME;
+  wire bucket_write = init_active_reg || (p4_valid_reg && p4_write_reg);
+  wire [QUEUE_W-1:0] bucket_queue = init_active_reg ? init_index_reg :
+      bucket_write ? p4_queue_reg : issue_queue;
+  wire [BUCKET_W-1:0] bucket_wdata = init_active_reg ? {1'b0, {TIME_W{1'b0}}, RESET_TOKENS} :
+      {p4_epoch_reg, write_stamp, tokens_next};
+
+  mtm_ram_sp #(
+      .DEPTH         (NUM_QUEUES),
+      .WIDTH         (BUCKET_W),
+      .PARTIAL_WRITES(0)
+  ) u_buckets (
+      .clk  (clk),
+      .en   (bucket_write || issue_bucket),
+      .we   (bucket_write),
+      .addr (bucket_queue),
+      .wdata(bucket_wdata),
+      .wmask({BUCKET_W{1'b1}}),
+      .rdata(bucket_rdata)
+  );
+
+  // Parameter RAM
+  wire [PARAM_W-1:0] param_rdata;
+  wire [HALF_W-1:0] half0 = param_rdata[HALF_W-1:0];
+  wire [HALF_W-1:0] half1 = param_rdata[PARAM_W-1:HALF_W];
+  wire [HALF_W-1:0] active_half = bank ? half1 : half0;
+  wire copy_write = p1_valid_reg && p1_sync_reg;
+  wire host_write = issue_host && host_kind == HOST_WRITE && !host_refused;
+  wire param_write = init_active_reg || copy_write || host_write;
+  wire [QUEUE_W-1:0] param_queue = init_active_reg ? init_index_reg :
+      copy_write ? p1_queue_reg : issue_queue;
+  wire [HALF_W-1:0] host_field_mask = host_field ? {{RATE_W{1'b1}}, {DEPTH_W{1'b0}}} :
+      {{DEPTH_W{1'b0}}, {RATE_W{1'b1}}};
+  wire [HALF_W-1:0] host_field_data = {host_value, host_value};
+  reg [PARAM_W-1:0] param_wdata;
+  reg [PARAM_W-1:0] param_wmask;
+
+  always @(*) begin
+    if (init_active_reg) begin
+      param_wdata = {RESET_HALF, RESET_HALF};
+      param_wmask = {PARAM_W{1'b1}};
+    end else if (copy_write) begin
+      param_wdata = {active_half, active_half};
+      param_wmask = bank ? {{HALF_W{1'b0}}, {HALF_W{1'b1}}} : {{HALF_W{1'b1}}, {HALF_W{1'b0}}};
+    end else begin
+      param_wdata = {host_field_data, host_field_data};
+      param_wmask = bank ? {{HALF_W{1'b0}}, host_field_mask} : {host_field_mask, {HALF_W{1'b0}}};
+    end
+  end
+
+  mtm_ram_sp #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH(PARAM_W)
+  ) u_params (
+      .clk  (clk),
+      .en   (param_write || issue_bucket || (issue_host && host_kind == HOST_READ)),
+      .we   (param_write),
+      .addr (param_queue),
+      .wdata(param_wdata),
+      .wmask(param_wmask),
+      .rdata(param_rdata)
+  );
+
+  // Stage 1: the words arrive, as in the beam engine
+  wire word_epoch = bucket_rdata[EPOCH_BIT];
+  wire [TIME_W-1:0] word_stamp = bucket_rdata[EPOCH_BIT-1:TOKEN_W];
+  wire [HALF_W-1:0] refill_half = word_epoch ? half1 : half0;
+  wire crossing = word_epoch != bank;
+  wire [TIME_W-1:0] refill_until = crossing ? commit_time : time_now;
+  wire [TIME_W-1:0] elapsed = refill_until - word_stamp;
+  wire p1_bucket_op = p1_valid_reg && p1_kind_reg != OP_TOKENS;
+  wire p1_charge_now = p1_valid_reg && p1_charge_reg && !crossing;
+
+  assign charge_pop = p1_charge_now;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      p1_valid_reg <= 1'b0;
+      p2_valid_reg <= 1'b0;
+      p3_valid_reg <= 1'b0;
+      p4_valid_reg <= 1'b0;
+    end else begin
+      p1_valid_reg <= issue_bucket;
+      p2_valid_reg <= p1_bucket_op;
+      p3_valid_reg <= p2_valid_reg;
+      p4_valid_reg <= p3_valid_reg;
+    end
+  end
+
+  // Drop the charges in flight at a soft reset
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      p1_charge_reg <= 1'b0;
+    end else begin
+      p1_charge_reg <= issue_charge;
+    end
+  end
+
+  wire dc_at_p4 = dc_valid && p4_valid_reg && dc_queue == p4_queue_reg;
+
+  always @(posedge clk) begin
+    p1_kind_reg    <= issue_kind;
+    p1_slot_reg    <= issue_second;
+    p1_queue_reg   <= issue_queue;
+    p1_sync_reg    <= issue_sweep && sync_reg;
+    p1_last_reg    <= issue_sweep && full_reg && (&sweep_reg);
+    p2_queue_reg   <= p1_queue_reg;
+    p2_last_reg    <= p1_last_reg;
+    p2_write_reg   <= (p1_kind_reg == OP_CHARGE) || crossing || (elapsed >= HALF_WRAP);
+    p2_cross_reg   <= crossing;
+    p2_epoch_reg   <= crossing ? bank : word_epoch;
+    p2_charge_reg  <= p1_charge_now ? wait_length_reg[p1_slot_reg] : {LEN_W{1'b0}};
+    p2_rate_ok_reg <= active_half[RATE_W-1:0] != {RATE_W{1'b0}};
+    p3_queue_reg   <= p2_queue_reg;
+    p3_last_reg    <= p2_last_reg;
+    p3_write_reg   <= p2_write_reg;
+    p3_cross_reg   <= p2_cross_reg;
+    p3_epoch_reg   <= p2_epoch_reg;
+    p3_charge_reg  <= p2_charge_reg;
+    p3_rate_ok_reg <= p2_rate_ok_reg;
+    p4_queue_reg   <= p3_queue_reg;
+    p4_last_reg    <= p3_last_reg;
+    p4_write_reg   <= p3_write_reg;
+    p4_cross_reg   <= p3_cross_reg;
+    p4_epoch_reg   <= p3_epoch_reg;
+    p4_rate_ok_reg <= p3_rate_ok_reg;
+  end
+
+  // Refill and charge
+  mtm_shape_refill #(
+      .TIME_W  (TIME_W),
+      .CHARGE_W(LEN_W)
+  ) u_refill (
+      .clk         (clk),
+      .in_tokens   (bucket_rdata[TOKEN_W-1:0]),
+      .in_elapsed  (elapsed),
+      .in_rate     (refill_half[RATE_W-1:0]),
+      .in_depth    (refill_half[HALF_W-1:RATE_W]),
+      .charge      (p3_charge_reg),
+      .floor_enable(1'b0),
+      .out_tokens  (tokens_next)
+  );
+
+  // Stage 4: count the decisions made since the word was read. Their charges
+  // still wait, because no other operation on the queue issues meanwhile. One
+  // is covered by the margin, and two clear the bit refill_until the next check.
+  wire [1:0] waiting_same = {
+    wait_valid_reg[1] && wait_queue_reg[1] == p4_queue_reg,
+    wait_valid_reg[0] && wait_queue_reg[0] == p4_queue_reg
+  };
+  wire later_one = dc_at_p4 || (|waiting_same);
+  wire later_two = (&waiting_same) || (dc_at_p4 && (|waiting_same));
+  wire signed [INT_W-1:0] whole = tokens_next[TOKEN_W-1:FRAC];
+  wire eval_ok = p4_rate_ok_reg && !whole[INT_W-1];
+  wire eval_margin = p4_rate_ok_reg && (whole >= MAX_PKT);
+  wire bit_ok = later_two ? 1'b0 : later_one ? eval_margin : eval_ok;
+  wire bit_margin = later_one ? 1'b0 : eval_margin;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ok_reg     <= {NUM_QUEUES{1'b0}};
+      margin_reg <= {NUM_QUEUES{1'b0}};
+    end else begin
+      for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin
+        if (p4_valid_reg && p4_queue_reg == queue[QUEUE_W-1:0]) begin
+          ok_reg[queue]     <= bit_ok;
+          margin_reg[queue] <= bit_margin;
+        end else if (dc_valid && dc_queue == queue[QUEUE_W-1:0]) begin
+          ok_reg[queue]     <= margin_reg[queue];
+          margin_reg[queue] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Pick the next queue to check: any queue in a full pass, otherwise the next
+  // queue after the last one checked whose bits are not both set
+  wire [QUEUE_W-1:0] sweep_from = issue_sweep ? sweep_reg : sweep_reg - 1'b1;
+  wire [NUM_QUEUES-1:0] wanted = full_reg ? {NUM_QUEUES{1'b1}} : ~(ok_reg & margin_reg);
+  wire [NUM_QUEUES-1:0] after_mask = ~({NUM_QUEUES{1'b1}} >> (NUM_QUEUES - 1 - sweep_from));
+  wire [NUM_QUEUES-1:0] wanted_after = wanted & after_mask;
+  reg found_after;
+  reg found_any;
+  reg [QUEUE_W-1:0] first_after;
+  reg [QUEUE_W-1:0] first_any;
+
+  always @(*) begin
+    found_after = 1'b0;
+    found_any   = 1'b0;
+    first_after = {QUEUE_W{1'b0}};
+    first_any   = {QUEUE_W{1'b0}};
+    for (queue = NUM_QUEUES - 1; queue >= 0; queue = queue - 1) begin
+      if (wanted_after[queue]) begin
+        found_after = 1'b1;
+        first_after = queue[QUEUE_W-1:0];
+      end
+      if (wanted[queue]) begin
+        found_any = 1'b1;
+        first_any = queue[QUEUE_W-1:0];
+      end
+    end
+  end
+
+  // Start a full pass at each commit and every 2^(TIME_W-2) cycles, so that
+  // every bucket is written back before its elapsed time can wrap
+  wire refresh_due = time_now[REFRESH_W-1:0] == {REFRESH_W{1'b0}};
+  wire full_start = commit_pulse || (refresh_due && !full_reg);
+  wire full_end = issue_sweep && full_reg && (&sweep_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_reg       <= {QUEUE_W{1'b0}};
+      sweep_found_reg <= 1'b0;
+      full_reg        <= 1'b0;
+      sync_reg        <= 1'b0;
+    end else begin
+      if (full_start) begin
+        sweep_reg       <= {QUEUE_W{1'b0}};
+        sweep_found_reg <= 1'b1;
+        full_reg        <= 1'b1;
+        sync_reg        <= commit_pulse;
+      end else begin
+        if (full_end) begin
+          full_reg <= 1'b0;
+          sync_reg <= 1'b0;
+        end
+        if (full_reg && !full_end) begin
+          sweep_reg       <= sweep_reg + issue_sweep;
+          sweep_found_reg <= 1'b1;
+        end else begin
+          sweep_reg       <= found_after ? first_after : first_any;
+          sweep_found_reg <= found_after || found_any;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sync_tail_reg <= 1'b0;
+    end else if (commit_pulse) begin
+      sync_tail_reg <= 1'b1;
+    end else if (p4_valid_reg && p4_last_reg && !sync_reg) begin
+      sync_tail_reg <= 1'b0;
+    end
+  end
+
+  assign sync_busy = sync_tail_reg;
+
+  // Answer the host: parameters at once, tokens from stage 1
+  reg host_done_reg;
+  reg host_busy_reg;
+  reg host_read_reg;
+  reg host_field_reg;
+  reg host_tokens_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      host_done_reg <= 1'b0;
+    end else begin
+      host_done_reg <= issue_host;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue_host) begin
+      host_busy_reg   <= host_refused;
+      host_read_reg   <= host_kind == HOST_READ;
+      host_tokens_reg <= host_kind == HOST_TOKENS;
+      host_field_reg  <= host_field;
+    end
+  end
+
+  wire [HALF_W-1:0] shadow_half = bank ? half0 : half1;
+  wire [RATE_W-1:0] shadow_field = host_field_reg ? shadow_half[HALF_W-1:RATE_W] :
+      shadow_half[RATE_W-1:0];
+
+  assign host_done = host_done_reg;
+  assign host_busy = host_busy_reg;
+  assign host_data = host_tokens_reg ? bucket_rdata[TOKEN_W-1:0] :
+      host_read_reg ? {{(TOKEN_W - RATE_W) {1'b0}}, shadow_field} : {TOKEN_W{1'b0}};
+
+  assign queue_ok = ok_reg;
+
+endmodule
