@@ -187,6 +187,7 @@ module mtm_sched #(
   wire [            CLASS_W-1:0] extra_link;
   wire                           port_busy;
   wire [          NUM_BEAMS-1:0] busy;
+  wire [          NUM_BEAMS-1:0] misplaced;
   wire                           load_fire;
   wire [             BEAM_W-1:0] load_beam;
   wire [            CLASS_W-1:0] load_class;
@@ -260,6 +261,7 @@ module mtm_sched #(
       .parked_reg          (parked_reg),
       .dirty_reg           (dirty_reg),
       .busy                (busy),
+      .misplaced           (misplaced),
       .op_fire             (op_fire),
       .op_quiet            (op_quiet),
       .op_beam             (op_beam),
@@ -384,6 +386,7 @@ module mtm_sched #(
       .resume_fire         (resume_fire),
       .remove_fire         (remove_fire),
       .remove_queue        (remove_queue),
+      .misplaced           (misplaced),
       .op_fire             (op_fire),
       .op_quiet            (op_quiet),
       .op_beam             (op_beam),

@@ -34,6 +34,7 @@ module mtm_sched_beam #(
     input wire [          (1<<BEAM_W)-1:0] dirty_reg,
 
     input wire [(1<<BEAM_W)-1:0] busy,
+    input wire [(1<<BEAM_W)-1:0] misplaced,
     input wire                   op_fire,
     input wire                   op_quiet,
     input wire [     BEAM_W-1:0] op_beam,
@@ -85,9 +86,9 @@ module mtm_sched_beam #(
     output wire                               commit_mark,
     output reg  [(1<<BEAM_W)*DEFICIT_W-1:0] beam_deficit_reg,
 
-    output reg               dc_valid,
-    output reg [QUEUE_W-1:0] dc_queue,
-    output reg [  LEN_W-1:0] dc_length
+    output wire               dc_valid,
+    output wire [QUEUE_W-1:0] dc_queue,
+    output wire [  LEN_W-1:0] dc_length
 );
 
   localparam NUM_BEAMS = 1 << BEAM_W;
@@ -128,7 +129,7 @@ module mtm_sched_beam #(
       wire [BYTES_W:0] demand = {1'b0, unfinished_reg[beam*BYTES_W+:BYTES_W]} +
                                 {{(BYTES_W + 1 - LEN_W) {1'b0}}, head};
       wire candidate = cur_valid_reg[beam] && !dirty_reg[beam] && !parked_reg[beam] &&
-                       !busy[beam] && count_reg[cur_queue*2+:2] != 2'd0 &&
+                       !busy[beam] && !misplaced[beam] && count_reg[cur_queue*2+:2] != 2'd0 &&
                        !blocked_reg[cur_queue] && sh_queue_ok[cur_queue];
       wire [DEFICIT_W-1:0] deficit = beam_deficit_reg[beam*DEFICIT_W+:DEFICIT_W];
       wire [(1<<CLASS_W)-1:0] queue_backlogged;
@@ -477,16 +478,11 @@ module mtm_sched_beam #(
     end
   end
 
-  // Tell the shaper
-  always @(posedge clk) begin
-    if (!rst_n || dp_rst) begin
-      dc_valid <= 1'b0;
-    end else begin
-      dc_valid <= commit_fire;
-    end
-    dc_queue  <= commit_queue;
-    dc_length <= commit_length;
-  end
+  // Tell the shaper in the commit cycle, so that its bits are current again by the next
+  // decision for the same queue
+  assign dc_valid  = commit_fire;
+  assign dc_queue  = commit_queue;
+  assign dc_length = commit_length;
 
   // Register each change of the unfinished bytes with its beam decoded, which keeps the
   // ports, the commit and the decoders off the adders. The next decision for a beam is 6

@@ -87,6 +87,7 @@ module mtm_sched_engine #(
     output wire               remove_fire,
     output wire [QUEUE_W-1:0] remove_queue,
 
+    output wire [(1<<BEAM_W)-1:0] misplaced,
     output wire                 op_fire,
     output wire                 op_quiet,
     output wire [   BEAM_W-1:0] op_beam,
@@ -185,7 +186,6 @@ module mtm_sched_engine #(
   // when a strict class gains or loses its rate tokens, and the beams held by xoff or by
   // a current queue without tokens
   wire    [NUM_BEAMS-1:0] held;
-  wire    [NUM_BEAMS-1:0] misplaced;
 
   genvar beam;
   generate

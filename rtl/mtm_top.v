@@ -111,6 +111,7 @@ module mtm_top #(
   wire                enq_init_done;
   wire                qman_init_done;
   wire                sched_init_done;
+  wire                shape_init_done;
   wire                enq_idle;
   wire                deq_idle;
   wire                alloc_fatal;
@@ -331,17 +332,6 @@ module mtm_top #(
   wire [        NUM_BEAMS-1:0] sh_cir_ok;
   wire [        NUM_BEAMS-1:0] sh_pir_ok;
   wire                         sh_link_ok;
-  wire                         commit_pulse;
-  wire [                  1:0] shadow_busy;
-
-  // Hold the shaper's reset view (every queue and the link allowed, every beam in the PIR
-  // tier) and no commit until the shaper and the commit register are in the design
-  assign sh_queue_ok     = {(1 << QUEUE_W) {1'b1}};
-  assign sh_cir_ok       = {NUM_BEAMS{1'b0}};
-  assign sh_pir_ok       = {NUM_BEAMS{1'b1}};
-  assign sh_link_ok      = 1'b1;
-  assign commit_pulse    = 1'b0;
-  assign shadow_busy[0]  = 1'b0;
 
   // Beam accounting from deq to sched
   wire              ob_valid;
@@ -353,7 +343,7 @@ module mtm_top #(
   wire [ LEN_W-1:0] sc_sent;
 
   assign all_init_done = admit_init_done & alloc_init_done & enq_init_done &
-                         qman_init_done & sched_init_done;
+                         qman_init_done & sched_init_done & shape_init_done;
   assign accept_enable = all_init_done & ~dp_stop;
 
   // Hold B and R off until every owner has initialized, because the owners finish at
@@ -673,7 +663,7 @@ module mtm_top #(
       .qq_valid       (qf_valid && qf_quarantine),
       .qq_queue       (qf_queue),
       .commit_pulse   (commit_pulse),
-      .shadow_busy    (shadow_busy[1]),
+      .shadow_busy    (sched_shadow_busy),
       .pop_valid      (pop_valid),
       .pop_ready      (pop_ready),
       .pop_queue      (pop_queue),
@@ -785,22 +775,38 @@ module mtm_top #(
       .drop_reason    (deq_drop_reason)
   );
 
-  // Answer BAD_TABLE for the shaper tables until the shaper is built
-  reg shape_host_rsp_valid_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      shape_host_rsp_valid_reg <= 1'b0;
-    end else begin
-      shape_host_rsp_valid_reg <= shape_host_req_valid;
-    end
-  end
-
-  assign shape_host_req_ready = 1'b1;
-  assign shape_host_rsp_valid = shape_host_rsp_valid_reg;
-  assign shape_host_rsp_code  = `MTM_RC_BAD_TABLE;
-  assign shape_host_rsp_data  = 64'd0;
-  assign shape_shadow_busy    = 1'b0;
+  mtm_shape #(
+      .QUEUE_W(QUEUE_W),
+      .BEAM_W (BEAM_W)
+  ) u_shape (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dp_rst        (dp_rst),
+      .init_done     (shape_init_done),
+      .dc_valid      (dc_valid),
+      .dc_queue      (dc_queue),
+      .dc_length     (dc_length),
+      .sh_queue_ok   (sh_queue_ok),
+      .sh_cir_ok     (sh_cir_ok),
+      .sh_pir_ok     (sh_pir_ok),
+      .sh_link_ok    (sh_link_ok),
+      .sc_valid      (sc_valid),
+      .sc_beam       (sc_beam),
+      .sc_length     (sc_length),
+      .sc_sent       (sc_sent),
+      .commit_pulse  (commit_pulse),
+      .shadow_busy   (shape_shadow_busy),
+      .host_req_valid(shape_host_req_valid),
+      .host_req_ready(shape_host_req_ready),
+      .host_req_table(host_req_table),
+      .host_req_op   (host_req_op),
+      .host_req_field(host_req_field),
+      .host_req_index(host_req_index),
+      .host_req_data (host_req_data),
+      .host_rsp_valid(shape_host_rsp_valid),
+      .host_rsp_code (shape_host_rsp_code),
+      .host_rsp_data (shape_host_rsp_data)
+  );
 
   // Answer BAD_TABLE for the policer table until the policers are built
   reg intake_host_rsp_valid_reg;
@@ -833,9 +839,6 @@ module mtm_top #(
   assign stats_host_rsp_valid = stats_host_rsp_valid_reg;
   assign stats_host_rsp_code  = `MTM_RC_BAD_TABLE;
   assign stats_host_rsp_data  = 64'd0;
-
-  // Hold the scheduler's commit sweep idle until its shadow bank is built
-  assign sched_shadow_busy = 1'b0;
 
   // Hold the integrity inputs idle until the integrity unit is built
   assign inject_done         = 1'b0;
@@ -890,7 +893,7 @@ module mtm_top #(
       .time_now            (time_now),
       .dp_stop             (dp_stop),
       .dp_rst              (dp_rst),
-      .init_done_vec       ({sched_init_done, qman_init_done, enq_init_done, alloc_init_done,
+      .init_done_vec       ({sched_init_done & shape_init_done, qman_init_done, enq_init_done, alloc_init_done,
                              admit_init_done}),
       .idle_vec            ({deq_idle, enq_idle}),
       .fatal_vec           ({qman_fatal, enq_fatal, alloc_fatal}),

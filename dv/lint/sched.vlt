@@ -13,8 +13,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_sched.v" -match "*'pop_fill'*"
 // times decisions from the grant
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_sched.v" -match "*'quarantined_reg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_sched.v" -match "*'grant_valid'*"
-
-// The decision bus and the scheduler's busy bit go to the shaper and the commit register,
-// which join the design later
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_top.v" -match "*'dc_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_top.v" -match "*'shadow_busy'*"

@@ -111,23 +111,30 @@ def measure_shares(evaluation, words):
     return worst <= tolerance, text
 
 
+BEAM_WEIGHT_RESET = 1500
+
+
 def measure_rotation(evaluation, words):
-    """Beams served in a fixed rotation while every one of them is backlogged"""
-    beams = [int(word) for word in words[1:]]
+    """Beams of equal weight served alike while every one of them is backlogged. Weighted
+    DRR lets a beam's packets run ahead of another's by at most one weight plus one
+    maximum packet."""
+    beams = sorted(int(word) for word in words[1:])
     lines = [line for line in evaluation.lines if line.tdest in beams]
     if len(lines) < 4 * len(beams):
         return None, "rotation: only %d packets on beams %s" % (len(lines), words[1:])
     end = min(max(line.first for line in lines if line.tdest == beam) for beam in beams)
-    order = [line.tdest for line in lines if line.first < end]
-    first = order[:len(beams)]
-    if sorted(first) != sorted(beams):
-        return False, "rotation: the first packets come from beams %s" % first
-    for position in range(len(beams), len(order)):
-        if order[position] != order[position - len(beams)]:
-            line = [line for line in lines if line.first < end][position]
-            return False, ("rotation: beam %d at cycle %d breaks the order %s"
-                           % (order[position], line.first, first))
-    return True, "rotation of beams %s held over %d packets" % (first, len(order))
+    kept = [line for line in lines if line.first < end]
+    if kept[0].tdest != beams[0]:
+        return False, "rotation: the first packet is beam %d's" % kept[0].tdest
+    sent = dict((beam, 0) for beam in beams)
+    for line in kept:
+        sent[line.tdest] += line.count
+        spread = max(sent.values()) - min(sent.values())
+        if spread >= BEAM_WEIGHT_RESET + model.MAX_PACKET:
+            return False, ("rotation: at cycle %d the beams have sent %s bytes"
+                           % (line.first, [sent[beam] for beam in beams]))
+    return True, "rotation of beams %s held over %d packets, bytes %s" % (
+        beams, len(kept), [sent[beam] for beam in beams])
 
 
 def bytes_within(line, start, end):

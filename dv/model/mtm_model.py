@@ -44,6 +44,7 @@ REG_AGE_LIMIT = 0x010
 REG_TIME_TICK = 0x014
 REG_ADMIT_CFG = 0x018
 REG_LFSR_SEED = 0x01C
+REG_COMMIT = 0x094
 
 OPS = {"READ": 0, "WRITE": 1, "FLUSH": 2, "RESUME": 3}
 TABLES = {"ADMIT_QUEUE": 1, "BEAM_CAP": 2, "SCHED_QUEUE": 3, "QUEUE_STATE": 4,
@@ -959,7 +960,8 @@ class Evaluation:
             if event.kind == "wr":
                 address = int(words[1], 16)
                 value = int(words[2], 16)
-                if address in (REG_AGE_LIMIT, REG_TIME_TICK, REG_ADMIT_CFG, REG_LFSR_SEED):
+                if address in (REG_AGE_LIMIT, REG_TIME_TICK, REG_ADMIT_CFG, REG_LFSR_SEED,
+                               REG_COMMIT):
                     self.config.append((event, address, 0, value))
             elif event.kind == "ind":
                 op, table, field, index, data = parse_indirect(words)
@@ -1000,12 +1002,18 @@ class Evaluation:
         return value
 
     def quantum_at(self, queue, cycle):
+        """Quantum in force at a cycle: a write goes to the shadow bank, and a COMMIT makes
+        the shadow bank active"""
         key = ("table", TABLES["SCHED_QUEUE"], FIELDS["SCHED_QUEUE"]["QUANTUM"])
+        shadow = DEFAULT_QUANTUM
         value = DEFAULT_QUANTUM
         for event, name, index, data in self.config:
-            if name == key and index == queue and event.end < cycle and \
-                    self._segment_of(event.start) == self._segment_of(cycle):
-                value = data & 0xFFFF
+            if event.end >= cycle or self._segment_of(event.start) != self._segment_of(cycle):
+                continue
+            if name == key and index == queue:
+                shadow = data & 0xFFFF
+            elif name == REG_COMMIT and data & 1:
+                value = shadow
         return value
 
     def register_at(self, address, cycle, default):
@@ -1609,15 +1617,20 @@ class Evaluation:
                        for kind in kinds):
                     reason = "the admission of %s is not fixed" % life.packet.describe()
             quanta = {}
+            shadow = {}
             for event, name, index, value in sorted(self.config, key=lambda entry: entry[0].start):
+                if self._segment_of(event.start) != group[0]:
+                    continue
+                if name == REG_COMMIT and value & 1:
+                    if event.end < release:
+                        quanta.update(shadow)
+                    elif shadow and event.start < NEVER and reason is None:
+                        reason = "%s may change a quantum after XOFF clears" % event.describe()
+                    continue
                 if name != ("table", TABLES["SCHED_QUEUE"], FIELDS["SCHED_QUEUE"]["QUANTUM"]):
                     continue
-                if self._segment_of(event.start) != group[0] or index not in queues:
-                    continue
-                if event.end < release:
-                    quanta[index] = value & 0xFFFF
-                elif event.start < NEVER and reason is None:
-                    reason = "%s may change a quantum after XOFF clears" % event.describe()
+                if index in queues:
+                    shadow[index] = value & 0xFFFF
             service_end = max((life.line.last if life.line is not None else NEVER)
                               for life in lives)
             flushes = []

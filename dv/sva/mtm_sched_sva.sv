@@ -196,10 +196,8 @@ module mtm_sched_sva #(
       commit_fire |-> !quarantined_reg[commit_queue]);
   decision_reported :
   assert property (@(posedge clk) disable iff (in_reset)
-      commit_fire |=> dc_valid && dc_queue == $past(commit_queue) &&
-      dc_length == $past(commit_length));
-  decision_not_invented :
-  assert property (@(posedge clk) disable iff (in_reset) dc_valid |-> $past(commit_fire));
+      dc_valid == commit_fire && (!dc_valid || (dc_queue == commit_queue &&
+      dc_length == commit_length)));
 
   // Follow the links the engine writes and walk every ActiveList: each queue marked on
   // the list is reached exactly once from the head, and the walk ends at the tail. A

@@ -33,6 +33,8 @@ SENT_BYTES = 0x038
 ENQ_PKTS = 0x040
 META_ERRORS = 0x048
 DROP_BASE = 0x050
+COMMIT = 0x094
+IRQ_COMMIT = 1 << 11
 
 
 def drop_register(reason):
@@ -253,6 +255,14 @@ def backpressure():
     return case
 
 
+def commit_banks(case):
+    """Make the quanta written so far active and wait until the banks agree"""
+    case.wr(COMMIT, 1)
+    case.cmd("poll", "%03x" % COMMIT, "1", "0")
+    case.cmd("poll", "%03x" % IRQ_STATUS, "%x" % IRQ_COMMIT, "%x" % IRQ_COMMIT)
+    case.wr(IRQ_STATUS, IRQ_COMMIT)
+
+
 # Scheduling
 
 def drr_example():
@@ -265,6 +275,7 @@ def drr_example():
     case.ind("WRITE", "SCHED_QUEUE", "QUANTUM", first, 500)
     case.ind("WRITE", "SCHED_QUEUE", "QUANTUM", second, 9000)
     case.ind("READ", "SCHED_QUEUE", "QUANTUM", first, expected=500)
+    commit_banks(case)
     case.xoff(mask)
     case.cmd("tready", beam, 0)
     case.start()
@@ -309,6 +320,7 @@ def drr_jumbo():
     jumbo, small = beam << 3 | 2, beam << 3 | 3
     for queue in (jumbo, small):
         case.ind("WRITE", "SCHED_QUEUE", "QUANTUM", queue, 500)
+    commit_banks(case)
     case.xoff(1 << beam)
     case.start()
     case.packet(jumbo, 9216)
@@ -333,6 +345,7 @@ def drr_shares():
     quanta = {beam << 3 | 2: 1000, beam << 3 | 3: 2000, beam << 3 | 4: 3000, beam << 3 | 5: 4000}
     for queue, quantum in quanta.items():
         case.ind("WRITE", "SCHED_QUEUE", "QUANTUM", queue, quantum)
+    commit_banks(case)
     case.xoff(1 << beam)
     case.start()
     loads = dict((queue, 62 * quantum) for queue, quantum in quanta.items())
@@ -432,7 +445,7 @@ def drr_rate():
 
 def beam_rotation():
     case = Case("beam_rotation", "Four beams held with 64-byte backlogs and released together "
-                "are served in a fixed rotation at 16 Mpps.", 26)
+                "take their weighted turns in ascending beam order at 16 Mpps.", 26)
     beams = [24, 25, 26, 27]
     mask = sum(1 << beam for beam in beams)
     case.cmd("mem_latency", 96, 96)
@@ -817,6 +830,7 @@ def flush_hold():
     flushed = queues[1]
     for queue in queues:
         case.ind("WRITE", "SCHED_QUEUE", "QUANTUM", queue, 1000)
+    commit_banks(case)
     case.xoff(1 << beam)
     case.start()
     long_queue = beam << 3 | 6
@@ -957,6 +971,7 @@ def reset_soft():
     beam, other = 15, 16
     quantum_queue = beam << 3 | 2
     case.ind("WRITE", "SCHED_QUEUE", "QUANTUM", quantum_queue, 1000)
+    commit_banks(case)
     case.xoff(1 << beam)
     case.start()
     for number in range(100):
