@@ -22,8 +22,9 @@ module mtm_sched #(
     output wire [   QUEUE_W-1:0] dc_queue,
     output wire [`MTM_LEN_W-1:0] dc_length,
 
-    input wire               qq_valid,
-    input wire [QUEUE_W-1:0] qq_queue,
+    input  wire               qq_valid,
+    input  wire [QUEUE_W-1:0] qq_queue,
+    output reg                quarantine_event,
 
     input  wire commit_pulse,
     output wire shadow_busy,
@@ -614,6 +615,15 @@ module mtm_sched #(
       .host_rsp_code    (host_rsp_code),
       .host_rsp_data    (host_rsp_data)
   );
+
+  // Raise the quarantine interrupt
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      quarantine_event <= 1'b0;
+    end else begin
+      quarantine_event <= qq_valid;
+    end
+  end
 
   // Queue pops and their answers
   mtm_fifo #(

@@ -111,6 +111,7 @@ module mtm_sched_beam #(
   wire [        NUM_BEAMS-1:0] fits;
   wire [        NUM_BEAMS-1:0] eligible;
   wire [        NUM_BEAMS-1:0] backlogged;
+  wire [        NUM_BEAMS-1:0] settling;
   wire [        NUM_BEAMS-1:0] fit_turn;
   wire [        NUM_BEAMS-1:0] fit_new;
   wire [NUM_BEAMS*DEFICIT_W-1:0] renewed;
@@ -146,6 +147,13 @@ module mtm_sched_beam #(
       assign eligible[beam] = candidate && fits_reg[beam] && !touched_reg[beam] &&
                               !xoff_reg[beam] && sh_link_ok;
       assign backlogged[beam] = |queue_backlogged;
+
+      // Note a beam that waits only for the scheduler's own work: an engine operation, a
+      // load, a class change or the answer to a pop
+      assign settling[beam] = backlogged[beam] && !xoff_reg[beam] && fits_reg[beam] &&
+                              (dirty_reg[beam] || busy[beam] || misplaced[beam] ||
+                               touched_reg[beam] || (count_reg[cur_queue*2+:2] == 2'd0 &&
+                                                     pending_reg[cur_queue*2+:2] != 2'd0));
       assign renewed[beam*DEFICIT_W+:DEFICIT_W] = deficit +
           {{(DEFICIT_W - QUANTUM_W) {1'b0}}, weight_reg[beam*QUANTUM_W+:QUANTUM_W]};
       assign fit_turn[beam] = {{(DEFICIT_W - LEN_W) {1'b0}}, head} <= deficit;
@@ -252,6 +260,11 @@ module mtm_sched_beam #(
   wire                 again_wrap = !(|again_upper);
   wire                 pir_restart = !pir_any && (|again_ready);
 
+  // Keep the current beam while its turn waits for the scheduler's own work, so that the
+  // decisions in between go to the beams after it without taking its turn away
+  wire [NUM_BEAMS-1:0] pir_current = pir_from_reg & ~(pir_from_reg << 1);
+  wire                 pir_hold = |(pir_current & beam_turn_reg & settling & sh_pir_ok);
+
   // Mark the bits at and above the lowest request in log steps, once for the requests
   // from the current beam up and once for all of them
   wire [NUM_BEAMS-1:0] upper_reach[0:BEAM_W];
@@ -307,6 +320,7 @@ module mtm_sched_beam #(
   // length, or a rise of its xoff, cancels the decision, which then starts again.
   reg                  grant_pop_reg;
   reg                  grant_pir_reg;
+  reg                  grant_hold_reg;
   reg                  grant_restart_reg;
   reg  [NUM_BEAMS-1:0] grant_skipped_reg;
   reg  [   BEAM_W-1:0] grant_beam_reg;
@@ -336,6 +350,7 @@ module mtm_sched_beam #(
       grant_beam_reg    <= beam_grant_index;
       grant_pop_reg     <= grant_pop;
       grant_pir_reg     <= !cir_any;
+      grant_hold_reg    <= pir_hold;
       grant_restart_reg <= pir_restart;
       grant_skipped_reg <= cir_any ? {NUM_BEAMS{1'b0}} : pir_skipped;
     end
@@ -354,6 +369,7 @@ module mtm_sched_beam #(
 
   reg                  slot_pop_reg;
   reg                  slot_pir_reg;
+  reg                  slot_hold_reg;
   reg  [NUM_BEAMS-1:0] slot_skipped_reg;
   reg  [   BEAM_W-1:0] slot_beam_reg;
   reg  [  CLASS_W-1:0] slot_class_reg;
@@ -387,6 +403,7 @@ module mtm_sched_beam #(
     if (grant_valid_reg) begin
       slot_pop_reg          <= grant_pop_reg;
       slot_pir_reg          <= grant_pir_reg;
+      slot_hold_reg         <= grant_hold_reg;
       slot_skipped_reg      <= grant_skipped_reg;
       slot_beam_reg         <= grant_beam_reg;
       slot_class_reg        <= grant_class;
@@ -473,7 +490,7 @@ module mtm_sched_beam #(
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
       pir_from_reg    <= {NUM_BEAMS{1'b1}};
-    end else if (commit_fire && slot_pir_reg) begin
+    end else if (commit_fire && slot_pir_reg && !slot_hold_reg) begin
       pir_from_reg    <= {NUM_BEAMS{1'b1}} << slot_beam_reg;
     end
   end

@@ -111,6 +111,7 @@ module mtm_top #(
   wire                enq_init_done;
   wire                qman_init_done;
   wire                sched_init_done;
+  wire                sched_quarantine_event;
   wire                shape_init_done;
   wire                enq_idle;
   wire                deq_idle;
@@ -662,6 +663,7 @@ module mtm_top #(
       .dc_length      (dc_length),
       .qq_valid       (qf_valid && qf_quarantine),
       .qq_queue       (qf_queue),
+      .quarantine_event(sched_quarantine_event),
       .commit_pulse   (commit_pulse),
       .shadow_busy    (sched_shadow_busy),
       .pop_valid      (pop_valid),
@@ -860,7 +862,7 @@ module mtm_top #(
   assign irq_event[`MTM_IRQ_ERRLOG]          = 1'b0;
   assign irq_event[`MTM_IRQ_ERRLOG_OVERFLOW] = 1'b0;
   assign irq_event[`MTM_IRQ_AUDIT]           = 1'b0;
-  assign irq_event[`MTM_IRQ_QUARANTINE]      = 1'b0;
+  assign irq_event[`MTM_IRQ_QUARANTINE]      = sched_quarantine_event;
   assign irq_event[`MTM_IRQ_SNAPSHOT]        = 1'b0;
   assign irq_event[`MTM_IRQ_COMMIT]          = 1'b0;
 

@@ -2,11 +2,12 @@ Scheduler
 =========
 
 The scheduler (``mtm_sched``) decides which queue gives up its head copy next and
-sends that choice to the queue manager as a pop. Within a beam, class 0 is served
-before class 1, and both before the DRR classes 2 to 7, which share the beam by
-deficit round robin over an ActiveList. Beams with something to send take turns
-round robin. The scheduler owns the scheduler queue RAM and serves it with one
-engine.
+sends that choice to the queue manager as a pop and to the shaper as a decision
+(``dc_*``). Within a beam, class 0 is served before class 1, and both before the DRR
+classes 2 to 7, which share the beam by deficit round robin over an ActiveList.
+Across beams, the beams under their CIR are served round robin first, and then the
+beams under their PIR share the rest by weighted DRR. The scheduler owns the
+scheduler queue RAM and serves it with one engine.
 
 The unit is split into six modules, one per file.
 
@@ -17,19 +18,22 @@ The unit is split into six modules, one per file.
    * - Module
      - Contents
    * - ``mtm_sched``
-     - Ports, the pop and outstanding FIFOs, the FIFO reset hold
+     - Ports, the pop and outstanding FIFOs, the FIFO reset hold, the quarantine
+       interrupt
    * - ``mtm_sched_beam``
-     - Eligibility, the beam arbiter, the commit, the decision gap, ``xoff`` and the
-       beam byte counts
+     - Eligibility, the CIR and PIR tiers, the beam deficits and weights, the
+       three-stage decision, the decision gap, ``xoff`` and the unfinished bytes
    * - ``mtm_sched_engine``
      - Request arbitration, the evaluation pick, the operation decode, the flush
-       acknowledge and the quantum change of a current queue
+       acknowledge, the host decode and the committed quantum change of a current
+       queue
    * - ``mtm_sched_state``
      - Per-queue and per-beam registers, and the decode of an event for every queue
        and beam
    * - ``mtm_sched_store``
-     - Scheduler queue RAM, its initialization, the queued write-back and link
-       writes, the read pipeline, the load and the host response
+     - Scheduler queue RAM, its initialization, the queued write-back, link and bank
+       copy writes, the read pipeline, the load, the bank select and its copy sweep,
+       and the host response
    * - ``mtm_sched_arb``
      - Round-robin arbiter that marks the requests above the winner in log steps
 
@@ -54,33 +58,78 @@ Decisions
 
 A beam is eligible when all of these hold:
 
-* its current queue has a known head length and is not blocked by a flush,
-* it is not marked for the engine and has no read in flight,
-* its registered ``xoff`` bit is clear,
-* its unfinished bytes plus the head length are at most 9,216,
-* its shaper bit is set (tied high until the shaper exists).
+* its current queue has a known head length, is not blocked by a flush or a
+  quarantine, and its ``sh_queue_ok`` bit is set,
+* it is not marked for the engine, is not waiting for a class change
+  (``misplaced``) and has no read in flight,
+* its registered ``xoff`` bit is clear and ``sh_link_ok`` is set,
+* its unfinished bytes plus the head length are at most 9,216.
 
-The eligibility vector and the 9,216-byte test are registered. The arbiter grants one
-beam from the registered vector when the pop FIFO and the outstanding FIFO have room,
-and the decision commits in the next cycle if the beam's eligibility registered in
-the grant cycle still holds, its ``xoff`` bit is still clear and no engine operation
-touched the beam in the grant cycle. A load registers the 9,216-byte test of the head
-that it applies, and a beam whose head an event has just written waits one cycle.
+The eligibility vector and the 9,216-byte test are registered. A decision then takes
+three cycles, which keeps the wide beam multiplexers out of the paths that end in the
+commit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Work
+   * - Grant
+     - The CIR tier (eligible beams with ``sh_cir_ok``) is granted round robin. When
+       it is empty, the PIR tier (eligible beams with ``sh_pir_ok``) is searched
+       from the current PIR beam upward for a beam whose head fits its beam deficit,
+       with the weight added when its turn has not started. When none fits, the
+       beams whose turns ended in that search are searched again in the same order
+       with a new turn. The beam, the tier and the beams passed over are registered.
+   * - Capture
+     - The granted beam's class, head, next length, list counts, spendable amount
+       and beam deficit are registered, with the head already taken off both
+       deficits. The capture goes on only if the beam's eligibility registered in
+       the grant cycle holds.
+   * - Commit
+     - The pop is made if the eligibility registered in the capture cycle holds, the
+       ``xoff`` bit is still clear and no engine operation touched the beam in the
+       capture cycle. An answer that only brings the current queue's next length
+       does not count as a touch, and is patched into the captured counts.
 
 A commit pushes the pop into a two-entry FIFO toward ``pop_*``, records the queue and
-length in an eight-entry FIFO of pops awaiting their answer, adds the length to the
-beam's committed and unfinished bytes, takes it from the spendable amount of a DRR
-queue, and shifts the current list. The next grant comes no earlier than five cycles
-after a commit, so decisions are at least 6 cycles apart. The engine starts nothing
-in a commit cycle.
+length in an eight-entry FIFO of pops awaiting their answer, drives ``dc_*`` in the
+same cycle, adds the length to the beam's unfinished bytes, takes it from the
+spendable amount of a DRR queue and, for a PIR decision, from the beam deficit, and
+shifts the current list. The next grant comes no earlier than three cycles after a
+commit, so decisions are at least 6 cycles apart. The engine starts nothing in a
+commit cycle. A PIR search that finds no beam that fits takes a decision slot too:
+it ends the turns of the beams it passed over and adds their weights, and sends
+nothing.
+
+A load registers the eligibility of the beam it applies twice: from the RAM's output
+in its second cycle, so that the beam can be granted in the cycle that the load
+applies, and again from the loaded word in its third cycle, which the capture checks.
 
 The queue manager answers pops in pop order, so every ``POP_DONE`` and ``POP_MISS`` is
 matched against the head of the outstanding FIFO. A ``POP_MISS`` returns that pop's
-length to the beam's committed and unfinished bytes and clears the queue's list.
+length to the beam's unfinished bytes and clears the queue's list.
 
 A strict class keeps the beam while it has a known length or a pop in flight. When
 its list is empty and a pop is still unanswered, the beam waits for the answer rather
-than serve a lower class, because the answer may carry the next length.
+than serve a lower class, because the answer may carry the next length. A strict
+class whose ``sh_queue_ok`` bit is clear is passed over. Each beam compares the class
+that should send with its current class every cycle, and a beam whose class is wrong
+(``misplaced``) is ineligible and asks the engine for an evaluation, which is how a
+strict class that gains or loses its tokens takes or leaves the beam.
+
+Beam weighted DRR
+-----------------
+
+Each beam keeps a 17-bit deficit, a turn flag and its active weight in flops, and the
+tier keeps the current beam as a thermometer mask. A beam whose turn started and
+whose head no longer fits its deficit ends its turn and keeps the deficit. A beam
+whose turn had not started and that is passed over gains its weight. A beam with
+nothing to send (every queue empty, blocked or quarantined, counting two pops in
+flight as a packet) drops its deficit and turn. Decisions of the CIR tier leave the
+beam deficits alone. A beam that is not in the PIR tier is not looked at, so a beam
+held by ``xoff``, by a bucket or by the 9,216-byte rule keeps its turn and deficit.
 
 DRR turns
 ---------
@@ -111,16 +160,18 @@ decision slot. A load that meets the link write of its own queue takes the new l
 
 A queue whose head does not fit its spendable amount at the start of its turn goes
 through its failed turns in engine operations and never in decision slots. While a
-beam's ``xoff`` bit is set, a head that fails at the start of its turn and a flushed
-head stay where they are, because only a later decision would take those steps. A
+beam's ``xoff`` bit is set, or its current DRR queue has no rate tokens, a head that
+fails at the start of its turn and a flushed head stay where they are, because only a
+later decision would take those steps. A
 turn ended by a pop and a queue emptied by its last pop are settled at once.
 
 Engine
 ------
 
 The engine takes one operation a cycle. A forced evaluation goes first, and the
-others take turns round robin among four requesters: ``qe_*`` events, the flush
-handshake, evaluation of a marked beam, and host commands. A granted request whose
+others take turns round robin among five requesters: ``qe_*`` events, the flush
+handshake, evaluation of a marked or misplaced beam, host commands and the bank copy
+sweep. A granted request whose
 beam has a read in flight loses its turn. The engine waits while the write-back or
 the link write of an earlier operation holds the RAM, in the commit cycle, and while
 a quantum change is being applied.
@@ -162,8 +213,11 @@ previous cycle.
      - None
      - Spends the quantum and starts the next turn when the head is alone on the list
    * - Host command
-     - One read or one write
-     - ``SCHED_QUEUE`` access
+     - One read or one write, none for a beam deficit
+     - ``SCHED_QUEUE`` and ``SCHED_BEAM`` access
+   * - Sweep step
+     - One read, then a masked write of the shadow fields
+     - Copies the active bank of one word into its shadow bank
 
 An event for a current queue reads the next queue's word whether or not it ends the
 turn, which keeps the length test off the RAM pins. Only a load enters the read
@@ -198,22 +252,27 @@ Scheduler queue word
      - Field
      - Meaning
    * - 15:0
-     - quantum
-     - DRR quantum in bytes, reset 1,500
-   * - 32:16
+     - quantum 0
+     - DRR quantum of bank 0 in bytes, reset 1,500
+   * - 31:16
+     - quantum 1
+     - DRR quantum of bank 1 in bytes, reset 1,500
+   * - 48:32
      - deficit
-     - Saved deficit of a DRR queue that is not current
-   * - 46:33
+     - Saved deficit of a DRR queue that is not current. In the word of class 0 it
+       holds bank 0 of the beam weight, and in the word of class 1 bank 1 (reset
+       1,500), because strict classes have no deficit.
+   * - 62:49
      - head
      - Head length of a queue that is not current
-   * - 60:47
+   * - 76:63
      - next
      - Next length of a queue that is not current
-   * - 63:61
+   * - 79:77
      - link
      - Class of the next queue on the beam's ActiveList
 
-The word is 61 + ``CLASS_W`` bits wide, so the link field shrinks at small sizes.
+The word is 77 + ``CLASS_W`` bits wide, so the link field shrinks at small sizes.
 The deficit of a queue off the list is stale in RAM, and the host reads 0 for it.
 
 State in flops
@@ -224,68 +283,87 @@ State in flops
    :widths: 30 70
 
    * - Per queue
-     - List count, pops in flight, on-list bit, blocked bit
+     - List count, pops in flight, on-list bit, blocked bit, quarantined bit
    * - Per beam
      - Current queue (valid, class, head, next, link, spendable amount, quantum),
        turn started, list head and tail, evaluation mark, held mark, registered
-       ``xoff``, unfinished and committed bytes
+       ``xoff``, unfinished bytes, active weight, beam deficit and beam turn flag,
+       registered eligibility and deficit tests
 
 The on-list bit is kept apart from the list count, so a queue that is blocked stays
 linked until it reaches the head, and an arrival to a queue still on the list only
 appends its length.
 
-Flush handshake
----------------
+Flush handshake and quarantine
+------------------------------
 
 ``fq_block`` sets the queue's blocked bit and marks its beam. From then on no
 decision chooses the queue, and ``fq_ack`` is sent once the queue has no pop in
 flight. One handshake is open at a time. ``fq_resume`` clears the blocked bit and
 the queue's list, and drops the queue from its beam's current slot.
 
-Beam bytes
-----------
+``qq_valid`` sets the queue's quarantined and blocked bits and marks its beam, in any
+cycle and alongside any other update. A RESUME leaves the blocked bit of a
+quarantined queue set, so the queue is never chosen again until ``dp_rst``. The unit
+raises ``quarantine_event`` for one cycle after each ``qq_valid``, which the top
+drives into the ``QUARANTINE`` interrupt.
 
-Each change is registered with its beam decoded before it reaches the adders.
+Unfinished bytes
+----------------
+
+Each change is registered with its beam decoded before it reaches the adders. The
+committed bytes of each beam are kept by the shaper.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 35 35
+   :widths: 50 50
 
    * - Event
-     - Committed bytes
      - Unfinished bytes
    * - Commit of length L
      - + L
-     - + L
    * - ``POP_MISS`` for a pop of length L
      - - L
-     - - L
    * - ``ob_*`` beat
-     -
      - - ``ob_bytes``
    * - ``sc_*`` close
-     - - ``sc_length``
      - - (``sc_length`` - ``sc_sent``)
+
+Parameter banks
+---------------
+
+The store keeps the bank select. ``commit_pulse`` flips it when no copy is running,
+and from the next cycle ``shadow_busy`` is high until the sweep has visited every
+word: it reads the word, and writes the active quantum into the shadow quantum field
+and, in the class word of the shadow weight bank, the active weight that it read one
+step earlier from the class word of the active bank. The sweep visits the two class
+words of a beam in that order. The read of a current DRR queue also refreshes the
+beam's quantum register and, when the queue's turn has not popped, changes its
+spendable amount by the difference of the two quanta through the three staged
+cycles of the engine. The read of the active weight word refreshes the beam's weight
+register. Loads read the quantum of the active bank from the moment of the flip.
 
 Host table
 ----------
 
-``SCHED_QUEUE`` is indexed by queue. A read of ``DEFICIT`` returns the deficit that
-the last decision left for a DRR queue on its list, and 0 otherwise. A new quantum
-applies from the queue's next turn, and a turn that has not popped yet counts as the
-next one. For a current queue in that state the change reaches the spendable amount
-three cycles after the command is taken and marks the beam, because the head may no
-longer fit. The engine and the grants wait for it. Writes to ``DEFICIT`` and to
-unknown fields return BAD_FIELD, operations other than READ and WRITE return BAD_OP,
-and every command returns BUSY during initialization.
+``SCHED_QUEUE`` is indexed by queue and ``SCHED_BEAM`` by beam. A WRITE of
+``QUANTUM`` or ``WEIGHT`` writes the shadow bank, and returns BUSY without writing
+while the sweep runs. A READ of either returns the shadow bank. A read of
+``SCHED_QUEUE.DEFICIT`` returns the deficit that the last decision left for a DRR
+queue on its list, and 0 otherwise. A read of ``SCHED_BEAM.DEFICIT`` is answered from
+the beam's register in the cycle after the command. Writes to either ``DEFICIT`` and
+to unknown fields return BAD_FIELD, operations other than READ and WRITE return
+BAD_OP, and every command returns BUSY during initialization.
 
 Reset and initialization
 ------------------------
 
-After ``rst_n`` the engine writes all 256 words with a quantum of 1,500 and raises
-``init_done`` 256 cycles later. After ``dp_rst`` it writes every field except the
-quantum, and all flops and FIFOs of the datapath are cleared. The FIFOs are held
-in reset one cycle past ``dp_rst``, which the simulator's checkers need.
+After ``rst_n`` the engine writes all 256 words with both quanta and, in the words of
+classes 0 and 1, both weights at 1,500, and raises ``init_done`` 256 cycles later.
+After ``dp_rst`` it writes every field except the quanta and weights, and all flops
+and FIFOs of the datapath are cleared. The bank select, the sweep and the weight
+registers are kept. The FIFOs are held in reset one cycle past ``dp_rst``, which the
+simulator's checkers need.
 
 Timing
 ------

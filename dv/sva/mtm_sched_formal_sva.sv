@@ -11,6 +11,12 @@ module mtm_sched_formal_sva #(
     input wire                   dp_rst,
     input wire                   init_done,
     input wire [(1<<BEAM_W)-1:0] xoff,
+    input wire [(1<<QUEUE_W)-1:0] sh_queue_ok,
+    input wire [(1<<BEAM_W)-1:0] sh_cir_ok,
+    input wire                   sh_link_ok,
+    input wire                   qq_valid,
+    input wire [    QUEUE_W-1:0] qq_queue,
+    input wire [(1<<BEAM_W)*16-1:0] unfinished_reg,
     input wire                   pop_valid,
     input wire                   pop_ready,
     input wire [    QUEUE_W-1:0] pop_queue,
@@ -18,6 +24,7 @@ module mtm_sched_formal_sva #(
     input wire                   qe_ready,
     input wire [    QUEUE_W-1:0] qe_queue,
     input wire [            1:0] qe_kind,
+    input wire [           13:0] qe_length,
     input wire                   qe_length_valid,
     input wire                   fq_block_valid,
     input wire                   fq_block_ready,
@@ -43,8 +50,9 @@ module mtm_sched_formal_sva #(
   localparam NUM_QUEUES = 1 << QUEUE_W;
   localparam NUM_BEAMS = 1 << BEAM_W;
 
-  // Allow one decision slot of 6 cycles for every beam, and 8 cycles to load the queue
-  localparam SERVICE_WAIT = 6 * NUM_BEAMS + 8;
+  // The service bound of the specification: one decision slot of 6 cycles for every beam
+  // and one more, and 16 cycles for the answer to an earlier pop
+  localparam SERVICE_WAIT = 6 * (NUM_BEAMS + 1) + 16;
 
   reg dp_rst_seen;
   always @(posedge clk) dp_rst_seen <= dp_rst;
@@ -82,82 +90,60 @@ module mtm_sched_formal_sva #(
   wire deficit_in_range = host_rsp_data[63:17] == 0 &&
       int'(host_rsp_data[16:0]) < quantum_top[read_queue_reg] + `MTM_MAX_PKT;
 
-  // Follow what the scheduler knows of each queue and the work still open on each beam
-  integer known[NUM_QUEUES];
+  // Follow the lengths the scheduler knows of each queue, and the quarantined queues
+  int lengths[NUM_QUEUES][$];
   bit blocked[NUM_QUEUES];
-  integer beam_pops[NUM_BEAMS];
-  integer beam_copies[NUM_BEAMS];
-  integer pops_open;
-  bit idle_before[NUM_BEAMS];
-  bit xoff_before[NUM_BEAMS];
+  bit quarantined[NUM_QUEUES];
   integer wait_count[NUM_BEAMS];
   reg served_in_time_reg;
   integer wait_most = 0;
 
-  function automatic bit beam_idle(input int beam);
-    return beam_pops[beam] == 0 && beam_copies[beam] == 0 && !(pop_valid && pop_beam == beam);
-  endfunction
-
   always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int queue = 0; queue < NUM_QUEUES; queue++) quarantined[queue] = 1'b0;
+    end else if (qq_valid) begin
+      quarantined[qq_queue] = 1'b1;
+    end
     if (in_reset) begin
       for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-        known[queue]   = 0;
+        lengths[queue].delete();
         blocked[queue] = 1'b0;
       end
-      for (int beam = 0; beam < NUM_BEAMS; beam++) begin
-        beam_pops[beam]   = 0;
-        beam_copies[beam] = 0;
-        idle_before[beam] = 1'b0;
-        xoff_before[beam] = 1'b1;
-        wait_count[beam]  = 0;
-      end
-      pops_open = 0;
+      for (int beam = 0; beam < NUM_BEAMS; beam++) wait_count[beam] = 0;
       served_in_time_reg <= 1'b1;
     end else begin
-      // Count the cycles in which a class 0 queue could be served and was not
+      // Count the cycles in which every condition of the bound holds for a class 0 queue
       for (int beam = 0; beam < NUM_BEAMS; beam++) begin
         int queue;
         bit servable;
         queue = beam << CLASS_W;
-        servable = !xoff[beam] && !xoff_before[beam] && pop_ready && beam_idle(beam) &&
-            idle_before[beam] && pops_open <= 5 && !host_req_valid && !qe_valid && !blocked[queue];
-        if (known[queue] == 0 || (pop_valid && pop_queue == queue)) begin
+        servable = init_done && lengths[queue].size() != 0 && !blocked[queue] &&
+            !quarantined[queue] && !xoff[beam] && sh_queue_ok[queue] && sh_link_ok &&
+            sh_cir_ok[beam] && pop_ready &&
+            int'(unfinished_reg[beam*16+:16]) + lengths[queue][0] <= `MTM_MAX_PKT;
+        if (!servable || (pop_valid && pop_queue == queue)) begin
           wait_count[beam] = 0;
-        end else if (servable) begin
+        end else begin
           wait_count[beam]++;
         end
-        idle_before[beam] = beam_idle(beam);
-        xoff_before[beam] = xoff[beam];
       end
 
       if (qe_fire) begin
         if (qe_kind == `MTM_QEV_POP_MISS) begin
-          known[qe_queue] = 0;
+          lengths[qe_queue].delete();
         end else if (qe_length_valid) begin
-          known[qe_queue]++;
-        end
-        if (qe_kind != `MTM_QEV_APPEND) begin
-          beam_pops[qe_beam]--;
-          pops_open--;
-        end
-        if (qe_kind == `MTM_QEV_POP_DONE) begin
-          beam_copies[qe_beam]++;
+          lengths[qe_queue].push_back(int'(qe_length));
         end
       end
-      if (pop_fire) begin
-        known[pop_queue]--;
-        beam_pops[pop_beam]++;
-        pops_open++;
-      end
-      if (sc_valid) begin
-        beam_copies[sc_beam]--;
+      if (pop_fire && lengths[pop_queue].size() != 0) begin
+        void'(lengths[pop_queue].pop_front());
       end
       if (fq_block_valid && fq_block_ready) begin
         blocked[fq_block_queue] = 1'b1;
       end
       if (fq_resume_valid && fq_resume_ready) begin
         blocked[fq_resume_queue] = 1'b0;
-        known[fq_resume_queue]   = 0;
+        lengths[fq_resume_queue].delete();
       end
 
       served_in_time_reg <= 1'b1;
@@ -185,4 +171,7 @@ endmodule
 bind mtm_sched mtm_sched_formal_sva #(
     .QUEUE_W(QUEUE_W),
     .BEAM_W (BEAM_W)
-) u_mtm_sched_formal_sva (.*);
+) u_mtm_sched_formal_sva (
+    .*,
+    .unfinished_reg(u_beam.unfinished_reg)
+);

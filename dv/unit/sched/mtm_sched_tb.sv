@@ -90,6 +90,7 @@ module mtm_sched_tb;
       .dc_length      (dc_length),
       .qq_valid       (qq_valid),
       .qq_queue       (qq_queue),
+      .quarantine_event(),
       .commit_pulse   (commit_pulse),
       .shadow_busy    (shadow_busy),
       .pop_valid      (pop_valid),
@@ -199,6 +200,11 @@ module mtm_sched_tb;
   int decisions[NB][$];
   int decision_lengths[NB][$];
   longint decision_time[$];
+  int decision_beam[$];
+  int decision_length[$];
+  bit view_quarantined[NQ];
+  logic [NQ-1:0] ok_last[3];
+  wire [NQ-1:0] ok_steady = sh_queue_ok & ok_last[0] & ok_last[1] & ok_last[2];
   longint total_decisions = 0;
 
   task automatic enqueue(input int queue, input int length);
@@ -240,9 +246,16 @@ module mtm_sched_tb;
         if (view_blocked[queue]) begin
           fail($sformatf("queue %0d chosen while blocked", queue));
         end
+        if (view_quarantined[queue]) begin
+          fail($sformatf("queue %0d chosen after its quarantine", queue));
+        end
+        if (!sh_queue_ok[queue] && ok_last[0][queue] == 1'b0) begin
+          fail($sformatf("queue %0d chosen without rate tokens", queue));
+        end
         for (int higher = 0; higher < 2 && higher < class_index; higher++) begin
           automatic int other = beam * NC + higher;
-          if (!view_blocked[other] && (view_count[other] > 0 || view_pending[other] > 0)) begin
+          if (!view_blocked[other] && !view_quarantined[other] && ok_steady[other] &&
+              (view_count[other] > 0 || view_pending[other] > 0)) begin
             fail($sformatf("queue %0d chosen while queue %0d is backlogged", queue, other));
           end
         end
@@ -253,9 +266,14 @@ module mtm_sched_tb;
         decisions[beam].push_back(queue);
         decision_lengths[beam].push_back(length);
         decision_time.push_back(cycle);
+        decision_beam.push_back(beam);
+        decision_length.push_back(length);
         total_decisions++;
       end
       xoff_seen <= xoff;
+      ok_last[0] <= sh_queue_ok;
+      ok_last[1] <= ok_last[0];
+      ok_last[2] <= ok_last[1];
 
       // Lower the beam counts as the scheduler does from the next cycle
       if (ob_valid) unfinished[ob_beam] -= ob_bytes;
@@ -513,6 +531,8 @@ module mtm_sched_tb;
       decision_lengths[beam].delete();
     end
     decision_time.delete();
+    decision_beam.delete();
+    decision_length.delete();
     for (int queue = 0; queue < NQ; queue++) begin
       sent_bytes[queue] = 0;
       sent_packets[queue] = 0;
@@ -527,6 +547,7 @@ module mtm_sched_tb;
       view_count[queue] = 0;
       view_pending[queue] = 0;
       view_blocked[queue] = 0;
+      view_quarantined[queue] = 0;
     end
     for (int beam = 0; beam < NB; beam++) unfinished[beam] = 0;
     arrival_queue.delete();
@@ -1075,6 +1096,236 @@ module mtm_sched_tb;
     set_quantum(7, 1500);
   endtask
 
+  // Beam weights go to the shadow bank and apply after a commit
+  task automatic set_weight(input int beam, input int weight);
+    int code;
+    longint result;
+    host_table = 4'd5;
+    host(1, 0, beam, weight, code, result);
+    host_table = 4'd3;
+    if (code != 0) fail($sformatf("weight write to beam %0d returned %0d", beam, code));
+    commit_banks();
+  endtask
+
+  task automatic beam_host_checks();
+    int code;
+    longint result;
+    scenario = "beam table";
+    $display("[%0d] %s", cycle, scenario);
+    host_table = 4'd5;
+    expect_host(0, 0, 3, 0, 0, 1500);
+    expect_host(1, 0, 3, 2222, 0, 0);
+    expect_host(0, 0, 3, 0, 0, 2222);
+    expect_host(0, 1, 3, 0, 0, 0);
+    expect_host(1, 1, 3, 5, 5, 0);
+    expect_host(0, 0, NB, 0, 3, 0);
+    expect_host(2, 0, 3, 0, 4, 0);
+
+    // A write while the banks are copied returns BUSY and changes nothing
+    @(posedge clk);
+    commit_pulse <= 1'b1;
+    @(posedge clk);
+    commit_pulse <= 1'b0;
+    expect_host(1, 0, 3, 3333, 1, 0);
+    host_table = 4'd3;
+    expect_host(1, 0, 9, 777, 1, 0);
+    while (shadow_busy) @(posedge clk);
+    host_table = 4'd5;
+    expect_host(0, 0, 3, 0, 0, 2222);
+    if (dut.u_beam.weight_reg[3*16+:16] != 2222) fail("beam 3 weight not active after commit");
+    host_table = 4'd3;
+    expect_host(0, 0, 9, 0, 0, 1500);
+    set_weight(3, 1500);
+  endtask
+
+  // Beams in the CIR tier go before the PIR tier
+  task automatic beam_tiers();
+    int last_cir;
+    int others;
+    scenario = "CIR tier before PIR tier";
+    $display("[%0d] %s", cycle, scenario);
+    clear_records();
+    pop_ready_percent = 100;
+    event_percent = 100;
+    pop_latency = 5;
+    xoff[9] <= 1'b1;
+    xoff[10] <= 1'b1;
+    xoff[11] <= 1'b1;
+    sh_cir_ok <= '0;
+    sh_cir_ok[10] <= 1'b1;
+    for (int count = 0; count < 100; count++) begin
+      for (int beam = 9; beam < 12; beam++) enqueue(beam * NC + 2, 64);
+    end
+    wait_loaded();
+    wait_cycles(100);
+    xoff[9] <= 1'b0;
+    xoff[10] <= 1'b0;
+    xoff[11] <= 1'b0;
+    wait_drained(200000);
+    last_cir = -1;
+    others = 0;
+    foreach (decision_beam[index]) if (decision_beam[index] == 10) last_cir = index;
+    for (int index = 0; index < last_cir; index++) if (decision_beam[index] != 10) others++;
+    $display("[%0d] %s: %0d PIR decisions before the last CIR one at %0d", cycle, scenario,
+             others, last_cir);
+    // The PIR beams take only the slots in which the CIR beam is loading its queue or
+    // waiting for an answer
+    if (others > 5) fail($sformatf("%0d PIR decisions before the CIR beam drained", others));
+    check_idle();
+    sh_cir_ok <= '1;
+    pop_ready_percent = 90;
+    event_percent = 90;
+    pop_latency = 4;
+  endtask
+
+  // Weighted DRR shares among beams, and 6 cycles a decision across turn changes
+  task automatic beam_shares();
+    int beams[3] = '{12, 13, 14};
+    int weights[3] = '{1500, 3000, 4500};
+    longint window[3];
+    longint total;
+    int first_empty;
+    real rate;
+    scenario = "beam weighted DRR";
+    $display("[%0d] %s: weights 1500, 3000, 4500 at 64 bytes", cycle, scenario);
+    clear_records();
+    pop_ready_percent = 100;
+    event_percent = 100;
+    pop_latency = 5;
+    sh_cir_ok <= '0;
+    for (int index = 0; index < 3; index++) begin
+      xoff[beams[index]] <= 1'b1;
+      set_weight(beams[index], weights[index]);
+    end
+    for (int count = 0; count < 3600; count++) begin
+      for (int index = 0; index < 3; index++) begin
+        if (count < 1200 * (index + 1)) enqueue(beams[index] * NC + 3, 64);
+      end
+    end
+    wait_loaded();
+    wait_cycles(100);
+    for (int index = 0; index < 3; index++) xoff[beams[index]] <= 1'b0;
+    wait_drained(800000);
+
+    // Measure shares up to the first beam to empty, and the decision rate over them
+    first_empty = decision_beam.size();
+    for (int index = 0; index < 3; index++) begin
+      int last = -1;
+      foreach (decision_beam[position]) if (decision_beam[position] == beams[index]) last = position;
+      if (last < first_empty) first_empty = last;
+    end
+    total = 0;
+    for (int index = 0; index < 3; index++) window[index] = 0;
+    for (int position = 0; position < first_empty; position++) begin
+      for (int index = 0; index < 3; index++) begin
+        if (decision_beam[position] == beams[index]) window[index] += decision_length[position];
+      end
+    end
+    for (int index = 0; index < 3; index++) total += window[index];
+    for (int index = 0; index < 3; index++) begin
+      real share = real'(window[index]) / real'(total);
+      real target = real'(weights[index]) / 9000.0;
+      $display("[%0d] %s: beam %0d share %f, weight ratio %f", cycle, scenario, beams[index],
+               share, target);
+      if (share < target * 0.99 || share > target * 1.01) begin
+        fail($sformatf("beam %0d share %f is not within 1%% of %f", beams[index], share, target));
+      end
+    end
+    rate = real'(decision_time[first_empty-1] - decision_time[0]) / real'(first_empty - 1);
+    $display("[%0d] %s: %f cycles a decision", cycle, scenario, rate);
+    if (rate > 6.02) fail($sformatf("%f cycles a decision across beam turns", rate));
+    check_idle();
+    for (int index = 0; index < 3; index++) set_weight(beams[index], 1500);
+    sh_cir_ok <= '1;
+    pop_ready_percent = 90;
+    event_percent = 90;
+    pop_latency = 4;
+  endtask
+
+  // A strict class without rate tokens is passed over and takes the beam back when they
+  // return, and no decision is made without link tokens
+  task automatic rate_gating();
+    int beam = 21;
+    int first_zero;
+    scenario = "rate tokens";
+    $display("[%0d] %s", cycle, scenario);
+    clear_records();
+    xoff[beam] <= 1'b1;
+    sh_queue_ok[beam*NC] <= 1'b0;
+    for (int count = 0; count < 30; count++) begin
+      enqueue(beam * NC, 64);
+      enqueue(beam * NC + 1, 64);
+      enqueue(beam * NC + 2, 64);
+    end
+    wait_loaded();
+    wait_cycles(100);
+    sh_link_ok <= 1'b0;
+    xoff[beam] <= 1'b0;
+    wait_cycles(300);
+    if (decision_time.size() != 0) fail("a decision was made without link tokens");
+    sh_link_ok <= 1'b1;
+    wait_decisions(beam, 20);
+    foreach (decisions[beam][index]) begin
+      if (decisions[beam][index] == beam * NC) fail("class 0 chosen without rate tokens");
+    end
+    sh_queue_ok[beam*NC] <= 1'b1;
+    wait_drained(200000);
+    first_zero = -1;
+    foreach (decisions[beam][index]) begin
+      if (decisions[beam][index] == beam * NC && first_zero < 0) first_zero = index;
+    end
+    $display("[%0d] %s: class 0 first chosen at decision %0d", cycle, scenario, first_zero);
+    if (first_zero < 20 || first_zero > 24) fail("class 0 did not take the beam back at once");
+    check_idle();
+  endtask
+
+  // A quarantined queue is never chosen again, even after RESUME, until the datapath reset
+  task automatic quarantine_queue();
+    int beam = 22;
+    int queue = 22 * NC + 3;
+    scenario = "quarantine";
+    $display("[%0d] %s", cycle, scenario);
+    clear_records();
+    xoff[beam] <= 1'b1;
+    for (int count = 0; count < 40; count++) begin
+      enqueue(beam * NC + 2, $urandom_range(64, 1500));
+      enqueue(queue, $urandom_range(64, 1500));
+      enqueue(beam * NC + 4, $urandom_range(64, 1500));
+    end
+    wait_loaded();
+    wait_cycles(50);
+    @(posedge clk);
+    qq_valid <= 1'b1;
+    qq_queue <= queue;
+    @(posedge clk);
+    qq_valid <= 1'b0;
+    view_quarantined[queue] = 1'b1;
+    flagged[queue] = 1'b1;
+    xoff[beam] <= 1'b0;
+    wait_drained(200000);
+    @(posedge clk);
+    fq_resume_valid <= 1'b1;
+    fq_resume_queue <= queue;
+    do @(posedge clk); while (!fq_resume_ready);
+    fq_resume_valid <= 1'b0;
+    view_count[queue] = 0;
+    lists[queue].delete();
+    flagged[queue] = 1'b0;
+    for (int count = 0; count < 10; count++) enqueue(queue, 100);
+    enqueue(beam * NC + 2, 100);
+    wait_drained(20000);
+    foreach (decisions[beam][index]) begin
+      if (decisions[beam][index] == queue) fail("quarantined queue chosen");
+    end
+    if (decisions[beam].size() != 81) fail($sformatf("%0d decisions, expected 81", decisions[beam].size()));
+    @(posedge clk);
+    dp_rst <= 1'b1;
+    @(posedge clk);
+    dp_rst <= 1'b0;
+    reset_models();
+    wait_init();
+  endtask
+
   task automatic reset_in_traffic(input bit full);
     scenario = full ? "reset in traffic" : "datapath reset in traffic";
     $display("[%0d] %s", cycle, scenario);
@@ -1174,6 +1425,11 @@ module mtm_sched_tb;
     reset_in_traffic(1'b1);
     quantum_before_turn();
     quantum_cut_before_turn();
+    beam_host_checks();
+    beam_tiers();
+    beam_shares();
+    rate_gating();
+    quarantine_queue();
 
     if (errors == 0) begin
       $display("TEST PASSED");
