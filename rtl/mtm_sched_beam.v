@@ -106,6 +106,7 @@ module mtm_sched_beam #(
   reg  [NUM_BEAMS*QUANTUM_W-1:0] weight_reg;
   reg  [        NUM_BEAMS-1:0] beam_turn_reg;
   reg  [        NUM_BEAMS-1:0] pir_from_reg;
+  reg  [        NUM_BEAMS-1:0] spent_reg;
 
   // Find each beam's candidate and eligibility
   wire [        NUM_BEAMS-1:0] fits;
@@ -231,7 +232,7 @@ module mtm_sched_beam #(
 
   // Take the CIR tier round robin
   wire [NUM_BEAMS-1:0] cir_request = eligible_reg & sh_cir_ok;
-  wire [NUM_BEAMS-1:0] pir_request = eligible_reg & sh_pir_ok;
+  wire [NUM_BEAMS-1:0] pir_request = eligible_reg & sh_pir_ok & ~spent_reg;
   wire [NUM_BEAMS-1:0] cir_grant;
   wire                 cir_any = |cir_request;
   wire                 grant_take;
@@ -296,6 +297,7 @@ module mtm_sched_beam #(
                                                   again_upper_reach[BEAM_W];
   wire [NUM_BEAMS-1:0] again_first = (again_wrap ? again_ready : again_upper) &
                                      ~(again_reach << 1);
+  wire [NUM_BEAMS-1:0] pir_range = pir_wrap ? pir_from_reg | pir_below : pir_from_reg & pir_below;
   wire [NUM_BEAMS-1:0] pir_skipped = !pir_any ? pir_request & ~again_first :
                                      pir_wrap ? pir_request & (pir_from_reg | pir_below) :
                                                 pir_request & pir_from_reg & pir_below;
@@ -323,6 +325,7 @@ module mtm_sched_beam #(
   reg                  grant_hold_reg;
   reg                  grant_restart_reg;
   reg  [NUM_BEAMS-1:0] grant_skipped_reg;
+  reg  [NUM_BEAMS-1:0] grant_range_reg;
   reg  [   BEAM_W-1:0] grant_beam_reg;
   reg                  touch_valid_reg;
   reg  [   BEAM_W-1:0] touch_beam_reg;
@@ -353,6 +356,7 @@ module mtm_sched_beam #(
       grant_hold_reg    <= pir_hold;
       grant_restart_reg <= pir_restart;
       grant_skipped_reg <= cir_any ? {NUM_BEAMS{1'b0}} : pir_skipped;
+      grant_range_reg   <= pir_any ? pir_range : {NUM_BEAMS{1'b1}};
     end
   end
 
@@ -371,6 +375,7 @@ module mtm_sched_beam #(
   reg                  slot_pir_reg;
   reg                  slot_hold_reg;
   reg  [NUM_BEAMS-1:0] slot_skipped_reg;
+  reg  [NUM_BEAMS-1:0] slot_range_reg;
   reg  [   BEAM_W-1:0] slot_beam_reg;
   reg  [  CLASS_W-1:0] slot_class_reg;
   reg  [    LEN_W-1:0] slot_head_reg;
@@ -405,6 +410,7 @@ module mtm_sched_beam #(
       slot_pir_reg          <= grant_pir_reg;
       slot_hold_reg         <= grant_hold_reg;
       slot_skipped_reg      <= grant_skipped_reg;
+      slot_range_reg        <= grant_range_reg;
       slot_beam_reg         <= grant_beam_reg;
       slot_class_reg        <= grant_class;
       slot_head_reg         <= grant_head;
@@ -486,6 +492,23 @@ module mtm_sched_beam #(
       end
     end
   endgenerate
+
+  // Mark the beams whose turn of this round ended while the current beam held the tier,
+  // so that they wait for the current beam to pass them before their next turn. A move
+  // of the current beam clears the marks of the beams it passes.
+  wire pir_move = commit_fire && slot_pir_reg && !slot_hold_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      spent_reg <= {NUM_BEAMS{1'b0}};
+    end else if (pir_move) begin
+      spent_reg <= spent_reg & ~slot_range_reg;
+    end else if (slot_apply && slot_hold_reg) begin
+      spent_reg <= (spent_reg | slot_skipped_reg) & backlogged;
+    end else begin
+      spent_reg <= spent_reg & backlogged;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
