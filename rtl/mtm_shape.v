@@ -81,6 +81,34 @@ module mtm_shape #(
     end
   end
 
+  // Register the decision and close buses. A decision still reaches the bits in
+  // the cycle after it is taken, as the scheduler's two cycles allow.
+  reg dc_valid_reg;
+  reg [QUEUE_W-1:0] dc_queue_reg;
+  reg [LEN_W-1:0] dc_length_reg;
+  reg sc_valid_reg;
+  reg [BEAM_W-1:0] sc_beam_reg;
+  reg [LEN_W-1:0] sc_length_reg;
+  reg [LEN_W-1:0] sc_sent_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      dc_valid_reg <= 1'b0;
+      sc_valid_reg <= 1'b0;
+    end else begin
+      dc_valid_reg <= dc_valid;
+      sc_valid_reg <= sc_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    dc_queue_reg  <= dc_queue;
+    dc_length_reg <= dc_length;
+    sc_beam_reg   <= sc_beam;
+    sc_length_reg <= sc_length;
+    sc_sent_reg   <= sc_sent;
+  end
+
   wire beam_sync_busy;
   wire queue_sync_busy;
   wire shadow_locked = beam_sync_busy || queue_sync_busy;
@@ -212,7 +240,7 @@ module mtm_shape #(
       $signed({{(SUM_W - RATE_W) {1'b0}}, link_rate_reg});
   wire signed [SUM_W-1:0] link_cap = $signed({{(SUM_W - DEPTH_W - FRAC) {1'b0}}, link_depth_reg, {FRAC{1'b0}}});
   wire signed [SUM_W-1:0] link_capped = (link_sum > link_cap) ? link_cap : link_sum;
-  wire [LEN_W-1:0] link_charge = sc_valid ? sc_sent : {LEN_W{1'b0}};
+  wire [LEN_W-1:0] link_charge = sc_valid_reg ? sc_sent_reg : {LEN_W{1'b0}};
   wire signed [SUM_W-1:0] link_next = link_capped -
       $signed({{(SUM_W - LEN_W - FRAC) {1'b0}}, link_charge, {FRAC{1'b0}}});
 
@@ -224,25 +252,30 @@ module mtm_shape #(
     end
   end
 
+  wire [LINK_OWED_W-1:0] link_owed_next = link_owed_reg +
+      (dc_valid_reg ? {{(LINK_OWED_W - LEN_W) {1'b0}}, dc_length_reg} : {LINK_OWED_W{1'b0}}) -
+      (sc_valid_reg ? {{(LINK_OWED_W - LEN_W) {1'b0}}, sc_length_reg} : {LINK_OWED_W{1'b0}});
+
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
       link_owed_reg <= {LINK_OWED_W{1'b0}};
     end else begin
-      link_owed_reg <= link_owed_reg +
-          (dc_valid ? {{(LINK_OWED_W - LEN_W) {1'b0}}, dc_length} : {LINK_OWED_W{1'b0}}) -
-          (sc_valid ? {{(LINK_OWED_W - LEN_W) {1'b0}}, sc_length} : {LINK_OWED_W{1'b0}});
+      link_owed_reg <= link_owed_next;
     end
   end
 
   wire unused_ok = &{1'b0, link_next[SUM_W-1]};
-  wire signed [INT_W-1:0] link_whole = link_tokens_reg[TOKEN_W-1:FRAC];
+
+  // Compare the bucket and the committed bytes as they will stand after this
+  // cycle, so that the bit is ready in the cycle after the decision is taken
+  wire signed [INT_W-1:0] link_whole = link_next[TOKEN_W-1:FRAC];
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || dp_rst) begin
       link_ok_reg <= 1'b0;
     end else begin
       link_ok_reg <= link_rate_reg != {RATE_W{1'b0}} &&
-          link_whole >= $signed({{(INT_W - LINK_OWED_W) {1'b0}}, link_owed_reg});
+          link_whole >= $signed({{(INT_W - LINK_OWED_W) {1'b0}}, link_owed_next});
     end
   end
 
@@ -267,13 +300,13 @@ module mtm_shape #(
       .bank         (bank_reg),
       .commit_pulse (commit_pulse),
       .shadow_locked(shadow_locked),
-      .dc_valid     (dc_valid),
-      .dc_beam      (dc_queue[QUEUE_W-1:CLASS_W]),
-      .dc_length    (dc_length),
-      .sc_valid     (sc_valid),
-      .sc_beam      (sc_beam),
-      .sc_length    (sc_length),
-      .sc_sent      (sc_sent),
+      .dc_valid     (dc_valid_reg),
+      .dc_beam      (dc_queue_reg[QUEUE_W-1:CLASS_W]),
+      .dc_length    (dc_length_reg),
+      .sc_valid     (sc_valid_reg),
+      .sc_beam      (sc_beam_reg),
+      .sc_length    (sc_length_reg),
+      .sc_sent      (sc_sent_reg),
       .host_valid   (pend_beam_reg),
       .host_ready   (beam_ready),
       .host_kind    (pend_kind_reg),
@@ -301,9 +334,9 @@ module mtm_shape #(
       .bank         (bank_reg),
       .commit_pulse (commit_pulse),
       .shadow_locked(shadow_locked),
-      .dc_valid     (dc_valid),
-      .dc_queue     (dc_queue),
-      .dc_length    (dc_length),
+      .dc_valid     (dc_valid_reg),
+      .dc_queue     (dc_queue_reg),
+      .dc_length    (dc_length_reg),
       .host_valid   (pend_queue_reg),
       .host_ready   (queue_ready),
       .host_kind    (pend_kind_reg),

@@ -83,7 +83,7 @@ module mtm_shape_beams #(
   localparam [1:0] HOST_WRITE = 2'd2;
 
   localparam [TIME_W-1:0] HALF_WRAP = {1'b1, {(TIME_W - 1) {1'b0}}};
-  localparam [TIME_W-1:0] STAGE_TIME = 3;
+  localparam [TIME_W-1:0] STAGE_TIME = 4;
   localparam [OWED_W-1:0] MAX_PKT = `MTM_MAX_PKT;
 
   integer beam;
@@ -136,6 +136,7 @@ module mtm_shape_beams #(
   reg p1_sync_reg;
   reg p1_last_reg;
   reg p1_charge_reg;
+  reg p1_retry_reg;
   reg p2_valid_reg;
   reg [BEAM_W-1:0] p2_beam_reg;
   reg p2_sync_last_reg;
@@ -163,8 +164,17 @@ module mtm_shape_beams #(
   reg p4_owes_reg;
   reg [CHARGE_W-1:0] p4_charge_reg;
   reg [1:0] p4_rate_ok_reg;
-  reg [OWED_W-1:0] p4_owed_reg;
-  reg p4_decided_reg;
+  reg p5_valid_reg;
+  reg [BEAM_W-1:0] p5_beam_reg;
+  reg p5_sync_last_reg;
+  reg p5_write_reg;
+  reg p5_cross_reg;
+  reg p5_epoch_reg;
+  reg p5_owes_reg;
+  reg [CHARGE_W-1:0] p5_charge_reg;
+  reg [1:0] p5_rate_ok_reg;
+  reg [OWED_W-1:0] p5_owed_reg;
+  reg p5_decided_reg;
 
   // Committed bytes not yet charged, eligibility and margins
   reg [NUM_BEAMS*OWED_W-1:0] owed_reg;
@@ -187,7 +197,8 @@ module mtm_shape_beams #(
           (p1_valid_reg && p1_kind_reg != OP_TOKENS && p1_beam_reg == slot) ||
           (p2_valid_reg && p2_beam_reg == slot) ||
           (p3_valid_reg && p3_beam_reg == slot) ||
-          (p4_valid_reg && p4_beam_reg == slot);
+          (p4_valid_reg && p4_beam_reg == slot) ||
+          (p5_valid_reg && p5_beam_reg == slot);
     end
   endgenerate
 
@@ -206,17 +217,28 @@ module mtm_shape_beams #(
     end
   end
 
-  // Issue one operation a cycle: charge, host, recheck, then sweep. Nothing
-  // issues while stage 4 writes the bucket RAM or stage 1 copies a parameter word.
-  wire port_free = init_done && !(p4_valid_reg && p4_write_reg) && !(p1_valid_reg && p1_sync_reg);
+  // Issue one operation a cycle: charge, host, recheck, then sweep. Checks wait
+  // while any charge waits, because their writes would keep the charges out.
+  // Nothing issues while stage 5 writes the bucket RAM or stage 1 copies a
+  // parameter word.
+  wire port_free = init_done && !(p5_valid_reg && p5_write_reg) && !(p1_valid_reg && p1_sync_reg);
   wire host_locked = shadow_locked || commit_pulse;
   wire host_param = host_kind != HOST_TOKENS;
   wire host_refused = host_param && host_locked;
 
-  wire issue_charge = port_free && charge_valid && !in_flight[charge_beam];
+  // A charge that met a bucket of the old epoch waits in the retry register, so
+  // that the charges behind it need not wait for the bucket's crossing write
+  reg retry_valid_reg;
+  reg [BEAM_W-1:0] retry_beam_reg;
+  reg [CHARGE_W-1:0] retry_sent_reg;
+
+  wire issue_retry = port_free && retry_valid_reg && !in_flight[retry_beam_reg];
+  wire issue_fifo = port_free && !issue_retry && charge_valid && !in_flight[charge_beam];
+  wire issue_charge = issue_retry || issue_fifo;
   wire issue_host = port_free && !issue_charge && host_valid;
-  wire issue_recheck = port_free && !issue_charge && !host_valid && recheck_found;
-  wire issue_sweep = port_free && !issue_charge && !host_valid && !recheck_found &&
+  wire charges_wait = charge_valid || retry_valid_reg;
+  wire issue_recheck = port_free && !charges_wait && !host_valid && recheck_found;
+  wire issue_sweep = port_free && !charges_wait && !host_valid && !recheck_found &&
       !in_flight[sweep_reg];
   wire issue_bucket = issue_charge || issue_recheck || issue_sweep ||
       (issue_host && host_kind == HOST_TOKENS);
@@ -226,7 +248,7 @@ module mtm_shape_beams #(
 
   always @(*) begin
     if (issue_charge) begin
-      issue_beam = charge_beam;
+      issue_beam = issue_retry ? retry_beam_reg : charge_beam;
       issue_kind = OP_CHARGE;
     end else if (issue_host) begin
       issue_beam = host_beam;
@@ -246,13 +268,13 @@ module mtm_shape_beams #(
   wire [BUCKET_W-1:0] bucket_rdata;
   wire signed [TOKEN_W-1:0] cir_tokens_next;
   wire signed [TOKEN_W-1:0] pir_tokens_next;
-  wire [TIME_W-1:0] write_stamp = p4_cross_reg ? commit_time : time_now - STAGE_TIME;
-  wire bucket_write = init_active_reg || (p4_valid_reg && p4_write_reg);
+  wire [TIME_W-1:0] write_stamp = p5_cross_reg ? commit_time : time_now - STAGE_TIME;
+  wire bucket_write = init_active_reg || (p5_valid_reg && p5_write_reg);
   wire [BEAM_W-1:0] bucket_beam = init_active_reg ? init_index_reg :
-      bucket_write ? p4_beam_reg : issue_beam;
+      bucket_write ? p5_beam_reg : issue_beam;
   wire [BUCKET_W-1:0] bucket_wdata = init_active_reg ?
       {1'b0, {TIME_W{1'b0}}, RESET_TOKENS, RESET_TOKENS} :
-      {p4_epoch_reg, write_stamp, pir_tokens_next, cir_tokens_next};
+      {p5_epoch_reg, write_stamp, pir_tokens_next, cir_tokens_next};
 
   mtm_ram_sp #(
       .DEPTH         (BUCKET_DEPTH),
@@ -320,8 +342,27 @@ module mtm_shape_beams #(
   wire [TIME_W-1:0] elapsed = refill_until - word_stamp;
   wire p1_bucket_op = p1_valid_reg && p1_kind_reg != OP_TOKENS;
   wire p1_charge_now = p1_valid_reg && p1_charge_reg && !crossing;
+  wire p1_charge_later = p1_valid_reg && p1_charge_reg && crossing && !p1_retry_reg && !retry_valid_reg;
+  wire [CHARGE_W-1:0] p1_sent = p1_retry_reg ? retry_sent_reg : charge_sent;
 
-  assign charge_pop = p1_charge_now;
+  assign charge_pop = (p1_charge_now || p1_charge_later) && !p1_retry_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      retry_valid_reg <= 1'b0;
+    end else if (p1_charge_later) begin
+      retry_valid_reg <= 1'b1;
+    end else if (p1_charge_now && p1_retry_reg) begin
+      retry_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (p1_charge_later) begin
+      retry_beam_reg <= p1_beam_reg;
+      retry_sent_reg <= charge_sent;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -329,16 +370,19 @@ module mtm_shape_beams #(
       p2_valid_reg <= 1'b0;
       p3_valid_reg <= 1'b0;
       p4_valid_reg <= 1'b0;
+      p5_valid_reg <= 1'b0;
     end else begin
       p1_valid_reg <= issue_bucket;
       p2_valid_reg <= p1_bucket_op;
       p3_valid_reg <= p2_valid_reg;
       p4_valid_reg <= p3_valid_reg;
+      p5_valid_reg <= p4_valid_reg;
     end
   end
 
   always @(posedge clk) begin
     p1_kind_reg <= issue_kind;
+    p1_retry_reg <= issue_retry;
     p1_beam_reg <= issue_beam;
     p1_sync_reg <= issue_sweep && sync_reg;
     p1_last_reg <= issue_sweep && sync_reg && (&sweep_reg);
@@ -351,11 +395,13 @@ module mtm_shape_beams #(
       p2_owes_reg   <= 1'b0;
       p3_owes_reg   <= 1'b0;
       p4_owes_reg   <= 1'b0;
+      p5_owes_reg   <= 1'b0;
     end else begin
       p1_charge_reg <= issue_charge;
       p2_owes_reg   <= p1_charge_now;
       p3_owes_reg   <= p2_owes_reg;
       p4_owes_reg   <= p3_owes_reg;
+      p5_owes_reg   <= p4_owes_reg;
     end
   end
 
@@ -365,24 +411,40 @@ module mtm_shape_beams #(
     p2_write_reg     <= (p1_kind_reg == OP_CHARGE) || crossing || (elapsed >= HALF_WRAP);
     p2_cross_reg     <= crossing;
     p2_epoch_reg     <= crossing ? bank : word_epoch;
-    p2_charge_reg    <= p1_charge_now ? charge_sent : {CHARGE_W{1'b0}};
+    p2_charge_reg    <= p1_charge_now ? p1_sent : {CHARGE_W{1'b0}};
     p2_rate_ok_reg   <= {active_half[2*RATE_W-1:RATE_W] != {RATE_W{1'b0}},
                          active_half[RATE_W-1:0] != {RATE_W{1'b0}}};
     p3_beam_reg      <= p2_beam_reg;
-    p3_sync_last_reg <= p2_sync_last_reg;
-    p3_write_reg     <= p2_write_reg;
-    p3_cross_reg     <= p2_cross_reg;
-    p3_epoch_reg     <= p2_epoch_reg;
-    p3_charge_reg    <= p2_charge_reg;
-    p3_rate_ok_reg   <= p2_rate_ok_reg;
     p4_beam_reg      <= p3_beam_reg;
+    p3_sync_last_reg <= p2_sync_last_reg;
     p4_sync_last_reg <= p3_sync_last_reg;
+    p3_write_reg     <= p2_write_reg;
     p4_write_reg     <= p3_write_reg;
+    p3_cross_reg     <= p2_cross_reg;
     p4_cross_reg     <= p3_cross_reg;
+    p3_epoch_reg     <= p2_epoch_reg;
     p4_epoch_reg     <= p3_epoch_reg;
+    p3_charge_reg    <= p2_charge_reg;
     p4_charge_reg    <= p3_charge_reg;
+    p3_rate_ok_reg   <= p2_rate_ok_reg;
     p4_rate_ok_reg   <= p3_rate_ok_reg;
+    p5_beam_reg      <= p4_beam_reg;
+    p5_sync_last_reg <= p4_sync_last_reg;
+    p5_write_reg     <= p4_write_reg;
+    p5_cross_reg     <= p4_cross_reg;
+    p5_epoch_reg     <= p4_epoch_reg;
+    p5_charge_reg    <= p4_charge_reg;
+    p5_rate_ok_reg   <= p4_rate_ok_reg;
   end
+
+  // Cap a crossing bucket at the smaller depth, because the new depth holds
+  // from the commit cycle on
+  wire [DEPTH_W-1:0] old_cbs = refill_half[2*RATE_W+DEPTH_W-1:2*RATE_W];
+  wire [DEPTH_W-1:0] old_pbs = refill_half[HALF_W-1:2*RATE_W+DEPTH_W];
+  wire [DEPTH_W-1:0] new_cbs = active_half[2*RATE_W+DEPTH_W-1:2*RATE_W];
+  wire [DEPTH_W-1:0] new_pbs = active_half[HALF_W-1:2*RATE_W+DEPTH_W];
+  wire [DEPTH_W-1:0] cbs_depth = (crossing && new_cbs < old_cbs) ? new_cbs : old_cbs;
+  wire [DEPTH_W-1:0] pbs_depth = (crossing && new_pbs < old_pbs) ? new_pbs : old_pbs;
 
   // Refill and charge both buckets
   mtm_shape_refill #(
@@ -393,8 +455,8 @@ module mtm_shape_beams #(
       .in_tokens   (bucket_rdata[TOKEN_W-1:0]),
       .in_elapsed  (elapsed),
       .in_rate     (refill_half[RATE_W-1:0]),
-      .in_depth    (refill_half[2*RATE_W+DEPTH_W-1:2*RATE_W]),
-      .charge      (p3_charge_reg),
+      .in_depth    (cbs_depth),
+      .charge      (p4_charge_reg),
       .floor_enable(1'b1),
       .out_tokens  (cir_tokens_next)
   );
@@ -407,36 +469,36 @@ module mtm_shape_beams #(
       .in_tokens   (bucket_rdata[2*TOKEN_W-1:TOKEN_W]),
       .in_elapsed  (elapsed),
       .in_rate     (refill_half[2*RATE_W-1:RATE_W]),
-      .in_depth    (refill_half[HALF_W-1:2*RATE_W+DEPTH_W]),
-      .charge      (p3_charge_reg),
+      .in_depth    (pbs_depth),
+      .charge      (p4_charge_reg),
       .floor_enable(1'b0),
       .out_tokens  (pir_tokens_next)
   );
 
-  // Stage 4 takes the committed bytes as they stand in stage 3, less its own
-  // charge. A decision on the beam in stage 3 or 4 is not in that figure, so
+  // Stage 5 takes the committed bytes as they stand in stage 4, less its own
+  // charge. A decision on the beam in stage 4 or 5 is not in that figure, so
   // it takes the margin as for any decision.
-  wire dc_at_p3 = dc_valid && p3_valid_reg && dc_beam == p3_beam_reg;
   wire dc_at_p4 = dc_valid && p4_valid_reg && dc_beam == p4_beam_reg;
-  wire [OWED_W-1:0] p3_owed = owed_reg[p3_beam_reg*OWED_W+:OWED_W];
+  wire dc_at_p5 = dc_valid && p5_valid_reg && dc_beam == p5_beam_reg;
+  wire [OWED_W-1:0] p4_owed = owed_reg[p4_beam_reg*OWED_W+:OWED_W];
 
   always @(posedge clk) begin
-    p4_owed_reg    <= p3_owed - (p3_owes_reg ? {{(OWED_W - CHARGE_W) {1'b0}}, p3_charge_reg} : {OWED_W{1'b0}});
-    p4_decided_reg <= dc_at_p3;
+    p5_owed_reg    <= p4_owed - (p4_owes_reg ? {{(OWED_W - CHARGE_W) {1'b0}}, p4_charge_reg} : {OWED_W{1'b0}});
+    p5_decided_reg <= dc_at_p4;
   end
 
   wire signed [INT_W-1:0] cir_whole = cir_tokens_next[TOKEN_W-1:FRAC];
   wire signed [INT_W-1:0] pir_whole = pir_tokens_next[TOKEN_W-1:FRAC];
-  wire signed [INT_W-1:0] owed_whole = $signed({{(INT_W - OWED_W) {1'b0}}, p4_owed_reg});
+  wire signed [INT_W-1:0] owed_whole = $signed({{(INT_W - OWED_W) {1'b0}}, p5_owed_reg});
   wire signed [INT_W-1:0] owed_margin = owed_whole + $signed({{(INT_W - OWED_W) {1'b0}}, MAX_PKT});
-  wire eval_cir_ok = p4_rate_ok_reg[0] && (cir_whole >= owed_whole);
-  wire eval_pir_ok = p4_rate_ok_reg[1] && (pir_whole >= owed_whole);
-  wire eval_cir_margin = p4_rate_ok_reg[0] && (cir_whole >= owed_margin);
-  wire eval_pir_margin = p4_rate_ok_reg[1] && (pir_whole >= owed_margin);
-  wire eval_decided = p4_decided_reg || dc_at_p4;
+  wire eval_cir_ok = p5_rate_ok_reg[0] && (cir_whole >= owed_whole);
+  wire eval_pir_ok = p5_rate_ok_reg[1] && (pir_whole >= owed_whole);
+  wire eval_cir_margin = p5_rate_ok_reg[0] && (cir_whole >= owed_margin);
+  wire eval_pir_margin = p5_rate_ok_reg[1] && (pir_whole >= owed_margin);
+  wire eval_decided = p5_decided_reg || dc_at_p5;
 
   // Update the bits: a decision keeps each bit from its margin and clears the
-  // margin, and an evaluation in stage 4 overrides the decision on its beam
+  // margin, and an evaluation in stage 5 overrides the decision on its beam
   always @(posedge clk) begin
     if (!rst_n) begin
       cir_ok_reg     <= {NUM_BEAMS{1'b0}};
@@ -445,7 +507,7 @@ module mtm_shape_beams #(
       pir_margin_reg <= {NUM_BEAMS{1'b0}};
     end else begin
       for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
-        if (p4_valid_reg && p4_beam_reg == beam[BEAM_W-1:0]) begin
+        if (p5_valid_reg && p5_beam_reg == beam[BEAM_W-1:0]) begin
           cir_ok_reg[beam]     <= eval_decided ? eval_cir_margin : eval_cir_ok;
           pir_ok_reg[beam]     <= eval_decided ? eval_pir_margin : eval_pir_ok;
           cir_margin_reg[beam] <= eval_decided ? 1'b0 : eval_cir_margin;
@@ -470,8 +532,8 @@ module mtm_shape_beams #(
         owed_reg[beam*OWED_W+:OWED_W] <= owed_reg[beam*OWED_W+:OWED_W] +
             ((dc_valid && dc_beam == beam[BEAM_W-1:0]) ? {{(OWED_W - LEN_W) {1'b0}}, dc_length} : {OWED_W{1'b0}}) -
             ((sc_valid && sc_beam == beam[BEAM_W-1:0]) ? {{(OWED_W - LEN_W) {1'b0}}, sc_length - sc_sent} : {OWED_W{1'b0}}) -
-            ((p4_valid_reg && p4_owes_reg && p4_beam_reg == beam[BEAM_W-1:0]) ?
-             {{(OWED_W - CHARGE_W) {1'b0}}, p4_charge_reg} : {OWED_W{1'b0}});
+            ((p5_valid_reg && p5_owes_reg && p5_beam_reg == beam[BEAM_W-1:0]) ?
+             {{(OWED_W - CHARGE_W) {1'b0}}, p5_charge_reg} : {OWED_W{1'b0}});
       end
     end
   end
@@ -519,7 +581,7 @@ module mtm_shape_beams #(
       sync_tail_reg <= 1'b0;
     end else if (commit_pulse) begin
       sync_tail_reg <= 1'b1;
-    end else if (p4_valid_reg && p4_sync_last_reg) begin
+    end else if (p5_valid_reg && p5_sync_last_reg) begin
       sync_tail_reg <= 1'b0;
     end
   end

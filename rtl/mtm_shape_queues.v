@@ -68,7 +68,7 @@ module mtm_shape_queues #(
   localparam [1:0] HOST_WRITE = 2'd2;
 
   localparam [TIME_W-1:0] HALF_WRAP = {1'b1, {(TIME_W - 1) {1'b0}}};
-  localparam [TIME_W-1:0] STAGE_TIME = 3;
+  localparam [TIME_W-1:0] STAGE_TIME = 4;
   localparam signed [INT_W-1:0] MAX_PKT = `MTM_MAX_PKT;
   localparam REFRESH_W = TIME_W - 2;
 
@@ -165,7 +165,15 @@ module mtm_shape_queues #(
   reg p4_write_reg;
   reg p4_cross_reg;
   reg p4_epoch_reg;
+  reg [LEN_W-1:0] p4_charge_reg;
   reg p4_rate_ok_reg;
+  reg p5_valid_reg;
+  reg [QUEUE_W-1:0] p5_queue_reg;
+  reg p5_last_reg;
+  reg p5_write_reg;
+  reg p5_cross_reg;
+  reg p5_epoch_reg;
+  reg p5_rate_ok_reg;
 
   // Eligibility and margins
   reg [NUM_QUEUES-1:0] ok_reg;
@@ -184,13 +192,15 @@ module mtm_shape_queues #(
       busy_queue = (p1_valid_reg && p1_kind_reg != OP_TOKENS && p1_queue_reg == candidate) ||
           (p2_valid_reg && p2_queue_reg == candidate) ||
           (p3_valid_reg && p3_queue_reg == candidate) ||
-          (p4_valid_reg && p4_queue_reg == candidate);
+          (p4_valid_reg && p4_queue_reg == candidate) ||
+          (p5_valid_reg && p5_queue_reg == candidate);
     end
   endfunction
 
-  // Issue one operation a cycle: charge, host, then sweep. Nothing issues while
-  // stage 4 writes the bucket RAM or stage 1 copies a parameter word.
-  wire port_free = init_done && !(p4_valid_reg && p4_write_reg) && !(p1_valid_reg && p1_sync_reg);
+  // Issue one operation a cycle: charge, host, then sweep. The sweep waits while
+  // any charge waits, because its writes would keep the charges out. Nothing
+  // issues while stage 5 writes the bucket RAM or stage 1 copies a parameter word.
+  wire port_free = init_done && !(p5_valid_reg && p5_write_reg) && !(p1_valid_reg && p1_sync_reg);
   wire host_locked = shadow_locked || commit_pulse;
   wire host_param = host_kind != HOST_TOKENS;
   wire host_refused = host_param && host_locked;
@@ -201,7 +211,7 @@ module mtm_shape_queues #(
       !(p1_valid_reg && p1_charge_reg);
   wire issue_charge = issue_first || issue_second;
   wire issue_host = port_free && !issue_charge && host_valid;
-  wire issue_sweep = port_free && !issue_charge && !host_valid && sweep_found_reg &&
+  wire issue_sweep = port_free && wait_valid_reg == 2'b00 && !host_valid && sweep_found_reg &&
       !busy_queue(sweep_reg);
   wire issue_bucket = issue_charge || issue_sweep || (issue_host && host_kind == HOST_TOKENS);
 
@@ -226,12 +236,12 @@ module mtm_shape_queues #(
   // Bucket RAM
   wire [BUCKET_W-1:0] bucket_rdata;
   wire signed [TOKEN_W-1:0] tokens_next;
-  wire [TIME_W-1:0] write_stamp = p4_cross_reg ? commit_time : time_now - STAGE_TIME;
-  wire bucket_write = init_active_reg || (p4_valid_reg && p4_write_reg);
+  wire [TIME_W-1:0] write_stamp = p5_cross_reg ? commit_time : time_now - STAGE_TIME;
+  wire bucket_write = init_active_reg || (p5_valid_reg && p5_write_reg);
   wire [QUEUE_W-1:0] bucket_queue = init_active_reg ? init_index_reg :
-      bucket_write ? p4_queue_reg : issue_queue;
+      bucket_write ? p5_queue_reg : issue_queue;
   wire [BUCKET_W-1:0] bucket_wdata = init_active_reg ? {1'b0, {TIME_W{1'b0}}, RESET_TOKENS} :
-      {p4_epoch_reg, write_stamp, tokens_next};
+      {p5_epoch_reg, write_stamp, tokens_next};
 
   mtm_ram_sp #(
       .DEPTH         (NUM_QUEUES),
@@ -307,11 +317,13 @@ module mtm_shape_queues #(
       p2_valid_reg <= 1'b0;
       p3_valid_reg <= 1'b0;
       p4_valid_reg <= 1'b0;
+      p5_valid_reg <= 1'b0;
     end else begin
       p1_valid_reg <= issue_bucket;
       p2_valid_reg <= p1_bucket_op;
       p3_valid_reg <= p2_valid_reg;
       p4_valid_reg <= p3_valid_reg;
+      p5_valid_reg <= p4_valid_reg;
     end
   end
 
@@ -324,7 +336,7 @@ module mtm_shape_queues #(
     end
   end
 
-  wire dc_at_p4 = dc_valid && p4_valid_reg && dc_queue == p4_queue_reg;
+  wire dc_at_p5 = dc_valid && p5_valid_reg && dc_queue == p5_queue_reg;
 
   always @(posedge clk) begin
     p1_kind_reg    <= issue_kind;
@@ -340,19 +352,32 @@ module mtm_shape_queues #(
     p2_charge_reg  <= p1_charge_now ? wait_length_reg[p1_slot_reg] : {LEN_W{1'b0}};
     p2_rate_ok_reg <= active_half[RATE_W-1:0] != {RATE_W{1'b0}};
     p3_queue_reg   <= p2_queue_reg;
-    p3_last_reg    <= p2_last_reg;
-    p3_write_reg   <= p2_write_reg;
-    p3_cross_reg   <= p2_cross_reg;
-    p3_epoch_reg   <= p2_epoch_reg;
-    p3_charge_reg  <= p2_charge_reg;
-    p3_rate_ok_reg <= p2_rate_ok_reg;
     p4_queue_reg   <= p3_queue_reg;
+    p3_last_reg    <= p2_last_reg;
     p4_last_reg    <= p3_last_reg;
+    p3_write_reg   <= p2_write_reg;
     p4_write_reg   <= p3_write_reg;
+    p3_cross_reg   <= p2_cross_reg;
     p4_cross_reg   <= p3_cross_reg;
+    p3_epoch_reg   <= p2_epoch_reg;
     p4_epoch_reg   <= p3_epoch_reg;
+    p3_charge_reg  <= p2_charge_reg;
+    p4_charge_reg  <= p3_charge_reg;
+    p3_rate_ok_reg <= p2_rate_ok_reg;
     p4_rate_ok_reg <= p3_rate_ok_reg;
+    p5_queue_reg   <= p4_queue_reg;
+    p5_last_reg    <= p4_last_reg;
+    p5_write_reg   <= p4_write_reg;
+    p5_cross_reg   <= p4_cross_reg;
+    p5_epoch_reg   <= p4_epoch_reg;
+    p5_rate_ok_reg <= p4_rate_ok_reg;
   end
+
+  // Cap a crossing bucket at the smaller depth, because the new depth holds
+  // from the commit cycle on
+  wire [DEPTH_W-1:0] old_depth = refill_half[HALF_W-1:RATE_W];
+  wire [DEPTH_W-1:0] new_depth = active_half[HALF_W-1:RATE_W];
+  wire [DEPTH_W-1:0] depth = (crossing && new_depth < old_depth) ? new_depth : old_depth;
 
   // Refill and charge
   mtm_shape_refill #(
@@ -363,24 +388,24 @@ module mtm_shape_queues #(
       .in_tokens   (bucket_rdata[TOKEN_W-1:0]),
       .in_elapsed  (elapsed),
       .in_rate     (refill_half[RATE_W-1:0]),
-      .in_depth    (refill_half[HALF_W-1:RATE_W]),
-      .charge      (p3_charge_reg),
+      .in_depth    (depth),
+      .charge      (p4_charge_reg),
       .floor_enable(1'b0),
       .out_tokens  (tokens_next)
   );
 
-  // Stage 4: count the decisions made since the word was read. Their charges
+  // Stage 5: count the decisions made since the word was read. Their charges
   // still wait, because no other operation on the queue issues meanwhile. One
   // is covered by the margin, and two clear the bit refill_until the next check.
   wire [1:0] waiting_same = {
-    wait_valid_reg[1] && wait_queue_reg[1] == p4_queue_reg,
-    wait_valid_reg[0] && wait_queue_reg[0] == p4_queue_reg
+    wait_valid_reg[1] && wait_queue_reg[1] == p5_queue_reg,
+    wait_valid_reg[0] && wait_queue_reg[0] == p5_queue_reg
   };
-  wire later_one = dc_at_p4 || (|waiting_same);
-  wire later_two = (&waiting_same) || (dc_at_p4 && (|waiting_same));
+  wire later_one = dc_at_p5 || (|waiting_same);
+  wire later_two = (&waiting_same) || (dc_at_p5 && (|waiting_same));
   wire signed [INT_W-1:0] whole = tokens_next[TOKEN_W-1:FRAC];
-  wire eval_ok = p4_rate_ok_reg && !whole[INT_W-1];
-  wire eval_margin = p4_rate_ok_reg && (whole >= MAX_PKT);
+  wire eval_ok = p5_rate_ok_reg && !whole[INT_W-1];
+  wire eval_margin = p5_rate_ok_reg && (whole >= MAX_PKT);
   wire bit_ok = later_two ? 1'b0 : later_one ? eval_margin : eval_ok;
   wire bit_margin = later_one ? 1'b0 : eval_margin;
 
@@ -390,7 +415,7 @@ module mtm_shape_queues #(
       margin_reg <= {NUM_QUEUES{1'b0}};
     end else begin
       for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin
-        if (p4_valid_reg && p4_queue_reg == queue[QUEUE_W-1:0]) begin
+        if (p5_valid_reg && p5_queue_reg == queue[QUEUE_W-1:0]) begin
           ok_reg[queue]     <= bit_ok;
           margin_reg[queue] <= bit_margin;
         end else if (dc_valid && dc_queue == queue[QUEUE_W-1:0]) begin
@@ -468,7 +493,7 @@ module mtm_shape_queues #(
       sync_tail_reg <= 1'b0;
     end else if (commit_pulse) begin
       sync_tail_reg <= 1'b1;
-    end else if (p4_valid_reg && p4_last_reg && !sync_reg) begin
+    end else if (p5_valid_reg && p5_last_reg && !sync_reg) begin
       sync_tail_reg <= 1'b0;
     end
   end

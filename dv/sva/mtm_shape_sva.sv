@@ -119,6 +119,13 @@ bind mtm_shape mtm_shape_sva #(
     .BEAM_W (BEAM_W)
 ) u_shape_sva (
     .*,
+    .dc_valid      (dc_valid_reg),
+    .dc_queue      (dc_queue_reg),
+    .dc_length     (dc_length_reg),
+    .sc_valid      (sc_valid_reg),
+    .sc_beam       (sc_beam_reg),
+    .sc_length     (sc_length_reg),
+    .sc_sent       (sc_sent_reg),
     .owed_reg      (u_beams.owed_reg),
     .link_owed_reg (link_owed_reg),
     .charge_space  (u_beams.charge_space),

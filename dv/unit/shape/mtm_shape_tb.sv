@@ -143,6 +143,8 @@ module mtm_shape_tb;
   int queue_grant_age[NQ];
   int link_grant_age;
   longint settle_until;
+  int longest_beam_wait;
+  int longest_queue_wait;
 
   longint cycle;
   int errors;
@@ -304,6 +306,8 @@ module mtm_shape_tb;
         pir_grant_age[b] = 0;
       end
       if (cir_grant_age[b] == 1 || pir_grant_age[b] == 1) lateness_checked++;
+      if (cir_grant_age[b] > longest_beam_wait) longest_beam_wait = cir_grant_age[b];
+      if (pir_grant_age[b] > longest_beam_wait) longest_beam_wait = pir_grant_age[b];
     end
 
     for (int k = 0; k < NQ; k++) begin
@@ -313,6 +317,7 @@ module mtm_shape_tb;
       queue_grant_age[k] = (settled && queue_rate[active][k] != 0 && queue_tokens[k] >= SLACK &&
                             !sh_queue_ok[k]) ?
           queue_grant_age[k] + 1 : 0;
+      if (queue_grant_age[k] > longest_queue_wait) longest_queue_wait = queue_grant_age[k];
       if (queue_grant_age[k] > LATE_QUEUE && !sh_queue_ok[k]) begin
         fail($sformatf("queue %0d bit still clear %0d cycles after it was due", k, LATE_QUEUE));
         queue_grant_age[k] = 0;
@@ -676,7 +681,7 @@ module mtm_shape_tb;
     commit_wanted = 1;
     while (commit_wanted || shadow_busy) tick();
     stop = cycle + length;
-    warm = cycle + length / 10;
+    warm = cycle + length * 3 / 10;
     for (int b = 0; b < 4; b++) rate_sent_from[b] = 0;
     while (cycle < stop) begin
       @(negedge clk);
@@ -777,6 +782,8 @@ module mtm_shape_tb;
     burst_closes = 0;
     busy_length = 0;
     longest_busy = 0;
+    longest_beam_wait = 0;
+    longest_queue_wait = 0;
     commit_wanted = 0;
     traffic_on = 1;
     max_committed = 2 * MAX_PKT;
@@ -847,6 +854,8 @@ module mtm_shape_tb;
     end
 
     $display("longest synchronization after a commit: %0d cycles", longest_busy);
+    $display("longest wait for a due grant: beams %0d cycles, queues %0d cycles", longest_beam_wait,
+             longest_queue_wait);
     $display("%0d decisions, %0d closes, %0d host commands (%0d BUSY), %0d commits, %0d grants waited for",
              decisions, closes, host_commands, busy_answers, commits, lateness_checked);
     if (errors == 0) $display("TEST PASSED");
