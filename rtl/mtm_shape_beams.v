@@ -456,7 +456,7 @@ module mtm_shape_beams #(
       .in_elapsed  (elapsed),
       .in_rate     (refill_half[RATE_W-1:0]),
       .in_depth    (cbs_depth),
-      .charge      (p4_charge_reg),
+      .charge      (p3_charge_reg),
       .floor_enable(1'b1),
       .out_tokens  (cir_tokens_next)
   );
@@ -470,7 +470,7 @@ module mtm_shape_beams #(
       .in_elapsed  (elapsed),
       .in_rate     (refill_half[2*RATE_W-1:RATE_W]),
       .in_depth    (pbs_depth),
-      .charge      (p4_charge_reg),
+      .charge      (p3_charge_reg),
       .floor_enable(1'b0),
       .out_tokens  (pir_tokens_next)
   );

@@ -165,7 +165,6 @@ module mtm_shape_queues #(
   reg p4_write_reg;
   reg p4_cross_reg;
   reg p4_epoch_reg;
-  reg [LEN_W-1:0] p4_charge_reg;
   reg p4_rate_ok_reg;
   reg p5_valid_reg;
   reg [QUEUE_W-1:0] p5_queue_reg;
@@ -362,7 +361,6 @@ module mtm_shape_queues #(
     p3_epoch_reg   <= p2_epoch_reg;
     p4_epoch_reg   <= p3_epoch_reg;
     p3_charge_reg  <= p2_charge_reg;
-    p4_charge_reg  <= p3_charge_reg;
     p3_rate_ok_reg <= p2_rate_ok_reg;
     p4_rate_ok_reg <= p3_rate_ok_reg;
     p5_queue_reg   <= p4_queue_reg;
@@ -389,7 +387,7 @@ module mtm_shape_queues #(
       .in_elapsed  (elapsed),
       .in_rate     (refill_half[RATE_W-1:0]),
       .in_depth    (depth),
-      .charge      (p4_charge_reg),
+      .charge      (p3_charge_reg),
       .floor_enable(1'b0),
       .out_tokens  (tokens_next)
   );

@@ -22,7 +22,10 @@ module mtm_shape_refill #(
   localparam TOKEN_W = `MTM_TOKEN_W;
   localparam FRAC = `MTM_RATE_FRAC;
   localparam SUM_W = TOKEN_W + 1;
-  localparam signed [SUM_W-1:0] FLOOR = -($signed({{(SUM_W - 14) {1'b0}}, 14'd`MTM_CIR_FLOOR}) <<< FRAC);
+  localparam WHOLE_W = SUM_W - FRAC;
+  localparam ROOM_W = `MTM_DEPTH_W + 1;
+  localparam signed [WHOLE_W:0] FLOOR_BYTES = `MTM_CIR_FLOOR;
+  localparam signed [ROOM_W-1:0] ROOM_FLOOR = -`MTM_CIR_FLOOR;
 
   // Stage A: capture the bucket and its parameters
   reg signed [TOKEN_W-1:0] a_tokens_reg;
@@ -54,44 +57,94 @@ module mtm_shape_refill #(
     b_depth_reg  <= a_depth_reg;
   end
 
-  // Stage C: add the bucket and the three parts. Reduce the four terms to two
-  // with carry-save adders first, so that only one carry chain is left.
+  // Stage C: add the bucket and the three parts and take off the charge. Reduce
+  // the five terms to two with carry-save adders, so that one carry chain is
+  // left, and apply the charge before the cap, as min(x, d) - c = min(x - c, d - c).
   wire [SUM_W-1:0] term0 = {b_tokens_reg[TOKEN_W-1], b_tokens_reg};
   wire [SUM_W-1:0] term1 = {{(SUM_W - PART_W) {1'b0}}, b_part0_reg};
   wire [SUM_W-1:0] term2 = {{(SUM_W - PART_W - 8) {1'b0}}, b_part1_reg, 8'd0};
   wire [SUM_W-1:0] term3 = {{(SUM_W - PART_W - 16) {1'b0}}, b_part2_reg, 16'd0};
-  wire [SUM_W-1:0] save0 = term0 ^ term1 ^ term2;
-  wire [SUM_W-1:0] carry0 = {(term0[SUM_W-2:0] & term1[SUM_W-2:0]) |
-                             (term0[SUM_W-2:0] & term2[SUM_W-2:0]) |
-                             (term1[SUM_W-2:0] & term2[SUM_W-2:0]), 1'b0};
-  wire [SUM_W-1:0] save1 = save0 ^ carry0 ^ term3;
-  wire [SUM_W-1:0] carry1 = {(save0[SUM_W-2:0] & carry0[SUM_W-2:0]) |
-                             (save0[SUM_W-2:0] & term3[SUM_W-2:0]) |
-                             (carry0[SUM_W-2:0] & term3[SUM_W-2:0]), 1'b0};
+  wire [SUM_W-1:0] term4 = ~{{(SUM_W - CHARGE_W - FRAC) {1'b0}}, charge, {FRAC{1'b0}}};
+  wire [SUM_W-1:0] save0;
+  wire [SUM_W-1:0] carry0;
+  wire [SUM_W-1:0] save1;
+  wire [SUM_W-1:0] carry1;
+  wire [SUM_W-1:0] save2;
+  wire [SUM_W-1:0] carry2;
+  wire [SUM_W-1:0] net;
 
-  reg signed [SUM_W-1:0] c_sum_reg;
-  reg [`MTM_DEPTH_W-1:0] c_depth_reg;
+  assign save0  = term0 ^ term1 ^ term2;
+  assign carry0 = {(term0[SUM_W-2:0] & term1[SUM_W-2:0]) | (term0[SUM_W-2:0] & term2[SUM_W-2:0]) |
+                   (term1[SUM_W-2:0] & term2[SUM_W-2:0]), 1'b0};
+  assign save1  = save0 ^ carry0 ^ term3;
+  assign carry1 = {(save0[SUM_W-2:0] & carry0[SUM_W-2:0]) | (save0[SUM_W-2:0] & term3[SUM_W-2:0]) |
+                   (carry0[SUM_W-2:0] & term3[SUM_W-2:0]), 1'b0};
+  assign save2  = save1 ^ carry1 ^ term4;
+  assign carry2 = {(save1[SUM_W-2:0] & carry1[SUM_W-2:0]) | (save1[SUM_W-2:0] & term4[SUM_W-2:0]) |
+                   (carry1[SUM_W-2:0] & term4[SUM_W-2:0]), 1'b0};
+
+  mtm_shape_add #(
+      .W(SUM_W)
+  ) u_net (
+      .a        (save2),
+      .b        (carry2),
+      .carry_in (1'b1),
+      .sum      (net)
+  );
+
+  // Room left under the cap after the charge, in whole bytes
+  wire signed [ROOM_W-1:0] room = $signed({1'b0, b_depth_reg}) - $signed({{(ROOM_W - CHARGE_W) {1'b0}}, charge});
+
+  reg [SUM_W-1:0] c_net_reg;
+  reg signed [ROOM_W-1:0] c_room_reg;
+  reg c_room_low_reg;
 
   always @(posedge clk) begin
-    c_sum_reg   <= save1 + carry1;
-    c_depth_reg <= b_depth_reg;
+    c_net_reg      <= net;
+    c_room_reg     <= room;
+    c_room_low_reg <= room < ROOM_FLOOR;
   end
 
-  // Stage D: cap at the depth, then charge
-  wire signed [SUM_W-1:0] cap = $signed({{(SUM_W - `MTM_DEPTH_W - FRAC) {1'b0}}, c_depth_reg, {FRAC{1'b0}}});
-  wire signed [SUM_W-1:0] capped = (c_sum_reg > cap) ? cap : c_sum_reg;
-  wire signed [SUM_W-1:0] charged = capped -
-      $signed({{(SUM_W - CHARGE_W - FRAC) {1'b0}}, charge, {FRAC{1'b0}}});
-  wire signed [SUM_W-1:0] floored = (floor_enable && charged < FLOOR) ? FLOOR : charged;
+  // Stage D: cap, then hold a CIR bucket at its floor. A whole-byte compare is
+  // enough, because the cap and the floor have no fraction bits.
+  wire signed [WHOLE_W-1:0] net_whole = c_net_reg[SUM_W-1:FRAC];
+  wire net_fraction = |c_net_reg[FRAC-1:0];
+  wire [WHOLE_W:0] over_room;
+  wire [WHOLE_W:0] over_floor;
+
+  mtm_shape_add #(
+      .W(WHOLE_W + 1)
+  ) u_over_room (
+      .a        ({net_whole[WHOLE_W-1], net_whole}),
+      .b        (~{{(WHOLE_W + 1 - ROOM_W) {c_room_reg[ROOM_W-1]}}, c_room_reg}),
+      .carry_in (1'b1),
+      .sum      (over_room)
+  );
+
+  mtm_shape_add #(
+      .W(WHOLE_W + 1)
+  ) u_over_floor (
+      .a        ({net_whole[WHOLE_W-1], net_whole}),
+      .b        (FLOOR_BYTES[WHOLE_W:0]),
+      .carry_in (1'b0),
+      .sum      (over_floor)
+  );
+
+  wire above_room = !over_room[WHOLE_W] && (over_room != {(WHOLE_W + 1) {1'b0}} || net_fraction);
+  wire below_floor = floor_enable && (above_room ? c_room_low_reg : over_floor[WHOLE_W]);
+  wire [SUM_W-1:0] room_tokens = {{(SUM_W - ROOM_W - FRAC) {c_room_reg[ROOM_W-1]}}, c_room_reg, {FRAC{1'b0}}};
+  wire [WHOLE_W:0] floor_whole = -FLOOR_BYTES;
+  wire [SUM_W-1:0] floor_tokens = {floor_whole[WHOLE_W-1:0], {FRAC{1'b0}}};
+  wire [SUM_W-1:0] result = below_floor ? floor_tokens : above_room ? room_tokens : c_net_reg;
 
   reg signed [TOKEN_W-1:0] d_tokens_reg;
 
   always @(posedge clk) begin
-    d_tokens_reg <= floored[TOKEN_W-1:0];
+    d_tokens_reg <= result[TOKEN_W-1:0];
   end
 
   assign out_tokens = d_tokens_reg;
 
-  wire unused_ok = &{1'b0, floored[SUM_W-1]};
+  wire unused_ok = &{1'b0, result[SUM_W-1], floor_whole[WHOLE_W]};
 
 endmodule

@@ -17,6 +17,7 @@ rtl/mtm_sched_beam.v
 rtl/mtm_sched_engine.v
 rtl/mtm_sched_store.v
 rtl/mtm_sched.v
+rtl/mtm_shape_add.v
 rtl/mtm_shape_refill.v
 rtl/mtm_shape_beams.v
 rtl/mtm_shape_queues.v

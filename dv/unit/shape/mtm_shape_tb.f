@@ -1,5 +1,6 @@
 +incdir+rtl/include
 -f rtl/mtm_common.f
+rtl/mtm_shape_add.v
 rtl/mtm_shape_refill.v
 rtl/mtm_shape_beams.v
 rtl/mtm_shape_queues.v
