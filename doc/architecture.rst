@@ -173,5 +173,6 @@ Unit details
 .. include:: arch/enq.rst
 .. include:: arch/qman.rst
 .. include:: arch/sched.rst
+.. include:: arch/shape.rst
 .. include:: arch/deq.rst
 .. include:: arch/ctrl.rst

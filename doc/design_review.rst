@@ -78,7 +78,10 @@ list in the README carries every case whose test is missing or failing.
      - Target missed or host hang
      - Beam parameters in their own RAM. The sweep writes a bucket back only on an
        epoch change or before its elapsed time could wrap.
-     - Not yet written (shaper not built)
+     - At unit level, ``shape_unit`` (commits and host writes among decisions and
+       closes at full rate, BUSY while synchronizing) and ``shape_unit_rates`` (rates
+       within 0.5% before and after a commit in mid-backlog, no bucket reset). The
+       top-level test is not yet written.
    * - DR-9
      - One beam with packets over 4,608 bytes. Unfinished bytes fell only at packet
        end, so read latency showed as a gap.
@@ -92,7 +95,9 @@ list in the README carries every case whose test is missing or failing.
      - Guarantee lost
      - The CIR bucket saturates at minus one maximum packet (9,216 bytes) when it is
        charged. PIR and link buckets are unchanged.
-     - Not yet written (shaper not built)
+     - At unit level, ``shape_unit`` (the CIR bit against a model that floors the
+       bucket, which fails on a missing floor by granting late). The top-level test
+       is not yet written.
    * - DR-11
      - Queue q holds one 9,000-byte packet and a 64-byte packet for q waits for its
        write response. The scheduler pops q, then the queue manager's round robin
@@ -112,7 +117,10 @@ list in the README carries every case whose test is missing or failing.
      - Burst bound exceeded
      - A packet stays committed until its last beat leaves, and the beam and link
        buckets are charged then with the bytes that left.
-     - Not yet written (shaper not built)
+     - At unit level, ``shape_unit`` (charges of the bytes sent at the close, partial
+       and zero) and ``shape_unit_rates`` (bytes closed in every window within PIR
+       times the window plus PBS plus 9,216). The top-level test with TREADY stalls
+       is not yet written.
    * - DR-13
      - Backlogged DRR queues of 64-byte packets with a quantum of 1,500. Every 24th
        decision slot found 28 bytes of deficit and sent nothing, which gives about

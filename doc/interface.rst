@@ -344,22 +344,154 @@ The ``RESUME`` operation clears the flag. It returns BUSY while copies of the qu
 are still being removed, and OK once it has cleared the flag. Arrivals after the
 RESUME are queued normally. ``QUEUE_STATE.FLAGS`` bit 0 shows the flag.
 
+Shaping
+-------
+
+Every beam has a CIR bucket and a PIR bucket, every queue a maximum-rate bucket, and
+the block one link bucket. A rate is in bytes per clock, unsigned 4.20 fixed point,
+so one step is 2^-20 byte per cycle (733 b/s at 96 MHz) and 0xFFFFFF is just under
+16 bytes per cycle. A bucket holds signed bytes with 20 fraction bits. Every bucket
+starts full, at its reset depth of 16,384 bytes, after ``rst_n``.
+
+Refill and charges
+~~~~~~~~~~~~~~~~~~
+
+A bucket gains its rate once per cycle and never rises above its depth. The shaper
+computes this lazily, as elapsed cycles times rate, and the result is the same as a
+refill in every cycle.
+
+* A queue bucket is charged with the copy's length when the scheduler chooses the
+  copy. A copy that is later released without being sent is not refunded.
+* When a copy closes (its last beat has left ``m_axis``, or it was dropped or
+  aborted), its beam's CIR and PIR buckets and the link bucket are charged with the
+  bytes that left ``m_axis``. A copy that sent nothing charges nothing.
+* A charge that would take a CIR bucket below -9,216 bytes sets it to -9,216
+  bytes. PIR, queue and link buckets are charged in full.
+* A beam's committed bytes are the lengths of its chosen copies that have not yet
+  closed. The link's committed bytes are the sum over all beams.
+
+A beam's charges reach its buckets in the order of the closes and at most one every
+2 cycles, and a queue's charges in the order of the decisions. Up to eight closes
+that sent bytes wait for their charge. The closes of copies that sent bytes must
+therefore number at most W/2 + 8 in every window of W cycles, which every copy of
+two beats or more meets. A charge is applied to the bucket refilled to the cycle
+in which the shaper applies it, a few cycles after the close or decision.
+
+Eligibility
+~~~~~~~~~~~
+
+The scheduler sees four conditions:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Condition
+     - Holds when
+   * - Queue under its rate
+     - Its rate is not 0 and its bucket is 0 or more
+   * - Beam under CIR
+     - Its CIR is not 0 and its CIR bucket covers its committed bytes
+   * - Beam under PIR
+     - Its PIR is not 0 and its PIR bucket covers its committed bytes
+   * - Link open
+     - The link rate is not 0 and the link bucket covers the link's committed bytes
+
+A rate of 0 stops the bucket's owner even while the bucket holds tokens. A beam with
+a CIR of 0 is never in the CIR tier.
+
+The conditions are never granted early. A condition seen by the scheduler holds for
+every decision made two or more cycles before, every close so far and every refill.
+A condition that becomes true is granted late by at most these times:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Condition
+     - Late by at most
+     - Measured by ``make test`` (``shape_unit``)
+   * - Link open
+     - 3 cycles
+     - not measured
+   * - Beam under CIR or PIR
+     - 96 cycles (1 us) while charges leave every other cycle free
+     - 68 cycles
+   * - Queue under its rate
+     - 1.5 cycles per queue that waits for tokens, 384 cycles with all 256 waiting
+     - 256 cycles
+
+A queue waits for tokens when its bucket is negative, or its rate is 0, or it has
+been chosen since its last check with less than 9,216 bytes in its bucket. With up
+to 64 such queues the queue condition is late by 1 us at most. Because the tokens
+accumulate while a grant is late, a late grant costs no rate as long as the depth
+holds the rate times the lateness.
+
+A beam's output in any window of W cycles stays within its PIR times W plus its PBS
+plus 9,216 bytes, and the same holds for the link, even when ``m_axis_tready`` stalls
+in the middle of a packet.
+
+Rate changes
+~~~~~~~~~~~~
+
+Rates and depths of the shaper, and the beam weights of the scheduler, live in two
+banks. Host writes go to the shadow bank and a write of 1 to ``COMMIT`` bit 0 makes
+the shadow bank active at one cycle, the commit cycle. Every bucket then refills
+with the old rate up to the commit cycle and with the new rate after it, and is
+capped at the new depth from the commit cycle on. A commit never resets a bucket.
+
+After the commit the shaper copies the new active bank into the shadow bank and
+brings every bucket to the new bank, which takes up to about 2,000 cycles under
+full traffic (1,917 cycles measured by ``make test``, ``shape_unit``). Until then ``COMMIT`` bit 0 reads
+1, and a rate set to 0 or a smaller depth may not yet show in the eligibility of
+the entries not yet reached. When it is done the ``COMMIT`` interrupt is raised.
+
+Table access
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Access
+     - Result
+   * - WRITE of a rate or depth
+     - The value, or 2^24-1 if larger, goes to the shadow bank. Returns BUSY, and
+       changes nothing, from the commit cycle until the banks are synchronized.
+   * - READ of a rate or depth
+     - The shadow bank's value. Returns BUSY while the banks are being synchronized.
+   * - READ of ``CIR_TOKENS``, ``PIR_TOKENS`` or a queue's ``TOKENS``
+     - The bucket as last written, not refilled to the read cycle, sign-extended to
+       64 bits
+   * - READ of the link's ``TOKENS``
+     - The link bucket in the cycle the command is taken, sign-extended to 64 bits
+   * - Any command before initialization is done
+     - BUSY
+
+A command is checked in this order: BUSY before initialization, BAD_OP for an
+operation other than READ and WRITE, BAD_FIELD for an unknown field or a write to a
+``TOKENS`` field, and BAD_INDEX for a beam above 31, a queue above 255 or a link
+index other than 0.
+
+A WRITE that meets a commit is written to the shadow bank when the shaper performs
+it before the commit cycle, and then becomes active with the commit. From the
+commit cycle on it returns BUSY. A WRITE never meets the copy of the banks on the
+same entry, because the copy runs only while writes return BUSY. A READ of a bucket
+that meets a charge of the same bucket returns the value before or after the charge,
+and which one is free.
+
+Soft reset
+~~~~~~~~~~
+
+``CTRL.SOFT_RESET`` clears the committed bytes of every beam and of the link and
+drops the charges that were still waiting, and keeps every bucket, rate and depth.
+
 Shaping and WRED
 ----------------
 
-The shaper, WRED and ECN marking are not built yet. These rules are fixed now so
-that the tests can be written against them.
+WRED and ECN marking are not built yet. These rules are fixed now so that the tests
+can be written against them.
 
-* Rates are bytes per clock in unsigned 4.20 fixed point. Buckets hold signed bytes
-  with 20 fraction bits and are refilled lazily as elapsed cycles times rate, capped
-  at their depth.
-* A copy is charged to its beam's CIR and PIR buckets and to the link bucket when
-  its last beat leaves ``m_axis``, with the bytes that left. Until then its full
-  length stays committed against those buckets. A beam's output in any window then
-  stays within its rate times the window plus its depth plus 9,216 bytes, even when
-  ``m_axis_tready`` stalls in the middle of a packet.
-* When a charge would take a CIR bucket below -9,216 bytes, the bucket is set to
-  -9,216 bytes. PIR and link buckets are charged in full.
 * WRED marks a selected copy instead of dropping it when its profile enables ECN
   and the packet's ECN field is 01, 10 or 11. A packet whose field is already 11
   (CE) is forwarded unchanged and counted as marked.

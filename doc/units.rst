@@ -143,8 +143,27 @@ the scheduler lowers the beam's unfinished bytes by it. ``sc_*`` is a pulse when
 popped copy closes (its last beat has left, it was dropped for age, or it was
 aborted), with the beam, the full length that the scheduler committed and the bytes
 that left m_axis (``sc_sent``). The scheduler lowers committed bytes by
-``sc_length`` and unfinished bytes by ``sc_length - sc_sent``. Buckets (when the
-shaper exists) are charged by ``sc_sent`` at that moment.
+``sc_length`` and unfinished bytes by ``sc_length - sc_sent``. The shaper takes the same pulses (see below).
+
+Decisions and eligibility (sched and shape)
+-------------------------------------------
+
+The scheduler sends one ``dc_valid`` pulse per decision, with ``dc_queue`` and
+``dc_length``, at most one every 6 cycles. The beam is the queue's upper
+``BEAM_W`` bits. The shaper charges the queue's bucket with ``dc_length`` and adds it
+to the committed bytes of the beam and of the link. On each ``sc_valid`` pulse from
+deq it charges the beam's CIR and PIR buckets and the link bucket with ``sc_sent``
+and removes ``sc_length`` from the committed bytes. A close with ``sc_sent`` of 0 is
+a release without a charge. Closes with bytes sent may come in any cycle, but at
+most W/2 + 8 in any window of W cycles.
+
+The shaper drives ``sh_queue_ok``, ``sh_cir_ok``, ``sh_pir_ok`` and ``sh_link_ok``
+from flops. Each bit counts every decision whose ``dc_valid`` came two or more cycles
+earlier, so the scheduler must not sample a queue's or a beam's bits sooner than two
+cycles after its own decision for that queue or beam. A bit can be late to rise
+but never early. Every popped copy must close on ``sc_*`` exactly once, including
+a pop that finds its queue empty, or the beam keeps its committed bytes until a
+soft reset.
 
 Host table access (ctrl to owners)
 ----------------------------------

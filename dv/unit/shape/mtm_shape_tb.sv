@@ -655,6 +655,50 @@ module mtm_shape_tb;
     traffic_on = 1;
   endtask
 
+  // CIR floor: excess traffic on a beam with a CIR of 1 byte a cycle would put
+  // its bucket 80,000 bytes in debt, but the floor holds it at -9,216, so the CIR
+  // bit returns about 9,216 cycles after the traffic stops (DR-10)
+  task automatic cir_floor_check(input int beam);
+    longint stopped;
+    longint waited;
+    traffic_on = 0;
+    while (copies.size() != 0) tick();
+    do begin
+      while (shadow_busy) tick();
+      host_write(TBL_BEAM, 0, beam, 64'd1 << 20);
+    end while (host_code != RC_OK);
+    do begin
+      while (shadow_busy) tick();
+      host_write(TBL_BEAM, 2, beam, 16384);
+    end while (host_code != RC_OK);
+    commit_wanted = 1;
+    while (commit_wanted || shadow_busy) tick();
+    repeat (20000) tick();
+    for (int packet = 0; packet < 20; packet++) begin
+      @(negedge clk);
+      dc_valid  <= 1'b1;
+      dc_queue  <= beam << CLASS_W;
+      dc_length <= 14'd5000;
+      @(negedge clk);
+      dc_valid <= 1'b0;
+      repeat (3) @(negedge clk);
+      sc_valid  <= 1'b1;
+      sc_beam   <= beam[BEAM_W-1:0];
+      sc_length <= 14'd5000;
+      sc_sent   <= 14'd5000;
+      @(negedge clk);
+      sc_valid <= 1'b0;
+    end
+    stopped = cycle;
+    while (!sh_cir_ok[beam] && cycle - stopped < 30000) @(negedge clk);
+    waited = cycle - stopped;
+    $display("beam %0d CIR bit back %0d cycles after the excess phase", beam, waited);
+    if (waited < 9216 - 256 || waited > 9216 + 256) begin
+      fail($sformatf("CIR bit of beam %0d back after %0d cycles, expected about 9,216", beam, waited));
+    end
+    traffic_on = 1;
+  endtask
+
   // Rate test: every beam of a set sends whenever its PIR bit and its queue's
   // bit allow, and the bytes over a long run must match the configured rate
   longint rate_bytes[4];
@@ -834,6 +878,8 @@ module mtm_shape_tb;
       $display("random traffic with host commands and commits");
       run_traffic(run_cycles / 2, 40);
       drain();
+      $display("CIR floor after an excess phase");
+      cir_floor_check($urandom_range(0, NB - 1));
       $display("soft reset in traffic");
       run_traffic(3000, 40);
       traffic_on = 0;
