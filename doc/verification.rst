@@ -4,7 +4,7 @@ Verification
 The block has one transaction-level reference model, written in Python from
 :doc:`interface` alone. The top-level tests run scenarios through a SystemVerilog
 testbench in the simulator, and the model turns the same scenario into the expected
-per-beam output, drops and counters. The hardest units (alloc, enq, sched) also have
+per-beam output, drops and counters. The hardest units (alloc, enq, sched, shape) also have
 testbenches of their own, and the shared blocks each have a short test. Expected
 values come from the model or from a model inside a unit testbench, never from the
 design.
@@ -407,6 +407,51 @@ values of the worked example are checked by the testbench, from the expected dat
 Unit tests
 ----------
 
+Shaper
+~~~~~~
+
+``dv/unit/shape/mtm_shape_tb.sv`` drives ``mtm_shape`` at full size with a bucket
+model of its own, written from the shaping section of :doc:`interface`. The model
+refills every bucket in every cycle, charges the queues at the decision and the beams
+and the link at the close, floors the CIR buckets and follows the two banks. The
+decisions come 6 cycles apart or more on random queues with random lengths, and each
+copy closes 3 to 300 cycles later with all, part or none of its bytes sent, with
+bursts of closes in consecutive cycles. Random host writes and reads of every shadow
+field and bucket run beside the traffic, with commits in the middle of it, and
+rates of 0 and full scale.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - Never early
+     - A set bit holds in the model, counting the decisions of two cycles before and
+       more, except in the 2,500 cycles after a commit while the banks are
+       synchronized
+   * - Late grants
+     - A bit whose model condition has held with 2,048 bytes to spare for 200 cycles
+       (beams), 700 cycles (queues) or 8 cycles (link) is set
+   * - Host
+     - A READ returns the shadow value written, BUSY only while the banks are
+       synchronized or a commit met the command, a stored bucket is never above the
+       model's bucket, and the error codes of the specification
+   * - CIR floor
+     - After 100,000 bytes of excess on a beam with a CIR of 1 byte a cycle, its CIR
+       bit returns 9,216 cycles (within 256) after the traffic stops
+   * - Idle
+     - After a drain, no beam and not the link holds committed bytes
+   * - Soft reset
+     - A soft reset in traffic, and the traffic after it under the same checks
+
+With ``+mode=1`` (``shape_unit_rates``) four beams send whenever their PIR, queue
+and link bits allow, and every copy closes 100 cycles plus its beats later. The
+bytes closed after a warm-up of 30% of each phase must match the PIR within 0.5%,
+before and after a commit that changes every rate in mid-backlog, and the bytes
+closed in every window must stay within the PIR times the window plus the PBS plus
+9,216.
+
 Test plan
 ---------
 
@@ -756,6 +801,12 @@ Simulation checkers
    * - ``mtm_enq_formal_sva``
      - ``enq_*``
      - No record reused before its last decrement, every chain returned once
+   * - ``mtm_shape_sva``
+     - ``shape_unit*``
+     - Committed bytes never below zero or wrapped, a close never removes more than
+       its beam holds, room for every charge and decision, ``shadow_busy`` after
+       every commit and no commit while busy, one answer per host request, 6 cycles
+       between decisions
 
 The free-list checker sees only the head and the tail of a returned chain, so it
 trusts a held mark only until the next chain of three or more comes back. The

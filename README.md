@@ -104,13 +104,16 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | DRR byte shares against quantum ratio | within 1% | within 0.15% | `make test` (`top_drr_shares`) |
 | Bytes sent on a beam after its XOFF rises | at most 9,216 | 8,720 | `make test` (`top_xoff_headroom`) |
 | Flip-flops | below 30,000 | 20,787 | `make synth` |
+| Flip-flops of the shaper alone | about 1,500 | 3,122 | `make synth TOP=mtm_shape` |
+| Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +0.04 ns (-0.85 ns with ideal clock and fan-out wires) | `make synth TOP=mtm_shape` |
+| Beam rate against its PIR, unit level, 2 to 5 bytes a cycle | within 0.5% | within 0.25% | `make test` (`shape_unit_rates`) |
 | Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +0.02 ns (-1.22 ns with ideal clock and fan-out wires) | `make synth` |
 | Setup slack after layout, slow corner | 0 or more | -0.27 ns (-0.13 ns on an earlier RTL) | `make pnr` |
 | Hold slack after layout, fast corner | 0 or more | +0.08 ns | `make pnr` |
 | Router DRC errors | 0 | 0 | `make pnr` |
 
-Beam rates within 0.5% and the burst bound in every window need the shaper, which is
-not built, so they are not measured yet. `make pnr` and `make equiv` run outside CI;
+Beam rates within 0.5% and the burst bound in every window are measured at the
+shaper's unit level only, because the shaper is not wired into the top yet. `make pnr` and `make equiv` run outside CI;
 the last `make pnr` run routed every net of the full top with no router DRC error and
 met hold at both corners, but missed setup at the slow corner (see the known issues).
 
@@ -123,9 +126,11 @@ Features not built yet:
   seed register has no user yet.
 - Multicast groups: every multicast packet is dropped as a metadata error, and the
   multicast forms of DR-4 and of the flush corner case are not tested.
-- The shaper (CIR, PIR, queue and link buckets, lazy refill, rate commit), the
-  beam-level weighted DRR and the rules of DR-8, DR-10 and DR-12. Beams are served
-  round robin with no rate limit.
+- The shaper (`mtm_shape`: CIR, PIR, queue and link buckets, lazy refill, rate
+  commit with its shadow banks) is built and passes its unit tests, but is not wired
+  into the top yet, and neither is the beam-level weighted DRR. Beams are served
+  round robin with no rate limit, and DR-8, DR-10 and DR-12 are covered at unit level
+  only.
 - Per-queue and per-beam statistics with snapshot and clear-on-read. Only the global
   counters exist.
 - Register shadows and COMMIT.
@@ -162,3 +167,18 @@ Known faults and weaknesses:
   under its 30,000 flop target.
 - A whole-top equivalence check does not finish within 15 minutes, so `make
   equiv-units` proves each unit instead.
+- The shaper has 3,122 flops against its allotment of 1,500: the eligibility bits and
+  their margins (642), the committed bytes of the beams (512) and three refill
+  pipelines (about 830). Its ideal-wire slack is -0.85 ns after two attempts (the
+  link bucket's one-cycle refill and compare, and the 46-bit sum of the refill, where
+  the synthesis builds a ripple adder).
+- A queue's eligibility is late by up to 1.5 cycles per queue waiting for tokens, so
+  more than 64 waiting queues make it later than the 1 us of the plan (384 cycles with
+  all 256 waiting). A beam's is late by at most 1 us only while charges leave every
+  other cycle of the beam engine free.
+- The shaper charges one close with bytes sent every 2 cycles and holds eight waiting,
+  so more than W/2 + 8 such closes in W cycles (a long run of copies of one beat) would
+  overflow its charge FIFO. An assertion flags it; no test reaches it.
+- After a commit, a rate of 0 or a smaller depth shows in the eligibility bits only
+  when the synchronizing pass reaches the entry, up to about 2,000 cycles later under
+  full traffic.
