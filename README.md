@@ -152,9 +152,12 @@ Known faults and weaknesses:
   with ideal wires, although its layout estimate meets the clock.
 - The formal proofs run with `make formal` and are not in CI yet. Their depths and
   results are in the verification guide.
-- Mutants M012 and M031 survive their tests (their rows in `dv/mutants/mutants.tsv`
+- Mutants M012, M031 and M035 survive their tests (their rows in `dv/mutants/mutants.tsv`
   give the reasons). M012 is equivalent by the read-ready rule but not proved, and M031
-  only adds scheduler evaluations, which no test loads enough to see.
+  only adds scheduler evaluations, which no test loads enough to see. M035 sets the
+  shaper's PIR margins at reset to the value that the first check computes anyway, so
+  it only grants a beam decided in the first pass after initialization early, which
+  the specification allows.
 - A datapath soft reset in every phase of the admit decision frame is not in the
   suite; the regression pulses it only in the soft-reset scenarios and unit tests.
 - Line and branch coverage is not measured yet.
