@@ -374,7 +374,10 @@ A beam's charges reach its buckets in the order of the closes and at most one ev
 2 cycles, and a queue's charges in the order of the decisions. Up to eight closes
 that sent bytes wait for their charge. The closes of copies that sent bytes must
 therefore number at most W/2 + 8 in every window of W cycles, which every copy of
-two beats or more meets. A charge is applied to the bucket refilled to the cycle
+two beats or more meets. From a commit until the banks are synchronized, a charge
+that is the first touch of its bucket takes twice as long, so the closes that sent
+bytes must then number at most W/4 + 8 in every window of W cycles, which every
+copy of four beats (49 bytes) or more meets. A charge is applied to the bucket refilled to the cycle
 in which the shaper applies it, a few cycles after the close or decision.
 
 Eligibility

@@ -341,6 +341,7 @@ module mtm_shape_tb;
   int sc_gap;
   bit commit_wanted;
   int burst_closes;
+  bit force_decision;
   int traffic_on;
   int max_committed;
   longint commit_seen_at;
@@ -360,7 +361,7 @@ module mtm_shape_tb;
 
     // Decision: one per 6 cycles at most, within the committed limit
     do_dc = 0;
-    if (traffic_on != 0 && cycle - last_dc_cycle >= 6 && $urandom_range(0, 3) != 0) begin
+    if (traffic_on != 0 && cycle - last_dc_cycle >= 6 && ($urandom_range(0, 3) != 0 || force_decision)) begin
       q = $urandom_range(0, NQ - 1);
       if (mode == 1) q = $urandom_range(0, 3) << CLASS_W;
       len = ($urandom_range(0, 3) == 0) ? $urandom_range(1, MAX_PKT) : $urandom_range(1, 1500);
@@ -369,6 +370,7 @@ module mtm_shape_tb;
     dc_valid  <= do_dc;
     dc_queue  <= do_dc ? q[QUEUE_W-1:0] : 'x;
     dc_length <= do_dc ? len[LEN_W-1:0] : 'x;
+    force_decision = 0;
     if (do_dc) begin
       last_dc_cycle = cycle;
       decisions++;
@@ -400,8 +402,13 @@ module mtm_shape_tb;
     sc_sent   <= do_sc ? copy.sent[LEN_W-1:0] : 'x;
     if (do_sc) begin
       closes++;
+      // Space the closes that send bytes as the specification asks: two cycles
+      // apart with short bursts, and four apart while the banks synchronize
       if (copy.sent != 0) begin
-        if (burst_closes > 0) begin
+        if (shadow_busy) begin
+          sc_gap = 4;
+          burst_closes = 0;
+        end else if (burst_closes > 0) begin
           burst_closes--;
         end else begin
           sc_gap = 2;
@@ -894,8 +901,31 @@ module mtm_shape_tb;
       recent_valid[0] = 0;
       recent_valid[1] = 0;
       traffic_on = 1;
+
+      // Decide and read the link in the first cycle after the soft reset
+      force_decision = 1;
+      fork
+        tick();
+        host_read_tokens(TBL_LINK, 0);
+      join
       $display("traffic after the soft reset");
       run_traffic(run_cycles / 2, 20);
+      drain();
+
+      $display("reset in traffic");
+      run_traffic(2000, 40);
+      @(negedge clk);
+      rst_n <= 1'b0;
+      repeat (5) @(negedge clk);
+      copies.delete();
+      model_reset();
+      rst_n <= 1'b1;
+      host_command(TBL_QUEUE, 0, 2, 0, 0);
+      if (host_code != RC_BUSY) fail($sformatf("command after reset returned %0d", host_code));
+      while (!init_done) @(negedge clk);
+      settle_until = cycle + 2 * COMMIT_SETTLE;
+      repeat (2 * COMMIT_SETTLE) tick();
+      run_traffic(5000, 40);
       drain();
     end
 
