@@ -185,16 +185,25 @@ module mtm_shape_queues #(
   reg sync_reg;
   reg sync_tail_reg;
 
-  // Find a queue among the operations in flight
-  function automatic busy_queue(input [QUEUE_W-1:0] candidate);
-    begin
-      busy_queue = (p1_valid_reg && p1_kind_reg != OP_TOKENS && p1_queue_reg == candidate) ||
-          (p2_valid_reg && p2_queue_reg == candidate) ||
-          (p3_valid_reg && p3_queue_reg == candidate) ||
-          (p4_valid_reg && p4_queue_reg == candidate) ||
-          (p5_valid_reg && p5_queue_reg == candidate);
+  // Find the candidates of the issue among the operations in flight
+  wire [QUEUE_W-1:0] candidate[0:2];
+  wire [2:0] candidate_busy;
+
+  assign candidate[0] = wait_queue_reg[0];
+  assign candidate[1] = wait_queue_reg[1];
+  assign candidate[2] = sweep_reg;
+
+  genvar index;
+  generate
+    for (index = 0; index < 3; index = index + 1) begin : g_busy
+      assign candidate_busy[index] =
+          (p1_valid_reg && p1_kind_reg != OP_TOKENS && p1_queue_reg == candidate[index]) ||
+          (p2_valid_reg && p2_queue_reg == candidate[index]) ||
+          (p3_valid_reg && p3_queue_reg == candidate[index]) ||
+          (p4_valid_reg && p4_queue_reg == candidate[index]) ||
+          (p5_valid_reg && p5_queue_reg == candidate[index]);
     end
-  endfunction
+  endgenerate
 
   // Issue one operation a cycle: charge, host, then sweep. The sweep waits while
   // any charge waits, because its writes would keep the charges out. Nothing
@@ -204,14 +213,14 @@ module mtm_shape_queues #(
   wire host_param = host_kind != HOST_TOKENS;
   wire host_refused = host_param && host_locked;
 
-  wire issue_first = port_free && wait_valid_reg[0] && !busy_queue(wait_queue_reg[0]);
+  wire issue_first = port_free && wait_valid_reg[0] && !candidate_busy[0];
   wire issue_second = port_free && !issue_first && wait_valid_reg[1] &&
-      wait_queue_reg[1] != wait_queue_reg[0] && !busy_queue(wait_queue_reg[1]) &&
+      wait_queue_reg[1] != wait_queue_reg[0] && !candidate_busy[1] &&
       !(p1_valid_reg && p1_charge_reg);
   wire issue_charge = issue_first || issue_second;
   wire issue_host = port_free && !issue_charge && host_valid;
   wire issue_sweep = port_free && wait_valid_reg == 2'b00 && !host_valid && sweep_found_reg &&
-      !busy_queue(sweep_reg);
+      !candidate_busy[2];
   wire issue_bucket = issue_charge || issue_sweep || (issue_host && host_kind == HOST_TOKENS);
 
   reg [QUEUE_W-1:0] issue_queue;
