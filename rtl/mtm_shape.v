@@ -194,7 +194,7 @@ module mtm_shape #(
 
   always @(posedge clk) begin
     if (take) begin
-      pend_kind_reg  <= request_kind;
+      pend_kind_reg <= request_kind;
       pend_field_reg <= table_beam ? (field_tokens ? {1'b0, host_req_field == `MTM_FLD_SHB_PIR_TOKENS} :
                                       host_req_field[1:0]) : {1'b0, host_req_field[0]};
       pend_index_reg <= host_req_index[QUEUE_W-1:0];
@@ -236,13 +236,17 @@ module mtm_shape #(
   reg [LINK_OWED_W-1:0] link_owed_reg;
   reg link_ok_reg;
 
-  wire signed [SUM_W-1:0] link_sum = {link_tokens_reg[TOKEN_W-1], link_tokens_reg} +
-      $signed({{(SUM_W - RATE_W) {1'b0}}, link_rate_reg});
-  wire signed [SUM_W-1:0] link_cap = $signed({{(SUM_W - DEPTH_W - FRAC) {1'b0}}, link_depth_reg, {FRAC{1'b0}}});
+  wire signed [SUM_W-1:0] link_sum = {link_tokens_reg[TOKEN_W-1], link_tokens_reg} + $signed(
+      {{(SUM_W - RATE_W) {1'b0}}, link_rate_reg}
+  );
+  wire signed [SUM_W-1:0] link_cap = $signed(
+      {{(SUM_W - DEPTH_W - FRAC) {1'b0}}, link_depth_reg, {FRAC{1'b0}}}
+  );
   wire signed [SUM_W-1:0] link_capped = (link_sum > link_cap) ? link_cap : link_sum;
   wire [LEN_W-1:0] link_charge = sc_valid_reg ? sc_sent_reg : {LEN_W{1'b0}};
-  wire signed [SUM_W-1:0] link_next = link_capped -
-      $signed({{(SUM_W - LEN_W - FRAC) {1'b0}}, link_charge, {FRAC{1'b0}}});
+  wire signed [SUM_W-1:0] link_next = link_capped - $signed(
+      {{(SUM_W - LEN_W - FRAC) {1'b0}}, link_charge, {FRAC{1'b0}}}
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -26,14 +26,14 @@ module mtm_shape_beams #(
     input wire [`MTM_LEN_W-1:0] sc_length,
     input wire [`MTM_LEN_W-1:0] sc_sent,
 
-    input  wire                     host_valid,
-    output wire                     host_ready,
-    input  wire [              1:0] host_kind,
-    input  wire [              1:0] host_field,
-    input  wire [       BEAM_W-1:0] host_beam,
+    input  wire                    host_valid,
+    output wire                    host_ready,
+    input  wire [             1:0] host_kind,
+    input  wire [             1:0] host_field,
+    input  wire [      BEAM_W-1:0] host_beam,
     input  wire [ `MTM_RATE_W-1:0] host_value,
-    output wire                     host_done,
-    output wire                     host_busy,
+    output wire                    host_done,
+    output wire                    host_busy,
     output wire [`MTM_TOKEN_W-1:0] host_data,
 
     output wire [(1<<BEAM_W)-1:0] cir_ok,
@@ -69,7 +69,9 @@ module mtm_shape_beams #(
   localparam [RATE_W-1:0] RESET_CIR = {RATE_W{1'b0}};
   localparam [RATE_W-1:0] RESET_PIR = {RATE_W{1'b1}};
   localparam [DEPTH_W-1:0] RESET_DEPTH = 24'd16384;
-  localparam [TOKEN_W-1:0] RESET_TOKENS = {{(TOKEN_W - DEPTH_W - FRAC) {1'b0}}, RESET_DEPTH, {FRAC{1'b0}}};
+  localparam [TOKEN_W-1:0] RESET_TOKENS = {
+    {(TOKEN_W - DEPTH_W - FRAC) {1'b0}}, RESET_DEPTH, {FRAC{1'b0}}
+  };
   localparam [HALF_W-1:0] RESET_HALF = {RESET_DEPTH, RESET_DEPTH, RESET_PIR, RESET_CIR};
 
   // Operations
@@ -381,11 +383,11 @@ module mtm_shape_beams #(
   end
 
   always @(posedge clk) begin
-    p1_kind_reg <= issue_kind;
+    p1_kind_reg  <= issue_kind;
     p1_retry_reg <= issue_retry;
-    p1_beam_reg <= issue_beam;
-    p1_sync_reg <= issue_sweep && sync_reg;
-    p1_last_reg <= issue_sweep && sync_reg && (&sweep_reg);
+    p1_beam_reg  <= issue_beam;
+    p1_sync_reg  <= issue_sweep && sync_reg;
+    p1_last_reg  <= issue_sweep && sync_reg && (&sweep_reg);
   end
 
   // Drop the charges in flight at a soft reset
@@ -406,35 +408,36 @@ module mtm_shape_beams #(
   end
 
   always @(posedge clk) begin
-    p2_beam_reg      <= p1_beam_reg;
+    p2_beam_reg <= p1_beam_reg;
     p2_sync_last_reg <= p1_last_reg;
-    p2_write_reg     <= (p1_kind_reg == OP_CHARGE) || crossing || (elapsed >= HALF_WRAP);
-    p2_cross_reg     <= crossing;
-    p2_epoch_reg     <= crossing ? bank : word_epoch;
-    p2_charge_reg    <= p1_charge_now ? p1_sent : {CHARGE_W{1'b0}};
-    p2_rate_ok_reg   <= {active_half[2*RATE_W-1:RATE_W] != {RATE_W{1'b0}},
-                         active_half[RATE_W-1:0] != {RATE_W{1'b0}}};
-    p3_beam_reg      <= p2_beam_reg;
-    p4_beam_reg      <= p3_beam_reg;
+    p2_write_reg <= (p1_kind_reg == OP_CHARGE) || crossing || (elapsed >= HALF_WRAP);
+    p2_cross_reg <= crossing;
+    p2_epoch_reg <= crossing ? bank : word_epoch;
+    p2_charge_reg <= p1_charge_now ? p1_sent : {CHARGE_W{1'b0}};
+    p2_rate_ok_reg <= {
+      active_half[2*RATE_W-1:RATE_W] != {RATE_W{1'b0}}, active_half[RATE_W-1:0] != {RATE_W{1'b0}}
+    };
+    p3_beam_reg <= p2_beam_reg;
+    p4_beam_reg <= p3_beam_reg;
     p3_sync_last_reg <= p2_sync_last_reg;
     p4_sync_last_reg <= p3_sync_last_reg;
-    p3_write_reg     <= p2_write_reg;
-    p4_write_reg     <= p3_write_reg;
-    p3_cross_reg     <= p2_cross_reg;
-    p4_cross_reg     <= p3_cross_reg;
-    p3_epoch_reg     <= p2_epoch_reg;
-    p4_epoch_reg     <= p3_epoch_reg;
-    p3_charge_reg    <= p2_charge_reg;
-    p4_charge_reg    <= p3_charge_reg;
-    p3_rate_ok_reg   <= p2_rate_ok_reg;
-    p4_rate_ok_reg   <= p3_rate_ok_reg;
-    p5_beam_reg      <= p4_beam_reg;
+    p3_write_reg <= p2_write_reg;
+    p4_write_reg <= p3_write_reg;
+    p3_cross_reg <= p2_cross_reg;
+    p4_cross_reg <= p3_cross_reg;
+    p3_epoch_reg <= p2_epoch_reg;
+    p4_epoch_reg <= p3_epoch_reg;
+    p3_charge_reg <= p2_charge_reg;
+    p4_charge_reg <= p3_charge_reg;
+    p3_rate_ok_reg <= p2_rate_ok_reg;
+    p4_rate_ok_reg <= p3_rate_ok_reg;
+    p5_beam_reg <= p4_beam_reg;
     p5_sync_last_reg <= p4_sync_last_reg;
-    p5_write_reg     <= p4_write_reg;
-    p5_cross_reg     <= p4_cross_reg;
-    p5_epoch_reg     <= p4_epoch_reg;
-    p5_charge_reg    <= p4_charge_reg;
-    p5_rate_ok_reg   <= p4_rate_ok_reg;
+    p5_write_reg <= p4_write_reg;
+    p5_cross_reg <= p4_cross_reg;
+    p5_epoch_reg <= p4_epoch_reg;
+    p5_charge_reg <= p4_charge_reg;
+    p5_rate_ok_reg <= p4_rate_ok_reg;
   end
 
   // Cap a crossing bucket at the smaller depth, because the new depth holds

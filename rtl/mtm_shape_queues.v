@@ -54,7 +54,9 @@ module mtm_shape_queues #(
   // Reset values
   localparam [RATE_W-1:0] RESET_RATE = {RATE_W{1'b1}};
   localparam [DEPTH_W-1:0] RESET_DEPTH = 24'd16384;
-  localparam [TOKEN_W-1:0] RESET_TOKENS = {{(TOKEN_W - DEPTH_W - FRAC) {1'b0}}, RESET_DEPTH, {FRAC{1'b0}}};
+  localparam [TOKEN_W-1:0] RESET_TOKENS = {
+    {(TOKEN_W - DEPTH_W - FRAC) {1'b0}}, RESET_DEPTH, {FRAC{1'b0}}
+  };
   localparam [HALF_W-1:0] RESET_HALF = {RESET_DEPTH, RESET_RATE};
 
   // Operations
@@ -224,7 +226,7 @@ module mtm_shape_queues #(
   wire issue_bucket = issue_charge || issue_sweep || (issue_host && host_kind == HOST_TOKENS);
 
   reg [QUEUE_W-1:0] issue_queue;
-  reg [ KIND_W-1:0] issue_kind;
+  reg [KIND_W-1:0] issue_kind;
 
   always @(*) begin
     if (issue_charge) begin

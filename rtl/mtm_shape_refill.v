@@ -10,8 +10,8 @@ module mtm_shape_refill #(
 
     input wire signed [`MTM_TOKEN_W-1:0] in_tokens,
     input wire        [      TIME_W-1:0] in_elapsed,
-    input wire        [  `MTM_RATE_W-1:0] in_rate,
-    input wire        [ `MTM_DEPTH_W-1:0] in_depth,
+    input wire        [ `MTM_RATE_W-1:0] in_rate,
+    input wire        [`MTM_DEPTH_W-1:0] in_depth,
 
     input wire [CHARGE_W-1:0] charge,
     input wire                floor_enable,
@@ -65,35 +65,32 @@ module mtm_shape_refill #(
   wire [SUM_W-1:0] term2 = {{(SUM_W - PART_W - 8) {1'b0}}, b_part1_reg, 8'd0};
   wire [SUM_W-1:0] term3 = {{(SUM_W - PART_W - 16) {1'b0}}, b_part2_reg, 16'd0};
   wire [SUM_W-1:0] term4 = ~{{(SUM_W - CHARGE_W - FRAC) {1'b0}}, charge, {FRAC{1'b0}}};
-  wire [SUM_W-1:0] save0;
-  wire [SUM_W-1:0] carry0;
-  wire [SUM_W-1:0] save1;
-  wire [SUM_W-1:0] carry1;
-  wire [SUM_W-1:0] save2;
-  wire [SUM_W-1:0] carry2;
+  wire [SUM_W-1:0] save0 = term0 ^ term1 ^ term2;
+  wire [SUM_W-1:0] major0 = (term0 & term1) | (term0 & term2) | (term1 & term2);
+  wire [SUM_W-1:0] carry0 = {major0[SUM_W-2:0], 1'b0};
+  wire [SUM_W-1:0] save1 = save0 ^ carry0 ^ term3;
+  wire [SUM_W-1:0] major1 = (save0 & carry0) | (save0 & term3) | (carry0 & term3);
+  wire [SUM_W-1:0] carry1 = {major1[SUM_W-2:0], 1'b0};
+  wire [SUM_W-1:0] save2 = save1 ^ carry1 ^ term4;
+  wire [SUM_W-1:0] major2 = (save1 & carry1) | (save1 & term4) | (carry1 & term4);
+  wire [SUM_W-1:0] carry2 = {major2[SUM_W-2:0], 1'b0};
   wire [SUM_W-1:0] net;
-
-  assign save0  = term0 ^ term1 ^ term2;
-  assign carry0 = {(term0[SUM_W-2:0] & term1[SUM_W-2:0]) | (term0[SUM_W-2:0] & term2[SUM_W-2:0]) |
-                   (term1[SUM_W-2:0] & term2[SUM_W-2:0]), 1'b0};
-  assign save1  = save0 ^ carry0 ^ term3;
-  assign carry1 = {(save0[SUM_W-2:0] & carry0[SUM_W-2:0]) | (save0[SUM_W-2:0] & term3[SUM_W-2:0]) |
-                   (carry0[SUM_W-2:0] & term3[SUM_W-2:0]), 1'b0};
-  assign save2  = save1 ^ carry1 ^ term4;
-  assign carry2 = {(save1[SUM_W-2:0] & carry1[SUM_W-2:0]) | (save1[SUM_W-2:0] & term4[SUM_W-2:0]) |
-                   (carry1[SUM_W-2:0] & term4[SUM_W-2:0]), 1'b0};
 
   mtm_shape_add #(
       .W(SUM_W)
   ) u_net (
-      .a        (save2),
-      .b        (carry2),
-      .carry_in (1'b1),
-      .sum      (net)
+      .a       (save2),
+      .b       (carry2),
+      .carry_in(1'b1),
+      .sum     (net)
   );
 
   // Room left under the cap after the charge, in whole bytes
-  wire signed [ROOM_W-1:0] room = $signed({1'b0, b_depth_reg}) - $signed({{(ROOM_W - CHARGE_W) {1'b0}}, charge});
+  wire signed [ROOM_W-1:0] room = $signed(
+      {1'b0, b_depth_reg}
+  ) - $signed(
+      {{(ROOM_W - CHARGE_W) {1'b0}}, charge}
+  );
 
   reg [SUM_W-1:0] c_net_reg;
   reg signed [ROOM_W-1:0] c_room_reg;
@@ -115,24 +112,26 @@ module mtm_shape_refill #(
   mtm_shape_add #(
       .W(WHOLE_W + 1)
   ) u_over_room (
-      .a        ({net_whole[WHOLE_W-1], net_whole}),
-      .b        (~{{(WHOLE_W + 1 - ROOM_W) {c_room_reg[ROOM_W-1]}}, c_room_reg}),
-      .carry_in (1'b1),
-      .sum      (over_room)
+      .a       ({net_whole[WHOLE_W-1], net_whole}),
+      .b       (~{{(WHOLE_W + 1 - ROOM_W) {c_room_reg[ROOM_W-1]}}, c_room_reg}),
+      .carry_in(1'b1),
+      .sum     (over_room)
   );
 
   mtm_shape_add #(
       .W(WHOLE_W + 1)
   ) u_over_floor (
-      .a        ({net_whole[WHOLE_W-1], net_whole}),
-      .b        (FLOOR_BYTES[WHOLE_W:0]),
-      .carry_in (1'b0),
-      .sum      (over_floor)
+      .a       ({net_whole[WHOLE_W-1], net_whole}),
+      .b       (FLOOR_BYTES[WHOLE_W:0]),
+      .carry_in(1'b0),
+      .sum     (over_floor)
   );
 
   wire above_room = !over_room[WHOLE_W] && (over_room != {(WHOLE_W + 1) {1'b0}} || net_fraction);
   wire below_floor = floor_enable && (above_room ? c_room_low_reg : over_floor[WHOLE_W]);
-  wire [SUM_W-1:0] room_tokens = {{(SUM_W - ROOM_W - FRAC) {c_room_reg[ROOM_W-1]}}, c_room_reg, {FRAC{1'b0}}};
+  wire [SUM_W-1:0] room_tokens = {
+    {(SUM_W - ROOM_W - FRAC) {c_room_reg[ROOM_W-1]}}, c_room_reg, {FRAC{1'b0}}
+  };
   wire [WHOLE_W:0] floor_whole = -FLOOR_BYTES;
   wire [SUM_W-1:0] floor_tokens = {floor_whole[WHOLE_W-1:0], {FRAC{1'b0}}};
   wire [SUM_W-1:0] result = below_floor ? floor_tokens : above_room ? room_tokens : c_net_reg;
@@ -145,6 +144,7 @@ module mtm_shape_refill #(
 
   assign out_tokens = d_tokens_reg;
 
-  wire unused_ok = &{1'b0, result[SUM_W-1], floor_whole[WHOLE_W]};
+  wire unused_ok = &{1'b0, result[SUM_W-1], floor_whole[WHOLE_W], major0[SUM_W-1], major1[SUM_W-1],
+      major2[SUM_W-1]};
 
 endmodule

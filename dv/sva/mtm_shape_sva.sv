@@ -26,7 +26,7 @@ module mtm_shape_sva #(
     input wire host_rsp_valid,
 
     input wire [((1<<BEAM_W)*(`MTM_LEN_W+2))-1:0] owed_reg,
-    input wire [          `MTM_LEN_W+BEAM_W+1:0] link_owed_reg,
+    input wire [           `MTM_LEN_W+BEAM_W+1:0] link_owed_reg,
     input wire                                    charge_space,
     input wire [                             1:0] wait_valid_reg,
     input wire                                    charge_pop

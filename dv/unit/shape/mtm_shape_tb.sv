@@ -208,7 +208,8 @@ module mtm_shape_tb;
 
   // Step the model by one cycle with the inputs that the DUT took in it
   task automatic model_step(input bit took_dc, input int q, input int len, input bit took_sc,
-                            input int beam, input int length, input int sent, input bit took_commit);
+                            input int beam, input int length, input int sent,
+                            input bit took_commit);
     for (int b = 0; b < NB; b++) begin
       cir_tokens[b] = capped(cir_tokens[b] + cir_rate[active][b], cbs[active][b]);
       pir_tokens[b] = capped(pir_tokens[b] + pir_rate[active][b], pbs[active][b]);
@@ -256,7 +257,7 @@ module mtm_shape_tb;
         queue_rate[active][k]  = queue_rate[1-active][k];
         queue_depth[active][k] = queue_depth[1-active][k];
       end
-      link_rate[active]  = link_rate[1-active];
+      link_rate[active] = link_rate[1-active];
       link_depth[active] = link_depth[1-active];
       settle_until = cycle + COMMIT_SETTLE;
     end
@@ -283,13 +284,21 @@ module mtm_shape_tb;
     for (int b = 0; b < NB; b++) begin
       if (settled && sh_cir_ok[b] && (cir_rate[active][b] == 0 ||
                                        cir_tokens[b] < longint'(due[b]) * ONE)) begin
-        fail($sformatf("beam %0d CIR bit set with %0d bytes of tokens against %0d committed",
-                       b, cir_tokens[b] >>> 20, due[b]));
+        fail($sformatf(
+             "beam %0d CIR bit set with %0d bytes of tokens against %0d committed",
+             b,
+             cir_tokens[b] >>> 20,
+             due[b]
+             ));
       end
       if (settled && sh_pir_ok[b] && (pir_rate[active][b] == 0 ||
                                        pir_tokens[b] < longint'(due[b]) * ONE)) begin
-        fail($sformatf("beam %0d PIR bit set with %0d bytes of tokens against %0d committed",
-                       b, pir_tokens[b] >>> 20, due[b]));
+        fail($sformatf(
+             "beam %0d PIR bit set with %0d bytes of tokens against %0d committed",
+             b,
+             pir_tokens[b] >>> 20,
+             due[b]
+             ));
       end
       cir_grant_age[b] = (settled && cir_rate[active][b] != 0 &&
                           cir_tokens[b] >= longint'(committed[b]) * ONE + SLACK && !sh_cir_ok[b]) ?
@@ -325,7 +334,8 @@ module mtm_shape_tb;
     end
 
     if (settled && sh_link_ok && (link_rate[active] == 0 || link_tokens < longint'(link_due) * ONE)) begin
-      fail($sformatf("link bit set with %0d bytes against %0d committed", link_tokens >>> 20, link_due));
+      fail($sformatf(
+           "link bit set with %0d bytes against %0d committed", link_tokens >>> 20, link_due));
     end
     link_grant_age = (settled && link_rate[active] != 0 &&
                       link_tokens >= longint'(link_committed) * ONE + SLACK && !sh_link_ok) ?
@@ -361,7 +371,9 @@ module mtm_shape_tb;
 
     // Decision: one per 6 cycles at most, within the committed limit
     do_dc = 0;
-    if (traffic_on != 0 && cycle - last_dc_cycle >= 6 && ($urandom_range(0, 3) != 0 || force_decision)) begin
+    if (traffic_on != 0 && cycle - last_dc_cycle >= 6 && ($urandom_range(
+            0, 3
+        ) != 0 || force_decision)) begin
       q = $urandom_range(0, NQ - 1);
       if (mode == 1) q = $urandom_range(0, 3) << CLASS_W;
       len = ($urandom_range(0, 3) == 0) ? $urandom_range(1, MAX_PKT) : $urandom_range(1, 1500);
@@ -374,9 +386,11 @@ module mtm_shape_tb;
     if (do_dc) begin
       last_dc_cycle = cycle;
       decisions++;
-      copy.beam = q >> CLASS_W;
+      copy.beam   = q >> CLASS_W;
       copy.length = len;
-      case ($urandom_range(0, 9))
+      case ($urandom_range(
+          0, 9
+      ))
         0: copy.sent = 0;
         1: copy.sent = $urandom_range(1, len);
         default: copy.sent = len;
@@ -482,8 +496,8 @@ module mtm_shape_tb;
     endcase
   endfunction
 
-  task automatic set_shadow(input int table_id, input int field, input int index, input longint value,
-                            input int bank);
+  task automatic set_shadow(input int table_id, input int field, input int index,
+                            input longint value, input int bank);
     case (table_id)
       TBL_BEAM:
       case (field)
@@ -503,7 +517,8 @@ module mtm_shape_tb;
 
   // Write a shadow field and check the outcome: OK puts the value in the bank
   // that was the shadow when the write was done, BUSY changes nothing
-  task automatic host_write(input int table_id, input int field, input int index, input longint value);
+  task automatic host_write(input int table_id, input int field, input int index,
+                            input longint value);
     bit was_busy = shadow_busy;
     longint committed_before = commits;
     longint stored = (value > MAX_VALUE) ? MAX_VALUE : value;
@@ -515,12 +530,16 @@ module mtm_shape_tb;
       end
     end else if (host_code == RC_BUSY) begin
       if (!was_busy && commits == committed_before && !shadow_busy) begin
-        fail($sformatf("write of table %0d field %0d answered BUSY with the banks synchronized",
-                       table_id, field));
+        fail($sformatf(
+             "write of table %0d field %0d answered BUSY with the banks synchronized",
+             table_id,
+             field
+             ));
       end
     end else begin
-      fail($sformatf("write of table %0d field %0d index %0d returned %0d", table_id, field, index,
-                     host_code));
+      fail($sformatf(
+           "write of table %0d field %0d index %0d returned %0d", table_id, field, index, host_code
+           ));
     end
   endtask
 
@@ -530,8 +549,16 @@ module mtm_shape_tb;
     host_command(table_id, 0, field, index, 0);
     if (host_code == RC_OK) begin
       if (commits == committed_before && host_value != shadow_value(table_id, field, index)) begin
-        fail($sformatf("read of table %0d field %0d index %0d gave %0d, expected %0d", table_id,
-                       field, index, host_value, shadow_value(table_id, field, index)));
+        fail($sformatf(
+             "read of table %0d field %0d index %0d gave %0d, expected %0d",
+             table_id,
+             field,
+             index,
+             host_value,
+             shadow_value(
+                 table_id, field, index
+             )
+             ));
       end
     end else if (!(host_code == RC_BUSY && (was_busy || shadow_busy || commits != committed_before))) begin
       fail($sformatf("read of table %0d field %0d returned %0d", table_id, field, host_code));
@@ -549,22 +576,29 @@ module mtm_shape_tb;
       return;
     end
     case (table_id)
-      TBL_BEAM: model_value = (field == 4) ? cir_tokens[index] : pir_tokens[index];
+      TBL_BEAM:  model_value = (field == 4) ? cir_tokens[index] : pir_tokens[index];
       TBL_QUEUE: model_value = queue_tokens[index];
-      default: model_value = link_tokens;
+      default:   model_value = link_tokens;
     endcase
     // The link is read at the cycle the command is taken, a cycle or two before
     // the model's value, so closes in between may still be in it
     if (table_id == TBL_LINK) model_value += 2 * MAX_PKT * ONE;
     if (host_value > model_value + 64 * ONE && cycle >= settle_until) begin
-      fail($sformatf("table %0d index %0d holds %0d bytes, above the model's %0d", table_id, index,
-                     host_value >>> 20, model_value >>> 20));
+      fail($sformatf(
+           "table %0d index %0d holds %0d bytes, above the model's %0d",
+           table_id,
+           index,
+           host_value >>> 20,
+           model_value >>> 20
+           ));
     end
   endtask
 
   // Random rates and depths: slow, fast, zero and full scale
   function automatic longint random_rate();
-    case ($urandom_range(0, 7))
+    case ($urandom_range(
+        0, 7
+    ))
       0: return 0;
       1: return MAX_VALUE;
       2: return $urandom_range(1, 1 << 14);
@@ -573,7 +607,9 @@ module mtm_shape_tb;
   endfunction
 
   function automatic longint random_depth();
-    case ($urandom_range(0, 3))
+    case ($urandom_range(
+        0, 3
+    ))
       0: return 0;
       1: return $urandom_range(1, 20000);
       default: return $urandom_range(9216, 65536);
@@ -584,7 +620,9 @@ module mtm_shape_tb;
     int table_id;
     int field;
     int index;
-    case ($urandom_range(0, 9))
+    case ($urandom_range(
+        0, 9
+    ))
       0, 1, 2: begin
         index = $urandom_range(0, NB - 1);
         field = $urandom_range(0, 3);
@@ -597,7 +635,8 @@ module mtm_shape_tb;
       end
       5: begin
         field = $urandom_range(0, 1);
-        host_write(TBL_LINK, field, 0, field == 0 ? random_rate() + (1 << 20) : random_depth() + 9216);
+        host_write(TBL_LINK, field, 0,
+                   field == 0 ? random_rate() + (1 << 20) : random_depth() + 9216);
       end
       6: host_read_param(TBL_BEAM, $urandom_range(0, 3), $urandom_range(0, NB - 1));
       7: host_read_param(TBL_QUEUE, $urandom_range(0, 1), $urandom_range(0, NQ - 1));
@@ -655,7 +694,12 @@ module mtm_shape_tb;
     repeat (20) tick();
     for (int b = 0; b < NB; b++) begin
       if (dut.u_beams.owed_reg[b*16+:16] != 0) begin
-        fail($sformatf("beam %0d still owes %0d bytes when idle (model %0d)", b, dut.u_beams.owed_reg[b*16+:16], committed[b]));
+        fail($sformatf(
+             "beam %0d still owes %0d bytes when idle (model %0d)",
+             b,
+             dut.u_beams.owed_reg[b*16+:16],
+             committed[b]
+             ));
       end
     end
     if (dut.link_owed_reg != 0) fail("link still owes bytes when idle");
@@ -701,7 +745,8 @@ module mtm_shape_tb;
     waited = cycle - stopped;
     $display("beam %0d CIR bit back %0d cycles after the excess phase", beam, waited);
     if (waited < 9216 - 256 || waited > 9216 + 256) begin
-      fail($sformatf("CIR bit of beam %0d back after %0d cycles, expected about 9,216", beam, waited));
+      fail($sformatf("CIR bit of beam %0d back after %0d cycles, expected about 9,216", beam, waited
+           ));
     end
     traffic_on = 1;
   endtask
@@ -738,7 +783,7 @@ module mtm_shape_tb;
       @(negedge clk);
       dc_valid <= 1'b0;
       beam = $urandom_range(0, 3);
-      len = 64 + $urandom_range(0, 1436);
+      len  = 64 + $urandom_range(0, 1436);
       if (cycle - last_dc_cycle >= 6 && sh_pir_ok[beam] && sh_queue_ok[beam<<CLASS_W] && sh_link_ok &&
           committed[beam] + len <= 2 * MAX_PKT) begin
         dc_valid  <= 1'b1;
@@ -803,8 +848,8 @@ module mtm_shape_tb;
 
   always @(posedge clk) begin
     if (model_running) begin
-      model_step(dc_valid, int'(dc_queue), int'(dc_length), sc_valid, int'(sc_beam), int'(sc_length),
-                 int'(sc_sent), commit_pulse);
+      model_step(dc_valid, int'(dc_queue), int'(dc_length), sc_valid, int'(sc_beam),
+                 int'(sc_length), int'(sc_sent), commit_pulse);
       if (commit_pulse) active = 1 - active;
       if (sc_valid && sc_sent != 0 && !dut.u_beams.charge_space) fail("charge FIFO overflow");
     end
@@ -860,7 +905,8 @@ module mtm_shape_tb;
 
     // Commands during initialization are answered BUSY
     host_command(TBL_BEAM, 0, 0, 0, 0);
-    if (host_code != RC_BUSY) fail($sformatf("command during initialization returned %0d", host_code));
+    if (host_code != RC_BUSY)
+      fail($sformatf("command during initialization returned %0d", host_code));
     while (!init_done) @(posedge clk);
     settle_until = cycle + 2 * COMMIT_SETTLE;
     repeat (2 * COMMIT_SETTLE) tick();
@@ -869,10 +915,10 @@ module mtm_shape_tb;
     if (mode == 1) begin
       $display("rate run");
       // Keep the sum below the link's full rate of 16 bytes a cycle
-      rates[0] = 64'd2 << 20;
-      rates[1] = 64'd3 << 20;
-      rates[2] = 64'd4 << 20;
-      rates[3] = 64'd5 << 20;
+      rates[0]   = 64'd2 << 20;
+      rates[1]   = 64'd3 << 20;
+      rates[2]   = 64'd4 << 20;
+      rates[3]   = 64'd5 << 20;
       traffic_on = 0;
       rate_run(run_cycles / 2, rates, 16384);
       $display("rate change by commit in mid-backlog");
@@ -930,10 +976,11 @@ module mtm_shape_tb;
     end
 
     $display("longest synchronization after a commit: %0d cycles", longest_busy);
-    $display("longest wait for a due grant: beams %0d cycles, queues %0d cycles", longest_beam_wait,
-             longest_queue_wait);
-    $display("%0d decisions, %0d closes, %0d host commands (%0d BUSY), %0d commits, %0d grants waited for",
-             decisions, closes, host_commands, busy_answers, commits, lateness_checked);
+    $display("longest wait for a due grant: beams %0d cycles, queues %0d cycles",
+             longest_beam_wait, longest_queue_wait);
+    $display(
+        "%0d decisions, %0d closes, %0d host commands (%0d BUSY), %0d commits, %0d grants waited for",
+        decisions, closes, host_commands, busy_answers, commits, lateness_checked);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
