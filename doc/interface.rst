@@ -361,6 +361,13 @@ turn ended in the first look. ``L`` is the length of the beam's candidate.
 * When no beam is chosen, the decision sends nothing. This happens only when every
   weight in the tier is below its candidate's length.
 
+While the current beam's turn has started and the beam waits only for the
+scheduler's own work (an answer of the queue manager to an earlier pop, or a change
+of the queue it sends from), it stays the current beam. The decisions in that time
+go to the beams after it in the order above, and each of them takes at most one turn
+until the current beam has moved on, so the exact order of the packets is then free
+but every beam keeps its share.
+
 Packets chosen in the CIR tier leave ``D`` and the turn flags alone. A beam that has
 no packet in any queue that may be chosen (every queue empty, flushed or
 quarantined) has ``D = 0`` and no turn. A beam that is backlogged but not in the

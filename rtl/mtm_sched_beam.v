@@ -120,6 +120,8 @@ module mtm_sched_beam #(
   reg  [        NUM_BEAMS-1:0] touched_reg;
   reg  [        NUM_BEAMS-1:0] eligible_reg;
   reg  [        NUM_BEAMS-1:0] fit_turn_reg;
+  reg  [        NUM_BEAMS-1:0] cir_request_reg;
+  reg  [        NUM_BEAMS-1:0] pir_request_reg;
   reg  [        NUM_BEAMS-1:0] fit_new_reg;
 
   genvar beam;
@@ -197,16 +199,22 @@ module mtm_sched_beam #(
       eligible_reg    <= {NUM_BEAMS{1'b0}};
       fit_turn_reg    <= {NUM_BEAMS{1'b0}};
       fit_new_reg     <= {NUM_BEAMS{1'b0}};
+      cir_request_reg <= {NUM_BEAMS{1'b0}};
+      pir_request_reg <= {NUM_BEAMS{1'b0}};
     end else begin
       fits_reg        <= fits;
       eligible_reg    <= eligible;
       fit_turn_reg    <= fit_turn;
       fit_new_reg     <= fit_new;
+      cir_request_reg <= eligible & sh_cir_ok;
+      pir_request_reg <= eligible & sh_pir_ok;
       for (beam_index = 0; beam_index < NUM_BEAMS; beam_index = beam_index + 1) begin
         touched_reg[beam_index] <= head_written && head_beam == beam_index[BEAM_W-1:0];
       end
       if (early_fire) begin
         eligible_reg[early_beam]    <= early_eligible;
+        cir_request_reg[early_beam] <= early_eligible && sh_cir_ok[early_beam];
+        pir_request_reg[early_beam] <= early_eligible && sh_pir_ok[early_beam];
         fit_turn_reg[early_beam]    <= early_length <=
                                        beam_deficit_reg[early_beam*DEFICIT_W+:DEFICIT_W];
         fit_new_reg[early_beam]     <= early_length <= renewed[early_beam*DEFICIT_W+:DEFICIT_W];
@@ -214,6 +222,8 @@ module mtm_sched_beam #(
       if (load_fire) begin
         fits_reg[load_beam]        <= load_fits;
         eligible_reg[load_beam]    <= load_eligible;
+        cir_request_reg[load_beam] <= load_eligible && sh_cir_ok[load_beam];
+        pir_request_reg[load_beam] <= load_eligible && sh_pir_ok[load_beam];
         fit_turn_reg[load_beam]    <= load_length <=
                                       beam_deficit_reg[load_beam*DEFICIT_W+:DEFICIT_W];
         fit_new_reg[load_beam]     <= load_length <= renewed[load_beam*DEFICIT_W+:DEFICIT_W];
@@ -231,8 +241,8 @@ module mtm_sched_beam #(
   end
 
   // Take the CIR tier round robin
-  wire [NUM_BEAMS-1:0] cir_request = eligible_reg & sh_cir_ok;
-  wire [NUM_BEAMS-1:0] pir_request = eligible_reg & sh_pir_ok & ~spent_reg;
+  wire [NUM_BEAMS-1:0] cir_request = cir_request_reg;
+  wire [NUM_BEAMS-1:0] pir_request = pir_request_reg & ~spent_reg;
   wire [NUM_BEAMS-1:0] cir_grant;
   wire                 cir_any = |cir_request;
   wire                 grant_take;

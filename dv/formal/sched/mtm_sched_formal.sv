@@ -5,7 +5,7 @@
 module mtm_sched_formal #(
     parameter QUEUE_W       = 3,
     parameter BEAM_W        = 1,
-    parameter SERVICE_WAIT  = 6 * (1 << BEAM_W) + 8,
+    parameter SERVICE_WAIT  = 6 * ((1 << BEAM_W) + 1) + 16,
     parameter CHECK_DEFICIT = 1,
     parameter CHECK_SERVICE = 1,
     parameter HOST_ANY_TIME = 0
@@ -23,12 +23,16 @@ module mtm_sched_formal #(
     input wire                  close_now,
 
     input wire                    host_offer,
+    input wire                    host_req_beam,
     input wire [   `MTM_OP_W-1:0] host_req_op,
     input wire [`MTM_FIELD_W-1:0] host_req_field,
     input wire [     QUEUE_W-1:0] host_req_queue,
     input wire [            15:0] host_req_quantum,
 
-    input wire [BEAM_W-1:0] watched_beam_in
+    input wire [BEAM_W-1:0] watched_beam_in,
+
+    input wire                   commit_in,
+    input wire [(1<<BEAM_W)-1:0] pir_ok_in
 );
 
   localparam CLASS_W = QUEUE_W - BEAM_W;
@@ -59,6 +63,7 @@ module mtm_sched_formal #(
   end
   wire [   QUEUE_W-1:0] watched_queue = {watched_beam, {CLASS_W{1'b0}}};
 
+  wire                  init_done;
   wire                  host_rsp_valid;
   wire [ `MTM_RC_W-1:0] host_rsp_code;
   wire [          63:0] host_rsp_data;
@@ -85,8 +90,20 @@ module mtm_sched_formal #(
       .clk            (clk),
       .rst_n          (rst_n),
       .dp_rst         (1'b0),
-      .init_done      (),
+      .init_done      (init_done),
       .xoff           (xoff),
+      .sh_queue_ok    ({NUM_QUEUES{1'b1}}),
+      .sh_cir_ok      (CHECK_SERVICE ? {NUM_BEAMS{1'b1}} : {NUM_BEAMS{1'b0}}),
+      .sh_pir_ok      (CHECK_SERVICE ? {NUM_BEAMS{1'b1}} : pir_ok_in),
+      .sh_link_ok     (1'b1),
+      .dc_valid       (),
+      .dc_queue       (),
+      .dc_length      (),
+      .qq_valid       (1'b0),
+      .qq_queue       ({QUEUE_W{1'b0}}),
+      .quarantine_event(),
+      .commit_pulse   (CHECK_DEFICIT && commit_in),
+      .shadow_busy    (),
       .pop_valid      (pop_valid),
       .pop_ready      (pop_ready),
       .pop_queue      (pop_queue),
@@ -113,10 +130,11 @@ module mtm_sched_formal #(
       .sc_sent        ({LEN_W{1'b0}}),
       .host_req_valid (host_req_valid),
       .host_req_ready (host_req_ready),
-      .host_req_table (`MTM_TBL_SCHED_QUEUE),
+      .host_req_table (host_req_beam ? `MTM_TBL_SCHED_BEAM : `MTM_TBL_SCHED_QUEUE),
       .host_req_op    (host_req_op),
       .host_req_field (host_req_field),
-      .host_req_index ({{(16 - QUEUE_W) {1'b0}}, host_req_queue}),
+      .host_req_index (host_req_beam ? {{(16 - BEAM_W) {1'b0}}, host_req_queue[BEAM_W-1:0]} :
+                                       {{(16 - QUEUE_W) {1'b0}}, host_req_queue}),
       .host_req_data  ({48'd0, host_req_quantum}),
       .host_rsp_valid (host_rsp_valid),
       .host_rsp_code  (host_rsp_code),
@@ -254,6 +272,7 @@ module mtm_sched_formal #(
   reg  [`MTM_FIELD_W-1:0] host_field_reg;
   reg  [     QUEUE_W-1:0] host_queue_reg;
   reg  [            15:0] host_quantum_reg;
+  reg                     host_beam_reg;
   always @(posedge clk) begin
     host_wait_reg <= rst_n && host_req_valid && !host_req_ready;
     if (!rst_n || host_rsp_valid) begin
@@ -266,11 +285,14 @@ module mtm_sched_formal #(
       host_field_reg   <= host_req_field;
       host_queue_reg   <= host_req_queue;
       host_quantum_reg <= host_req_quantum;
+      host_beam_reg    <= host_req_beam;
     end
   end
 
-  // Keep the largest quantum each queue has had, and the queues that have had traffic
+  // Keep the largest quantum each queue has had, the largest weight of each beam, and the
+  // queues that have had traffic
   reg [15:0] quantum_top[0:NUM_QUEUES-1];
+  reg [15:0] weight_top[0:NUM_BEAMS-1];
   reg [NUM_QUEUES-1:0] used_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -285,10 +307,22 @@ module mtm_sched_formal #(
       for (queue_index = 0; queue_index < NUM_QUEUES; queue_index = queue_index + 1) begin
         quantum_top[queue_index] <= 16'd1500;
       end
-    end else if (host_fire && host_req_op == `MTM_OP_WRITE &&
+    end else if (host_fire && !host_req_beam && host_req_op == `MTM_OP_WRITE &&
                  host_req_field == `MTM_FLD_SQ_QUANTUM &&
                  host_req_quantum > quantum_top[host_req_queue]) begin
       quantum_top[host_req_queue] <= host_req_quantum;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (queue_index = 0; queue_index < NUM_BEAMS; queue_index = queue_index + 1) begin
+        weight_top[queue_index] <= 16'd1500;
+      end
+    end else if (host_fire && host_req_beam && host_req_op == `MTM_OP_WRITE &&
+                 host_req_field == `MTM_FLD_SB_WEIGHT &&
+                 host_req_quantum > weight_top[host_req_queue[BEAM_W-1:0]]) begin
+      weight_top[host_req_queue[BEAM_W-1:0]] <= host_req_quantum;
     end
   end
 
@@ -301,54 +335,50 @@ module mtm_sched_formal #(
     if (host_busy_reg) begin
       assume (!host_req_valid);
     end
-    if (!HOST_ANY_TIME && host_req_valid && host_req_op == `MTM_OP_WRITE) begin
+    if (!HOST_ANY_TIME && host_req_valid && host_req_op == `MTM_OP_WRITE && !host_req_beam) begin
       assume (!used_reg[host_req_queue]);
     end
-  end
-
-  // Count what the scheduler knows of the watched queue and the work left on its beam
-  reg [3:0] beam_pops_reg;
-  reg idle_before_reg;
-  wire pop_beam = pop_fire && pop_queue[QUEUE_W-1:CLASS_W] == watched_beam;
-  wire answer_beam = answer && answer_queue[QUEUE_W-1:CLASS_W] == watched_beam;
-  wire beam_idle = beam_pops_reg == 0 && !(pop_valid && pop_queue[QUEUE_W-1:CLASS_W] == watched_beam) &&
-      !(close_valid_reg && close_beam_reg == watched_beam);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      beam_pops_reg   <= 4'd0;
-      idle_before_reg <= 1'b0;
-    end else begin
-      beam_pops_reg   <= beam_pops_reg + pop_beam - answer_beam;
-      idle_before_reg <= beam_idle;
+    if (host_wait_reg) begin
+      assume (host_req_beam == host_beam_reg);
     end
   end
 
-  // Count the cycles in which the watched queue could be served and was not
-  reg xoff_before_reg;
-  always @(posedge clk) begin
-    xoff_before_reg <= xoff[watched_beam];
+  // Answer every pop as soon as the event channel is free, which meets the bound's
+  // condition that the queue manager answers within 16 cycles
+  always @(*) begin
+    if (CHECK_SERVICE && pop_fill_reg != 0) begin
+      assume (command_answer);
+    end
   end
-  wire watched_free = !xoff[watched_beam] && !xoff_before_reg && pop_ready && beam_idle &&
-      idle_before_reg && pop_fill_reg <= 4'd5 && !qe_valid_reg;
+
+  // Count the cycles since the conditions of the service bound last failed: the watched
+  // queue has a length that the scheduler knows, its beam's xoff bit is clear and the
+  // queue manager takes pops. Every beam is in the CIR tier and every bucket allows.
+  wire watched_free = init_done && !xoff[watched_beam] && pop_ready &&
+                      known_count[watched_queue] != 2'd0;
   wire watched_served = pop_valid && pop_queue == watched_queue;
-  reg [5:0] wait_reg;
+  reg [6:0] wait_reg;
   always @(posedge clk) begin
-    if (!rst_n || known_count[watched_queue] == 2'd0 || watched_served) begin
-      wait_reg <= 6'd0;
-    end else if (watched_free && wait_reg != 6'h3f) begin
-      wait_reg <= wait_reg + 6'd1;
+    if (!rst_n || !watched_free || watched_served) begin
+      wait_reg <= 7'd0;
+    end else if (wait_reg != 7'h7f) begin
+      wait_reg <= wait_reg + 7'd1;
     end
   end
 
   // Check deficits as the host reads them, and service of the watched queue
   wire [CLASS_W-1:0] read_class = host_queue_reg[CLASS_W-1:0];
   wire [17:0] read_limit = {2'd0, quantum_top[host_queue_reg]} + MAX_PKT;
+  wire [17:0] beam_limit = {2'd0, weight_top[host_queue_reg[BEAM_W-1:0]]} + MAX_PKT;
   always @(posedge clk) begin
     if (rst_n) begin
       if (CHECK_DEFICIT && host_rsp_valid && host_rsp_code == `MTM_RC_OK && host_op_reg == `MTM_OP_READ &&
-          host_field_reg == `MTM_FLD_SQ_DEFICIT && read_class >= 2) begin
+          !host_beam_reg && host_field_reg == `MTM_FLD_SQ_DEFICIT && read_class >= 2) begin
         assert (host_rsp_data[63:17] == 0 && {1'b0, host_rsp_data[16:0]} < read_limit);
+      end
+      if (CHECK_DEFICIT && host_rsp_valid && host_rsp_code == `MTM_RC_OK && host_op_reg == `MTM_OP_READ &&
+          host_beam_reg && host_field_reg == `MTM_FLD_SB_DEFICIT) begin
+        assert (host_rsp_data[63:17] == 0 && {1'b0, host_rsp_data[16:0]} < beam_limit);
       end
       if (pop_fire) begin
         assert (known_count[pop_queue] != 2'd0);
