@@ -129,7 +129,9 @@ list in the README carries every case whose test is missing or failing.
      - In the slot that sends a packet, the next length is compared with the
        remaining deficit and the turn ends there if it does not fit. An emptied
        queue is removed in the same slot.
-     - ``top_drr_rate``
+     - ``top_drr_rate``, ``top_beam_rotation`` (16 Mpps over four beams under beam
+       weighted DRR), ``sched_unit`` (6.0 cycles a decision across queue and beam
+       turns)
    * - DR-14
      - A CE-marked packet arrives at a queue whose WRED profile selects it for
        marking. Only ECT(0) and ECT(1) were marked and everything else dropped, so

@@ -171,6 +171,16 @@ but never early. Every popped copy must close on ``sc_*`` exactly once, includin
 a pop that finds its queue empty, or the beam keeps its committed bytes until a
 soft reset.
 
+Quarantine (qman to sched)
+--------------------------
+
+The top drives ``qq_valid`` with qman's quarantine event (``qf_valid`` with
+``qf_quarantine``) and ``qq_queue`` with ``qf_queue``. From the cycle after the pulse
+the scheduler never chooses the queue again until ``dp_rst``, also after a RESUME of
+the queue, and pops already issued for it are answered as usual. The scheduler
+pulses ``quarantine_event`` from a flop one cycle after each ``qq_valid``, which is
+the ``QUARANTINE`` line of ``irq_event``.
+
 Host table access (ctrl to owners)
 ----------------------------------
 

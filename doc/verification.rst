@@ -773,8 +773,10 @@ Proofs
    * - ``sched_deficit``
      - ``mtm_sched``, 8 queues, 2 beams
      - Every ``DEFICIT`` that the host reads for a DRR queue is below the largest
-       quantum that queue has had plus 9,216. Every pop names a queue with a known
-       length, and no queue is given a third length.
+       quantum that queue has had plus 9,216, and every beam ``DEFICIT`` is below the
+       largest weight of the beam plus 9,216. Every pop names a queue with a known
+       length, and no queue is given a third length. Beams enter and leave the PIR
+       tier at will, and commits come at any time.
    * - ``sched_quantum``
      - As ``sched_deficit``
      - The same, with quantum writes at any time. It found a negative deficit when
@@ -782,8 +784,8 @@ Proofs
        the scheduler now avoids by staging the change.
    * - ``sched_service``
      - ``mtm_sched``, 4 queues, 2 beams
-     - A class 0 queue waits fewer than 20 counted cycles for its pop (see
-       Service bound)
+     - A class 0 queue whose conditions of the specification's service bound hold is
+       popped within 34 cycles (6 x 3 + 16), every beam in the CIR tier
    * - ``enq_records``
      - ``mtm_enq_records``, 4 queues, 2 beams, 16 buffers, 8 records
      - No record goes to a new packet before the last decrement of its copies.
@@ -833,21 +835,15 @@ The harnesses assume these environments:
 Service bound
 ~~~~~~~~~~~~~
 
-A class 0 queue is served within 6 cycles for every beam plus 8 cycles, counted in
-the cycles in which all of these hold:
-
-* the scheduler holds a length of the queue that it has not popped,
-* the beam's ``xoff`` bit is clear in this cycle and the one before,
-* ``pop_ready`` is high,
-* the beam has no pop waiting for its answer and no copy open, in this cycle and
-  the one before, and at most 5 pops of all beams wait for their answers,
-* no host request and no ``qe_*`` event is offered.
-
-The count stops when the pop appears on ``pop_*``. The bound is 20 cycles at 2 beams
-and 200 at 32. Cycles with an event offered are left out because every event can
-mark a beam for the engine again. With them counted, the proof found waits of 24
-cycles at 8 queues and 2 beams. Without them it still finds waits of 16 cycles within
-its depth.
+The interface specification states the bound, ``6 * (B + 1) + 16`` cycles for a class
+0 queue in the CIR tier, with its conditions. Both the proof and the simulation
+checker count the cycles since the conditions last failed and reset the count when
+the queue's pop appears on ``pop_*``. The proof answers every pop as soon as its
+event channel is free and keeps every bucket and tier bit set, so its conditions
+reduce to a known length, a clear ``xoff`` bit and ``pop_ready``. The simulation
+checker (``mtm_sched_formal_sva``) follows the lengths the scheduler was told and
+checks the same bound with the unit's own ``sh_*`` inputs and unfinished bytes. A
+beam in the PIR tier has no bound.
 
 Results
 ~~~~~~~

@@ -206,7 +206,8 @@ module mtm_sched #(
   wire                           early_dirty;
   wire                           rsp_request;
   wire [          `MTM_RC_W-1:0] rsp_request_code;
-  wire [                   63:0] rsp_request_data;
+  wire                           deficit_read;
+  wire [             BEAM_W-1:0] deficit_beam;
   wire                           rsp_busy;
 
   // Parameter banks
@@ -350,7 +351,6 @@ module mtm_sched #(
       .quantum_we          (quantum_we),
       .quantum_beam        (quantum_beam),
       .quantum_new         (quantum_new),
-      .beam_deficit_reg    (beam_deficit_reg),
       .count_reg           (count_reg),
       .pending_reg         (pending_reg),
       .blocked_reg         (blocked_reg),
@@ -441,7 +441,8 @@ module mtm_sched #(
       .miss                (miss),
       .rsp_request         (rsp_request),
       .rsp_request_code    (rsp_request_code),
-      .rsp_request_data    (rsp_request_data),
+      .deficit_read        (deficit_read),
+      .deficit_beam        (deficit_beam),
       .rsp_busy            (rsp_busy)
   );
 
@@ -609,7 +610,9 @@ module mtm_sched #(
       .weight           (weight),
       .rsp_request      (rsp_request),
       .rsp_request_code (rsp_request_code),
-      .rsp_request_data (rsp_request_data),
+      .deficit_read     (deficit_read),
+      .deficit_beam     (deficit_beam),
+      .beam_deficit_reg (beam_deficit_reg),
       .rsp_busy         (rsp_busy),
       .host_rsp_valid   (host_rsp_valid),
       .host_rsp_code    (host_rsp_code),

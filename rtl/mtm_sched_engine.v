@@ -45,7 +45,6 @@ module mtm_sched_engine #(
     input wire                    quantum_we,
     input wire [      BEAM_W-1:0] quantum_beam,
     input wire [   QUANTUM_W-1:0] quantum_new,
-    input wire [(1<<BEAM_W)*DEFICIT_W-1:0] beam_deficit_reg,
 
     input wire [       2*(1<<QUEUE_W)-1:0] count_reg,
     input wire [       2*(1<<QUEUE_W)-1:0] pending_reg,
@@ -143,7 +142,8 @@ module mtm_sched_engine #(
     output wire                 miss,
     output wire                 rsp_request,
     output reg  [`MTM_RC_W-1:0] rsp_request_code,
-    output wire [         63:0] rsp_request_data,
+    output wire                 deficit_read,
+    output wire [   BEAM_W-1:0] deficit_beam,
     output wire                 rsp_busy
 );
 
@@ -455,9 +455,9 @@ module mtm_sched_engine #(
     end
   end
 
-  assign rsp_request = host_fire && !host_read;
-  assign rsp_request_data = host_read_deficit ?
-      {{(64 - DEFICIT_W) {1'b0}}, beam_deficit_reg[host_beam*DEFICIT_W+:DEFICIT_W]} : 64'd0;
+  assign rsp_request = host_fire && !host_read && !host_read_deficit;
+  assign deficit_read = host_fire && host_read_deficit;
+  assign deficit_beam = host_beam;
   assign rsp_busy = host_req_valid && !init_done;
 
   // Write the beam state, each operation naming its own beam

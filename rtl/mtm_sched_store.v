@@ -87,7 +87,9 @@ module mtm_sched_store #(
 
     input  wire                 rsp_request,
     input  wire [`MTM_RC_W-1:0] rsp_request_code,
-    input  wire [         63:0] rsp_request_data,
+    input  wire                 deficit_read,
+    input  wire [   BEAM_W-1:0] deficit_beam,
+    input  wire [(1<<BEAM_W)*DEFICIT_W-1:0] beam_deficit_reg,
     input  wire                 rsp_busy,
     output reg                  host_rsp_valid,
     output reg  [`MTM_RC_W-1:0] host_rsp_code,
@@ -467,6 +469,19 @@ module mtm_sched_store #(
     end
   end
 
+  // Answer a beam deficit read in the next cycle, from the registered beam
+  reg              deficit_read_reg;
+  reg [BEAM_W-1:0] deficit_beam_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      deficit_read_reg <= 1'b0;
+    end else begin
+      deficit_read_reg <= deficit_read;
+    end
+    deficit_beam_reg <= deficit_beam;
+  end
+
   // Answer the host
   wire host_read_lost = dp_rst && ((b_valid_reg && b_host_reg) || (c_valid_reg && c_host_reg));
 
@@ -485,10 +500,15 @@ module mtm_sched_store #(
         host_rsp_valid <= 1'b1;
         host_rsp_code  <= `MTM_RC_OK;
         host_rsp_data  <= c_host_data;
+      end else if (deficit_read_reg) begin
+        host_rsp_valid <= 1'b1;
+        host_rsp_code  <= `MTM_RC_OK;
+        host_rsp_data  <= {{(64 - DEFICIT_W) {1'b0}},
+                           beam_deficit_reg[deficit_beam_reg*DEFICIT_W+:DEFICIT_W]};
       end else if (rsp_request) begin
         host_rsp_valid <= 1'b1;
         host_rsp_code  <= rsp_request_code;
-        host_rsp_data  <= rsp_request_data;
+        host_rsp_data  <= 64'd0;
       end
     end
   end

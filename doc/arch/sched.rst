@@ -97,8 +97,8 @@ A commit pushes the pop into a two-entry FIFO toward ``pop_*``, records the queu
 length in an eight-entry FIFO of pops awaiting their answer, drives ``dc_*`` in the
 same cycle, adds the length to the beam's unfinished bytes, takes it from the
 spendable amount of a DRR queue and, for a PIR decision, from the beam deficit, and
-shifts the current list. The next grant comes no earlier than three cycles after a
-commit, so decisions are at least 6 cycles apart. The engine starts nothing in a
+shifts the current list. The next grant comes no earlier than the fourth cycle after
+a commit, so decisions are at least 6 cycles apart. The engine starts nothing in a
 commit cycle. A PIR search that finds no beam that fits takes a decision slot too:
 it ends the turns of the beams it passed over and adds their weights, and sends
 nothing.
@@ -123,7 +123,12 @@ Beam weighted DRR
 -----------------
 
 Each beam keeps a 17-bit deficit, a turn flag and its active weight in flops, and the
-tier keeps the current beam as a thermometer mask. A beam whose turn started and
+tier keeps the current beam as a thermometer mask. While the current beam's turn has
+started and it waits only for the scheduler's own work (an engine operation, a load,
+a class change or the answer to a pop), the tier holds it: the decisions go to the
+beams after it and the mask stays. A beam whose turn ends during such a hold is
+marked spent and is left out of the tier until the mask moves past it, so that it
+takes one turn a round. A beam whose turn started and
 whose head no longer fits its deficit ends its turn and keeps the deficit. A beam
 whose turn had not started and that is passed over gains its weight. A beam with
 nothing to send (every queue empty, blocked or quarantined, counting two pops in
@@ -368,8 +373,9 @@ simulator's checkers need.
 Timing
 ------
 
-Synthesis of the unit alone at the slow corner gives these figures. The path report
-uses an ideal clock and wires estimated by fan-out.
+Synthesis of the unit alone (``make synth TOP=mtm_sched``) at the slow corner gives
+these figures. The ideal-wire slack uses an ideal clock and wires estimated by
+fan-out, and the unit's inputs arrive 0.3 of the period late.
 
 .. list-table::
    :header-rows: 1
@@ -377,27 +383,32 @@ uses an ideal clock and wires estimated by fan-out.
 
    * - Figure
      - Value
-   * - Worst slack in the path report at 96 MHz
-     - 0.42 ns, from ``qe_queue`` through the event decode to the RAM's bit mask
+   * - Worst slack, ideal clock and fan-out wires
+     - +0.07 ns, from the RAM's output through the early eligibility of a load
    * - Worst slack of the layout estimate
-     - 0.12 ns
+     - +0.18 ns
    * - Flip-flops
-     - 5,482
-   * - Cells
-     - 64,025
+     - 7,324
    * - Macros
-     - 1 for the scheduler queue RAM
+     - 2 for the scheduler queue RAM
+
+The decision path that missed the clock before (the granted beam through the 32-beam
+multiplexers into the next evaluation) now ends in the capture registers. The PIR
+search reads registered request vectors and marks the first request in log steps.
 
 Checks
 ------
 
 The bound checker asserts handshake stability on every port, no overflow or
 underflow of the two FIFOs, answers in pop order, at most two lengths and pops per
-queue, deficits within [0, quantum + 9,216) at every commit and load, beam byte counts
-that never go negative, decisions at least 6 cycles apart, no engine access in a
-commit cycle or while a queued RAM write is pending, and, every cycle, that walking
-each ActiveList from its head reaches every queue marked on it exactly once and ends
-at the tail.
+queue, deficits within [0, quantum + 9,216) at every commit and load, a beam deficit
+that only grows to less than its weight plus 9,216, no decision of a quarantined
+queue, a ``dc_*`` pulse exactly at each commit, unfinished bytes within 9,216,
+decisions at least 6 cycles apart, no engine access in a commit cycle or while a
+queued RAM write is pending, and, every cycle, that walking each ActiveList from its
+head reaches every queue marked on it exactly once and ends at the tail. A second
+checker follows the lengths that the scheduler knows and asserts the service bound of
+the interface specification for every class 0 queue in the CIR tier.
 
 The unit test drives ``qe_*`` from a model of the queue manager, answers pops after
 a delay, and drains copies through a model of the reader. Its results at seed 1:
@@ -423,22 +434,25 @@ a delay, and drains copies through a model of the reader. Its results at seed 1:
    * - One class 0 queue, 64 bytes
      - 6.0 cycles a pop
    * - One DRR queue, 64 bytes, quantum 1,500
-     - 6.0 cycles a pop
+     - 6.1 cycles a pop
    * - 48 queues over 16 beams, 64 bytes
      - 6.0 cycles a pop
    * - Quantum raised from 500 to 1,000 before the turn pops, two 400-byte packets
      - Both sent in one turn, before the other queue
    * - Quantum cut from 1,500 to 500 before the turn pops, a 1,000-byte head
      - The turn fails, the other queue sends first
+   * - ``SCHED_BEAM`` reads and writes, a write during the bank copy
+     - Shadow values read back, BUSY during the copy, the weight active after it
+   * - One beam in the CIR tier and two in the PIR tier, 64 bytes
+     - 4 PIR decisions before the CIR beam drains, all in its loading slots
+   * - Beam weights 1,500, 3,000 and 4,500, one queue each, 64 bytes
+     - Byte shares within 0.3% of the weight ratios, 6.0 cycles a decision
+   * - Class 0 without rate tokens, then with them, and no link tokens
+     - No decision without link tokens, class 1 and 2 served, class 0 back at once
+   * - A queue quarantined in mid-backlog, then RESUME and new arrivals
+     - Never chosen again, the other queues of the beam drained
 
-Strict priority, ``xoff``, the 9,216-byte rule and blocked queues are checked at
-every decision against what the scheduler had been told by then.
-
-Not built yet
--------------
-
-The shaper's per-beam eligibility joins the decision at ``shaper_ok``, which is
-tied high. Beam-level weighted DRR, quarantine skipping (a quarantined queue is
-now answered with ``POP_MISS``) and the queue rate buckets come with the shaper.
-The scheduler holds about 5,500 flops, above its rough allotment of 4,000, mostly
-in the per-beam current queue.
+Strict priority, ``xoff``, rate tokens, the 9,216-byte rule, blocked and quarantined
+queues are checked at every decision against what the scheduler had been told by
+then. The longest wait of a class 0 queue counted by the service checker is 95 cycles
+at seed 1, against the bound of 214.

@@ -46,15 +46,16 @@ What works now, at the ports:
   response, 16,384 packet records with a 6-bit reference count in a SECDED record RAM.
 - Queue lists in SRAM with SECDED entries, enqueue, pop, host access and flush.
 - Per beam, strict priority for classes 0 and 1 and deficit round robin among classes 2
-  to 7, beams round robin, XOFF at the next decision, at most 9,216 bytes per beam in
-  flight.
+  to 7, queues gated by their rate buckets and skipped once quarantined. Across beams a
+  CIR tier served round robin, then a PIR tier shared by weighted DRR with beam
+  weights, XOFF at the next decision, at most 9,216 bytes per beam in flight. Quanta
+  and beam weights in two banks made active by `COMMIT`.
 - Read bursts with next-buffer prefetch and 32 outstanding through a 4 KB staging
   buffer, age drop, SLVERR abort with the TUSER error flag.
 - AXI4-Lite registers, indirect tables, 64-bit global packet and byte counters, drop
   counters by reason, interrupts and the datapath soft reset.
 
-Not built yet: policers, the shaper and the
-beam-level weighted DRR, per-queue and per-beam statistics, register shadows, and the
+Not built yet: policers, per-queue and per-beam statistics, and the
 integrity unit (scrub, leak audit, error log, quarantine). The known-issues list
 below carries each of them.
 
@@ -111,6 +112,8 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | Bytes sent on a beam after its XOFF rises | at most 9,216 | 8,720 | `make test` (`top_xoff_headroom`) |
 | Flip-flops | below 30,000 | 20,787 | `make synth` |
 | Flip-flops of the shaper alone | about 1,500 | 3,122 | `make synth TOP=mtm_shape` |
+| Flip-flops of the scheduler alone | about 4,000 | 7,324 | `make synth TOP=mtm_sched` |
+| Setup slack of the scheduler alone at 96 MHz, synthesis layout estimate | 0 or more | +0.18 ns (+0.07 ns with ideal clock and fan-out wires) | `make synth TOP=mtm_sched` |
 | Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +0.04 ns (-0.85 ns with ideal clock and fan-out wires) | `make synth TOP=mtm_shape` |
 | Beam rate against its PIR, unit level, 2 to 5 bytes a cycle | within 0.5% | within 0.25% | `make test` (`shape_unit_rates`) |
 | Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +0.02 ns (-1.22 ns with ideal clock and fan-out wires) | `make synth` |
@@ -119,7 +122,8 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | Router DRC errors | 0 | 0 | `make pnr` |
 
 Beam rates within 0.5% and the burst bound in every window are measured at the
-shaper's unit level only, because the shaper is not wired into the top yet. `make pnr` and `make equiv` run outside CI;
+shaper's unit level only. The shaper and the beam level are wired into the top, and
+their top-level scenarios run as known issues. `make pnr` and `make equiv` run outside CI;
 the last `make pnr` run routed every net of the full top with no router DRC error and
 met hold at both corners, but missed setup at the slow corner (see the known issues).
 
@@ -130,11 +134,9 @@ Features not built yet:
 - Policers: `hdr_policed` is always 0 and the idle-policer sweep of DR-7 does not exist.
 - Per-queue and per-beam statistics with snapshot and clear-on-read. Only the global
   counters exist.
-- Register shadows. `COMMIT` and its pulse exist in the control unit, but the shaper
-  and the scheduler keep no shadow banks yet, so a commit ends at once.
 - The integrity unit: scrub, the aged bit, the leak audit, the error log and
   quarantine (DR-6, DR-7). An uncorrectable entry word sets the queue's quarantine
-  flag, but the scheduler does not skip a quarantined queue yet.
+  flag, and the scheduler skips the queue from then on.
 
 Known faults and weaknesses:
 
@@ -178,13 +180,23 @@ Known faults and weaknesses:
   the first cycle after it, is covered by the admit unit test (`admit_small`); its
   top-level scenario is not in the suite yet.
 - Line and branch coverage is not measured yet.
-- The simulation checker of class 0 service in the scheduler test allows 6 cycles per
-  beam plus 16, but round robin can pass a beam whose XOFF is set at its turn, so the
-  wait can span two rounds. It passes on the seeds in the suite, which is not a
-  guarantee on others.
-- The scheduler (about 5,400 flops against an allotment of 4,000) and enq (about
-  5,300 against 2,500) are over their rough allotments, though the block is well
-  under its 30,000 flop target.
+- The scheduler (7,324 flops in `make synth TOP=mtm_sched`, against an allotment
+  of 4,000) and enq (about 5,300 against 2,500) are over their rough allotments. With
+  the shaper's 3,122 the two units hold about 10,450 flops against the 7,500
+  they were aimed at. The scheduler's beam level added the beam deficits and weights
+  (about 1,100), the quarantine bits (256) and the three-stage decision (about 250),
+  and only the committed bytes (512), which the shaper keeps, were taken out.
+- The bounded proof `sched_service` did not reach the depth of its bound plus reset
+  (44) within its limit, so the service bound is checked at that size only in
+  simulation (see the verification guide).
+- The shaper's PIR and queue eligibility bits fall for a cycle after some decisions
+  even while the buckets are full. The PIR tier then passes the beam, whose turn goes
+  on one round later, so the beam shares of `top_shape_mpps` and `top_shape_wdrr`
+  (known) miss their 1% limit, while `sched_unit` with steady bits meets it.
+- `top_softrst_phase` no longer places soft resets in all six phases of the admit
+  frame after the shaper and the beam level changed the decision timing.
+- `top_metadata_errors` fails in the merged main as well (one metadata error counted
+  as an error drop).
 - A whole-top equivalence check does not finish within 15 minutes, so `make
   equiv-units` proves each unit instead.
 - The shaper has 3,122 flops against its allotment of 1,500: the eligibility bits and
