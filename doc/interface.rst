@@ -361,12 +361,12 @@ turn ended in the first look. ``L`` is the length of the beam's candidate.
 * When no beam is chosen, the decision sends nothing. This happens only when every
   weight in the tier is below its candidate's length.
 
-While the current beam's turn has started and the beam waits only for the
-scheduler's own work (an answer of the queue manager to an earlier pop, or a change
-of the queue it sends from), it stays the current beam. The decisions in that time
-go to the beams after it in the order above, and each of them takes at most one turn
-until the current beam has moved on, so the exact order of the packets is then free
-but every beam keeps its share.
+While the current beam's turn has started, the beam is backlogged and it is not in
+the PIR tier, it stays the current beam for up to 6 cycles, which covers the
+scheduler's own short waits (the answer to an earlier pop, a change of the queue it
+sends from). The decisions in that time go to the beams after it in the order above,
+and each of them takes at most one turn until the current beam has moved on. The
+exact order of the packets is then free.
 
 Packets chosen in the CIR tier leave ``D`` and the turn flags alone. A beam that has
 no packet in any queue that may be chosen (every queue empty, flushed or
@@ -411,8 +411,9 @@ Quanta (``SCHED_QUEUE.QUANTUM``) and beam weights (``SCHED_BEAM.WEIGHT``) are ke
 two banks like the shaper's rates. A host WRITE goes to the shadow bank, and a READ
 of either field returns the shadow bank. Writing 1 to bit 0 of ``COMMIT`` makes the
 shadow bank active. The scheduler then copies the new active bank into the new
-shadow bank, and a WRITE to either field returns BUSY until the copy is done, which
-takes at most 600 cycles. A new quantum or weight applies to every turn that starts
+shadow bank, and a WRITE to either field returns BUSY until the copy is done. The
+copy takes about 1,030 cycles when the scheduler has no other work, and longer under
+traffic. A new quantum or weight applies to every turn that starts
 after the copy is done. For a turn that starts between the ``COMMIT`` write and the
 end of the copy, either the old or the new value applies.
 

@@ -868,14 +868,16 @@ about 3 minutes:
      - Passed, bounded at depth 33
      - 179 s
    * - ``sched_deficit``
-     - Passed, bounded at depth 26
-     - 127 s
+     - Passed, bounded at depth 26, with the beam deficit reads (run with
+       ``sched_service`` only)
+     - 533 s
    * - ``sched_quantum``
      - Passed, bounded at depth 26
      - 157 s
    * - ``sched_service``
-     - Passed, bounded at depth 30
-     - 182 s
+     - Undecided: no failure up to step 29 of the 44 that the bound needs, stopped at
+       the 900 s limit (run alone with ``sched_deficit``)
+     - 900 s
    * - ``enq_records``
      - Passed, bounded at depth 28
      - 191 s

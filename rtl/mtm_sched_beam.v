@@ -94,6 +94,8 @@ module mtm_sched_beam #(
   localparam NUM_BEAMS = 1 << BEAM_W;
   localparam BYTES_W = 16;
   localparam DECISION_GAP = 3;
+  localparam HOLD_W = 4;
+  localparam [HOLD_W-1:0] HOLD_LIMIT = 6;
 
   localparam [BYTES_W-1:0] MAX_PKT = `MTM_MAX_PKT;
   localparam [CLASS_W:0] FIRST_DRR_CLASS = 2;
@@ -112,7 +114,6 @@ module mtm_sched_beam #(
   wire [        NUM_BEAMS-1:0] fits;
   wire [        NUM_BEAMS-1:0] eligible;
   wire [        NUM_BEAMS-1:0] backlogged;
-  wire [        NUM_BEAMS-1:0] settling;
   wire [        NUM_BEAMS-1:0] fit_turn;
   wire [        NUM_BEAMS-1:0] fit_new;
   wire [NUM_BEAMS*DEFICIT_W-1:0] renewed;
@@ -151,12 +152,6 @@ module mtm_sched_beam #(
                               !xoff_reg[beam] && sh_link_ok;
       assign backlogged[beam] = |queue_backlogged;
 
-      // Note a beam that waits only for the scheduler's own work: an engine operation, a
-      // load, a class change or the answer to a pop
-      assign settling[beam] = backlogged[beam] && !xoff_reg[beam] && fits_reg[beam] &&
-                              (dirty_reg[beam] || busy[beam] || misplaced[beam] ||
-                               touched_reg[beam] || (count_reg[cur_queue*2+:2] == 2'd0 &&
-                                                     pending_reg[cur_queue*2+:2] != 2'd0));
       assign renewed[beam*DEFICIT_W+:DEFICIT_W] = deficit +
           {{(DEFICIT_W - QUANTUM_W) {1'b0}}, weight_reg[beam*QUANTUM_W+:QUANTUM_W]};
       assign fit_turn[beam] = {{(DEFICIT_W - LEN_W) {1'b0}}, head} <= deficit;
@@ -271,10 +266,13 @@ module mtm_sched_beam #(
   wire                 again_wrap = !(|again_upper);
   wire                 pir_restart = !pir_any && (|again_ready);
 
-  // Keep the current beam while its turn waits for the scheduler's own work, so that the
-  // decisions in between go to the beams after it without taking its turn away
+  // Keep the current beam for up to 6 cycles while its started turn cannot send, which
+  // covers a load, most answers to a pop and a short fall of a shaper bit. The decisions in
+  // between go to the beams after it without taking its turn away.
+  reg  [   HOLD_W-1:0] hold_count_reg;
   wire [NUM_BEAMS-1:0] pir_current = pir_from_reg & ~(pir_from_reg << 1);
-  wire                 pir_hold = |(pir_current & beam_turn_reg & settling & sh_pir_ok);
+  wire                 pir_waiting = |(pir_current & beam_turn_reg & backlogged & ~pir_request);
+  wire                 pir_hold = pir_waiting && hold_count_reg != HOLD_LIMIT;
 
   // Mark the bits at and above the lowest request in log steps, once for the requests
   // from the current beam up and once for all of them
@@ -517,6 +515,14 @@ module mtm_sched_beam #(
       spent_reg <= (spent_reg | slot_skipped_reg) & backlogged;
     end else begin
       spent_reg <= spent_reg & backlogged;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst || !pir_waiting || pir_move) begin
+      hold_count_reg <= {HOLD_W{1'b0}};
+    end else if (hold_count_reg != HOLD_LIMIT) begin
+      hold_count_reg <= hold_count_reg + 1'b1;
     end
   end
 

@@ -361,7 +361,8 @@ module mtm_sched_store #(
 
   // Copy the active bank into the shadow bank after a commit. The sweep visits the word
   // of a beam's active weight bank before the word of its shadow bank, which takes the
-  // weight from the first visit. A read lost to a datapath reset is issued again.
+  // weight from the first visit. A read lost to a datapath reset is issued again. The
+  // index wraps to 0 at the end of every sweep, so a commit starts it from there.
   wire [QUEUE_W-1:0] sweep_step = sweep_index_reg + 1'b1;
   wire sweep_back = c_valid_reg && c_sweep_reg && !dp_rst;
   wire [CLASS_W-1:0] active_class = bank_reg ? CLASS_ONE : CLASS_ZERO;
@@ -388,7 +389,6 @@ module mtm_sched_store #(
       if (commit_pulse && !sweep_active_reg) begin
         bank_reg         <= ~bank_reg;
         sweep_active_reg <= 1'b1;
-        sweep_index_reg  <= {QUEUE_W{1'b0}};
         sweep_issued_reg <= 1'b0;
       end else if (sweep_active_reg && sweep_issued_reg && !copy_valid_reg) begin
         sweep_active_reg <= 1'b0;

@@ -124,9 +124,9 @@ Beam weighted DRR
 
 Each beam keeps a 17-bit deficit, a turn flag and its active weight in flops, and the
 tier keeps the current beam as a thermometer mask. While the current beam's turn has
-started and it waits only for the scheduler's own work (an engine operation, a load,
-a class change or the answer to a pop), the tier holds it: the decisions go to the
-beams after it and the mask stays. A beam whose turn ends during such a hold is
+started, it is backlogged and it is not in the tier, the tier holds it for up to 6
+cycles: the decisions go to the beams after it and the mask stays. The hold covers a
+load, most answers to a pop and a short fall of a shaper bit. A beam whose turn ends during such a hold is
 marked spent and is left out of the tier until the mask moves past it, so that it
 takes one turn a round. A beam whose turn started and
 whose head no longer fits its deficit ends its turn and keeps the deficit. A beam

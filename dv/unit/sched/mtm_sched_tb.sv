@@ -445,6 +445,8 @@ module mtm_sched_tb;
   end
 
   // Write the shadow bank, then commit and wait until the banks are copied
+  int copy_most = 0;
+
   task automatic commit_banks();
     int waited = 0;
     @(posedge clk);
@@ -460,6 +462,7 @@ module mtm_sched_tb;
         break;
       end
     end
+    if (waited > copy_most) copy_most = waited;
   endtask
 
   task automatic set_quantum(input int queue, input int quantum);
@@ -1431,6 +1434,7 @@ module mtm_sched_tb;
     rate_gating();
     quarantine_queue();
 
+    $display("[%0d] longest bank copy after a commit: %0d cycles", cycle, copy_most);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
