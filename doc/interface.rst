@@ -349,8 +349,9 @@ neither tier waits.
 In the PIR tier every beam has a weight ``W`` in bytes (``SCHED_BEAM.WEIGHT``), a
 deficit ``D`` and a turn flag, and the tier has a current beam ``P`` (beam 0 after
 reset). A decision looks at the beams of the PIR tier in the order ``P``, ``P+1``
-and so on up to ``P-1`` (beam numbers modulo 32), and then at ``P`` once more if its
-turn ended in the first look. ``L`` is the length of the beam's candidate.
+and so on up to ``P-1`` (beam numbers modulo 32). When that look chooses no beam, the
+beams whose started turn ended in it are looked at once more in the same order, as
+beams whose turn has not started. ``L`` is the length of the beam's candidate.
 
 * A beam whose turn has started is chosen if ``L <= D``. Otherwise its turn ends and
   it keeps ``D``.
@@ -358,8 +359,8 @@ turn ended in the first look. ``L`` is the length of the beam's candidate.
   It is chosen if ``L <= D``. Otherwise its turn ends at once and it keeps ``D``.
 * The chosen beam becomes ``P`` and ``D`` falls by ``L``. The beams after it are
   not looked at.
-* When no beam is chosen, the decision sends nothing. This happens only when every
-  weight in the tier is below its candidate's length.
+* When no beam is chosen, the decision sends nothing. This happens only when no
+  beam's deficit plus weight covers its candidate's length.
 
 While the current beam's turn has started, the beam is backlogged and it is not in
 the PIR tier, it stays the current beam for up to 6 cycles, which covers the

@@ -1358,6 +1358,14 @@ module mtm_sched_tb;
     if (init_done) fail("init_done high right after reset");
     wait_init();
     expect_host(0, 0, 100, 0, 0, full ? 1500 : 999);
+    // The first commit after a reset copies every word, so a later commit keeps its value
+    if (full) begin
+      set_quantum(50, 700);
+      set_quantum(51, 800);
+      expect_host(0, 0, 50, 0, 0, 700);
+      set_quantum(50, 1500);
+      set_quantum(51, 1500);
+    end
     live_traffic(full ? "traffic after reset" : "traffic after datapath reset", 400, 8, 10, 3000);
     set_quantum(100, 1500);
   endtask

@@ -189,10 +189,14 @@ Known faults and weaknesses:
 - The bounded proof `sched_service` did not reach the depth of its bound plus reset
   (44) within its limit, so the service bound is checked at that size only in
   simulation (see the verification guide).
-- The shaper's PIR and queue eligibility bits fall for a cycle after some decisions
-  even while the buckets are full. The PIR tier then passes the beam, whose turn goes
-  on one round later, so the beam shares of `top_shape_mpps` and `top_shape_wdrr`
-  (known) miss their 1% limit, while `sched_unit` with steady bits meets it.
+- A beam whose only queue waits for the queue manager's answers, or whose shaper bits
+  fall for a cycle after a decision while its buckets are full, leaves the PIR tier
+  for a few cycles. The tier holds the current beam for up to 6 cycles, but with one
+  queue per beam at 64 bytes the beam shares of `top_shape_mpps` and `top_shape_wdrr`
+  (known) still miss their 1% limit by up to 40% and 19%. `sched_unit`, whose bits
+  stay set, meets it within 0.3%.
+- The beam weighted DRR keeps a weight register per beam (512 flops) because every
+  beam's test of its head against its deficit plus weight is registered each cycle.
 - `top_softrst_phase` no longer places soft resets in all six phases of the admit
   frame after the shaper and the beam level changed the decision timing.
 - `top_metadata_errors` fails in the merged main as well (one metadata error counted
