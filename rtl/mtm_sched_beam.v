@@ -506,8 +506,12 @@ module mtm_sched_beam #(
   // of the current beam clears the marks of the beams it passes.
   wire pir_move = commit_fire && slot_pir_reg && !slot_hold_reg;
 
+  // A tier in which every beam that could send is marked starts a new round, so that a
+  // beam left alone never waits for the current beam to pass it.
+  wire round_over = !(|(pir_request_reg & ~spent_reg)) && (|(pir_request_reg & spent_reg));
+
   always @(posedge clk) begin
-    if (!rst_n || dp_rst) begin
+    if (!rst_n || dp_rst || round_over) begin
       spent_reg <= {NUM_BEAMS{1'b0}};
     end else if (pir_move) begin
       spent_reg <= spent_reg & ~slot_range_reg;

@@ -197,10 +197,9 @@ Known faults and weaknesses:
   stay set, meets it within 0.3%.
 - The beam weighted DRR keeps a weight register per beam (512 flops) because every
   beam's test of its head against its deficit plus weight is registered each cycle.
-- `top_softrst_phase` no longer places soft resets in all six phases of the admit
-  frame after the shaper and the beam level changed the decision timing.
-- `top_metadata_errors` fails in the merged main as well (one metadata error counted
-  as an error drop).
+- `top_shape_jumbo` (known) ends with 15 packets of beam 25 queued: the beam's
+  `sh_pir_ok` bit stays low through 2,000 idle cycles with nothing committed, so the
+  PIR tier never takes the beam again.
 - A whole-top equivalence check does not finish within 15 minutes, so `make
   equiv-units` proves each unit instead.
 - The shaper has 3,122 flops against its allotment of 1,500: the eligibility bits and
