@@ -25,7 +25,7 @@ module mtm_admit_accounts #(
     input wire                   a_owner_exists,
     input wire                   a_capable,
     input wire [3*(BUF_W+1)+1:0] a_word,
-    input wire [        BUF_W+8:0] a_average,
+    input wire [      BUF_W+8:0] a_average,
 
     input wire       w_below,
     input wire       w_above,
@@ -41,12 +41,12 @@ module mtm_admit_accounts #(
     input wire                   x_same_queue,
     input wire [3*(BUF_W+1)-1:0] x_word,
 
-    input wire                   free_pending,
-    input wire                   free_commit,
-    input wire [     NBUF_W-1:0] free_nbuf,
-    input wire [2*(BUF_W+1)-1:0] free_word,
-    input wire                   free_arrival,
-    output wire [       BUF_W:0] free_charged_new,
+    input  wire                   free_pending,
+    input  wire                   free_commit,
+    input  wire [     NBUF_W-1:0] free_nbuf,
+    input  wire [2*(BUF_W+1)-1:0] free_word,
+    input  wire                   free_arrival,
+    output wire [        BUF_W:0] free_charged_new,
 
     input wire [BEAM_W-1:0] rel_beam,
     input wire [NBUF_W-1:0] rel_nbuf,
@@ -301,22 +301,22 @@ module mtm_admit_accounts #(
   function [AVG_W-1:0] ewma_step;
     input [AVG_W:0] difference;
     input [3:0] shift;
-    integer bit_index;
-    integer source;
+    reg [AVG_W:0] value;
     begin
-      ewma_step = {AVG_W{1'b0}};
-      for (bit_index = 0; bit_index < AVG_W; bit_index = bit_index + 1) begin
-        source = bit_index + {28'd0, shift};
-        ewma_step[bit_index] = (source >= AVG_W) ? difference[AVG_W] : difference[source];
-      end
+      value = difference;
+      if (shift[0]) value = {value[AVG_W], value[AVG_W:1]};
+      if (shift[1]) value = {{2{value[AVG_W]}}, value[AVG_W:2]};
+      if (shift[2]) value = {{4{value[AVG_W]}}, value[AVG_W:4]};
+      if (shift[3]) value = {{8{value[AVG_W]}}, value[AVG_W:8]};
+      ewma_step = value[AVG_W-1:0];
     end
   endfunction
 
   // Update the average of the queue with its usage before the copy
   wire [AVG_W-1:0] a_usage_scaled = {a_usage, 8'd0};
-  wire [AVG_W:0] ewma_difference = {1'b0, a_usage_scaled} - {1'b0, a_average};
-  reg [AVG_W-1:0] ewma_step_reg;
-  reg [AVG_W-1:0] average_new_reg;
+  wire [  AVG_W:0] ewma_difference = {1'b0, a_usage_scaled} - {1'b0, a_average};
+  reg  [AVG_W-1:0] ewma_step_reg;
+  reg  [AVG_W-1:0] average_new_reg;
 
   always @(posedge clk) begin
     if (phase[P_CAPTURE]) begin

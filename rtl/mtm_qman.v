@@ -19,6 +19,7 @@ module mtm_qman #(
     input  wire [   QUEUE_W-1:0] eq_queue,
     input  wire [     REC_W-1:0] eq_record,
     input  wire [`MTM_LEN_W-1:0] eq_length,
+    input  wire                  eq_marked,
 
     input  wire               pop_valid,
     output wire               pop_ready,
@@ -50,6 +51,8 @@ module mtm_qman #(
     input  wire               qd_ready,
     output wire [  REC_W-1:0] qd_record,
     output wire [QUEUE_W-1:0] qd_queue,
+    output wire [`MTM_DROP_W-1:0] qd_reason,
+    output wire [`MTM_LEN_W-1:0] qd_length,
 
     output wire               qf_valid,
     output wire [QUEUE_W-1:0] qf_queue,
@@ -70,7 +73,31 @@ module mtm_qman #(
 
     output wire                   count_valid,
     output wire                   drop_valid,
-    output wire [`MTM_DROP_W-1:0] drop_reason
+    output wire [`MTM_DROP_W-1:0] drop_reason,
+
+    output wire                   ev_valid,
+    output wire [  `MTM_EV_W-1:0] ev_kind,
+    output wire [`MTM_DROP_W-1:0] ev_reason,
+    output wire [    QUEUE_W-1:0] ev_queue,
+    output wire [            1:0] ev_color,
+    output wire [ `MTM_LEN_W-1:0] ev_length,
+
+    input  wire               qr_valid,
+    output wire               qr_ready,
+    input  wire [QUEUE_W-1:0] qr_queue,
+    output wire               entry_error_valid,
+    output wire [  ENT_W-1:0] entry_error_index,
+
+    input  wire             sc_req_valid,
+    output wire             sc_req_ready,
+    input  wire [ENT_W-1:0] sc_req_index,
+    output wire             sc_rsp_valid,
+    output wire             sc_rsp_single,
+    output wire             sc_rsp_double,
+
+    input  wire inject_arm,
+    input  wire inject_double,
+    output wire inject_done
 );
 
   localparam LEN_W = `MTM_LEN_W;
@@ -83,6 +110,7 @@ module mtm_qman #(
   localparam [2:0] CMD_ENQ = 3'd0;
   localparam [2:0] CMD_POP = 3'd1;
   localparam [2:0] CMD_REMOVE = 3'd2;
+  localparam [2:0] CMD_QUARANTINE = 3'd6;
 
   // Issue requesters
   localparam REQ_ENQ = 0;
@@ -130,6 +158,8 @@ module mtm_qman #(
   wire [          LEN_W-1:0] qe_push_length;
   wire                       qe_push_length_valid;
   wire                       qd_push;
+  wire [    `MTM_DROP_W-1:0] qd_push_reason;
+  wire                       count_marked;
   wire                       return_push;
   wire [          ENT_W-1:0] return_entry;
   wire                       flush_set;
@@ -212,6 +242,10 @@ module mtm_qman #(
   wire issue_host = issue_slot && win[REQ_HOST];
   wire issue_remove = issue_slot && win[REQ_REMOVE];
 
+  // Quarantine a queue in a slot that no other requester wants
+  wire issue_quarantine = issue_slot && !(|request) && qr_valid;
+  assign qr_ready = issue_quarantine;
+
   // Start the next turn above the winner
   always @(posedge clk) begin
     if (!datapath_rst_n) begin
@@ -235,6 +269,9 @@ module mtm_qman #(
     end else if (issue_remove) begin
       issue_cmd   = CMD_REMOVE;
       issue_queue = remove_queue;
+    end else if (issue_quarantine) begin
+      issue_cmd   = CMD_QUARANTINE;
+      issue_queue = qr_queue;
     end
   end
 
@@ -246,11 +283,12 @@ module mtm_qman #(
       .clk                 (clk),
       .rst_n               (datapath_rst_n),
       .init_done           (state_init_done),
-      .issue               (issue),
+      .issue               (issue || issue_quarantine),
       .issue_cmd           (issue_cmd),
       .issue_queue         (issue_queue),
       .issue_record        (eq_record),
       .issue_length        (eq_length),
+      .issue_marked        (eq_marked),
       .issue_entry         (free_index),
       .issue_field         (host_field),
       .entry_access        (entry_access),
@@ -272,6 +310,7 @@ module mtm_qman #(
       .qe_push_length      (qe_push_length),
       .qe_push_length_valid(qe_push_length_valid),
       .qd_push             (qd_push),
+      .qd_push_reason      (qd_push_reason),
       .return_push         (return_push),
       .return_entry        (return_entry),
       .flush_set           (flush_set),
@@ -284,13 +323,18 @@ module mtm_qman #(
       .rsp_code            (stage_rsp_code),
       .rsp_data            (stage_rsp_data),
       .count_valid         (count_valid),
+      .count_queue         (ev_queue),
+      .count_length        (ev_length),
+      .count_marked        (count_marked),
       .drop_valid          (drop_valid),
       .drop_reason         (drop_reason),
       .entry_free          (entry_free),
       .qf_valid            (qf_valid),
       .qf_queue            (qf_queue),
       .qf_flush            (qf_flush),
-      .qf_quarantine       (qf_quarantine)
+      .qf_quarantine       (qf_quarantine),
+      .entry_lost          (entry_error_valid),
+      .entry_lost_index    (entry_error_index)
   );
 
   mtm_qman_entries #(
@@ -318,7 +362,16 @@ module mtm_qman #(
       .read_next    (read_next),
       .read_length  (read_length),
       .read_record  (read_record),
-      .read_double  (read_double)
+      .read_double  (read_double),
+      .sc_req_valid (sc_req_valid),
+      .sc_req_ready (sc_req_ready),
+      .sc_req_index (sc_req_index),
+      .sc_rsp_valid (sc_rsp_valid),
+      .sc_rsp_single(sc_rsp_single),
+      .sc_rsp_double(sc_rsp_double),
+      .inject_arm   (inject_arm),
+      .inject_double(inject_double),
+      .inject_done  (inject_done)
   );
 
   mtm_qman_flush #(
@@ -383,19 +436,26 @@ module mtm_qman #(
   );
 
   mtm_fifo #(
-      .WIDTH(QUEUE_W + REC_W),
+      .WIDTH(`MTM_DROP_W + QUEUE_W + REC_W + LEN_W),
       .DEPTH(FIFO_DEPTH)
   ) u_qd_fifo (
       .clk    (clk),
       .rst_n  (datapath_rst_n),
       .s_valid(qd_push),
       .s_ready(),
-      .s_data ({out_queue, out_record}),
+      .s_data ({qd_push_reason, out_queue, out_record, out_length}),
       .m_valid(qd_valid),
       .m_ready(qd_ready),
-      .m_data ({qd_queue, qd_record}),
+      .m_data ({qd_reason, qd_queue, qd_record, qd_length}),
       .count  (qd_fill)
   );
+
+  // Count each copy linked. A dropped copy is counted by enq, which reads its color from
+  // the record when it takes the decrement from qd_*.
+  assign ev_valid = count_valid;
+  assign ev_kind = count_marked ? `MTM_EV_ENQ_MARKED : `MTM_EV_ENQ;
+  assign ev_reason = `MTM_DROP_FLUSH;
+  assign ev_color = `MTM_COLOR_GREEN;
 
   // Send events from a register, with a FIFO behind it for the times the scheduler waits.
   // An event goes straight into the register when the FIFO is empty, which keeps the

@@ -16,6 +16,7 @@ module mtm_qman_engine #(
     input wire [     QUEUE_W-1:0] issue_queue,
     input wire [       REC_W-1:0] issue_record,
     input wire [  `MTM_LEN_W-1:0] issue_length,
+    input wire                    issue_marked,
     input wire [       ENT_W-1:0] issue_entry,
     input wire [`MTM_FIELD_W-1:0] issue_field,
 
@@ -39,6 +40,7 @@ module mtm_qman_engine #(
     output wire [`MTM_LEN_W-1:0] qe_push_length,
     output wire                  qe_push_length_valid,
     output wire                  qd_push,
+    output wire [`MTM_DROP_W-1:0] qd_push_reason,
     output wire                  return_push,
     output wire [     ENT_W-1:0] return_entry,
 
@@ -53,13 +55,18 @@ module mtm_qman_engine #(
     output wire [         63:0] rsp_data,
 
     output wire                   count_valid,
+    output wire [    QUEUE_W-1:0] count_queue,
+    output wire [ `MTM_LEN_W-1:0] count_length,
+    output wire                   count_marked,
     output wire                   drop_valid,
     output wire [`MTM_DROP_W-1:0] drop_reason,
     output wire                   entry_free,
     output wire                   qf_valid,
     output wire [    QUEUE_W-1:0] qf_queue,
     output wire                   qf_flush,
-    output wire                   qf_quarantine
+    output wire                   qf_quarantine,
+    output wire                   entry_lost,
+    output wire [      ENT_W-1:0] entry_lost_index
 );
 
   localparam NUM_QUEUES = 1 << QUEUE_W;
@@ -93,6 +100,7 @@ module mtm_qman_engine #(
   localparam [2:0] CMD_READ = 3'd3;
   localparam [2:0] CMD_FLUSH = 3'd4;
   localparam [2:0] CMD_RESUME = 3'd5;
+  localparam [2:0] CMD_QUARANTINE = 3'd6;
 
   localparam [PACKETS_W-1:0] PACKETS_ONE = 1;
   localparam [PACKETS_W-1:0] PACKETS_TWO = 2;
@@ -111,6 +119,10 @@ module mtm_qman_engine #(
   reg  [       REC_W-1:0] rec1_reg;
   reg  [       REC_W-1:0] rec2_reg;
   reg  [       LEN_W-1:0] len1_reg;
+  reg                      marked1_reg;
+  reg                      marked2_reg;
+  reg                      marked3_reg;
+  reg                      marked4_reg;
   reg  [       LEN_W-1:0] len2_reg;
   reg  [       ENT_W-1:0] new1_reg;
   reg  [       ENT_W-1:0] new2_reg;
@@ -128,6 +140,8 @@ module mtm_qman_engine #(
   reg                     write3_reg;
   reg                     write4_reg;
   reg                     read3_reg;
+  reg [ENT_W-1:0] read_entry3_reg;
+  reg [ENT_W-1:0] read_entry4_reg;
   reg                     read4_reg;
   reg                     change3_reg;
   reg                     change_down3_reg;
@@ -334,6 +348,12 @@ module mtm_qman_engine #(
           s2_rsp = 1'b1;
         end
 
+        CMD_QUARANTINE: begin
+          s2_write = 1'b1;
+          s2_state[QS_QUARANTINE] = 1'b1;
+          s2_qf = 1'b1;
+        end
+
         default: begin
           if (!empty) begin
             s2_rsp = 1'b1;
@@ -450,6 +470,7 @@ module mtm_qman_engine #(
     q1_reg     <= issue_queue;
     rec1_reg   <= issue_record;
     len1_reg   <= issue_length;
+    marked1_reg <= issue_marked;
     new1_reg   <= issue_entry;
     field1_reg <= issue_field;
 
@@ -459,6 +480,7 @@ module mtm_qman_engine #(
       q2_reg          <= q1_reg;
       rec2_reg        <= rec1_reg;
       len2_reg        <= len1_reg;
+      marked2_reg     <= marked1_reg;
       new2_reg        <= new1_reg;
       field2_reg      <= field1_reg;
       link2_reg       <= link_fields;
@@ -469,9 +491,11 @@ module mtm_qman_engine #(
 
     if (v2_reg) begin
       q3_reg              <= q2_reg;
+      marked3_reg         <= marked2_reg;
       st3_reg             <= s2_state;
       write3_reg          <= s2_write;
       read3_reg           <= s2_read;
+      read_entry3_reg     <= entry_addr;
       change3_reg         <= s2_count || s2_take;
       change_down3_reg    <= s2_take;
       change_operand3_reg <= s2_take ? ~first_length : len2_reg;
@@ -480,11 +504,13 @@ module mtm_qman_engine #(
 
     if (v3_reg) begin
       q4_reg         <= q3_reg;
+      marked4_reg    <= marked3_reg;
       st4_reg        <= st3_next;
       high_up4_reg   <= change3_reg && !change_down3_reg && low_carry;
       high_down4_reg <= change3_reg && change_down3_reg && !low_carry;
       write4_reg     <= write3_reg;
       read4_reg      <= read3_reg;
+      read_entry4_reg <= read_entry3_reg;
       out4_reg       <= out3_reg;
     end
 
@@ -496,6 +522,9 @@ module mtm_qman_engine #(
 
   // Send pulses to admit and the counters
   reg count_reg;
+  reg [QUEUE_W-1:0] count_queue_reg;
+  reg [LEN_W-1:0] count_length_reg;
+  reg count_marked_reg;
   reg drop_reg;
   reg [`MTM_DROP_W-1:0] drop_reason_reg;
   reg free_reg;
@@ -507,6 +536,9 @@ module mtm_qman_engine #(
   always @(posedge clk) begin
     if (!rst_n) begin
       count_reg         <= 1'b0;
+      count_queue_reg   <= {QUEUE_W{1'b0}};
+      count_length_reg  <= {LEN_W{1'b0}};
+      count_marked_reg  <= 1'b0;
       drop_reg          <= 1'b0;
       drop_reason_reg   <= `MTM_DROP_FLUSH;
       free_reg          <= 1'b0;
@@ -516,6 +548,9 @@ module mtm_qman_engine #(
       qf_quarantine_reg <= 1'b0;
     end else begin
       count_reg         <= v4_reg && out_count;
+      count_queue_reg   <= q4_reg;
+      count_length_reg  <= out_enq_length;
+      count_marked_reg  <= marked4_reg;
       drop_reg          <= v4_reg && out_drop;
       drop_reason_reg   <= out_drop_reason;
       free_reg          <= v4_reg && out_free;
@@ -575,6 +610,7 @@ module mtm_qman_engine #(
   assign pc_push = v4_reg && out_pc;
   assign qe_push = v4_reg && out_qe;
   assign qd_push = v4_reg && out_qd;
+  assign qd_push_reason = out_drop_reason;
   assign return_push = v4_reg && out_return;
   assign out_queue = q4_reg;
   assign qe_push_kind = out_qe_kind;
@@ -590,6 +626,9 @@ module mtm_qman_engine #(
   assign rsp_valid = v4_reg && out_rsp;
 
   assign count_valid = count_reg;
+  assign count_queue = count_queue_reg;
+  assign count_length = count_length_reg;
+  assign count_marked = count_marked_reg;
   assign drop_valid = drop_reg;
   assign drop_reason = drop_reason_reg;
   assign entry_free = free_reg;
@@ -597,5 +636,7 @@ module mtm_qman_engine #(
   assign qf_queue = qf_queue_reg;
   assign qf_flush = qf_flush_reg;
   assign qf_quarantine = qf_quarantine_reg;
+  assign entry_lost = v4_reg && read_lost;
+  assign entry_lost_index = read_entry4_reg;
 
 endmodule

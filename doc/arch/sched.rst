@@ -18,8 +18,7 @@ The unit is split into six modules, one per file.
    * - Module
      - Contents
    * - ``mtm_sched``
-     - Ports, the pop and outstanding FIFOs, the FIFO reset hold, the quarantine
-       interrupt
+     - Ports, the pop and outstanding FIFOs, the FIFO reset hold
    * - ``mtm_sched_beam``
      - Eligibility, the CIR and PIR tiers, the beam deficits and weights, the
        three-stage decision, the decision gap, ``xoff`` and the unfinished bytes
@@ -309,9 +308,7 @@ the queue's list, and drops the queue from its beam's current slot.
 
 ``qq_valid`` sets the queue's quarantined and blocked bits and marks its beam, in any
 cycle and alongside any other update. A RESUME leaves the blocked bit of a
-quarantined queue set, so the queue is never chosen again until ``dp_rst``. The unit
-raises ``quarantine_event`` for one cycle after each ``qq_valid``, which the top
-drives into the ``QUARANTINE`` interrupt.
+quarantined queue set, so the queue is never chosen again until ``dp_rst``.
 
 Unfinished bytes
 ----------------

@@ -20,7 +20,7 @@ def apply(evaluation):
             continue
         for life in evaluation.queue_lives.get(queue, []):
             packet = life.packet
-            if packet.index < first or life.arrival is None or not life.counted:
+            if packet.number < first or life.arrival is None or not life.counted:
                 continue
             if model.metadata_error(packet) is not None or not life.admitted:
                 continue
@@ -32,7 +32,7 @@ def apply(evaluation):
             if life.last_vis is not None and life.last_vis < release:
                 # Queued behind the bad word: held until a soft reset. The copy that meets
                 # it is aborted or dropped with reason error and keeps its buffers.
-                if packet.index == first:
+                if packet.number == first:
                     life.replace("DROP_ERROR" if reset else model.POISONED, True,
                                  "met the uncorrectable word")
                     life.add(held, True, "quarantined before it was read")

@@ -117,8 +117,8 @@ module mtm_intake_sva #(
   assert property (push_header |-> hdr_space);
 
   // Check what leaves
-  header_not_policed :
-  assert property (hdr_valid |-> !hdr_policed);
+  policed_is_red :
+  assert property (hdr_valid && hdr_policed |-> hdr_color == `MTM_COLOR_RED);
 
   header_queue_on_beam :
   assert property (hdr_valid && !hdr_mcast |-> hdr_queue[QUEUE_W-1:QUEUE_W-BEAM_W] == hdr_beam);

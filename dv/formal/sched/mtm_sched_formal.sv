@@ -101,7 +101,6 @@ module mtm_sched_formal #(
       .dc_length      (),
       .qq_valid       (1'b0),
       .qq_queue       ({QUEUE_W{1'b0}}),
-      .quarantine_event(),
       .commit_pulse   (CHECK_DEFICIT && commit_in),
       .shadow_busy    (),
       .pop_valid      (pop_valid),

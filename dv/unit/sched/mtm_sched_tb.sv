@@ -90,7 +90,6 @@ module mtm_sched_tb;
       .dc_length      (dc_length),
       .qq_valid       (qq_valid),
       .qq_queue       (qq_queue),
-      .quarantine_event(),
       .commit_pulse   (commit_pulse),
       .shadow_busy    (shadow_busy),
       .pop_valid      (pop_valid),
