@@ -370,14 +370,15 @@ refill in every cycle.
 * A beam's committed bytes are the lengths of its chosen copies that have not yet
   closed. The link's committed bytes are the sum over all beams.
 
-A beam's charges reach its buckets in the order of the closes and at most one every
-2 cycles, and a queue's charges in the order of the decisions. Up to eight closes
-that sent bytes wait for their charge. The closes of copies that sent bytes must
-therefore number at most W/2 + 8 in every window of W cycles, which every copy of
-two beats or more meets. From a commit until the banks are synchronized, a charge
-that is the first touch of its bucket takes twice as long, so the closes that sent
-bytes must then number at most W/4 + 8 in every window of W cycles, which every
-copy of four beats (49 bytes) or more meets. A charge is applied to the bucket refilled to the cycle
+A beam's charges reach its buckets in the order of the closes, and a queue's charges
+in the order of the decisions. The shaper applies one beam charge every 2 cycles and
+holds eight waiting. A close of the same beam as the newest waiting charge adds to
+that charge, so a run of closes of one beam takes one place. Runs of closes that
+sent bytes, counting a run of one beam once, must number at most W/2 + 8 in every
+window of W cycles, which every copy of two beats or more meets. From a commit
+until the banks are synchronized, a charge that is the first touch of its bucket
+takes twice as long, and the limit is W/4 + 8, which copies of four beats (49
+bytes) or more meet. A charge is applied to the bucket refilled to the cycle
 in which the shaper applies it, a few cycles after the close or decision.
 
 Eligibility

@@ -154,9 +154,9 @@ The scheduler sends one ``dc_valid`` pulse per decision, with ``dc_queue`` and
 to the committed bytes of the beam and of the link. On each ``sc_valid`` pulse from
 deq it charges the beam's CIR and PIR buckets and the link bucket with ``sc_sent``
 and removes ``sc_length`` from the committed bytes. A close with ``sc_sent`` of 0 is
-a release without a charge. Closes with bytes sent may come in any cycle, but at
-most W/2 + 8 in any window of W cycles, and W/4 + 8 while ``shadow_busy`` bit 0 is
-set.
+a release without a charge. Closes with bytes sent may come in any cycle. Counting a
+run of closes of one beam once, there must be at most W/2 + 8 of them in any window
+of W cycles, and W/4 + 8 while ``shadow_busy`` bit 0 is set.
 
 The shaper drives ``sh_queue_ok``, ``sh_cir_ok``, ``sh_pir_ok`` and ``sh_link_ok``
 from flops. Each bit counts every decision whose ``dc_valid`` came two or more cycles

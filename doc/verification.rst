@@ -521,12 +521,16 @@ rates of 0 and full scale.
    * - CIR floor
      - After 100,000 bytes of excess on a beam with a CIR of 1 byte a cycle, its CIR
        bit returns 9,216 cycles (within 256) after the traffic stops
+   * - Close burst
+     - Twenty closes of one beam in consecutive cycles leave no committed bytes
    * - Idle
      - After a drain, no beam and not the link holds committed bytes
-   * - Soft reset
-     - A soft reset in traffic, and the traffic after it under the same checks
+   * - Resets
+     - A soft reset and a reset in traffic, a decision and a command in the first
+       cycle after each, and the traffic after them under the same checks
 
-With ``+mode=1`` (``shape_unit_rates``) four beams send whenever their PIR, queue
+``shape_unit_small`` runs the same test with 8 queues under 2 beams, where the
+decisions meet on few buckets. With ``+mode=1`` (``shape_unit_rates``) four beams send whenever their PIR, queue
 and link bits allow, and every copy closes 100 cycles plus its beats later. The
 bytes closed after a warm-up of 30% of each phase must match the PIR within 0.5%,
 before and after a commit that changes every rate in mid-backlog, and the bytes

@@ -48,7 +48,7 @@ module mtm_shape_beams #(
   localparam DEPTH_W = `MTM_DEPTH_W;
   localparam FRAC = `MTM_RATE_FRAC;
   localparam OWED_W = LEN_W + 2;
-  localparam CHARGE_W = LEN_W;
+  localparam CHARGE_W = OWED_W;
   localparam INT_W = TOKEN_W - FRAC;
 
   // Bucket word: CIR tokens, PIR tokens, refill time, epoch
@@ -109,27 +109,14 @@ module mtm_shape_beams #(
   assign init_done = !init_active_reg;
 
   // Charges waiting for the bucket RAM
+  localparam CHARGES = 8;
+  localparam CHARGE_PTR_W = 3;
+
   wire charge_valid;
   wire [BEAM_W-1:0] charge_beam;
   wire [CHARGE_W-1:0] charge_sent;
   wire charge_pop;
   wire charge_space;
-  wire [3:0] charge_count;
-
-  mtm_fifo #(
-      .WIDTH(BEAM_W + CHARGE_W),
-      .DEPTH(8)
-  ) u_charges (
-      .clk    (clk),
-      .rst_n  (rst_n && !dp_rst),
-      .s_valid(sc_valid && sc_sent != {LEN_W{1'b0}}),
-      .s_ready(charge_space),
-      .s_data ({sc_beam, sc_sent}),
-      .m_valid(charge_valid),
-      .m_ready(charge_pop),
-      .m_data ({charge_beam, charge_sent}),
-      .count  (charge_count)
-  );
 
   // Pipeline stages 1 to 4
   reg p1_valid_reg;
@@ -189,6 +176,54 @@ module mtm_shape_beams #(
   // Sweep and bank synchronization
   reg [BEAM_W-1:0] sweep_reg;
   reg sync_reg;
+
+  // Keep the charges in a FIFO. A close of the beam of the newest entry adds to
+  // it, unless that entry is being taken in stage 1, so one busy beam needs one
+  // entry and not one per packet.
+  reg [BEAM_W-1:0] fifo_beam_reg[0:CHARGES-1];
+  reg [CHARGE_W-1:0] fifo_sent_reg[0:CHARGES-1];
+  reg [CHARGE_PTR_W-1:0] fifo_read_reg;
+  reg [CHARGE_PTR_W-1:0] fifo_write_reg;
+  reg [CHARGE_PTR_W:0] fifo_count_reg;
+
+  wire [CHARGE_PTR_W-1:0] fifo_tail = fifo_write_reg - 1'b1;
+  wire close_charges = sc_valid && sc_sent != {LEN_W{1'b0}};
+  wire head_taken = p1_valid_reg && p1_charge_reg && !p1_retry_reg;
+  wire tail_open = fifo_count_reg != {(CHARGE_PTR_W + 1) {1'b0}} &&
+      !(head_taken && fifo_count_reg == {{CHARGE_PTR_W{1'b0}}, 1'b1});
+  wire close_merge = close_charges && tail_open && fifo_beam_reg[fifo_tail] == sc_beam;
+  wire close_push = close_charges && !close_merge;
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      fifo_read_reg  <= {CHARGE_PTR_W{1'b0}};
+      fifo_write_reg <= {CHARGE_PTR_W{1'b0}};
+      fifo_count_reg <= {(CHARGE_PTR_W + 1) {1'b0}};
+    end else begin
+      if (close_push && charge_space) begin
+        fifo_write_reg <= fifo_write_reg + 1'b1;
+      end
+      if (charge_pop) begin
+        fifo_read_reg <= fifo_read_reg + 1'b1;
+      end
+      fifo_count_reg <= fifo_count_reg + {{CHARGE_PTR_W{1'b0}}, close_push && charge_space} -
+          {{CHARGE_PTR_W{1'b0}}, charge_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (close_merge) begin
+      fifo_sent_reg[fifo_tail] <= fifo_sent_reg[fifo_tail] + {{(CHARGE_W - LEN_W) {1'b0}}, sc_sent};
+    end else if (close_push && charge_space) begin
+      fifo_beam_reg[fifo_write_reg] <= sc_beam;
+      fifo_sent_reg[fifo_write_reg] <= {{(CHARGE_W - LEN_W) {1'b0}}, sc_sent};
+    end
+  end
+
+  assign charge_space = fifo_count_reg != CHARGES;
+  assign charge_valid = fifo_count_reg != {(CHARGE_PTR_W + 1) {1'b0}};
+  assign charge_beam  = fifo_beam_reg[fifo_read_reg];
+  assign charge_sent  = fifo_sent_reg[fifo_read_reg];
 
   // Find beams with an operation in flight
   wire [NUM_BEAMS-1:0] in_flight;
@@ -628,6 +663,6 @@ module mtm_shape_beams #(
   assign cir_ok = cir_ok_reg;
   assign pir_ok = pir_ok_reg;
 
-  wire unused_ok = &{1'b0, charge_space, charge_count};
+
 
 endmodule

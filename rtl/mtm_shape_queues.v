@@ -94,49 +94,54 @@ module mtm_shape_queues #(
 
   assign init_done = !init_active_reg;
 
-  // Decisions waiting for their charge, oldest in slot 0. Slot 1 may go first
-  // while slot 0 waits for its queue, which a commit makes common.
-  reg [1:0] wait_valid_reg;
-  reg [QUEUE_W-1:0] wait_queue_reg[0:1];
-  reg [LEN_W-1:0] wait_length_reg[0:1];
+  // Decisions waiting for their charge, oldest in slot 0. Any slot whose queue
+  // is free may go first, because a charge that meets a bucket of the old epoch
+  // waits for its bucket's write, which a commit makes common. Slots close up
+  // behind the one taken.
+  localparam SLOTS = 4;
+  localparam SLOT_W = 2;
+
+  reg [2:0] wait_count_reg;
+  reg [QUEUE_W-1:0] wait_queue_reg[0:SLOTS-1];
+  reg [LEN_W-1:0] wait_length_reg[0:SLOTS-1];
   wire charge_pop;
-  reg p1_slot_reg;
-  wire pop_first = charge_pop && !p1_slot_reg;
-  wire pop_second = charge_pop && p1_slot_reg;
+  reg [SLOT_W-1:0] p1_slot_reg;
+  wire [2:0] wait_left = wait_count_reg - {2'b00, charge_pop};
+  integer slot;
 
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
-      wait_valid_reg <= 2'b00;
-    end else if (pop_first) begin
-      wait_valid_reg <= {dc_valid && wait_valid_reg[1], wait_valid_reg[1] || dc_valid};
-    end else if (pop_second) begin
-      wait_valid_reg <= {dc_valid, 1'b1};
-    end else if (dc_valid) begin
-      wait_valid_reg <= {wait_valid_reg[0], 1'b1};
+      wait_count_reg <= 3'd0;
+    end else begin
+      wait_count_reg <= wait_left + {2'b00, dc_valid};
     end
   end
 
-  always @(posedge clk) begin
-    if (pop_first) begin
-      wait_queue_reg[0]  <= wait_valid_reg[1] ? wait_queue_reg[1] : dc_queue;
-      wait_length_reg[0] <= wait_valid_reg[1] ? wait_length_reg[1] : dc_length;
-      if (dc_valid) begin
-        wait_queue_reg[1]  <= dc_queue;
-        wait_length_reg[1] <= dc_length;
-      end
-    end else if (dc_valid) begin
-      if (wait_valid_reg[0] && !pop_second) begin
-        wait_queue_reg[1]  <= dc_queue;
-        wait_length_reg[1] <= dc_length;
-      end else if (!wait_valid_reg[0]) begin
-        wait_queue_reg[0]  <= dc_queue;
-        wait_length_reg[0] <= dc_length;
-      end else begin
-        wait_queue_reg[1]  <= dc_queue;
-        wait_length_reg[1] <= dc_length;
+  genvar entry;
+  generate
+    for (entry = 0; entry < SLOTS; entry = entry + 1) begin : g_slot
+      wire take = dc_valid && wait_left == entry;
+
+      if (entry < SLOTS - 1) begin : g_shift
+        always @(posedge clk) begin
+          if (take) begin
+            wait_queue_reg[entry]  <= dc_queue;
+            wait_length_reg[entry] <= dc_length;
+          end else if (charge_pop && entry >= p1_slot_reg) begin
+            wait_queue_reg[entry]  <= wait_queue_reg[entry+1];
+            wait_length_reg[entry] <= wait_length_reg[entry+1];
+          end
+        end
+      end else begin : g_last
+        always @(posedge clk) begin
+          if (take) begin
+            wait_queue_reg[entry]  <= dc_queue;
+            wait_length_reg[entry] <= dc_length;
+          end
+        end
       end
     end
-  end
+  endgenerate
 
   // Pipeline stages 1 to 4
   reg p1_valid_reg;
@@ -187,17 +192,22 @@ module mtm_shape_queues #(
   reg sync_reg;
   reg sync_tail_reg;
 
-  // Find the candidates of the issue among the operations in flight
-  wire [QUEUE_W-1:0] candidate[0:2];
-  wire [2:0] candidate_busy;
-
-  assign candidate[0] = wait_queue_reg[0];
-  assign candidate[1] = wait_queue_reg[1];
-  assign candidate[2] = sweep_reg;
+  // Find the candidates of the issue among the operations in flight: the
+  // waiting decisions and the sweep
+  wire [QUEUE_W-1:0] candidate[0:SLOTS];
+  wire [SLOTS:0] candidate_busy;
 
   genvar index;
   generate
-    for (index = 0; index < 3; index = index + 1) begin : g_busy
+    for (index = 0; index < SLOTS; index = index + 1) begin : g_candidate
+      assign candidate[index] = wait_queue_reg[index];
+    end
+  endgenerate
+
+  assign candidate[SLOTS] = sweep_reg;
+
+  generate
+    for (index = 0; index <= SLOTS; index = index + 1) begin : g_busy
       assign candidate_busy[index] =
           (p1_valid_reg && p1_kind_reg != OP_TOKENS && p1_queue_reg == candidate[index]) ||
           (p2_valid_reg && p2_queue_reg == candidate[index]) ||
@@ -215,14 +225,26 @@ module mtm_shape_queues #(
   wire host_param = host_kind != HOST_TOKENS;
   wire host_refused = host_param && host_locked;
 
-  wire issue_first = port_free && wait_valid_reg[0] && !candidate_busy[0];
-  wire issue_second = port_free && !issue_first && wait_valid_reg[1] &&
-      wait_queue_reg[1] != wait_queue_reg[0] && !candidate_busy[1] &&
-      !(p1_valid_reg && p1_charge_reg);
-  wire issue_charge = issue_first || issue_second;
+  // Take the oldest waiting decision whose queue is free. An older decision of
+  // the same queue is free too, so the charges of one queue keep their order.
+  reg charge_found;
+  reg [SLOT_W-1:0] charge_slot;
+
+  always @(*) begin
+    charge_found = 1'b0;
+    charge_slot  = {SLOT_W{1'b0}};
+    for (slot = SLOTS - 1; slot >= 0; slot = slot - 1) begin
+      if (slot < wait_count_reg && !candidate_busy[slot]) begin
+        charge_found = 1'b1;
+        charge_slot  = slot[SLOT_W-1:0];
+      end
+    end
+  end
+
+  wire issue_charge = port_free && charge_found;
   wire issue_host = port_free && !issue_charge && host_valid;
-  wire issue_sweep = port_free && wait_valid_reg == 2'b00 && !host_valid && sweep_found_reg &&
-      !candidate_busy[2];
+  wire issue_sweep = port_free && wait_count_reg == 3'd0 && !host_valid && sweep_found_reg &&
+      !candidate_busy[SLOTS];
   wire issue_bucket = issue_charge || issue_sweep || (issue_host && host_kind == HOST_TOKENS);
 
   reg [QUEUE_W-1:0] issue_queue;
@@ -230,7 +252,7 @@ module mtm_shape_queues #(
 
   always @(*) begin
     if (issue_charge) begin
-      issue_queue = wait_queue_reg[issue_second];
+      issue_queue = wait_queue_reg[charge_slot];
       issue_kind  = OP_CHARGE;
     end else if (issue_host) begin
       issue_queue = host_queue;
@@ -349,36 +371,36 @@ module mtm_shape_queues #(
   wire dc_at_p5 = dc_valid && p5_valid_reg && dc_queue == p5_queue_reg;
 
   always @(posedge clk) begin
-    p1_kind_reg    <= issue_kind;
-    p1_slot_reg    <= issue_second;
-    p1_queue_reg   <= issue_queue;
-    p1_sync_reg    <= issue_sweep && sync_reg;
-    p1_last_reg    <= issue_sweep && full_reg && (&sweep_reg);
-    p2_queue_reg   <= p1_queue_reg;
-    p2_last_reg    <= p1_last_reg;
-    p2_write_reg   <= (p1_kind_reg == OP_CHARGE) || crossing || (elapsed >= HALF_WRAP);
-    p2_cross_reg   <= crossing;
-    p2_epoch_reg   <= crossing ? bank : word_epoch;
-    p2_charge_reg  <= p1_charge_now ? wait_length_reg[p1_slot_reg] : {LEN_W{1'b0}};
+    p1_kind_reg <= issue_kind;
+    p1_slot_reg <= charge_slot - {{(SLOT_W - 1) {1'b0}}, charge_pop && p1_slot_reg < charge_slot};
+    p1_queue_reg <= issue_queue;
+    p1_sync_reg <= issue_sweep && sync_reg;
+    p1_last_reg <= issue_sweep && full_reg && (&sweep_reg);
+    p2_queue_reg <= p1_queue_reg;
+    p2_last_reg <= p1_last_reg;
+    p2_write_reg <= (p1_kind_reg == OP_CHARGE) || crossing || (elapsed >= HALF_WRAP);
+    p2_cross_reg <= crossing;
+    p2_epoch_reg <= crossing ? bank : word_epoch;
+    p2_charge_reg <= p1_charge_now ? wait_length_reg[p1_slot_reg] : {LEN_W{1'b0}};
     p2_rate_ok_reg <= active_half[RATE_W-1:0] != {RATE_W{1'b0}};
-    p3_queue_reg   <= p2_queue_reg;
-    p4_queue_reg   <= p3_queue_reg;
-    p3_last_reg    <= p2_last_reg;
-    p4_last_reg    <= p3_last_reg;
-    p3_write_reg   <= p2_write_reg;
-    p4_write_reg   <= p3_write_reg;
-    p3_cross_reg   <= p2_cross_reg;
-    p4_cross_reg   <= p3_cross_reg;
-    p3_epoch_reg   <= p2_epoch_reg;
-    p4_epoch_reg   <= p3_epoch_reg;
-    p3_charge_reg  <= p2_charge_reg;
+    p3_queue_reg <= p2_queue_reg;
+    p4_queue_reg <= p3_queue_reg;
+    p3_last_reg <= p2_last_reg;
+    p4_last_reg <= p3_last_reg;
+    p3_write_reg <= p2_write_reg;
+    p4_write_reg <= p3_write_reg;
+    p3_cross_reg <= p2_cross_reg;
+    p4_cross_reg <= p3_cross_reg;
+    p3_epoch_reg <= p2_epoch_reg;
+    p4_epoch_reg <= p3_epoch_reg;
+    p3_charge_reg <= p2_charge_reg;
     p3_rate_ok_reg <= p2_rate_ok_reg;
     p4_rate_ok_reg <= p3_rate_ok_reg;
-    p5_queue_reg   <= p4_queue_reg;
-    p5_last_reg    <= p4_last_reg;
-    p5_write_reg   <= p4_write_reg;
-    p5_cross_reg   <= p4_cross_reg;
-    p5_epoch_reg   <= p4_epoch_reg;
+    p5_queue_reg <= p4_queue_reg;
+    p5_last_reg <= p4_last_reg;
+    p5_write_reg <= p4_write_reg;
+    p5_cross_reg <= p4_cross_reg;
+    p5_epoch_reg <= p4_epoch_reg;
     p5_rate_ok_reg <= p4_rate_ok_reg;
   end
 
@@ -406,12 +428,19 @@ module mtm_shape_queues #(
   // Stage 5: count the decisions made since the word was read. Their charges
   // still wait, because no other operation on the queue issues meanwhile. One
   // is covered by the margin, and two clear the bit refill_until the next check.
-  wire [1:0] waiting_same = {
-    wait_valid_reg[1] && wait_queue_reg[1] == p5_queue_reg,
-    wait_valid_reg[0] && wait_queue_reg[0] == p5_queue_reg
-  };
-  wire later_one = dc_at_p5 || (|waiting_same);
-  wire later_two = (&waiting_same) || (dc_at_p5 && (|waiting_same));
+  reg [2:0] later;
+
+  always @(*) begin
+    later = {2'b00, dc_at_p5};
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (slot < wait_count_reg && wait_queue_reg[slot] == p5_queue_reg) begin
+        later = later + 1'b1;
+      end
+    end
+  end
+
+  wire later_one = later != 3'd0;
+  wire later_two = later > 3'd1;
   wire signed [INT_W-1:0] whole = tokens_next[TOKEN_W-1:FRAC];
   wire eval_ok = p5_rate_ok_reg && !whole[INT_W-1];
   wire eval_margin = p5_rate_ok_reg && (whole >= MAX_PKT);

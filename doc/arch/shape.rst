@@ -19,11 +19,12 @@ refilled every cycle in flops.
        select and commit cycle, host decode and answer, the link bucket and its
        parameters
    * - ``mtm_shape_beams``
-     - Beam engine: charge FIFO and retry register, committed bytes, CIR and PIR bits
-       with their margins, recheck requests, sweep and bank copy, beam RAMs
+     - Beam engine: charge FIFO, which merges a close into the newest charge of the
+       same beam, and retry register, committed bytes, CIR and PIR bits with their
+       margins, recheck requests, sweep and bank copy, beam RAMs
    * - ``mtm_shape_queues``
-     - Queue engine: decision buffer, queue bits with their margins, the sweep of the
-       queues that wait, full passes, queue RAMs
+     - Queue engine: four-place decision buffer, queue bits with their margins, the
+       sweep of the queues that wait, full passes, queue RAMs
    * - ``mtm_shape_refill``
      - Four-stage bucket arithmetic: refill, charge, cap and CIR floor
    * - ``mtm_shape_add``
@@ -95,8 +96,8 @@ Two operations on one entry are never in flight together, so a read never misses
 earlier write. The order of issue is:
 
 1. In the beam engine, a charge from the retry register, then a charge from the
-   FIFO. In the queue engine, the oldest waiting decision, or the second one when
-   the oldest waits for its queue.
+   FIFO. In the queue engine, the oldest waiting decision whose queue has no
+   operation in flight.
 2. The host.
 3. In the beam engine, a recheck of a beam decided since its last check.
 4. The sweep.
@@ -150,8 +151,8 @@ an old epoch refills the bucket with the old bank's rate up to the commit cycle,
 caps it at the smaller of the two depths, and writes it with the new epoch and the
 commit cycle as its refill cycle. A charge that finds an old epoch is applied by a
 second operation after that write. In the beam engine the charge moves to the retry
-register, so the charges behind it go on. In the queue engine the second waiting
-decision may go ahead.
+register, so the charges behind it go on. In the queue engine a later waiting
+decision of another queue may go ahead.
 
 After the pulse the sweeps of both engines run a pass over every entry, which also
 copies the active bank of the parameter word into the shadow bank in stage 1. The

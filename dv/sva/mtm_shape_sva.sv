@@ -27,8 +27,9 @@ module mtm_shape_sva #(
 
     input wire [((1<<BEAM_W)*(`MTM_LEN_W+2))-1:0] owed_reg,
     input wire [           `MTM_LEN_W+BEAM_W+1:0] link_owed_reg,
+    input wire                                    charge_push,
     input wire                                    charge_space,
-    input wire [                             1:0] wait_valid_reg,
+    input wire [                             2:0] wait_count_reg,
     input wire                                    charge_pop
 );
 
@@ -71,12 +72,13 @@ module mtm_shape_sva #(
   close_sent_within_length :
   assert property (sc_valid |-> sc_sent <= sc_length);
 
-  // Every charge finds room in the FIFO and every decision in the buffer
+  // Every charge that does not add to the newest entry finds room in the FIFO,
+  // and every decision finds room in the buffer
   charge_fifo_room :
-  assert property (sc_valid && sc_sent != 0 |-> charge_space);
+  assert property (charge_push |-> charge_space);
 
   decision_buffer_room :
-  assert property (dc_valid && !charge_pop |-> wait_valid_reg != 2'b11);
+  assert property (dc_valid && !charge_pop |-> wait_count_reg < 3'd4);
 
   // Busy protocol: a commit raises busy in the next cycle, and no commit comes
   // while busy
@@ -128,7 +130,8 @@ bind mtm_shape mtm_shape_sva #(
     .sc_sent       (sc_sent_reg),
     .owed_reg      (u_beams.owed_reg),
     .link_owed_reg (link_owed_reg),
+    .charge_push   (u_beams.close_push),
     .charge_space  (u_beams.charge_space),
-    .wait_valid_reg(u_queues.wait_valid_reg),
+    .wait_count_reg(u_queues.wait_count_reg),
     .charge_pop    (u_queues.charge_pop)
 );

@@ -2,10 +2,11 @@
 
 `timescale 1ns / 1ps
 
-module mtm_shape_tb;
+module mtm_shape_tb #(
+    parameter int QUEUE_W = 8,
+    parameter int BEAM_W  = 5
+);
 
-  localparam int QUEUE_W = 8;
-  localparam int BEAM_W = 5;
   localparam int CLASS_W = QUEUE_W - BEAM_W;
   localparam int NQ = 1 << QUEUE_W;
   localparam int NB = 1 << BEAM_W;
@@ -22,6 +23,8 @@ module mtm_shape_tb;
   localparam int COMMIT_SETTLE = 2500;
   // Tokens of slack for a grant, because charges reach the buckets a few cycles late
   localparam longint SLACK = 2048 * ONE;
+  // Cycles within which a charge reaches its bucket, while no commit is pending
+  localparam int CHARGE_WINDOW = 64;
 
   localparam int TBL_BEAM = 6;
   localparam int TBL_QUEUE = 7;
@@ -132,6 +135,16 @@ module mtm_shape_tb;
 
   copy_t copies[$];
 
+  // Charges of the last cycles, which a stored bucket may not hold yet
+  typedef struct {
+    longint at;
+    int table_id;
+    int index;
+    int bytes;
+  } charge_t;
+
+  charge_t recent_charges[$];
+
   // Decisions of the last two cycles, not yet due in the bits
   int recent_queue[2];
   int recent_length[2];
@@ -233,6 +246,11 @@ module mtm_shape_tb;
     if (took_dc) begin
       committed[q>>CLASS_W] += len;
       link_committed += len;
+      recent_charges.push_back('{cycle, TBL_QUEUE, q, len});
+    end
+    if (took_sc && sent != 0) recent_charges.push_back('{cycle, TBL_BEAM, beam, sent});
+    while (recent_charges.size() != 0 && recent_charges[0].at + CHARGE_WINDOW < cycle) begin
+      void'(recent_charges.pop_front());
     end
     if (took_sc) begin
       committed[beam] -= length;
@@ -583,6 +601,11 @@ module mtm_shape_tb;
     // The link is read at the cycle the command is taken, a cycle or two before
     // the model's value, so closes in between may still be in it
     if (table_id == TBL_LINK) model_value += 2 * MAX_PKT * ONE;
+    foreach (recent_charges[k]) begin
+      if (recent_charges[k].table_id == table_id && recent_charges[k].index == index) begin
+        model_value += longint'(recent_charges[k].bytes) * ONE;
+      end
+    end
     if (host_value > model_value + 64 * ONE && cycle >= settle_until) begin
       fail($sformatf(
            "table %0d index %0d holds %0d bytes, above the model's %0d",
@@ -751,6 +774,40 @@ module mtm_shape_tb;
     traffic_on = 1;
   endtask
 
+  // Closes of one beam in consecutive cycles, as when a stalled output drains a
+  // run of short copies
+  task automatic close_burst(input int beam);
+    int lengths[20];
+    traffic_on = 0;
+    while (copies.size() != 0) tick();
+    for (int packet = 0; packet < 20; packet++) begin
+      lengths[packet] = $urandom_range(17, 900);
+      @(negedge clk);
+      dc_valid  <= 1'b1;
+      dc_queue  <= (beam << CLASS_W) | $urandom_range(0, (1 << CLASS_W) - 1);
+      dc_length <= lengths[packet][LEN_W-1:0];
+      @(negedge clk);
+      dc_valid <= 1'b0;
+      repeat (4) @(negedge clk);
+    end
+    for (int packet = 0; packet < 20; packet++) begin
+      sc_valid  <= 1'b1;
+      sc_beam   <= beam[BEAM_W-1:0];
+      sc_length <= lengths[packet][LEN_W-1:0];
+      sc_sent   <= lengths[packet][LEN_W-1:0];
+      @(negedge clk);
+    end
+    sc_valid <= 1'b0;
+    repeat (100) tick();
+    if (dut.u_beams.owed_reg[beam*16+:16] != 0) begin
+      fail(
+          $sformatf(
+          "beam %0d owes %0d bytes after a burst of closes", beam, dut.u_beams.owed_reg[beam*16+:16]
+          ));
+    end
+    traffic_on = 1;
+  endtask
+
   // Rate test: every beam of a set sends whenever its PIR bit and its queue's
   // bit allow, and the bytes over a long run must match the configured rate
   longint rate_bytes[4];
@@ -851,7 +908,7 @@ module mtm_shape_tb;
       model_step(dc_valid, int'(dc_queue), int'(dc_length), sc_valid, int'(sc_beam),
                  int'(sc_length), int'(sc_sent), commit_pulse);
       if (commit_pulse) active = 1 - active;
-      if (sc_valid && sc_sent != 0 && !dut.u_beams.charge_space) fail("charge FIFO overflow");
+      if (dut.u_beams.close_push && !dut.u_beams.charge_space) fail("charge FIFO overflow");
     end
   end
 
@@ -933,6 +990,8 @@ module mtm_shape_tb;
       drain();
       $display("CIR floor after an excess phase");
       cir_floor_check($urandom_range(0, NB - 1));
+      $display("closes of one beam in consecutive cycles");
+      close_burst($urandom_range(0, NB - 1));
       $display("soft reset in traffic");
       run_traffic(3000, 40);
       traffic_on = 0;

@@ -191,11 +191,12 @@ Known faults and weaknesses:
   all 256 waiting). A beam's is late by at most 1 us only while charges leave every
   other cycle of the beam engine free.
 - The shaper charges one close with bytes sent every 2 cycles and holds eight waiting,
-  so more than W/2 + 8 such closes in W cycles (a long run of copies of one beat) would
-  overflow its charge FIFO and lose a charge. While the banks synchronize after a
-  commit the limit is W/4 + 8, which a run of copies of 48 bytes or less at line rate
-  can exceed. An assertion flags the overflow; the unit test keeps to the limits, so
-  no test reaches it.
+  merging a close into the newest waiting charge of its beam. Closes of alternating
+  beams at more than W/2 + 8 in W cycles (copies of one beat) would overflow its
+  charge FIFO and lose a charge. While the banks synchronize after a commit the
+  limit is W/4 + 8, which copies of 48 bytes or less on alternating beams at line
+  rate can exceed. An assertion flags the overflow; the unit test keeps to the
+  limits, so no test reaches it.
 - After a commit, a rate of 0 or a smaller depth shows in the eligibility bits only
   when the synchronizing pass reaches the entry, up to about 2,000 cycles later under
   full traffic.
