@@ -172,10 +172,11 @@ the link are answered in the next cycle.
 Budgets and timing
 ------------------
 
-``make synth TOP=mtm_shape`` gives 3,122 flip-flops and 8 SRAM macros. The slack
-at 96 MHz is +0.04 ns in the estimate with wires and clock tree and -0.85 ns with an
-ideal clock and fan-out wires. The worst paths are the link bucket's refill and
-compare, which is one cycle by design, and the 46-bit sum of stage 3, where the
-synthesis turns the carry-select adder back into a ripple chain. The flops go
-mostly to the bits and margins (642), the committed bytes of the beams (512), the
-three refill pipelines (about 830) and the link (about 190).
+``make synth TOP=mtm_shape`` gives 3,192 flip-flops and 8 SRAM macros. The slack
+at 96 MHz is +0.01 ns in the estimate with wires and clock tree and -1.29 ns with an
+ideal clock and fan-out wires (-0.85 ns on an earlier form of the refill). The worst
+paths are the 46-bit sum of stage 3, where the synthesis turns the carry-select
+adder back into a ripple chain, and the link bucket's refill and compare, which is
+one cycle by design. The flops go mostly to the bits and margins (642), the
+committed bytes of the beams (512), the three refill pipelines (about 830), the link
+(about 190) and the charge FIFO and decision buffer (about 250).

@@ -104,8 +104,8 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | DRR byte shares against quantum ratio | within 1% | within 0.15% | `make test` (`top_drr_shares`) |
 | Bytes sent on a beam after its XOFF rises | at most 9,216 | 8,720 | `make test` (`top_xoff_headroom`) |
 | Flip-flops | below 30,000 | 20,787 | `make synth` |
-| Flip-flops of the shaper alone | about 1,500 | 3,122 | `make synth TOP=mtm_shape` |
-| Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +0.04 ns (-0.85 ns with ideal clock and fan-out wires) | `make synth TOP=mtm_shape` |
+| Flip-flops of the shaper alone | about 1,500 | 3,192 | `make synth TOP=mtm_shape` |
+| Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +0.01 ns (-1.29 ns with ideal clock and fan-out wires, -0.85 ns on an earlier RTL) | `make synth TOP=mtm_shape` |
 | Beam rate against its PIR, unit level, 2 to 5 bytes a cycle | within 0.5% | within 0.25% | `make test` (`shape_unit_rates`) |
 | Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +0.02 ns (-1.22 ns with ideal clock and fan-out wires) | `make synth` |
 | Setup slack after layout, slow corner | 0 or more | -0.27 ns (-0.13 ns on an earlier RTL) | `make pnr` |
@@ -181,11 +181,12 @@ Known faults and weaknesses:
   under its 30,000 flop target.
 - A whole-top equivalence check does not finish within 15 minutes, so `make
   equiv-units` proves each unit instead.
-- The shaper has 3,122 flops against its allotment of 1,500: the eligibility bits and
+- The shaper has 3,192 flops against its allotment of 1,500: the eligibility bits and
   their margins (642), the committed bytes of the beams (512) and three refill
-  pipelines (about 830). Its ideal-wire slack is -0.85 ns after two attempts (the
-  link bucket's one-cycle refill and compare, and the 46-bit sum of the refill, where
-  the synthesis builds a ripple adder).
+  pipelines (about 830). Its ideal-wire slack is -1.29 ns after two attempts (-0.85
+  ns on an earlier RTL), on the 46-bit sum of the refill, where the synthesis turns
+  the carry-select adder back into a ripple chain, and on the link bucket's one-cycle
+  refill and compare.
 - A queue's eligibility is late by up to 1.5 cycles per queue waiting for tokens, so
   more than 64 waiting queues make it later than the 1 us of the plan (384 cycles with
   all 256 waiting). A beam's is late by at most 1 us only while charges leave every
