@@ -521,6 +521,9 @@ rates of 0 and full scale.
    * - CIR floor
      - After 100,000 bytes of excess on a beam with a CIR of 1 byte a cycle, its CIR
        bit returns 9,216 cycles (within 256) after the traffic stops
+   * - Back to back
+     - One queue decided every 6 cycles with full buckets keeps its queue, PIR and
+       link bits set two cycles after every decision
    * - Close burst
      - Twenty closes of one beam in consecutive cycles leave no committed bytes
    * - Idle

@@ -808,6 +808,56 @@ module mtm_shape_tb #(
     traffic_on = 1;
   endtask
 
+  // Write a shadow field, waiting for the banks to be synchronized
+  task automatic configure(input int table_id, input int field, input int index,
+                           input longint value);
+    do begin
+      while (shadow_busy) tick();
+      host_write(table_id, field, index, value);
+    end while (host_code != RC_OK);
+  endtask
+
+  // One queue decided every 6 cycles with full buckets: every bit must still be
+  // set two cycles after each decision, or one queue could not reach 9.8 Mpps
+  task automatic back_to_back(input int queue);
+    int beam = queue >> CLASS_W;
+    int refused = 0;
+    traffic_on = 0;
+    while (copies.size() != 0) tick();
+    configure(TBL_QUEUE, 0, queue, MAX_VALUE);
+    configure(TBL_QUEUE, 1, queue, 16384);
+    configure(TBL_BEAM, 1, beam, MAX_VALUE);
+    configure(TBL_BEAM, 3, beam, 16384);
+    configure(TBL_LINK, 0, 0, MAX_VALUE);
+    configure(TBL_LINK, 1, 0, 16384);
+    commit_wanted = 1;
+    while (commit_wanted || shadow_busy) tick();
+    repeat (3000) tick();
+    for (int packet = 0; packet < 100; packet++) begin
+      @(negedge clk);
+      dc_valid  <= 1'b1;
+      dc_queue  <= queue[QUEUE_W-1:0];
+      dc_length <= 14'd64;
+      @(negedge clk);
+      dc_valid <= 1'b0;
+      @(negedge clk);
+      if (!sh_queue_ok[queue] || !sh_pir_ok[beam] || !sh_link_ok) refused++;
+      // Close each copy at once, so that the beam's committed bytes stay small
+      sc_valid  <= 1'b1;
+      sc_beam   <= beam[BEAM_W-1:0];
+      sc_length <= 14'd64;
+      sc_sent   <= 14'd64;
+      @(negedge clk);
+      sc_valid <= 1'b0;
+      repeat (2) @(negedge clk);
+    end
+    if (refused != 0) begin
+      fail($sformatf("queue %0d refused %0d times in 100 decisions 6 cycles apart", queue, refused
+           ));
+    end
+    traffic_on = 1;
+  endtask
+
   // Rate test: every beam of a set sends whenever its PIR bit and its queue's
   // bit allow, and the bytes over a long run must match the configured rate
   longint rate_bytes[4];
@@ -966,6 +1016,8 @@ module mtm_shape_tb #(
       fail($sformatf("command during initialization returned %0d", host_code));
     while (!init_done) @(posedge clk);
     settle_until = cycle + 2 * COMMIT_SETTLE;
+    $display("one queue decided every 6 cycles");
+    back_to_back($urandom_range(0, NQ - 1));
     repeat (2 * COMMIT_SETTLE) tick();
     check_refusals();
 
