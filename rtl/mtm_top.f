@@ -2,6 +2,7 @@
 -f rtl/mtm_common.f
 rtl/mtm_intake.v
 rtl/mtm_admit_accounts.v
+rtl/mtm_admit_copies.v
 rtl/mtm_admit.v
 rtl/mtm_alloc.v
 rtl/mtm_enq.v
@@ -25,6 +26,8 @@ rtl/mtm_shape.v
 rtl/mtm_deq_reader.v
 rtl/mtm_deq_output.v
 rtl/mtm_deq.v
+rtl/mtm_stats_pipe.v
+rtl/mtm_stats.v
 rtl/mtm_ctrl_counters.v
 rtl/mtm_ctrl.v
 rtl/mtm_top.v
