@@ -139,8 +139,9 @@ Features not built yet:
   flush and error drops at admission) do not reach the statistics unit yet, and ENQ_MARKED
   is never sent, because the marked bit does not reach qman yet. `top_stats_mixed`
   shows only those differences.
-- Register shadows. `COMMIT` and its pulse exist in the control unit, but the shaper
-  and the scheduler keep no shadow banks yet, so a commit ends at once.
+- Register shadows. `COMMIT` and its pulse exist in the control unit, but the
+  scheduler keeps no shadow banks yet, and the shaper, which has them, is not wired
+  into the top, so a commit ends at once.
 - The integrity unit: scrub, the aged bit, the leak audit, the error log and
   quarantine (DR-6, DR-7). An uncorrectable entry word sets the queue's quarantine
   flag, but the scheduler does not skip a quarantined queue yet.
