@@ -455,9 +455,10 @@ The scheduler sees four conditions:
 A rate of 0 stops the bucket's owner even while the bucket holds tokens. A beam with
 a CIR of 0 is never in the CIR tier.
 
-The conditions are never granted early. A condition seen by the scheduler holds for
-every decision made two or more cycles before, every close so far and every refill.
-A condition that becomes true is granted late by at most these times:
+The conditions are never granted early, except for the parameters of a commit as
+described under Rate changes. A condition seen by the scheduler holds for every
+decision made two or more cycles before, every close so far and every refill. A
+condition that becomes true is granted late by at most these times:
 
 .. list-table::
    :header-rows: 1
@@ -471,7 +472,7 @@ A condition that becomes true is granted late by at most these times:
      - not measured
    * - Beam under CIR or PIR
      - 96 cycles (1 us) while charges leave every other cycle free
-     - 68 cycles
+     - 69 cycles
    * - Queue under its rate
      - 1.5 cycles per queue that waits for tokens, 384 cycles with all 256 waiting
      - 256 cycles
@@ -496,10 +497,11 @@ with the old rate up to the commit cycle and with the new rate after it, and is
 capped at the new depth from the commit cycle on. A commit never resets a bucket.
 
 After the commit the shaper copies the new active bank into the shadow bank and
-brings every bucket to the new bank, which takes up to about 2,000 cycles under
-full traffic (1,917 cycles measured by ``make test``, ``shape_unit``). Until then ``COMMIT`` bit 0 reads
-1, and a rate set to 0 or a smaller depth may not yet show in the eligibility of
-the entries not yet reached. When it is done the ``COMMIT`` interrupt is raised.
+brings every bucket to the new bank, which takes about 2,000 cycles under full
+traffic (at most 2,007 cycles in the runs of ``make test``, ``shape_unit``). Until
+then ``COMMIT`` bit 0 reads 1, and a rate set to 0 or a smaller depth may not yet
+show in the eligibility of the entries not yet reached. When it is done the
+``COMMIT`` interrupt is raised.
 
 Table access
 ~~~~~~~~~~~~

@@ -219,5 +219,5 @@ Known faults and weaknesses:
   rate can exceed. An assertion flags the overflow; the unit test keeps to the
   limits, so no test reaches it.
 - After a commit, a rate of 0 or a smaller depth shows in the eligibility bits only
-  when the synchronizing pass reaches the entry, up to about 2,000 cycles later under
-  full traffic.
+  when the synchronizing pass reaches the entry, about 2,000 cycles later under full
+  traffic.
