@@ -675,14 +675,15 @@ refill in every cycle.
 * A beam's committed bytes are the lengths of its chosen copies that have not yet
   closed. The link's committed bytes are the sum over all beams.
 
-A beam's charges reach its buckets in the order of the closes and at most one every
-2 cycles, and a queue's charges in the order of the decisions. Up to eight closes
-that sent bytes wait for their charge. The closes of copies that sent bytes must
-therefore number at most W/2 + 8 in every window of W cycles, which every copy of
-two beats or more meets. From a commit until the banks are synchronized, a charge
-that is the first touch of its bucket takes twice as long, so the closes that sent
-bytes must then number at most W/4 + 8 in every window of W cycles, which every
-copy of four beats (49 bytes) or more meets. A charge is applied to the bucket refilled to the cycle
+A beam's charges reach its buckets in the order of the closes, and a queue's charges
+in the order of the decisions. The shaper applies one beam charge every 2 cycles and
+holds eight waiting. A close of the same beam as the newest waiting charge adds to
+that charge, so a run of closes of one beam takes one place. Runs of closes that
+sent bytes, counting a run of one beam once, must number at most W/2 + 8 in every
+window of W cycles, which every copy of two beats or more meets. From a commit
+until the banks are synchronized, a charge that is the first touch of its bucket
+takes twice as long, and the limit is W/4 + 8, which copies of four beats (49
+bytes) or more meet. A charge is applied to the bucket refilled to the cycle
 in which the shaper applies it, a few cycles after the close or decision.
 
 Eligibility
@@ -708,9 +709,10 @@ The scheduler sees four conditions:
 A rate of 0 stops the bucket's owner even while the bucket holds tokens. A beam with
 a CIR of 0 is never in the CIR tier.
 
-The conditions are never granted early. A condition seen by the scheduler holds for
-every decision made two or more cycles before, every close so far and every refill.
-A condition that becomes true is granted late by at most these times:
+The conditions are never granted early, except for the parameters of a commit as
+described under Rate changes. A condition seen by the scheduler holds for every
+decision made two or more cycles before, every close so far and every refill. A
+condition that becomes true is granted late by at most these times:
 
 .. list-table::
    :header-rows: 1
@@ -724,7 +726,7 @@ A condition that becomes true is granted late by at most these times:
      - not measured
    * - Beam under CIR or PIR
      - 96 cycles (1 us) while charges leave every other cycle free
-     - 68 cycles
+     - 69 cycles
    * - Queue under its rate
      - 1.5 cycles per queue that waits for tokens, 384 cycles with all 256 waiting
      - 256 cycles
@@ -749,10 +751,11 @@ with the old rate up to the commit cycle and with the new rate after it, and is
 capped at the new depth from the commit cycle on. A commit never resets a bucket.
 
 After the commit the shaper copies the new active bank into the shadow bank and
-brings every bucket to the new bank, which takes up to about 2,000 cycles under
-full traffic (1,917 cycles measured by ``make test``, ``shape_unit``). Until then ``COMMIT`` bit 0 reads
-1, and a rate set to 0 or a smaller depth may not yet show in the eligibility of
-the entries not yet reached. When it is done the ``COMMIT`` interrupt is raised.
+brings every bucket to the new bank, which takes about 2,000 cycles under full
+traffic (at most 2,007 cycles in the runs of ``make test``, ``shape_unit``). Until
+then ``COMMIT`` bit 0 reads 1, and a rate set to 0 or a smaller depth may not yet
+show in the eligibility of the entries not yet reached. When it is done the
+``COMMIT`` interrupt is raised.
 
 Table access
 ~~~~~~~~~~~~
@@ -794,11 +797,8 @@ Soft reset
 ``CTRL.SOFT_RESET`` clears the committed bytes of every beam and of the link and
 drops the charges that were still waiting, and keeps every bucket, rate and depth.
 
-Shaping and WRED
-----------------
-
 WRED and ECN marking
-~~~~~~~~~~~~~~~~~~~~
+--------------------
 
 Every queue has a profile set (``ADMIT_QUEUE.PROFILE``, 0 to 15) and an average
 queue size ``avg`` (``ADMIT_QUEUE.AVERAGE``) in units of 1/256 buffer. Each of the 16

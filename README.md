@@ -122,10 +122,10 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | 64-byte copies to a 32-beam multicast group | 16 Mpps | 16.00 Mpps | `make test` (`top_mc_rate_32`) |
 | Mixed unicast and multicast, 128 to 1,500 bytes | 10 Gb/s | 11.16 Gb/s | `make test` (`top_mc_mixed_rate`) |
 | Flip-flops | below 30,000 | 20,787 | `make synth` |
-| Flip-flops of the shaper alone | about 1,500 | 3,122 | `make synth TOP=mtm_shape` |
+| Flip-flops of the shaper alone | about 1,500 | 3,192 | `make synth TOP=mtm_shape` |
 | Flip-flops of the scheduler alone | about 4,000 | 7,324 | `make synth TOP=mtm_sched` |
 | Setup slack of the scheduler alone at 96 MHz, synthesis layout estimate | 0 or more | +0.18 ns (+0.07 ns with ideal clock and fan-out wires) | `make synth TOP=mtm_sched` |
-| Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +0.04 ns (-0.85 ns with ideal clock and fan-out wires) | `make synth TOP=mtm_shape` |
+| Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +0.01 ns (-1.29 ns with ideal clock and fan-out wires, -0.85 ns on an earlier RTL) | `make synth TOP=mtm_shape` |
 | Beam rate against its PIR, unit level, 2 to 5 bytes a cycle | within 0.5% | within 0.25% | `make test` (`shape_unit_rates`) |
 | Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +0.02 ns (-1.22 ns with ideal clock and fan-out wires) | `make synth` |
 | Setup slack after layout, slow corner | 0 or more | -0.27 ns (-0.13 ns on an earlier RTL) | `make pnr` |
@@ -207,7 +207,7 @@ Known faults and weaknesses:
 - Line and branch coverage is not measured yet.
 - The scheduler (7,324 flops in `make synth TOP=mtm_sched`, against an allotment
   of 4,000) and enq (about 5,300 against 2,500) are over their rough allotments. With
-  the shaper's 3,122 the two units hold about 10,450 flops against the 7,500
+  the shaper's 3,192 the two units hold about 10,520 flops against the 7,500
   they were aimed at. The scheduler's beam level added the beam deficits and weights
   (about 1,100), the quarantine bits (256) and the three-stage decision (about 250),
   and only the committed bytes (512), which the shaper keeps, were taken out.
@@ -227,21 +227,23 @@ Known faults and weaknesses:
   PIR tier never takes the beam again.
 - A whole-top equivalence check does not finish within 15 minutes, so `make
   equiv-units` proves each unit instead.
-- The shaper has 3,122 flops against its allotment of 1,500: the eligibility bits and
+- The shaper has 3,192 flops against its allotment of 1,500: the eligibility bits and
   their margins (642), the committed bytes of the beams (512) and three refill
-  pipelines (about 830). Its ideal-wire slack is -0.85 ns after two attempts (the
-  link bucket's one-cycle refill and compare, and the 46-bit sum of the refill, where
-  the synthesis builds a ripple adder).
+  pipelines (about 830). Its ideal-wire slack is -1.29 ns after two attempts (-0.85
+  ns on an earlier RTL), on the 46-bit sum of the refill, where the synthesis turns
+  the carry-select adder back into a ripple chain, and on the link bucket's one-cycle
+  refill and compare.
 - A queue's eligibility is late by up to 1.5 cycles per queue waiting for tokens, so
   more than 64 waiting queues make it later than the 1 us of the plan (384 cycles with
   all 256 waiting). A beam's is late by at most 1 us only while charges leave every
   other cycle of the beam engine free.
 - The shaper charges one close with bytes sent every 2 cycles and holds eight waiting,
-  so more than W/2 + 8 such closes in W cycles (a long run of copies of one beat) would
-  overflow its charge FIFO and lose a charge. While the banks synchronize after a
-  commit the limit is W/4 + 8, which a run of copies of 48 bytes or less at line rate
-  can exceed. An assertion flags the overflow; the unit test keeps to the limits, so
-  no test reaches it.
+  merging a close into the newest waiting charge of its beam. Closes of alternating
+  beams at more than W/2 + 8 in W cycles (copies of one beat) would overflow its
+  charge FIFO and lose a charge. While the banks synchronize after a commit the
+  limit is W/4 + 8, which copies of 48 bytes or less on alternating beams at line
+  rate can exceed. An assertion flags the overflow; the unit test keeps to the
+  limits, so no test reaches it.
 - After a commit, a rate of 0 or a smaller depth shows in the eligibility bits only
-  when the synchronizing pass reaches the entry, up to about 2,000 cycles later under
-  full traffic.
+  when the synchronizing pass reaches the entry, about 2,000 cycles later under full
+  traffic.
