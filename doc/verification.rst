@@ -991,7 +991,8 @@ Results
 ~~~~~~~
 
 ``make formal`` on the 8-core build machine, with all proofs side by side, takes
-about 3 minutes:
+about 3 minutes for the proofs other than ``sched_*``. The ``sched_*`` rows come from
+runs of those proofs alone, two at a time at most, with ``FORMAL_LIMIT=900``:
 
 .. list-table::
    :header-rows: 1
@@ -1014,8 +1015,8 @@ about 3 minutes:
        ``sched_service`` only)
      - 533 s
    * - ``sched_quantum``
-     - Passed, bounded at depth 26
-     - 157 s
+     - Passed, bounded at depth 26, with commits and beam deficit reads (run alone)
+     - 185 s
    * - ``sched_service``
      - Undecided: no failure up to step 29 of the 44 that the bound needs, stopped at
        the 900 s limit (run alone with ``sched_deficit``)

@@ -236,10 +236,9 @@ module mtm_sched_beam #(
   end
 
   // Take the CIR tier round robin
-  wire [NUM_BEAMS-1:0] cir_request = cir_request_reg;
   wire [NUM_BEAMS-1:0] pir_request = pir_request_reg & ~spent_reg;
   wire [NUM_BEAMS-1:0] cir_grant;
-  wire                 cir_any = |cir_request;
+  wire                 cir_any = |cir_request_reg;
   wire                 grant_take;
 
   mtm_sched_arb #(
@@ -247,7 +246,7 @@ module mtm_sched_beam #(
   ) u_cir_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (cir_request),
+      .req    (cir_request_reg),
       .advance(grant_take && cir_any),
       .grant  (cir_grant)
   );
@@ -306,9 +305,8 @@ module mtm_sched_beam #(
   wire [NUM_BEAMS-1:0] again_first = (again_wrap ? again_ready : again_upper) &
                                      ~(again_reach << 1);
   wire [NUM_BEAMS-1:0] pir_range = pir_wrap ? pir_from_reg | pir_below : pir_from_reg & pir_below;
-  wire [NUM_BEAMS-1:0] pir_skipped = !pir_any ? pir_request & ~again_first :
-                                     pir_wrap ? pir_request & (pir_from_reg | pir_below) :
-                                                pir_request & pir_from_reg & pir_below;
+  wire [NUM_BEAMS-1:0] pir_skipped = pir_any ? pir_request & pir_range :
+                                               pir_request & ~again_first;
   wire [NUM_BEAMS-1:0] beam_grant = cir_any ? cir_grant : pir_any ? pir_first : again_first;
   wire                 grant_pop = cir_any || pir_any || pir_restart;
   wire                 grant_pass = !cir_any && (|pir_request);

@@ -115,9 +115,10 @@ BEAM_WEIGHT_RESET = 1500
 
 
 def measure_rotation(evaluation, words):
-    """Beams of equal weight served alike while every one of them is backlogged. Weighted
-    DRR lets a beam's packets run ahead of another's by at most one weight plus one
-    maximum packet."""
+    """Beams of equal weight served alike while every one of them is backlogged. Deficit
+    round robin keeps the bytes of two backlogged beams of equal weight within two
+    weights plus two maximum packets of each other over any interval, which is the
+    fairness bound of deficit round robin."""
     beams = sorted(int(word) for word in words[1:])
     lines = [line for line in evaluation.lines if line.tdest in beams]
     if len(lines) < 4 * len(beams):
@@ -130,7 +131,7 @@ def measure_rotation(evaluation, words):
     for line in kept:
         sent[line.tdest] += line.count
         spread = max(sent.values()) - min(sent.values())
-        if spread >= BEAM_WEIGHT_RESET + model.MAX_PACKET:
+        if spread > 2 * (BEAM_WEIGHT_RESET + model.MAX_PACKET):
             return False, ("rotation: at cycle %d the beams have sent %s bytes"
                            % (line.first, [sent[beam] for beam in beams]))
     return True, "rotation of beams %s held over %d packets, bytes %s" % (

@@ -222,6 +222,9 @@ Known faults and weaknesses:
   stay set, meets it within 0.3%.
 - The beam weighted DRR keeps a weight register per beam (512 flops) because every
   beam's test of its head against its deficit plus weight is registered each cycle.
+- `top_softrst_phase_seed2` (known) no longer places its soft resets in all six phases
+  of the admit frame (phase 2 is missed) since the shaper and the beam level changed
+  the timing of the run. Seed 1 still covers all six.
 - `top_shape_jumbo` (known) ends with 15 packets of beam 25 queued: the beam's
   `sh_pir_ok` bit stays low through 2,000 idle cycles with nothing committed, so the
   PIR tier never takes the beam again.
