@@ -202,7 +202,6 @@ module mtm_sched #(
   wire [             BEAM_W-1:0] early_beam;
   wire [            CLASS_W-1:0] early_class;
   wire [              LEN_W-1:0] early_head;
-  wire                           early_dirty;
   wire                           rsp_request;
   wire [          `MTM_RC_W-1:0] rsp_request_code;
   wire                           deficit_read;
@@ -279,7 +278,6 @@ module mtm_sched #(
       .early_beam          (early_beam),
       .early_class         (early_class),
       .early_head          (early_head),
-      .early_dirty         (early_dirty),
       .hold                (retune_hold),
       .pop_in_ready        (pop_in_ready),
       .outstanding_in_ready(outstanding_in_ready),
@@ -600,7 +598,6 @@ module mtm_sched #(
       .early_beam       (early_beam),
       .early_class      (early_class),
       .early_head       (early_head),
-      .early_dirty      (early_dirty),
       .quantum_we       (quantum_we),
       .quantum_beam     (quantum_beam),
       .quantum_new      (quantum_new),

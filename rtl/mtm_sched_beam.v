@@ -51,7 +51,6 @@ module mtm_sched_beam #(
     input wire [     BEAM_W-1:0] early_beam,
     input wire [    CLASS_W-1:0] early_class,
     input wire [      LEN_W-1:0] early_head,
-    input wire                   early_dirty,
     input wire                   hold,
     input wire                   pop_in_ready,
     input wire                   outstanding_in_ready,
@@ -176,14 +175,14 @@ module mtm_sched_beam #(
                        load_fits && !xoff_reg[load_beam] && sh_link_ok;
   wire [DEFICIT_W-1:0] load_length = {{(DEFICIT_W - LEN_W) {1'b0}}, load_head};
 
-  // Register the same tests one cycle earlier from the RAM's output, which lets the
-  // arbiters grant the beam in the cycle that its load applies
-  wire [BYTES_W:0] early_demand = {1'b0, unfinished_reg[early_beam*BYTES_W+:BYTES_W]} +
-                                  {{(BYTES_W + 1 - LEN_W) {1'b0}}, early_head};
+  // Register the same tests one cycle earlier, which lets the arbiters grant the beam in
+  // the cycle that its load applies. The tests of the head against the 9,216 bytes and
+  // the deficit are left to the capture cycle, which keeps the RAM's output off the adders
+  // here and costs a cancelled grant when one of them fails.
   wire [QUEUE_W-1:0] early_queue = {early_beam, early_class};
-  wire early_eligible = !early_dirty && !parked_reg[early_beam] && !blocked_reg[early_queue] &&
+  wire early_eligible = !parked_reg[early_beam] && !blocked_reg[early_queue] &&
                         count_reg[early_queue*2+:2] != 2'd0 && sh_queue_ok[early_queue] &&
-                        early_demand <= {1'b0, MAX_PKT} && !xoff_reg[early_beam] && sh_link_ok;
+                        !xoff_reg[early_beam] && sh_link_ok;
   wire [DEFICIT_W-1:0] early_length = {{(DEFICIT_W - LEN_W) {1'b0}}, early_head};
 
   integer beam_index;

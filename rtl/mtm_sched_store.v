@@ -76,7 +76,6 @@ module mtm_sched_store #(
     output wire [     BEAM_W-1:0] early_beam,
     output wire [    CLASS_W-1:0] early_class,
     output wire [      LEN_W-1:0] early_head,
-    output wire                   early_dirty,
 
     output wire                 quantum_we,
     output wire [   BEAM_W-1:0] quantum_beam,
@@ -428,24 +427,12 @@ module mtm_sched_store #(
   assign quantum_beam = c_beam_reg;
   assign quantum_new = word_quantum;
 
-  // Tell the beams in stage B what a load will apply, from the RAM's output, so that the
-  // beam can be granted in the cycle that the load applies
-  wire [QUANTUM_W-1:0] early_quantum = bank_reg ? ram_rdata[SQ_SHADOW_LSB+:QUANTUM_W] :
-                                                  ram_rdata[SQ_QUANTUM_LSB+:QUANTUM_W];
-  wire [DEFICIT_W-1:0] early_deficit = ram_rdata[SQ_DEFICIT_LSB+:DEFICIT_W];
-  wire [QUEUE_W-1:0] b_queue = {b_beam_reg, b_class_reg};
-  wire b_drr = {1'b0, b_class_reg} >= FIRST_DRR_CLASS;
-  wire [1:0] b_count = count_reg[b_queue*2+:2];
-  wire b_leave = blocked_reg[b_queue] || (b_count == 2'd0 && pending_reg[b_queue*2+:2] != 2'd2);
-  wire [DEFICIT_W-1:0] early_spendable = early_deficit +
-      (turn_reg[b_beam_reg] ? {DEFICIT_W{1'b0}} : {{(DEFICIT_W - QUANTUM_W) {1'b0}}, early_quantum});
-
+  // Tell the beams in stage B which queue a load will apply and its head, from the RAM's
+  // output, so that the beam can be granted in the cycle that the load applies
   assign early_fire = b_valid_reg && !b_host_reg && !b_sweep_reg;
   assign early_beam = b_beam_reg;
   assign early_class = b_class_reg;
   assign early_head = ram_rdata[SQ_HEAD_LSB+:LEN_W];
-  assign early_dirty = b_drr && (b_leave || (b_count != 2'd0 &&
-                       {{(DEFICIT_W - LEN_W) {1'b0}}, early_head} > early_spendable));
 
   // Pick the host read result. The current queue holds its deficit with the quantum of a
   // turn that has not popped yet, which the host does not see.
