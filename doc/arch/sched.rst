@@ -102,9 +102,11 @@ commit cycle. A PIR search that finds no beam that fits takes a decision slot to
 it ends the turns of the beams it passed over and adds their weights, and sends
 nothing.
 
-A load registers the eligibility of the beam it applies twice: from the RAM's output
-in its second cycle, so that the beam can be granted in the cycle that the load
-applies, and again from the loaded word in its third cycle, which the capture checks.
+A load registers the eligibility of the beam it applies twice: in its second cycle
+from the queue it reads and the head on the RAM's output, without the head's tests
+against 9,216 bytes and the deficit, so that the beam can be granted in the cycle that
+the load applies, and again in its third cycle from the loaded word with every test,
+which the capture checks.
 
 The queue manager answers pops in pop order, so every ``POP_DONE`` and ``POP_MISS`` is
 matched against the head of the outstanding FIFO. A ``POP_MISS`` returns that pop's
@@ -381,11 +383,12 @@ fan-out, and the unit's inputs arrive 0.3 of the period late.
    * - Figure
      - Value
    * - Worst slack, ideal clock and fan-out wires
-     - +0.07 ns, from the RAM's output through the early eligibility of a load
+     - +0.06 ns, from the ``sh_queue_ok`` input through the evaluation to the pops in
+       flight
    * - Worst slack of the layout estimate
-     - +0.18 ns
+     - +0.30 ns
    * - Flip-flops
-     - 7,324
+     - 7,327
    * - Macros
      - 2 for the scheduler queue RAM
 

@@ -123,8 +123,8 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | Mixed unicast and multicast, 128 to 1,500 bytes | 10 Gb/s | 11.16 Gb/s | `make test` (`top_mc_mixed_rate`) |
 | Flip-flops | below 30,000 | 20,787 | `make synth` |
 | Flip-flops of the shaper alone | about 1,500 | 3,192 | `make synth TOP=mtm_shape` |
-| Flip-flops of the scheduler alone | about 4,000 | 7,324 | `make synth TOP=mtm_sched` |
-| Setup slack of the scheduler alone at 96 MHz, synthesis layout estimate | 0 or more | +0.18 ns (+0.07 ns with ideal clock and fan-out wires) | `make synth TOP=mtm_sched` |
+| Flip-flops of the scheduler alone | about 4,000 | 7,327 | `make synth TOP=mtm_sched` |
+| Setup slack of the scheduler alone at 96 MHz, synthesis layout estimate | 0 or more | +0.30 ns (+0.06 ns with ideal clock and fan-out wires) | `make synth TOP=mtm_sched` |
 | Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +0.01 ns (-1.29 ns with ideal clock and fan-out wires, -0.85 ns on an earlier RTL) | `make synth TOP=mtm_shape` |
 | Beam rate against its PIR, unit level, 2 to 5 bytes a cycle | within 0.5% | within 0.25% | `make test` (`shape_unit_rates`) |
 | Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +0.02 ns (-1.22 ns with ideal clock and fan-out wires) | `make synth` |
@@ -205,7 +205,7 @@ Known faults and weaknesses:
   each reset, and no register shows records or entries, so only `top_mc_exhaust`
   shows that they all come back.
 - Line and branch coverage is not measured yet.
-- The scheduler (7,324 flops in `make synth TOP=mtm_sched`, against an allotment
+- The scheduler (7,327 flops in `make synth TOP=mtm_sched`, against an allotment
   of 4,000) and enq (about 5,300 against 2,500) are over their rough allotments. With
   the shaper's 3,192 the two units hold about 10,520 flops against the 7,500
   they were aimed at. The scheduler's beam level added the beam deficits and weights
