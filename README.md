@@ -182,8 +182,10 @@ Known faults and weaknesses:
 - `make pnr` misses setup at the slow corner after two attempts: -0.13 ns on the first
   run (a link RAM read into alloc, since registered) and -0.27 ns on the second (the
   scheduler's turn state, `u_sched.u_state.turn_reg`). Both routed with no DRC error
-  and met hold. The full-top synthesis still reports scheduler paths of about -1.2 ns
-  with ideal wires, although its layout estimate meets the clock.
+  and met hold. The full-top synthesis reported scheduler paths of about -1.2 ns with
+  ideal wires before the scheduler's three-stage decision. The scheduler alone now
+  meets the clock with ideal wires (+0.06 ns); the full top and the layout have not
+  been run again since.
 - The formal proofs run with `make formal` and are not in CI yet. Their depths and
   results are in the verification guide.
 - Mutant M037 (the reset value of the admit other slot's write flag) survives
