@@ -371,18 +371,109 @@ is passed to the next queue in the same decision, so ``SCHED_QUEUE.DEFICIT`` rea
 what the last decision left (300 between the two turns of the example). While a
 beam's ``xoff`` bit is set, its DRR queues neither gain quantum nor change places.
 
-Beams are served round robin. A beam can be chosen when it has a packet that its
-classes would send, its ``xoff`` bit is clear, and its unfinished bytes plus that
-packet's length are at most 9,216. A beam's unfinished bytes are the bytes of its
-chosen packets that have not yet left ``m_axis``. They rise by the packet length
-when the packet is chosen and fall as each beat leaves.
+A queue can send only while its maximum-rate bucket (table ``SHAPE_QUEUE``) is not
+negative. A class 0 or class 1 queue with a negative bucket is passed over, and the
+beam serves the next class that has a packet. A DRR queue whose turn it is and
+whose bucket is negative keeps its place at the head of the list and its deficit,
+and the DRR classes of its beam wait for it. It does not gain quantum while it
+waits. A queue that is being flushed, and a quarantined queue, is never chosen. A
+quarantined queue stays out of scheduling until a datapath reset.
+
+With these rules every beam has at most one candidate, the packet that its classes
+would send next.
+
+Scheduling across beams
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A beam is eligible when all of these hold:
+
+* it has a candidate,
+* its ``xoff`` bit is clear,
+* the link bucket covers the link's committed bytes (table ``SHAPE_LINK``),
+* its unfinished bytes plus the candidate's length are at most 9,216.
+
+A beam's unfinished bytes are the bytes of its chosen packets that have not yet
+left ``m_axis``. They rise by the packet length when the packet is chosen and fall
+as each beat leaves. A beam's committed bytes are defined in the shaping section.
+
+Each decision serves one of two tiers. The CIR tier holds the eligible beams whose
+CIR bucket covers their committed bytes. When it is not empty, the decision takes
+the first of them in beam order after the beam that the CIR tier chose last (round
+robin). Otherwise the PIR tier, the eligible beams whose PIR bucket covers their
+committed bytes, is served by weighted deficit round robin. An eligible beam in
+neither tier waits.
+
+In the PIR tier every beam has a weight ``W`` in bytes (``SCHED_BEAM.WEIGHT``), a
+deficit ``D`` and a turn flag, and the tier has a current beam ``P`` (beam 0 after
+reset). A decision looks at the beams of the PIR tier in the order ``P``, ``P+1``
+and so on up to ``P-1`` (beam numbers modulo 32). When that look chooses no beam, the
+beams whose started turn ended in it are looked at once more in the same order, as
+beams whose turn has not started. ``L`` is the length of the beam's candidate.
+
+* A beam whose turn has started is chosen if ``L <= D``. Otherwise its turn ends and
+  it keeps ``D``.
+* A beam whose turn has not started gets ``W`` added to ``D`` and its turn starts.
+  It is chosen if ``L <= D``. Otherwise its turn ends at once and it keeps ``D``.
+* The chosen beam becomes ``P`` and ``D`` falls by ``L``. The beams after it are
+  not looked at.
+* When no beam is chosen, the decision sends nothing. This happens only when no
+  beam's deficit plus weight covers its candidate's length.
+
+While the current beam's turn has started, the beam is backlogged and it is not in
+the PIR tier, it stays the current beam for up to 6 cycles, which covers the
+scheduler's own short waits (the answer to an earlier pop, a change of the queue it
+sends from). The decisions in that time go to the beams after it in the order above,
+and each of them takes at most one turn until the current beam has moved on. The
+exact order of the packets is then free.
+
+Packets chosen in the CIR tier leave ``D`` and the turn flags alone. A beam that has
+no packet in any queue that may be chosen (every queue empty, flushed or
+quarantined) has ``D = 0`` and no turn. A beam that is backlogged but not in the
+PIR tier (held by ``xoff``, its buckets or the 9,216-byte rule) keeps ``D`` and its
+turn flag and is simply not looked at. ``D`` stays below ``W + 9,216`` and never
+goes negative, and every queue deficit stays below its quantum plus 9,216 bytes.
+``SCHED_BEAM.DEFICIT`` reads ``D`` as the last decision left it.
 
 The block makes at most one decision per 6 cycles. ``xoff`` is registered once at
-the input and is honored at the next decision, so a beam sends at most 9,216 bytes
-after its ``xoff`` bit rises (the packets already chosen).
+the input, and no packet of a beam is chosen from the second cycle after its
+``xoff`` bit rises, so a beam sends at most 9,216 bytes after that (the packets
+already chosen). The shaper's view of a decision is at most 2 cycles old when the
+next decision for the same beam is made, so every decision sees the buckets
+charged by all earlier decisions.
 
-A queue with a quantum of 0 takes turns without ever sending and blocks the DRR
-classes of its beam. Do not configure a quantum of 0.
+Service bound
+~~~~~~~~~~~~~
+
+A class 0 queue ``q`` of beam ``b`` is served within a bound when its beam is
+served in the CIR tier. If, in every cycle from cycle ``t`` on,
+
+* ``q`` holds a packet and is neither flushed nor quarantined,
+* ``b``'s ``xoff`` bit is clear,
+* ``q``'s bucket is not negative, the link bucket covers the link's committed
+  bytes and ``b``'s CIR bucket covers its committed bytes,
+* ``b``'s unfinished bytes plus ``q``'s head length are at most 9,216,
+* the queue manager takes every pop at once and answers it within 16 cycles,
+
+then a packet of ``q`` is chosen no later than cycle ``t + 6 * (B + 1) + 16``, where
+``B`` is the number of beams (32). No bound is given for a beam in the PIR tier,
+which waits as long as the CIR tier is busy and then for the turns of the beams
+ahead of it.
+
+A queue with a quantum of 0, and a beam with a weight of 0, takes turns without
+ever sending in the PIR tier. Do not configure either.
+
+Parameter banks
+~~~~~~~~~~~~~~~
+
+Quanta (``SCHED_QUEUE.QUANTUM``) and beam weights (``SCHED_BEAM.WEIGHT``) are kept in
+two banks like the shaper's rates. A host WRITE goes to the shadow bank, and a READ
+of either field returns the shadow bank. Writing 1 to bit 0 of ``COMMIT`` makes the
+shadow bank active. The scheduler then copies the new active bank into the new
+shadow bank, and a WRITE to either field returns BUSY until the copy is done. The
+copy takes about 1,030 cycles when the scheduler has no other work, and longer under
+traffic. A new quantum or weight applies to every turn that starts
+after the copy is done. For a turn that starts between the ``COMMIT`` write and the
+end of the copy, either the old or the new value applies.
 
 Output
 ------
@@ -558,25 +649,156 @@ The ``RESUME`` operation clears the flag. It returns BUSY while copies of the qu
 are still being removed, and OK once it has cleared the flag. Arrivals after the
 RESUME are queued normally. ``QUEUE_STATE.FLAGS`` bit 0 shows the flag.
 
-Shaping and WRED
-----------------
+Shaping
+-------
 
-The shaper is not built yet. These rules are fixed now so that the tests can be
-written against them.
+Every beam has a CIR bucket and a PIR bucket, every queue a maximum-rate bucket, and
+the block one link bucket. A rate is in bytes per clock, unsigned 4.20 fixed point,
+so one step is 2^-20 byte per cycle (733 b/s at 96 MHz) and 0xFFFFFF is just under
+16 bytes per cycle. A bucket holds signed bytes with 20 fraction bits. Every bucket
+starts full, at its reset depth of 16,384 bytes, after ``rst_n``.
 
-* Rates are bytes per clock in unsigned 4.20 fixed point. Buckets hold signed bytes
-  with 20 fraction bits and are refilled lazily as elapsed cycles times rate, capped
-  at their depth.
-* A copy is charged to its beam's CIR and PIR buckets and to the link bucket when
-  its last beat leaves ``m_axis``, with the bytes that left. Until then its full
-  length stays committed against those buckets. A beam's output in any window then
-  stays within its rate times the window plus its depth plus 9,216 bytes, even when
-  ``m_axis_tready`` stalls in the middle of a packet.
-* When a charge would take a CIR bucket below -9,216 bytes, the bucket is set to
-  -9,216 bytes. PIR and link buckets are charged in full.
+Refill and charges
+~~~~~~~~~~~~~~~~~~
+
+A bucket gains its rate once per cycle and never rises above its depth. The shaper
+computes this lazily, as elapsed cycles times rate, and the result is the same as a
+refill in every cycle.
+
+* A queue bucket is charged with the copy's length when the scheduler chooses the
+  copy. A copy that is later released without being sent is not refunded.
+* When a copy closes (its last beat has left ``m_axis``, or it was dropped or
+  aborted), its beam's CIR and PIR buckets and the link bucket are charged with the
+  bytes that left ``m_axis``. A copy that sent nothing charges nothing.
+* A charge that would take a CIR bucket below -9,216 bytes sets it to -9,216
+  bytes. PIR, queue and link buckets are charged in full.
+* A beam's committed bytes are the lengths of its chosen copies that have not yet
+  closed. The link's committed bytes are the sum over all beams.
+
+A beam's charges reach its buckets in the order of the closes, and a queue's charges
+in the order of the decisions. The shaper applies one beam charge every 2 cycles and
+holds eight waiting. A close of the same beam as the newest waiting charge adds to
+that charge, so a run of closes of one beam takes one place. Runs of closes that
+sent bytes, counting a run of one beam once, must number at most W/2 + 8 in every
+window of W cycles, which every copy of two beats or more meets. From a commit
+until the banks are synchronized, a charge that is the first touch of its bucket
+takes twice as long, and the limit is W/4 + 8, which copies of four beats (49
+bytes) or more meet. A charge is applied to the bucket refilled to the cycle
+in which the shaper applies it, a few cycles after the close or decision.
+
+Eligibility
+~~~~~~~~~~~
+
+The scheduler sees four conditions:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Condition
+     - Holds when
+   * - Queue under its rate
+     - Its rate is not 0 and its bucket is 0 or more
+   * - Beam under CIR
+     - Its CIR is not 0 and its CIR bucket covers its committed bytes
+   * - Beam under PIR
+     - Its PIR is not 0 and its PIR bucket covers its committed bytes
+   * - Link open
+     - The link rate is not 0 and the link bucket covers the link's committed bytes
+
+A rate of 0 stops the bucket's owner even while the bucket holds tokens. A beam with
+a CIR of 0 is never in the CIR tier.
+
+The conditions are never granted early, except for the parameters of a commit as
+described under Rate changes. A condition seen by the scheduler holds for every
+decision made two or more cycles before, every close so far and every refill. A
+condition that becomes true is granted late by at most these times:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Condition
+     - Late by at most
+     - Measured by ``make test`` (``shape_unit``)
+   * - Link open
+     - 3 cycles
+     - not measured
+   * - Beam under CIR or PIR
+     - 96 cycles (1 us) while charges leave every other cycle free
+     - 69 cycles
+   * - Queue under its rate
+     - 1.5 cycles per queue that waits for tokens, 384 cycles with all 256 waiting
+     - 256 cycles
+
+A queue waits for tokens when its bucket is negative, or its rate is 0, or it has
+been chosen since its last check with less than 9,216 bytes in its bucket. With up
+to 64 such queues the queue condition is late by 1 us at most. Because the tokens
+accumulate while a grant is late, a late grant costs no rate as long as the depth
+holds the rate times the lateness.
+
+A beam's output in any window of W cycles stays within its PIR times W plus its PBS
+plus 9,216 bytes, and the same holds for the link, even when ``m_axis_tready`` stalls
+in the middle of a packet.
+
+Rate changes
+~~~~~~~~~~~~
+
+Rates and depths of the shaper, and the beam weights of the scheduler, live in two
+banks. Host writes go to the shadow bank and a write of 1 to ``COMMIT`` bit 0 makes
+the shadow bank active at one cycle, the commit cycle. Every bucket then refills
+with the old rate up to the commit cycle and with the new rate after it, and is
+capped at the new depth from the commit cycle on. A commit never resets a bucket.
+
+After the commit the shaper copies the new active bank into the shadow bank and
+brings every bucket to the new bank, which takes about 2,000 cycles under full
+traffic (at most 2,007 cycles in the runs of ``make test``, ``shape_unit``). Until
+then ``COMMIT`` bit 0 reads 1, and a rate set to 0 or a smaller depth may not yet
+show in the eligibility of the entries not yet reached. When it is done the
+``COMMIT`` interrupt is raised.
+
+Table access
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Access
+     - Result
+   * - WRITE of a rate or depth
+     - The value, or 2^24-1 if larger, goes to the shadow bank. Returns BUSY, and
+       changes nothing, from the commit cycle until the banks are synchronized.
+   * - READ of a rate or depth
+     - The shadow bank's value. Returns BUSY while the banks are being synchronized.
+   * - READ of ``CIR_TOKENS``, ``PIR_TOKENS`` or a queue's ``TOKENS``
+     - The bucket as last written, not refilled to the read cycle, sign-extended to
+       64 bits
+   * - READ of the link's ``TOKENS``
+     - The link bucket in the cycle the command is taken, sign-extended to 64 bits
+   * - Any command before initialization is done
+     - BUSY
+
+A command is checked in this order: BUSY before initialization, BAD_OP for an
+operation other than READ and WRITE, BAD_FIELD for an unknown field or a write to a
+``TOKENS`` field, and BAD_INDEX for a beam above 31, a queue above 255 or a link
+index other than 0.
+
+A WRITE that meets a commit is written to the shadow bank when the shaper performs
+it before the commit cycle, and then becomes active with the commit. From the
+commit cycle on it returns BUSY. A WRITE never meets the copy of the banks on the
+same entry, because the copy runs only while writes return BUSY. A READ of a bucket
+that meets a charge of the same bucket returns the value before or after the charge,
+and which one is free.
+
+Soft reset
+~~~~~~~~~~
+
+``CTRL.SOFT_RESET`` clears the committed bytes of every beam and of the link and
+drops the charges that were still waiting, and keeps every bucket, rate and depth.
 
 WRED and ECN marking
-~~~~~~~~~~~~~~~~~~~~
+--------------------
 
 Every queue has a profile set (``ADMIT_QUEUE.PROFILE``, 0 to 15) and an average
 queue size ``avg`` (``ADMIT_QUEUE.AVERAGE``) in units of 1/256 buffer. Each of the 16
@@ -743,9 +965,14 @@ Requests that meet
        arrives during the handshake meets is free, so its count in ``ENQ_PKTS`` is
        free too.
    * - Host write and datapath use of one table entry
-     - The owner of the table serves them one at a time. A write of ``R``, a cap or
-       a quantum applies to every decision made after the command returns. Which of
+     - The owner of the table serves them one at a time. A write of ``R`` or a cap
+       applies to every decision made after the command returns. Which of
        the two comes first for a decision made while the command is pending is free.
+       A quantum or weight goes to the shadow bank and applies only after ``COMMIT``.
+   * - Host WRITE of a quantum or weight and ``COMMIT``
+     - A WRITE that returns OK before the ``COMMIT`` write is in the bank that the
+       commit makes active. A WRITE taken while the banks are being copied returns
+       BUSY and changes nothing. A WRITE and a copy never meet on one entry.
    * - Host read of a counting field while traffic runs
      - Returns the value at one instant between the command's start and its return.
    * - Host READ or WRITE and packets of one policer
@@ -1001,7 +1228,7 @@ field of one entry.
      - 3
      - ``QUANTUM``
      - 0
-     - RW
+     - RW, shadow
      - DRR quantum in bytes (0 to 65,535). Reset 1,500.
    * - 
      - 

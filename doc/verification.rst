@@ -4,7 +4,7 @@ Verification
 The block has one transaction-level reference model, written in Python from
 :doc:`interface` alone. The top-level tests run scenarios through a SystemVerilog
 testbench in the simulator, and the model turns the same scenario into the expected
-per-beam output, drops and counters. The hardest units (alloc, enq, sched) also have
+per-beam output, drops and counters. The hardest units (alloc, enq, sched, shape) also have
 testbenches of their own, and the shared blocks each have a short test. Expected
 values come from the model or from a model inside a unit testbench, never from the
 design.
@@ -576,6 +576,58 @@ Where the specification leaves a point open, the scenarios assume this:
 Unit tests
 ----------
 
+Shaper
+~~~~~~
+
+``dv/unit/shape/mtm_shape_tb.sv`` drives ``mtm_shape`` at full size with a bucket
+model of its own, written from the shaping section of :doc:`interface`. The model
+refills every bucket in every cycle, charges the queues at the decision and the beams
+and the link at the close, floors the CIR buckets and follows the two banks. The
+decisions come 6 cycles apart or more on random queues with random lengths, and each
+copy closes 3 to 300 cycles later with all, part or none of its bytes sent, with
+bursts of closes in consecutive cycles. Random host writes and reads of every shadow
+field and bucket run beside the traffic, with commits in the middle of it, and
+rates of 0 and full scale.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - Never early
+     - A set bit holds in the model, counting the decisions of two cycles before and
+       more, except in the 2,500 cycles after a commit while the banks are
+       synchronized
+   * - Late grants
+     - A bit whose model condition has held with 2,048 bytes to spare for 200 cycles
+       (beams), 700 cycles (queues) or 8 cycles (link) is set
+   * - Host
+     - A READ returns the shadow value written, BUSY only while the banks are
+       synchronized or a commit met the command, a stored bucket is never above the
+       model's bucket, and the error codes of the specification
+   * - CIR floor
+     - After 100,000 bytes of excess on a beam with a CIR of 1 byte a cycle, its CIR
+       bit returns 9,216 cycles (within 256) after the traffic stops
+   * - Back to back
+     - One queue decided every 6 cycles with full buckets keeps its queue, PIR and
+       link bits set two cycles after every decision
+   * - Close burst
+     - Twenty closes of one beam in consecutive cycles leave no committed bytes
+   * - Idle
+     - After a drain, no beam and not the link holds committed bytes
+   * - Resets
+     - A soft reset and a reset in traffic, a decision and a command in the first
+       cycle after each, and the traffic after them under the same checks
+
+``shape_unit_small`` runs the same test with 8 queues under 2 beams, where the
+decisions meet on few buckets. With ``+mode=1`` (``shape_unit_rates``) four beams send whenever their PIR, queue
+and link bits allow, and every copy closes 100 cycles plus its beats later. The
+bytes closed after a warm-up of 30% of each phase must match the PIR within 0.5%,
+before and after a commit that changes every rate in mid-backlog, and the bytes
+closed in every window must stay within the PIR times the window plus the PBS plus
+9,216.
+
 The intake test (``intake_random``, ``intake_random_2``, ``intake_small`` and
 ``intake_policers_small`` with 4 policers, where the sweep and the bypass meet most
 often) carries its own RFC 2698 model in the arithmetic of the specification. It
@@ -918,8 +970,10 @@ Proofs
    * - ``sched_deficit``
      - ``mtm_sched``, 8 queues, 2 beams
      - Every ``DEFICIT`` that the host reads for a DRR queue is below the largest
-       quantum that queue has had plus 9,216. Every pop names a queue with a known
-       length, and no queue is given a third length.
+       quantum that queue has had plus 9,216, and every beam ``DEFICIT`` is below the
+       largest weight of the beam plus 9,216. Every pop names a queue with a known
+       length, and no queue is given a third length. Beams enter and leave the PIR
+       tier at will, and commits come at any time.
    * - ``sched_quantum``
      - As ``sched_deficit``
      - The same, with quantum writes at any time. It found a negative deficit when
@@ -927,8 +981,8 @@ Proofs
        the scheduler now avoids by staging the change.
    * - ``sched_service``
      - ``mtm_sched``, 4 queues, 2 beams
-     - A class 0 queue waits fewer than 20 counted cycles for its pop (see
-       Service bound)
+     - A class 0 queue whose conditions of the specification's service bound hold is
+       popped within 34 cycles (6 x 3 + 16), every beam in the CIR tier
    * - ``enq_records``
      - ``mtm_enq_records``, 4 queues, 2 beams, 16 buffers, 8 records
      - No record goes to a new packet before the last decrement of its copies.
@@ -978,27 +1032,22 @@ The harnesses assume these environments:
 Service bound
 ~~~~~~~~~~~~~
 
-A class 0 queue is served within 6 cycles for every beam plus 8 cycles, counted in
-the cycles in which all of these hold:
-
-* the scheduler holds a length of the queue that it has not popped,
-* the beam's ``xoff`` bit is clear in this cycle and the one before,
-* ``pop_ready`` is high,
-* the beam has no pop waiting for its answer and no copy open, in this cycle and
-  the one before, and at most 5 pops of all beams wait for their answers,
-* no host request and no ``qe_*`` event is offered.
-
-The count stops when the pop appears on ``pop_*``. The bound is 20 cycles at 2 beams
-and 200 at 32. Cycles with an event offered are left out because every event can
-mark a beam for the engine again. With them counted, the proof found waits of 24
-cycles at 8 queues and 2 beams. Without them it still finds waits of 16 cycles within
-its depth.
+The interface specification states the bound, ``6 * (B + 1) + 16`` cycles for a class
+0 queue in the CIR tier, with its conditions. Both the proof and the simulation
+checker count the cycles since the conditions last failed and reset the count when
+the queue's pop appears on ``pop_*``. The proof answers every pop as soon as its
+event channel is free and keeps every bucket and tier bit set, so its conditions
+reduce to a known length, a clear ``xoff`` bit and ``pop_ready``. The simulation
+checker (``mtm_sched_formal_sva``) follows the lengths the scheduler was told and
+checks the same bound with the unit's own ``sh_*`` inputs and unfinished bytes. A
+beam in the PIR tier has no bound.
 
 Results
 ~~~~~~~
 
 ``make formal`` on the 8-core build machine, with all proofs side by side, takes
-about 3 minutes:
+about 3 minutes for the proofs other than ``sched_*``. The ``sched_*`` rows come from
+runs of those proofs alone, two at a time at most, with ``FORMAL_LIMIT=900``:
 
 .. list-table::
    :header-rows: 1
@@ -1017,14 +1066,16 @@ about 3 minutes:
      - Passed, bounded at depth 33
      - 179 s
    * - ``sched_deficit``
-     - Passed, bounded at depth 26
-     - 127 s
+     - Passed, bounded at depth 26, with the beam deficit reads (run with
+       ``sched_service`` only)
+     - 533 s
    * - ``sched_quantum``
-     - Passed, bounded at depth 26
-     - 157 s
+     - Passed, bounded at depth 26, with commits and beam deficit reads (run alone)
+     - 185 s
    * - ``sched_service``
-     - Passed, bounded at depth 30
-     - 182 s
+     - Undecided: no failure up to step 29 of the 44 that the bound needs, stopped at
+       the 900 s limit (run alone with ``sched_deficit``)
+     - 900 s
    * - ``enq_records``
      - Passed, bounded at depth 28
      - 191 s
@@ -1075,6 +1126,12 @@ Simulation checkers
    * - ``mtm_enq_formal_sva``
      - ``enq_*``
      - No record reused before its last decrement, every chain returned once
+   * - ``mtm_shape_sva``
+     - ``shape_unit*``
+     - Committed bytes never below zero or wrapped, a close never removes more than
+       its beam holds, room for every charge and decision, ``shadow_busy`` after
+       every commit and no commit while busy, one answer per host request, 6 cycles
+       between decisions
 
 The allocator and record checkers are also bound in every top-level test, so the
 properties of the ``mcast`` proof are checked under multicast traffic at full size.

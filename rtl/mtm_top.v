@@ -112,6 +112,7 @@ module mtm_top #(
   wire                enq_init_done;
   wire                qman_init_done;
   wire                sched_init_done;
+  wire                shape_init_done;
   wire                enq_idle;
   wire                deq_idle;
   wire                alloc_fatal;
@@ -402,6 +403,15 @@ module mtm_top #(
   wire [  REC_W-1:0] pc_record;
   wire [  LEN_W-1:0] pc_length;
 
+  // Decisions, eligibility and parameter banks between sched, shape and ctrl
+  wire                         dc_valid;
+  wire [          QUEUE_W-1:0] dc_queue;
+  wire [            LEN_W-1:0] dc_length;
+  wire [(1<<QUEUE_W)-1:0]      sh_queue_ok;
+  wire [        NUM_BEAMS-1:0] sh_cir_ok;
+  wire [        NUM_BEAMS-1:0] sh_pir_ok;
+  wire                         sh_link_ok;
+
   // Beam accounting from deq to sched
   wire              ob_valid;
   wire [BEAM_W-1:0] ob_beam;
@@ -412,7 +422,8 @@ module mtm_top #(
   wire [ LEN_W-1:0] sc_sent;
 
   assign all_init_done = intake_init_done & admit_init_done & alloc_init_done &
-                         enq_init_done & qman_init_done & sched_init_done;
+                         enq_init_done & qman_init_done & sched_init_done &
+                         shape_init_done;
   // Stop taking packets for good once a free list is broken
   assign any_fatal     = alloc_fatal | enq_fatal | qman_fatal;
   assign accept_enable = all_init_done & ~dp_stop & ~any_fatal;
@@ -809,6 +820,17 @@ module mtm_top #(
       .dp_rst         (dp_rst),
       .init_done      (sched_init_done),
       .xoff           (xoff),
+      .sh_queue_ok    (sh_queue_ok),
+      .sh_cir_ok      (sh_cir_ok),
+      .sh_pir_ok      (sh_pir_ok),
+      .sh_link_ok     (sh_link_ok),
+      .dc_valid       (dc_valid),
+      .dc_queue       (dc_queue),
+      .dc_length      (dc_length),
+      .qq_valid       (qf_valid && qf_quarantine),
+      .qq_queue       (qf_queue),
+      .commit_pulse   (commit_pulse),
+      .shadow_busy    (sched_shadow_busy),
       .pop_valid      (pop_valid),
       .pop_ready      (pop_ready),
       .pop_queue      (pop_queue),
@@ -931,22 +953,38 @@ module mtm_top #(
       .ev_length      (deq_ev_length)
   );
 
-  // Answer BAD_TABLE for the shaper tables until the shaper is built
-  reg shape_host_rsp_valid_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      shape_host_rsp_valid_reg <= 1'b0;
-    end else begin
-      shape_host_rsp_valid_reg <= shape_host_req_valid;
-    end
-  end
-
-  assign shape_host_req_ready = 1'b1;
-  assign shape_host_rsp_valid = shape_host_rsp_valid_reg;
-  assign shape_host_rsp_code  = `MTM_RC_BAD_TABLE;
-  assign shape_host_rsp_data  = 64'd0;
-  assign shape_shadow_busy    = 1'b0;
+  mtm_shape #(
+      .QUEUE_W(QUEUE_W),
+      .BEAM_W (BEAM_W)
+  ) u_shape (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dp_rst        (dp_rst),
+      .init_done     (shape_init_done),
+      .dc_valid      (dc_valid),
+      .dc_queue      (dc_queue),
+      .dc_length     (dc_length),
+      .sh_queue_ok   (sh_queue_ok),
+      .sh_cir_ok     (sh_cir_ok),
+      .sh_pir_ok     (sh_pir_ok),
+      .sh_link_ok    (sh_link_ok),
+      .sc_valid      (sc_valid),
+      .sc_beam       (sc_beam),
+      .sc_length     (sc_length),
+      .sc_sent       (sc_sent),
+      .commit_pulse  (commit_pulse),
+      .shadow_busy   (shape_shadow_busy),
+      .host_req_valid(shape_host_req_valid),
+      .host_req_ready(shape_host_req_ready),
+      .host_req_table(host_req_table),
+      .host_req_op   (host_req_op),
+      .host_req_field(host_req_field),
+      .host_req_index(host_req_index),
+      .host_req_data (host_req_data),
+      .host_rsp_valid(shape_host_rsp_valid),
+      .host_rsp_code (shape_host_rsp_code),
+      .host_rsp_data (shape_host_rsp_data)
+  );
 
   // Per-queue and per-beam statistics
   mtm_stats #(
@@ -998,9 +1036,6 @@ module mtm_top #(
       .snapshot_done   (stats_snapshot_done),
       .init_done       (stats_init_done)
   );
-
-  // Hold the scheduler's commit sweep idle until its shadow bank is built
-  assign sched_shadow_busy = 1'b0;
 
   // Call the datapath quiet while no packet is being received, written, read or
   // returned, for the leak audit
@@ -1126,7 +1161,7 @@ module mtm_top #(
       .time_now            (time_now),
       .dp_stop             (dp_stop),
       .dp_rst              (dp_rst),
-      .init_done_vec       ({stats_init_done, sched_init_done, qman_init_done, enq_init_done,
+      .init_done_vec       ({stats_init_done, sched_init_done & shape_init_done, qman_init_done, enq_init_done,
                              alloc_init_done, admit_init_done}),
       .idle_vec            ({deq_idle, enq_idle}),
       .fatal_vec           ({qman_fatal, enq_fatal, alloc_fatal}),
