@@ -176,6 +176,7 @@ Unit details
 .. include:: arch/enq.rst
 .. include:: arch/qman.rst
 .. include:: arch/sched.rst
+.. include:: arch/shape.rst
 .. include:: arch/deq.rst
 .. include:: arch/stats.rst
 .. include:: arch/ctrl.rst

@@ -64,7 +64,7 @@ list in the README carries every case whose test is missing or failing.
      - Data corruption
      - An uncorrectable error poisons the record, no decrement frees a poisoned
        record, and the tail walk stops at an uncorrectable word.
-     - ``alloc_small`` (the walk stops at an uncorrectable word), ``enq_full`` (poisoned records are never freed, and their copies still release their usage), ``integ_unit`` (log, quarantine requests, audit). ``top_integ_double_link``, ``top_integ_double_record`` and ``top_integ_double_entry`` (quarantine, kept buffers, log, interrupts, audit) are known failures of their checker (see the README).
+     - ``alloc_small`` (the walk stops at an uncorrectable word), ``enq_full`` (poisoned records are never freed, and their copies still release their usage), ``integ_unit`` (log, quarantine requests, audit). ``top_integ_double_link``, ``top_integ_double_record`` and ``top_integ_double_entry`` (quarantine, kept buffers, log, interrupts, audit). ``top_integ_double_walk`` (a flushed chain whose walk stops at a bad link word, shown as an audit mismatch until a soft reset).
    * - DR-7
      - An idle policer's refill time wrapped, and a packet held for a whole number
        of arrival-time wraps looked fresh.
@@ -78,7 +78,11 @@ list in the README carries every case whose test is missing or failing.
      - Target missed or host hang
      - Beam parameters in their own RAM. The sweep writes a bucket back only on an
        epoch change or before its elapsed time could wrap.
-     - ``top_shape_commit_mpps`` (rate raised by COMMIT at 16 Mpps, both rates, no reset), ``top_shape_change``. Known until the shaper is built.
+     - At unit level, ``shape_unit`` (commits and host writes among decisions and
+       closes at full rate, BUSY while synchronizing) and ``shape_unit_rates`` (rates
+       within 0.5% before and after a commit in mid-backlog, no bucket reset). At the
+       top level, ``top_shape_commit_mpps`` (rate raised by COMMIT at 16 Mpps, both
+       rates, no reset) and ``top_shape_change``.
    * - DR-9
      - One beam with packets over 4,608 bytes. Unfinished bytes fell only at packet
        end, so read latency showed as a gap.
@@ -92,7 +96,9 @@ list in the README carries every case whose test is missing or failing.
      - Guarantee lost
      - The CIR bucket saturates at minus one maximum packet (9,216 bytes) when it is
        charged. PIR and link buckets are unchanged.
-     - ``top_shape_cir_debt`` (CIR back within one refill after an excess phase). Known until the shaper is built.
+     - At unit level, ``shape_unit`` (the CIR bit against a model that floors the
+       bucket, which fails on a missing floor by granting late). At the top level,
+       ``top_shape_cir_debt`` (CIR back within one refill after an excess phase).
    * - DR-11
      - Queue q holds one 9,000-byte packet and a 64-byte packet for q waits for its
        write response. The scheduler pops q, then the queue manager's round robin
@@ -112,7 +118,11 @@ list in the README carries every case whose test is missing or failing.
      - Burst bound exceeded
      - A packet stays committed until its last beat leaves, and the beam and link
        buckets are charged then with the bytes that left.
-     - ``top_shape_burst`` and ``top_shape_burst_seed2`` (burst bound in every window with TREADY stalls inside packets). Known until the shaper is built.
+     - At unit level, ``shape_unit`` (charges of the bytes sent at the close, partial
+       and zero) and ``shape_unit_rates`` (bytes closed in every window within PIR
+       times the window plus PBS plus 9,216). At the top level,
+       ``top_shape_burst`` and ``top_shape_burst_seed2`` (burst bound in every window
+       with TREADY stalls inside packets).
    * - DR-13
      - Backlogged DRR queues of 64-byte packets with a quantum of 1,500. Every 24th
        decision slot found 28 bytes of deficit and sent nothing, which gives about
@@ -121,7 +131,9 @@ list in the README carries every case whose test is missing or failing.
      - In the slot that sends a packet, the next length is compared with the
        remaining deficit and the turn ends there if it does not fit. An emptied
        queue is removed in the same slot.
-     - ``top_drr_rate``, and at beam level ``top_shape_mpps`` (known until the beam-level weighted DRR is built)
+     - ``top_drr_rate``, ``top_beam_rotation`` (16 Mpps over four beams under beam
+       weighted DRR), ``sched_unit`` (6.0 cycles a decision across queue and beam
+       turns), and at beam level ``top_shape_mpps`` (weighted DRR with no failed slot)
    * - DR-14
      - A CE-marked packet arrives at a queue whose WRED profile selects it for
        marking. Only ECT(0) and ECT(1) were marked and everything else dropped, so
@@ -129,4 +141,4 @@ list in the README carries every case whose test is missing or failing.
      - Lost packets
      - ECN field 11 counts as ECN-capable. A CE packet selected by WRED is forwarded
        unchanged and counted as marked.
-     - ``admit_small``, ``admit_full`` (phase 10, CE packets marked and passed unchanged), ``top_ecn_dr14`` (CE, ECT and non-ECT IPv4 and IPv6 copies with scapy checksums) and ``top_ecn_counted`` (CE copies counted as marked, failing while the per-queue MARKED counters stay 0).
+     - ``admit_small``, ``admit_full`` (phase 10, CE packets marked and passed unchanged), ``top_ecn_dr14`` (CE, ECT and non-ECT IPv4 and IPv6 copies with scapy checksums) and ``top_ecn_counted`` (CE copies counted as marked in the per-queue and per-beam MARKED counters).

@@ -827,6 +827,7 @@ class Life:
         self.reader_low = None
         self.abort_beat = None
         self.marked = False
+        self.bad_word = False
         self.police_free = False
         self.wred_probability = None
         self.admit_high = None
@@ -959,7 +960,8 @@ class Evaluation:
             if event.kind == "wr":
                 address = int(words[1], 16)
                 value = int(words[2], 16)
-                if address in (REG_AGE_LIMIT, REG_TIME_TICK, REG_ADMIT_CFG, REG_LFSR_SEED):
+                if address in (REG_AGE_LIMIT, REG_TIME_TICK, REG_ADMIT_CFG, REG_LFSR_SEED,
+                               REG_COMMIT):
                     self.config.append((event, address, 0, value))
             elif event.kind == "ind":
                 op, table, field, index, data = parse_indirect(words)
@@ -1000,12 +1002,18 @@ class Evaluation:
         return value
 
     def quantum_at(self, queue, cycle):
+        """Quantum in force at a cycle: a write goes to the shadow bank, and a COMMIT makes
+        the shadow bank active"""
         key = ("table", TABLES["SCHED_QUEUE"], FIELDS["SCHED_QUEUE"]["QUANTUM"])
+        shadow = DEFAULT_QUANTUM
         value = DEFAULT_QUANTUM
         for event, name, index, data in self.config:
-            if name == key and index == queue and event.end < cycle and \
-                    self._segment_of(event.start) == self._segment_of(cycle):
-                value = data & 0xFFFF
+            if event.end >= cycle or self._segment_of(event.start) != self._segment_of(cycle):
+                continue
+            if name == key and index == queue:
+                shadow = data & 0xFFFF
+            elif name == REG_COMMIT and data & 1:
+                value = shadow
         return value
 
     def register_at(self, address, cycle, default):
@@ -1650,15 +1658,20 @@ class Evaluation:
                        for kind in kinds):
                     reason = "the admission of %s is not fixed" % life.packet.describe()
             quanta = {}
+            shadow = {}
             for event, name, index, value in sorted(self.config, key=lambda entry: entry[0].start):
+                if self._segment_of(event.start) != group[0]:
+                    continue
+                if name == REG_COMMIT and value & 1:
+                    if event.end < release:
+                        quanta.update(shadow)
+                    elif shadow and event.start < NEVER and reason is None:
+                        reason = "%s may change a quantum after XOFF clears" % event.describe()
+                    continue
                 if name != ("table", TABLES["SCHED_QUEUE"], FIELDS["SCHED_QUEUE"]["QUANTUM"]):
                     continue
-                if self._segment_of(event.start) != group[0] or index not in queues:
-                    continue
-                if event.end < release:
-                    quanta[index] = value & 0xFFFF
-                elif event.start < NEVER and reason is None:
-                    reason = "%s may change a quantum after XOFF clears" % event.describe()
+                if index in queues:
+                    shadow[index] = value & 0xFFFF
             service_end = max((life.line.last if life.line is not None else NEVER)
                               for life in lives)
             flushes = []
@@ -1789,6 +1802,8 @@ class Evaluation:
                 keep = set()
                 if (POISONED, True) in options:
                     keep.add((POISONED, True))
+                if life.bad_word and ("DROP_ERROR", True) in options:
+                    keep.add(("DROP_ERROR", True))
                 if (ABORT, True) in options and life.abort_beat and \
                         line.count <= BEAT_BYTES * (life.abort_beat + 1):
                     keep.add((ABORT, True))
