@@ -88,7 +88,7 @@ list in the README carries every case whose test is missing or failing.
        end, so read latency showed as a gap.
      - Minor
      - Unfinished bytes fall as each beat leaves.
-     - ``sched_unit`` (unfinished bytes fall per beat), ``top_xoff_headroom``, ``top_shape_dr9`` and the long run ``top_shape_dr9_long`` (one beam at 5 Gb/s of 9,216-byte packets, known until the shaper is built)
+     - ``sched_unit`` (unfinished bytes fall per beat), ``top_xoff_headroom``, ``top_shape_dr9`` and the long run ``top_shape_dr9_long`` (one beam at 5 Gb/s of 9,216-byte packets)
    * - DR-10
      - Beam A with CIR 1 Gb/s and PIR 5 Gb/s sends alone at 5 Gb/s for 100 ms. Its
        CIR bucket ends about 50 MB in debt, so when other beams become busy it waits
@@ -133,7 +133,8 @@ list in the README carries every case whose test is missing or failing.
        queue is removed in the same slot.
      - ``top_drr_rate``, ``top_beam_rotation`` (16 Mpps over four beams under beam
        weighted DRR), ``sched_unit`` (6.0 cycles a decision across queue and beam
-       turns), and at beam level ``top_shape_mpps`` (weighted DRR with no failed slot)
+       turns), and at beam level ``top_shape_mpps`` (16 Mpps under weighted DRR; known
+       for its exact beam order)
    * - DR-14
      - A CE-marked packet arrives at a queue whose WRED profile selects it for
        marking. Only ECT(0) and ECT(1) were marked and everything else dropped, so

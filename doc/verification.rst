@@ -561,8 +561,8 @@ may not yet have been visible at a measured packet's first beat.
        the percentage (0.5 unless given) either side, or not below it with ``min``.
        ``steady`` skips no bucket, because the bucket was in use when the phase
        began. An anchor is ``start``, ``xoff<n>`` (the cycle of line n of
-       ``xoff.txt``, from 0) or ``commit<n>`` (the end of the n-th ``COMMIT`` write
-       after ``from``, its start after ``to``). The setting must not change inside
+       ``xoff.txt``, from 0) or ``commit<n>`` (the cycle after the n-th ``COMMIT``
+       write after ``from``, the cycle before it after ``to``). The setting must not change inside
        the phase.
    * - ``queuerate <queue> [<percent>] [min] [steady] [from ...] [to ...]``
      - The queue's rate against its maximum rate (``SHAPE_QUEUE.RATE``), measured as

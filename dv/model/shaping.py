@@ -163,7 +163,7 @@ def anchor_cycle(evaluation, parameters, anchor, after):
         return 0
     if anchor.startswith("commit"):
         start, end = parameters.commit_window(int(anchor[len("commit"):]))
-        return end if after else start
+        return end + 1 if after else start - 1
     if anchor.startswith("xoff"):
         number = int(anchor[len("xoff"):])
         changes = evaluation.logs.xoff

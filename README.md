@@ -120,13 +120,14 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | Copies of 64-byte packets to a 32-beam group | 16 Mpps | 16.00 Mpps | `make test` (`top_mc_rate_32`) |
 | DRR byte shares against quantum ratio | within 1% | within 0.15% | `make test` (`top_drr_shares`) |
 | Bytes sent on a beam after its XOFF rises | at most 9,216 | 8,720 | `make test` (`top_xoff_headroom`) |
-| Beam rates from 20 Mb/s to 5 Gb/s | within 0.5% | not measured (shaper not built) | `make test` (`top_shape_rates_fast`, `top_shape_rates_slow`), `make longrun` (`top_shape_rates_long`) |
-| One beam at 5 Gb/s, 9,216-byte packets | within 0.5% | not measured (shaper not built) | `make test` (`top_shape_dr9`), `make longrun` (`top_shape_dr9_long`) |
-| Bytes of a beam in any window above rate times window | at most depth + 9,216 | not measured (shaper not built) | `make test` (`top_shape_burst`) |
-| WDRR byte shares against beam weights | within 1% | not measured (beam WDRR not built) | `make test` (`top_shape_wdrr`, `top_shape_mpps`) |
-| DRR byte shares in a beam shaped to 3 Gb/s | within 1% | not measured (shaper not built) | `make test` (`top_shape_drr_shaped`) |
-| 64-byte packets across beams under beam WDRR | 16 Mpps | not measured (beam WDRR not built) | `make test` (`top_shape_mpps`) |
-| 64-byte packets across beams during a rate commit | 16 Mpps | not measured (shaper not built) | `make test` (`top_shape_commit_mpps`) |
+| Beam rates from 20 Mb/s to 5 Gb/s | within 0.5% | within 0.021% (5, 2, 1 Gb/s) and 0.002% (500 to 20 Mb/s) | `make test` (`top_shape_rates_fast`, `top_shape_rates_slow`) |
+| One beam at 5 Gb/s, 9,216-byte packets | within 0.5% | within 0.001% | `make test` (`top_shape_dr9`) |
+| Bytes of a beam in any window above rate times window | at most depth + 9,216 (27,648) | 24,749 | `make test` (`top_shape_burst`, `top_shape_burst_seed2`) |
+| CIR of a beam after an excess phase, from one refill on | at least 1 Gb/s (0.5%) | 0.998 Gb/s | `make test` (`top_shape_cir_debt`) |
+| WDRR byte shares against beam weights | within 1% | within 0.77% with three queues a beam, 19% off with one | `make test` (`top_shape_mpps`, `top_shape_wdrr`) |
+| DRR byte shares in a beam shaped to 3 Gb/s | within 1% | within 0.03% | `make test` (`top_shape_drr_shaped`) |
+| 64-byte packets across beams under beam WDRR | 16 Mpps | 16.00 Mpps | `make test` (`top_shape_mpps`) |
+| 64-byte packets across beams during a rate commit | 16 Mpps | 16.00 Mpps (seed 1), 15.98 Mpps (seed 2) | `make test` (`top_shape_commit_mpps`, `top_shape_commit_mpps_seed2`) |
 | Mixed unicast and multicast, 128 to 1,500 bytes | 10 Gb/s | 11.16 Gb/s | `make test` (`top_mc_mixed_rate`) |
 | Policer green bytes against its CIR (1.536 Gb/s) under 16 Mpps of 64-byte packets | none stated (RFC 2698 bound: CBS plus 9,216 bytes) | +0.026% (20 of 77,100 bytes) | `make test` (`top_police_rate`) |
 | The same over 150,000 packets | none stated | -0.001% (20 of 1,451,988 bytes) | `make longrun` (`top_police_rate_long`) |
@@ -167,13 +168,16 @@ Known faults and weaknesses:
   multicast and WRED). The 4-entry decision FIFO holds 264 of them.
 - No top-level test checks the per-queue statistics of policed drops. `top_stats_mixed`
   covers sent copies and drops for threshold, exhausted, age, error and flush.
-- The shaping scenarios (the `top_shape_*` tests of `dv/tests.list`, with seed 2 for
-  `top_shape_rates_fast`, `top_shape_commit_mpps` and `top_shape_burst`) and the long
-  runs of `make longrun` fail until the shaper, the shadow banks and the beam-level
-  weighted DRR are in the block. Their model checks rest on a few readings of the
-  specification (the initial bucket, a CIR of 0, the bucket that bounds a beam's
-  bursts, a beam whose next length is not yet known), which the verification guide
-  lists under Shaping.
+- `top_shape_wdrr` fails: four beams with one queue each share a 9 Gb/s link up to
+  19% off their weights (beam 20 0.114 against 0.096).
+- `top_shape_mpps` fails its exact order: after 299 packets a beam whose turn has
+  ended sends again ahead of the beam whose turn has started. Its shares hold within
+  0.77% and it carries 16 Mpps.
+- `top_shape_commit_mpps_seed2` loses three decision slots at the rate commit and
+  measures 15.98 Mpps against 16. Seed 1 loses none.
+- The shaping checks rest on a few readings of the specification (the initial bucket,
+  a CIR of 0, the bucket that bounds a beam's bursts, a beam whose next length is not
+  yet known), which the verification guide lists under Shaping.
 - No test raises `FATAL`, because the specification does not say how to place an
   uncorrectable word in a free list. The double-bit scenarios give no fixed
   `AUDIT_HELD`, because it depends on which copies behind the bad one were chosen
