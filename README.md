@@ -121,7 +121,8 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | DRR byte shares against quantum ratio | within 1% | within 0.15% | `make test` (`top_drr_shares`) |
 | Bytes sent on a beam after its XOFF rises | at most 9,216 | 8,720 | `make test` (`top_xoff_headroom`) |
 | Beam rates from 20 Mb/s to 5 Gb/s | within 0.5% | within 0.021% (5, 2, 1 Gb/s) and 0.002% (500 to 20 Mb/s) | `make test` (`top_shape_rates_fast`, `top_shape_rates_slow`) |
-| One beam at 5 Gb/s, 9,216-byte packets | within 0.5% | within 0.001% | `make test` (`top_shape_dr9`) |
+| Beam rates from 20 Mb/s to 5 Gb/s together, 108,964 packets over 50 ms | within 0.5% | within 0.001% | `make longrun` (`top_shape_rates_long`) |
+| One beam at 5 Gb/s, 9,216-byte packets | within 0.5% | within 0.001% (90 and 2,101 packets) | `make test` (`top_shape_dr9`), `make longrun` (`top_shape_dr9_long`) |
 | Bytes of a beam in any window above rate times window | at most depth + 9,216 (27,648) | 24,749 | `make test` (`top_shape_burst`, `top_shape_burst_seed2`) |
 | CIR of a beam after an excess phase, from one refill on | at least 1 Gb/s (0.5%) | 0.998 Gb/s | `make test` (`top_shape_cir_debt`) |
 | WDRR byte shares against beam weights | within 1% | within 0.77% with three queues a beam, 19% off with one | `make test` (`top_shape_mpps`, `top_shape_wdrr`) |
