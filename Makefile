@@ -45,7 +45,7 @@ MODEL_CFLAGS := -O2 -mcx16
 help:
 	@echo "CI targets:    lint elab test mutants"
 	@echo "Other targets: coverage synth model formal pnr equiv equiv-units clean"
-	@echo "               longrun (the long shaping runs of dv/tests_long.list)"
+	@echo "               longrun (the long runs of dv/tests_long.list)"
 	@echo "Settings:      TESTS='<name> ...' runs those tests, JOBS=<n>"
 	@echo "               PROOFS='<name> ...' runs those proofs of dv/formal"
 	@echo "               TOP=<module> and SYNTH_PARAMS='<name>=<value> ...' for synth,"
@@ -131,7 +131,7 @@ coverage:
 	@command -v $(VERILATOR) >/dev/null || { echo "coverage: $(VERILATOR) not found"; exit 1; }
 	@$(PYTHON) dv/coverage/run.py --jobs $(JOBS) --out $(BUILD)/coverage $(addprefix --only ,$(TESTS))
 
-# Long shaping runs outside CI, with their scenarios generated into the build folder
+# Long runs outside CI, with their scenarios generated into the build folder
 longrun:
 	@echo "=== longrun: scenarios of dv/tests/gen_shape.py --long"
 	@$(PYTHON) dv/tests/gen_shape.py --long --out $(BUILD)/cases_long

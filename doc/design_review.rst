@@ -80,14 +80,15 @@ list in the README carries every case whose test is missing or failing.
        epoch change or before its elapsed time could wrap.
      - At unit level, ``shape_unit`` (commits and host writes among decisions and
        closes at full rate, BUSY while synchronizing) and ``shape_unit_rates`` (rates
-       within 0.5% before and after a commit in mid-backlog, no bucket reset). The
-       top-level test is not yet written.
+       within 0.5% before and after a commit in mid-backlog, no bucket reset). At the
+       top level, ``top_shape_commit_mpps`` (rate raised by COMMIT at 16 Mpps, both
+       rates, no reset) and ``top_shape_change``.
    * - DR-9
      - One beam with packets over 4,608 bytes. Unfinished bytes fell only at packet
        end, so read latency showed as a gap.
      - Minor
      - Unfinished bytes fall as each beat leaves.
-     - ``sched_unit`` (unfinished bytes fall per beat), ``top_xoff_headroom``. The 5 Gb/s single-beam form waits for the shaper.
+     - ``sched_unit`` (unfinished bytes fall per beat), ``top_xoff_headroom``, ``top_shape_dr9`` and the long run ``top_shape_dr9_long`` (one beam at 5 Gb/s of 9,216-byte packets)
    * - DR-10
      - Beam A with CIR 1 Gb/s and PIR 5 Gb/s sends alone at 5 Gb/s for 100 ms. Its
        CIR bucket ends about 50 MB in debt, so when other beams become busy it waits
@@ -96,8 +97,8 @@ list in the README carries every case whose test is missing or failing.
      - The CIR bucket saturates at minus one maximum packet (9,216 bytes) when it is
        charged. PIR and link buckets are unchanged.
      - At unit level, ``shape_unit`` (the CIR bit against a model that floors the
-       bucket, which fails on a missing floor by granting late). The top-level test
-       is not yet written.
+       bucket, which fails on a missing floor by granting late). At the top level,
+       ``top_shape_cir_debt`` (CIR back within one refill after an excess phase).
    * - DR-11
      - Queue q holds one 9,000-byte packet and a 64-byte packet for q waits for its
        write response. The scheduler pops q, then the queue manager's round robin
@@ -119,8 +120,9 @@ list in the README carries every case whose test is missing or failing.
        buckets are charged then with the bytes that left.
      - At unit level, ``shape_unit`` (charges of the bytes sent at the close, partial
        and zero) and ``shape_unit_rates`` (bytes closed in every window within PIR
-       times the window plus PBS plus 9,216). The top-level test with TREADY stalls
-       is not yet written.
+       times the window plus PBS plus 9,216). At the top level,
+       ``top_shape_burst`` and ``top_shape_burst_seed2`` (burst bound in every window
+       with TREADY stalls inside packets).
    * - DR-13
      - Backlogged DRR queues of 64-byte packets with a quantum of 1,500. Every 24th
        decision slot found 28 bytes of deficit and sent nothing, which gives about
@@ -131,7 +133,8 @@ list in the README carries every case whose test is missing or failing.
        queue is removed in the same slot.
      - ``top_drr_rate``, ``top_beam_rotation`` (16 Mpps over four beams under beam
        weighted DRR), ``sched_unit`` (6.0 cycles a decision across queue and beam
-       turns)
+       turns), and at beam level ``top_shape_mpps`` (16 Mpps under weighted DRR; known
+       for its exact beam order)
    * - DR-14
      - A CE-marked packet arrives at a queue whose WRED profile selects it for
        marking. Only ECT(0) and ECT(1) were marked and everything else dropped, so

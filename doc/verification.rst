@@ -178,10 +178,12 @@ Testbench and never restart, not even after ``rst``.
      - Sets the chance that a sink takes a beat of that beam in a cycle
    * - ``start``
      - The source begins sending
-   * - ``drain``
-     - Waits until the source has sent every packet, then for 2,000 cycles in a row,
-       counted from the command, without a transfer on ``s_axis``, ``m_axis`` or AXI4
-       and with no burst open. Then it reads the counters and writes the result files.
+   * - ``drain [<cycles>]``
+     - Waits until the source has sent every packet, then for 2,000 cycles (or the
+       number given) in a row, counted from the command, without a transfer on
+       ``s_axis``, ``m_axis`` or AXI4 and with no burst open. Then it reads the
+       counters and writes the result files. A beam shaped below about 50 Mb/s needs
+       more than 2,000 cycles between packets.
    * - ``rst``
      - Holds ``rst_n`` low for 16 cycles and resets the memory. The next command acts
        in the first cycle after reset. A packet that the source was sending is sent
@@ -267,6 +269,10 @@ The testbench writes its results to the run folder.
    * - ``stats.txt``
      - ``<start> <done> <queue|beam> <index> <clear> <counter 0> ... <counter 25>``
        for every snapshot of a ``stats`` command
+   * - ``runs.txt``
+     - ``<first cycle> <last cycle> <tdest> <bytes>`` for every run of beats of one
+       beam on ``m_axis`` in consecutive cycles, so that a TREADY stall or a change of
+       beam starts a new line. It gives the bytes that left in every window exactly.
    * - ``errlog.txt``, ``irq_race.txt``
      - The error log entries read by ``errlog`` (cycle and hex word), and ``<delay>
        <first beat> <clear> <irq rise> <bit>`` for every ``irq_race`` trial, where the
@@ -284,6 +290,13 @@ scapy (``python3 -m pip install scapy``):
 
    python3 dv/tests/gen_cases.py                 # every scenario
    python3 dv/tests/gen_cases.py drr_example     # one scenario
+
+``dv/tests/gen_shape.py`` writes the ``shape_*`` scenarios the same way, with the
+same classes. Each of its scenarios stays below 1 MB, and it refuses to write one
+that does not. Its scenarios configure the shadow tables and then write ``COMMIT``,
+poll until bit 0 reads 0, wait for COMMIT in ``IRQ_STATUS`` and clear it. Every
+commit sits between two ``xoff`` commands with an unchanged mask, so that the checks
+can place it.
 
 The output is the same byte for byte on every run. scapy builds IPv4 and IPv6 UDP
 packets with every ECN codepoint, and a packet shorter than its headers is cut to
@@ -468,9 +481,9 @@ The model's own test checks the DRR worked example, the 9,216-byte packet behind
 500-byte quantum, the on-list rule, strict priority and the admission arithmetic on
 hand-computed cases. Run it with ``python3 dv/model/test_model.py`` or with pytest.
 
-The model does not cover the shaper, because the block does not have it yet. The deficit values of the worked example
-are checked by the testbench, from the expected data of ``ind`` commands in
-``host.txt``.
+The model covers the shaper by the measurements under Shaping below rather than by
+a replay of every bucket. The deficit values of the worked example are checked by the
+testbench, from the expected data of ``ind`` commands in ``host.txt``.
 
 Multicast, WRED, ECN and policers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -516,6 +529,108 @@ Where the specification leaves a point open, the scenarios assume this:
 * Packets that meet a host write of their policer may take either value, each on its
   own. The model does not check that once one packet has seen the new value every
   later packet does.
+
+Shaping
+~~~~~~~
+
+``dv/model/shaping.py`` follows the shadow tables and ``COMMIT`` through
+``host.txt``. A WRITE of ``SCHED_BEAM``, ``SHAPE_BEAM``, ``SHAPE_QUEUE`` or
+``SHAPE_LINK`` goes to the shadow bank, a write of 1 to ``COMMIT`` bit 0 makes the
+whole shadow bank active at one cycle inside the write's window, and a hardware reset
+returns both banks to the reset values. The checks then compare what left
+``m_axis`` with the settings in force. A rate is a least-squares fit of cumulative
+bytes against the first beats of a beam's packets. It leaves out the first 10% and
+the last 10% of the packets of the phase, and at least the packets that a full bucket
+could have paid for. For that the model replays the bucket from its depth at the
+phase's first packet, refilled without a cap and charged at each last beat, and
+starts the fit once the replay is down to the largest packet plus 192 cycles (2 us)
+of refill, which is what a backlogged beam holds for its bytes in flight and a late
+decision. The replay never holds less than the real bucket. A rate is measured only
+while the beam is backlogged, so the check fails when the next packet of the beam
+may not yet have been visible at a measured packet's first beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Line
+     - Measurement and pass rule
+   * - ``beamrate <beam|*> <CIR|PIR|LINK> [<percent>] [min] [steady] [from <anchor>
+       [<offset>]] [to <anchor> [<offset>]]``
+     - The beam's rate (every beam's with ``*``) against the named setting, within
+       the percentage (0.5 unless given) either side, or not below it with ``min``.
+       ``steady`` skips no bucket, because the bucket was in use when the phase
+       began. An anchor is ``start``, ``xoff<n>`` (the cycle of line n of
+       ``xoff.txt``, from 0) or ``commit<n>`` (the cycle after the n-th ``COMMIT``
+       write after ``from``, the cycle before it after ``to``). The setting must not change inside
+       the phase.
+   * - ``queuerate <queue> [<percent>] [min] [steady] [from ...] [to ...]``
+     - The queue's rate against its maximum rate (``SHAPE_QUEUE.RATE``), measured as
+       for ``beamrate``
+   * - ``pktrate <Mpps> [from ...] [to ...]``
+     - Packets of every beam per second in the phase, fitted as for ``rate``, at
+       99.99% of the target or more, or short of it by no more than two decision
+       slots (12 cycles) over the fitted span. Memory stalls let the output fall a
+       slot behind the 6-cycle grid and catch up, which moves the slope of a short
+       phase that much, while one failed slot in 24 (DR-13) is 4%.
+   * - ``beamshares [<percent>] <beam> ...``
+     - Bytes of each listed beam from the first packet until the first of them sends
+       its last, against its share of the beam weights, within 1% unless given
+   * - ``wdrr <beam> ...``
+     - The exact order of the listed beams, by a replay of the PIR tier's weighted DRR
+       from reset on the lengths that each beam sent, until the first of them runs
+       out. The beams must have no CIR and no other beam may send meanwhile.
+   * - ``burst <beam>``
+     - In every window ``[s, e]`` of ``runs.txt``, the beam's bytes are at most the
+       PIR integrated over the window plus the largest PBS plus 9,216 (DR-12). While a
+       commit is in flight the higher of the two rates counts.
+   * - ``noreset <beam> <n>``
+     - In every window that starts at or after the n-th ``COMMIT`` write, the beam's
+       bytes are at most the PIR integrated over the window plus 9,216 bytes, twice
+       the beam's largest packet and 1,000 cycles of the highest rate. That is what a
+       backlogged beam can hold in its bucket (its committed bytes and a late
+       decision's refill) plus one packet that overdraws it. The beam must be
+       backlogged over its last 10 packets before the commit and the first after
+       it. The scenarios set a depth far above this slack, so a bucket that a commit
+       refilled to its depth fails the check.
+
+The rules that the specification leaves open are taken as follows. Each is a
+question to the specification until it says otherwise.
+
+* A bucket starts full (at its depth) after reset, and a CIR of 0 keeps its beam out
+  of the CIR tier for good, even while its bucket still holds tokens. The ``wdrr``
+  check of ``shape_mpps`` depends on it.
+* A beam's output is bounded by its PIR bucket, which holds when CIR is at most PIR
+  and CBS at most PBS, as in every scenario. The specification bounds "a beam's
+  output" by "its rate and its depth" without naming the bucket.
+* Packets leave ``m_axis`` in the order in which they were chosen, across beams as
+  well as within one.
+* The exact order of a beam leaves out a class 0 or class 1 queue that has a maximum
+  rate, and strict priority does not hold the other classes behind it, because the
+  beam passes it over while its bucket is negative. The DRR classes keep their exact
+  order, since they wait for a limited queue's tokens.
+* A beam whose queues hold packets keeps its deficit and turn in the PIR tier even
+  in a slot where the scheduler does not yet hold its next length (a pop in flight).
+  The specification defines "no packet in any queue" and "backlogged but not in the
+  PIR tier" but not this case. ``shape_mpps`` gives every beam three queues so that a
+  length is always known, while ``shape_wdrr`` has one queue per beam and so relies
+  on this reading.
+* "Not reset" is read as the bucket continuing across the commit. It is seen at the
+  ports only as the absence of a burst after the commit, so the scenarios commit
+  while the beam is backlogged and its bucket is nearly empty.
+* The rate requirement "over 20,000 packets" counts the packets of the run. In
+  ``shape_rates_long`` the beams send about 109,000 packets in all and the slowest
+  beam about 2,000.
+
+Long runs
+~~~~~~~~~
+
+``make longrun`` writes the long scenarios into ``build/cases_long`` with
+``dv/tests/gen_shape.py --long`` and runs ``dv/tests_long.list``. They are kept out
+of CI for their length. ``shape_rates_long`` runs every rate from 20 Mb/s to 5 Gb/s
+at once for 4.8 million cycles (50 ms), and ``shape_dr9_long`` sends 2,000 packets
+of 9,216 bytes on one beam at 5 Gb/s. The CI forms are ``shape_rates_fast``,
+``shape_rates_slow`` and ``shape_dr9`` with the same beams and rates.
 
 Statistics, interrupts and integrity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -752,6 +867,56 @@ model section.
    * - ``rate_128``, ``rate_129``, ``rate_256``, ``rate_1500``, ``rate_9216``, ``rate_mix``
      - 10 Gb/s sustained with 1 us reads and 10% stalls, and no gap on W between
        packets (DR-1)
+   * - ``shape_rates_fast``, ``shape_rates_slow``
+     - Beams at 5, 2 and 1 Gb/s, and at 500, 200, 100, 50 and 20 Mb/s, fed 5% above
+       their rates, each within 0.5% of its PIR with 1 us reads and 10% stalls
+   * - ``shape_burst``
+     - Two beams at 1 Gb/s with 18,432-byte buckets. Each starts full with six
+       9,216-byte packets queued and a sink that takes 1% of beats for 20,000 or
+       30,000 cycles, so its bucket refills while the first packet is still
+       committed. Mixed sizes with a sink at 30% and idle gaps that refill the
+       buckets follow. The burst bound holds in every window (DR-12). It runs again
+       with seed 2.
+   * - ``shape_cir_debt``
+     - A beam with CIR 1 Gb/s and PIR 5 Gb/s sends alone at 5 Gb/s for 260 us, then
+       two beams with 3.5 Gb/s of CIR each fill an 8 Gb/s link. From one refill of
+       9,216 bytes after that, the first beam gets at least its CIR (DR-10).
+   * - ``shape_tiers``
+     - A beam with CIR 3 Gb/s and weight 1,500 against one with no CIR and weight
+       15,000 on a 6 Gb/s link. The first gets at least 3 Gb/s and the link runs at
+       its rate.
+   * - ``shape_wdrr``
+     - Four beams with weights 1,200 to 5,100 bytes on a 9 Gb/s link, byte shares
+       within 1% of the weights and the link rate within 0.5%
+   * - ``shape_drr_shaped``
+     - Four DRR queues in a beam shaped to 3 Gb/s, byte shares within 1% of the
+       quanta, the DRR order and the beam's rate
+   * - ``shape_jumbo``
+     - A 9,216-byte packet behind a 500-byte quantum in a beam shaped to 2 Gb/s, in
+       DRR order, within the burst bound
+   * - ``shape_change``
+     - A backlogged beam's bucket deepened to 65,536 bytes, then its PIR raised from
+       1 to 3 Gb/s by ``COMMIT``. Both rates within 0.5% and no burst after either
+       commit.
+   * - ``shape_commit_mpps``
+     - 16 Mpps of 64-byte packets over four beams while one beam's bucket is deepened
+       and its rate raised from 1 to 2 Gb/s by ``COMMIT`` (DR-8). Every command and
+       commit completes and raises COMMIT in ``IRQ_STATUS``, both rates hold within
+       0.5%, the bucket is not reset, and the block keeps 16 Mpps. It runs again with
+       seed 2, as does ``shape_rates_fast``.
+   * - ``shape_mpps``
+     - 64-byte packets over four beams with weights 600 to 130 bytes and three DRR
+       queues each, 16 Mpps with no failed slot (DR-13), the shares and the exact
+       weighted DRR order
+   * - ``shape_xoff``
+     - Four beams under weighted DRR on a 9 Gb/s link with packets up to 9,216 bytes
+       and XOFF rising and falling 40 times, at most 9,216 bytes after each rise
+   * - ``shape_dr9``
+     - One beam at 5 Gb/s of 9,216-byte packets within 0.5% (DR-9)
+   * - ``shape_queue_rate``
+     - A class 0 queue limited to 1 Gb/s and a DRR queue limited to 500 Mb/s each
+       within 0.5% of its maximum rate, and the DRR classes waiting for the limited
+       queue's tokens, so that the other DRR queue keeps its quantum share
    * - ``stats_mixed``
      - Every counter of every queue and beam after traffic of every color that is sent
        or dropped for threshold, exhausted, age, error and flush, against the model,
@@ -862,29 +1027,8 @@ model section.
 Planned tests
 ~~~~~~~~~~~~~
 
-These tests wait for units that are not built yet. Their rules are already in
-:doc:`interface`.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - What it will check
-   * - CIR debt (DR-10)
-     - A beam with CIR 1 Gb/s and PIR 5 Gb/s sends alone at 5 Gb/s, then other beams
-       with 9 Gb/s of CIR become busy. Its CIR bucket never reads below -9,216 bytes
-       and it gets its 1 Gb/s back within one bucket refill.
-   * - Stall in mid-packet (DR-12)
-     - A beam at 1 Gb/s with an 18,432-byte bucket sends a 9,216-byte packet whose
-       output stalls for 75 us after the first beat. In every window the beam's bytes
-       stay within rate times window plus depth plus 9,216.
-   * - Beam rate change (DR-8)
-     - A rate change by COMMIT during 16 Mpps traffic completes, the new rate holds
-       within 0.5% and the bucket is not reset.
-   * - Shaped rates
-     - Each beam within 0.5% of its rate from 20 Mb/s to 5 Gb/s over 20,000 packets,
-       and the burst bound in every window.
+Every planned test is now written. A test whose unit is not in the block yet runs
+with status ``known`` in ``dv/tests.list``.
 
 Cover points
 ------------

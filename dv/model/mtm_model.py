@@ -661,8 +661,6 @@ def read_host(path):
                     cost = (8, HOST_COMMAND_CYCLES)
                 elif kind == "drain":
                     cost = (int(words[1]) if len(words) > 1 else 2000, NEVER)
-                elif kind == "poll":
-                    cost = (2, NEVER)
                 elif kind == "rst":
                     cost = (16, 20)
                 elif kind == "init":
@@ -1335,7 +1333,13 @@ class Evaluation:
         releases = None
         segment = None
         soft_index = 0
-        config = sorted(self.config, key=lambda entry: entry[0].start)
+        # Shaper and beam tables and COMMIT never change an admission decision
+        shaper_tables = (TABLES["SCHED_BEAM"], TABLES["SHAPE_BEAM"], TABLES["SHAPE_QUEUE"],
+                         TABLES["SHAPE_LINK"])
+        config = sorted((entry for entry in self.config
+                         if entry[1] != REG_COMMIT
+                         and not (isinstance(entry[1], tuple) and entry[1][1] in shaper_tables)),
+                        key=lambda entry: entry[0].start)
         applied = 0
         write_targets = [[event, target, 0] for event, target in self.write_errors]
         sequence = itertools.count()
@@ -1630,8 +1634,15 @@ class Evaluation:
                 elif finished is not None:
                     finished = max(finished, life.line.last)
             periods.append((group, beam, current))
+        limited = self._passed_over_queues()
         for number, (group, beam, lives) in enumerate(periods):
             key = (group, beam, number)
+
+            # A strict queue with a maximum rate is passed over while its bucket is
+            # negative, so only the order of the other queues is fixed
+            lives = [life for life in lives if life.packet.queue not in limited]
+            if not lives:
+                continue
             queues = set(life.packet.queue for life in lives)
             if len(queues) == 1:
                 self.static_orders[key] = [life.packet.index for life in lives]
@@ -1878,8 +1889,15 @@ class Evaluation:
                                                   flushed.packet.describe()))
                         break
 
+    def _passed_over_queues(self):
+        """Strict queues given a maximum rate, which their beam may pass over"""
+        key = ("table", TABLES["SHAPE_QUEUE"], FIELDS["SHAPE_QUEUE"]["RATE"])
+        return set(index for event, name, index, value in self.config
+                   if name == key and class_of(index) < 2 and value & 0xFFFFFF != 0xFFFFFF)
+
     def _strict_priority(self):
         """A copy never leaves after a lower class copy chosen once it was visible"""
+        limited = self._passed_over_queues()
         by_beam = collections.defaultdict(list)
         for life in self.lives:
             if life.line is not None and life.counted and life.first_vis is not None:
@@ -1904,7 +1922,8 @@ class Evaluation:
 
             for level in (1, 2):
                 higher = sorted((life for life in lives if min(life.packet.qclass, 2) < level
-                                 and self._flush_fate(life) is None),
+                                 and self._flush_fate(life) is None
+                                 and life.packet.queue not in limited),
                                 key=lambda life: life.last_vis)
                 lower = sorted((life for life in lives if min(life.packet.qclass, 2) == level),
                                key=lambda life: earliest[life.packet.index])

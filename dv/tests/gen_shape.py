@@ -18,6 +18,10 @@ IRQ_COMMIT = 1 << 11
 FREE_BUFFERS = 0x028
 SIZE_LIMIT = 1 << 20
 
+# A shaped beam can wait longer than the default 2,000 quiet cycles between packets (a
+# 9,216-byte packet at 1 Gb/s pays back for 7,000 cycles), so drains wait longer.
+DRAIN_QUIET = 20000
+
 
 def rate_field(bits_per_second):
     """4.20 bytes per clock of a rate in bits per second"""
@@ -98,8 +102,10 @@ class ShapeCase(gen_cases.Case):
         lists = []
         for queue, total, (low, high) in flows:
             lengths = []
-            while sum(lengths) < total:
+            queued = 0
+            while queued < total:
                 lengths.append(self.rng.randint(low, high))
+                queued += lengths[-1]
             lists.append((queue, lengths))
         position = 0
         while any(position < len(lengths) for _, lengths in lists):
@@ -108,11 +114,8 @@ class ShapeCase(gen_cases.Case):
                     self.packet(queue, lengths[position], idle=0)
             position += 1
 
-    def finish(self, quiet=None):
-        if quiet is None:
-            self.cmd("drain")
-        else:
-            self.cmd("drain", quiet)
+    def finish(self, quiet=DRAIN_QUIET):
+        self.cmd("drain", quiet)
         self.rd(FREE_BUFFERS, model.BUFFERS)
         self.cmd("end")
 
@@ -158,11 +161,17 @@ def rates(name, beams, cycles, seed, small_depth, quiet, title):
         depth = small_depth if small_depth else None
         case.beam(beam, cir=rate if both else None, pir=rate, cbs=depth, pbs=depth)
     case.commit()
+    mask = sum(1 << beam for beam, _, _, _ in beams)
+    case.xoff(mask)
     case.start()
 
-    # Queue a few packets of every beam, then feed each 5% above its rate
-    case.preload([(queue_of(beam), 4 * sizes[1] + (small_depth or 16384), sizes)
+    # Queue more than a bucket of every beam while they are held, so that each beam
+    # stays backlogged through the burst of its full bucket, then feed each 5% above
+    # its rate
+    case.preload([(queue_of(beam), 8 * sizes[1] + 2 * (small_depth or 16384), sizes)
                   for beam, _, sizes, _ in beams])
+    case.at(case.settled())
+    case.xoff(0)
     case.paced([(queue_of(beam), rate, sizes) for beam, rate, sizes, _ in beams],
                case.clock, case.started + cycles)
     case.finish(quiet)
@@ -172,21 +181,21 @@ def rates(name, beams, cycles, seed, small_depth, quiet, title):
 
 
 def shape_rates_fast():
-    return rates("shape_rates_fast", FAST_BEAMS, 60000, 101, None, None,
-                 "Beams at 5, 2 and 1 Gb/s stay backlogged with the memory answering after "
-                 "1 us and stalling 10% of beats. Each beam's rate must be within 0.5% of "
+    return rates("shape_rates_fast", FAST_BEAMS, 60000, 101, 2048, DRAIN_QUIET,
+                 "Beams at 5, 2 and 1 Gb/s with 2,048-byte buckets stay backlogged with the "
+                 "memory answering after 1 us and stalling 10% of beats. Each beam's rate must be within 0.5% of "
                  "its PIR.")
 
 
 def shape_rates_slow():
-    return rates("shape_rates_slow", SLOW_BEAMS, 480000, 102, 2048, 5000,
+    return rates("shape_rates_slow", SLOW_BEAMS, 480000, 102, 2048, DRAIN_QUIET,
                  "Beams at 500, 200, 100, 50 and 20 Mb/s with 2,048-byte buckets stay "
                  "backlogged with the memory answering after 1 us and stalling 10% of beats. "
                  "Each beam's rate must be within 0.5% of its PIR.")
 
 
 def shape_rates_long():
-    return rates("shape_rates_long", FAST_BEAMS + SLOW_BEAMS, 4800000, 103, 2048, 5000,
+    return rates("shape_rates_long", FAST_BEAMS + SLOW_BEAMS, 4800000, 103, 2048, DRAIN_QUIET,
                  "Every rate from 20 Mb/s to 5 Gb/s at once for 50 ms (tens of thousands of "
                  "packets), the memory answering after 1 us and stalling 10% of beats. Each "
                  "beam's rate must be within 0.5% of its PIR.")
@@ -195,29 +204,41 @@ def shape_rates_long():
 # Burst bound
 
 def shape_burst():
-    case = ShapeCase("shape_burst", "Beams 9 and 10 at 1 Gb/s with 18,432-byte buckets carry "
-                     "packets up to 9,216 bytes while their sinks stall inside packets, and "
-                     "idle gaps refill the buckets. In every window a beam sends at most its "
-                     "rate times the window plus its depth plus 9,216 bytes (DR-12).", 104)
+    case = ShapeCase("shape_burst", "Beams 9 and 10 at 1 Gb/s with 18,432-byte buckets send "
+                     "9,216-byte packets. Each round starts with full buckets and the sink "
+                     "taking 1% of the beats for a long stretch inside the first packet, "
+                     "then sends the backlog at full speed. Mixed sizes and a sink taking "
+                     "30% of beats follow. In every window a beam sends at most its rate "
+                     "times the window plus its depth plus 9,216 bytes (DR-12).", 104)
     memory(case)
     case.beam(9, pir=1e9, pbs=18432)
     case.beam(10, cir=1e9, pir=1e9, cbs=18432, pbs=18432)
     case.commit()
     case.start()
+    for beam, stall in ((9, 20000), (10, 30000)):
+        # Queue six jumbo packets while the beam is held and its bucket fills
+        case.xoff(1 << beam)
+        for _ in range(6):
+            case.packet(queue_of(beam), 9216)
+        case.at(case.settled())
+        case.cmd("tready", beam, 1)
+        case.xoff(0)
+        case.at(case.settled() + stall)
+        case.cmd("tready", beam, 100)
+        case.pause(case.settled() + stall + 60000)
+
+    # Mixed sizes with a slow sink, then idle gaps that refill the buckets
     sizes = [9216, 1500, 64, 9216, 4000, 700, 9216]
-    for burst in range(4):
+    for burst in range(2):
         for number in range(14):
             beam = 9 + number % 2
             case.packet(queue_of(beam, 2 + burst % 3), sizes[(number + burst) % len(sizes)])
         begin = case.clock + 2000
         case.at(begin)
-        case.cmd("tready", 9, 2)
-        case.cmd("tready", 10, 3)
+        case.cmd("tready", 9, 30)
+        case.cmd("tready", 10, 30)
         case.at(begin + 20000)
         case.cmd("tready", "*", 100)
-        case.at(begin + 60000)
-
-        # Let the buckets refill to their depth before the next burst
         case.pause(begin + 100000)
     case.finish()
     case.check("burst", 9)
@@ -229,25 +250,28 @@ def shape_burst():
 
 def shape_cir_debt():
     case = ShapeCase("shape_cir_debt", "Beam 12 (CIR 1 Gb/s, PIR 5 Gb/s) sends alone at 5 Gb/s "
-                     "for 260 us, then beams 13 and 14 with 3.5 Gb/s of CIR each take the rest "
-                     "of an 8 Gb/s link. Beam 12 must get its CIR back within one refill of "
+                     "for 260 us, then beams 13 and 14 with 3.5 Gb/s of CIR each and ten times "
+                     "its weight take the rest of an 8 Gb/s link. Beam 12 must get its CIR back within one refill of "
                      "9,216 bytes (DR-10).", 105)
     memory(case)
     case.beam(12, cir=1e9, pir=5e9)
-    case.beam(13, cir=3.5e9)
-    case.beam(14, cir=3.5e9)
+    case.beam(13, cir=3.5e9, weight=15000)
+    case.beam(14, cir=3.5e9, weight=15000)
     case.link(rate=8e9)
     case.commit()
-    case.xoff(1 << 13 | 1 << 14)
+    case.xoff(1 << 12 | 1 << 13 | 1 << 14)
     case.start()
     case.preload([(queue_of(13), 220000, (1400, 1500)), (queue_of(14), 220000, (1400, 1500))])
-    alone = case.clock + 400
-    case.paced([(queue_of(12), 5e9, (900, 1000))], alone, alone + 25000, over=1.1)
-    case.at(alone + 25000)
+    case.preload([(queue_of(12), 60000, (900, 1000))])
+    begin = case.settled()
+    case.at(begin)
+    alone = case.xoff(1 << 13 | 1 << 14)
+    case.paced([(queue_of(12), 5e9, (900, 1000))], begin, begin + 25000, over=1.1)
+    case.at(begin + 25000)
     release = case.xoff(0)
-    case.paced([(queue_of(12), 1.5e9, (900, 1000))], case.clock, alone + 25000 + 50000)
+    case.paced([(queue_of(12), 1.5e9, (900, 1000))], case.clock, begin + 75000)
     case.finish()
-    case.check("beamrate", 12, "PIR", "0.5", "to", release)
+    case.check("beamrate", 12, "PIR", "0.5", "from", alone, "to", release)
     case.check("beamrate", 12, "CIR", "0.5", "min", "steady", "from", release, 8000, "to",
                release, 40000)
     return case
@@ -342,6 +366,36 @@ def shape_jumbo():
     return case
 
 
+def shape_queue_rate():
+    beam = 19
+    strict, limited, follower = queue_of(beam, 0), queue_of(beam, 2), queue_of(beam, 3)
+    case = ShapeCase("shape_queue_rate", "Beam 19 with a class 0 queue limited to 1 Gb/s and "
+                     "a DRR queue limited to 500 Mb/s with quantum 1,000, beside a DRR queue "
+                     "with quantum 3,000 and no limit. The limited queues hold their rates "
+                     "within 0.5%, and the DRR classes wait for the limited queue's tokens, so "
+                     "the third queue gets three times its rate.", 116)
+    memory(case)
+    case.ind("WRITE", "SCHED_QUEUE", "QUANTUM", limited, 1000)
+    case.ind("WRITE", "SCHED_QUEUE", "QUANTUM", follower, 3000)
+    case.ind("WRITE", "SHAPE_QUEUE", "RATE", strict, rate_field(1e9))
+    case.ind("WRITE", "SHAPE_QUEUE", "DEPTH", strict, 2048)
+    case.ind("WRITE", "SHAPE_QUEUE", "RATE", limited, rate_field(500e6))
+    case.ind("WRITE", "SHAPE_QUEUE", "DEPTH", limited, 2048)
+    case.commit()
+    case.xoff(1 << beam)
+    case.start()
+    case.preload([(strict, 60000, (500, 1000)), (limited, 30000, (200, 600)),
+                  (follower, 90000, (200, 600))])
+    case.at(case.settled())
+    case.xoff(0)
+    case.finish()
+    case.check("queuerate", strict, "0.5")
+    case.check("queuerate", limited, "0.5")
+    case.check("shares", beam)
+    case.check("static", beam)
+    return case
+
+
 # Rate changes by COMMIT
 
 def shape_change():
@@ -362,6 +416,7 @@ def shape_change():
     case.beam(beam, pbs=65536)
     case.commit()
     case.at(begin + 100000)
+    case.beam(beam, pir=3e9)
     case.commit()
     case.paced([(queue_of(beam), 3e9, sizes)], case.clock, begin + 160000, over=1.1)
     case.finish()
@@ -389,7 +444,7 @@ def shape_commit_mpps():
     case.at(case.clock - 3000)
     case.beam(0, cbs=131072, pbs=131072)
     case.commit()
-    case.at(case.settled())
+    case.at(case.clock + 100)
     release = case.xoff(0)
     for number in range(5600):
         beam = beams[number % 4]
@@ -412,10 +467,11 @@ def shape_commit_mpps():
 # Decision rate and XOFF
 
 def shape_mpps():
-    weights = {28: 1500, 29: 1000, 30: 700, 31: 300}
-    case = ShapeCase("shape_mpps", "64-byte packets over beams 28 to 31 with weights 1,500, "
-                     "1,000, 700 and 300 bytes. Turns end when the next packet does not fit, "
-                     "with no failed slot, so the block carries 16 Mpps (DR-13).", 112)
+    weights = {28: 600, 29: 420, 30: 290, 31: 130}
+    case = ShapeCase("shape_mpps", "64-byte packets over beams 28 to 31 with weights 600, "
+                     "420, 290 and 130 bytes, three DRR queues each so that every beam always has "
+                     "a candidate. Turns end when the next packet does not fit, with no failed "
+                     "slot, so the block carries 16 Mpps (DR-13).", 112)
     memory(case)
     for beam, weight in weights.items():
         case.beam(beam, weight=weight)
@@ -427,8 +483,10 @@ def shape_mpps():
     order = []
     for beam, count in counts.items():
         order += [(position / count, beam) for position in range(count)]
+    sent = dict((beam, 0) for beam in weights)
     for _, beam in sorted(order):
-        case.packet(queue_of(beam), 64, idle=0)
+        case.packet(queue_of(beam, 2 + sent[beam] % 3), 64, idle=0)
+        sent[beam] += 1
     case.at(case.settled())
     case.xoff(0)
     case.finish()
@@ -440,22 +498,24 @@ def shape_mpps():
 
 def shape_xoff():
     beams = [8, 11, 15, 18]
-    case = ShapeCase("shape_xoff", "Beams 8, 11, 15 and 18 shaped to 2 Gb/s under weighted DRR "
-                     "carry packets up to 9,216 bytes while their XOFF bits rise and fall. XOFF "
-                     "is honored at the next decision, so at most 9,216 bytes leave after each "
-                     "rise.", 113)
+    case = ShapeCase("shape_xoff", "Beams 8, 11, 15 and 18 under weighted DRR on a 9 Gb/s "
+                     "link carry packets up to 9,216 bytes while their XOFF bits rise and "
+                     "fall. XOFF is honored at the next decision, so at most 9,216 bytes "
+                     "leave after each rise.", 113)
     memory(case)
-    for beam in beams:
-        case.beam(beam, pir=2e9, weight=1500 + 1000 * beams.index(beam))
+    for position, beam in enumerate(beams):
+        case.beam(beam, weight=1500 + 1000 * position)
+    case.link(rate=9e9)
     case.commit()
+    case.xoff(sum(1 << beam for beam in beams))
     case.start()
     sizes = [9216, 64, 1500, 9000, 300, 4096]
     for number in range(160):
         beam = beams[number % 4]
         case.packet(queue_of(beam, 2 + number % 2), sizes[number % len(sizes)], idle=0)
-    begin = case.clock - 30000
-    for step in range(12):
-        case.at(begin + 3000 * step)
+    begin = case.settled()
+    for step in range(40):
+        case.at(begin + 1000 * step)
         case.xoff(sum(1 << beam for position, beam in enumerate(beams)
                       if (step + position) % 3 == 0))
     case.xoff(0)
@@ -500,7 +560,7 @@ def shape_dr9_long():
 
 BUILDERS = [shape_rates_fast, shape_rates_slow, shape_burst, shape_cir_debt, shape_tiers,
             shape_wdrr, shape_drr_shaped, shape_jumbo, shape_change, shape_commit_mpps,
-            shape_mpps, shape_xoff, shape_dr9]
+            shape_mpps, shape_xoff, shape_dr9, shape_queue_rate]
 LONG_BUILDERS = [shape_rates_long, shape_dr9_long]
 
 
