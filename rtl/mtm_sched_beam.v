@@ -70,19 +70,19 @@ module mtm_sched_beam #(
     input wire [ LEN_W-1:0] sc_length,
     input wire [ LEN_W-1:0] sc_sent,
 
-    output reg  [            (1<<BEAM_W)-1:0] xoff_reg,
-    output reg                                grant_valid_reg,
-    output reg                                slot_valid_reg,
-    output wire                               commit_fire,
+    output reg  [          (1<<BEAM_W)-1:0] xoff_reg,
+    output reg                              grant_valid_reg,
+    output reg                              slot_valid_reg,
+    output wire                             commit_fire,
     output wire [               BEAM_W-1:0] commit_beam,
     output wire [              QUEUE_W-1:0] commit_queue,
     output wire [                LEN_W-1:0] commit_length,
     output wire [                LEN_W-1:0] commit_next,
     output wire [                      1:0] commit_count,
     output wire [                      1:0] commit_pending,
-    output wire                               commit_drr,
+    output wire                             commit_drr,
     output wire [            DEFICIT_W-1:0] commit_deficit,
-    output wire                               commit_mark,
+    output wire                             commit_mark,
     output reg  [(1<<BEAM_W)*DEFICIT_W-1:0] beam_deficit_reg,
 
     output wire               dc_valid,
@@ -91,7 +91,7 @@ module mtm_sched_beam #(
 );
 
   localparam NUM_BEAMS = 1 << BEAM_W;
-  localparam BYTES_W = 16;
+  localparam BYTES_W = LEN_W;
   localparam DECISION_GAP = 3;
   localparam HOLD_W = 4;
   localparam [HOLD_W-1:0] HOLD_LIMIT = 6;
@@ -100,29 +100,29 @@ module mtm_sched_beam #(
   localparam [CLASS_W:0] FIRST_DRR_CLASS = 2;
   localparam [QUANTUM_W-1:0] WEIGHT_RESET = 16'd1500;
 
-  reg  [NUM_BEAMS*BYTES_W-1:0] unfinished_reg;
-  reg  [                  2:0] gap_reg;
+  reg  [  NUM_BEAMS*BYTES_W-1:0] unfinished_reg;
+  reg  [                    2:0] gap_reg;
 
   // Beam weighted DRR state
   reg  [NUM_BEAMS*QUANTUM_W-1:0] weight_reg;
-  reg  [        NUM_BEAMS-1:0] beam_turn_reg;
-  reg  [        NUM_BEAMS-1:0] pir_from_reg;
-  reg  [        NUM_BEAMS-1:0] spent_reg;
+  reg  [          NUM_BEAMS-1:0] beam_turn_reg;
+  reg  [          NUM_BEAMS-1:0] pir_from_reg;
+  reg  [          NUM_BEAMS-1:0] spent_reg;
 
   // Find each beam's candidate and eligibility
-  wire [        NUM_BEAMS-1:0] fits;
-  wire [        NUM_BEAMS-1:0] eligible;
-  wire [        NUM_BEAMS-1:0] backlogged;
-  wire [        NUM_BEAMS-1:0] fit_turn;
-  wire [        NUM_BEAMS-1:0] fit_new;
+  wire [          NUM_BEAMS-1:0] fits;
+  wire [          NUM_BEAMS-1:0] eligible;
+  wire [          NUM_BEAMS-1:0] backlogged;
+  wire [          NUM_BEAMS-1:0] fit_turn;
+  wire [          NUM_BEAMS-1:0] fit_new;
   wire [NUM_BEAMS*DEFICIT_W-1:0] renewed;
-  reg  [        NUM_BEAMS-1:0] fits_reg;
-  reg  [        NUM_BEAMS-1:0] touched_reg;
-  reg  [        NUM_BEAMS-1:0] eligible_reg;
-  reg  [        NUM_BEAMS-1:0] fit_turn_reg;
-  reg  [        NUM_BEAMS-1:0] cir_request_reg;
-  reg  [        NUM_BEAMS-1:0] pir_request_reg;
-  reg  [        NUM_BEAMS-1:0] fit_new_reg;
+  reg  [          NUM_BEAMS-1:0] fits_reg;
+  reg  [          NUM_BEAMS-1:0] touched_reg;
+  reg  [          NUM_BEAMS-1:0] eligible_reg;
+  reg  [          NUM_BEAMS-1:0] fit_turn_reg;
+  reg  [          NUM_BEAMS-1:0] cir_request_reg;
+  reg  [          NUM_BEAMS-1:0] pir_request_reg;
+  reg  [          NUM_BEAMS-1:0] fit_new_reg;
 
   genvar beam;
   generate
@@ -139,8 +139,9 @@ module mtm_sched_beam #(
       wire [(1<<CLASS_W)-1:0] queue_backlogged;
 
       genvar class_index;
-      for (class_index = 0; class_index < (1 << CLASS_W); class_index = class_index + 1)
-      begin : g_class
+      for (
+          class_index = 0; class_index < (1 << CLASS_W); class_index = class_index + 1
+      ) begin : g_class
         localparam QUEUE = beam * (1 << CLASS_W) + class_index;
         assign queue_backlogged[class_index] = !blocked_reg[QUEUE] &&
             (count_reg[QUEUE*2+:2] != 2'd0 || pending_reg[QUEUE*2+:2] == 2'd2);
@@ -206,21 +207,20 @@ module mtm_sched_beam #(
         touched_reg[beam_index] <= head_written && head_beam == beam_index[BEAM_W-1:0];
       end
       if (early_fire) begin
-        eligible_reg[early_beam]    <= early_eligible;
+        eligible_reg[early_beam] <= early_eligible;
         cir_request_reg[early_beam] <= early_eligible && sh_cir_ok[early_beam];
         pir_request_reg[early_beam] <= early_eligible && sh_pir_ok[early_beam];
         fit_turn_reg[early_beam]    <= early_length <=
                                        beam_deficit_reg[early_beam*DEFICIT_W+:DEFICIT_W];
-        fit_new_reg[early_beam]     <= early_length <= renewed[early_beam*DEFICIT_W+:DEFICIT_W];
+        fit_new_reg[early_beam] <= early_length <= renewed[early_beam*DEFICIT_W+:DEFICIT_W];
       end
       if (load_fire) begin
-        fits_reg[load_beam]        <= load_fits;
-        eligible_reg[load_beam]    <= load_eligible;
+        fits_reg[load_beam] <= load_fits;
+        eligible_reg[load_beam] <= load_eligible;
         cir_request_reg[load_beam] <= load_eligible && sh_cir_ok[load_beam];
         pir_request_reg[load_beam] <= load_eligible && sh_pir_ok[load_beam];
-        fit_turn_reg[load_beam]    <= load_length <=
-                                      beam_deficit_reg[load_beam*DEFICIT_W+:DEFICIT_W];
-        fit_new_reg[load_beam]     <= load_length <= renewed[load_beam*DEFICIT_W+:DEFICIT_W];
+        fit_turn_reg[load_beam] <= load_length <= beam_deficit_reg[load_beam*DEFICIT_W+:DEFICIT_W];
+        fit_new_reg[load_beam] <= load_length <= renewed[load_beam*DEFICIT_W+:DEFICIT_W];
       end
     end
   end
@@ -257,20 +257,20 @@ module mtm_sched_beam #(
   wire [NUM_BEAMS-1:0] pir_fit = (beam_turn_reg & fit_turn_reg) | (~beam_turn_reg & fit_new_reg);
   wire [NUM_BEAMS-1:0] pir_ready = pir_request & pir_fit;
   wire [NUM_BEAMS-1:0] pir_upper = pir_ready & pir_from_reg;
-  wire                 pir_wrap = !(|pir_upper);
-  wire                 pir_any = |pir_ready;
+  wire pir_wrap = !(|pir_upper);
+  wire pir_any = |pir_ready;
   wire [NUM_BEAMS-1:0] again_ready = pir_request & beam_turn_reg & fit_new_reg;
   wire [NUM_BEAMS-1:0] again_upper = again_ready & pir_from_reg;
-  wire                 again_wrap = !(|again_upper);
-  wire                 pir_restart = !pir_any && (|again_ready);
+  wire again_wrap = !(|again_upper);
+  wire pir_restart = !pir_any && (|again_ready);
 
   // Keep the current beam for up to 6 cycles while its started turn cannot send, which
   // covers a load, most answers to a pop and a short fall of a shaper bit. The decisions in
   // between go to the beams after it without taking its turn away.
-  reg  [   HOLD_W-1:0] hold_count_reg;
+  reg [HOLD_W-1:0] hold_count_reg;
   wire [NUM_BEAMS-1:0] pir_current = pir_from_reg & ~(pir_from_reg << 1);
-  wire                 pir_waiting = |(pir_current & beam_turn_reg & backlogged & ~pir_request);
-  wire                 pir_hold = pir_waiting && hold_count_reg != HOLD_LIMIT;
+  wire pir_waiting = |(pir_current & beam_turn_reg & backlogged & ~pir_request);
+  wire pir_hold = pir_waiting && hold_count_reg != HOLD_LIMIT;
 
   // Mark the bits at and above the lowest request in log steps, once for the requests
   // from the current beam up and once for all of them
@@ -301,15 +301,13 @@ module mtm_sched_beam #(
   wire [NUM_BEAMS-1:0] pir_below = ~pir_reach;
   wire [NUM_BEAMS-1:0] again_reach = again_wrap ? again_ready_reach[BEAM_W] :
                                                   again_upper_reach[BEAM_W];
-  wire [NUM_BEAMS-1:0] again_first = (again_wrap ? again_ready : again_upper) &
-                                     ~(again_reach << 1);
+  wire [NUM_BEAMS-1:0] again_first = (again_wrap ? again_ready : again_upper) & ~(again_reach << 1);
   wire [NUM_BEAMS-1:0] pir_range = pir_wrap ? pir_from_reg | pir_below : pir_from_reg & pir_below;
-  wire [NUM_BEAMS-1:0] pir_skipped = pir_any ? pir_request & pir_range :
-                                               pir_request & ~again_first;
+  wire [NUM_BEAMS-1:0] pir_skipped = pir_any ? pir_request & pir_range : pir_request & ~again_first;
   wire [NUM_BEAMS-1:0] beam_grant = cir_any ? cir_grant : pir_any ? pir_first : again_first;
-  wire                 grant_pop = cir_any || pir_any || pir_restart;
-  wire                 grant_pass = !cir_any && (|pir_request);
-  reg  [   BEAM_W-1:0] beam_grant_index;
+  wire grant_pop = cir_any || pir_any || pir_restart;
+  wire grant_pass = !cir_any && (|pir_request);
+  reg [BEAM_W-1:0] beam_grant_index;
 
   // Encode the one-hot grant with OR gates
   always @(*) begin
@@ -325,15 +323,15 @@ module mtm_sched_beam #(
   // capture cycle, which covers any engine operation of the grant cycle. An engine
   // operation on the beam in the capture cycle, other than one that only brings the next
   // length, or a rise of its xoff, cancels the decision, which then starts again.
-  reg                  grant_pop_reg;
-  reg                  grant_pir_reg;
-  reg                  grant_hold_reg;
-  reg                  grant_restart_reg;
-  reg  [NUM_BEAMS-1:0] grant_skipped_reg;
-  reg  [NUM_BEAMS-1:0] grant_range_reg;
-  reg  [   BEAM_W-1:0] grant_beam_reg;
-  reg                  touch_valid_reg;
-  reg  [   BEAM_W-1:0] touch_beam_reg;
+  reg                 grant_pop_reg;
+  reg                 grant_pir_reg;
+  reg                 grant_hold_reg;
+  reg                 grant_restart_reg;
+  reg [NUM_BEAMS-1:0] grant_skipped_reg;
+  reg [NUM_BEAMS-1:0] grant_range_reg;
+  reg [   BEAM_W-1:0] grant_beam_reg;
+  reg                 touch_valid_reg;
+  reg [   BEAM_W-1:0] touch_beam_reg;
 
   assign grant_take = init_done && !grant_valid_reg && !slot_valid_reg &&
                       gap_reg == DECISION_GAP[2:0] && (grant_pop || grant_pass) &&
@@ -366,9 +364,9 @@ module mtm_sched_beam #(
   end
 
   // Capture the granted beam
-  wire [ CLASS_W-1:0] grant_class = cur_class_reg[grant_beam_reg*CLASS_W+:CLASS_W];
-  wire [ QUEUE_W-1:0] grant_queue = {grant_beam_reg, grant_class};
-  wire [   LEN_W-1:0] grant_head = cur_head_reg[grant_beam_reg*LEN_W+:LEN_W];
+  wire [CLASS_W-1:0] grant_class = cur_class_reg[grant_beam_reg*CLASS_W+:CLASS_W];
+  wire [QUEUE_W-1:0] grant_queue = {grant_beam_reg, grant_class};
+  wire [LEN_W-1:0] grant_head = cur_head_reg[grant_beam_reg*LEN_W+:LEN_W];
   wire [DEFICIT_W-1:0] grant_spendable = spendable_reg[grant_beam_reg*DEFICIT_W+:DEFICIT_W];
   wire [DEFICIT_W-1:0] grant_beam_deficit =
       (beam_turn_reg[grant_beam_reg] && !grant_restart_reg) ?
@@ -376,22 +374,22 @@ module mtm_sched_beam #(
       renewed[grant_beam_reg*DEFICIT_W+:DEFICIT_W];
   wire grant_ok = eligible_reg[grant_beam_reg];
 
-  reg                  slot_pop_reg;
-  reg                  slot_pir_reg;
-  reg                  slot_hold_reg;
-  reg  [NUM_BEAMS-1:0] slot_skipped_reg;
-  reg  [NUM_BEAMS-1:0] slot_range_reg;
-  reg  [   BEAM_W-1:0] slot_beam_reg;
-  reg  [  CLASS_W-1:0] slot_class_reg;
-  reg  [    LEN_W-1:0] slot_head_reg;
-  reg  [    LEN_W-1:0] slot_next_reg;
-  reg  [          1:0] slot_count_reg;
-  reg  [          1:0] slot_pending_reg;
-  reg  [DEFICIT_W-1:0] slot_deficit_reg;
-  reg  [DEFICIT_W-1:0] slot_beam_deficit_reg;
-  reg                  patch_valid_reg;
-  reg                  patch_answer_reg;
-  reg  [    LEN_W-1:0] patch_length_reg;
+  reg slot_pop_reg;
+  reg slot_pir_reg;
+  reg slot_hold_reg;
+  reg [NUM_BEAMS-1:0] slot_skipped_reg;
+  reg [NUM_BEAMS-1:0] slot_range_reg;
+  reg [BEAM_W-1:0] slot_beam_reg;
+  reg [CLASS_W-1:0] slot_class_reg;
+  reg [LEN_W-1:0] slot_head_reg;
+  reg [LEN_W-1:0] slot_next_reg;
+  reg [1:0] slot_count_reg;
+  reg [1:0] slot_pending_reg;
+  reg [DEFICIT_W-1:0] slot_deficit_reg;
+  reg [DEFICIT_W-1:0] slot_beam_deficit_reg;
+  reg patch_valid_reg;
+  reg patch_answer_reg;
+  reg [LEN_W-1:0] patch_length_reg;
 
   // Patch the capture with a next length that arrives in the capture cycle
   always @(posedge clk) begin
@@ -529,9 +527,9 @@ module mtm_sched_beam #(
 
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
-      pir_from_reg    <= {NUM_BEAMS{1'b1}};
+      pir_from_reg <= {NUM_BEAMS{1'b1}};
     end else if (commit_fire && slot_pir_reg && !slot_hold_reg) begin
-      pir_from_reg    <= {NUM_BEAMS{1'b1}} << slot_beam_reg;
+      pir_from_reg <= {NUM_BEAMS{1'b1}} << slot_beam_reg;
     end
   end
 
@@ -541,32 +539,38 @@ module mtm_sched_beam #(
   assign dc_queue  = commit_queue;
   assign dc_length = commit_length;
 
-  // Register each change of the unfinished bytes with its beam decoded, which keeps the
-  // ports, the commit and the decoders off the adders. The next decision for a beam is 6
-  // cycles away, so the delay never lets a decision see a stale count of its own.
-  reg [NUM_BEAMS-1:0] add_select_reg;
-  reg [NUM_BEAMS-1:0] miss_select_reg;
-  reg [NUM_BEAMS-1:0] beat_select_reg;
-  reg [NUM_BEAMS-1:0] close_select_reg;
-  reg [    LEN_W-1:0] add_length_reg;
-  reg [    LEN_W-1:0] miss_length_reg;
-  reg [          4:0] beat_bytes_reg;
-  reg [    LEN_W-1:0] close_unsent_reg;
+  // Register each change of the unfinished bytes with its beam, which keeps the ports and
+  // the commit off the adders. The next decision for a beam is 6 cycles away, so the delay
+  // never lets a decision see a stale count of its own.
+  reg              add_valid_reg;
+  reg              miss_valid_reg;
+  reg              beat_valid_reg;
+  reg              close_valid_reg;
+  reg [BEAM_W-1:0] add_beam_reg;
+  reg [BEAM_W-1:0] miss_beam_reg;
+  reg [BEAM_W-1:0] beat_beam_reg;
+  reg [BEAM_W-1:0] close_beam_reg;
+  reg [ LEN_W-1:0] add_length_reg;
+  reg [ LEN_W-1:0] miss_length_reg;
+  reg [       4:0] beat_bytes_reg;
+  reg [ LEN_W-1:0] close_unsent_reg;
 
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
-      add_select_reg   <= {NUM_BEAMS{1'b0}};
-      miss_select_reg  <= {NUM_BEAMS{1'b0}};
-      beat_select_reg  <= {NUM_BEAMS{1'b0}};
-      close_select_reg <= {NUM_BEAMS{1'b0}};
+      add_valid_reg   <= 1'b0;
+      miss_valid_reg  <= 1'b0;
+      beat_valid_reg  <= 1'b0;
+      close_valid_reg <= 1'b0;
     end else begin
-      for (beam_index = 0; beam_index < NUM_BEAMS; beam_index = beam_index + 1) begin
-        add_select_reg[beam_index]   <= commit_fire && commit_beam == beam_index[BEAM_W-1:0];
-        miss_select_reg[beam_index]  <= miss_fire && miss_beam == beam_index[BEAM_W-1:0];
-        beat_select_reg[beam_index]  <= ob_valid && ob_beam == beam_index[BEAM_W-1:0];
-        close_select_reg[beam_index] <= sc_valid && sc_beam == beam_index[BEAM_W-1:0];
-      end
+      add_valid_reg   <= commit_fire;
+      miss_valid_reg  <= miss_fire;
+      beat_valid_reg  <= ob_valid;
+      close_valid_reg <= sc_valid;
     end
+    add_beam_reg     <= commit_beam;
+    miss_beam_reg    <= miss_beam;
+    beat_beam_reg    <= ob_beam;
+    close_beam_reg   <= sc_beam;
     add_length_reg   <= commit_length;
     miss_length_reg  <= miss_length;
     beat_bytes_reg   <= ob_bytes;
@@ -575,13 +579,13 @@ module mtm_sched_beam #(
 
   generate
     for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin : g_bytes
-      wire [BYTES_W-1:0] add = add_select_reg[beam] ?
+      wire [BYTES_W-1:0] add = add_valid_reg && add_beam_reg == beam ?
                                {{(BYTES_W - LEN_W) {1'b0}}, add_length_reg} : {BYTES_W{1'b0}};
-      wire [BYTES_W-1:0] miss = miss_select_reg[beam] ?
+      wire [BYTES_W-1:0] miss = miss_valid_reg && miss_beam_reg == beam ?
                                 {{(BYTES_W - LEN_W) {1'b0}}, miss_length_reg} : {BYTES_W{1'b0}};
-      wire [BYTES_W-1:0] beat = beat_select_reg[beam] ?
+      wire [BYTES_W-1:0] beat = beat_valid_reg && beat_beam_reg == beam ?
                                 {{(BYTES_W - 5) {1'b0}}, beat_bytes_reg} : {BYTES_W{1'b0}};
-      wire [BYTES_W-1:0] unsent = close_select_reg[beam] ?
+      wire [BYTES_W-1:0] unsent = close_valid_reg && close_beam_reg == beam ?
                                   {{(BYTES_W - LEN_W) {1'b0}}, close_unsent_reg} : {BYTES_W{1'b0}};
 
       always @(posedge clk) begin

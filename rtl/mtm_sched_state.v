@@ -76,24 +76,24 @@ module mtm_sched_state #(
     input wire [QUANTUM_W-1:0] load_quantum,
     input wire                 load_dirty,
 
-    output reg [       2*(1<<QUEUE_W)-1:0] count_reg,
-    output reg [       2*(1<<QUEUE_W)-1:0] pending_reg,
-    output reg [         (1<<QUEUE_W)-1:0] on_list_reg,
-    output reg [         (1<<QUEUE_W)-1:0] blocked_reg,
-    output reg [         (1<<QUEUE_W)-1:0] quarantined_reg,
-    output reg [          (1<<BEAM_W)-1:0] cur_valid_reg,
-    output reg [  (1<<BEAM_W)*CLASS_W-1:0] cur_class_reg,
-    output reg [    (1<<BEAM_W)*LEN_W-1:0] cur_head_reg,
-    output reg [    (1<<BEAM_W)*LEN_W-1:0] cur_next_reg,
-    output reg [  (1<<BEAM_W)*CLASS_W-1:0] cur_link_reg,
-    output reg [(1<<BEAM_W)*DEFICIT_W-1:0] spendable_reg,
-    output reg [(1<<BEAM_W)*QUANTUM_W-1:0] quantum_reg,
-    output reg [          (1<<BEAM_W)-1:0] parked_reg,
-    output reg [          (1<<BEAM_W)-1:0] turn_reg,
-    output reg [          (1<<BEAM_W)-1:0] list_valid_reg,
-    output reg [  (1<<BEAM_W)*CLASS_W-1:0] list_head_reg,
-    output reg [  (1<<BEAM_W)*CLASS_W-1:0] list_tail_reg,
-    output reg [          (1<<BEAM_W)-1:0] dirty_reg,
+    output wire [       2*(1<<QUEUE_W)-1:0] count_reg,
+    output wire [       2*(1<<QUEUE_W)-1:0] pending_reg,
+    output reg  [         (1<<QUEUE_W)-1:0] on_list_reg,
+    output reg  [         (1<<QUEUE_W)-1:0] blocked_reg,
+    output reg  [         (1<<QUEUE_W)-1:0] quarantined_reg,
+    output reg  [          (1<<BEAM_W)-1:0] cur_valid_reg,
+    output reg  [  (1<<BEAM_W)*CLASS_W-1:0] cur_class_reg,
+    output reg  [    (1<<BEAM_W)*LEN_W-1:0] cur_head_reg,
+    output reg  [    (1<<BEAM_W)*LEN_W-1:0] cur_next_reg,
+    output reg  [  (1<<BEAM_W)*CLASS_W-1:0] cur_link_reg,
+    output reg  [(1<<BEAM_W)*DEFICIT_W-1:0] spendable_reg,
+    output reg  [(1<<BEAM_W)*QUANTUM_W-1:0] quantum_reg,
+    output reg  [          (1<<BEAM_W)-1:0] parked_reg,
+    output reg  [          (1<<BEAM_W)-1:0] turn_reg,
+    output reg  [          (1<<BEAM_W)-1:0] list_valid_reg,
+    output reg  [  (1<<BEAM_W)*CLASS_W-1:0] list_head_reg,
+    output reg  [  (1<<BEAM_W)*CLASS_W-1:0] list_tail_reg,
+    output reg  [          (1<<BEAM_W)-1:0] dirty_reg,
 
     output wire [(1<<BEAM_W)-1:0] event_store_vec,
     output wire [(1<<BEAM_W)-1:0] event_first_vec,
@@ -120,6 +120,8 @@ module mtm_sched_state #(
   // Update per-queue state, each source decoding its own queue. The engine starts nothing
   // in a commit cycle, so at most one source writes a queue's counts in a cycle. A
   // quarantine only sets flags and can meet any of them.
+  reg [3*NUM_QUEUES-1:0] tally_reg;
+
   genvar queue;
   generate
     for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin : g_queue
@@ -136,27 +138,47 @@ module mtm_sched_state #(
       wire remove_here = remove_fire && remove_queue == queue_id;
       wire quarantine_here = quarantine_fire && quarantine_queue == queue_id;
 
+      // Work out the next counts. At most one source changes them in a cycle.
+      reg [1:0] count_next;
+      reg [1:0] pending_next;
+
+      always @(*) begin
+        count_next   = count;
+        pending_next = pending;
+        if (commit_here) begin
+          count_next   = commit_count - 2'd1;
+          pending_next = commit_pending + 2'd1;
+        end
+        if (event_here) begin
+          count_next   = event_miss ? 2'd0 : append ? count + 2'd1 : count;
+          pending_next = event_answer ? pending - 2'd1 : pending;
+        end
+        if (resume_here) begin
+          count_next = 2'd0;
+        end
+      end
+
+      // Keep both counts in one 3-bit tally. Their sum never exceeds 2, so the unused
+      // count of 3 stands for two pops in flight with no length.
+      assign count_reg[queue*2+:2] = tally_reg[queue*3+1+:2] == 2'd3 ? 2'd0 :
+                                     tally_reg[queue*3+1+:2];
+      assign pending_reg[queue*2+:2] = tally_reg[queue*3+1+:2] == 2'd3 ? 2'd2 :
+                                       {1'b0, tally_reg[queue*3]};
+
       always @(posedge clk) begin
         if (!rst_n || dp_rst) begin
-          count_reg[queue*2+:2]   <= 2'd0;
-          pending_reg[queue*2+:2] <= 2'd0;
-          on_list_reg[queue]      <= 1'b0;
-          blocked_reg[queue]      <= 1'b0;
-          quarantined_reg[queue]  <= 1'b0;
+          tally_reg[queue*3+:3]  <= 3'd0;
+          on_list_reg[queue]     <= 1'b0;
+          blocked_reg[queue]     <= 1'b0;
+          quarantined_reg[queue] <= 1'b0;
         end else begin
-          if (commit_here) begin
-            count_reg[queue*2+:2]   <= commit_count - 2'd1;
-            pending_reg[queue*2+:2] <= commit_pending + 2'd1;
-          end
+          tally_reg[queue*3+:3] <= pending_next == 2'd2 ? 3'b110 : {count_next, pending_next[0]};
           if (event_here) begin
-            count_reg[queue*2+:2] <= event_miss ? 2'd0 : append ? count + 2'd1 : count;
-            pending_reg[queue*2+:2] <= event_answer ? pending - 2'd1 : pending;
             on_list_reg[queue] <= event_join_vec[beam_id] ||
                                   (on_list_reg[queue] && !event_emptied_vec[beam_id]);
           end
           if (resume_here) begin
-            count_reg[queue*2+:2] <= 2'd0;
-            blocked_reg[queue]    <= quarantined_reg[queue];
+            blocked_reg[queue] <= quarantined_reg[queue];
           end
           if (block_here || quarantine_here) begin
             blocked_reg[queue] <= 1'b1;

@@ -41,8 +41,10 @@ Lengths and the current queue
 
 The scheduler never reads the queue manager's state. It keeps, for every queue, a
 list of at most two packet lengths, built from the ``qe_*`` events as the interface
-chapter describes, and a count of pops still waiting for their answer. Both counts
-are 2-bit flops, and their sum never exceeds 2.
+chapter describes, and a count of pops still waiting for their answer. Their sum
+never exceeds 2, so both are kept in one 3-bit tally per queue. The tally holds the
+length count and the low bit of the pop count, and a length count of 3 stands for two
+pops with no length.
 
 Each beam has one current queue. Its head length, next length, ActiveList link and,
 for a DRR queue, its spendable amount and quantum are held in flops, so that a
@@ -289,7 +291,8 @@ State in flops
    :widths: 30 70
 
    * - Per queue
-     - List count, pops in flight, on-list bit, blocked bit, quarantined bit
+     - Tally of the list count and the pops in flight, on-list bit, blocked bit,
+       quarantined bit
    * - Per beam
      - Current queue (valid, class, head, next, link, spendable amount, quantum),
        turn started, list head and tail, evaluation mark, held mark, registered
@@ -315,8 +318,9 @@ quarantined queue set, so the queue is never chosen again until ``dp_rst``.
 Unfinished bytes
 ----------------
 
-Each change is registered with its beam decoded before it reaches the adders. The
-committed bytes of each beam are kept by the shaper.
+Each change is registered with its beam number, which is decoded at the adders. The
+count is 14 bits wide, because it never exceeds 9,216. The committed bytes of each beam
+are kept by the shaper.
 
 .. list-table::
    :header-rows: 1
@@ -383,12 +387,12 @@ fan-out, and the unit's inputs arrive 0.3 of the period late.
    * - Figure
      - Value
    * - Worst slack, ideal clock and fan-out wires
-     - +0.06 ns, from the ``sh_queue_ok`` input through the evaluation to the pops in
-       flight
+     - +0.27 ns, from the host request input to the host response
    * - Worst slack of the layout estimate
-     - +0.30 ns
+     - +0.02 ns, from the ``sh_queue_ok`` input through the evaluation to
+       ``host_req_ready``
    * - Flip-flops
-     - 7,327
+     - 6,890
    * - Macros
      - 2 for the scheduler queue RAM
 

@@ -16,7 +16,7 @@ module mtm_sched_formal_sva #(
     input wire                   sh_link_ok,
     input wire                   qq_valid,
     input wire [    QUEUE_W-1:0] qq_queue,
-    input wire [(1<<BEAM_W)*16-1:0] unfinished_reg,
+    input wire [(1<<BEAM_W)*14-1:0] unfinished_reg,
     input wire                   pop_valid,
     input wire                   pop_ready,
     input wire [    QUEUE_W-1:0] pop_queue,
@@ -120,7 +120,7 @@ module mtm_sched_formal_sva #(
         servable = init_done && lengths[queue].size() != 0 && !blocked[queue] &&
             !quarantined[queue] && !xoff[beam] && sh_queue_ok[queue] && sh_link_ok &&
             sh_cir_ok[beam] && pop_ready &&
-            int'(unfinished_reg[beam*16+:16]) + lengths[queue][0] <= `MTM_MAX_PKT;
+            int'(unfinished_reg[beam*14+:14]) + lengths[queue][0] <= `MTM_MAX_PKT;
         if (!servable || (pop_valid && pop_queue == queue)) begin
           wait_count[beam] = 0;
         end else begin

@@ -63,7 +63,7 @@ module mtm_sched_sva #(
     input wire [                            (1<<BEAM_W)-1:0] list_valid_reg,
     input wire [(1<<BEAM_W)*(QUEUE_W-BEAM_W)-1:0] list_head_reg,
     input wire [(1<<BEAM_W)*(QUEUE_W-BEAM_W)-1:0] list_tail_reg,
-    input wire [             (1<<BEAM_W)*16-1:0] unfinished_reg,
+    input wire [             (1<<BEAM_W)*14-1:0] unfinished_reg,
     input wire [                           (1<<QUEUE_W)-1:0] quarantined_reg,
     input wire [             (1<<BEAM_W)*17-1:0] beam_deficit_reg,
     input wire [             (1<<BEAM_W)*16-1:0] weight_reg,
@@ -121,6 +121,12 @@ module mtm_sched_sva #(
   no_third_length :
   assert property (@(posedge clk) disable iff (in_reset)
       event_fire && qe_length_valid && qe_kind != 2'd2 |-> event_count != 2'd2);
+  // The scheduler keeps both counts in one tally that cannot hold a sum above 2, so
+  // check the append that would make it, before it is encoded
+  no_length_past_pops :
+  assert property (@(posedge clk) disable iff (in_reset)
+      event_fire && qe_length_valid && qe_kind != 2'd2 |->
+      {1'b0, event_count} + {1'b0, event_pending} - {2'd0, answer} < 3'd2);
 
   always @(posedge clk) begin
     if (!in_reset) begin
@@ -164,8 +170,8 @@ module mtm_sched_sva #(
     if (!in_reset) begin
       for (int beam = 0; beam < NB; beam++) begin
         unfinished_bounded :
-        assert (unfinished_reg[beam*16+:16] <= MAX_PKT)
-        else $error("beam %0d unfinished bytes %0d", beam, unfinished_reg[beam*16+:16]);
+        assert (unfinished_reg[beam*14+:14] <= MAX_PKT)
+        else $error("beam %0d unfinished bytes %0d", beam, unfinished_reg[beam*14+:14]);
       end
     end
   end

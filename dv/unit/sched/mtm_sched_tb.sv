@@ -520,9 +520,9 @@ module mtm_sched_tb;
     if (backlog != 0) fail($sformatf("%0d packets never sent", backlog));
     for (int beam = 0; beam < NB; beam++) begin
       if (unfinished[beam] != 0) fail($sformatf("beam %0d model unfinished %0d", beam, unfinished[beam]));
-      if (dut.u_beam.unfinished_reg[beam*16+:16] != 0) begin
+      if (dut.u_beam.unfinished_reg[beam*14+:14] != 0) begin
         fail($sformatf("beam %0d idle with unfinished %0d", beam,
-                       dut.u_beam.unfinished_reg[beam*16+:16]));
+                       dut.u_beam.unfinished_reg[beam*14+:14]));
       end
     end
   endtask

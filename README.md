@@ -124,8 +124,8 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | The same over 150,000 packets | none stated | -0.001% (20 of 1,451,988 bytes) | `make longrun` (`top_police_rate_long`) |
 | Flip-flops | below 30,000 | 25,901 | `make synth` |
 | Flip-flops of the shaper alone | about 1,500 | 3,192 | `make synth TOP=mtm_shape` |
-| Flip-flops of the scheduler alone | about 4,000 | 7,327 | `make synth TOP=mtm_sched` |
-| Setup slack of the scheduler alone at 96 MHz, synthesis layout estimate | 0 or more | +0.30 ns (+0.06 ns with ideal clock and fan-out wires) | `make synth TOP=mtm_sched` |
+| Flip-flops of the scheduler alone | about 4,000 | 6,890 | `make synth TOP=mtm_sched` |
+| Setup slack of the scheduler alone at 96 MHz, synthesis layout estimate | 0 or more | +0.02 ns (+0.27 ns with ideal clock and fan-out wires) | `make synth TOP=mtm_sched` |
 | Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +0.01 ns (-1.29 ns with ideal clock and fan-out wires, -0.85 ns on an earlier RTL) | `make synth TOP=mtm_shape` |
 | Beam rate against its PIR, unit level, 2 to 5 bytes a cycle | within 0.5% | within 0.25% | `make test` (`shape_unit_rates`) |
 | Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +0.14 ns (-1.72 ns with ideal clock and fan-out wires) | `make synth` |
@@ -181,8 +181,8 @@ Known faults and weaknesses:
   scheduler's turn state, `u_sched.u_state.turn_reg`). Both routed with no DRC error
   and met hold. The full-top synthesis reported scheduler paths of about -1.2 ns with
   ideal wires before the scheduler's three-stage decision. The scheduler alone now
-  meets the clock with ideal wires (+0.06 ns); the full top and the layout have not
-  been run again since.
+  meets the clock with ideal wires (+0.27 ns in `make synth TOP=mtm_sched`); the full
+  top and the layout have not been run again since.
 - The formal proofs run with `make formal` and are not in CI yet. Their depths and
   results are in the verification guide.
 - Mutant M037 (the reset value of the admit other slot's write flag) survives
@@ -198,9 +198,9 @@ Known faults and weaknesses:
   each reset, and no register shows records or entries, so only `top_mc_exhaust`
   shows that they all come back.
 - Line and branch coverage is not measured yet.
-- The scheduler (7,327 flops in `make synth TOP=mtm_sched`, against an allotment
+- The scheduler (6,890 flops in `make synth TOP=mtm_sched`, against an allotment
   of 4,000) and enq (about 5,300 against 2,500) are over their rough allotments. With
-  the shaper's 3,192 the two units hold about 10,520 flops against the 7,500
+  the shaper's 3,192 the two units hold about 10,080 flops against the 7,500
   they were aimed at. The scheduler's beam level added the beam deficits and weights
   (about 1,100), the quarantine bits (256) and the three-stage decision (about 250),
   and only the committed bytes (512), which the shaper keeps, were taken out.
