@@ -379,16 +379,22 @@ module mtm_sched_formal #(
           host_beam_reg && host_field_reg == `MTM_FLD_SB_DEFICIT) begin
         assert (host_rsp_data[63:17] == 0 && {1'b0, host_rsp_data[16:0]} < beam_limit);
       end
-      if (pop_fire) begin
-        assert (known_count[pop_queue] != 2'd0);
-      end
-      if (qe_length_fire) begin
-        assert (known_count[qe_queue_reg] != 2'd2 || (pop_fire && pop_queue == qe_queue_reg));
+      // Leave the pop, length and model checks to the deficit proofs, which keeps the
+      // service proof small enough to decide at its depth
+      if (CHECK_DEFICIT) begin
+        if (pop_fire) begin
+          assert (known_count[pop_queue] != 2'd0);
+        end
+        if (qe_length_fire) begin
+          assert (known_count[qe_queue_reg] != 2'd2 || (pop_fire && pop_queue == qe_queue_reg));
+        end
       end
       if (CHECK_SERVICE) begin
         assert (wait_reg < SERVICE_WAIT);
       end
-      assert (pop_fill_reg <= MODEL_DEPTH);
+      if (CHECK_DEFICIT) begin
+        assert (pop_fill_reg <= MODEL_DEPTH);
+      end
     end
   end
 

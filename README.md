@@ -204,9 +204,6 @@ Known faults and weaknesses:
   they were aimed at. The scheduler's beam level added the beam deficits and weights
   (about 1,100), the quarantine bits (256) and the three-stage decision (about 250),
   and only the committed bytes (512), which the shaper keeps, were taken out.
-- The bounded proof `sched_service` did not reach the depth of its bound plus reset
-  (44) within its limit, so the service bound is checked at that size only in
-  simulation (see the verification guide).
 - A beam whose only queue waits for the queue manager's answers, or whose shaper bits
   fall for a cycle after a decision while its buckets are full, leaves the PIR tier
   for a few cycles. The tier holds the current beam for up to 6 cycles, but with one
