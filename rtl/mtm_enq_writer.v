@@ -83,7 +83,7 @@ module mtm_enq_writer #(
   localparam BURST_BEATS_W = 4;
   localparam MAX_OUTSTANDING = 32;
   localparam OUTSTANDING_W = 6;
-  localparam PACKET_DEPTH = 32;
+  localparam PACKET_DEPTH = 64;
 
   localparam [1:0] MODE_IDLE = 2'd0;
   localparam [1:0] MODE_DATA = 2'd1;
@@ -121,7 +121,7 @@ module mtm_enq_writer #(
 
   wire [1:0] aw_fifo_count;
   wire [1:0] lw_fifo_count;
-  wire [5:0] packet_fifo_count;
+  wire [6:0] packet_fifo_count;
   wire packet_valid;
   wire packet_pop;
   wire [PACKET_W-1:0] packet_data;
@@ -375,7 +375,7 @@ module mtm_enq_writer #(
     end
   end
 
-  mtm_fifo #(
+  mtm_fifo_ram #(
       .WIDTH(PACKET_W),
       .DEPTH(PACKET_DEPTH)
   ) u_packet_fifo (

@@ -3,7 +3,8 @@
 module mtm_fifo_sva #(
     parameter integer WIDTH   = 32,
     parameter integer DEPTH   = 4,
-    parameter integer COUNT_W = 3
+    parameter integer COUNT_W = 3,
+    parameter integer LATENCY = 0
 ) (
     input wire               clk,
     input wire               rst_n,
@@ -37,8 +38,17 @@ module mtm_fifo_sva #(
   count_in_range :
   assert property (count <= DEPTH);
 
-  valid_matches_count :
-  assert property (m_valid == (count != 0));
+  // A FIFO in RAM shows a word two cycles after its push, so only a flop FIFO's head
+  // follows the count at once
+  generate
+    if (LATENCY == 0) begin : g_flops
+      valid_matches_count :
+      assert property (m_valid == (count != 0));
+    end else begin : g_ram
+      valid_follows_count :
+      assert property (count != 0 |-> ##[0:LATENCY] m_valid);
+    end
+  endgenerate
 
   ready_matches_count :
   assert property (s_ready == (count < DEPTH));
@@ -67,6 +77,22 @@ bind mtm_fifo mtm_fifo_sva #(
     .DEPTH  (DEPTH),
     .COUNT_W(COUNT_W)
 ) u_mtm_fifo_sva (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .s_valid(s_valid),
+    .s_ready(s_ready),
+    .m_valid(m_valid),
+    .m_ready(m_ready),
+    .m_data (m_data),
+    .count  (count)
+);
+
+bind mtm_fifo_ram mtm_fifo_sva #(
+    .WIDTH  (WIDTH),
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W),
+    .LATENCY(2)
+) u_mtm_fifo_ram_sva (
     .clk    (clk),
     .rst_n  (rst_n),
     .s_valid(s_valid),

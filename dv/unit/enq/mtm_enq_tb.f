@@ -3,6 +3,7 @@
 rtl/mtm_enq_writer.v
 rtl/mtm_enq_records.v
 rtl/mtm_enq.v
+dv/sva/mtm_fifo_sva.sv
 dv/sva/mtm_enq_sva.sv
 dv/sva/mtm_enq_formal_sva.sv
 dv/unit/enq/mtm_enq_tb.sv
