@@ -52,11 +52,12 @@ module mtm_shape #(
   localparam INT_W = TOKEN_W - FRAC;
   localparam TIME_W = 16;
   localparam LINK_OWED_W = LEN_W + BEAM_W + 2;
-  localparam SUM_W = TOKEN_W + 1;
+  localparam LIMIT_W = INT_W + 1;
 
   localparam [RATE_W-1:0] RESET_RATE = {RATE_W{1'b1}};
   localparam [DEPTH_W-1:0] RESET_DEPTH = 24'd16384;
   localparam [RATE_W-1:0] MAX_VALUE = {RATE_W{1'b1}};
+  localparam [RATE_W-FRAC:0] RESET_STEP = {1'b0, RESET_RATE[RATE_W-1:FRAC]} + 1'b1;
 
   localparam [1:0] HOST_TOKENS = 2'd0;
   localparam [1:0] HOST_READ = 2'd1;
@@ -202,11 +203,13 @@ module mtm_shape #(
     end
   end
 
-  // Link parameters in flops; a commit copies the shadow into the active set
+  // Link parameters in flops; a commit copies the shadow into the active set.
+  // The depth change that a commit would make is kept ready for the bucket.
   reg [RATE_W-1:0] link_rate_reg;
   reg [DEPTH_W-1:0] link_depth_reg;
   reg [RATE_W-1:0] link_shadow_rate_reg;
   reg [DEPTH_W-1:0] link_shadow_depth_reg;
+  reg [LIMIT_W-1:0] link_depth_change_reg;
   wire link_locked = shadow_locked || commit_pulse;
   wire link_access = take && request_code == `MTM_RC_OK && table_link;
   wire link_write = link_access && op_write && !link_locked;
@@ -217,44 +220,100 @@ module mtm_shape #(
       link_depth_reg        <= RESET_DEPTH;
       link_shadow_rate_reg  <= RESET_RATE;
       link_shadow_depth_reg <= RESET_DEPTH;
+      link_depth_change_reg <= {LIMIT_W{1'b0}};
     end else begin
       if (commit_pulse) begin
-        link_rate_reg  <= link_shadow_rate_reg;
-        link_depth_reg <= link_shadow_depth_reg;
+        link_rate_reg         <= link_shadow_rate_reg;
+        link_depth_reg        <= link_shadow_depth_reg;
+        link_depth_change_reg <= {LIMIT_W{1'b0}};
       end
       if (link_write && host_req_field == `MTM_FLD_SHL_RATE) begin
         link_shadow_rate_reg <= host_value;
       end
       if (link_write && host_req_field == `MTM_FLD_SHL_DEPTH) begin
         link_shadow_depth_reg <= host_value;
+        link_depth_change_reg <= {{(LIMIT_W - DEPTH_W) {1'b0}}, host_value[DEPTH_W-1:0]} -
+            {{(LIMIT_W - DEPTH_W) {1'b0}}, link_depth_reg};
       end
     end
   end
 
-  // Refill the link bucket every cycle and charge it as each copy closes
-  reg signed [TOKEN_W-1:0] link_tokens_reg;
+  // Refill the link bucket every cycle and charge it as each copy closes. The
+  // bucket is kept as its whole bytes below the depth and the fraction that the
+  // next refill will leave, with its carry. The cap then needs only a compare of
+  // the room with a few bits, and the carry is ready at the clock edge. The
+  // charge and the cap have no fraction bits.
+  reg signed [LIMIT_W-1:0] link_room_reg;
+  reg [FRAC:0] link_fraction_sum_reg;
   reg [LINK_OWED_W-1:0] link_owed_reg;
   reg link_ok_reg;
 
-  wire signed [SUM_W-1:0] link_sum = {link_tokens_reg[TOKEN_W-1], link_tokens_reg} + $signed(
-      {{(SUM_W - RATE_W) {1'b0}}, link_rate_reg}
-  );
-  wire signed [SUM_W-1:0] link_cap = $signed(
-      {{(SUM_W - DEPTH_W - FRAC) {1'b0}}, link_depth_reg, {FRAC{1'b0}}}
-  );
-  wire signed [SUM_W-1:0] link_capped = (link_sum > link_cap) ? link_cap : link_sum;
+  wire link_carry = link_fraction_sum_reg[FRAC];
   wire [LEN_W-1:0] link_charge = sc_valid_reg ? sc_sent_reg : {LEN_W{1'b0}};
-  wire signed [SUM_W-1:0] link_next = link_capped - $signed(
-      {{(SUM_W - LEN_W - FRAC) {1'b0}}, link_charge, {FRAC{1'b0}}}
-  );
+  wire [LIMIT_W-1:0] link_rate_whole = {{(LIMIT_W - RATE_W + FRAC) {1'b0}}, link_rate_reg[RATE_W-1:FRAC]};
+
+  // Cap when the room is below the refill's whole bytes, or equal with a
+  // fraction left. That step is registered with the fraction sum, so that the
+  // cap decision is ready early for the room's adder.
+  localparam STEP_W = RATE_W - FRAC + 1;
+
+  reg [STEP_W-1:0] link_step_reg;
+
+  wire link_over = link_room_reg[LIMIT_W-1] ||
+      (link_room_reg[LIMIT_W-2:STEP_W] == {(LIMIT_W - 1 - STEP_W) {1'b0}} &&
+       link_room_reg[STEP_W-1:0] < link_step_reg);
+
+  // Take the refill off the room and add the charge, and for a commit its
+  // depth change. Both sums are made, and the commit picks one at the end.
+  wire [LIMIT_W-1:0] room_term0 = link_room_reg;
+  wire [LIMIT_W-1:0] room_term1 = ~link_rate_whole;
+  wire [LIMIT_W-1:0] room_term2 = {{(LIMIT_W - LEN_W) {1'b0}}, link_charge};
+  wire [LIMIT_W-1:0] room_term3 = link_depth_change_reg;
+  wire [LIMIT_W-1:0] room_save0 = room_term0 ^ room_term1 ^ room_term2;
+  wire [LIMIT_W-1:0] room_major0 = (room_term0 & room_term1) | (room_term0 & room_term2) |
+      (room_term1 & room_term2);
+  wire [LIMIT_W-1:0] room_carry0 = {room_major0[LIMIT_W-2:0], !link_carry};
+  wire [LIMIT_W-1:0] room_save1 = room_save0 ^ room_carry0 ^ room_term3;
+  wire [LIMIT_W-1:0] room_major1 = (room_save0 & room_carry0) | (room_save0 & room_term3) |
+      (room_carry0 & room_term3);
+  wire [LIMIT_W-1:0] room_grown = room_save0 + room_carry0;
+  wire [LIMIT_W-1:0] room_grown_commit = room_save1 + {room_major1[LIMIT_W-2:0], 1'b0};
+  wire [LIMIT_W-1:0] room_full_commit = room_term2 + room_term3;
+  wire [LIMIT_W-1:0] link_room_plain = link_over ? room_term2 : room_grown;
+  wire [LIMIT_W-1:0] link_room_commit = link_over ? room_full_commit : room_grown_commit;
+  wire [LIMIT_W-1:0] link_room_next = commit_pulse ? link_room_commit : link_room_plain;
+  wire [FRAC-1:0] link_fraction_next = link_over ? {FRAC{1'b0}} : link_fraction_sum_reg[FRAC-1:0];
+
+  // Add both rates and let a commit pick the new one late, because the commit
+  // arrives late in the cycle
+  wire [FRAC:0] link_sum_active = {1'b0, link_fraction_next} + {1'b0, link_rate_reg[FRAC-1:0]};
+  wire [FRAC:0] link_sum_shadow = {1'b0, link_fraction_next} +
+      {1'b0, link_shadow_rate_reg[FRAC-1:0]};
+
+  wire [FRAC:0] link_sum_next = commit_pulse ? link_sum_shadow : link_sum_active;
+  wire [RATE_W-FRAC-1:0] link_whole_rate_next = commit_pulse ? link_shadow_rate_reg[RATE_W-1:FRAC] :
+      link_rate_reg[RATE_W-1:FRAC];
+  wire [STEP_W-1:0] link_step_next = {1'b0, link_whole_rate_next} +
+      {{(STEP_W - 1) {1'b0}}, link_sum_next[FRAC]} +
+      {{(STEP_W - 1) {1'b0}}, link_sum_next[FRAC-1:0] != {FRAC{1'b0}}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      link_tokens_reg <= $signed({{(TOKEN_W - DEPTH_W - FRAC) {1'b0}}, RESET_DEPTH, {FRAC{1'b0}}});
+      link_room_reg         <= {LIMIT_W{1'b0}};
+      link_fraction_sum_reg <= {1'b0, RESET_RATE[FRAC-1:0]};
+      link_step_reg         <= RESET_STEP;
     end else begin
-      link_tokens_reg <= link_next[TOKEN_W-1:0];
+      link_room_reg         <= link_room_next;
+      link_fraction_sum_reg <= link_sum_next;
+      link_step_reg         <= link_step_next;
     end
   end
+
+  // Rebuild the bucket for a read
+  wire [LIMIT_W-1:0] link_depth_wide = {{(LIMIT_W - DEPTH_W) {1'b0}}, link_depth_reg};
+  wire [LIMIT_W-1:0] link_whole = link_depth_wide - link_room_reg;
+  wire [FRAC-1:0] link_fraction = link_fraction_sum_reg[FRAC-1:0] - link_rate_reg[FRAC-1:0];
+  wire [TOKEN_W-1:0] link_tokens = {link_whole[INT_W-1:0], link_fraction};
 
   wire [LINK_OWED_W-1:0] link_owed_next = link_owed_reg +
       (dc_valid_reg ? {{(LINK_OWED_W - LEN_W) {1'b0}}, dc_length_reg} : {LINK_OWED_W{1'b0}}) -
@@ -268,18 +327,32 @@ module mtm_shape #(
     end
   end
 
-  wire unused_ok = &{1'b0, link_next[SUM_W-1]};
+  // Compare the bucket before this cycle's refill and charge with the committed
+  // bytes before this cycle's close, so that the compare needs neither sum. The
+  // bucket loses at most the bytes sent, and the committed bytes the copy's
+  // length, so the bit is never early, and it is late by one cycle.
+  wire [LIMIT_W-1:0] spare_term0 = link_depth_wide;
+  wire [LIMIT_W-1:0] spare_term1 = ~link_room_reg;
+  wire [LIMIT_W-1:0] spare_term2 = ~{{(LIMIT_W - LINK_OWED_W) {1'b0}}, link_owed_reg};
+  wire [LIMIT_W-1:0] spare_term3 = ~{{(LIMIT_W - LEN_W) {1'b0}}, dc_valid_reg ? dc_length_reg : {LEN_W{1'b0}}};
+  wire [LIMIT_W-1:0] spare_save0 = spare_term0 ^ spare_term1 ^ spare_term2;
+  wire [LIMIT_W-1:0] spare_major0 = (spare_term0 & spare_term1) | (spare_term0 & spare_term2) |
+      (spare_term1 & spare_term2);
+  wire [LIMIT_W-1:0] spare_carry0 = {spare_major0[LIMIT_W-2:0], 1'b1};
+  wire [LIMIT_W-1:0] spare_save1 = spare_save0 ^ spare_carry0 ^ spare_term3;
+  wire [LIMIT_W-1:0] spare_major1 = (spare_save0 & spare_carry0) | (spare_save0 & spare_term3) |
+      (spare_carry0 & spare_term3);
+  wire [LIMIT_W-1:0] link_spare = spare_save1 + {spare_major1[LIMIT_W-2:0], 1'b1} +
+      {{(LIMIT_W - 1) {1'b0}}, 1'b1};
 
-  // Compare the bucket and the committed bytes as they will stand after this
-  // cycle, so that the bit is ready in the cycle after the decision is taken
-  wire signed [INT_W-1:0] link_whole = link_next[TOKEN_W-1:FRAC];
+  wire unused_ok = &{1'b0, link_whole[LIMIT_W-1], room_major0[LIMIT_W-1], room_major1[LIMIT_W-1],
+      spare_major0[LIMIT_W-1], spare_major1[LIMIT_W-1]};
 
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
       link_ok_reg <= 1'b0;
     end else begin
-      link_ok_reg <= link_rate_reg != {RATE_W{1'b0}} &&
-          link_whole >= $signed({{(INT_W - LINK_OWED_W) {1'b0}}, link_owed_next});
+      link_ok_reg <= link_rate_reg != {RATE_W{1'b0}} && !link_spare[LIMIT_W-1];
     end
   end
 
@@ -365,7 +438,7 @@ module mtm_shape #(
     case (host_req_field)
       `MTM_FLD_SHL_RATE:  link_read = {{(TOKEN_W - RATE_W) {1'b0}}, link_shadow_rate_reg};
       `MTM_FLD_SHL_DEPTH: link_read = {{(TOKEN_W - DEPTH_W) {1'b0}}, link_shadow_depth_reg};
-      default:            link_read = link_tokens_reg;
+      default:            link_read = link_tokens;
     endcase
   end
 

@@ -465,32 +465,84 @@ module mtm_shape_queues #(
   end
 
   // Pick the next queue to check: any queue in a full pass, otherwise the next
-  // queue after the last one checked whose bits are not both set
-  wire [QUEUE_W-1:0] sweep_from = issue_sweep ? sweep_reg : sweep_reg - 1'b1;
-  wire [NUM_QUEUES-1:0] wanted = full_reg ? {NUM_QUEUES{1'b1}} : ~(ok_reg & margin_reg);
-  wire [NUM_QUEUES-1:0] after_mask = ~({NUM_QUEUES{1'b1}} >> (NUM_QUEUES - 1 - sweep_from));
-  wire [NUM_QUEUES-1:0] wanted_after = wanted & after_mask;
-  reg found_after;
-  reg found_any;
-  reg [QUEUE_W-1:0] first_after;
-  reg [QUEUE_W-1:0] first_any;
+  // queue after the last one checked whose bits are not both set. Search in two
+  // levels, the groups and then the queues of one group, and find the queue
+  // after the sweep and the sweep itself apart, so that the issue of this cycle
+  // only selects between them at the end.
+  localparam LOW_W = QUEUE_W / 2;
+  localparam GROUP_SIZE = 1 << LOW_W;
+  localparam HIGH_W = QUEUE_W - LOW_W;
+  localparam GROUPS = 1 << HIGH_W;
 
+  wire [NUM_QUEUES-1:0] wanted = full_reg ? {NUM_QUEUES{1'b1}} : ~(ok_reg & margin_reg);
+  wire [HIGH_W-1:0] sweep_group = sweep_reg[QUEUE_W-1:LOW_W];
+  wire [LOW_W-1:0] sweep_low = sweep_reg[LOW_W-1:0];
+  reg [GROUPS-1:0] group_any;
+  reg [LOW_W-1:0] group_first[0:GROUPS-1];
+  integer group;
+  integer member;
+
+  // Find the first wanted queue of every group
   always @(*) begin
-    found_after = 1'b0;
-    found_any   = 1'b0;
-    first_after = {QUEUE_W{1'b0}};
-    first_any   = {QUEUE_W{1'b0}};
-    for (queue = NUM_QUEUES - 1; queue >= 0; queue = queue - 1) begin
-      if (wanted_after[queue]) begin
-        found_after = 1'b1;
-        first_after = queue[QUEUE_W-1:0];
-      end
-      if (wanted[queue]) begin
-        found_any = 1'b1;
-        first_any = queue[QUEUE_W-1:0];
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      group_any[group]   = 1'b0;
+      group_first[group] = {LOW_W{1'b0}};
+      for (member = GROUP_SIZE - 1; member >= 0; member = member - 1) begin
+        if (wanted[group*GROUP_SIZE+member]) begin
+          group_any[group]   = 1'b1;
+          group_first[group] = member[LOW_W-1:0];
+        end
       end
     end
   end
+
+  // Find the first wanted queue after the sweep in its own group
+  wire [GROUP_SIZE-1:0] own_wanted = wanted[sweep_group*GROUP_SIZE+:GROUP_SIZE];
+  reg own_found;
+  reg [LOW_W-1:0] own_first;
+
+  always @(*) begin
+    own_found = 1'b0;
+    own_first = {LOW_W{1'b0}};
+    for (member = GROUP_SIZE - 1; member >= 0; member = member - 1) begin
+      if (own_wanted[member] && member > sweep_low) begin
+        own_found = 1'b1;
+        own_first = member[LOW_W-1:0];
+      end
+    end
+  end
+
+  // Find the first group with a wanted queue after the sweep's group, and the
+  // first such group of all
+  reg later_found;
+  reg [HIGH_W-1:0] later_group;
+  reg found_any;
+  reg [HIGH_W-1:0] any_group;
+
+  always @(*) begin
+    later_found = 1'b0;
+    later_group = {HIGH_W{1'b0}};
+    found_any   = 1'b0;
+    any_group   = {HIGH_W{1'b0}};
+    for (group = GROUPS - 1; group >= 0; group = group - 1) begin
+      if (group_any[group] && group > sweep_group) begin
+        later_found = 1'b1;
+        later_group = group[HIGH_W-1:0];
+      end
+      if (group_any[group]) begin
+        found_any = 1'b1;
+        any_group = group[HIGH_W-1:0];
+      end
+    end
+  end
+
+  wire found_after = own_found || later_found;
+  wire [QUEUE_W-1:0] first_after = own_found ? {sweep_group, own_first} :
+      {later_group, group_first[later_group]};
+  wire [QUEUE_W-1:0] first_any = {any_group, group_first[any_group]};
+
+  // Keep the sweep on its queue while it did not issue and is still wanted
+  wire stay = !issue_sweep && own_wanted[sweep_low];
 
   // Start a full pass at each commit and every 2^(TIME_W-2) cycles, so that
   // every bucket is written back before its elapsed time can wrap
@@ -519,8 +571,8 @@ module mtm_shape_queues #(
           sweep_reg       <= sweep_reg + issue_sweep;
           sweep_found_reg <= 1'b1;
         end else begin
-          sweep_reg       <= found_after ? first_after : first_any;
-          sweep_found_reg <= found_after || found_any;
+          sweep_reg       <= stay ? sweep_reg : found_after ? first_after : first_any;
+          sweep_found_reg <= stay || found_after || found_any;
         end
       end
     end

@@ -23,6 +23,7 @@ module mtm_shape_refill #(
   localparam FRAC = `MTM_RATE_FRAC;
   localparam SUM_W = TOKEN_W + 1;
   localparam WHOLE_W = SUM_W - FRAC;
+  localparam CSA_W = SUM_W + 1;
   localparam ROOM_W = `MTM_DEPTH_W + 1;
   localparam signed [WHOLE_W:0] FLOOR_BYTES = `MTM_CIR_FLOOR;
   localparam signed [ROOM_W-1:0] ROOM_FLOOR = -`MTM_CIR_FLOOR;
@@ -57,33 +58,29 @@ module mtm_shape_refill #(
     b_depth_reg  <= a_depth_reg;
   end
 
-  // Stage C: add the bucket and the three parts and take off the charge. Reduce
-  // the five terms to two with carry-save adders, so that one carry chain is
-  // left, and apply the charge before the cap, as min(x, d) - c = min(x - c, d - c).
-  wire [SUM_W-1:0] term0 = {b_tokens_reg[TOKEN_W-1], b_tokens_reg};
-  wire [SUM_W-1:0] term1 = {{(SUM_W - PART_W) {1'b0}}, b_part0_reg};
-  wire [SUM_W-1:0] term2 = {{(SUM_W - PART_W - 8) {1'b0}}, b_part1_reg, 8'd0};
-  wire [SUM_W-1:0] term3 = {{(SUM_W - PART_W - 16) {1'b0}}, b_part2_reg, 16'd0};
-  wire [SUM_W-1:0] term4 = ~{{(SUM_W - CHARGE_W - FRAC) {1'b0}}, charge, {FRAC{1'b0}}};
-  wire [SUM_W-1:0] save0 = term0 ^ term1 ^ term2;
-  wire [SUM_W-1:0] major0 = (term0 & term1) | (term0 & term2) | (term1 & term2);
-  wire [SUM_W-1:0] carry0 = {major0[SUM_W-2:0], 1'b0};
-  wire [SUM_W-1:0] save1 = save0 ^ carry0 ^ term3;
-  wire [SUM_W-1:0] major1 = (save0 & carry0) | (save0 & term3) | (carry0 & term3);
-  wire [SUM_W-1:0] carry1 = {major1[SUM_W-2:0], 1'b0};
-  wire [SUM_W-1:0] save2 = save1 ^ carry1 ^ term4;
-  wire [SUM_W-1:0] major2 = (save1 & carry1) | (save1 & term4) | (carry1 & term4);
-  wire [SUM_W-1:0] carry2 = {major2[SUM_W-2:0], 1'b0};
-  wire [SUM_W-1:0] net;
+  // Stage C: reduce the bucket, the three parts and the charge to two terms
+  // with carry-save adders, apply the charge before the cap, as
+  // min(x, d) - c = min(x - c, d - c), and add the fraction bits. Only the
+  // carry out of the fraction goes on to stage D, so no carry chain runs the
+  // full width in one cycle. The terms are extended by one bit, so that the
+  // whole-byte vectors sum to the sign-extended whole bytes of the result.
+  wire [CSA_W-1:0] term0 = {{(CSA_W - TOKEN_W) {b_tokens_reg[TOKEN_W-1]}}, b_tokens_reg};
+  wire [CSA_W-1:0] term1 = {{(CSA_W - PART_W) {1'b0}}, b_part0_reg};
+  wire [CSA_W-1:0] term2 = {{(CSA_W - PART_W - 8) {1'b0}}, b_part1_reg, 8'd0};
+  wire [CSA_W-1:0] term3 = {{(CSA_W - PART_W - 16) {1'b0}}, b_part2_reg, 16'd0};
+  wire [CSA_W-1:0] term4 = ~{{(CSA_W - CHARGE_W - FRAC) {1'b0}}, charge, {FRAC{1'b0}}};
+  wire [CSA_W-1:0] save0 = term0 ^ term1 ^ term2;
+  wire [CSA_W-1:0] major0 = (term0 & term1) | (term0 & term2) | (term1 & term2);
+  wire [CSA_W-1:0] carry0 = {major0[CSA_W-2:0], 1'b0};
+  wire [CSA_W-1:0] save1 = save0 ^ carry0 ^ term3;
+  wire [CSA_W-1:0] major1 = (save0 & carry0) | (save0 & term3) | (carry0 & term3);
+  wire [CSA_W-1:0] carry1 = {major1[CSA_W-2:0], 1'b0};
+  wire [CSA_W-1:0] save2 = save1 ^ carry1 ^ term4;
+  wire [CSA_W-1:0] major2 = (save1 & carry1) | (save1 & term4) | (carry1 & term4);
+  wire [CSA_W-1:0] carry2 = {major2[CSA_W-2:0], 1'b0};
 
-  mtm_shape_add #(
-      .W(SUM_W)
-  ) u_net (
-      .a       (save2),
-      .b       (carry2),
-      .carry_in(1'b1),
-      .sum     (net)
-  );
+  // Add the fraction, with the one that completes the charge's negation
+  wire [FRAC:0] fraction = {1'b0, save2[FRAC-1:0]} + {1'b0, carry2[FRAC-1:0]} + {{FRAC{1'b0}}, 1'b1};
 
   // Room left under the cap after the charge, in whole bytes
   wire signed [ROOM_W-1:0] room = $signed(
@@ -92,28 +89,55 @@ module mtm_shape_refill #(
       {{(ROOM_W - CHARGE_W) {1'b0}}, charge}
   );
 
-  reg [SUM_W-1:0] c_net_reg;
+  reg [WHOLE_W:0] c_save_reg;
+  reg [WHOLE_W:0] c_carry_reg;
+  reg [FRAC-1:0] c_fraction_reg;
+  reg c_fraction_carry_reg;
   reg signed [ROOM_W-1:0] c_room_reg;
   reg c_room_low_reg;
 
   always @(posedge clk) begin
-    c_net_reg      <= net;
-    c_room_reg     <= room;
-    c_room_low_reg <= room < ROOM_FLOOR;
+    c_save_reg           <= save2[CSA_W-1:FRAC];
+    c_carry_reg          <= carry2[CSA_W-1:FRAC];
+    c_fraction_reg       <= fraction[FRAC-1:0];
+    c_fraction_carry_reg <= fraction[FRAC];
+    c_room_reg           <= room;
+    c_room_low_reg       <= room < ROOM_FLOOR;
   end
 
-  // Stage D: cap, then hold a CIR bucket at its floor. A whole-byte compare is
-  // enough, because the cap and the floor have no fraction bits.
-  wire signed [WHOLE_W-1:0] net_whole = c_net_reg[SUM_W-1:FRAC];
-  wire net_fraction = |c_net_reg[FRAC-1:0];
+  // Stage D: add the whole bytes, and compare them with the room and the floor
+  // in parallel, each through one more carry-save adder. The carry out of the
+  // fraction takes the free low bit of each carry vector. A whole-byte compare
+  // is enough, because the cap and the floor have no fraction bits.
+  wire net_fraction = |c_fraction_reg;
+  wire [WHOLE_W:0] save_wide = c_save_reg;
+  wire [WHOLE_W:0] carry_wide = c_carry_reg;
+  wire [WHOLE_W:0] room_wide = ~{{(WHOLE_W + 1 - ROOM_W) {c_room_reg[ROOM_W-1]}}, c_room_reg};
+  wire [WHOLE_W:0] floor_wide = FLOOR_BYTES[WHOLE_W:0];
+  wire [WHOLE_W:0] room_save = save_wide ^ carry_wide ^ room_wide;
+  wire [WHOLE_W:0] room_major = (save_wide & carry_wide) | (save_wide & room_wide) |
+      (carry_wide & room_wide);
+  wire [WHOLE_W:0] floor_save = save_wide ^ carry_wide ^ floor_wide;
+  wire [WHOLE_W:0] floor_major = (save_wide & carry_wide) | (save_wide & floor_wide) |
+      (carry_wide & floor_wide);
+  wire [WHOLE_W-1:0] net_whole;
   wire [WHOLE_W:0] over_room;
   wire [WHOLE_W:0] over_floor;
 
   mtm_shape_add #(
+      .W(WHOLE_W)
+  ) u_net (
+      .a       (c_save_reg[WHOLE_W-1:0]),
+      .b       (c_carry_reg[WHOLE_W-1:0]),
+      .carry_in(c_fraction_carry_reg),
+      .sum     (net_whole)
+  );
+
+  mtm_shape_add #(
       .W(WHOLE_W + 1)
   ) u_over_room (
-      .a       ({net_whole[WHOLE_W-1], net_whole}),
-      .b       (~{{(WHOLE_W + 1 - ROOM_W) {c_room_reg[ROOM_W-1]}}, c_room_reg}),
+      .a       (room_save),
+      .b       ({room_major[WHOLE_W-1:0], c_fraction_carry_reg}),
       .carry_in(1'b1),
       .sum     (over_room)
   );
@@ -121,8 +145,8 @@ module mtm_shape_refill #(
   mtm_shape_add #(
       .W(WHOLE_W + 1)
   ) u_over_floor (
-      .a       ({net_whole[WHOLE_W-1], net_whole}),
-      .b       (FLOOR_BYTES[WHOLE_W:0]),
+      .a       (floor_save),
+      .b       ({floor_major[WHOLE_W-1:0], c_fraction_carry_reg}),
       .carry_in(1'b0),
       .sum     (over_floor)
   );
@@ -134,7 +158,8 @@ module mtm_shape_refill #(
   };
   wire [WHOLE_W:0] floor_whole = -FLOOR_BYTES;
   wire [SUM_W-1:0] floor_tokens = {floor_whole[WHOLE_W-1:0], {FRAC{1'b0}}};
-  wire [SUM_W-1:0] result = below_floor ? floor_tokens : above_room ? room_tokens : c_net_reg;
+  wire [SUM_W-1:0] net_tokens = {net_whole, c_fraction_reg};
+  wire [SUM_W-1:0] result = below_floor ? floor_tokens : above_room ? room_tokens : net_tokens;
 
   reg signed [TOKEN_W-1:0] d_tokens_reg;
 
@@ -144,7 +169,7 @@ module mtm_shape_refill #(
 
   assign out_tokens = d_tokens_reg;
 
-  wire unused_ok = &{1'b0, result[SUM_W-1], floor_whole[WHOLE_W], major0[SUM_W-1], major1[SUM_W-1],
-      major2[SUM_W-1]};
+  wire unused_ok = &{1'b0, result[SUM_W-1], floor_whole[WHOLE_W], major0[CSA_W-1], major1[CSA_W-1],
+      major2[CSA_W-1], room_major[WHOLE_W], floor_major[WHOLE_W]};
 
 endmodule

@@ -80,9 +80,11 @@ Each engine issues at most one operation a cycle and runs it through five stages
    * - 2
      - Elapsed cycles times the three bytes of the rate
    * - 3
-     - Bucket plus refill minus charge, and room under the cap less the charge
+     - Bucket plus refill minus charge, reduced to two terms by carry-save adders,
+       with the fraction bits added, and room under the cap less the charge
    * - 4
-     - Cap and CIR floor
+     - Whole bytes of the sum, and in parallel their compares with the cap and
+       the CIR floor, then the choice of the result
    * - 5
      - Bucket write, when needed, and the eligibility bits of the entry
 
@@ -142,6 +144,11 @@ the last one checked, because a set margin cannot be lost without a decision, an
 the decision's own charge rechecks the queue. A full pass checks every queue. It
 runs after every commit and every 2^14 cycles.
 
+The next queue is found in two levels. Every group of 16 queues gives its first
+wanted queue, and the search then takes the sweep's own group above the sweep, the
+first later group, or the first group of all. The sweep's own queue is kept apart,
+so the issue of the cycle only chooses between the results at the end.
+
 Commit and epochs
 -----------------
 
@@ -160,6 +167,23 @@ engine's part of ``shadow_busy`` stays high until the last entry of the pass has
 left stage 5. The link's shadow parameters are copied into the active ones at the
 pulse itself.
 
+Link bucket
+-----------
+
+The link bucket is kept in flops as its whole bytes below the depth (the room) and
+the fraction that the next refill will leave, with that refill's carry. The charge
+and the depth have no fraction bits, so the fraction only adds the rate each cycle
+and its carry is ready at the clock edge. The bucket is capped when the room is
+below the refill's whole bytes plus the carry, or equal with a fraction left, and
+that threshold is registered with the fraction. A commit adds the change of depth
+to the room, which a host write of the depth has prepared. A read of the link's
+``TOKENS`` rebuilds the bucket from the depth, the room and the fraction.
+
+The link bit compares the bucket before the cycle's refill and charge with the
+committed bytes before the cycle's close, plus the cycle's decision. A close takes
+at most its length off the committed bytes and its sent bytes off the bucket, so
+the bit is never early and is late by one cycle at most.
+
 Host access
 -----------
 
@@ -172,11 +196,10 @@ the link are answered in the next cycle.
 Budgets and timing
 ------------------
 
-``make synth TOP=mtm_shape`` gives 3,192 flip-flops and 8 SRAM macros. The slack
-at 96 MHz is +0.01 ns in the estimate with wires and clock tree and -1.29 ns with an
-ideal clock and fan-out wires (-0.85 ns on an earlier form of the refill). The worst
-paths are the 46-bit sum of stage 3, where the synthesis turns the carry-select
-adder back into a ripple chain, and the link bucket's refill and compare, which is
-one cycle by design. The flops go mostly to the bits and margins (642), the
-committed bytes of the beams (512), the three refill pipelines (about 830), the link
-(about 190) and the charge FIFO and decision buffer (about 250).
+``make synth TOP=mtm_shape`` gives 3,290 flip-flops and 8 SRAM macros. The slack
+at 96 MHz is +0.11 ns in the estimate with wires and clock tree and -0.87 ns with an
+ideal clock and fan-out wires. The worst paths are the link bucket's room, whose
+26-bit sum the synthesis builds as a ripple chain, and the host's write of the link
+depth from the input port. The flops go mostly to the bits and margins (642), the
+committed bytes of the beams (512), the three refill pipelines (about 880), the
+link (about 200) and the charge FIFO and decision buffer (about 250).
