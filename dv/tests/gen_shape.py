@@ -336,7 +336,10 @@ def shape_jumbo():
         case.packet(queue_of(beam, 3), 1500)
     case.at(case.settled())
     case.xoff(0)
-    case.finish()
+
+    # Wait out the refill of a whole jumbo charge, which leaves the output idle
+    # for longer than the usual drain window
+    case.finish(int(model.MAX_PACKET / bytes_per_cycle(2e9)) + 500)
     case.check("static", beam)
     case.check("burst", beam)
     return case

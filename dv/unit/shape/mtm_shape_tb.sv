@@ -774,6 +774,73 @@ module mtm_shape_tb #(
     traffic_on = 1;
   endtask
 
+  // Jumbo pause: jumbo copies on a beam shaped to 2 Gb/s, each decided as soon
+  // as the PIR bit allows it, leave its PIR bucket thousands of bytes in debt,
+  // so the bit stays clear for over 2,000 idle cycles with nothing committed. It
+  // must come back within the allowed lateness of the cycle in which the bucket
+  // covers zero again.
+  task automatic jumbo_pause();
+    int beam;
+    longint closed;
+    longint due_at;
+    longint back_at;
+    traffic_on = 0;
+    while (copies.size() != 0) tick();
+
+    // Take the beam with the fullest PIR bucket and fill it at the highest rate
+    beam = 0;
+    for (int b = 1; b < NB; b++) if (pir_tokens[b] > pir_tokens[beam]) beam = b;
+    configure(TBL_BEAM, 1, beam, MAX_VALUE);
+    configure(TBL_BEAM, 3, beam, 16384);
+    commit_wanted = 1;
+    while (commit_wanted || shadow_busy) tick();
+    while (pir_tokens[beam] < 16384 * ONE) tick();
+    configure(TBL_BEAM, 1, beam, 64'h29AAAB);
+    commit_wanted = 1;
+    while (commit_wanted || shadow_busy) tick();
+    repeat (100) tick();
+
+    // Send jumbo copies at line rate until a close leaves the bucket in debt
+    do begin
+      while (!sh_pir_ok[beam]) tick();
+      @(negedge clk);
+      dc_valid  <= 1'b1;
+      dc_queue  <= beam << CLASS_W;
+      dc_length <= 14'd9216;
+      @(negedge clk);
+      dc_valid <= 1'b0;
+      repeat (576) @(negedge clk);
+      sc_valid  <= 1'b1;
+      sc_beam   <= beam[BEAM_W-1:0];
+      sc_length <= 14'd9216;
+      sc_sent   <= 14'd9216;
+      @(negedge clk);
+      sc_valid <= 1'b0;
+      closed   = cycle;
+    end while (pir_tokens[beam] >= -(longint'(4096) * ONE));
+    $display("beam %0d PIR bucket at %0d bytes after the last jumbo close", beam,
+             pir_tokens[beam] >>> 20);
+
+    // Wait for the model's bucket to cover zero, then for the bit
+    due_at  = 0;
+    back_at = 0;
+    while (back_at == 0 && cycle - closed < 20000) begin
+      @(negedge clk);
+      if (due_at == 0 && pir_tokens[beam] >= 0) due_at = cycle;
+      if (sh_pir_ok[beam]) back_at = cycle;
+    end
+    $display("beam %0d PIR bit back %0d cycles after the close, bucket covering after %0d",
+             beam, back_at - closed, due_at - closed);
+    if (back_at == 0 || due_at == 0 || back_at > due_at + LATE_BEAM) begin
+      fail($sformatf("PIR bit of beam %0d not back within %0d cycles of its bucket covering zero",
+                     beam, LATE_BEAM));
+    end
+    configure(TBL_BEAM, 1, beam, MAX_VALUE);
+    commit_wanted = 1;
+    while (commit_wanted || shadow_busy) tick();
+    traffic_on = 1;
+  endtask
+
   // Closes of one beam in consecutive cycles, as when a stalled output drains a
   // run of short copies
   task automatic close_burst(input int beam);
@@ -1044,6 +1111,8 @@ module mtm_shape_tb #(
       cir_floor_check($urandom_range(0, NB - 1));
       $display("closes of one beam in consecutive cycles");
       close_burst($urandom_range(0, NB - 1));
+      $display("PIR pause after a jumbo copy on a 2 Gb/s beam");
+      jumbo_pause();
       $display("soft reset in traffic");
       run_traffic(3000, 40);
       traffic_on = 0;

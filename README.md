@@ -218,9 +218,6 @@ Known faults and weaknesses:
 - `top_softrst_phase_seed2` (known) no longer places its soft resets in all six phases
   of the admit frame (phase 2 is missed) since the shaper and the beam level changed
   the timing of the run. Seed 1 still covers all six.
-- `top_shape_jumbo` (known) ends with 15 packets of beam 25 queued: the beam's
-  `sh_pir_ok` bit stays low through 2,000 idle cycles with nothing committed, so the
-  PIR tier never takes the beam again.
 - A whole-top equivalence check does not finish within 15 minutes, so `make
   equiv-units` proves each unit instead.
 - The shaper has 3,290 flops against its allotment of 1,500: the eligibility bits and
