@@ -53,11 +53,12 @@ module mtm_shape #(
   localparam TIME_W = 16;
   localparam LINK_OWED_W = LEN_W + BEAM_W + 2;
   localparam LIMIT_W = INT_W + 1;
+  localparam ROOM_LOW_W = LEN_W;
+  localparam ROOM_HIGH_W = LIMIT_W - ROOM_LOW_W;
 
   localparam [RATE_W-1:0] RESET_RATE = {RATE_W{1'b1}};
   localparam [DEPTH_W-1:0] RESET_DEPTH = 24'd16384;
   localparam [RATE_W-1:0] MAX_VALUE = {RATE_W{1'b1}};
-  localparam [RATE_W-FRAC:0] RESET_STEP = {1'b0, RESET_RATE[RATE_W-1:FRAC]} + 1'b1;
 
   localparam [1:0] HOST_TOKENS = 2'd0;
   localparam [1:0] HOST_READ = 2'd1;
@@ -204,12 +205,14 @@ module mtm_shape #(
   end
 
   // Link parameters in flops; a commit copies the shadow into the active set.
-  // The depth change that a commit would make is kept ready for the bucket.
+  // The depth change that a commit would make is kept ready for the bucket, its
+  // low and high parts apart, as the bucket's room is kept.
   reg [RATE_W-1:0] link_rate_reg;
   reg [DEPTH_W-1:0] link_depth_reg;
   reg [RATE_W-1:0] link_shadow_rate_reg;
   reg [DEPTH_W-1:0] link_shadow_depth_reg;
-  reg [LIMIT_W-1:0] link_depth_change_reg;
+  reg [ROOM_LOW_W:0] link_change_low_reg;
+  reg [ROOM_HIGH_W-1:0] link_change_high_reg;
   wire link_locked = shadow_locked || commit_pulse;
   wire link_access = take && request_code == `MTM_RC_OK && table_link;
   wire link_write = link_access && op_write && !link_locked;
@@ -220,98 +223,126 @@ module mtm_shape #(
       link_depth_reg        <= RESET_DEPTH;
       link_shadow_rate_reg  <= RESET_RATE;
       link_shadow_depth_reg <= RESET_DEPTH;
-      link_depth_change_reg <= {LIMIT_W{1'b0}};
+      link_change_low_reg   <= {(ROOM_LOW_W + 1) {1'b0}};
+      link_change_high_reg  <= {ROOM_HIGH_W{1'b0}};
     end else begin
       if (commit_pulse) begin
         link_rate_reg         <= link_shadow_rate_reg;
         link_depth_reg        <= link_shadow_depth_reg;
-        link_depth_change_reg <= {LIMIT_W{1'b0}};
+        link_change_low_reg   <= {(ROOM_LOW_W + 1) {1'b0}};
+        link_change_high_reg  <= {ROOM_HIGH_W{1'b0}};
       end
       if (link_write && host_req_field == `MTM_FLD_SHL_RATE) begin
         link_shadow_rate_reg <= host_value;
       end
       if (link_write && host_req_field == `MTM_FLD_SHL_DEPTH) begin
         link_shadow_depth_reg <= host_value;
-        link_depth_change_reg <= {{(LIMIT_W - DEPTH_W) {1'b0}}, host_value[DEPTH_W-1:0]} -
-            {{(LIMIT_W - DEPTH_W) {1'b0}}, link_depth_reg};
+        link_change_low_reg <= {1'b0, host_value[ROOM_LOW_W-1:0]} -
+            {1'b0, link_depth_reg[ROOM_LOW_W-1:0]};
+        link_change_high_reg <= {{(LIMIT_W - DEPTH_W) {1'b0}}, host_value[DEPTH_W-1:ROOM_LOW_W]} -
+            {{(LIMIT_W - DEPTH_W) {1'b0}}, link_depth_reg[DEPTH_W-1:ROOM_LOW_W]};
       end
     end
   end
 
   // Refill the link bucket every cycle and charge it as each copy closes. The
-  // bucket is kept as its whole bytes below the depth and the fraction that the
-  // next refill will leave, with its carry. The cap then needs only a compare of
-  // the room with a few bits, and the carry is ready at the clock edge. The
-  // charge and the cap have no fraction bits.
-  reg signed [LIMIT_W-1:0] link_room_reg;
+  // bucket is kept as its whole bytes below the depth (the room) and the
+  // fraction that the next refill will leave, with its carry. The charge and the
+  // cap have no fraction bits, so the carry is ready at the clock edge.
+  //
+  // The room is split into a low part of ROOM_LOW_W bits and a high part, and
+  // the carry between them is added to the high part a cycle later, because
+  // the full-width sum is too slow for one cycle. The room is then
+  // (high + pending carry) * 2^ROOM_LOW_W + low.
+  localparam LOW_SUM_W = ROOM_LOW_W + 3;
+  localparam PENDING_W = LOW_SUM_W - ROOM_LOW_W;
+  localparam STEP_W = RATE_W - FRAC + 2;
+
+  reg signed [ROOM_HIGH_W-1:0] link_high_reg;
+  reg [ROOM_LOW_W-1:0] link_low_reg;
+  reg signed [PENDING_W-1:0] link_pending_reg;
   reg [FRAC:0] link_fraction_sum_reg;
   reg [LINK_OWED_W-1:0] link_owed_reg;
   reg link_ok_reg;
 
   wire link_carry = link_fraction_sum_reg[FRAC];
   wire [LEN_W-1:0] link_charge = sc_valid_reg ? sc_sent_reg : {LEN_W{1'b0}};
-  wire [LIMIT_W-1:0] link_rate_whole = {{(LIMIT_W - RATE_W + FRAC) {1'b0}}, link_rate_reg[RATE_W-1:FRAC]};
+
+  // Test the true high part for zero and sign against the pending carry
+  wire pending_zero = link_pending_reg == {PENDING_W{1'b0}};
+  wire pending_one = link_pending_reg == {{(PENDING_W - 1) {1'b0}}, 1'b1};
+  wire pending_two = link_pending_reg == {{(PENDING_W - 2) {1'b0}}, 2'b10};
+  wire pending_minus = link_pending_reg == {PENDING_W{1'b1}};
+  wire pending_minus_two = link_pending_reg == {{(PENDING_W - 1) {1'b1}}, 1'b0};
+  wire high_zero = link_high_reg == {ROOM_HIGH_W{1'b0}};
+  wire high_minus_one = link_high_reg == {ROOM_HIGH_W{1'b1}};
+  wire high_minus_two = link_high_reg == {{(ROOM_HIGH_W - 1) {1'b1}}, 1'b0};
+  wire high_one = link_high_reg == {{(ROOM_HIGH_W - 1) {1'b0}}, 1'b1};
+  wire high_two = link_high_reg == {{(ROOM_HIGH_W - 2) {1'b0}}, 2'b10};
+  wire high_negative = link_high_reg[ROOM_HIGH_W-1];
+  wire true_high_zero = (pending_zero && high_zero) || (pending_one && high_minus_one) ||
+      (pending_two && high_minus_two) || (pending_minus && high_one) ||
+      (pending_minus_two && high_two);
+  wire true_high_negative = (pending_zero && high_negative) ||
+      (pending_one && high_negative && !high_minus_one) ||
+      (pending_two && high_negative && !high_minus_one && !high_minus_two) ||
+      (pending_minus && (high_negative || high_zero)) ||
+      (pending_minus_two && (high_negative || high_zero || high_one));
 
   // Cap when the room is below the refill's whole bytes, or equal with a
-  // fraction left. That step is registered with the fraction sum, so that the
-  // cap decision is ready early for the room's adder.
-  localparam STEP_W = RATE_W - FRAC + 1;
+  // fraction left
+  wire link_fraction_left = link_fraction_sum_reg[FRAC-1:0] != {FRAC{1'b0}};
+  wire [STEP_W-1:0] low_over_rate = {1'b0, link_low_reg[STEP_W-2:0]} -
+      {2'b00, link_rate_reg[RATE_W-1:FRAC]};
+  wire low_small = link_low_reg[ROOM_LOW_W-1:STEP_W-1] == {(ROOM_LOW_W - STEP_W + 1) {1'b0}};
+  wire low_below = low_over_rate[STEP_W-1] ||
+      (low_over_rate == {STEP_W{1'b0}} && (link_carry || link_fraction_left)) ||
+      (low_over_rate == {{(STEP_W - 1) {1'b0}}, 1'b1} && link_carry && link_fraction_left);
+  wire link_over = true_high_negative || (true_high_zero && low_small && low_below);
 
-  reg [STEP_W-1:0] link_step_reg;
+  // Take the refill off the room and add the charge, and for a commit the
+  // change of depth
+  wire [ROOM_LOW_W:0] change_low = commit_pulse ? link_change_low_reg : {(ROOM_LOW_W + 1) {1'b0}};
+  wire [ROOM_HIGH_W-1:0] change_high = commit_pulse ? link_change_high_reg : {ROOM_HIGH_W{1'b0}};
+  wire [LOW_SUM_W-1:0] low_base = link_over ? {LOW_SUM_W{1'b0}} :
+      {{(LOW_SUM_W - ROOM_LOW_W) {1'b0}}, link_low_reg};
+  wire [LOW_SUM_W-1:0] low_refill = link_over ? {LOW_SUM_W{1'b0}} :
+      ~{{(LOW_SUM_W - RATE_W + FRAC) {1'b0}}, link_rate_reg[RATE_W-1:FRAC]};
+  wire [LOW_SUM_W-1:0] low_charge = {{(LOW_SUM_W - LEN_W) {1'b0}}, link_charge};
+  wire [LOW_SUM_W-1:0] low_change = {{(LOW_SUM_W - ROOM_LOW_W - 1) {change_low[ROOM_LOW_W]}}, change_low};
+  wire low_carry_in = !link_over && !link_carry;
+  wire [LOW_SUM_W-1:0] low_sum = low_base + low_refill + low_charge + low_change +
+      {{(LOW_SUM_W - 1) {1'b0}}, low_carry_in};
+  wire [ROOM_HIGH_W-1:0] high_base = link_over ? {ROOM_HIGH_W{1'b0}} :
+      link_high_reg + {{(ROOM_HIGH_W - PENDING_W) {link_pending_reg[PENDING_W-1]}}, link_pending_reg};
+  wire [ROOM_HIGH_W-1:0] high_next = high_base + change_high;
 
-  wire link_over = link_room_reg[LIMIT_W-1] ||
-      (link_room_reg[LIMIT_W-2:STEP_W] == {(LIMIT_W - 1 - STEP_W) {1'b0}} &&
-       link_room_reg[STEP_W-1:0] < link_step_reg);
-
-  // Take the refill off the room and add the charge, and for a commit its
-  // depth change. Both sums are made, and the commit picks one at the end.
-  wire [LIMIT_W-1:0] room_term0 = link_room_reg;
-  wire [LIMIT_W-1:0] room_term1 = ~link_rate_whole;
-  wire [LIMIT_W-1:0] room_term2 = {{(LIMIT_W - LEN_W) {1'b0}}, link_charge};
-  wire [LIMIT_W-1:0] room_term3 = link_depth_change_reg;
-  wire [LIMIT_W-1:0] room_save0 = room_term0 ^ room_term1 ^ room_term2;
-  wire [LIMIT_W-1:0] room_major0 = (room_term0 & room_term1) | (room_term0 & room_term2) |
-      (room_term1 & room_term2);
-  wire [LIMIT_W-1:0] room_carry0 = {room_major0[LIMIT_W-2:0], !link_carry};
-  wire [LIMIT_W-1:0] room_save1 = room_save0 ^ room_carry0 ^ room_term3;
-  wire [LIMIT_W-1:0] room_major1 = (room_save0 & room_carry0) | (room_save0 & room_term3) |
-      (room_carry0 & room_term3);
-  wire [LIMIT_W-1:0] room_grown = room_save0 + room_carry0;
-  wire [LIMIT_W-1:0] room_grown_commit = room_save1 + {room_major1[LIMIT_W-2:0], 1'b0};
-  wire [LIMIT_W-1:0] room_full_commit = room_term2 + room_term3;
-  wire [LIMIT_W-1:0] link_room_plain = link_over ? room_term2 : room_grown;
-  wire [LIMIT_W-1:0] link_room_commit = link_over ? room_full_commit : room_grown_commit;
-  wire [LIMIT_W-1:0] link_room_next = commit_pulse ? link_room_commit : link_room_plain;
+  // Fraction and step, with the new rate from a commit on
   wire [FRAC-1:0] link_fraction_next = link_over ? {FRAC{1'b0}} : link_fraction_sum_reg[FRAC-1:0];
-
-  // Add both rates and let a commit pick the new one late, because the commit
-  // arrives late in the cycle
   wire [FRAC:0] link_sum_active = {1'b0, link_fraction_next} + {1'b0, link_rate_reg[FRAC-1:0]};
   wire [FRAC:0] link_sum_shadow = {1'b0, link_fraction_next} +
       {1'b0, link_shadow_rate_reg[FRAC-1:0]};
-
   wire [FRAC:0] link_sum_next = commit_pulse ? link_sum_shadow : link_sum_active;
-  wire [RATE_W-FRAC-1:0] link_whole_rate_next = commit_pulse ? link_shadow_rate_reg[RATE_W-1:FRAC] :
-      link_rate_reg[RATE_W-1:FRAC];
-  wire [STEP_W-1:0] link_step_next = {1'b0, link_whole_rate_next} +
-      {{(STEP_W - 1) {1'b0}}, link_sum_next[FRAC]} +
-      {{(STEP_W - 1) {1'b0}}, link_sum_next[FRAC-1:0] != {FRAC{1'b0}}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      link_room_reg         <= {LIMIT_W{1'b0}};
+      link_high_reg         <= {ROOM_HIGH_W{1'b0}};
+      link_low_reg          <= {ROOM_LOW_W{1'b0}};
+      link_pending_reg      <= {PENDING_W{1'b0}};
       link_fraction_sum_reg <= {1'b0, RESET_RATE[FRAC-1:0]};
-      link_step_reg         <= RESET_STEP;
     end else begin
-      link_room_reg         <= link_room_next;
+      link_high_reg         <= high_next;
+      link_low_reg          <= low_sum[ROOM_LOW_W-1:0];
+      link_pending_reg      <= low_sum[LOW_SUM_W-1:ROOM_LOW_W];
       link_fraction_sum_reg <= link_sum_next;
-      link_step_reg         <= link_step_next;
     end
   end
 
   // Rebuild the bucket for a read
   wire [LIMIT_W-1:0] link_depth_wide = {{(LIMIT_W - DEPTH_W) {1'b0}}, link_depth_reg};
-  wire [LIMIT_W-1:0] link_whole = link_depth_wide - link_room_reg;
+  wire [LIMIT_W-1:0] link_room = {link_high_reg, link_low_reg} +
+      {{(ROOM_HIGH_W - PENDING_W) {link_pending_reg[PENDING_W-1]}}, link_pending_reg, {ROOM_LOW_W{1'b0}}};
+  wire [LIMIT_W-1:0] link_whole = link_depth_wide - link_room;
   wire [FRAC-1:0] link_fraction = link_fraction_sum_reg[FRAC-1:0] - link_rate_reg[FRAC-1:0];
   wire [TOKEN_W-1:0] link_tokens = {link_whole[INT_W-1:0], link_fraction};
 
@@ -332,9 +363,11 @@ module mtm_shape #(
   // bucket loses at most the bytes sent, and the committed bytes the copy's
   // length, so the bit is never early, and it is late by one cycle.
   wire [LIMIT_W-1:0] spare_term0 = link_depth_wide;
-  wire [LIMIT_W-1:0] spare_term1 = ~link_room_reg;
-  wire [LIMIT_W-1:0] spare_term2 = ~{{(LIMIT_W - LINK_OWED_W) {1'b0}}, link_owed_reg};
-  wire [LIMIT_W-1:0] spare_term3 = ~{{(LIMIT_W - LEN_W) {1'b0}}, dc_valid_reg ? dc_length_reg : {LEN_W{1'b0}}};
+  wire [LIMIT_W-1:0] spare_term1 = ~{link_high_reg, link_low_reg};
+  wire [LIMIT_W-1:0] spare_term2 = ~{{(ROOM_HIGH_W - PENDING_W) {link_pending_reg[PENDING_W-1]}},
+      link_pending_reg, {ROOM_LOW_W{1'b0}}};
+  wire [LIMIT_W-1:0] spare_term3 = ~{{(LIMIT_W - LINK_OWED_W) {1'b0}}, link_owed_reg};
+  wire [LIMIT_W-1:0] spare_term4 = ~{{(LIMIT_W - LEN_W) {1'b0}}, dc_valid_reg ? dc_length_reg : {LEN_W{1'b0}}};
   wire [LIMIT_W-1:0] spare_save0 = spare_term0 ^ spare_term1 ^ spare_term2;
   wire [LIMIT_W-1:0] spare_major0 = (spare_term0 & spare_term1) | (spare_term0 & spare_term2) |
       (spare_term1 & spare_term2);
@@ -342,11 +375,15 @@ module mtm_shape #(
   wire [LIMIT_W-1:0] spare_save1 = spare_save0 ^ spare_carry0 ^ spare_term3;
   wire [LIMIT_W-1:0] spare_major1 = (spare_save0 & spare_carry0) | (spare_save0 & spare_term3) |
       (spare_carry0 & spare_term3);
-  wire [LIMIT_W-1:0] link_spare = spare_save1 + {spare_major1[LIMIT_W-2:0], 1'b1} +
+  wire [LIMIT_W-1:0] spare_carry1 = {spare_major1[LIMIT_W-2:0], 1'b1};
+  wire [LIMIT_W-1:0] spare_save2 = spare_save1 ^ spare_carry1 ^ spare_term4;
+  wire [LIMIT_W-1:0] spare_major2 = (spare_save1 & spare_carry1) | (spare_save1 & spare_term4) |
+      (spare_carry1 & spare_term4);
+  wire [LIMIT_W-1:0] link_spare = spare_save2 + {spare_major2[LIMIT_W-2:0], 1'b1} +
       {{(LIMIT_W - 1) {1'b0}}, 1'b1};
 
-  wire unused_ok = &{1'b0, link_whole[LIMIT_W-1], room_major0[LIMIT_W-1], room_major1[LIMIT_W-1],
-      spare_major0[LIMIT_W-1], spare_major1[LIMIT_W-1]};
+  wire unused_ok = &{1'b0, link_whole[LIMIT_W-1], spare_major0[LIMIT_W-1], spare_major1[LIMIT_W-1],
+      spare_major2[LIMIT_W-1]};
 
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin

@@ -173,11 +173,14 @@ Link bucket
 The link bucket is kept in flops as its whole bytes below the depth (the room) and
 the fraction that the next refill will leave, with that refill's carry. The charge
 and the depth have no fraction bits, so the fraction only adds the rate each cycle
-and its carry is ready at the clock edge. The bucket is capped when the room is
-below the refill's whole bytes plus the carry, or equal with a fraction left, and
-that threshold is registered with the fraction. A commit adds the change of depth
-to the room, which a host write of the depth has prepared. A read of the link's
-``TOKENS`` rebuilds the bucket from the depth, the room and the fraction.
+and its carry is ready at the clock edge. The room is held as a 14-bit low part, a
+high part and the carry between them, which is added to the high part a cycle
+later, so that no carry chain runs the full 26 bits in one cycle. The bucket is
+capped when the room is below the refill's whole bytes plus the carry, or equal
+with a fraction left, which only the low part and a test of the high part and its
+carry for zero and sign decide. A commit adds the change of depth to the room,
+which a host write of the depth has prepared. A read of the link's ``TOKENS``
+rebuilds the bucket from the depth, the room and the fraction.
 
 The link bit compares the bucket before the cycle's refill and charge with the
 committed bytes before the cycle's close, plus the cycle's decision. A close takes
@@ -196,10 +199,12 @@ the link are answered in the next cycle.
 Budgets and timing
 ------------------
 
-``make synth TOP=mtm_shape`` gives 3,290 flip-flops and 8 SRAM macros. The slack
-at 96 MHz is +0.11 ns in the estimate with wires and clock tree and -0.87 ns with an
-ideal clock and fan-out wires. The worst paths are the link bucket's room, whose
-26-bit sum the synthesis builds as a ripple chain, and the host's write of the link
-depth from the input port. The flops go mostly to the bits and margins (642), the
-committed bytes of the beams (512), the three refill pipelines (about 880), the
-link (about 200) and the charge FIFO and decision buffer (about 250).
+``make synth TOP=mtm_shape`` gives 3,289 flip-flops and 8 SRAM macros. The slack
+at 96 MHz is +0.02 ns in the estimate with wires and clock tree and -0.15 ns with an
+ideal clock and fan-out wires, on the committed bytes of the link and of a beam. In
+the full-top ``make synth`` no path of the shaper is among the ten worst with ideal
+wires, and with the layout estimate the top's worst path (+0.05 ns) runs from the
+beam bucket RAM through the elapsed time to the write flag of stage 1. The flops
+go mostly to the bits and margins (642), the committed bytes of the beams (512), the
+three refill pipelines (about 880), the link (about 200) and the charge FIFO and
+decision buffer (about 250).

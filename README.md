@@ -122,13 +122,13 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | Mixed unicast and multicast, 128 to 1,500 bytes | 10 Gb/s | 11.16 Gb/s | `make test` (`top_mc_mixed_rate`) |
 | Policer green bytes against its CIR (1.536 Gb/s) under 16 Mpps of 64-byte packets | none stated (RFC 2698 bound: CBS plus 9,216 bytes) | +0.026% (20 of 77,100 bytes) | `make test` (`top_police_rate`) |
 | The same over 150,000 packets | none stated | -0.001% (20 of 1,451,988 bytes) | `make longrun` (`top_police_rate_long`) |
-| Flip-flops | below 30,000 | 31,192 | `make synth` |
-| Flip-flops of the shaper alone | about 1,500 | 3,290 | `make synth TOP=mtm_shape` |
+| Flip-flops | below 30,000 | 31,191 | `make synth` |
+| Flip-flops of the shaper alone | about 1,500 | 3,289 | `make synth TOP=mtm_shape` |
 | Flip-flops of the scheduler alone | about 4,000 | 7,327 | `make synth TOP=mtm_sched` |
 | Setup slack of the scheduler alone at 96 MHz, synthesis layout estimate | 0 or more | +0.30 ns (+0.06 ns with ideal clock and fan-out wires) | `make synth TOP=mtm_sched` |
-| Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +0.11 ns (-0.87 ns with ideal clock and fan-out wires) | `make synth TOP=mtm_shape` |
+| Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +0.02 ns (-0.15 ns with ideal clock and fan-out wires) | `make synth TOP=mtm_shape` |
 | Beam rate against its PIR, unit level, 2 to 5 bytes a cycle | within 0.5% | within 0.25% | `make test` (`shape_unit_rates`) |
-| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +0.01 ns (-3.26 ns with ideal clock and fan-out wires) | `make synth` |
+| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +0.05 ns (-2.23 ns with ideal clock and fan-out wires) | `make synth` |
 | Setup slack after layout, slow corner | 0 or more | -0.27 ns (-0.13 ns on an earlier RTL) | `make pnr` |
 | Hold slack after layout, fast corner | 0 or more | +0.08 ns | `make pnr` |
 | Router DRC errors | 0 | 0 | `make pnr` |
@@ -170,7 +170,7 @@ Known faults and weaknesses:
   reset tick of 96 cycles. The 131,072-cycle record pass that the rule allows is the
   idle pass time doubled, and is not measured under full traffic.
 - The policer's decision and refill paths miss 96 MHz with ideal wires: by 0.30 ns in
-  `make synth TOP=mtm_intake` and by 3.26 ns in the full-top `make synth`, where they
+  `make synth TOP=mtm_intake` and by 2.23 ns in the full-top `make synth`, where they
   are the worst paths of the block, although the layout estimate meets the clock in
   both. Intake counts 1,530 flops against its allotment of about 1,500.
 - An error log source that raises a second event while its first still waits for the
@@ -200,7 +200,7 @@ Known faults and weaknesses:
 - Line and branch coverage is not measured yet.
 - The scheduler (7,327 flops in `make synth TOP=mtm_sched`, against an allotment
   of 4,000) and enq (about 5,300 against 2,500) are over their rough allotments. With
-  the shaper's 3,290 the two units hold about 10,620 flops against the 7,500
+  the shaper's 3,289 the two units hold about 10,620 flops against the 7,500
   they were aimed at. The scheduler's beam level added the beam deficits and weights
   (about 1,100), the quarantine bits (256) and the three-stage decision (about 250),
   and only the committed bytes (512), which the shaper keeps, were taken out.
@@ -220,11 +220,13 @@ Known faults and weaknesses:
   the timing of the run. Seed 1 still covers all six.
 - A whole-top equivalence check does not finish within 15 minutes, so `make
   equiv-units` proves each unit instead.
-- The shaper has 3,290 flops against its allotment of 1,500: the eligibility bits and
+- The shaper has 3,289 flops against its allotment of 1,500: the eligibility bits and
   their margins (642), the committed bytes of the beams (512), three refill pipelines
-  (about 880) and the link (about 200). Its ideal-wire slack is -0.87 ns in `make
-  synth TOP=mtm_shape` and -3.10 ns in the full-top `make synth`, on the 26-bit sum
-  of the link bucket's room, which the synthesis builds as a ripple chain.
+  (about 880) and the link (about 200). Its ideal-wire slack is -0.15 ns in `make
+  synth TOP=mtm_shape`, on the link's committed bytes and a beam's committed bytes,
+  and none of its paths is among the ten worst of the full-top `make synth` with
+  ideal wires. With the layout estimate the full top's worst path (+0.05 ns) runs
+  from the beam bucket RAM through the elapsed time to the beam engine's write flag.
 - A queue's eligibility is late by up to 1.5 cycles per queue waiting for tokens, so
   more than 64 waiting queues make it later than the 1 us of the plan (384 cycles with
   all 256 waiting). A beam's is late by at most 1 us only while charges leave every
