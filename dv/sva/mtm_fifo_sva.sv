@@ -38,7 +38,7 @@ module mtm_fifo_sva #(
   count_in_range :
   assert property (count <= DEPTH);
 
-  // A FIFO in RAM shows a word two cycles after its push, so only a flop FIFO's head
+  // A FIFO in RAM shows a word three cycles after its push, so only a flop FIFO's head
   // follows the count at once
   generate
     if (LATENCY == 0) begin : g_flops
@@ -91,7 +91,7 @@ bind mtm_fifo_ram mtm_fifo_sva #(
     .WIDTH  (WIDTH),
     .DEPTH  (DEPTH),
     .COUNT_W(COUNT_W),
-    .LATENCY(2)
+    .LATENCY(3)
 ) u_mtm_fifo_ram_sva (
     .clk    (clk),
     .rst_n  (rst_n),

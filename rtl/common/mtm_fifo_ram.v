@@ -27,13 +27,16 @@ module mtm_fifo_ram #(
   reg [COUNT_W-1:0] stored_reg;
   reg full_reg;
   reg head_valid_reg;
+  reg read_pending_reg;
+  reg [WIDTH-1:0] head_reg;
+  wire [WIDTH-1:0] read_data;
 
   wire push = s_valid && !full_reg;
   wire pop = head_valid_reg && m_ready;
 
-  // Read the next word while the head is empty or leaves, so that the RAM's
-  // registered output becomes the head in the next cycle
-  wire fetch = (stored_reg != {COUNT_W{1'b0}}) && (!head_valid_reg || pop);
+  // Read the next word while the head is empty or leaves. The word is copied into a
+  // head register a cycle after the read, so that no path starts at the macro output.
+  wire fetch = (stored_reg != {COUNT_W{1'b0}}) && !read_pending_reg && (!head_valid_reg || pop);
 
   wire [PTR_W-1:0] write_ptr_next = (write_ptr_reg == LAST_SLOT) ? {PTR_W{1'b0}} : write_ptr_reg + 1'b1;
   wire [PTR_W-1:0] read_ptr_next = (read_ptr_reg == LAST_SLOT) ? {PTR_W{1'b0}} : read_ptr_reg + 1'b1;
@@ -63,8 +66,9 @@ module mtm_fifo_ram #(
       read_ptr_reg   <= {PTR_W{1'b0}};
       count_reg      <= {COUNT_W{1'b0}};
       stored_reg     <= {COUNT_W{1'b0}};
-      full_reg       <= 1'b0;
-      head_valid_reg <= 1'b0;
+      full_reg         <= 1'b0;
+      head_valid_reg   <= 1'b0;
+      read_pending_reg <= 1'b0;
     end else begin
       if (push) begin
         write_ptr_reg <= write_ptr_next;
@@ -75,11 +79,19 @@ module mtm_fifo_ram #(
       count_reg      <= count_next;
       stored_reg     <= stored_next;
       full_reg       <= (count_next == FULL_COUNT);
-      head_valid_reg <= fetch || (head_valid_reg && !pop);
+      read_pending_reg <= fetch;
+      head_valid_reg   <= read_pending_reg || (head_valid_reg && !pop);
     end
   end
 
-  // Store words, and hold the head in the RAM's output register
+  // Copy the word read into the head
+  always @(posedge clk) begin
+    if (read_pending_reg) begin
+      head_reg <= read_data;
+    end
+  end
+
+  // Store words
   mtm_ram_2p #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
@@ -90,11 +102,12 @@ module mtm_fifo_ram #(
       .wr_data(s_data),
       .rd_en  (fetch),
       .rd_addr(read_ptr_reg),
-      .rd_data(m_data)
+      .rd_data(read_data)
   );
 
   assign s_ready = !full_reg;
   assign m_valid = head_valid_reg;
+  assign m_data  = head_reg;
   assign count   = count_reg;
 
 endmodule

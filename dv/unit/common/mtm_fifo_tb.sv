@@ -1,6 +1,8 @@
 // FIFO test
 
-module mtm_fifo_tb;
+module mtm_fifo_tb #(
+    parameter integer RAM = 0
+);
 
   localparam integer WIDTH = 16;
   localparam integer DEPTH = 5;
@@ -19,26 +21,48 @@ module mtm_fifo_tb;
   wire [  WIDTH-1:0] m_data;
   wire [COUNT_W-1:0] count;
 
-  mtm_fifo #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
-  ) u_dut (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(s_valid),
-      .s_ready(s_ready),
-      .s_data (s_data),
-      .m_valid(m_valid),
-      .m_ready(m_ready),
-      .m_data (m_data),
-      .count  (count)
-  );
+  // Pick the flop FIFO or the FIFO in RAM
+  generate
+    if (RAM == 0) begin : g_flops
+      mtm_fifo #(
+          .WIDTH(WIDTH),
+          .DEPTH(DEPTH)
+      ) u_dut (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(s_valid),
+          .s_ready(s_ready),
+          .s_data (s_data),
+          .m_valid(m_valid),
+          .m_ready(m_ready),
+          .m_data (m_data),
+          .count  (count)
+      );
+    end else begin : g_ram
+      mtm_fifo_ram #(
+          .WIDTH(WIDTH),
+          .DEPTH(DEPTH)
+      ) u_dut (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .s_valid(s_valid),
+          .s_ready(s_ready),
+          .s_data (s_data),
+          .m_valid(m_valid),
+          .m_ready(m_ready),
+          .m_data (m_data),
+          .count  (count)
+      );
+    end
+  endgenerate
 
   // Reference queue
   reg [WIDTH-1:0] model[$];
   integer errors = 0;
   integer pushes = 0;
   integer pops = 0;
+  integer full_cycles = 0;
+  integer full_pops = 0;
   integer cycle;
   integer streak;
   integer best_streak;
@@ -54,7 +78,8 @@ module mtm_fifo_tb;
 
       // Compare outputs before the edge
       if (rst_n) begin
-        if (m_valid !== (model.size() != 0)) begin
+        // The FIFO in RAM shows its head up to three cycles after the push
+        if (RAM == 0 ? (m_valid !== (model.size() != 0)) : (m_valid && model.size() == 0)) begin
           $error("m_valid %b with %0d entries in the model", m_valid, model.size());
           errors = errors + 1;
         end
@@ -121,6 +146,10 @@ module mtm_fifo_tb;
       s_valid = ($urandom % 100) < valid_percent;
       s_data  = $urandom;
       m_ready = ($urandom % 100) < ready_percent;
+      if (valid_percent == 100 && ready_percent == 100 && rst_n) begin
+        full_cycles = full_cycles + 1;
+        full_pops = full_pops + (m_valid && m_ready);
+      end
       check_and_step();
       if (cycle % 5000 == 4999) begin
         $display("mtm_fifo_tb: cycle %0d, %0d pushes, %0d pops, %0d errors", cycle + 1, pushes,
@@ -128,10 +157,16 @@ module mtm_fifo_tb;
       end
     end
 
-    if (best_streak < 500) begin
+    // Expect a pop every cycle from the flop FIFO and every other cycle from the RAM
+    if (RAM == 0 && best_streak < 500) begin
       $error("longest run of push and pop in one cycle was %0d", best_streak);
       errors = errors + 1;
     end
+    if (RAM != 0 && full_pops * 100 < full_cycles * 45) begin
+      $error("%0d pops in %0d cycles of full traffic", full_pops, full_cycles);
+      errors = errors + 1;
+    end
+    $display("mtm_fifo_tb: %0d pops in %0d cycles of full traffic", full_pops, full_cycles);
     $display("mtm_fifo_tb: longest back-to-back run %0d cycles", best_streak);
     if (errors != 0) begin
       $fatal(1, "TEST FAILED with %0d errors", errors);
