@@ -929,6 +929,24 @@ module mtm_intake_tb;
     repeat (20) send(KIND_GOOD, $urandom_range(4096, MAX_PKT));
     drain();
 
+    // Hold the header output until the header queue fills
+    $display("phase 2: policed headers held back until the header queue fills");
+    police_percent = 100;
+    hdr_ready_percent = 0;
+    count = starts;
+    fork
+      repeat (8) send(KIND_GOOD, 64);
+      begin
+        repeat (300) @(negedge clk);
+        if (starts - count != 4)
+          fail($sformatf("%0d packets started while headers were held, expected 4",
+                         starts - count));
+        hdr_ready_percent = 100;
+      end
+    join
+    police_percent = 50;
+    drain();
+
     // Phase 6: policers through the host port, at line rate and spread out
     phase = 6;
     $display("phase 6: policer table access");
