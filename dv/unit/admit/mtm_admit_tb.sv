@@ -1507,6 +1507,7 @@ module mtm_admit_tb;
   integer used_b;
   integer chunk;
   integer length;
+  integer flushed;
   bit traffic_done;
 
   initial begin
@@ -1888,6 +1889,27 @@ module mtm_admit_tb;
     short_lengths = 0;
     alpha_k = 6;
     cfg_alpha = 6;
+
+    // Phase 12: packets to flushed queues. The random phases reach a flushed queue only
+    // by chance, so every run ends with these directed drops.
+    $display("phase 12: packets to flushed queues");
+    wait_init();
+    release_percent = 12;
+    flushed = outcome_count[`MTM_DROP_FLUSH];
+    for (index = 0; index < 4; index = index + 1) begin
+      queue_a = (index * 5 + 3) % NQ;
+      send_flags(queue_a, 1, 0);
+      repeat (APPLY_WINDOW) @(negedge clk);
+      queue_packet(queue_a, 64 * (index + 1), 0, 1);
+      wait_idle();
+      send_flags(queue_a, 0, 0);
+      settle_all();
+    end
+    release_everything();
+    check_tables("phase 12");
+    if (outcome_count[`MTM_DROP_FLUSH] - flushed != 4)
+      fail($sformatf("%0d of 4 packets to flushed queues dropped as flushed",
+                     outcome_count[`MTM_DROP_FLUSH] - flushed));
 
     $display("admit test: %0d copies decided, %0d draws, %0d marks, %0d WRED drops",
              copies_decided, draws_made, marks_made, wred_drops);
