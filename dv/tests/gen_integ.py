@@ -688,6 +688,11 @@ def errlog_overflow():
         case.at(cycle)
         case.xoff(case.mask)
         case.poll_irq(IRQ_ERRLOG_OVERFLOW, SCRUB_WAIT)
+
+        # Let the scrub pass the rest of the flood's words before the log is emptied.
+        # The overflow is raised with words still ahead of the scrub, and one of them
+        # would otherwise enter the log between the last read and ERRLOG_STATUS.
+        case.cmd("wait", 5000)
         case.poll(ERRLOG_STATUS, 0x100, 0x100, 100)
         if flood == 0:
             case.wr(IRQ_ENABLE, 1 << IRQ_ERRLOG_OVERFLOW)
