@@ -11,18 +11,20 @@ owns it. The reference flow targets IHP SG13G2 at 96 MHz.
 ```
                 hdr                 pk (beats + descriptor)          AW/W/B
   s_axis -> intake ---> admit ------------------------> enq ------------------> DRAM
-               |  beats   ^ releases, entry returns       |  ^   \ enqueue
-               +----------+                               |  |    v
-                                          buffers, links  |  |   qman <--pop-- sched <-- xoff
-                                                          v  |    | copies  events ^
-                                                         alloc    v                | beats, closes
-                                                           ^ next deq -------------+
-                                                           +------+  |  AR/R
-                                                                     +----------> DRAM
+          (policers)  (groups,  ^ releases, entry returns |  ^   \ enqueue
+               |       WRED)    |                         |  |    v
+               +--beats---------+         buffers, links  |  |   qman <--pop-- sched <-- xoff
+                                                          v  |    | copies  events ^  ^
+                                                         alloc    v                |  | eligibility
+                                                           ^ next deq -------------+  |
+                                                           +------+  |  AR/R   closes +-- shape
+                                                                     +----------> DRAM  (buckets)
                                                                      v
                                                                    m_axis (TDEST = beam)
 
-  s_axil <-> ctrl: registers, indirect tables, global counters, soft reset, irq
+  s_axil <-> ctrl: registers, indirect tables, shadows, global counters, soft reset, irq
+  stats: per-queue and per-beam counters from the units' events
+  integ: scrub, error log, quarantine and leak audit over the link, record and entry RAMs
 ```
 
 ## Features
@@ -50,6 +52,11 @@ What works now, at the ports:
   CIR tier served round robin, then a PIR tier shared by weighted DRR with beam
   weights, XOFF at the next decision, at most 9,216 bytes per beam in flight. Quanta
   and beam weights in two banks made active by `COMMIT`.
+- Shaping: CIR and PIR buckets per beam, a maximum-rate bucket per queue and a link
+  bucket, with rates in 4.20 bytes per clock, lazy refill from elapsed cycles, beam and
+  link buckets charged with the bytes sent at each copy's last beat, the CIR bucket
+  floored at -9,216 bytes, and rates and depths in two banks that `COMMIT` makes active
+  without resetting a bucket.
 - Read bursts with next-buffer prefetch and 32 outstanding through a 4 KB staging
   buffer, age drop, SLVERR abort with the TUSER error flag.
 - AXI4-Lite registers, indirect tables, 64-bit global packet and byte counters, drop
@@ -91,14 +98,17 @@ and ends with a line `N passed, N failed`. The other targets are:
 | `make elab` | The synthesis tool's design checks: no latch, loop, undriven or multiply driven net |
 | `make test` | Unit and top-level tests, with the reference model's checks |
 | `make mutants` | The mutation table's faults, each on a copy of the RTL against its test |
+| `make formal` | The bounded proofs of `dv/formal` at the formal size |
+| `make coverage` | Line, branch and cover-point coverage of the passing tests under Verilator |
 | `make model` | The Murphi protocol models (needs the Debian package rumur) |
 | `make synth` | Full-size synthesis with flop count and timing |
 | `make pnr` | Place and route under OpenROAD-flow-scripts (not in CI) |
 | `make equiv` | Equivalence of the synthesized netlist against the RTL (not in CI) |
 | `make longrun` | The long shaping runs of `dv/tests_long.list`, generated into `build/` (not in CI) |
 
-`.ci/run` installs what it needs and runs lint, elab, test and mutants. The tools that
-run each step, and their versions, are listed in [tools/README.rst](tools/README.rst).
+`.ci/run` installs what it needs and runs lint, elab, test, mutants, formal and
+coverage. The tools that run each step, and their versions, are listed in
+[tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -132,129 +142,104 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | Mixed unicast and multicast, 128 to 1,500 bytes | 10 Gb/s | 11.16 Gb/s | `make test` (`top_mc_mixed_rate`) |
 | Policer green bytes against its CIR (1.536 Gb/s) under 16 Mpps of 64-byte packets | none stated (RFC 2698 bound: CBS plus 9,216 bytes) | +0.026% (20 of 77,100 bytes) | `make test` (`top_police_rate`) |
 | The same over 150,000 packets | none stated | -0.001% (20 of 1,451,988 bytes) | `make longrun` (`top_police_rate_long`) |
-| Flip-flops | below 30,000 | 25,901 | `make synth` |
+| Flip-flops | below 30,000 | 27,671 | `make synth` |
 | Flip-flops of the shaper alone | about 1,500 | 3,289 | `make synth TOP=mtm_shape` |
 | Flip-flops of the scheduler alone | about 4,000 | 6,890 | `make synth TOP=mtm_sched` |
 | Setup slack of the scheduler alone at 96 MHz, synthesis layout estimate | 0 or more | +0.02 ns (+0.27 ns with ideal clock and fan-out wires) | `make synth TOP=mtm_sched` |
 | Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +0.02 ns (-0.15 ns with ideal clock and fan-out wires) | `make synth TOP=mtm_shape` |
 | Beam rate against its PIR, unit level, 2 to 5 bytes a cycle | within 0.5% | within 0.25% | `make test` (`shape_unit_rates`) |
-| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +0.05 ns (-2.23 ns with ideal clock and fan-out wires) | `make synth` |
+| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +0.07 ns (-2.03 ns with ideal clock and fan-out wires) | `make synth` |
 | Setup slack after layout, slow corner | 0 or more | -0.27 ns (-0.13 ns on an earlier RTL) | `make pnr` |
 | Hold slack after layout, fast corner | 0 or more | +0.08 ns | `make pnr` |
 | Router DRC errors | 0 | 0 | `make pnr` |
 
-Beam rates within 0.5% and the burst bound in every window are measured at the
-shaper's unit level and by the shaping scenarios listed below. `make pnr` and `make equiv` run outside CI;
-the last `make pnr` run routed every net of the full top with no router DRC error and
-met hold at both corners, but missed setup at the slow corner (see the known issues).
+The layout rows come from the last `make pnr` run, which predates the shaper, the beam
+level, the policers, statistics and integrity; `make pnr` and `make equiv` run outside
+CI.
 
 ## Known issues
 
-Features not built yet:
+Every feature of the first release is built and wired into the top. The list below
+holds the targets that are missed, the tests that fail (status `known` in
+`dv/tests.list`, which never fails the run) and the weaknesses found by tests, probes
+or reading.
 
+Missed targets:
 
-Known faults and weaknesses:
+- The full top misses 96 MHz with ideal clock and fan-out wires by 2.03 ns in
+  `make synth`, on the policer's refill and compare (`u_intake.u_policer`), after two
+  attempts at that path (carry-save refill, then a parallel-prefix adder). The layout
+  estimate of the same run meets the clock with +0.07 ns. `make synth TOP=mtm_intake`
+  misses by 0.30 ns with ideal wires.
+- Units over their rough flop allotments, although the block is under its 30,000:
+  the scheduler (6,890 in `make synth TOP=mtm_sched`, allotment 4,000) and the shaper
+  (3,289 in `make synth TOP=mtm_shape`, allotment 1,500) hold about 10,180 together
+  against the 7,500 they were aimed at. The scheduler's beam level keeps a weight and a
+  deficit register per beam (about 1,100), because every beam's test of its head
+  against its deficit plus weight is registered each cycle. The shaper keeps its
+  eligibility and margin bits (642), the committed bytes of the beams (512) and three
+  refill pipelines (about 880) in flops. mtm_admit has 2,808 (allotment 2,000),
+  mtm_stats 2,662 (2,500), intake 1,530 (1,500), and enq is over its allotment too.
+- Beam weighted DRR with one queue per beam: a beam whose only queue waits for the
+  queue manager's answer leaves the PIR tier for a few cycles, so `top_shape_wdrr`
+  measures shares up to 19% off their weights (limit 1%). A rule that lets the tier
+  wait for such a beam brought the shares within 0.15% but cost decision slots
+  (15.96 Mpps in `top_shape_commit_mpps`, which must carry 16), so it was not taken.
 
-- The event FIFOs of mtm_stats are sized for the rates in its design notes: each source
-  within its own peak and all of them together within 2 events in 5 cycles, with bursts
-  of 8. A long run of copies of 16 bytes or less closing at one per cycle after the
-  output was stalled is not covered, and the bound checker would fail on the overflow.
-  mtm_stats has 2,662 flops in `make synth TOP=mtm_stats` against an allotment of about
-  2,500.
-- A copy that qman removed or refused is counted as a drop when enq takes its record
-  decrement. A soft reset that falls between the two loses that count.
-- Mutant M040 of mtm_stats survives and is marked equivalent by reasoning, not by a
-  proof.
-- mtm_admit has 2,808 flops in `make synth TOP=mtm_admit` against an allotment of about 2,000 (2,078 before
-  multicast and WRED). The 4-entry decision FIFO holds 264 of them.
-- No top-level test checks the per-queue statistics of policed drops. `top_stats_mixed`
-  covers sent copies and drops for threshold, exhausted, age, error and flush.
-- `top_shape_wdrr` fails: four beams with one queue each share a 9 Gb/s link up to
-  19% off their weights (beam 20 0.114 against 0.096).
-- `top_shape_mpps` fails its exact order: after 299 packets a beam whose turn has
-  ended sends again ahead of the beam whose turn has started. Its shares hold within
-  0.77% and it carries 16 Mpps.
+Failing tests:
+
+- `top_shape_wdrr`: as above.
+- `top_shape_mpps`: after 299 packets a beam whose turn has ended sends again ahead of
+  the beam whose turn has started. The shares hold within 0.77% and the rate is
+  16.00 Mpps.
 - `top_shape_commit_mpps_seed2` loses three decision slots at the rate commit and
   measures 15.98 Mpps against 16. Seed 1 loses none.
-- The shaping checks rest on a few readings of the specification (the initial bucket,
-  a CIR of 0, the bucket that bounds a beam's bursts, a beam whose next length is not
-  yet known), which the verification guide lists under Shaping.
-- No test raises `FATAL`, because the specification does not say how to place an
-  uncorrectable word in a free list. The double-bit scenarios give no fixed
-  `AUDIT_HELD`, because it depends on which copies behind the bad one were chosen
-  before the quarantine. The clear sweep of `top_irq_basic` cannot tell a clear that
-  wins over a same-cycle event from an event that comes one cycle later.
+- `top_shape_xoff`: since the shaper's link bit moved a cycle later, none of the run's
+  XOFF rises finds beam 11 sending, so its headroom check has nothing to measure. The
+  9,216-byte bound holds on every beam at every rise.
+- `top_softrst_phase_seed2`: the run's soft resets land in five of the six phases of
+  the admit frame (phase 2 is missed, with 24 and with 36 resets) since the shaper and
+  the beam level changed the run's timing. Seed 1 meets all six.
 
-- Aged marking keeps a held packet from looking fresh only when `TIME_TICK` and
-  `AGE_LIMIT` meet the rule of the specification, which no age limit meets at the
-  reset tick of 96 cycles. The 131,072-cycle record pass that the rule allows is the
-  idle pass time doubled, and is not measured under full traffic.
-- The policer's decision and refill paths miss 96 MHz with ideal wires: by 0.30 ns in
-  `make synth TOP=mtm_intake` and by 2.23 ns in the full-top `make synth`, where they
-  are the worst paths of the block, although the layout estimate meets the clock in
-  both. Intake counts 1,530 flops against its allotment of about 1,500.
-- An error log source that raises a second event while its first still waits for the
-  log loses it (the overflow flag is set), and a fifth quarantine request while four
-  wait for the queue manager is lost. Neither happened in the tests.
-- `make pnr` misses setup at the slow corner after two attempts: -0.13 ns on the first
-  run (a link RAM read into alloc, since registered) and -0.27 ns on the second (the
-  scheduler's turn state, `u_sched.u_state.turn_reg`). Both routed with no DRC error
-  and met hold. The full-top synthesis reported scheduler paths of about -1.2 ns with
-  ideal wires before the scheduler's three-stage decision. The scheduler alone now
-  meets the clock with ideal wires (+0.27 ns in `make synth TOP=mtm_sched`); the full
-  top and the layout have not been run again since.
-- The formal proofs run with `make formal` and are not in CI yet. Their depths and
-  results are in the verification guide.
-- Mutant M037 (the reset value of the admit other slot's write flag) survives
-  `admit_small`. It is equivalent by the reasoning in its row but not proved.
-- Mutants M012, M031 and M051 survive their tests (their rows in `dv/mutants/mutants.tsv`
-  give the reasons). M012 is equivalent by the read-ready rule but not proved, and M031
-  only adds scheduler evaluations, which no test loads enough to see. M051 sets the
-  shaper's PIR margins at reset to the value that the first check computes anyway, so
-  it only grants a beam decided in the first pass after initialization early, which
-  the specification allows.
-- The specification does not say in which phase of its 6-cycle frame admission
-  decides, so the soft reset sweeps take the phase from the last first beat before
-  each reset, and no register shows records or entries, so only `top_mc_exhaust`
-  shows that they all come back.
-- Line and branch coverage is not measured yet.
-- The scheduler (6,890 flops in `make synth TOP=mtm_sched`, against an allotment
-  of 4,000) and enq (about 5,300 against 2,500) are over their rough allotments. With
-  the shaper's 3,289 the two units hold about 10,180 flops against the 7,500
-  they were aimed at. The scheduler's beam level added the beam deficits and weights
-  (about 1,100), the quarantine bits (256) and the three-stage decision (about 250),
-  and only the committed bytes (512), which the shaper keeps, were taken out.
-- A beam whose only queue waits for the queue manager's answers, or whose shaper bits
-  fall for a cycle after a decision while its buckets are full, leaves the PIR tier
-  for a few cycles. The tier holds the current beam for up to 6 cycles, but with one
-  queue per beam at 64 bytes the beam shares of `top_shape_mpps` and `top_shape_wdrr`
-  (known) still miss their 1% limit by up to 40% and 19%. `sched_unit`, whose bits
-  stay set, meets it within 0.3%.
-- The beam weighted DRR keeps a weight register per beam (512 flops) because every
-  beam's test of its head against its deficit plus weight is registered each cycle.
-- `top_softrst_phase_seed2` (known) no longer places its soft resets in all six phases
-  of the admit frame (phase 2 is missed) since the shaper and the beam level changed
-  the timing of the run. Seed 1 still covers all six.
-- A whole-top equivalence check does not finish within 15 minutes, so `make
-  equiv-units` proves each unit instead.
-- The shaper has 3,289 flops against its allotment of 1,500: the eligibility bits and
-  their margins (642), the committed bytes of the beams (512), three refill pipelines
-  (about 880) and the link (about 200). Its ideal-wire slack is -0.15 ns in `make
-  synth TOP=mtm_shape`, on the link's committed bytes and a beam's committed bytes,
-  and none of its paths is among the ten worst of the full-top `make synth` with
-  ideal wires. With the layout estimate the full top's worst path (+0.05 ns) runs
-  from the beam bucket RAM through the elapsed time to the beam engine's write flag.
+Weaknesses:
+
 - A queue's eligibility is late by up to 1.5 cycles per queue waiting for tokens, so
   more than 64 waiting queues make it later than the 1 us of the plan (384 cycles with
   all 256 waiting). A beam's is late by at most 1 us only while charges leave every
   other cycle of the beam engine free.
-- The shaper charges one close with bytes sent every 2 cycles and holds eight waiting,
-  merging a close into the newest waiting charge of its beam. Closes of alternating
-  beams at more than W/2 + 8 in W cycles (copies of one beat) would overflow its
-  charge FIFO and lose a charge. While the banks synchronize after a commit the
-  limit is W/4 + 8, which copies of 48 bytes or less on alternating beams at line
-  rate can exceed. An assertion flags the overflow; the unit test keeps to the
-  limits, so no test reaches it.
+- The shaper charges one close every 2 cycles and holds eight waiting, merging a close
+  into the newest waiting charge of its beam. Closes of alternating beams at more than
+  W/2 + 8 in W cycles (copies of one beat) would overflow its charge FIFO and lose a
+  charge; while the banks synchronize after a commit the limit is W/4 + 8. An
+  assertion flags the overflow, and no test reaches it.
 - After a commit, a rate of 0 or a smaller depth shows in the eligibility bits only
   when the synchronizing pass reaches the entry, about 2,000 cycles later under full
   traffic.
+- The event FIFOs of mtm_stats are sized for each source's peak and 2 events in 5
+  cycles overall, with bursts of 8. A long run of copies of 16 bytes or less closing
+  at one per cycle after the output was stalled is not covered, and the bound checker
+  would fail on the overflow. A copy that qman removed or refused is counted when enq
+  takes its record decrement, so a soft reset between the two loses that count.
+- An error log source that raises a second event while its first still waits for the
+  log loses it (the overflow flag is set), and a fifth quarantine request while four
+  wait for the queue manager is lost. Neither happened in the tests.
+- Aged marking keeps a held packet from looking fresh only when `TIME_TICK` and
+  `AGE_LIMIT` meet the rule of the specification, which no age limit meets at the
+  reset tick of 96 cycles. The 131,072-cycle record scrub pass that the rule allows is
+  not measured under full traffic.
+- No test raises `FATAL`, because the specification does not say how to place an
+  uncorrectable word in a free list. The double-bit scenarios check no fixed
+  `AUDIT_HELD`, which depends on which copies behind the bad word were chosen before
+  the quarantine. The clear sweep of `top_irq_basic` cannot tell a clear that wins over
+  a same-cycle event from an event one cycle later. No top-level test checks the
+  per-queue statistics of policed drops.
+- The shaping, multicast and integrity checks rest on readings of the specification
+  where it is silent (the initial bucket, a CIR of 0, the bucket that bounds a beam's
+  bursts, the phase of admission's frame, record and entry counts that no register
+  shows), which the verification guide lists with each scenario.
+- Mutants survive with reasons in their rows of `dv/mutants/mutants.tsv`: M012, M037
+  and M040 are equivalent by reasoning but not proved, M031 only adds scheduler
+  evaluations, and M051 only grants a beam early in the first pass after
+  initialization, which the specification allows.
+- A whole-top equivalence check does not finish within 15 minutes, so `make
+  equiv-units` proves each unit instead.
