@@ -1033,9 +1033,14 @@ with status ``known`` in ``dv/tests.list``.
 Cover points
 ------------
 
-The coverage run (Verilator line and branch coverage, 90% of the RTL's lines and
-branches) is not in CI yet, because it starts once every unit of the block runs at
-the top level. These cover points are checked then:
+``make coverage`` builds every passing test of ``dv/tests.list`` under Verilator with
+line, branch and cover-point coverage, runs them, merges the data and fails unless
+90% of the RTL's lines and branches are hit, every cover point is hit and every test
+passes. Lines are counted once however many instances a module has. Tests left out
+of the run are listed in ``dv/coverage/skip.txt`` and excluded lines in
+``dv/coverage/exclusions.txt``, each with its reason; the only exclusions are the
+constant functions that size the macro tiling and the SECDED masks, which run at
+elaboration alone. CI runs it. The cover points include:
 
 * every drop reason that exists (threshold, exhausted, age, error, flush) at least
   once, and every metadata error case;

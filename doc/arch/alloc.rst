@@ -194,8 +194,9 @@ its own model of who holds each buffer and of every link. It is run at 64 and at
 
 Run them with ``python3 dv/run_tests.py --only alloc_small --only alloc_full``.
 
-Not built yet
--------------
+Integrity
+---------
 
-The scrub read, the write-back of corrected words and the audit that consumes
-``free_count`` belong to the integrity unit, which is not built yet.
+The scrub read, the write-back of corrected words and the audit that reads
+``free_count`` are driven by the integrity unit (see its design notes) through the
+allocator's scrub port.

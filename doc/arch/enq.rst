@@ -345,9 +345,9 @@ releases, drops and chain returns, and that every buffer comes back exactly once
 Run them with ``python3 dv/run_tests.py --only enq_full --only enq_small_records
 --only enq_small_size``.
 
-Not built yet
--------------
+Integrity
+---------
 
-The scrub access, which also sets the aged bit, the write-back of corrected
-words, and quarantine of a queue whose record is uncorrectable belong to the
-integrity unit, which is not built yet.
+The scrub access, which also sets the aged bit, the write-back of corrected words
+and the quarantine of a queue whose record is uncorrectable are driven by the
+integrity unit (see its design notes) through the record engine's scrub port.
