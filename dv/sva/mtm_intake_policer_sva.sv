@@ -75,8 +75,10 @@ module mtm_intake_policer_sva #(
   host_answer_needs_request :
   assert property (host_rsp_valid |-> host_busy || $past(host_req_valid && host_req_ready));
 
-  ev_single :
-  assert property (ev_valid |=> !ev_valid);
+  // Raise a drop event only for a header that left in the cycle before. Headers held
+  // back and then taken in a row give events in a row, at most one a cycle.
+  ev_after_header :
+  assert property (ev_valid |-> $past(hdr_valid && hdr_ready));
 
   // Cover the bypass and the corners
   bypass_seen :
