@@ -221,6 +221,17 @@ equiv-units:
 	done; \
 	exit $$status
 
+# Top-level test on the synthesized netlist from unknown state (outside CI)
+GATE_CASE  ?= drr_example
+CELL_MODELS = $(KIT)/sg13g2_stdcell/verilog/sg13g2_udp.v $(KIT)/sg13g2_stdcell/verilog/sg13g2_stdcell.v
+
+.PHONY: gatesim
+gatesim:
+	@test -f $(SYNTH_DIR)/mtm_top.v || { echo "gatesim: run make synth first"; exit 1; }
+	@echo "=== gatesim: $(GATE_CASE) on $(SYNTH_DIR)/mtm_top.v"
+	@$(PYTHON) dv/gate/run.py --netlist $(SYNTH_DIR)/mtm_top.v $(addprefix --cells ,$(CELL_MODELS)) \
+	  --case $(GATE_CASE) --out $(BUILD)/gatesim/$(GATE_CASE)
+
 $(BUILD)/lint $(BUILD)/model:
 	@mkdir -p $@
 
