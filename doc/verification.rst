@@ -1132,3 +1132,23 @@ Decisions that the models settled and the specification now states:
 * A poisoned record keeps its buffers until the soft reset, so rumur finds no
   deadlock only because the soft reset rule can always fire once the memory is
   quiet.
+
+Netlist test
+------------
+
+``make gatesim`` runs one top-level scenario on the netlist of the full-top
+``make synth``, with the kit's standard-cell models and the SRAM macro models of
+``dv/unit/common``. The specify blocks of the cells are turned off, and no
+register or RAM word gets a random start value, so the simulation starts from
+unknown state. The testbench is the one of the top-level tests without the
+checkers that bind into units, which a flat netlist does not have.
+``dv/gate/mtm_gate_sva.sv`` is bound into ``mtm_top`` instead. It checks in every
+cycle from the first one after reset that every valid, ready and ``irq`` output
+is known, as are the fields of each channel whose valid is asserted. The run
+passes when the testbench prints ``TEST PASSED``, the checker saw no unknown
+control output and the reference model accepts the scenario's result.
+
+``GATE_CASE`` picks the scenario (``drr_example`` by default, the worked DRR
+example of the reference documents). At 1f2f7ff it passed in about 11 seconds,
+58,461 cycles after reset, with every control output known from the first
+cycle after reset.

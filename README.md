@@ -96,6 +96,8 @@ and ends with a line `N passed, N failed`. The other targets are:
 | `make synth` | Full-size synthesis with flop count and timing |
 | `make pnr` | Place and route under OpenROAD-flow-scripts (not in CI) |
 | `make equiv` | Equivalence of the synthesized netlist against the RTL (not in CI) |
+| `make equiv-units` | The same for every unit of the top, each synthesized alone (not in CI) |
+| `make gatesim` | One top-level scenario on the synthesized netlist from unknown state (not in CI) |
 
 `.ci/run` installs what it needs and runs lint, elab, test and mutants. The tools that
 run each step, and their versions, are listed in [tools/README.rst](tools/README.rst).
@@ -123,16 +125,39 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | Mixed unicast and multicast, 128 to 1,500 bytes | 10 Gb/s | 11.16 Gb/s | `make test` (`top_mc_mixed_rate`) |
 | Policer green bytes against its CIR (1.536 Gb/s) under 16 Mpps of 64-byte packets | none stated (RFC 2698 bound: CBS plus 9,216 bytes) | +0.026% (20 of 77,100 bytes) | `make test` (`top_police_rate`) |
 | The same over 150,000 packets | none stated | -0.001% (20 of 1,451,988 bytes) | `make longrun` (`top_police_rate_long`) |
-| Flip-flops | below 30,000 | 25,901 | `make synth` |
-| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +0.14 ns (-1.72 ns with ideal clock and fan-out wires) | `make synth` |
-| Setup slack after layout, slow corner | 0 or more | -0.27 ns (-0.13 ns on an earlier RTL) | `make pnr` |
-| Hold slack after layout, fast corner | 0 or more | +0.08 ns | `make pnr` |
-| Router DRC errors | 0 | 0 | `make pnr` |
+| Flip-flops | below 30,000 | 26,083 | `make synth` at 1f2f7ff |
+| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | 0.00 ns (-2.67 ns with ideal clock and fan-out wires) | `make synth` at 1f2f7ff |
+| Setup slack after layout, slow corner | 0 or more | -0.16 ns (-0.27 ns and -0.13 ns on earlier RTL) | `make pnr` at 1f2f7ff |
+| Hold slack after layout, fast corner | 0 or more | +0.06 ns | `make pnr` at 1f2f7ff |
+| Router DRC errors | 0 | 0 | `make pnr` at 1f2f7ff |
+| Nets not routed | 0 | 0 of 242,707 | `make pnr` at 1f2f7ff |
+| Units whose synthesized netlist equals their RTL | all | 27 of 27 | `make equiv-units` at 1f2f7ff |
+| Full-top synthesized netlist equal to the RTL | proved | proved in about a minute | `make equiv` at 1f2f7ff |
+| Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`), every control output known from the first cycle after reset | `make gatesim` at 1f2f7ff |
 
 Beam rates within 0.5% and the burst bound in every window need the shaper, which is
 not built, so they are not measured yet. `make pnr` and `make equiv` run outside CI;
 the last `make pnr` run routed every net of the full top with no router DRC error and
 met hold at both corners, but missed setup at the slow corner (see the known issues).
+
+The flip-flops of each unit below are counted by instance name in the netlist of the
+full-top `make synth` at 1f2f7ff, and beside them in the netlist of the unit
+synthesized alone by `make equiv-units` (`make synth TOP=<unit>`), which keeps the
+flops that the top's constants and unused outputs remove. One flop sits in the top
+itself.
+
+| Unit | Flip-flops in the full top | Flip-flops alone |
+|---|---|---|
+| mtm_intake | 1,488 | 1,530 |
+| mtm_admit | 2,792 | 2,808 |
+| mtm_alloc | 1,232 | 1,233 |
+| mtm_enq | 5,342 | 5,478 |
+| mtm_qman | 2,131 | 2,133 |
+| mtm_sched | 5,480 | 5,482 |
+| mtm_deq | 3,074 | 3,077 |
+| mtm_stats | 2,467 | 2,662 |
+| mtm_integ | 707 | 728 |
+| mtm_ctrl | 1,369 | 1,389 |
 
 ## Known issues
 
@@ -173,17 +198,19 @@ Known faults and weaknesses:
   reset tick of 96 cycles. The 131,072-cycle record pass that the rule allows is the
   idle pass time doubled, and is not measured under full traffic.
 - The policer's decision and refill paths miss 96 MHz with ideal wires: by 0.30 ns in
-  `make synth TOP=mtm_intake` and by 1.72 ns in the full-top `make synth`, where they
+  `make synth TOP=mtm_intake` and by 2.67 ns in the full-top `make synth` at 1f2f7ff, where they
   are the worst paths of the block, although the layout estimate meets the clock in
   both. Intake counts 1,530 flops against its allotment of about 1,500.
 - An error log source that raises a second event while its first still waits for the
   log loses it (the overflow flag is set), and a fifth quarantine request while four
   wait for the queue manager is lost. Neither happened in the tests.
-- `make pnr` misses setup at the slow corner after two attempts: -0.13 ns on the first
-  run (a link RAM read into alloc, since registered) and -0.27 ns on the second (the
-  scheduler's turn state, `u_sched.u_state.turn_reg`). Both routed with no DRC error
-  and met hold. The full-top synthesis still reports scheduler paths of about -1.2 ns
-  with ideal wires, although its layout estimate meets the clock.
+- `make pnr` misses setup at the slow corner after three runs: -0.13 ns on the first
+  run (a link RAM read into alloc, since registered), -0.27 ns on the second (the
+  scheduler's turn state, `u_sched.u_state.turn_reg`) and -0.16 ns at 1f2f7ff (45
+  endpoints, -2.02 ns in all, worst from `u_sched.u_beam.grant_beam_reg` to
+  `u_sched.u_state.pending_reg`). All three routed with no DRC error and met hold. The
+  full-top synthesis at 1f2f7ff reports scheduler paths of about -1.7 ns with ideal
+  wires, although its layout estimate meets the clock with no margin.
 - The formal proofs run with `make formal` and are not in CI yet. Their depths and
   results are in the verification guide.
 - Mutant M037 (the reset value of the admit other slot's write flag) survives
