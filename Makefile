@@ -221,6 +221,22 @@ equiv-units:
 	done; \
 	exit $$status
 
+# Equivalence of the routed netlist with the RTL (outside CI). It needs the stages
+# of the synthesis run whose netlist was laid out, so run it before synthesizing again.
+ROUTED_NETLIST = $(PNR_DIR)/results/ihp-sg13g2/$(TOP)/base/6_final.v
+ROUTED_DIR    ?= $(BUILD)/routed/$(TOP)
+
+.PHONY: equiv-routed
+equiv-routed:
+	@test -f $(ROUTED_NETLIST) || { echo "equiv-routed: run make pnr TOP=$(TOP) first"; exit 1; }
+	@test -d $(SYNTH_DIR)/stages || { echo "equiv-routed: no synthesis stages in $(SYNTH_DIR)"; exit 1; }
+	@echo "=== equiv-routed: $(TOP) from $(ROUTED_NETLIST)"
+	@rm -rf $(ROUTED_DIR) && mkdir -p $(ROUTED_DIR)
+	@cp $(ROUTED_NETLIST) $(ROUTED_DIR)/$(TOP).v && cp -r $(SYNTH_DIR)/stages $(ROUTED_DIR)/
+	@$(EQUIV) --top $(TOP) --filelist $(SYNTH_LIST) --exclude $(MACRO_MODELS) \
+	  --synth-dir $(ROUTED_DIR) --out $(ROUTED_DIR)/equiv --reset rst_n=0 $(addprefix --param ,$(SYNTH_PARAMS)) \
+	  $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --macro-lib ,$(MACRO_LIBS))
+
 # Top-level test on the synthesized netlist from unknown state (outside CI)
 GATE_CASE  ?= drr_example
 CELL_MODELS = $(KIT)/sg13g2_stdcell/verilog/sg13g2_udp.v $(KIT)/sg13g2_stdcell/verilog/sg13g2_stdcell.v

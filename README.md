@@ -97,6 +97,7 @@ and ends with a line `N passed, N failed`. The other targets are:
 | `make pnr` | Place and route under OpenROAD-flow-scripts (not in CI) |
 | `make equiv` | Equivalence of the synthesized netlist against the RTL (not in CI) |
 | `make equiv-units` | The same for every unit of the top, each synthesized alone (not in CI) |
+| `make equiv-routed` | Equivalence of the routed netlist of `make pnr` against the RTL (not in CI) |
 | `make gatesim` | One top-level scenario on the synthesized netlist from unknown state (not in CI) |
 
 `.ci/run` installs what it needs and runs lint, elab, test and mutants. The tools that
