@@ -4,7 +4,7 @@ Verification
 The block has one transaction-level reference model, written in Python from
 :doc:`interface` alone. The top-level tests run scenarios through a SystemVerilog
 testbench in the simulator, and the model turns the same scenario into the expected
-per-beam output, drops and counters. The hardest units (alloc, enq, sched) also have
+per-beam output, drops and counters. The hardest units (alloc, enq, sched, shape) also have
 testbenches of their own, and the shared blocks each have a short test. Expected
 values come from the model or from a model inside a unit testbench, never from the
 design.
@@ -178,10 +178,12 @@ Testbench and never restart, not even after ``rst``.
      - Sets the chance that a sink takes a beat of that beam in a cycle
    * - ``start``
      - The source begins sending
-   * - ``drain``
-     - Waits until the source has sent every packet, then for 2,000 cycles in a row,
-       counted from the command, without a transfer on ``s_axis``, ``m_axis`` or AXI4
-       and with no burst open. Then it reads the counters and writes the result files.
+   * - ``drain [<cycles>]``
+     - Waits until the source has sent every packet, then for 2,000 cycles (or the
+       number given) in a row, counted from the command, without a transfer on
+       ``s_axis``, ``m_axis`` or AXI4 and with no burst open. Then it reads the
+       counters and writes the result files. A beam shaped below about 50 Mb/s needs
+       more than 2,000 cycles between packets.
    * - ``rst``
      - Holds ``rst_n`` low for 16 cycles and resets the memory. The next command acts
        in the first cycle after reset. A packet that the source was sending is sent
@@ -267,6 +269,10 @@ The testbench writes its results to the run folder.
    * - ``stats.txt``
      - ``<start> <done> <queue|beam> <index> <clear> <counter 0> ... <counter 25>``
        for every snapshot of a ``stats`` command
+   * - ``runs.txt``
+     - ``<first cycle> <last cycle> <tdest> <bytes>`` for every run of beats of one
+       beam on ``m_axis`` in consecutive cycles, so that a TREADY stall or a change of
+       beam starts a new line. It gives the bytes that left in every window exactly.
    * - ``errlog.txt``, ``irq_race.txt``
      - The error log entries read by ``errlog`` (cycle and hex word), and ``<delay>
        <first beat> <clear> <irq rise> <bit>`` for every ``irq_race`` trial, where the
@@ -284,6 +290,13 @@ scapy (``python3 -m pip install scapy``):
 
    python3 dv/tests/gen_cases.py                 # every scenario
    python3 dv/tests/gen_cases.py drr_example     # one scenario
+
+``dv/tests/gen_shape.py`` writes the ``shape_*`` scenarios the same way, with the
+same classes. Each of its scenarios stays below 1 MB, and it refuses to write one
+that does not. Its scenarios configure the shadow tables and then write ``COMMIT``,
+poll until bit 0 reads 0, wait for COMMIT in ``IRQ_STATUS`` and clear it. Every
+commit sits between two ``xoff`` commands with an unchanged mask, so that the checks
+can place it.
 
 The output is the same byte for byte on every run. scapy builds IPv4 and IPv6 UDP
 packets with every ECN codepoint, and a packet shorter than its headers is cut to
@@ -468,9 +481,9 @@ The model's own test checks the DRR worked example, the 9,216-byte packet behind
 500-byte quantum, the on-list rule, strict priority and the admission arithmetic on
 hand-computed cases. Run it with ``python3 dv/model/test_model.py`` or with pytest.
 
-The model does not cover the shaper, because the block does not have it yet. The deficit values of the worked example
-are checked by the testbench, from the expected data of ``ind`` commands in
-``host.txt``.
+The model covers the shaper by the measurements under Shaping below rather than by
+a replay of every bucket. The deficit values of the worked example are checked by the
+testbench, from the expected data of ``ind`` commands in ``host.txt``.
 
 Multicast, WRED, ECN and policers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -516,6 +529,108 @@ Where the specification leaves a point open, the scenarios assume this:
 * Packets that meet a host write of their policer may take either value, each on its
   own. The model does not check that once one packet has seen the new value every
   later packet does.
+
+Shaping
+~~~~~~~
+
+``dv/model/shaping.py`` follows the shadow tables and ``COMMIT`` through
+``host.txt``. A WRITE of ``SCHED_BEAM``, ``SHAPE_BEAM``, ``SHAPE_QUEUE`` or
+``SHAPE_LINK`` goes to the shadow bank, a write of 1 to ``COMMIT`` bit 0 makes the
+whole shadow bank active at one cycle inside the write's window, and a hardware reset
+returns both banks to the reset values. The checks then compare what left
+``m_axis`` with the settings in force. A rate is a least-squares fit of cumulative
+bytes against the first beats of a beam's packets. It leaves out the first 10% and
+the last 10% of the packets of the phase, and at least the packets that a full bucket
+could have paid for. For that the model replays the bucket from its depth at the
+phase's first packet, refilled without a cap and charged at each last beat, and
+starts the fit once the replay is down to the largest packet plus 192 cycles (2 us)
+of refill, which is what a backlogged beam holds for its bytes in flight and a late
+decision. The replay never holds less than the real bucket. A rate is measured only
+while the beam is backlogged, so the check fails when the next packet of the beam
+may not yet have been visible at a measured packet's first beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Line
+     - Measurement and pass rule
+   * - ``beamrate <beam|*> <CIR|PIR|LINK> [<percent>] [min] [steady] [from <anchor>
+       [<offset>]] [to <anchor> [<offset>]]``
+     - The beam's rate (every beam's with ``*``) against the named setting, within
+       the percentage (0.5 unless given) either side, or not below it with ``min``.
+       ``steady`` skips no bucket, because the bucket was in use when the phase
+       began. An anchor is ``start``, ``xoff<n>`` (the cycle of line n of
+       ``xoff.txt``, from 0) or ``commit<n>`` (the cycle after the n-th ``COMMIT``
+       write after ``from``, the cycle before it after ``to``). The setting must not change inside
+       the phase.
+   * - ``queuerate <queue> [<percent>] [min] [steady] [from ...] [to ...]``
+     - The queue's rate against its maximum rate (``SHAPE_QUEUE.RATE``), measured as
+       for ``beamrate``
+   * - ``pktrate <Mpps> [from ...] [to ...]``
+     - Packets of every beam per second in the phase, fitted as for ``rate``, at
+       99.99% of the target or more, or short of it by no more than two decision
+       slots (12 cycles) over the fitted span. Memory stalls let the output fall a
+       slot behind the 6-cycle grid and catch up, which moves the slope of a short
+       phase that much, while one failed slot in 24 (DR-13) is 4%.
+   * - ``beamshares [<percent>] <beam> ...``
+     - Bytes of each listed beam from the first packet until the first of them sends
+       its last, against its share of the beam weights, within 1% unless given
+   * - ``wdrr <beam> ...``
+     - The exact order of the listed beams, by a replay of the PIR tier's weighted DRR
+       from reset on the lengths that each beam sent, until the first of them runs
+       out. The beams must have no CIR and no other beam may send meanwhile.
+   * - ``burst <beam>``
+     - In every window ``[s, e]`` of ``runs.txt``, the beam's bytes are at most the
+       PIR integrated over the window plus the largest PBS plus 9,216 (DR-12). While a
+       commit is in flight the higher of the two rates counts.
+   * - ``noreset <beam> <n>``
+     - In every window that starts at or after the n-th ``COMMIT`` write, the beam's
+       bytes are at most the PIR integrated over the window plus 9,216 bytes, twice
+       the beam's largest packet and 1,000 cycles of the highest rate. That is what a
+       backlogged beam can hold in its bucket (its committed bytes and a late
+       decision's refill) plus one packet that overdraws it. The beam must be
+       backlogged over its last 10 packets before the commit and the first after
+       it. The scenarios set a depth far above this slack, so a bucket that a commit
+       refilled to its depth fails the check.
+
+The rules that the specification leaves open are taken as follows. Each is a
+question to the specification until it says otherwise.
+
+* A bucket starts full (at its depth) after reset, and a CIR of 0 keeps its beam out
+  of the CIR tier for good, even while its bucket still holds tokens. The ``wdrr``
+  check of ``shape_mpps`` depends on it.
+* A beam's output is bounded by its PIR bucket, which holds when CIR is at most PIR
+  and CBS at most PBS, as in every scenario. The specification bounds "a beam's
+  output" by "its rate and its depth" without naming the bucket.
+* Packets leave ``m_axis`` in the order in which they were chosen, across beams as
+  well as within one.
+* The exact order of a beam leaves out a class 0 or class 1 queue that has a maximum
+  rate, and strict priority does not hold the other classes behind it, because the
+  beam passes it over while its bucket is negative. The DRR classes keep their exact
+  order, since they wait for a limited queue's tokens.
+* A beam whose queues hold packets keeps its deficit and turn in the PIR tier even
+  in a slot where the scheduler does not yet hold its next length (a pop in flight).
+  The specification defines "no packet in any queue" and "backlogged but not in the
+  PIR tier" but not this case. ``shape_mpps`` gives every beam three queues so that a
+  length is always known, while ``shape_wdrr`` has one queue per beam and so relies
+  on this reading.
+* "Not reset" is read as the bucket continuing across the commit. It is seen at the
+  ports only as the absence of a burst after the commit, so the scenarios commit
+  while the beam is backlogged and its bucket is nearly empty.
+* The rate requirement "over 20,000 packets" counts the packets of the run. In
+  ``shape_rates_long`` the beams send about 109,000 packets in all and the slowest
+  beam about 2,000.
+
+Long runs
+~~~~~~~~~
+
+``make longrun`` writes the long scenarios into ``build/cases_long`` with
+``dv/tests/gen_shape.py --long`` and runs ``dv/tests_long.list``. They are kept out
+of CI for their length. ``shape_rates_long`` runs every rate from 20 Mb/s to 5 Gb/s
+at once for 4.8 million cycles (50 ms), and ``shape_dr9_long`` sends 2,000 packets
+of 9,216 bytes on one beam at 5 Gb/s. The CI forms are ``shape_rates_fast``,
+``shape_rates_slow`` and ``shape_dr9`` with the same beams and rates.
 
 Statistics, interrupts and integrity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -575,6 +690,58 @@ Where the specification leaves a point open, the scenarios assume this:
 
 Unit tests
 ----------
+
+Shaper
+~~~~~~
+
+``dv/unit/shape/mtm_shape_tb.sv`` drives ``mtm_shape`` at full size with a bucket
+model of its own, written from the shaping section of :doc:`interface`. The model
+refills every bucket in every cycle, charges the queues at the decision and the beams
+and the link at the close, floors the CIR buckets and follows the two banks. The
+decisions come 6 cycles apart or more on random queues with random lengths, and each
+copy closes 3 to 300 cycles later with all, part or none of its bytes sent, with
+bursts of closes in consecutive cycles. Random host writes and reads of every shadow
+field and bucket run beside the traffic, with commits in the middle of it, and
+rates of 0 and full scale.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - Never early
+     - A set bit holds in the model, counting the decisions of two cycles before and
+       more, except in the 2,500 cycles after a commit while the banks are
+       synchronized
+   * - Late grants
+     - A bit whose model condition has held with 2,048 bytes to spare for 200 cycles
+       (beams), 700 cycles (queues) or 8 cycles (link) is set
+   * - Host
+     - A READ returns the shadow value written, BUSY only while the banks are
+       synchronized or a commit met the command, a stored bucket is never above the
+       model's bucket, and the error codes of the specification
+   * - CIR floor
+     - After 100,000 bytes of excess on a beam with a CIR of 1 byte a cycle, its CIR
+       bit returns 9,216 cycles (within 256) after the traffic stops
+   * - Back to back
+     - One queue decided every 6 cycles with full buckets keeps its queue, PIR and
+       link bits set two cycles after every decision
+   * - Close burst
+     - Twenty closes of one beam in consecutive cycles leave no committed bytes
+   * - Idle
+     - After a drain, no beam and not the link holds committed bytes
+   * - Resets
+     - A soft reset and a reset in traffic, a decision and a command in the first
+       cycle after each, and the traffic after them under the same checks
+
+``shape_unit_small`` runs the same test with 8 queues under 2 beams, where the
+decisions meet on few buckets. With ``+mode=1`` (``shape_unit_rates``) four beams send whenever their PIR, queue
+and link bits allow, and every copy closes 100 cycles plus its beats later. The
+bytes closed after a warm-up of 30% of each phase must match the PIR within 0.5%,
+before and after a commit that changes every rate in mid-backlog, and the bytes
+closed in every window must stay within the PIR times the window plus the PBS plus
+9,216.
 
 The intake test (``intake_random``, ``intake_random_2``, ``intake_small`` and
 ``intake_policers_small`` with 4 policers, where the sweep and the bypass meet most
@@ -700,6 +867,56 @@ model section.
    * - ``rate_128``, ``rate_129``, ``rate_256``, ``rate_1500``, ``rate_9216``, ``rate_mix``
      - 10 Gb/s sustained with 1 us reads and 10% stalls, and no gap on W between
        packets (DR-1)
+   * - ``shape_rates_fast``, ``shape_rates_slow``
+     - Beams at 5, 2 and 1 Gb/s, and at 500, 200, 100, 50 and 20 Mb/s, fed 5% above
+       their rates, each within 0.5% of its PIR with 1 us reads and 10% stalls
+   * - ``shape_burst``
+     - Two beams at 1 Gb/s with 18,432-byte buckets. Each starts full with six
+       9,216-byte packets queued and a sink that takes 1% of beats for 20,000 or
+       30,000 cycles, so its bucket refills while the first packet is still
+       committed. Mixed sizes with a sink at 30% and idle gaps that refill the
+       buckets follow. The burst bound holds in every window (DR-12). It runs again
+       with seed 2.
+   * - ``shape_cir_debt``
+     - A beam with CIR 1 Gb/s and PIR 5 Gb/s sends alone at 5 Gb/s for 260 us, then
+       two beams with 3.5 Gb/s of CIR each fill an 8 Gb/s link. From one refill of
+       9,216 bytes after that, the first beam gets at least its CIR (DR-10).
+   * - ``shape_tiers``
+     - A beam with CIR 3 Gb/s and weight 1,500 against one with no CIR and weight
+       15,000 on a 6 Gb/s link. The first gets at least 3 Gb/s and the link runs at
+       its rate.
+   * - ``shape_wdrr``
+     - Four beams with weights 1,200 to 5,100 bytes on a 9 Gb/s link, byte shares
+       within 1% of the weights and the link rate within 0.5%
+   * - ``shape_drr_shaped``
+     - Four DRR queues in a beam shaped to 3 Gb/s, byte shares within 1% of the
+       quanta, the DRR order and the beam's rate
+   * - ``shape_jumbo``
+     - A 9,216-byte packet behind a 500-byte quantum in a beam shaped to 2 Gb/s, in
+       DRR order, within the burst bound
+   * - ``shape_change``
+     - A backlogged beam's bucket deepened to 65,536 bytes, then its PIR raised from
+       1 to 3 Gb/s by ``COMMIT``. Both rates within 0.5% and no burst after either
+       commit.
+   * - ``shape_commit_mpps``
+     - 16 Mpps of 64-byte packets over four beams while one beam's bucket is deepened
+       and its rate raised from 1 to 2 Gb/s by ``COMMIT`` (DR-8). Every command and
+       commit completes and raises COMMIT in ``IRQ_STATUS``, both rates hold within
+       0.5%, the bucket is not reset, and the block keeps 16 Mpps. It runs again with
+       seed 2, as does ``shape_rates_fast``.
+   * - ``shape_mpps``
+     - 64-byte packets over four beams with weights 600 to 130 bytes and three DRR
+       queues each, 16 Mpps with no failed slot (DR-13), the shares and the exact
+       weighted DRR order
+   * - ``shape_xoff``
+     - Four beams under weighted DRR on a 9 Gb/s link with packets up to 9,216 bytes
+       and XOFF rising and falling 40 times, at most 9,216 bytes after each rise
+   * - ``shape_dr9``
+     - One beam at 5 Gb/s of 9,216-byte packets within 0.5% (DR-9)
+   * - ``shape_queue_rate``
+     - A class 0 queue limited to 1 Gb/s and a DRR queue limited to 500 Mb/s each
+       within 0.5% of its maximum rate, and the DRR classes waiting for the limited
+       queue's tokens, so that the other DRR queue keeps its quantum share
    * - ``stats_mixed``
      - Every counter of every queue and beam after traffic of every color that is sent
        or dropped for threshold, exhausted, age, error and flush, against the model,
@@ -810,29 +1027,8 @@ model section.
 Planned tests
 ~~~~~~~~~~~~~
 
-These tests wait for units that are not built yet. Their rules are already in
-:doc:`interface`.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Test
-     - What it will check
-   * - CIR debt (DR-10)
-     - A beam with CIR 1 Gb/s and PIR 5 Gb/s sends alone at 5 Gb/s, then other beams
-       with 9 Gb/s of CIR become busy. Its CIR bucket never reads below -9,216 bytes
-       and it gets its 1 Gb/s back within one bucket refill.
-   * - Stall in mid-packet (DR-12)
-     - A beam at 1 Gb/s with an 18,432-byte bucket sends a 9,216-byte packet whose
-       output stalls for 75 us after the first beat. In every window the beam's bytes
-       stay within rate times window plus depth plus 9,216.
-   * - Beam rate change (DR-8)
-     - A rate change by COMMIT during 16 Mpps traffic completes, the new rate holds
-       within 0.5% and the bucket is not reset.
-   * - Shaped rates
-     - Each beam within 0.5% of its rate from 20 Mb/s to 5 Gb/s over 20,000 packets,
-       and the burst bound in every window.
+Every planned test is now written. A test whose unit is not in the block yet runs
+with status ``known`` in ``dv/tests.list``.
 
 Cover points
 ------------
@@ -918,8 +1114,10 @@ Proofs
    * - ``sched_deficit``
      - ``mtm_sched``, 8 queues, 2 beams
      - Every ``DEFICIT`` that the host reads for a DRR queue is below the largest
-       quantum that queue has had plus 9,216. Every pop names a queue with a known
-       length, and no queue is given a third length.
+       quantum that queue has had plus 9,216, and every beam ``DEFICIT`` is below the
+       largest weight of the beam plus 9,216. Every pop names a queue with a known
+       length, and no queue is given a third length. Beams enter and leave the PIR
+       tier at will, and commits come at any time.
    * - ``sched_quantum``
      - As ``sched_deficit``
      - The same, with quantum writes at any time. It found a negative deficit when
@@ -927,8 +1125,8 @@ Proofs
        the scheduler now avoids by staging the change.
    * - ``sched_service``
      - ``mtm_sched``, 4 queues, 2 beams
-     - A class 0 queue waits fewer than 20 counted cycles for its pop (see
-       Service bound)
+     - A class 0 queue whose conditions of the specification's service bound hold is
+       popped within 34 cycles (6 x 3 + 16), every beam in the CIR tier
    * - ``enq_records``
      - ``mtm_enq_records``, 4 queues, 2 beams, 16 buffers, 8 records
      - No record goes to a new packet before the last decrement of its copies.
@@ -978,27 +1176,30 @@ The harnesses assume these environments:
 Service bound
 ~~~~~~~~~~~~~
 
-A class 0 queue is served within 6 cycles for every beam plus 8 cycles, counted in
-the cycles in which all of these hold:
+The interface specification states the bound, ``6 * (B + 1) + 16`` cycles for a class
+0 queue in the CIR tier, with its conditions. Both the proof and the simulation
+checker count the cycles since the conditions last failed and reset the count when
+the queue's pop appears on ``pop_*``. The proof answers every pop as soon as its
+event channel is free and keeps every bucket and tier bit set, so its conditions
+reduce to a known length, a clear ``xoff`` bit and ``pop_ready``. The simulation
+checker (``mtm_sched_formal_sva``) follows the lengths the scheduler was told and
+checks the same bound with the unit's own ``sh_*`` inputs and unfinished bytes. A
+beam in the PIR tier has no bound.
 
-* the scheduler holds a length of the queue that it has not popped,
-* the beam's ``xoff`` bit is clear in this cycle and the one before,
-* ``pop_ready`` is high,
-* the beam has no pop waiting for its answer and no copy open, in this cycle and
-  the one before, and at most 5 pops of all beams wait for their answers,
-* no host request and no ``qe_*`` event is offered.
-
-The count stops when the pop appears on ``pop_*``. The bound is 20 cycles at 2 beams
-and 200 at 32. Cycles with an event offered are left out because every event can
-mark a beam for the engine again. With them counted, the proof found waits of 24
-cycles at 8 queues and 2 beams. Without them it still finds waits of 16 cycles within
-its depth.
+``sched_service`` asserts the bound alone. The harness's checks of pops, lengths and
+its own pop count are asserted in the deficit proofs, which run them at 8 queues with
+any length and with host traffic. At depth 44 they made this proof too large to decide within
+the limit, while the bound costs little in the early steps, where the count cannot
+reach it. No assumption is added for this, and the depth of 44 checks the whole bound
+for every wait that starts within 9 cycles of reset.
 
 Results
 ~~~~~~~
 
 ``make formal`` on the 8-core build machine, with all proofs side by side, takes
-about 3 minutes:
+about 3 minutes for the proofs other than ``sched_*``. The ``sched_deficit`` and
+``sched_quantum`` rows come from runs of those proofs alone, two at a time at most,
+with ``FORMAL_LIMIT=900``:
 
 .. list-table::
    :header-rows: 1
@@ -1017,14 +1218,16 @@ about 3 minutes:
      - Passed, bounded at depth 33
      - 179 s
    * - ``sched_deficit``
-     - Passed, bounded at depth 26
-     - 127 s
+     - Passed, bounded at depth 26, with the beam deficit reads (run with
+       ``sched_service`` only)
+     - 533 s
    * - ``sched_quantum``
-     - Passed, bounded at depth 26
-     - 157 s
+     - Passed, bounded at depth 26, with commits and beam deficit reads (run alone)
+     - 185 s
    * - ``sched_service``
-     - Passed, bounded at depth 30
-     - 182 s
+     - Passed, bounded at depth 44 (run alone with the default limit while other jobs
+       loaded the machine)
+     - 76 s, and 142 s under a heavier load
    * - ``enq_records``
      - Passed, bounded at depth 28
      - 191 s
@@ -1075,6 +1278,12 @@ Simulation checkers
    * - ``mtm_enq_formal_sva``
      - ``enq_*``
      - No record reused before its last decrement, every chain returned once
+   * - ``mtm_shape_sva``
+     - ``shape_unit*``
+     - Committed bytes never below zero or wrapped, a close never removes more than
+       its beam holds, room for every charge and decision, ``shadow_busy`` after
+       every commit and no commit while busy, one answer per host request, 6 cycles
+       between decisions
 
 The allocator and record checkers are also bound in every top-level test, so the
 properties of the ``mcast`` proof are checked under multicast traffic at full size.

@@ -44,6 +44,7 @@ REG_AGE_LIMIT = 0x010
 REG_TIME_TICK = 0x014
 REG_ADMIT_CFG = 0x018
 REG_LFSR_SEED = 0x01C
+REG_COMMIT = 0x094
 
 OPS = {"READ": 0, "WRITE": 1, "FLUSH": 2, "RESUME": 3}
 TABLES = {"ADMIT_QUEUE": 1, "BEAM_CAP": 2, "SCHED_QUEUE": 3, "QUEUE_STATE": 4,
@@ -660,8 +661,6 @@ def read_host(path):
                     cost = (8, HOST_COMMAND_CYCLES)
                 elif kind == "drain":
                     cost = (int(words[1]) if len(words) > 1 else 2000, NEVER)
-                elif kind == "poll":
-                    cost = (2, NEVER)
                 elif kind == "rst":
                     cost = (16, 20)
                 elif kind == "init":
@@ -961,7 +960,8 @@ class Evaluation:
             if event.kind == "wr":
                 address = int(words[1], 16)
                 value = int(words[2], 16)
-                if address in (REG_AGE_LIMIT, REG_TIME_TICK, REG_ADMIT_CFG, REG_LFSR_SEED):
+                if address in (REG_AGE_LIMIT, REG_TIME_TICK, REG_ADMIT_CFG, REG_LFSR_SEED,
+                               REG_COMMIT):
                     self.config.append((event, address, 0, value))
             elif event.kind == "ind":
                 op, table, field, index, data = parse_indirect(words)
@@ -1002,12 +1002,18 @@ class Evaluation:
         return value
 
     def quantum_at(self, queue, cycle):
+        """Quantum in force at a cycle: a write goes to the shadow bank, and a COMMIT makes
+        the shadow bank active"""
         key = ("table", TABLES["SCHED_QUEUE"], FIELDS["SCHED_QUEUE"]["QUANTUM"])
+        shadow = DEFAULT_QUANTUM
         value = DEFAULT_QUANTUM
         for event, name, index, data in self.config:
-            if name == key and index == queue and event.end < cycle and \
-                    self._segment_of(event.start) == self._segment_of(cycle):
-                value = data & 0xFFFF
+            if event.end >= cycle or self._segment_of(event.start) != self._segment_of(cycle):
+                continue
+            if name == key and index == queue:
+                shadow = data & 0xFFFF
+            elif name == REG_COMMIT and data & 1:
+                value = shadow
         return value
 
     def register_at(self, address, cycle, default):
@@ -1327,7 +1333,13 @@ class Evaluation:
         releases = None
         segment = None
         soft_index = 0
-        config = sorted(self.config, key=lambda entry: entry[0].start)
+        # Shaper and beam tables and COMMIT never change an admission decision
+        shaper_tables = (TABLES["SCHED_BEAM"], TABLES["SHAPE_BEAM"], TABLES["SHAPE_QUEUE"],
+                         TABLES["SHAPE_LINK"])
+        config = sorted((entry for entry in self.config
+                         if entry[1] != REG_COMMIT
+                         and not (isinstance(entry[1], tuple) and entry[1][1] in shaper_tables)),
+                        key=lambda entry: entry[0].start)
         applied = 0
         write_targets = [[event, target, 0] for event, target in self.write_errors]
         sequence = itertools.count()
@@ -1622,8 +1634,15 @@ class Evaluation:
                 elif finished is not None:
                     finished = max(finished, life.line.last)
             periods.append((group, beam, current))
+        limited = self._passed_over_queues()
         for number, (group, beam, lives) in enumerate(periods):
             key = (group, beam, number)
+
+            # A strict queue with a maximum rate is passed over while its bucket is
+            # negative, so only the order of the other queues is fixed
+            lives = [life for life in lives if life.packet.queue not in limited]
+            if not lives:
+                continue
             queues = set(life.packet.queue for life in lives)
             if len(queues) == 1:
                 self.static_orders[key] = [life.packet.index for life in lives]
@@ -1639,15 +1658,20 @@ class Evaluation:
                        for kind in kinds):
                     reason = "the admission of %s is not fixed" % life.packet.describe()
             quanta = {}
+            shadow = {}
             for event, name, index, value in sorted(self.config, key=lambda entry: entry[0].start):
+                if self._segment_of(event.start) != group[0]:
+                    continue
+                if name == REG_COMMIT and value & 1:
+                    if event.end < release:
+                        quanta.update(shadow)
+                    elif shadow and event.start < NEVER and reason is None:
+                        reason = "%s may change a quantum after XOFF clears" % event.describe()
+                    continue
                 if name != ("table", TABLES["SCHED_QUEUE"], FIELDS["SCHED_QUEUE"]["QUANTUM"]):
                     continue
-                if self._segment_of(event.start) != group[0] or index not in queues:
-                    continue
-                if event.end < release:
-                    quanta[index] = value & 0xFFFF
-                elif event.start < NEVER and reason is None:
-                    reason = "%s may change a quantum after XOFF clears" % event.describe()
+                if index in queues:
+                    shadow[index] = value & 0xFFFF
             service_end = max((life.line.last if life.line is not None else NEVER)
                               for life in lives)
             flushes = []
@@ -1865,8 +1889,15 @@ class Evaluation:
                                                   flushed.packet.describe()))
                         break
 
+    def _passed_over_queues(self):
+        """Strict queues given a maximum rate, which their beam may pass over"""
+        key = ("table", TABLES["SHAPE_QUEUE"], FIELDS["SHAPE_QUEUE"]["RATE"])
+        return set(index for event, name, index, value in self.config
+                   if name == key and class_of(index) < 2 and value & 0xFFFFFF != 0xFFFFFF)
+
     def _strict_priority(self):
         """A copy never leaves after a lower class copy chosen once it was visible"""
+        limited = self._passed_over_queues()
         by_beam = collections.defaultdict(list)
         for life in self.lives:
             if life.line is not None and life.counted and life.first_vis is not None:
@@ -1891,7 +1922,8 @@ class Evaluation:
 
             for level in (1, 2):
                 higher = sorted((life for life in lives if min(life.packet.qclass, 2) < level
-                                 and self._flush_fate(life) is None),
+                                 and self._flush_fate(life) is None
+                                 and life.packet.queue not in limited),
                                 key=lambda life: life.last_vis)
                 lower = sorted((life for life in lives if min(life.packet.qclass, 2) == level),
                                key=lambda life: earliest[life.packet.index])

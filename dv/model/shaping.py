@@ -8,7 +8,6 @@ MAX_PACKET = 9216
 REG_COMMIT = 0x094
 RATE_TOLERANCE = 0.5
 SHARE_TOLERANCE = 1.0
-MEASURED_SHARE = 0.8
 
 # Shadow tables and the reset values of their fields
 SCHED_BEAM = 5
@@ -40,11 +39,20 @@ PARAMETERS = {
 DEPTH_OF = {"CIR": "CBS", "PIR": "PBS", "LINK": "LDEPTH", "QRATE": "QDEPTH"}
 WIDTH_MASK = 0xFFFFFF
 
-# Slack of the no-reset check: the bucket at the commit (at most the bytes committed
-# and one maximum packet for a backlogged beam) plus eligibility that is up to 1 us
-# late, taken here as 1,000 cycles of the highest rate.
-NO_RESET_PACKETS = 2
+# Slack of the no-reset check. A backlogged beam holds in its bucket at most its
+# committed bytes (the 9,216 unfinished bytes and one packet partly sent) and the refill
+# of a late decision, taken as 1,000 cycles of the highest rate, and one more packet may
+# overdraw it. The beam must be backlogged over its last 10 packets before the commit.
 LATE_CYCLES = 1000
+BACKLOG_BEFORE = 10
+
+# Refill that a backlogged beam keeps for its bytes in flight and a late decision (2 us)
+STEADY_CYCLES = 192
+
+# Resolution of a packet rate fit: 0.01%, or two decision slots over the fitted span
+RATE_RESOLUTION = 1e-4
+DECISION_CYCLES = 6
+SLOT_SLACK = 2
 
 
 def bytes_per_cycle(value):
@@ -102,7 +110,7 @@ class Parameters:
         return value, sure
 
     def steps(self, name, index):
-        """(start, end, value after) of every change of a parameter"""
+        """(start, end, value before, value after) of every change of a parameter"""
         table, field = PARAMETERS[name]
         value = RESET_VALUES[(table, field)]
         changes = []
@@ -155,7 +163,7 @@ def anchor_cycle(evaluation, parameters, anchor, after):
         return 0
     if anchor.startswith("commit"):
         start, end = parameters.commit_window(int(anchor[len("commit"):]))
-        return end if after else start
+        return end + 1 if after else start - 1
     if anchor.startswith("xoff"):
         number = int(anchor[len("xoff"):])
         changes = evaluation.logs.xoff
@@ -195,12 +203,22 @@ def backlog_gap(evaluation, lines):
 # Checks
 
 def check_rate(evaluation, parameters, words):
-    """beamrate <beam|*> <CIR|PIR|LINK> [tolerance] [min] [steady] [from ...] [to ...]"""
-    beam = None if words[1] == "*" else int(words[1])
-    name = words[2].upper()
-    if name not in ("CIR", "PIR", "LINK"):
-        raise ShapeError("beamrate measures against CIR, PIR or LINK, not %s" % name)
-    rest = words[3:]
+    """beamrate <beam|*> <CIR|PIR|LINK> [tolerance] [min] [steady] [from ...] [to ...],
+    or queuerate <queue> [tolerance] [min] [steady] [from ...] [to ...]"""
+    queue = None
+    if words[0] == "queuerate":
+        queue = int(words[1])
+        beam = queue >> 3
+        name = "QRATE"
+        rest = words[2:]
+    else:
+        beam = None if words[1] == "*" else int(words[1])
+        name = words[2].upper()
+        if name not in ("CIR", "PIR", "LINK"):
+            raise ShapeError("beamrate measures against CIR, PIR or LINK, not %s" % name)
+        if (beam is None) != (name == "LINK"):
+            raise ShapeError("beamrate takes LINK with every beam (*) and CIR or PIR with one")
+        rest = words[3:]
     tolerance = RATE_TOLERANCE
     if rest and rest[0].replace(".", "", 1).isdigit():
         tolerance = float(rest[0])
@@ -213,34 +231,49 @@ def check_rate(evaluation, parameters, words):
         rest = rest[1:]
     low, high = phase_bounds(evaluation, parameters, rest)
 
-    index = 0 if name == "LINK" else beam
+    lines = [line for line in beam_lines(evaluation, beam) if low <= line.first <= high
+             and (queue is None or line.queue == queue)]
+    where = ("queue %d" % queue) if queue is not None else ("beam %s" % words[1])
+    if not lines:
+        return False, "%s %s: nothing sent in cycles %s to %s" % (words[0], where, low, high)
+
+    # The setting must hold from the first packet of the phase to its last
+    low, high = lines[0].first, lines[-1].first
+    index = 0 if name == "LINK" else (queue if queue is not None else beam)
     setting, sure_low = parameters.value(name, index, low)
     _, sure_high = parameters.value(name, index, high)
     changes = [change for change in parameters.steps(name, index)
                if low <= change[1] and change[0] <= high]
     if changes or not sure_low or not sure_high:
-        raise ShapeError("%s of beam %s changes inside the measured phase" % (name, words[1]))
+        raise ShapeError("%s of %s changes inside the measured phase" % (name, where))
     depth, _ = parameters.value(DEPTH_OF[name], index, low)
+    if not setting:
+        raise ShapeError("%s of %s is 0, which measures nothing" % (name, where))
 
-    lines = [line for line in beam_lines(evaluation, beam) if low <= line.first <= high]
-
-    # Skip the burst of a full bucket, unless the scenario starts the phase in steady state
-    largest = max([line.count for line in lines] or [0])
-    depth_left = 0 if steady else depth + largest
+    # Skip the packets that a full bucket could have paid for, unless the scenario starts
+    # the phase in steady state. The replay starts the bucket at its depth and refills it
+    # without a cap, so it never holds less than the real bucket. The measurement starts
+    # once even the replay is down to what a backlogged beam keeps in its bucket: the
+    # largest packet and 2 us of refill, for the bytes in flight and a late decision.
     skip = 0
-    while skip < len(lines) and depth_left > 0:
-        depth_left -= lines[skip].count
-        skip += 1
+    if not steady:
+        tokens = depth
+        time = lines[0].first
+        largest = max(line.count for line in lines)
+        level = largest + STEADY_CYCLES * bytes_per_cycle(setting)
+        while skip < len(lines) and tokens > level:
+            tokens += (lines[skip].last - time) * bytes_per_cycle(setting) - lines[skip].count
+            time = lines[skip].last
+            skip += 1
     skip = max(skip, len(lines) // 10)
     middle = lines[skip:len(lines) - len(lines) // 10]
-    where = "beam %s" % words[1]
     if len(middle) < 20:
-        return False, "beamrate %s: only %d packets to measure in cycles %s to %s" % (
-            where, len(middle), low, high)
-    gap = backlog_gap(evaluation, lines[:len(lines) - len(lines) // 10])
-    if gap is not None and gap.first >= middle[0].first:
-        return False, ("beamrate %s: the beam may have run empty after %s, so the phase "
-                       "does not measure the shaper" % (where, gap.describe()))
+        return False, "%s %s: only %d packets to measure in cycles %s to %s" % (
+            words[0], where, len(middle), low, high)
+    gap = backlog_gap(evaluation, lines[skip:len(lines) - len(lines) // 10 + 1])
+    if gap is not None:
+        return False, ("%s %s: it may have run empty after %s, so the phase does not "
+                       "measure the shaper" % (words[0], where, gap.describe()))
     points = []
     total = 0
     for line in middle:
@@ -249,8 +282,9 @@ def check_rate(evaluation, parameters, words):
     measured = fit_slope(points)
     expected = bytes_per_cycle(setting)
     error = (measured / expected - 1) * 100 if expected else float("inf")
-    text = ("beamrate %s: %.5f Gb/s over %d packets (cycles %d to %d), %s %.5f Gb/s, "
-            "%+.3f%%, limit %s%g%%" % (where, measured * 8 * CLOCK_HZ / 1e9, len(middle),
+    text = ("%s %s: %.5f Gb/s over %d packets (cycles %d to %d), %s %.5f Gb/s, "
+            "%+.3f%%, limit %s%g%%" % (words[0], where, measured * 8 * CLOCK_HZ / 1e9,
+                                       len(middle),
                                        middle[0].first, middle[-1].first, name, gbps(setting),
                                        error, "-" if floor_only else "+-", tolerance))
     passed = error >= -tolerance if floor_only else abs(error) <= tolerance
@@ -268,9 +302,15 @@ def check_packet_rate(evaluation, parameters, words):
         return False, "pktrate: only %d packets in cycles %s to %s" % (len(middle), low, high)
     measured = fit_slope([(line.first, number) for number, line in enumerate(middle)])
     mpps = measured * CLOCK_HZ / 1e6
-    text = "pktrate: %.4f Mpps over %d packets (cycles %d to %d), target %g Mpps" % (
-        mpps, len(middle), middle[0].first, middle[-1].first, target)
-    return mpps >= target * (1 - 1e-4), text
+
+    # Memory stalls let the output lag the 6-cycle grid by a slot and catch up, which
+    # moves the fitted slope of a short phase by that slot over the phase's span.
+    resolution = max(RATE_RESOLUTION, SLOT_SLACK * DECISION_CYCLES
+                     / (middle[-1].first - middle[0].first))
+    text = ("pktrate: %.4f Mpps over %d packets (cycles %d to %d), target %g Mpps, "
+            "resolution %.3f%%" % (mpps, len(middle), middle[0].first, middle[-1].first,
+                                   target, resolution * 100))
+    return mpps >= target * (1 - resolution), text
 
 
 def check_shares(evaluation, parameters, words):
@@ -394,13 +434,16 @@ def check_no_reset(evaluation, parameters, words):
     commit = int(words[2])
     start, _ = parameters.commit_window(commit)
     allowance = Allowance(parameters, "PIR", beam)
-    slack = NO_RESET_PACKETS * MAX_PACKET + LATE_CYCLES * allowance.highest()
     runs = beam_runs(evaluation, beam)
     lines = beam_lines(evaluation, beam)
+    if not lines:
+        return False, "noreset beam %d: nothing sent" % beam
+    largest = max(line.count for line in lines)
+    slack = MAX_PACKET + 2 * largest + LATE_CYCLES * allowance.highest()
     before = [line for line in lines if line.last < start]
     if len(before) < 2:
         return False, "noreset beam %d: too few packets before commit %d" % (beam, commit)
-    gap = backlog_gap(evaluation, before[-len(before) // 2:] +
+    gap = backlog_gap(evaluation, before[-BACKLOG_BEFORE:] +
                       [line for line in lines if line.last >= start][:1])
     if gap is not None:
         return False, ("noreset beam %d: the beam may have been empty at commit %d (%s)"
@@ -488,6 +531,7 @@ def check_wdrr(evaluation, parameters, words):
 
 
 CHECKS = {
+    "queuerate": check_rate,
     "wdrr": check_wdrr,
     "beamrate": check_rate,
     "pktrate": check_packet_rate,

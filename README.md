@@ -46,15 +46,16 @@ What works now, at the ports:
   response, 16,384 packet records with a 6-bit reference count in a SECDED record RAM.
 - Queue lists in SRAM with SECDED entries, enqueue, pop, host access and flush.
 - Per beam, strict priority for classes 0 and 1 and deficit round robin among classes 2
-  to 7, beams round robin, XOFF at the next decision, at most 9,216 bytes per beam in
-  flight.
+  to 7, queues gated by their rate buckets and skipped once quarantined. Across beams a
+  CIR tier served round robin, then a PIR tier shared by weighted DRR with beam
+  weights, XOFF at the next decision, at most 9,216 bytes per beam in flight. Quanta
+  and beam weights in two banks made active by `COMMIT`.
 - Read bursts with next-buffer prefetch and 32 outstanding through a 4 KB staging
   buffer, age drop, SLVERR abort with the TUSER error flag.
 - AXI4-Lite registers, indirect tables, 64-bit global packet and byte counters, drop
   counters by reason, interrupts and the datapath soft reset.
 - Per-queue and per-beam statistics: 26 counters of 64 bits for each of 256 queues and
   32 beams in SRAM, with snapshot and clear-on-read.
-
 - 512 two-rate three-color policers (RFC 2698), color-blind or color-aware, with red
   dropped or passed per policer, refilled exactly from the arrival cycles and swept so
   that no refill time wraps (DR-7).
@@ -64,9 +65,7 @@ What works now, at the ports:
   a poisoned record and kept buffers (DR-6), a stop on a broken free list, and a leak
   audit in quiet windows.
 
-Not built yet: the shaper and the beam-level weighted DRR and register shadows. The
-known-issues list
-below carries each of them.
+The known-issues list below carries what is still missing or failing.
 
 ## Documents
 
@@ -99,6 +98,7 @@ and ends with a line `N passed, N failed`. The other targets are:
 | `make equiv-units` | The same for every unit of the top, each synthesized alone (not in CI) |
 | `make equiv-routed` | Equivalence of the routed netlist of `make pnr` against the RTL (not in CI) |
 | `make gatesim` | One top-level scenario on the synthesized netlist from unknown state (not in CI) |
+| `make longrun` | The long shaping runs of `dv/tests_long.list`, generated into `build/` (not in CI) |
 
 `.ci/run` installs what it needs and runs lint, elab, test and mutants. The tools that
 run each step, and their versions, are listed in [tools/README.rst](tools/README.rst).
@@ -123,6 +123,15 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | Copies of 64-byte packets to a 32-beam group | 16 Mpps | 16.00 Mpps | `make test` (`top_mc_rate_32`) |
 | DRR byte shares against quantum ratio | within 1% | within 0.15% | `make test` (`top_drr_shares`) |
 | Bytes sent on a beam after its XOFF rises | at most 9,216 | 8,720 | `make test` (`top_xoff_headroom`) |
+| Beam rates from 20 Mb/s to 5 Gb/s | within 0.5% | within 0.021% (5, 2, 1 Gb/s) and 0.002% (500 to 20 Mb/s) | `make test` (`top_shape_rates_fast`, `top_shape_rates_slow`) |
+| Beam rates from 20 Mb/s to 5 Gb/s together, 108,964 packets over 50 ms | within 0.5% | within 0.001% | `make longrun` (`top_shape_rates_long`) |
+| One beam at 5 Gb/s, 9,216-byte packets | within 0.5% | within 0.001% (90 and 2,101 packets) | `make test` (`top_shape_dr9`), `make longrun` (`top_shape_dr9_long`) |
+| Bytes of a beam in any window above rate times window | at most depth + 9,216 (27,648) | 24,749 | `make test` (`top_shape_burst`, `top_shape_burst_seed2`) |
+| CIR of a beam after an excess phase, from one refill on | at least 1 Gb/s (0.5%) | 0.998 Gb/s | `make test` (`top_shape_cir_debt`) |
+| WDRR byte shares against beam weights | within 1% | within 0.77% with three queues a beam, 19% off with one | `make test` (`top_shape_mpps`, `top_shape_wdrr`) |
+| DRR byte shares in a beam shaped to 3 Gb/s | within 1% | within 0.03% | `make test` (`top_shape_drr_shaped`) |
+| 64-byte packets across beams under beam WDRR | 16 Mpps | 16.00 Mpps | `make test` (`top_shape_mpps`) |
+| 64-byte packets across beams during a rate commit | 16 Mpps | 16.00 Mpps (seed 1), 15.98 Mpps (seed 2) | `make test` (`top_shape_commit_mpps`, `top_shape_commit_mpps_seed2`) |
 | Mixed unicast and multicast, 128 to 1,500 bytes | 10 Gb/s | 11.16 Gb/s | `make test` (`top_mc_mixed_rate`) |
 | Policer green bytes against its CIR (1.536 Gb/s) under 16 Mpps of 64-byte packets | none stated (RFC 2698 bound: CBS plus 9,216 bytes) | +0.026% (20 of 77,100 bytes) | `make test` (`top_police_rate`) |
 | The same over 150,000 packets | none stated | -0.001% (20 of 1,451,988 bytes) | `make longrun` (`top_police_rate_long`) |
@@ -135,9 +144,14 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | Units whose synthesized netlist equals their RTL | all | 27 of 27 | `make equiv-units` at 1f2f7ff |
 | Full-top synthesized netlist equal to the RTL | proved | proved in about a minute | `make equiv` at 1f2f7ff |
 | Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`), every control output known from the first cycle after reset | `make gatesim` at 1f2f7ff |
+| Flip-flops of the shaper alone | about 1,500 | 3,192 | `make synth TOP=mtm_shape` |
+| Flip-flops of the scheduler alone | about 4,000 | 6,890 | `make synth TOP=mtm_sched` |
+| Setup slack of the scheduler alone at 96 MHz, synthesis layout estimate | 0 or more | +0.02 ns (+0.27 ns with ideal clock and fan-out wires) | `make synth TOP=mtm_sched` |
+| Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +0.01 ns (-1.29 ns with ideal clock and fan-out wires, -0.85 ns on an earlier RTL) | `make synth TOP=mtm_shape` |
+| Beam rate against its PIR, unit level, 2 to 5 bytes a cycle | within 0.5% | within 0.25% | `make test` (`shape_unit_rates`) |
 
-Beam rates within 0.5% and the burst bound in every window need the shaper, which is
-not built, so they are not measured yet. `make pnr` and `make equiv` run outside CI;
+Beam rates within 0.5% and the burst bound in every window are measured at the
+shaper's unit level and by the shaping scenarios listed below. `make pnr` and `make equiv` run outside CI;
 the last `make pnr` run routed every net of the full top with no router DRC error and
 met hold at both corners, but missed setup at the slow corner (see the known issues).
 
@@ -164,13 +178,6 @@ itself.
 
 Features not built yet:
 
-- The shaper (CIR, PIR, queue and link buckets, lazy refill, rate commit), the
-  beam-level weighted DRR and the rules of DR-8, DR-10 and DR-12. Beams are served
-  round robin with no rate limit.
-- Register shadows. `COMMIT` and its pulse exist in the control unit, but the shaper
-  and the scheduler keep no shadow banks yet, so a commit ends at once.
-- The scheduler does not skip a quarantined queue yet. Its pops of such a queue miss
-  in the queue manager, so no copy is sent, but they take decision slots.
 
 Known faults and weaknesses:
 
@@ -188,6 +195,16 @@ Known faults and weaknesses:
   multicast and WRED). The 4-entry decision FIFO holds 264 of them.
 - No top-level test checks the per-queue statistics of policed drops. `top_stats_mixed`
   covers sent copies and drops for threshold, exhausted, age, error and flush.
+- `top_shape_wdrr` fails: four beams with one queue each share a 9 Gb/s link up to
+  19% off their weights (beam 20 0.114 against 0.096).
+- `top_shape_mpps` fails its exact order: after 299 packets a beam whose turn has
+  ended sends again ahead of the beam whose turn has started. Its shares hold within
+  0.77% and it carries 16 Mpps.
+- `top_shape_commit_mpps_seed2` loses three decision slots at the rate commit and
+  measures 15.98 Mpps against 16. Seed 1 loses none.
+- The shaping checks rest on a few readings of the specification (the initial bucket,
+  a CIR of 0, the bucket that bounds a beam's bursts, a beam whose next length is not
+  yet known), which the verification guide lists under Shaping.
 - No test raises `FATAL`, because the specification does not say how to place an
   uncorrectable word in a free list. The double-bit scenarios give no fixed
   `AUDIT_HELD`, because it depends on which copies behind the bad one were chosen
@@ -211,25 +228,63 @@ Known faults and weaknesses:
   endpoints, -2.02 ns in all, worst from `u_sched.u_beam.grant_beam_reg` to
   `u_sched.u_state.pending_reg`). All three routed with no DRC error and met hold. The
   full-top synthesis at 1f2f7ff reports scheduler paths of about -1.7 ns with ideal
-  wires, although its layout estimate meets the clock with no margin.
+  wires, although its layout estimate meets the clock with no margin. The scheduler
+  alone meets the clock with ideal wires since its three-stage decision (+0.27 ns in
+  `make synth TOP=mtm_sched`).
 - The formal proofs run with `make formal` and are not in CI yet. Their depths and
   results are in the verification guide.
 - Mutant M037 (the reset value of the admit other slot's write flag) survives
   `admit_small`. It is equivalent by the reasoning in its row but not proved.
-- Mutants M012 and M031 survive their tests (their rows in `dv/mutants/mutants.tsv`
+- Mutants M012, M031 and M051 survive their tests (their rows in `dv/mutants/mutants.tsv`
   give the reasons). M012 is equivalent by the read-ready rule but not proved, and M031
-  only adds scheduler evaluations, which no test loads enough to see.
+  only adds scheduler evaluations, which no test loads enough to see. M051 sets the
+  shaper's PIR margins at reset to the value that the first check computes anyway, so
+  it only grants a beam decided in the first pass after initialization early, which
+  the specification allows.
 - The specification does not say in which phase of its 6-cycle frame admission
   decides, so the soft reset sweeps take the phase from the last first beat before
   each reset, and no register shows records or entries, so only `top_mc_exhaust`
   shows that they all come back.
 - Line and branch coverage is not measured yet.
-- The simulation checker of class 0 service in the scheduler test allows 6 cycles per
-  beam plus 16, but round robin can pass a beam whose XOFF is set at its turn, so the
-  wait can span two rounds. It passes on the seeds in the suite, which is not a
-  guarantee on others.
-- The scheduler (about 5,400 flops against an allotment of 4,000) and enq (about
-  5,300 against 2,500) are over their rough allotments, though the block is well
-  under its 30,000 flop target.
+- The scheduler (6,890 flops in `make synth TOP=mtm_sched`, against an allotment
+  of 4,000) and enq (about 5,300 against 2,500) are over their rough allotments. With
+  the shaper's 3,192 the two units hold about 10,080 flops against the 7,500
+  they were aimed at. The scheduler's beam level added the beam deficits and weights
+  (about 1,100), the quarantine bits (256) and the three-stage decision (about 250),
+  and only the committed bytes (512), which the shaper keeps, were taken out.
+- A beam whose only queue waits for the queue manager's answers, or whose shaper bits
+  fall for a cycle after a decision while its buckets are full, leaves the PIR tier
+  for a few cycles. The tier holds the current beam for up to 6 cycles, but with one
+  queue per beam at 64 bytes the beam shares of `top_shape_mpps` and `top_shape_wdrr`
+  (known) still miss their 1% limit by up to 40% and 19%. `sched_unit`, whose bits
+  stay set, meets it within 0.3%.
+- The beam weighted DRR keeps a weight register per beam (512 flops) because every
+  beam's test of its head against its deficit plus weight is registered each cycle.
+- `top_softrst_phase_seed2` (known) no longer places its soft resets in all six phases
+  of the admit frame (phase 2 is missed) since the shaper and the beam level changed
+  the timing of the run. Seed 1 still covers all six.
+- `top_shape_jumbo` (known) ends with 15 packets of beam 25 queued: the beam's
+  `sh_pir_ok` bit stays low through 2,000 idle cycles with nothing committed, so the
+  PIR tier never takes the beam again.
 - A whole-top equivalence check does not finish within 15 minutes, so `make
   equiv-units` proves each unit instead.
+- The shaper has 3,192 flops against its allotment of 1,500: the eligibility bits and
+  their margins (642), the committed bytes of the beams (512) and three refill
+  pipelines (about 830). Its ideal-wire slack is -1.29 ns after two attempts (-0.85
+  ns on an earlier RTL), on the 46-bit sum of the refill, where the synthesis turns
+  the carry-select adder back into a ripple chain, and on the link bucket's one-cycle
+  refill and compare.
+- A queue's eligibility is late by up to 1.5 cycles per queue waiting for tokens, so
+  more than 64 waiting queues make it later than the 1 us of the plan (384 cycles with
+  all 256 waiting). A beam's is late by at most 1 us only while charges leave every
+  other cycle of the beam engine free.
+- The shaper charges one close with bytes sent every 2 cycles and holds eight waiting,
+  merging a close into the newest waiting charge of its beam. Closes of alternating
+  beams at more than W/2 + 8 in W cycles (copies of one beat) would overflow its
+  charge FIFO and lose a charge. While the banks synchronize after a commit the
+  limit is W/4 + 8, which copies of 48 bytes or less on alternating beams at line
+  rate can exceed. An assertion flags the overflow; the unit test keeps to the
+  limits, so no test reaches it.
+- After a commit, a rate of 0 or a smaller depth shows in the eligibility bits only
+  when the synchronizing pass reaches the entry, about 2,000 cycles later under full
+  traffic.
