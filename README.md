@@ -135,15 +135,16 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | Mixed unicast and multicast, 128 to 1,500 bytes | 10 Gb/s | 11.16 Gb/s | `make test` (`top_mc_mixed_rate`) |
 | Policer green bytes against its CIR (1.536 Gb/s) under 16 Mpps of 64-byte packets | none stated (RFC 2698 bound: CBS plus 9,216 bytes) | +0.026% (20 of 77,100 bytes) | `make test` (`top_police_rate`) |
 | The same over 150,000 packets | none stated | -0.001% (20 of 1,451,988 bytes) | `make longrun` (`top_police_rate_long`) |
-| Flip-flops | below 30,000 | 26,083 | `make synth` at 1f2f7ff |
-| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | 0.00 ns (-2.67 ns with ideal clock and fan-out wires) | `make synth` at 1f2f7ff |
-| Setup slack after layout, slow corner | 0 or more | -0.16 ns (-0.27 ns and -0.13 ns on earlier RTL) | `make pnr` at 1f2f7ff |
-| Hold slack after layout, fast corner | 0 or more | +0.06 ns | `make pnr` at 1f2f7ff |
-| Router DRC errors | 0 | 0 | `make pnr` at 1f2f7ff |
-| Nets not routed | 0 | 0 of 242,707 | `make pnr` at 1f2f7ff |
-| Units whose synthesized netlist equals their RTL | all | 27 of 27 | `make equiv-units` at 1f2f7ff |
-| Full-top synthesized netlist equal to the RTL | proved | proved in about a minute | `make equiv` at 1f2f7ff |
-| Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`), every control output known from the first cycle after reset | `make gatesim` at 1f2f7ff |
+| Flip-flops | below 30,000 | 30,659 at ff55c30 (missed), 26,083 at 1f2f7ff before the shaper and the beam level | `make synth` |
+| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | -6.50 ns at ff55c30 (-10.68 ns with ideal clock and fan-out wires), 0.00 ns at 1f2f7ff (-2.67 ns) | `make synth` |
+| Setup slack after layout, slow corner | 0 or more | -0.16 ns for the full top at 1f2f7ff (-0.27 ns and -0.13 ns on earlier RTL), -0.45 ns for mtm_sched and -1.00 ns for mtm_shape at ff55c30 | `make pnr`, `make pnr TOP=mtm_sched`, `make pnr TOP=mtm_shape` |
+| Hold slack after layout, fast corner | 0 or more | +0.06 ns for the full top at 1f2f7ff, +0.19 ns for mtm_sched and +0.14 ns for mtm_shape at ff55c30 | the same |
+| Router DRC errors | 0 | 0 in each of the three layouts | the same |
+| Nets not routed | 0 | 0 of 242,707 for the full top at 1f2f7ff, 0 of 99,203 for mtm_sched and 0 of 41,543 for mtm_shape at ff55c30 | the same |
+| Units whose synthesized netlist equals their RTL | all | 32 of 32 at ff55c30, 27 of 27 at 1f2f7ff | `make equiv-units` |
+| Full-top synthesized netlist equal to the RTL | proved | proved at ff55c30 (about 3 minutes) and at 1f2f7ff (about a minute) | `make equiv` |
+| Full-top routed netlist equal to the RTL | proved | ROUTED_RESULT | `make equiv-routed` |
+| Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`) at ff55c30 and at 1f2f7ff, every control output known from the first cycle after reset | `make gatesim` |
 | Flip-flops of the shaper alone | about 1,500 | 3,192 | `make synth TOP=mtm_shape` |
 | Flip-flops of the scheduler alone | about 4,000 | 6,890 | `make synth TOP=mtm_sched` |
 | Setup slack of the scheduler alone at 96 MHz, synthesis layout estimate | 0 or more | +0.02 ns (+0.27 ns with ideal clock and fan-out wires) | `make synth TOP=mtm_sched` |
@@ -156,23 +157,24 @@ the last `make pnr` run routed every net of the full top with no router DRC erro
 met hold at both corners, but missed setup at the slow corner (see the known issues).
 
 The flip-flops of each unit below are counted by instance name in the netlist of the
-full-top `make synth` at 1f2f7ff, and beside them in the netlist of the unit
-synthesized alone by `make equiv-units` (`make synth TOP=<unit>`), which keeps the
-flops that the top's constants and unused outputs remove. One flop sits in the top
-itself.
+full-top `make synth`, and beside them in the netlist of the unit synthesized alone
+by `make equiv-units` (`make synth TOP=<unit>`), which keeps the flops that the top's
+constants and unused outputs remove. At 1f2f7ff one flop sat in the top itself.
 
-| Unit | Flip-flops in the full top | Flip-flops alone |
-|---|---|---|
-| mtm_intake | 1,488 | 1,530 |
-| mtm_admit | 2,792 | 2,808 |
-| mtm_alloc | 1,232 | 1,233 |
-| mtm_enq | 5,342 | 5,478 |
-| mtm_qman | 2,131 | 2,133 |
-| mtm_sched | 5,480 | 5,482 |
-| mtm_deq | 3,074 | 3,077 |
-| mtm_stats | 2,467 | 2,662 |
-| mtm_integ | 707 | 728 |
-| mtm_ctrl | 1,369 | 1,389 |
+| Unit | Full top at ff55c30 | Alone at ff55c30 | Full top at 1f2f7ff | Alone at 1f2f7ff |
+|---|---|---|---|---|
+| mtm_intake | 1,474 | 1,530 | 1,488 | 1,530 |
+| mtm_admit | 2,792 | 2,808 | 2,792 | 2,808 |
+| mtm_alloc | 1,232 | 1,233 | 1,232 | 1,233 |
+| mtm_enq | 5,342 | 5,478 | 5,342 | 5,478 |
+| mtm_qman | 2,130 | 2,133 | 2,131 | 2,133 |
+| mtm_sched | 6,892 | 6,890 | 5,480 | 5,482 |
+| mtm_shape | 3,178 | 3,192 | none | none |
+| mtm_deq | 3,074 | 3,077 | 3,074 | 3,077 |
+| mtm_stats | 2,467 | 2,662 | 2,467 | 2,662 |
+| mtm_integ | 707 | 728 | 707 | 728 |
+| mtm_ctrl | 1,371 | 1,389 | 1,369 | 1,389 |
+| Total | 30,659 | | 26,083 | |
 
 ## Known issues
 
@@ -217,7 +219,7 @@ Known faults and weaknesses:
   idle pass time doubled, and is not measured under full traffic.
 - The policer's decision and refill paths miss 96 MHz with ideal wires: by 0.30 ns in
   `make synth TOP=mtm_intake` and by 2.67 ns in the full-top `make synth` at 1f2f7ff, where they
-  are the worst paths of the block, although the layout estimate meets the clock in
+  were the worst paths of the block before the shaper, although the layout estimate met the clock in
   both. Intake counts 1,530 flops against its allotment of about 1,500.
 - An error log source that raises a second event while its first still waits for the
   log loses it (the overflow flag is set), and a fifth quarantine request while four
@@ -230,7 +232,22 @@ Known faults and weaknesses:
   full-top synthesis at 1f2f7ff reports scheduler paths of about -1.7 ns with ideal
   wires, although its layout estimate meets the clock with no margin. The scheduler
   alone meets the clock with ideal wires since its three-stage decision (+0.27 ns in
-  `make synth TOP=mtm_sched`).
+  `make synth TOP=mtm_sched`), but laid out alone at ff55c30 it misses setup by
+  0.45 ns (9 endpoints, from `u_store.b_beam_reg` to `u_beam.eligible_reg`). The
+  shaper laid out alone at ff55c30 misses by 1.00 ns (67 endpoints), from its queue
+  parameter RAM to the `host_rsp_data` port and by 0.48 ns between registers, from
+  `u_queues.full_reg` to `u_queues.sweep_reg`. Both routed every net with no DRC
+  error and met hold. The full top was not laid out at ff55c30, because its
+  synthesis misses the clock by 6.50 ns.
+- The full top misses the flip-flop target at ff55c30: 30,659 in `make synth`
+  against fewer than 30,000. It had 26,083 at 1f2f7ff, before the shaper (3,178 in
+  the full top) and the beam level of the scheduler (1,412 more) were merged.
+- The full-top `make synth` at ff55c30 misses 96 MHz by 6.50 ns by the layout
+  estimate and by 10.68 ns with ideal wires, on the shaper's queue sweep (a chain
+  through the 256 bits of `u_shape.u_queues.ok_reg` into `sweep_reg`) and its link
+  bucket (`u_shape.link_rate_reg` to `link_ok_reg`). The shaper synthesized alone
+  meets the estimate (+0.01 ns). Because one path misses by far, synthesis relaxes
+  the whole clock, so other paths of the full top may miss as well.
 - The formal proofs run with `make formal` and are not in CI yet. Their depths and
   results are in the verification guide.
 - Mutant M037 (the reset value of the admit other slot's write flag) survives
@@ -266,8 +283,8 @@ Known faults and weaknesses:
 - `top_shape_jumbo` (known) ends with 15 packets of beam 25 queued: the beam's
   `sh_pir_ok` bit stays low through 2,000 idle cycles with nothing committed, so the
   PIR tier never takes the beam again.
-- A whole-top equivalence check does not finish within 15 minutes, so `make
-  equiv-units` proves each unit instead.
+- The routed netlist is not proved equal to the RTL. ROUTED_ISSUE The synthesized
+  netlist of the full top is proved equal by `make equiv` at both commits.
 - The shaper has 3,192 flops against its allotment of 1,500: the eligibility bits and
   their margins (642), the committed bytes of the beams (512) and three refill
   pipelines (about 830). Its ideal-wire slack is -1.29 ns after two attempts (-0.85
