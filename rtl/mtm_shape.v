@@ -52,7 +52,9 @@ module mtm_shape #(
   localparam INT_W = TOKEN_W - FRAC;
   localparam TIME_W = 16;
   localparam LINK_OWED_W = LEN_W + BEAM_W + 2;
-  localparam SUM_W = TOKEN_W + 1;
+  localparam LIMIT_W = INT_W + 1;
+  localparam ROOM_LOW_W = LEN_W;
+  localparam ROOM_HIGH_W = LIMIT_W - ROOM_LOW_W;
 
   localparam [RATE_W-1:0] RESET_RATE = {RATE_W{1'b1}};
   localparam [DEPTH_W-1:0] RESET_DEPTH = 24'd16384;
@@ -202,11 +204,15 @@ module mtm_shape #(
     end
   end
 
-  // Link parameters in flops; a commit copies the shadow into the active set
+  // Link parameters in flops; a commit copies the shadow into the active set.
+  // The depth change that a commit would make is kept ready for the bucket, its
+  // low and high parts apart, as the bucket's room is kept.
   reg [RATE_W-1:0] link_rate_reg;
   reg [DEPTH_W-1:0] link_depth_reg;
   reg [RATE_W-1:0] link_shadow_rate_reg;
   reg [DEPTH_W-1:0] link_shadow_depth_reg;
+  reg [ROOM_LOW_W:0] link_change_low_reg;
+  reg [ROOM_HIGH_W-1:0] link_change_high_reg;
   wire link_locked = shadow_locked || commit_pulse;
   wire link_access = take && request_code == `MTM_RC_OK && table_link;
   wire link_write = link_access && op_write && !link_locked;
@@ -217,44 +223,128 @@ module mtm_shape #(
       link_depth_reg        <= RESET_DEPTH;
       link_shadow_rate_reg  <= RESET_RATE;
       link_shadow_depth_reg <= RESET_DEPTH;
+      link_change_low_reg   <= {(ROOM_LOW_W + 1) {1'b0}};
+      link_change_high_reg  <= {ROOM_HIGH_W{1'b0}};
     end else begin
       if (commit_pulse) begin
-        link_rate_reg  <= link_shadow_rate_reg;
-        link_depth_reg <= link_shadow_depth_reg;
+        link_rate_reg         <= link_shadow_rate_reg;
+        link_depth_reg        <= link_shadow_depth_reg;
+        link_change_low_reg   <= {(ROOM_LOW_W + 1) {1'b0}};
+        link_change_high_reg  <= {ROOM_HIGH_W{1'b0}};
       end
       if (link_write && host_req_field == `MTM_FLD_SHL_RATE) begin
         link_shadow_rate_reg <= host_value;
       end
       if (link_write && host_req_field == `MTM_FLD_SHL_DEPTH) begin
         link_shadow_depth_reg <= host_value;
+        link_change_low_reg <= {1'b0, host_value[ROOM_LOW_W-1:0]} -
+            {1'b0, link_depth_reg[ROOM_LOW_W-1:0]};
+        link_change_high_reg <= {{(LIMIT_W - DEPTH_W) {1'b0}}, host_value[DEPTH_W-1:ROOM_LOW_W]} -
+            {{(LIMIT_W - DEPTH_W) {1'b0}}, link_depth_reg[DEPTH_W-1:ROOM_LOW_W]};
       end
     end
   end
 
-  // Refill the link bucket every cycle and charge it as each copy closes
-  reg signed [TOKEN_W-1:0] link_tokens_reg;
+  // Refill the link bucket every cycle and charge it as each copy closes. The
+  // bucket is kept as its whole bytes below the depth (the room) and the
+  // fraction that the next refill will leave, with its carry. The charge and the
+  // cap have no fraction bits, so the carry is ready at the clock edge.
+  //
+  // The room is split into a low part of ROOM_LOW_W bits and a high part, and
+  // the carry between them is added to the high part a cycle later, because
+  // the full-width sum is too slow for one cycle. The room is then
+  // (high + pending carry) * 2^ROOM_LOW_W + low.
+  localparam LOW_SUM_W = ROOM_LOW_W + 3;
+  localparam PENDING_W = LOW_SUM_W - ROOM_LOW_W;
+  localparam STEP_W = RATE_W - FRAC + 2;
+
+  reg signed [ROOM_HIGH_W-1:0] link_high_reg;
+  reg [ROOM_LOW_W-1:0] link_low_reg;
+  reg signed [PENDING_W-1:0] link_pending_reg;
+  reg [FRAC:0] link_fraction_sum_reg;
   reg [LINK_OWED_W-1:0] link_owed_reg;
   reg link_ok_reg;
 
-  wire signed [SUM_W-1:0] link_sum = {link_tokens_reg[TOKEN_W-1], link_tokens_reg} + $signed(
-      {{(SUM_W - RATE_W) {1'b0}}, link_rate_reg}
-  );
-  wire signed [SUM_W-1:0] link_cap = $signed(
-      {{(SUM_W - DEPTH_W - FRAC) {1'b0}}, link_depth_reg, {FRAC{1'b0}}}
-  );
-  wire signed [SUM_W-1:0] link_capped = (link_sum > link_cap) ? link_cap : link_sum;
+  wire link_carry = link_fraction_sum_reg[FRAC];
   wire [LEN_W-1:0] link_charge = sc_valid_reg ? sc_sent_reg : {LEN_W{1'b0}};
-  wire signed [SUM_W-1:0] link_next = link_capped - $signed(
-      {{(SUM_W - LEN_W - FRAC) {1'b0}}, link_charge, {FRAC{1'b0}}}
-  );
+
+  // Test the true high part for zero and sign against the pending carry
+  wire pending_zero = link_pending_reg == {PENDING_W{1'b0}};
+  wire pending_one = link_pending_reg == {{(PENDING_W - 1) {1'b0}}, 1'b1};
+  wire pending_two = link_pending_reg == {{(PENDING_W - 2) {1'b0}}, 2'b10};
+  wire pending_minus = link_pending_reg == {PENDING_W{1'b1}};
+  wire pending_minus_two = link_pending_reg == {{(PENDING_W - 1) {1'b1}}, 1'b0};
+  wire high_zero = link_high_reg == {ROOM_HIGH_W{1'b0}};
+  wire high_minus_one = link_high_reg == {ROOM_HIGH_W{1'b1}};
+  wire high_minus_two = link_high_reg == {{(ROOM_HIGH_W - 1) {1'b1}}, 1'b0};
+  wire high_one = link_high_reg == {{(ROOM_HIGH_W - 1) {1'b0}}, 1'b1};
+  wire high_two = link_high_reg == {{(ROOM_HIGH_W - 2) {1'b0}}, 2'b10};
+  wire high_negative = link_high_reg[ROOM_HIGH_W-1];
+  wire true_high_zero = (pending_zero && high_zero) || (pending_one && high_minus_one) ||
+      (pending_two && high_minus_two) || (pending_minus && high_one) ||
+      (pending_minus_two && high_two);
+  wire true_high_negative = (pending_zero && high_negative) ||
+      (pending_one && high_negative && !high_minus_one) ||
+      (pending_two && high_negative && !high_minus_one && !high_minus_two) ||
+      (pending_minus && (high_negative || high_zero)) ||
+      (pending_minus_two && (high_negative || high_zero || high_one));
+
+  // Cap when the room is below the refill's whole bytes, or equal with a
+  // fraction left
+  wire link_fraction_left = link_fraction_sum_reg[FRAC-1:0] != {FRAC{1'b0}};
+  wire [STEP_W-1:0] low_over_rate = {1'b0, link_low_reg[STEP_W-2:0]} -
+      {2'b00, link_rate_reg[RATE_W-1:FRAC]};
+  wire low_small = link_low_reg[ROOM_LOW_W-1:STEP_W-1] == {(ROOM_LOW_W - STEP_W + 1) {1'b0}};
+  wire low_below = low_over_rate[STEP_W-1] ||
+      (low_over_rate == {STEP_W{1'b0}} && (link_carry || link_fraction_left)) ||
+      (low_over_rate == {{(STEP_W - 1) {1'b0}}, 1'b1} && link_carry && link_fraction_left);
+  wire link_over = true_high_negative || (true_high_zero && low_small && low_below);
+
+  // Take the refill off the room and add the charge, and for a commit the
+  // change of depth
+  wire [ROOM_LOW_W:0] change_low = commit_pulse ? link_change_low_reg : {(ROOM_LOW_W + 1) {1'b0}};
+  wire [ROOM_HIGH_W-1:0] change_high = commit_pulse ? link_change_high_reg : {ROOM_HIGH_W{1'b0}};
+  wire [LOW_SUM_W-1:0] low_base = link_over ? {LOW_SUM_W{1'b0}} :
+      {{(LOW_SUM_W - ROOM_LOW_W) {1'b0}}, link_low_reg};
+  wire [LOW_SUM_W-1:0] low_refill = link_over ? {LOW_SUM_W{1'b0}} :
+      ~{{(LOW_SUM_W - RATE_W + FRAC) {1'b0}}, link_rate_reg[RATE_W-1:FRAC]};
+  wire [LOW_SUM_W-1:0] low_charge = {{(LOW_SUM_W - LEN_W) {1'b0}}, link_charge};
+  wire [LOW_SUM_W-1:0] low_change = {{(LOW_SUM_W - ROOM_LOW_W - 1) {change_low[ROOM_LOW_W]}}, change_low};
+  wire low_carry_in = !link_over && !link_carry;
+  wire [LOW_SUM_W-1:0] low_sum = low_base + low_refill + low_charge + low_change +
+      {{(LOW_SUM_W - 1) {1'b0}}, low_carry_in};
+  wire [ROOM_HIGH_W-1:0] high_base = link_over ? {ROOM_HIGH_W{1'b0}} :
+      link_high_reg + {{(ROOM_HIGH_W - PENDING_W) {link_pending_reg[PENDING_W-1]}}, link_pending_reg};
+  wire [ROOM_HIGH_W-1:0] high_next = high_base + change_high;
+
+  // Fraction and step, with the new rate from a commit on
+  wire [FRAC-1:0] link_fraction_next = link_over ? {FRAC{1'b0}} : link_fraction_sum_reg[FRAC-1:0];
+  wire [FRAC:0] link_sum_active = {1'b0, link_fraction_next} + {1'b0, link_rate_reg[FRAC-1:0]};
+  wire [FRAC:0] link_sum_shadow = {1'b0, link_fraction_next} +
+      {1'b0, link_shadow_rate_reg[FRAC-1:0]};
+  wire [FRAC:0] link_sum_next = commit_pulse ? link_sum_shadow : link_sum_active;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      link_tokens_reg <= $signed({{(TOKEN_W - DEPTH_W - FRAC) {1'b0}}, RESET_DEPTH, {FRAC{1'b0}}});
+      link_high_reg         <= {ROOM_HIGH_W{1'b0}};
+      link_low_reg          <= {ROOM_LOW_W{1'b0}};
+      link_pending_reg      <= {PENDING_W{1'b0}};
+      link_fraction_sum_reg <= {1'b0, RESET_RATE[FRAC-1:0]};
     end else begin
-      link_tokens_reg <= link_next[TOKEN_W-1:0];
+      link_high_reg         <= high_next;
+      link_low_reg          <= low_sum[ROOM_LOW_W-1:0];
+      link_pending_reg      <= low_sum[LOW_SUM_W-1:ROOM_LOW_W];
+      link_fraction_sum_reg <= link_sum_next;
     end
   end
+
+  // Rebuild the bucket for a read
+  wire [LIMIT_W-1:0] link_depth_wide = {{(LIMIT_W - DEPTH_W) {1'b0}}, link_depth_reg};
+  wire [LIMIT_W-1:0] link_room = {link_high_reg, link_low_reg} +
+      {{(ROOM_HIGH_W - PENDING_W) {link_pending_reg[PENDING_W-1]}}, link_pending_reg, {ROOM_LOW_W{1'b0}}};
+  wire [LIMIT_W-1:0] link_whole = link_depth_wide - link_room;
+  wire [FRAC-1:0] link_fraction = link_fraction_sum_reg[FRAC-1:0] - link_rate_reg[FRAC-1:0];
+  wire [TOKEN_W-1:0] link_tokens = {link_whole[INT_W-1:0], link_fraction};
 
   wire [LINK_OWED_W-1:0] link_owed_next = link_owed_reg +
       (dc_valid_reg ? {{(LINK_OWED_W - LEN_W) {1'b0}}, dc_length_reg} : {LINK_OWED_W{1'b0}}) -
@@ -268,18 +358,38 @@ module mtm_shape #(
     end
   end
 
-  wire unused_ok = &{1'b0, link_next[SUM_W-1]};
+  // Compare the bucket before this cycle's refill and charge with the committed
+  // bytes before this cycle's close, so that the compare needs neither sum. The
+  // bucket loses at most the bytes sent, and the committed bytes the copy's
+  // length, so the bit is never early, and it is late by one cycle.
+  wire [LIMIT_W-1:0] spare_term0 = link_depth_wide;
+  wire [LIMIT_W-1:0] spare_term1 = ~{link_high_reg, link_low_reg};
+  wire [LIMIT_W-1:0] spare_term2 = ~{{(ROOM_HIGH_W - PENDING_W) {link_pending_reg[PENDING_W-1]}},
+      link_pending_reg, {ROOM_LOW_W{1'b0}}};
+  wire [LIMIT_W-1:0] spare_term3 = ~{{(LIMIT_W - LINK_OWED_W) {1'b0}}, link_owed_reg};
+  wire [LIMIT_W-1:0] spare_term4 = ~{{(LIMIT_W - LEN_W) {1'b0}}, dc_valid_reg ? dc_length_reg : {LEN_W{1'b0}}};
+  wire [LIMIT_W-1:0] spare_save0 = spare_term0 ^ spare_term1 ^ spare_term2;
+  wire [LIMIT_W-1:0] spare_major0 = (spare_term0 & spare_term1) | (spare_term0 & spare_term2) |
+      (spare_term1 & spare_term2);
+  wire [LIMIT_W-1:0] spare_carry0 = {spare_major0[LIMIT_W-2:0], 1'b1};
+  wire [LIMIT_W-1:0] spare_save1 = spare_save0 ^ spare_carry0 ^ spare_term3;
+  wire [LIMIT_W-1:0] spare_major1 = (spare_save0 & spare_carry0) | (spare_save0 & spare_term3) |
+      (spare_carry0 & spare_term3);
+  wire [LIMIT_W-1:0] spare_carry1 = {spare_major1[LIMIT_W-2:0], 1'b1};
+  wire [LIMIT_W-1:0] spare_save2 = spare_save1 ^ spare_carry1 ^ spare_term4;
+  wire [LIMIT_W-1:0] spare_major2 = (spare_save1 & spare_carry1) | (spare_save1 & spare_term4) |
+      (spare_carry1 & spare_term4);
+  wire [LIMIT_W-1:0] link_spare = spare_save2 + {spare_major2[LIMIT_W-2:0], 1'b1} +
+      {{(LIMIT_W - 1) {1'b0}}, 1'b1};
 
-  // Compare the bucket and the committed bytes as they will stand after this
-  // cycle, so that the bit is ready in the cycle after the decision is taken
-  wire signed [INT_W-1:0] link_whole = link_next[TOKEN_W-1:FRAC];
+  wire unused_ok = &{1'b0, link_whole[LIMIT_W-1], spare_major0[LIMIT_W-1], spare_major1[LIMIT_W-1],
+      spare_major2[LIMIT_W-1]};
 
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
       link_ok_reg <= 1'b0;
     end else begin
-      link_ok_reg <= link_rate_reg != {RATE_W{1'b0}} &&
-          link_whole >= $signed({{(INT_W - LINK_OWED_W) {1'b0}}, link_owed_next});
+      link_ok_reg <= link_rate_reg != {RATE_W{1'b0}} && !link_spare[LIMIT_W-1];
     end
   end
 
@@ -365,7 +475,7 @@ module mtm_shape #(
     case (host_req_field)
       `MTM_FLD_SHL_RATE:  link_read = {{(TOKEN_W - RATE_W) {1'b0}}, link_shadow_rate_reg};
       `MTM_FLD_SHL_DEPTH: link_read = {{(TOKEN_W - DEPTH_W) {1'b0}}, link_shadow_depth_reg};
-      default:            link_read = link_tokens_reg;
+      default:            link_read = link_tokens;
     endcase
   end
 
