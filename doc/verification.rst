@@ -1366,5 +1366,6 @@ control output and the reference model accepts the scenario's result.
 example of the reference documents). At 1f2f7ff it passed in about 11 seconds,
 58,461 cycles after reset, with every control output known from the first
 cycle after reset.
-At ff55c30, with the shaper and the beam level of the scheduler, it passed again,
-58,490 cycles after reset, with every control output known from the first cycle.
+At ff55c30, with the shaper and the beam level of the scheduler, and at 46906dd it
+passed again, 58,490 cycles after reset, with every control output known from the
+first cycle.

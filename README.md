@@ -145,45 +145,46 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | Mixed unicast and multicast, 128 to 1,500 bytes | 10 Gb/s | 11.16 Gb/s | `make test` (`top_mc_mixed_rate`) |
 | Policer green bytes against its CIR (1.536 Gb/s) under 16 Mpps of 64-byte packets | none stated (RFC 2698 bound: CBS plus 9,216 bytes) | +0.026% (20 of 77,100 bytes) | `make test` (`top_police_rate`) |
 | The same over 150,000 packets | none stated | -0.001% (20 of 1,451,988 bytes) | `make longrun` (`top_police_rate_long`) |
-| Flip-flops | below 30,000 | 30,659 at ff55c30 (missed), 26,083 at 1f2f7ff before the shaper and the beam level | `make synth` |
-| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | -6.50 ns at ff55c30 (-10.68 ns with ideal clock and fan-out wires), 0.00 ns at 1f2f7ff (-2.67 ns) | `make synth` |
-| Setup slack after layout, slow corner | 0 or more | -0.16 ns for the full top at 1f2f7ff (-0.27 ns and -0.13 ns on earlier RTL), -0.45 ns for mtm_sched and -1.00 ns for mtm_shape at ff55c30 | `make pnr`, `make pnr TOP=mtm_sched`, `make pnr TOP=mtm_shape` |
-| Hold slack after layout, fast corner | 0 or more | +0.06 ns for the full top at 1f2f7ff, +0.19 ns for mtm_sched and +0.14 ns for mtm_shape at ff55c30 | the same |
-| Router DRC errors | 0 | 0 in each of the three layouts | the same |
-| Nets not routed | 0 | 0 of 242,707 for the full top at 1f2f7ff, 0 of 99,203 for mtm_sched and 0 of 41,543 for mtm_shape at ff55c30 | the same |
-| Units whose synthesized netlist equals their RTL | all | 32 of 32 at ff55c30, 27 of 27 at 1f2f7ff | `make equiv-units` |
-| Full-top synthesized netlist equal to the RTL | proved | proved at ff55c30 (about 3 minutes) and at 1f2f7ff (about a minute) | `make equiv` |
-| Full-top routed netlist equal to the RTL | proved | ROUTED_RESULT | `make equiv-routed` |
-| Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`) at ff55c30 and at 1f2f7ff, every control output known from the first cycle after reset | `make gatesim` |
+| Flip-flops | below 30,000 | 27,671 at 46906dd, 30,659 at ff55c30 (missed), 26,083 at 1f2f7ff before the shaper and the beam level | `make synth` |
+| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +0.07 ns at 46906dd (-2.03 ns with ideal clock and fan-out wires), -6.50 ns at ff55c30 (-10.68 ns), 0.00 ns at 1f2f7ff (-2.67 ns) | `make synth` |
+| Setup slack after layout, slow corner | 0 or more | -1.13 ns for the full top at 46906dd, -0.16 ns at 1f2f7ff (-0.27 ns and -0.13 ns on earlier RTL), -0.45 ns for mtm_sched and -1.00 ns for mtm_shape at ff55c30 | `make pnr`, `make pnr TOP=mtm_sched`, `make pnr TOP=mtm_shape` |
+| Hold slack after layout, fast corner | 0 or more | +0.10 ns for the full top at 46906dd, +0.06 ns at 1f2f7ff, +0.19 ns for mtm_sched and +0.14 ns for mtm_shape at ff55c30 | the same |
+| Router DRC errors | 0 | 0 in each of the four layouts | the same |
+| Nets not routed | 0 | 0 of 287,802 for the full top at 46906dd, 0 of 242,707 at 1f2f7ff, 0 of 99,203 for mtm_sched and 0 of 41,543 for mtm_shape at ff55c30 | the same |
+| Units whose synthesized netlist equals their RTL | all | 32 of 32 at 46906dd and at ff55c30, 27 of 27 at 1f2f7ff | `make equiv-units` |
+| Full-top synthesized netlist equal to the RTL | proved | proved at 46906dd, ff55c30 and 1f2f7ff (one to three minutes each) | `make equiv` |
+| Full-top routed netlist equal to the RTL | proved | not proved: no answer for the full top at 1f2f7ff (stopped after 36 minutes) | `make equiv-routed` |
+| Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`) at 46906dd, ff55c30 and 1f2f7ff, every control output known from the first cycle after reset | `make gatesim` |
 | Flip-flops of the shaper alone | about 1,500 | 3,289 | `make synth TOP=mtm_shape` |
 | Flip-flops of the scheduler alone | about 4,000 | 6,890 | `make synth TOP=mtm_sched` |
 | Setup slack of the scheduler alone at 96 MHz, synthesis layout estimate | 0 or more | +0.02 ns (+0.27 ns with ideal clock and fan-out wires) | `make synth TOP=mtm_sched` |
 | Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +0.02 ns (-0.15 ns with ideal clock and fan-out wires) | `make synth TOP=mtm_shape` |
 | Beam rate against its PIR, unit level, 2 to 5 bytes a cycle | within 0.5% | within 0.25% | `make test` (`shape_unit_rates`) |
 
-The layout rows come from the last `make pnr` run, which predates the shaper, the beam
-level, the policers, statistics and integrity; `make pnr` and `make equiv` run outside
-CI.
+The commit of each figure in the synthesis, layout and equivalence rows is that of
+the RTL measured. 46906dd holds the complete block. ff55c30 has the shaper and the
+beam level before the shaper's two-level queue search and the writer's queue in RAM,
+and 1f2f7ff has neither. These targets run outside CI.
 
 The flip-flops of each unit below are counted by instance name in the netlist of the
 full-top `make synth`, and beside them in the netlist of the unit synthesized alone
 by `make equiv-units` (`make synth TOP=<unit>`), which keeps the flops that the top's
 constants and unused outputs remove. At 1f2f7ff one flop sat in the top itself.
 
-| Unit | Full top at ff55c30 | Alone at ff55c30 | Full top at 1f2f7ff | Alone at 1f2f7ff |
+| Unit | Full top at 46906dd | Alone at 46906dd | Full top at ff55c30 | Full top at 1f2f7ff |
 |---|---|---|---|---|
-| mtm_intake | 1,474 | 1,530 | 1,488 | 1,530 |
-| mtm_admit | 2,792 | 2,808 | 2,792 | 2,808 |
-| mtm_alloc | 1,232 | 1,233 | 1,232 | 1,233 |
-| mtm_enq | 5,342 | 5,478 | 5,342 | 5,478 |
-| mtm_qman | 2,130 | 2,133 | 2,131 | 2,133 |
-| mtm_sched | 6,892 | 6,890 | 5,480 | 5,482 |
-| mtm_shape | 3,178 | 3,192 | none | none |
-| mtm_deq | 3,074 | 3,077 | 3,074 | 3,077 |
-| mtm_stats | 2,467 | 2,662 | 2,467 | 2,662 |
-| mtm_integ | 707 | 728 | 707 | 728 |
-| mtm_ctrl | 1,371 | 1,389 | 1,369 | 1,389 |
-| Total | 30,659 | | 26,083 | |
+| mtm_intake | 1,474 | 1,530 | 1,474 | 1,488 |
+| mtm_admit | 2,792 | 2,808 | 2,792 | 2,792 |
+| mtm_alloc | 1,232 | 1,233 | 1,232 | 1,232 |
+| mtm_enq | 2,263 | 2,300 | 5,342 | 5,342 |
+| mtm_qman | 2,130 | 2,133 | 2,130 | 2,131 |
+| mtm_sched | 6,893 | 6,890 | 6,892 | 5,480 |
+| mtm_shape | 3,275 | 3,289 | 3,178 | none |
+| mtm_deq | 3,076 | 3,077 | 3,074 | 3,074 |
+| mtm_stats | 2,458 | 2,662 | 2,467 | 2,467 |
+| mtm_integ | 707 | 728 | 707 | 707 |
+| mtm_ctrl | 1,371 | 1,389 | 1,371 | 1,369 |
+| Total | 27,671 |  | 30,659 | 26,083 |
 
 ## Known issues
 
@@ -194,6 +195,12 @@ or reading.
 
 Missed targets:
 
+- `make pnr` of the full top at 46906dd misses setup at the slow corner by 1.13 ns
+  (963 endpoints, -275 ns in all), worst from `u_qman.event_data_reg` to
+  `u_sched.u_store.b_class_reg`. It routed every net with no DRC error and met hold
+  at the fast corner (+0.10 ns). The best layout so far is the full top at 1f2f7ff,
+  which missed by 0.16 ns before the shaper and the beam level. Laid out alone at
+  ff55c30, the scheduler missed by 0.45 ns and the shaper by 1.00 ns.
 - The full top misses 96 MHz with ideal clock and fan-out wires by 2.03 ns in
   `make synth`, on the policer's refill and compare (`u_intake.u_policer`), after two
   attempts at that path (carry-save refill, then a parallel-prefix adder). The layout
@@ -269,5 +276,8 @@ Weaknesses:
   and M040 are equivalent by reasoning but not proved, M031 only adds scheduler
   evaluations, and M051 only grants a beam early in the first pass after
   initialization, which the specification allows.
-- A whole-top equivalence check does not finish within 15 minutes, so `make
-  equiv-units` proves each unit instead.
+- The routed netlist is not proved equal to the RTL. `make equiv-routed` on the full
+  top at 1f2f7ff was stopped undecided after 36 minutes, and the same check without
+  the reset ended with no answer after 23 minutes, with 1,415 registers unpaired. It
+  was not run at the later commits. The synthesized netlist of the full top is proved
+  equal by `make equiv` at every commit measured.
