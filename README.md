@@ -214,7 +214,7 @@ Missed targets:
   against its deficit plus weight is registered each cycle. The shaper keeps its
   eligibility and margin bits (642), the committed bytes of the beams (512) and three
   refill pipelines (about 880) in flops. mtm_admit has 2,808 (allotment 2,000),
-  mtm_stats 2,662 (2,500), intake 1,530 (1,500), and enq is over its allotment too.
+  mtm_stats 2,662 (2,500) and intake 1,530 (1,500).
 - Beam weighted DRR with one queue per beam: a beam whose only queue waits for the
   queue manager's answer leaves the PIR tier for a few cycles, so `top_shape_wdrr`
   measures shares up to 19% off their weights (limit 1%). A rule that lets the tier
