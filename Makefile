@@ -43,8 +43,8 @@ MODEL_CFLAGS := -O2 -mcx16
 	formal mutants pnr equiv equiv-units clean longrun
 
 help:
-	@echo "CI targets:    lint elab test mutants"
-	@echo "Other targets: coverage synth model formal pnr equiv equiv-units clean"
+	@echo "CI targets:    lint elab test mutants formal coverage"
+	@echo "Other targets: synth model pnr equiv equiv-units equiv-routed gatesim clean"
 	@echo "               longrun (the long runs of dv/tests_long.list)"
 	@echo "Settings:      TESTS='<name> ...' runs those tests, JOBS=<n>"
 	@echo "               PROOFS='<name> ...' runs those proofs of dv/formal"
