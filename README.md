@@ -155,6 +155,7 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | Full-top synthesized netlist equal to the RTL | proved | proved at 46906dd, ff55c30 and 1f2f7ff (one to three minutes each) | `make equiv` |
 | Full-top routed netlist equal to the RTL | proved | not proved: no answer for the full top at 1f2f7ff (stopped after 36 minutes) | `make equiv-routed` |
 | Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`) at 46906dd, ff55c30 and 1f2f7ff, every control output known from the first cycle after reset | `make gatesim` |
+| Line and branch coverage of the RTL by the passing tests | 90% each, every cover point hit | 100.0% of 904 lines, 99.6% of 1,814 branches, every cover point hit | `make coverage` |
 | Flip-flops of the shaper alone | about 1,500 | 3,289 | `make synth TOP=mtm_shape` |
 | Flip-flops of the scheduler alone | about 4,000 | 6,890 | `make synth TOP=mtm_sched` |
 | Setup slack of the scheduler alone at 96 MHz, synthesis layout estimate | 0 or more | +0.02 ns (+0.27 ns with ideal clock and fan-out wires) | `make synth TOP=mtm_sched` |
