@@ -24,7 +24,6 @@ module mtm_fifo_ram #(
   reg [PTR_W-1:0] write_ptr_reg;
   reg [PTR_W-1:0] read_ptr_reg;
   reg [COUNT_W-1:0] count_reg;
-  reg [COUNT_W-1:0] stored_reg;
   reg full_reg;
   reg head_valid_reg;
   reg read_pending_reg;
@@ -36,12 +35,13 @@ module mtm_fifo_ram #(
 
   // Read the next word while the head is empty or leaves. The word is copied into a
   // head register a cycle after the read, so that no path starts at the macro output.
-  wire fetch = (stored_reg != {COUNT_W{1'b0}}) && !read_pending_reg && (!head_valid_reg || pop);
+  // A word is in the RAM when the count exceeds the head and no read is pending.
+  wire [COUNT_W-1:0] outside_ram = {{(COUNT_W - 1) {1'b0}}, head_valid_reg};
+  wire fetch = !read_pending_reg && (count_reg > outside_ram) && (!head_valid_reg || pop);
 
   wire [PTR_W-1:0] write_ptr_next = (write_ptr_reg == LAST_SLOT) ? {PTR_W{1'b0}} : write_ptr_reg + 1'b1;
   wire [PTR_W-1:0] read_ptr_next = (read_ptr_reg == LAST_SLOT) ? {PTR_W{1'b0}} : read_ptr_reg + 1'b1;
   reg [COUNT_W-1:0] count_next;
-  reg [COUNT_W-1:0] stored_next;
 
   always @(*) begin
     count_next = count_reg;
@@ -49,13 +49,6 @@ module mtm_fifo_ram #(
       count_next = count_reg + 1'b1;
     end else if (pop && !push) begin
       count_next = count_reg - 1'b1;
-    end
-
-    stored_next = stored_reg;
-    if (push && !fetch) begin
-      stored_next = stored_reg + 1'b1;
-    end else if (fetch && !push) begin
-      stored_next = stored_reg - 1'b1;
     end
   end
 
@@ -65,7 +58,6 @@ module mtm_fifo_ram #(
       write_ptr_reg  <= {PTR_W{1'b0}};
       read_ptr_reg   <= {PTR_W{1'b0}};
       count_reg      <= {COUNT_W{1'b0}};
-      stored_reg     <= {COUNT_W{1'b0}};
       full_reg         <= 1'b0;
       head_valid_reg   <= 1'b0;
       read_pending_reg <= 1'b0;
@@ -77,7 +69,6 @@ module mtm_fifo_ram #(
         read_ptr_reg <= read_ptr_next;
       end
       count_reg      <= count_next;
-      stored_reg     <= stored_next;
       full_reg       <= (count_next == FULL_COUNT);
       read_pending_reg <= fetch;
       head_valid_reg   <= read_pending_reg || (head_valid_reg && !pop);
