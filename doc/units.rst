@@ -161,9 +161,26 @@ The scheduler sends one ``dc_valid`` pulse per decision, with ``dc_queue`` and
 to the committed bytes of the beam and of the link. On each ``sc_valid`` pulse from
 deq it charges the beam's CIR and PIR buckets and the link bucket with ``sc_sent``
 and removes ``sc_length`` from the committed bytes. A close with ``sc_sent`` of 0 is
-a release without a charge. Closes with bytes sent may come in any cycle. Counting a
-run of closes of one beam once, there must be at most W/2 + 8 of them in any window
-of W cycles, and W/4 + 8 while ``shadow_busy`` bit 0 is set.
+a release without a charge. Closes with bytes sent may come in any cycle, and the
+charge slots below bound how many can wait.
+
+Charge slots (shape and deq)
+----------------------------
+
+The shaper keeps each close that charges bytes (``sc_valid`` with a nonzero
+``sc_sent``) in one of ``MTM_CHARGE_SLOTS`` (8) charge slots until its beam engine
+has applied it, and deq never lets a close find every slot taken. deq holds a count
+of free slots, set to ``MTM_CHARGE_SLOTS`` by ``rst_n`` and by ``dp_rst``. It presents
+the first beat of a copy on m_axis only while the count is above zero, and takes one
+slot in the cycle that it first raises TVALID for that beat. A copy whose first beat
+never left takes no slot, and its close carries an ``sc_sent`` of 0.
+
+The shaper returns slots on ``ch_free_count`` (``MTM_CHARGE_FREE_W`` bits, from a
+flop), the number of slots freed in the previous cycle: one for a close that merged
+into a waiting charge of its beam, and one for each charge that left the FIFO. A
+close with ``sc_sent`` of 0 takes no slot and returns none. ``dp_rst`` empties the
+slots, and ``ch_free_count`` is 0 in the cycle after it, so both counts start again
+together.
 
 The shaper drives ``sh_queue_ok``, ``sh_cir_ok``, ``sh_pir_ok`` and ``sh_link_ok``
 from flops. Each bit counts every decision whose ``dc_valid`` came two or more cycles

@@ -19,6 +19,10 @@
 `define MTM_AXIL_ADDR_W 12
 `define MTM_BUF_COUNT_W 6
 
+// Charge slots of the shaper that deq reserves, and the width of their return count
+`define MTM_CHARGE_SLOTS 8
+`define MTM_CHARGE_FREE_W 2
+
 // Full-size parameter defaults
 `define MTM_QUEUE_W 8
 `define MTM_BEAM_W 5
