@@ -164,6 +164,29 @@ def xoff_headroom(evaluation):
     return results
 
 
+def measure_beat_rises(evaluation, words):
+    """headroom <beam> <n>: n or more rises raised on a beat, each with bytes to measure"""
+    beam, wanted = int(words[1]), int(words[2])
+    lines = [line for line in evaluation.lines if line.tdest == beam]
+    rises = [cycle for cycle, mask in evaluation.logs.xoff_beats if (mask >> beam) & 1
+             and not evaluation.xoff.held(beam, cycle - 1)]
+    episodes = dict(evaluation.xoff.rises(beam))
+    measured = []
+    for rise in rises:
+        fall = episodes.get(rise)
+        sent = 0 if fall is None else sum(bytes_within(line, rise, fall) for line in lines)
+        if sent == 0:
+            return False, ("headroom beam %d: the rise at cycle %d has nothing to measure"
+                           % (beam, rise))
+        measured.append(sent)
+    if len(measured) < wanted:
+        return False, "headroom beam %d: %d rises on a beat, at least %d needed" % (
+            beam, len(measured), wanted)
+    return True, ("headroom beam %d: %d rises on a beat, %d to %d bytes after them, limit %d"
+                  % (beam, len(measured), min(measured), max(measured),
+                     model.UNFINISHED_LIMIT))
+
+
 def measure_wred(evaluation, words):
     """Selections of one queue and color against the mean WRED probability"""
     queue, color = int(words[1]), int(words[2])
@@ -349,6 +372,8 @@ def run_checks(evaluation, differences):
                 passed, text = measure_police_rate(evaluation, words)
             elif kind == "green_tail":
                 passed, text = measure_green_tail(evaluation, words)
+            elif kind == "headroom" and len(words) > 2:
+                passed, text = measure_beat_rises(evaluation, words)
             elif kind == "headroom":
                 beam = int(words[1])
                 sent, rise = headroom.get(beam, (0, None))

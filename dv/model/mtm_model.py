@@ -557,11 +557,14 @@ def read_numbers(path, columns):
 
 
 def read_xoff(path):
+    """(cycle, mask, raised by the sink on a beat) of every line of xoff.txt"""
     changes = []
     for number, words in read_numbers(path, 2):
         try:
-            changes.append((int(words[0]), int(words[1], 16)))
+            changes.append((int(words[0]), int(words[1], 16), words[2:] == ["beat"]))
         except ValueError:
+            raise ScenarioError("%s:%d: cannot parse the line" % (path, number))
+        if words[2:] not in ([], ["beat"]):
             raise ScenarioError("%s:%d: cannot parse the line" % (path, number))
     return changes
 
@@ -764,7 +767,12 @@ class RunLogs:
         self.counters = read_counters(os.path.join(folder, "counters.txt"))
         self.arrivals = [int(words[0]) for _, words in
                          read_numbers(os.path.join(folder, "arrivals.txt"), 1)]
-        self.xoff = read_xoff(os.path.join(folder, "xoff.txt"))
+        # Lines of xoff commands time the host, and the sink's own rises join them in
+        # the XOFF history
+        changes = read_xoff(os.path.join(folder, "xoff.txt"))
+        self.xoff_all = [(cycle, mask) for cycle, mask, _ in changes]
+        self.xoff = [(cycle, mask) for cycle, mask, beat in changes if not beat]
+        self.xoff_beats = [(cycle, mask) for cycle, mask, beat in changes if beat]
         self.resets = read_resets(os.path.join(folder, "resets.txt"))
         runs = os.path.join(folder, "runs.txt")
         self.runs = read_runs(runs) if os.path.exists(runs) else None
@@ -855,7 +863,7 @@ class Evaluation:
         self.problems = []
         self.notes = []
         self.lives = [Life(packet) for packet in scenario.packets]
-        self.xoff = XoffHistory(logs.xoff)
+        self.xoff = XoffHistory(logs.xoff_all)
         self.static_orders = {}
         self.expected_counters = {}
         self.timing_dependent = []

@@ -45,8 +45,15 @@ module mtm_tb_sink #(
   int unsigned     xoff_bytes_max[BEAMS];
   bit              xoff_overrun[BEAMS];
 
+  // Rises that wait for a beat of their beam (xoff_beats.txt of the scenario)
+  logic [BEAMS-1:0] xoff_mask;
+  longint          trigger_cycle[$];
+  int unsigned     trigger_beam[$];
+  int unsigned     triggers_fired;
+
   initial begin
     xoff       = '0;
+    xoff_mask  = '0;
     ready_bits = '1;
     xoff_seen  = '0;
     foreach (ready_percent[b]) ready_percent[b] = 100;
@@ -64,7 +71,42 @@ module mtm_tb_sink #(
     if (out_fd == 0 || xoff_fd == 0) fail({"cannot write out.txt or xoff.txt in ", dir});
   endtask
 
+  // Read the rises that the sink raises itself, each line "<cycle> <beam>"
+  task automatic load_triggers(input string dir);
+    int fd;
+    string line;
+    string words[$];
+    fd = $fopen({dir, "/xoff_beats.txt"}, "r");
+    if (fd == 0) return;
+    while ($fgets(line, fd) > 0) begin
+      split(line, words);
+      if (words.size() == 0) continue;
+      if (words.size() != 2) begin
+        fail({"xoff_beats.txt: expected <cycle> <beam>, read ", line});
+        continue;
+      end
+      trigger_cycle.push_back(number(words[0]));
+      trigger_beam.push_back(int'(number(words[1])));
+      if (trigger_beam[$] >= BEAMS) fail($sformatf("xoff_beats.txt: no beam %0d", trigger_beam[$]));
+    end
+    $fclose(fd);
+    note($sformatf("sink: %0d XOFF rises wait for a beat of their beam", trigger_cycle.size()));
+  endtask
+
+  // Fail on a rise that found no beat of its beam before the next xoff command or the end
+  function automatic void drop_missed_trigger(input string ending);
+    if (trigger_cycle.size() == 0 || now_cycle() < trigger_cycle[0]) return;
+    fail($sformatf("xoff: no packet of beam %0d started from cycle %0d until %s",
+                   trigger_beam[0], trigger_cycle[0], ending));
+    void'(trigger_cycle.pop_front());
+    void'(trigger_beam.pop_front());
+  endfunction
+
   task automatic close_files();
+    drop_missed_trigger("the end of the run");
+    if (trigger_cycle.size() != 0)
+      fail($sformatf("xoff: %0d rises of xoff_beats.txt never armed", trigger_cycle.size()));
+    note($sformatf("sink: %0d XOFF rises raised on a beat", triggers_fired));
     if (out_fd != 0) $fclose(out_fd);
     if (xoff_fd != 0) $fclose(xoff_fd);
     out_fd  = 0;
@@ -80,6 +122,8 @@ module mtm_tb_sink #(
 
   // Change the XOFF vector from the next cycle on
   task automatic set_xoff(input logic [BEAMS-1:0] mask);
+    drop_missed_trigger("the next xoff command");
+    xoff_mask = mask;
     xoff <= mask;
     if (xoff_fd != 0) begin
       $fwrite(xoff_fd, "%0d %08h\n", now_cycle() + 1, mask);
@@ -136,7 +180,9 @@ module mtm_tb_sink #(
     if (tvalid && tready) begin
       logic [127:0] data;
       bit error_flag;
+      bit first_beat;
 
+      first_beat = !open;
       data = tdata;
       error_flag = tuser[0];
       if ($isunknown(tdata) && !error_flag) fail("m_axis_tdata unknown on a data beat");
@@ -157,6 +203,20 @@ module mtm_tb_sink #(
         if (tuser[10:1] != first_user[10:1])
           fail($sformatf("m_axis_tuser changed from %03h to %03h inside a packet", first_user,
                          tuser));
+      end
+
+      // Raise the armed beam's XOFF on the first beat of a packet that has more to send
+      if (first_beat && !tlast && trigger_cycle.size() != 0 && now_cycle() >= trigger_cycle[0] &&
+          int'(tdest) == trigger_beam[0]) begin
+        xoff_mask[tdest] = 1'b1;
+        xoff <= xoff_mask;
+        if (xoff_fd != 0) begin
+          $fwrite(xoff_fd, "%0d %08h beat\n", now_cycle() + 1, xoff_mask);
+          $fflush(xoff_fd);
+        end
+        triggers_fired++;
+        void'(trigger_cycle.pop_front());
+        void'(trigger_beam.pop_front());
       end
 
       if (!tlast && tkeep != 16'hFFFF)
@@ -197,8 +257,11 @@ module mtm_tb_sink #(
   endtask
 
   initial begin
+    string case_dir;
     @(posedge clk);
     void'($urandom(seed));
+    if (!$value$plusargs("case=%s", case_dir)) case_dir = "dv/tests/cases/smoke";
+    load_triggers(case_dir);
     forever begin
       @(posedge clk);
       step();
