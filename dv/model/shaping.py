@@ -465,26 +465,37 @@ class BeamWdrr:
         self.deficit = dict((beam, 0) for beam in range(self.BEAMS))
         self.turn = dict((beam, False) for beam in range(self.BEAMS))
 
+    def _look(self, beam, length):
+        """Start the beam's turn if needed and take the packet if the deficit covers it"""
+        if not self.turn[beam]:
+            self.deficit[beam] += self.weights[beam]
+            self.turn[beam] = True
+        if length <= self.deficit[beam]:
+            self.current = beam
+            self.deficit[beam] -= length
+            return True
+        self.turn[beam] = False
+        return False
+
     def decide(self, candidates):
-        """Beam chosen for the candidate lengths given per backlogged beam, or None"""
-        ended_current = False
-        order = [(self.current + step) % self.BEAMS for step in range(self.BEAMS)]
-        for position, beam in enumerate(order + [self.current]):
+        """Beam chosen for the candidate lengths of the beams in the tier, or None.
+        A backlogged beam outside the tier is left out of candidates and keeps its state."""
+        current = self.current
+        second_look = False
+        for step in range(self.BEAMS):
+            beam = (current + step) % self.BEAMS
             if beam not in candidates:
                 continue
-            if position == self.BEAMS and not ended_current:
-                break
-            length = candidates[beam]
-            if not self.turn[beam]:
-                self.deficit[beam] += self.weights[beam]
-                self.turn[beam] = True
-            if length <= self.deficit[beam]:
-                self.current = beam
-                self.deficit[beam] -= length
+            started = self.turn[beam]
+            if self._look(beam, candidates[beam]):
                 return beam
-            self.turn[beam] = False
-            if position == 0:
-                ended_current = True
+            if step == 0 and started:
+                second_look = True
+
+        # Only a turn of the current beam that had started before this look gets a
+        # second look, so that a weight is never added twice in one decision
+        if second_look and self._look(current, candidates[current]):
+            return current
         return None
 
     def empty(self, beam):

@@ -270,6 +270,45 @@ def test_shaping_beam_wdrr():
     assert stuck.decide({3: 1500}) is None
 
 
+def test_shaping_beam_wdrr_second_look():
+    import shaping
+    weights = dict((beam, 100) for beam in range(32))
+
+    # A turn that started in this look gets no second look, so the weight goes in once
+    fresh = shaping.BeamWdrr(weights)
+    fresh.current = 3
+    assert fresh.decide({3: 150}) is None
+    assert (fresh.deficit[3], fresh.turn[3], fresh.current) == (100, False, 3)
+    assert fresh.decide({3: 150}) == 3
+    assert fresh.deficit[3] == 50
+
+    # A started turn of the current beam that ends gets one more look as a new turn
+    started = shaping.BeamWdrr(weights)
+    started.current, started.deficit[3], started.turn[3] = 3, 40, True
+    assert started.decide({3: 64}) == 3
+    assert started.deficit[3] == 76
+
+    # Another beam that fits comes before the second look
+    started = shaping.BeamWdrr(weights)
+    started.current, started.deficit[3], started.turn[3] = 3, 40, True
+    assert started.decide({3: 64, 9: 64}) == 9
+    assert (started.deficit[3], started.turn[3]) == (40, False)
+
+
+def test_shaping_beam_wdrr_held_beam_keeps_its_turn():
+    import shaping
+    weights = dict((beam, 100) for beam in range(32))
+    replay = shaping.BeamWdrr(weights)
+    replay.current, replay.deficit[3], replay.turn[3] = 3, 80, True
+
+    # The held current beam is passed, and later finishes its turn without a new weight
+    assert replay.decide({5: 64}) == 5
+    assert (replay.deficit[3], replay.turn[3]) == (80, True)
+    assert replay.decide({3: 64, 5: 64}) == 3
+    assert replay.deficit[3] == 16
+    assert (replay.deficit[5], replay.turn[5]) == (36, False)
+
+
 def shaping_run(host_lines, packets):
     """A stand-in evaluation: packets are (first, last, beam, bytes, visible by)"""
     import types

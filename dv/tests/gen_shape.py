@@ -313,8 +313,8 @@ def shape_tiers():
 def shape_wdrr():
     weights = {20: 1200, 21: 2500, 22: 3700, 23: 5100}
     case = ShapeCase("shape_wdrr", "Beams 20 to 23 with weights 1,200, 2,500, 3,700 and 5,100 "
-                     "bytes share a 9 Gb/s link by weighted DRR. Byte shares within 1% of the "
-                     "weights.", 107)
+                     "bytes share a 9 Gb/s link by weighted DRR with one queue each. Byte shares "
+                     "within 1% of the weights, in the exact order of the rule.", 107)
     memory(case)
     for beam, weight in weights.items():
         case.beam(beam, weight=weight)
@@ -327,6 +327,7 @@ def shape_wdrr():
     case.xoff(0)
     case.finish()
     case.check("beamshares", "1.0", *weights)
+    case.check("wdrr", *weights)
     case.check("beamrate", "*", "LINK", "0.5")
     return case
 
