@@ -413,15 +413,20 @@ def beam_runs(evaluation, beam):
 
 
 def check_burst(evaluation, parameters, words):
-    """burst <beam>: every window within PIR times the window plus PBS plus 9,216"""
+    """burst <beam> [from <anchor> [offset]]: every window that starts in the phase within
+    PIR times the window plus PBS plus 9,216, with the largest PBS in force in the phase"""
     beam = int(words[1])
+    low, _ = phase_bounds(evaluation, parameters, words[2:])
+    if words[2:] and "to" in words[2:]:
+        raise ShapeError("burst takes a start of its windows and no end")
     allowance = Allowance(parameters, "PIR", beam)
-    depth = max([parameters.value("PBS", beam, 0)[0]]
-                + [change[3] for change in parameters.steps("PBS", beam)])
+    depth = max([parameters.value("PBS", beam, low)[0]]
+                + [change[3] for change in parameters.steps("PBS", beam) if change[1] >= low]
+                + [change[2] for change in parameters.steps("PBS", beam) if change[1] >= low])
     runs = beam_runs(evaluation, beam)
-    if not runs:
-        return False, "burst beam %d: no beats sent" % beam
-    excess, start, end = worst_window(runs, allowance)
+    if not [run for run in runs if run[1] >= low]:
+        return False, "burst beam %d: no beats sent from cycle %d" % (beam, low)
+    excess, start, end = worst_window(runs, allowance, low)
     limit = depth + MAX_PACKET
     text = ("burst beam %d: at most %.0f bytes above PIR times the window (cycles %s to %s), "
             "limit PBS + 9,216 = %d" % (beam, excess, start, end, limit))

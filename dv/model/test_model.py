@@ -352,6 +352,59 @@ def test_shaping_rate_skips_the_full_bucket():
     assert not passed and "run empty" in text, text
 
 
+def test_shaping_burst_uses_the_depth_in_force_from_the_start():
+    # 1 byte a cycle, PBS cut from 65,536 to 4,096 by the second commit at cycle 100
+    host = [(0, 0, "ind WRITE SHAPE_BEAM PIR 4 0000000000100000 OK"),
+            (0, 0, "ind WRITE SHAPE_BEAM PBS 4 0000000000010000 OK"),
+            (0, 0, "wr 094 00000001"),
+            (50, 50, "ind WRITE SHAPE_BEAM PBS 4 0000000000001000 OK"),
+            (100, 100, "wr 094 00000001")]
+    shaping, evaluation = shaping_run(host, [])
+    evaluation.logs.runs = [(1000, 1999, 4, 16000 + 1000)]
+    passed, text = shaping.run_check(evaluation, ["burst", "4"])
+    assert passed and "limit PBS + 9,216 = 74752" in text, text
+
+    # From the cut on, 15,000 bytes above the rate exceed 4,096 plus 9,216
+    passed, text = shaping.run_check(evaluation, ["burst", "4", "from", "commit1"])
+    assert not passed and "limit PBS + 9,216 = 13312" in text, text
+    evaluation.logs.runs = [(1000, 1999, 4, 13312 + 1000)]
+    passed, text = shaping.run_check(evaluation, ["burst", "4", "from", "commit1"])
+    assert passed, text
+
+
+def test_xoff_lines_of_the_sink_join_the_history_only(tmp_path=None):
+    import tempfile
+    folder = tmp_path or tempfile.mkdtemp()
+    path = os.path.join(str(folder), "xoff.txt")
+    with open(path, "w") as handle:
+        handle.write("# xoff\n100 00000000\n250 00000800 beat\n400 00000000\n")
+    changes = model.read_xoff(path)
+    assert changes == [(100, 0, False), (250, 0x800, True), (400, 0, False)]
+    history = model.XoffHistory([(cycle, mask) for cycle, mask, _ in changes])
+    assert history.rises(11) == [(250, 400)]
+
+
+def test_headroom_needs_bytes_after_every_rise_on_a_beat():
+    import types
+    import check
+    lines = [model.OutLine(1, 240, 260, 11, (11 << 3 | 2) << 3, 330, bytes(330)),
+             model.OutLine(2, 750, 760, 11, (11 << 3 | 2) << 3, 170, bytes(170))]
+    beats = [(250, 0x800), (500, 0x800)]
+    history = model.XoffHistory([(250, 0x800), (300, 0), (500, 0x800), (700, 0)])
+    evaluation = types.SimpleNamespace(lines=lines, xoff=history,
+                                       logs=types.SimpleNamespace(xoff_beats=beats))
+
+    # The second rise finds nothing sent before its fall
+    passed, text = check.measure_beat_rises(evaluation, ["headroom", "11", "2"])
+    assert not passed and "cycle 500 has nothing" in text, text
+    history = model.XoffHistory([(250, 0x800), (300, 0), (500, 0x800), (800, 0)])
+    evaluation.xoff = history
+    passed, text = check.measure_beat_rises(evaluation, ["headroom", "11", "2"])
+    assert passed, text
+    passed, text = check.measure_beat_rises(evaluation, ["headroom", "11", "3"])
+    assert not passed, text
+
+
 def test_shaping_rate_field():
     sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests"))
     import shaping
