@@ -480,6 +480,123 @@ def shape_commit_mpps():
     return case
 
 
+# Eligibility after tokens return and after a lower depth
+
+def shape_queue_wait():
+    measured = queue_of(3)
+    rate = 1e9
+    case = ShapeCase("shape_queue_wait", "Every one of the 256 queues waits for tokens: 255 "
+                     "queues with a rate of one step each send one 128-byte packet against a "
+                     "64-byte bucket and stay negative for the rest of the run, and queue 26 "
+                     "sends at its maximum rate of 1 Gb/s with a 2,048-byte bucket, which "
+                     "holds 384 cycles of its rate above its largest packet. Queue 26's rate "
+                     "must hold within 0.5%.", 118)
+    memory(case)
+    for queue in range(256):
+        if queue == measured:
+            case.ind("WRITE", "SHAPE_QUEUE", "RATE", queue, rate_field(rate))
+            case.ind("WRITE", "SHAPE_QUEUE", "DEPTH", queue, 2048)
+        else:
+            case.ind("WRITE", "SHAPE_QUEUE", "RATE", queue, 1)
+            case.ind("WRITE", "SHAPE_QUEUE", "DEPTH", queue, 64)
+    case.commit()
+
+    # Start once the 512 writes are done
+    case.start(24000)
+
+    # Overdraw every other queue once, then keep queue 26 backlogged
+    for queue in range(256):
+        if queue != measured:
+            case.packet(queue, 128)
+    case.preload([(measured, 8192, (500, 1000))])
+    case.at(case.settled())
+    waiting = case.mark()
+    case.paced([(measured, rate, (500, 1000))], case.clock, case.clock + 300000)
+    case.finish()
+    case.check("queuerate", measured, "0.5", "from", waiting)
+    return case
+
+
+def shape_depth_cut():
+    beam = 27
+    rate = 1e9
+    case = ShapeCase("shape_depth_cut", "Beam 27 at 1 Gb/s fills a 65,536-byte bucket while it "
+                     "is idle, and a COMMIT cuts its depth to 4,096 bytes. A backlog queued "
+                     "behind XOFF is then released, and in every window from the commit on the "
+                     "beam sends at most its rate times the window plus the new depth plus "
+                     "9,216 bytes. The rate after the burst holds within 0.5%.", 119)
+    memory(case)
+    case.beam(beam, pir=rate, pbs=65536)
+    case.commit()
+
+    # Let the bucket fill to its depth while the backlog queues behind XOFF
+    case.xoff(1 << beam)
+    case.start()
+    case.preload([(queue_of(beam), 100000, (1000, 1500))])
+    case.at(max(case.settled(), case.started + int(65536 / bytes_per_cycle(rate)) + 5000))
+    case.beam(beam, pbs=4096)
+    cut, _, _ = case.commit()
+    release = case.xoff(0)
+    case.paced([(queue_of(beam), rate, (1000, 1500))], case.clock, case.clock + 100000)
+    case.finish()
+    case.check("burst", beam, "from", cut)
+    case.check("beamrate", beam, "PIR", "0.5", "from", release)
+    return case
+
+
+# Charges of one-beat copies
+
+def shape_charges():
+    beams = list(range(8, 16))
+    rate = 60e6
+    sizes = (1, 16)
+    case = ShapeCase("shape_charges", "Copies of 1 to 16 bytes on beams 8 to 15, all in the "
+                     "CIR tier at 60 Mb/s so that consecutive decisions and closes are of "
+                     "different beams. Every 4,000 cycles the sinks stall for 1,000 cycles while "
+                     "decisions go on, and the copies held behind the stall then leave one beat "
+                     "a cycle, four times during the bank synchronization after a COMMIT. No "
+                     "charge may be lost, so every rate holds within 0.5% and every window keeps "
+                     "the burst bound.", 117)
+    memory(case)
+    for beam in beams:
+        case.beam(beam, cir=rate, pir=rate, cbs=1024, pbs=1024)
+    case.commit()
+    case.start()
+
+    # Queue about three buckets per beam, which the input port can only just bring in
+    # ahead of the output, so that every beam stays backlogged from the first stall on
+    case.preload([(queue_of(beam), 3000, sizes) for beam in beams])
+    begin = case.clock + 2000
+    periods = 32
+    case.paced([(queue_of(beam), rate, sizes) for beam in beams], case.clock,
+               begin + 4000 * periods, over=1.1)
+
+    # Stall every sink, then release them at full speed. Every eighth release comes just
+    # after a COMMIT that changes nothing, so that it meets the bank synchronization.
+    case.at(begin - 10)
+    first = case.mark()
+    for period in range(periods):
+        case.at(begin + 4000 * period)
+        case.cmd("tready", "*", 0)
+        if period % 8 == 4:
+            case.at(begin + 4000 * period + 970)
+            case.mark()
+            case.wr(COMMIT, 1)
+        case.at(begin + 4000 * period + 1000)
+        case.cmd("tready", "*", 100)
+        if period % 8 == 4:
+            case.cmd("poll", "%03x" % COMMIT, "1", "0")
+            case.mark()
+            case.cmd("poll", "%03x" % IRQ_STATUS, "%x" % IRQ_COMMIT, "%x" % IRQ_COMMIT)
+            case.wr(IRQ_STATUS, IRQ_COMMIT)
+            case.commits += 1
+    case.finish()
+    for beam in beams:
+        case.check("beamrate", beam, "PIR", "0.5", "steady", "from", first)
+        case.check("burst", beam, "from", first)
+    return case
+
+
 # Decision rate and XOFF
 
 def shape_mpps():
@@ -589,7 +706,8 @@ def shape_dr9_long():
 
 BUILDERS = [shape_rates_fast, shape_rates_slow, shape_burst, shape_cir_debt, shape_tiers,
             shape_wdrr, shape_drr_shaped, shape_jumbo, shape_change, shape_commit_mpps,
-            shape_mpps, shape_xoff, shape_dr9, shape_queue_rate]
+            shape_mpps, shape_xoff, shape_dr9, shape_queue_rate, shape_charges,
+            shape_queue_wait, shape_depth_cut]
 LONG_BUILDERS = [shape_rates_long, shape_dr9_long]
 
 
