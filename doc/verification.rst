@@ -62,7 +62,8 @@ Models
      - None of its own (the port checker covers the handshake)
    * - Modulator sinks (``mtm_tb_sink``)
      - Drive TREADY from a per-beam probability drawn every cycle for the beam on
-       offer, and drive ``xoff``.
+       offer, and drive ``xoff``. A scenario can also have the sink raise a beam's
+       ``xoff`` bit itself, on a packet start of that beam (see ``xoff_beats.txt``).
      - TKEEP all ones on every beat but the last, and contiguous from lane 0 on the
        last. TDEST equal to queue / 8. TDEST and TUSER (error flag aside) constant
        within a packet. The error flag only with TLAST and TKEEP all ones. Color
@@ -134,8 +135,9 @@ The testbench counts at the ports and writes these raw counts to ``counters.txt`
 Scenario files
 --------------
 
-Each scenario is a folder under ``dv/tests/cases/`` with three input files. Lines of
-``meta.txt`` and ``host.txt`` may carry a comment after ``#``.
+Each scenario is a folder under ``dv/tests/cases/`` with three input files and an
+optional fourth. Lines of ``meta.txt``, ``host.txt`` and ``xoff_beats.txt`` may carry
+a comment after ``#``.
 
 ``packets.pcap`` is a little-endian pcap file with link type 101 (raw IP). Each record
 holds the bytes sent on ``s_axis`` for one packet. The source drives the same TUSER on
@@ -146,6 +148,15 @@ TUSER is 12 hex digits and may claim another length than the record has. ``idle`
 the number of cycles with TVALID low before the first beat. With
 ``keep_error_beat=n``, beat n (from 0) carries a TKEEP with a gap: lane 1 is cleared
 when the beat has three lanes or more, otherwise TKEEP is 0x0005.
+
+``xoff_beats.txt`` lists XOFF rises that the sink raises on an observed beat, one
+``<cycle> <beam>`` a line, taken in order. From that cycle on, the first beat of the
+next packet of the beam that is not also its last beat sets the beam's bit in the
+``xoff`` vector from the following cycle, and the other bits keep their values. The
+next ``xoff`` command of ``host.txt`` sets the whole vector again, so it ends the
+episode. A rise that has found no such beat by the next ``xoff`` command or by the
+end of the run fails the test, because it would leave its headroom check with
+nothing to measure.
 
 ``host.txt`` is executed line by line. Cycle numbers count from cycle 0 defined under
 Testbench and never restart, not even after ``rst``.
@@ -257,7 +268,9 @@ The testbench writes its results to the run folder.
        the last packet sent. For a packet sent again after ``rst``, the second time.
    * - ``xoff.txt``
      - ``<cycle> <mask>`` for every ``xoff`` command, with the first cycle that the new
-       mask is driven and the mask in 8 hex digits
+       mask is driven and the mask in 8 hex digits. A rise from ``xoff_beats.txt``
+       adds a line ``<cycle> <mask> beat``. Only the lines of ``xoff`` commands
+       place the host commands and count as ``xoff<n>`` anchors.
    * - ``resets.txt``
      - ``<first cycle> <last cycle> hard`` for every ``rst`` (the cycles with
        ``rst_n`` low) and ``<write cycle> <done cycle> soft`` for every ``softrst``
@@ -437,8 +450,10 @@ Checks
    * - ``rotation <beam> ...``
      - While every listed beam still has packets, they are served in one fixed
        rotation.
-   * - ``headroom <beam>``
-     - At least one XOFF episode of the beam saw traffic.
+   * - ``headroom <beam> [<n>]``
+     - At least one XOFF episode of the beam saw traffic. With ``n``, the sink raised
+       the beam's XOFF on a beat at least n times, and bytes of the beam left after
+       every one of those rises.
    * - ``most <counter> <value>``
      - A count of ``counters.txt`` is at most the value (for example
        ``tb_w_idle_cycles``, which holds the gaps on W).
@@ -579,11 +594,16 @@ may not yet have been visible at a measured packet's first beat.
    * - ``wdrr <beam> ...``
      - The exact order of the listed beams, by a replay of the PIR tier's weighted DRR
        from reset on the lengths that each beam sent, until the first of them runs
-       out. The beams must have no CIR and no other beam may send meanwhile.
-   * - ``burst <beam>``
+       out. The replay looks at the beams once each from the current beam on, and
+       gives the current beam its second look only when its turn had started before
+       the decision. The beams must have no CIR and no other beam may send meanwhile.
+   * - ``burst <beam> [from <anchor> [<offset>]]``
      - In every window ``[s, e]`` of ``runs.txt``, the beam's bytes are at most the
        PIR integrated over the window plus the largest PBS plus 9,216 (DR-12). While a
-       commit is in flight the higher of the two rates counts.
+       commit is in flight the higher of the two rates counts. With ``from``, only the
+       windows that start at the anchor or later are taken, against the largest PBS
+       in force from the anchor on, so a depth cut by a commit before the anchor
+       counts at its new value.
    * - ``noreset <beam> <n>``
      - In every window that starts at or after the n-th ``COMMIT`` write, the beam's
        bytes are at most the PIR integrated over the window plus 9,216 bytes, twice
@@ -609,12 +629,11 @@ question to the specification until it says otherwise.
   rate, and strict priority does not hold the other classes behind it, because the
   beam passes it over while its bucket is negative. The DRR classes keep their exact
   order, since they wait for a limited queue's tokens.
-* A beam whose queues hold packets keeps its deficit and turn in the PIR tier even
-  in a slot where the scheduler does not yet hold its next length (a pop in flight).
-  The specification defines "no packet in any queue" and "backlogged but not in the
-  PIR tier" but not this case. ``shape_mpps`` gives every beam three queues so that a
-  length is always known, while ``shape_wdrr`` has one queue per beam and so relies
-  on this reading.
+* The specification states that the candidate of a backlogged beam is known at every
+  decision while the queue manager answers each pop within 8 cycles, a condition on
+  internal nets that the ports cannot show. The ``wdrr`` replay takes it as met in
+  every scenario, with one queue per beam (``shape_wdrr``) as with three
+  (``shape_mpps``), so a missed answer fails the order check.
 * "Not reset" is read as the bucket continuing across the commit. It is seen at the
   ports only as the absence of a burst after the commit, so the scenarios commit
   while the beam is backlogged and its bucket is nearly empty.
@@ -886,8 +905,9 @@ model section.
        15,000 on a 6 Gb/s link. The first gets at least 3 Gb/s and the link runs at
        its rate.
    * - ``shape_wdrr``
-     - Four beams with weights 1,200 to 5,100 bytes on a 9 Gb/s link, byte shares
-       within 1% of the weights and the link rate within 0.5%
+     - Four beams with weights 1,200 to 5,100 bytes and one queue each on a 9 Gb/s
+       link, byte shares within 1% of the weights, the exact weighted DRR order and
+       the link rate within 0.5%
    * - ``shape_drr_shaped``
      - Four DRR queues in a beam shaped to 3 Gb/s, byte shares within 1% of the
        quanta, the DRR order and the beam's rate
@@ -909,8 +929,25 @@ model section.
        queues each, 16 Mpps with no failed slot (DR-13), the shares and the exact
        weighted DRR order
    * - ``shape_xoff``
-     - Four beams under weighted DRR on a 9 Gb/s link with packets up to 9,216 bytes
-       and XOFF rising and falling 40 times, at most 9,216 bytes after each rise
+     - Four beams under weighted DRR on a 9 Gb/s link with packets up to 9,216 bytes.
+       In 24 steps two beams are held and the sink raises the XOFF of a third on the
+       first beat of one of its packets, six times per beam. Every rise measures
+       bytes and at most 9,216 leave after each. It runs again with seed 2.
+   * - ``shape_charges``
+     - Copies of 1 to 16 bytes on beams 8 to 15, all in the CIR tier at 60 Mb/s, so
+       that consecutive closes are of different beams. The sinks stall for 1,000
+       cycles in every 4,000 while decisions go on, and the held copies then leave
+       one beat a cycle, four times just after a ``COMMIT``. Every rate within 0.5%
+       and the burst bound with the configured PBS show that no charge was lost.
+   * - ``shape_queue_wait``
+     - All 256 queues wait for tokens: 255 overdrawn once against a rate of one step,
+       and queue 26 backlogged at 1 Gb/s with a 2,048-byte bucket, which holds 384
+       cycles of its rate above its largest packet. Queue 26 within 0.5% of its rate.
+   * - ``shape_depth_cut``
+     - Beam 27 at 1 Gb/s fills a 65,536-byte bucket while held, a ``COMMIT`` cuts its
+       PBS to 4,096, and the backlog is released. From the commit on, every window
+       stays within the rate plus the new PBS plus 9,216, and the rate holds within
+       0.5%.
    * - ``shape_dr9``
      - One beam at 5 Gb/s of 9,216-byte packets within 0.5% (DR-9)
    * - ``shape_queue_rate``
