@@ -634,6 +634,13 @@ question to the specification until it says otherwise.
   internal nets that the ports cannot show. The ``wdrr`` replay takes it as met in
   every scenario, with one queue per beam (``shape_wdrr``) as with three
   (``shape_mpps``), so a missed answer fails the order check.
+* A queue waits for tokens while its bucket is negative, whether or not it holds a
+  packet. ``shape_queue_wait`` relies on this, because its 255 overdrawn queues are
+  empty after their one packet.
+* The shaper's limit on runs of closes (W/2 + 8 in every window of W cycles) is a
+  property of the block's own closes, which copies of one beat can break after a
+  stall. ``shape_charges`` breaks it on purpose and takes the requirement that
+  charges are never lost as binding, so the rates and the burst bound must hold.
 * "Not reset" is read as the bucket continuing across the commit. It is seen at the
   ports only as the absence of a burst after the commit, so the scenarios commit
   while the beam is backlogged and its bucket is nearly empty.
