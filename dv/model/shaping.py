@@ -535,7 +535,13 @@ def check_wdrr(evaluation, parameters, words):
             return False, "wdrr: %s is on a beam outside the list" % line.describe()
         candidates = dict((beam, queues[beam][position[beam]].count) for beam in beams
                           if position[beam] < len(queues[beam]))
+        # A decision that sends nothing leaves no trace at the ports, so replay empty
+        # decisions until one chooses a beam
         expected = replay.decide(candidates)
+        for _ in range(MAX_PACKET):
+            if expected is not None:
+                break
+            expected = replay.decide(candidates)
         if expected != line.tdest:
             return False, ("wdrr: %s, where the weighted DRR replay chooses beam %s after %d "
                            "packets" % (line.describe(), expected, checked))

@@ -295,6 +295,23 @@ def test_shaping_beam_wdrr_second_look():
     assert (started.deficit[3], started.turn[3]) == (40, False)
 
 
+def test_shaping_wdrr_check_replays_empty_decisions():
+    # Weights of 100 against 250-byte packets: beam 1 fits in its third turn, so the
+    # block makes two decisions that send nothing before its first packet, and two
+    # more before its second
+    host = [(0, 0, "ind WRITE SCHED_BEAM WEIGHT 1 0000000000000064 OK"),
+            (0, 0, "ind WRITE SCHED_BEAM WEIGHT 2 0000000000000064 OK"),
+            (0, 0, "wr 094 00000001")]
+    packets = [(100 + 20 * number, 115 + 20 * number, beam, 250, 0)
+               for number, beam in enumerate([1, 2, 2, 1, 1, 2])]
+    shaping, evaluation = shaping_run(host, packets)
+    passed, text = shaping.run_check(evaluation, ["wdrr", "1", "2"])
+    assert passed, text
+    evaluation.lines[0], evaluation.lines[1] = evaluation.lines[1], evaluation.lines[0]
+    passed, text = shaping.run_check(evaluation, ["wdrr", "1", "2"])
+    assert not passed, text
+
+
 def test_shaping_beam_wdrr_held_beam_keeps_its_turn():
     import shaping
     weights = dict((beam, 100) for beam in range(32))
