@@ -87,7 +87,8 @@ module mtm_tb_sink #(
       end
       trigger_cycle.push_back(number(words[0]));
       trigger_beam.push_back(int'(number(words[1])));
-      if (trigger_beam[$] >= BEAMS) fail($sformatf("xoff_beats.txt: no beam %0d", trigger_beam[$]));
+      if (trigger_beam[$] >= BEAMS)
+        fail($sformatf("xoff_beats.txt: no beam %0d", trigger_beam[$]));
     end
     $fclose(fd);
     note($sformatf("sink: %0d XOFF rises wait for a beat of their beam", trigger_cycle.size()));

@@ -648,8 +648,8 @@ def shape_xoff():
     sizes = [9216, 64, 1500, 700, 9000, 300, 4096, 1500, 64, 2000]
     for number in range(64):
         for position, beam in enumerate(beams):
-            case.packet(queue_of(beam, 2 + number % 2), sizes[(number + 3 * position) % len(sizes)],
-                        idle=0)
+            length = sizes[(number + 3 * position) % len(sizes)]
+            case.packet(queue_of(beam, 2 + number % 2), length, idle=0)
 
     # In each step the target beam competes with one partner, and the sink raises the
     # target's XOFF on a packet start. It falls at the next step.
