@@ -604,6 +604,11 @@ may not yet have been visible at a measured packet's first beat.
        windows that start at the anchor or later are taken, against the largest PBS
        in force from the anchor on, so a depth cut by a commit before the anchor
        counts at its new value.
+   * - ``stopped <beam> from <anchor> [<offset>] to <anchor> [<offset>]``
+     - The beam has a CIR and a PIR of 0 throughout the phase, and at most 9,216 bytes
+       of it leave in the phase, the packets that were chosen before it began. A
+       packet of the beam that was visible before the phase and left after it must
+       show that the beam was backlogged.
    * - ``noreset <beam> <n>``
      - In every window that starts at or after the n-th ``COMMIT`` write, the beam's
        bytes are at most the PIR integrated over the window plus 9,216 bytes, twice
@@ -954,7 +959,8 @@ model section.
      - Beam 27 at 1 Gb/s fills a 65,536-byte bucket while held, a ``COMMIT`` cuts its
        PBS to 4,096, and the backlog is released. From the commit on, every window
        stays within the rate plus the new PBS plus 9,216, and the rate holds within
-       0.5%.
+       0.5%. A PIR of 0 committed in mid-backlog stops the beam from the end of the
+       bank synchronization until a further commit restores the rate.
    * - ``shape_dr9``
      - One beam at 5 Gb/s of 9,216-byte packets within 0.5% (DR-9)
    * - ``shape_queue_rate``

@@ -459,6 +459,40 @@ def check_no_reset(evaluation, parameters, words):
     return excess <= slack, text
 
 
+def check_stopped(evaluation, parameters, words):
+    """stopped <beam> from <anchor> [offset] to <anchor> [offset]: a PIR of 0 in force,
+    the beam backlogged, and at most the 9,216 bytes already chosen leave in the phase"""
+    beam = int(words[1])
+    low, high = phase_bounds(evaluation, parameters, words[2:])
+    if high == float("inf"):
+        raise ShapeError("stopped needs an end of its phase")
+    for name in ("PIR", "CIR"):
+        value, sure = parameters.value(name, beam, low)
+        changes = [change for change in parameters.steps(name, beam)
+                   if low <= change[1] and change[0] <= high]
+        if value or not sure or changes:
+            raise ShapeError("the %s of beam %d is not 0 throughout cycles %d to %d"
+                             % (name, beam, low, high))
+
+    # A packet of the beam visible before the phase and sent after it shows the backlog
+    lives = dict((life.packet.index, life) for life in evaluation.lives)
+    held = [line for line in beam_lines(evaluation, beam) if line.first > high
+            and line.packet is not None and lives[line.packet.index].last_vis is not None
+            and lives[line.packet.index].last_vis < low]
+    if not held:
+        return False, ("stopped beam %d: no packet of the beam waited through cycles %d to %d"
+                       % (beam, low, high))
+    sent = 0
+    for first, last, count in beam_runs(evaluation, beam):
+        if last < low or first > high:
+            continue
+        beats = min(last, high) - max(first, low) + 1
+        sent += min(count, 16 * beats)
+    text = ("stopped beam %d: %d bytes left in cycles %d to %d with a PIR of 0, %d packets "
+            "waited, limit %d" % (beam, sent, low, high, len(held), MAX_PACKET))
+    return sent <= MAX_PACKET, text
+
+
 class BeamWdrr:
     """The PIR tier's weighted DRR across beams, with every beam fresh from reset"""
 
@@ -560,6 +594,7 @@ CHECKS = {
     "beamshares": check_shares,
     "burst": check_burst,
     "noreset": check_no_reset,
+    "stopped": check_stopped,
 }
 
 

@@ -389,6 +389,29 @@ def test_shaping_burst_uses_the_depth_in_force_from_the_start():
     assert passed, text
 
 
+def test_shaping_stopped_beam():
+    # PIR 0 committed at cycle 1,000, restored at 20,000. Packet 2 was visible at 500.
+    host = [(1000, 1000, "ind WRITE SHAPE_BEAM PIR 6 0000000000000000 OK"),
+            (1000, 1000, "wr 094 00000001"),
+            (20000, 20000, "ind WRITE SHAPE_BEAM PIR 6 0000000000100000 OK"),
+            (20000, 20000, "wr 094 00000001")]
+    packets = [(3000, 3100, 6, 1600, 0), (4000, 4100, 6, 1600, 0), (20100, 20200, 6, 1600, 500)]
+    shaping, evaluation = shaping_run(host, packets)
+    evaluation.logs.runs = [(3000, 3099, 6, 1600), (4000, 4099, 6, 1600),
+                            (20100, 20199, 6, 1600)]
+    words = ["stopped", "6", "from", "commit0", "1000", "to", "commit1"]
+    passed, text = shaping.run_check(evaluation, words)
+    assert passed and "3200 bytes left" in text, text
+
+    # Beats past 9,216 bytes fail, and so does a phase with nothing held back
+    evaluation.logs.runs[1] = (4000, 4599, 6, 9600)
+    passed, text = shaping.run_check(evaluation, words)
+    assert not passed, text
+    evaluation.lives[2].last_vis = 19000
+    passed, text = shaping.run_check(evaluation, words)
+    assert not passed and "no packet" in text, text
+
+
 def test_xoff_lines_of_the_sink_join_the_history_only(tmp_path=None):
     import tempfile
     folder = tmp_path or tempfile.mkdtemp()

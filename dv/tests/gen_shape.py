@@ -524,7 +524,9 @@ def shape_depth_cut():
                      "is idle, and a COMMIT cuts its depth to 4,096 bytes. A backlog queued "
                      "behind XOFF is then released, and in every window from the commit on the "
                      "beam sends at most its rate times the window plus the new depth plus "
-                     "9,216 bytes. The rate after the burst holds within 0.5%.", 119)
+                     "9,216 bytes. The rate after the burst holds within 0.5%. A PIR of 0 "
+                     "committed in mid-backlog then stops the beam once the banks are "
+                     "synchronized, apart from the packets already chosen.", 119)
     memory(case)
     case.beam(beam, pir=rate, pbs=65536)
     case.commit()
@@ -533,14 +535,24 @@ def shape_depth_cut():
     case.xoff(1 << beam)
     case.start()
     case.preload([(queue_of(beam), 100000, (1000, 1500))])
-    case.at(max(case.settled(), case.started + int(65536 / bytes_per_cycle(rate)) + 5000))
+    begin = max(case.settled(), case.started + int(65536 / bytes_per_cycle(rate)) + 5000)
+    case.at(begin)
     case.beam(beam, pbs=4096)
     cut, _, _ = case.commit()
     release = case.xoff(0)
-    case.paced([(queue_of(beam), rate, (1000, 1500))], case.clock, case.clock + 100000)
+    case.paced([(queue_of(beam), rate, (1000, 1500))], case.clock, begin + 200000)
+
+    # Stop the backlogged beam with a PIR of 0, then restore its rate to drain it
+    case.at(begin + 160000)
+    case.beam(beam, pir=0)
+    stop, _, stopped = case.commit()
+    case.at(case.clock + 40000)
+    case.beam(beam, pir=rate)
+    restart, _, _ = case.commit()
     case.finish()
     case.check("burst", beam, "from", cut)
-    case.check("beamrate", beam, "PIR", "0.5", "from", release)
+    case.check("beamrate", beam, "PIR", "0.5", "from", release, "to", stop)
+    case.check("stopped", beam, "from", stopped, "to", restart)
     return case
 
 
