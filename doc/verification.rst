@@ -950,7 +950,8 @@ model section.
        that consecutive closes are of different beams. The sinks stall for 1,000
        cycles in every 4,000 while decisions go on, and the held copies then leave
        one beat a cycle, four times just after a ``COMMIT``. Every rate within 0.5%
-       and the burst bound with the configured PBS show that no charge was lost.
+       and the burst bound with the configured PBS show that no charge was lost. It
+       runs again with seed 2.
    * - ``shape_queue_wait``
      - All 256 queues wait for tokens: 255 overdrawn once against a rate of one step,
        and queue 26 backlogged at 1 Gb/s with a 2,048-byte bucket, which holds 384
