@@ -1022,6 +1022,13 @@ model section.
    * - ``police_mc``
      - Multicast through a policer that drops red: a red packet is one policed drop,
        and the policed color picks the WRED profile of each copy
+   * - ``police_stats``
+     - Green, yellow and red packets through a color-aware policer that passes red, a
+       color-aware one and a color-blind one that drop red, with multicast and
+       unpoliced packets among them. A WRED profile that drops red takes the red copies
+       that pass. Every counter of every queue and beam equals the model, a policed
+       multicast packet counts once in its TUSER queue, and the queues add up to the
+       global registers.
 
 
 Planned tests

@@ -762,9 +762,49 @@ def police_mc():
     return case
 
 
+def police_stats():
+    case = Case("police_stats", "Green, yellow and red packets through a color-aware policer "
+                "that passes red, a color-aware one that drops red and a color-blind one that "
+                "drops red, some of them multicast, beside unpoliced packets. Red copies that "
+                "pass their policer meet a WRED profile that drops red. The per-queue and "
+                "per-beam counters of every queue must match the model.", 122)
+    pass_red, aware_drop, blind_drop = 60, 61, 62
+    case.police(pass_red, 1.0, 2.0, 2000, 4000, policing.MODE_AWARE)
+    case.police(aware_drop, 1.0, 2.0, 2000, 4000, policing.MODE_AWARE | policing.MODE_DROP_RED)
+    case.police(blind_drop, 1.0, 2.0, 2000, 4000, policing.MODE_DROP_RED)
+
+    # Drop every red copy of two queues by WRED
+    case.profile(5, 2, 0, 0, 0)
+    red_dropped = [9 << 3 | 6, 21 << 3 | 4]
+    for queue in red_dropped:
+        case.ind("WRITE", "ADMIT_QUEUE", "PROFILE", queue, 5)
+
+    # Copies of the group land on beams 3 and 21, but a policed drop counts in queue 244
+    group, group_queue = 12, 30 << 3 | 4
+    case.group(group, [3, 21])
+    queues = [3 << 3 | 2, 3 << 3 | 0, 21 << 3 | 5, 9 << 3 | 1, 30 << 3 | 7] + red_dropped
+    policers = [pass_red, aware_drop, blind_drop, None]
+    case.start(START + 20000)
+    for number in range(1200):
+        policer = case.rng.choice(policers)
+        color = case.rng.randrange(3)
+        length = case.rng.choice((64, 128, 256, 512, 1000))
+        if number % 8 == 7:
+            case.send(group_queue, length, color=color, group=group, policer=policer)
+        else:
+            case.send(case.rng.choice(queues), length, color=color, policer=policer)
+    case.cmd("drain")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("stats", "all")
+    case.cmd("end")
+    case.check("police", pass_red, aware_drop, blind_drop)
+    case.check("stats", "all")
+    return case
+
+
 BUILDERS = [mc_beams, mc_exhaust, mc_flush, mc_pool_abort, mc_mixed_rate, mc_rate_32,
             wred_colors, wred_ewma, wred_softrst, ecn_dr14, ecn_counted, police_rate, police_idle,
-            police_host_write, police_mc]
+            police_host_write, police_mc, police_stats]
 
 
 LONG_BUILDERS = [police_rate_long]
