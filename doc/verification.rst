@@ -457,7 +457,8 @@ Checks
    * - ``irq_race``
      - Ordered by the clear's offset from the first beat, the bits read back are ones
        then zeros, with both present, so that the sweep crossed the event and no
-       clear after a miss set the bit again.
+       clear after a miss set the bit again. Every trial shows a rise of ``irq``, and
+       the last one and the first zero are one cycle apart.
    * - ``wred <queue> <color>``
      - Of the copies of that queue and color that drew, the share selected (dropped
        or marked) lies within four standard deviations plus one of the sum of their
@@ -680,10 +681,14 @@ Where the specification leaves a point open, the scenarios assume this:
 * The ``irq`` output may follow ``IRQ_STATUS`` and ``IRQ_ENABLE`` two cycles late.
 * The host cannot place a clear exactly in the cycle of an event, because neither
   the event's latency nor the register write's is specified. ``irq_race`` therefore
-  sweeps the clear in one-cycle steps from 15 cycles before the first beat of a
-  metadata-error packet to 26 after it, so that one trial meets the event's cycle,
-  and requires a consistent result. A design in which the clear wins looks the same
-  as one whose event comes a cycle later.
+  sweeps the clear in one-cycle steps from about 16 cycles before the first beat of a
+  metadata-error packet to 26 after it, with 88 trials, and ``META_ERROR`` enabled
+  in ``IRQ_ENABLE``. A trial whose clear came after the event still shows ``irq``
+  rise before the clear removes the bit. The last trial that keeps the bit and the
+  first that loses it must be one cycle apart, and both must show the rise. The
+  first is then the trial whose clear met the event in its own cycle, because the
+  second shows that the event came exactly one cycle before its clear. A design in
+  which the clear wins leaves a trial with no rise at all.
 * ``FATAL`` is not tested, because which link word of a free list a splice writes
   first is not specified. ``ECC_INJECT`` names only the next datapath write to a RAM,
   and the specification does not say where the free lists are kept.
@@ -927,7 +932,8 @@ model section.
        model's totals.
    * - ``irq_basic``
      - INIT_DONE, META_ERROR and CMD_DONE raised, masked, cleared and raised again,
-       and a clear of META_ERROR swept across the event (see Interrupts below)
+       and a clear of META_ERROR swept across the event. A clear in the event's own
+       cycle leaves the bit set.
    * - ``irq_sources``
      - SNAPSHOT and COMMIT raised, masked, cleared and raised again
    * - ``integ_single``

@@ -77,4 +77,20 @@ def check_irq_race(evaluation, words, differences):
     first_zero = min(position for position, bit in enumerate(bits) if not bit)
     if first_zero < last_one and offsets[first_zero] != offsets[last_one]:
         return False, text + ", a clear lost an event that came later"
+
+    # Look for the trial whose clear met the event in its own cycle. Every trial has an
+    # event, so irq rises in each, also where a later clear removed the bit. A clear that
+    # won in the event's cycle leaves a trial with no rise at all.
+    missing = [offsets[position] for position, trial in enumerate(trials) if trial[3] < 0]
+    if missing:
+        return False, text + ", no irq rise in the trials at offsets %s" % missing
+    crossing = offsets[first_zero] - offsets[last_one]
+    if crossing != 1:
+        return False, text + (", the last set bit and the first clear one are %d cycles apart, "
+                              "so the sweep may have missed the event's cycle" % crossing)
+    rises = [trial[3] - trial[2] for trial in trials]
+    text += (", irq rises %d cycles after the clear in the last set trial and %d in the first "
+             "clear one" % (rises[last_one], rises[first_zero]))
+    if rises[first_zero] != rises[last_one] - 1:
+        return False, text + ", so the two trials are not one cycle apart at the event"
     return True, text

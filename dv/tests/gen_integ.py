@@ -215,7 +215,7 @@ def stats_b2b():
 def irq_basic():
     case = IntegCase("irq_basic", "INIT_DONE, META_ERROR and CMD_DONE raised, masked, cleared "
                      "and raised again, and a clear of META_ERROR swept across the cycle of a "
-                     "new event.", 43)
+                     "new event, which must win over a clear in its own cycle.", 43)
     case.rd(IRQ_STATUS, 1 << IRQ_INIT_DONE)
     case.rd(IRQ_ENABLE, 0)
     case.cmd("irq", 0)
@@ -245,17 +245,22 @@ def irq_basic():
     case.irq_cycle(IRQ_META_ERROR, lambda: case.cmd("wait", 1))
     case.xoff(0)
 
-    # Clear swept across the event in one-cycle steps
+    # Sweep a clear across the event in one-cycle steps. The source is enabled, so that
+    # irq shows when the event set the bit even where the clear then removed it.
     race = first + 6000
     case.at(race)
     case.xoff(0)
+    case.wr(IRQ_ENABLE, 1 << IRQ_META_ERROR)
     case.pause(race + 300)
-    trials = 40
-    for delay in range(trials):
-        case.packet(5, 64, color=3, idle=400 if delay else 0)
+    # Sweep the middle three more times, because the host's random handshake delays
+    # leave some offsets out of each pass.
+    delays = list(range(40)) + 3 * list(range(12, 28))
+    for number, delay in enumerate(delays):
+        case.packet(5, 64, color=3, idle=400 if number else 0)
         case.cmd("irq_race", IRQ_META_ERROR, delay)
     case.cmd("drain")
-    case.rd(META_ERRORS, 2 + trials)
+    case.wr(IRQ_ENABLE, 0)
+    case.rd(META_ERRORS, 2 + len(delays))
 
     # INIT_DONE raised again by a hardware reset
     case.cmd("rst")
