@@ -583,20 +583,73 @@ What else happens depends on where the word is met.
        queue of the copy is quarantined.
    * - The walk to a chain's tail when a record is freed
      - The walk stops and the rest of the chain is left in place (DR-6).
-   * - A free list
-     - Fatal: ``STATUS.FATAL`` is set, ``FATAL`` is raised, an error log entry of
-       kind 2 (word index 0) is written, and no packet starts on ``s_axis`` until a
-       soft reset or ``rst_n`` threads the free lists again.
+   * - A free list, when it takes its head
+     - Fatal, as described under Free lists and FATAL
    * - The scrub
      - Logged and counted only. The queue is quarantined when the datapath meets
        the word.
 
 A quarantined queue is never chosen by the scheduler again, every later arrival to it
-is dropped with reason error, and ``QUEUE_STATE.FLAGS`` bit 1 shows it. The flag is
-set a few cycles after the word is met, and copies of the queue that the scheduler
+is dropped with reason error, and ``QUEUE_STATE.FLAGS`` bit 1 shows it. Every word
+met by the reader or by a decrement quarantines its queue, however many queues meet
+uncorrectable words at once and in whatever cycles. Requests for one queue are
+merged. The flag is set a few cycles after the word is met (up to 4 cycles for each
+queue still waiting for its flag), and copies of the queue that the scheduler
 chose before then are sent as usual, like copies chosen before a flush. Its copies and
 their buffers stay where they are until a soft reset, and no decrement frees a
 poisoned record or its chain. ``QUARANTINE`` is raised when a queue is quarantined.
+
+Free lists and FATAL
+~~~~~~~~~~~~~~~~~~~~
+
+The free buffers, records and entries are each kept on a list threaded through the
+words of their own RAM (link, record and entry). When a list takes its head, it reads
+the head's word to learn the next index. A single-bit error in that word is corrected.
+An uncorrectable word leaves the list without a next index, which is fatal. The
+block then:
+
+* sets ``STATUS.FATAL``, raises ``FATAL`` and writes an error log entry of kind 2
+  whose RAM names the list (word index 0),
+* gives up the indexes that the list still held. They count as neither free nor
+  held, so ``FREE_BUFFERS`` falls by them for the buffer list, and the next leak
+  audit reports a mismatch,
+* takes indexes returned after that into a new list and hands them out as before.
+
+The port outcomes are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Port
+     - After ``STATUS.FATAL`` is set
+   * - ``s_axis``
+     - No packet starts. ``s_axis_tready`` is low on every first beat until a soft
+       reset or ``rst_n``. A packet whose first beat was taken is taken to its end
+       and then handled as usual.
+   * - ``m_axis``
+     - Copies already queued are scheduled and sent as usual.
+   * - Memory master
+     - Every transaction of the packets above runs and completes as usual.
+   * - AXI4-Lite
+     - Every register and table can be read and written as usual.
+
+A packet taken before ``FATAL`` that needs more indexes than are returned waits for
+them, and a soft reset then waits for it as well (see Reset and initialization), so
+only ``rst_n`` recovers from that case. Otherwise a soft reset recovers: it threads
+every list again and clears ``STATUS.FATAL``, and a later fatal word raises
+``FATAL`` again. The scrub reports an uncorrectable word of a free list like any
+other word (kind 1), and the list finds it only when the word reaches its head.
+
+To break the buffer list in a test, write ``ECC_INJECT`` with RAM 0, bit 4 and bit
+8 set while the block is idle, and then write ``CTRL.SOFT_RESET``. The threading of
+the list counts as a datapath write, and its first word is ``link[0]``, the head of
+the new list. The list takes the head before ``STATUS.INIT_DONE`` is set, so
+``STATUS.FATAL`` is set no later than ``STATUS.INIT_DONE`` and no packet is taken.
+``FREE_BUFFERS`` then reads 1, the head that the list had already handed on. The
+error log holds the entry of kind 2 for RAM 0, then an entry of kind 1 for word 0 of
+RAM 0 once the scrub has read it, and then the audit mismatch of the first quiet
+window. A second soft reset brings the block back with every buffer free.
 
 Error log
 ~~~~~~~~~
@@ -604,15 +657,19 @@ Error log
 The error log is a FIFO of 16 entries in the ``ERRLOG_DATA`` format: RAM (0 link,
 1 record, 2 entry, 3 audit), kind (0 corrected, 1 uncorrectable, 2 fatal, 3 audit
 mismatch) and word index (0 for fatal and audit entries). ``ERRLOG`` is raised for
-every entry written. An entry that finds the log full is lost, sets the overflow
-flag and raises ``ERRLOG_OVERFLOW``. When two sources write in one cycle, they are
-logged one after the other, the scrub's entries last.
+every entry written. Every event gets its own entry, and an entry is lost only when
+it finds the log full. It then sets the overflow flag and raises
+``ERRLOG_OVERFLOW``. Events of one cycle are logged in this order: fatal, audit,
+reader, queue manager, decrement, walk, then the scrub of the link, record and entry
+RAMs. When the log has room for only some of them, the first ones are kept.
 
 Error injection
 ~~~~~~~~~~~~~~~
 
 Write ``ECC_INJECT`` with bit 8 set to arm it. The next datapath write to the RAM that
-bits 1:0 name stores its word with data bit 0 inverted, and bit 1 as well when bit 4
+bits 1:0 name (a write of a packet's chain, a record, an entry or a free list, and
+the writes that thread a free list after a reset) stores its word with data bit 0
+inverted, and bit 1 as well when bit 4
 is set, and bit 8 then clears. The check bits are those of the true word, so a later
 read finds a single-bit or an uncorrectable error. Scrub write-backs never take the
 injection. A write to ``ECC_INJECT`` while it is armed replaces the setting.
@@ -1047,6 +1104,12 @@ AW and W may come in either order.
      - ``FREE_BUFFERS``
      - RO
      - Buffers on the free list, in its prefetch and in its return path
+   * - 0x02C
+     - ``VERSION``
+     - RO
+     - Release of the block: bits 15:8 major, bits 7:0 minor. Release 1.0 reads
+       0x00000100. A build made before release 1.0 is declared reads 0x00000009
+       (0.9).
    * - 0x030, 0x034
      - ``SENT_PKTS``
      - RO
@@ -1404,43 +1467,115 @@ index of ``WRED`` is the profile set (0 to 15).
 Reset and initialization
 ------------------------
 
-While ``rst_n`` is low and until initialization is done, ``s_axis_tready`` is low,
-``m_axis_tvalid`` and every AXI4 valid are low, and BREADY and RREADY are low. After
-``rst_n`` rises, the block threads its free lists and clears its queue state, which
-takes about 32,800 cycles, and then sets ``STATUS.INIT_DONE`` and
-``IRQ_STATUS`` bit 0. The AXI4-Lite slave answers from the first cycle after reset.
-Registers and table fields return to their reset values. The memory sees only this
-one reset, so reset the memory controller with the block.
+The block has two resets: ``rst_n``, which resets everything, and the soft reset of
+``CTRL.SOFT_RESET``, which resets the datapath alone. Both are synchronous to
+``clk``. In the tables below, cycle 0 is the first cycle in which ``rst_n`` is high
+again, or the first cycle in which ``STATUS.RESETTING`` reads 0 after a soft reset.
+
+Hard reset
+~~~~~~~~~~
+
+``rst_n`` low resets every register, table and list. After it rises, the block
+threads its free lists and clears its queue state, which takes about 32,800 cycles,
+and then sets ``STATUS.INIT_DONE`` and ``IRQ_STATUS`` bit 0. Registers and table
+fields return to their reset values. The memory sees only this one reset, so reset
+the memory controller and the packet source and sink with the block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Port
+     - Transfer in progress when ``rst_n`` falls
+     - While ``rst_n`` is low
+     - From cycle 0
+   * - AXI4-Lite
+     - Lost without a response. A write may or may not have taken effect before
+       the reset.
+     - AWREADY, WREADY, ARREADY, BVALID and RVALID are low in every cycle.
+     - AW, W and AR are accepted from cycle 0. Registers read their reset values
+       and ``STATUS`` reads 0 until initialization is done. Indirect commands return
+       BUSY until then.
+   * - ``s_axis``
+     - Cut. The block takes the next beat after the reset as a first beat.
+     - ``s_axis_tready`` is low in every cycle.
+     - ``s_axis_tready`` is low until initialization is done, and can rise one
+       cycle before ``STATUS.INIT_DONE`` reads 1.
+   * - ``m_axis``
+     - Cut without TLAST. The sink must drop the partial packet.
+     - ``m_axis_tvalid`` is low from the first clock edge that samples ``rst_n``
+       low.
+     - ``m_axis_tvalid`` is low until a packet has been received and queued.
+   * - Memory master
+     - Abandoned. The memory must be reset with the block.
+     - AWVALID, WVALID and ARVALID are low from the first clock edge that samples
+       ``rst_n`` low. BREADY and RREADY are low from that edge on.
+     - Every valid is low until a packet has been received, and BREADY and RREADY
+       stay low until initialization is done.
 
 Soft reset
 ~~~~~~~~~~
 
 Writing 1 to ``CTRL.SOFT_RESET`` resets the datapath alone. ``STATUS.RESETTING`` is
-set at once, and then:
+set at once, ``STATUS.INIT_DONE`` reads 0 from then on, and then:
 
-1. The input stops taking packets at the next packet boundary.
+1. The input stops taking packets at the next packet boundary. The reset waits for a
+   packet being received to end, so the source must finish it.
 2. A packet being sent on ``m_axis`` ends on its next beat with TLAST and TUSER
    error.
-3. Every outstanding AXI4 transaction completes and its response is accepted.
+3. The block waits until every outstanding AXI4 transaction has completed and its
+   response has been accepted, and until any pending indirect command has returned.
 4. Queues, free lists and packets in flight are cleared, and the free lists are
    threaded again, which takes about 32,800 cycles.
 
-``STATUS.INIT_DONE`` reads 0 from step 4 until the free lists are threaded again,
-and indirect commands return BUSY in that time. Then ``RESETTING`` clears and
-``SOFT_RESET`` reads 0. Registers, configuration fields of the tables
-(``RESERVED``, ``CAP``, ``QUANTUM``, ``PROFILE``, ``GROUP`` and ``WRED``), the WRED
-LFSR and the global counters keep their values. ``AVERAGE`` returns to 0.
-Packets that were queued, and the copy cut short on ``m_axis`` in step 2, are lost
-without being counted as sent or as drops. From step 1 until ``RESETTING`` clears,
-``s_axis_tready`` is low outside the packet that was being received, and after
-step 3 no AXI4 transaction and no ``m_axis`` beat starts.
+Then ``RESETTING`` clears, ``SOFT_RESET`` reads 0, ``STATUS.INIT_DONE`` reads 1 and
+``IRQ_STATUS`` bit 0 is set again. A write of 1 to ``SOFT_RESET`` while
+``RESETTING`` is set is ignored.
+
+Registers, configuration fields of the tables (``RESERVED``, ``CAP``, ``QUANTUM``,
+``PROFILE``, ``GROUP`` and ``WRED``), the WRED LFSR, the global counters,
+``IRQ_STATUS``, the error log with its overflow flag, and the scrub counters keep
+their values. ``AVERAGE`` returns to 0. ``STATUS.FATAL`` clears in step 4, and
+``AUDIT_STATUS`` and ``AUDIT_HELD`` read 0 after it. Packets that were queued, and
+the copy cut short on ``m_axis`` in step 2, are lost without being counted as sent or
+as drops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Port
+     - From the ``SOFT_RESET`` write until ``RESETTING`` clears
+     - From cycle 0
+   * - AXI4-Lite
+     - Never reset. The write that sets ``SOFT_RESET`` gets its response as usual,
+       and every access is answered. Indirect commands return BUSY, apart from one
+       already pending, which returns as usual before step 4.
+     - Indirect commands are taken as usual.
+   * - ``s_axis``
+     - ``s_axis_tready`` is low on every first beat. The beats of the packet being
+       received are taken, and the packet is stored and then lost in step 4.
+     - A first beat can be accepted in cycle 0.
+   * - ``m_axis``
+     - The packet being sent ends as in step 2, and no beat starts after it.
+     - ``m_axis_tvalid`` is low until a packet taken after the reset is queued.
+   * - Memory master
+     - Transactions already started complete. None starts after step 3.
+     - Every valid is low until a packet taken after the reset is written.
 
 Interrupts
 ----------
 
 ``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``. Status bits are set by their events
-and cleared by writing 1. When a clear and a new event of the same source fall in one
-cycle, the bit stays set.
+and cleared by writing 1. When a clear and a new event of the same bit fall in one
+cycle, the bit stays set, so the event is not lost.
+
+A write to ``IRQ_STATUS`` clears its bits in the cycle after the later of its AW and W
+handshakes. A read returns the bits as they stand after every set and clear up to and
+including the cycle of its AR handshake. ``META_ERROR`` is set in cycle h + 3 when the
+first beat of the packet that fails the metadata checks is taken on ``s_axis`` in
+cycle h. A write of 0x2 whose later handshake is in cycle h + 2 therefore meets that
+event and leaves bit 1 set, and one in cycle h + 3 clears it.
 
 .. list-table::
    :header-rows: 1
