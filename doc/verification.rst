@@ -457,8 +457,22 @@ Checks
    * - ``irq_race``
      - Ordered by the clear's offset from the first beat, the bits read back are ones
        then zeros, with both present, so that the sweep crossed the event and no
-       clear after a miss set the bit again. Every trial shows a rise of ``irq``, and
-       the last one and the first zero are one cycle apart.
+       clear after a miss set the bit again. Every trial shows a rise of ``irq``, the
+       last one is the clear taken 2 cycles after the first beat, which meets the
+       event, and the first zero is the clear taken a cycle later.
+   * - ``fatal <n>``
+     - Soft reset ``n`` broke the buffer list. From its end to the next soft reset no
+       first beat is taken on ``s_axis``, a packet that waited is taken as soon as
+       that reset ends, and the error log read back begins with the fatal entry of
+       RAM 0, the scrub's uncorrectable word 0 of RAM 0 and the audit mismatch, in
+       this order.
+   * - ``errlog_words <ram> <kind> <n>``
+     - The error log read back holds entries of that RAM and kind for exactly ``n``
+       distinct words, and no other entry
+   * - ``audit_held <n>``
+     - The ``n``-th audit report of the run shows ``AUDIT_HELD`` equal to the
+       buffers kept by the quarantined copies in the model, and its free count plus
+       ``AUDIT_HELD`` is 32,768. A run with no quarantined copy fails.
    * - ``wred <queue> <color>``
      - Of the copies of that queue and color that drew, the share selected (dropped
        or marked) lies within four standard deviations plus one of the sum of their
@@ -641,9 +655,10 @@ outcome of each copy, as a range where the outcome is left open. A copy aborted 
 read error or by an uncorrectable word counts as a drop with reason error. The
 ``MARKED`` counter is 0 until the model has WRED. ``dv/model/integ.py`` gives the
 copies of a quarantined queue their outcomes (the ``quarantine`` line of
-``checks.txt``) and checks the interrupt clear sweep. The model also takes every
-copy that waited for 1,024 ticks or more as aged, because the scrub marks a record
-aged before its time field wraps.
+``checks.txt``), counts the buffers that those copies keep, and checks the interrupt
+clear sweep, the error log and the behaviour after ``FATAL``. The model also takes
+every copy that waited for 1,024 ticks or more as aged, because the scrub marks a
+record aged before its time field wraps.
 
 ``dv/tests/gen_integ.py`` writes these scenarios, in the format of the others. Any
 test can end with a leak audit by adding ``+audit`` to its line in
@@ -661,10 +676,10 @@ Where the specification leaves a point open, the scenarios assume this:
 * The scrub needs at most 2,000,000 cycles to reach every word, and a word that it
   corrected is never counted again. A copy held in the block keeps its words, so the
   scrub, not the datapath, finds the single-bit errors of ``integ_single``.
-* The buffers of a quarantined queue count as held, so the double-bit scenarios
-  require an audit of the free count that ``FREE_BUFFERS`` shows and no mismatch.
-  They give no fixed ``AUDIT_HELD``, because it depends on which copies behind the
-  bad one were still sent.
+* The buffers of a quarantined queue count as held, one record's worth (its length
+  in 256-byte buffers) for every copy that was queued before the release and did not
+  leave whole. The model learns from ``out.txt`` which copies behind the bad one were
+  still sent, so the double-bit scenarios check ``AUDIT_HELD`` against that count.
 * The ports do not show when the scheduler chose a copy, so the model cannot tell
   whether a copy queued behind the bad one was chosen before the quarantine flag was
   set. It accepts such a copy as sent or as kept, in queue order, and does not bound
@@ -679,19 +694,17 @@ Where the specification leaves a point open, the scenarios assume this:
   the ``softrst`` poll, up to 16 cycles after ``RESETTING`` clears. The integrity
   unit test makes the access in the first cycle.
 * The ``irq`` output may follow ``IRQ_STATUS`` and ``IRQ_ENABLE`` two cycles late.
-* The host cannot place a clear exactly in the cycle of an event, because neither
-  the event's latency nor the register write's is specified. ``irq_race`` therefore
-  sweeps the clear in one-cycle steps from about 16 cycles before the first beat of a
-  metadata-error packet to 26 after it, with 88 trials, and ``META_ERROR`` enabled
-  in ``IRQ_ENABLE``. A trial whose clear came after the event still shows ``irq``
-  rise before the clear removes the bit. The last trial that keeps the bit and the
-  first that loses it must be one cycle apart, and both must show the rise. The
-  first is then the trial whose clear met the event in its own cycle, because the
-  second shows that the event came exactly one cycle before its clear. A design in
-  which the clear wins leaves a trial with no rise at all.
-* ``FATAL`` is not tested, because which link word of a free list a splice writes
-  first is not specified. ``ECC_INJECT`` names only the next datapath write to a RAM,
-  and the specification does not say where the free lists are kept.
+* The ports cannot place two uncorrectable words in given cycles, so
+  ``integ_quarantine_six`` makes its reads and decrements meet their words as close
+  together as the host can. The six reads follow one ``xoff`` write, one decision
+  apart, and the flush commands behind it bring the decrements among them, under
+  16 Mpps of other traffic that keeps the queue manager busy. A flushed queue whose
+  bad record a decrement meets reads ``FLAGS`` 3 (flush and quarantine), and 2 after
+  ``RESUME``.
+* An aborted copy's decrement may meet its bad record again, and the block reports
+  a word again once four other words have been reported since. The log of
+  ``integ_quarantine_six`` may therefore hold a word more than once, and the check
+  counts distinct words.
 
 Unit tests
 ----------
@@ -932,8 +945,12 @@ model section.
        model's totals.
    * - ``irq_basic``
      - INIT_DONE, META_ERROR and CMD_DONE raised, masked, cleared and raised again,
-       and a clear of META_ERROR swept across the event. A clear in the event's own
-       cycle leaves the bit set.
+       and a clear of META_ERROR swept across the event in 88 trials with the source
+       enabled in ``IRQ_ENABLE``. Because the host's handshake delays are random, the
+       sweep passes the middle four times. A trial whose clear comes after the event
+       still shows ``irq`` rise, and a clear that won in the event's own cycle would
+       leave a trial with no rise, so the sweep tells that clear from an event a cycle
+       later. A clear in the event's own cycle must leave the bit set.
    * - ``irq_sources``
      - SNAPSHOT and COMMIT raised, masked, cleared and raised again
    * - ``integ_single``
@@ -945,7 +962,8 @@ model section.
      - A double-bit error in a queued packet's word, twice, on two queues (DR-6). The
        queue is quarantined, its copies stay and its arrivals are dropped with reason
        error, the log, ECC_DOUBLE, ERRLOG and QUARANTINE are raised, and the audit
-       counts the free buffers that FREE_BUFFERS shows, without a mismatch. A copy
+       counts the free buffers that FREE_BUFFERS shows, without a mismatch, and holds
+       the buffers of the kept copies in ``AUDIT_HELD``. A copy
        that meets a bad link word after its first beat ends with the error flag.
        Other queues, one of them on the same beam, are unaffected, and a soft reset
        frees every buffer.
@@ -958,7 +976,21 @@ model section.
      - A double-bit error in the record of a class 0 packet quarantines the queue while
        copies are left in it. A class 1 backlog of 64-byte packets on the same beam
        then leaves at 9.8 Mpps or more, class 2 is served too, and the audit shows no
-       mismatch.
+       mismatch and the kept copies' buffers in ``AUDIT_HELD``.
+   * - ``integ_quarantine_six``
+     - Double-bit errors in the records of nine held queues. Six beams are released
+       in one write and the other three queues are flushed behind it, under 16 Mpps
+       of other traffic. Every queue is quarantined, the log holds an entry for each
+       of the nine words without an overflow, arrivals to the six are dropped with
+       reason error, the audit shows no mismatch, and a soft reset ends it all.
+   * - ``fatal_free_list``
+     - ``ECC_INJECT`` armed for two bits of the link RAM and then a soft reset, which
+       breaks the buffer list at its head. ``STATUS.FATAL`` reads 1 with
+       ``INIT_DONE``, FATAL is raised and drives ``irq``, ``FREE_BUFFERS`` reads 1,
+       the audit reports 1 free, 0 held and a mismatch, and the log holds the fatal,
+       scrub and audit entries in order. Packets offered meanwhile wait, a table
+       write and read work, and a second soft reset clears ``FATAL``, after which
+       the waiting packets are carried and every buffer is free.
    * - ``dr7_age_wrap``
      - Packets held by XOFF for three and a half wraps of the arrival time are
        dropped for age, and a packet held for less than the limit is sent (DR-7)

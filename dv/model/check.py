@@ -359,6 +359,12 @@ def run_checks(evaluation, differences):
                 passed, text = stats.check(evaluation, words, differences)
             elif kind == "irq_race":
                 passed, text = integ.check_irq_race(evaluation, words, differences)
+            elif kind == "fatal":
+                passed, text = integ.check_fatal(evaluation, words, differences)
+            elif kind == "errlog_words":
+                passed, text = integ.check_errlog_words(evaluation, words, differences)
+            elif kind == "audit_held":
+                passed, text = integ.check_audit_held(evaluation, words, differences)
             elif kind == "quarantine":
                 passed, text = True, "quarantine of queue %s from packet %s" % (words[1], words[2])
             elif kind in shaping.CHECKS:

@@ -1,8 +1,13 @@
 # Integrity and interrupt rules of the reference model
 
 import os
+import re
 
 import mtm_model as model
+
+# META_ERROR is set 3 cycles after the first beat and a clear acts in the cycle after its
+# handshake, so a clear taken 2 cycles after the first beat meets the event.
+SAME_CYCLE_OFFSET = 2
 
 
 def apply(evaluation):
@@ -88,9 +93,127 @@ def check_irq_race(evaluation, words, differences):
     if crossing != 1:
         return False, text + (", the last set bit and the first clear one are %d cycles apart, "
                               "so the sweep may have missed the event's cycle" % crossing)
+    if (offsets[last_one], offsets[first_zero]) != (SAME_CYCLE_OFFSET, SAME_CYCLE_OFFSET + 1):
+        return False, text + (", the last set bit is at offset %d and the first clear one at %d, "
+                              "expected %d and %d" % (offsets[last_one], offsets[first_zero],
+                                                      SAME_CYCLE_OFFSET, SAME_CYCLE_OFFSET + 1))
     rises = [trial[3] - trial[2] for trial in trials]
     text += (", irq rises %d cycles after the clear in the last set trial and %d in the first "
              "clear one" % (rises[last_one], rises[first_zero]))
     if rises[first_zero] != rises[last_one] - 1:
         return False, text + ", so the two trials are not one cycle apart at the event"
     return True, text
+
+
+def read_errlog(folder):
+    """Entries of errlog.txt as (cycle, RAM, kind, word)"""
+    path = os.path.join(folder, "errlog.txt")
+    entries = []
+    if not os.path.exists(path):
+        return None
+    for number, fields in model.read_numbers(path, 2):
+        try:
+            cycle, word = int(fields[0]), int(fields[1], 16)
+        except ValueError:
+            raise model.ScenarioError("%s:%d cannot be parsed" % (path, number))
+        entries.append((cycle, word >> 28 & 3, word >> 24 & 3, word & 0xFFFF))
+    return entries
+
+
+def check_fatal(evaluation, words, differences):
+    """checks.txt line 'fatal <n>': soft reset n breaks the buffer list as it threads it"""
+    index = int(words[1]) - 1
+    softs = evaluation.soft_resets
+    if len(softs) < index + 2:
+        return False, "fatal: %d soft resets, the scenario needs %d" % (len(softs), index + 2)
+    done, recovery = softs[index][1], softs[index + 1]
+    arrivals = evaluation.logs.arrivals
+    text = "fatal: set by the soft reset done at cycle %d, until the soft reset written at %d" % (
+        done, recovery[0])
+
+    # No first beat while FATAL is set, and packets were waiting for the recovery
+    taken = [cycle for cycle in arrivals if done <= cycle <= recovery[0]]
+    if taken:
+        return False, text + ", first beats taken at cycles %s" % taken[:5]
+    # The testbench sees RESETTING clear up to 16 cycles late, so a waiting packet can
+    # enter shortly before the done cycle of resets.txt.
+    waiting = [cycle for cycle in arrivals if recovery[0] < cycle < recovery[1] + 100]
+    if not waiting:
+        return False, text + ", no packet waited for the recovery, so the input was not tested"
+    text += ", the first waiting packet taken at cycle %d, the recovery seen done at %d" % (
+        waiting[0], recovery[1])
+
+    # The fatal entry, the scrub's report of word 0 and the audit mismatch, in this order
+    entries = read_errlog(evaluation.logs.folder)
+    if entries is None:
+        return False, text + ", errlog.txt is missing"
+    found = [(ram, kind, word) for _, ram, kind, word in entries]
+    wanted = [(0, 2, 0), (0, 1, 0), (3, 3, 0)]
+    if found[:3] != wanted:
+        return False, text + ", the log begins with %s, expected %s" % (found[:3], wanted)
+    return True, text + ", log %s" % found[:3]
+
+
+def check_errlog_words(evaluation, words, differences):
+    """checks.txt line 'errlog_words <RAM> <kind> <n>': the log read back holds entries of
+    that RAM and kind for exactly n words, and nothing else"""
+    ram, kind, count = (int(word) for word in words[1:4])
+    entries = read_errlog(evaluation.logs.folder)
+    if entries is None:
+        return False, "errlog_words: errlog.txt is missing"
+    found = set(word for _, entry_ram, entry_kind, word in entries
+                if (entry_ram, entry_kind) == (ram, kind))
+    others = [(entry_ram, entry_kind, word) for _, entry_ram, entry_kind, word in entries
+              if (entry_ram, entry_kind) != (ram, kind)]
+    text = "errlog_words: %d entries, %d words of RAM %d kind %d, %d expected" % (
+        len(entries), len(found), ram, kind, count)
+    if others:
+        return False, text + ", other entries %s" % others[:5]
+    return len(found) == count, text
+
+
+AUDIT_REPORT = re.compile(r"audit: AUDIT_STATUS 0x([0-9a-fA-F]{8}) AUDIT_HELD (\d+)")
+
+
+def quarantined_held(evaluation):
+    """Buffers that the copies kept in quarantined queues hold, from the quarantine lines:
+    every copy queued before the release that did not leave whole"""
+    held = {}
+    for _, words in evaluation.scenario.checks:
+        if words[0] != "quarantine":
+            continue
+        queue, first, _, release = (int(word) for word in words[1:5])
+        for life in evaluation.queue_lives.get(queue, []):
+            packet = life.packet
+            if packet.number < first or life.arrival is None or not life.admitted:
+                continue
+            if life.last_vis is None or life.last_vis >= release:
+                continue
+            if life.line is not None and not life.line.error:
+                continue
+            held[packet.number] = packet.buffers
+    return sum(held.values()), len(held)
+
+
+def check_audit_held(evaluation, words, differences):
+    """checks.txt line 'audit_held <n>': the n-th audit report of the run holds exactly the
+    buffers of the quarantined copies, and its free count plus AUDIT_HELD is the total"""
+    index = int(words[1])
+    path = os.path.join(evaluation.logs.folder, "sim.log")
+    if not os.path.exists(path):
+        return False, "audit_held: %s is missing" % path
+    with open(path) as handle:
+        reports = AUDIT_REPORT.findall(handle.read())
+    if len(reports) < index:
+        return False, "audit_held: %d audit reports in sim.log, the check needs %d" % (
+            len(reports), index)
+    status, held = int(reports[index - 1][0], 16), int(reports[index - 1][1])
+    free = status & 0xFFFF
+    expected, copies = quarantined_held(evaluation)
+    text = ("audit_held: audit %d counts %d free and %d held, the model keeps %d buffers of "
+            "%d quarantined copies" % (index, free, held, expected, copies))
+    if not copies:
+        return False, text + ", so there is nothing to measure"
+    if free + held != model.BUFFERS:
+        return False, text + ", which add up to %d, not %d" % (free + held, model.BUFFERS)
+    return held == expected, text

@@ -34,6 +34,7 @@ ECC_INJECT = 0x0BC
 # Interrupt bits
 IRQ_INIT_DONE = 0
 IRQ_META_ERROR = 1
+IRQ_FATAL = 2
 IRQ_ECC_SINGLE = 3
 IRQ_ECC_DOUBLE = 4
 IRQ_CMD_DONE = 5
@@ -53,7 +54,13 @@ INJECT_DOUBLE = 0x10
 INJECT_ARMED = 0x100
 KIND_CORRECTED = 0
 KIND_UNCORRECTABLE = 1
+KIND_FATAL = 2
+KIND_AUDIT = 3
+RAM_AUDIT = 3
+STATUS_INIT_DONE = 0x1
+STATUS_FATAL = 0x4
 QUARANTINE_FLAG = 0x2
+ERRLOG_DEPTH = 16
 
 # Scrub passes are not bounded by the specification, so the scenarios allow this long
 SCRUB_WAIT = 2000000
@@ -451,6 +458,7 @@ def integ_double(ram):
     may_send = 1 if ram == RAM_ENTRY else 0
     case.check("quarantine", first, victim, may_send, release, settled + 3000)
     case.check("quarantine", second, second_victim, may_send, second_release, second_settled)
+    case.check("audit_held", 1)
     return case
 
 
@@ -582,6 +590,7 @@ def integ_double_strict():
     case.cmd("limit", 2000000)
     case.check("quarantine", strict, victim, 0, release, settled)
     case.check("rate", 9.8, "Mpps", "queue", backlog)
+    case.check("audit_held", 1)
     return case
 
 
@@ -674,7 +683,8 @@ def reset_integ():
 
 def errlog_overflow():
     case = IntegCase("errlog_overflow", "Twice 40 single-bit errors in link words of packets "
-                     "held on beam 30 fill the error log past its size. ERRLOG_OVERFLOW and "
+                     "held on beam 30 fill the error log past its size. The log holds 16 "
+                     "entries when the overflow flag is set. ERRLOG_OVERFLOW and "
                      "the overflow flag are raised, masked and cleared between the two.", 51)
     held = 30
     case.mask = 1 << held
@@ -699,6 +709,7 @@ def errlog_overflow():
         # would otherwise enter the log between the last read and ERRLOG_STATUS.
         case.cmd("wait", 5000)
         case.poll(ERRLOG_STATUS, 0x100, 0x100, 100)
+        case.rd(ERRLOG_STATUS, 0x100 | ERRLOG_DEPTH)
         if flood == 0:
             case.wr(IRQ_ENABLE, 1 << IRQ_ERRLOG_OVERFLOW)
             case.cmd("irq", 1)
@@ -723,10 +734,156 @@ def errlog_overflow():
     return case
 
 
+def fatal_free_list():
+    case = IntegCase("fatal_free_list", "A double-bit error injected into the threading of "
+                     "the buffer list by a soft reset breaks the list at its head. FATAL is "
+                     "set and raised, the log holds the fatal entry, the scrub's entry and "
+                     "the audit mismatch, no packet starts while FATAL is set, the registers "
+                     "and tables stay usable, and a second soft reset recovers.", 54)
+    beams = other_beams()
+    case.start()
+    case.background(80, beams)
+
+    # Arm the injection in an idle block and thread the list again
+    idle = case.settled()
+    case.at(idle)
+    case.xoff(0)
+    case.rd(STATUS, STATUS_INIT_DONE)
+    case.wr(IRQ_STATUS, 0xFFF)
+    case.wr(ECC_INJECT, RAM_LINK | INJECT_DOUBLE | INJECT_ARMED)
+    case.cmd("softrst")
+    case.rd(STATUS, STATUS_INIT_DONE | STATUS_FATAL)
+    case.rd(ECC_INJECT, RAM_LINK | INJECT_DOUBLE)
+    case.rd(FREE_BUFFERS, 1)
+    case.poll_irq(IRQ_FATAL, 100)
+    case.wr(IRQ_ENABLE, 1 << IRQ_FATAL)
+    case.cmd("irq", 1)
+    case.wr(IRQ_ENABLE, 0)
+    case.cmd("irq", 0)
+
+    # Offer packets that must wait, and use the tables meanwhile
+    case.pause(idle + 36000)
+    for number in range(12):
+        case.packet(case.rng.choice(beams) << 3 | number % 8, case.rng.randint(64, 1500),
+                    color=number % 3)
+    case.ind("WRITE", "ADMIT_QUEUE", "RESERVED", 9, 4)
+    case.ind("READ", "ADMIT_QUEUE", "RESERVED", 9, expected=4)
+    case.ind("WRITE", "ADMIT_QUEUE", "RESERVED", 9, 0)
+    case.cmd("wait", 6000)
+    case.cmd("audit", 1, 0, 1)
+    case.cmd("errlog", RAM_LINK, KIND_FATAL, RAM_LINK, KIND_UNCORRECTABLE, RAM_AUDIT, KIND_AUDIT)
+    case.rd(STATUS, STATUS_INIT_DONE | STATUS_FATAL)
+    case.rd(FREE_BUFFERS, 1)
+    case.xoff(0)
+
+    # A second soft reset recovers, and the waiting packets then enter
+    case.cmd("softrst")
+    case.rd(STATUS, STATUS_INIT_DONE)
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.wr(IRQ_STATUS, 1 << IRQ_FATAL | 1 << IRQ_AUDIT)
+    case.cmd("drain")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.poll(IRQ_STATUS, 1 << IRQ_FATAL, 0, 100)
+    case.cmd("audit", model.BUFFERS, 0, 0)
+    case.cmd("end")
+    case.cmd("limit", 2000000)
+    case.check("fatal", 1)
+    return case
+
+
+def integ_quarantine_six():
+    case = IntegCase("integ_quarantine_six", "Double-bit errors injected into the records of "
+                     "packets on nine held queues. Six beams are released in one write, so "
+                     "that the reader meets six bad records within a few decisions, and the "
+                     "other three queues are flushed at once, so that decrements meet theirs "
+                     "among the reads, all under 16 Mpps of other traffic. Every queue ends "
+                     "quarantined, the log keeps an entry "
+                     "for each word without an overflow, and arrivals are dropped.", 55)
+    read_beams = [4, 8, 13, 17, 22, 29]
+    flush_beams = [5, 18, 26]
+    read_queues = [beam << 3 | (2 + number) for number, beam in enumerate(read_beams)]
+    flush_queues = [beam << 3 | 3 for beam in flush_beams]
+    beams = other_beams(*(read_beams + flush_beams))
+    case.mask = sum(1 << beam for beam in read_beams + flush_beams)
+    case.wr(INTEG_CFG, 0x2)
+    case.xoff(case.mask)
+    case.start()
+    case.background(60, beams)
+
+    # One bad record at the head of each held queue, with a good packet behind it
+    victims = {}
+    cycle = case.settled()
+    for queue in read_queues + flush_queues:
+        case.at(cycle)
+        case.xoff(case.mask)
+        case.inject(RAM_RECORD, True)
+        victims[queue] = len(case.records)
+        quiet_packets(case, cycle + 200, [(queue, 600), (queue, 200)])
+        case.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
+        cycle = case.clock + 3000
+
+    # Release the six beams together and flush the other three right behind them, while
+    # 64-byte packets at 16 Mpps on the other beams keep the queue manager busy
+    release = case.settled()
+    case.pause(release - 300)
+    case.background(800, beams, low=64, high=64, idle=(0, 0))
+    case.at(release)
+    case.xoff(case.mask)
+    case.mask = sum(1 << beam for beam in flush_beams)
+    case.xoff(case.mask)
+    for queue in flush_queues:
+        case.ind("FLUSH", "QUEUE_STATE", "PACKETS", queue)
+    case.xoff(case.mask)
+
+    # Every queue is quarantined, and each word has its own entry in the log
+    settled = max(release + 20000, case.settled())
+    case.at(settled)
+    case.xoff(case.mask)
+    case.poll_irq(IRQ_QUARANTINE, 100)
+    case.poll_irq(IRQ_ECC_DOUBLE, 100)
+    for queue in read_queues:
+        case.ind("READ", "QUEUE_STATE", "FLAGS", queue, expected=QUARANTINE_FLAG)
+    for queue in flush_queues:
+        case.ind("READ", "QUEUE_STATE", "FLAGS", queue, expected=QUARANTINE_FLAG | 1)
+    case.poll(ERRLOG_STATUS, 0x100, 0, 100)
+    case.cmd("errlog", RAM_RECORD, KIND_UNCORRECTABLE)
+    for queue in flush_queues:
+        case.ind("RESUME", "QUEUE_STATE", "PACKETS", queue)
+        case.ind("READ", "QUEUE_STATE", "FLAGS", queue, expected=QUARANTINE_FLAG)
+    case.xoff(case.mask)
+
+    # Arrivals to the read queues are dropped with reason error
+    case.pause(settled + 20000)
+    for queue in read_queues:
+        case.packet(queue, case.rng.randint(64, 900), color=case.rng.randrange(3))
+    case.background(40, beams)
+    arrivals = case.settled()
+    case.at(arrivals)
+    case.xoff(case.mask)
+    case.xoff(0)
+    case.cmd("drain")
+    case.cmd("audit", "=", "-", 0)
+    case.rd(ERRLOG_STATUS, 0)
+
+    # The soft reset ends every quarantine
+    case.xoff(0)
+    case.cmd("softrst")
+    for queue in read_queues + flush_queues:
+        case.ind("READ", "QUEUE_STATE", "FLAGS", queue, expected=0)
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("end")
+    case.cmd("limit", 3000000)
+    for queue in read_queues:
+        case.check("quarantine", queue, victims[queue], 0, release, settled + 20000)
+    case.check("errlog_words", RAM_RECORD, KIND_UNCORRECTABLE, len(victims))
+    return case
+
+
 BUILDERS = [stats_mixed, stats_b2b, irq_basic, irq_sources, integ_single,
             lambda: integ_double(RAM_LINK), lambda: integ_double(RAM_RECORD),
             lambda: integ_double(RAM_ENTRY), dr7_age_wrap, reset_integ, errlog_overflow,
-            integ_double_walk, integ_double_strict]
+            integ_double_walk, integ_double_strict, fatal_free_list,
+            integ_quarantine_six]
 
 
 def main():
