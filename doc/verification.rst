@@ -466,9 +466,13 @@ Checks
        that reset ends, and the error log read back begins with the fatal entry of
        RAM 0, the scrub's uncorrectable word 0 of RAM 0 and the audit mismatch, in
        this order.
-   * - ``errlog_words <ram> <kind> <n>``
-     - The error log read back holds entries of that RAM and kind for exactly ``n``
+   * - ``errlog_words <ram> <kind> <n> ...``
+     - The error log read back holds entries of each RAM and kind for exactly ``n``
        distinct words, and no other entry
+   * - ``fatal_traffic <line>``
+     - The poll on that line of ``host.txt`` saw ``FATAL``. From then to the next soft
+       reset no first beat is taken, every packet admitted before it leaves whole
+       before that reset, and a packet that waited is taken as soon as the reset ends.
    * - ``audit_held <n>``
      - The ``n``-th audit report of the run shows ``AUDIT_HELD`` equal to the
        buffers kept by the quarantined copies in the model, and its free count plus
@@ -701,6 +705,12 @@ Where the specification leaves a point open, the scenarios assume this:
   16 Mpps of other traffic that keeps the queue manager busy. A flushed queue whose
   bad record a decrement meets reads ``FLAGS`` 3 (flush and quarantine), and 2 after
   ``RESUME``.
+* Joining a returned chain of two or more buffers to the buffer list writes the word
+  of the list's tail, and that write takes an armed injection. ``fatal_traffic``
+  relies on it and on a fresh list handing out its buffers in order, and it fails
+  when ``ECC_INJECT`` stays armed. Records taken one after the other in a fresh
+  block are read by the scrub a few words apart in ``errlog_close``, and the test
+  passes, only less sharply, when they are not.
 * An aborted copy's decrement may meet its bad record again, and the block reports
   a word again once four other words have been reported since. The log of
   ``integ_quarantine_six`` may therefore hold a word more than once, and the check
@@ -991,6 +1001,16 @@ model section.
        scrub and audit entries in order. Packets offered meanwhile wait, a table
        write and read work, and a second soft reset clears ``FATAL``, after which
        the waiting packets are carried and every buffer is free.
+   * - ``fatal_traffic``
+     - A held chain of two buffers is returned with ``ECC_INJECT`` armed, so the word
+       that joins it to the buffer list is bad. Two rounds of about 16,000 held
+       packets of 1 and 300 bytes take the list to that word. ``FATAL`` then stops
+       the input, the copies already queued are sent once their beams are released,
+       the audit reports the lost list with nothing held, and a soft reset recovers.
+   * - ``errlog_close``
+     - Single-bit errors in the records of four packets in a row and in two links of
+       one chain, in a fresh block, so the scrub meets them a few words apart. With
+       room in the log, each word gets its own entry and no overflow shows.
    * - ``dr7_age_wrap``
      - Packets held by XOFF for three and a half wraps of the arrival time are
        dropped for age, and a packet held for less than the limit is sent (DR-7)
@@ -999,8 +1019,9 @@ model section.
        in quiet windows while the audit runs, each followed by an access in the first
        cycle after it and a clean audit
    * - ``errlog_overflow``
-     - Twice 40 corrected errors fill the error log. ERRLOG_OVERFLOW and the overflow
-       flag are raised, masked and cleared, and reading the empty log clears the flag.
+     - Twice 40 corrected errors fill the error log, which holds 16 entries when the
+       overflow flag is set. ERRLOG_OVERFLOW and the overflow flag are raised, masked
+       and cleared, and reading the empty log clears the flag.
    * - ``mc_beams``
      - Multicast to 1, 2 and 32 beams mixed with unicast, then held 32-beam copies
        refused by a beam cap and by WRED. Usage and charged counts return to 0.

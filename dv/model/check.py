@@ -361,6 +361,8 @@ def run_checks(evaluation, differences):
                 passed, text = integ.check_irq_race(evaluation, words, differences)
             elif kind == "fatal":
                 passed, text = integ.check_fatal(evaluation, words, differences)
+            elif kind == "fatal_traffic":
+                passed, text = integ.check_fatal_traffic(evaluation, words, differences)
             elif kind == "errlog_words":
                 passed, text = integ.check_errlog_words(evaluation, words, differences)
             elif kind == "audit_held":

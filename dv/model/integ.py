@@ -155,21 +155,28 @@ def check_fatal(evaluation, words, differences):
 
 
 def check_errlog_words(evaluation, words, differences):
-    """checks.txt line 'errlog_words <RAM> <kind> <n>': the log read back holds entries of
-    that RAM and kind for exactly n words, and nothing else"""
-    ram, kind, count = (int(word) for word in words[1:4])
+    """checks.txt line 'errlog_words <RAM> <kind> <n> ...': the log read back holds entries
+    of each RAM and kind for exactly n distinct words, and nothing else"""
+    wanted = {}
+    for position in range(1, len(words) - 2, 3):
+        ram, kind, count = (int(word) for word in words[position:position + 3])
+        wanted[(ram, kind)] = count
     entries = read_errlog(evaluation.logs.folder)
     if entries is None:
         return False, "errlog_words: errlog.txt is missing"
-    found = set(word for _, entry_ram, entry_kind, word in entries
-                if (entry_ram, entry_kind) == (ram, kind))
-    others = [(entry_ram, entry_kind, word) for _, entry_ram, entry_kind, word in entries
-              if (entry_ram, entry_kind) != (ram, kind)]
-    text = "errlog_words: %d entries, %d words of RAM %d kind %d, %d expected" % (
-        len(entries), len(found), ram, kind, count)
+    found = dict((pair, set()) for pair in wanted)
+    others = []
+    for _, ram, kind, word in entries:
+        if (ram, kind) in found:
+            found[(ram, kind)].add(word)
+        else:
+            others.append((ram, kind, word))
+    parts = ["%d of RAM %d kind %d (%d expected)" % (len(found[pair]), pair[0], pair[1],
+                                                    wanted[pair]) for pair in sorted(wanted)]
+    text = "errlog_words: %d entries, words %s" % (len(entries), ", ".join(parts))
     if others:
         return False, text + ", other entries %s" % others[:5]
-    return len(found) == count, text
+    return all(len(found[pair]) == wanted[pair] for pair in wanted), text
 
 
 AUDIT_REPORT = re.compile(r"audit: AUDIT_STATUS 0x([0-9a-fA-F]{8}) AUDIT_HELD (\d+)")
@@ -217,3 +224,40 @@ def check_audit_held(evaluation, words, differences):
     if free + held != model.BUFFERS:
         return False, text + ", which add up to %d, not %d" % (free + held, model.BUFFERS)
     return held == expected, text
+
+
+def check_fatal_traffic(evaluation, words, differences):
+    """checks.txt line 'fatal_traffic <host line>': the poll on that line of host.txt saw
+    FATAL under traffic. From then to the next soft reset no first beat is taken, every
+    admitted packet taken before it leaves whole before that reset, and the packets that
+    waited are taken once it ends."""
+    line = int(words[1])
+    host_log = evaluation.logs.host_log or {}
+    if line not in host_log:
+        return False, "fatal_traffic: host.txt line %d is not in host_log.txt" % line
+    seen = host_log[line][2]
+    later = [reset for reset in evaluation.soft_resets if reset[0] > seen]
+    if not later:
+        return False, "fatal_traffic: no soft reset after FATAL was seen at cycle %d" % seen
+    recovery = later[0]
+    arrivals = evaluation.logs.arrivals
+    text = "fatal_traffic: FATAL seen at cycle %d, soft reset written at %d" % (seen,
+                                                                             recovery[0])
+    taken = [cycle for cycle in arrivals if seen <= cycle <= recovery[0]]
+    if taken:
+        return False, text + ", first beats taken at cycles %s" % taken[:5]
+
+    # Copies queued before FATAL are sent as usual
+    before = [life for life in evaluation.lives if life.arrival is not None
+              and life.arrival < seen and life.admitted is True]
+    stuck = [life.packet.number for life in before
+             if life.line is None or life.line.error or life.line.last >= recovery[0]]
+    if stuck:
+        return False, text + ", %d admitted packets taken before it did not leave whole " \
+            "before the reset (first: packet %d)" % (len(stuck), stuck[0])
+    text += ", %d admitted packets taken before it left whole" % len(before)
+
+    waiting = [cycle for cycle in arrivals if recovery[0] < cycle < recovery[1] + 100]
+    if not waiting:
+        return False, text + ", no packet waited for the recovery, so the input was not tested"
+    return True, text + ", the first waiting packet taken at cycle %d" % waiting[0]

@@ -879,11 +879,135 @@ def integ_quarantine_six():
     return case
 
 
+def fatal_traffic():
+    case = IntegCase("fatal_traffic", "A double-bit error injected into the word that joins a "
+                     "returned chain to the buffer list, which the list meets at its head "
+                     "after two rounds of about 16,000 held packets. FATAL stops the input "
+                     "while the copies already queued are sent, the audit reports the lost "
+                     "list, and a soft reset recovers.", 56)
+    first_round = list(range(16))
+    second_round = list(range(16, 31))
+    chain_beam = 31
+    count, pairs = 15700, 500
+    case.wr(INTEG_CFG, 0x2)
+    case.mask = sum(1 << beam for beam in first_round) | 1 << chain_beam
+    case.xoff(case.mask)
+    case.start()
+    case.background(30, second_round)
+
+    # A held chain of two buffers, then about half the buffers held in the first round
+    chain = case.settled()
+    quiet_packets(case, chain, [(chain_beam << 3 | 2, 400)])
+    for number in range(count + pairs):
+        queue = first_round[number % len(first_round)] << 3 | number // len(first_round) % 8
+        case.packet(queue, 300 if number % 32 == 0 else 1, idle=0, color=number % 3)
+
+    # Return the chain with the injection armed, so that the list's word ahead of it is bad
+    inject = case.settled()
+    case.at(inject)
+    case.xoff(case.mask)
+    case.inject(RAM_LINK, True)
+    case.mask &= ~(1 << chain_beam)
+    case.xoff(case.mask)
+    case.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
+    case.rd(STATUS, STATUS_INIT_DONE)
+
+    # Send the first round, which returns its buffers behind the bad word
+    case.mask = sum(1 << beam for beam in second_round)
+    case.xoff(case.mask)
+    case.pause(inject + 3000)
+    second = inject + 3000 + 6 * (count + pairs) + 20000
+    case.at(second)
+    case.xoff(case.mask)
+    case.rd(STATUS, STATUS_INIT_DONE)
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+
+    # The second round takes the list to the bad word, and FATAL stops the input
+    case.pause(second + 1000)
+    for number in range(count + pairs):
+        queue = second_round[number % len(second_round)] << 3 | number // len(second_round) % 8
+        case.packet(queue, 300 if number % 32 == 0 else 1, idle=0, color=number % 3)
+    case.poll(STATUS, STATUS_FATAL, STATUS_FATAL, 400000)
+    fatal_line = len(case.host) + 1
+    case.poll_irq(IRQ_FATAL, 100)
+    case.xoff(case.mask)
+    case.xoff(0)
+    case.cmd("wait", 150000)
+    case.rd(STATUS, STATUS_INIT_DONE | STATUS_FATAL)
+    case.cmd("audit", "=", 0, 1)
+    case.cmd("errlog", RAM_LINK, KIND_FATAL, RAM_AUDIT, KIND_AUDIT)
+
+    # A soft reset recovers, and the packets that waited are carried
+    case.xoff(0)
+    case.cmd("softrst")
+    case.rd(STATUS, STATUS_INIT_DONE)
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.wr(IRQ_STATUS, 1 << IRQ_FATAL | 1 << IRQ_AUDIT)
+    case.cmd("drain")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.poll(IRQ_STATUS, 1 << IRQ_FATAL, 0, 100)
+    case.cmd("audit", model.BUFFERS, 0, 0)
+    case.cmd("end")
+    case.cmd("limit", 3000000)
+    case.check("fatal_traffic", fatal_line)
+    return case
+
+
+def errlog_close():
+    case = IntegCase("errlog_close", "Single-bit errors injected into the records of four "
+                     "packets in a row, and twice into the chain of one 9,216-byte packet, "
+                     "all held on beam 7 in a fresh block, so that the scrub meets them a "
+                     "few words apart. With room in the log, each word gets its own entry "
+                     "and no overflow is reported.", 57)
+    held = 7
+    case.mask = 1 << held
+    case.xoff(case.mask)
+    case.start()
+    cycle = START + 1000
+
+    # Records taken one after the other lie next to each other in a fresh block
+    for number in range(4):
+        case.at(cycle)
+        case.xoff(case.mask)
+        case.inject(RAM_RECORD, False)
+        case.pause(cycle + 200)
+        case.packet(held << 3 | number, 64, color=number % 3)
+        case.poll(ECC_INJECT, INJECT_ARMED, 0, 2000)
+        cycle = case.clock + 400
+
+    # Two links of one chain, armed one after the other while the packet is written
+    case.at(cycle)
+    case.xoff(case.mask)
+    case.inject(RAM_LINK, False)
+    case.pause(cycle + 200)
+    case.packet(held << 3 | 5, model.MAX_PACKET)
+    case.poll(ECC_INJECT, INJECT_ARMED, 0, 2000)
+    case.inject(RAM_LINK, False)
+    case.poll(ECC_INJECT, INJECT_ARMED, 0, 2000)
+    case.xoff(case.mask)
+
+    # The scrub finds all six, and the log keeps every one
+    case.poll(SCRUB_CORRECTED, 0xFFFFFFFF, 6, SCRUB_WAIT)
+    case.cmd("wait", 2000)
+    case.rd(ERRLOG_STATUS, 6)
+    case.cmd("errlog", RAM_RECORD, KIND_CORRECTED, RAM_LINK, KIND_CORRECTED)
+    case.rd(ERRLOG_STATUS, 0)
+    case.xoff(case.mask)
+    case.xoff(0)
+    case.cmd("drain")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("end")
+    case.cmd("limit", 3000000)
+    case.check("errlog_words", RAM_RECORD, KIND_CORRECTED, 4, RAM_LINK, KIND_CORRECTED, 2)
+    return case
+
+
 BUILDERS = [stats_mixed, stats_b2b, irq_basic, irq_sources, integ_single,
             lambda: integ_double(RAM_LINK), lambda: integ_double(RAM_RECORD),
             lambda: integ_double(RAM_ENTRY), dr7_age_wrap, reset_integ, errlog_overflow,
             integ_double_walk, integ_double_strict, fatal_free_list,
-            integ_quarantine_six]
+            integ_quarantine_six, fatal_traffic,
+            errlog_close]
 
 
 def main():
