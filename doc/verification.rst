@@ -706,11 +706,12 @@ Where the specification leaves a point open, the scenarios assume this:
   bad record a decrement meets reads ``FLAGS`` 3 (flush and quarantine), and 2 after
   ``RESUME``.
 * Joining a returned chain of two or more buffers to the buffer list writes the word
-  of the list's tail, and that write takes an armed injection. ``fatal_traffic``
-  relies on it and on a fresh list handing out its buffers in order, and it fails
-  when ``ECC_INJECT`` stays armed. Records taken one after the other in a fresh
-  block are read by the scrub a few words apart in ``errlog_close``, and the test
-  passes, only less sharply, when they are not.
+  of the list's tail, and that write takes an armed injection. Later chains are
+  joined behind it, so the list reaches the bad word once it has handed out the
+  buffers that were free ahead of it. ``fatal_traffic`` relies on both, and it fails
+  when ``ECC_INJECT`` stays armed or ``FATAL`` is not seen. Records taken one after
+  the other in a fresh block are read by the scrub a few words apart in
+  ``errlog_close``, and the test passes, only less sharply, when they are not.
 * An aborted copy's decrement may meet its bad record again, and the block reports
   a word again once four other words have been reported since. The log of
   ``integ_quarantine_six`` may therefore hold a word more than once, and the check
