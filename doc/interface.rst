@@ -564,7 +564,8 @@ Uncorrectable words
 An uncorrectable word counts in ``SCRUB_UNCORRECTABLE``, writes an error log entry
 of kind 1 and raises ``ECC_DOUBLE``, once per word: the block remembers the last four
 uncorrectable words it reported and does not report them again until a soft reset.
-What else happens depends on where the word is met.
+The words met in one cycle are checked against the four remembered before that
+cycle and against each other. What else happens depends on where the word is met.
 
 .. list-table::
    :header-rows: 1

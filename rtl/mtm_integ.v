@@ -77,25 +77,33 @@ module mtm_integ #(
   localparam KIND_W = `MTM_ERR_KIND_W;
   localparam INDEX_W = 16;
   localparam ENTRY_W = RAM_W + KIND_W + INDEX_W;
+  localparam WORD_W = RAM_W + INDEX_W;
   localparam LOG_DEPTH = 16;
+  localparam LOG_PTR_W = 4;
   localparam LOG_COUNT_W = 5;
   localparam KNOWN = 4;
-  localparam QR_DEPTH = 4;
   localparam QUIET_W = 8;
   localparam [QUIET_W-1:0] QUIET_LAST = {QUIET_W{1'b1}};
   localparam [31:0] COUNT_MAX = 32'hFFFF_FFFF;
   localparam [BUF_W+1:0] TOTAL_BUFFERS = 1 << BUF_W;
+  localparam NUM_QUEUES = 1 << QUEUE_W;
+  localparam LOW_W = QUEUE_W / 2;
+  localparam HIGH_W = QUEUE_W - LOW_W;
+  localparam GROUPS = 1 << HIGH_W;
+  localparam GROUP_SIZE = 1 << LOW_W;
 
-  // Log sources, in order of priority
-  localparam SOURCES = 8;
+  // Log sources, in the order in which the entries of one cycle are logged
+  localparam SOURCES = 9;
+  localparam SOURCE_COUNT_W = 4;
   localparam SRC_FATAL = 0;
   localparam SRC_AUDIT = 1;
   localparam SRC_READ = 2;
-  localparam SRC_DEC = 3;
-  localparam SRC_WALK = 4;
-  localparam SRC_LINK = 5;
-  localparam SRC_RECORD = 6;
-  localparam SRC_ENTRY = 7;
+  localparam SRC_QUEUE = 3;
+  localparam SRC_DEC = 4;
+  localparam SRC_WALK = 5;
+  localparam SRC_LINK = 6;
+  localparam SRC_RECORD = 7;
+  localparam SRC_ENTRY = 8;
 
   wire local_rst_n = rst_n && !dp_rst;
 
@@ -119,10 +127,17 @@ module mtm_integ #(
     end
   endfunction
 
-  // Pending log entries, one per source
-  reg [SOURCES-1:0] pend_valid_reg;
-  reg [ENTRY_W-1:0] pend_entry_reg[0:SOURCES-1];
-  wire [SOURCES-1:0] pend_take;
+  // Count the set bits of a source vector
+  function [SOURCE_COUNT_W-1:0] ones;
+    input [SOURCES-1:0] bits;
+    integer bit_index;
+    begin
+      ones = {SOURCE_COUNT_W{1'b0}};
+      for (bit_index = 0; bit_index < SOURCES; bit_index = bit_index + 1) begin
+        ones = ones + {{(SOURCE_COUNT_W - 1) {1'b0}}, bits[bit_index]};
+      end
+    end
+  endfunction
 
   // Scrub sequencers
   reg [BUF_W-1:0] link_index_reg;
@@ -134,10 +149,9 @@ module mtm_integ #(
 
   wire scrub_run = cfg_scrub_en && init_done && !dp_rst;
 
-  // Hold a new request while the last result of the same RAM waits for the log
-  assign link_sc_req_valid = scrub_run && !link_wait_reg && !pend_valid_reg[SRC_LINK];
-  assign record_sc_req_valid = scrub_run && !record_wait_reg && !pend_valid_reg[SRC_RECORD];
-  assign entry_sc_req_valid = scrub_run && !entry_wait_reg && !pend_valid_reg[SRC_ENTRY];
+  assign link_sc_req_valid = scrub_run && !link_wait_reg;
+  assign record_sc_req_valid = scrub_run && !record_wait_reg;
+  assign entry_sc_req_valid = scrub_run && !entry_wait_reg;
   assign link_sc_req_index = link_index_reg;
   assign record_sc_req_index = record_index_reg;
   assign entry_sc_req_index = entry_index_reg;
@@ -228,7 +242,7 @@ module mtm_integ #(
   assign audit_status = {audit_done_reg, audit_mismatch_reg, 14'd0, audit_free_reg};
   assign audit_held = {16'd0, audit_held_reg};
 
-  // Collect log entries
+  // Collect the events of the cycle
   wire [SOURCES-1:0] event_valid;
   wire [ENTRY_W-1:0] event_entry[0:SOURCES-1];
 
@@ -236,10 +250,12 @@ module mtm_integ #(
   assign event_entry[SRC_FATAL] = {fatal_ram, `MTM_ERR_KIND_FATAL, {INDEX_W{1'b0}}};
   assign event_valid[SRC_AUDIT] = audit_now && audit_bad;
   assign event_entry[SRC_AUDIT] = {`MTM_ERR_RAM_AUDIT, `MTM_ERR_KIND_AUDIT, {INDEX_W{1'b0}}};
-  assign event_valid[SRC_READ] = read_error_valid || entry_error_valid;
-  assign event_entry[SRC_READ] = read_error_valid ?
-      {read_error_ram, `MTM_ERR_KIND_UNCORRECTABLE, read_error_index} :
-      {`MTM_ERR_RAM_ENTRY, `MTM_ERR_KIND_UNCORRECTABLE, widen({{(INDEX_W - ENT_W) {1'b0}}, entry_error_index})};
+  assign event_valid[SRC_READ] = read_error_valid;
+  assign event_entry[SRC_READ] = {read_error_ram, `MTM_ERR_KIND_UNCORRECTABLE, read_error_index};
+  assign event_valid[SRC_QUEUE] = entry_error_valid;
+  assign event_entry[SRC_QUEUE] = {
+    `MTM_ERR_RAM_ENTRY, `MTM_ERR_KIND_UNCORRECTABLE, widen({{(INDEX_W - ENT_W) {1'b0}}, entry_error_index})
+  };
   assign event_valid[SRC_DEC] = dec_error_valid;
   assign event_entry[SRC_DEC] = {
     `MTM_ERR_RAM_RECORD, `MTM_ERR_KIND_UNCORRECTABLE, widen({{(INDEX_W - REC_W) {1'b0}}, dec_error_record})
@@ -269,132 +285,182 @@ module mtm_integ #(
     widen({{(INDEX_W - ENT_W) {1'b0}}, entry_index_reg})
   };
 
-  // Hold each source's entry until the log takes it. A datapath event that finds its
-  // slot full is lost and counts as a log overflow.
-  wire [SOURCES-1:0] event_lost = event_valid & pend_valid_reg & ~pend_take;
+  // Register every event, so that the log sees flops only
+  reg [SOURCES-1:0] stage_valid_reg;
+  reg [ENTRY_W-1:0] stage_entry_reg[0:SOURCES-1];
+
+  always @(posedge clk) begin
+    if (!local_rst_n) begin
+      stage_valid_reg <= {SOURCES{1'b0}};
+    end else begin
+      stage_valid_reg <= event_valid;
+    end
+  end
 
   genvar source;
   generate
-    for (source = 0; source < SOURCES; source = source + 1) begin : g_pending
+    for (source = 0; source < SOURCES; source = source + 1) begin : g_stage
       always @(posedge clk) begin
-        if (!local_rst_n) begin
-          pend_valid_reg[source] <= 1'b0;
-        end else if (event_valid[source] && (!pend_valid_reg[source] || pend_take[source])) begin
-          pend_valid_reg[source] <= 1'b1;
-        end else if (pend_take[source]) begin
-          pend_valid_reg[source] <= 1'b0;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (event_valid[source] && (!pend_valid_reg[source] || pend_take[source])) begin
-          pend_entry_reg[source] <= event_entry[source];
+        if (event_valid[source]) begin
+          stage_entry_reg[source] <= event_entry[source];
         end
       end
     end
   endgenerate
 
-  // Take the first pending entry
-  reg [SOURCES-1:0] first;
-  integer pick;
-
-  always @(*) begin
-    first = {SOURCES{1'b0}};
-    for (pick = SOURCES - 1; pick >= 0; pick = pick - 1) begin
-      if (pend_valid_reg[pick]) begin
-        first = {{(SOURCES - 1) {1'b0}}, 1'b1} << pick;
-      end
-    end
-  end
-
-  assign pend_take = first;
-
-  reg [ENTRY_W-1:0] picked;
-  integer choose;
-
-  always @(*) begin
-    picked = {ENTRY_W{1'b0}};
-    for (choose = 0; choose < SOURCES; choose = choose + 1) begin
-      if (first[choose]) begin
-        picked = pend_entry_reg[choose];
-      end
-    end
-  end
-
-  wire picked_valid = |first;
-  wire [RAM_W-1:0] picked_ram = picked[ENTRY_W-1-:RAM_W];
-  wire [KIND_W-1:0] picked_kind = picked[INDEX_W+:KIND_W];
-  wire [INDEX_W-1:0] picked_index = picked[INDEX_W-1:0];
-  wire picked_double = (picked_kind == `MTM_ERR_KIND_UNCORRECTABLE);
-  wire picked_single = (picked_kind == `MTM_ERR_KIND_CORRECTED);
-
   // Report an uncorrectable word once, by a list of the last few reported
   reg [KNOWN-1:0] known_valid_reg;
-  reg [RAM_W+INDEX_W-1:0] known_word_reg[0:KNOWN-1];
-  reg [1:0] known_next_reg;
-  reg [KNOWN-1:0] known_hit;
+  reg [KNOWN*WORD_W-1:0] known_words_reg;
+  reg [SOURCES-1:0] stage_double;
+  reg [SOURCES-1:0] stage_single;
+  reg [SOURCES-1:0] stage_repeat;
+  integer check;
+  integer earlier;
   integer slot;
 
   always @(*) begin
-    for (slot = 0; slot < KNOWN; slot = slot + 1) begin
-      known_hit[slot] = known_valid_reg[slot] &&
-          (known_word_reg[slot] == {picked_ram, picked_index});
+    for (check = 0; check < SOURCES; check = check + 1) begin
+      stage_double[check] = stage_valid_reg[check] &&
+          (stage_entry_reg[check][INDEX_W+:KIND_W] == `MTM_ERR_KIND_UNCORRECTABLE);
+      stage_single[check] = stage_valid_reg[check] &&
+          (stage_entry_reg[check][INDEX_W+:KIND_W] == `MTM_ERR_KIND_CORRECTED);
+      stage_repeat[check] = 1'b0;
+      for (slot = 0; slot < KNOWN; slot = slot + 1) begin
+        if (known_valid_reg[slot] &&
+            (known_words_reg[slot*WORD_W+:WORD_W] == {
+              stage_entry_reg[check][ENTRY_W-1-:RAM_W], stage_entry_reg[check][INDEX_W-1:0]
+            })) begin
+          stage_repeat[check] = 1'b1;
+        end
+      end
+
+      // Two sources can meet one word in the same cycle
+      for (earlier = 0; earlier < check; earlier = earlier + 1) begin
+        if (stage_double[earlier] &&
+            (stage_entry_reg[earlier][ENTRY_W-1-:RAM_W] == stage_entry_reg[check][ENTRY_W-1-:RAM_W]) &&
+            (stage_entry_reg[earlier][INDEX_W-1:0] == stage_entry_reg[check][INDEX_W-1:0])) begin
+          stage_repeat[check] = 1'b1;
+        end
+      end
     end
   end
 
-  wire repeat_word = picked_double && (|known_hit);
-  wire log_write = picked_valid && !repeat_word;
+  wire [SOURCES-1:0] keep = stage_valid_reg & ~(stage_double & stage_repeat);
+  wire [SOURCES-1:0] keep_double = keep & stage_double;
+
+  // Remember the new uncorrectable words in log order
+  reg [KNOWN-1:0] known_valid_next;
+  reg [KNOWN*WORD_W-1:0] known_words_next;
+  integer remember;
+
+  always @(*) begin
+    known_valid_next = known_valid_reg;
+    known_words_next = known_words_reg;
+    for (remember = 0; remember < SOURCES; remember = remember + 1) begin
+      if (keep_double[remember]) begin
+        known_valid_next = {known_valid_next[KNOWN-2:0], 1'b1};
+        known_words_next = {
+          known_words_next[(KNOWN-1)*WORD_W-1:0],
+          stage_entry_reg[remember][ENTRY_W-1-:RAM_W],
+          stage_entry_reg[remember][INDEX_W-1:0]
+        };
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!local_rst_n) begin
       known_valid_reg <= {KNOWN{1'b0}};
-      known_next_reg  <= 2'd0;
-    end else if (log_write && picked_double) begin
-      known_valid_reg[known_next_reg] <= 1'b1;
-      known_next_reg                  <= known_next_reg + 1'b1;
+      known_words_reg <= {(KNOWN * WORD_W) {1'b0}};
+    end else begin
+      known_valid_reg <= known_valid_next;
+      known_words_reg <= known_words_next;
     end
   end
 
-  always @(posedge clk) begin
-    if (log_write && picked_double) begin
-      known_word_reg[known_next_reg] <= {picked_ram, picked_index};
-    end
-  end
-
-  // Keep the error log
-  wire log_space;
-  wire log_valid;
-  wire [ENTRY_W-1:0] log_entry;
-  wire [LOG_COUNT_W-1:0] log_count;
-  wire log_pop = errlog_pop && log_valid;
+  // Place the kept entries of the cycle in the log one after the other
+  reg [ENTRY_W-1:0] log_slot_reg[0:LOG_DEPTH-1];
+  reg [LOG_PTR_W-1:0] log_write_ptr_reg;
+  reg [LOG_PTR_W-1:0] log_read_ptr_reg;
+  reg [LOG_COUNT_W-1:0] log_count_reg;
   reg overflow_reg;
 
-  mtm_fifo #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(LOG_DEPTH)
-  ) u_log (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .s_valid(log_write),
-      .s_ready(log_space),
-      .s_data (picked),
-      .m_valid(log_valid),
-      .m_ready(log_pop),
-      .m_data (log_entry),
-      .count  (log_count)
-  );
+  wire [LOG_COUNT_W-1:0] log_room = LOG_DEPTH[LOG_COUNT_W-1:0] - log_count_reg;
+  reg [SOURCES*SOURCE_COUNT_W-1:0] place;
+  reg [SOURCES-1:0] log_write;
+  integer order;
 
-  wire log_lost = (log_write && !log_space) || (|event_lost);
+  always @(*) begin
+    for (order = 0; order < SOURCES; order = order + 1) begin
+      if (order == 0) begin
+        place[0+:SOURCE_COUNT_W] = {SOURCE_COUNT_W{1'b0}};
+      end else begin
+        place[order*SOURCE_COUNT_W+:SOURCE_COUNT_W] = place[(order-1)*SOURCE_COUNT_W+:SOURCE_COUNT_W] +
+            {{(SOURCE_COUNT_W - 1) {1'b0}}, keep[order-1]};
+      end
+      log_write[order] = keep[order] &&
+          ({{(LOG_COUNT_W - SOURCE_COUNT_W) {1'b0}}, place[order*SOURCE_COUNT_W+:SOURCE_COUNT_W]} <
+           log_room);
+    end
+  end
+
+  wire [SOURCE_COUNT_W-1:0] log_written = ones(log_write);
+  wire log_lost = |(keep & ~log_write);
+  wire log_valid = (log_count_reg != {LOG_COUNT_W{1'b0}});
+  wire log_pop = errlog_pop && log_valid;
+
+  genvar position;
+  generate
+    for (position = 0; position < LOG_DEPTH; position = position + 1) begin : g_log
+      localparam [LOG_PTR_W-1:0] POSITION = position;
+      reg [LOG_PTR_W-1:0] target;
+      reg slot_write;
+      reg [ENTRY_W-1:0] slot_entry;
+      integer candidate;
+
+      always @(*) begin
+        slot_write = 1'b0;
+        slot_entry = stage_entry_reg[0];
+        target = log_write_ptr_reg;
+        for (candidate = 0; candidate < SOURCES; candidate = candidate + 1) begin
+          target = log_write_ptr_reg + place[candidate*SOURCE_COUNT_W+:LOG_PTR_W];
+          if (log_write[candidate] && (target == POSITION)) begin
+            slot_write = 1'b1;
+            slot_entry = stage_entry_reg[candidate];
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (slot_write) begin
+          log_slot_reg[position] <= slot_entry;
+        end
+      end
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      overflow_reg <= 1'b0;
-    end else if (log_lost) begin
-      overflow_reg <= 1'b1;
-    end else if (errlog_pop && !log_valid) begin
-      overflow_reg <= 1'b0;
+      log_write_ptr_reg <= {LOG_PTR_W{1'b0}};
+      log_read_ptr_reg  <= {LOG_PTR_W{1'b0}};
+      log_count_reg     <= {LOG_COUNT_W{1'b0}};
+      overflow_reg      <= 1'b0;
+    end else begin
+      log_write_ptr_reg <= log_write_ptr_reg + log_written[LOG_PTR_W-1:0];
+      if (log_pop) begin
+        log_read_ptr_reg <= log_read_ptr_reg + 1'b1;
+      end
+      log_count_reg <= log_count_reg + {{(LOG_COUNT_W - SOURCE_COUNT_W) {1'b0}}, log_written} -
+          {{(LOG_COUNT_W - 1) {1'b0}}, log_pop};
+      if (log_lost) begin
+        overflow_reg <= 1'b1;
+      end else if (errlog_pop && !log_valid) begin
+        overflow_reg <= 1'b0;
+      end
     end
   end
+
+  wire [ENTRY_W-1:0] log_entry = log_slot_reg[log_read_ptr_reg];
 
   assign errlog_head = log_valid ? {
     1'b1,
@@ -405,26 +471,24 @@ module mtm_integ #(
     8'd0,
     log_entry[INDEX_W-1:0]
   } : 32'd0;
-  assign errlog_count = log_count;
+  assign errlog_count = log_count_reg;
   assign errlog_overflow = overflow_reg;
 
   // Count corrected and uncorrectable words, saturating
   reg [31:0] corrected_reg;
   reg [31:0] uncorrectable_reg;
-  wire count_single = log_write && picked_single && (picked_ram != `MTM_ERR_RAM_AUDIT);
-  wire count_double = log_write && picked_double;
+  wire [SOURCE_COUNT_W-1:0] corrected_step = ones(keep & stage_single);
+  wire [SOURCE_COUNT_W-1:0] uncorrectable_step = ones(keep_double);
+  wire [32:0] corrected_sum = {1'b0, corrected_reg} + {29'd0, corrected_step};
+  wire [32:0] uncorrectable_sum = {1'b0, uncorrectable_reg} + {29'd0, uncorrectable_step};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       corrected_reg     <= 32'd0;
       uncorrectable_reg <= 32'd0;
     end else begin
-      if (count_single && corrected_reg != COUNT_MAX) begin
-        corrected_reg <= corrected_reg + 1'b1;
-      end
-      if (count_double && uncorrectable_reg != COUNT_MAX) begin
-        uncorrectable_reg <= uncorrectable_reg + 1'b1;
-      end
+      corrected_reg     <= corrected_sum[32] ? COUNT_MAX : corrected_sum[31:0];
+      uncorrectable_reg <= uncorrectable_sum[32] ? COUNT_MAX : uncorrectable_sum[31:0];
     end
   end
 
@@ -446,9 +510,9 @@ module mtm_integ #(
       irq_overflow_reg <= 1'b0;
       irq_audit_reg    <= 1'b0;
     end else begin
-      irq_single_reg   <= count_single;
-      irq_double_reg   <= count_double;
-      irq_log_reg      <= log_write && log_space;
+      irq_single_reg   <= |(keep & stage_single);
+      irq_double_reg   <= |keep_double;
+      irq_log_reg      <= |log_write;
       irq_overflow_reg <= log_lost;
       irq_audit_reg    <= audit_now && audit_bad;
     end
@@ -460,48 +524,70 @@ module mtm_integ #(
   assign irq_errlog_overflow = irq_overflow_reg;
   assign irq_audit = irq_audit_reg;
 
-  // Pass quarantine requests to the queue manager in order. The decrement's request
-  // waits a cycle when both come at once.
-  reg dec_hold_reg;
-  reg [QUEUE_W-1:0] dec_hold_queue_reg;
-  wire qr_space;
-  wire [2:0] qr_fill;
-  wire qr_push_read = read_error_valid;
-  wire qr_push_dec = !read_error_valid && (dec_hold_reg || dec_error_valid);
-  wire [QUEUE_W-1:0] qr_push_queue = read_error_valid ? read_error_queue :
-      dec_hold_reg ? dec_hold_queue_reg : dec_error_queue;
+  // Keep one quarantine request bit per queue, so that requests for one queue merge
+  // and none is ever dropped
+  reg [NUM_QUEUES-1:0] quarantine_wait_reg;
+  reg qr_valid_reg;
+  reg [QUEUE_W-1:0] qr_queue_reg;
+  wire [NUM_QUEUES-1:0] read_request = read_error_valid ?
+      ({{(NUM_QUEUES - 1) {1'b0}}, 1'b1} << read_error_queue) : {NUM_QUEUES{1'b0}};
+  wire [NUM_QUEUES-1:0] dec_request = dec_error_valid ?
+      ({{(NUM_QUEUES - 1) {1'b0}}, 1'b1} << dec_error_queue) : {NUM_QUEUES{1'b0}};
+
+  // Find the lowest waiting queue, first its group and then its place in the group
+  reg [GROUPS-1:0] group_any;
+  reg [HIGH_W-1:0] group_pick;
+  reg [GROUP_SIZE-1:0] group_bits;
+  reg [LOW_W-1:0] member_pick;
+  integer group;
+  integer member;
+
+  always @(*) begin
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      group_any[group] = |quarantine_wait_reg[group*GROUP_SIZE+:GROUP_SIZE];
+    end
+    group_pick = {HIGH_W{1'b0}};
+    for (group = GROUPS - 1; group >= 0; group = group - 1) begin
+      if (group_any[group]) begin
+        group_pick = group[HIGH_W-1:0];
+      end
+    end
+    group_bits  = quarantine_wait_reg[group_pick*GROUP_SIZE+:GROUP_SIZE];
+    member_pick = {LOW_W{1'b0}};
+    for (member = GROUP_SIZE - 1; member >= 0; member = member - 1) begin
+      if (group_bits[member]) begin
+        member_pick = member[LOW_W-1:0];
+      end
+    end
+  end
+
+  wire [QUEUE_W-1:0] wait_pick = {group_pick, member_pick};
+  wire wait_any = |group_any;
+  wire qr_load = !qr_valid_reg || qr_ready;
+  wire [NUM_QUEUES-1:0] wait_taken = (qr_load && wait_any) ?
+      ({{(NUM_QUEUES - 1) {1'b0}}, 1'b1} << wait_pick) : {NUM_QUEUES{1'b0}};
 
   always @(posedge clk) begin
     if (!local_rst_n) begin
-      dec_hold_reg <= 1'b0;
-    end else if (read_error_valid && dec_error_valid) begin
-      dec_hold_reg <= 1'b1;
-    end else if (qr_push_dec && dec_hold_reg) begin
-      dec_hold_reg <= dec_error_valid;
+      quarantine_wait_reg <= {NUM_QUEUES{1'b0}};
+      qr_valid_reg        <= 1'b0;
+    end else begin
+      quarantine_wait_reg <= (quarantine_wait_reg & ~wait_taken) | read_request | dec_request;
+      if (qr_load) begin
+        qr_valid_reg <= wait_any;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (dec_error_valid && (read_error_valid || dec_hold_reg)) begin
-      dec_hold_queue_reg <= dec_error_queue;
+    if (qr_load) begin
+      qr_queue_reg <= wait_pick;
     end
   end
 
-  mtm_fifo #(
-      .WIDTH(QUEUE_W),
-      .DEPTH(QR_DEPTH)
-  ) u_quarantine (
-      .clk    (clk),
-      .rst_n  (local_rst_n),
-      .s_valid(qr_push_read || qr_push_dec),
-      .s_ready(qr_space),
-      .s_data (qr_push_queue),
-      .m_valid(qr_valid),
-      .m_ready(qr_ready),
-      .m_data (qr_queue),
-      .count  (qr_fill)
-  );
+  assign qr_valid = qr_valid_reg;
+  assign qr_queue = qr_queue_reg;
 
-  wire unused_ok = &{1'b0, qr_space, qr_fill, audit_sum[BUF_W+1]};
+  wire unused_ok = &{1'b0, audit_sum[BUF_W+1]};
 
 endmodule

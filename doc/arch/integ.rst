@@ -53,16 +53,23 @@ can be lost once and is made again in the next pass.
 Error log
 ---------
 
-Every event first goes to a one-entry slot of its source, so events of one cycle are
-never lost. A priority encoder moves one slot a cycle into the log, in the order
-fatal, audit, reader, decrement, walk, then the three scrub channels. A scrub channel
-asks for its next word only once its slot is empty. An uncorrectable word is compared
-with a list of the last four reported words (RAM and index) and dropped when it is
-there, because a bad word stays bad and would otherwise be logged on every pass and
-by every copy that meets it. The log itself is an ``mtm_fifo`` of 16 entries of 20
-bits. ``SCRUB_CORRECTED``, ``SCRUB_UNCORRECTABLE`` and the interrupt pulses are
-counted from what enters the log. The log and the counters keep their values over a
-soft reset, the word indexes, the list of reported words and the audit start again.
+Every event of a cycle is registered in a stage slot of its source, and in the next
+cycle all of them are placed in the log at once, in the order fatal, audit, reader,
+queue manager, decrement, walk, then the three scrub channels. Each kept entry takes
+the slot after the one before it, so an entry is lost only when the log has no room
+left. An uncorrectable word is compared with a list of the last four reported words
+(RAM and index), as it stood at the start of the cycle, and with the earlier
+uncorrectable words of the same cycle. It is dropped on a match, because a bad word
+stays bad and would otherwise be logged on every pass and by every copy that meets
+it. New words enter the list in log order.
+
+The log is a ring of 16 entries of 20 bits in flops, with a write pointer that moves
+by the number of entries placed and a read pointer that moves by one for each read
+of ``ERRLOG_DATA``. ``SCRUB_CORRECTED`` and ``SCRUB_UNCORRECTABLE`` count every
+kept word, also one lost to a full log, and take up to three and seven steps a
+cycle. The interrupt pulses go out once a cycle for any entry of their kind. The log
+and the counters keep their values over a soft reset, the word indexes, the list of
+reported words and the audit start again.
 
 Quarantine
 ----------
@@ -70,12 +77,15 @@ Quarantine
 The reader reports an uncorrectable record word (a record read that returned the
 error flag) and an uncorrectable link word (a next-buffer read during a chain walk)
 with the copy's queue. The record engine reports a decrement whose read found the
-record uncorrectable. Both go through a 4-entry FIFO to the queue manager's new
-``qr_*`` port, which issues a quarantine command in an issue slot that no other
-requester wants. The command sets the queue's quarantine flag and sends the flag
-event that admit already uses to drop arrivals and that raises ``QUARANTINE``. The
-queue manager quarantines a queue on its own when an entry read is uncorrectable,
-and reports the entry index for the log.
+record uncorrectable. Each report sets the queue's bit in a vector of one request bit
+per queue, so a report is never dropped and reports for one queue merge. Each cycle
+in which the ``qr_*`` output register is free, the lowest set bit is moved into it
+and cleared, found in two steps (first the group of 16 queues, then the queue). The
+queue manager issues a quarantine command in an issue slot that no other requester
+wants. The command sets the queue's quarantine flag and sends the flag event that
+admit already uses to drop arrivals and that raises ``QUARANTINE``. The queue manager
+quarantines a queue on its own when an entry read is uncorrectable, and reports the
+entry index for the log.
 
 A decrement request now carries the copy's length (``dd_length`` from the reader,
 ``qd_length`` from the flush), so the record engine sends the copy's release even
@@ -103,7 +113,8 @@ that it used the arm until the controller clears it after ``inject_done``.
 Size and timing
 ---------------
 
-``make synth TOP=mtm_integ`` counts 728 flip-flops, of which the error log takes
-320, and meets 96 MHz with 0.19 ns to spare on the layout estimate and 0.11 ns with
-ideal wires. The scrub ports add about 135 flip-flops to their owners, mostly the
+Before the log took several entries a cycle and the request vector replaced a
+4-entry FIFO, ``make synth TOP=mtm_integ`` counted 728 flip-flops, of which the error
+log took 320, and met 96 MHz with 0.19 ns to spare on the layout estimate and 0.11 ns
+with ideal wires. The request vector adds 256 flip-flops at full size. The scrub ports add about 135 flip-flops to their owners, mostly the
 word that waits for its write back.

@@ -11,8 +11,9 @@ module mtm_integ_sva (
     input wire [2:0] sc_req_ready,
     input wire [2:0] sc_wait,
     input wire [2:0] sc_rsp_valid,
-    input wire [7:0] pend_take,
-    input wire       log_write,
+    input wire       log_lost,
+    input wire [4:0] log_room,
+    input wire [3:0] log_written,
     input wire [4:0] errlog_count,
     input wire [31:0] errlog_head,
     input wire [31:0] scrub_corrected,
@@ -42,8 +43,8 @@ module mtm_integ_sva (
   endgenerate
 
   // Check the log
-  one_entry_a_cycle :
-  assert property ($onehot0(pend_take));
+  lost_only_when_full :
+  assert property (log_lost |-> log_room == {1'b0, log_written});
 
   log_within_depth :
   assert property (errlog_count <= 5'd16);
@@ -63,7 +64,10 @@ module mtm_integ_sva (
   assert property (qr_valid && !qr_ready && !dp_rst |=> qr_valid);
 
   log_full_seen :
-  cover property (errlog_count == 5'd16 && log_write);
+  cover property (errlog_count == 5'd16 && log_written != 4'd0);
+
+  several_entries_at_once :
+  cover property (log_written > 4'd1);
 
 endmodule
 
@@ -75,8 +79,9 @@ bind mtm_integ mtm_integ_sva u_mtm_integ_sva (
     .sc_req_ready       ({entry_sc_req_ready, record_sc_req_ready, link_sc_req_ready}),
     .sc_wait            ({entry_wait_reg, record_wait_reg, link_wait_reg}),
     .sc_rsp_valid       ({entry_sc_rsp_valid, record_sc_rsp_valid, link_sc_rsp_valid}),
-    .pend_take          (pend_take),
-    .log_write          (log_write),
+    .log_lost           (log_lost),
+    .log_room           (log_room),
+    .log_written        (log_written),
     .errlog_count       (errlog_count),
     .errlog_head        (errlog_head),
     .scrub_corrected    (scrub_corrected),

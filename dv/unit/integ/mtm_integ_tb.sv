@@ -159,26 +159,55 @@ module mtm_integ_tb;
   integer log_pulses = 0;
   integer audit_pulses = 0;
   integer expected_audit_pulses = 0;
-  integer qr_expected[$];
+  bit qr_asked[int];
+  bit qr_waiting[int];
   integer scrub_index[RAMS];
-  integer scrub_pending[RAMS];
   integer scrub_seen[RAMS];
   integer popped = 0;
   bit overflow_expected = 0;
 
   // Work out what the unit does with one event, in the order it logs them
+  // The words of one cycle are checked against the list as it stood before the cycle
+  // and against each other
+  entry_t known_before[$];
+  entry_t known_fresh[$];
+  bit cycle_single = 0;
+  bit cycle_double = 0;
+  integer expected_single_pulses = 0;
+  integer expected_double_pulses = 0;
+
   function automatic bit is_known(input entry_t entry);
-    foreach (known[i]) begin
-      if (known[i].ram == entry.ram && known[i].index == entry.index) return 1;
+    foreach (known_before[i]) begin
+      if (known_before[i].ram == entry.ram && known_before[i].index == entry.index) return 1;
+    end
+    foreach (known_fresh[i]) begin
+      if (known_fresh[i].ram == entry.ram && known_fresh[i].index == entry.index) return 1;
     end
     return 0;
   endfunction
+
+  task automatic start_cycle();
+    begin
+      known_before = known;
+      known_fresh.delete();
+      cycle_single = 0;
+      cycle_double = 0;
+    end
+  endtask
+
+  task automatic end_cycle();
+    begin
+      if (cycle_single) expected_single_pulses++;
+      if (cycle_double) expected_double_pulses++;
+    end
+  endtask
 
   task automatic model_log(input entry_t entry);
     begin
       if (entry.kind == `MTM_ERR_KIND_UNCORRECTABLE) begin
         if (is_known(entry)) return;
         known.push_back(entry);
+        known_fresh.push_back(entry);
         if (known.size() > 4) void'(known.pop_front());
       end
       if (expected_log.size() == LOG_DEPTH) begin
@@ -187,8 +216,14 @@ module mtm_integ_tb;
       end else begin
         expected_log.push_back(entry);
       end
-      if (entry.kind == `MTM_ERR_KIND_CORRECTED) expected_corrected++;
-      if (entry.kind == `MTM_ERR_KIND_UNCORRECTABLE) expected_uncorrectable++;
+      if (entry.kind == `MTM_ERR_KIND_CORRECTED) begin
+        expected_corrected++;
+        cycle_single = 1;
+      end
+      if (entry.kind == `MTM_ERR_KIND_UNCORRECTABLE) begin
+        expected_uncorrectable++;
+        cycle_double = 1;
+      end
     end
   endtask
 
@@ -254,8 +289,9 @@ module mtm_integ_tb;
       if (irq_errlog) log_pulses++;
       if (irq_audit) audit_pulses++;
       if (qr_valid && qr_ready) begin
-        if (qr_expected.size() == 0) fail("quarantine request with none expected");
-        else if (qr_queue != qr_expected.pop_front()) fail("quarantine of the wrong queue");
+        if (!qr_asked.exists(qr_queue)) fail($sformatf("quarantine of queue %0d, never asked",
+                                                       qr_queue));
+        else qr_waiting.delete(qr_queue);
       end
     end
   end
@@ -272,29 +308,6 @@ module mtm_integ_tb;
           sc_rsp_single[ram] <= ($urandom_range(0, 99) < error_percent);
           sc_rsp_double[ram] <= ($urandom_range(0, 999) < double_percent * 10);
           owner_busy[ram] = 1'b0;
-        end
-      end
-    end
-  end
-
-  entry_t pending_scrub[RAMS];
-
-  // Model a scrub answer once the DUT samples it
-  always @(posedge clk) begin
-    integer ram;
-    entry_t entry;
-    if (rst_n && !dp_rst) begin
-      for (ram = 0; ram < RAMS; ram = ram + 1) begin
-        if (sc_rsp_valid[ram]) begin
-          if (sc_rsp_single[ram] || sc_rsp_double[ram]) begin
-            entry.ram = ram;
-            entry.kind = sc_rsp_double[ram] ? `MTM_ERR_KIND_UNCORRECTABLE : `MTM_ERR_KIND_CORRECTED;
-            entry.index = scrub_index[ram] % (1 << (ram == 0 ? BUF_W : ram == 1 ? REC_W : ENT_W));
-            scrub_pending[ram] = 1;
-            pending_scrub[ram] = entry;
-          end
-          scrub_index[ram] = scrub_index[ram] + 1;
-          scrub_seen[ram] = scrub_seen[ram] + 1;
         end
       end
     end
@@ -327,6 +340,13 @@ module mtm_integ_tb;
     end
   endtask
 
+  task automatic ask_quarantine(input integer queue);
+    begin
+      qr_asked[queue] = 1;
+      qr_waiting[queue] = 1;
+    end
+  endtask
+
   // Drive one datapath event at a negative edge and model it in log order
   task automatic datapath_events(input bit read, input bit dec, input bit walk, input bit entry_bad);
     entry_t entry;
@@ -341,10 +361,10 @@ module mtm_integ_tb;
       dec_error_queue = $urandom;
       walk_error_valid = walk;
       walk_error_buffer = $urandom_range(0, 7);
-      entry_error_valid = entry_bad && !read;
+      entry_error_valid = entry_bad;
       entry_error_index = $urandom_range(0, 7);
-      if (read) qr_expected.push_back(read_error_queue);
-      if (dec) qr_expected.push_back(dec_error_queue);
+      if (read) ask_quarantine(read_error_queue);
+      if (dec) ask_quarantine(dec_error_queue);
       @(negedge clk);
       read_error_valid = 1'b0;
       dec_error_valid = 1'b0;
@@ -356,18 +376,20 @@ module mtm_integ_tb;
     end
   endtask
 
-  // Model the log order: every slot that is full at an edge goes in priority order,
-  // one a cycle, so model the datapath events with their own sequence
+  // Model the log order: the events of one cycle go in source order, reader first and
+  // the scrub last
   always @(posedge clk) begin
     entry_t entry;
     integer ram;
     if (rst_n && !dp_rst) begin
+      start_cycle();
       if (read_error_valid) begin
         entry.ram = read_error_ram;
         entry.kind = `MTM_ERR_KIND_UNCORRECTABLE;
         entry.index = read_error_index;
         model_log(entry);
-      end else if (entry_error_valid) begin
+      end
+      if (entry_error_valid) begin
         entry.ram = `MTM_ERR_RAM_ENTRY;
         entry.kind = `MTM_ERR_KIND_UNCORRECTABLE;
         entry.index = entry_error_index;
@@ -386,13 +408,19 @@ module mtm_integ_tb;
         model_log(entry);
       end
       for (ram = 0; ram < RAMS; ram = ram + 1) begin
-        if (scrub_pending[ram] == 1) begin
-          scrub_pending[ram] = 2;
-        end else if (scrub_pending[ram] == 2) begin
-          scrub_pending[ram] = 0;
-          model_log(pending_scrub[ram]);
+        if (sc_rsp_valid[ram]) begin
+          if (sc_rsp_single[ram] || sc_rsp_double[ram]) begin
+            entry.ram = ram;
+            entry.kind = sc_rsp_double[ram] ? `MTM_ERR_KIND_UNCORRECTABLE :
+                `MTM_ERR_KIND_CORRECTED;
+            entry.index = scrub_index[ram] % (1 << (ram == 0 ? BUF_W : ram == 1 ? REC_W : ENT_W));
+            model_log(entry);
+          end
+          scrub_index[ram] = scrub_index[ram] + 1;
+          scrub_seen[ram] = scrub_seen[ram] + 1;
         end
       end
+      end_cycle();
     end
   end
 
@@ -409,9 +437,10 @@ module mtm_integ_tb;
       if (scrub_uncorrectable != expected_uncorrectable)
         fail($sformatf("%s: SCRUB_UNCORRECTABLE %0d, expected %0d", where, scrub_uncorrectable,
                        expected_uncorrectable));
-      if (single_pulses != expected_corrected || double_pulses != expected_uncorrectable)
-        fail($sformatf("%s: %0d single and %0d double pulses", where, single_pulses,
-                       double_pulses));
+      if (single_pulses != expected_single_pulses || double_pulses != expected_double_pulses)
+        fail($sformatf("%s: %0d single and %0d double pulses, expected %0d and %0d", where,
+                       single_pulses, double_pulses, expected_single_pulses,
+                       expected_double_pulses));
       if (errlog_count != expected_log.size())
         fail($sformatf("%s: log holds %0d, expected %0d", where, errlog_count,
                        expected_log.size()));
@@ -435,7 +464,6 @@ module mtm_integ_tb;
   initial begin
     for (ram = 0; ram < RAMS; ram = ram + 1) begin
       scrub_index[ram] = 0;
-      scrub_pending[ram] = 0;
       scrub_seen[ram] = 0;
     end
     $display("integ test: BUF_W %0d REC_W %0d ENT_W %0d", BUF_W, REC_W, ENT_W);
@@ -473,8 +501,37 @@ module mtm_integ_tb;
     end
     ready_percent = 100;
     settle();
-    if (qr_expected.size() != 0) fail($sformatf("%0d quarantines not sent", qr_expected.size()));
+    if (qr_waiting.size() != 0) fail($sformatf("%0d quarantines not sent", qr_waiting.size()));
     check_counts("phase 2");
+    drain_log();
+
+    // Phase 2b: six queues made uncorrectable at once, read and decrement errors in
+    // consecutive cycles, while the queue manager takes nothing
+    $display("phase 2b: six quarantines at once, and one source every cycle");
+    ready_percent = 0;
+    settle();
+    for (count = 0; count < 6; count = count + 1) begin
+      @(negedge clk);
+      read_error_valid = 1'b1;
+      read_error_ram = `MTM_ERR_RAM_RECORD;
+      read_error_index = 16'(100 + count);
+      read_error_queue = QUEUE_W'(3 * count + 1);
+      dec_error_valid = (count % 2 == 1);
+      dec_error_record = REC_W'(200 + count);
+      dec_error_queue = QUEUE_W'(3 * count + 2);
+      ask_quarantine(read_error_queue);
+      if (dec_error_valid) ask_quarantine(dec_error_queue);
+    end
+    @(negedge clk);
+    read_error_valid = 1'b0;
+    dec_error_valid = 1'b0;
+    repeat (40) @(negedge clk);
+    ready_percent = 100;
+    settle();
+    if (qr_waiting.size() != 0)
+      fail($sformatf("%0d of 9 quarantines not sent", qr_waiting.size()));
+    if (errlog_overflow) fail("overflow with room in the log");
+    check_counts("phase 2b");
     drain_log();
 
     // Phase 3: overflow, then the read of the empty log clears the flag
@@ -569,7 +626,6 @@ module mtm_integ_tb;
     dp_rst = 1'b0;
     for (ram = 0; ram < RAMS; ram = ram + 1) begin
       scrub_index[ram] = 0;
-      scrub_pending[ram] = 0;
     end
     known.delete();
     #1;
