@@ -648,9 +648,10 @@ the list counts as a datapath write, and its first word is ``link[0]``, the head
 the new list. The list takes the head before ``STATUS.INIT_DONE`` is set, so
 ``STATUS.FATAL`` is set no later than ``STATUS.INIT_DONE`` and no packet is taken.
 ``FREE_BUFFERS`` then reads 1, the head that the list had already handed on. The
-error log holds the entry of kind 2 for RAM 0, then an entry of kind 1 for word 0 of
-RAM 0 once the scrub has read it, and then the audit mismatch of the first quiet
-window. A second soft reset brings the block back with every buffer free.
+error log holds the entry of kind 2 for RAM 0, then the audit mismatch (the block was
+quiet through the initialization, so the audit runs as soon as it ends), and then an
+entry of kind 1 for word 0 of RAM 0 once the scrub has read it. A second soft reset
+brings the block back with every buffer free.
 
 Error log
 ~~~~~~~~~

@@ -35,8 +35,10 @@ Free list
 
 The free list is the shared ``mtm_freelist`` engine. After ``rst_n`` or
 ``dp_rst`` it writes ``link[i] = i + 1`` for every buffer, one word per cycle, and
-then raises ``init_done``, which takes 32,768 cycles at full size. Until then
-``ab_valid`` is low and every request port is held off.
+then takes its head, which reads ``link[0]``. It raises ``init_done`` when that read
+returns, about 32,775 cycles after the reset at full size, so that a broken first
+word is fatal before any buffer is handed out. Until then ``ab_valid`` is low and
+every request port is held off.
 
 Buffers leave through a 16-entry prefetch FIFO and then a two-entry handout
 queue on ``ab_*``, so that ``ab_ready`` only reaches the handout queue. A pop of
@@ -128,8 +130,10 @@ Errors
    * - Uncorrectable word in a tail walk
      - Walk stops, chain left for the audit, not fatal
    * - Uncorrectable word popped from the free list
-     - ``fatal`` rises and the list stops refilling the prefetch and taking
-       returns. Only a reset recovers.
+     - ``fatal`` rises and stays up until a reset. The list gives up every buffer
+       that it still held, which leaves ``free_count``, and starts a new list from
+       the chains returned after it, so that packets in flight can finish and a
+       soft reset can complete. The prefetch keeps what it held.
 
 RAM use per packet
 ------------------
@@ -188,7 +192,8 @@ its own model of who holds each buffer and of every link. It is run at 64 and at
      - Next-buffer read flags it, the walk stops, the chain is left out of the
        count, and ``fatal`` stays low
    * - Double-bit upset in a free-list word
-     - ``fatal`` rises and the bad link is never followed
+     - ``fatal`` rises, the bad link is never followed, at most the prefetch's
+       buffers come out of the broken list, and returned chains come out again
    * - ``dp_rst`` and ``rst_n`` in mid-traffic
      - The list is threaded again and every buffer is free once
 

@@ -7,6 +7,7 @@ module mtm_alloc_formal_sva #(
     input wire             rst_n,
     input wire             dp_rst,
     input wire             init_done,
+    input wire             fatal,
     input wire [  BUF_W:0] free_count,
     input wire             ab_valid,
     input wire             ab_ready,
@@ -68,7 +69,7 @@ module mtm_alloc_formal_sva #(
     handout_ok_reg   <= !held[ab_buffer];
     read_seen_reg    <= nb_rsp_valid && !nb_rsp_error && expected.size() != 0;
     read_ok_reg      <= expected.size() != 0 && nb_rsp_next == expected[0];
-    count_seen_reg   <= !in_reset && counting && init_done && !dropped && !walk_drop;
+    count_seen_reg   <= !in_reset && counting && init_done && !fatal && !dropped && !walk_drop;
     count_ok_reg     <= int'(free_count) + held_lag == TOTAL;
 
     if (in_reset) begin

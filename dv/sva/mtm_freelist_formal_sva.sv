@@ -8,6 +8,7 @@ module mtm_freelist_formal_sva #(
     input wire               clk,
     input wire               rst_n,
     input wire               init_done,
+    input wire               fatal,
     input wire [COUNT_W-1:0] free_count,
     input wire               m_valid,
     input wire               m_ready,
@@ -61,7 +62,7 @@ module mtm_freelist_formal_sva #(
   // Check conservation and exclusive ownership
   free_plus_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      init_done |-> int'(free_count) + held_total == COUNT);
+      init_done && !fatal |-> int'(free_count) + held_total == COUNT);
 
   no_second_handout :
   assert property (@(posedge clk) disable iff (!rst_n) m_fire |-> !handout_held);

@@ -10,6 +10,7 @@ module mtm_freelist_sva #(
 ) (
     input wire               clk,
     input wire               rst_n,
+    input wire               threaded,
     input wire               init_done,
     input wire               fatal,
     input wire [COUNT_W-1:0] free_count,
@@ -57,7 +58,7 @@ module mtm_freelist_sva #(
 
   // Check conservation of indexes
   free_count_conserved :
-  assert property (init_done |-> free_count == list_count + prefetch_fill + return_total);
+  assert property (threaded |-> free_count == list_count + prefetch_fill + return_total);
 
   free_count_in_range :
   assert property (free_count <= COUNT && list_count <= COUNT);
@@ -66,8 +67,11 @@ module mtm_freelist_sva #(
   assert property (prefetch_fill <= PREFETCH);
 
   // Check the ports
+  no_transfer_before_threading :
+  assert property (!threaded |-> !s_ready && !m_valid && free_count == 0 && !init_done);
+
   no_transfer_before_init :
-  assert property (!init_done |-> !s_ready && !m_valid && free_count == 0);
+  assert property (!init_done |-> !s_ready && !m_valid);
 
   return_count_valid :
   assert property (s_valid && s_ready |-> s_count != 0 && s_count <= COUNT);
@@ -95,8 +99,11 @@ module mtm_freelist_sva #(
   no_stray_response :
   assert property (mem_rsp_valid && init_done |-> pop_reading);
 
-  no_new_request_after_fatal :
-  assert property (fatal && !mem_req_valid |=> !mem_req_valid);
+  broken_list_abandoned :
+  assert property ($rose(fatal) |-> list_count == 0);
+
+  fatal_kept :
+  assert property (fatal |=> fatal);
 
   // Cover the interesting states
   list_emptied :
@@ -107,6 +114,9 @@ module mtm_freelist_sva #(
 
   return_and_pop_together :
   cover property (s_valid && s_ready && m_valid && m_ready);
+
+  list_rebuilt_after_fatal :
+  cover property (fatal && list_count > 1);
 
 endmodule
 
@@ -120,6 +130,7 @@ bind mtm_freelist mtm_freelist_sva #(
 ) u_mtm_freelist_sva (
     .clk          (clk),
     .rst_n        (rst_n),
+    .threaded     (threaded_reg),
     .init_done    (init_done),
     .fatal        (fatal),
     .free_count   (free_count),

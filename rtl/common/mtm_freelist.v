@@ -51,6 +51,7 @@ module mtm_freelist #(
 
   // List state
   reg init_busy_reg;
+  reg threaded_reg;
   reg init_done_reg;
   reg [IDX_W-1:0] init_index_reg;
   reg fatal_reg;
@@ -83,7 +84,7 @@ module mtm_freelist #(
   wire [IDX_W-1:0] chain_tail = return_chain[COUNT_W+:IDX_W];
   wire [COUNT_W-1:0] chain_count = return_chain[COUNT_W-1:0];
 
-  wire running = init_done_reg && !fatal_reg;
+  wire running = threaded_reg;
   wire list_empty = (list_count_reg == {COUNT_W{1'b0}});
   wire list_single = (list_count_reg == {{(COUNT_W - 1) {1'b0}}, 1'b1});
   wire prefetch_room = (prefetch_fill_reg != PREFETCH_FULL);
@@ -127,14 +128,19 @@ module mtm_freelist #(
       (kind != KIND_SPLICE);
   wire splice_empty = running && return_valid && list_empty;
   wire pop_answer = pop_reading_reg && mem_rsp_valid;
+  wire pop_broken = pop_answer && mem_rsp_error;
+
+  // Give up the rest of a broken list, with a chain spliced onto it in the same cycle
+  wire [COUNT_W-1:0] abandoned = !pop_broken ? {COUNT_W{1'b0}} :
+      splice_grant ? list_count_reg + chain_count : list_count_reg;
 
   // Take returns, and recycle a single index straight into the prefetch FIFO
   wire s_fire = s_valid && s_ready;
   wire single = (s_count == {{(COUNT_W - 1) {1'b0}}, 1'b1});
   wire recycle = s_fire && single && recycle_room;
-  wire m_fire = prefetch_valid_reg && m_ready;
+  wire m_fire = m_valid && m_ready;
 
-  assign s_ready = running && return_s_ready;
+  assign s_ready = init_done_reg && return_s_ready;
   assign return_push = s_fire && !recycle;
   assign return_pop = splice_grant || splice_empty;
 
@@ -157,6 +163,7 @@ module mtm_freelist #(
   always @(posedge clk) begin
     if (!rst_n) begin
       init_busy_reg     <= 1'b1;
+      threaded_reg      <= 1'b0;
       init_done_reg     <= 1'b0;
       init_index_reg    <= {IDX_W{1'b0}};
       fatal_reg         <= 1'b0;
@@ -175,7 +182,7 @@ module mtm_freelist #(
       end
       if (init_last) begin
         init_busy_reg  <= 1'b0;
-        init_done_reg  <= 1'b1;
+        threaded_reg   <= 1'b1;
         head_reg       <= {IDX_W{1'b0}};
         tail_reg       <= LAST_INDEX;
         list_count_reg <= FULL_COUNT;
@@ -191,11 +198,15 @@ module mtm_freelist #(
       end
       if (pop_answer) begin
         pop_reading_reg <= 1'b0;
-        if (mem_rsp_error) begin
-          fatal_reg <= 1'b1;
-        end else begin
+        if (!mem_rsp_error) begin
           head_reg <= mem_rsp_link;
         end
+      end
+
+      // Report done only once the first head has been read, so that a broken first
+      // word is fatal before any user can take an index
+      if (pop_answer || pop_last) begin
+        init_done_reg <= 1'b1;
       end
 
       // Append a returned chain
@@ -207,6 +218,12 @@ module mtm_freelist #(
         head_reg       <= chain_head;
         tail_reg       <= chain_tail;
         list_count_reg <= chain_count;
+      end
+
+      // Start a new list from the returns that follow a broken link
+      if (pop_broken) begin
+        fatal_reg      <= 1'b1;
+        list_count_reg <= {COUNT_W{1'b0}};
       end
 
       // Alternate between pops and splices when both wait
@@ -268,14 +285,14 @@ module mtm_freelist #(
       free_count_reg <= FULL_COUNT;
     end else begin
       free_count_reg <= free_count_reg + (s_fire ? s_count : {COUNT_W{1'b0}}) -
-          {{(COUNT_W - 1) {1'b0}}, m_fire};
+          {{(COUNT_W - 1) {1'b0}}, m_fire} - abandoned;
     end
   end
 
   assign init_done = init_done_reg;
   assign fatal = fatal_reg;
   assign free_count = free_count_reg;
-  assign m_valid = prefetch_valid_reg;
+  assign m_valid = prefetch_valid_reg && init_done_reg;
   assign m_index = prefetch_slot[prefetch_read_reg];
 
 endmodule

@@ -15,6 +15,7 @@ module mtm_freelist_tb #(
   localparam integer FREE = 0;
   localparam integer HELD = 1;
   localparam integer RETURNING = 2;
+  localparam integer ABANDONED = 3;
 
   reg clk = 1'b0;
   always #5 clk = ~clk;
@@ -92,6 +93,9 @@ module mtm_freelist_tb #(
   integer             return_percent;
   integer             single_percent;
   reg                 returns_enabled;
+  integer             returned_after_fatal;
+  reg                 fatal_seen;
+  integer             abandoned_out;
   reg                 chain_accepted;
 
   task automatic fail(input string message);
@@ -157,7 +161,16 @@ module mtm_freelist_tb #(
     if (!rst_n) begin
       clear_scoreboard();
       mem_rsp_valid <= 1'b0;
+      fatal_seen = 1'b0;
+      abandoned_out = 0;
     end else begin
+      // Every index still on the list is lost with it
+      if (fatal && !fatal_seen) begin
+        fatal_seen = 1'b1;
+        for (position = 0; position < COUNT; position = position + 1) begin
+          if (owner[position] == FREE) owner[position] = ABANDONED;
+        end
+      end
       // Owner side
       if (mem_rsp_valid) begin
         mem_rsp_valid <= 1'b0;
@@ -194,9 +207,10 @@ module mtm_freelist_tb #(
 
       // User side
       if (m_valid && m_ready) begin
-        if (owner[m_index] != FREE) begin
+        if (owner[m_index] != FREE && !(fatal && owner[m_index] == ABANDONED)) begin
           fail($sformatf("index %0d handed out while not free", m_index));
         end
+        if (owner[m_index] == ABANDONED) abandoned_out = abandoned_out + 1;
         owner[m_index] = HELD;
         held.push_back(m_index);
         free_total  = free_total - 1;
@@ -233,7 +247,7 @@ module mtm_freelist_tb #(
         ($urandom % 100) < return_percent) begin
       start_chain();
     end
-    if (rst_n && init_done && free_count != free_total) begin
+    if (rst_n && init_done && !fatal && free_count != free_total) begin
       fail($sformatf("free_count %0d, scoreboard holds %0d free", free_count, free_total));
     end
   end
@@ -305,6 +319,57 @@ module mtm_freelist_tb #(
     end
   endtask
 
+  // After a broken link only the prefetch and returned indexes can come out
+  task automatic after_fatal(input string label);
+    integer idle;
+    integer start_held;
+    begin
+      returns_enabled = 1'b0;
+      wait (!s_valid);
+      alloc_percent = 100;
+      start_held = held.size();
+      idle = 0;
+      while (idle < 50) begin
+        @(posedge clk);
+        #2;
+        idle = m_valid ? 0 : idle + 1;
+      end
+      if (free_count != 0) begin
+        fail($sformatf("%s: free_count %0d with nothing left to hand out", label, free_count));
+      end
+      if (abandoned_out > PREFETCH) begin
+        fail($sformatf("%s: %0d indexes out of a broken list", label, abandoned_out));
+      end
+      if (returned_after_fatal != 0 && held.size() - start_held != returned_after_fatal) begin
+        fail($sformatf("%s: %0d of %0d returned indexes came out again", label,
+                       held.size() - start_held, returned_after_fatal));
+      end
+      if (!fatal) begin
+        fail($sformatf("%s: fatal no longer set", label));
+      end
+      $display("mtm_freelist_tb: %s: %0d indexes out", label, held.size() - start_held);
+    end
+  endtask
+
+  // Return every held index in chains and check that the new list counts them
+  task automatic return_some(input string label);
+    begin
+      returned_after_fatal = held.size();
+      alloc_percent   = 0;
+      return_percent  = 100;
+      single_percent  = 30;
+      returns_enabled = 1'b1;
+      wait (held.size() == 0 && !s_valid);
+      repeat (40) @(posedge clk);
+      #2;
+      if (free_count != returned_after_fatal) begin
+        fail($sformatf("%s: free_count %0d after returning %0d", label, free_count,
+                       returned_after_fatal));
+      end
+      $display("mtm_freelist_tb: %s: %0d returned", label, returned_after_fatal);
+    end
+  endtask
+
   integer window;
   integer start_allocations;
   integer measure_cycles;
@@ -334,6 +399,7 @@ module mtm_freelist_tb #(
     return_percent = 30;
     single_percent = 40;
     returns_enabled = 1'b1;
+    returned_after_fatal = 0;
     errors = 0;
     allocations = 0;
     returns = 0;
@@ -389,16 +455,15 @@ module mtm_freelist_tb #(
     drain_all("rate drain");
     return_all("rate refill");
 
-    // Answer a link read with an uncorrectable error
+    // Answer a link read with an uncorrectable error, then run on returned indexes alone
     alloc_percent = 100;
     inject_error  = 1'b1;
     wait (fatal);
-    repeat (100) @(posedge clk);
-    if (mem_req_valid) begin
-      fail("memory requests go on after fatal");
-    end
-    $display("mtm_freelist_tb: fatal raised, %0d indexes handed out", held.size());
     inject_error = 1'b0;
+    $display("mtm_freelist_tb: fatal raised, %0d indexes handed out", held.size());
+    after_fatal("fatal drain");
+    return_some("return after fatal");
+    after_fatal("drain of the new list");
     apply_reset(2);
     drain_all("drain after fatal and reset");
 
