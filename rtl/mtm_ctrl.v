@@ -110,6 +110,11 @@ module mtm_ctrl #(
 
   localparam [`MTM_AXIL_ADDR_W-1:0] DROP_BASE = `MTM_REG_DROP_BASE;
 
+  // Release in VERSION, major in bits 15:8 and minor in bits 7:0. It reads 0.9 until
+  // release 1.0 is declared, and then 0x0100.
+  localparam [`MTM_AXIL_ADDR_W-1:0] REG_VERSION = 12'h02C;
+  localparam [31:0] VERSION_VALUE = 32'h0000_0009;
+
 
   // Write channel: hold AW and W until both are in
   reg                        aw_held_reg;
@@ -119,9 +124,10 @@ module mtm_ctrl #(
   reg [                 3:0] w_strb_reg;
   reg                        b_valid_reg;
 
-  assign s_axil_awready = !aw_held_reg && !b_valid_reg;
-  assign s_axil_wready  = !w_held_reg && !b_valid_reg;
-  assign s_axil_bvalid  = b_valid_reg;
+  // Gate the handshakes with rst_n, because the registers clear only at the next edge
+  assign s_axil_awready = rst_n && !aw_held_reg && !b_valid_reg;
+  assign s_axil_wready  = rst_n && !w_held_reg && !b_valid_reg;
+  assign s_axil_bvalid  = rst_n && b_valid_reg;
   assign s_axil_bresp   = `MTM_RESP_OKAY;
 
   wire aw_fire = s_axil_awvalid && s_axil_awready;
@@ -173,8 +179,8 @@ module mtm_ctrl #(
   reg r_valid_reg;
   reg [31:0] r_data_reg;
 
-  assign s_axil_arready = !ar_held_reg && !r_valid_reg;
-  assign s_axil_rvalid  = r_valid_reg;
+  assign s_axil_arready = rst_n && !ar_held_reg && !r_valid_reg;
+  assign s_axil_rvalid  = rst_n && r_valid_reg;
   assign s_axil_rdata   = r_data_reg;
   assign s_axil_rresp   = `MTM_RESP_OKAY;
 
@@ -725,6 +731,7 @@ module mtm_ctrl #(
       `MTM_REG_IRQ_STATUS: read_word[IRQ_W-1:0] = irq_status_reg;
       `MTM_REG_IRQ_ENABLE: read_word[IRQ_W-1:0] = irq_enable_reg;
       `MTM_REG_FREE_BUFFERS: read_word[BUF_W:0] = free_buffers;
+      REG_VERSION: read_word = VERSION_VALUE;
       `MTM_REG_SENT_PKTS_LO: read_word = sent_pkts_lo;
       `MTM_REG_SENT_PKTS_HI: read_word = sent_pkts_hi;
       `MTM_REG_SENT_BYTES_LO: read_word = sent_bytes_lo;

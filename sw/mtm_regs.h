@@ -15,6 +15,7 @@
 #define MTM_REG_IRQ_STATUS    0x020u
 #define MTM_REG_IRQ_ENABLE    0x024u
 #define MTM_REG_FREE_BUFFERS  0x028u
+#define MTM_REG_VERSION       0x02Cu
 #define MTM_REG_SENT_PKTS_LO  0x030u
 #define MTM_REG_SENT_PKTS_HI  0x034u
 #define MTM_REG_SENT_BYTES_LO 0x038u
@@ -40,6 +41,13 @@
 #define MTM_REG_ECC_INJECT    0x0BCu
 
 #define MTM_ID_VALUE 0x4D544D01u
+
+/* VERSION: release 1.0 reads MTM_VERSION_1_0, a build before it reads 0.9 */
+#define MTM_VERSION_MAJOR_SHIFT 8
+#define MTM_VERSION_MAJOR_MASK  0xFF00u
+#define MTM_VERSION_MINOR_MASK  0x00FFu
+#define MTM_VERSION_1_0         0x0100u
+#define MTM_VERSION_PRERELEASE  0x0009u
 
 /* CTRL and STATUS */
 #define MTM_CTRL_SOFT_RESET     (1u << 1)

@@ -14,7 +14,11 @@ is made in the cycle after both are in. B is then raised, and neither AW nor W i
 accepted again until B has been taken, so one write is outstanding at a time. A
 read takes the address in one cycle and registers the data in the next, and ARREADY
 stays low until R has been taken. Every response is OKAY. The byte offset of an
-address is ignored, and WSTRB selects the bytes written.
+address is ignored, and WSTRB selects the bytes written. AWREADY, WREADY, ARREADY,
+BVALID and RVALID are gated with ``rst_n``, because the registers behind them clear
+only at the edge that samples the reset. No handshake is therefore accepted or
+answered in any cycle in which ``rst_n`` is low, and AW, W and AR are accepted from
+the first cycle after it.
 
 The register map and reset values are those of the block's interface
 specification. Two points are particular to this unit:
@@ -22,6 +26,9 @@ specification. Two points are particular to this unit:
 * ``ADMIT_CFG`` reads back as written, but ``cfg_alpha`` is clamped to 9 before it
   leaves for admit.
 * ``CTRL.SOFT_RESET`` reads as 1 for as long as ``STATUS.RESETTING`` is set.
+* ``VERSION`` reads the localparam ``VERSION_VALUE``, 0x0000_0009 (0.9) until
+  release 1.0 is declared, when it becomes 0x0000_0100. Its offset, 0x02C, is the
+  localparam ``REG_VERSION``.
 
 Counters
 --------
@@ -119,8 +126,10 @@ commit. Every other source arrives as a one-cycle pulse on its bit of
 ``irq_event`` from the unit that sees the event. ``irq_event`` is registered once,
 and the registered bits are ORed into the set vector. A write of 1 to
 ``IRQ_STATUS`` clears a bit in the cycle after both AW and W are in, and a set in
-that same cycle wins over the clear, so no event is lost. ``irq`` is registered
-from ``IRQ_STATUS & IRQ_ENABLE``.
+that same cycle wins over the clear, so no event is lost. ``meta_error`` is
+registered once before it sets bit 1, so a pulse in cycle t meets a clear whose
+later handshake is in cycle t, two cycles after the first beat on ``s_axis``.
+``irq`` is registered from ``IRQ_STATUS & IRQ_ENABLE``.
 
 .. list-table::
    :header-rows: 1

@@ -504,17 +504,38 @@ module mtm_ctrl_tb;
     end
   endtask
 
+  // Offer AW, W and AR through the reset, which must accept none of them and answer
+  // nothing, and take them at once in the first cycle after it
   task automatic hard_reset;
+    integer cycle_in_reset;
     begin
       events_on = 0;
       rst_n <= 1'b0;
+      s_axil_awaddr <= `MTM_REG_AGE_LIMIT;
+      s_axil_wdata <= 32'h155;
+      s_axil_wstrb <= 4'hF;
+      s_axil_araddr <= `MTM_REG_ID;
+      s_axil_awvalid <= 1'b1;
+      s_axil_wvalid <= 1'b1;
+      s_axil_arvalid <= 1'b1;
+      s_axil_bready <= 1'b1;
+      s_axil_rready <= 1'b1;
+      for (cycle_in_reset = 0; cycle_in_reset < 3; cycle_in_reset = cycle_in_reset + 1) begin
+        @(negedge clk);
+        check({s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid, s_axil_rvalid}, 0,
+              "handshake while in reset");
+        @(posedge clk);
+      end
       s_axil_awvalid <= 1'b0;
       s_axil_wvalid <= 1'b0;
       s_axil_arvalid <= 1'b0;
       s_axil_bready <= 1'b0;
       s_axil_rready <= 1'b0;
-      repeat (3) @(posedge clk);
+      @(posedge clk);
       rst_n <= 1'b1;
+      @(negedge clk);
+      check({s_axil_awready, s_axil_wready, s_axil_arready}, 3'b111,
+            "ready in the first cycle after reset");
       @(posedge clk);
     end
   endtask
@@ -759,7 +780,13 @@ module mtm_ctrl_tb;
     read_check(`MTM_REG_INTEG_CFG, 3, "INTEG_CFG");
     read_check(`MTM_REG_ECC_INJECT, 0, "ECC_INJECT");
     read_check(`MTM_REG_ERRLOG_STATUS, 0, "ERRLOG_STATUS");
-    read_check(12'h02C, 0, "unmapped");
+    // VERSION reads 0.9 before release 1.0 is declared and 1.0 after it
+    axil_read(12'h02C, value);
+    if (value != 32'h0000_0009 && value != 32'h0000_0100) begin
+      $error("VERSION reads 0x%08h, neither 0.9 nor 1.0", value);
+      errors = errors + 1;
+    end
+    read_check(12'h04C, 0, "unmapped below the drop counters");
     read_check(12'h06C, 0, "unmapped past the drop counters");
     read_check(12'hFFC, 0, "unmapped top");
     command(`MTM_OP_READ, `MTM_TBL_SCHED_QUEUE, 0, 3, 0, code, result);
