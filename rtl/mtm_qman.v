@@ -71,10 +71,6 @@ module mtm_qman #(
     output wire [   `MTM_RC_W-1:0] host_rsp_code,
     output wire [            63:0] host_rsp_data,
 
-    output wire                   count_valid,
-    output wire                   drop_valid,
-    output wire [`MTM_DROP_W-1:0] drop_reason,
-
     output wire                   ev_valid,
     output wire [  `MTM_EV_W-1:0] ev_kind,
     output wire [`MTM_DROP_W-1:0] ev_reason,
@@ -159,6 +155,7 @@ module mtm_qman #(
   wire                       qe_push_length_valid;
   wire                       qd_push;
   wire [    `MTM_DROP_W-1:0] qd_push_reason;
+  wire                       count_valid;
   wire                       count_marked;
   wire                       return_push;
   wire [          ENT_W-1:0] return_entry;
@@ -326,8 +323,6 @@ module mtm_qman #(
       .count_queue         (ev_queue),
       .count_length        (ev_length),
       .count_marked        (count_marked),
-      .drop_valid          (drop_valid),
-      .drop_reason         (drop_reason),
       .entry_free          (entry_free),
       .qf_valid            (qf_valid),
       .qf_queue            (qf_queue),

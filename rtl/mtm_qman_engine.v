@@ -58,8 +58,6 @@ module mtm_qman_engine #(
     output wire [    QUEUE_W-1:0] count_queue,
     output wire [ `MTM_LEN_W-1:0] count_length,
     output wire                   count_marked,
-    output wire                   drop_valid,
-    output wire [`MTM_DROP_W-1:0] drop_reason,
     output wire                   entry_free,
     output wire                   qf_valid,
     output wire [    QUEUE_W-1:0] qf_queue,
@@ -236,7 +234,6 @@ module mtm_qman_engine #(
   reg s2_return;
   reg [ENT_W-1:0] s2_return_entry;
   reg s2_count;
-  reg s2_drop;
   reg [`MTM_DROP_W-1:0] s2_drop_reason;
   reg s2_free;
   reg s2_qf;
@@ -259,7 +256,6 @@ module mtm_qman_engine #(
     s2_return = 1'b0;
     s2_return_entry = first_entry;
     s2_count = 1'b0;
-    s2_drop = 1'b0;
     s2_drop_reason = `MTM_DROP_FLUSH;
     s2_free = 1'b0;
     s2_qf = 1'b0;
@@ -276,7 +272,6 @@ module mtm_qman_engine #(
           if (flushing || quarantined) begin
             // Drop the arrival and give its entry back
             s2_qd = 1'b1;
-            s2_drop = 1'b1;
             s2_drop_reason = flushing ? `MTM_DROP_FLUSH : `MTM_DROP_ERROR;
             s2_free = 1'b1;
             s2_return = 1'b1;
@@ -315,7 +310,6 @@ module mtm_qman_engine #(
             s2_qe_kind = `MTM_QEV_POP_DONE;
             s2_pc = cmd2_reg == CMD_POP;
             s2_qd = cmd2_reg == CMD_REMOVE;
-            s2_drop = cmd2_reg == CMD_REMOVE;
             s2_free = 1'b1;
             s2_return = 1'b1;
             s2_state[QS_FIRST_ENTRY+:ENT_W] = second_entry;
@@ -372,7 +366,7 @@ module mtm_qman_engine #(
   end
 
   // Results carried from stage 2 to stage 4
-  localparam OUT_W = 1 + 1 + REC_W + LEN_W + 1 + `MTM_QEV_W + LEN_W + 1 + 1 + 1 + ENT_W + 1 + 1 +
+  localparam OUT_W = 1 + 1 + REC_W + LEN_W + 1 + `MTM_QEV_W + LEN_W + 1 + 1 + 1 + ENT_W + 1 +
       `MTM_DROP_W + 1 + 1 + 1 + 1 + 1 + `MTM_RC_W + 64;
 
   wire [OUT_W-1:0] s2_out = {
@@ -388,7 +382,6 @@ module mtm_qman_engine #(
     s2_return,
     s2_return_entry,
     s2_count,
-    s2_drop,
     s2_drop_reason,
     s2_free,
     s2_qf,
@@ -412,7 +405,6 @@ module mtm_qman_engine #(
   wire out_is_enq;
   wire out_return;
   wire out_count;
-  wire out_drop;
   wire [`MTM_DROP_W-1:0] out_drop_reason;
   wire out_free;
   wire out_qf;
@@ -420,7 +412,7 @@ module mtm_qman_engine #(
   wire out_quarantine;
   wire out_rsp;
   assign {out_pc, out_qe, out_record, out_length, out_qe_length_valid, out_qe_kind,
-          out_enq_length, out_qd, out_is_enq, out_return, return_entry, out_count, out_drop,
+          out_enq_length, out_qd, out_is_enq, out_return, return_entry, out_count,
           out_drop_reason, out_free, out_qf, out_flush, out_quarantine, out_rsp, rsp_code,
           rsp_data} = out4_reg;
 
@@ -525,8 +517,6 @@ module mtm_qman_engine #(
   reg [QUEUE_W-1:0] count_queue_reg;
   reg [LEN_W-1:0] count_length_reg;
   reg count_marked_reg;
-  reg drop_reg;
-  reg [`MTM_DROP_W-1:0] drop_reason_reg;
   reg free_reg;
   reg qf_valid_reg;
   reg [QUEUE_W-1:0] qf_queue_reg;
@@ -539,8 +529,6 @@ module mtm_qman_engine #(
       count_queue_reg   <= {QUEUE_W{1'b0}};
       count_length_reg  <= {LEN_W{1'b0}};
       count_marked_reg  <= 1'b0;
-      drop_reg          <= 1'b0;
-      drop_reason_reg   <= `MTM_DROP_FLUSH;
       free_reg          <= 1'b0;
       qf_valid_reg      <= 1'b0;
       qf_queue_reg      <= {QUEUE_W{1'b0}};
@@ -551,8 +539,6 @@ module mtm_qman_engine #(
       count_queue_reg   <= q4_reg;
       count_length_reg  <= out_enq_length;
       count_marked_reg  <= marked4_reg;
-      drop_reg          <= v4_reg && out_drop;
-      drop_reason_reg   <= out_drop_reason;
       free_reg          <= v4_reg && out_free;
       qf_valid_reg      <= v4_reg && (out_qf || read_lost);
       qf_queue_reg      <= q4_reg;
@@ -629,8 +615,6 @@ module mtm_qman_engine #(
   assign count_queue = count_queue_reg;
   assign count_length = count_length_reg;
   assign count_marked = count_marked_reg;
-  assign drop_valid = drop_reg;
-  assign drop_reason = drop_reason_reg;
   assign entry_free = free_reg;
   assign qf_valid = qf_valid_reg;
   assign qf_queue = qf_queue_reg;

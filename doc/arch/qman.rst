@@ -219,11 +219,11 @@ Pulses
 
    * - Pulse
      - Sent for
-   * - ``count_valid``
-     - Every copy linked into a queue
-   * - ``drop_valid``
+   * - ``ev_valid``
+     - Every copy linked into a queue (ENQ or ENQ_MARKED)
+   * - ``qd_valid``
      - Every arrival dropped (reason flush or error) and every copy removed by a
-       flush (reason flush)
+       flush (reason flush), as a decrement for enq, which counts the drop
    * - ``entry_free``
      - Every popped or removed entry and every dropped arrival
    * - ``qf_valid``
@@ -235,7 +235,9 @@ Errors
 A single-bit error in an entry word is corrected. An uncorrectable word met by a
 pop sets the queue's quarantine flag and reports it on ``qf_*``. The pop still sends
 its copy, its event carries no length, and later pops of the queue get
-``POP_MISS``. An uncorrectable word in the free list raises ``fatal``.
+``POP_MISS``. An uncorrectable word in the free list raises ``fatal``. The list then
+gives up the entries it held and goes on with the entries returned after it (see the
+allocator's design notes, which share the free-list engine).
 
 Reset and initialization
 ------------------------

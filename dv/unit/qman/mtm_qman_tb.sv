@@ -57,6 +57,7 @@ module mtm_qman_tb #(
   logic               qd_ready;
   wire  [  REC_W-1:0] qd_record;
   wire  [QUEUE_W-1:0] qd_queue;
+  wire  [        2:0] qd_reason;
   wire                qf_valid;
   wire  [QUEUE_W-1:0] qf_queue;
   wire                qf_flush;
@@ -72,9 +73,8 @@ module mtm_qman_tb #(
   wire                host_rsp_valid;
   wire  [        3:0] host_rsp_code;
   wire  [       63:0] host_rsp_data;
-  wire                count_valid;
-  wire                drop_valid;
-  wire  [        2:0] drop_reason;
+  wire                ev_valid;
+  wire  [        1:0] ev_kind;
 
   mtm_qman #(
       .QUEUE_W(QUEUE_W),
@@ -118,6 +118,7 @@ module mtm_qman_tb #(
       .qd_ready       (qd_ready),
       .qd_record      (qd_record),
       .qd_queue       (qd_queue),
+      .qd_reason      (qd_reason),
       .qd_length      (),
       .qf_valid       (qf_valid),
       .qf_queue       (qf_queue),
@@ -134,9 +135,12 @@ module mtm_qman_tb #(
       .host_rsp_valid (host_rsp_valid),
       .host_rsp_code  (host_rsp_code),
       .host_rsp_data  (host_rsp_data),
-      .count_valid    (count_valid),
-      .drop_valid     (drop_valid),
-      .drop_reason    (drop_reason),
+      .ev_valid       (ev_valid),
+      .ev_kind        (ev_kind),
+      .ev_reason      (),
+      .ev_queue       (),
+      .ev_color       (),
+      .ev_length      (),
       .qr_valid       (1'b0),
       .qr_ready       (),
       .qr_queue       ('0),
@@ -400,6 +404,8 @@ module mtm_qman_tb #(
 
       // Match removals at the head and dropped arrivals at the tail
       if (qd_valid && qd_ready) begin
+        drops++;
+        if (qd_reason != DROP_FLUSH) fail($sformatf("decrement reason %0d", qd_reason));
         queue = qd_queue;
         position = -1;
         for (int index = 0; index < ref_record[queue].size(); index++) begin
@@ -420,14 +426,14 @@ module mtm_qman_tb #(
       end
       qd_ready <= ($urandom_range(99) < qd_ready_percent);
 
-      if (count_valid) counts++;
+      if (ev_valid) begin
+        counts++;
+        if (ev_kind != `MTM_EV_ENQ && ev_kind != `MTM_EV_ENQ_MARKED)
+          fail($sformatf("event kind %0d", ev_kind));
+      end
       if (entry_free) begin
         frees++;
         in_use--;
-      end
-      if (drop_valid) begin
-        drops++;
-        if (drop_reason != DROP_FLUSH) fail($sformatf("drop reason %0d", drop_reason));
       end
       if (fatal) fail("fatal raised");
     end
@@ -512,7 +518,7 @@ module mtm_qman_tb #(
                      removed, dropped_arrivals));
     end
     if (drops != removed + dropped_arrivals) begin
-      fail($sformatf("%0d drop pulses for %0d removed and %0d dropped", drops, removed,
+      fail($sformatf("%0d flush decrements for %0d removed and %0d dropped", drops, removed,
                      dropped_arrivals));
     end
     // A flushed copy may have been linked or dropped, which only the count tells apart
