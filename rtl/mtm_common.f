@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/mtm_ram_sp.v
 rtl/common/mtm_ram_2p.v
+rtl/common/mtm_fifo_ptr.v
 rtl/common/mtm_fifo.v
 rtl/common/mtm_fifo_ram.v
 rtl/common/mtm_rr_arb.v

@@ -17,64 +17,41 @@ module mtm_fifo #(
     output wire [COUNT_W-1:0] count
 );
 
-  localparam integer LAST_INDEX = DEPTH - 1;
-  localparam [PTR_W-1:0] LAST_SLOT = LAST_INDEX[PTR_W-1:0];
-  localparam [COUNT_W-1:0] FULL_COUNT = DEPTH[COUNT_W-1:0];
-
   reg [WIDTH-1:0] slot[0:DEPTH-1];
-  reg [PTR_W-1:0] write_ptr_reg;
-  reg [PTR_W-1:0] read_ptr_reg;
-  reg [COUNT_W-1:0] count_reg;
-  reg full_reg;
-  reg valid_reg;
+  wire [PTR_W-1:0] write_ptr;
+  wire [PTR_W-1:0] read_ptr;
+  wire full;
+  wire filled;
 
-  wire push = s_valid && !full_reg;
-  wire pop = valid_reg && m_ready;
+  wire push = s_valid && !full;
+  wire pop = filled && m_ready;
 
-  wire    [  PTR_W-1:0] write_ptr_next = (write_ptr_reg == LAST_SLOT) ? {PTR_W{1'b0}} : write_ptr_reg + 1'b1;
-  wire    [  PTR_W-1:0] read_ptr_next = (read_ptr_reg == LAST_SLOT) ? {PTR_W{1'b0}} : read_ptr_reg + 1'b1;
-  reg [COUNT_W-1:0] count_next;
-
-  always @(*) begin
-    count_next = count_reg;
-    if (push && !pop) begin
-      count_next = count_reg + 1'b1;
-    end else if (pop && !push) begin
-      count_next = count_reg - 1'b1;
-    end
-  end
-
-  // Update pointers and flags
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      write_ptr_reg <= {PTR_W{1'b0}};
-      read_ptr_reg  <= {PTR_W{1'b0}};
-      count_reg     <= {COUNT_W{1'b0}};
-      full_reg      <= 1'b0;
-      valid_reg     <= 1'b0;
-    end else begin
-      if (push) begin
-        write_ptr_reg <= write_ptr_next;
-      end
-      if (pop) begin
-        read_ptr_reg <= read_ptr_next;
-      end
-      count_reg <= count_next;
-      full_reg  <= (count_next == FULL_COUNT);
-      valid_reg <= (count_next != {COUNT_W{1'b0}});
-    end
-  end
+  mtm_fifo_ptr #(
+      .DEPTH  (DEPTH),
+      .PTR_W  (PTR_W),
+      .COUNT_W(COUNT_W)
+  ) u_ptr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push),
+      .pop      (pop),
+      .read_step(pop),
+      .write_ptr(write_ptr),
+      .read_ptr (read_ptr),
+      .count    (count),
+      .full     (full),
+      .filled   (filled)
+  );
 
   // Store data
   always @(posedge clk) begin
     if (push) begin
-      slot[write_ptr_reg] <= s_data;
+      slot[write_ptr] <= s_data;
     end
   end
 
-  assign s_ready = !full_reg;
-  assign m_valid = valid_reg;
-  assign m_data  = slot[read_ptr_reg];
-  assign count   = count_reg;
+  assign s_ready = !full;
+  assign m_valid = filled;
+  assign m_data  = slot[read_ptr];
 
 endmodule
