@@ -776,10 +776,11 @@ def fatal_free_list():
     case.rd(FREE_BUFFERS, 1)
     case.xoff(0)
 
-    # A second soft reset recovers, and the waiting packets then enter
+    # A second soft reset recovers, and the waiting packets then enter. FREE_BUFFERS is
+    # read only after the drain, because the first of them can enter before the poll
+    # sees the reset end.
     case.cmd("softrst")
     case.rd(STATUS, STATUS_INIT_DONE)
-    case.rd(FREE_BUFFERS, model.BUFFERS)
     case.wr(IRQ_STATUS, 1 << IRQ_FATAL | 1 << IRQ_AUDIT)
     case.cmd("drain")
     case.rd(FREE_BUFFERS, model.BUFFERS)
@@ -941,7 +942,6 @@ def fatal_traffic():
     case.xoff(0)
     case.cmd("softrst")
     case.rd(STATUS, STATUS_INIT_DONE)
-    case.rd(FREE_BUFFERS, model.BUFFERS)
     case.wr(IRQ_STATUS, 1 << IRQ_FATAL | 1 << IRQ_AUDIT)
     case.cmd("drain")
     case.rd(FREE_BUFFERS, model.BUFFERS)
