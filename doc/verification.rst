@@ -464,7 +464,7 @@ Checks
      - Soft reset ``n`` broke the buffer list. From its end to the next soft reset no
        first beat is taken on ``s_axis``, a packet that waited is taken as soon as
        that reset ends, and the error log read back begins with the fatal entry of
-       RAM 0, the scrub's uncorrectable word 0 of RAM 0 and the audit mismatch, in
+       RAM 0, the audit mismatch and the scrub's uncorrectable word 0 of RAM 0, in
        this order.
    * - ``errlog_words <ram> <kind> <n> ...``
      - The error log read back holds entries of each RAM and kind for exactly ``n``
@@ -999,7 +999,7 @@ model section.
        breaks the buffer list at its head. ``STATUS.FATAL`` reads 1 with
        ``INIT_DONE``, FATAL is raised and drives ``irq``, ``FREE_BUFFERS`` reads 1,
        the audit reports 1 free, 0 held and a mismatch, and the log holds the fatal,
-       scrub and audit entries in order. Packets offered meanwhile wait, a table
+       audit and scrub entries in order. Packets offered meanwhile wait, a table
        write and read work, and a second soft reset clears ``FATAL``, after which
        the waiting packets are carried and every buffer is free.
    * - ``fatal_traffic``

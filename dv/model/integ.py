@@ -143,12 +143,12 @@ def check_fatal(evaluation, words, differences):
     text += ", the first waiting packet taken at cycle %d, the recovery seen done at %d" % (
         waiting[0], recovery[1])
 
-    # The fatal entry, the scrub's report of word 0 and the audit mismatch, in this order
+    # The fatal entry, the audit mismatch and the scrub's report of word 0, in this order
     entries = read_errlog(evaluation.logs.folder)
     if entries is None:
         return False, text + ", errlog.txt is missing"
     found = [(ram, kind, word) for _, ram, kind, word in entries]
-    wanted = [(0, 2, 0), (0, 1, 0), (3, 3, 0)]
+    wanted = [(0, 2, 0), (3, 3, 0), (0, 1, 0)]
     if found[:3] != wanted:
         return False, text + ", the log begins with %s, expected %s" % (found[:3], wanted)
     return True, text + ", log %s" % found[:3]
