@@ -475,8 +475,12 @@ Checks
        before that reset, and a packet that waited is taken as soon as the reset ends.
    * - ``audit_held <n>``
      - The ``n``-th audit report of the run shows ``AUDIT_HELD`` equal to the
-       buffers kept by the quarantined copies in the model, and its free count plus
-       ``AUDIT_HELD`` is 32,768. A run with no quarantined copy fails.
+       buffers kept by the quarantined copies in the model and by the packets of
+       ``kept`` lines, and its free count plus ``AUDIT_HELD`` is 32,768. A run with
+       no such copy fails.
+   * - ``kept <packet>``
+     - A decrement meets the packet's bad record, which keeps the packet's buffers
+       until a soft reset (read by ``audit_held``)
    * - ``wred <queue> <color>``
      - Of the copies of that queue and color that drew, the share selected (dropped
        or marked) lies within four standard deviations plus one of the sum of their
@@ -702,9 +706,13 @@ Where the specification leaves a point open, the scenarios assume this:
   ``integ_quarantine_six`` makes its reads and decrements meet their words as close
   together as the host can. The six reads follow one ``xoff`` write, one decision
   apart, and the flush commands behind it bring the decrements among them, under
-  16 Mpps of other traffic that keeps the queue manager busy. A flushed queue whose
-  bad record a decrement meets reads ``FLAGS`` 3 (flush and quarantine), and 2 after
-  ``RESUME``.
+  16 Mpps of other traffic that keeps the queue manager busy.
+  ``integ_quarantine_sweep`` moves a flush in 2-cycle steps across the release of
+  another beam instead, so that in one of its trials the read and the decrement come
+  a cycle apart or in one cycle, without telling which.
+* A flushed queue whose bad record a decrement meets reads ``FLAGS`` 3 (flush and
+  quarantine), and 2 after ``RESUME``. The flushed copy counts as a flush drop, and
+  its record, left in place, keeps its buffers, which ``AUDIT_HELD`` counts.
 * Joining a returned chain of two or more buffers to the buffer list writes the word
   of the list's tail, and that write takes an armed injection. Later chains are
   joined behind it, so the list reaches the bad word once it has handed out the
@@ -993,7 +1001,13 @@ model section.
        in one write and the other three queues are flushed behind it, under 16 Mpps
        of other traffic. Every queue is quarantined, the log holds an entry for each
        of the nine words without an overflow, arrivals to the six are dropped with
-       reason error, the audit shows no mismatch, and a soft reset ends it all.
+       reason error, the audit shows no mismatch and the kept buffers in
+       ``AUDIT_HELD``, and a soft reset ends it all.
+   * - ``integ_quarantine_sweep``
+     - Twelve trials, each with a bad record at the head of a held queue whose beam is
+       released and of another held queue flushed 0 to 22 cycles later. Both queues
+       of every trial are quarantined, the log holds all 24 words without an overflow,
+       and ``AUDIT_HELD`` counts the kept buffers of both kinds.
    * - ``fatal_free_list``
      - ``ECC_INJECT`` armed for two bits of the link RAM and then a soft reset, which
        breaks the buffer list at its head. ``STATUS.FATAL`` reads 1 with

@@ -367,6 +367,8 @@ def run_checks(evaluation, differences):
                 passed, text = integ.check_errlog_words(evaluation, words, differences)
             elif kind == "audit_held":
                 passed, text = integ.check_audit_held(evaluation, words, differences)
+            elif kind == "kept":
+                passed, text = True, "packet %s keeps its buffers" % words[1]
             elif kind == "quarantine":
                 passed, text = True, "quarantine of queue %s from packet %s" % (words[1], words[2])
             elif kind in shaping.CHECKS:

@@ -183,10 +183,16 @@ AUDIT_REPORT = re.compile(r"audit: AUDIT_STATUS 0x([0-9a-fA-F]{8}) AUDIT_HELD (\
 
 
 def quarantined_held(evaluation):
-    """Buffers that the copies kept in quarantined queues hold, from the quarantine lines:
-    every copy queued before the release that did not leave whole"""
+    """Buffers that the copies kept in quarantined queues hold, from the quarantine lines
+    (every copy queued before the release that did not leave whole), and those of the
+    packets on 'kept' lines"""
     held = {}
     for _, words in evaluation.scenario.checks:
+        if words[0] == "kept":
+            # A decrement met this packet's bad record, which is left in place
+            packet = evaluation.scenario.packets[int(words[1])]
+            held[packet.number] = packet.buffers
+            continue
         if words[0] != "quarantine":
             continue
         queue, first, _, release = (int(word) for word in words[1:5])

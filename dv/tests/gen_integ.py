@@ -819,6 +819,8 @@ def integ_quarantine_six():
         case.xoff(case.mask)
         case.inject(RAM_RECORD, True)
         victims[queue] = len(case.records)
+        if queue in flush_queues:
+            case.check("kept", len(case.records))
         quiet_packets(case, cycle + 200, [(queue, 600), (queue, 200)])
         case.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
         cycle = case.clock + 3000
@@ -877,6 +879,7 @@ def integ_quarantine_six():
     for queue in read_queues:
         case.check("quarantine", queue, victims[queue], 0, release, settled + 20000)
     case.check("errlog_words", RAM_RECORD, KIND_UNCORRECTABLE, len(victims))
+    case.check("audit_held", 1)
     return case
 
 
@@ -1002,12 +1005,86 @@ def errlog_close():
     return case
 
 
+def integ_quarantine_sweep():
+    case = IntegCase("integ_quarantine_sweep", "Twelve trials, each with a bad record at the "
+                     "head of a queue whose beam is released and of a queue that is flushed "
+                     "0 to 22 cycles later, so that the reader and a decrement meet their "
+                     "words at every offset around each other. Both queues of every trial "
+                     "end quarantined and the log keeps every word.", 58)
+    trials = 12
+    read_beams = list(range(trials))
+    flush_beams = list(range(trials, 2 * trials))
+    beams = other_beams(*(read_beams + flush_beams))
+    case.mask = sum(1 << beam for beam in read_beams + flush_beams)
+    case.wr(INTEG_CFG, 0x2)
+    case.xoff(case.mask)
+    case.start()
+    case.background(40, beams)
+    cycle = case.settled()
+    victims = []
+
+    for trial in range(trials):
+        read_queue = read_beams[trial] << 3 | 2 + trial % 6
+        flush_queue = flush_beams[trial] << 3 | 2 + (trial + 3) % 6
+
+        # A bad record at the head of each queue, with a good packet behind it
+        for queue in (read_queue, flush_queue):
+            case.at(cycle)
+            case.xoff(case.mask)
+            case.inject(RAM_RECORD, True)
+            if queue == read_queue:
+                victims.append((read_queue, len(case.records)))
+            else:
+                case.check("kept", len(case.records))
+            quiet_packets(case, cycle + 200, [(queue, 300), (queue, 100)])
+            case.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
+            cycle = case.clock + 3000
+
+        # Release the read queue's beam, then flush the other queue after the trial's delay
+        release = cycle
+        case.at(release)
+        case.xoff(case.mask)
+        case.mask &= ~(1 << read_beams[trial])
+        case.xoff(case.mask)
+        if 2 * trial:
+            case.cmd("wait", 2 * trial)
+        case.ind("FLUSH", "QUEUE_STATE", "PACKETS", flush_queue)
+        case.xoff(case.mask)
+        case.cmd("wait", 3000)
+        case.ind("READ", "QUEUE_STATE", "FLAGS", read_queue, expected=QUARANTINE_FLAG)
+        case.ind("READ", "QUEUE_STATE", "FLAGS", flush_queue, expected=QUARANTINE_FLAG | 1)
+        case.poll(ERRLOG_STATUS, 0x100, 0, 100)
+        case.cmd("errlog", RAM_RECORD, KIND_UNCORRECTABLE)
+        case.xoff(case.mask)
+        cycle = release + 12000
+        case.check("quarantine", read_queue, victims[-1][1], 0, release, cycle)
+
+    # The soft reset ends every quarantine
+    case.at(cycle)
+    case.xoff(case.mask)
+    case.xoff(0)
+    case.cmd("drain")
+    case.cmd("audit", "=", "-", 0)
+    case.xoff(0)
+    case.cmd("softrst")
+    for trial in range(trials):
+        case.ind("READ", "QUEUE_STATE", "FLAGS", read_beams[trial] << 3 | 2 + trial % 6,
+                 expected=0)
+    case.cmd("drain")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("end")
+    case.cmd("limit", 3000000)
+    case.check("errlog_words", RAM_RECORD, KIND_UNCORRECTABLE, 2 * trials)
+    case.check("audit_held", 1)
+    return case
+
+
 BUILDERS = [stats_mixed, stats_b2b, irq_basic, irq_sources, integ_single,
             lambda: integ_double(RAM_LINK), lambda: integ_double(RAM_RECORD),
             lambda: integ_double(RAM_ENTRY), dr7_age_wrap, reset_integ, errlog_overflow,
             integ_double_walk, integ_double_strict, fatal_free_list,
             integ_quarantine_six, fatal_traffic,
-            errlog_close]
+            errlog_close, integ_quarantine_sweep]
 
 
 def main():
