@@ -115,7 +115,7 @@ def read_errlog(folder):
         try:
             cycle, word = int(fields[0]), int(fields[1], 16)
         except ValueError:
-            raise model.ScenarioError("%s:%d cannot be parsed" % (path, number))
+            raise ValueError("%s:%d cannot be parsed" % (path, number))
         entries.append((cycle, word >> 28 & 3, word >> 24 & 3, word & 0xFFFF))
     return entries
 
