@@ -708,8 +708,9 @@ Where the specification leaves a point open, the scenarios assume this:
   apart, and the flush commands behind it bring the decrements among them, under
   16 Mpps of other traffic that keeps the queue manager busy.
   ``integ_quarantine_sweep`` moves a flush in 2-cycle steps across the release of
-  another beam instead, so that in one of its trials the read and the decrement come
-  a cycle apart or in one cycle, without telling which.
+  another beam instead, so that the read and the decrement meet their words at a
+  range of offsets around each other. The ports do not show whether a trial puts
+  them in consecutive cycles.
 * A flushed queue whose bad record a decrement meets reads ``FLAGS`` 3 (flush and
   quarantine), and 2 after ``RESUME``. The flushed copy counts as a flush drop, and
   its record, left in place, keeps its buffers, which ``AUDIT_HELD`` counts.
