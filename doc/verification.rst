@@ -970,7 +970,8 @@ model section.
        sweep passes the middle four times. A trial whose clear comes after the event
        still shows ``irq`` rise, and a clear that won in the event's own cycle would
        leave a trial with no rise, so the sweep tells that clear from an event a cycle
-       later. A clear in the event's own cycle must leave the bit set.
+       later. A clear in the event's own cycle must leave the bit set. It runs with
+       seeds 1 and 2, which draw different handshake delays.
    * - ``irq_sources``
      - SNAPSHOT and COMMIT raised, masked, cleared and raised again
    * - ``integ_single``
@@ -1008,7 +1009,8 @@ model section.
      - Twelve trials, each with a bad record at the head of a held queue whose beam is
        released and of another held queue flushed 0 to 22 cycles later. Both queues
        of every trial are quarantined, the log holds all 24 words without an overflow,
-       and ``AUDIT_HELD`` counts the kept buffers of both kinds.
+       and ``AUDIT_HELD`` counts the kept buffers of both kinds. It runs with seeds 1
+       and 2.
    * - ``fatal_free_list``
      - ``ECC_INJECT`` armed for two bits of the link RAM and then a soft reset, which
        breaks the buffer list at its head. ``STATUS.FATAL`` reads 1 with
