@@ -776,9 +776,8 @@ def fatal_free_list():
     case.rd(FREE_BUFFERS, 1)
     case.xoff(0)
 
-    # A second soft reset recovers, and the waiting packets then enter. FREE_BUFFERS is
-    # read only after the drain, because the first of them can enter before the poll
-    # sees the reset end.
+    # Recover with a second soft reset. Read FREE_BUFFERS only after the drain, because
+    # the first waiting packet can enter before the poll sees the reset end.
     case.cmd("softrst")
     case.rd(STATUS, STATUS_INIT_DONE)
     case.wr(IRQ_STATUS, 1 << IRQ_FATAL | 1 << IRQ_AUDIT)
@@ -811,7 +810,7 @@ def integ_quarantine_six():
     case.start()
     case.background(60, beams)
 
-    # One bad record at the head of each held queue, with a good packet behind it
+    # Put a bad record at the head of each held queue
     victims = {}
     cycle = case.settled()
     for queue in read_queues + flush_queues:
@@ -838,7 +837,7 @@ def integ_quarantine_six():
         case.ind("FLUSH", "QUEUE_STATE", "PACKETS", queue)
     case.xoff(case.mask)
 
-    # Every queue is quarantined, and each word has its own entry in the log
+    # Check the flags and the log
     settled = max(release + 20000, case.settled())
     case.at(settled)
     case.xoff(case.mask)
@@ -855,7 +854,7 @@ def integ_quarantine_six():
         case.ind("READ", "QUEUE_STATE", "FLAGS", queue, expected=QUARANTINE_FLAG)
     case.xoff(case.mask)
 
-    # Arrivals to the read queues are dropped with reason error
+    # Send arrivals to the quarantined queues
     case.pause(settled + 20000)
     for queue in read_queues:
         case.packet(queue, case.rng.randint(64, 900), color=case.rng.randrange(3))
@@ -868,7 +867,7 @@ def integ_quarantine_six():
     case.cmd("audit", "=", "-", 0)
     case.rd(ERRLOG_STATUS, 0)
 
-    # The soft reset ends every quarantine
+    # End the quarantines with a soft reset
     case.xoff(0)
     case.cmd("softrst")
     for queue in read_queues + flush_queues:
@@ -899,7 +898,7 @@ def fatal_traffic():
     case.start()
     case.background(30, second_round)
 
-    # A held chain of two buffers, then about half the buffers held in the first round
+    # Hold a chain of two buffers, then about half the pool
     chain = case.settled()
     quiet_packets(case, chain, [(chain_beam << 3 | 2, 400)])
     for number in range(count + pairs):
@@ -926,7 +925,7 @@ def fatal_traffic():
     case.rd(STATUS, STATUS_INIT_DONE)
     case.rd(FREE_BUFFERS, model.BUFFERS)
 
-    # The second round takes the list to the bad word, and FATAL stops the input
+    # Take the list to the bad word with the second round
     case.pause(second + 1000)
     for number in range(count + pairs):
         queue = second_round[number % len(second_round)] << 3 | number // len(second_round) % 8
@@ -941,7 +940,7 @@ def fatal_traffic():
     case.cmd("audit", "=", 0, 1)
     case.cmd("errlog", RAM_LINK, KIND_FATAL, RAM_AUDIT, KIND_AUDIT)
 
-    # A soft reset recovers, and the packets that waited are carried
+    # Recover with a soft reset
     case.xoff(0)
     case.cmd("softrst")
     case.rd(STATUS, STATUS_INIT_DONE)
@@ -968,7 +967,7 @@ def errlog_close():
     case.start()
     cycle = START + 1000
 
-    # Records taken one after the other lie next to each other in a fresh block
+    # Corrupt four records taken in a row, which lie side by side in a fresh block
     for number in range(4):
         case.at(cycle)
         case.xoff(case.mask)
@@ -978,7 +977,7 @@ def errlog_close():
         case.poll(ECC_INJECT, INJECT_ARMED, 0, 2000)
         cycle = case.clock + 400
 
-    # Two links of one chain, armed one after the other while the packet is written
+    # Corrupt two links of one chain while it is written
     case.at(cycle)
     case.xoff(case.mask)
     case.inject(RAM_LINK, False)
@@ -989,7 +988,7 @@ def errlog_close():
     case.poll(ECC_INJECT, INJECT_ARMED, 0, 2000)
     case.xoff(case.mask)
 
-    # The scrub finds all six, and the log keeps every one
+    # Wait for the scrub and read the log
     case.poll(SCRUB_CORRECTED, 0xFFFFFFFF, 6, SCRUB_WAIT)
     case.cmd("wait", 2000)
     case.rd(ERRLOG_STATUS, 6)
@@ -1027,7 +1026,7 @@ def integ_quarantine_sweep():
         read_queue = read_beams[trial] << 3 | 2 + trial % 6
         flush_queue = flush_beams[trial] << 3 | 2 + (trial + 3) % 6
 
-        # A bad record at the head of each queue, with a good packet behind it
+        # Put a bad record at the head of both queues
         for queue in (read_queue, flush_queue):
             case.at(cycle)
             case.xoff(case.mask)
@@ -1059,7 +1058,7 @@ def integ_quarantine_sweep():
         cycle = release + 12000
         case.check("quarantine", read_queue, victims[-1][1], 0, release, cycle)
 
-    # The soft reset ends every quarantine
+    # End the quarantines with a soft reset
     case.at(cycle)
     case.xoff(case.mask)
     case.xoff(0)
