@@ -26,6 +26,7 @@ module mtm_tb_host (
   int unsigned seed;
   int unsigned accesses;
   longint      write_cycle;
+  longint      read_cycle;
 
   initial begin
     awvalid = 1'b0;
@@ -53,8 +54,10 @@ module mtm_tb_host (
     rready  <= 1'b0;
   endtask
 
-  // Write one register. AW and W go together, AW first or W first, drawn at random.
-  task automatic write(input logic [11:0] address, input logic [31:0] data);
+  // Write one register. AW and W go together, AW first or W first, drawn at random,
+  // unless together is set.
+  task automatic write(input logic [11:0] address, input logic [31:0] data,
+                       input bit together = 1'b0);
     int  order;
     int  gap;
     bit  aw_done;
@@ -62,8 +65,8 @@ module mtm_tb_host (
     bit  aw_on;
     bit  w_on;
 
-    order   = $urandom_range(0, 2);
-    gap     = $urandom_range(0, 2);
+    order   = together ? 0 : $urandom_range(0, 2);
+    gap     = together ? 0 : $urandom_range(0, 2);
     aw_done = 1'b0;
     w_done  = 1'b0;
     aw_on   = (order != 2);
@@ -143,6 +146,7 @@ module mtm_tb_host (
       end
     end while (!arready);
     arvalid <= 1'b0;
+    read_cycle = now_cycle();
 
     repeat ($urandom_range(0, 2)) begin
       @(posedge clk);

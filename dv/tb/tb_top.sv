@@ -390,27 +390,133 @@ module tb_top;
     if (!base_in_script) reg_write(`MTM_REG_BUFFER_BASE, DEFAULT_BUFFER_BASE);
   endtask
 
-  // Hardware reset of the block and the memory
-  task automatic hard_reset(input int cycles);
+  // Hardware reset counts and checks
+  bit          check_reset_ports;
+  bit          reset_check;
+  int unsigned reset_low_cycles;
+  int unsigned reset_open_bursts;
+  int unsigned reset_input_cuts;
+  int unsigned reset_lite_lost;
+
+  // Hardware reset of the block and the memory. With words "wr <addr> <data>" or
+  // "rd <addr>" after "rst", that access is started first and the reset falls in the
+  // cycle after its address handshake, so the access has no response yet.
+  task automatic hard_reset(input int cycles, input string words[$]);
     longint start;
+    int unsigned accesses;
+    bit access_open;
+
+    // Start the access that the reset will cut
+    accesses = u_host.accesses;
+    if (words.size() > 2 && (words[1] == "wr" || words[1] == "rd")) begin
+      logic [11:0] address = 12'(hex(words[2]));
+      logic [31:0] data = (words.size() > 3) ? 32'(hex(words[3])) : '0;
+      access_open = 1'b1;
+      if (words[1] == "wr")
+        fork
+          u_host.write(address, data, 1'b1);
+        join_none
+      else
+        fork
+          begin
+            logic [31:0] ignored;
+            u_host.read(address, ignored);
+          end
+        join_none
+      do @(posedge clk);
+      while (!((s_axil_awvalid && s_axil_awready) || (s_axil_arvalid && s_axil_arready)));
+    end
+
     rst_n <= 1'b0;
     start = now_cycle() + 1;
+    reset_check = check_reset_ports;
+    reset_low_cycles = 0;
+    if (u_mem.outstanding() != 0 || m_axi_awvalid || m_axi_arvalid || m_axi_wvalid)
+      reset_open_bursts++;
+    if (in_packet || (s_axis_tvalid && !s_axis_tlast)) reset_input_cuts++;
     u_host.idle();
     u_mem.base = 32'h0;
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
     if (resets_fd != 0) $fwrite(resets_fd, "%0d %0d hard\n", start, now_cycle());
+
+    // The cut access must end without a response
+    if (access_open) begin
+      @(posedge clk);
+      if (u_host.accesses != accesses)
+        fail($sformatf("s_axil %s cut by rst_n got a response", words[1]));
+      else reset_lite_lost++;
+    end
   endtask
 
-  // Datapath reset through CTRL.SOFT_RESET, polled every poll_cycles
-  task automatic soft_reset(input int poll_cycles = 16);
+  // Check the port outcomes of a hardware reset while rst_n is low. The AXI4-Lite
+  // slave must be quiet in every such cycle, the master outputs from the second one,
+  // after the first edge that samples rst_n low.
+  always @(posedge clk) begin
+    if (!rst_n && reset_check) begin
+      reset_low_cycles <= reset_low_cycles + 1;
+      if (s_axil_awready !== 1'b0 || s_axil_wready !== 1'b0 || s_axil_arready !== 1'b0 ||
+          s_axil_bvalid !== 1'b0 || s_axil_rvalid !== 1'b0)
+        fail($sformatf("s_axil ready or valid not low in reset (AW %b W %b AR %b B %b R %b)",
+                       s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid,
+                       s_axil_rvalid));
+      if (reset_low_cycles > 0) begin
+        if (s_axis_tready !== 1'b0) fail("s_axis_tready not low in reset");
+        if (m_axis_tvalid !== 1'b0) fail("m_axis_tvalid not low in reset");
+        if (m_axi_awvalid !== 1'b0 || m_axi_wvalid !== 1'b0 || m_axi_arvalid !== 1'b0 ||
+            m_axi_bready !== 1'b0 || m_axi_rready !== 1'b0)
+          fail("memory master valid or ready not low in reset");
+      end
+    end
+    if (rst_n) reset_check <= 1'b0;
+  end
+
+  int unsigned soft_first_beats;
+
+  // After a soft reset checked with "ports", no m_axis beat and no memory request may
+  // come before the next first beat on s_axis
+  bit soft_quiet;
+
+  always @(posedge clk) begin
+    if (soft_quiet && rst_n) begin
+      if (s_axis_tvalid && s_axis_tready && !in_packet) soft_quiet <= 1'b0;
+      else if (m_axis_tvalid || m_axi_awvalid || m_axi_arvalid || m_axi_wvalid)
+        fail($sformatf("after the soft reset, %s before any packet was taken",
+                       m_axis_tvalid ? "m_axis_tvalid" : "a memory request"));
+    end
+  end
+
+  // Datapath reset through CTRL.SOFT_RESET, polled every poll_cycles. With a
+  // sop_offset of 0 or more, the write starts that many cycles after the next first
+  // beat taken on s_axis, with AW and W together.
+  task automatic soft_reset(input int poll_cycles = 16, input int sop_offset = -1,
+                            input bit ports = 1'b0);
     logic [31:0] status;
     logic [31:0] control;
     longint start;
+    longint first_beats;
+    longint set_read;
+    longint clear_read;
+    bit waiting;
     int waited = 0;
 
+    // Place the write after a first beat
+    if (sop_offset >= 0) begin
+      first_beats = sop_count;
+      while (sop_count == first_beats) begin
+        if (waited > POLL_LIMIT) begin
+          fail($sformatf("no first beat on s_axis within %0d cycles for softrst", waited));
+          finish_run(1'b0);
+        end
+        @(posedge clk);
+        waited++;
+      end
+      repeat (sop_offset) @(posedge clk);
+      waited = 0;
+    end
+
     start = now_cycle() + 1;
-    reg_write(`MTM_REG_CTRL, 32'h1 << `MTM_CTRL_SOFT_RESET);
+    u_host.write(`MTM_REG_CTRL, 32'h1 << `MTM_CTRL_SOFT_RESET, sop_offset >= 0);
     command_cycle = u_host.write_cycle;
     reg_read(`MTM_REG_STATUS, status);
     reg_read(`MTM_REG_CTRL, control);
@@ -419,14 +525,54 @@ module tb_top;
     if (status[`MTM_STATUS_RESETTING] && !control[`MTM_CTRL_SOFT_RESET])
       fail($sformatf("CTRL 0x%08h reads SOFT_RESET 0 while RESETTING is set", control));
 
+    // Check that an indirect command is refused while the datapath is in reset
+    if (ports && status[`MTM_STATUS_RESETTING]) begin
+      string busy_words[$] = '{"ind", "READ", "SCHED_QUEUE", "QUANTUM", "0", "0", "BUSY"};
+      indirect(busy_words);
+      reg_read(`MTM_REG_STATUS, status);
+      if (!status[`MTM_STATUS_RESETTING])
+        fail("RESETTING cleared during the BUSY check, so the check proves nothing");
+    end
+
+    set_read = u_host.read_cycle;
     while (status[`MTM_STATUS_RESETTING]) begin
       if (waited > POLL_LIMIT) begin
         fail($sformatf("STATUS.RESETTING still set %0d cycles after soft reset", waited));
         finish_run(1'b0);
       end
+      set_read = u_host.read_cycle;
+      waiting = s_axis_tvalid && !in_packet;
+      first_beats = sop_count;
       repeat (poll_cycles) @(posedge clk);
       waited += poll_cycles;
       reg_read(`MTM_REG_STATUS, status);
+    end
+    clear_read = u_host.read_cycle;
+    if (ports && sop_count == first_beats) soft_quiet = 1'b1;
+
+    // The packet being received at the write must have been taken whole by now
+    if (ports && in_packet && sop_cycle < set_read + 2)
+      fail($sformatf("s_axis packet of first beat %0d still open when RESETTING read clear for cycle %0d",
+                     sop_cycle, clear_read + 1));
+
+    // A first beat that waited through the reset is taken in the reset's last cycle
+    // plus one, which lies after the last read of RESETTING set and no later than the
+    // cycle that the first read of it clear returned
+    if (ports && poll_cycles == 1 && waiting && !status[`MTM_STATUS_FATAL]) begin
+      repeat (4) @(posedge clk);
+      if (sop_count == first_beats)
+        fail($sformatf("no first beat taken by cycle %0d, though one waited and RESETTING read clear for cycle %0d",
+                       now_cycle(), clear_read + 1));
+      else if (sop_cycle < set_read + 2 || sop_cycle > clear_read + 1)
+        fail($sformatf("first beat after the soft reset taken in cycle %0d, expected %0d to %0d",
+                       sop_cycle, set_read + 2, clear_read + 1));
+      else begin
+        soft_first_beats++;
+        note($sformatf("waiting first beat taken in cycle %0d, RESETTING read set for %0d and clear for %0d",
+                       sop_cycle, set_read + 1, clear_read + 1));
+      end
+    end else if (ports && poll_cycles == 1) begin
+      note("no first beat waited through the soft reset");
     end
     reg_read(`MTM_REG_CTRL, control);
     if (control[`MTM_CTRL_SOFT_RESET])
@@ -848,6 +994,10 @@ module tb_top;
     $fwrite(fd, "tb_write_errors %0d\n", u_mem.write_errors_sent);
     $fwrite(fd, "tb_xoff_bytes_max %0d\n", u_sink.xoff_max());
     $fwrite(fd, "tb_cut_packets %0d\n", u_sink.cut_packets);
+    $fwrite(fd, "tb_reset_open_bursts %0d\n", reset_open_bursts);
+    $fwrite(fd, "tb_reset_input_cuts %0d\n", reset_input_cuts);
+    $fwrite(fd, "tb_reset_lite_lost %0d\n", reset_lite_lost);
+    $fwrite(fd, "tb_soft_first_beats %0d\n", soft_first_beats);
     $fclose(fd);
   endtask
 
@@ -947,9 +1097,21 @@ module tb_top;
         u_sink.set_ready((words[1] == "*") ? -1 : int'(number(words[1])), 32'(number(words[2])));
         "start": u_source.begin_sending();
         "drain": drain((words.size() > 1) ? int'(number(words[1])) : DRAIN_QUIET);
-        "rst": hard_reset(RESET_CYCLES);
+        "rst": begin
+          check_reset_ports = words.size() > 1;
+          hard_reset(RESET_CYCLES, words);
+        end
         "init": wait_init(1'b0);
-        "softrst": soft_reset((words.size() > 1 && words[1] == "tight") ? 1 : 16);
+        "softrst": begin
+          int offset = -1;
+          bit ports = 1'b0;
+          for (int position = 1; position < words.size(); position++) begin
+            if (words[position] == "sop" && position + 1 < words.size())
+              offset = int'(number(words[position+1]));
+            if (words[position] == "ports") ports = 1'b1;
+          end
+          soft_reset((words.size() > 1 && words[1] == "tight") ? 1 : 16, offset, ports);
+        end
         "mem_slverr": u_mem.inject_read_error(32'(number(words[1])));
         "mem_bresp_err": u_mem.inject_write_error(32'(number(words[1])));
         "mem_latency": begin
