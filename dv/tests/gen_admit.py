@@ -579,7 +579,7 @@ def softrst_phase(name, title, seed, multicast):
     if multicast:
         case.group(40, [2, 9, 21, 30])
     case.start()
-    for number in range(2500):
+    for number in range(3000):
         if multicast and number % 3 == 0:
             case.send(6, 64, group=40)
         elif multicast and number % 3 == 1:
@@ -589,10 +589,10 @@ def softrst_phase(name, title, seed, multicast):
         else:
             case.send(queues[number % len(queues)], 64, idle=0)
     case.cmd("wait", 400)
-    # Step each reset's write a cycle later in the frame, over six rounds, so that every
-    # phase is met even where a reset's own initialization shifts the next one
+    # Step each reset's write a cycle later after a first beat, over six rounds, so that
+    # every phase is met whatever the traffic's timing after each reset
     for phase in range(36):
-        case.cmd("softrst", "tight")
+        case.cmd("softrst", "tight", "sop", phase % 6)
         case.ind("READ", "ADMIT_QUEUE", "RESERVED", queues[phase % len(queues)], expected=40)
         case.rd(ID, 0x4D544D01)
         case.cmd("wait", 300 + 7 * phase)
