@@ -130,6 +130,12 @@ The testbench counts at the ports and writes these raw counts to ``counters.txt`
      - Most bytes any beam sent while its ``xoff`` bit was set
    * - ``tb_cut_packets``
      - Output packets cut by a hardware reset
+   * - ``tb_reset_open_bursts``, ``tb_reset_input_cuts``, ``tb_reset_lite_lost``
+     - Hardware resets that found a memory burst open or requested, that cut a packet
+       on ``s_axis``, and register accesses that ``rst wr`` or ``rst rd`` cut
+   * - ``tb_soft_first_beats``
+     - First beats that waited through a ``softrst tight ports`` and were taken in its
+       window
 
 Scenario files
 --------------
@@ -188,6 +194,15 @@ Testbench and never restart, not even after ``rst``.
      - Holds ``rst_n`` low for 16 cycles and resets the memory. The next command acts
        in the first cycle after reset. A packet that the source was sending is sent
        again whole.
+   * - ``rst ports``
+     - The same, and checks every port while ``rst_n`` is low: AWREADY, WREADY,
+       ARREADY, BVALID and RVALID in every cycle, and ``s_axis_tready``,
+       ``m_axis_tvalid`` and the memory master's valids and readies from the second
+       cycle on
+   * - ``rst wr <addr> <data>``, ``rst rd <addr>``
+     - Starts that register access and lowers ``rst_n`` in the cycle after its address
+       handshake, then checks the ports as ``rst ports`` does and that the access
+       ends without a response
    * - ``init``
      - Polls ``STATUS`` until ``INIT_DONE`` reads 1 and writes the default
        ``BUFFER_BASE`` as at the start
@@ -197,6 +212,17 @@ Testbench and never restart, not even after ``rst``.
    * - ``softrst tight``
      - The same, polling ``STATUS`` back to back instead of every 16 cycles, so that
        the next command starts within a register read of the reset's end
+   * - ``softrst tight ports``
+     - A tight soft reset that also checks the ports. While ``RESETTING`` is set, an
+       indirect READ returns BUSY. A first beat that waited through the reset is
+       taken after the last read of ``RESETTING`` set and no later than the cycle
+       that the first read of it clear returned. Until the next first beat, no
+       ``m_axis`` beat and no memory request is offered.
+   * - ``softrst [tight] sop <n>``
+     - Waits for the next first beat taken on ``s_axis`` and starts the ``CTRL``
+       write n cycles after the testbench sees it, with AW and W together. The write
+       is then taken a fixed number of cycles after that first beat, whatever the
+       host's random draws.
    * - ``mem_slverr <n>``
      - Read beat n from now (0 is the next beat the memory offers) returns SLVERR
    * - ``mem_bresp_err <n>``
@@ -442,6 +468,9 @@ Checks
    * - ``most <counter> <value>``
      - A count of ``counters.txt`` is at most the value (for example
        ``tb_w_idle_cycles``, which holds the gaps on W).
+   * - ``least <counter> <value>``
+     - A count of ``counters.txt`` is at least the value, so that a reset check had a
+       cut packet, an open burst or a cut access to act on
    * - ``stats all``, ``stats queue <q> ...``, ``stats beam <b> ...``
      - Per entry, the sum of the clearing snapshots and of a last snapshot that did
        not clear lies in the model's range for every counter. With ``all``, each beam
@@ -543,6 +572,16 @@ Where the specification leaves a point open, the scenarios assume this:
 * A soft reset may still take a packet whose first beat comes within 8 cycles after
   its ``CTRL`` write, and traffic may restart up to 60 cycles (a poll and a register
   read) before the testbench sees ``RESETTING`` clear.
+* A first beat that waits through a soft reset is taken in cycle 0, the first cycle
+  with ``RESETTING`` clear, because the specification lets it and the source offers
+  it. The testbench brackets cycle 0 between the last ``STATUS`` read that saw
+  ``RESETTING`` set and the first that saw it clear, and checks the quiet ``m_axis``
+  and memory master only from the cycle it sees the reset end.
+* Under a soft reset, a copy removed by a flush counts as a flush drop exactly when a
+  ``QUEUE_STATE.PACKETS`` read of 0 lies between the flush's return and the ``CTRL``
+  write. A copy refused at a flushed queue counts as one when its admission bound
+  (400 cycles after its first beat) ends before the write. Other copies in flight
+  may be lost or counted, as the specification leaves free.
 * Buffer counts are checked through ``FREE_BUFFERS``, ``USAGE`` and ``CHARGED``. The
   specification gives no register for records or entries, so ``mc_exhaust`` shows
   that every entry came back by admitting the full load of entries a second time.
@@ -900,6 +939,28 @@ model section.
    * - ``reset_soft``
      - Soft reset in mid-traffic, the cut packet, configuration and counters kept,
        first access after it
+   * - ``reset_ports``
+     - Both resets at every port. Hardware resets of the idle block that cut a register
+       write and a read, with a write and a read in the first cycle after each and
+       the register back at its reset value. A hardware reset that cuts a packet on
+       ``s_axis`` and one on ``m_axis`` with bursts open, then ID, STATUS and a BUSY
+       indirect command in the first cycles after it. A soft reset 40 cycles into a
+       packet of 1,200 bytes or more while a slow beam sends, one between two packets so that the next
+       first beat waits, and one of the idle block, each with a BUSY indirect command
+       during it and a table read as soon as it ends. The packet being received at
+       the write must be taken whole before the reset ends.
+   * - ``stats_flood``
+     - 3,000 packets of 1 to 16 bytes, one in four multicast to 8 beams, wait behind
+       ``m_axis`` held at TREADY low on every beam. TREADY then rises for good, so the
+       one-beat copies close one per cycle on alternating beams. Every counter of
+       every queue and beam equals the model.
+   * - ``stats_softrst``
+     - A soft reset right after a flush of 1,500 one-beat copies has emptied its queue
+       (``QUEUE_STATE.PACKETS`` reads 0), with copies of another queue of the beam
+       still held, and a second one 150 cycles after a burst of 300 packets refused at
+       a flushed queue. The flushed and refused copies count as flush drops, the held
+       ones only in ``ENQ_PKTS``, and every counter of every queue and beam equals
+       the model.
    * - ``rate_64``
      - 16 Mpps of 64-byte packets with 1 us reads and 10% stalls
    * - ``rate_128``, ``rate_129``, ``rate_256``, ``rate_1500``, ``rate_9216``, ``rate_mix``
@@ -1061,9 +1122,11 @@ model section.
    * - ``mc_rate_32``
      - 64-byte packets to a 32-beam group carry 16 Mpps of copies
    * - ``softrst_phase``, ``mc_softrst_phase``
-     - 24 soft resets into 64-byte traffic, unicast or with 4-beam multicast, whose
-       writes cover every phase of the 6-cycle frame, each followed at once by a
-       table read and an ID read
+     - 36 soft resets into 64-byte traffic, unicast or with 4-beam multicast, each
+       followed at once by a table read and an ID read. Each write is placed one
+       cycle later after a first beat than the one before, six rounds of 0 to 5
+       cycles, so that every seed covers every phase of the 6-cycle frame. The test
+       fails when a phase is missed.
    * - ``wred_colors``
      - Green, yellow and red copies of two held queues on their WRED slopes, one
        dropping and one marking, against the LFSR replay

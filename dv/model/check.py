@@ -288,6 +288,15 @@ def measure_green_tail(evaluation, words):
                 for color in seen], [policing.color_name(color) for color in colors])
 
 
+def measure_least(evaluation, words):
+    """A count of counters.txt that must reach a floor, so that a reset check had
+    something to act on"""
+    name, floor = words[1], int(words[2])
+    value = evaluation.logs.counters.get(name.upper())
+    passed = value is not None and value >= floor
+    return passed, "%s %s, at least %d" % (name, "missing" if value is None else value, floor)
+
+
 def compare_counters(evaluation, counters):
     differences = []
     for name, (low, high) in evaluation.expected_counters.items():
@@ -334,6 +343,8 @@ def run_checks(evaluation, differences):
                 value = evaluation.logs.counters.get(name.upper())
                 passed = value is not None and value <= limit
                 text = "%s %s, at most %d" % (name, "missing" if value is None else value, limit)
+            elif kind == "least":
+                passed, text = measure_least(evaluation, words)
             elif kind == "wred":
                 passed, text = measure_wred(evaluation, words)
             elif kind == "ecn":

@@ -1530,6 +1530,28 @@ class Evaluation:
             return "maybe"
         return None
 
+    def _flush_settled(self, life, flush, start):
+        """Whether a flush drop was settled before a soft reset written at start: True for
+        a copy removed by a flush whose queue then read 0 packets, False for a copy refused
+        at a flushed queue and surely decided, None otherwise"""
+        packet = life.packet
+        for flush_start, flush_end, resume_start, _ in self.flush_windows.get(packet.queue, []):
+            if flush_end >= start:
+                continue
+            if flush == "removed" and life.last_vis < flush_start:
+                for event in self.scenario.host:
+                    if event.kind != "ind" or not flush_end < event.start <= event.end < start:
+                        continue
+                    op, table, field, index, _ = parse_indirect(event.words)
+                    if op == OPS["READ"] and table == TABLES["QUEUE_STATE"] and \
+                            field == FIELDS["QUEUE_STATE"]["PACKETS"] and \
+                            index == packet.queue and len(event.words) > 7 and \
+                            int(event.words[7], 16) == 0:
+                        return True
+            elif flush_end < life.arrival and life.admit_high < min(resume_start, start):
+                return False
+        return None
+
     def _later_line(self, life):
         """First cycle of the next packet of the same queue that was sent"""
         best = NEVER
@@ -1595,10 +1617,15 @@ class Evaluation:
                 life.add(HELD, True, "held by XOFF at the end")
             if life.soft_reset is not None:
                 start, end = life.soft_reset
-                if (life.line is None or life.line.last >= start) and \
+                settled = self._flush_settled(life, flush, start)
+                if settled is not None:
+                    life.replace("DROP_FLUSH", settled, "flush settled before the soft reset")
+                elif (life.line is None or life.line.last >= start) and \
                         self._later_line(life) >= start:
+                    # A packet whose first beat came before the write is received in
+                    # full and may be linked before the queues are cleared
                     linked = []
-                    if life.first_vis <= start:
+                    if life.first_vis <= start or life.arrival < start:
                         linked.append(True)
                     if life.last_vis >= start:
                         linked.append(False)

@@ -1003,6 +1003,158 @@ def reset_soft():
     return case
 
 
+def reset_ports():
+    case = Case("reset_ports", "Each reset at every port: two hardware resets of an idle "
+                "block that cut a register write and a read, a hardware reset in "
+                "mid-traffic that cuts a packet on s_axis, one on m_axis and open bursts, a "
+                "soft reset in mid-traffic with a first beat waiting and a soft reset of the "
+                "idle block, each followed by an access in its first cycle.", 24)
+    beams = (3, 12, 20, 27)
+    irq_enable = 0x024
+    version = 0x02C
+
+    # Hardware resets that cut a register write and a read, then a write and a read in
+    # the first cycle after each
+    case.cmd("rst", "wr", "%03x" % irq_enable, "00000001")
+    case.wr(irq_enable, 0x3)
+    case.rd(irq_enable, 0x3)
+    case.rd(STATUS, 0)
+    case.cmd("init")
+    case.rd(irq_enable, 0x3)
+    case.cmd("rst", "rd", "%03x" % version)
+    case.rd(irq_enable, 0)
+    case.rd(version)
+    case.cmd("init")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+
+    # Hardware reset with every port busy
+    begin = 2 * model.INIT_CYCLES
+    case.cmd("tready", "*", 30)
+    case.start(begin)
+    for _ in range(24):
+        case.packet(case.rng.choice(beams) << 3 | case.rng.randrange(8),
+                    case.rng.randint(2000, 9216))
+    reset = begin + 3000
+    case.at(reset)
+    case.cmd("rst", "ports")
+    case.rd(ID, 0x4D544D01)
+    case.rd(STATUS, 0)
+    case.ind("READ", "SCHED_QUEUE", "QUANTUM", 0, rc="BUSY")
+    case.cmd("init")
+    case.cmd("tready", "*", 100)
+
+    # Soft reset with a slow beam sending and the source stopped on a first beat. The
+    # source waits out the initialization, which the packet timeline does not see.
+    case.clock += 34000
+    restart = reset + 100000
+    case.pause(restart)
+    for number in range(400):
+        case.packet(beams[number % 4] << 3 | case.rng.randrange(8), case.rng.randint(1200, 1500))
+    case.cmd("tready", beams[0], 10)
+    case.at(restart + 8000)
+    case.cmd("softrst", "tight", "ports", "sop", 40)
+    case.ind("READ", "SCHED_QUEUE", "QUANTUM", 0, expected=model.DEFAULT_QUANTUM)
+    case.cmd("tready", beams[0], 100)
+    case.clock += 34000
+
+    # Soft reset between two packets, so that the next first beat waits through it
+    gap = case.settled() + 100000
+    case.pause(gap)
+    for _ in range(40):
+        case.packet(case.rng.choice(beams) << 3 | case.rng.randrange(8), 64, idle=300)
+    case.at(gap - 20000)
+    case.cmd("softrst", "tight", "ports", "sop", 100)
+    case.ind("READ", "SCHED_QUEUE", "QUANTUM", 0, expected=model.DEFAULT_QUANTUM)
+    case.cmd("drain")
+
+    # Soft reset of the idle block
+    case.cmd("softrst", "tight", "ports")
+    case.ind("READ", "SCHED_QUEUE", "QUANTUM", 0, expected=model.DEFAULT_QUANTUM)
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("end")
+    case.cmd("limit", 1500000)
+    case.check("least", "tb_cut_packets", 1)
+    case.check("least", "tb_reset_open_bursts", 1)
+    case.check("least", "tb_reset_input_cuts", 1)
+    case.check("least", "tb_reset_lite_lost", 2)
+    case.check("least", "tb_m_axis_error_packets", 1)
+    case.check("least", "tb_soft_first_beats", 2)
+    return case
+
+
+def stats_flood():
+    case = Case("stats_flood", "8,000 copies of 1 to 16 bytes over all 32 beams wait behind "
+                "a stalled m_axis and then close one per cycle once TREADY is released. Every "
+                "counter of every queue and beam equals the model.", 25)
+    group = 7
+    group_beams = (1, 5, 9, 13, 17, 21, 25, 29)
+    mask = sum(1 << beam for beam in group_beams)
+    case.ind("WRITE", "GROUP", "MASK", group, mask)
+    case.cmd("tready", "*", 0)
+    case.start()
+    for number in range(3000):
+        length = case.rng.randint(1, 16)
+        if number % 4 == 3:
+            case.packet(case.rng.randrange(8), length, multicast=1, group=group,
+                        color=number % 3)
+            case.clock += 6 * (len(group_beams) - 1)
+        else:
+            case.packet((number % 32) << 3 | case.rng.randrange(8), length, color=number % 3)
+    case.at(case.settled())
+    case.cmd("tready", "*", 100)
+    case.cmd("drain")
+    case.cmd("stats", "all")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("end")
+    case.check("stats", "all")
+    return case
+
+
+def stats_softrst():
+    case = Case("stats_softrst", "Soft resets right after a flush of 1,500 one-beat copies "
+                "ends and right after a burst refused at a flushed queue, with copies held on "
+                "the same beam. Flush drops count in full, held copies count only as enqueued, "
+                "and every counter of every queue and beam equals the model.", 26)
+    held = 6
+    removed, kept = held << 3 | 2, held << 3 | 5
+    refused = 11 << 3 | 3
+    others = [beam << 3 | cls for beam in (11, 14) for cls in (0, 6)]
+
+    # Copies removed by a flush that ends just before the soft reset
+    case.xoff(1 << held)
+    case.start()
+    for number in range(1500):
+        case.packet(removed, case.rng.randint(1, 16), idle=0, color=number % 3)
+        if number % 50 == 0:
+            case.packet(kept, case.rng.randint(64, 500), color=number % 3)
+            case.packet(case.rng.choice(others), case.rng.randint(64, 500))
+    flush = case.settled()
+    case.at(flush)
+    case.xoff(1 << held)
+    case.ind("FLUSH", "QUEUE_STATE", "PACKETS", removed)
+    case.ind("RESUME", "QUEUE_STATE", "PACKETS", removed)
+    case.ind("READ", "QUEUE_STATE", "PACKETS", removed, expected=0)
+    case.cmd("softrst")
+    case.xoff(1 << held)
+
+    # Arrivals refused at a flushed queue just before the next soft reset
+    case.ind("FLUSH", "QUEUE_STATE", "PACKETS", refused)
+    case.xoff(1 << held)
+    restart = flush + 80000
+    case.pause(restart)
+    for number in range(300):
+        case.packet(refused, case.rng.randint(1, 64), idle=0, color=number % 3)
+    case.at(case.clock + 150)
+    case.cmd("softrst")
+    case.xoff(0)
+    case.cmd("drain")
+    case.cmd("stats", "all")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("end")
+    case.check("stats", "all")
+    return case
+
+
 # Throughput
 
 def rate_case(name, lengths, count, target, unit, seed):
@@ -1043,7 +1195,8 @@ BUILDERS = [single_packet, sizes, back_to_back, many_queues, backpressure, drr_e
             drr_jumbo, drr_shares, strict_priority, dr2_one_queue, drr_rate, beam_rotation,
             xoff_headroom, read_error, write_error, length_mismatch, metadata_errors,
             exhaust_records, exhaust_buffers, threshold, pool_abort, flush_hold, flush_traffic,
-            age_xoff, reset_hard, reset_soft]
+            age_xoff, reset_hard, reset_soft, reset_ports, stats_flood,
+            stats_softrst]
 
 
 def main():
