@@ -659,8 +659,9 @@ Error log
 The error log is a FIFO of 16 entries in the ``ERRLOG_DATA`` format: RAM (0 link,
 1 record, 2 entry, 3 audit), kind (0 corrected, 1 uncorrectable, 2 fatal, 3 audit
 mismatch) and word index (0 for fatal and audit entries). ``ERRLOG`` is raised for
-every entry written. Every event gets its own entry, and an entry is lost only when
-it finds the log full. It then sets the overflow flag and raises
+every entry written. Every event gets its own entry, apart from the repeats of an
+uncorrectable word described above, and an entry is lost only when it finds the log
+full. It then sets the overflow flag and raises
 ``ERRLOG_OVERFLOW``. Events of one cycle are logged in this order: fatal, audit,
 reader, queue manager, decrement, walk, then the scrub of the link, record and entry
 RAMs. When the log has room for only some of them, the first ones are kept.
@@ -1471,8 +1472,11 @@ Reset and initialization
 
 The block has two resets: ``rst_n``, which resets everything, and the soft reset of
 ``CTRL.SOFT_RESET``, which resets the datapath alone. Both are synchronous to
-``clk``. In the tables below, cycle 0 is the first cycle in which ``rst_n`` is high
-again, or the first cycle in which ``STATUS.RESETTING`` reads 0 after a soft reset.
+``clk``. A status bit is set or clear in a cycle when the register holds that value
+in the cycle, and a read returns what the register holds in the cycle after its AR
+handshake. In the tables below, cycle 0 is the first cycle in which ``rst_n`` is
+high again, or the first cycle in which ``STATUS.RESETTING`` is clear after a soft
+reset.
 
 Hard reset
 ~~~~~~~~~~
@@ -1502,7 +1506,7 @@ the memory controller and the packet source and sink with the block.
      - Cut. The block takes the next beat after the reset as a first beat.
      - ``s_axis_tready`` is low in every cycle.
      - ``s_axis_tready`` is low until initialization is done, and can rise one
-       cycle before ``STATUS.INIT_DONE`` reads 1.
+       cycle before ``STATUS.INIT_DONE`` is set.
    * - ``m_axis``
      - Cut without TLAST. The sink must drop the partial packet.
      - ``m_axis_tvalid`` is low from the first clock edge that samples ``rst_n``
