@@ -474,21 +474,26 @@ module mtm_integ #(
   assign errlog_count = log_count_reg;
   assign errlog_overflow = overflow_reg;
 
-  // Count corrected and uncorrectable words, saturating
+  // Count corrected and uncorrectable words, saturating. The steps are registered
+  // first, because the word compares and the 32-bit adders do not fit in one cycle.
+  reg [SOURCE_COUNT_W-1:0] corrected_step_reg;
+  reg [SOURCE_COUNT_W-1:0] uncorrectable_step_reg;
   reg [31:0] corrected_reg;
   reg [31:0] uncorrectable_reg;
-  wire [SOURCE_COUNT_W-1:0] corrected_step = ones(keep & stage_single);
-  wire [SOURCE_COUNT_W-1:0] uncorrectable_step = ones(keep_double);
-  wire [32:0] corrected_sum = {1'b0, corrected_reg} + {29'd0, corrected_step};
-  wire [32:0] uncorrectable_sum = {1'b0, uncorrectable_reg} + {29'd0, uncorrectable_step};
+  wire [32:0] corrected_sum = {1'b0, corrected_reg} + {29'd0, corrected_step_reg};
+  wire [32:0] uncorrectable_sum = {1'b0, uncorrectable_reg} + {29'd0, uncorrectable_step_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      corrected_reg     <= 32'd0;
-      uncorrectable_reg <= 32'd0;
+      corrected_step_reg     <= {SOURCE_COUNT_W{1'b0}};
+      uncorrectable_step_reg <= {SOURCE_COUNT_W{1'b0}};
+      corrected_reg          <= 32'd0;
+      uncorrectable_reg      <= 32'd0;
     end else begin
-      corrected_reg     <= corrected_sum[32] ? COUNT_MAX : corrected_sum[31:0];
-      uncorrectable_reg <= uncorrectable_sum[32] ? COUNT_MAX : uncorrectable_sum[31:0];
+      corrected_step_reg     <= ones(keep & stage_single);
+      uncorrectable_step_reg <= ones(keep_double);
+      corrected_reg          <= corrected_sum[32] ? COUNT_MAX : corrected_sum[31:0];
+      uncorrectable_reg      <= uncorrectable_sum[32] ? COUNT_MAX : uncorrectable_sum[31:0];
     end
   end
 

@@ -67,7 +67,8 @@ The log is a ring of 16 entries of 20 bits in flops, with a write pointer that m
 by the number of entries placed and a read pointer that moves by one for each read
 of ``ERRLOG_DATA``. ``SCRUB_CORRECTED`` and ``SCRUB_UNCORRECTABLE`` count every
 kept word, also one lost to a full log, and take up to three and seven steps a
-cycle. The interrupt pulses go out once a cycle for any entry of their kind. The log
+cycle. The steps are registered before the 32-bit adders, so the counters change a
+cycle after the log. The interrupt pulses go out once a cycle for any entry of their kind. The log
 and the counters keep their values over a soft reset, the word indexes, the list of
 reported words and the audit start again.
 
@@ -113,8 +114,8 @@ that it used the arm until the controller clears it after ``inject_done``.
 Size and timing
 ---------------
 
-Before the log took several entries a cycle and the request vector replaced a
-4-entry FIFO, ``make synth TOP=mtm_integ`` counted 728 flip-flops, of which the error
-log took 320, and met 96 MHz with 0.19 ns to spare on the layout estimate and 0.11 ns
-with ideal wires. The request vector adds 256 flip-flops at full size. The scrub ports add about 135 flip-flops to their owners, mostly the
+``make synth TOP=mtm_integ`` counts 959 flip-flops, of which the error log takes
+320 and the quarantine request vector 256, and meets 96 MHz with 0.02 ns to spare on
+the layout estimate and 0.11 ns with ideal wires. The worst path runs from a stage
+slot through the repeat compare and the placement of the entries to a log slot. The scrub ports add about 135 flip-flops to their owners, mostly the
 word that waits for its write back.
