@@ -2,7 +2,9 @@
 
 `include "mtm_defs.vh"
 
-module mtm_integ_sva (
+module mtm_integ_sva #(
+    parameter QUEUE_W = 8
+) (
     input wire clk,
     input wire rst_n,
     input wire dp_rst,
@@ -20,7 +22,13 @@ module mtm_integ_sva (
     input wire [31:0] scrub_uncorrectable,
     input wire       audit_done,
     input wire       qr_valid,
-    input wire       qr_ready
+    input wire       qr_ready,
+
+    input wire                      read_error_valid,
+    input wire [       QUEUE_W-1:0] read_error_queue,
+    input wire                      dec_error_valid,
+    input wire [       QUEUE_W-1:0] dec_error_queue,
+    input wire [(1<<QUEUE_W)-1:0]   quarantine_wait
 );
 
   default clocking cb @(posedge clk);
@@ -63,6 +71,16 @@ module mtm_integ_sva (
   quarantine_held :
   assert property (qr_valid && !qr_ready && !dp_rst |=> qr_valid);
 
+  // Check that every quarantine request waits for the queue manager
+  read_request_kept :
+  assert property (read_error_valid && !dp_rst |=> quarantine_wait[$past(read_error_queue)]);
+
+  dec_request_kept :
+  assert property (dec_error_valid && !dp_rst |=> quarantine_wait[$past(dec_error_queue)]);
+
+  many_requests_waiting :
+  cover property ($countones(quarantine_wait) >= 6);
+
   log_full_seen :
   cover property (errlog_count == 5'd16 && log_written != 4'd0);
 
@@ -71,7 +89,9 @@ module mtm_integ_sva (
 
 endmodule
 
-bind mtm_integ mtm_integ_sva u_mtm_integ_sva (
+bind mtm_integ mtm_integ_sva #(
+    .QUEUE_W(QUEUE_W)
+) u_mtm_integ_sva (
     .clk                (clk),
     .rst_n              (rst_n),
     .dp_rst             (dp_rst),
@@ -88,5 +108,10 @@ bind mtm_integ mtm_integ_sva u_mtm_integ_sva (
     .scrub_uncorrectable(scrub_uncorrectable),
     .audit_done         (audit_done_reg),
     .qr_valid           (qr_valid),
-    .qr_ready           (qr_ready)
+    .qr_ready           (qr_ready),
+    .read_error_valid   (read_error_valid),
+    .read_error_queue   (read_error_queue),
+    .dec_error_valid    (dec_error_valid),
+    .dec_error_queue    (dec_error_queue),
+    .quarantine_wait    (quarantine_wait_reg)
 );
