@@ -475,13 +475,30 @@ module mtm_integ #(
   assign errlog_overflow = overflow_reg;
 
   // Count corrected and uncorrectable words, saturating. The steps are registered
-  // first, because the word compares and the 32-bit adders do not fit in one cycle.
+  // first, and the sums use prefix adders, because the word compares and a ripple
+  // carry over 32 bits do not fit in one cycle.
   reg [SOURCE_COUNT_W-1:0] corrected_step_reg;
   reg [SOURCE_COUNT_W-1:0] uncorrectable_step_reg;
   reg [31:0] corrected_reg;
   reg [31:0] uncorrectable_reg;
-  wire [32:0] corrected_sum = {1'b0, corrected_reg} + {29'd0, corrected_step_reg};
-  wire [32:0] uncorrectable_sum = {1'b0, uncorrectable_reg} + {29'd0, uncorrectable_step_reg};
+  wire [32:0] corrected_sum;
+  wire [32:0] uncorrectable_sum;
+
+  mtm_prefix_add #(
+      .WIDTH(33)
+  ) u_corrected_add (
+      .left ({1'b0, corrected_reg}),
+      .right({29'd0, corrected_step_reg}),
+      .sum  (corrected_sum)
+  );
+
+  mtm_prefix_add #(
+      .WIDTH(33)
+  ) u_uncorrectable_add (
+      .left ({1'b0, uncorrectable_reg}),
+      .right({29'd0, uncorrectable_step_reg}),
+      .sum  (uncorrectable_sum)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
