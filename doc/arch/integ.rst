@@ -67,8 +67,9 @@ The log is a ring of 16 entries of 20 bits in flops, with a write pointer that m
 by the number of entries placed and a read pointer that moves by one for each read
 of ``ERRLOG_DATA``. ``SCRUB_CORRECTED`` and ``SCRUB_UNCORRECTABLE`` count every
 kept word, also one lost to a full log, and take up to three and seven steps a
-cycle. The steps are registered before the 32-bit adders, so the counters change a
-cycle after the log. The interrupt pulses go out once a cycle for any entry of their kind. The log
+cycle. The steps are registered before the adders, so the counters change a cycle
+after the log. The adders are ``mtm_prefix_add`` instances, because the full top
+otherwise builds them as a ripple carry that misses 96 MHz with ideal wires. The interrupt pulses go out once a cycle for any entry of their kind. The log
 and the counters keep their values over a soft reset, the word indexes, the list of
 reported words and the audit start again.
 
@@ -115,7 +116,7 @@ Size and timing
 ---------------
 
 ``make synth TOP=mtm_integ`` counts 959 flip-flops, of which the error log takes
-320 and the quarantine request vector 256, and meets 96 MHz with 0.02 ns to spare on
-the layout estimate and 0.11 ns with ideal wires. The worst path runs from a stage
+320 and the quarantine request vector 256, and meets 96 MHz with 0.04 ns to spare on
+the layout estimate and 0.21 ns with ideal wires. The worst path runs from a stage
 slot through the repeat compare and the placement of the entries to a log slot. The scrub ports add about 135 flip-flops to their owners, mostly the
 word that waits for its write back.
