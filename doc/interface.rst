@@ -940,8 +940,45 @@ after the block has gone idle therefore holds every event.
    * - ``FLUSH``, ``RESUME`` or an operation above 5
      - BAD_OP
 
-The counters and both buffers are 0 after ``rst_n`` and keep their values through a
-soft reset.
+Soft reset and the counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The counters and both buffers are 0 after ``rst_n``. A soft reset keeps them, and the
+block counts every event of a copy whose outcome was settled before the queues are
+cleared (step 4 under Soft reset), even when the unit that reports the event is
+cleared before the count is made. A copy whose outcome was not settled by then is
+lost without a further count. The table gives the count of each copy by where it is
+when you write ``CTRL.SOFT_RESET``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Copy at the write
+     - Counted
+   * - Sent, dropped by its policer or at admission, or dropped for age or a read
+       error at the output
+     - As usual. The count may be made during the soft reset.
+   * - Linked and still in its queue, or chosen by the scheduler and not yet started
+       on ``m_axis``
+     - ``ENQ_PKTS`` when it was linked, and nothing more. The output starts no copy
+       and drops none after the write.
+   * - Being sent on ``m_axis`` and cut short in step 2
+     - Nothing more, unless a read error had already aborted it, in which case it
+       counts as an error drop as usual
+   * - Removed by a flush, or refused on arrival at a flushed or quarantined queue
+     - A drop with reason flush or error, also when the soft reset follows at once
+   * - In a packet whose first beat the writer has taken
+     - The packet is written in full. Each copy is linked and counts in
+       ``ENQ_PKTS``, or is dropped and counts as a drop, as in normal operation.
+   * - In a packet still in the input buffer
+     - Only the drops that its policer or admission had already decided. Which
+       packets are decided by then is free.
+
+A flush that is still removing copies when the queues are cleared stops there. The
+copies it has removed count as flush drops and the others are lost with the queue,
+so how many of its copies count is free. A flush whose queue was already empty when
+you write ``CTRL.SOFT_RESET`` (``QUEUE_STATE.PACKETS`` reads 0) counts in full.
 
 Requests that meet
 ------------------
@@ -1431,7 +1468,8 @@ and indirect commands return BUSY in that time. Then ``RESETTING`` clears and
 (``RESERVED``, ``CAP``, ``QUANTUM``, ``PROFILE``, ``GROUP`` and ``WRED``), the WRED
 LFSR and the global counters keep their values. ``AVERAGE`` returns to 0.
 Packets that were queued, and the copy cut short on ``m_axis`` in step 2, are lost
-without being counted as sent or as drops. From step 1 until ``RESETTING`` clears,
+without being counted as sent or as drops. What the per-queue and per-beam counters count across
+a soft reset is set out under Statistics. From step 1 until ``RESETTING`` clears,
 ``s_axis_tready`` is low outside the packet that was being received, and after
 step 3 no AXI4 transaction and no ``m_axis`` beat starts.
 
