@@ -6,7 +6,8 @@ module mtm_deq #(
     parameter QUEUE_W = `MTM_QUEUE_W,
     parameter BEAM_W  = `MTM_BEAM_W,
     parameter BUF_W   = `MTM_BUF_W,
-    parameter REC_W   = `MTM_REC_W
+    parameter REC_W   = `MTM_REC_W,
+    parameter EVENT_SLOTS = 16
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -85,19 +86,15 @@ module mtm_deq #(
     output wire [    BEAM_W-1:0] sc_beam,
     output wire [`MTM_LEN_W-1:0] sc_length,
     output wire [`MTM_LEN_W-1:0] sc_sent,
-
-    output wire                  sent_valid,
-    output wire [`MTM_LEN_W-1:0] sent_length,
-
-    output wire                   drop_valid,
-    output wire [`MTM_DROP_W-1:0] drop_reason,
+    input  wire [`MTM_CHARGE_FREE_W-1:0] ch_free_count,
 
     output wire                   ev_valid,
     output wire [  `MTM_EV_W-1:0] ev_kind,
     output wire [`MTM_DROP_W-1:0] ev_reason,
     output wire [    QUEUE_W-1:0] ev_queue,
     output wire [            1:0] ev_color,
-    output wire [ `MTM_LEN_W-1:0] ev_length
+    output wire [ `MTM_LEN_W-1:0] ev_length,
+    input  wire                   ev_free
 );
 
   localparam LEN_W = `MTM_LEN_W;
@@ -428,13 +425,17 @@ module mtm_deq #(
   wire [STAGE_W-1:0] stage_rd_addr;
 
   mtm_deq_output #(
-      .QUEUE_W(QUEUE_W),
-      .BEAM_W (BEAM_W),
-      .STAGE_W(STAGE_W)
+      .QUEUE_W    (QUEUE_W),
+      .BEAM_W     (BEAM_W),
+      .STAGE_W    (STAGE_W),
+      .EVENT_SLOTS(EVENT_SLOTS)
   ) u_output (
       .clk          (clk),
+      .rst_n        (rst_n),
       .clear        (clear),
       .dp_stop      (dp_stop),
+      .ch_free_count(ch_free_count),
+      .ev_free      (ev_free),
       .out_has      (out_ptr_reg != wr_ptr_reg),
       .out_kind     (slot_kind[out_slot]),
       .out_len_m1   (slot_len_m1[out_slot]),
@@ -461,10 +462,6 @@ module mtm_deq #(
       .sc_beam      (sc_beam),
       .sc_length    (sc_length),
       .sc_sent      (sc_sent),
-      .sent_valid   (sent_valid),
-      .sent_length  (sent_length),
-      .drop_valid   (drop_valid),
-      .drop_reason  (drop_reason),
       .ev_valid     (ev_valid),
       .ev_kind      (ev_kind),
       .ev_reason    (ev_reason),

@@ -4,12 +4,17 @@
 
 module mtm_deq_output #(
     parameter QUEUE_W = `MTM_QUEUE_W,
-    parameter BEAM_W  = `MTM_BEAM_W,
-    parameter STAGE_W = 8
+    parameter BEAM_W = `MTM_BEAM_W,
+    parameter STAGE_W = 8,
+    parameter EVENT_SLOTS = 16
 ) (
     input wire clk,
+    input wire rst_n,
     input wire clear,
     input wire dp_stop,
+
+    input wire [`MTM_CHARGE_FREE_W-1:0] ch_free_count,
+    input wire                          ev_free,
 
     input  wire                    out_has,
     input  wire [             1:0] out_kind,
@@ -42,12 +47,6 @@ module mtm_deq_output #(
     output wire [`MTM_LEN_W-1:0] sc_length,
     output wire [`MTM_LEN_W-1:0] sc_sent,
 
-    output wire                  sent_valid,
-    output wire [`MTM_LEN_W-1:0] sent_length,
-
-    output wire                   drop_valid,
-    output wire [`MTM_DROP_W-1:0] drop_reason,
-
     output wire                   ev_valid,
     output wire [  `MTM_EV_W-1:0] ev_kind,
     output wire [`MTM_DROP_W-1:0] ev_reason,
@@ -63,6 +62,11 @@ module mtm_deq_output #(
 
   localparam [1:0] KIND_NORMAL = 2'd0;
   localparam [1:0] KIND_AGE = 2'd1;
+
+  localparam CHARGE_COUNT_W = $clog2(`MTM_CHARGE_SLOTS + 1);
+  localparam EVENT_COUNT_W = $clog2(EVENT_SLOTS + 1);
+  localparam [CHARGE_COUNT_W-1:0] CHARGE_SLOTS = `MTM_CHARGE_SLOTS;
+  localparam [EVENT_COUNT_W-1:0] EVENT_SLOT_COUNT = EVENT_SLOTS;
 
   wire [BEAM_W-1:0] out_beam = out_queue[QUEUE_W-1:CLASS_W];
 
@@ -95,10 +99,19 @@ module mtm_deq_output #(
   wire o2_close_fire = o2_fire && o2_close_reg;
   wire out_normal = out_has && (out_kind == KIND_NORMAL);
 
-  wire act_data = out_advance && out_normal && !out_aborted && !dp_stop && out_avail;
+  // Start a copy only with a charge slot in the shaper and an event slot in the statistics
+  // unit, so that neither ever meets a full FIFO. A close without bytes needs an event slot.
+  reg [CHARGE_COUNT_W-1:0] charge_free_reg;
+  reg [EVENT_COUNT_W-1:0] event_free_reg;
+  wire charge_ok = (charge_free_reg != {CHARGE_COUNT_W{1'b0}});
+  wire event_ok = (event_free_reg != {EVENT_COUNT_W{1'b0}});
+  wire start_ok = out_started_reg || (charge_ok && event_ok);
+
+  wire act_data = out_advance && out_normal && !out_aborted && !dp_stop && out_avail && start_ok;
   wire act_error = out_advance && out_normal && out_started_reg && (out_aborted || dp_stop);
   wire act_quiet = out_has && !dp_stop && !(o2_valid_reg && o2_close_reg) &&
-      (!out_normal || (out_aborted && !out_started_reg));
+      (!out_normal || (out_aborted && !out_started_reg)) && event_ok;
+  wire first_beat = act_data && !out_started_reg;
   wire close = (act_data && out_is_last) || act_error || act_quiet;
   wire skip = (act_error || act_quiet) && out_normal && out_aborted;
 
@@ -107,6 +120,35 @@ module mtm_deq_output #(
   assign stage_rd_en  = act_data;
   assign stage_rd_addr = stage_rd_reg[STAGE_W-1:0];
   assign room_release = room_release_reg;
+
+  // Count free charge slots. The shaper empties its slots on dp_rst, so start again with it.
+  wire [CHARGE_COUNT_W-1:0] charge_returned = {
+    {(CHARGE_COUNT_W - `MTM_CHARGE_FREE_W) {1'b0}}, ch_free_count
+  };
+
+  always @(posedge clk) begin
+    if (clear) begin
+      charge_free_reg <= CHARGE_SLOTS;
+    end else begin
+      charge_free_reg <= charge_free_reg - {{(CHARGE_COUNT_W - 1) {1'b0}}, first_beat} +
+          charge_returned;
+    end
+  end
+
+  // Count free event slots. The statistics unit keeps its FIFOs through dp_rst, so only
+  // rst_n starts the count again. A copy cut short by dp_stop gives no event and hands its
+  // slot back at once.
+  wire event_take = first_beat || act_quiet;
+  wire event_back = act_error && !out_aborted;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_free_reg <= EVENT_SLOT_COUNT;
+    end else begin
+      event_free_reg <= event_free_reg - {{(EVENT_COUNT_W - 1) {1'b0}}, event_take} +
+          {{(EVENT_COUNT_W - 1) {1'b0}}, event_back} + {{(EVENT_COUNT_W - 1) {1'b0}}, ev_free};
+    end
+  end
 
   // Keep lanes of the last beat
   reg [KEEP_W-1:0] last_keep;
@@ -230,24 +272,20 @@ module mtm_deq_output #(
     end
   end
 
-  assign ob_valid    = ob_valid_reg;
-  assign ob_beam     = ob_beam_reg;
-  assign ob_bytes    = ob_bytes_reg;
-  assign sc_valid    = sc_valid_reg;
-  assign sc_beam     = sc_beam_reg;
-  assign sc_length   = sc_length_reg;
-  assign sc_sent     = sc_sent_reg;
-  assign sent_valid  = sent_valid_reg;
-  assign sent_length = sc_length_reg;
-  assign drop_valid  = drop_valid_reg;
-  assign drop_reason = drop_reason_reg;
+  assign ob_valid  = ob_valid_reg;
+  assign ob_beam   = ob_beam_reg;
+  assign ob_bytes  = ob_bytes_reg;
+  assign sc_valid  = sc_valid_reg;
+  assign sc_beam   = sc_beam_reg;
+  assign sc_length = sc_length_reg;
+  assign sc_sent   = sc_sent_reg;
 
   // Statistics event of each closed copy
-  assign ev_valid    = sent_valid_reg || drop_valid_reg;
-  assign ev_kind     = sent_valid_reg ? `MTM_EV_SENT : `MTM_EV_DROP;
-  assign ev_reason   = drop_reason_reg;
-  assign ev_queue    = ev_queue_reg;
-  assign ev_color    = ev_color_reg;
-  assign ev_length   = sc_length_reg;
+  assign ev_valid  = sent_valid_reg || drop_valid_reg;
+  assign ev_kind   = sent_valid_reg ? `MTM_EV_SENT : `MTM_EV_DROP;
+  assign ev_reason = drop_reason_reg;
+  assign ev_queue  = ev_queue_reg;
+  assign ev_color  = ev_color_reg;
+  assign ev_length = sc_length_reg;
 
 endmodule

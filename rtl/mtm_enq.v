@@ -6,7 +6,8 @@ module mtm_enq #(
     parameter QUEUE_W = `MTM_QUEUE_W,
     parameter BEAM_W  = `MTM_BEAM_W,
     parameter BUF_W   = `MTM_BUF_W,
-    parameter REC_W   = `MTM_REC_W
+    parameter REC_W   = `MTM_REC_W,
+    parameter EVENT_SLOTS = 16
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -67,6 +68,7 @@ module mtm_enq #(
     input  wire [  `MTM_AXI_ID_W-1:0] m_axi_bid,
     input  wire [                1:0] m_axi_bresp,
 
+    input  wire                  qman_ev_room,
     output wire                  eq_valid,
     input  wire                  eq_ready,
     output wire [   QUEUE_W-1:0] eq_queue,
@@ -109,15 +111,13 @@ module mtm_enq #(
     output wire                  rl_free,
     output wire [   QUEUE_W-1:0] rl_owner,
 
-    output wire                   drop_valid,
-    output wire [`MTM_DROP_W-1:0] drop_reason,
-
     output wire                   ev_valid,
     output wire [  `MTM_EV_W-1:0] ev_kind,
     output wire [`MTM_DROP_W-1:0] ev_reason,
     output wire [    QUEUE_W-1:0] ev_queue,
     output wire [            1:0] ev_color,
     output wire [ `MTM_LEN_W-1:0] ev_length,
+    input  wire                   ev_free,
 
     input  wire             sc_req_valid,
     output wire             sc_req_ready,
@@ -221,6 +221,24 @@ module mtm_enq #(
       .busy           (writer_busy)
   );
 
+  // Count free event slots of the statistics unit. It keeps its FIFOs through dp_rst, so
+  // only rst_n starts the count again.
+  localparam EVENT_COUNT_W = $clog2(EVENT_SLOTS + 1);
+  localparam [EVENT_COUNT_W-1:0] EVENT_SLOT_COUNT = EVENT_SLOTS;
+
+  reg  [EVENT_COUNT_W-1:0] ev_slots_reg;
+  wire                     ev_slot_take;
+  wire                     ev_slot_ok = (ev_slots_reg != {EVENT_COUNT_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_slots_reg <= EVENT_SLOT_COUNT;
+    end else begin
+      ev_slots_reg <= ev_slots_reg - {{(EVENT_COUNT_W - 1) {1'b0}}, ev_slot_take} +
+          {{(EVENT_COUNT_W - 1) {1'b0}}, ev_free};
+    end
+  end
+
   mtm_enq_records #(
       .QUEUE_W(QUEUE_W),
       .BEAM_W (BEAM_W),
@@ -247,6 +265,7 @@ module mtm_enq #(
       .done_owner   (done_owner),
       .done_color   (done_color),
       .done_marked  (done_marked),
+      .eq_room      (qman_ev_room),
       .eq_valid     (eq_valid),
       .eq_ready     (eq_ready),
       .eq_queue     (eq_queue),
@@ -291,8 +310,8 @@ module mtm_enq #(
       .rl_entry     (rl_entry),
       .rl_free      (rl_free),
       .rl_owner     (rl_owner),
-      .drop_valid   (drop_valid),
-      .drop_reason  (drop_reason),
+      .ev_slot_ok   (ev_slot_ok),
+      .ev_slot_take (ev_slot_take),
       .ev_valid     (ev_valid),
       .ev_kind      (ev_kind),
       .ev_reason    (ev_reason),
@@ -344,6 +363,23 @@ module mtm_enq #(
 
   assign held_count = held_reg;
 
-  assign idle = !writer_busy && !records_busy;
+  // Stay busy while qman may still answer an enqueue command with a decrement, so that a
+  // soft reset never clears a refused or flushed copy before its drop is counted. qman
+  // answers a command within 5 cycles of taking it.
+  localparam [2:0] SETTLE_CYCLES = 3'd7;
+
+  reg [2:0] settle_reg;
+
+  always @(posedge clk) begin
+    if (!engine_rst_n) begin
+      settle_reg <= 3'd0;
+    end else if (eq_valid && eq_ready) begin
+      settle_reg <= SETTLE_CYCLES;
+    end else if (settle_reg != 3'd0) begin
+      settle_reg <= settle_reg - 1'b1;
+    end
+  end
+
+  assign idle = !writer_busy && !records_busy && !qd_valid && (settle_reg == 3'd0);
 
 endmodule

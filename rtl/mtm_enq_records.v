@@ -32,6 +32,7 @@ module mtm_enq_records #(
     input  wire [    `MTM_COLOR_W-1:0] done_color,
     input  wire                        done_marked,
 
+    input  wire                  eq_room,
     output wire                  eq_valid,
     input  wire                  eq_ready,
     output wire [   QUEUE_W-1:0] eq_queue,
@@ -81,9 +82,8 @@ module mtm_enq_records #(
     output wire                  rl_free,
     output wire [   QUEUE_W-1:0] rl_owner,
 
-    output wire                   drop_valid,
-    output wire [`MTM_DROP_W-1:0] drop_reason,
-
+    input  wire                   ev_slot_ok,
+    output wire                   ev_slot_take,
     output wire                   ev_valid,
     output wire [  `MTM_EV_W-1:0] ev_kind,
     output wire [`MTM_DROP_W-1:0] ev_reason,
@@ -296,13 +296,14 @@ module mtm_enq_records #(
   wire dec_busy = dec_read_reg || dec_ram_reg || dec_decode_reg || dec_write_reg;
   wire room_for_decrement = rl_push_ready && cr_push_ready && release_push_ready;
   wire decrement_open = !dec_busy && !abandoning_reg && room_for_decrement;
-  wire decrement_request = (dd_valid || qd_valid) && decrement_open;
+  wire decrement_request = (dd_valid || (qd_valid && ev_slot_ok)) && decrement_open;
   wire write_request = done_valid && done_ok && !enqueue_busy_reg &&
       (write_from_release || list_out_valid);
 
   wire grant_read = init_done && slot_free && rr_req_valid;
   wire grant_dd = init_done && !rr_req_valid && dd_valid && decrement_open;
-  wire grant_qd = init_done && !rr_req_valid && !dd_valid && qd_valid && decrement_open;
+  wire grant_qd = init_done && !rr_req_valid && !dd_valid && qd_valid && decrement_open &&
+      ev_slot_ok;
   wire grant_list = slot_free && !(init_done && (rr_req_valid || decrement_request)) &&
       list_access_valid;
   wire grant_write = init_done && slot_free && !rr_req_valid && !decrement_request &&
@@ -653,7 +654,7 @@ module mtm_enq_records #(
   wire [BEAM_INDEX_W-1:0] mask_beam = lowest_beam(mask_reg);
   wire last_copy = (mask_reg == {NUM_BEAMS{1'b0}});
   wire [QUEUE_W-1:0] copy_queue = {copy_beam_reg[BEAM_W-1:0], done_class};
-  wire abandon_push = abandoning_reg && rl_push_ready && cr_push_ready && !dec_busy;
+  wire abandon_push = abandoning_reg && rl_push_ready && cr_push_ready && !dec_busy && ev_slot_ok;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -681,7 +682,19 @@ module mtm_enq_records #(
   // its grant. The beam of the next command is found a cycle ahead, which keeps the priority
   // encoder off the eq_* outputs.
   wire [BEAM_INDEX_W-1:0] enqueue_next = lowest_beam(enqueue_mask_reg);
-  wire enqueue_take = enqueue_busy_reg && !enqueue_wait_reg && eq_ready;
+  reg enqueue_hold_reg;
+  wire enqueue_show = enqueue_busy_reg && !enqueue_wait_reg && (eq_room || enqueue_hold_reg);
+  wire enqueue_take = enqueue_show && eq_ready;
+
+  // Present a new command only while the statistics unit has room for its event, and keep
+  // a presented command up until qman takes it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enqueue_hold_reg <= 1'b0;
+    end else begin
+      enqueue_hold_reg <= enqueue_show && !eq_ready;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -717,17 +730,16 @@ module mtm_enq_records #(
     end
   end
 
-  assign eq_valid = enqueue_busy_reg && !enqueue_wait_reg;
+  assign eq_valid = enqueue_show;
   assign eq_queue = {enqueue_beam_reg[BEAM_W-1:0], enqueue_class_reg};
   assign eq_record = record_reg;
   assign eq_length = enqueue_length_reg;
   assign eq_marked = enqueue_marked_reg;
 
-  assign drop_valid = abandon_push;
-  assign drop_reason = `MTM_DROP_ERROR;
-
   // Count each copy that qman dropped when its decrement writes the record, whose color
-  // it now has, and each copy of an abandoned packet. Abandons wait for an idle decrement.
+  // it now has, and each copy of an abandoned packet. Abandons wait for an idle decrement,
+  // and both take their event slot when they start.
+  assign ev_slot_take = grant_qd || abandon_push;
   reg ev_valid_reg;
   reg [`MTM_DROP_W-1:0] ev_reason_reg;
   reg [QUEUE_W-1:0] ev_queue_reg;

@@ -4,7 +4,9 @@
 
 module mtm_stats #(
     parameter integer QUEUE_W = `MTM_QUEUE_W,
-    parameter integer BEAM_W  = `MTM_BEAM_W
+    parameter integer BEAM_W = `MTM_BEAM_W,
+    parameter integer ENQ_SLOTS = 16,
+    parameter integer DEQ_SLOTS = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -23,26 +25,29 @@ module mtm_stats #(
     input wire [            1:0] admit_ev_color,
     input wire [ `MTM_LEN_W-1:0] admit_ev_length,
 
-    input wire                   enq_ev_valid,
-    input wire [  `MTM_EV_W-1:0] enq_ev_kind,
-    input wire [`MTM_DROP_W-1:0] enq_ev_reason,
-    input wire [    QUEUE_W-1:0] enq_ev_queue,
-    input wire [            1:0] enq_ev_color,
-    input wire [ `MTM_LEN_W-1:0] enq_ev_length,
+    input  wire                   enq_ev_valid,
+    input  wire [  `MTM_EV_W-1:0] enq_ev_kind,
+    input  wire [`MTM_DROP_W-1:0] enq_ev_reason,
+    input  wire [    QUEUE_W-1:0] enq_ev_queue,
+    input  wire [            1:0] enq_ev_color,
+    input  wire [ `MTM_LEN_W-1:0] enq_ev_length,
+    output wire                   enq_ev_free,
 
-    input wire                   qman_ev_valid,
-    input wire [  `MTM_EV_W-1:0] qman_ev_kind,
-    input wire [`MTM_DROP_W-1:0] qman_ev_reason,
-    input wire [    QUEUE_W-1:0] qman_ev_queue,
-    input wire [            1:0] qman_ev_color,
-    input wire [ `MTM_LEN_W-1:0] qman_ev_length,
+    input  wire                   qman_ev_valid,
+    input  wire [  `MTM_EV_W-1:0] qman_ev_kind,
+    input  wire [`MTM_DROP_W-1:0] qman_ev_reason,
+    input  wire [    QUEUE_W-1:0] qman_ev_queue,
+    input  wire [            1:0] qman_ev_color,
+    input  wire [ `MTM_LEN_W-1:0] qman_ev_length,
+    output wire                   qman_ev_room,
 
-    input wire                   deq_ev_valid,
-    input wire [  `MTM_EV_W-1:0] deq_ev_kind,
-    input wire [`MTM_DROP_W-1:0] deq_ev_reason,
-    input wire [    QUEUE_W-1:0] deq_ev_queue,
-    input wire [            1:0] deq_ev_color,
-    input wire [ `MTM_LEN_W-1:0] deq_ev_length,
+    input  wire                   deq_ev_valid,
+    input  wire [  `MTM_EV_W-1:0] deq_ev_kind,
+    input  wire [`MTM_DROP_W-1:0] deq_ev_reason,
+    input  wire [    QUEUE_W-1:0] deq_ev_queue,
+    input  wire [            1:0] deq_ev_color,
+    input  wire [ `MTM_LEN_W-1:0] deq_ev_length,
+    output wire                   deq_ev_free,
 
     input  wire                    host_req_valid,
     output wire                    host_req_ready,
@@ -78,10 +83,14 @@ module mtm_stats #(
   localparam integer DEQ = 4;
   localparam integer INTAKE_DEPTH = 8;
   localparam integer ADMIT_DEPTH = 8;
-  localparam integer ENQ_DEPTH = 16;
+  localparam integer ENQ_DEPTH = ENQ_SLOTS;
   localparam integer QMAN_DEPTH = 16;
-  localparam integer DEQ_DEPTH = 16;
+  localparam integer DEQ_DEPTH = DEQ_SLOTS;
   localparam integer COUNT_W = 5;
+
+  // enq presents a new enqueue command only at or below this level. Up to three commands
+  // inside qman and the one presented can still add their events.
+  localparam integer QMAN_ROOM_LEVEL = QMAN_DEPTH - 4;
 
   // A snapshot starts only when every FIFO holds this many events or fewer
   localparam [COUNT_W-1:0] SNAP_START_LEVEL = 5'd1;
@@ -243,6 +252,27 @@ module mtm_stats #(
     {(COUNT_W - $clog2(INTAKE_DEPTH + 1)) {1'b0}},
     intake_count
   };
+
+  // Return event slots to enq and deq, and tell enq whether qman's FIFO has room
+  reg enq_free_reg;
+  reg deq_free_reg;
+  reg qman_room_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enq_free_reg  <= 1'b0;
+      deq_free_reg  <= 1'b0;
+      qman_room_reg <= 1'b0;
+    end else begin
+      enq_free_reg  <= fifo_ready[ENQ];
+      deq_free_reg  <= fifo_ready[DEQ];
+      qman_room_reg <= ({1'b0, qman_count} <= QMAN_ROOM_LEVEL[$clog2(QMAN_DEPTH+1):0]);
+    end
+  end
+
+  assign enq_ev_free  = enq_free_reg;
+  assign deq_ev_free  = deq_free_reg;
+  assign qman_ev_room = qman_room_reg;
 
   // Widen every head to a common op
   function [WIDE_W-1:0] widen(input [NARROW_W-1:0] head);

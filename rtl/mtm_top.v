@@ -243,6 +243,9 @@ module mtm_top #(
   wire [    QUEUE_W-1:0] qman_ev_queue;
   wire [            1:0] qman_ev_color;
   wire [      LEN_W-1:0] qman_ev_length;
+  wire                   enq_ev_free;
+  wire                   qman_ev_room;
+  wire                   deq_ev_free;
   wire                   deq_ev_valid;
   wire [  `MTM_EV_W-1:0] deq_ev_kind;
   wire [`MTM_DROP_W-1:0] deq_ev_reason;
@@ -606,11 +609,15 @@ module mtm_top #(
       .walk_error_buffer(walk_error_buffer)
   );
 
+  // Event slots that enq and deq hold in the statistics unit's FIFOs
+  localparam integer EVENT_SLOTS = 16;
+
   mtm_enq #(
-      .QUEUE_W(QUEUE_W),
-      .BEAM_W (BEAM_W),
-      .BUF_W  (BUF_W),
-      .REC_W  (REC_W)
+      .QUEUE_W    (QUEUE_W),
+      .BEAM_W     (BEAM_W),
+      .BUF_W      (BUF_W),
+      .REC_W      (REC_W),
+      .EVENT_SLOTS(EVENT_SLOTS)
   ) u_enq (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -665,6 +672,7 @@ module mtm_top #(
       .m_axi_bready   (enq_bready),
       .m_axi_bid      (m_axi_bid),
       .m_axi_bresp    (m_axi_bresp),
+      .qman_ev_room   (qman_ev_room),
       .eq_valid       (eq_valid),
       .eq_ready       (eq_ready),
       .eq_queue       (eq_queue),
@@ -703,14 +711,13 @@ module mtm_top #(
       .rl_entry       (rl_entry),
       .rl_free        (rl_free),
       .rl_owner       (rl_owner),
-      .drop_valid     (),
-      .drop_reason    (),
       .ev_valid       (enq_ev_valid),
       .ev_kind        (enq_ev_kind),
       .ev_reason      (enq_ev_reason),
       .ev_queue       (enq_ev_queue),
       .ev_color       (enq_ev_color),
       .ev_length      (enq_ev_length),
+      .ev_free        (enq_ev_free),
       .sc_req_valid   (record_sc_req_valid),
       .sc_req_ready   (record_sc_req_ready),
       .sc_req_index   (record_sc_req_index),
@@ -867,11 +874,27 @@ module mtm_top #(
       .host_rsp_data  (sched_host_rsp_data)
   );
 
+  // Return each charge slot in the cycle after its close, until the shaper drives
+  // ch_free_count from its charge FIFO
+  reg  [`MTM_CHARGE_FREE_W-1:0] charge_return_reg;
+  wire [`MTM_CHARGE_FREE_W-1:0] ch_free_count = charge_return_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      charge_return_reg <= {`MTM_CHARGE_FREE_W{1'b0}};
+    end else begin
+      charge_return_reg <= {
+        {(`MTM_CHARGE_FREE_W - 1) {1'b0}}, sc_valid && (sc_sent != {LEN_W{1'b0}})
+      };
+    end
+  end
+
   mtm_deq #(
-      .QUEUE_W(QUEUE_W),
-      .BEAM_W (BEAM_W),
-      .BUF_W  (BUF_W),
-      .REC_W  (REC_W)
+      .QUEUE_W    (QUEUE_W),
+      .BEAM_W     (BEAM_W),
+      .BUF_W      (BUF_W),
+      .REC_W      (REC_W),
+      .EVENT_SLOTS(EVENT_SLOTS)
   ) u_deq (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -941,16 +964,14 @@ module mtm_top #(
       .sc_beam        (sc_beam),
       .sc_length      (sc_length),
       .sc_sent        (sc_sent),
-      .sent_valid     (),
-      .sent_length    (),
-      .drop_valid     (),
-      .drop_reason    (),
+      .ch_free_count  (ch_free_count),
       .ev_valid       (deq_ev_valid),
       .ev_kind        (deq_ev_kind),
       .ev_reason      (deq_ev_reason),
       .ev_queue       (deq_ev_queue),
       .ev_color       (deq_ev_color),
-      .ev_length      (deq_ev_length)
+      .ev_length      (deq_ev_length),
+      .ev_free        (deq_ev_free)
   );
 
   mtm_shape #(
@@ -988,8 +1009,10 @@ module mtm_top #(
 
   // Per-queue and per-beam statistics
   mtm_stats #(
-      .QUEUE_W(QUEUE_W),
-      .BEAM_W (BEAM_W)
+      .QUEUE_W  (QUEUE_W),
+      .BEAM_W   (BEAM_W),
+      .ENQ_SLOTS(EVENT_SLOTS),
+      .DEQ_SLOTS(EVENT_SLOTS)
   ) u_stats (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -1011,18 +1034,21 @@ module mtm_top #(
       .enq_ev_queue    (enq_ev_queue),
       .enq_ev_color    (enq_ev_color),
       .enq_ev_length   (enq_ev_length),
+      .enq_ev_free     (enq_ev_free),
       .qman_ev_valid   (qman_ev_valid),
       .qman_ev_kind    (qman_ev_kind),
       .qman_ev_reason  (qman_ev_reason),
       .qman_ev_queue   (qman_ev_queue),
       .qman_ev_color   (qman_ev_color),
       .qman_ev_length  (qman_ev_length),
+      .qman_ev_room    (qman_ev_room),
       .deq_ev_valid    (deq_ev_valid),
       .deq_ev_kind     (deq_ev_kind),
       .deq_ev_reason   (deq_ev_reason),
       .deq_ev_queue    (deq_ev_queue),
       .deq_ev_color    (deq_ev_color),
       .deq_ev_length   (deq_ev_length),
+      .deq_ev_free     (deq_ev_free),
       .host_req_valid  (stats_host_req_valid),
       .host_req_ready  (stats_host_req_ready),
       .host_req_table  (host_req_table),

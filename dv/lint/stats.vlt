@@ -12,10 +12,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_stats.v" -match "*'host_req_data'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_stats.v" -match "*'fifo_full_n'*"
 
 // The global counters count the statistics events, so the older count and drop pulses
-// of enq, qman and deq, which their unit testbenches and checkers still read, stay open
-// in the top
+// of admit and qman, which their unit testbenches and checkers still read, stay open in
+// the top
 lint_off -rule PINCONNECTEMPTY -file "*rtl/mtm_top.v" -match "*'count_valid'*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/mtm_top.v" -match "*'sent_valid'*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/mtm_top.v" -match "*'sent_length'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/mtm_top.v" -match "*'drop_valid'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/mtm_top.v" -match "*'drop_reason'*"

@@ -1,10 +1,13 @@
 // Reader checker
 
+`include "mtm_defs.vh"
+
 module mtm_deq_sva #(
     parameter QUEUE_W = 8,
     parameter BEAM_W  = 5,
     parameter BUF_W   = 15,
-    parameter REC_W   = 14
+    parameter REC_W   = 14,
+    parameter EVENT_SLOTS = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -59,8 +62,14 @@ module mtm_deq_sva #(
     input wire        sc_valid,
     input wire [13:0] sc_length,
     input wire [13:0] sc_sent,
-    input wire        sent_valid,
-    input wire        drop_valid,
+    input wire        ev_valid,
+    input wire [ 2:0] ev_kind,
+    input wire        ev_free,
+    input wire [ 1:0] ch_free_count,
+    input wire [ 3:0] charge_free_reg,
+    input wire [ 4:0] event_free_reg,
+    input wire        first_beat,
+    input wire        event_take,
 
     input wire       rsp_valid_reg,
     input wire       rec_s_ready,
@@ -192,11 +201,24 @@ module mtm_deq_sva #(
   sent_within_length :
   assert property (sc_valid |-> sc_sent <= sc_length);
 
-  sent_and_drop_apart :
-  assert property (!(sent_valid && drop_valid));
-
   sent_needs_close :
-  assert property (sent_valid |-> sc_valid && sc_sent == sc_length);
+  assert property (ev_valid && ev_kind == `MTM_EV_SENT |-> sc_valid && sc_sent == sc_length);
+
+  // Check the charge and event slots
+  charge_slots_in_range :
+  assert property (charge_free_reg <= `MTM_CHARGE_SLOTS);
+
+  charge_slot_held :
+  assert property (first_beat |-> charge_free_reg != 0);
+
+  charge_slots_restart :
+  assert property (dp_rst |=> charge_free_reg == `MTM_CHARGE_SLOTS && ch_free_count == 0);
+
+  event_slots_in_range :
+  assert property (event_free_reg <= EVENT_SLOTS);
+
+  event_slot_held :
+  assert property (event_take |-> event_free_reg != 0);
 
   idle_means_quiet :
   assert property (idle |-> dp_stop && !m_axi_arvalid && !m_axis_tvalid && !rr_req_valid &&
@@ -228,10 +250,15 @@ bind mtm_deq mtm_deq_sva #(
     .QUEUE_W(QUEUE_W),
     .BEAM_W (BEAM_W),
     .BUF_W  (BUF_W),
-    .REC_W  (REC_W)
+    .REC_W  (REC_W),
+    .EVENT_SLOTS(EVENT_SLOTS)
 ) u_mtm_deq_sva (
     .*,
     .nb_wait_reg  (u_reader.nb_wait_reg),
     .room_free_reg(u_reader.room_free_reg),
-    .stage_rd_reg (u_output.stage_rd_reg)
+    .stage_rd_reg (u_output.stage_rd_reg),
+    .charge_free_reg(u_output.charge_free_reg),
+    .event_free_reg(u_output.event_free_reg),
+    .first_beat   (u_output.first_beat),
+    .event_take   (u_output.event_take)
 );

@@ -67,8 +67,11 @@ module mtm_enq_sva #(
     input wire               rl_copy,
     input wire               rl_entry,
     input wire               rl_free,
-    input wire               drop_valid,
-    input wire [        2:0] drop_reason,
+    input wire               ev_valid,
+    input wire               ev_free,
+    input wire [        4:0] ev_slots,
+    input wire               ev_slot_take,
+    input wire               enqueue_blocked,
     input wire [        5:0] writer_outstanding,
     input wire [        1:0] writer_mode,
     input wire               grant_read,
@@ -245,15 +248,20 @@ module mtm_enq_sva #(
 
   // Enqueue only behind the record write
   enqueue_after_write :
-  assert property (@(posedge clk) disable iff (in_reset) $rose(eq_valid) |-> $past(grant_write, 2));
+  assert property (@(posedge clk) disable iff (in_reset) $rose(eq_valid) |->
+      $past(grant_write, 2) || $past(enqueue_blocked));
+
+  // Keep the event slots within the statistics unit's FIFO
+  event_slots_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_slots <= 5'd16);
+  event_slot_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_slot_take |-> ev_slots != 5'd0);
 
   // Keep releases well formed
   release_has_copy :
   assert property (@(posedge clk) disable iff (in_reset) rl_valid |-> rl_copy);
   chain_not_empty :
   assert property (@(posedge clk) disable iff (in_reset) cr_valid |-> cr_count != 6'd0);
-  drop_is_error :
-  assert property (@(posedge clk) disable iff (in_reset) drop_valid |-> drop_reason == 3'd5);
 
   // Answer every record read once, in order
   int unsigned rr_open;
@@ -292,5 +300,8 @@ bind mtm_enq mtm_enq_sva #(
     .list_queued(u_records.list_access_valid),
     .list_write(u_records.list_access_write),
     .list_data_ok(u_records.ram_data == u_records.link_data),
+    .ev_slots(ev_slots_reg),
+    .enqueue_blocked(u_records.enqueue_busy_reg && !u_records.enqueue_wait_reg &&
+        !u_records.enqueue_show),
     .*
 );

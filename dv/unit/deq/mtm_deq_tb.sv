@@ -24,6 +24,7 @@ module mtm_deq_tb;
   localparam MODE_FUNCTION = 0;
   localparam MODE_RESET = 1;
   localparam MODE_RATE = 2;
+  localparam MODE_BURST = 3;
 
   reg clk = 1'b0;
   always #5 clk = ~clk;
@@ -97,10 +98,18 @@ module mtm_deq_tb;
   wire [BEAM_W-1:0] sc_beam;
   wire [LEN_W-1:0] sc_length;
   wire [LEN_W-1:0] sc_sent;
-  wire sent_valid;
-  wire [LEN_W-1:0] sent_length;
-  wire drop_valid;
-  wire [2:0] drop_reason;
+  wire ev_valid;
+  wire [2:0] ev_kind;
+  wire [2:0] ev_reason;
+  wire [QUEUE_W-1:0] ev_queue;
+  wire [1:0] ev_color;
+  wire [LEN_W-1:0] ev_length;
+  reg ev_free;
+  reg [1:0] ch_free_count;
+  wire sent_valid = ev_valid && (ev_kind == `MTM_EV_SENT);
+  wire drop_valid = ev_valid && (ev_kind == `MTM_EV_DROP);
+  wire [2:0] drop_reason = ev_reason;
+  wire [LEN_W-1:0] sent_length = ev_length;
 
   mtm_deq #(
       .QUEUE_W(QUEUE_W),
@@ -176,10 +185,14 @@ module mtm_deq_tb;
       .sc_beam        (sc_beam),
       .sc_length      (sc_length),
       .sc_sent        (sc_sent),
-      .sent_valid     (sent_valid),
-      .sent_length    (sent_length),
-      .drop_valid     (drop_valid),
-      .drop_reason    (drop_reason)
+      .ch_free_count  (ch_free_count),
+      .ev_valid       (ev_valid),
+      .ev_kind        (ev_kind),
+      .ev_reason      (ev_reason),
+      .ev_queue       (ev_queue),
+      .ev_color       (ev_color),
+      .ev_length      (ev_length),
+      .ev_free        (ev_free)
   );
 
   // Test settings
@@ -800,6 +813,65 @@ module mtm_deq_tb;
     end
   end
 
+  // Model the shaper's charge slots: each close with bytes holds a slot for a random
+  // time, at most two slots come back in a cycle, and dp_rst empties them all
+  localparam CHARGE_SLOTS = `MTM_CHARGE_SLOTS;
+  localparam EVENT_SLOTS = 16;
+
+  integer charge_percent;
+  integer event_percent;
+  integer charge_held = 0;
+  integer charge_peak = 0;
+  integer event_held = 0;
+  integer event_peak = 0;
+  integer event_waits = 0;
+
+  always @(posedge clk) begin
+    integer returned;
+    if (!rst_n || dp_rst) begin
+      charge_held = 0;
+      ch_free_count <= 2'd0;
+    end else begin
+      returned = 0;
+      if (charge_held > 0 && ($urandom % 100) < charge_percent) returned = 1;
+      if (charge_held > 1 && ($urandom % 100) < charge_percent / 2) returned = 2;
+      charge_held = charge_held - returned;
+      ch_free_count <= returned;
+      if (sc_valid && sc_sent != 0) begin
+        charge_held = charge_held + 1;
+        if (charge_held > CHARGE_SLOTS) begin
+          $error("a close found all %0d charge slots taken", CHARGE_SLOTS);
+          errors = errors + 1;
+        end
+      end
+      if (charge_held > charge_peak) charge_peak = charge_held;
+    end
+  end
+
+  // Model the statistics unit's event FIFO, which keeps its events through dp_rst and
+  // takes at most one every other cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_held = 0;
+      ev_free <= 1'b0;
+    end else begin
+      ev_free <= 1'b0;
+      if (event_held > 0 && cycle % 2 == 0 && ($urandom % 100) < event_percent) begin
+        event_held = event_held - 1;
+        ev_free <= 1'b1;
+      end
+      if (ev_valid) begin
+        event_held = event_held + 1;
+        if (event_held > EVENT_SLOTS) begin
+          $error("an event found the statistics FIFO full");
+          errors = errors + 1;
+        end
+      end
+      if (event_held > event_peak) event_peak = event_held;
+      if (event_held == EVENT_SLOTS) event_waits = event_waits + 1;
+    end
+  end
+
   // Record decrements
   always @(posedge clk) begin
     integer copy;
@@ -880,6 +952,8 @@ module mtm_deq_tb;
       memory_latency_max = busy ? 96 : 2 + $urandom % 150;
       record_latency_max = busy ? 4 : 1 + $urandom % 8;
       link_latency_max = busy ? 3 : 1 + $urandom % 5;
+      charge_percent = busy ? 100 : 5 + $urandom % 96;
+      event_percent = busy ? 100 : 5 + $urandom % 96;
     end
   endtask
 
@@ -902,7 +976,7 @@ module mtm_deq_tb;
       batch_end = copy_count;
       while (close_next < batch_end || dd_next < batch_end) begin
         @(posedge clk);
-        if (mode != MODE_RATE && cycle % 2000 == 0) set_traffic(0);
+        if (mode < MODE_RATE && cycle % 2000 == 0) set_traffic(0);
       end
       repeat (20) @(posedge clk);
       if (rx_packet_beats.size() != 0 || rx_current != 0) begin
@@ -1055,6 +1129,25 @@ module mtm_deq_tb;
           run_batch(60, 0, 1);
         end
       end
+      MODE_BURST: begin
+        $display("mtm_deq_tb: copies of 1 to 16 bytes released at once after a long output stall");
+        for (run = 0; run < 3; run = run + 1) begin
+          set_traffic(1);
+          cfg_age_limit <= 10'd0;
+          tready_percent = 0;
+          event_percent = (run == 0) ? 100 : 25 * run;
+          charge_percent = (run == 2) ? 10 : 100;
+          fork
+            run_batch(400, 1 + $urandom % 16, 0);
+            begin
+              repeat (4000) @(posedge clk);
+              $display("mtm_deq_tb: output released at cycle %0d", cycle);
+              tready_percent = 100;
+            end
+          join
+          $display("mtm_deq_tb: burst %0d done at cycle %0d, %0d sent", run, cycle, sent_count);
+        end
+      end
       default: begin
         $display("mtm_deq_tb: line rate at %0d bytes, memory latency 96 cycles, 10%% stalls",
                  rate_size);
@@ -1085,6 +1178,8 @@ module mtm_deq_tb;
       end
     endcase
 
+    $display("mtm_deq_tb: charge slots held at most %0d of %0d, event slots %0d of %0d (full for %0d cycles)",
+             charge_peak, CHARGE_SLOTS, event_peak, EVENT_SLOTS, event_waits);
     $display("mtm_deq_tb: %0d copies, %0d closes, %0d sent, %0d dropped, %0d bursts, %0d errors",
              copy_count, closes, sent_count, drop_count, ar_count, errors);
     if (errors != 0) begin

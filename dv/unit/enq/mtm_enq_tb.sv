@@ -107,8 +107,14 @@ module mtm_enq_tb #(
   wire                         rl_entry;
   wire                         rl_free;
   wire  [         QUEUE_W-1:0] rl_owner;
-  wire                         drop_valid;
-  wire  [                 2:0] drop_reason;
+  wire                         ev_valid;
+  wire  [                 2:0] ev_kind;
+  wire  [                 2:0] ev_reason;
+  wire  [         QUEUE_W-1:0] ev_queue;
+  wire  [                 1:0] ev_color;
+  wire  [                13:0] ev_length;
+  logic                        ev_free;
+  logic                        qman_ev_room;
 
   mtm_enq #(
       .QUEUE_W(QUEUE_W),
@@ -168,6 +174,7 @@ module mtm_enq_tb #(
       .m_axi_bready   (bready),
       .m_axi_bid      (4'd0),
       .m_axi_bresp    (bresp),
+      .qman_ev_room   (qman_ev_room),
       .eq_valid       (eq_valid),
       .eq_ready       (eq_ready),
       .eq_queue       (eq_queue),
@@ -195,6 +202,7 @@ module mtm_enq_tb #(
       .qd_ready       (qd_ready),
       .qd_record      (qd_record),
       .qd_queue       (qd_queue),
+      .qd_reason      (`MTM_DROP_FLUSH),
       .qd_length      (qd_length),
       .rl_valid       (rl_valid),
       .rl_ready       (rl_ready),
@@ -204,8 +212,13 @@ module mtm_enq_tb #(
       .rl_entry       (rl_entry),
       .rl_free        (rl_free),
       .rl_owner       (rl_owner),
-      .drop_valid     (drop_valid),
-      .drop_reason    (drop_reason),
+      .ev_valid       (ev_valid),
+      .ev_kind        (ev_kind),
+      .ev_reason      (ev_reason),
+      .ev_queue       (ev_queue),
+      .ev_color       (ev_color),
+      .ev_length      (ev_length),
+      .ev_free        (ev_free),
       .sc_req_valid   (1'b0),
       .sc_req_ready   (),
       .sc_req_index   ('0),
@@ -329,6 +342,32 @@ module mtm_enq_tb #(
   Chain chain_expect[$];
   int drops_expected = 0;
   int drops_seen = 0;
+  int qd_events = 0;
+  int qd_taken = 0;
+  int event_held = 0;
+  int event_peak = 0;
+
+  // Model the statistics unit: an event FIFO of 16 that keeps its events through dp_rst
+  // and takes one every other cycle at most, and a qman FIFO whose room comes and goes
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_held = 0;
+      ev_free <= 1'b0;
+      qman_ev_room <= 1'b1;
+    end else begin
+      ev_free <= 1'b0;
+      if (event_held > 0 && cycle % 2 == 0 && pass(sink_gap)) begin
+        event_held--;
+        ev_free <= 1'b1;
+      end
+      if (ev_valid) begin
+        event_held++;
+        if (event_held > 16) fail("an event found the statistics FIFO full");
+      end
+      if (event_held > event_peak) event_peak = event_held;
+      qman_ev_room <= pass(sink_gap);
+    end
+  end
   Packet record_owner[int];
   Packet rr_queue[$];
   Packet rr_expect[$];
@@ -526,6 +565,8 @@ module mtm_enq_tb #(
     chain_expect.delete();
     drops_expected = 0;
     drops_seen = 0;
+    qd_events = 0;
+    qd_taken = 0;
     record_owner.delete();
     rr_queue.delete();
     rr_expect.delete();
@@ -822,10 +863,12 @@ module mtm_enq_tb #(
       end
       rl_ready <= pass(sink_gap);
 
-      // Drops
-      if (drop_valid) begin
-        drops_seen++;
-        if (drop_reason != 3'd5) fail("drop reason is not error");
+      // Drops of abandoned copies and of copies that qman dropped
+      if (ev_valid) begin
+        if (ev_kind != `MTM_EV_DROP) fail("event is not a drop");
+        if (ev_reason == `MTM_DROP_ERROR) drops_seen++;
+        else if (ev_reason == `MTM_DROP_FLUSH) qd_events++;
+        else fail("drop reason is neither error nor flush");
       end
 
       // Chain returns
@@ -899,7 +942,10 @@ module mtm_enq_tb #(
 
       // Decrements through both ports
       if (dd_valid && dd_ready) decrement_taken(dec_queue_take(1'b1));
-      if (qd_valid && qd_ready) decrement_taken(dec_queue_take(1'b0));
+      if (qd_valid && qd_ready) begin
+        decrement_taken(dec_queue_take(1'b0));
+        qd_taken++;
+      end
       if (!dd_valid || dd_ready) begin
         automatic Decrement item = dec_queue_peek(1'b1, dd_valid && dd_ready);
         if (item != null && !hold_decrements && pass(sink_gap)) begin
@@ -989,12 +1035,18 @@ module mtm_enq_tb #(
     if (drops_seen != drops_expected) begin
       fail($sformatf("%s: %0d drops, expected %0d", where, drops_seen, drops_expected));
     end
+    if (qd_events != qd_taken) begin
+      fail($sformatf("%s: %0d drop events for %0d decrements from qman", where, qd_events,
+                     qd_taken));
+    end
     if (pool.size() + leaked_buffers != TOTAL_BUFFERS) begin
       fail($sformatf("%s: %0d buffers back and %0d poisoned of %0d", where, pool.size(),
                      leaked_buffers, TOTAL_BUFFERS));
     end
     $display("[%0d] %s: drained, %0d enqueued, %0d abandoned, %0d drops, %0d buffers back",
              cycle, where, ok_packets, abandoned_packets, drops_seen, pool.size());
+    $display("[%0d] %s: %0d qman drops counted, event slots held at most %0d of 16", cycle, where,
+             qd_events, event_peak);
   endtask
 
   task automatic random_packets(int count);
