@@ -92,7 +92,9 @@ module mtm_stats #(
   // inside qman and the one presented can still add their events.
   localparam integer QMAN_ROOM_LEVEL = QMAN_DEPTH - 4;
 
-  // A snapshot starts only when every FIFO holds this many events or fewer
+  // A snapshot starts only when the intake and admit FIFOs hold this many events or fewer,
+  // which keeps them within their depth while issue stops. The other sources wait for
+  // room, and a wait for them to drain could last as long as their traffic.
   localparam [COUNT_W-1:0] SNAP_START_LEVEL = 5'd1;
 
   // A buffer read takes an issue slot that no event wants, or any slot after this wait
@@ -455,17 +457,9 @@ module mtm_stats #(
     end
   end
 
-  // Check that every FIFO is at or below the start level
-  reg fifos_low;
-
-  always @(*) begin
-    fifos_low = 1'b1;
-    for (source = 0; source < SOURCES; source = source + 1) begin
-      if (fifo_count[source*COUNT_W+:COUNT_W] > SNAP_START_LEVEL) begin
-        fifos_low = 1'b0;
-      end
-    end
-  end
+  // Check the intake and admit FIFOs against the start level
+  wire fifos_low = (fifo_count[INTAKE*COUNT_W+:COUNT_W] <= SNAP_START_LEVEL) &&
+      (fifo_count[ADMIT*COUNT_W+:COUNT_W] <= SNAP_START_LEVEL);
 
   wire queue_busy;
   wire beam_busy;

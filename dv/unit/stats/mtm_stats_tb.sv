@@ -47,6 +47,9 @@ module mtm_stats_tb;
   wire [63:0] host_rsp_data;
   wire snapshot_done;
   wire init_done;
+  wire enq_ev_free;
+  wire qman_ev_room;
+  wire deq_ev_free;
 
   mtm_stats #(
       .QUEUE_W(QUEUE_W),
@@ -84,6 +87,9 @@ module mtm_stats_tb;
       .deq_ev_queue    (ev_queue[DEQ]),
       .deq_ev_color    (ev_color[DEQ]),
       .deq_ev_length   (ev_length[DEQ]),
+      .enq_ev_free     (enq_ev_free),
+      .qman_ev_room    (qman_ev_room),
+      .deq_ev_free     (deq_ev_free),
       .host_req_valid  (host_req_valid),
       .host_req_ready  (host_req_ready),
       .host_req_table  (host_req_table),
@@ -167,6 +173,39 @@ module mtm_stats_tb;
     return $urandom % QUEUES;
   endfunction
 
+  // enq and deq send an event only with one of their 16 slots. qman's events follow the
+  // enqueue commands, which are presented only while qman_ev_room is high, taken at most
+  // every other cycle, perhaps much later, and counted 5 cycles after they are taken.
+  localparam int EVENT_SLOTS = 16;
+  localparam int QMAN_LATENCY = 5;
+
+  int slots[SOURCES] = '{0, 0, EVENT_SLOTS, 0, EVENT_SLOTS};
+  int take_percent = 100;
+  bit qman_held = 0;
+  int qman_last_take = 0;
+  int qman_command[5];
+  int qman_line[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slots[ENQ] = EVENT_SLOTS;
+      slots[DEQ] = EVENT_SLOTS;
+    end else begin
+      if (enq_ev_free) slots[ENQ]++;
+      if (deq_ev_free) slots[DEQ]++;
+      if (slots[ENQ] > EVENT_SLOTS || slots[DEQ] > EVENT_SLOTS) begin
+        $error("more event slots returned than taken");
+        errors++;
+      end
+    end
+  end
+
+  function automatic bit slot_free(input int source);
+    if (source == ENQ || source == DEQ) return slots[source] > 0;
+    if (source == QMAN) return !qman_held && qman_ev_room;
+    return 1'b1;
+  endfunction
+
   always @(posedge clk) begin
     int kind;
     int reason;
@@ -175,14 +214,36 @@ module mtm_stats_tb;
     int length;
     int first;
     first = $urandom % SOURCES;
+
+    // Send the event of a command that qman took 5 cycles ago, then take a held one
+    ev_valid[QMAN] <= 1'b0;
+    if (rst_n && qman_line.size() != 0 && qman_line[0] == cycle) begin
+      void'(qman_line.pop_front());
+      ev_valid[QMAN]  <= 1'b1;
+      ev_kind[QMAN]   <= qman_command[0][2:0];
+      ev_reason[QMAN] <= 3'd0;
+      ev_queue[QMAN]  <= qman_command[1][QUEUE_W-1:0];
+      ev_color[QMAN]  <= qman_command[2][1:0];
+      ev_length[QMAN] <= qman_command[3][LEN_W-1:0];
+      model_event(qman_command[0], 0, qman_command[1], qman_command[2], qman_command[3]);
+      driven++;
+    end
+    if (rst_n && qman_held && qman_line.size() == 0 && cycle - qman_last_take >= 2 &&
+        ($urandom % 100) < take_percent) begin
+      qman_held = 0;
+      qman_last_take = cycle;
+      qman_line.push_back(cycle + QMAN_LATENCY);
+    end
+
     for (int turn = 0; turn < SOURCES; turn++) begin
       automatic int source = (first + turn) % SOURCES;
-      ev_valid[source] <= 1'b0;
+      if (source != QMAN) ev_valid[source] <= 1'b0;
       if (!rst_n) begin
         gap[source] = 0;
       end else if (gap[source] > 0) begin
         gap[source]--;
-      end else if (traffic != 0 && ($urandom % 100) < percent[source] && envelope >= 5) begin
+      end else if (traffic != 0 && ($urandom % 100) < percent[source] && envelope >= 5 &&
+                   slot_free(source)) begin
         envelope -= 5;
         queue  = draw_queue();
         color  = $urandom % 3;
@@ -224,14 +285,20 @@ module mtm_stats_tb;
             endcase
           end
         endcase
-        ev_valid[source]  <= 1'b1;
-        ev_kind[source]   <= kind[2:0];
-        ev_reason[source] <= reason[2:0];
-        ev_queue[source]  <= queue[QUEUE_W-1:0];
-        ev_color[source]  <= color[1:0];
-        ev_length[source] <= length[LEN_W-1:0];
-        model_event(kind, reason, queue, color, length);
-        driven++;
+        if (source == QMAN) begin
+          qman_held = 1;
+          qman_command = '{kind, queue, color, length, 0};
+        end else begin
+          if (source == ENQ || source == DEQ) slots[source]--;
+          ev_valid[source]  <= 1'b1;
+          ev_kind[source]   <= kind[2:0];
+          ev_reason[source] <= reason[2:0];
+          ev_queue[source]  <= queue[QUEUE_W-1:0];
+          ev_color[source]  <= color[1:0];
+          ev_length[source] <= length[LEN_W-1:0];
+          model_event(kind, reason, queue, color, length);
+          driven++;
+        end
         gap[source] = min_gap[source] - 1;
       end
     end
@@ -336,7 +403,8 @@ module mtm_stats_tb;
     end
   endtask
 
-  // A snapshot without clear under traffic lies between the model before and after
+  // A snapshot without clear under traffic lies between the model 256 cycles before the
+  // command, whose events must all be counted by then, and the model after it
   task automatic bounded_under_traffic(input int table_id, input int index);
     longint unsigned earlier[COUNTERS];
     longint unsigned values[COUNTERS];
@@ -345,6 +413,7 @@ module mtm_stats_tb;
     for (int field = 0; field < COUNTERS; field++) begin
       earlier[field] = model_value(table_id, index, field);
     end
+    repeat (256) @(posedge clk);
     host(table_id, `MTM_OP_SNAPSHOT, 0, index, code, data);
     check(code, `MTM_RC_OK, "SNAPSHOT code");
     for (int field = 0; field < COUNTERS; field++) begin
@@ -476,6 +545,29 @@ module mtm_stats_tb;
     end
     traffic = 1;
     clear_under_traffic(`MTM_TBL_STATS_QUEUE, 5, 20);
+
+    levels();
+    $display("mtm_stats_tb: enq and deq at one event per cycle, qman at one per 2, intake and admit at one per 6");
+    quiesce();
+    envelope_rate = 25;
+    min_gap = '{12, 12, 1, 2, 1};
+    for (int round = 0; round < 4; round++) begin
+      take_percent = 100 - 30 * round;
+      traffic = 1;
+      repeat (3000) @(posedge clk);
+      bounded_under_traffic(`MTM_TBL_STATS_QUEUE, $urandom % QUEUES);
+      traffic = 1;
+      clear_under_traffic(`MTM_TBL_STATS_BEAM, $urandom % BEAMS, 5);
+      quiesce();
+      for (int queue = 0; queue < QUEUES; queue++) check_entry(`MTM_TBL_STATS_QUEUE, queue, 1'b0);
+      for (int beam = 0; beam < BEAMS; beam++) check_entry(`MTM_TBL_STATS_BEAM, beam, 1'b0);
+      $display("mtm_stats_tb: round %0d, qman takes %0d%% of cycles, %0d events", round,
+               take_percent, driven);
+      levels();
+    end
+    min_gap = MIN_GAP;
+    envelope_rate = 2;
+    take_percent = 100;
 
     levels();
     $display("mtm_stats_tb: wrap at 2^64");
