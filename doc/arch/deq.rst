@@ -157,8 +157,8 @@ later beat of the copy are discarded as they arrive, and the staging write point
 at that moment is kept as the copy's stage end. When the output reaches an aborted
 copy that has already sent a beat, it skips to the stage end and sends one more
 beat with TLAST, TUSER error set and TKEEP all ones (TDATA is undefined). If the
-copy has sent nothing, it sends nothing. Either way the copy closes on ``sc_*`` and
-``drop_*`` with reason error. Its decrement still waits for the last read beat, and
+copy has sent nothing, it sends nothing. Either way the copy closes on ``sc_*`` with
+a drop event of reason error. Its decrement still waits for the last read beat, and
 carries ``dd_poison`` low.
 
 An ``nb_rsp_error`` stops the walker for that copy. Bursts already issued still
@@ -179,7 +179,7 @@ Copy events
 lanes of the last beat. The error beat of an aborted copy counts the bytes of the
 beat it stands in for, so ``sc_sent`` is the sum of the copy's ``ob_bytes`` and
 never exceeds ``sc_length``. Closes come in pop order, one per cycle at most, with
-``sent_*`` or ``drop_*`` in the same cycle.
+the statistics event on ``ev_*`` in the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -213,6 +213,43 @@ never exceeds ``sc_length``. Closes come in pop order, one per cycle at most, wi
      - bytes sent
      - neither
      - 0
+
+Charge and event slots
+----------------------
+
+The shaper keeps each close with bytes in one of its 8 charge slots, and the
+statistics unit keeps each event of the reader in a 16-entry FIFO. Neither can
+refuse an entry, so the output engine reserves both before it starts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Count
+     - Starts at
+     - Changes
+   * - Free charge slots
+     - 8 after ``rst_n`` and ``dp_rst``
+     - Less one at the first beat of a copy, plus ``ch_free_count`` every cycle
+   * - Free event slots
+     - 16 after ``rst_n`` only
+     - Less one at the first beat of a copy and at a close without a beat, plus one
+       for each ``ev_free`` pulse and for a copy cut by ``dp_stop``
+
+The first beat of a copy is sent only while both counts are above zero, and a copy
+that closes without a beat (age, record error, or a read error before its first
+beat) waits for an event slot. A copy that has started always finishes, because it
+needs no further slot. A copy cut by ``dp_stop`` raises no event, so it gives its
+event slot back at the cut. The statistics unit keeps its FIFOs through a soft
+reset, which is why ``dp_rst`` leaves the event count alone. ``idle`` is high only
+with no copy started, so no slot is held at ``dp_rst``.
+
+At 64 bytes the reader needs an event slot every 6 cycles, and a slot comes back
+within about 8 cycles of its event, so the counts never limit the line rate. After
+a long output stall, copies of one beat leave at the rate at which the statistics
+unit takes their events. ``deq_event_burst`` holds the output for 4,000 cycles
+behind 400 copies of 1 to 16 bytes and then releases it, with the event FIFO and
+the charge slots drained slowly, and checks that neither overflows.
 
 Hazards
 -------
@@ -259,10 +296,3 @@ cycles per beat. At 64 bytes every one of the 32 tracker entries is in use.
      - 11.17
      - 0.15
      - 16
-
-Not built yet
--------------
-
-The beam and link bucket charge at the first beat belongs to the shaper. Quarantine
-of the queue after a link or record error is left to the integrity unit, so the
-reader only poisons the record.

@@ -179,8 +179,16 @@ the grant, when the word is in the RAM, one per copy in increasing beam order, o
 the queue ``{beam, class}``. The next good packet can be written once the last
 command of the previous one has been taken.
 
+Each command that qman links gives an ENQ event in the statistics unit's qman FIFO.
+enq presents a new command only while ``qman_ev_room`` is high, which the
+statistics unit raises while that FIFO holds 12 events or fewer. A command that is
+already presented stays up until qman takes it. qman takes a command at most every
+other cycle and gives its event 5 cycles after taking it, so at most three commands
+inside qman and the one presented can still add events after the level was seen,
+and the FIFO of 16 never overflows.
+
 An abandoned packet never takes a record. It sends one release per copy, with
-``rl_copy`` and ``rl_entry`` set, ``rl_free`` on the last, and a drop pulse with
+``rl_copy`` and ``rl_entry`` set, ``rl_free`` on the last, and a drop event with
 reason error. The chain goes back on ``cr_*`` with its tail, which is only done
 once every write response of the packet has returned.
 
@@ -266,7 +274,20 @@ While ``dp_stop`` is high the writer takes no first beat and finishes the packet
 it has started. ``idle`` is high when no packet is being written, no write is
 outstanding, and no finished packet still waits for its record, its enqueue
 commands, its releases or its chain return. Decrements are
-still served while ``dp_stop`` is high.
+still served while ``dp_stop`` is high, and ``idle`` also stays low while
+``qd_valid`` is high and for 7 cycles after the last enqueue command was taken. qman
+answers a refused command on ``qd_*`` within that time, so every copy that qman
+refused or flushed before the soft reset has its drop counted before ``dp_rst``.
+
+Event slots
+-----------
+
+enq sends its drop events (each copy of an abandoned packet, and each decrement from
+``qd_*``) to a 16-entry FIFO in the statistics unit that cannot refuse one. enq keeps
+a count of free slots in that FIFO, set to 16 by ``rst_n`` alone because the FIFO
+keeps its events through a soft reset. An abandoned copy and a ``qd_*`` decrement
+are started only while the count is above zero and take one slot. Each ``ev_free``
+pulse gives one back. A ``dd_*`` decrement raises no event and needs no slot.
 
 Errors
 ------
@@ -311,6 +332,9 @@ the allocator, an AXI4 write slave with random AWREADY, WREADY and response
 latency, qman and deq. It checks every burst, address, strobe and data beat, each
 link write, record contents through ``rr_*``, enqueue commands and their order,
 releases, drops and chain returns, and that every buffer comes back exactly once.
+Its model of the statistics unit takes events at a random rate of at most one every
+other cycle, keeps them through ``dp_rst``, fails the run on an overflow, and
+lowers ``qman_ev_room`` at random.
 
 .. list-table::
    :header-rows: 1

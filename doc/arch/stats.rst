@@ -58,68 +58,105 @@ always whole rows, so the wrapper may use macros without bit masks.
      - 3 × RM_IHPSG13_1P_64x64
 
 The counters and both buffers are cleared after ``rst_n``, one word of every RAM per
-cycle, which takes 2,048 cycles. ``init_done`` joins ``STATUS.INIT_DONE``. A soft
-reset does not touch the unit.
+cycle, which takes 2,048 cycles. ``init_done`` joins ``STATUS.INIT_DONE``.
 
 Event path
 ----------
 
 Each source has its own FIFO. An event is turned into its row and a value (the
 length, or the color of a drop) on entry, and sources that send only drops store no
-length.
+length. No FIFO can refuse an event, so each is sized by a bound that the design
+enforces, or its source waits for a slot before it starts the event.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 36 16 14 20
+   :widths: 12 30 10 12 36
 
    * - Source
      - Events
-     - Peak rate
      - Depth
      - Bits per entry
+     - Bound
    * - intake
      - policed drops
-     - 1 in 6 cycles
      - 8
      - 14
+     - At most one event in 6 cycles, shared with admit (packet start rule)
    * - admit
      - WRED, threshold, exhausted, flush and error drops
-     - 1 in 6 cycles
      - 8
      - 14
+     - At most one event in 6 cycles, shared with intake (one copy decision per 6
+       cycles)
    * - enq
      - flush and error drops of copies that qman dropped, error drops of
        abandoned copies
-     - 1 in 2 cycles
      - 16
      - 14
+     - enq holds 16 slots and takes one before each event (``enq_ev_free``)
    * - qman
      - ENQ and ENQ_MARKED of each copy linked
-     - 1 in 2 cycles
      - 16
      - 27
+     - enq presents a new enqueue command only at 12 events or fewer
+       (``qman_ev_room``). qman takes a command at most every other cycle and
+       gives its event 5 cycles later, so at most 4 more events follow the level.
    * - deq
      - SENT, age and error drops
-     - 1 in 2 cycles
      - 16
      - 27
+     - deq holds 16 slots and takes one before each event (``deq_ev_free``)
 
 An event is issued to both pipelines in every other cycle, so each RAM sees its
 reads in even cycles and its writes in odd cycles. intake and admit are served
-first, because the packet start rule keeps them together to one event in 6 cycles,
-and enq, qman and deq share the remaining slots round robin.
+first, and enq, qman and deq share the remaining slots round robin.
 
-Over the long run the block makes at most one entry-side event per copy admitted
-(one in 6 cycles) and one exit-side event per record decrement (one in 5 cycles), or
-0.37 events per cycle against the 0.5 that the pipelines take. The FIFOs hold the
-bursts above that rate and the stall of a snapshot. The unit testbench drives every
-source at its peak rate within a budget of 2 events per 5 cycles with bursts of 8,
-takes snapshots with clear throughout, and the fullest FIFO reached 9 of 16 (seeds 1 and 4). The
-bound checker asserts that no source ever finds its FIFO full.
+The bound of intake and admit holds as follows. Issue stops only for a snapshot,
+which starts when every FIFO holds at most one event and stops issue for at most 24
+cycles, and for a buffer read, which takes a single slot. In 24 cycles intake and
+admit add at most 5 events, so together they hold at most 7. Afterwards they are
+served at one event in 2 cycles against at most one arrival in 6, so the backlog
+only falls.
 
-A source that breaks these rates for long, for example deq closing a burst of
-copies of 16 bytes or less at one per cycle after the output has been stalled, can
-fill its FIFO. The checker then fails the run.
+The other three sources share at least two issue slots in every 6 cycles round
+robin, so each is served at least once in 9 cycles, and an event waits at most 16
+turns behind the others of its FIFO. With a snapshot's stop of 24 cycles that is
+below 170 cycles, inside the 256 cycles that the specification allows between an
+event and its count.
+
+A slot returns to enq or deq one cycle after its event leaves the FIFO, on a pulse
+from a flop. ``qman_ev_room`` is also a flop, set from the FIFO count of the cycle
+before. enq and deq keep their counts through a soft reset, as the FIFOs do, so an
+event in a FIFO at ``dp_rst`` still holds its slot until it is counted.
+
+The bound checker asserts that no source ever finds its FIFO full. The deq unit
+test ``deq_event_burst`` releases 400 copies of one beat at once after a long output
+stall with the event FIFO drained slowly, and the unit testbenches of enq and deq
+fail the run if their model of the FIFO would overflow. The statistics unit test
+drives enq and deq at one event per cycle within their slots and qman's commands
+through a model that takes them late, and checks every counter.
+
+Soft reset
+----------
+
+A soft reset does not touch the unit, so the counters, the buffers and the events
+in the FIFOs are kept. The specification counts every event of a copy whose outcome
+was settled before the queues are cleared. The sources meet it as follows:
+
+* deq raises no event for the copy cut short by ``dp_stop`` and starts no copy and
+  drops none while ``dp_stop`` is high. Its ``idle`` rises only after the last close
+  has raised its event.
+* enq keeps ``idle`` low while a decrement from qman waits on ``qd_*`` or is in its
+  pipeline, and for 7 cycles after its last enqueue command, which covers qman's
+  answer to a refused command. The controller pulses ``dp_rst`` only with ``idle``
+  high, so every copy that qman removed or refused by then has its drop in the enq
+  FIFO.
+* qman's ENQ events are raised as the copy is linked, and every command is linked
+  or refused before enq raises ``idle``.
+
+Only a flush still removing copies when ``dp_rst`` comes loses the removals that
+qman makes in the last cycles before it, and the specification leaves that split
+free.
 
 Pipeline
 --------
@@ -149,8 +186,10 @@ layout estimate.
 Snapshots and reads
 -------------------
 
-A SNAPSHOT or SNAPSHOT_CLEAR command waits until every event FIFO holds at most one
-event, which bounds the backlog left behind. It then stops issuing events, waits for
+A SNAPSHOT or SNAPSHOT_CLEAR command waits until the intake and admit FIFOs hold at
+most one event each, which keeps them within their depth while issue stops. It does
+not wait for the other FIFOs, whose sources can keep them full for as long as their
+traffic lasts and which cannot overflow. It then stops issuing events, waits for
 the pipelines to empty, and steps through the nine rows of its entry in two cycles
 each: read the row, clear it (SNAPSHOT_CLEAR only), and write the word read into the
 table's buffer two cycles after the read. Row 8 goes first, because it shares the
@@ -174,6 +213,10 @@ cannot eat into the event rate.
      - Meaning
    * - ``*_ev_valid``, ``_kind``, ``_reason``, ``_queue``, ``_color``, ``_length``
      - Event buses of intake, admit, enq, qman and deq, with no ready
+   * - ``enq_ev_free``, ``deq_ev_free``
+     - One cycle for each event taken from the enq or deq FIFO, which frees a slot
+   * - ``qman_ev_room``
+     - High while the qman FIFO holds 12 events or fewer
    * - ``host_req_*``, ``host_rsp_*``
      - Indirect table access from ctrl (owner bit 5)
    * - ``snapshot_done``
