@@ -1016,7 +1016,6 @@ Requests that meet
      - The command acts at one cycle ``h`` as described under Policers. Packets
        accepted up to the cycle of the ``IND_CMD`` write see the old values, and
        packets accepted after ``IND_RC`` bit 31 clears see the new ones.
-=======
    * - Snapshot of a queue or beam while its events arrive
      - Each event counts once, before or after the snapshot's instant, as set out
        under Statistics.
