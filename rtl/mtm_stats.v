@@ -145,7 +145,6 @@ module mtm_stats #(
   wire [SOURCES-1:0] fifo_valid;
   wire [SOURCES-1:0] fifo_ready;
   wire [SOURCES-1:0] fifo_full_n;
-  wire [SOURCES*COUNT_W-1:0] fifo_count;
   wire [NARROW_W-1:0] intake_head;
   wire [NARROW_W-1:0] admit_head;
   wire [NARROW_W-1:0] enq_head;
@@ -241,19 +240,6 @@ module mtm_stats #(
       .m_data(deq_head),
       .count(deq_count)
   );
-
-  assign fifo_count = {
-    {(COUNT_W - $clog2(DEQ_DEPTH + 1)) {1'b0}},
-    deq_count,
-    {(COUNT_W - $clog2(QMAN_DEPTH + 1)) {1'b0}},
-    qman_count,
-    {(COUNT_W - $clog2(ENQ_DEPTH + 1)) {1'b0}},
-    enq_count,
-    {(COUNT_W - $clog2(ADMIT_DEPTH + 1)) {1'b0}},
-    admit_count,
-    {(COUNT_W - $clog2(INTAKE_DEPTH + 1)) {1'b0}},
-    intake_count
-  };
 
   // Return event slots to enq and deq, and tell enq whether qman's FIFO has room
   reg enq_free_reg;
@@ -458,8 +444,12 @@ module mtm_stats #(
   end
 
   // Check the intake and admit FIFOs against the start level
-  wire fifos_low = (fifo_count[INTAKE*COUNT_W+:COUNT_W] <= SNAP_START_LEVEL) &&
-      (fifo_count[ADMIT*COUNT_W+:COUNT_W] <= SNAP_START_LEVEL);
+  localparam integer INTAKE_COUNT_W = $clog2(INTAKE_DEPTH + 1);
+  localparam integer ADMIT_COUNT_W = $clog2(ADMIT_DEPTH + 1);
+
+  wire intake_low = (intake_count <= SNAP_START_LEVEL[INTAKE_COUNT_W-1:0]);
+  wire admit_low = (admit_count <= SNAP_START_LEVEL[ADMIT_COUNT_W-1:0]);
+  wire fifos_low = intake_low && admit_low;
 
   wire queue_busy;
   wire beam_busy;

@@ -11,6 +11,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_stats.v" -match "*'host_req_data'*"
 // Read only by the bound checker, which asserts that no event FIFO overflows
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_stats.v" -match "*'fifo_full_n'*"
 
+// Read only by the unit testbench, which reports how full each FIFO became. A snapshot
+// waits only for the intake and admit FIFOs.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_stats.v" -match "*'enq_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_stats.v" -match "*'deq_count'*"
+
 // The global counters count the statistics events, so the older count and drop pulses
 // of admit and qman, which their unit testbenches and checkers still read, stay open in
 // the top
