@@ -336,7 +336,8 @@ module mtm_enq #(
   // Count the buffers held by packets, from their allocation until their chain is
   // returned, for the leak audit. It is kept apart from the allocator's free count.
   reg [BUF_W:0] held_reg;
-  wire [BUF_W:0] taken = {{BUF_W{1'b0}}, ab_valid && ab_ready};
+  reg taken_reg;
+  wire [BUF_W:0] taken = {{BUF_W{1'b0}}, taken_reg};
   wire [BUF_W:0] returned = (cr_valid && cr_ready) ? chain_buffers(cr_count) :
       {(BUF_W + 1) {1'b0}};
 
@@ -353,11 +354,15 @@ module mtm_enq #(
     end
   endfunction
 
+  // Count a buffer taken a cycle late, which keeps the writer's buffer handshake off the
+  // adder. The audit reads the count only after a long quiet window.
   always @(posedge clk) begin
     if (!engine_rst_n) begin
-      held_reg <= {(BUF_W + 1) {1'b0}};
+      taken_reg <= 1'b0;
+      held_reg  <= {(BUF_W + 1) {1'b0}};
     end else begin
-      held_reg <= held_reg + taken - returned;
+      taken_reg <= ab_valid && ab_ready;
+      held_reg  <= held_reg + taken - returned;
     end
   end
 
