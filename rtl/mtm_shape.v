@@ -25,6 +25,8 @@ module mtm_shape #(
     input wire [`MTM_LEN_W-1:0] sc_length,
     input wire [`MTM_LEN_W-1:0] sc_sent,
 
+    output wire [`MTM_CHARGE_FREE_W-1:0] ch_free_count,
+
     input  wire commit_pulse,
     output wire shadow_busy,
 
@@ -421,6 +423,7 @@ module mtm_shape #(
       .sc_beam      (sc_beam_reg),
       .sc_length    (sc_length_reg),
       .sc_sent      (sc_sent_reg),
+      .free_count   (ch_free_count),
       .host_valid   (pend_beam_reg),
       .host_ready   (beam_ready),
       .host_kind    (pend_kind_reg),

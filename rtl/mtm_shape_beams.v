@@ -26,6 +26,8 @@ module mtm_shape_beams #(
     input wire [`MTM_LEN_W-1:0] sc_length,
     input wire [`MTM_LEN_W-1:0] sc_sent,
 
+    output wire [`MTM_CHARGE_FREE_W-1:0] free_count,
+
     input  wire                    host_valid,
     output wire                    host_ready,
     input  wire [             1:0] host_kind,
@@ -109,7 +111,7 @@ module mtm_shape_beams #(
   assign init_done = !init_active_reg;
 
   // Charges waiting for the bucket RAM
-  localparam CHARGES = 8;
+  localparam CHARGES = `MTM_CHARGE_SLOTS;
   localparam CHARGE_PTR_W = 3;
 
   wire charge_valid;
@@ -118,7 +120,18 @@ module mtm_shape_beams #(
   wire charge_pop;
   wire charge_space;
 
-  // Pipeline stages 1 to 4
+  // Stage word of stages 2 to 5
+  localparam ST_BEAM = 0;
+  localparam ST_SYNC_LAST = BEAM_W;
+  localparam ST_WRITE = BEAM_W + 1;
+  localparam ST_CROSS = BEAM_W + 2;
+  localparam ST_EPOCH = BEAM_W + 3;
+  localparam ST_CIR_RATE = BEAM_W + 4;
+  localparam ST_PIR_RATE = BEAM_W + 5;
+  localparam ST_CHARGE = BEAM_W + 6;
+  localparam STAGE_W = BEAM_W + 6 + CHARGE_W;
+
+  // Pipeline stages
   reg p1_valid_reg;
   reg [KIND_W-1:0] p1_kind_reg;
   reg [BEAM_W-1:0] p1_beam_reg;
@@ -127,43 +140,33 @@ module mtm_shape_beams #(
   reg p1_charge_reg;
   reg p1_retry_reg;
   reg p2_valid_reg;
-  reg [BEAM_W-1:0] p2_beam_reg;
-  reg p2_sync_last_reg;
-  reg p2_write_reg;
-  reg p2_cross_reg;
-  reg p2_epoch_reg;
-  reg p2_owes_reg;
-  reg [CHARGE_W-1:0] p2_charge_reg;
-  reg [1:0] p2_rate_ok_reg;
   reg p3_valid_reg;
-  reg [BEAM_W-1:0] p3_beam_reg;
-  reg p3_sync_last_reg;
-  reg p3_write_reg;
-  reg p3_cross_reg;
-  reg p3_epoch_reg;
-  reg p3_owes_reg;
-  reg [CHARGE_W-1:0] p3_charge_reg;
-  reg [1:0] p3_rate_ok_reg;
   reg p4_valid_reg;
-  reg [BEAM_W-1:0] p4_beam_reg;
-  reg p4_sync_last_reg;
-  reg p4_write_reg;
-  reg p4_cross_reg;
-  reg p4_epoch_reg;
-  reg p4_owes_reg;
-  reg [CHARGE_W-1:0] p4_charge_reg;
-  reg [1:0] p4_rate_ok_reg;
   reg p5_valid_reg;
-  reg [BEAM_W-1:0] p5_beam_reg;
-  reg p5_sync_last_reg;
-  reg p5_write_reg;
-  reg p5_cross_reg;
-  reg p5_epoch_reg;
+  reg [STAGE_W-1:0] p2_stage_reg;
+  reg [STAGE_W-1:0] p3_stage_reg;
+  reg [STAGE_W-1:0] p4_stage_reg;
+  reg [STAGE_W-1:0] p5_stage_reg;
+  reg p2_owes_reg;
+  reg p3_owes_reg;
+  reg p4_owes_reg;
   reg p5_owes_reg;
-  reg [CHARGE_W-1:0] p5_charge_reg;
-  reg [1:0] p5_rate_ok_reg;
   reg [OWED_W-1:0] p5_owed_reg;
   reg p5_decided_reg;
+
+  wire [BEAM_W-1:0] p2_beam = p2_stage_reg[ST_BEAM+:BEAM_W];
+  wire [BEAM_W-1:0] p3_beam = p3_stage_reg[ST_BEAM+:BEAM_W];
+  wire [BEAM_W-1:0] p4_beam = p4_stage_reg[ST_BEAM+:BEAM_W];
+  wire [BEAM_W-1:0] p5_beam = p5_stage_reg[ST_BEAM+:BEAM_W];
+  wire [CHARGE_W-1:0] p3_charge = p3_stage_reg[ST_CHARGE+:CHARGE_W];
+  wire [CHARGE_W-1:0] p4_charge = p4_stage_reg[ST_CHARGE+:CHARGE_W];
+  wire [CHARGE_W-1:0] p5_charge = p5_stage_reg[ST_CHARGE+:CHARGE_W];
+  wire p5_write = p5_stage_reg[ST_WRITE];
+  wire p5_cross = p5_stage_reg[ST_CROSS];
+  wire p5_epoch = p5_stage_reg[ST_EPOCH];
+  wire p5_sync_last = p5_stage_reg[ST_SYNC_LAST];
+  wire p5_cir_rate_ok = p5_stage_reg[ST_CIR_RATE];
+  wire p5_pir_rate_ok = p5_stage_reg[ST_PIR_RATE];
 
   // Committed bytes not yet charged, eligibility and margins
   reg [NUM_BEAMS*OWED_W-1:0] owed_reg;
@@ -179,7 +182,8 @@ module mtm_shape_beams #(
 
   // Keep the charges in a FIFO. A close of the beam of the newest entry adds to
   // it, unless that entry is being taken in stage 1, so one busy beam needs one
-  // entry and not one per packet.
+  // entry and not one per packet. Each entry is a charge slot that deq reserved
+  // before the copy started, so a close with bytes always finds room.
   reg [BEAM_W-1:0] fifo_beam_reg[0:CHARGES-1];
   reg [CHARGE_W-1:0] fifo_sent_reg[0:CHARGES-1];
   reg [CHARGE_PTR_W-1:0] fifo_read_reg;
@@ -225,6 +229,20 @@ module mtm_shape_beams #(
   assign charge_beam  = fifo_beam_reg[fifo_read_reg];
   assign charge_sent  = fifo_sent_reg[fifo_read_reg];
 
+  // Return the slots freed by a merge and by a charge leaving the FIFO
+  reg [`MTM_CHARGE_FREE_W-1:0] free_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      free_count_reg <= {`MTM_CHARGE_FREE_W{1'b0}};
+    end else begin
+      free_count_reg <= {{(`MTM_CHARGE_FREE_W - 1) {1'b0}}, close_merge} +
+          {{(`MTM_CHARGE_FREE_W - 1) {1'b0}}, charge_pop};
+    end
+  end
+
+  assign free_count = free_count_reg;
+
   // Find beams with an operation in flight
   wire [NUM_BEAMS-1:0] in_flight;
   genvar slot;
@@ -232,10 +250,10 @@ module mtm_shape_beams #(
     for (slot = 0; slot < NUM_BEAMS; slot = slot + 1) begin : g_flight
       assign in_flight[slot] =
           (p1_valid_reg && p1_kind_reg != OP_TOKENS && p1_beam_reg == slot) ||
-          (p2_valid_reg && p2_beam_reg == slot) ||
-          (p3_valid_reg && p3_beam_reg == slot) ||
-          (p4_valid_reg && p4_beam_reg == slot) ||
-          (p5_valid_reg && p5_beam_reg == slot);
+          (p2_valid_reg && p2_beam == slot) ||
+          (p3_valid_reg && p3_beam == slot) ||
+          (p4_valid_reg && p4_beam == slot) ||
+          (p5_valid_reg && p5_beam == slot);
     end
   endgenerate
 
@@ -258,7 +276,7 @@ module mtm_shape_beams #(
   // while any charge waits, because their writes would keep the charges out.
   // Nothing issues while stage 5 writes the bucket RAM or stage 1 copies a
   // parameter word.
-  wire port_free = init_done && !(p5_valid_reg && p5_write_reg) && !(p1_valid_reg && p1_sync_reg);
+  wire port_free = init_done && !(p5_valid_reg && p5_write) && !(p1_valid_reg && p1_sync_reg);
   wire host_locked = shadow_locked || commit_pulse;
   wire host_param = host_kind != HOST_TOKENS;
   wire host_refused = host_param && host_locked;
@@ -305,13 +323,13 @@ module mtm_shape_beams #(
   wire [BUCKET_W-1:0] bucket_rdata;
   wire signed [TOKEN_W-1:0] cir_tokens_next;
   wire signed [TOKEN_W-1:0] pir_tokens_next;
-  wire [TIME_W-1:0] write_stamp = p5_cross_reg ? commit_time : time_now - STAGE_TIME;
-  wire bucket_write = init_active_reg || (p5_valid_reg && p5_write_reg);
+  wire [TIME_W-1:0] write_stamp = p5_cross ? commit_time : time_now - STAGE_TIME;
+  wire bucket_write = init_active_reg || (p5_valid_reg && p5_write);
   wire [BEAM_W-1:0] bucket_beam = init_active_reg ? init_index_reg :
-      bucket_write ? p5_beam_reg : issue_beam;
+      bucket_write ? p5_beam : issue_beam;
   wire [BUCKET_W-1:0] bucket_wdata = init_active_reg ?
       {1'b0, {TIME_W{1'b0}}, RESET_TOKENS, RESET_TOKENS} :
-      {p5_epoch_reg, write_stamp, pir_tokens_next, cir_tokens_next};
+      {p5_epoch, write_stamp, pir_tokens_next, cir_tokens_next};
 
   mtm_ram_sp #(
       .DEPTH         (BUCKET_DEPTH),
@@ -442,37 +460,23 @@ module mtm_shape_beams #(
     end
   end
 
+  // Pack the stage word and move it down the pipeline
+  wire [STAGE_W-1:0] p1_stage = {
+    p1_charge_now ? p1_sent : {CHARGE_W{1'b0}},
+    active_half[2*RATE_W-1:RATE_W] != {RATE_W{1'b0}},
+    active_half[RATE_W-1:0] != {RATE_W{1'b0}},
+    crossing ? bank : word_epoch,
+    crossing,
+    (p1_kind_reg == OP_CHARGE) || crossing || (elapsed >= HALF_WRAP),
+    p1_last_reg,
+    p1_beam_reg
+  };
+
   always @(posedge clk) begin
-    p2_beam_reg <= p1_beam_reg;
-    p2_sync_last_reg <= p1_last_reg;
-    p2_write_reg <= (p1_kind_reg == OP_CHARGE) || crossing || (elapsed >= HALF_WRAP);
-    p2_cross_reg <= crossing;
-    p2_epoch_reg <= crossing ? bank : word_epoch;
-    p2_charge_reg <= p1_charge_now ? p1_sent : {CHARGE_W{1'b0}};
-    p2_rate_ok_reg <= {
-      active_half[2*RATE_W-1:RATE_W] != {RATE_W{1'b0}}, active_half[RATE_W-1:0] != {RATE_W{1'b0}}
-    };
-    p3_beam_reg <= p2_beam_reg;
-    p4_beam_reg <= p3_beam_reg;
-    p3_sync_last_reg <= p2_sync_last_reg;
-    p4_sync_last_reg <= p3_sync_last_reg;
-    p3_write_reg <= p2_write_reg;
-    p4_write_reg <= p3_write_reg;
-    p3_cross_reg <= p2_cross_reg;
-    p4_cross_reg <= p3_cross_reg;
-    p3_epoch_reg <= p2_epoch_reg;
-    p4_epoch_reg <= p3_epoch_reg;
-    p3_charge_reg <= p2_charge_reg;
-    p4_charge_reg <= p3_charge_reg;
-    p3_rate_ok_reg <= p2_rate_ok_reg;
-    p4_rate_ok_reg <= p3_rate_ok_reg;
-    p5_beam_reg <= p4_beam_reg;
-    p5_sync_last_reg <= p4_sync_last_reg;
-    p5_write_reg <= p4_write_reg;
-    p5_cross_reg <= p4_cross_reg;
-    p5_epoch_reg <= p4_epoch_reg;
-    p5_charge_reg <= p4_charge_reg;
-    p5_rate_ok_reg <= p4_rate_ok_reg;
+    p2_stage_reg <= p1_stage;
+    p3_stage_reg <= p2_stage_reg;
+    p4_stage_reg <= p3_stage_reg;
+    p5_stage_reg <= p4_stage_reg;
   end
 
   // Cap a crossing bucket at the smaller depth, because the new depth holds
@@ -494,7 +498,7 @@ module mtm_shape_beams #(
       .in_elapsed  (elapsed),
       .in_rate     (refill_half[RATE_W-1:0]),
       .in_depth    (cbs_depth),
-      .charge      (p3_charge_reg),
+      .charge      (p3_charge),
       .floor_enable(1'b1),
       .out_tokens  (cir_tokens_next)
   );
@@ -508,7 +512,7 @@ module mtm_shape_beams #(
       .in_elapsed  (elapsed),
       .in_rate     (refill_half[2*RATE_W-1:RATE_W]),
       .in_depth    (pbs_depth),
-      .charge      (p3_charge_reg),
+      .charge      (p3_charge),
       .floor_enable(1'b0),
       .out_tokens  (pir_tokens_next)
   );
@@ -516,12 +520,12 @@ module mtm_shape_beams #(
   // Stage 5 takes the committed bytes as they stand in stage 4, less its own
   // charge. A decision on the beam in stage 4 or 5 is not in that figure, so
   // it takes the margin as for any decision.
-  wire dc_at_p4 = dc_valid && p4_valid_reg && dc_beam == p4_beam_reg;
-  wire dc_at_p5 = dc_valid && p5_valid_reg && dc_beam == p5_beam_reg;
-  wire [OWED_W-1:0] p4_owed = owed_reg[p4_beam_reg*OWED_W+:OWED_W];
+  wire dc_at_p4 = dc_valid && p4_valid_reg && dc_beam == p4_beam;
+  wire dc_at_p5 = dc_valid && p5_valid_reg && dc_beam == p5_beam;
+  wire [OWED_W-1:0] p4_owed = owed_reg[p4_beam*OWED_W+:OWED_W];
 
   always @(posedge clk) begin
-    p5_owed_reg    <= p4_owed - (p4_owes_reg ? {{(OWED_W - CHARGE_W) {1'b0}}, p4_charge_reg} : {OWED_W{1'b0}});
+    p5_owed_reg    <= p4_owed - (p4_owes_reg ? {{(OWED_W - CHARGE_W) {1'b0}}, p4_charge} : {OWED_W{1'b0}});
     p5_decided_reg <= dc_at_p4;
   end
 
@@ -529,10 +533,10 @@ module mtm_shape_beams #(
   wire signed [INT_W-1:0] pir_whole = pir_tokens_next[TOKEN_W-1:FRAC];
   wire signed [INT_W-1:0] owed_whole = $signed({{(INT_W - OWED_W) {1'b0}}, p5_owed_reg});
   wire signed [INT_W-1:0] owed_margin = owed_whole + $signed({{(INT_W - OWED_W) {1'b0}}, MAX_PKT});
-  wire eval_cir_ok = p5_rate_ok_reg[0] && (cir_whole >= owed_whole);
-  wire eval_pir_ok = p5_rate_ok_reg[1] && (pir_whole >= owed_whole);
-  wire eval_cir_margin = p5_rate_ok_reg[0] && (cir_whole >= owed_margin);
-  wire eval_pir_margin = p5_rate_ok_reg[1] && (pir_whole >= owed_margin);
+  wire eval_cir_ok = p5_cir_rate_ok && (cir_whole >= owed_whole);
+  wire eval_pir_ok = p5_pir_rate_ok && (pir_whole >= owed_whole);
+  wire eval_cir_margin = p5_cir_rate_ok && (cir_whole >= owed_margin);
+  wire eval_pir_margin = p5_pir_rate_ok && (pir_whole >= owed_margin);
   wire eval_decided = p5_decided_reg || dc_at_p5;
 
   // Update the bits: a decision keeps each bit from its margin and clears the
@@ -545,7 +549,7 @@ module mtm_shape_beams #(
       pir_margin_reg <= {NUM_BEAMS{1'b0}};
     end else begin
       for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
-        if (p5_valid_reg && p5_beam_reg == beam[BEAM_W-1:0]) begin
+        if (p5_valid_reg && p5_beam == beam[BEAM_W-1:0]) begin
           cir_ok_reg[beam]     <= eval_decided ? eval_cir_margin : eval_cir_ok;
           pir_ok_reg[beam]     <= eval_decided ? eval_pir_margin : eval_pir_ok;
           cir_margin_reg[beam] <= eval_decided ? 1'b0 : eval_cir_margin;
@@ -570,8 +574,8 @@ module mtm_shape_beams #(
         owed_reg[beam*OWED_W+:OWED_W] <= owed_reg[beam*OWED_W+:OWED_W] +
             ((dc_valid && dc_beam == beam[BEAM_W-1:0]) ? {{(OWED_W - LEN_W) {1'b0}}, dc_length} : {OWED_W{1'b0}}) -
             ((sc_valid && sc_beam == beam[BEAM_W-1:0]) ? {{(OWED_W - LEN_W) {1'b0}}, sc_length - sc_sent} : {OWED_W{1'b0}}) -
-            ((p5_valid_reg && p5_owes_reg && p5_beam_reg == beam[BEAM_W-1:0]) ?
-             {{(OWED_W - CHARGE_W) {1'b0}}, p5_charge_reg} : {OWED_W{1'b0}});
+            ((p5_valid_reg && p5_owes_reg && p5_beam == beam[BEAM_W-1:0]) ?
+             {{(OWED_W - CHARGE_W) {1'b0}}, p5_charge} : {OWED_W{1'b0}});
       end
     end
   end
@@ -619,7 +623,7 @@ module mtm_shape_beams #(
       sync_tail_reg <= 1'b0;
     end else if (commit_pulse) begin
       sync_tail_reg <= 1'b1;
-    end else if (p5_valid_reg && p5_sync_last_reg) begin
+    end else if (p5_valid_reg && p5_sync_last) begin
       sync_tail_reg <= 1'b0;
     end
   end
@@ -662,7 +666,5 @@ module mtm_shape_beams #(
 
   assign cir_ok = cir_ok_reg;
   assign pir_ok = pir_ok_reg;
-
-
 
 endmodule

@@ -421,6 +421,11 @@ module mtm_top #(
   wire [ LEN_W-1:0] sc_length;
   wire [ LEN_W-1:0] sc_sent;
 
+  // Charge slots returned by the shaper, left for deq to count
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`MTM_CHARGE_FREE_W-1:0] ch_free_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign all_init_done = intake_init_done & admit_init_done & alloc_init_done &
                          enq_init_done & qman_init_done & sched_init_done &
                          shape_init_done;
@@ -972,6 +977,7 @@ module mtm_top #(
       .sc_beam       (sc_beam),
       .sc_length     (sc_length),
       .sc_sent       (sc_sent),
+      .ch_free_count (ch_free_count),
       .commit_pulse  (commit_pulse),
       .shadow_busy   (shape_shadow_busy),
       .host_req_valid(shape_host_req_valid),

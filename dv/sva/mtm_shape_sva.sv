@@ -21,6 +21,8 @@ module mtm_shape_sva #(
     input wire                  commit_pulse,
     input wire                  shadow_busy,
 
+    input wire [`MTM_CHARGE_FREE_W-1:0] ch_free_count,
+
     input wire host_req_valid,
     input wire host_req_ready,
     input wire host_rsp_valid,
@@ -72,11 +74,16 @@ module mtm_shape_sva #(
   close_sent_within_length :
   assert property (sc_valid |-> sc_sent <= sc_length);
 
-  // Every charge that does not add to the newest entry finds room in the FIFO,
-  // and every decision finds room in the buffer
+  // A close with bytes that does not merge finds a free entry, because deq
+  // reserved its charge slot before the copy started
   charge_fifo_room :
   assert property (charge_push |-> charge_space);
 
+  // Slots freed before a soft reset are not returned after it
+  no_free_after_reset :
+  assert property (dp_rst |=> ch_free_count == '0);
+
+  // Every decision finds room in the buffer
   decision_buffer_room :
   assert property (dc_valid && !charge_pop |-> wait_count_reg < 3'd4);
 

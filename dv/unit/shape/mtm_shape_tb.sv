@@ -54,6 +54,7 @@ module mtm_shape_tb #(
   logic [ BEAM_W-1:0] sc_beam;
   logic [  LEN_W-1:0] sc_length;
   logic [  LEN_W-1:0] sc_sent;
+  wire  [        1:0] ch_free_count;
   logic               commit_pulse;
   wire                shadow_busy;
   logic               host_req_valid;
@@ -86,6 +87,7 @@ module mtm_shape_tb #(
       .sc_beam       (sc_beam),
       .sc_length     (sc_length),
       .sc_sent       (sc_sent),
+      .ch_free_count (ch_free_count),
       .commit_pulse  (commit_pulse),
       .shadow_busy   (shadow_busy),
       .host_req_valid(host_req_valid),
@@ -364,11 +366,42 @@ module mtm_shape_tb #(
     end
   endtask
 
+  // Charge slots as deq counts them: a close with bytes takes one, and the
+  // shaper returns them on ch_free_count
+  int free_slots;
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      free_slots <= 8;
+    end else begin
+      free_slots <= free_slots + int'(ch_free_count) - int'(sc_valid && sc_sent != 0);
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && free_slots < 0) fail("testbench closed a copy without a charge slot");
+    if (rst_n && free_slots > 8) fail($sformatf("%0d charge slots free of 8", free_slots));
+  end
+
+  // Wait at the falling edge until a charge slot is free
+  task automatic wait_for_slot();
+    while (free_slots == 0) begin
+      sc_valid <= 1'b0;
+      @(negedge clk);
+    end
+  endtask
+
+  // Check that every slot has come back once the charges are applied
+  task automatic check_slots();
+    if (free_slots != 8) begin
+      fail($sformatf("%0d charge slots free of 8 when idle", free_slots));
+    end
+  endtask
+
   // Stimulus state, driven at the falling edge and taken at the next rising edge
   longint last_dc_cycle;
-  int sc_gap;
   bit commit_wanted;
-  int burst_closes;
+  bit closes_held;
   bit force_decision;
   int traffic_on;
   int max_committed;
@@ -417,11 +450,11 @@ module mtm_shape_tb #(
       copies.push_back(copy);
     end
 
-    // Close: at most one a cycle, sent closes at least sc_gap cycles apart
+    // Close: at most one a cycle, each close with bytes on a free charge slot
     do_sc = 0;
-    if (sc_gap > 0) sc_gap--;
     foreach (copies[index]) begin
-      if (!do_sc && copies[index].close_at <= cycle && (copies[index].sent == 0 || sc_gap == 0)) begin
+      if (!do_sc && !closes_held && copies[index].close_at <= cycle &&
+          (copies[index].sent == 0 || free_slots > 0)) begin
         copy = copies[index];
         copies.delete(index);
         do_sc = 1;
@@ -432,22 +465,7 @@ module mtm_shape_tb #(
     sc_beam   <= do_sc ? copy.beam[BEAM_W-1:0] : 'x;
     sc_length <= do_sc ? copy.length[LEN_W-1:0] : 'x;
     sc_sent   <= do_sc ? copy.sent[LEN_W-1:0] : 'x;
-    if (do_sc) begin
-      closes++;
-      // Space the closes that send bytes as the specification asks: two cycles
-      // apart with short bursts, and four apart while the banks synchronize
-      if (copy.sent != 0) begin
-        if (shadow_busy) begin
-          sc_gap = 4;
-          burst_closes = 0;
-        end else if (burst_closes > 0) begin
-          burst_closes--;
-        end else begin
-          sc_gap = 2;
-          if ($urandom_range(0, 200) == 0) burst_closes = $urandom_range(1, 6);
-        end
-      end
-    end
+    if (do_sc) closes++;
 
     // Measure how long the banks take to synchronize
     if (shadow_busy) busy_length++;
@@ -726,6 +744,7 @@ module mtm_shape_tb #(
       end
     end
     if (dut.link_owed_reg != 0) fail("link still owes bytes when idle");
+    check_slots();
     traffic_on = 1;
   endtask
 
@@ -756,6 +775,7 @@ module mtm_shape_tb #(
       @(negedge clk);
       dc_valid <= 1'b0;
       repeat (3) @(negedge clk);
+      wait_for_slot();
       sc_valid  <= 1'b1;
       sc_beam   <= beam[BEAM_W-1:0];
       sc_length <= 14'd5000;
@@ -810,6 +830,7 @@ module mtm_shape_tb #(
       @(negedge clk);
       dc_valid <= 1'b0;
       repeat (576) @(negedge clk);
+      wait_for_slot();
       sc_valid  <= 1'b1;
       sc_beam   <= beam[BEAM_W-1:0];
       sc_length <= 14'd9216;
@@ -858,6 +879,7 @@ module mtm_shape_tb #(
       repeat (4) @(negedge clk);
     end
     for (int packet = 0; packet < 20; packet++) begin
+      wait_for_slot();
       sc_valid  <= 1'b1;
       sc_beam   <= beam[BEAM_W-1:0];
       sc_length <= lengths[packet][LEN_W-1:0];
@@ -872,6 +894,47 @@ module mtm_shape_tb #(
           "beam %0d owes %0d bytes after a burst of closes", beam, dut.u_beams.owed_reg[beam*16+:16]
           ));
     end
+    check_slots();
+    traffic_on = 1;
+  endtask
+
+  // Closes of two beams in turn in consecutive cycles, none of which can merge,
+  // so the charge FIFO fills and the closes wait for slots
+  task automatic slot_burst(input int beam);
+    int other = (beam + 1) % NB;
+    int lengths[40];
+    int waited = 0;
+    traffic_on = 0;
+    while (copies.size() != 0) tick();
+    repeat (20) tick();
+    for (int packet = 0; packet < 40; packet++) begin
+      lengths[packet] = $urandom_range(17, 400);
+      @(negedge clk);
+      dc_valid  <= 1'b1;
+      dc_queue  <= ((packet % 2 == 0 ? beam : other) << CLASS_W);
+      dc_length <= lengths[packet][LEN_W-1:0];
+      @(negedge clk);
+      dc_valid <= 1'b0;
+      repeat (4) @(negedge clk);
+    end
+    for (int packet = 0; packet < 40; packet++) begin
+      if (free_slots == 0) waited++;
+      wait_for_slot();
+      sc_valid  <= 1'b1;
+      sc_beam   <= (packet % 2 == 0) ? beam[BEAM_W-1:0] : other[BEAM_W-1:0];
+      sc_length <= lengths[packet][LEN_W-1:0];
+      sc_sent   <= lengths[packet][LEN_W-1:0];
+      @(negedge clk);
+    end
+    sc_valid <= 1'b0;
+    repeat (100) tick();
+    $display("40 closes of beams %0d and %0d, %0d of them waited for a charge slot", beam, other,
+             waited);
+    if (waited == 0) fail("no close waited for a charge slot");
+    if (dut.u_beams.owed_reg[beam*16+:16] != 0 || dut.u_beams.owed_reg[other*16+:16] != 0) begin
+      fail($sformatf("beams %0d and %0d still owe bytes after the slot burst", beam, other));
+    end
+    check_slots();
     traffic_on = 1;
   endtask
 
@@ -910,6 +973,7 @@ module mtm_shape_tb #(
       @(negedge clk);
       if (!sh_queue_ok[queue] || !sh_pir_ok[beam] || !sh_link_ok) refused++;
       // Close each copy at once, so that the beam's committed bytes stay small
+      wait_for_slot();
       sc_valid  <= 1'b1;
       sc_beam   <= beam[BEAM_W-1:0];
       sc_length <= 14'd64;
@@ -971,7 +1035,7 @@ module mtm_shape_tb #(
         copies.push_back(copy);
       end
       sc_valid <= 1'b0;
-      if (copies.size() != 0 && copies[0].close_at <= cycle) begin
+      if (copies.size() != 0 && copies[0].close_at <= cycle && free_slots > 0) begin
         copy = copies.pop_front();
         sc_valid  <= 1'b1;
         sc_beam   <= copy.beam[BEAM_W-1:0];
@@ -1048,13 +1112,12 @@ module mtm_shape_tb #(
     busy_answers = 0;
     lateness_checked = 0;
     last_dc_cycle = -100;
-    sc_gap = 0;
-    burst_closes = 0;
     busy_length = 0;
     longest_busy = 0;
     longest_beam_wait = 0;
     longest_queue_wait = 0;
     commit_wanted = 0;
+    closes_held = 0;
     traffic_on = 1;
     max_committed = 2 * MAX_PKT;
     if (!$value$plusargs("mode=%d", mode)) mode = 0;
@@ -1111,12 +1174,18 @@ module mtm_shape_tb #(
       cir_floor_check($urandom_range(0, NB - 1));
       $display("closes of one beam in consecutive cycles");
       close_burst($urandom_range(0, NB - 1));
+      $display("closes of two beams in turn, limited by the charge slots");
+      slot_burst($urandom_range(0, NB - 1));
       $display("PIR pause after a jumbo copy on a 2 Gb/s beam");
       jumbo_pause();
       $display("soft reset in traffic");
       run_traffic(3000, 40);
+      // Hold the closes before the soft reset, because it drops the charges
+      // that wait in the shaper, which the model has already taken
       traffic_on = 0;
-      repeat (40) tick();
+      closes_held = 1;
+      repeat (100) tick();
+      closes_held = 0;
       @(negedge clk);
       dp_rst <= 1'b1;
       @(negedge clk);
