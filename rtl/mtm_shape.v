@@ -171,7 +171,8 @@ module mtm_shape #(
   wire [TOKEN_W-1:0] beam_data;
   wire [TOKEN_W-1:0] queue_data;
 
-  wire idle = !pend_beam_reg && !pend_queue_reg;
+  wire answer_pending;
+  wire idle = !pend_beam_reg && !pend_queue_reg && !answer_pending;
   assign host_req_ready = idle;
   wire take = host_req_valid && idle;
   wire to_engine = request_code == `MTM_RC_OK && !table_link;
@@ -503,8 +504,28 @@ module mtm_shape #(
   wire signed [TOKEN_W-1:0] answer_data = quick_valid_reg ? quick_data_reg :
       engine_busy ? {TOKEN_W{1'b0}} : engine_data;
 
-  assign host_rsp_valid = quick_valid_reg || beam_done || queue_done;
-  assign host_rsp_code  = quick_valid_reg ? quick_code_reg : engine_code;
-  assign host_rsp_data  = {{(64 - TOKEN_W) {answer_data[TOKEN_W-1]}}, answer_data};
+  // Register the answer, because the engine's data comes straight from a RAM
+  reg rsp_valid_reg;
+  reg [RC_W-1:0] rsp_code_reg;
+  reg signed [TOKEN_W-1:0] rsp_data_reg;
+
+  assign answer_pending = quick_valid_reg || beam_done || queue_done;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid_reg <= 1'b0;
+    end else begin
+      rsp_valid_reg <= answer_pending;
+    end
+  end
+
+  always @(posedge clk) begin
+    rsp_code_reg <= quick_valid_reg ? quick_code_reg : engine_code;
+    rsp_data_reg <= answer_data;
+  end
+
+  assign host_rsp_valid = rsp_valid_reg;
+  assign host_rsp_code  = rsp_code_reg;
+  assign host_rsp_data  = {{(64 - TOKEN_W) {rsp_data_reg[TOKEN_W-1]}}, rsp_data_reg};
 
 endmodule
