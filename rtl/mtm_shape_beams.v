@@ -539,8 +539,26 @@ module mtm_shape_beams #(
   wire eval_pir_margin = p5_pir_rate_ok && (pir_whole >= owed_margin);
   wire eval_decided = p5_decided_reg || dc_at_p5;
 
+  // Mark the operations that read the parameters before the commit, which
+  // stage 5 holds for four cycles after it
+  reg [2:0] commit_tail_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commit_tail_reg <= 3'd0;
+    end else if (commit_pulse) begin
+      commit_tail_reg <= 3'd4;
+    end else if (commit_tail_reg != 3'd0) begin
+      commit_tail_reg <= commit_tail_reg - 1'b1;
+    end
+  end
+
+  wire p5_before_commit = commit_pulse || commit_tail_reg != 3'd0;
+
   // Update the bits: a decision keeps each bit from its margin and clears the
-  // margin, and an evaluation in stage 5 overrides the decision on its beam
+  // margin, and an evaluation in stage 5 overrides the decision on its beam.
+  // A commit clears every margin and no check from before it sets one, so a
+  // beam makes at most one decision on its old parameters before its recheck.
   always @(posedge clk) begin
     if (!rst_n) begin
       cir_ok_reg     <= {NUM_BEAMS{1'b0}};
@@ -552,14 +570,18 @@ module mtm_shape_beams #(
         if (p5_valid_reg && p5_beam == beam[BEAM_W-1:0]) begin
           cir_ok_reg[beam]     <= eval_decided ? eval_cir_margin : eval_cir_ok;
           pir_ok_reg[beam]     <= eval_decided ? eval_pir_margin : eval_pir_ok;
-          cir_margin_reg[beam] <= eval_decided ? 1'b0 : eval_cir_margin;
-          pir_margin_reg[beam] <= eval_decided ? 1'b0 : eval_pir_margin;
+          cir_margin_reg[beam] <= (eval_decided || p5_before_commit) ? 1'b0 : eval_cir_margin;
+          pir_margin_reg[beam] <= (eval_decided || p5_before_commit) ? 1'b0 : eval_pir_margin;
         end else if (dc_valid && dc_beam == beam[BEAM_W-1:0]) begin
           cir_ok_reg[beam]     <= cir_margin_reg[beam];
           pir_ok_reg[beam]     <= pir_margin_reg[beam];
           cir_margin_reg[beam] <= 1'b0;
           pir_margin_reg[beam] <= 1'b0;
         end
+      end
+      if (commit_pulse) begin
+        cir_margin_reg <= {NUM_BEAMS{1'b0}};
+        pir_margin_reg <= {NUM_BEAMS{1'b0}};
       end
     end
   end
@@ -580,10 +602,14 @@ module mtm_shape_beams #(
     end
   end
 
-  // Ask for a prompt check of every decided beam, ahead of the sweep
+  // Ask for a prompt check of every decided beam, ahead of the sweep, and of
+  // every beam after a commit, so that new parameters reach the bits within a
+  // pass of rechecks and not after the synchronizing sweep
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
       recheck_reg <= {NUM_BEAMS{1'b0}};
+    end else if (commit_pulse) begin
+      recheck_reg <= {NUM_BEAMS{1'b1}};
     end else begin
       for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
         if (dc_valid && dc_beam == beam[BEAM_W-1:0]) begin

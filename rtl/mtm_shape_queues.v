@@ -425,9 +425,25 @@ module mtm_shape_queues #(
       .out_tokens  (tokens_next)
   );
 
+  // Mark the operations that read the parameters before the commit, which
+  // stage 5 holds for four cycles after it
+  reg [2:0] commit_tail_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commit_tail_reg <= 3'd0;
+    end else if (commit_pulse) begin
+      commit_tail_reg <= 3'd4;
+    end else if (commit_tail_reg != 3'd0) begin
+      commit_tail_reg <= commit_tail_reg - 1'b1;
+    end
+  end
+
+  wire p5_before_commit = commit_pulse || commit_tail_reg != 3'd0;
+
   // Stage 5: count the decisions made since the word was read. Their charges
   // still wait, because no other operation on the queue issues meanwhile. One
-  // is covered by the margin, and two clear the bit refill_until the next check.
+  // is covered by the margin, and two clear the bit until the next check.
   reg [2:0] later;
 
   always @(*) begin
@@ -445,7 +461,7 @@ module mtm_shape_queues #(
   wire eval_ok = p5_rate_ok_reg && !whole[INT_W-1];
   wire eval_margin = p5_rate_ok_reg && (whole >= MAX_PKT);
   wire bit_ok = later_two ? 1'b0 : later_one ? eval_margin : eval_ok;
-  wire bit_margin = later_one ? 1'b0 : eval_margin;
+  wire bit_margin = (later_one || p5_before_commit) ? 1'b0 : eval_margin;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -460,6 +476,9 @@ module mtm_shape_queues #(
           ok_reg[queue]     <= margin_reg[queue];
           margin_reg[queue] <= 1'b0;
         end
+      end
+      if (commit_pulse) begin
+        margin_reg <= {NUM_QUEUES{1'b0}};
       end
     end
   end
