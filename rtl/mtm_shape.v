@@ -304,28 +304,65 @@ module mtm_shape #(
   wire link_over = true_high_negative || (true_high_zero && low_small && low_below);
 
   // Take the refill off the room and add the charge, and for a commit the
-  // change of depth
-  wire [ROOM_LOW_W:0] change_low = commit_pulse ? link_change_low_reg : {(ROOM_LOW_W + 1) {1'b0}};
-  wire [ROOM_HIGH_W-1:0] change_high = commit_pulse ? link_change_high_reg : {ROOM_HIGH_W{1'b0}};
-  wire [LOW_SUM_W-1:0] low_base = link_over ? {LOW_SUM_W{1'b0}} :
-      {{(LOW_SUM_W - ROOM_LOW_W) {1'b0}}, link_low_reg};
-  wire [LOW_SUM_W-1:0] low_refill = link_over ? {LOW_SUM_W{1'b0}} :
-      ~{{(LOW_SUM_W - RATE_W + FRAC) {1'b0}}, link_rate_reg[RATE_W-1:FRAC]};
+  // change of depth. Every outcome of the cap and the commit is summed in
+  // parallel and the two only select, because both arrive too late to feed
+  // the adders.
+  wire [LOW_SUM_W-1:0] low_room = {{(LOW_SUM_W - ROOM_LOW_W) {1'b0}}, link_low_reg};
+  wire [LOW_SUM_W-1:0] low_refill = ~{{(LOW_SUM_W - RATE_W + FRAC) {1'b0}}, link_rate_reg[RATE_W-1:FRAC]};
   wire [LOW_SUM_W-1:0] low_charge = {{(LOW_SUM_W - LEN_W) {1'b0}}, link_charge};
-  wire [LOW_SUM_W-1:0] low_change = {{(LOW_SUM_W - ROOM_LOW_W - 1) {change_low[ROOM_LOW_W]}}, change_low};
-  wire low_carry_in = !link_over && !link_carry;
-  wire [LOW_SUM_W-1:0] low_sum = low_base + low_refill + low_charge + low_change +
-      {{(LOW_SUM_W - 1) {1'b0}}, low_carry_in};
-  wire [ROOM_HIGH_W-1:0] high_base = link_over ? {ROOM_HIGH_W{1'b0}} :
-      link_high_reg + {{(ROOM_HIGH_W - PENDING_W) {link_pending_reg[PENDING_W-1]}}, link_pending_reg};
-  wire [ROOM_HIGH_W-1:0] high_next = high_base + change_high;
+  wire [LOW_SUM_W-1:0] low_change = {
+    {(LOW_SUM_W - ROOM_LOW_W - 1) {link_change_low_reg[ROOM_LOW_W]}}, link_change_low_reg
+  };
+  wire [LOW_SUM_W-1:0] low_open = low_room + low_refill + low_charge +
+      {{(LOW_SUM_W - 1) {1'b0}}, !link_carry};
+  wire [LOW_SUM_W-1:0] low_open_change = low_open + low_change;
+  wire [LOW_SUM_W-1:0] low_capped_change = low_charge + low_change;
+  reg [LOW_SUM_W-1:0] low_sum;
+
+  always @(*) begin
+    case ({
+      link_over, commit_pulse
+    })
+      2'b00:   low_sum = low_open;
+      2'b01:   low_sum = low_open_change;
+      2'b10:   low_sum = low_charge;
+      default: low_sum = low_capped_change;
+    endcase
+  end
+
+  wire [ROOM_HIGH_W-1:0] high_open = link_high_reg +
+      {{(ROOM_HIGH_W - PENDING_W) {link_pending_reg[PENDING_W-1]}}, link_pending_reg};
+  wire [ROOM_HIGH_W-1:0] high_open_change = high_open + link_change_high_reg;
+  reg [ROOM_HIGH_W-1:0] high_next;
+
+  always @(*) begin
+    case ({
+      link_over, commit_pulse
+    })
+      2'b00:   high_next = high_open;
+      2'b01:   high_next = high_open_change;
+      2'b10:   high_next = {ROOM_HIGH_W{1'b0}};
+      default: high_next = link_change_high_reg;
+    endcase
+  end
 
   // Fraction and step, with the new rate from a commit on
-  wire [FRAC-1:0] link_fraction_next = link_over ? {FRAC{1'b0}} : link_fraction_sum_reg[FRAC-1:0];
-  wire [FRAC:0] link_sum_active = {1'b0, link_fraction_next} + {1'b0, link_rate_reg[FRAC-1:0]};
-  wire [FRAC:0] link_sum_shadow = {1'b0, link_fraction_next} +
+  wire [FRAC:0] link_sum_active = {1'b0, link_fraction_sum_reg[FRAC-1:0]} +
+      {1'b0, link_rate_reg[FRAC-1:0]};
+  wire [FRAC:0] link_sum_shadow = {1'b0, link_fraction_sum_reg[FRAC-1:0]} +
       {1'b0, link_shadow_rate_reg[FRAC-1:0]};
-  wire [FRAC:0] link_sum_next = commit_pulse ? link_sum_shadow : link_sum_active;
+  reg [FRAC:0] link_sum_next;
+
+  always @(*) begin
+    case ({
+      link_over, commit_pulse
+    })
+      2'b00:   link_sum_next = link_sum_active;
+      2'b01:   link_sum_next = link_sum_shadow;
+      2'b10:   link_sum_next = {1'b0, link_rate_reg[FRAC-1:0]};
+      default: link_sum_next = {1'b0, link_shadow_rate_reg[FRAC-1:0]};
+    endcase
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin

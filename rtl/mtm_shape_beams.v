@@ -86,7 +86,6 @@ module mtm_shape_beams #(
   localparam [1:0] HOST_READ = 2'd1;
   localparam [1:0] HOST_WRITE = 2'd2;
 
-  localparam [TIME_W-1:0] HALF_WRAP = {1'b1, {(TIME_W - 1) {1'b0}}};
   localparam [TIME_W-1:0] STAGE_TIME = 4;
   localparam [OWED_W-1:0] MAX_PKT = `MTM_MAX_PKT;
 
@@ -323,6 +322,8 @@ module mtm_shape_beams #(
   wire [BUCKET_W-1:0] bucket_rdata;
   wire signed [TOKEN_W-1:0] cir_tokens_next;
   wire signed [TOKEN_W-1:0] pir_tokens_next;
+  wire cir_stale;
+  wire pir_stale;
   wire [TIME_W-1:0] write_stamp = p5_cross ? commit_time : time_now - STAGE_TIME;
   wire bucket_write = init_active_reg || (p5_valid_reg && p5_write);
   wire [BEAM_W-1:0] bucket_beam = init_active_reg ? init_index_reg :
@@ -467,14 +468,14 @@ module mtm_shape_beams #(
     active_half[RATE_W-1:0] != {RATE_W{1'b0}},
     crossing ? bank : word_epoch,
     crossing,
-    (p1_kind_reg == OP_CHARGE) || crossing || (elapsed >= HALF_WRAP),
+    (p1_kind_reg == OP_CHARGE) || crossing,
     p1_last_reg,
     p1_beam_reg
   };
 
   always @(posedge clk) begin
     p2_stage_reg <= p1_stage;
-    p3_stage_reg <= p2_stage_reg;
+    p3_stage_reg <= p2_stage_reg | ({{(STAGE_W - 1) {1'b0}}, cir_stale || pir_stale} << ST_WRITE);
     p4_stage_reg <= p3_stage_reg;
     p5_stage_reg <= p4_stage_reg;
   end
@@ -500,7 +501,8 @@ module mtm_shape_beams #(
       .in_depth    (cbs_depth),
       .charge      (p3_charge),
       .floor_enable(1'b1),
-      .out_tokens  (cir_tokens_next)
+      .out_tokens  (cir_tokens_next),
+      .stale       (cir_stale)
   );
 
   mtm_shape_refill #(
@@ -514,7 +516,8 @@ module mtm_shape_beams #(
       .in_depth    (pbs_depth),
       .charge      (p3_charge),
       .floor_enable(1'b0),
-      .out_tokens  (pir_tokens_next)
+      .out_tokens  (pir_tokens_next),
+      .stale       (pir_stale)
   );
 
   // Stage 5 takes the committed bytes as they stand in stage 4, less its own

@@ -69,7 +69,6 @@ module mtm_shape_queues #(
   localparam [1:0] HOST_READ = 2'd1;
   localparam [1:0] HOST_WRITE = 2'd2;
 
-  localparam [TIME_W-1:0] HALF_WRAP = {1'b1, {(TIME_W - 1) {1'b0}}};
   localparam [TIME_W-1:0] STAGE_TIME = 4;
   localparam signed [INT_W-1:0] MAX_PKT = `MTM_MAX_PKT;
   localparam REFRESH_W = TIME_W - 2;
@@ -154,6 +153,7 @@ module mtm_shape_queues #(
   reg [QUEUE_W-1:0] p2_queue_reg;
   reg p2_last_reg;
   reg p2_write_reg;
+  wire refill_stale;
   reg p2_cross_reg;
   reg p2_epoch_reg;
   reg [LEN_W-1:0] p2_charge_reg;
@@ -378,7 +378,7 @@ module mtm_shape_queues #(
     p1_last_reg <= issue_sweep && full_reg && (&sweep_reg);
     p2_queue_reg <= p1_queue_reg;
     p2_last_reg <= p1_last_reg;
-    p2_write_reg <= (p1_kind_reg == OP_CHARGE) || crossing || (elapsed >= HALF_WRAP);
+    p2_write_reg <= (p1_kind_reg == OP_CHARGE) || crossing;
     p2_cross_reg <= crossing;
     p2_epoch_reg <= crossing ? bank : word_epoch;
     p2_charge_reg <= p1_charge_now ? wait_length_reg[p1_slot_reg] : {LEN_W{1'b0}};
@@ -387,7 +387,7 @@ module mtm_shape_queues #(
     p4_queue_reg <= p3_queue_reg;
     p3_last_reg <= p2_last_reg;
     p4_last_reg <= p3_last_reg;
-    p3_write_reg <= p2_write_reg;
+    p3_write_reg <= p2_write_reg || refill_stale;
     p4_write_reg <= p3_write_reg;
     p3_cross_reg <= p2_cross_reg;
     p4_cross_reg <= p3_cross_reg;
@@ -422,7 +422,8 @@ module mtm_shape_queues #(
       .in_depth    (depth),
       .charge      (p3_charge_reg),
       .floor_enable(1'b0),
-      .out_tokens  (tokens_next)
+      .out_tokens  (tokens_next),
+      .stale       (refill_stale)
   );
 
   // Mark the operations that read the parameters before the commit, which

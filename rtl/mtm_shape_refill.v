@@ -16,7 +16,8 @@ module mtm_shape_refill #(
     input wire [CHARGE_W-1:0] charge,
     input wire                floor_enable,
 
-    output wire signed [`MTM_TOKEN_W-1:0] out_tokens
+    output wire signed [`MTM_TOKEN_W-1:0] out_tokens,
+    output wire                           stale
 );
 
   localparam TOKEN_W = `MTM_TOKEN_W;
@@ -168,6 +169,9 @@ module mtm_shape_refill #(
   end
 
   assign out_tokens = d_tokens_reg;
+
+  // Flag a bucket not written for half the time range, a stage after the read
+  assign stale = a_elapsed_reg[TIME_W-1];
 
   wire unused_ok = &{1'b0, result[SUM_W-1], floor_whole[WHOLE_W], major0[CSA_W-1], major1[CSA_W-1],
       major2[CSA_W-1], room_major[WHOLE_W], floor_major[WHOLE_W]};
