@@ -558,10 +558,41 @@ module mtm_shape_beams #(
 
   wire p5_before_commit = commit_pulse || commit_tail_reg != 3'd0;
 
+  // Track the beams whose shadow parameters were written since the last
+  // commit. A commit clears their bits, which stay clear until a check that
+  // read the new parameters, so no decision is made on parameters that a
+  // commit has replaced.
+  reg [NUM_BEAMS-1:0] written_reg;
+  reg [NUM_BEAMS-1:0] changed_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      written_reg <= {NUM_BEAMS{1'b0}};
+      changed_reg <= {NUM_BEAMS{1'b0}};
+    end else begin
+      for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
+        if (commit_pulse) begin
+          written_reg[beam] <= 1'b0;
+        end else if (host_write && host_beam == beam[BEAM_W-1:0]) begin
+          written_reg[beam] <= 1'b1;
+        end
+        if (commit_pulse) begin
+          changed_reg[beam] <= written_reg[beam];
+        end else if (p5_valid_reg && p5_beam == beam[BEAM_W-1:0] && !p5_before_commit) begin
+          changed_reg[beam] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  wire p5_changed = changed_reg[p5_beam];
+
   // Update the bits: a decision keeps each bit from its margin and clears the
   // margin, and an evaluation in stage 5 overrides the decision on its beam.
-  // A commit clears every margin and no check from before it sets one, so a
-  // beam makes at most one decision on its old parameters before its recheck.
+  // A commit clears every margin, and both bits of every beam written since
+  // the last commit, and no check from before the commit sets them again. A
+  // beam makes at most one decision on old parameters, and none on parameters
+  // that the commit replaced.
   always @(posedge clk) begin
     if (!rst_n) begin
       cir_ok_reg     <= {NUM_BEAMS{1'b0}};
@@ -570,7 +601,12 @@ module mtm_shape_beams #(
       pir_margin_reg <= {NUM_BEAMS{1'b0}};
     end else begin
       for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
-        if (p5_valid_reg && p5_beam == beam[BEAM_W-1:0]) begin
+        if (p5_valid_reg && p5_beam == beam[BEAM_W-1:0] && p5_before_commit && p5_changed) begin
+          cir_ok_reg[beam]     <= 1'b0;
+          pir_ok_reg[beam]     <= 1'b0;
+          cir_margin_reg[beam] <= 1'b0;
+          pir_margin_reg[beam] <= 1'b0;
+        end else if (p5_valid_reg && p5_beam == beam[BEAM_W-1:0]) begin
           cir_ok_reg[beam]     <= eval_decided ? eval_cir_margin : eval_cir_ok;
           pir_ok_reg[beam]     <= eval_decided ? eval_pir_margin : eval_pir_ok;
           cir_margin_reg[beam] <= (eval_decided || p5_before_commit) ? 1'b0 : eval_cir_margin;
@@ -582,9 +618,15 @@ module mtm_shape_beams #(
           pir_margin_reg[beam] <= 1'b0;
         end
       end
-      if (commit_pulse) begin
-        cir_margin_reg <= {NUM_BEAMS{1'b0}};
-        pir_margin_reg <= {NUM_BEAMS{1'b0}};
+      for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
+        if (commit_pulse) begin
+          cir_margin_reg[beam] <= 1'b0;
+          pir_margin_reg[beam] <= 1'b0;
+          if (written_reg[beam]) begin
+            cir_ok_reg[beam] <= 1'b0;
+            pir_ok_reg[beam] <= 1'b0;
+          end
+        end
       end
     end
   end

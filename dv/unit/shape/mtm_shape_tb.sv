@@ -21,6 +21,8 @@ module mtm_shape_tb #(
   localparam int LATE_LINK = 8;
   // Checks paused after a commit, while the sweep brings the bits to the new bank
   localparam int COMMIT_SETTLE = 2500;
+  // Cycles after a commit in which a beam bit may still reflect the old bank
+  localparam int BEAM_SETTLE = 3;
   // Tokens of slack for a grant, because charges reach the buckets a few cycles late
   localparam longint SLACK = 2048 * ONE;
   // Cycles within which a charge reaches its bucket, while no commit is pending
@@ -158,6 +160,7 @@ module mtm_shape_tb #(
   int queue_grant_age[NQ];
   int link_grant_age;
   longint settle_until;
+  longint beam_settle_until;
   int longest_beam_wait;
   int longest_queue_wait;
 
@@ -219,6 +222,7 @@ module mtm_shape_tb #(
     recent_valid[0] = 0;
     recent_valid[1] = 0;
     settle_until = 0;
+    beam_settle_until = 0;
   endtask
 
   // Step the model by one cycle with the inputs that the DUT took in it
@@ -280,6 +284,7 @@ module mtm_shape_tb #(
       link_rate[active] = link_rate[1-active];
       link_depth[active] = link_depth[1-active];
       settle_until = cycle + COMMIT_SETTLE;
+      beam_settle_until = cycle + BEAM_SETTLE;
     end
   endtask
 
@@ -287,6 +292,7 @@ module mtm_shape_tb #(
   // whose bucket has covered its demand for long enough must be set
   task automatic check_bits();
     bit settled = cycle >= settle_until;
+    bit beam_settled = cycle >= beam_settle_until;
     int due[NB];
     longint queue_due[NQ];
     int link_due = link_committed;
@@ -302,7 +308,7 @@ module mtm_shape_tb #(
     end
 
     for (int b = 0; b < NB; b++) begin
-      if (settled && sh_cir_ok[b] && (cir_rate[active][b] == 0 ||
+      if (beam_settled && sh_cir_ok[b] && (cir_rate[active][b] == 0 ||
                                        cir_tokens[b] < longint'(due[b]) * ONE)) begin
         fail($sformatf(
              "beam %0d CIR bit set with %0d bytes of tokens against %0d committed",
@@ -311,7 +317,7 @@ module mtm_shape_tb #(
              due[b]
              ));
       end
-      if (settled && sh_pir_ok[b] && (pir_rate[active][b] == 0 ||
+      if (beam_settled && sh_pir_ok[b] && (pir_rate[active][b] == 0 ||
                                        pir_tokens[b] < longint'(due[b]) * ONE)) begin
         fail($sformatf(
              "beam %0d PIR bit set with %0d bytes of tokens against %0d committed",
@@ -1146,6 +1152,7 @@ module mtm_shape_tb #(
       fail($sformatf("command during initialization returned %0d", host_code));
     while (!init_done) @(posedge clk);
     settle_until = cycle + 2 * COMMIT_SETTLE;
+    beam_settle_until = settle_until;
     $display("one queue decided every 6 cycles");
     back_to_back($urandom_range(0, NQ - 1));
     repeat (2 * COMMIT_SETTLE) tick();
@@ -1219,6 +1226,7 @@ module mtm_shape_tb #(
       if (host_code != RC_BUSY) fail($sformatf("command after reset returned %0d", host_code));
       while (!init_done) @(negedge clk);
       settle_until = cycle + 2 * COMMIT_SETTLE;
+      beam_settle_until = settle_until;
       repeat (2 * COMMIT_SETTLE) tick();
       run_traffic(5000, 40);
       drain();
