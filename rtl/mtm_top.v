@@ -424,6 +424,11 @@ module mtm_top #(
   wire [ LEN_W-1:0] sc_length;
   wire [ LEN_W-1:0] sc_sent;
 
+  // Charge slots returned by the shaper, left for deq to count
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`MTM_CHARGE_FREE_W-1:0] ch_free_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign all_init_done = intake_init_done & admit_init_done & alloc_init_done &
                          enq_init_done & qman_init_done & sched_init_done &
                          shape_init_done;
@@ -874,21 +879,6 @@ module mtm_top #(
       .host_rsp_data  (sched_host_rsp_data)
   );
 
-  // Return each charge slot in the cycle after its close, until the shaper drives
-  // ch_free_count from its charge FIFO
-  reg  [`MTM_CHARGE_FREE_W-1:0] charge_return_reg;
-  wire [`MTM_CHARGE_FREE_W-1:0] ch_free_count = charge_return_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || dp_rst) begin
-      charge_return_reg <= {`MTM_CHARGE_FREE_W{1'b0}};
-    end else begin
-      charge_return_reg <= {
-        {(`MTM_CHARGE_FREE_W - 1) {1'b0}}, sc_valid && (sc_sent != {LEN_W{1'b0}})
-      };
-    end
-  end
-
   mtm_deq #(
       .QUEUE_W    (QUEUE_W),
       .BEAM_W     (BEAM_W),
@@ -993,6 +983,7 @@ module mtm_top #(
       .sc_beam       (sc_beam),
       .sc_length     (sc_length),
       .sc_sent       (sc_sent),
+      .ch_free_count (ch_free_count),
       .commit_pulse  (commit_pulse),
       .shadow_busy   (shape_shadow_busy),
       .host_req_valid(shape_host_req_valid),
