@@ -1029,6 +1029,12 @@ module mtm_deq_tb;
       end
       $display("mtm_deq_tb: idle after %0d cycles, %0d beats after the stop", wait_cycles,
                rx_after_stop);
+      @(negedge clk);
+      if (u_dut.u_output.event_free_reg + ev_free + event_held != EVENT_SLOTS) begin
+        $error("%0d event slots free and %0d events held at idle, of %0d",
+               u_dut.u_output.event_free_reg + ev_free, event_held, EVENT_SLOTS);
+        errors = errors + 1;
+      end
       dp_rst <= 1'b1;
       @(posedge clk);
       dp_rst  <= 1'b0;
