@@ -222,20 +222,32 @@ module mtm_enq #(
   );
 
   // Count free event slots of the statistics unit. It keeps its FIFOs through dp_rst, so
-  // only rst_n starts the count again.
+  // only rst_n starts the count again. A slot leaves the count when its event is sent,
+  // and is promised from the start of the abandon or decrement until then. dp_rst can
+  // clear a decrement that qman handed over after the controller saw idle, and then
+  // drops the promise instead of losing the slot.
   localparam EVENT_COUNT_W = $clog2(EVENT_SLOTS + 1);
   localparam [EVENT_COUNT_W-1:0] EVENT_SLOT_COUNT = EVENT_SLOTS;
 
   reg  [EVENT_COUNT_W-1:0] ev_slots_reg;
+  reg  [              1:0] ev_promised_reg;
   wire                     ev_slot_take;
-  wire                     ev_slot_ok = (ev_slots_reg != {EVENT_COUNT_W{1'b0}});
+  wire                     ev_slot_ok = (ev_slots_reg > {{(EVENT_COUNT_W - 2) {1'b0}}, ev_promised_reg});
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ev_slots_reg <= EVENT_SLOT_COUNT;
     end else begin
-      ev_slots_reg <= ev_slots_reg - {{(EVENT_COUNT_W - 1) {1'b0}}, ev_slot_take} +
+      ev_slots_reg <= ev_slots_reg - {{(EVENT_COUNT_W - 1) {1'b0}}, ev_valid} +
           {{(EVENT_COUNT_W - 1) {1'b0}}, ev_free};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!engine_rst_n) begin
+      ev_promised_reg <= 2'd0;
+    end else begin
+      ev_promised_reg <= ev_promised_reg + {1'b0, ev_slot_take} - {1'b0, ev_valid};
     end
   end
 

@@ -285,9 +285,13 @@ Event slots
 enq sends its drop events (each copy of an abandoned packet, and each decrement from
 ``qd_*``) to a 16-entry FIFO in the statistics unit that cannot refuse one. enq keeps
 a count of free slots in that FIFO, set to 16 by ``rst_n`` alone because the FIFO
-keeps its events through a soft reset. An abandoned copy and a ``qd_*`` decrement
-are started only while the count is above zero and take one slot. Each ``ev_free``
-pulse gives one back. A ``dd_*`` decrement raises no event and needs no slot.
+keeps its events through a soft reset. A slot leaves the count when its event is
+sent, and each ``ev_free`` pulse gives one back. An abandoned copy and a ``qd_*``
+decrement are started only while the count is above the slots already promised to
+events that have started and are not yet sent (at most two). ``dp_rst`` clears the
+promises, because the controller can pulse it two cycles after it saw ``idle``, and
+a decrement that qman hands over in between is then cleared without its event. A
+``dd_*`` decrement raises no event and needs no slot.
 
 Errors
 ------

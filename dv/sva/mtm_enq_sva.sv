@@ -70,6 +70,7 @@ module mtm_enq_sva #(
     input wire               ev_valid,
     input wire               ev_free,
     input wire [        4:0] ev_slots,
+    input wire [        1:0] ev_promised,
     input wire               ev_slot_take,
     input wire               enqueue_blocked,
     input wire [        5:0] writer_outstanding,
@@ -255,7 +256,9 @@ module mtm_enq_sva #(
   event_slots_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) ev_slots <= 5'd16);
   event_slot_held :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_slot_take |-> ev_slots != 5'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) ev_slot_take |-> ev_slots > ev_promised);
+  event_slot_promised :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_valid |-> ev_slots != 5'd0);
 
   // Keep releases well formed
   release_has_copy :
@@ -301,6 +304,7 @@ bind mtm_enq mtm_enq_sva #(
     .list_write(u_records.list_access_write),
     .list_data_ok(u_records.ram_data == u_records.link_data),
     .ev_slots(ev_slots_reg),
+    .ev_promised(ev_promised_reg),
     .enqueue_blocked(u_records.enqueue_busy_reg && !u_records.enqueue_wait_reg &&
         !u_records.enqueue_show),
     .*

@@ -1032,6 +1032,10 @@ module mtm_enq_tb #(
                      release_expect.size(), chain_expect.size()));
     end
     if (!idle) fail($sformatf("%s: idle low after the traffic drained", where));
+    if (dut.ev_slots_reg + ev_free + event_held != 16) begin
+      fail($sformatf("%s: %0d event slots free and %0d events held, of 16", where,
+                     dut.ev_slots_reg + ev_free, event_held));
+    end
     if (drops_seen != drops_expected) begin
       fail($sformatf("%s: %0d drops, expected %0d", where, drops_seen, drops_expected));
     end
