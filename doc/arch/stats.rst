@@ -93,7 +93,8 @@ enforces, or its source waits for a slot before it starts the event.
        abandoned copies
      - 16
      - 14
-     - enq holds 16 slots and takes one before each event (``enq_ev_free``)
+     - enq counts 16 slots and starts an event only with a free one
+       (``enq_ev_free``)
    * - qman
      - ENQ and ENQ_MARKED of each copy linked
      - 16
@@ -105,15 +106,16 @@ enforces, or its source waits for a slot before it starts the event.
      - SENT, age and error drops
      - 16
      - 27
-     - deq holds 16 slots and takes one before each event (``deq_ev_free``)
+     - deq counts 16 slots and starts an event only with a free one
+       (``deq_ev_free``)
 
 An event is issued to both pipelines in every other cycle, so each RAM sees its
 reads in even cycles and its writes in odd cycles. intake and admit are served
 first, and enq, qman and deq share the remaining slots round robin.
 
 The bound of intake and admit holds as follows. Issue stops only for a snapshot,
-which starts when every FIFO holds at most one event and stops issue for at most 24
-cycles, and for a buffer read, which takes a single slot. In 24 cycles intake and
+which starts when the intake and admit FIFOs hold at most one event each and stops
+issue for at most 24 cycles, and for a buffer read, which takes a single slot. In 24 cycles intake and
 admit add at most 5 events, so together they hold at most 7. Afterwards they are
 served at one event in 2 cycles against at most one arrival in 6, so the backlog
 only falls.
@@ -156,7 +158,8 @@ was settled before the queues are cleared. The sources meet it as follows:
 
 Only a flush still removing copies when ``dp_rst`` comes loses the removals that
 qman makes in the last cycles before it, and the specification leaves that split
-free.
+free. enq then drops the slot it had promised to such a decrement, so no slot is
+lost.
 
 Pipeline
 --------
