@@ -277,7 +277,8 @@ commands, its releases or its chain return. Decrements are
 still served while ``dp_stop`` is high, and ``idle`` also stays low while
 ``qd_valid`` is high and for 7 cycles after the last enqueue command was taken. qman
 answers a refused command on ``qd_*`` within that time, so every copy that qman
-refused or flushed before the soft reset has its drop counted before ``dp_rst``.
+refused, or removed in a flush that has finished, has its drop counted before
+``dp_rst``.
 
 Event slots
 -----------
