@@ -284,7 +284,19 @@ Statistics events (units to stats)
 
 Each source has one event bus with no ready: ``ev_valid``, ``ev_kind`` (ENQ,
 ENQ_MARKED, SENT, DROP), ``ev_reason`` (for DROP), ``ev_queue``, ``ev_color`` and
-``ev_length``, at most one event per cycle. Every copy gives exactly one event where
+``ev_length``, at most one event per cycle. stats keeps one FIFO for each source, and
+no event may find its FIFO full. intake and admit stay below their FIFO depth by
+their decision rate alone. The other three wait for room:
+
+* enq and deq each count 16 event slots, kept through ``dp_rst``. A source takes a
+  slot for every event it sends and starts an event only with a free slot (deq
+  presents a copy's first beat only then). stats pulses ``enq_ev_free`` or
+  ``deq_ev_free`` (from a flop) once for every event of that source that leaves its
+  FIFO.
+* qman's events follow enq's enqueue commands, so enq presents a new command only
+  while ``qman_ev_room`` is high. stats drives it from a flop, high while qman's FIFO
+  holds 12 events or fewer. This relies on qman taking a command at most every other
+  cycle and giving its event no later than 5 cycles after it. Every copy gives exactly one event where
 it is linked and one where it leaves, and every packet dropped before it has copies
 gives one.
 
