@@ -25,6 +25,8 @@ module mtm_shape #(
     input wire [`MTM_LEN_W-1:0] sc_length,
     input wire [`MTM_LEN_W-1:0] sc_sent,
 
+    output wire [`MTM_CHARGE_FREE_W-1:0] ch_free_count,
+
     input  wire commit_pulse,
     output wire shadow_busy,
 
@@ -169,7 +171,8 @@ module mtm_shape #(
   wire [TOKEN_W-1:0] beam_data;
   wire [TOKEN_W-1:0] queue_data;
 
-  wire idle = !pend_beam_reg && !pend_queue_reg;
+  wire answer_pending;
+  wire idle = !pend_beam_reg && !pend_queue_reg && !answer_pending;
   assign host_req_ready = idle;
   wire take = host_req_valid && idle;
   wire to_engine = request_code == `MTM_RC_OK && !table_link;
@@ -301,28 +304,65 @@ module mtm_shape #(
   wire link_over = true_high_negative || (true_high_zero && low_small && low_below);
 
   // Take the refill off the room and add the charge, and for a commit the
-  // change of depth
-  wire [ROOM_LOW_W:0] change_low = commit_pulse ? link_change_low_reg : {(ROOM_LOW_W + 1) {1'b0}};
-  wire [ROOM_HIGH_W-1:0] change_high = commit_pulse ? link_change_high_reg : {ROOM_HIGH_W{1'b0}};
-  wire [LOW_SUM_W-1:0] low_base = link_over ? {LOW_SUM_W{1'b0}} :
-      {{(LOW_SUM_W - ROOM_LOW_W) {1'b0}}, link_low_reg};
-  wire [LOW_SUM_W-1:0] low_refill = link_over ? {LOW_SUM_W{1'b0}} :
-      ~{{(LOW_SUM_W - RATE_W + FRAC) {1'b0}}, link_rate_reg[RATE_W-1:FRAC]};
+  // change of depth. Every outcome of the cap and the commit is summed in
+  // parallel and the two only select, because both arrive too late to feed
+  // the adders.
+  wire [LOW_SUM_W-1:0] low_room = {{(LOW_SUM_W - ROOM_LOW_W) {1'b0}}, link_low_reg};
+  wire [LOW_SUM_W-1:0] low_refill = ~{{(LOW_SUM_W - RATE_W + FRAC) {1'b0}}, link_rate_reg[RATE_W-1:FRAC]};
   wire [LOW_SUM_W-1:0] low_charge = {{(LOW_SUM_W - LEN_W) {1'b0}}, link_charge};
-  wire [LOW_SUM_W-1:0] low_change = {{(LOW_SUM_W - ROOM_LOW_W - 1) {change_low[ROOM_LOW_W]}}, change_low};
-  wire low_carry_in = !link_over && !link_carry;
-  wire [LOW_SUM_W-1:0] low_sum = low_base + low_refill + low_charge + low_change +
-      {{(LOW_SUM_W - 1) {1'b0}}, low_carry_in};
-  wire [ROOM_HIGH_W-1:0] high_base = link_over ? {ROOM_HIGH_W{1'b0}} :
-      link_high_reg + {{(ROOM_HIGH_W - PENDING_W) {link_pending_reg[PENDING_W-1]}}, link_pending_reg};
-  wire [ROOM_HIGH_W-1:0] high_next = high_base + change_high;
+  wire [LOW_SUM_W-1:0] low_change = {
+    {(LOW_SUM_W - ROOM_LOW_W - 1) {link_change_low_reg[ROOM_LOW_W]}}, link_change_low_reg
+  };
+  wire [LOW_SUM_W-1:0] low_open = low_room + low_refill + low_charge +
+      {{(LOW_SUM_W - 1) {1'b0}}, !link_carry};
+  wire [LOW_SUM_W-1:0] low_open_change = low_open + low_change;
+  wire [LOW_SUM_W-1:0] low_capped_change = low_charge + low_change;
+  reg [LOW_SUM_W-1:0] low_sum;
+
+  always @(*) begin
+    case ({
+      link_over, commit_pulse
+    })
+      2'b00:   low_sum = low_open;
+      2'b01:   low_sum = low_open_change;
+      2'b10:   low_sum = low_charge;
+      default: low_sum = low_capped_change;
+    endcase
+  end
+
+  wire [ROOM_HIGH_W-1:0] high_open = link_high_reg +
+      {{(ROOM_HIGH_W - PENDING_W) {link_pending_reg[PENDING_W-1]}}, link_pending_reg};
+  wire [ROOM_HIGH_W-1:0] high_open_change = high_open + link_change_high_reg;
+  reg [ROOM_HIGH_W-1:0] high_next;
+
+  always @(*) begin
+    case ({
+      link_over, commit_pulse
+    })
+      2'b00:   high_next = high_open;
+      2'b01:   high_next = high_open_change;
+      2'b10:   high_next = {ROOM_HIGH_W{1'b0}};
+      default: high_next = link_change_high_reg;
+    endcase
+  end
 
   // Fraction and step, with the new rate from a commit on
-  wire [FRAC-1:0] link_fraction_next = link_over ? {FRAC{1'b0}} : link_fraction_sum_reg[FRAC-1:0];
-  wire [FRAC:0] link_sum_active = {1'b0, link_fraction_next} + {1'b0, link_rate_reg[FRAC-1:0]};
-  wire [FRAC:0] link_sum_shadow = {1'b0, link_fraction_next} +
+  wire [FRAC:0] link_sum_active = {1'b0, link_fraction_sum_reg[FRAC-1:0]} +
+      {1'b0, link_rate_reg[FRAC-1:0]};
+  wire [FRAC:0] link_sum_shadow = {1'b0, link_fraction_sum_reg[FRAC-1:0]} +
       {1'b0, link_shadow_rate_reg[FRAC-1:0]};
-  wire [FRAC:0] link_sum_next = commit_pulse ? link_sum_shadow : link_sum_active;
+  reg [FRAC:0] link_sum_next;
+
+  always @(*) begin
+    case ({
+      link_over, commit_pulse
+    })
+      2'b00:   link_sum_next = link_sum_active;
+      2'b01:   link_sum_next = link_sum_shadow;
+      2'b10:   link_sum_next = {1'b0, link_rate_reg[FRAC-1:0]};
+      default: link_sum_next = {1'b0, link_shadow_rate_reg[FRAC-1:0]};
+    endcase
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -421,6 +461,7 @@ module mtm_shape #(
       .sc_beam      (sc_beam_reg),
       .sc_length    (sc_length_reg),
       .sc_sent      (sc_sent_reg),
+      .free_count   (ch_free_count),
       .host_valid   (pend_beam_reg),
       .host_ready   (beam_ready),
       .host_kind    (pend_kind_reg),
@@ -500,8 +541,28 @@ module mtm_shape #(
   wire signed [TOKEN_W-1:0] answer_data = quick_valid_reg ? quick_data_reg :
       engine_busy ? {TOKEN_W{1'b0}} : engine_data;
 
-  assign host_rsp_valid = quick_valid_reg || beam_done || queue_done;
-  assign host_rsp_code  = quick_valid_reg ? quick_code_reg : engine_code;
-  assign host_rsp_data  = {{(64 - TOKEN_W) {answer_data[TOKEN_W-1]}}, answer_data};
+  // Register the answer, because the engine's data comes straight from a RAM
+  reg rsp_valid_reg;
+  reg [RC_W-1:0] rsp_code_reg;
+  reg signed [TOKEN_W-1:0] rsp_data_reg;
+
+  assign answer_pending = quick_valid_reg || beam_done || queue_done;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid_reg <= 1'b0;
+    end else begin
+      rsp_valid_reg <= answer_pending;
+    end
+  end
+
+  always @(posedge clk) begin
+    rsp_code_reg <= quick_valid_reg ? quick_code_reg : engine_code;
+    rsp_data_reg <= answer_data;
+  end
+
+  assign host_rsp_valid = rsp_valid_reg;
+  assign host_rsp_code  = rsp_code_reg;
+  assign host_rsp_data  = {{(64 - TOKEN_W) {rsp_data_reg[TOKEN_W-1]}}, rsp_data_reg};
 
 endmodule
