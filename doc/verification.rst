@@ -457,7 +457,30 @@ Checks
    * - ``irq_race``
      - Ordered by the clear's offset from the first beat, the bits read back are ones
        then zeros, with both present, so that the sweep crossed the event and no
-       clear after a miss set the bit again.
+       clear after a miss set the bit again. Every trial shows a rise of ``irq``, the
+       last one is the clear taken 2 cycles after the first beat, which meets the
+       event, and the first zero is the clear taken a cycle later.
+   * - ``fatal <n>``
+     - Soft reset ``n`` broke the buffer list. From its end to the next soft reset no
+       first beat is taken on ``s_axis``, a packet that waited is taken as soon as
+       that reset ends, and the error log read back begins with the fatal entry of
+       RAM 0, the audit mismatch and the scrub's uncorrectable word 0 of RAM 0, in
+       this order.
+   * - ``errlog_words <ram> <kind> <n> ...``
+     - The error log read back holds entries of each RAM and kind for exactly ``n``
+       distinct words, and no other entry
+   * - ``fatal_traffic <line>``
+     - The poll on that line of ``host.txt`` saw ``FATAL``. From then to the next soft
+       reset no first beat is taken, every packet admitted before it leaves whole
+       before that reset, and a packet that waited is taken as soon as the reset ends.
+   * - ``audit_held <n>``
+     - The ``n``-th audit report of the run shows ``AUDIT_HELD`` equal to the
+       buffers kept by the quarantined copies in the model and by the packets of
+       ``kept`` lines, and its free count plus ``AUDIT_HELD`` is 32,768. A run with
+       no such copy fails.
+   * - ``kept <packet>``
+     - A decrement meets the packet's bad record, which keeps the packet's buffers
+       until a soft reset (read by ``audit_held``)
    * - ``wred <queue> <color>``
      - Of the copies of that queue and color that drew, the share selected (dropped
        or marked) lies within four standard deviations plus one of the sum of their
@@ -640,9 +663,10 @@ outcome of each copy, as a range where the outcome is left open. A copy aborted 
 read error or by an uncorrectable word counts as a drop with reason error. The
 ``MARKED`` counter is 0 until the model has WRED. ``dv/model/integ.py`` gives the
 copies of a quarantined queue their outcomes (the ``quarantine`` line of
-``checks.txt``) and checks the interrupt clear sweep. The model also takes every
-copy that waited for 1,024 ticks or more as aged, because the scrub marks a record
-aged before its time field wraps.
+``checks.txt``), counts the buffers that those copies keep, and checks the interrupt
+clear sweep, the error log and the behaviour after ``FATAL``. The model also takes
+every copy that waited for 1,024 ticks or more as aged, because the scrub marks a
+record aged before its time field wraps.
 
 ``dv/tests/gen_integ.py`` writes these scenarios, in the format of the others. Any
 test can end with a leak audit by adding ``+audit`` to its line in
@@ -660,10 +684,10 @@ Where the specification leaves a point open, the scenarios assume this:
 * The scrub needs at most 2,000,000 cycles to reach every word, and a word that it
   corrected is never counted again. A copy held in the block keeps its words, so the
   scrub, not the datapath, finds the single-bit errors of ``integ_single``.
-* The buffers of a quarantined queue count as held, so the double-bit scenarios
-  require an audit of the free count that ``FREE_BUFFERS`` shows and no mismatch.
-  They give no fixed ``AUDIT_HELD``, because it depends on which copies behind the
-  bad one were still sent.
+* The buffers of a quarantined queue count as held, one record's worth (its length
+  in 256-byte buffers) for every copy that was queued before the release and did not
+  leave whole. The model learns from ``out.txt`` which copies behind the bad one were
+  still sent, so the double-bit scenarios check ``AUDIT_HELD`` against that count.
 * The ports do not show when the scheduler chose a copy, so the model cannot tell
   whether a copy queued behind the bad one was chosen before the quarantine flag was
   set. It accepts such a copy as sent or as kept, in queue order, and does not bound
@@ -678,15 +702,29 @@ Where the specification leaves a point open, the scenarios assume this:
   the ``softrst`` poll, up to 16 cycles after ``RESETTING`` clears. The integrity
   unit test makes the access in the first cycle.
 * The ``irq`` output may follow ``IRQ_STATUS`` and ``IRQ_ENABLE`` two cycles late.
-* The host cannot place a clear exactly in the cycle of an event, because neither
-  the event's latency nor the register write's is specified. ``irq_race`` therefore
-  sweeps the clear in one-cycle steps from 15 cycles before the first beat of a
-  metadata-error packet to 26 after it, so that one trial meets the event's cycle,
-  and requires a consistent result. A design in which the clear wins looks the same
-  as one whose event comes a cycle later.
-* ``FATAL`` is not tested, because which link word of a free list a splice writes
-  first is not specified. ``ECC_INJECT`` names only the next datapath write to a RAM,
-  and the specification does not say where the free lists are kept.
+* The ports cannot place two uncorrectable words in given cycles, so
+  ``integ_quarantine_six`` makes its reads and decrements meet their words as close
+  together as the host can. The six reads follow one ``xoff`` write, one decision
+  apart, and the flush commands behind it bring the decrements among them, under
+  16 Mpps of other traffic that keeps the queue manager busy.
+  ``integ_quarantine_sweep`` moves a flush in 2-cycle steps across the release of
+  another beam instead, so that the read and the decrement meet their words at a
+  range of offsets around each other. The ports do not show whether a trial puts
+  them in consecutive cycles.
+* A flushed queue whose bad record a decrement meets reads ``FLAGS`` 3 (flush and
+  quarantine), and 2 after ``RESUME``. The flushed copy counts as a flush drop, and
+  its record, left in place, keeps its buffers, which ``AUDIT_HELD`` counts.
+* Joining a returned chain of two or more buffers to the buffer list writes the word
+  of the list's tail, and that write takes an armed injection. Later chains are
+  joined behind it, so the list reaches the bad word once it has handed out the
+  buffers that were free ahead of it. ``fatal_traffic`` relies on both, and it fails
+  when ``ECC_INJECT`` stays armed or ``FATAL`` is not seen. Records taken one after
+  the other in a fresh block are read by the scrub a few words apart in
+  ``errlog_close``, and the test passes, only less sharply, when they are not.
+* An aborted copy's decrement may meet its bad record again, and the block reports
+  a word again once four other words have been reported since. The log of
+  ``integ_quarantine_six`` may therefore hold a word more than once, and the check
+  counts distinct words.
 
 Unit tests
 ----------
@@ -927,7 +965,13 @@ model section.
        model's totals.
    * - ``irq_basic``
      - INIT_DONE, META_ERROR and CMD_DONE raised, masked, cleared and raised again,
-       and a clear of META_ERROR swept across the event (see Interrupts below)
+       and a clear of META_ERROR swept across the event in 88 trials with the source
+       enabled in ``IRQ_ENABLE``. Because the host's handshake delays are random, the
+       sweep passes the middle four times. A trial whose clear comes after the event
+       still shows ``irq`` rise, and a clear that won in the event's own cycle would
+       leave a trial with no rise, so the sweep tells that clear from an event a cycle
+       later. A clear in the event's own cycle must leave the bit set. It runs with
+       seeds 1 and 2, which draw different handshake delays.
    * - ``irq_sources``
      - SNAPSHOT and COMMIT raised, masked, cleared and raised again
    * - ``integ_single``
@@ -939,7 +983,8 @@ model section.
      - A double-bit error in a queued packet's word, twice, on two queues (DR-6). The
        queue is quarantined, its copies stay and its arrivals are dropped with reason
        error, the log, ECC_DOUBLE, ERRLOG and QUARANTINE are raised, and the audit
-       counts the free buffers that FREE_BUFFERS shows, without a mismatch. A copy
+       counts the free buffers that FREE_BUFFERS shows, without a mismatch, and holds
+       the buffers of the kept copies in ``AUDIT_HELD``. A copy
        that meets a bad link word after its first beat ends with the error flag.
        Other queues, one of them on the same beam, are unaffected, and a soft reset
        frees every buffer.
@@ -952,7 +997,38 @@ model section.
      - A double-bit error in the record of a class 0 packet quarantines the queue while
        copies are left in it. A class 1 backlog of 64-byte packets on the same beam
        then leaves at 9.8 Mpps or more, class 2 is served too, and the audit shows no
-       mismatch.
+       mismatch and the kept copies' buffers in ``AUDIT_HELD``.
+   * - ``integ_quarantine_six``
+     - Double-bit errors in the records of nine held queues. Six beams are released
+       in one write and the other three queues are flushed behind it, under 16 Mpps
+       of other traffic. Every queue is quarantined, the log holds an entry for each
+       of the nine words without an overflow, arrivals to the six are dropped with
+       reason error, the audit shows no mismatch and the kept buffers in
+       ``AUDIT_HELD``, and a soft reset ends it all.
+   * - ``integ_quarantine_sweep``
+     - Twelve trials, each with a bad record at the head of a held queue whose beam is
+       released and of another held queue flushed 0 to 22 cycles later. Both queues
+       of every trial are quarantined, the log holds all 24 words without an overflow,
+       and ``AUDIT_HELD`` counts the kept buffers of both kinds. It runs with seeds 1
+       and 2.
+   * - ``fatal_free_list``
+     - ``ECC_INJECT`` armed for two bits of the link RAM and then a soft reset, which
+       breaks the buffer list at its head. ``STATUS.FATAL`` reads 1 with
+       ``INIT_DONE``, FATAL is raised and drives ``irq``, ``FREE_BUFFERS`` reads 1,
+       the audit reports 1 free, 0 held and a mismatch, and the log holds the fatal,
+       audit and scrub entries in order. Packets offered meanwhile wait, a table
+       write and read work, and a second soft reset clears ``FATAL``, after which
+       the waiting packets are carried and every buffer is free.
+   * - ``fatal_traffic``
+     - A held chain of two buffers is returned with ``ECC_INJECT`` armed, so the word
+       that joins it to the buffer list is bad. Two rounds of about 16,000 held
+       packets of 1 and 300 bytes take the list to that word. ``FATAL`` then stops
+       the input, the copies already queued are sent once their beams are released,
+       the audit reports the lost list with nothing held, and a soft reset recovers.
+   * - ``errlog_close``
+     - Single-bit errors in the records of four packets in a row and in two links of
+       one chain, in a fresh block, so the scrub meets them a few words apart. With
+       room in the log, each word gets its own entry and no overflow shows.
    * - ``dr7_age_wrap``
      - Packets held by XOFF for three and a half wraps of the arrival time are
        dropped for age, and a packet held for less than the limit is sent (DR-7)
@@ -961,8 +1037,9 @@ model section.
        in quiet windows while the audit runs, each followed by an access in the first
        cycle after it and a clean audit
    * - ``errlog_overflow``
-     - Twice 40 corrected errors fill the error log. ERRLOG_OVERFLOW and the overflow
-       flag are raised, masked and cleared, and reading the empty log clears the flag.
+     - Twice 40 corrected errors fill the error log, which holds 16 entries when the
+       overflow flag is set. ERRLOG_OVERFLOW and the overflow flag are raised, masked
+       and cleared, and reading the empty log clears the flag.
    * - ``mc_beams``
      - Multicast to 1, 2 and 32 beams mixed with unicast, then held 32-beam copies
        refused by a beam cap and by WRED. Usage and charged counts return to 0.
@@ -1022,6 +1099,13 @@ model section.
    * - ``police_mc``
      - Multicast through a policer that drops red: a red packet is one policed drop,
        and the policed color picks the WRED profile of each copy
+   * - ``police_stats``
+     - Green, yellow and red packets through a color-aware policer that passes red, a
+       color-aware one and a color-blind one that drop red, with multicast and
+       unpoliced packets among them. A WRED profile that drops red takes the red copies
+       that pass. Every counter of every queue and beam equals the model, a policed
+       multicast packet counts once in its TUSER queue, and the queues add up to the
+       global registers.
 
 
 Planned tests
