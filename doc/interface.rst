@@ -659,8 +659,9 @@ Error log
 The error log is a FIFO of 16 entries in the ``ERRLOG_DATA`` format: RAM (0 link,
 1 record, 2 entry, 3 audit), kind (0 corrected, 1 uncorrectable, 2 fatal, 3 audit
 mismatch) and word index (0 for fatal and audit entries). ``ERRLOG`` is raised for
-every entry written. Every event gets its own entry, and an entry is lost only when
-it finds the log full. It then sets the overflow flag and raises
+every entry written. Every event gets its own entry, apart from the repeats of an
+uncorrectable word described above, and an entry is lost only when it finds the log
+full. It then sets the overflow flag and raises
 ``ERRLOG_OVERFLOW``. Events of one cycle are logged in this order: fatal, audit,
 reader, queue manager, decrement, walk, then the scrub of the link, record and entry
 RAMs. When the log has room for only some of them, the first ones are kept.
@@ -999,8 +1000,45 @@ after the block has gone idle therefore holds every event.
    * - ``FLUSH``, ``RESUME`` or an operation above 5
      - BAD_OP
 
-The counters and both buffers are 0 after ``rst_n`` and keep their values through a
-soft reset.
+Soft reset and the counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The counters and both buffers are 0 after ``rst_n``. A soft reset keeps them, and the
+block counts every event of a copy whose outcome was settled before the queues are
+cleared (step 4 under Soft reset), even when the unit that reports the event is
+cleared before the count is made. A copy whose outcome was not settled by then is
+lost without a further count. The table gives the count of each copy by where it is
+when you write ``CTRL.SOFT_RESET``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Copy at the write
+     - Counted
+   * - Sent, dropped by its policer or at admission, or dropped for age or a read
+       error at the output
+     - As usual. The count may be made during the soft reset.
+   * - Linked and still in its queue, or chosen by the scheduler and not yet started
+       on ``m_axis``
+     - ``ENQ_PKTS`` when it was linked, and nothing more. The output starts no copy
+       and drops none after the write.
+   * - Being sent on ``m_axis`` and cut short in step 2
+     - Nothing more, unless a read error had already aborted it, in which case it
+       counts as an error drop as usual
+   * - Removed by a flush, or refused on arrival at a flushed or quarantined queue
+     - A drop with reason flush or error, also when the soft reset follows at once
+   * - In a packet whose first beat the writer has taken
+     - The packet is written in full. Each copy is linked and counts in
+       ``ENQ_PKTS``, or is dropped and counts as a drop, as in normal operation.
+   * - In a packet still in the input buffer
+     - Only the drops that its policer or admission had already decided. Which
+       packets are decided by then is free.
+
+A flush that is still removing copies when the queues are cleared stops there. The
+copies it has removed count as flush drops and the others are lost with the queue,
+so how many of its copies count is free. A flush whose queue was already empty when
+you write ``CTRL.SOFT_RESET`` (``QUEUE_STATE.PACKETS`` reads 0) counts in full.
 
 Requests that meet
 ------------------
@@ -1038,7 +1076,6 @@ Requests that meet
      - The command acts at one cycle ``h`` as described under Policers. Packets
        accepted up to the cycle of the ``IND_CMD`` write see the old values, and
        packets accepted after ``IND_RC`` bit 31 clears see the new ones.
-=======
    * - Snapshot of a queue or beam while its events arrive
      - Each event counts once, before or after the snapshot's instant, as set out
        under Statistics.
@@ -1471,8 +1508,11 @@ Reset and initialization
 
 The block has two resets: ``rst_n``, which resets everything, and the soft reset of
 ``CTRL.SOFT_RESET``, which resets the datapath alone. Both are synchronous to
-``clk``. In the tables below, cycle 0 is the first cycle in which ``rst_n`` is high
-again, or the first cycle in which ``STATUS.RESETTING`` reads 0 after a soft reset.
+``clk``. A status bit is set or clear in a cycle when the register holds that value
+in the cycle, and a read returns what the register holds in the cycle after its AR
+handshake. In the tables below, cycle 0 is the first cycle in which ``rst_n`` is
+high again, or the first cycle in which ``STATUS.RESETTING`` is clear after a soft
+reset.
 
 Hard reset
 ~~~~~~~~~~
@@ -1502,7 +1542,7 @@ the memory controller and the packet source and sink with the block.
      - Cut. The block takes the next beat after the reset as a first beat.
      - ``s_axis_tready`` is low in every cycle.
      - ``s_axis_tready`` is low until initialization is done, and can rise one
-       cycle before ``STATUS.INIT_DONE`` reads 1.
+       cycle before ``STATUS.INIT_DONE`` is set.
    * - ``m_axis``
      - Cut without TLAST. The sink must drop the partial packet.
      - ``m_axis_tvalid`` is low from the first clock edge that samples ``rst_n``
@@ -1540,7 +1580,8 @@ Registers, configuration fields of the tables (``RESERVED``, ``CAP``, ``QUANTUM`
 their values. ``AVERAGE`` returns to 0. ``STATUS.FATAL`` clears in step 4, and
 ``AUDIT_STATUS`` and ``AUDIT_HELD`` read 0 after it. Packets that were queued, and
 the copy cut short on ``m_axis`` in step 2, are lost without being counted as sent or
-as drops.
+as drops. What the per-queue and per-beam counters count across a soft reset is set
+out under Statistics.
 
 .. list-table::
    :header-rows: 1
