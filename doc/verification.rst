@@ -468,6 +468,9 @@ Checks
    * - ``most <counter> <value>``
      - A count of ``counters.txt`` is at most the value (for example
        ``tb_w_idle_cycles``, which holds the gaps on W).
+   * - ``closes <n>``
+     - At least n copies closed in the cycle after the copy before them, on another
+       beam
    * - ``least <counter> <value>``
      - A count of ``counters.txt`` is at least the value, so that a reset check had a
        cut packet, an open burst or a cut access to act on
@@ -581,7 +584,9 @@ Where the specification leaves a point open, the scenarios assume this:
   ``QUEUE_STATE.PACKETS`` read of 0 lies between the flush's return and the ``CTRL``
   write. A copy refused at a flushed queue counts as one when its admission bound
   (400 cycles after its first beat) ends before the write. Other copies in flight
-  may be lost or counted, as the specification leaves free.
+  may be lost or counted, as the specification leaves free. A packet whose first beat
+  came before the write may be linked and counted in ``ENQ_PKTS``, because it is
+  received in full.
 * Buffer counts are checked through ``FREE_BUFFERS``, ``USAGE`` and ``CHARGED``. The
   specification gives no register for records or entries, so ``mc_exhaust`` shows
   that every entry came back by admitting the full load of entries a second time.
@@ -945,15 +950,17 @@ model section.
        the register back at its reset value. A hardware reset that cuts a packet on
        ``s_axis`` and one on ``m_axis`` with bursts open, then ID, STATUS and a BUSY
        indirect command in the first cycles after it. A soft reset 40 cycles into a
-       packet of 1,200 bytes or more while a slow beam sends, one between two packets so that the next
-       first beat waits, and one of the idle block, each with a BUSY indirect command
-       during it and a table read as soon as it ends. The packet being received at
-       the write must be taken whole before the reset ends.
+       packet of 1,200 bytes or more while a slow beam sends, one between two packets
+       so that the next first beat waits, and one of the idle block, each with a BUSY
+       indirect command during it and a table read as soon as it ends. The packet
+       being received at the write must be taken whole before the reset ends.
    * - ``stats_flood``
      - 3,000 packets of 1 to 16 bytes, one in four multicast to 8 beams, wait behind
-       ``m_axis`` held at TREADY low on every beam. TREADY then rises for good, so the
-       one-beat copies close one per cycle on alternating beams. Every counter of
-       every queue and beam equals the model.
+       ``m_axis`` held at TREADY low on every beam. TREADY then rises, and falls for
+       120 cycles in every 180 until the block drains, so that each release closes
+       the copies that wait at the output one per cycle on alternating beams (1,693
+       such closes at seed 1). Every counter of every queue and beam equals the
+       model.
    * - ``stats_softrst``
      - A soft reset right after a flush of 1,500 one-beat copies has emptied its queue
        (``QUEUE_STATE.PACKETS`` reads 0), with copies of another queue of the beam

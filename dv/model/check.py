@@ -297,6 +297,16 @@ def measure_least(evaluation, words):
     return passed, "%s %s, at least %d" % (name, "missing" if value is None else value, floor)
 
 
+def measure_closes(evaluation, words):
+    """Copies that closed in the cycle after the copy before them, on another beam"""
+    floor = int(words[1])
+    lines = sorted(evaluation.logs.out, key=lambda line: line.last)
+    count = sum(1 for before, after in zip(lines, lines[1:])
+                if after.last == before.last + 1 and after.tdest != before.tdest)
+    return count >= floor, "%d copies closed a cycle after another beam's copy, at least %d" % (
+        count, floor)
+
+
 def compare_counters(evaluation, counters):
     differences = []
     for name, (low, high) in evaluation.expected_counters.items():
@@ -343,6 +353,8 @@ def run_checks(evaluation, differences):
                 value = evaluation.logs.counters.get(name.upper())
                 passed = value is not None and value <= limit
                 text = "%s %s, at most %d" % (name, "missing" if value is None else value, limit)
+            elif kind == "closes":
+                passed, text = measure_closes(evaluation, words)
             elif kind == "least":
                 passed, text = measure_least(evaluation, words)
             elif kind == "wred":

@@ -440,7 +440,7 @@ module tb_top;
     rst_n <= 1'b1;
     if (resets_fd != 0) $fwrite(resets_fd, "%0d %0d hard\n", start, now_cycle());
 
-    // The cut access must end without a response
+    // Check that the cut access got no response
     if (access_open) begin
       @(posedge clk);
       if (u_host.accesses != accesses)
@@ -449,9 +449,8 @@ module tb_top;
     end
   endtask
 
-  // Check the port outcomes of a hardware reset while rst_n is low. The AXI4-Lite
-  // slave must be quiet in every such cycle, the master outputs from the second one,
-  // after the first edge that samples rst_n low.
+  // Check the ports while rst_n is low. The master outputs are checked from the
+  // second cycle, because they fall at the first edge that samples rst_n low.
   always @(posedge clk) begin
     if (!rst_n && reset_check) begin
       reset_low_cycles <= reset_low_cycles + 1;
@@ -473,8 +472,8 @@ module tb_top;
 
   int unsigned soft_first_beats;
 
-  // After a soft reset checked with "ports", no m_axis beat and no memory request may
-  // come before the next first beat on s_axis
+  // Check for m_axis beats and memory requests between a soft reset and the next
+  // first beat
   bit soft_quiet;
 
   always @(posedge clk) begin
@@ -550,14 +549,13 @@ module tb_top;
     clear_read = u_host.read_cycle;
     if (ports && sop_count == first_beats) soft_quiet = 1'b1;
 
-    // The packet being received at the write must have been taken whole by now
+    // Check that the packet open at the write ended within the reset
     if (ports && in_packet && sop_cycle < set_read + 2)
       fail($sformatf("s_axis packet of first beat %0d still open when RESETTING read clear for cycle %0d",
                      sop_cycle, clear_read + 1));
 
-    // A first beat that waited through the reset is taken in the reset's last cycle
-    // plus one, which lies after the last read of RESETTING set and no later than the
-    // cycle that the first read of it clear returned
+    // Check that a first beat that waited is taken in cycle 0, which lies after the
+    // last read of RESETTING set and no later than the cycle the first clear read returned
     if (ports && poll_cycles == 1 && waiting && !status[`MTM_STATUS_FATAL]) begin
       repeat (4) @(posedge clk);
       if (sop_count == first_beats)

@@ -1084,8 +1084,9 @@ def reset_ports():
 
 def stats_flood():
     case = Case("stats_flood", "8,000 copies of 1 to 16 bytes over all 32 beams wait behind "
-                "a stalled m_axis and then close one per cycle once TREADY is released. Every "
-                "counter of every queue and beam equals the model.", 25)
+                "a stalled m_axis, which is then released and stalled again 400 times, so "
+                "that thousands of copies close one per cycle. Every counter of every queue "
+                "and beam equals the model.", 25)
     group = 7
     group_beams = (1, 5, 9, 13, 17, 21, 25, 29)
     mask = sum(1 << beam for beam in group_beams)
@@ -1102,11 +1103,20 @@ def stats_flood():
             case.packet((number % 32) << 3 | case.rng.randrange(8), length, color=number % 3)
     case.at(case.settled())
     case.cmd("tready", "*", 100)
+
+    # Stall and release the output again and again, so that each release closes the
+    # copies that deq holds ready one per cycle
+    for _ in range(400):
+        case.cmd("wait", 60)
+        case.cmd("tready", "*", 0)
+        case.cmd("wait", 120)
+        case.cmd("tready", "*", 100)
     case.cmd("drain")
     case.cmd("stats", "all")
     case.rd(FREE_BUFFERS, model.BUFFERS)
     case.cmd("end")
     case.check("stats", "all")
+    case.check("closes", 1000)
     return case
 
 
