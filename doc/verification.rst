@@ -958,9 +958,8 @@ model section.
      - 3,000 packets of 1 to 16 bytes, one in four multicast to 8 beams, wait behind
        ``m_axis`` held at TREADY low on every beam. TREADY then rises, and falls for
        120 cycles in every 180 until the block drains, so that each release closes
-       the copies that wait at the output one per cycle on alternating beams (1,693
-       such closes at seed 1). Every counter of every queue and beam equals the
-       model.
+       the copies that wait at the output one per cycle on alternating beams, at
+       least 1,000 of them. Every counter of every queue and beam equals the model.
    * - ``stats_softrst``
      - A soft reset right after a flush of 1,500 one-beat copies has emptied its queue
        (``QUEUE_STATE.PACKETS`` reads 0), with copies of another queue of the beam
