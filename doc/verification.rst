@@ -584,7 +584,9 @@ Where the specification leaves a point open, the scenarios assume this:
   ``QUEUE_STATE.PACKETS`` read of 0 lies between the flush's return and the ``CTRL``
   write. A copy refused at a flushed queue counts as one when its admission bound
   (400 cycles after its first beat) ends before the write. Other copies in flight
-  may be lost or counted, as the specification leaves free. A packet whose first beat
+  may be lost or counted, as the specification leaves free. A flush that no RESUME
+  has ended is ended by the next reset, which clears the queue state, so later
+  arrivals to its queue are admitted. A packet whose first beat
   came before the write may be linked and counted in ``ENQ_PKTS``, because it is
   received in full.
 * Buffer counts are checked through ``FREE_BUFFERS``, ``USAGE`` and ``CHARGED``. The
@@ -963,10 +965,12 @@ model section.
    * - ``stats_softrst``
      - A soft reset right after a flush of 1,500 one-beat copies has emptied its queue
        (``QUEUE_STATE.PACKETS`` reads 0), with copies of another queue of the beam
-       still held, and a second one 150 cycles after a burst of 300 packets refused at
-       a flushed queue. The flushed and refused copies count as flush drops, the held
-       ones only in ``ENQ_PKTS``, and every counter of every queue and beam equals
-       the model.
+       still held, a second one 150 cycles after a burst of 300 packets refused at a
+       flushed queue, and a third 10 cycles after TREADY rises on 600 waiting
+       one-beat copies, while they close one per cycle. The flushed and refused
+       copies count as flush drops, the sent ones as sent, the held and queued ones
+       only in ``ENQ_PKTS``, and every counter of every queue and beam equals the
+       model.
    * - ``rate_64``
      - 16 Mpps of 64-byte packets with 1 us reads and 10% stalls
    * - ``rate_128``, ``rate_129``, ``rate_256``, ``rate_1500``, ``rate_9216``, ``rate_mix``

@@ -980,11 +980,20 @@ class Evaluation:
                 self.latency.append((event.start, int(words[1]), int(words[2])))
         self.read_latency_floor = min(entry[1] for entry in self.latency)
 
-        # Pair each FLUSH with the RESUME that ends it
+        # Pair each FLUSH with the RESUME that ends it. A reset clears the queue state, so
+        # a flush still open at a reset ends with it.
         self.flush_windows = collections.defaultdict(list)
         for queue, entries in self.flushes.items():
             opened = None
-            for event, op in entries:
+            for event, op in entries + [(None, None)]:
+                if opened is not None:
+                    reset = self._reset_after(opened.end)
+                    ends = event.start if event is not None else NEVER
+                    if reset is not None and reset[0] < ends:
+                        self.flush_windows[queue].append((opened.start, opened.end) + reset)
+                        opened = None
+                if event is None:
+                    break
                 if op == OPS["FLUSH"] and opened is None:
                     opened = event
                 elif op == OPS["RESUME"] and opened is not None:
@@ -993,6 +1002,11 @@ class Evaluation:
                     opened = None
             if opened is not None:
                 self.flush_windows[queue].append((opened.start, opened.end, NEVER, NEVER))
+
+    def _reset_after(self, cycle):
+        """(start, end) of the first reset that starts after the cycle, or None"""
+        later = [(start, end) for start, end, _ in self.resets if start > cycle]
+        return min(later) if later else None
 
     def write_latency_at(self, cycle):
         value = DEFAULT_WRITE_LATENCY

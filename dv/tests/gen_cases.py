@@ -1122,9 +1122,10 @@ def stats_flood():
 
 def stats_softrst():
     case = Case("stats_softrst", "Soft resets right after a flush of 1,500 one-beat copies "
-                "ends and right after a burst refused at a flushed queue, with copies held on "
-                "the same beam. Flush drops count in full, held copies count only as enqueued, "
-                "and every counter of every queue and beam equals the model.", 26)
+                "ends, right after a burst refused at a flushed queue, and while one-beat "
+                "copies close one per cycle, with copies held on the same beam. Flush drops "
+                "and sent copies count in full, held copies count only as enqueued, and every "
+                "counter of every queue and beam equals the model.", 26)
     held = 6
     removed, kept = held << 3 | 2, held << 3 | 5
     refused = 11 << 3 | 3
@@ -1157,6 +1158,17 @@ def stats_softrst():
     case.at(case.clock + 150)
     case.cmd("softrst")
     case.xoff(0)
+
+    # One-beat copies closing one per cycle when the soft reset is written
+    case.cmd("tready", "*", 0)
+    case.pause(restart + 80000)
+    for number in range(600):
+        case.packet((number % 32) << 3 | case.rng.randrange(8), case.rng.randint(1, 16),
+                    idle=0, color=number % 3)
+    case.at(case.settled())
+    case.cmd("tready", "*", 100)
+    case.cmd("wait", 10)
+    case.cmd("softrst")
     case.cmd("drain")
     case.cmd("stats", "all")
     case.rd(FREE_BUFFERS, model.BUFFERS)
