@@ -1,5 +1,5 @@
 Malaga-TM interface specification
-==========================
+=================================
 Malaga-TM takes IP packets on a 128-bit AXI4-Stream slave, stores them in 256-byte
 buffers in external DRAM through an AXI4 master, queues them in 256 class queues
 and sends them on a 128-bit AXI4-Stream master to 32 beams. You configure it and

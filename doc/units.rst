@@ -315,7 +315,7 @@ gives one.
        ``qd_reason`` carries (flush or error) for each copy that qman dropped, sent
        when its decrement writes the record, whose color it then has
    * - qman
-     - ENQ or ENQ_MARKED per copy linked, in the cycle of ``count_valid``
+     - ENQ or ENQ_MARKED per copy linked
    * - deq
      - SENT per copy sent, DROP age and error
 
@@ -326,7 +326,7 @@ refuses, which only the record holds, so its drops reach stats through enq. The
 Counter events
 --------------
 
-``meta_error``, ``count_valid`` (one per copy linked into a queue), ``sent_valid``
-with ``sent_length`` (one per copy whose last beat left without error) and each
-unit's ``drop_valid``/``drop_reason`` (one per copy dropped, or per packet where the
-packet is dropped before copies exist) are pulses counted by ctrl.
+ctrl counts the global packet, byte and drop counters from the same event buses:
+qman's ``ev_valid`` (one per copy linked), deq's SENT events with their length, and
+the DROP events of intake, admit, enq and deq with their reasons. ``meta_error`` is a
+pulse from intake for every packet dropped for its metadata.

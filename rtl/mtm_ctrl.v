@@ -112,9 +112,7 @@ module mtm_ctrl #(
 
   // Release in VERSION, major in bits 15:8 and minor in bits 7:0. It reads 0.9 until
   // release 1.0 is declared, and then 0x0100.
-  localparam [`MTM_AXIL_ADDR_W-1:0] REG_VERSION = 12'h02C;
   localparam [31:0] VERSION_VALUE = 32'h0000_0009;
-
 
   // Write channel: hold AW and W until both are in
   reg                        aw_held_reg;
@@ -731,7 +729,7 @@ module mtm_ctrl #(
       `MTM_REG_IRQ_STATUS: read_word[IRQ_W-1:0] = irq_status_reg;
       `MTM_REG_IRQ_ENABLE: read_word[IRQ_W-1:0] = irq_enable_reg;
       `MTM_REG_FREE_BUFFERS: read_word[BUF_W:0] = free_buffers;
-      REG_VERSION: read_word = VERSION_VALUE;
+      `MTM_REG_VERSION: read_word = VERSION_VALUE;
       `MTM_REG_SENT_PKTS_LO: read_word = sent_pkts_lo;
       `MTM_REG_SENT_PKTS_HI: read_word = sent_pkts_hi;
       `MTM_REG_SENT_BYTES_LO: read_word = sent_bytes_lo;

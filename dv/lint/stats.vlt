@@ -16,9 +16,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_stats.v" -match "*'fifo_full_n'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_stats.v" -match "*'enq_count'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_stats.v" -match "*'deq_count'*"
 
-// The global counters count the statistics events, so the older count and drop pulses
-// of admit and qman, which their unit testbenches and checkers still read, stay open in
-// the top
-lint_off -rule PINCONNECTEMPTY -file "*rtl/mtm_top.v" -match "*'count_valid'*"
+// The global counters count the statistics events, so the older drop pulses of admit,
+// which its unit testbench and checker still read, stay open in the top
 lint_off -rule PINCONNECTEMPTY -file "*rtl/mtm_top.v" -match "*'drop_valid'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/mtm_top.v" -match "*'drop_reason'*"
