@@ -151,7 +151,6 @@ module mtm_shape_beams #(
   reg p4_owes_reg;
   reg p5_owes_reg;
   reg [OWED_W-1:0] p5_owed_reg;
-  reg p5_decided_reg;
 
   wire [BEAM_W-1:0] p2_beam = p2_stage_reg[ST_BEAM+:BEAM_W];
   wire [BEAM_W-1:0] p3_beam = p3_stage_reg[ST_BEAM+:BEAM_W];
@@ -520,16 +519,20 @@ module mtm_shape_beams #(
       .stale       (pir_stale)
   );
 
-  // Stage 5 takes the committed bytes as they stand in stage 4, less its own
-  // charge. A decision on the beam in stage 4 or 5 is not in that figure, so
-  // it takes the margin as for any decision.
+  // Stage 5 takes the committed bytes as they stand in stage 4, with a
+  // decision on the beam in that cycle and less its own charge. A decision in
+  // stage 5 is not in that figure, so it takes the margin as for any decision.
+  // The stage 4 decision is counted because a beam decided every six cycles
+  // can otherwise lock into a phase in which every check meets a decision and
+  // no margin is ever restored.
   wire dc_at_p4 = dc_valid && p4_valid_reg && dc_beam == p4_beam;
   wire dc_at_p5 = dc_valid && p5_valid_reg && dc_beam == p5_beam;
   wire [OWED_W-1:0] p4_owed = owed_reg[p4_beam*OWED_W+:OWED_W];
 
   always @(posedge clk) begin
-    p5_owed_reg    <= p4_owed - (p4_owes_reg ? {{(OWED_W - CHARGE_W) {1'b0}}, p4_charge} : {OWED_W{1'b0}});
-    p5_decided_reg <= dc_at_p4;
+    p5_owed_reg <= p4_owed +
+        (dc_at_p4 ? {{(OWED_W - LEN_W) {1'b0}}, dc_length} : {OWED_W{1'b0}}) -
+        (p4_owes_reg ? {{(OWED_W - CHARGE_W) {1'b0}}, p4_charge} : {OWED_W{1'b0}});
   end
 
   wire signed [INT_W-1:0] cir_whole = cir_tokens_next[TOKEN_W-1:FRAC];
@@ -540,7 +543,7 @@ module mtm_shape_beams #(
   wire eval_pir_ok = p5_pir_rate_ok && (pir_whole >= owed_whole);
   wire eval_cir_margin = p5_cir_rate_ok && (cir_whole >= owed_margin);
   wire eval_pir_margin = p5_pir_rate_ok && (pir_whole >= owed_margin);
-  wire eval_decided = p5_decided_reg || dc_at_p5;
+  wire eval_decided = dc_at_p5;
 
   // Mark the operations that read the parameters before the commit, which
   // stage 5 holds for four cycles after it
