@@ -230,10 +230,10 @@ module mtm_shape #(
       link_change_high_reg  <= {ROOM_HIGH_W{1'b0}};
     end else begin
       if (commit_pulse) begin
-        link_rate_reg         <= link_shadow_rate_reg;
-        link_depth_reg        <= link_shadow_depth_reg;
-        link_change_low_reg   <= {(ROOM_LOW_W + 1) {1'b0}};
-        link_change_high_reg  <= {ROOM_HIGH_W{1'b0}};
+        link_rate_reg        <= link_shadow_rate_reg;
+        link_depth_reg       <= link_shadow_depth_reg;
+        link_change_low_reg  <= {(ROOM_LOW_W + 1) {1'b0}};
+        link_change_high_reg <= {ROOM_HIGH_W{1'b0}};
       end
       if (link_write && host_req_field == `MTM_FLD_SHL_RATE) begin
         link_shadow_rate_reg <= host_value;
@@ -505,11 +505,9 @@ module mtm_shape #(
       .sync_busy    (queue_sync_busy)
   );
 
-  // Answer: at once for errors and the link, from the engine otherwise
-  reg quick_valid_reg;
-  reg [RC_W-1:0] quick_code_reg;
-  reg signed [TOKEN_W-1:0] quick_data_reg;
-
+  // Answer from a register: in the next cycle for errors and the link, and
+  // in the cycle after the engine's answer otherwise, because the engine's
+  // data comes straight from a RAM
   reg [TOKEN_W-1:0] link_read;
 
   always @(*) begin
@@ -520,45 +518,32 @@ module mtm_shape #(
     endcase
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      quick_valid_reg <= 1'b0;
-    end else begin
-      quick_valid_reg <= take && !to_engine;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (take) begin
-      quick_code_reg <= (link_access && !other_tokens && link_locked) ? `MTM_RC_BUSY : request_code;
-      quick_data_reg <= (link_access && op_read) ? link_read : {TOKEN_W{1'b0}};
-    end
-  end
-
+  wire quick = take && !to_engine;
+  wire [RC_W-1:0] quick_code = (link_access && !other_tokens && link_locked) ? `MTM_RC_BUSY :
+      request_code;
+  wire [TOKEN_W-1:0] quick_data = (link_access && op_read) ? link_read : {TOKEN_W{1'b0}};
   wire engine_busy = (beam_done && beam_busy) || (queue_done && queue_busy);
   wire [RC_W-1:0] engine_code = engine_busy ? `MTM_RC_BUSY : `MTM_RC_OK;
-  wire signed [TOKEN_W-1:0] engine_data = beam_done ? beam_data : queue_data;
-  wire signed [TOKEN_W-1:0] answer_data = quick_valid_reg ? quick_data_reg :
-      engine_busy ? {TOKEN_W{1'b0}} : engine_data;
+  wire [TOKEN_W-1:0] engine_data = engine_busy ? {TOKEN_W{1'b0}} :
+      beam_done ? beam_data : queue_data;
 
-  // Register the answer, because the engine's data comes straight from a RAM
   reg rsp_valid_reg;
   reg [RC_W-1:0] rsp_code_reg;
-  reg signed [TOKEN_W-1:0] rsp_data_reg;
+  reg [TOKEN_W-1:0] rsp_data_reg;
 
-  assign answer_pending = quick_valid_reg || beam_done || queue_done;
+  assign answer_pending = beam_done || queue_done;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rsp_valid_reg <= 1'b0;
     end else begin
-      rsp_valid_reg <= answer_pending;
+      rsp_valid_reg <= quick || answer_pending;
     end
   end
 
   always @(posedge clk) begin
-    rsp_code_reg <= quick_valid_reg ? quick_code_reg : engine_code;
-    rsp_data_reg <= answer_data;
+    rsp_code_reg <= quick ? quick_code : engine_code;
+    rsp_data_reg <= quick ? quick_data : engine_data;
   end
 
   assign host_rsp_valid = rsp_valid_reg;
