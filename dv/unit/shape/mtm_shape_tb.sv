@@ -1089,6 +1089,8 @@ module mtm_shape_tb #(
   // Step the model with what the DUT takes at each rising edge, and check the
   // bits in the middle of each cycle
   bit model_running = 0;
+  longint recheck_started = -1;
+  longint longest_recheck = 0;
 
   always @(posedge clk) begin
     if (model_running) begin
@@ -1096,6 +1098,14 @@ module mtm_shape_tb #(
                  int'(sc_length), int'(sc_sent), commit_pulse);
       if (commit_pulse) active = 1 - active;
       if (dut.u_beams.close_push && !dut.u_beams.charge_space) fail("charge FIFO overflow");
+
+      // Time the checks of the written beams after each commit
+      if (commit_pulse) begin
+        recheck_started = cycle;
+      end else if (recheck_started >= 0 && dut.u_beams.changed_reg == 0) begin
+        if (cycle - recheck_started > longest_recheck) longest_recheck = cycle - recheck_started;
+        recheck_started = -1;
+      end
     end
   end
 
@@ -1233,6 +1243,7 @@ module mtm_shape_tb #(
     end
 
     $display("longest synchronization after a commit: %0d cycles", longest_busy);
+    $display("longest check of the written beams after a commit: %0d cycles", longest_recheck);
     $display("longest wait for a due grant: beams %0d cycles, queues %0d cycles",
              longest_beam_wait, longest_queue_wait);
     $display(
