@@ -676,15 +676,10 @@ refill in every cycle.
   closed. The link's committed bytes are the sum over all beams.
 
 A beam's charges reach its buckets in the order of the closes, and a queue's charges
-in the order of the decisions. The shaper applies one beam charge every 2 cycles and
-holds eight waiting. A close of the same beam as the newest waiting charge adds to
-that charge, so a run of closes of one beam takes one place. Runs of closes that
-sent bytes, counting a run of one beam once, must number at most W/2 + 8 in every
-window of W cycles, which every copy of two beats or more meets. From a commit
-until the banks are synchronized, a charge that is the first touch of its bucket
-takes twice as long, and the limit is W/4 + 8, which copies of four beats (49
-bytes) or more meet. A charge is applied to the bucket refilled to the cycle
-in which the shaper applies it, a few cycles after the close or decision.
+in the order of the decisions. A charge is applied to the bucket refilled to the
+cycle in which the shaper applies it, a few cycles after the close or decision. No
+charge is ever lost, whatever the rate of closes, because the output starts a copy
+only when one of the shaper's eight charge slots is free for its close.
 
 Eligibility
 ~~~~~~~~~~~
@@ -733,9 +728,14 @@ condition that becomes true is granted late by at most these times:
 
 A queue waits for tokens when its bucket is negative, or its rate is 0, or it has
 been chosen since its last check with less than 9,216 bytes in its bucket. With up
-to 64 such queues the queue condition is late by 1 us at most. Because the tokens
-accumulate while a grant is late, a late grant costs no rate as long as the depth
-holds the rate times the lateness.
+to 64 such queues the queue condition is late by 1 us at most.
+
+A late grant never lets an owner send more, so the lateness cannot break a burst
+bound. It costs no rate either, because the tokens accumulate while the grant is
+late, unless the bucket reaches its depth in that time. A queue therefore keeps its
+rate within 0.5% with all 256 queues waiting when its depth holds 384 cycles of its
+rate, which is 6,144 bytes at the largest rate and 5,000 bytes at 10 Gb/s. A beam
+needs 96 cycles of its rate (1,536 bytes at most).
 
 A beam's output in any window of W cycles stays within its PIR times W plus its PBS
 plus 9,216 bytes, and the same holds for the link, even when ``m_axis_tready`` stalls
@@ -752,10 +752,22 @@ capped at the new depth from the commit cycle on. A commit never resets a bucket
 
 After the commit the shaper copies the new active bank into the shadow bank and
 brings every bucket to the new bank, which takes about 2,000 cycles under full
-traffic (at most 2,007 cycles in the runs of ``make test``, ``shape_unit``). Until
-then ``COMMIT`` bit 0 reads 1, and a rate set to 0 or a smaller depth may not yet
-show in the eligibility of the entries not yet reached. When it is done the
-``COMMIT`` interrupt is raised.
+traffic (at most 2,013 cycles in the runs of ``make test``, ``shape_unit``). Until
+then ``COMMIT`` bit 0 reads 1. When it is done the ``COMMIT`` interrupt is raised.
+
+The eligibility follows the new bank well before that:
+
+* A beam whose rate or depth was written since the previous commit is not eligible
+  from the cycle after the commit until a check with the new bank sets its bits
+  again, at most 189 cycles later in the runs of ``make test`` (``shape_unit``). Its
+  burst bound therefore holds with the new depth from the commit cycle on.
+* Every other beam and every queue can be chosen at most once more on the bits it
+  held at the commit, before a check with the new bank. So a queue whose rate was
+  set to 0 can send one more packet before its own charge or the synchronizing
+  pass checks it.
+
+The bytes chosen before the commit stay committed, so a depth set below a beam's
+committed bytes holds for the copies chosen after the commit.
 
 Table access
 ~~~~~~~~~~~~

@@ -16,12 +16,13 @@ refilled every cycle in flops.
      - Contents
    * - ``mtm_shape``
      - Ports, input registers of the decision and close buses, cycle counter, bank
-       select and commit cycle, host decode and answer, the link bucket and its
-       parameters
+       select and commit cycle, host decode and answer register, the link bucket
+       and its parameters
    * - ``mtm_shape_beams``
-     - Beam engine: charge FIFO, which merges a close into the newest charge of the
-       same beam, and retry register, committed bytes, CIR and PIR bits with their
-       margins, recheck requests, sweep and bank copy, beam RAMs
+     - Beam engine: charge FIFO of eight charge slots, which merges a close into
+       the newest charge of the same beam, the slot return, retry register,
+       committed bytes, CIR and PIR bits with their margins, recheck requests, the
+       beams written since the last commit, sweep and bank copy, beam RAMs
    * - ``mtm_shape_queues``
      - Queue engine: four-place decision buffer, queue bits with their margins, the
        sweep of the queues that wait, full passes, queue RAMs
@@ -78,7 +79,8 @@ Each engine issues at most one operation a cycle and runs it through five stages
      - Elapsed cycles, epoch check, choice of the bank, first stage of the arithmetic.
        A bank copy writes the parameter word in this cycle.
    * - 2
-     - Elapsed cycles times the three bytes of the rate
+     - Elapsed cycles times the three bytes of the rate, and the test of the
+       registered elapsed cycles for 2^15 or more
    * - 3
      - Bucket plus refill minus charge, reduced to two terms by carry-save adders,
        with the fraction bits added, and room under the cap less the charge
@@ -90,6 +92,8 @@ Each engine issues at most one operation a cycle and runs it through five stages
 
 A bucket is written back by every charge, by the first touch after a commit and by
 any operation that finds 2^15 or more cycles since the bucket's refill cycle. The
+last test is made in stage 2 on the registered elapsed cycles, because the RAM's
+read data arrives about 5.2 ns into stage 1 at the slow corner. The
 refill cycle is a 16-bit count, and every bucket is visited at least once every
 2^14 cycles plus a pass (see Sweep), so the count never wraps. Nothing issues in a
 cycle in which stage 5 writes the bucket RAM or stage 1 writes the parameter RAM.
@@ -111,6 +115,34 @@ At 16 Mpps the beam engine uses two bucket RAM slots of every six for the charge
 one for a recheck, and the queue engine two for the charge. The rest goes to the
 host and the sweep.
 
+In the beam engine the fields that follow an operation from stage 2 to stage 5
+travel as one stage word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Contents
+   * - Beam
+     - The beam of the operation
+   * - Last
+     - The operation is the last beam of a synchronizing pass
+   * - Write
+     - Stage 5 writes the bucket RAM
+   * - Cross
+     - The bucket was of the old epoch, so the write takes the commit cycle as its
+       refill cycle
+   * - Epoch
+     - The epoch written with the bucket
+   * - CIR rate, PIR rate
+     - The active CIR and PIR are not 0
+   * - Charge
+     - The bytes charged, 0 for a check
+
+Whether the charge still owes its bytes to the committed bytes is kept beside the
+word, because a soft reset clears it and nothing else of the word.
+
 Eligibility bits
 ----------------
 
@@ -122,16 +154,51 @@ later. So a decision copies each margin into its bit and clears the margin, and 
 next check restores both.
 
 The beam engine compares its buckets with the committed bytes of the beam in stage
-4, less the charge of the operation itself. A decision on the beam in stage 4 or 5
-is not in that figure, so its check takes the margin as the bit, as a decision
-does. The committed bytes of a beam fall by the unsent part of a copy when it
-closes and by the sent part when its charge is written, so that the bucket and the
-committed bytes always change together.
+4, with a decision on the beam in that cycle and less the charge of the operation
+itself. A decision on the beam in stage 5 is not in that figure, so its check takes
+the margin as the bit, as a decision does. The decision of stage 4 is counted
+because a beam decided every six cycles could otherwise settle into a phase in
+which every check meets a decision in stage 4 and no check restores the margin.
+The committed bytes of a beam fall by the unsent part of a copy when it closes and
+by the sent part when its charge is written, so that the bucket and the committed
+bytes always change together.
 
 The queue engine counts the decisions on the queue made since its word was read.
 Their charges still wait in the decision buffer, because no other operation on the
 queue issues meanwhile. One later decision is covered by the margin, and two clear
 the bit until the next check.
+
+Charge slots
+------------
+
+Each entry of the beam engine's charge FIFO is one of the ``MTM_CHARGE_SLOTS`` (8)
+charge slots of the handshake with deq (see the charge slot section of
+:doc:`units`). A close that charges bytes either adds to the newest entry, when it
+is of the same beam and not being taken in stage 1, or takes a new entry. The FIFO
+never overflows, because deq starts a copy only while it counts a free slot.
+
+``ch_free_count`` is a flop that counts the slots freed in the previous cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event in a cycle
+     - Slots returned in the next cycle
+   * - A close with bytes merges into the newest entry
+     - 1
+   * - An entry leaves the FIFO in stage 1, to the bucket or to the retry register
+     - 1
+   * - A close with an ``sc_sent`` of 0
+     - 0
+   * - ``dp_rst``
+     - 0, and the FIFO and retry register are emptied
+
+At most one merge and one departure happen in a cycle, so the count fits in
+``MTM_CHARGE_FREE_W`` (2) bits. The retry register holds a charge outside the
+slots, and an entry leaves for it only while it is empty. The assertion
+``charge_fifo_room`` in the shaper's checker fails if a close with bytes finds the
+FIFO full, which the handshake rules out.
 
 Sweep
 -----
@@ -167,6 +234,50 @@ engine's part of ``shadow_busy`` stays high until the last entry of the pass has
 left stage 5. The link's shadow parameters are copied into the active ones at the
 pulse itself.
 
+The pass takes about 2,000 cycles under full traffic, because it waits behind the
+charges. So that the eligibility does not wait for it, the pulse also does this:
+
+* It clears every margin of both engines. An operation that read the parameter word
+  before the pulse reaches stage 5 up to four cycles after it, and sets no margin.
+* It clears both bits of every beam whose shadow parameters were written since the
+  previous pulse, as a 32-bit register records them. For four cycles no check
+  changes the bits of those beams, so they stay clear until a check of the new bank.
+* It asks for a recheck of every beam. Rechecks go ahead of the sweep, and in the
+  runs of ``shape_unit`` every written beam was checked again within 189 cycles.
+
+A beam that was not written can be chosen once more on the bit it held at the
+pulse, which its unchanged parameters still justify. A queue can be chosen once
+more on its old bit, after which its own charge, or the pass, checks it with the
+new bank.
+
+Bounds
+------
+
+The specification allows a grant to be late but never early, and the mission's
+bounds are a beam's bytes in any window within its depth plus 9,216 bytes above
+its rate times the window, and every rate within 0.5%. The lateness of the bits
+is worked out against both here.
+
+A queue's bit is late by up to 1.5 cycles per queue that waits for tokens, 384
+cycles with all 256 waiting, because the sweep checks those queues in turn and
+reaches one about every 1.5 cycles under full traffic. A late bit lets no queue
+send more, so no burst bound is touched. The queue's tokens keep accumulating while
+its bit is late, so the rate is kept unless the bucket reaches its depth first. At
+the largest rate (16 bytes a cycle) 384 cycles are 6,144 bytes, and at 10 Gb/s
+5,000 bytes, both below the reset depth of 16,384 bytes. The specification states
+the depth that a queue needs, and the sweep was not shortened.
+
+A commit used to reach the bits only when the synchronizing pass arrived, up to
+2,013 cycles after the pulse in ``shape_unit``. A beam whose depth fell could meanwhile
+be chosen on bits computed against the old depth, and with its margin twice, so up
+to 2 x 9,216 bytes more than the new depth allowed, which breaks the burst bound by
+9,216 bytes. A rate set to 0 let a beam or a queue be chosen until the pass. With
+the clearing at the pulse above, a beam whose parameters were written is never
+chosen on them after the pulse, and the others at most once on bits that still
+hold. So the burst bound holds with the new depth from the pulse on. The rate
+accuracy does not suffer, because a late grant loses no tokens while the depth
+holds 189 cycles of the rate.
+
 Link bucket
 -----------
 
@@ -179,7 +290,9 @@ later, so that no carry chain runs the full 26 bits in one cycle. The bucket is
 capped when the room is below the refill's whole bytes plus the carry, or equal
 with a fraction left, which only the low part and a test of the high part and its
 carry for zero and sign decide. A commit adds the change of depth to the room,
-which a host write of the depth has prepared. A read of the link's ``TOKENS``
+which a host write of the depth has prepared. The cap test and the commit pulse
+both arrive late in the cycle, so every combination of the two is summed in
+parallel and they only select the result. A read of the link's ``TOKENS``
 rebuilds the bucket from the depth, the room and the fraction.
 
 The link bit compares the bucket before the cycle's refill and charge with the
@@ -193,18 +306,57 @@ Host access
 A request for an engine is held until the engine issues it. A parameter write goes
 straight to the parameter RAM with the mask of its field in the shadow bank, and is
 refused with BUSY when ``shadow_busy`` or the pulse is high in the issue cycle. A
-read of tokens reads the bucket RAM, and the answer leaves from stage 1. Errors and
-the link are answered in the next cycle.
+read of tokens reads the bucket RAM in stage 1. Every answer leaves from one
+register, so no RAM output reaches a port. Errors and the link are answered in the
+next cycle, and the engines in the cycle after they issue. No request is taken
+while an engine's answer waits for the register.
 
 Budgets and timing
 ------------------
 
-``make synth TOP=mtm_shape`` gives 3,289 flip-flops and 8 SRAM macros. The slack
-at 96 MHz is +0.02 ns in the estimate with wires and clock tree and -0.15 ns with an
-ideal clock and fan-out wires, on the committed bytes of the link and of a beam. In
-the full-top ``make synth`` no path of the shaper is among the ten worst with ideal
-wires, and with the layout estimate the top's worst path (+0.05 ns) runs from the
-beam bucket RAM through the elapsed time to the write flag of stage 1. The flops
-go mostly to the bits and margins (642), the committed bytes of the beams (512), the
-three refill pipelines (about 880), the link (about 200) and the charge FIFO and
-decision buffer (about 250).
+The figures below were measured at 8cc1618, except the layout, which ran on the
+netlist of 9f3d2aa (the RTL after it changes the host answer and one beam
+compare).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Figure
+     - Value
+     - Measured by
+   * - Flip-flops
+     - 3,357
+     - ``make synth TOP=mtm_shape``
+   * - SRAM macros
+     - 8
+     - the same
+   * - Setup slack, synthesis estimate with wires and clock tree
+     - +0.08 ns
+     - the same
+   * - Setup slack, ideal clock and fan-out wires
+     - -0.47 ns
+     - the same
+   * - Setup slack after layout, slow corner
+     - +1.67 ns
+     - ``make pnr TOP=mtm_shape``
+   * - Hold slack after layout, fast corner
+     - +0.09 ns
+     - the same
+   * - Nets not routed, router DRC errors
+     - 0 of 41,956, 0
+     - the same
+
+The worst paths with ideal wires are the link's fraction and room, from
+``commit_pulse``, which the SDC gives 0.3 of the period before the edge. The layout
+meets them. Before the answer register the layout missed by 1.00 ns, with the worst
+path from a queue parameter RAM to ``host_rsp_data``.
+
+The flip-flops go to the bits and margins (645), the committed bytes of the beams
+(512), the three refill pipelines (1,149), the link (194), the charge FIFO and
+decision buffer (269), the stage registers (240) and the host request and answer
+(87). That is over twice the unit's rough allotment of 1,500. Only the bits are read
+by the scheduler every cycle. The committed bytes and the margins would fit in the
+free half of the beam bucket RAM and in the queue bucket words, but every decision
+and close then needs a read and a write of the RAM that the charges and checks
+already share, which was not done.
