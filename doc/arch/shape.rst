@@ -314,9 +314,7 @@ while an engine's answer waits for the register.
 Budgets and timing
 ------------------
 
-The figures below were measured at 8cc1618, except the layout, which ran on the
-netlist of 9f3d2aa (the RTL after it changes the host answer and one beam
-compare).
+The figures below were measured on the RTL of 8cc1618.
 
 .. list-table::
    :header-rows: 1
@@ -338,19 +336,23 @@ compare).
      - -0.47 ns
      - the same
    * - Setup slack after layout, slow corner
-     - +1.67 ns
+     - +0.76 ns
      - ``make pnr TOP=mtm_shape``
    * - Hold slack after layout, fast corner
-     - +0.09 ns
+     - +0.12 ns
      - the same
    * - Nets not routed, router DRC errors
-     - 0 of 41,956, 0
+     - 0 of 43,142, 0
      - the same
+   * - Synthesized netlist equal to the RTL
+     - proved
+     - ``make equiv TOP=mtm_shape``
 
 The worst paths with ideal wires are the link's fraction and room, from
 ``commit_pulse``, which the SDC gives 0.3 of the period before the edge. The layout
-meets them. Before the answer register the layout missed by 1.00 ns, with the worst
-path from a queue parameter RAM to ``host_rsp_data``.
+meets them, and its worst path runs from ``host_req_data`` to the link's prepared
+change of depth. Before the answer register the layout missed by 1.00 ns, with the
+worst path from a queue parameter RAM to ``host_rsp_data``.
 
 The flip-flops go to the bits and margins (645), the committed bytes of the beams
 (512), the three refill pipelines (1,149), the link (194), the charge FIFO and
