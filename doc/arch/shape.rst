@@ -351,8 +351,8 @@ The figures below were measured on the RTL of 8cc1618.
 The worst paths with ideal wires are the link's fraction and room, from
 ``commit_pulse``, which the SDC gives 0.3 of the period before the edge. The layout
 meets them, and its worst path runs from ``host_req_data`` to the link's prepared
-change of depth. Before the answer register the layout missed by 1.00 ns, with the
-worst path from a queue parameter RAM to ``host_rsp_data``.
+change of depth. Without the answer register, at b0488d9, the layout missed by
+0.02 ns on a path from a queue parameter RAM to ``host_rsp_data``.
 
 The flip-flops go to the bits and margins (645), the committed bytes of the beams
 (512), the three refill pipelines (1,149), the link (194), the charge FIFO and
