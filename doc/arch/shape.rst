@@ -358,7 +358,15 @@ The flip-flops go to the bits and margins (645), the committed bytes of the beam
 (512), the three refill pipelines (1,149), the link (194), the charge FIFO and
 decision buffer (269), the stage registers (240) and the host request and answer
 (87). That is over twice the unit's rough allotment of 1,500. Only the bits are read
-by the scheduler every cycle. The committed bytes and the margins would fit in the
-free half of the beam bucket RAM and in the queue bucket words, but every decision
-and close then needs a read and a write of the RAM that the charges and checks
-already share, which was not done.
+by the scheduler every cycle. The committed bytes of a beam would fit in the 21
+unused bits of its bucket word, which the two 64-bit macros of the bucket RAM
+already hold, and a charge could update them together with the bucket. A decision
+and the unsent part of a close would then each need a read and a write of the RAM
+that the charges and checks share, and a check would have to count the decisions
+not yet written, as the queue engine does. This was not done, so the committed
+bytes stay in flops.
+
+In the full-top ``make synth`` at 8cc1618 (27,735 flip-flops) one path of the
+shaper is among the ten worst with ideal wires, at -2.20 ns, from the beam of stage
+5 through the decode of every beam to its committed bytes. The layout estimate of
+the same run meets the clock with +0.008 ns.
