@@ -314,7 +314,7 @@ while an engine's answer waits for the register.
 Budgets and timing
 ------------------
 
-The figures below were measured on the RTL of 8cc1618.
+The figures below were measured on the RTL of 27547d8.
 
 .. list-table::
    :header-rows: 1
@@ -366,7 +366,7 @@ that the charges and checks share, and a check would have to count the decisions
 not yet written, as the queue engine does. This was not done, so the committed
 bytes stay in flops.
 
-In the full-top ``make synth`` at 8cc1618 (27,735 flip-flops) one path of the
+In the full-top ``make synth`` at 27547d8 (27,735 flip-flops) one path of the
 shaper is among the ten worst with ideal wires, at -2.20 ns, from the beam of stage
 5 through the decode of every beam to its committed bytes. The layout estimate of
 the same run meets the clock with +0.008 ns.
