@@ -424,10 +424,8 @@ module mtm_top #(
   wire [ LEN_W-1:0] sc_length;
   wire [ LEN_W-1:0] sc_sent;
 
-  // Charge slots returned by the shaper, left for deq to count
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Charge slots returned by the shaper to deq
   wire [`MTM_CHARGE_FREE_W-1:0] ch_free_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign all_init_done = intake_init_done & admit_init_done & alloc_init_done &
                          enq_init_done & qman_init_done & sched_init_done &
