@@ -67,12 +67,8 @@ module mtm_intake_policer #(
   localparam DEPTH_W = `MTM_DEPTH_W;
   localparam FRAC_W = `MTM_RATE_FRAC;
   localparam TOKEN_W = DEPTH_W + FRAC_W;
-  localparam EXT_W = TOKEN_W + 2;
   localparam TIME_W = 14;
   localparam MODE_W = 2;
-  localparam GROW_W = TIME_W + RATE_W;
-  localparam PROD_W = 2 * GROW_W;
-  localparam SUM_W = TOKEN_W + 1;
 
   localparam TC_LSB = 0;
   localparam TP_LSB = TC_LSB + TOKEN_W;
@@ -99,8 +95,20 @@ module mtm_intake_policer #(
   localparam [OP_W-1:0] OP_SWEEP = 2'd1;
   localparam [OP_W-1:0] OP_HOST = 2'd2;
 
-  // Slot phases: read, load the word and decide the previous operation, write the
-  // previous operation
+  // Refill arithmetic: the product in eight parts, its fraction with three carry
+  // bits, and the whole part of a refilled bucket with room to pass the depth
+  localparam TIME_PARTS = 2;
+  localparam RATE_PARTS = 4;
+  localparam PARTS = TIME_PARTS * RATE_PARTS;
+  localparam PART_TIME_W = TIME_W / TIME_PARTS;
+  localparam PART_RATE_W = RATE_W / RATE_PARTS;
+  localparam PART_W = PART_TIME_W + PART_RATE_W;
+  localparam PROD_W = TIME_W + RATE_W;
+  localparam LOW_W = FRAC_W + 3;
+  localparam HIGH_W = PROD_W - FRAC_W;
+  localparam INT_W = DEPTH_W + 1;
+
+  // Slot phases, named after the RAM access of each
   localparam PHASE_W = 2;
   localparam [PHASE_W-1:0] PHASE_READ = 2'd0;
   localparam [PHASE_W-1:0] PHASE_LOAD = 2'd1;
@@ -147,34 +155,53 @@ module mtm_intake_policer #(
   reg [POLICER_W-1:0] sweep_index_reg;
   reg host_turn_reg;
 
-  // Operation from issue to decision
-  reg a_valid_reg;
-  reg [OP_W-1:0] a_kind_reg;
-  reg a_packet_reg;
-  reg [HQ_PTR_W-1:0] a_entry_reg;
-  reg [POLICER_W-1:0] a_index_reg;
-  reg [TIME_W-1:0] a_time_reg;
-  reg a_same_reg;
+  // Operations in their first, second and third slot
+  reg first_valid_reg;
+  reg [OP_W-1:0] first_kind_reg;
+  reg first_packet_reg;
+  reg [HQ_PTR_W-1:0] first_entry_reg;
+  reg [POLICER_W-1:0] first_index_reg;
+  reg [TIME_W-1:0] first_time_reg;
+  reg first_after_last_reg;
+  reg first_after_second_reg;
+  reg first_write_ahead_reg;
 
-  // Operation from its decision to its write
-  reg w_valid_reg;
-  reg [OP_W-1:0] w_kind_reg;
-  reg w_packet_reg;
-  reg [HQ_PTR_W-1:0] w_entry_reg;
-  reg [POLICER_W-1:0] w_index_reg;
-  reg [TIME_W-1:0] w_time_reg;
+  reg second_valid_reg;
+  reg [OP_W-1:0] second_kind_reg;
+  reg second_packet_reg;
+  reg [HQ_PTR_W-1:0] second_entry_reg;
+  reg [POLICER_W-1:0] second_index_reg;
+  reg [TIME_W-1:0] second_time_reg;
+  reg second_after_last_reg;
 
-  // Working word
-  reg [TIME_W-1:0] wk_elapsed_reg;
-  reg [RATE_W-1:0] wk_cir_reg;
-  reg [RATE_W-1:0] wk_pir_reg;
-  reg [DEPTH_W-1:0] wk_cbs_reg;
-  reg [DEPTH_W-1:0] wk_pbs_reg;
-  reg [MODE_W-1:0] wk_mode_reg;
-  reg [TOKEN_W:0] wk_tc_reg;
-  reg [TOKEN_W:0] wk_tp_reg;
-  reg [SUM_W-1:0] wk_tc_carry_reg;
-  reg [SUM_W-1:0] wk_tp_carry_reg;
+  reg third_valid_reg;
+  reg [OP_W-1:0] third_kind_reg;
+  reg third_packet_reg;
+  reg [HQ_PTR_W-1:0] third_entry_reg;
+  reg [POLICER_W-1:0] third_index_reg;
+  reg [TIME_W-1:0] third_time_reg;
+
+  // Word as read
+  reg [TIME_W-1:0] word_time_reg;
+  reg [TOKEN_W-1:0] word_tc_reg;
+  reg [TOKEN_W-1:0] word_tp_reg;
+  reg [RATE_W-1:0] cir_reg;
+  reg [RATE_W-1:0] pir_reg;
+  reg [DEPTH_W-1:0] word_cbs_reg;
+  reg [DEPTH_W-1:0] word_pbs_reg;
+  reg [MODE_W-1:0] word_mode_reg;
+
+  // Parameters from the product on
+  reg [DEPTH_W-1:0] cbs_reg;
+  reg [DEPTH_W-1:0] pbs_reg;
+  reg [MODE_W-1:0] mode_reg;
+  reg [LEN_W-1:0] length_reg;
+  reg [COLOR_W-1:0] given_color_reg;
+
+  // Elapsed time and the buckets to refill
+  reg [TIME_W-1:0] elapsed_reg;
+  reg [TOKEN_W-1:0] base_tc_reg;
+  reg [TOKEN_W-1:0] base_tp_reg;
 
   // Buckets after the decision
   reg [TOKEN_W-1:0] res_tc_reg;
@@ -262,40 +289,57 @@ module mtm_intake_policer #(
 
   assign init_done = !init_busy_reg;
 
-  // Move operations down the pipeline
+  // Move operations down the pipeline, one slot at a time
   always @(posedge clk) begin
     if (!rst_n) begin
-      a_valid_reg <= 1'b0;
-      w_valid_reg <= 1'b0;
-    end else begin
-      if (slot_start) begin
-        a_valid_reg <= issue;
-        w_valid_reg <= a_valid_reg;
-      end
+      first_valid_reg  <= 1'b0;
+      second_valid_reg <= 1'b0;
+      third_valid_reg  <= 1'b0;
+    end else if (slot_start) begin
+      first_valid_reg  <= issue;
+      second_valid_reg <= first_valid_reg;
+      third_valid_reg  <= second_valid_reg;
     end
   end
 
   always @(posedge clk) begin
     if (!local_rst_n) begin
-      a_packet_reg <= 1'b0;
-      w_packet_reg <= 1'b0;
+      first_packet_reg  <= 1'b0;
+      second_packet_reg <= 1'b0;
+      third_packet_reg  <= 1'b0;
     end else if (slot_start) begin
-      a_packet_reg <= issue_packet;
-      w_packet_reg <= a_packet_reg;
+      first_packet_reg  <= issue_packet;
+      second_packet_reg <= first_packet_reg;
+      third_packet_reg  <= second_packet_reg;
     end
   end
 
+  // The two operations before this one have not written their words yet, so note
+  // which of them works on the same policer and whether one is a host write
+  wire same_as_last = first_valid_reg && (first_index_reg == issue_index);
+  wire same_as_second = second_valid_reg && (second_index_reg == issue_index);
+  wire host_write_ahead = host_write_reg &&
+      ((same_as_last && first_kind_reg == OP_HOST) ||
+       (same_as_second && second_kind_reg == OP_HOST));
+
   always @(posedge clk) begin
     if (slot_start) begin
-      a_kind_reg  <= issue_kind;
-      a_entry_reg <= police_ptr_reg;
-      a_index_reg <= issue_index;
-      a_time_reg  <= issue_time;
-      a_same_reg  <= a_valid_reg && (a_index_reg == issue_index);
-      w_kind_reg  <= a_kind_reg;
-      w_entry_reg <= a_entry_reg;
-      w_index_reg <= a_index_reg;
-      w_time_reg  <= a_time_reg;
+      first_kind_reg         <= issue_kind;
+      first_entry_reg        <= police_ptr_reg;
+      first_index_reg        <= issue_index;
+      first_time_reg         <= issue_time;
+      first_after_last_reg   <= same_as_last;
+      first_after_second_reg <= same_as_second;
+      first_write_ahead_reg  <= host_write_ahead;
+      second_kind_reg        <= first_kind_reg;
+      second_entry_reg       <= first_entry_reg;
+      second_index_reg       <= first_index_reg;
+      second_time_reg        <= first_time_reg;
+      second_after_last_reg  <= first_after_last_reg;
+      third_kind_reg         <= second_kind_reg;
+      third_entry_reg        <= second_entry_reg;
+      third_index_reg        <= second_index_reg;
+      third_time_reg         <= second_time_reg;
     end
   end
 
@@ -326,7 +370,7 @@ module mtm_intake_policer #(
   wire init_reply = rst_n && init_busy_reg && !host_busy_reg && !host_init_reply_reg;
   assign host_req_ready = issue_host || init_reply;
 
-  wire host_answer = w_valid_reg && (w_kind_reg == OP_HOST) && (phase_reg == PHASE_WRITE);
+  wire host_answer = third_valid_reg && (third_kind_reg == OP_HOST) && (phase_reg == PHASE_WRITE);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -369,182 +413,206 @@ module mtm_intake_policer #(
     end
   endfunction
 
-  // Read the word, taking the parameters of a host write just before
-  wire host_write_ahead = a_same_reg && (w_kind_reg == OP_HOST) && host_write_reg;
-  wire [WORD_W-1:0] read_word = host_write_ahead ?
+  // Register the word as it leaves the RAM, with the field of a host write that
+  // is still on its way. The macro output comes late in the cycle, so nothing else
+  // is done with it here.
+  wire [WORD_W-1:0] read_word = first_write_ahead_reg ?
       set_field(ram_rdata, host_field_reg, host_value_reg) : ram_rdata;
-  wire [TIME_W-1:0] last_time = a_same_reg ? w_time_reg : read_word[TIME_LSB+:TIME_W];
+
+  wire load_word = (phase_reg == PHASE_LOAD) && first_valid_reg;
 
   always @(posedge clk) begin
-    if (phase_reg == PHASE_LOAD && a_valid_reg) begin
-      wk_elapsed_reg <= a_time_reg - last_time;
-      wk_cir_reg     <= read_word[CIR_LSB+:RATE_W];
-      wk_pir_reg     <= read_word[PIR_LSB+:RATE_W];
-      wk_cbs_reg     <= read_word[CBS_LSB+:DEPTH_W];
-      wk_pbs_reg     <= read_word[PBS_LSB+:DEPTH_W];
-      wk_mode_reg    <= read_word[MODE_LSB+:MODE_W];
+    if (load_word) begin
+      word_time_reg <= read_word[TIME_LSB+:TIME_W];
+      word_tc_reg   <= read_word[TC_LSB+:TOKEN_W];
+      word_tp_reg   <= read_word[TP_LSB+:TOKEN_W];
+      cir_reg       <= read_word[CIR_LSB+:RATE_W];
+      pir_reg       <= read_word[PIR_LSB+:RATE_W];
+      word_cbs_reg  <= read_word[CBS_LSB+:DEPTH_W];
+      word_pbs_reg  <= read_word[PBS_LSB+:DEPTH_W];
+      word_mode_reg <= read_word[MODE_LSB+:MODE_W];
     end
   end
 
-  // Multiply the elapsed time by a rate into a sum and a carry word: one shifted copy
-  // of the rate per elapsed-time bit, reduced by a tree of carry-save adders. The
-  // carries are resolved a cycle later by a parallel-prefix adder, because a product
-  // and an add do not fit one cycle.
-  function [PROD_W-1:0] products;
-    input [TIME_W-1:0] elapsed;
-    input [RATE_W-1:0] rate;
-    reg [GROW_W-1:0] rows[0:TIME_W-1];
-    reg [GROW_W-1:0] next_rows[0:TIME_W-1];
-    reg [GROW_W-1:0] sum_word;
-    reg [GROW_W-1:0] carry_word;
-    integer count;
-    integer next_count;
-    integer level;
-    integer row;
-    begin
-      for (row = 0; row < TIME_W; row = row + 1) begin
-        rows[row] = elapsed[row] ? ({{(GROW_W - RATE_W) {1'b0}}, rate} << row) :
-            {GROW_W{1'b0}};
-        next_rows[row] = {GROW_W{1'b0}};
-      end
-      count = TIME_W;
-      for (level = 0; level < TIME_W; level = level + 1) begin
-        if (count > 2) begin
-          next_count = 0;
-          for (row = 0; row + 2 < TIME_W; row = row + 3) begin
-            if (row + 2 < count) begin
-              sum_word = rows[row] ^ rows[row+1] ^ rows[row+2];
-              carry_word = ((rows[row] & rows[row+1]) | (rows[row] & rows[row+2]) |
-                            (rows[row+1] & rows[row+2])) << 1;
-              next_rows[next_count] = sum_word;
-              next_rows[next_count+1] = carry_word;
-              next_count = next_count + 2;
-            end
+  // Find the elapsed time and the buckets to refill. The time and the buckets of
+  // either of the two operations before on the same policer replace those read.
+  // The buckets of the last one are decided two cycles later, and go straight
+  // from that decision into the base registers.
+  wire start_refill = (phase_reg == PHASE_WRITE) && first_valid_reg;
+  wire take_last_result = (phase_reg == PHASE_LOAD) && second_valid_reg && second_after_last_reg;
+  wire [TIME_W-1:0] last_time = first_after_last_reg ? second_time_reg :
+      first_after_second_reg ? third_time_reg : word_time_reg;
+  wire [TOKEN_W-1:0] next_tc;
+  wire [TOKEN_W-1:0] next_tp;
+
+  always @(posedge clk) begin
+    if (start_refill) begin
+      elapsed_reg <= first_time_reg - last_time;
+      base_tc_reg <= first_after_second_reg ? res_tc_reg : word_tc_reg;
+      base_tp_reg <= first_after_second_reg ? res_tp_reg : word_tp_reg;
+    end else if (take_last_result) begin
+      base_tc_reg <= next_tc;
+      base_tp_reg <= next_tp;
+    end
+  end
+
+  // Keep the depths and the mode for the decision
+  wire keep_params = (phase_reg == PHASE_LOAD) && second_valid_reg;
+
+  always @(posedge clk) begin
+    if (keep_params) begin
+      cbs_reg  <= word_cbs_reg;
+      pbs_reg  <= word_pbs_reg;
+      mode_reg <= word_mode_reg;
+    end
+  end
+
+  // Take the length and the given color of a packet from its header
+  always @(posedge clk) begin
+    if ((phase_reg == PHASE_WRITE) && second_valid_reg) begin
+      length_reg <= hq_length[second_entry_reg];
+    end
+    if (slot_start && second_valid_reg) begin
+      given_color_reg <= mode_reg[`MTM_PO_MODE_AWARE] ?
+          hq_color[second_entry_reg] : `MTM_COLOR_GREEN;
+    end
+  end
+
+  // Refill and test both buckets, committed (0) and peak (1), over four cycles
+  wire multiply = slot_start && first_valid_reg;
+  wire sum_parts = (phase_reg == PHASE_LOAD) && second_valid_reg;
+  wire refill = (phase_reg == PHASE_WRITE) && second_valid_reg;
+  wire compare = slot_start && second_valid_reg;
+
+  wire [2*RATE_W-1:0] rates = {pir_reg, cir_reg};
+  wire [2*TOKEN_W-1:0] base_tokens = {base_tp_reg, base_tc_reg};
+  wire [2*DEPTH_W-1:0] depths = {pbs_reg, cbs_reg};
+  wire [1:0] bucket_fits;
+  wire [2*TOKEN_W-1:0] capped_tokens;
+  wire [2*TOKEN_W-1:0] paid_tokens;
+
+  genvar bucket;
+  generate
+    for (bucket = 0; bucket < 2; bucket = bucket + 1) begin : g_bucket
+      wire [RATE_W-1:0] rate = rates[bucket*RATE_W+:RATE_W];
+      wire [DEPTH_W-1:0] depth = depths[bucket*DEPTH_W+:DEPTH_W];
+
+      // Multiply in eight parts, each of half the elapsed time by a quarter of the
+      // rate, so that no part needs a long carry
+      reg [PARTS*PART_W-1:0] parts_reg;
+
+      genvar part;
+      for (part = 0; part < PARTS; part = part + 1) begin : g_part
+        localparam TIME_LSB_OF_PART = (part / RATE_PARTS) * PART_TIME_W;
+        localparam RATE_LSB_OF_PART = (part % RATE_PARTS) * PART_RATE_W;
+
+        always @(posedge clk) begin
+          if (multiply) begin
+            parts_reg[part*PART_W+:PART_W] <= elapsed_reg[TIME_LSB_OF_PART+:PART_TIME_W] *
+                rate[RATE_LSB_OF_PART+:PART_RATE_W];
           end
-          for (row = 0; row < TIME_W; row = row + 1) begin
-            if (row >= count - (count % 3) && row < count) begin
-              next_rows[next_count] = rows[row];
-              next_count = next_count + 1;
-            end
-          end
-          for (row = 0; row < TIME_W; row = row + 1) begin
-            rows[row] = next_rows[row];
-          end
-          count = next_count;
         end
       end
-      products = {rows[1], rows[0]};
+
+      // Add the parts into a fraction with its carries and a whole part
+      reg [LOW_W-1:0] low_sum;
+      reg [HIGH_W-1:0] high_sum;
+      reg [PROD_W-1:0] placed;
+      integer index;
+
+      always @(*) begin
+        low_sum  = {LOW_W{1'b0}};
+        high_sum = {HIGH_W{1'b0}};
+        for (index = 0; index < PARTS; index = index + 1) begin
+          placed = {{(PROD_W - PART_W) {1'b0}}, parts_reg[index*PART_W+:PART_W]} <<
+              ((index / RATE_PARTS) * PART_TIME_W + (index % RATE_PARTS) * PART_RATE_W);
+          low_sum = low_sum + {{(LOW_W - FRAC_W) {1'b0}}, placed[FRAC_W-1:0]};
+          high_sum = high_sum + placed[PROD_W-1:FRAC_W];
+        end
+      end
+
+      reg [ LOW_W-1:0] product_low_reg;
+      reg [HIGH_W-1:0] product_high_reg;
+
+      always @(posedge clk) begin
+        if (sum_parts) begin
+          product_low_reg  <= low_sum;
+          product_high_reg <= high_sum;
+        end
+      end
+
+      // Add the product to the bucket. The carry out of the fraction goes into the
+      // whole part a cycle later.
+      wire [TOKEN_W-1:0] base = base_tokens[bucket*TOKEN_W+:TOKEN_W];
+
+      reg [FRAC_W-1:0] fraction_reg;
+      reg fraction_carry_reg;
+      reg [INT_W-1:0] partial_whole_reg;
+
+      always @(posedge clk) begin
+        if (refill) begin
+          {fraction_carry_reg, fraction_reg} <= {1'b0, base[FRAC_W-1:0]} +
+              {1'b0, product_low_reg[FRAC_W-1:0]};
+          partial_whole_reg <= {1'b0, base[TOKEN_W-1:FRAC_W]} +
+              {{(INT_W - HIGH_W) {1'b0}}, product_high_reg} +
+              {{(INT_W - LOW_W + FRAC_W) {1'b0}}, product_low_reg[LOW_W-1:FRAC_W]};
+        end
+      end
+
+      // Compare the whole part with the depth and the packet length, side by side
+      wire [INT_W:0] carry_in = {{INT_W{1'b0}}, fraction_carry_reg};
+      wire [INT_W:0] length_ext = {{(INT_W + 1 - LEN_W) {1'b0}}, length_reg};
+      wire [INT_W:0] depth_ext = {2'b00, depth};
+
+      reg [DEPTH_W-1:0] whole_reg;
+      reg [DEPTH_W-1:0] rest_reg;
+      reg full_reg;
+      reg fits_reg;
+      reg [DEPTH_W-1:0] depth_rest_reg;
+      reg depth_fits_reg;
+
+      wire [DEPTH_W-1:0] whole = partial_whole_reg[DEPTH_W-1:0] + fraction_carry_reg;
+      wire [INT_W:0] over = {1'b0, partial_whole_reg} + carry_in - depth_ext;
+      wire [INT_W:0] rest = {1'b0, partial_whole_reg} + carry_in - length_ext;
+      wire [INT_W:0] depth_rest = depth_ext - length_ext;
+
+      always @(posedge clk) begin
+        if (compare) begin
+          whole_reg      <= whole;
+          rest_reg       <= rest[DEPTH_W-1:0];
+          full_reg       <= !over[INT_W];
+          fits_reg       <= !rest[INT_W];
+          depth_rest_reg <= depth_rest[DEPTH_W-1:0];
+          depth_fits_reg <= !depth_rest[INT_W];
+        end
+      end
+
+      // Cap at the depth, and charge the length from the capped bucket
+      assign bucket_fits[bucket] = full_reg ? depth_fits_reg : fits_reg;
+      assign capped_tokens[bucket*TOKEN_W+:TOKEN_W] = full_reg ?
+          {depth, {FRAC_W{1'b0}}} : {whole_reg, fraction_reg};
+      assign paid_tokens[bucket*TOKEN_W+:TOKEN_W] = full_reg ?
+          {depth_rest_reg, {FRAC_W{1'b0}}} : {rest_reg, fraction_reg};
     end
-  endfunction
+  endgenerate
 
-  // Add a bucket and a product in carry-save form into a new sum and carry word
-  function [2*SUM_W-1:0] add_product;
-    input [TOKEN_W-1:0] tokens;
-    input [PROD_W-1:0] product;
-    reg [SUM_W-1:0] term_a;
-    reg [SUM_W-1:0] term_b;
-    reg [SUM_W-1:0] term_c;
-    begin
-      term_a = {1'b0, tokens};
-      term_b = {{(SUM_W - GROW_W) {1'b0}}, product[GROW_W-1:0]};
-      term_c = {{(SUM_W - GROW_W) {1'b0}}, product[PROD_W-1:GROW_W]};
-      add_product = {
-        ((term_a & term_b) | (term_a & term_c) | (term_b & term_c)) << 1,
-        term_a ^ term_b ^ term_c
-      };
-    end
-  endfunction
+  // Choose the color and charge the buckets
+  wire fits_tc = bucket_fits[0];
+  wire fits_tp = bucket_fits[1];
 
-  // Take the buckets, and add the products to them in carry-save form. A word read
-  // before the previous operation on the same policer was written takes that
-  // operation's buckets instead, which are in the result registers from the cycle
-  // after this one's load. The next cycle resolves the carries.
-  wire [TOKEN_W-1:0] tc_base = a_same_reg ? res_tc_reg : wk_tc_reg[TOKEN_W-1:0];
-  wire [TOKEN_W-1:0] tp_base = a_same_reg ? res_tp_reg : wk_tp_reg[TOKEN_W-1:0];
-  wire [2*SUM_W-1:0] tc_saved = add_product(tc_base, products(wk_elapsed_reg, wk_cir_reg));
-  wire [2*SUM_W-1:0] tp_saved = add_product(tp_base, products(wk_elapsed_reg, wk_pir_reg));
-  wire [SUM_W-1:0] tc_refill;
-  wire [SUM_W-1:0] tp_refill;
-
-  mtm_prefix_add #(
-      .WIDTH(SUM_W)
-  ) u_tc_add (
-      .left (wk_tc_reg),
-      .right(wk_tc_carry_reg),
-      .sum  (tc_refill)
-  );
-
-  mtm_prefix_add #(
-      .WIDTH(SUM_W)
-  ) u_tp_add (
-      .left (wk_tp_reg),
-      .right(wk_tp_carry_reg),
-      .sum  (tp_refill)
-  );
-
-  always @(posedge clk) begin
-    if (phase_reg == PHASE_LOAD && a_valid_reg) begin
-      wk_tc_reg <= {1'b0, read_word[TC_LSB+:TOKEN_W]};
-      wk_tp_reg <= {1'b0, read_word[TP_LSB+:TOKEN_W]};
-    end else if (phase_reg == PHASE_WRITE && a_valid_reg) begin
-      wk_tc_reg <= tc_saved[SUM_W-1:0];
-      wk_tp_reg <= tp_saved[SUM_W-1:0];
-    end else if (slot_start && a_valid_reg) begin
-      wk_tc_reg <= tc_refill;
-      wk_tp_reg <= tp_refill;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (phase_reg == PHASE_WRITE && a_valid_reg) begin
-      wk_tc_carry_reg <= tc_saved[2*SUM_W-1:SUM_W];
-      wk_tp_carry_reg <= tp_saved[2*SUM_W-1:SUM_W];
-    end
-  end
-
-  // Cap and test the packet in one cycle. The differences against the depth and
-  // against the packet are formed side by side, so that only one carry chain lies
-  // before the color.
-  wire [LEN_W-1:0] packet_length = hq_length[w_entry_reg];
-  wire [COLOR_W-1:0] given_color = wk_mode_reg[`MTM_PO_MODE_AWARE] ?
-      hq_color[w_entry_reg] : `MTM_COLOR_GREEN;
-  wire [DEPTH_W-1:0] bytes = {{(DEPTH_W - LEN_W) {1'b0}}, packet_length};
-
-  wire [EXT_W-1:0] tc_ext = {1'b0, wk_tc_reg};
-  wire [EXT_W-1:0] tp_ext = {1'b0, wk_tp_reg};
-  wire [EXT_W-1:0] cbs_ext = {2'b00, wk_cbs_reg, {FRAC_W{1'b0}}};
-  wire [EXT_W-1:0] pbs_ext = {2'b00, wk_pbs_reg, {FRAC_W{1'b0}}};
-  wire [EXT_W-1:0] bytes_ext = {2'b00, bytes, {FRAC_W{1'b0}}};
-
-  wire [EXT_W-1:0] over_tc = tc_ext + ~cbs_ext;
-  wire [EXT_W-1:0] over_tp = tp_ext + ~pbs_ext;
-  wire [EXT_W-1:0] rest_tc = tc_ext - bytes_ext;
-  wire [EXT_W-1:0] rest_tp = tp_ext - bytes_ext;
-
-  wire tc_full = !over_tc[EXT_W-1];
-  wire tp_full = !over_tp[EXT_W-1];
-  wire fits_tc = tc_full ? (wk_cbs_reg >= bytes) : !rest_tc[EXT_W-1];
-  wire fits_tp = tp_full ? (wk_pbs_reg >= bytes) : !rest_tp[EXT_W-1];
-  wire [TOKEN_W-1:0] cap_tc = tc_full ? cbs_ext[TOKEN_W-1:0] : wk_tc_reg[TOKEN_W-1:0];
-  wire [TOKEN_W-1:0] cap_tp = tp_full ? pbs_ext[TOKEN_W-1:0] : wk_tp_reg[TOKEN_W-1:0];
-  wire [TOKEN_W-1:0] paid_tc = tc_full ?
-      {wk_cbs_reg - bytes, {FRAC_W{1'b0}}} : rest_tc[TOKEN_W-1:0];
-  wire [TOKEN_W-1:0] paid_tp = tp_full ?
-      {wk_pbs_reg - bytes, {FRAC_W{1'b0}}} : rest_tp[TOKEN_W-1:0];
-
-  wire red = (given_color == `MTM_COLOR_RED) || !fits_tp;
-  wire yellow = !red && ((given_color == `MTM_COLOR_YELLOW) || !fits_tc);
+  wire red = (given_color_reg == `MTM_COLOR_RED) || !fits_tp;
+  wire yellow = !red && ((given_color_reg == `MTM_COLOR_YELLOW) || !fits_tc);
   wire green = !red && !yellow;
   wire [COLOR_W-1:0] result_color = red ? `MTM_COLOR_RED :
       yellow ? `MTM_COLOR_YELLOW : `MTM_COLOR_GREEN;
-  wire result_drop = red && wk_mode_reg[`MTM_PO_MODE_DROP_RED];
+  wire result_drop = red && mode_reg[`MTM_PO_MODE_DROP_RED];
 
-  wire charge_tc = w_packet_reg && green;
-  wire charge_tp = w_packet_reg && !red;
-  wire [TOKEN_W-1:0] next_tc = charge_tc ? paid_tc : cap_tc;
-  wire [TOKEN_W-1:0] next_tp = charge_tp ? paid_tp : cap_tp;
+  wire charge_tc = third_packet_reg && green;
+  wire charge_tp = third_packet_reg && !red;
+  assign next_tc = charge_tc ? paid_tokens[0+:TOKEN_W] : capped_tokens[0+:TOKEN_W];
+  assign next_tp = charge_tp ? paid_tokens[TOKEN_W+:TOKEN_W] : capped_tokens[TOKEN_W+:TOKEN_W];
 
-  wire decide = (phase_reg == PHASE_LOAD) && w_valid_reg;
+  wire decide = (phase_reg == PHASE_LOAD) && third_valid_reg;
 
   always @(posedge clk) begin
     if (decide) begin
@@ -553,18 +621,18 @@ module mtm_intake_policer #(
     end
   end
 
-  // Keep the parameter that a host read asked for, because the next operation loads
-  // the working word before the answer
+  // Keep the parameter that a host read asked for, because later operations load
+  // the word registers before the answer
   reg [DEPTH_W-1:0] host_param_reg;
 
   always @(posedge clk) begin
-    if (decide && w_kind_reg == OP_HOST) begin
+    if (start_refill && first_kind_reg == OP_HOST) begin
       case ({{(`MTM_FIELD_W - 3) {1'b0}}, host_field_reg})
-        `MTM_FLD_PO_CIR: host_param_reg <= wk_cir_reg;
-        `MTM_FLD_PO_PIR: host_param_reg <= wk_pir_reg;
-        `MTM_FLD_PO_CBS: host_param_reg <= wk_cbs_reg;
-        `MTM_FLD_PO_PBS: host_param_reg <= wk_pbs_reg;
-        default:         host_param_reg <= {{(DEPTH_W - MODE_W) {1'b0}}, wk_mode_reg};
+        `MTM_FLD_PO_CIR: host_param_reg <= cir_reg;
+        `MTM_FLD_PO_PIR: host_param_reg <= pir_reg;
+        `MTM_FLD_PO_CBS: host_param_reg <= word_cbs_reg;
+        `MTM_FLD_PO_PBS: host_param_reg <= word_pbs_reg;
+        default:         host_param_reg <= {{(DEPTH_W - MODE_W) {1'b0}}, word_mode_reg};
       endcase
     end
   end
@@ -591,8 +659,8 @@ module mtm_intake_policer #(
       if (issue_packet || police_skip) begin
         police_ptr_reg <= police_ptr_reg + 1'b1;
       end
-      if (decide && w_packet_reg) begin
-        hq_done_reg[w_entry_reg] <= 1'b1;
+      if (decide && third_packet_reg) begin
+        hq_done_reg[third_entry_reg] <= 1'b1;
       end
       if (pop) begin
         hq_valid_reg[rd_ptr_reg]  <= 1'b0;
@@ -621,7 +689,7 @@ module mtm_intake_policer #(
           hq_policer[slot]    <= push_policer;
           hq_stamp[slot]      <= now_reg;
           hq_drop[slot]       <= 1'b0;
-        end else if (decide && w_packet_reg && w_entry_reg == SLOT_PTR) begin
+        end else if (decide && third_packet_reg && third_entry_reg == SLOT_PTR) begin
           hq_color[slot] <= result_color;
           hq_drop[slot]  <= result_drop;
         end
@@ -629,9 +697,9 @@ module mtm_intake_policer #(
     end
   endgenerate
 
-  // Drive the policer RAM: reads at the slot start, writes one cycle later
-  wire ram_write = w_valid_reg && (phase_reg == PHASE_WRITE);
-  wire host_field_write = (w_kind_reg == OP_HOST) && host_write_reg;
+  // Drive the policer RAM: reads at the slot start, writes two cycles later
+  wire ram_write = third_valid_reg && (phase_reg == PHASE_WRITE);
+  wire host_field_write = (third_kind_reg == OP_HOST) && host_write_reg;
 
   reg [WORD_W-1:0] write_mask;
 
@@ -643,7 +711,7 @@ module mtm_intake_policer #(
   end
 
   wire [WORD_W-1:0] state_word = {
-    {(WORD_W - STATE_W) {1'b0}}, w_time_reg, res_tp_reg, res_tc_reg
+    {(WORD_W - STATE_W) {1'b0}}, third_time_reg, res_tp_reg, res_tc_reg
   };
   wire [WORD_W-1:0] write_word = set_field(state_word, host_field_reg, host_value_reg);
   wire [WORD_W-1:0] init_word = {
@@ -660,7 +728,7 @@ module mtm_intake_policer #(
   wire ram_en = init_busy_reg || (slot_start && issue) || ram_write;
   wire ram_we = init_busy_reg || ram_write;
   wire [POLICER_W-1:0] ram_addr = init_busy_reg ? init_index_reg :
-      ram_write ? w_index_reg : issue_index;
+      ram_write ? third_index_reg : issue_index;
   wire [WORD_W-1:0] ram_wdata = init_busy_reg ? init_word : write_word;
   wire [WORD_W-1:0] ram_wmask = init_busy_reg ? {WORD_W{1'b1}} : write_mask;
 

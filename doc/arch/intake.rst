@@ -30,7 +30,7 @@ needs a stall and ``ib_ready`` reaches no RAM pin.
    * - Header on ``hdr_*`` at the earliest, police enable clear
      - t + 2
    * - Header on ``hdr_*`` at the earliest, police enable set
-     - t + 7 to t + 9, by the phase of the policer slot
+     - t + 10 to t + 12, by the phase of the policer slot
    * - Beat on ``ib_*`` at the earliest
      - t + 4
 
@@ -166,9 +166,10 @@ onto three 512x64 macros and one 512x8 macro.
      - Bit 0 color-aware, bit 1 drop red
 
 The engine runs slots of 3 cycles and starts at most one operation per slot. An
-operation reads its word in the slot's first cycle and writes the buckets and the
-time back (and, for a host write, the one field) in the third cycle of the next
-slot, so the RAM sees a read and a write in every slot.
+operation reads its word in the slot's first cycle and writes the buckets and the time
+back (and, for a host write, the one field) in the third cycle of the slot after next.
+The RAM sees a read and a write in every slot, and three operations are in flight at
+once.
 
 .. list-table::
    :header-rows: 1
@@ -179,29 +180,38 @@ slot, so the RAM sees a read and a write in every slot.
    * - c
      - Read the word
    * - c + 1
-     - Register the word and the elapsed time (operation stamp less word time)
+     - Register the word as the RAM gives it
    * - c + 2
-     - Multiply the elapsed time by each rate as 14 shifted copies of the rate
-       reduced by a tree of carry-save adders, and add the bucket in the same
-       carry-save form
+     - Subtract the time of the last update from the operation stamp, and take the
+       buckets to refill
    * - c + 3
-     - Resolve the carries of each refilled bucket with a parallel-prefix adder
-       (``mtm_prefix_add``). The next operation is read in this cycle.
+     - Multiply the elapsed time by each rate in eight parts, each of 7 time bits by
+       6 rate bits
    * - c + 4
-     - Cap at the depth, test the length, choose the color and charge, and mark the
-       header done
+     - Add the parts into the 20 fraction bits of the product with their carries, and
+       its whole part
    * - c + 5
+     - Add the product to each bucket, the fraction and the whole part apart
+   * - c + 6
+     - Add the carry of the fraction to the whole part, and compare that with the depth
+       and with the packet length
+   * - c + 7
+     - Cap at the depth, choose the color and charge, and mark the header done
+   * - c + 8
      - Write the buckets and the time
 
-The product is kept in carry-save form because a 14 by 24 bit product and a 45-bit
-add do not fit one cycle.
+Every step holds at most one carry chain of about 25 bits, because the synthesis of
+the full top gives longer chains too little time. The depth and the length have no
+fraction bits, so the caps and the tests use the whole part of a bucket alone.
 
-Because the next operation reads at c + 3, before this one writes at c + 5, an
-operation on the same policer as the one before it takes that operation's buckets
-from the result registers (at its own c + 2) and its time from the write stage
-instead of the word it read. A host write just before it also replaces the written field. This bypass is
-what lets back-to-back packets to one policer see each other's charges. An
-operation two slots later reads the written word.
+The next two operations read their words before this one writes. An operation on the
+same policer as one of the two before it therefore takes that operation's time at
+c + 2 instead of the time in its word. It takes the buckets of the operation two
+slots earlier from the result registers at c + 2, and those of the operation just
+before straight from that operation's decision at c + 4. A host write that is still
+in flight on the same policer replaces its field as the word is registered. This
+bypass is what lets back-to-back packets to one policer see each other's charges. An
+operation three slots later reads the written word.
 
 Slots go to a waiting packet first. When no header is waiting for the policer, a
 slot goes to the host or to the idle sweep, which take turns when both want it. The
@@ -221,9 +231,8 @@ refilled them. Before the engine has initialized every word (512 cycles after
 clears the header queue, and an operation already started for a packet then
 finishes as a refresh, without charging.
 
-``make synth TOP=mtm_intake`` counts 1,530 flip-flops for the whole intake, of
-which the policer takes about 615: the working word with the buckets in carry-save
-form (292), the result buckets (88), the header queue's stamps, policer indices and
-drop bits, and the operation stages. The layout estimate meets 96 MHz with 0.26 ns
-to spare. With ideal wires the carry resolution of cycle c + 3 misses by 0.30 ns,
-because synthesis maps the prefix adder to a chain that meets its own estimate.
+``make synth TOP=mtm_intake`` counts 2,184 flip-flops for the whole intake. The
+policer holds about 1,270 of them, mostly the word as read (200), the eight parts of
+each product (208), the later refill stages and the result buckets (88).
+The layout estimate meets 96 MHz with 0.08 ns to spare, and with ideal wires the
+intake meets it with 0.54 ns.

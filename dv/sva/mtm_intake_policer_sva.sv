@@ -26,13 +26,13 @@ module mtm_intake_policer_sva #(
     input wire       host_busy,
     input wire       ram_en,
     input wire       ram_we,
-    input wire       a_valid,
-    input wire       a_same,
-    input wire [POLICER_W-1:0] a_index,
-    input wire [POLICER_W-1:0] w_index,
-    input wire       w_valid,
+    input wire       first_valid,
+    input wire       first_after_last,
+    input wire       first_after_second,
+    input wire       second_valid,
+    input wire       third_valid,
     input wire [13:0] elapsed,
-    input wire       load_work,
+    input wire       start_refill,
     input wire [3:0] hq_valid,
     input wire [3:0] hq_done,
     input wire [3:0] hq_issued
@@ -66,7 +66,14 @@ module mtm_intake_policer_sva #(
   // No refill time wraps: every operation finds its policer updated within half the
   // range of the time field
   elapsed_in_range :
-  assert property (load_work |-> elapsed < 14'd8192);
+  assert property (start_refill |-> elapsed < 14'd8192);
+
+  // Check that a bypass names an operation still in flight
+  bypass_has_source :
+  assert property (start_refill && first_after_last |-> second_valid);
+
+  bypass_second_has_source :
+  assert property (start_refill && first_after_second |-> third_valid);
 
   // Check the host handshake
   host_one_at_a_time :
@@ -82,7 +89,10 @@ module mtm_intake_policer_sva #(
 
   // Cover the bypass and the corners
   bypass_seen :
-  cover property (a_valid && a_same);
+  cover property (first_valid && first_after_last);
+
+  bypass_second_seen :
+  cover property (first_valid && first_after_second && !first_after_last);
 
   host_during_traffic_seen :
   cover property (host_req_valid && host_req_ready && |hq_valid);
@@ -114,13 +124,13 @@ bind mtm_intake_policer mtm_intake_policer_sva #(
     .host_busy     (host_busy_reg),
     .ram_en        (ram_en),
     .ram_we        (ram_we),
-    .a_valid       (a_valid_reg),
-    .a_same        (a_same_reg),
-    .a_index       (a_index_reg),
-    .w_index       (w_index_reg),
-    .w_valid       (w_valid_reg),
-    .elapsed       (a_time_reg - last_time),
-    .load_work     (phase_reg == 2'd1 && a_valid_reg),
+    .first_valid       (first_valid_reg),
+    .first_after_last  (first_after_last_reg),
+    .first_after_second(first_after_second_reg),
+    .second_valid      (second_valid_reg),
+    .third_valid       (third_valid_reg),
+    .elapsed           (first_time_reg - last_time),
+    .start_refill      (start_refill),
     .hq_valid      (hq_valid_reg),
     .hq_done       (hq_done_reg),
     .hq_issued     (hq_issued_reg)
