@@ -114,47 +114,6 @@ module mtm_admit_copies #(
     end
   endfunction
 
-  // Add three rows into a sum row and a carry row
-  function [2*PRODUCT_W-1:0] carry_save;
-    input [PRODUCT_W-1:0] first;
-    input [PRODUCT_W-1:0] second;
-    input [PRODUCT_W-1:0] third;
-    reg [PRODUCT_W-1:0] carry;
-    begin
-      carry = (first & second) | (first & third) | (second & third);
-      carry_save = {carry << 1, first ^ second ^ third};
-    end
-  endfunction
-
-  function [PRODUCT_W-1:0] product_of;
-    input [LEVEL_W-1:0] factor;
-    input [7:0] multiplier;
-    reg [PRODUCT_W-1:0] row[0:7];
-    reg [2*PRODUCT_W-1:0] level_a;
-    reg [2*PRODUCT_W-1:0] level_b;
-    reg [2*PRODUCT_W-1:0] level_c;
-    reg [2*PRODUCT_W-1:0] level_d;
-    reg [2*PRODUCT_W-1:0] level_e;
-    reg [2*PRODUCT_W-1:0] level_f;
-    integer bit_index;
-    begin
-      for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
-        row[bit_index] = multiplier[bit_index] ?
-            ({{(PRODUCT_W - LEVEL_W) {1'b0}}, factor} << bit_index) : {PRODUCT_W{1'b0}};
-      end
-      level_a = carry_save(row[0], row[1], row[2]);
-      level_b = carry_save(row[3], row[4], row[5]);
-      level_c = carry_save(level_a[PRODUCT_W-1:0], level_a[2*PRODUCT_W-1:PRODUCT_W],
-                           level_b[PRODUCT_W-1:0]);
-      level_d = carry_save(level_b[2*PRODUCT_W-1:PRODUCT_W], row[6], row[7]);
-      level_e = carry_save(level_c[PRODUCT_W-1:0], level_c[2*PRODUCT_W-1:PRODUCT_W],
-                           level_d[PRODUCT_W-1:0]);
-      level_f = carry_save(level_e[PRODUCT_W-1:0], level_e[2*PRODUCT_W-1:PRODUCT_W],
-                           level_d[2*PRODUCT_W-1:PRODUCT_W]);
-      product_of = level_f[PRODUCT_W-1:0] + level_f[2*PRODUCT_W-1:PRODUCT_W];
-    end
-  endfunction
-
   function [CFG_ADDR_W-1:0] wred_addr;
     input [3:0] set;
     input [1:0] color;
@@ -201,9 +160,24 @@ module mtm_admit_copies #(
 
   reg e_valid_reg;
 
-  wire [BEAM_W-1:0] fan_beam = lowest_beam(fan_mask_reg);
-  wire [NUM_BEAMS-1:0] fan_rest = fan_mask_reg & (fan_mask_reg - 1'b1);
-  wire fan_last = fan_pseudo_reg || (fan_rest == {NUM_BEAMS{1'b0}});
+  // Find the next beam and the beams after it a cycle after the mask changes. The
+  // mask changes only in the other and capture phases, so these registers are
+  // current when the next copy moves, and hdr_ready needs no carry chain.
+  reg [BEAM_W-1:0] fan_beam_reg;
+  reg [NUM_BEAMS-1:0] fan_rest_reg;
+  reg fan_single_reg;
+
+  wire [NUM_BEAMS-1:0] mask_rest = fan_mask_reg & (fan_mask_reg - 1'b1);
+
+  always @(posedge clk) begin
+    fan_beam_reg   <= lowest_beam(fan_mask_reg);
+    fan_rest_reg   <= mask_rest;
+    fan_single_reg <= (mask_rest == {NUM_BEAMS{1'b0}});
+  end
+
+  wire [BEAM_W-1:0] fan_beam = fan_beam_reg;
+  wire [NUM_BEAMS-1:0] fan_rest = fan_rest_reg;
+  wire fan_last = fan_pseudo_reg || fan_single_reg;
   wire fan_move = running && phase[P_OTHER] && fan_valid_reg && !fan_lookup_reg && !e_valid_reg;
   wire fan_free = !fan_valid_reg || (fan_move && fan_last);
 
@@ -332,24 +306,31 @@ module mtm_admit_copies #(
   // Compare the level with the thresholds, then form the probability. The macro of this
   // RAM is slow, so its words pass through at most a mux before a register. When both
   // the excess and the slope reach 256 the product is at least 65,536 and every draw
-  // selects, so only a 16 x 8 product is formed, by a carry-save tree and one add,
-  // because the synthesized multiply operator misses the clock.
+  // selects, so only a 16 x 8 product is needed. The excess, the factors, two 16 x 4
+  // halves of the product and the test against the draw each take a cycle, because
+  // two carry chains in one cycle miss the clock.
   reg [LEVEL_W-1:0] level_min_reg;
   reg [LEVEL_W-1:0] level_max_reg;
   reg below_reg;
   reg above_reg;
   reg ecn_reg;
   reg [3:0] shift_reg;
+  reg [LEVEL_W-1:0] excess_reg;
+  reg [LEVEL_W-1:0] slope_reg;
   reg [LEVEL_W-1:0] factor_reg;
   reg [7:0] multiplier_reg;
   reg product_big_reg;
-  reg [PRODUCT_W-1:0] product_reg;
+  reg [PRODUCT_W-5:0] product_low_reg;
+  reg [PRODUCT_W-5:0] product_high_reg;
   reg select_reg;
 
   wire [15:0] draw;
-  wire [LEVEL_W-1:0] slope = cfg_rdata[LEVEL_W-1:0];
-  wire [LEVEL_W-1:0] excess = e_level - level_min_reg;
-  wire excess_small = (excess[LEVEL_W-1:8] == 8'd0);
+  wire [LEVEL_W:0] excess = {1'b0, e_level} - {1'b0, level_min_reg};
+  wire excess_small = (excess_reg[LEVEL_W-1:8] == 8'd0);
+
+  // Draw below the product, as the sign of product - draw - 1
+  wire [PRODUCT_W:0] draw_margin = {5'd0, product_low_reg} + {1'b0, product_high_reg, 4'd0} -
+      {{(PRODUCT_W - 15) {1'b0}}, draw} - 1'b1;
 
   always @(posedge clk) begin
     if (phase[P_COMMIT]) begin
@@ -357,19 +338,24 @@ module mtm_admit_copies #(
       level_max_reg <= cfg_rdata[CFG_W-1:LEVEL_W];
     end
     if (phase[P_ARRIVAL]) begin
-      ecn_reg         <= cfg_rdata[LEVEL_W];
-      below_reg       <= e_level < level_min_reg;
-      above_reg       <= e_level >= level_max_reg;
-      factor_reg      <= excess_small ? slope : excess;
-      multiplier_reg  <= excess_small ? excess[7:0] : slope[7:0];
-      product_big_reg <= !excess_small && (slope[LEVEL_W-1:8] != 8'd0);
+      ecn_reg    <= cfg_rdata[LEVEL_W];
+      slope_reg  <= cfg_rdata[LEVEL_W-1:0];
+      excess_reg <= excess[LEVEL_W-1:0];
+      below_reg  <= excess[LEVEL_W];
+      above_reg  <= e_level >= level_max_reg;
     end
     if (phase[P_OTHER]) begin
-      shift_reg   <= cfg_rdata[3:0];
-      product_reg <= product_of(factor_reg, multiplier_reg);
+      shift_reg       <= cfg_rdata[3:0];
+      factor_reg      <= excess_small ? slope_reg : excess_reg;
+      multiplier_reg  <= excess_small ? excess_reg[7:0] : slope_reg[7:0];
+      product_big_reg <= !excess_small && (slope_reg[LEVEL_W-1:8] != 8'd0);
+    end
+    if (phase[P_CAPTURE]) begin
+      product_low_reg  <= factor_reg * multiplier_reg[3:0];
+      product_high_reg <= factor_reg * multiplier_reg[7:4];
     end
     if (phase[P_CHECK]) begin
-      select_reg <= product_big_reg || ({8'd0, draw} < product_reg);
+      select_reg <= product_big_reg || !draw_margin[PRODUCT_W];
     end
   end
 

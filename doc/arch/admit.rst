@@ -120,7 +120,10 @@ the group RAM in cycle 1 and becomes one copy per set beam, lowest beam first, o
 queue ``{beam, class}``. A policed header, and a multicast header whose mask is 0,
 become one copy on the TUSER queue that only carries a drop (reason policed or error)
 and writes nothing. The next header is taken in the frame in which the last copy
-leaves the fan-out.
+leaves the fan-out. The lowest beam of the mask, the mask without it and whether it
+was the last are registered in the cycle after the mask changes. The mask changes only
+in cycles 1 and 2, so these registers are current when the next copy moves in cycle 1,
+and ``hdr_ready`` depends on no carry chain.
 
 A copy moves into the lookup stage in cycle 1 and reads its queue's profile and
 average in cycle 2. The arrival of the same frame writes its average in cycle 4, so
@@ -139,17 +142,21 @@ next frame uses.
    * - 5
      - Register ``MIN`` and ``MAX``, read the ``SLOPE``/``ECN`` word
    * - 0
-     - Compare the level with ``MIN`` and ``MAX``, pick the factors of the product,
-       read the shift word
+     - Compare the level with ``MIN`` and ``MAX``, register the excess ``a - MIN``
+       and ``SLOPE``, read the shift word
    * - 1
-     - Form the product with a carry-save tree and one add, register the shift
+     - Pick the factors of the product, register the shift
+   * - 2
+     - Form the product as two 16 x 4 halves
    * - 3
-     - Compare the LFSR state with the product
+     - Compare the LFSR state with the sum of the halves
 
 The group RAM macro (512 x 32) gives its data about 6.4 ns after the clock at the slow
 corner, so its words pass through at most a mux before a register. When both the
 excess ``a - MIN`` and ``SLOPE`` reach 256 the product is at least 65,536 and every
-draw selects, so only a 16 x 8 product is formed.
+draw selects, so only a 16 x 8 product is formed. Each step of the lookup holds at
+most one carry chain, because two in one cycle miss the clock at the size of the full
+top.
 
 Group RAM
 ---------

@@ -686,7 +686,8 @@ module mtm_admit_tb;
         fail($sformatf("packet %0d copy to queue %0d: mark %0d, expected %0d (level %0d, lfsr %h, unit below %0d above %0d select %0d product %0d draw %h)",
                        item.seq, queue, u_dut.mark, wred.selected, average[queue] >> 8, lfsr_state,
                        u_dut.w_below, u_dut.w_above, u_dut.w_select,
-                       u_dut.u_copies.product_reg, u_dut.u_copies.draw));
+                       u_dut.u_copies.product_low_reg + (u_dut.u_copies.product_high_reg << 4),
+                       u_dut.u_copies.draw));
       if (!item.pseudo) begin
         average[queue] = average[queue] + ((longint'(base.usage[queue]) * 256 - average[queue]) >>>
                                            wred_shift[profile_of[queue]]);
