@@ -297,33 +297,27 @@ module mtm_admit_accounts #(
     end
   end
 
-  // Shift the signed difference, rounding toward minus infinity
-  function [AVG_W-1:0] ewma_step;
-    input [AVG_W:0] difference;
-    input [3:0] shift;
-    reg [AVG_W:0] value;
-    begin
-      value = difference;
-      if (shift[0]) value = {value[AVG_W], value[AVG_W:1]};
-      if (shift[1]) value = {{2{value[AVG_W]}}, value[AVG_W:2]};
-      if (shift[2]) value = {{4{value[AVG_W]}}, value[AVG_W:4]};
-      if (shift[3]) value = {{8{value[AVG_W]}}, value[AVG_W:8]};
-      ewma_step = value[AVG_W-1:0];
-    end
-  endfunction
-
-  // Update the average of the queue with its usage before the copy
+  // Update the average of the queue with its usage before the copy. The step
+  // (usage - average) >> shift, rounded toward minus infinity, is formed as
+  // (usage >> shift) - (average >> shift), less one when the bits shifted out of the
+  // usage are below those of the average. Only the shifts and that compare come
+  // before the register, so no cycle holds a subtraction and an add in a row.
   wire [AVG_W-1:0] a_usage_scaled = {a_usage, 8'd0};
-  wire [  AVG_W:0] ewma_difference = {1'b0, a_usage_scaled} - {1'b0, a_average};
-  reg  [AVG_W-1:0] ewma_step_reg;
+  wire [AVG_W-1:0] shifted_out = ~({AVG_W{1'b1}} << w_shift);
+  reg  [AVG_W-1:0] usage_shifted_reg;
+  reg  [AVG_W-1:0] average_shifted_reg;
+  reg              ewma_borrow_reg;
   reg  [AVG_W-1:0] average_new_reg;
 
   always @(posedge clk) begin
     if (phase[P_CAPTURE]) begin
-      ewma_step_reg <= ewma_step(ewma_difference, w_shift);
+      usage_shifted_reg   <= a_usage_scaled >> w_shift;
+      average_shifted_reg <= a_average >> w_shift;
+      ewma_borrow_reg     <= (a_usage_scaled & shifted_out) < (a_average & shifted_out);
     end
     if (phase[P_CHECK]) begin
-      average_new_reg <= a_average + ewma_step_reg;
+      average_new_reg <= a_average + usage_shifted_reg - average_shifted_reg -
+          {{(AVG_W - 1) {1'b0}}, ewma_borrow_reg};
     end
   end
 
@@ -455,19 +449,18 @@ module mtm_admit_accounts #(
 
   // Work out the record free of the free slot. The arrival of the frame it was read in
   // may have charged the same word, and then its count is taken instead.
-  reg [CNT_W-1:0] free_charged_word_reg;
-  reg [CNT_W-1:0] free_reserved_reg;
-  reg free_forward_reg;
-  reg [CNT_W:0] free_return_reg;
+  reg  [CNT_W-1:0] free_charged_reg;
+  reg  [CNT_W-1:0] free_reserved_reg;
+  reg  [  CNT_W:0] free_return_reg;
 
   wire [CNT_W-1:0] free_nbuf_count = as_count(free_nbuf);
-  wire [CNT_W-1:0] free_charged = free_forward_reg ? c1_charged_plus_reg : free_charged_word_reg;
+  wire [CNT_W-1:0] free_charged = free_charged_reg;
 
   always @(posedge clk) begin
     if (free_pending && phase[P_DECIDE]) begin
-      free_charged_word_reg <= free_word[CNT_W-1:0];
-      free_reserved_reg     <= free_word[2*CNT_W-1:CNT_W];
-      free_forward_reg      <= charge_now && free_arrival;
+      free_charged_reg  <= (charge_now && free_arrival) ? c1_charged_plus_reg :
+          free_word[CNT_W-1:0];
+      free_reserved_reg <= free_word[2*CNT_W-1:CNT_W];
     end
     if (free_pending && phase[P_COMMIT]) begin
       free_return_reg      <= shared_return(free_charged, free_reserved_reg, free_nbuf_count);

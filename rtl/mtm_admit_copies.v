@@ -229,12 +229,11 @@ module mtm_admit_copies #(
       fan_mask_reg  <= fan_rest;
       fan_first_reg <= 1'b0;
     end else if (fan_lookup_reg && phase[P_CAPTURE]) begin
-      // An empty group drops as one copy on the TUSER queue
-      if (lookup_empty) begin
-        fan_pseudo_reg <= 1'b1;
-      end else begin
-        fan_mask_reg <= cfg_rdata[NUM_BEAMS-1:0];
-      end
+      // An empty group drops as one copy on the TUSER queue. The mask is taken
+      // whether empty or not, because a copy that stands for the packet never
+      // reads it, and the macro output leaves no time for the test.
+      fan_mask_reg   <= cfg_rdata[NUM_BEAMS-1:0];
+      fan_pseudo_reg <= lookup_empty;
     end
   end
 
@@ -293,7 +292,17 @@ module mtm_admit_copies #(
   reg [3:0] e_profile_reg;
   reg [CNT_W-1:0] e_read_level_reg;
 
-  wire e_forward = a_real && (a_queue == e_queue_reg);
+  // Compare the queues in the frame's last cycle, because both are settled by then
+  // and the compare would otherwise come before the subtraction below
+  reg e_same_queue_reg;
+
+  always @(posedge clk) begin
+    if (phase[P_COMMIT]) begin
+      e_same_queue_reg <= (a_queue == e_queue_reg);
+    end
+  end
+
+  wire e_forward = a_real && e_same_queue_reg;
   wire [LEVEL_W-1:0] e_level = as_level(e_forward ? a_level_new : e_read_level_reg);
 
   always @(posedge clk) begin

@@ -121,13 +121,17 @@ queue ``{beam, class}``. A policed header, and a multicast header whose mask is 
 become one copy on the TUSER queue that only carries a drop (reason policed or error)
 and writes nothing. The next header is taken in the frame in which the last copy
 leaves the fan-out. The lowest beam of the mask, the mask without it and whether it
-was the last are registered in the cycle after the mask changes. The mask changes only
+was the last are registered in the cycle after the mask changes. A group's mask is
+taken from the RAM even when it is empty, because the copy that then stands for the
+packet never reads it. The mask changes only
 in cycles 1 and 2, so these registers are current when the next copy moves in cycle 1,
 and ``hdr_ready`` depends on no carry chain.
 
 A copy moves into the lookup stage in cycle 1 and reads its queue's profile and
 average in cycle 2. The arrival of the same frame writes its average in cycle 4, so
-when it names the same queue its new average is taken instead. The lookup then reads
+when it names the same queue its new average is taken instead. The two queues are
+compared in cycle 5, so that the choice of level does not delay the subtraction of
+``MIN`` in cycle 0. The lookup then reads
 three words of the group RAM and forms the WRED result, which the decision of the
 next frame uses.
 
@@ -194,8 +198,13 @@ so that no cycle holds more than one carry chain.
    beam's usage and cap, and whether a record, an entry and ``n`` buffers are
    free. A copy after the packet's first admitted copy needs only the entry.
 2. In cycle 2 it registers ``R - charged``, ``usage + n``, ``charged + n``, ``R``
-   plus the scaled pool and ``beam_usage + n``, and the shifted EWMA step.
-3. In cycle 3 it registers the compares and the new average. A copy beyond its
+   plus the scaled pool and ``beam_usage + n``, and the parts of the EWMA step:
+   ``(256 * usage) >> w`` and ``average >> w``, and whether the bits that the shift
+   drops from the usage are below those of the average.
+3. In cycle 3 it registers the compares and the new average, which is the average
+   plus the first part, less the second part and less one if those dropped bits
+   are below. This is the step ``(256 * usage - average) >> w`` rounded toward minus
+   infinity, without a subtraction and an add in one cycle. A copy beyond its
    reservation takes ``n - unused`` from the pool, which is below ``n``, so the
    pool compare and the pool update have an operand no wider than ``n``. A later
    copy of a packet never passes by reservation and takes nothing from the pool.
