@@ -107,6 +107,7 @@ module mtm_intake_policer #(
   localparam LOW_W = FRAC_W + 3;
   localparam HIGH_W = PROD_W - FRAC_W;
   localparam INT_W = DEPTH_W + 1;
+  localparam SHORT_W = HIGH_W + 1;
 
   // Slot phases, named after the RAM access of each
   localparam PHASE_W = 2;
@@ -195,6 +196,8 @@ module mtm_intake_policer #(
   reg [DEPTH_W-1:0] cbs_reg;
   reg [DEPTH_W-1:0] pbs_reg;
   reg [MODE_W-1:0] mode_reg;
+  reg [2*DEPTH_W-1:0] depth_rest_reg;
+  reg [1:0] depth_fits_reg;
   reg [LEN_W-1:0] length_reg;
   reg [COLOR_W-1:0] given_color_reg;
 
@@ -456,21 +459,29 @@ module mtm_intake_policer #(
     end
   end
 
-  // Keep the depths and the mode for the decision
+  // Keep the depths and the mode for the decision, and charge the length to each
+  // depth. The length is taken from the header queue here, because synthesis
+  // otherwise shares its negation with the sum of the product parts and makes this
+  // difference wait for that sum.
   wire keep_params = (phase_reg == PHASE_LOAD) && second_valid_reg;
+  wire [INT_W:0] packet_length = {{(INT_W + 1 - LEN_W) {1'b0}}, hq_length[second_entry_reg]};
+  wire [INT_W:0] cbs_rest = {2'b00, word_cbs_reg} - packet_length;
+  wire [INT_W:0] pbs_rest = {2'b00, word_pbs_reg} - packet_length;
 
   always @(posedge clk) begin
     if (keep_params) begin
-      cbs_reg  <= word_cbs_reg;
-      pbs_reg  <= word_pbs_reg;
-      mode_reg <= word_mode_reg;
+      cbs_reg        <= word_cbs_reg;
+      pbs_reg        <= word_pbs_reg;
+      mode_reg       <= word_mode_reg;
+      depth_rest_reg <= {pbs_rest[DEPTH_W-1:0], cbs_rest[DEPTH_W-1:0]};
+      depth_fits_reg <= {!pbs_rest[INT_W], !cbs_rest[INT_W]};
     end
   end
 
   // Take the length and the given color of a packet from its header
   always @(posedge clk) begin
-    if ((phase_reg == PHASE_WRITE) && second_valid_reg) begin
-      length_reg <= hq_length[second_entry_reg];
+    if (slot_start && first_valid_reg) begin
+      length_reg <= hq_length[first_entry_reg];
     end
     if (slot_start && second_valid_reg) begin
       given_color_reg <= mode_reg[`MTM_PO_MODE_AWARE] ?
@@ -514,30 +525,37 @@ module mtm_intake_policer #(
         end
       end
 
-      // Add the parts into a fraction with its carries and a whole part
+      // Add the parts into a fraction with its carries and a whole part. The whole
+      // part less the packet length is summed apart from the parts, so that it
+      // does not wait for the carries of the whole part.
       reg [LOW_W-1:0] low_sum;
       reg [HIGH_W-1:0] high_sum;
+      reg [SHORT_W-1:0] short_sum;
       reg [PROD_W-1:0] placed;
       integer index;
 
       always @(*) begin
-        low_sum  = {LOW_W{1'b0}};
-        high_sum = {HIGH_W{1'b0}};
+        low_sum   = {LOW_W{1'b0}};
+        high_sum  = {HIGH_W{1'b0}};
+        short_sum = -{{(SHORT_W - LEN_W) {1'b0}}, length_reg};
         for (index = 0; index < PARTS; index = index + 1) begin
           placed = {{(PROD_W - PART_W) {1'b0}}, parts_reg[index*PART_W+:PART_W]} <<
               ((index / RATE_PARTS) * PART_TIME_W + (index % RATE_PARTS) * PART_RATE_W);
           low_sum = low_sum + {{(LOW_W - FRAC_W) {1'b0}}, placed[FRAC_W-1:0]};
           high_sum = high_sum + placed[PROD_W-1:FRAC_W];
+          short_sum = short_sum + {1'b0, placed[PROD_W-1:FRAC_W]};
         end
       end
 
-      reg [ LOW_W-1:0] product_low_reg;
-      reg [HIGH_W-1:0] product_high_reg;
+      reg [  LOW_W-1:0] product_low_reg;
+      reg [ HIGH_W-1:0] product_high_reg;
+      reg [SHORT_W-1:0] product_short_reg;
 
       always @(posedge clk) begin
         if (sum_parts) begin
-          product_low_reg  <= low_sum;
-          product_high_reg <= high_sum;
+          product_low_reg   <= low_sum;
+          product_high_reg  <= high_sum;
+          product_short_reg <= short_sum;
         end
       end
 
@@ -548,51 +566,50 @@ module mtm_intake_policer #(
       reg [FRAC_W-1:0] fraction_reg;
       reg fraction_carry_reg;
       reg [INT_W-1:0] partial_whole_reg;
+      reg [INT_W:0] partial_rest_reg;
+      reg [DEPTH_W-1:0] depth_less_reg;
+
+      wire [INT_W-1:0] low_carries = {
+        {(INT_W - LOW_W + FRAC_W) {1'b0}}, product_low_reg[LOW_W-1:FRAC_W]
+      };
 
       always @(posedge clk) begin
         if (refill) begin
           {fraction_carry_reg, fraction_reg} <= {1'b0, base[FRAC_W-1:0]} +
               {1'b0, product_low_reg[FRAC_W-1:0]};
           partial_whole_reg <= {1'b0, base[TOKEN_W-1:FRAC_W]} +
-              {{(INT_W - HIGH_W) {1'b0}}, product_high_reg} +
-              {{(INT_W - LOW_W + FRAC_W) {1'b0}}, product_low_reg[LOW_W-1:FRAC_W]};
+              {{(INT_W - HIGH_W) {1'b0}}, product_high_reg} + low_carries;
+          partial_rest_reg <= {2'b00, base[TOKEN_W-1:FRAC_W]} +
+              {{(INT_W + 1 - SHORT_W) {product_short_reg[SHORT_W-1]}}, product_short_reg} +
+              {1'b0, low_carries};
+          depth_less_reg <= depth - 1'b1;
         end
       end
 
-      // Compare the whole part with the depth and the packet length, side by side
-      wire [INT_W:0] carry_in = {{INT_W{1'b0}}, fraction_carry_reg};
-      wire [INT_W:0] length_ext = {{(INT_W + 1 - LEN_W) {1'b0}}, length_reg};
-      wire [INT_W:0] depth_ext = {2'b00, depth};
-
+      // Add the carry of the fraction, and compare with the depth and the packet
+      // length. A whole part one below the depth is full when the carry is set.
       reg [DEPTH_W-1:0] whole_reg;
       reg [DEPTH_W-1:0] rest_reg;
       reg full_reg;
       reg fits_reg;
-      reg [DEPTH_W-1:0] depth_rest_reg;
-      reg depth_fits_reg;
-
-      wire [DEPTH_W-1:0] whole = partial_whole_reg[DEPTH_W-1:0] + fraction_carry_reg;
-      wire [INT_W:0] over = {1'b0, partial_whole_reg} + carry_in - depth_ext;
-      wire [INT_W:0] rest = {1'b0, partial_whole_reg} + carry_in - length_ext;
-      wire [INT_W:0] depth_rest = depth_ext - length_ext;
 
       always @(posedge clk) begin
         if (compare) begin
-          whole_reg      <= whole;
-          rest_reg       <= rest[DEPTH_W-1:0];
-          full_reg       <= !over[INT_W];
-          fits_reg       <= !rest[INT_W];
-          depth_rest_reg <= depth_rest[DEPTH_W-1:0];
-          depth_fits_reg <= !depth_rest[INT_W];
+          whole_reg <= partial_whole_reg[DEPTH_W-1:0] + fraction_carry_reg;
+          rest_reg <= partial_rest_reg[DEPTH_W-1:0] + fraction_carry_reg;
+          full_reg <= (partial_whole_reg >= {1'b0, depth}) ||
+              (fraction_carry_reg && (partial_whole_reg == {1'b0, depth_less_reg}));
+          fits_reg <= !partial_rest_reg[INT_W] ||
+              (fraction_carry_reg && (partial_rest_reg == {(INT_W + 1) {1'b1}}));
         end
       end
 
       // Cap at the depth, and charge the length from the capped bucket
-      assign bucket_fits[bucket] = full_reg ? depth_fits_reg : fits_reg;
+      assign bucket_fits[bucket] = full_reg ? depth_fits_reg[bucket] : fits_reg;
       assign capped_tokens[bucket*TOKEN_W+:TOKEN_W] = full_reg ?
           {depth, {FRAC_W{1'b0}}} : {whole_reg, fraction_reg};
       assign paid_tokens[bucket*TOKEN_W+:TOKEN_W] = full_reg ?
-          {depth_rest_reg, {FRAC_W{1'b0}}} : {rest_reg, fraction_reg};
+          {depth_rest_reg[bucket*DEPTH_W+:DEPTH_W], {FRAC_W{1'b0}}} : {rest_reg, fraction_reg};
     end
   endgenerate
 

@@ -188,13 +188,14 @@ once.
      - Multiply the elapsed time by each rate in eight parts, each of 7 time bits by
        6 rate bits
    * - c + 4
-     - Add the parts into the 20 fraction bits of the product with their carries, and
-       its whole part
+     - Add the parts into the 20 fraction bits of the product with their carries, its
+       whole part, and its whole part less the packet length. Subtract the packet
+       length from each depth.
    * - c + 5
      - Add the product to each bucket, the fraction and the whole part apart
    * - c + 6
-     - Add the carry of the fraction to the whole part, and compare that with the depth
-       and with the packet length
+     - Add the carry of the fraction to the whole part and to its difference with the
+       length, and compare the whole part with the depth
    * - c + 7
      - Cap at the depth, choose the color and charge, and mark the header done
    * - c + 8
