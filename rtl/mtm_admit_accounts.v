@@ -297,13 +297,21 @@ module mtm_admit_accounts #(
     end
   end
 
-  // Update the average of the queue with its usage before the copy. The step
-  // (usage - average) >> shift, rounded toward minus infinity, is formed as
-  // (usage >> shift) - (average >> shift), less one when the bits shifted out of the
-  // usage are below those of the average. Only the shifts and that compare come
-  // before the register, so no cycle holds a subtraction and an add in a row.
+  // Tell whether the bits that a shift drops from one word are below those of another
+  function ewma_borrow;
+    input [AVG_W-1:0] usage;
+    input [AVG_W-1:0] average;
+    input [3:0] shift;
+    reg [AVG_W-1:0] dropped;
+    begin
+      dropped = ~({AVG_W{1'b1}} << shift);
+      ewma_borrow = (usage & dropped) < (average & dropped);
+    end
+  endfunction
+
+  // Update the average with the usage before the copy. Adding the shifted usage, less
+  // the shifted average and the borrow, keeps the subtraction out of the shift's cycle.
   wire [AVG_W-1:0] a_usage_scaled = {a_usage, 8'd0};
-  wire [AVG_W-1:0] shifted_out = ~({AVG_W{1'b1}} << w_shift);
   reg  [AVG_W-1:0] usage_shifted_reg;
   reg  [AVG_W-1:0] average_shifted_reg;
   reg              ewma_borrow_reg;
@@ -313,7 +321,7 @@ module mtm_admit_accounts #(
     if (phase[P_CAPTURE]) begin
       usage_shifted_reg   <= a_usage_scaled >> w_shift;
       average_shifted_reg <= a_average >> w_shift;
-      ewma_borrow_reg     <= (a_usage_scaled & shifted_out) < (a_average & shifted_out);
+      ewma_borrow_reg     <= ewma_borrow(a_usage_scaled, a_average, w_shift);
     end
     if (phase[P_CHECK]) begin
       average_new_reg <= a_average + usage_shifted_reg - average_shifted_reg -
@@ -454,7 +462,6 @@ module mtm_admit_accounts #(
   reg  [  CNT_W:0] free_return_reg;
 
   wire [CNT_W-1:0] free_nbuf_count = as_count(free_nbuf);
-  wire [CNT_W-1:0] free_charged = free_charged_reg;
 
   always @(posedge clk) begin
     if (free_pending && phase[P_DECIDE]) begin
@@ -463,8 +470,8 @@ module mtm_admit_accounts #(
       free_reserved_reg <= free_word[2*CNT_W-1:CNT_W];
     end
     if (free_pending && phase[P_COMMIT]) begin
-      free_return_reg      <= shared_return(free_charged, free_reserved_reg, free_nbuf_count);
-      free_charged_new_reg <= free_charged - free_nbuf_count;
+      free_return_reg      <= shared_return(free_charged_reg, free_reserved_reg, free_nbuf_count);
+      free_charged_new_reg <= free_charged_reg - free_nbuf_count;
     end
   end
 
