@@ -378,12 +378,12 @@ Timing and size
    * - Figure
      - Value
    * - Worst setup slack at 96 MHz, ideal wires
-     - 0.89 ns, through the carry-save product
+     - 0.09 ns, through the new EWMA average
    * - Worst setup slack, layout estimate
-     - 0.25 ns, from the ``dp_rst`` port through its fan-out to the ``pk_*``
-       registers
+     - 0.06 ns, from the ``dp_rst`` port through its fan-out to the fan-out
+       register
    * - Flip-flops
-     - 2,808 (2,078 before multicast and WRED), against about 2,000 allotted. The
+     - 2,918 (2,078 before multicast and WRED), against about 2,000 allotted. The
        decision FIFO holds 264 of them and the beam usage and caps 1,024.
    * - Macros
      - 256 x 64 and 256 x 16 for the queue words, 512 x 32 for the group RAM
