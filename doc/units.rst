@@ -284,7 +284,19 @@ Statistics events (units to stats)
 
 Each source has one event bus with no ready: ``ev_valid``, ``ev_kind`` (ENQ,
 ENQ_MARKED, SENT, DROP), ``ev_reason`` (for DROP), ``ev_queue``, ``ev_color`` and
-``ev_length``, at most one event per cycle. Every copy gives exactly one event where
+``ev_length``, at most one event per cycle. stats keeps one FIFO for each source, and
+no event may find its FIFO full. intake and admit stay below their FIFO depth by
+their decision rate alone. The other three wait for room:
+
+* enq and deq each count 16 event slots, kept through ``dp_rst``. A source takes a
+  slot for every event it sends and starts an event only with a free slot (deq
+  presents a copy's first beat only then). stats pulses ``enq_ev_free`` or
+  ``deq_ev_free`` (from a flop) once for every event of that source that leaves its
+  FIFO.
+* qman's events follow enq's enqueue commands, so enq presents a new command only
+  while ``qman_ev_room`` is high. stats drives it from a flop, high while qman's FIFO
+  holds 12 events or fewer. This relies on qman taking a command at most every other
+  cycle and giving its event no later than 5 cycles after it. Every copy gives exactly one event where
 it is linked and one where it leaves, and every packet dropped before it has copies
 gives one.
 
@@ -303,7 +315,7 @@ gives one.
        ``qd_reason`` carries (flush or error) for each copy that qman dropped, sent
        when its decrement writes the record, whose color it then has
    * - qman
-     - ENQ or ENQ_MARKED per copy linked, in the cycle of ``count_valid``
+     - ENQ or ENQ_MARKED per copy linked
    * - deq
      - SENT per copy sent, DROP age and error
 
@@ -314,7 +326,7 @@ refuses, which only the record holds, so its drops reach stats through enq. The
 Counter events
 --------------
 
-``meta_error``, ``count_valid`` (one per copy linked into a queue), ``sent_valid``
-with ``sent_length`` (one per copy whose last beat left without error) and each
-unit's ``drop_valid``/``drop_reason`` (one per copy dropped, or per packet where the
-packet is dropped before copies exist) are pulses counted by ctrl.
+ctrl counts the global packet, byte and drop counters from the same event buses:
+qman's ``ev_valid`` (one per copy linked), deq's SENT events with their length, and
+the DROP events of intake, admit, enq and deq with their reasons. ``meta_error`` is a
+pulse from intake for every packet dropped for its metadata.
