@@ -711,10 +711,6 @@ question to the specification until it says otherwise.
 * A queue waits for tokens while its bucket is negative, whether or not it holds a
   packet. ``shape_queue_wait`` relies on this, because its 255 overdrawn queues are
   empty after their one packet.
-* The shaper's limit on runs of closes (W/2 + 8 in every window of W cycles) is a
-  property of the block's own closes, which copies of one beat can break after a
-  stall. ``shape_charges`` breaks it on purpose and takes the requirement that
-  charges are never lost as binding, so the rates and the burst bound must hold.
 * "Not reset" is read as the bucket continuing across the commit. It is seen at the
   ports only as the absence of a burst after the commit, so the scenarios commit
   while the beam is backlogged and its bucket is nearly empty.
@@ -1069,8 +1065,8 @@ model section.
      - Beam 27 at 1 Gb/s fills a 65,536-byte bucket while held, a ``COMMIT`` cuts its
        PBS to 4,096, and the backlog is released. From the commit on, every window
        stays within the rate plus the new PBS plus 9,216, and the rate holds within
-       0.5%. A PIR of 0 committed in mid-backlog stops the beam from the end of the
-       bank synchronization until a further commit restores the rate.
+       0.5%. A PIR of 0 committed in mid-backlog stops the beam from the commit
+       until a further commit restores the rate.
    * - ``shape_dr9``
      - One beam at 5 Gb/s of 9,216-byte packets within 0.5% (DR-9)
    * - ``shape_queue_rate``

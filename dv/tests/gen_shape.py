@@ -525,8 +525,8 @@ def shape_depth_cut():
                      "behind XOFF is then released, and in every window from the commit on the "
                      "beam sends at most its rate times the window plus the new depth plus "
                      "9,216 bytes. The rate after the burst holds within 0.5%. A PIR of 0 "
-                     "committed in mid-backlog then stops the beam once the banks are "
-                     "synchronized, apart from the packets already chosen.", 119)
+                     "committed in mid-backlog then stops the beam from the commit on, apart "
+                     "from the packets already chosen.", 119)
     memory(case)
     case.beam(beam, pir=rate, pbs=65536)
     case.commit()
@@ -545,14 +545,14 @@ def shape_depth_cut():
     # Stop the backlogged beam with a PIR of 0, then restore its rate to drain it
     case.at(begin + 160000)
     case.beam(beam, pir=0)
-    stop, _, stopped = case.commit()
+    stop, _, _ = case.commit()
     case.at(case.clock + 40000)
     case.beam(beam, pir=rate)
     restart, _, _ = case.commit()
     case.finish()
     case.check("burst", beam, "from", cut)
     case.check("beamrate", beam, "PIR", "0.5", "from", release, "to", stop)
-    case.check("stopped", beam, "from", stopped, "to", restart)
+    case.check("stopped", beam, "from", stop, "to", restart)
     return case
 
 
