@@ -703,11 +703,13 @@ question to the specification until it says otherwise.
   rate, and strict priority does not hold the other classes behind it, because the
   beam passes it over while its bucket is negative. The DRR classes keep their exact
   order, since they wait for a limited queue's tokens.
-* The specification states that the candidate of a backlogged beam is known at every
-  decision while the queue manager answers each pop within 8 cycles, a condition on
-  internal nets that the ports cannot show. The ``wdrr`` replay takes it as met in
-  every scenario, with one queue per beam (``shape_wdrr``) as with three
-  (``shape_mpps``), so a missed answer fails the order check.
+* The weighted DRR order is exact only for beams that nothing holds, and the ports
+  do not show when a bucket or the 9,216-byte rule holds a beam. The ``wdrr`` replay
+  takes every listed beam as in the PIR tier at every decision, so ``shape_wdrr``
+  and ``shape_mpps`` keep the beams far from those limits: no CIR, the PIR at full
+  scale and packets of at most 256 bytes. A beam that waits for a pop's answer is
+  never passed over, so one queue per beam (``shape_wdrr``) and three
+  (``shape_mpps``) have the same exact order.
 * A queue waits for tokens while its bucket is negative, whether or not it holds a
   packet. ``shape_queue_wait`` relies on this, because its 255 overdrawn queues are
   empty after their one packet.
