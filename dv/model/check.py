@@ -320,6 +320,42 @@ def measure_least(evaluation, words):
     return passed, "%s %s, at least %d" % (name, "missing" if value is None else value, floor)
 
 
+def host_cycles(evaluation, line):
+    """First and last cycle of a host.txt line from host_log.txt, or None"""
+    entry = (evaluation.logs.host_log or {}).get(line)
+    return None if entry is None else (entry[1], entry[2])
+
+
+def measure_window(evaluation, words):
+    """window <line> <packet> <low> <high>: the host command of that line starts between
+    low and high cycles after the packet's first beat"""
+    line, packet, low, high = (int(word) for word in words[1:5])
+    cycles = host_cycles(evaluation, line)
+    arrivals = evaluation.logs.arrivals
+    if cycles is None or packet >= len(arrivals):
+        return False, "window: host line %d or packet %d not in the run" % (line, packet)
+    offset = cycles[0] - arrivals[packet]
+    return low <= offset <= high, "host line %d starts %d cycles after packet %d, within %d to %d" % (
+        line, offset, packet, low, high)
+
+
+def measure_last_before(evaluation, words):
+    """last_before <line> <first> <last> <span>: the last first beat taken before host line
+    line ended is one of packets first to last, and no more than span cycles before it"""
+    line, first, last, span = (int(word) for word in words[1:5])
+    cycles = host_cycles(evaluation, line)
+    if cycles is None:
+        return False, "last_before: host line %d not in the run" % line
+    taken = [index for index, cycle in enumerate(evaluation.logs.arrivals) if cycle <= cycles[1]]
+    if not taken:
+        return False, "last_before: no first beat before host line %d ended" % line
+    packet = taken[-1]
+    age = cycles[1] - evaluation.logs.arrivals[packet]
+    passed = first <= packet <= last and age <= span
+    return passed, "last first beat before host line %d ended: packet %d, %d cycles before, " \
+        "expected packet %d to %d within %d" % (line, packet, age, first, last, span)
+
+
 def measure_closes(evaluation, words):
     """Copies that closed in the cycle after the copy before them, on another beam"""
     floor = int(words[1])
@@ -378,6 +414,10 @@ def run_checks(evaluation, differences):
                 text = "%s %s, at most %d" % (name, "missing" if value is None else value, limit)
             elif kind == "closes":
                 passed, text = measure_closes(evaluation, words)
+            elif kind == "window":
+                passed, text = measure_window(evaluation, words)
+            elif kind == "last_before":
+                passed, text = measure_last_before(evaluation, words)
             elif kind == "least":
                 passed, text = measure_least(evaluation, words)
             elif kind == "wred":

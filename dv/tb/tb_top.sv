@@ -489,7 +489,8 @@ module tb_top;
   // sop_offset of 0 or more, the write starts that many cycles after the next first
   // beat taken on s_axis, with AW and W together.
   task automatic soft_reset(input int poll_cycles = 16, input int sop_offset = -1,
-                            input bit ports = 1'b0);
+                            input bit ports = 1'b0, input int release_percent = -1,
+                            input int bound = POLL_LIMIT);
     logic [31:0] status;
     logic [31:0] control;
     longint start;
@@ -524,6 +525,12 @@ module tb_top;
     if (status[`MTM_STATUS_RESETTING] && !control[`MTM_CTRL_SOFT_RESET])
       fail($sformatf("CTRL 0x%08h reads SOFT_RESET 0 while RESETTING is set", control));
 
+    // Release a stalled sink only once the reset has been seen to start
+    if (release_percent >= 0) begin
+      u_sink.set_ready(-1, 32'(release_percent));
+      note($sformatf("sinks take beats at %0d%% from cycle %0d", release_percent, now_cycle()));
+    end
+
     // Check that an indirect command is refused while the datapath is in reset
     if (ports && status[`MTM_STATUS_RESETTING]) begin
       string busy_words[$] = '{"ind", "READ", "SCHED_QUEUE", "QUANTUM", "0", "0", "BUSY"};
@@ -535,7 +542,7 @@ module tb_top;
 
     set_read = u_host.read_cycle;
     while (status[`MTM_STATUS_RESETTING]) begin
-      if (waited > POLL_LIMIT) begin
+      if (waited > bound) begin
         fail($sformatf("STATUS.RESETTING still set %0d cycles after soft reset", waited));
         finish_run(1'b0);
       end
@@ -673,6 +680,7 @@ module tb_top;
     logic [31:0] command;
     logic [63:0] result;
     bit check_data;
+    bit no_wait;
     int tries = 0;
 
     if (words.size() < 7) begin
@@ -685,6 +693,8 @@ module tb_top;
     index = code_of("index", words[4], 0);
     void'($sscanf(words[5], "%h", data));
     expected_rc = code_of("rc", words[6], 0);
+    no_wait = (words[words.size()-1] == "nowait");
+    if (no_wait) words.pop_back();
     check_data = (words.size() > 7) && (words[7] != "-");
     if (check_data) void'($sscanf(words[7], "%h", expected));
     command = (op & 32'hF) | ((table_id & 32'hF) << 8) | ((field & 32'hFF) << 16);
@@ -697,6 +707,12 @@ module tb_top;
       reg_write(`MTM_REG_IND_DATA1, data[63:32]);
       reg_write(`MTM_REG_IND_CMD, command);
       command_cycle = u_host.write_cycle;
+
+      // Leave the command pending for a later indrc
+      if (no_wait) begin
+        note($sformatf("indirect 0x%08h left pending from cycle %0d", command, command_cycle));
+        return;
+      end
       forever begin
         reg_read(`MTM_REG_IND_RC, rc);
         if (!rc[`MTM_IND_RC_PENDING]) break;
@@ -723,6 +739,26 @@ module tb_top;
         fail($sformatf("indirect %s %s %s index %0d read 0x%016h, expected 0x%016h", words[1],
                        words[2], words[3], index, result, expected));
     end
+  endtask
+
+  // Wait for the answer of an indirect command left pending by "ind ... nowait", within
+  // a cycle limit, and check its code unless the expected code is "any"
+  task automatic indirect_answer(input string expected, input longint limit);
+    logic [31:0] rc;
+    longint start = now_cycle();
+    forever begin
+      reg_read(`MTM_REG_IND_RC, rc);
+      if (!rc[`MTM_IND_RC_PENDING]) break;
+      if (now_cycle() - start > limit) begin
+        fail($sformatf("indirect command still pending after %0d cycles", now_cycle() - start));
+        return;
+      end
+      repeat (4) @(posedge clk);
+    end
+    note($sformatf("pending indirect command answered code %0d, IND_RC read %0d cycles on",
+                   rc[3:0], now_cycle() - start));
+    if (expected != "any" && rc[3:0] != 4'(code_of("rc", expected, 0)))
+      fail($sformatf("pending indirect command returned code %0d, expected %s", rc[3:0], expected));
   endtask
 
   // Start an indirect command whose index is already written and wait for its code.
@@ -1090,6 +1126,9 @@ module tb_top;
                            hex(words[2])));
         end
         "ind": indirect(words);
+        "indrc":
+        indirect_answer((words.size() > 1) ? words[1] : "any",
+                        (words.size() > 2) ? number(words[2]) : longint'(POLL_LIMIT));
         "xoff": u_sink.set_xoff(BEAMS'(hex(words[1])));
         "tready":
         u_sink.set_ready((words[1] == "*") ? -1 : int'(number(words[1])), 32'(number(words[2])));
@@ -1102,13 +1141,20 @@ module tb_top;
         "init": wait_init(1'b0);
         "softrst": begin
           int offset = -1;
+          int release_percent = -1;
+          int bound = POLL_LIMIT;
           bit ports = 1'b0;
           for (int position = 1; position < words.size(); position++) begin
             if (words[position] == "sop" && position + 1 < words.size())
               offset = int'(number(words[position+1]));
+            if (words[position] == "release" && position + 1 < words.size())
+              release_percent = int'(number(words[position+1]));
+            if (words[position] == "within" && position + 1 < words.size())
+              bound = int'(number(words[position+1]));
             if (words[position] == "ports") ports = 1'b1;
           end
-          soft_reset((words.size() > 1 && words[1] == "tight") ? 1 : 16, offset, ports);
+          soft_reset((words.size() > 1 && words[1] == "tight") ? 1 : 16, offset, ports,
+                     release_percent, bound);
         end
         "mem_slverr": u_mem.inject_read_error(32'(number(words[1])));
         "mem_bresp_err": u_mem.inject_write_error(32'(number(words[1])));
@@ -1132,6 +1178,13 @@ module tb_top;
             fail($sformatf("irq is %0d, expected %s", irq, (words.size() < 2) ? "?" : words[1]));
         end
         "irq_race": irq_race(int'(number(words[1])), int'(number(words[2])));
+        "irqrise": begin
+          longint start = now_cycle();
+          longint limit = number(words[1]);
+          while (!irq && now_cycle() - start < limit) @(posedge clk);
+          if (!irq) fail($sformatf("irq still low %0d cycles after the previous command", limit));
+          else note($sformatf("irq rose %0d cycles after the previous command", now_cycle() - start));
+        end
         "limit": cycle_limit = number(words[1]);
         "end": break;
         default: fail($sformatf("host.txt line %0d: unknown command '%s'", line_number, command));
