@@ -189,6 +189,12 @@ Testbench and never restart, not even after ``rst``.
        are names from :doc:`interface` or decimal numbers, the index is decimal and
        the data are hex. A BUSY answer is retried every 100 cycles, up to 1,000 times,
        unless BUSY is the expected code.
+   * - ``ind ... nowait``
+     - Writes the command as ``ind`` does and goes on without waiting for its answer
+   * - ``indrc <code | any> [<cycles>]``
+     - Polls ``IND_RC`` until the pending command has answered and checks its code,
+       unless ``any`` is given. It fails when the command is still pending after that
+       many cycles (200,000 unless given).
    * - ``xoff <mask>``
      - Sets the ``xoff`` vector (hex) from the next cycle
    * - ``tready <beam or *> <percent>``
@@ -229,6 +235,13 @@ Testbench and never restart, not even after ``rst``.
        taken after the last read of ``RESETTING`` set and no later than the cycle
        that the first read of it clear returned. Until the next first beat, no
        ``m_axis`` beat and no memory request is offered.
+   * - ``softrst ... release <percent>``
+     - Sets every sink's TREADY chance to the percentage right after the ``CTRL``
+       write has been seen to set ``RESETTING``, so that an output held until then is
+       released inside the reset
+   * - ``softrst ... within <cycles>``
+     - Fails when ``RESETTING`` is still set that many cycles after the write
+       (200,000 unless given)
    * - ``softrst [tight] sop <n>``
      - Waits for the next first beat taken on ``s_axis`` and starts the ``CTRL``
        write n cycles after the testbench sees it, with AW and W together. The write
@@ -261,6 +274,9 @@ Testbench and never restart, not even after ``rst``.
        mismatch bit unless given as ``-``. A mismatch must have set IRQ_STATUS.AUDIT.
    * - ``irq <0|1>``
      - Checks the ``irq`` output two cycles later
+   * - ``irqrise <cycles>``
+     - Fails unless ``irq`` is high within that many cycles of the end of the
+       previous command, and prints the count
    * - ``irq_race <bit> <delay>``
      - Clears the bit, waits until the source is 16 cycles before its next first
        beat, waits the delay, clears the bit again and reads it 64 cycles after that
@@ -546,6 +562,14 @@ Checks
        under overload.
    * - ``green_tail <n>``
      - The last n policed packets leave green, in the model and at the output
+   * - ``window <line> <packet> <low> <high>``
+     - The command on that line of ``host.txt`` starts between ``low`` and ``high``
+       cycles after the first beat of the packet, so that it met the traffic it was
+       placed against
+   * - ``last_before <line> <first> <last> <span>``
+     - The last first beat taken before the command on that line ended belongs to one
+       of packets ``first`` to ``last`` and lies at most ``span`` cycles before that
+       end
 
 The model's own test checks the DRR worked example, the 9,216-byte packet behind a
 500-byte quantum, the on-list rule, strict priority and the admission arithmetic on
@@ -800,6 +824,82 @@ Where the specification leaves a point open, the scenarios assume this:
   a word again once four other words have been reported since. The log of
   ``integ_quarantine_six`` may therefore hold a word more than once, and the check
   counts distinct words.
+
+Review cases
+~~~~~~~~~~~~
+
+Five scenarios repeat the failing cases of the design review at the ports.
+``shape_wdrr_pbs`` is written by ``dv/tests/gen_shape.py`` and the others by
+``dv/tests/gen_integ.py``. Each runs as ``top_<scenario>`` in its own section of
+``dv/tests.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Scenario
+     - Stimulus
+     - Checks
+   * - ``reset_flush_stall``
+     - The sinks hold TREADY low while 400 packets of 64 bytes to queue 50 fill the
+       output path. ``FLUSH`` of queue 50 is written with ``nowait``, ``IND_RC`` must
+       still read pending 2,000 cycles later, and ``softrst release 100 within
+       50000`` follows. Packets to queue 50 and other beams are sent after the reset.
+     - The pending ``FLUSH`` has answered, with any code, by the first ``IND_RC``
+       read after ``RESETTING`` clears. ``RESETTING`` clears within 50,000 cycles of
+       the write. ``QUEUE_STATE.FLAGS`` of queue 50 reads 0, and the later traffic
+       passes the model's checks and the leak audit.
+   * - ``fatal_jumbo``
+     - The buffer list is broken as in ``fatal_traffic``. The second round holds
+       single buffers up to 12 jumbo packets short of the bad word and then sends
+       24 packets of 9,216 bytes to held queues, so that no buffer is returned.
+       ``softrst within 50000`` is written 20,000 cycles after ``FATAL``.
+     - ``last_before`` places a jumbo packet's first beat less than 540 cycles
+       before the poll that saw ``FATAL``. The soft reset completes, ``FATAL``
+       clears, every packet after it is sent, ``FREE_BUFFERS`` reads 32,768 and the
+       audit finds nothing held.
+   * - ``shape_wdrr_pbs``
+     - Beams 12 and 13 with weight 1,500, CIR 0 and a PIR of 12 Gb/s. Beam 13 has a
+       PBS of 8,000 bytes and beam 12 one of 16,384. 8,000 packets of 64 bytes
+       alternate between the beams over three DRR queues each and are released
+       together.
+     - ``beamshares 1.0 12 13``: each beam within 1% of a 50% share
+   * - ``integ_quarantine_mc``
+     - A bad record heads held queue 72. Six multicast packets to a group of all 32
+       beams arrive amid 600 unicast packets at 16 Mpps on beam 1. About 500 cycles
+       after the first multicast packet, one ``xoff`` write frees beam 9 and holds
+       every other beam, so that queue 72 is the only candidate.
+     - ``irqrise 64`` with only ``QUARANTINE`` enabled, ``FLAGS`` of queue 72 reads
+       2, ``window`` places the release 400 to 1,152 cycles after the first
+       multicast first beat, and ``quarantine`` and ``audit_held`` hold as in the
+       other double-bit scenarios.
+   * - ``scrub_five_links``
+     - Double-bit errors are injected into a link word of a 700-byte packet on each
+       of five held queues, and the five beams are released together. The scrub
+       then runs for 540,672 cycles, 1.1 times three link passes of an idle block.
+     - ``SCRUB_UNCORRECTABLE`` reads 5 before and after the scrub, ``ERRLOG_STATUS``
+       reads 5 with no overflow, and ``errlog_words 0 1 5`` finds entries for five
+       distinct link words and no other entry.
+
+Where the specification leaves a point open, these scenarios assume this:
+
+* The bound on the quarantine latency is counted from the ``xoff`` write that frees
+  the beam, because the ports do not show the cycle in which the reader meets the
+  word. It allows 2 cycles for the registered ``xoff``, one 6-cycle decision slot,
+  16 cycles for the pop's answer, 16 for the reader's record read and check, 4 for
+  the one queue waiting for its flag plus 8 for "a few cycles", and 2 for ``irq``,
+  rounded up to 64.
+* "Once per word" is read as a bound on the whole run until a soft reset. A word
+  is therefore reported once however many scrub passes meet it, even when more than
+  four words are held, and ``SCRUB_UNCORRECTABLE`` counts the reports of the reader
+  as well as those of the scrub.
+* A soft reset is expected to end within 50,000 cycles of its write in an idle or
+  stalled block, which is the threading's 32,800 cycles plus the drain of the
+  output and the memory. The specification gives no bound for it.
+* ``fatal_jumbo`` expects the soft reset to recover even though a packet taken
+  before ``FATAL`` still needs buffers. The specification under Free lists and
+  FATAL says that only ``rst_n`` recovers from that case, so the scenario follows
+  the review's expected outcome until that section changes.
 
 Unit tests
 ----------

@@ -30,6 +30,8 @@ AUDIT_STATUS = 0x0B0
 AUDIT_HELD = 0x0B4
 INTEG_CFG = 0x0B8
 ECC_INJECT = 0x0BC
+IND_RC = 0x090
+IND_RC_PENDING = 1 << 31
 
 # Interrupt bits
 IRQ_INIT_DONE = 0
@@ -1078,12 +1080,284 @@ def integ_quarantine_sweep():
     return case
 
 
+
+# Design review cases
+
+def reset_flush_stall():
+    case = IntegCase("reset_flush_stall", "The sinks hold TREADY low while 64-byte packets to "
+                     "queue 50 fill the output path, until a pop of that queue goes "
+                     "unanswered. FLUSH of queue 50 is left pending, CTRL.SOFT_RESET is "
+                     "written and only then are the sinks released. The FLUSH answers, "
+                     "RESETTING clears within 50,000 cycles, and the block then carries "
+                     "traffic normally.", 57)
+    queue = 6 << 3 | 2
+    beams = other_beams(6)
+    case.cmd("tready", "*", 0)
+    case.start()
+
+    # Fill the output path while nothing leaves
+    for number in range(400):
+        case.packet(queue, 64, idle=0, color=number % 3)
+
+    # Check that the flush waits, then reset under it
+    stalled = case.settled()
+    case.at(stalled)
+    case.xoff(0)
+    case.rd(STATUS, STATUS_INIT_DONE)
+    case.cmd("ind", "FLUSH", "QUEUE_STATE", "PACKETS", queue, "%016x" % 0, "OK", "nowait")
+    case.cmd("wait", 2000)
+    case.poll(IND_RC, IND_RC_PENDING, IND_RC_PENDING, 0)
+    case.cmd("softrst", "release", 100, "within", 50000)
+    case.cmd("indrc", "any", 0)
+    case.rd(STATUS, STATUS_INIT_DONE)
+    case.ind("READ", "QUEUE_STATE", "FLAGS", queue, expected=0)
+    case.xoff(0)
+
+    # Carry traffic after the reset
+    case.pause(stalled + 60000)
+    for number in range(12):
+        case.packet(queue, case.rng.randint(64, 1500), color=number % 3)
+    case.background(40, beams)
+    case.cmd("drain")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("end")
+    case.cmd("limit", 1000000)
+    return case
+
+
+def fatal_jumbo():
+    case = IntegCase("fatal_jumbo", "The buffer list is taken to a bad word, as in "
+                     "fatal_traffic, by held packets that end in a run of 9,216-byte packets, "
+                     "so that the list breaks while one of them is being written and no "
+                     "buffer comes back. A soft reset then completes within 50,000 cycles and "
+                     "the block recovers with every buffer free.", 58)
+    first_round = list(range(16))
+    second_round = list(range(16, 31))
+    chain_beam = 31
+    count, pairs, jumbos, jumbo_margin = 15700, 500, 24, 12
+    case.wr(INTEG_CFG, 0x2)
+    case.mask = sum(1 << beam for beam in first_round) | 1 << chain_beam
+    case.xoff(case.mask)
+    case.start()
+    case.background(30, second_round)
+
+    # Hold a chain of two buffers, then about half the pool
+    chain = case.settled()
+    quiet_packets(case, chain, [(chain_beam << 3 | 2, 400)])
+    held = 0
+    for number in range(count + pairs):
+        queue = first_round[number % len(first_round)] << 3 | number // len(first_round) % 8
+        length = 300 if number % 32 == 0 else 1
+        held += model.ceil_div(length, 256)
+        case.packet(queue, length, idle=0, color=number % 3)
+
+    # Return the chain with the injection armed, so that the list's word ahead of it is bad
+    inject = case.settled()
+    case.at(inject)
+    case.xoff(case.mask)
+    case.inject(RAM_LINK, True)
+    case.mask &= ~(1 << chain_beam)
+    case.xoff(case.mask)
+    case.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
+    case.rd(STATUS, STATUS_INIT_DONE)
+
+    # Send the first round, which returns its buffers behind the bad word
+    case.mask = sum(1 << beam for beam in second_round)
+    case.xoff(case.mask)
+    case.pause(inject + 3000)
+    second = inject + 3000 + 6 * (count + pairs) + 20000
+    case.at(second)
+    case.xoff(case.mask)
+    case.rd(STATUS, STATUS_INIT_DONE)
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+
+    # Hold single buffers up to a few jumbo packets short of the bad word, then jumbos.
+    # The list hands out the buffers that were free when the chain came back.
+    ahead = model.BUFFERS - held - 2
+    case.pause(second + 1000)
+    for number in range(ahead - jumbo_margin * 36):
+        queue = second_round[number % len(second_round)] << 3 | number // len(second_round) % 8
+        case.packet(queue, 1, idle=0, color=number % 3)
+    first_jumbo = len(case.records)
+    for number in range(jumbos):
+        case.packet(second_round[number % len(second_round)] << 3 | 6, 9216, idle=0,
+                    color=number % 3)
+    case.poll(STATUS, STATUS_FATAL, STATUS_FATAL, 800000)
+    fatal_line = len(case.host) + 1
+    case.poll_irq(IRQ_FATAL, 100)
+    case.xoff(case.mask)
+    case.cmd("wait", 20000)
+    case.rd(STATUS, STATUS_INIT_DONE | STATUS_FATAL)
+
+    # Recover with a soft reset while the held copies keep their buffers
+    case.cmd("softrst", "within", 50000)
+    case.rd(STATUS, STATUS_INIT_DONE)
+    case.wr(IRQ_STATUS, 1 << IRQ_FATAL | 1 << IRQ_AUDIT)
+    case.xoff(0)
+    case.cmd("drain")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("audit", model.BUFFERS, 0, 0)
+    case.cmd("end")
+    case.cmd("limit", 3000000)
+
+    # A jumbo packet began less than its 576 beats before the poll saw FATAL
+    case.check("last_before", fatal_line, first_jumbo, first_jumbo + jumbos - 1, 540)
+    return case
+
+
+# Cycles from the xoff write that frees the held beam to the rise of irq: two for the
+# registered xoff, a decision slot of 6, 16 for the pop's answer, 16 taken for the
+# reader's record read and check, 4 for the one queue waiting for its flag plus 8 for
+# "a few cycles", and 2 for irq, rounded up
+QUARANTINE_LATENCY = 64
+
+
+def integ_quarantine_mc():
+    case = IntegCase("integ_quarantine_mc", "A bad record at the head of held queue 72 is met "
+                     "by the reader while copies of 32-beam multicast packets are enqueued "
+                     "and 16 Mpps of unicast runs. The QUARANTINE interrupt rises within "
+                     "%d cycles of the release, and QUEUE_STATE.FLAGS bit 1 is set."
+                     % QUARANTINE_LATENCY, 59)
+    bad_beam, busy_beam, group = 9, 1, 7
+    queue = bad_beam << 3
+    everything = (1 << model.BEAMS) - 1
+    case.wr(INTEG_CFG, 0x2)
+    case.ind("WRITE", "GROUP", "MASK", group, everything)
+    case.mask = 1 << bad_beam
+    case.xoff(case.mask)
+    case.start()
+    case.background(40, other_beams(bad_beam))
+
+    # Put a bad record at the head of the held queue
+    cycle = case.settled()
+    case.at(cycle)
+    case.xoff(case.mask)
+    case.inject(RAM_RECORD, True)
+    victim = len(case.records)
+    quiet_packets(case, cycle + 200, [(queue, 600), (queue, 200)])
+    case.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
+    case.wr(IRQ_STATUS, 0xFFF)
+    case.wr(IRQ_ENABLE, 1 << IRQ_QUARANTINE)
+    case.cmd("irq", 0)
+
+    # Unicast at 16 Mpps on one beam, with six multicast packets in a row in the middle
+    burst = case.settled()
+    case.pause(burst)
+    for number in range(300):
+        case.packet(busy_beam << 3 | number % 8, 64, idle=0, color=number % 3)
+    multicast = case.clock + 6
+    first_multicast = len(case.records)
+    for number in range(6):
+        case.packet(2, 64, idle=0, color=number % 3, multicast=1, group=group)
+    for number in range(300):
+        case.packet(busy_beam << 3 | number % 8, 64, idle=0, color=number % 3)
+
+    # Free only the bad beam, in the middle of the multicast enqueues
+    release = multicast + 500
+    case.at(release)
+    case.xoff(case.mask)
+    case.mask = everything & ~(1 << bad_beam)
+    case.xoff(case.mask)
+    release_line = len(case.host) + 1
+    case.cmd("irqrise", QUARANTINE_LATENCY)
+    case.ind("READ", "QUEUE_STATE", "FLAGS", queue, expected=QUARANTINE_FLAG)
+    case.wr(IRQ_ENABLE, 0)
+    case.xoff(case.mask)
+
+    # Send the rest and end the quarantine
+    settled = case.settled() + 5000
+    case.at(settled)
+    case.xoff(case.mask)
+    case.mask = 0
+    case.xoff(0)
+    case.cmd("drain")
+    case.cmd("audit", "=", "-", 0)
+    case.cmd("softrst")
+    case.ind("READ", "QUEUE_STATE", "FLAGS", queue, expected=0)
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("end")
+    case.cmd("limit", 1000000)
+    case.check("quarantine", queue, victim, 0, release, settled)
+    case.check("audit_held", 1)
+
+    # The six packets take 192 copy decisions, one per 6 cycles, and admission starts
+    # within 400 cycles of a first beat, so the release meets copies being enqueued
+    case.check("window", release_line, first_multicast, 400, 6 * 32 * 6)
+    return case
+
+
+# Three link passes of an idle block at about 5 cycles a word, with a margin
+SCRUB_PASSES = 3
+LINK_PASS = 163840
+
+
+def scrub_five_links():
+    case = IntegCase("scrub_five_links", "Double-bit errors injected into a link word of "
+                     "packets on five held queues, which the reader meets and quarantines. "
+                     "Three passes of the link scrub then run over the five kept chains. "
+                     "Each word is reported once, so SCRUB_UNCORRECTABLE reads 5 and the log "
+                     "holds five entries for five distinct words.", 60)
+    held_beams = [3, 7, 11, 19, 25]
+    queues = [beam << 3 | 2 for beam in held_beams]
+    beams = other_beams(*held_beams)
+    case.mask = sum(1 << beam for beam in held_beams)
+    case.wr(INTEG_CFG, 0x2)
+    case.xoff(case.mask)
+    case.start()
+    case.background(40, beams)
+
+    # Put a bad link word into one chain on each held queue
+    victims = {}
+    cycle = case.settled()
+    for queue in queues:
+        case.at(cycle)
+        case.xoff(case.mask)
+        case.inject(RAM_LINK, True)
+        victims[queue] = len(case.records)
+        quiet_packets(case, cycle + 200, [(queue, 700), (queue, 300)])
+        case.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
+        cycle = case.clock + 3000
+
+    # Release the five beams, so that the reader meets every word
+    release = case.settled()
+    case.at(release)
+    case.xoff(case.mask)
+    case.mask = 0
+    case.xoff(0)
+    settled = release + 20000
+    case.at(settled)
+    case.xoff(0)
+    case.poll_irq(IRQ_QUARANTINE, 100)
+    for queue in queues:
+        case.ind("READ", "QUEUE_STATE", "FLAGS", queue, expected=QUARANTINE_FLAG)
+    case.rd(SCRUB_UNCORRECTABLE, len(queues))
+
+    # Scrub the idle block three times over
+    case.wr(INTEG_CFG, 0x3)
+    case.cmd("wait", int(SCRUB_PASSES * LINK_PASS * 1.1))
+    case.wr(INTEG_CFG, 0x2)
+    case.rd(SCRUB_UNCORRECTABLE, len(queues))
+    case.rd(ERRLOG_STATUS, len(queues))
+    case.cmd("errlog", RAM_LINK, KIND_UNCORRECTABLE)
+    case.xoff(0)
+    case.cmd("audit", "=", "-", 0)
+    case.cmd("softrst")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("end")
+    case.cmd("limit", 2000000)
+    for queue in queues:
+        case.check("quarantine", queue, victims[queue], 0, release, settled)
+    case.check("errlog_words", RAM_LINK, KIND_UNCORRECTABLE, len(queues))
+    case.check("audit_held", 1)
+    return case
+
 BUILDERS = [stats_mixed, stats_b2b, irq_basic, irq_sources, integ_single,
             lambda: integ_double(RAM_LINK), lambda: integ_double(RAM_RECORD),
             lambda: integ_double(RAM_ENTRY), dr7_age_wrap, reset_integ, errlog_overflow,
             integ_double_walk, integ_double_strict, fatal_free_list,
             integ_quarantine_six, fatal_traffic,
-            errlog_close, integ_quarantine_sweep]
+            errlog_close, integ_quarantine_sweep, reset_flush_stall, fatal_jumbo,
+            integ_quarantine_mc, scrub_five_links]
 
 
 def main():

@@ -641,6 +641,33 @@ def shape_mpps():
     return case
 
 
+
+# Design review cases
+
+def shape_wdrr_pbs():
+    depths = {12: 16384, 13: 8000}
+    weight = 1500
+    case = ShapeCase("shape_wdrr_pbs", "Beams 12 and 13 with weight 1,500 bytes each, no CIR "
+                     "and a PIR near full scale, backlogged with 64-byte packets at 16 Mpps. "
+                     "Beam 13 has a PIR bucket depth of 8,000 bytes, below 9,216, and beam 12 "
+                     "keeps 16,384. Byte shares within 1% of the weights (50/50).", 114)
+    memory(case)
+    for beam, depth in depths.items():
+        case.beam(beam, cir=0, pir=12e9, pbs=depth, weight=weight)
+    case.commit()
+    case.xoff(0x3 << 12)
+    case.start()
+
+    # Interleave both beams over three DRR queues each, so that neither lacks a candidate
+    for number in range(8000):
+        beam = 12 + number % 2
+        case.packet(queue_of(beam, 2 + number // 2 % 3), 64, idle=0)
+    case.at(case.settled())
+    case.xoff(0)
+    case.finish()
+    case.check("beamshares", "1.0", *depths)
+    return case
+
 def shape_xoff():
     beams = [8, 11, 15, 18]
     case = ShapeCase("shape_xoff", "Beams 8, 11, 15 and 18 under weighted DRR on a 9 Gb/s "
@@ -719,7 +746,7 @@ def shape_dr9_long():
 BUILDERS = [shape_rates_fast, shape_rates_slow, shape_burst, shape_cir_debt, shape_tiers,
             shape_wdrr, shape_drr_shaped, shape_jumbo, shape_change, shape_commit_mpps,
             shape_mpps, shape_xoff, shape_dr9, shape_queue_rate, shape_charges,
-            shape_queue_wait, shape_depth_cut]
+            shape_queue_wait, shape_depth_cut, shape_wdrr_pbs]
 LONG_BUILDERS = [shape_rates_long, shape_dr9_long]
 
 
