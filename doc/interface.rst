@@ -562,10 +562,11 @@ Uncorrectable words
 ~~~~~~~~~~~~~~~~~~~
 
 An uncorrectable word counts in ``SCRUB_UNCORRECTABLE``, writes an error log entry
-of kind 1 and raises ``ECC_DOUBLE``, once per word: the block remembers the last four
-uncorrectable words it reported and does not report them again until a soft reset.
-The words met in one cycle are checked against the four remembered before that
-cycle and against each other. What else happens depends on where the word is met.
+of kind 1 and raises ``ECC_DOUBLE``. The block remembers the last four uncorrectable
+words it reported and does not report them again until a soft reset, so a word is
+reported once while at most four distinct uncorrectable words stay in the RAMs. With
+five or more, each scrub pass can report them again. The words met in one cycle are
+checked against the four remembered before that cycle and against each other. What else happens depends on where the word is met.
 
 .. list-table::
    :header-rows: 1
@@ -594,8 +595,11 @@ A quarantined queue is never chosen by the scheduler again, every later arrival 
 is dropped with reason error, and ``QUEUE_STATE.FLAGS`` bit 1 shows it. Every word
 met by the reader or by a decrement quarantines its queue, however many queues meet
 uncorrectable words at once and in whatever cycles. Requests for one queue are
-merged. The flag is set a few cycles after the word is met (up to 4 cycles for each
-queue still waiting for its flag), and copies of the queue that the scheduler
+merged. The queue manager takes a quarantine in an issue slot that no pop, enqueue or
+host command wants, which takes up to 4 cycles for each queue still waiting for its
+flag while those leave slots free. Under full traffic, and while the copies of a
+multicast packet are enqueued, the flag can wait longer (about 100 cycles behind
+the 32 copies of one packet). Copies of the queue that the scheduler
 chose before then are sent as usual, like copies chosen before a flush. Its copies and
 their buffers stay where they are until a soft reset, and no decrement frees a
 poisoned record or its chain. ``QUARANTINE`` is raised when a queue is quarantined.
@@ -1626,8 +1630,8 @@ and cleared by writing 1. When a clear and a new event of the same bit fall in o
 cycle, the bit stays set, so the event is not lost.
 
 A write to ``IRQ_STATUS`` clears its bits in the cycle after the later of its AW and W
-handshakes. A read returns the bits as they stand after every set and clear up to and
-including the cycle of its AR handshake. ``META_ERROR`` is set in cycle h + 3 when the
+handshakes. A read returns the bits that the register holds in the cycle after its AR
+handshake, as for every register. ``META_ERROR`` is set in cycle h + 3 when the
 first beat of the packet that fails the metadata checks is taken on ``s_axis`` in
 cycle h. A write of 0x2 whose later handshake is in cycle h + 2 therefore meets that
 event and leaves bit 1 set, and one in cycle h + 3 clears it.
