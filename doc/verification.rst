@@ -562,14 +562,6 @@ Checks
        under overload.
    * - ``green_tail <n>``
      - The last n policed packets leave green, in the model and at the output
-   * - ``window <line> <packet> <low> <high>``
-     - The command on that line of ``host.txt`` starts between ``low`` and ``high``
-       cycles after the first beat of the packet, so that it met the traffic it was
-       placed against
-   * - ``last_before <line> <first> <last> <span>``
-     - The last first beat taken before the command on that line ended belongs to one
-       of packets ``first`` to ``last`` and lies at most ``span`` cycles before that
-       end
 
 The model's own test checks the DRR worked example, the 9,216-byte packet behind a
 500-byte quantum, the on-list rule, strict priority and the admission arithmetic on
@@ -828,7 +820,7 @@ Where the specification leaves a point open, the scenarios assume this:
 Review cases
 ~~~~~~~~~~~~
 
-Five scenarios repeat the failing cases of the design review at the ports.
+Six scenarios repeat the failing cases of the design review at the ports.
 ``shape_wdrr_pbs`` is written by ``dv/tests/gen_shape.py`` and the others by
 ``dv/tests/gen_integ.py``. Each runs as ``top_<scenario>`` in its own section of
 ``dv/tests.list``.
@@ -844,20 +836,21 @@ Five scenarios repeat the failing cases of the design review at the ports.
      - The sinks hold TREADY low while 400 packets of 64 bytes to queue 50 fill the
        output path. ``FLUSH`` of queue 50 is written with ``nowait``, ``IND_RC`` must
        still read pending 2,000 cycles later, and ``softrst release 100 within
-       50000`` follows. Packets to queue 50 and other beams are sent after the reset.
-     - The pending ``FLUSH`` has answered, with any code, by the first ``IND_RC``
-       read after ``RESETTING`` clears. ``RESETTING`` clears within 50,000 cycles of
-       the write. ``QUEUE_STATE.FLAGS`` of queue 50 reads 0, and the later traffic
-       passes the model's checks and the leak audit.
+       34000`` follows. Packets to queue 50 and other beams are sent after the reset.
+     - The pending ``FLUSH`` has answered BUSY by the first ``IND_RC`` read after
+       ``RESETTING`` clears, and ``RESETTING`` clears within 34,000 cycles of the
+       write. ``QUEUE_STATE.FLAGS`` of queue 50 reads 0, and the later traffic passes
+       the model's checks and the leak audit.
    * - ``fatal_jumbo``
      - The buffer list is broken as in ``fatal_traffic``. The second round holds
        single buffers up to 12 jumbo packets short of the bad word and then sends
        24 packets of 9,216 bytes to held queues, so that no buffer is returned.
-       ``softrst within 50000`` is written 20,000 cycles after ``FATAL``.
+       ``softrst within 34000`` is written 20,000 cycles after ``FATAL``.
      - ``last_before`` places a jumbo packet's first beat less than 540 cycles
-       before the poll that saw ``FATAL``. The soft reset completes, ``FATAL``
-       clears, every packet after it is sent, ``FREE_BUFFERS`` reads 32,768 and the
-       audit finds nothing held.
+       before the poll that saw ``FATAL``, and ``abandoned`` has the model count that
+       packet as a drop with reason error instead of a linked packet. The soft reset
+       completes, ``FATAL`` clears, every packet after it is sent, ``FREE_BUFFERS``
+       reads 32,768 and the audit finds nothing held.
    * - ``shape_wdrr_pbs``
      - Beams 12 and 13 with weight 1,500, CIR 0 and a PIR of 12 Gb/s. Beam 13 has a
        PBS of 8,000 bytes and beam 12 one of 16,384. 8,000 packets of 64 bytes
@@ -869,37 +862,58 @@ Five scenarios repeat the failing cases of the design review at the ports.
        beams arrive amid 600 unicast packets at 16 Mpps on beam 1. About 500 cycles
        after the first multicast packet, one ``xoff`` write frees beam 9 and holds
        every other beam, so that queue 72 is the only candidate.
-     - ``irqrise 64`` with only ``QUARANTINE`` enabled, ``FLAGS`` of queue 72 reads
+     - ``irqrise 192`` with only ``QUARANTINE`` enabled, ``FLAGS`` of queue 72 reads
        2, ``window`` places the release 400 to 1,152 cycles after the first
        multicast first beat, and ``quarantine`` and ``audit_held`` hold as in the
        other double-bit scenarios.
-   * - ``scrub_five_links``
+   * - ``scrub_four_links``, ``scrub_five_links``
      - Double-bit errors are injected into a link word of a 700-byte packet on each
-       of five held queues, and the five beams are released together. The scrub
+       of four or five held queues, and the beams are released together. The scrub
        then runs for 540,672 cycles, 1.1 times three link passes of an idle block.
-     - ``SCRUB_UNCORRECTABLE`` reads 5 before and after the scrub, ``ERRLOG_STATUS``
-       reads 5 with no overflow, and ``errlog_words 0 1 5`` finds entries for five
-       distinct link words and no other entry.
+     - ``SCRUB_UNCORRECTABLE`` reads the number of words after the reader has met
+       them. With four words it still does after the scrub and ``ERRLOG_STATUS``
+       shows as many entries. With both, ``errlog_words`` finds entries for exactly
+       that many distinct link words and no other entry.
+
+These scenarios add two lines to ``checks.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Line
+     - Measurement and pass rule
+   * - ``window <line> <packet> <low> <high>``
+     - The command on that line of ``host.txt`` starts between ``low`` and ``high``
+       cycles after the first beat of the packet, so that it met the traffic it was
+       placed against
+   * - ``last_before <line> <first> <last> <span>``
+     - The last first beat taken before the command on that line ended belongs to one
+       of packets ``first`` to ``last`` and lies at most ``span`` cycles before that
+       end
+   * - ``abandoned <line>``
+     - The packet of that last first beat waits for buffers after ``FATAL``, so the
+       next soft reset abandons it. The model counts each of its copies as a drop
+       with reason error and none as linked.
 
 Where the specification leaves a point open, these scenarios assume this:
 
-* The bound on the quarantine latency is counted from the ``xoff`` write that frees
-  the beam, because the ports do not show the cycle in which the reader meets the
-  word. It allows 2 cycles for the registered ``xoff``, one 6-cycle decision slot,
-  16 cycles for the pop's answer, 16 for the reader's record read and check, 4 for
-  the one queue waiting for its flag plus 8 for "a few cycles", and 2 for ``irq``,
-  rounded up to 64.
-* "Once per word" is read as a bound on the whole run until a soft reset. A word
-  is therefore reported once however many scrub passes meet it, even when more than
-  four words are held, and ``SCRUB_UNCORRECTABLE`` counts the reports of the reader
-  as well as those of the scrub.
-* A soft reset is expected to end within 50,000 cycles of its write in an idle or
-  stalled block, which is the threading's 32,800 cycles plus the drain of the
-  output and the memory. The specification gives no bound for it.
-* ``fatal_jumbo`` expects the soft reset to recover even though a packet taken
-  before ``FATAL`` still needs buffers. The specification under Free lists and
-  FATAL says that only ``rst_n`` recovers from that case, so the scenario follows
-  the review's expected outcome until that section changes.
+* The quarantine latency is counted from the ``xoff`` write that frees the beam,
+  because the ports do not show the cycle in which the reader meets the word. The
+  bound allows 2 cycles for the registered ``xoff``, one 6-cycle decision slot, 16
+  cycles for the pop's answer, 16 for the reader's record read and check, 4 for the
+  one queue waiting for its flag, 128 for the "about 100 cycles" behind the copies
+  of one multicast packet, and 2 for ``irq``, rounded up to 192.
+* The soft reset bound of 33,000 cycles counts from the last event that the reset
+  waits for. The testbench counts from the ``CTRL`` write, so ``within`` adds 1,000
+  cycles for the sinks' release, the last output beat and the memory's last
+  response.
+* ``SCRUB_UNCORRECTABLE`` counts the reports of the reader as well as those of the
+  scrub. With five words the specification lets each pass report them again, so
+  ``scrub_five_links`` checks only which words the log names.
+* The jumbo packet of ``fatal_jumbo`` is the packet that waits 16 cycles for a buffer
+  while the soft reset is pending. Its beats after ``FATAL`` are still offered by
+  the source, so it is abandoned rather than lost in step 4.
 
 Unit tests
 ----------

@@ -455,6 +455,8 @@ def run_checks(evaluation, differences):
                 passed, text = integ.check_errlog_words(evaluation, words, differences)
             elif kind == "audit_held":
                 passed, text = integ.check_audit_held(evaluation, words, differences)
+            elif kind == "abandoned":
+                passed, text = True, "the packet in flight at host line %s is abandoned" % words[1]
             elif kind == "kept":
                 passed, text = True, "packet %s keeps its buffers" % words[1]
             elif kind == "quarantine":

@@ -14,6 +14,7 @@ def apply(evaluation):
     """Outcomes of the copies of a quarantined queue, from checks.txt lines
     'quarantine <queue> <first packet> <first may be sent> <release> <settled>'.
     The quarantine lasts until the next soft reset."""
+    apply_abandoned(evaluation)
     for number, words in evaluation.scenario.checks:
         if words[0] != "quarantine":
             continue
@@ -54,6 +55,25 @@ def apply(evaluation):
             else:
                 evaluation.problem(life.arrival, "%s arrives while queue %d may be quarantined"
                                    % (packet.describe(), queue))
+
+
+def apply_abandoned(evaluation):
+    """A packet that waits for buffers after FATAL is abandoned by the next soft reset and
+    counted once per copy as a drop with reason error ('abandoned <line>'). It is the last
+    packet whose first beat was taken before the poll on that line of host.txt saw FATAL."""
+    for number, words in evaluation.scenario.checks:
+        if words[0] != "abandoned":
+            continue
+        entry = (evaluation.logs.host_log or {}).get(int(words[1]))
+        arrivals = evaluation.logs.arrivals
+        taken = [index for index, cycle in enumerate(arrivals)
+                 if entry is not None and cycle <= entry[2]]
+        if not taken:
+            evaluation.problem(None, "checks.txt line %d: no packet before host line %s"
+                               % (number, words[1]))
+            continue
+        for life in evaluation.copies_of[taken[-1]]:
+            life.replace("DROP_ERROR", False, "abandoned by the soft reset after FATAL")
 
 
 def check_irq_race(evaluation, words, differences):

@@ -1083,13 +1083,19 @@ def integ_quarantine_sweep():
 
 # Design review cases
 
+# A soft reset ends within 33,000 cycles of the last event it waits for. The bound counts
+# from the CTRL write, so it adds 1,000 cycles for the sinks' release, the last output
+# beat and the memory's last response.
+SOFT_RESET_BOUND = 34000
+
+
 def reset_flush_stall():
     case = IntegCase("reset_flush_stall", "The sinks hold TREADY low while 64-byte packets to "
                      "queue 50 fill the output path, until a pop of that queue goes "
                      "unanswered. FLUSH of queue 50 is left pending, CTRL.SOFT_RESET is "
-                     "written and only then are the sinks released. The FLUSH answers, "
-                     "RESETTING clears within 50,000 cycles, and the block then carries "
-                     "traffic normally.", 57)
+                     "written and only then are the sinks released. The FLUSH answers BUSY, "
+                     "RESETTING clears within 34,000 cycles of the write, and the block then "
+                     "carries traffic normally.", 57)
     queue = 6 << 3 | 2
     beams = other_beams(6)
     case.cmd("tready", "*", 0)
@@ -1107,8 +1113,8 @@ def reset_flush_stall():
     case.cmd("ind", "FLUSH", "QUEUE_STATE", "PACKETS", queue, "%016x" % 0, "OK", "nowait")
     case.cmd("wait", 2000)
     case.poll(IND_RC, IND_RC_PENDING, IND_RC_PENDING, 0)
-    case.cmd("softrst", "release", 100, "within", 50000)
-    case.cmd("indrc", "any", 0)
+    case.cmd("softrst", "release", 100, "within", SOFT_RESET_BOUND)
+    case.cmd("indrc", "BUSY", 0)
     case.rd(STATUS, STATUS_INIT_DONE)
     case.ind("READ", "QUEUE_STATE", "FLAGS", queue, expected=0)
     case.xoff(0)
@@ -1129,8 +1135,9 @@ def fatal_jumbo():
     case = IntegCase("fatal_jumbo", "The buffer list is taken to a bad word, as in "
                      "fatal_traffic, by held packets that end in a run of 9,216-byte packets, "
                      "so that the list breaks while one of them is being written and no "
-                     "buffer comes back. A soft reset then completes within 50,000 cycles and "
-                     "the block recovers with every buffer free.", 58)
+                     "buffer comes back. A soft reset then completes within 34,000 cycles, "
+                     "abandons that packet with reason error, and the block recovers with "
+                     "every buffer free.", 58)
     first_round = list(range(16))
     second_round = list(range(16, 31))
     chain_beam = 31
@@ -1190,7 +1197,7 @@ def fatal_jumbo():
     case.rd(STATUS, STATUS_INIT_DONE | STATUS_FATAL)
 
     # Recover with a soft reset while the held copies keep their buffers
-    case.cmd("softrst", "within", 50000)
+    case.cmd("softrst", "within", SOFT_RESET_BOUND)
     case.rd(STATUS, STATUS_INIT_DONE)
     case.wr(IRQ_STATUS, 1 << IRQ_FATAL | 1 << IRQ_AUDIT)
     case.xoff(0)
@@ -1200,16 +1207,19 @@ def fatal_jumbo():
     case.cmd("end")
     case.cmd("limit", 3000000)
 
-    # A jumbo packet began less than its 576 beats before the poll saw FATAL
+    # A jumbo packet began less than its 576 beats before the poll saw FATAL, and the
+    # soft reset abandons it
     case.check("last_before", fatal_line, first_jumbo, first_jumbo + jumbos - 1, 540)
+    case.check("abandoned", fatal_line)
     return case
 
 
 # Cycles from the xoff write that frees the held beam to the rise of irq: two for the
 # registered xoff, a decision slot of 6, 16 for the pop's answer, 16 taken for the
-# reader's record read and check, 4 for the one queue waiting for its flag plus 8 for
-# "a few cycles", and 2 for irq, rounded up
-QUARANTINE_LATENCY = 64
+# reader's record read and check, 4 for the one queue waiting for its flag, 128 for
+# "about 100 cycles" behind the copies of one multicast packet, and 2 for irq,
+# rounded up
+QUARANTINE_LATENCY = 192
 
 
 def integ_quarantine_mc():
@@ -1291,13 +1301,19 @@ SCRUB_PASSES = 3
 LINK_PASS = 163840
 
 
-def scrub_five_links():
-    case = IntegCase("scrub_five_links", "Double-bit errors injected into a link word of "
-                     "packets on five held queues, which the reader meets and quarantines. "
-                     "Three passes of the link scrub then run over the five kept chains. "
-                     "Each word is reported once, so SCRUB_UNCORRECTABLE reads 5 and the log "
-                     "holds five entries for five distinct words.", 60)
-    held_beams = [3, 7, 11, 19, 25]
+def scrub_links(count):
+    names = {4: "four", 5: "five"}
+    name = "scrub_%s_links" % names[count]
+    exact = count <= 4
+    outcome = ("Each word is reported once, so SCRUB_UNCORRECTABLE reads %d and the log holds "
+               "%d entries." % (count, count) if exact else
+               "The passes may report the words again, but the log names only these %d "
+               "words." % count)
+    case = IntegCase(name, "Double-bit errors injected into a link word of packets on %s held "
+                     "queues, which the reader meets and quarantines. Three passes of the link "
+                     "scrub then run over the kept chains. %s" % (names[count], outcome),
+                     60 + count)
+    held_beams = [3, 7, 11, 19, 25][:count]
     queues = [beam << 3 | 2 for beam in held_beams]
     beams = other_beams(*held_beams)
     case.mask = sum(1 << beam for beam in held_beams)
@@ -1318,7 +1334,7 @@ def scrub_five_links():
         case.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
         cycle = case.clock + 3000
 
-    # Release the five beams, so that the reader meets every word
+    # Release the beams, so that the reader meets every word
     release = case.settled()
     case.at(release)
     case.xoff(case.mask)
@@ -1330,14 +1346,14 @@ def scrub_five_links():
     case.poll_irq(IRQ_QUARANTINE, 100)
     for queue in queues:
         case.ind("READ", "QUEUE_STATE", "FLAGS", queue, expected=QUARANTINE_FLAG)
-    case.rd(SCRUB_UNCORRECTABLE, len(queues))
+    case.rd(SCRUB_UNCORRECTABLE, count)
 
     # Scrub the idle block three times over
     case.wr(INTEG_CFG, 0x3)
     case.cmd("wait", int(SCRUB_PASSES * LINK_PASS * 1.1))
     case.wr(INTEG_CFG, 0x2)
-    case.rd(SCRUB_UNCORRECTABLE, len(queues))
-    case.rd(ERRLOG_STATUS, len(queues))
+    case.rd(SCRUB_UNCORRECTABLE, count if exact else None)
+    case.rd(ERRLOG_STATUS, count if exact else None)
     case.cmd("errlog", RAM_LINK, KIND_UNCORRECTABLE)
     case.xoff(0)
     case.cmd("audit", "=", "-", 0)
@@ -1347,9 +1363,11 @@ def scrub_five_links():
     case.cmd("limit", 2000000)
     for queue in queues:
         case.check("quarantine", queue, victims[queue], 0, release, settled)
-    case.check("errlog_words", RAM_LINK, KIND_UNCORRECTABLE, len(queues))
+    case.check("errlog_words", RAM_LINK, KIND_UNCORRECTABLE, count)
     case.check("audit_held", 1)
     return case
+
+
 
 BUILDERS = [stats_mixed, stats_b2b, irq_basic, irq_sources, integ_single,
             lambda: integ_double(RAM_LINK), lambda: integ_double(RAM_RECORD),
@@ -1357,7 +1375,8 @@ BUILDERS = [stats_mixed, stats_b2b, irq_basic, irq_sources, integ_single,
             integ_double_walk, integ_double_strict, fatal_free_list,
             integ_quarantine_six, fatal_traffic,
             errlog_close, integ_quarantine_sweep, reset_flush_stall, fatal_jumbo,
-            integ_quarantine_mc, scrub_five_links]
+            integ_quarantine_mc, lambda: scrub_links(4),
+            lambda: scrub_links(5)]
 
 
 def main():
