@@ -274,6 +274,9 @@ Testbench and never restart, not even after ``rst``.
        mismatch bit unless given as ``-``. A mismatch must have set IRQ_STATUS.AUDIT.
    * - ``irq <0|1>``
      - Checks the ``irq`` output two cycles later
+   * - ``unwritten <0|1>``
+     - Checks whether beats taken on ``s_axis`` are still waiting to be written on
+       W (1) or not (0), and prints their number
    * - ``irqrise <cycles>``
      - Fails unless ``irq`` is high within that many cycles of the end of the
        previous command, and prints the count
@@ -843,11 +846,13 @@ Six scenarios repeat the failing cases of the design review at the ports.
        the model's checks and the leak audit.
    * - ``fatal_jumbo``
      - The buffer list is broken as in ``fatal_traffic``. The second round holds
-       single buffers up to 12 jumbo packets short of the bad word and then sends
-       24 packets of 9,216 bytes to held queues, so that no buffer is returned.
-       ``softrst within 34000`` is written 20,000 cycles after ``FATAL``.
-     - ``last_before`` places a jumbo packet's first beat less than 540 cycles
-       before the poll that saw ``FATAL``, and ``abandoned`` has the model count that
+       single buffers up to 12 jumbo packets, less 17 buffers, short of the bad word
+       and then sends 24 packets of 9,216 bytes to held queues, so that no buffer is
+       returned. ``softrst within 34000`` is written 20,000 cycles after ``FATAL``.
+     - ``unwritten 1`` shows beats of a packet still waiting to be written just
+       before the soft reset. ``last_before`` places a jumbo packet's first beat
+       less than 540 cycles before the poll that saw ``FATAL``, and ``abandoned``
+       has the model count that
        packet as a drop with reason error instead of a linked packet. The soft reset
        completes, ``FATAL`` clears, every packet after it is sent, ``FREE_BUFFERS``
        reads 32,768 and the audit finds nothing held.
@@ -914,6 +919,10 @@ Where the specification leaves a point open, these scenarios assume this:
 * The jumbo packet of ``fatal_jumbo`` is the packet that waits 16 cycles for a buffer
   while the soft reset is pending. Its beats after ``FATAL`` are still offered by
   the source, so it is abandoned rather than lost in step 4.
+* The buffers that the block holds in hand when the list breaks are not visible at
+  the ports. Without the 17 extra single buffers the list broke 19 buffers into a
+  jumbo packet and the packet was still written whole, so ``unwritten 1`` guards
+  against a change that moves the break out of reach.
 
 Unit tests
 ----------

@@ -102,6 +102,7 @@ LONG_COMMANDS = {
     "irq_race": (10, NEVER),
     "indrc": (2, NEVER),
     "irqrise": (0, NEVER),
+    "unwritten": (0, 2),
 }
 
 

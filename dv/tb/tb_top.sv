@@ -1178,6 +1178,13 @@ module tb_top;
             fail($sformatf("irq is %0d, expected %s", irq, (words.size() < 2) ? "?" : words[1]));
         end
         "irq_race": irq_race(int'(number(words[1])), int'(number(words[2])));
+        "unwritten": begin
+          longint unwritten = longint'(u_source.beats_sent) - longint'(u_mem.w_beats);
+          note($sformatf("%0d beats taken on s_axis and not yet written", unwritten));
+          if ((unwritten > 0) != (number(words[1]) != 0))
+            fail($sformatf("%0d beats taken and not written, expected %s", unwritten,
+                           (number(words[1]) != 0) ? "some" : "none"));
+        end
         "irqrise": begin
           longint start = now_cycle();
           longint limit = number(words[1]);

@@ -1131,6 +1131,12 @@ def reset_flush_stall():
     return case
 
 
+# Single buffers added ahead of the jumbo packets, so that the list breaks early in one
+# of them. With none, the break fell 19 buffers into a jumbo packet and the block's
+# buffers in hand still finished it, which leaves nothing to measure.
+JUMBO_SHIFT = 17
+
+
 def fatal_jumbo():
     case = IntegCase("fatal_jumbo", "The buffer list is taken to a bad word, as in "
                      "fatal_traffic, by held packets that end in a run of 9,216-byte packets, "
@@ -1182,7 +1188,7 @@ def fatal_jumbo():
     # The list hands out the buffers that were free when the chain came back.
     ahead = model.BUFFERS - held - 2
     case.pause(second + 1000)
-    for number in range(ahead - jumbo_margin * 36):
+    for number in range(ahead - jumbo_margin * 36 + JUMBO_SHIFT):
         queue = second_round[number % len(second_round)] << 3 | number // len(second_round) % 8
         case.packet(queue, 1, idle=0, color=number % 3)
     first_jumbo = len(case.records)
@@ -1195,6 +1201,7 @@ def fatal_jumbo():
     case.xoff(case.mask)
     case.cmd("wait", 20000)
     case.rd(STATUS, STATUS_INIT_DONE | STATUS_FATAL)
+    case.cmd("unwritten", 1)
 
     # Recover with a soft reset while the held copies keep their buffers
     case.cmd("softrst", "within", SOFT_RESET_BOUND)
