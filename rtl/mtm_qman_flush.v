@@ -88,7 +88,8 @@ module mtm_qman_flush #(
   wire host_read_field_ok = host_req_field == `MTM_FLD_QS_PACKETS ||
                             host_req_field == `MTM_FLD_QS_BYTES ||
                             host_req_field == `MTM_FLD_QS_FLAGS;
-  wire host_take = host_req_valid && host_state_reg == HOST_IDLE;
+  // Take no request in the cycle of dp_rst, which would drop it unanswered
+  wire host_take = host_req_valid && host_state_reg == HOST_IDLE && !dp_rst;
   wire resume_done = resume_valid_reg && fq_resume_ready;
   wire resume_clear = resume_wait_reg && !resume_valid_reg && events_empty && pipeline_idle;
 

@@ -207,8 +207,15 @@ Host table
 
 You read ``QUEUE_STATE`` by queue with the fields ``PACKETS``, ``BYTES`` and
 ``FLAGS``, and the answer comes from the merged state in stage 2. WRITE returns
-BAD_FIELD because every field is read-only. FLUSH and RESUME take any field. A
-datapath reset answers a command in progress with BUSY.
+BAD_FIELD because every field is read-only. FLUSH and RESUME take any field.
+
+A datapath reset answers a command in progress with BUSY in the cycle after
+``dp_rst``, whatever state the host sequencer is in, and the sequencer takes no
+request in the cycle of ``dp_rst``, which would otherwise be lost. The soft reset
+relies on this, because it does not wait for a pending command to this table. A
+FLUSH can otherwise wait for ever: the scheduler acknowledges the block only when
+the queue's pops are answered, and a pop waits for room in the copy output, which
+the stopped reader no longer drains.
 
 Pulses
 ------
@@ -279,7 +286,8 @@ within their bounds, no arrival linked to a flagged queue, the two-entry event r
 ``fq_resume`` only after the last earlier event, and one host response per request.
 They also check that the stage 1 compares pick the same state as compares made in
 stage 2, and that stages 3 and 4 together change packets by one and bytes by the
-copy's length.
+copy's length. At a datapath reset they check that no host request is taken and
+that an open one is answered BUSY in the next cycle.
 
 The unit test checks every copy on ``pc_*`` and ``qd_*`` against a reference of the
 queues in arrival order, and every pop's length against the length that a model of
@@ -287,7 +295,12 @@ the scheduler committed for it from the events. It runs random interleavings ove
 1, 4 and 64 queues with random back-pressure, flushes under traffic with a pop in
 flight and an arrival during the handshake, RESUME while copies remain, pops of
 empty queues, the host return codes and a datapath reset in traffic, at 16,384 and
-at 32 entries. At the end of each case the free list must hold every entry again.
+at 32 entries. Three cases reset the datapath under a pending host command: a FLUSH
+whose acknowledge waits for a pop that the full copy output holds back, a RESUME
+whose events the scheduler does not take, and a READ offered from three cycles
+before to two cycles after ``dp_rst``. Each command must get exactly one answer
+(BUSY in the cycle after ``dp_rst`` for the first two), and initialization must
+finish with every entry free. At the end of each case the free list must hold every entry again.
 The rate cases require an enqueue and a pop at least every 5 cycles.
 
 Not built yet

@@ -1,5 +1,7 @@
 // Queue manager checks
 
+`include "mtm_defs.vh"
+
 module mtm_qman_sva #(
     parameter QUEUE_W = 8,
     parameter REC_W   = 14
@@ -41,6 +43,7 @@ module mtm_qman_sva #(
     input wire [       15:0] host_req_index,
     input wire [        3:0] host_req_op,
     input wire               host_rsp_valid,
+    input wire [        3:0] host_rsp_code,
     input wire               issue,
     input wire               issue_remove,
     input wire               phase_reg,
@@ -127,6 +130,14 @@ module mtm_qman_sva #(
   host_no_extra_response :
   assert property (@(posedge clk) disable iff (!rst_n)
       host_rsp_valid |-> host_open == 1 || (host_req_valid && host_req_ready));
+
+  // A datapath reset answers the open request with BUSY and takes none in its cycle
+  host_none_taken_at_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) dp_rst |-> !host_req_ready);
+  host_busy_at_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dp_rst && host_open == 1 && !host_rsp_valid |=>
+      host_rsp_valid && host_rsp_code == `MTM_RC_BUSY);
 
 endmodule
 

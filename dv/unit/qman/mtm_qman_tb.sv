@@ -751,6 +751,151 @@ module mtm_qman_tb #(
     check_balance();
   endtask
 
+  // Log host responses and datapath resets by cycle
+  int host_responses = 0;
+  longint response_cycle = 0;
+  longint reset_cycle = 0;
+
+  always @(posedge clk) begin
+    if (host_rsp_valid) begin
+      host_responses++;
+      response_cycle = cycle;
+    end
+    if (dp_rst) reset_cycle = cycle;
+  end
+
+  task automatic pulse_datapath_reset();
+    @(posedge clk);
+    dp_rst <= 1'b1;
+    @(posedge clk);
+    dp_rst <= 1'b0;
+    reset_models();
+  endtask
+
+  // Start a host command in the background and collect its answer
+  int background_code;
+  bit background_done;
+
+  task automatic host_background(input int op, input int index);
+    background_done = 1'b0;
+    fork
+      begin
+        longint result;
+        host(op, 0, index, background_code, result);
+        background_done = 1'b1;
+      end
+    join_none
+  endtask
+
+  // The command must end with BUSY in the cycle after dp_rst, and the queues must come
+  // back empty and unflagged with every entry free
+  task automatic expect_cut_command(input int queue, input int responses);
+    int waited = 0;
+    while (!background_done && waited < 20) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_cycles(2);
+    if (host_responses != responses + 1) begin
+      fail($sformatf("%0d answers to the cut command", host_responses - responses));
+    end
+    if (!background_done) begin
+      fail("no answer after the datapath reset");
+    end else begin
+      if (background_code != 1) fail($sformatf("cut command returned %0d", background_code));
+      if (response_cycle != reset_cycle + 1) begin
+        fail($sformatf("answer %0d cycles after dp_rst", response_cycle - reset_cycle));
+      end
+    end
+    wait_init();
+    if (dut.free_count != ENTRIES) fail($sformatf("free list holds %0d of %0d", dut.free_count,
+                                                  ENTRIES));
+    check_tables(queue - 1, queue + 1);
+    pc_ready_percent = 80;
+    qe_ready_percent = 90;
+  endtask
+
+  // A FLUSH whose acknowledge waits for a pop that the full copy output never answers
+  task automatic flush_cut_by_reset(input int queue);
+    int responses;
+    scenario = "FLUSH pending at a datapath reset";
+    $display("[%0d] %s: queue %0d", cycle, scenario, queue);
+    pc_ready_percent = 0;
+    for (int count = 0; count < 12; count++) enqueue(queue, $urandom_range(64, 9216));
+    wait_cycles(300);
+    if (!(pop_valid && !pop_ready && pop_queue == queue)) fail("no pop waiting for the output");
+    flushed[queue] = 1'b1;
+    host_background(2, queue);
+    wait_cycles(300);
+    if (background_done) fail($sformatf("FLUSH returned %0d with a pop unanswered",
+                                        background_code));
+    if (!fq_block_ready && ack_wait != 2) fail("scheduler model not waiting to acknowledge");
+    responses = host_responses;
+    pulse_datapath_reset();
+    expect_cut_command(queue, responses);
+    $display("[%0d] %s: BUSY in the cycle after dp_rst, init done again", cycle, scenario);
+  endtask
+
+  // A RESUME that waits for events the scheduler does not take
+  task automatic resume_cut_by_reset(input int queue);
+    int code;
+    int responses;
+    longint result;
+    scenario = "RESUME pending at a datapath reset";
+    $display("[%0d] %s: queue %0d", cycle, scenario, queue);
+    flushed[queue] = 1'b1;
+    host(2, 0, queue, code, result);
+    if (code != 0) fail($sformatf("FLUSH returned %0d", code));
+    wait_cycles(50);
+    qe_ready_percent = 0;
+    for (int count = 0; count < 8; count++) enqueue(queue + 1, $urandom_range(64, 2000));
+    wait_cycles(100);
+    if (!qe_valid) fail("no event waiting for the scheduler");
+    host_background(3, queue);
+    wait_cycles(200);
+    if (background_done) fail($sformatf("RESUME returned %0d with events waiting",
+                                        background_code));
+    responses = host_responses;
+    pulse_datapath_reset();
+    expect_cut_command(queue, responses);
+    $display("[%0d] %s: BUSY in the cycle after dp_rst, init done again", cycle, scenario);
+  endtask
+
+  // Offer a read a few cycles either side of dp_rst. It gets exactly one answer.
+  task automatic read_around_reset();
+    scenario = "read offered around a datapath reset";
+    $display("[%0d] %s", cycle, scenario);
+    for (int offset = -3; offset <= 2; offset++) begin
+      int responses;
+      wait_cycles(2);
+      responses = host_responses;
+      if (offset < 0) begin
+        host_background(0, 7);
+        wait_cycles(-offset);
+        pulse_datapath_reset();
+      end else begin
+        fork
+          pulse_datapath_reset();
+          begin
+            wait_cycles(offset);
+            host_background(0, 7);
+          end
+        join
+      end
+      wait_cycles(20);
+      if (!background_done) fail($sformatf("read at offset %0d not answered", offset));
+      else if (background_code != 0 && background_code != 1) begin
+        fail($sformatf("read at offset %0d returned %0d", offset, background_code));
+      end
+      if (host_responses != responses + 1) begin
+        fail($sformatf("read at offset %0d got %0d answers", offset, host_responses - responses));
+      end
+      wait_init();
+    end
+    $display("[%0d] %s: one answer at each offset from -3 to 2", cycle, scenario);
+    check_tables(6, 8);
+  endtask
+
   task automatic reset_in_traffic();
     scenario = "datapath reset in traffic";
     $display("[%0d] %s", cycle, scenario);
@@ -814,6 +959,10 @@ module mtm_qman_tb #(
     missed_pops();
     flush_scenarios();
     reset_in_traffic();
+    flush_cut_by_reset(90);
+    resume_cut_by_reset(120);
+    read_around_reset();
+    flush_scenarios();
 
     if (errors == 0) begin
       $display("TEST PASSED");
