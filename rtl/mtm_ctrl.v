@@ -382,6 +382,7 @@ module mtm_ctrl #(
   reg idle_all_reg;
   reg fatal_reg;
   wire ind_busy;
+  wire ind_holds_reset;
 
   wire resetting = (reset_state_reg != RESET_IDLE);
   wire soft_reset_write = write_at_ctrl && w_bits[`MTM_CTRL_SOFT_RESET];
@@ -399,7 +400,9 @@ module mtm_ctrl #(
   end
 
   // Hold dp_rst back until a pending indirect command has been answered, so that no
-  // owner loses a request half way through its own reset.
+  // owner loses a request half way through its own reset. A command to qman does not
+  // hold it, because a FLUSH can wait for a pop that the stopped datapath never answers.
+  // qman answers such a command with BUSY in the cycle after dp_rst.
   always @(posedge clk) begin
     if (!rst_n) begin
       reset_state_reg  <= RESET_IDLE;
@@ -414,7 +417,7 @@ module mtm_ctrl #(
           end
         end
         RESET_STOP: begin
-          if (idle_all_reg && !ind_busy) begin
+          if (idle_all_reg && !ind_holds_reset) begin
             reset_state_reg <= RESET_PULSE;
             dp_rst_reg      <= 1'b1;
           end
@@ -462,6 +465,7 @@ module mtm_ctrl #(
   reg [OWNERS-1:0] req_valid_reg;
 
   assign ind_busy = (ind_state_reg != IND_IDLE);
+  assign ind_holds_reset = ind_busy && (ind_owner_reg != OWNER_QMAN);
 
   wire [`MTM_OP_W-1:0] op_mask = w_mask[`MTM_IND_OP_MSB:`MTM_IND_OP_LSB];
   wire [`MTM_TABLE_W-1:0] table_mask = w_mask[`MTM_IND_TABLE_MSB:`MTM_IND_TABLE_LSB];

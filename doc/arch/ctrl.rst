@@ -182,7 +182,8 @@ Soft reset
      - Leaves when
    * - Stop
      - ``dp_stop``
-     - Both units in ``idle_vec`` are idle and no indirect command is pending
+     - Both units in ``idle_vec`` are idle and no indirect command to an owner
+       other than qman is pending
    * - Pulse
      - ``dp_stop``, ``dp_rst``
      - After one cycle
@@ -197,6 +198,23 @@ Soft reset
 state ends. The reset waits for a pending indirect command because an owner could
 otherwise lose a request in the middle of its own reset. Registers, counters,
 ``IND_*`` and ``time_now`` keep their values.
+
+A command to qman is the exception. A FLUSH waits for the scheduler to acknowledge
+its block, and the scheduler waits for the queue's pops to be answered. Once
+``dp_stop`` is high the reader takes no more copies, so a pop that found the copy
+output full is never answered, and waiting for the FLUSH would hang the reset. The
+Stop state therefore ignores a pending qman command. qman answers whatever command
+it holds with BUSY in the cycle after ``dp_rst`` and takes no request in the cycle
+of ``dp_rst``. The answer passes through the usual response register, and ``IND_RC``
+reads BUSY three cycles after ``dp_rst``, long before the Init state ends.
+
+The other owners never wait for the datapath, so their commands still return before
+the pulse. This also keeps a command away from their reset paths, which do not all
+answer one that ``dp_rst`` cuts off (the scheduler drops a read that it issues in the
+cycle of ``dp_rst``). Because only qman can hold a command at the pulse, and it
+answers at once, no answer can reach the unit after the soft reset has ended. The
+checker asserts both rules: a pulse meets no command other than a qman one, and no
+command is pending when ``STATUS.RESETTING`` clears.
 
 Shadow bank commit
 ------------------

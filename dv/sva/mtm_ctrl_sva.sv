@@ -1,5 +1,7 @@
 // Host register checker
 
+`include "mtm_defs.vh"
+
 module mtm_ctrl_sva (
     input wire clk,
     input wire rst_n,
@@ -45,6 +47,9 @@ module mtm_ctrl_sva (
     input wire [11:0] irq_clear,
     input wire [11:0] irq_enable_reg,
     input wire       idle_all_reg,
+    input wire       resetting,
+    input wire       ind_busy,
+    input wire [5:0] ind_owner_reg,
     input wire       aw_held_reg,
     input wire       w_held_reg,
     input wire       b_valid_reg,
@@ -107,6 +112,13 @@ module mtm_ctrl_sva (
 
   reset_pulse_stopped :
   assert property (dp_rst |-> dp_stop && $past(idle_all_reg));
+
+  // Only a queue-state command may meet the pulse, and it has returned before the end
+  reset_pulse_command :
+  assert property (dp_rst |-> !ind_busy || ind_owner_reg == (6'd1 << `MTM_OWNER_QMAN));
+
+  reset_ends_answered :
+  assert property (resetting ##1 !resetting |-> !ind_busy);
 
   // Interrupt line and time base
   irq_follows_status :

@@ -256,6 +256,7 @@ module mtm_ctrl_tb;
   reg [63:0] owner_data[0:OWNERS-1];
   integer owner_requests[0:OWNERS-1];
   reg [OWNERS-1:0] owner_stall = 6'b000000;
+  reg [OWNERS-1:0] owner_mute = 6'b000000;
   reg [3:0] last_table;
   reg [3:0] last_op;
   reg [7:0] last_field;
@@ -294,8 +295,23 @@ module mtm_ctrl_tb;
             owner_code[owner] = `MTM_RC_BAD_OP;
             owner_data[owner] = 64'd0;
           end
+          // An owner that is still initializing answers BUSY
+          if (!init_done_vec[owner]) begin
+            owner_code[owner] = `MTM_RC_BUSY;
+            owner_data[owner] = 64'd0;
+          end
           owner_busy[owner]  = 1;
           owner_delay[owner] = $urandom % 6;
+        end
+        // Hold a muted owner's request until dp_rst, which it answers with BUSY as qman does
+        if (owner_busy[owner] != 0 && owner_mute[owner]) begin
+          if (dp_rst) begin
+            owner_code[owner]  = `MTM_RC_BUSY;
+            owner_data[owner]  = 64'd0;
+            owner_delay[owner] = 0;
+          end else begin
+            owner_delay[owner] = 1;
+          end
         end
         if (owner_busy[owner] != 0) begin
           if (owner_delay[owner] == 0) begin
@@ -537,6 +553,45 @@ module mtm_ctrl_tb;
       check({s_axil_awready, s_axil_wready, s_axil_arready}, 3'b111,
             "ready in the first cycle after reset");
       @(posedge clk);
+    end
+  endtask
+
+  // Wait for the soft reset pulse, and fail if it comes too early or not at all
+  task automatic expect_reset_pulse(input integer earliest, input integer latest,
+                                    input [8*48-1:0] what);
+    integer waited;
+    begin
+      waited = 0;
+      while (!dp_rst && waited <= latest) begin
+        @(posedge clk);
+        waited = waited + 1;
+      end
+      if (!dp_rst) begin
+        $error("%0s: no dp_rst within %0d cycles", what, latest);
+        errors = errors + 1;
+      end else if (waited < earliest) begin
+        $error("%0s: dp_rst after %0d cycles, expected %0d or more", what, waited, earliest);
+        errors = errors + 1;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // Run the rest of a soft reset once dp_rst has been seen, and check the return code
+  // that the pending command was given
+  task automatic finish_soft_reset(input [3:0] code_expected, input [8*48-1:0] what);
+    begin
+      init_done_vec <= 6'b000000;
+      idle_vec <= 2'b00;
+      repeat (20) @(posedge clk);
+      read_check(`MTM_REG_IND_RC, code_expected, what);
+      read_check(`MTM_REG_IRQ_STATUS, 32'h20, "command done interrupt of the pending command");
+      read_check(`MTM_REG_STATUS, 32'h2, "STATUS while initializing");
+      init_done_vec <= 6'b111111;
+      repeat (5) @(posedge clk);
+      read_check(`MTM_REG_STATUS, 32'h1, "STATUS after the soft reset");
+      read_check(`MTM_REG_CTRL, 32'h0, "CTRL after the soft reset");
+      axil_write(`MTM_REG_IRQ_STATUS, 32'hFFF, 4'hF);
     end
   endtask
 
@@ -1040,6 +1095,53 @@ module mtm_ctrl_tb;
     read_counters();
     command(`MTM_OP_READ, `MTM_TBL_ADMIT_QUEUE, 1, 2, 0, code, result);
     check(code, `MTM_RC_OK, "command after the soft reset");
+
+    $display("mtm_ctrl_tb: soft reset over a FLUSH that waits for the datapath");
+    axil_write(`MTM_REG_IRQ_STATUS, 32'hFFF, 4'hF);
+    owner_requests[2] = 0;
+    owner_mute <= 6'b000100;
+    axil_write(`MTM_REG_IND_INDEX, 32'd5, 4'hF);
+    axil_write(`MTM_REG_IND_CMD, {
+               8'd0, 8'd0, 4'd0, 4'(`MTM_TBL_QUEUE_STATE), 4'd0, 4'(`MTM_OP_FLUSH)}, 4'hF);
+    repeat (40) @(posedge clk);
+    read_check(`MTM_REG_IND_RC, 32'h8000_0000, "FLUSH pending before the soft reset");
+    axil_write(`MTM_REG_CTRL, 32'h2, 4'hF);
+    idle_vec <= 2'b11;
+    expect_reset_pulse(0, 20, "FLUSH pending");
+    finish_soft_reset(`MTM_RC_BUSY, "FLUSH cut off by the soft reset");
+    if (owner_requests[2] != 1) begin
+      $error("the FLUSH reached qman %0d times", owner_requests[2]);
+      errors = errors + 1;
+    end
+    owner_mute <= 6'b000000;
+    command(`MTM_OP_READ, `MTM_TBL_QUEUE_STATE, 1, 4, 0, code, result);
+    check(code, `MTM_RC_OK, "queue-state command after the cut FLUSH");
+    axil_write(`MTM_REG_IRQ_STATUS, 32'hFFF, 4'hF);
+
+    $display("mtm_ctrl_tb: soft reset over a queue-state command not yet taken");
+    owner_stall <= 6'b000100;
+    axil_write(`MTM_REG_IND_CMD, {
+               8'd0, 8'd1, 4'd0, 4'(`MTM_TBL_QUEUE_STATE), 4'd0, 4'(`MTM_OP_READ)}, 4'hF);
+    axil_write(`MTM_REG_CTRL, 32'h2, 4'hF);
+    idle_vec <= 2'b11;
+    expect_reset_pulse(0, 20, "queue-state request waiting");
+    owner_stall <= 6'b000000;
+    finish_soft_reset(`MTM_RC_BUSY, "queue-state read taken while initializing");
+
+    $display("mtm_ctrl_tb: a command to another owner holds the soft reset until it returns");
+    owner_stall <= 6'b000010;
+    axil_write(`MTM_REG_IND_CMD, {
+               8'd0, 8'd0, 4'd0, 4'(`MTM_TBL_SCHED_QUEUE), 4'd0, 4'(`MTM_OP_READ)}, 4'hF);
+    axil_write(`MTM_REG_CTRL, 32'h2, 4'hF);
+    idle_vec <= 2'b11;
+    fork
+      begin
+        repeat (60) @(posedge clk);
+        owner_stall <= 6'b000000;
+      end
+      expect_reset_pulse(60, 100, "scheduler command pending");
+    join
+    finish_soft_reset(`MTM_RC_OK, "scheduler command answered before the pulse");
 
     $display("mtm_ctrl_tb: hard reset in mid-traffic");
     events_on = 1;
