@@ -1256,6 +1256,14 @@ hold its return code and ``IRQ_STATUS`` bit 5 is set. A write to ``IND_CMD`` whi
 command is pending is ignored. Every command returns BUSY until
 ``STATUS.INIT_DONE`` is set.
 
+A soft reset does not wait for a pending command to ``QUEUE_STATE`` (READ, FLUSH or
+RESUME), because a FLUSH can wait for a copy that the stopped datapath never hands
+over. Unless it has already returned, such a command returns BUSY in step 4 of the
+soft reset, before ``RESETTING`` clears. The reset empties every queue and clears its
+flush flag, so after it the queue is empty and not flushed, whatever the command had
+done. A pending command to any other table never waits for the datapath, and it
+returns as usual before step 4.
+
 .. list-table::
    :header-rows: 1
 
@@ -1267,8 +1275,9 @@ command is pending is ignored. Every command returns BUSY until
      - Done
    * - 1
      - BUSY
-     - Not done because the block is initializing, or a RESUME found copies still
-       being removed. Try again.
+     - Not done because the block is initializing, a RESUME found copies still
+       being removed, or a soft reset ended a command to ``QUEUE_STATE``. Try
+       again.
    * - 2
      - BAD_TABLE
      - No such table
@@ -1578,13 +1587,27 @@ set at once, ``STATUS.INIT_DONE`` reads 0 from then on, and then:
 2. A packet being sent on ``m_axis`` ends on its next beat with TLAST and TUSER
    error.
 3. The block waits until every outstanding AXI4 transaction has completed and its
-   response has been accepted, and until any pending indirect command has returned.
+   response has been accepted, and until a pending indirect command to a table
+   other than ``QUEUE_STATE`` has returned.
 4. Queues, free lists and packets in flight are cleared, and the free lists are
-   threaded again, which takes about 32,800 cycles.
+   threaded again, which takes about 32,800 cycles. A command to ``QUEUE_STATE``
+   that is still pending returns BUSY (see Indirect table access).
 
 Then ``RESETTING`` clears, ``SOFT_RESET`` reads 0, ``STATUS.INIT_DONE`` reads 1 and
 ``IRQ_STATUS`` bit 0 is set again. A write of 1 to ``SOFT_RESET`` while
 ``RESETTING`` is set is ignored.
+
+A soft reset always completes. ``RESETTING`` clears no more than 33,000 cycles
+after the last of these events:
+
+* the write of 1 to ``SOFT_RESET`` is made,
+* the last beat of the packet being received is taken on ``s_axis``,
+* the beat that ends the packet being sent (step 2) is taken on ``m_axis``,
+* the memory gives its last response (B or the last R beat),
+* a pending command to a table other than ``QUEUE_STATE`` returns.
+
+The one exception is a packet that waits for indexes after ``STATUS.FATAL`` is set,
+which only ``rst_n`` recovers (see Free lists and FATAL).
 
 Registers, configuration fields of the tables (``RESERVED``, ``CAP``, ``QUANTUM``,
 ``PROFILE``, ``GROUP`` and ``WRED``), the WRED LFSR, the global counters,
@@ -1605,7 +1628,8 @@ out under Statistics.
    * - AXI4-Lite
      - Never reset. The write that sets ``SOFT_RESET`` gets its response as usual,
        and every access is answered. Indirect commands return BUSY, apart from one
-       already pending, which returns as usual before step 4.
+       already pending, which returns as usual before step 4, or BUSY in step 4
+       for ``QUEUE_STATE``.
      - Indirect commands are taken as usual.
    * - ``s_axis``
      - ``s_axis_tready`` is low on every first beat. The beats of the packet being
