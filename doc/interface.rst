@@ -1261,12 +1261,13 @@ command is pending is ignored. Every command returns BUSY until
 ``STATUS.INIT_DONE`` is set.
 
 A soft reset does not wait for a pending command to ``QUEUE_STATE`` (READ, FLUSH or
-RESUME), because a FLUSH can wait for a copy that the stopped datapath never hands
-over. Unless it has already returned, such a command returns BUSY in step 4 of the
-soft reset, before ``RESETTING`` clears. The reset empties every queue and clears its
-flush flag, so after it the queue is empty and not flushed, whatever the command had
-done. A pending command to any other table never waits for the datapath, and it
-returns as usual before step 4.
+RESUME), because a FLUSH waits until the copies already chosen from its queue have
+been handed to the reader (see Flush), and the stopped reader takes no more. Unless
+it has already returned, such a command returns BUSY in step 4 of the soft reset,
+before ``RESETTING`` clears. The reset empties every queue and clears its flush flag,
+so after it the queue is empty and not flushed, whatever the command had done. A
+pending command to any other table never waits for the datapath, and it returns as
+usual before step 4.
 
 .. list-table::
    :header-rows: 1
