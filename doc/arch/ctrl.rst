@@ -214,7 +214,10 @@ answer one that ``dp_rst`` cuts off (the scheduler drops a read that it issues i
 cycle of ``dp_rst``). Because only qman can hold a command at the pulse, and it
 answers at once, no answer can reach the unit after the soft reset has ended. The
 checker asserts both rules: a pulse meets no command other than a qman one, and no
-command is pending when ``STATUS.RESETTING`` clears.
+command is pending when ``STATUS.RESETTING`` clears. It also asserts that
+``STATUS.RESETTING`` clears less than 33,000 cycles after the pulse. The
+specification counts the same bound from the last event that the Stop state waits
+for, a few cycles before the pulse.
 
 Shadow bank commit
 ------------------

@@ -300,8 +300,8 @@ whose acknowledge waits for a pop that the full copy output holds back, a RESUME
 whose events the scheduler does not take, and a READ offered from three cycles
 before to two cycles after ``dp_rst``. Each command must get exactly one answer
 (BUSY in the cycle after ``dp_rst`` for the first two), and initialization must
-finish with every entry free. At the end of each case the free list must hold every entry again.
-The rate cases require an enqueue and a pop at least every 5 cycles.
+finish with every entry free. At the end of each case the free list must hold every
+entry again. The rate cases require an enqueue and a pop at least every 5 cycles.
 
 Not built yet
 -------------

@@ -120,6 +120,24 @@ module mtm_ctrl_sva (
   reset_ends_answered :
   assert property (resetting ##1 !resetting |-> !ind_busy);
 
+  // Count from the pulse, which follows the last event that the bound of 33,000 cycles
+  // is measured from
+  bit pulse_seen;
+  int unsigned reset_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n || !resetting) begin
+      pulse_seen   <= 1'b0;
+      reset_cycles <= 0;
+    end else begin
+      pulse_seen   <= pulse_seen || dp_rst;
+      reset_cycles <= reset_cycles + (pulse_seen || dp_rst);
+    end
+  end
+
+  reset_within_bound :
+  assert property (reset_cycles < 33000);
+
   // Interrupt line and time base
   irq_follows_status :
   assert property (irq == $past(|(irq_status_reg & irq_enable_reg)));
