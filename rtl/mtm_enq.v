@@ -4,9 +4,9 @@
 
 module mtm_enq #(
     parameter QUEUE_W = `MTM_QUEUE_W,
-    parameter BEAM_W  = `MTM_BEAM_W,
-    parameter BUF_W   = `MTM_BUF_W,
-    parameter REC_W   = `MTM_REC_W,
+    parameter BEAM_W = `MTM_BEAM_W,
+    parameter BUF_W = `MTM_BUF_W,
+    parameter REC_W = `MTM_REC_W,
     parameter EVENT_SLOTS = 16
 ) (
     input  wire                   clk,
@@ -87,20 +87,20 @@ module mtm_enq #(
     output wire [`MTM_COLOR_W-1:0] rr_rsp_color,
     output wire                    rr_rsp_error,
 
-    input  wire               dd_valid,
-    output wire               dd_ready,
-    input  wire [  REC_W-1:0] dd_record,
-    input  wire [QUEUE_W-1:0] dd_queue,
-    input  wire [`MTM_LEN_W-1:0] dd_length,
-    input  wire [  BUF_W-1:0] dd_tail,
-    input  wire               dd_tail_valid,
-    input  wire               dd_poison,
-    input  wire               qd_valid,
-    output wire               qd_ready,
-    input  wire [  REC_W-1:0] qd_record,
-    input  wire [QUEUE_W-1:0] qd_queue,
+    input  wire                   dd_valid,
+    output wire                   dd_ready,
+    input  wire [      REC_W-1:0] dd_record,
+    input  wire [    QUEUE_W-1:0] dd_queue,
+    input  wire [ `MTM_LEN_W-1:0] dd_length,
+    input  wire [      BUF_W-1:0] dd_tail,
+    input  wire                   dd_tail_valid,
+    input  wire                   dd_poison,
+    input  wire                   qd_valid,
+    output wire                   qd_ready,
+    input  wire [      REC_W-1:0] qd_record,
+    input  wire [    QUEUE_W-1:0] qd_queue,
     input  wire [`MTM_DROP_W-1:0] qd_reason,
-    input  wire [`MTM_LEN_W-1:0] qd_length,
+    input  wire [ `MTM_LEN_W-1:0] qd_length,
 
     output wire                  rl_valid,
     input  wire                  rl_ready,
@@ -156,7 +156,30 @@ module mtm_enq #(
   wire [    `MTM_COLOR_W-1:0] done_color;
   wire                        done_marked;
   wire                        writer_busy;
+  wire                        stream_busy;
   wire                        records_busy;
+  wire                        enqueue_busy;
+  wire                        release_busy;
+  wire                        record_wait;
+  wire                        records_done_ok;
+
+  // Time an enqueue command that qman leaves waiting while the datapath stops
+  localparam STALL_W = 9;
+
+  reg  [STALL_W-1:0] enqueue_stall_reg;
+  wire               enqueue_stalled = enqueue_stall_reg[STALL_W-1];
+
+  always @(posedge clk) begin
+    if (!engine_rst_n) begin
+      enqueue_stall_reg <= {STALL_W{1'b0}};
+    end else if (dp_stop && enqueue_busy && !(eq_valid && eq_ready)) begin
+      if (!enqueue_stalled) begin
+        enqueue_stall_reg <= enqueue_stall_reg + 1'b1;
+      end
+    end else begin
+      enqueue_stall_reg <= {STALL_W{1'b0}};
+    end
+  end
 
   mtm_enq_writer #(
       .QUEUE_W(QUEUE_W),
@@ -167,6 +190,7 @@ module mtm_enq #(
       .rst_n          (engine_rst_n),
       .enable         (init_done),
       .dp_stop        (dp_stop),
+      .flush          (enqueue_stalled),
       .cfg_buffer_base(cfg_buffer_base),
       .pk_valid       (pk_valid),
       .pk_ready       (pk_ready),
@@ -218,7 +242,8 @@ module mtm_enq #(
       .done_owner     (done_owner),
       .done_color     (done_color),
       .done_marked    (done_marked),
-      .busy           (writer_busy)
+      .busy           (writer_busy),
+      .stream_busy    (stream_busy)
   );
 
   // Count free event slots of the statistics unit. It keeps its FIFOs through dp_rst, so
@@ -229,10 +254,10 @@ module mtm_enq #(
   localparam EVENT_COUNT_W = $clog2(EVENT_SLOTS + 1);
   localparam [EVENT_COUNT_W-1:0] EVENT_SLOT_COUNT = EVENT_SLOTS;
 
-  reg  [EVENT_COUNT_W-1:0] ev_slots_reg;
-  reg  [              1:0] ev_promised_reg;
-  wire                     ev_slot_take;
-  wire                     ev_slot_ok = (ev_slots_reg > {{(EVENT_COUNT_W - 2) {1'b0}}, ev_promised_reg});
+  reg [EVENT_COUNT_W-1:0] ev_slots_reg;
+  reg [1:0] ev_promised_reg;
+  wire ev_slot_take;
+  wire ev_slot_ok = (ev_slots_reg > {{(EVENT_COUNT_W - 2) {1'b0}}, ev_promised_reg});
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -251,6 +276,38 @@ module mtm_enq #(
     end
   end
 
+  // Abandon a good packet that waits for a record while the datapath stops. After FATAL
+  // the record list may never offer one, and the soft reset would then wait for ever.
+  localparam STARVE_W = 5;
+  localparam [STARVE_W-1:0] STARVE_LIMIT = 16;
+
+  reg [STARVE_W-1:0] record_starve_reg;
+  reg record_give_up_reg;
+  wire record_starved = (record_starve_reg == STARVE_LIMIT);
+
+  always @(posedge clk) begin
+    if (!engine_rst_n) begin
+      record_starve_reg <= {STARVE_W{1'b0}};
+    end else if (dp_stop && record_wait) begin
+      if (!record_starved) begin
+        record_starve_reg <= record_starve_reg + 1'b1;
+      end
+    end else begin
+      record_starve_reg <= {STARVE_W{1'b0}};
+    end
+  end
+
+  // Hold the verdict until the abandoned packet leaves
+  always @(posedge clk) begin
+    if (!engine_rst_n || (done_valid && done_ready)) begin
+      record_give_up_reg <= 1'b0;
+    end else if (record_starved && record_wait) begin
+      record_give_up_reg <= 1'b1;
+    end
+  end
+
+  assign records_done_ok = done_ok && !record_give_up_reg;
+
   mtm_enq_records #(
       .QUEUE_W(QUEUE_W),
       .BEAM_W (BEAM_W),
@@ -264,9 +321,12 @@ module mtm_enq #(
       .init_done    (init_done),
       .fatal        (fatal),
       .busy         (records_busy),
+      .enqueue_busy (enqueue_busy),
+      .release_busy (release_busy),
+      .record_wait  (record_wait),
       .done_valid   (done_valid),
       .done_ready   (done_ready),
-      .done_ok      (done_ok),
+      .done_ok      (records_done_ok),
       .done_head    (done_head),
       .done_tail    (done_tail),
       .done_count   (done_count),
@@ -350,8 +410,7 @@ module mtm_enq #(
   reg [BUF_W:0] held_reg;
   reg taken_reg;
   wire [BUF_W:0] taken = {{BUF_W{1'b0}}, taken_reg};
-  wire [BUF_W:0] returned = (cr_valid && cr_ready) ? chain_buffers(cr_count) :
-      {(BUF_W + 1) {1'b0}};
+  wire [BUF_W:0] returned = (cr_valid && cr_ready) ? chain_buffers(cr_count) : {(BUF_W + 1) {1'b0}};
 
   // Fit a chain's buffer count to the held count, which is narrower at small sizes
   function [BUF_W:0] chain_buffers;
@@ -359,8 +418,11 @@ module mtm_enq #(
     integer bit_index;
     begin
       chain_buffers = {(BUF_W + 1) {1'b0}};
-      for (bit_index = 0; bit_index <= BUF_W && bit_index < `MTM_BUF_COUNT_W;
-           bit_index = bit_index + 1) begin
+      for (
+          bit_index = 0;
+          bit_index <= BUF_W && bit_index < `MTM_BUF_COUNT_W;
+          bit_index = bit_index + 1
+      ) begin
         chain_buffers[bit_index] = count[bit_index];
       end
     end
@@ -397,6 +459,13 @@ module mtm_enq #(
     end
   end
 
-  assign idle = !writer_busy && !records_busy && !qd_valid && (settle_reg == 3'd0);
+  // Let the soft reset through once an enqueue command has waited 256 cycles for qman while
+  // the datapath stops, because after FATAL qman may never free an entry for it. The writer
+  // drops the packets behind it as their responses return, and dp_rst clears the rest like
+  // queued copies. Writes and link writes must still have finished.
+  wire settled = !qd_valid && (settle_reg == 3'd0);
+  wire stalled_idle = enqueue_stalled && !stream_busy && !release_busy;
+
+  assign idle = settled && ((!writer_busy && !records_busy) || stalled_idle);
 
 endmodule

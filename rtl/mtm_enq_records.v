@@ -17,6 +17,9 @@ module mtm_enq_records #(
     output wire                   init_done,
     output wire                   fatal,
     output wire                   busy,
+    output wire                   enqueue_busy,
+    output wire                   release_busy,
+    output wire                   record_wait,
 
     input  wire                        done_valid,
     output wire                        done_ready,
@@ -51,20 +54,20 @@ module mtm_enq_records #(
     output wire [`MTM_COLOR_W-1:0] rr_rsp_color,
     output wire                    rr_rsp_error,
 
-    input  wire               dd_valid,
-    output wire               dd_ready,
-    input  wire [  REC_W-1:0] dd_record,
-    input  wire [QUEUE_W-1:0] dd_queue,
-    input  wire [`MTM_LEN_W-1:0] dd_length,
-    input  wire [  BUF_W-1:0] dd_tail,
-    input  wire               dd_tail_valid,
-    input  wire               dd_poison,
-    input  wire               qd_valid,
-    output wire               qd_ready,
-    input  wire [  REC_W-1:0] qd_record,
-    input  wire [QUEUE_W-1:0] qd_queue,
+    input  wire                   dd_valid,
+    output wire                   dd_ready,
+    input  wire [      REC_W-1:0] dd_record,
+    input  wire [    QUEUE_W-1:0] dd_queue,
+    input  wire [ `MTM_LEN_W-1:0] dd_length,
+    input  wire [      BUF_W-1:0] dd_tail,
+    input  wire                   dd_tail_valid,
+    input  wire                   dd_poison,
+    input  wire                   qd_valid,
+    output wire                   qd_ready,
+    input  wire [      REC_W-1:0] qd_record,
+    input  wire [    QUEUE_W-1:0] qd_queue,
     input  wire [`MTM_DROP_W-1:0] qd_reason,
-    input  wire [`MTM_LEN_W-1:0] qd_length,
+    input  wire [ `MTM_LEN_W-1:0] qd_length,
 
     output wire                        cr_valid,
     input  wire                        cr_ready,
@@ -512,7 +515,7 @@ module mtm_enq_records #(
 
   always @(posedge clk) begin
     access_write_reg <= ram_write;
-    access_addr_reg  <= ram_addr;
+    access_addr_reg <= ram_addr;
     access_word_reg  <= scrub_write ? scrub_word :
         {ram_check, ram_data ^ (inject_now ? inject_flip : {DATA_W{1'b0}})};
   end
@@ -845,8 +848,8 @@ module mtm_enq_records #(
   // Hand surplus records back to the free list
   assign list_in_valid = (release_fill >= SURPLUS_FILL);
   assign list_in_index = release_index;
-  assign list_in_take = list_in_valid && list_in_ready;
-  assign release_pop = (grant_write && write_from_release) || list_in_take;
+  assign list_in_take  = list_in_valid && list_in_ready;
+  assign release_pop   = (grant_write && write_from_release) || list_in_take;
 
   // Report a decrement that found its record unreadable
   reg dec_error_reg;
@@ -859,11 +862,16 @@ module mtm_enq_records #(
     end
   end
 
-  assign dec_error_valid  = dec_error_reg;
+  assign dec_error_valid = dec_error_reg;
   assign dec_error_record = dec_record_reg;
-  assign dec_error_queue  = dec_queue_reg;
+  assign dec_error_queue = dec_queue_reg;
 
-  assign busy = abandoning_reg || enqueue_busy_reg || dec_busy || rl_valid || cr_valid;
+  assign record_wait = done_valid && done_ok && !enqueue_busy_reg && !write_from_release &&
+      !list_out_valid;
+
+  assign enqueue_busy = enqueue_busy_reg;
+  assign release_busy = abandoning_reg || dec_busy || rl_valid || cr_valid;
+  assign busy = enqueue_busy_reg || release_busy;
 
   wire unused_ok = &{
     1'b0,

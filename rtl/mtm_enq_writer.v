@@ -13,6 +13,7 @@ module mtm_enq_writer #(
     input wire rst_n,
     input wire enable,
     input wire dp_stop,
+    input wire flush,
     input wire [8:0] cfg_buffer_base,
 
     input  wire                     pk_valid,
@@ -70,7 +71,8 @@ module mtm_enq_writer #(
     output wire [    `MTM_COLOR_W-1:0] done_color,
     output wire                        done_marked,
 
-    output wire busy
+    output wire busy,
+    output wire stream_busy
 );
 
   localparam LEN_W = `MTM_LEN_W;
@@ -84,6 +86,8 @@ module mtm_enq_writer #(
   localparam MAX_OUTSTANDING = 32;
   localparam OUTSTANDING_W = 6;
   localparam PACKET_DEPTH = 64;
+  localparam STARVE_W = 5;
+  localparam [STARVE_W-1:0] STARVE_LIMIT = 16;
 
   localparam [1:0] MODE_IDLE = 2'd0;
   localparam [1:0] MODE_DATA = 2'd1;
@@ -106,6 +110,7 @@ module mtm_enq_writer #(
   reg [OUTSTANDING_W-1:0] outstanding_reg;
   reg [CNT_W-1:0] bresp_count_reg;
   reg bresp_error_reg;
+  reg [STARVE_W-1:0] starve_count_reg;
 
   reg done_valid_reg;
   reg done_ok_reg;
@@ -166,6 +171,24 @@ module mtm_enq_writer #(
     endcase
   end
 
+  // Give up a packet that waits for a buffer while the datapath stops. After FATAL the
+  // free list may never offer one, and the soft reset would then wait for ever.
+  wire buffer_wait = (mode_reg == MODE_DATA) && buffer_start && pk_valid && !ab_valid;
+  wire starved = (starve_count_reg == STARVE_LIMIT);
+  wire give_up = buffer_wait && starved;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      starve_count_reg <= {STARVE_W{1'b0}};
+    end else if (dp_stop && buffer_wait) begin
+      if (!starved) begin
+        starve_count_reg <= starve_count_reg + 1'b1;
+      end
+    end else begin
+      starve_count_reg <= {STARVE_W{1'b0}};
+    end
+  end
+
   wire beat_take = pk_valid && beat_ready;
   wire writing = (mode_reg == MODE_IDLE) || (mode_reg == MODE_DATA);
   wire take_buffer = beat_take && writing && buffer_start;
@@ -184,7 +207,9 @@ module mtm_enq_writer #(
     end else begin
       case (mode_reg)
         MODE_IDLE, MODE_DATA: begin
-          if (beat_take) begin
+          if (give_up) begin
+            mode_reg <= MODE_DISCARD;
+          end else if (beat_take) begin
             after_reg <= beats_after - 1'b1;
             lane_reg  <= lane_in_burst + 1'b1;
             if (pk_last) begin
@@ -398,9 +423,10 @@ module mtm_enq_writer #(
 
   // Take no response while the oldest packet is still in the stage, because it would be
   // counted against no packet. Hand a packet on only once the record engine has taken the
-  // previous one, which keeps done_ready off the packet queue.
+  // previous one, which keeps done_ready off the packet queue. A packet is dropped instead
+  // while flush is high, so that the responses behind it are still taken.
   assign m_axi_bready = enable && !head_complete && (packet_valid || !packet_stage_valid_reg);
-  assign packet_pop   = head_complete && !done_valid_reg && !lw_pending;
+  assign packet_pop   = head_complete && (flush || (!done_valid_reg && !lw_pending));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -421,7 +447,7 @@ module mtm_enq_writer #(
       done_valid_reg  <= 1'b0;
       done_ok_reg     <= 1'b0;
       done_packet_reg <= {PACKET_W{1'b0}};
-    end else if (packet_pop) begin
+    end else if (packet_pop && !flush) begin
       done_valid_reg  <= 1'b1;
       done_ok_reg     <= !bresp_error_reg && !packet_len_error;
       done_packet_reg <= packet_data;
@@ -439,9 +465,15 @@ module mtm_enq_writer #(
   assign pk_ready = beat_ready;
   assign ab_ready = take_buffer;
 
+  // Flag writes and link writes still on their way
+  assign stream_busy = (mode_reg != MODE_IDLE) || (outstanding_reg != 0) || aw_pending ||
+      w_pending || lw_pending;
+
+  // Count the packet queue by its fill, because a packet read from its RAM shows on
+  // packet_valid two cycles after it was written
   assign busy = (mode_reg != MODE_IDLE) || (outstanding_reg != 0) || packet_stage_valid_reg ||
-      packet_valid ||
-      done_valid_reg || aw_pending || w_pending || lw_pending;
+      (packet_fifo_count != 7'd0) || packet_valid || done_valid_reg || aw_pending || w_pending ||
+      lw_pending;
 
   wire unused_ok = &{
     1'b0,
@@ -450,8 +482,7 @@ module mtm_enq_writer #(
     length_less[BURST_BEATS_W-1:0],
     done_packet_reg[COUNT_LSB-1],
     aw_fifo_count,
-    lw_fifo_count,
-    packet_fifo_count
+    lw_fifo_count
   };
 
 endmodule

@@ -75,6 +75,9 @@ module mtm_enq_sva #(
     input wire               enqueue_blocked,
     input wire [        5:0] writer_outstanding,
     input wire [        1:0] writer_mode,
+    input wire               writer_give_up,
+    input wire               record_give_up,
+    input wire               enqueue_stalled,
     input wire               grant_read,
     input wire               grant_decrement,
     input wire               grant_write,
@@ -218,6 +221,15 @@ module mtm_enq_sva #(
   assert property (@(posedge clk) disable iff (in_reset)
       dp_stop && pk_valid && writer_mode == 2'd0 |-> !pk_ready);
 
+  // Give up a wait only while the datapath stops
+  buffer_wait_ends_in_stop :
+  assert property (@(posedge clk) disable iff (in_reset) writer_give_up |-> $past(dp_stop));
+  record_wait_ends_in_stop :
+  assert property (@(posedge clk) disable iff (in_reset)
+      $rose(record_give_up) |-> $past(dp_stop));
+  enqueue_wait_ends_in_stop :
+  assert property (@(posedge clk) disable iff (in_reset) enqueue_stalled |-> $past(dp_stop));
+
   // Give the record RAM to one access at a time, and its write slot to the decrement
   one_record_access :
   assert property (@(posedge clk) disable iff (in_reset) $onehot0(
@@ -288,6 +300,9 @@ bind mtm_enq mtm_enq_sva #(
 ) u_enq_sva (
     .writer_outstanding(u_writer.outstanding_reg),
     .writer_mode(u_writer.mode_reg),
+    .writer_give_up(u_writer.give_up),
+    .record_give_up(record_give_up_reg),
+    .enqueue_stalled(enqueue_stalled),
     .grant_read(u_records.grant_read),
     .grant_decrement(u_records.grant_decrement),
     .grant_write(u_records.grant_write),

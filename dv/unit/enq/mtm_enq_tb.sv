@@ -17,6 +17,7 @@ module mtm_enq_tb #(
   localparam int MAX_PACKET = 9216;
   localparam int MAX_OUTSTANDING = 32;
   localparam int WATCHDOG = 3000000;
+  localparam int STOP_BOUND = 1000;
   localparam logic [8:0] BASE = 9'h15A;
 
   logic clk = 1'b0;
@@ -260,6 +261,7 @@ module mtm_enq_tb #(
     bit poisoned;
     int enqueued;
     int upset;
+    bit starved;
   endclass
 
   // One write burst as the test expects it
@@ -315,6 +317,9 @@ module mtm_enq_tb #(
   bit hold_decrements = 1'b0;
   int upset_next = 0;
   int upsets_done = 0;
+  int buffer_budget = -1;
+  bit records_gone = 1'b0;
+  bit enqueue_stopped = 1'b0;
 
   // Test state
   Packet send_queue[$];
@@ -508,7 +513,7 @@ module mtm_enq_tb #(
   function automatic void resolve(Packet packet);
     packet.responses_done = 1'b1;
     packet.time_low = time_now;
-    if (packet.len_error || packet.bad_burst >= 0) begin
+    if (packet.len_error || packet.bad_burst >= 0 || packet.starved || records_gone) begin
       Chain chain = new();
       for (int copy = 0; copy < packet.copies; copy++) begin
         Release item = new();
@@ -531,6 +536,14 @@ module mtm_enq_tb #(
     end else begin
       visible_expect.push_back(packet);
     end
+  endfunction
+
+  // Expect a packet that waits for its record to be abandoned instead
+  function automatic void expect_abandon(Packet packet);
+    packet.starved = 1'b1;
+    packet.responses_done = 1'b0;
+    visible_expect.delete(visible_expect.size() - 1);
+    resolve(packet);
   endfunction
 
   function automatic bit same_release(Release item, int queue, int length, bit copy, bit entry,
@@ -700,8 +713,10 @@ module mtm_enq_tb #(
           burst.packet.bufs.push_back(ab_buffer);
         end
         void'(pool.pop_front());
+        if (buffer_budget > 0) buffer_budget--;
       end
-      if ((!ab_valid || ab_ready) && pool.size() > 0 && pass(buffer_gap)) begin
+      if ((!ab_valid || ab_ready) && pool.size() > 0 && buffer_budget != 0 && pass(buffer_gap))
+      begin
         ab_valid  <= 1'b1;
         ab_buffer <= pool[0];
       end else if (ab_valid && ab_ready) begin
@@ -843,7 +858,7 @@ module mtm_enq_tb #(
           end
         end
       end
-      eq_ready <= pass(sink_gap);
+      eq_ready <= pass(sink_gap) && !enqueue_stopped;
 
       // Releases
       if (rl_valid && rl_ready) begin
@@ -1236,6 +1251,110 @@ module mtm_enq_tb #(
     join
     random_packets(200);
     wait_drained("after full reset");
+
+    // Buffer supply stops after three buffers of a long packet, then the datapath stops.
+    // The packet must be abandoned with its chain of three, and idle must rise in time.
+    begin
+      automatic Packet packet = make_packet(MAX_PACKET, 0);
+      automatic int stop_cycle;
+      source_gap = 0;
+      packet.starved = 1'b1;
+      packet.written = 48;
+      packet.buffers = 3;
+      buffer_budget = 3;
+      abandoned_packets = 0;
+      send_packet(packet);
+      while (current_beat < 48 && cycle < WATCHDOG) step();
+      step(200);
+      if (current_beat != 48) fail($sformatf("%0d beats taken without a buffer", current_beat - 48));
+      if (idle) fail("idle high while a packet waits for a buffer");
+      dp_stop <= 1'b1;
+      stop_cycle = cycle;
+      step();
+      while (!idle && cycle - stop_cycle < STOP_BOUND) step();
+      if (!idle) fail($sformatf("idle low %0d cycles after the stop with no buffer", STOP_BOUND));
+      step(4);
+      if (current != null || chain_expect.size() != 0 || release_expect.size() != 0 ||
+          drops_seen != drops_expected || abandoned_packets != 1) begin
+        fail($sformatf("starved packet: %0d chains, %0d releases, %0d of %0d drops left",
+                       chain_expect.size(), release_expect.size(), drops_seen, drops_expected));
+      end
+      $display("[%0d] buffer supply stopped: idle %0d cycles after the stop, %0d copies dropped",
+               cycle, cycle - stop_cycle, packet.copies);
+      reset_block(1'b1);
+      dp_stop <= 1'b0;
+      buffer_budget = -1;
+      source_gap = 20;
+      random_packets(50);
+      wait_drained("after buffer starvation");
+    end
+
+    // Every record stays in use, then the datapath stops. The packets that wait for a
+    // record must be abandoned, and idle must rise in time.
+    if (TOTAL_RECORDS <= 256) begin
+      automatic int stop_cycle;
+      automatic int quiet = 0;
+      automatic int waiting;
+      hold_decrements = 1'b1;
+      for (int index = 0; index < TOTAL_RECORDS + 4; index++) send_packet(make_packet(64, 0));
+      while (quiet < 500 && cycle < WATCHDOG) begin
+        step();
+        quiet = (eq_valid || copy_cursor != 0 || visible_expect.size() == 0) ? 0 : quiet + 1;
+      end
+      waiting = visible_expect.size();
+      abandoned_packets = 0;
+      dp_stop <= 1'b1;
+      stop_cycle = cycle;
+      records_gone = 1'b1;
+      while (visible_expect.size() != 0) expect_abandon(visible_expect[visible_expect.size()-1]);
+      step();
+      while (current != null && current_beat != 0) step();
+      while (!idle && cycle - stop_cycle < STOP_BOUND) step();
+      if (!idle) fail($sformatf("idle low %0d cycles after the stop with no record", STOP_BOUND));
+      step(4);
+      if (chain_expect.size() != 0 || release_expect.size() != 0 ||
+          drops_seen != drops_expected) begin
+        fail($sformatf("record starvation: %0d chains, %0d releases, %0d of %0d drops left",
+                       chain_expect.size(), release_expect.size(), drops_seen, drops_expected));
+      end
+      $display("[%0d] records used up: %0d packets waited, %0d abandoned, idle %0d cycles after the stop",
+               cycle, waiting, abandoned_packets, cycle - stop_cycle);
+      if (waiting == 0) fail("no packet waited for a record");
+      reset_block(1'b1);
+      dp_stop <= 1'b0;
+      records_gone = 1'b0;
+      hold_decrements = 1'b0;
+      random_packets(50);
+      wait_drained("after record starvation");
+    end
+
+    // qman takes no enqueue command, then the datapath stops. idle must rise once the
+    // command has waited 256 cycles and every write has finished, and not before.
+    begin
+      automatic int stop_cycle;
+      automatic int start = cycle;
+      enqueue_stopped = 1'b1;
+      for (int index = 0; index < 8; index++) send_packet(make_packet(pick_length(), 0));
+      while ((current != null || send_queue.size() != 0 || b_expect.size() != 0 || !eq_valid) &&
+             cycle - start < 100000) begin
+        step();
+      end
+      step(100);
+      if (idle) fail("idle high while an enqueue command waits");
+      dp_stop <= 1'b1;
+      stop_cycle = cycle;
+      step();
+      while (!idle && cycle - stop_cycle < STOP_BOUND) step();
+      if (!idle) fail($sformatf("idle low %0d cycles after the stop with no entry", STOP_BOUND));
+      if (cycle - stop_cycle < 256) fail("idle rose before the enqueue command had waited");
+      $display("[%0d] enqueue commands refused: idle %0d cycles after the stop, %0d packets left",
+               cycle, cycle - stop_cycle, visible_expect.size());
+      reset_block(1'b1);
+      dp_stop <= 1'b0;
+      enqueue_stopped = 1'b0;
+      random_packets(50);
+      wait_drained("after enqueue stall");
+    end
 
     if (fatal) fail("fatal raised");
 
