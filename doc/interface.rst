@@ -635,11 +635,23 @@ The port outcomes are these.
    * - AXI4-Lite
      - Every register and table can be read and written as usual.
 
-A packet taken before ``FATAL`` that needs more indexes than are returned waits for
-them, and a soft reset then waits for it as well (see Reset and initialization), so
-only ``rst_n`` recovers from that case. Otherwise a soft reset recovers: it threads
-every list again and clears ``STATUS.FATAL``, and a later fatal word raises
-``FATAL`` again. The scrub reports an uncorrectable word of a free list like any
+A soft reset always recovers the block. It threads every list again and clears
+``STATUS.FATAL``, and a later fatal word raises ``FATAL`` again. A packet taken before
+``FATAL`` can need more indexes than are returned after it. It waits for them, and a
+pending soft reset ends the wait:
+
+* A packet that waits 16 cycles for a buffer while the soft reset is pending is
+  abandoned. The rest of its beats are taken and discarded, its buffers are returned,
+  and it is counted once per copy as a drop with reason error, as after a length
+  mismatch.
+* A packet whose writes have all been answered and that waits 16 cycles for a record
+  while the soft reset is pending is abandoned in the same way.
+* When an enqueue command waits 256 cycles for a queue entry while the soft reset is
+  pending, its packet and the packets behind it are lost in step 4 without being
+  counted, like queued packets.
+
+Every AXI4 write that was issued for these packets completes and its response is
+accepted before step 4. The scrub reports an uncorrectable word of a free list like any
 other word (kind 1), and the list finds it only when the word reaches its head.
 
 To break the buffer list in a test, write ``ECC_INJECT`` with RAM 0, bit 4 and bit
@@ -1609,7 +1621,8 @@ out under Statistics.
      - Indirect commands are taken as usual.
    * - ``s_axis``
      - ``s_axis_tready`` is low on every first beat. The beats of the packet being
-       received are taken, and the packet is stored and then lost in step 4.
+       received are taken, and the packet is stored and then lost in step 4. After
+       ``FATAL`` it can be abandoned instead, as described under Free lists and FATAL.
      - A first beat can be accepted in cycle 0.
    * - ``m_axis``
      - The packet being sent ends as in step 2, and no beat starts after it.

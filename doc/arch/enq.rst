@@ -63,6 +63,8 @@ Otherwise it is abandoned.
      - Written normally. Abandoned.
    * - A response other than OKAY
      - Abandoned once all responses of the packet are back.
+   * - No buffer for 16 cycles while ``dp_stop`` is high
+     - Beats from the waiting one on are taken and dropped. Abandoned.
 
 Record word
 -----------
@@ -280,6 +282,41 @@ answers a refused command on ``qd_*`` within that time, so every copy that qman
 refused, or removed in a flush that has finished, has its drop counted before
 ``dp_rst``.
 
+After a fatal word in one of the free lists, an index that a packet waits for may
+never come back, and deq takes no copy while ``dp_stop`` is high. Each wait is
+therefore bounded while ``dp_stop`` is high, so that ``idle`` always rises.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Wait
+     - Limit
+     - Action
+   * - Writer, for a buffer at the start of a 256-byte piece
+     - 16 cycles
+     - The packet is abandoned as a long packet is. The beats from the waiting one
+       on are taken and dropped, and the chain written so far is returned.
+   * - Record engine, for a record for a good packet
+     - 16 cycles
+     - ``done_ok`` is masked until the packet has left, so the engine abandons it
+       with its releases, drops and chain.
+   * - Record engine, for qman to take an enqueue command
+     - 256 cycles
+     - The writer drops finished packets without handing them on, so that the
+       responses behind them are still taken. ``idle`` rises once no write or link
+       write is on its way and no release, chain or decrement is left.
+
+The counts restart whenever the wait ends or ``dp_stop`` falls. When an enqueue
+command is let through, its remaining copies and the packets dropped by the writer
+are cleared by ``dp_rst`` without a drop event, like queued copies. If qman takes
+the command in the two cycles between ``idle`` and ``dp_rst``, a refused copy of it
+can lose its drop.
+
+The packet queue is counted in ``busy`` by its fill, because a packet written to its
+RAM shows on its output two cycles later. Without that, ``idle`` could rise for two
+cycles after the last beat of a long packet whose responses had all returned.
+
 Event slots
 -----------
 
@@ -362,6 +399,15 @@ lowers ``qman_ev_room`` at random.
    * - ``dp_stop``, ``dp_rst`` and ``rst_n`` in mid-traffic
      - No packet taken while stopped, ``idle`` rises, traffic resumes after the
        reset
+   * - Buffer supply stops after 3 buffers of a 9,216-byte packet, then ``dp_stop``
+     - No beat taken without a buffer, ``idle`` within 1,000 cycles of ``dp_stop``,
+       one chain of 3 buffers with its tail, one release and one drop per copy
+   * - Every record in use with decrements held back, then ``dp_stop`` (64 and 8
+       records)
+     - Every packet waiting for a record abandoned, ``idle`` within 1,000 cycles
+   * - qman takes no enqueue command, then ``dp_stop``
+     - ``idle`` low for the first 256 cycles and high within 1,000, traffic resumes
+       after ``dp_rst``
    * - Single-bit and double-bit upsets in record words
      - Corrected, or reported on ``rr_*`` with the record and chain left alone
    * - Record read after a poisoning decrement
