@@ -161,7 +161,7 @@ module mtm_enq #(
   wire                        enqueue_busy;
   wire                        release_busy;
   wire                        record_wait;
-  wire                        records_done_ok;
+  wire                        record_give_up;
 
   // Time an enqueue command that qman leaves waiting while the datapath stops
   localparam STALL_W = 9;
@@ -191,6 +191,7 @@ module mtm_enq #(
       .enable         (init_done),
       .dp_stop        (dp_stop),
       .flush          (enqueue_stalled),
+      .done_abandon   (record_give_up),
       .cfg_buffer_base(cfg_buffer_base),
       .pk_valid       (pk_valid),
       .pk_ready       (pk_ready),
@@ -282,7 +283,6 @@ module mtm_enq #(
   localparam [STARVE_W-1:0] STARVE_LIMIT = 16;
 
   reg [STARVE_W-1:0] record_starve_reg;
-  reg record_give_up_reg;
   wire record_starved = (record_starve_reg == STARVE_LIMIT);
 
   always @(posedge clk) begin
@@ -297,16 +297,7 @@ module mtm_enq #(
     end
   end
 
-  // Hold the verdict until the abandoned packet leaves
-  always @(posedge clk) begin
-    if (!engine_rst_n || (done_valid && done_ready)) begin
-      record_give_up_reg <= 1'b0;
-    end else if (record_starved && record_wait) begin
-      record_give_up_reg <= 1'b1;
-    end
-  end
-
-  assign records_done_ok = done_ok && !record_give_up_reg;
+  assign record_give_up = record_starved && record_wait;
 
   mtm_enq_records #(
       .QUEUE_W(QUEUE_W),
@@ -326,7 +317,7 @@ module mtm_enq #(
       .record_wait  (record_wait),
       .done_valid   (done_valid),
       .done_ready   (done_ready),
-      .done_ok      (records_done_ok),
+      .done_ok      (done_ok),
       .done_head    (done_head),
       .done_tail    (done_tail),
       .done_count   (done_count),

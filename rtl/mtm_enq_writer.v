@@ -14,6 +14,7 @@ module mtm_enq_writer #(
     input wire enable,
     input wire dp_stop,
     input wire flush,
+    input wire done_abandon,
     input wire [8:0] cfg_buffer_base,
 
     input  wire                     pk_valid,
@@ -451,8 +452,13 @@ module mtm_enq_writer #(
       done_valid_reg  <= 1'b1;
       done_ok_reg     <= !bresp_error_reg && !packet_len_error;
       done_packet_reg <= packet_data;
-    end else if (done_ready) begin
-      done_valid_reg <= 1'b0;
+    end else begin
+      if (done_ready) begin
+        done_valid_reg <= 1'b0;
+      end
+      if (done_abandon) begin
+        done_ok_reg <= 1'b0;
+      end
     end
   end
 

@@ -225,8 +225,7 @@ module mtm_enq_sva #(
   buffer_wait_ends_in_stop :
   assert property (@(posedge clk) disable iff (in_reset) writer_give_up |-> $past(dp_stop));
   record_wait_ends_in_stop :
-  assert property (@(posedge clk) disable iff (in_reset)
-      $rose(record_give_up) |-> $past(dp_stop));
+  assert property (@(posedge clk) disable iff (in_reset) record_give_up |-> $past(dp_stop));
   enqueue_wait_ends_in_stop :
   assert property (@(posedge clk) disable iff (in_reset) enqueue_stalled |-> $past(dp_stop));
 
@@ -301,7 +300,7 @@ bind mtm_enq mtm_enq_sva #(
     .writer_outstanding(u_writer.outstanding_reg),
     .writer_mode(u_writer.mode_reg),
     .writer_give_up(u_writer.give_up),
-    .record_give_up(record_give_up_reg),
+    .record_give_up(record_give_up),
     .enqueue_stalled(enqueue_stalled),
     .grant_read(u_records.grant_read),
     .grant_decrement(u_records.grant_decrement),
