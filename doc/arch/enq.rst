@@ -299,8 +299,8 @@ therefore bounded while ``dp_stop`` is high, so that ``idle`` always rises.
        on are taken and dropped, and the chain written so far is returned.
    * - Record engine, for a record for a good packet
      - 16 cycles
-     - ``done_ok`` is masked until the packet has left, so the engine abandons it
-       with its releases, drops and chain.
+     - The writer clears ``done_ok`` of the packet it holds, so the engine abandons
+       it with its releases, drops and chain.
    * - Record engine, for qman to take an enqueue command
      - 256 cycles
      - The writer drops finished packets without handing them on, so that the
@@ -359,12 +359,11 @@ Synthesis of the unit alone at the slow corner gives these figures.
    * - Figure
      - Value
    * - Worst setup slack at 96 MHz
-     - 0.24 ns, from the ``dp_rst`` port through its fan-out to the writer
-   * - Worst slack of a path that starts at a register
-     - above 0.3 ns, and 0.45 ns by the estimate with wires and clock tree
+     - 0.15 ns by the estimate with wires and clock tree, and -0.18 ns with an
+       ideal clock and fan-out wires (a record word's decode through the scrub's
+       check for an overwritten word)
    * - Flip-flops
-     - 5,298. The 32-entry packet queue holds 3,264 of them, which is above the
-       2,500 first allotted to the unit.
+     - 2,326
 
 Tests
 -----
