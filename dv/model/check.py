@@ -164,6 +164,29 @@ def xoff_headroom(evaluation):
     return results
 
 
+def measure_beat_rises(evaluation, words):
+    """headroom <beam> <n>: n or more rises raised on a beat, each with bytes to measure"""
+    beam, wanted = int(words[1]), int(words[2])
+    lines = [line for line in evaluation.lines if line.tdest == beam]
+    rises = [cycle for cycle, mask in evaluation.logs.xoff_beats if (mask >> beam) & 1
+             and not evaluation.xoff.held(beam, cycle - 1)]
+    episodes = dict(evaluation.xoff.rises(beam))
+    measured = []
+    for rise in rises:
+        fall = episodes.get(rise)
+        sent = 0 if fall is None else sum(bytes_within(line, rise, fall) for line in lines)
+        if sent == 0:
+            return False, ("headroom beam %d: the rise at cycle %d has nothing to measure"
+                           % (beam, rise))
+        measured.append(sent)
+    if len(measured) < wanted:
+        return False, "headroom beam %d: %d rises on a beat, at least %d needed" % (
+            beam, len(measured), wanted)
+    return True, ("headroom beam %d: %d rises on a beat, %d to %d bytes after them, limit %d"
+                  % (beam, len(measured), min(measured), max(measured),
+                     model.UNFINISHED_LIMIT))
+
+
 def measure_wred(evaluation, words):
     """Selections of one queue and color against the mean WRED probability"""
     queue, color = int(words[1]), int(words[2])
@@ -288,6 +311,25 @@ def measure_green_tail(evaluation, words):
                 for color in seen], [policing.color_name(color) for color in colors])
 
 
+def measure_least(evaluation, words):
+    """A count of counters.txt that must reach a floor, so that a reset check had
+    something to act on"""
+    name, floor = words[1], int(words[2])
+    value = evaluation.logs.counters.get(name.upper())
+    passed = value is not None and value >= floor
+    return passed, "%s %s, at least %d" % (name, "missing" if value is None else value, floor)
+
+
+def measure_closes(evaluation, words):
+    """Copies that closed in the cycle after the copy before them, on another beam"""
+    floor = int(words[1])
+    lines = sorted(evaluation.logs.out, key=lambda line: line.last)
+    count = sum(1 for before, after in zip(lines, lines[1:])
+                if after.last == before.last + 1 and after.tdest != before.tdest)
+    return count >= floor, "%d copies closed a cycle after another beam's copy, at least %d" % (
+        count, floor)
+
+
 def compare_counters(evaluation, counters):
     differences = []
     for name, (low, high) in evaluation.expected_counters.items():
@@ -334,6 +376,10 @@ def run_checks(evaluation, differences):
                 value = evaluation.logs.counters.get(name.upper())
                 passed = value is not None and value <= limit
                 text = "%s %s, at most %d" % (name, "missing" if value is None else value, limit)
+            elif kind == "closes":
+                passed, text = measure_closes(evaluation, words)
+            elif kind == "least":
+                passed, text = measure_least(evaluation, words)
             elif kind == "wred":
                 passed, text = measure_wred(evaluation, words)
             elif kind == "ecn":
@@ -349,6 +395,8 @@ def run_checks(evaluation, differences):
                 passed, text = measure_police_rate(evaluation, words)
             elif kind == "green_tail":
                 passed, text = measure_green_tail(evaluation, words)
+            elif kind == "headroom" and len(words) > 2:
+                passed, text = measure_beat_rises(evaluation, words)
             elif kind == "headroom":
                 beam = int(words[1])
                 sent, rise = headroom.get(beam, (0, None))

@@ -413,15 +413,20 @@ def beam_runs(evaluation, beam):
 
 
 def check_burst(evaluation, parameters, words):
-    """burst <beam>: every window within PIR times the window plus PBS plus 9,216"""
+    """burst <beam> [from <anchor> [offset]]: every window that starts in the phase within
+    PIR times the window plus PBS plus 9,216, with the largest PBS in force in the phase"""
     beam = int(words[1])
+    low, _ = phase_bounds(evaluation, parameters, words[2:])
+    if words[2:] and "to" in words[2:]:
+        raise ShapeError("burst takes a start of its windows and no end")
     allowance = Allowance(parameters, "PIR", beam)
-    depth = max([parameters.value("PBS", beam, 0)[0]]
-                + [change[3] for change in parameters.steps("PBS", beam)])
+    depth = max([parameters.value("PBS", beam, low)[0]]
+                + [change[3] for change in parameters.steps("PBS", beam) if change[1] >= low]
+                + [change[2] for change in parameters.steps("PBS", beam) if change[1] >= low])
     runs = beam_runs(evaluation, beam)
-    if not runs:
-        return False, "burst beam %d: no beats sent" % beam
-    excess, start, end = worst_window(runs, allowance)
+    if not [run for run in runs if run[1] >= low]:
+        return False, "burst beam %d: no beats sent from cycle %d" % (beam, low)
+    excess, start, end = worst_window(runs, allowance, low)
     limit = depth + MAX_PACKET
     text = ("burst beam %d: at most %.0f bytes above PIR times the window (cycles %s to %s), "
             "limit PBS + 9,216 = %d" % (beam, excess, start, end, limit))
@@ -454,6 +459,40 @@ def check_no_reset(evaluation, parameters, words):
     return excess <= slack, text
 
 
+def check_stopped(evaluation, parameters, words):
+    """stopped <beam> from <anchor> [offset] to <anchor> [offset]: a PIR of 0 in force,
+    the beam backlogged, and at most the 9,216 bytes already chosen leave in the phase"""
+    beam = int(words[1])
+    low, high = phase_bounds(evaluation, parameters, words[2:])
+    if high == float("inf"):
+        raise ShapeError("stopped needs an end of its phase")
+    for name in ("PIR", "CIR"):
+        value, sure = parameters.value(name, beam, low)
+        changes = [change for change in parameters.steps(name, beam)
+                   if low <= change[1] and change[0] <= high]
+        if value or not sure or changes:
+            raise ShapeError("the %s of beam %d is not 0 throughout cycles %d to %d"
+                             % (name, beam, low, high))
+
+    # A packet of the beam visible before the phase and sent after it shows the backlog
+    lives = dict((life.packet.index, life) for life in evaluation.lives)
+    held = [line for line in beam_lines(evaluation, beam) if line.first > high
+            and line.packet is not None and lives[line.packet.index].last_vis is not None
+            and lives[line.packet.index].last_vis < low]
+    if not held:
+        return False, ("stopped beam %d: no packet of the beam waited through cycles %d to %d"
+                       % (beam, low, high))
+    sent = 0
+    for first, last, count in beam_runs(evaluation, beam):
+        if last < low or first > high:
+            continue
+        beats = min(last, high) - max(first, low) + 1
+        sent += min(count, 16 * beats)
+    text = ("stopped beam %d: %d bytes left in cycles %d to %d with a PIR of 0, %d packets "
+            "waited, limit %d" % (beam, sent, low, high, len(held), MAX_PACKET))
+    return sent <= MAX_PACKET, text
+
+
 class BeamWdrr:
     """The PIR tier's weighted DRR across beams, with every beam fresh from reset"""
 
@@ -465,26 +504,37 @@ class BeamWdrr:
         self.deficit = dict((beam, 0) for beam in range(self.BEAMS))
         self.turn = dict((beam, False) for beam in range(self.BEAMS))
 
+    def _look(self, beam, length):
+        """Start the beam's turn if needed and take the packet if the deficit covers it"""
+        if not self.turn[beam]:
+            self.deficit[beam] += self.weights[beam]
+            self.turn[beam] = True
+        if length <= self.deficit[beam]:
+            self.current = beam
+            self.deficit[beam] -= length
+            return True
+        self.turn[beam] = False
+        return False
+
     def decide(self, candidates):
-        """Beam chosen for the candidate lengths given per backlogged beam, or None"""
-        ended_current = False
-        order = [(self.current + step) % self.BEAMS for step in range(self.BEAMS)]
-        for position, beam in enumerate(order + [self.current]):
+        """Beam chosen for the candidate lengths of the beams in the tier, or None.
+        A backlogged beam outside the tier is left out of candidates and keeps its state."""
+        current = self.current
+        second_look = False
+        for step in range(self.BEAMS):
+            beam = (current + step) % self.BEAMS
             if beam not in candidates:
                 continue
-            if position == self.BEAMS and not ended_current:
-                break
-            length = candidates[beam]
-            if not self.turn[beam]:
-                self.deficit[beam] += self.weights[beam]
-                self.turn[beam] = True
-            if length <= self.deficit[beam]:
-                self.current = beam
-                self.deficit[beam] -= length
+            started = self.turn[beam]
+            if self._look(beam, candidates[beam]):
                 return beam
-            self.turn[beam] = False
-            if position == 0:
-                ended_current = True
+            if step == 0 and started:
+                second_look = True
+
+        # Only a turn of the current beam that had started before this look gets a
+        # second look, so that a weight is never added twice in one decision
+        if second_look and self._look(current, candidates[current]):
+            return current
         return None
 
     def empty(self, beam):
@@ -519,7 +569,13 @@ def check_wdrr(evaluation, parameters, words):
             return False, "wdrr: %s is on a beam outside the list" % line.describe()
         candidates = dict((beam, queues[beam][position[beam]].count) for beam in beams
                           if position[beam] < len(queues[beam]))
+        # A decision that sends nothing leaves no trace at the ports, so replay empty
+        # decisions until one chooses a beam
         expected = replay.decide(candidates)
+        for _ in range(MAX_PACKET):
+            if expected is not None:
+                break
+            expected = replay.decide(candidates)
         if expected != line.tdest:
             return False, ("wdrr: %s, where the weighted DRR replay chooses beam %s after %d "
                            "packets" % (line.describe(), expected, checked))
@@ -538,6 +594,7 @@ CHECKS = {
     "beamshares": check_shares,
     "burst": check_burst,
     "noreset": check_no_reset,
+    "stopped": check_stopped,
 }
 
 

@@ -270,6 +270,62 @@ def test_shaping_beam_wdrr():
     assert stuck.decide({3: 1500}) is None
 
 
+def test_shaping_beam_wdrr_second_look():
+    import shaping
+    weights = dict((beam, 100) for beam in range(32))
+
+    # A turn that started in this look gets no second look, so the weight goes in once
+    fresh = shaping.BeamWdrr(weights)
+    fresh.current = 3
+    assert fresh.decide({3: 150}) is None
+    assert (fresh.deficit[3], fresh.turn[3], fresh.current) == (100, False, 3)
+    assert fresh.decide({3: 150}) == 3
+    assert fresh.deficit[3] == 50
+
+    # A started turn of the current beam that ends gets one more look as a new turn
+    started = shaping.BeamWdrr(weights)
+    started.current, started.deficit[3], started.turn[3] = 3, 40, True
+    assert started.decide({3: 64}) == 3
+    assert started.deficit[3] == 76
+
+    # Another beam that fits comes before the second look
+    started = shaping.BeamWdrr(weights)
+    started.current, started.deficit[3], started.turn[3] = 3, 40, True
+    assert started.decide({3: 64, 9: 64}) == 9
+    assert (started.deficit[3], started.turn[3]) == (40, False)
+
+
+def test_shaping_wdrr_check_replays_empty_decisions():
+    # Weights of 100 against 250-byte packets: beam 1 fits in its third turn, so the
+    # block makes two decisions that send nothing before its first packet, and two
+    # more before its second
+    host = [(0, 0, "ind WRITE SCHED_BEAM WEIGHT 1 0000000000000064 OK"),
+            (0, 0, "ind WRITE SCHED_BEAM WEIGHT 2 0000000000000064 OK"),
+            (0, 0, "wr 094 00000001")]
+    packets = [(100 + 20 * number, 115 + 20 * number, beam, 250, 0)
+               for number, beam in enumerate([1, 2, 2, 1, 1, 2])]
+    shaping, evaluation = shaping_run(host, packets)
+    passed, text = shaping.run_check(evaluation, ["wdrr", "1", "2"])
+    assert passed, text
+    evaluation.lines[0], evaluation.lines[1] = evaluation.lines[1], evaluation.lines[0]
+    passed, text = shaping.run_check(evaluation, ["wdrr", "1", "2"])
+    assert not passed, text
+
+
+def test_shaping_beam_wdrr_held_beam_keeps_its_turn():
+    import shaping
+    weights = dict((beam, 100) for beam in range(32))
+    replay = shaping.BeamWdrr(weights)
+    replay.current, replay.deficit[3], replay.turn[3] = 3, 80, True
+
+    # The held current beam is passed, and later finishes its turn without a new weight
+    assert replay.decide({5: 64}) == 5
+    assert (replay.deficit[3], replay.turn[3]) == (80, True)
+    assert replay.decide({3: 64, 5: 64}) == 3
+    assert replay.deficit[3] == 16
+    assert (replay.deficit[5], replay.turn[5]) == (36, False)
+
+
 def shaping_run(host_lines, packets):
     """A stand-in evaluation: packets are (first, last, beam, bytes, visible by)"""
     import types
@@ -311,6 +367,82 @@ def test_shaping_rate_skips_the_full_bucket():
     shaping, evaluation = shaping_run(host, packets)
     passed, text = shaping.run_check(evaluation, ["beamrate", "3", "PIR", "0.5"])
     assert not passed and "run empty" in text, text
+
+
+def test_shaping_burst_uses_the_depth_in_force_from_the_start():
+    # 1 byte a cycle, PBS cut from 65,536 to 4,096 by the second commit at cycle 100
+    host = [(0, 0, "ind WRITE SHAPE_BEAM PIR 4 0000000000100000 OK"),
+            (0, 0, "ind WRITE SHAPE_BEAM PBS 4 0000000000010000 OK"),
+            (0, 0, "wr 094 00000001"),
+            (50, 50, "ind WRITE SHAPE_BEAM PBS 4 0000000000001000 OK"),
+            (100, 100, "wr 094 00000001")]
+    shaping, evaluation = shaping_run(host, [])
+    evaluation.logs.runs = [(1000, 1999, 4, 16000 + 1000)]
+    passed, text = shaping.run_check(evaluation, ["burst", "4"])
+    assert passed and "limit PBS + 9,216 = 74752" in text, text
+
+    # From the cut on, 15,000 bytes above the rate exceed 4,096 plus 9,216
+    passed, text = shaping.run_check(evaluation, ["burst", "4", "from", "commit1"])
+    assert not passed and "limit PBS + 9,216 = 13312" in text, text
+    evaluation.logs.runs = [(1000, 1999, 4, 13312 + 1000)]
+    passed, text = shaping.run_check(evaluation, ["burst", "4", "from", "commit1"])
+    assert passed, text
+
+
+def test_shaping_stopped_beam():
+    # PIR 0 committed at cycle 1,000, restored at 20,000. Packet 2 was visible at 500.
+    host = [(1000, 1000, "ind WRITE SHAPE_BEAM PIR 6 0000000000000000 OK"),
+            (1000, 1000, "wr 094 00000001"),
+            (20000, 20000, "ind WRITE SHAPE_BEAM PIR 6 0000000000100000 OK"),
+            (20000, 20000, "wr 094 00000001")]
+    packets = [(3000, 3100, 6, 1600, 0), (4000, 4100, 6, 1600, 0), (20100, 20200, 6, 1600, 500)]
+    shaping, evaluation = shaping_run(host, packets)
+    evaluation.logs.runs = [(3000, 3099, 6, 1600), (4000, 4099, 6, 1600),
+                            (20100, 20199, 6, 1600)]
+    words = ["stopped", "6", "from", "commit0", "1000", "to", "commit1"]
+    passed, text = shaping.run_check(evaluation, words)
+    assert passed and "3200 bytes left" in text, text
+
+    # Beats past 9,216 bytes fail, and so does a phase with nothing held back
+    evaluation.logs.runs[1] = (4000, 4599, 6, 9600)
+    passed, text = shaping.run_check(evaluation, words)
+    assert not passed, text
+    evaluation.lives[2].last_vis = 19000
+    passed, text = shaping.run_check(evaluation, words)
+    assert not passed and "no packet" in text, text
+
+
+def test_xoff_lines_of_the_sink_join_the_history_only(tmp_path=None):
+    import tempfile
+    folder = tmp_path or tempfile.mkdtemp()
+    path = os.path.join(str(folder), "xoff.txt")
+    with open(path, "w") as handle:
+        handle.write("# xoff\n100 00000000\n250 00000800 beat\n400 00000000\n")
+    changes = model.read_xoff(path)
+    assert changes == [(100, 0, False), (250, 0x800, True), (400, 0, False)]
+    history = model.XoffHistory([(cycle, mask) for cycle, mask, _ in changes])
+    assert history.rises(11) == [(250, 400)]
+
+
+def test_headroom_needs_bytes_after_every_rise_on_a_beat():
+    import types
+    import check
+    lines = [model.OutLine(1, 240, 260, 11, (11 << 3 | 2) << 3, 330, bytes(330)),
+             model.OutLine(2, 750, 760, 11, (11 << 3 | 2) << 3, 170, bytes(170))]
+    beats = [(250, 0x800), (500, 0x800)]
+    history = model.XoffHistory([(250, 0x800), (300, 0), (500, 0x800), (700, 0)])
+    evaluation = types.SimpleNamespace(lines=lines, xoff=history,
+                                       logs=types.SimpleNamespace(xoff_beats=beats))
+
+    # The second rise finds nothing sent before its fall
+    passed, text = check.measure_beat_rises(evaluation, ["headroom", "11", "2"])
+    assert not passed and "cycle 500 has nothing" in text, text
+    history = model.XoffHistory([(250, 0x800), (300, 0), (500, 0x800), (800, 0)])
+    evaluation.xoff = history
+    passed, text = check.measure_beat_rises(evaluation, ["headroom", "11", "2"])
+    assert passed, text
+    passed, text = check.measure_beat_rises(evaluation, ["headroom", "11", "3"])
+    assert not passed, text
 
 
 def test_shaping_rate_field():
