@@ -1623,8 +1623,8 @@ after the last of these events:
 * the memory gives its last response (B or the last R beat),
 * a pending command to a table other than ``QUEUE_STATE`` returns.
 
-The one exception is a packet that waits for indexes after ``STATUS.FATAL`` is set,
-which only ``rst_n`` recovers (see Free lists and FATAL).
+After ``STATUS.FATAL`` is set, the waits that end a packet's wait for indexes (see
+Free lists and FATAL) come on top of this bound.
 
 Registers, configuration fields of the tables (``RESERVED``, ``CAP``, ``QUANTUM``,
 ``PROFILE``, ``GROUP`` and ``WRED``), the WRED LFSR, the global counters,
