@@ -393,8 +393,6 @@ module mtm_shape_beams #(
   wire [TIME_W-1:0] word_stamp = bucket_rdata[EPOCH_BIT-1:STAMP_LSB];
   wire [HALF_W-1:0] refill_half = word_epoch ? half1 : half0;
   wire crossing = word_epoch != bank;
-  wire [TIME_W-1:0] refill_until = crossing ? commit_time : time_now;
-  wire [TIME_W-1:0] elapsed = refill_until - word_stamp;
   wire p1_bucket_op = p1_valid_reg && p1_kind_reg != OP_TOKENS;
   wire p1_charge_now = p1_valid_reg && p1_charge_reg && !crossing;
   wire p1_charge_later = p1_valid_reg && p1_charge_reg && crossing && !p1_retry_reg && !retry_valid_reg;
@@ -493,30 +491,36 @@ module mtm_shape_beams #(
       .TIME_W  (TIME_W),
       .CHARGE_W(CHARGE_W)
   ) u_cir (
-      .clk         (clk),
-      .in_tokens   (bucket_rdata[TOKEN_W-1:0]),
-      .in_elapsed  (elapsed),
-      .in_rate     (refill_half[RATE_W-1:0]),
-      .in_depth    (cbs_depth),
-      .charge      (p3_charge),
-      .floor_enable(1'b1),
-      .out_tokens  (cir_tokens_next),
-      .stale       (cir_stale)
+      .clk           (clk),
+      .in_tokens     (bucket_rdata[TOKEN_W-1:0]),
+      .in_time_now   (time_now),
+      .in_commit_time(commit_time),
+      .in_stamp      (word_stamp),
+      .in_crossing   (crossing),
+      .in_rate       (refill_half[RATE_W-1:0]),
+      .in_depth      (cbs_depth),
+      .charge        (p3_charge),
+      .floor_enable  (1'b1),
+      .out_tokens    (cir_tokens_next),
+      .stale         (cir_stale)
   );
 
   mtm_shape_refill #(
       .TIME_W  (TIME_W),
       .CHARGE_W(CHARGE_W)
   ) u_pir (
-      .clk         (clk),
-      .in_tokens   (bucket_rdata[2*TOKEN_W-1:TOKEN_W]),
-      .in_elapsed  (elapsed),
-      .in_rate     (refill_half[2*RATE_W-1:RATE_W]),
-      .in_depth    (pbs_depth),
-      .charge      (p3_charge),
-      .floor_enable(1'b0),
-      .out_tokens  (pir_tokens_next),
-      .stale       (pir_stale)
+      .clk           (clk),
+      .in_tokens     (bucket_rdata[2*TOKEN_W-1:TOKEN_W]),
+      .in_time_now   (time_now),
+      .in_commit_time(commit_time),
+      .in_stamp      (word_stamp),
+      .in_crossing   (crossing),
+      .in_rate       (refill_half[2*RATE_W-1:RATE_W]),
+      .in_depth      (pbs_depth),
+      .charge        (p3_charge),
+      .floor_enable  (1'b0),
+      .out_tokens    (pir_tokens_next),
+      .stale         (pir_stale)
   );
 
   // Stage 5 takes the committed bytes as they stand in stage 4, with a

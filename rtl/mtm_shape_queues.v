@@ -336,8 +336,6 @@ module mtm_shape_queues #(
   wire [TIME_W-1:0] word_stamp = bucket_rdata[EPOCH_BIT-1:TOKEN_W];
   wire [HALF_W-1:0] refill_half = word_epoch ? half1 : half0;
   wire crossing = word_epoch != bank;
-  wire [TIME_W-1:0] refill_until = crossing ? commit_time : time_now;
-  wire [TIME_W-1:0] elapsed = refill_until - word_stamp;
   wire p1_bucket_op = p1_valid_reg && p1_kind_reg != OP_TOKENS;
   wire p1_charge_now = p1_valid_reg && p1_charge_reg && !crossing;
 
@@ -415,15 +413,18 @@ module mtm_shape_queues #(
       .TIME_W  (TIME_W),
       .CHARGE_W(LEN_W)
   ) u_refill (
-      .clk         (clk),
-      .in_tokens   (bucket_rdata[TOKEN_W-1:0]),
-      .in_elapsed  (elapsed),
-      .in_rate     (refill_half[RATE_W-1:0]),
-      .in_depth    (depth),
-      .charge      (p3_charge_reg),
-      .floor_enable(1'b0),
-      .out_tokens  (tokens_next),
-      .stale       (refill_stale)
+      .clk           (clk),
+      .in_tokens     (bucket_rdata[TOKEN_W-1:0]),
+      .in_time_now   (time_now),
+      .in_commit_time(commit_time),
+      .in_stamp      (word_stamp),
+      .in_crossing   (crossing),
+      .in_rate       (refill_half[RATE_W-1:0]),
+      .in_depth      (depth),
+      .charge        (p3_charge_reg),
+      .floor_enable  (1'b0),
+      .out_tokens    (tokens_next),
+      .stale         (refill_stale)
   );
 
   // Mark the operations that read the parameters before the commit, which

@@ -9,7 +9,10 @@ module mtm_shape_refill #(
     input wire clk,
 
     input wire signed [`MTM_TOKEN_W-1:0] in_tokens,
-    input wire        [      TIME_W-1:0] in_elapsed,
+    input wire        [      TIME_W-1:0] in_time_now,
+    input wire        [      TIME_W-1:0] in_commit_time,
+    input wire        [      TIME_W-1:0] in_stamp,
+    input wire                           in_crossing,
     input wire        [ `MTM_RATE_W-1:0] in_rate,
     input wire        [`MTM_DEPTH_W-1:0] in_depth,
 
@@ -29,59 +32,122 @@ module mtm_shape_refill #(
   localparam signed [WHOLE_W:0] FLOOR_BYTES = `MTM_CIR_FLOOR;
   localparam signed [ROOM_W-1:0] ROOM_FLOOR = -`MTM_CIR_FLOOR;
 
-  // Stage A: capture the bucket and its parameters
+  // Stage A: capture the bucket and its parameters. The elapsed cycles up to
+  // now and up to the commit are subtracted bytewise, the high byte for both
+  // carries out of the low byte, and the carries and the crossing choose
+  // only after the registers. The stamp arrives late from the RAM, and
+  // synthesis would otherwise place the choices ahead of a full-width
+  // subtraction.
+  localparam HIGH_W = TIME_W - 8;
+
+  wire [8:0] now_low = {1'b0, in_time_now[7:0]} + {1'b0, ~in_stamp[7:0]} + 9'd1;
+  wire [8:0] commit_low = {1'b0, in_commit_time[7:0]} + {1'b0, ~in_stamp[7:0]} + 9'd1;
+  wire [HIGH_W-1:0] now_high_borrow = in_time_now[TIME_W-1:8] + ~in_stamp[TIME_W-1:8];
+  wire [HIGH_W-1:0] now_high = in_time_now[TIME_W-1:8] - in_stamp[TIME_W-1:8];
+  wire [HIGH_W-1:0] commit_high_borrow = in_commit_time[TIME_W-1:8] + ~in_stamp[TIME_W-1:8];
+  wire [HIGH_W-1:0] commit_high = in_commit_time[TIME_W-1:8] - in_stamp[TIME_W-1:8];
+
   reg signed [TOKEN_W-1:0] a_tokens_reg;
-  reg [TIME_W-1:0] a_elapsed_reg;
+  reg [7:0] a_now_low_reg;
+  reg a_now_carry_reg;
+  reg [HIGH_W-1:0] a_now_high_reg;
+  reg [HIGH_W-1:0] a_now_high_borrow_reg;
+  reg [7:0] a_commit_low_reg;
+  reg a_commit_carry_reg;
+  reg [HIGH_W-1:0] a_commit_high_reg;
+  reg [HIGH_W-1:0] a_commit_high_borrow_reg;
+  reg a_crossing_reg;
   reg [`MTM_RATE_W-1:0] a_rate_reg;
   reg [`MTM_DEPTH_W-1:0] a_depth_reg;
 
   always @(posedge clk) begin
-    a_tokens_reg  <= in_tokens;
-    a_elapsed_reg <= in_elapsed;
-    a_rate_reg    <= in_rate;
-    a_depth_reg   <= in_depth;
+    a_tokens_reg             <= in_tokens;
+    a_now_low_reg            <= now_low[7:0];
+    a_now_carry_reg          <= now_low[8];
+    a_now_high_reg           <= now_high;
+    a_now_high_borrow_reg    <= now_high_borrow;
+    a_commit_low_reg         <= commit_low[7:0];
+    a_commit_carry_reg       <= commit_low[8];
+    a_commit_high_reg        <= commit_high;
+    a_commit_high_borrow_reg <= commit_high_borrow;
+    a_crossing_reg           <= in_crossing;
+    a_rate_reg               <= in_rate;
+    a_depth_reg              <= in_depth;
   end
 
-  // Stage B: elapsed cycles times each byte of the rate
-  localparam PART_W = TIME_W + 8;
+  wire [HIGH_W-1:0] a_now_high = a_now_carry_reg ? a_now_high_reg : a_now_high_borrow_reg;
+  wire [HIGH_W-1:0] a_commit_high = a_commit_carry_reg ? a_commit_high_reg :
+      a_commit_high_borrow_reg;
+  wire [TIME_W-1:0] a_elapsed = a_crossing_reg ? {a_commit_high, a_commit_low_reg} :
+      {a_now_high, a_now_low_reg};
+
+  // Stage B: each byte of the elapsed cycles times each byte of the rate
+  localparam LOW_PART_W = 16;
+  localparam HIGH_PART_W = HIGH_W + 8;
+
+  wire [7:0] elapsed_low = a_elapsed[7:0];
+  wire [HIGH_W-1:0] elapsed_high = a_elapsed[TIME_W-1:8];
 
   reg signed [TOKEN_W-1:0] b_tokens_reg;
-  reg [PART_W-1:0] b_part0_reg;
-  reg [PART_W-1:0] b_part1_reg;
-  reg [PART_W-1:0] b_part2_reg;
+  reg [LOW_PART_W-1:0] b_low0_reg;
+  reg [LOW_PART_W-1:0] b_low1_reg;
+  reg [LOW_PART_W-1:0] b_low2_reg;
+  reg [HIGH_PART_W-1:0] b_high0_reg;
+  reg [HIGH_PART_W-1:0] b_high1_reg;
+  reg [HIGH_PART_W-1:0] b_high2_reg;
   reg [`MTM_DEPTH_W-1:0] b_depth_reg;
 
   always @(posedge clk) begin
     b_tokens_reg <= a_tokens_reg;
-    b_part0_reg  <= a_elapsed_reg * a_rate_reg[7:0];
-    b_part1_reg  <= a_elapsed_reg * a_rate_reg[15:8];
-    b_part2_reg  <= a_elapsed_reg * a_rate_reg[23:16];
+    b_low0_reg   <= elapsed_low * a_rate_reg[7:0];
+    b_low1_reg   <= elapsed_low * a_rate_reg[15:8];
+    b_low2_reg   <= elapsed_low * a_rate_reg[23:16];
+    b_high0_reg  <= elapsed_high * a_rate_reg[7:0];
+    b_high1_reg  <= elapsed_high * a_rate_reg[15:8];
+    b_high2_reg  <= elapsed_high * a_rate_reg[23:16];
     b_depth_reg  <= a_depth_reg;
   end
 
-  // Stage C: reduce the bucket, the three parts and the charge to two terms
+  // Stage C: reduce the bucket, the six products and the charge to two terms
   // with carry-save adders, apply the charge before the cap, as
   // min(x, d) - c = min(x - c, d - c), and add the fraction bits. Only the
   // carry out of the fraction goes on to stage D, so no carry chain runs the
   // full width in one cycle. The terms are extended by one bit, so that the
   // whole-byte vectors sum to the sign-extended whole bytes of the result.
   wire [CSA_W-1:0] term0 = {{(CSA_W - TOKEN_W) {b_tokens_reg[TOKEN_W-1]}}, b_tokens_reg};
-  wire [CSA_W-1:0] term1 = {{(CSA_W - PART_W) {1'b0}}, b_part0_reg};
-  wire [CSA_W-1:0] term2 = {{(CSA_W - PART_W - 8) {1'b0}}, b_part1_reg, 8'd0};
-  wire [CSA_W-1:0] term3 = {{(CSA_W - PART_W - 16) {1'b0}}, b_part2_reg, 16'd0};
-  wire [CSA_W-1:0] term4 = ~{{(CSA_W - CHARGE_W - FRAC) {1'b0}}, charge, {FRAC{1'b0}}};
+  wire [CSA_W-1:0] term1 = {{(CSA_W - LOW_PART_W) {1'b0}}, b_low0_reg};
+  wire [CSA_W-1:0] term2 = {{(CSA_W - HIGH_PART_W - 8) {1'b0}}, b_high0_reg, 8'd0};
+  wire [CSA_W-1:0] term3 = {{(CSA_W - LOW_PART_W - 8) {1'b0}}, b_low1_reg, 8'd0};
+  wire [CSA_W-1:0] term4 = {{(CSA_W - HIGH_PART_W - 16) {1'b0}}, b_high1_reg, 16'd0};
+  wire [CSA_W-1:0] term5 = {{(CSA_W - LOW_PART_W - 16) {1'b0}}, b_low2_reg, 16'd0};
+  wire [CSA_W-1:0] term6 = {{(CSA_W - HIGH_PART_W - 24) {1'b0}}, b_high2_reg, 24'd0};
+  wire [CSA_W-1:0] term7 = ~{{(CSA_W - CHARGE_W - FRAC) {1'b0}}, charge, {FRAC{1'b0}}};
+
+  // Reduce eight terms to two in four levels
   wire [CSA_W-1:0] save0 = term0 ^ term1 ^ term2;
   wire [CSA_W-1:0] major0 = (term0 & term1) | (term0 & term2) | (term1 & term2);
   wire [CSA_W-1:0] carry0 = {major0[CSA_W-2:0], 1'b0};
-  wire [CSA_W-1:0] save1 = save0 ^ carry0 ^ term3;
-  wire [CSA_W-1:0] major1 = (save0 & carry0) | (save0 & term3) | (carry0 & term3);
+  wire [CSA_W-1:0] save1 = term3 ^ term4 ^ term5;
+  wire [CSA_W-1:0] major1 = (term3 & term4) | (term3 & term5) | (term4 & term5);
   wire [CSA_W-1:0] carry1 = {major1[CSA_W-2:0], 1'b0};
-  wire [CSA_W-1:0] save2 = save1 ^ carry1 ^ term4;
-  wire [CSA_W-1:0] major2 = (save1 & carry1) | (save1 & term4) | (carry1 & term4);
+
+  wire [CSA_W-1:0] save2 = save0 ^ carry0 ^ save1;
+  wire [CSA_W-1:0] major2 = (save0 & carry0) | (save0 & save1) | (carry0 & save1);
   wire [CSA_W-1:0] carry2 = {major2[CSA_W-2:0], 1'b0};
+  wire [CSA_W-1:0] save3 = carry1 ^ term6 ^ term7;
+  wire [CSA_W-1:0] major3 = (carry1 & term6) | (carry1 & term7) | (term6 & term7);
+  wire [CSA_W-1:0] carry3 = {major3[CSA_W-2:0], 1'b0};
+
+  wire [CSA_W-1:0] save4 = save2 ^ carry2 ^ save3;
+  wire [CSA_W-1:0] major4 = (save2 & carry2) | (save2 & save3) | (carry2 & save3);
+  wire [CSA_W-1:0] carry4 = {major4[CSA_W-2:0], 1'b0};
+
+  wire [CSA_W-1:0] save5 = save4 ^ carry4 ^ carry3;
+  wire [CSA_W-1:0] major5 = (save4 & carry4) | (save4 & carry3) | (carry4 & carry3);
+  wire [CSA_W-1:0] carry5 = {major5[CSA_W-2:0], 1'b0};
 
   // Add the fraction, with the one that completes the charge's negation
-  wire [FRAC:0] fraction = {1'b0, save2[FRAC-1:0]} + {1'b0, carry2[FRAC-1:0]} + {{FRAC{1'b0}}, 1'b1};
+  wire [FRAC:0] fraction = {1'b0, save5[FRAC-1:0]} + {1'b0, carry5[FRAC-1:0]} + {{FRAC{1'b0}}, 1'b1};
 
   // Room left under the cap after the charge, in whole bytes
   wire signed [ROOM_W-1:0] room = $signed(
@@ -98,8 +164,8 @@ module mtm_shape_refill #(
   reg c_room_low_reg;
 
   always @(posedge clk) begin
-    c_save_reg           <= save2[CSA_W-1:FRAC];
-    c_carry_reg          <= carry2[CSA_W-1:FRAC];
+    c_save_reg           <= save5[CSA_W-1:FRAC];
+    c_carry_reg          <= carry5[CSA_W-1:FRAC];
     c_fraction_reg       <= fraction[FRAC-1:0];
     c_fraction_carry_reg <= fraction[FRAC];
     c_room_reg           <= room;
@@ -171,9 +237,10 @@ module mtm_shape_refill #(
   assign out_tokens = d_tokens_reg;
 
   // Flag a bucket not written for half the time range, a stage after the read
-  assign stale = a_elapsed_reg[TIME_W-1];
+  assign stale = a_elapsed[TIME_W-1];
 
   wire unused_ok = &{1'b0, result[SUM_W-1], floor_whole[WHOLE_W], major0[CSA_W-1], major1[CSA_W-1],
-      major2[CSA_W-1], room_major[WHOLE_W], floor_major[WHOLE_W]};
+      major2[CSA_W-1], major3[CSA_W-1], major4[CSA_W-1], major5[CSA_W-1], room_major[WHOLE_W],
+      floor_major[WHOLE_W]};
 
 endmodule
