@@ -149,7 +149,6 @@ module mtm_shape_beams #(
   reg p2_owes_reg;
   reg p3_owes_reg;
   reg p4_owes_reg;
-  reg p5_owes_reg;
   reg [OWED_W-1:0] p5_owed_reg;
 
   wire [BEAM_W-1:0] p2_beam = p2_stage_reg[ST_BEAM+:BEAM_W];
@@ -448,13 +447,11 @@ module mtm_shape_beams #(
       p2_owes_reg   <= 1'b0;
       p3_owes_reg   <= 1'b0;
       p4_owes_reg   <= 1'b0;
-      p5_owes_reg   <= 1'b0;
     end else begin
       p1_charge_reg <= issue_charge;
       p2_owes_reg   <= p1_charge_now;
       p3_owes_reg   <= p2_owes_reg;
       p4_owes_reg   <= p3_owes_reg;
-      p5_owes_reg   <= p4_owes_reg;
     end
   end
 
@@ -640,6 +637,22 @@ module mtm_shape_beams #(
 
   // Committed bytes: a decision adds its length, a close removes what was not
   // sent, and the charge removes what was sent as it reaches the bucket
+  // Decode the beam that stage 5 charges one stage ahead, because the stage
+  // word fans out to every beam's sum
+  reg [NUM_BEAMS-1:0] p5_drop_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      p5_drop_reg <= {NUM_BEAMS{1'b0}};
+    end else begin
+      for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
+        p5_drop_reg[beam] <= p4_valid_reg && p4_owes_reg && p4_beam == beam[BEAM_W-1:0];
+      end
+    end
+  end
+
+  wire [OWED_W-1:0] unsent = {{(OWED_W - LEN_W) {1'b0}}, sc_length - sc_sent};
+
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
       owed_reg <= {(NUM_BEAMS * OWED_W) {1'b0}};
@@ -647,9 +660,8 @@ module mtm_shape_beams #(
       for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
         owed_reg[beam*OWED_W+:OWED_W] <= owed_reg[beam*OWED_W+:OWED_W] +
             ((dc_valid && dc_beam == beam[BEAM_W-1:0]) ? {{(OWED_W - LEN_W) {1'b0}}, dc_length} : {OWED_W{1'b0}}) -
-            ((sc_valid && sc_beam == beam[BEAM_W-1:0]) ? {{(OWED_W - LEN_W) {1'b0}}, sc_length - sc_sent} : {OWED_W{1'b0}}) -
-            ((p5_valid_reg && p5_owes_reg && p5_beam == beam[BEAM_W-1:0]) ?
-             {{(OWED_W - CHARGE_W) {1'b0}}, p5_charge} : {OWED_W{1'b0}});
+            ((sc_valid && sc_beam == beam[BEAM_W-1:0]) ? unsent : {OWED_W{1'b0}}) -
+            (p5_drop_reg[beam] ? {{(OWED_W - CHARGE_W) {1'b0}}, p5_charge} : {OWED_W{1'b0}});
       end
     end
   end
