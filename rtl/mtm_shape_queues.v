@@ -495,7 +495,7 @@ module mtm_shape_queues #(
   localparam HIGH_W = QUEUE_W - LOW_W;
   localparam GROUPS = 1 << HIGH_W;
 
-  wire [NUM_QUEUES-1:0] wanted = full_reg ? {NUM_QUEUES{1'b1}} : ~(ok_reg & margin_reg);
+  wire [NUM_QUEUES-1:0] wanted = ~(ok_reg & margin_reg);
   wire [HIGH_W-1:0] sweep_group = sweep_reg[QUEUE_W-1:LOW_W];
   wire [LOW_W-1:0] sweep_low = sweep_reg[LOW_W-1:0];
   reg [GROUPS-1:0] group_any;
@@ -588,8 +588,14 @@ module mtm_shape_queues #(
           full_reg <= 1'b0;
           sync_reg <= 1'b0;
         end
+        // Restart at queue 0 after a full pass, as a search over every queue
+        // would. The full pass stays out of the search, because its flag
+        // would otherwise reach every queue's wanted bit.
         if (full_reg && !full_end) begin
           sweep_reg       <= sweep_reg + issue_sweep;
+          sweep_found_reg <= 1'b1;
+        end else if (full_end) begin
+          sweep_reg       <= {QUEUE_W{1'b0}};
           sweep_found_reg <= 1'b1;
         end else begin
           sweep_reg       <= stay ? sweep_reg : found_after ? first_after : first_any;
