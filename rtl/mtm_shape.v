@@ -268,7 +268,17 @@ module mtm_shape #(
   reg [LINK_OWED_W-1:0] link_owed_reg;
   reg link_ok_reg;
 
-  wire link_carry = link_fraction_sum_reg[FRAC];
+  // Keep the next fraction for the shadow rate in a register of its own, and
+  // take it in the cycle after a commit. The pulse arrives too late for the
+  // fraction's adder, and synthesis shares the two sums of the fraction and
+  // steers the rate operand with the pulse unless each sum is registered.
+  reg link_committed_reg;
+  reg [FRAC:0] link_fraction_shadow_reg;
+
+  wire [FRAC:0] link_fraction_sum = link_committed_reg ? link_fraction_shadow_reg :
+      link_fraction_sum_reg;
+
+  wire link_carry = link_fraction_sum[FRAC];
   wire [LEN_W-1:0] link_charge = sc_valid_reg ? sc_sent_reg : {LEN_W{1'b0}};
 
   // Test the true high part for zero and sign against the pending carry
@@ -294,7 +304,7 @@ module mtm_shape #(
 
   // Cap when the room is below the refill's whole bytes, or equal with a
   // fraction left
-  wire link_fraction_left = link_fraction_sum_reg[FRAC-1:0] != {FRAC{1'b0}};
+  wire link_fraction_left = link_fraction_sum[FRAC-1:0] != {FRAC{1'b0}};
   wire [STEP_W-1:0] low_over_rate = {1'b0, link_low_reg[STEP_W-2:0]} -
       {2'b00, link_rate_reg[RATE_W-1:FRAC]};
   wire low_small = link_low_reg[ROOM_LOW_W-1:STEP_W-1] == {(ROOM_LOW_W - STEP_W + 1) {1'b0}};
@@ -347,34 +357,29 @@ module mtm_shape #(
   end
 
   // Fraction and step, with the new rate from a commit on
-  wire [FRAC:0] link_sum_active = {1'b0, link_fraction_sum_reg[FRAC-1:0]} +
+  wire [FRAC:0] link_sum_active = {1'b0, link_fraction_sum[FRAC-1:0]} +
       {1'b0, link_rate_reg[FRAC-1:0]};
-  wire [FRAC:0] link_sum_shadow = {1'b0, link_fraction_sum_reg[FRAC-1:0]} +
+  wire [FRAC:0] link_sum_shadow = {1'b0, link_fraction_sum[FRAC-1:0]} +
       {1'b0, link_shadow_rate_reg[FRAC-1:0]};
-  reg [FRAC:0] link_sum_next;
-
-  always @(*) begin
-    case ({
-      link_over, commit_pulse
-    })
-      2'b00:   link_sum_next = link_sum_active;
-      2'b01:   link_sum_next = link_sum_shadow;
-      2'b10:   link_sum_next = {1'b0, link_rate_reg[FRAC-1:0]};
-      default: link_sum_next = {1'b0, link_shadow_rate_reg[FRAC-1:0]};
-    endcase
-  end
+  wire [FRAC:0] link_sum_next = link_over ? {1'b0, link_rate_reg[FRAC-1:0]} : link_sum_active;
+  wire [FRAC:0] link_sum_next_shadow = link_over ? {1'b0, link_shadow_rate_reg[FRAC-1:0]} :
+      link_sum_shadow;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      link_high_reg         <= {ROOM_HIGH_W{1'b0}};
-      link_low_reg          <= {ROOM_LOW_W{1'b0}};
-      link_pending_reg      <= {PENDING_W{1'b0}};
-      link_fraction_sum_reg <= {1'b0, RESET_RATE[FRAC-1:0]};
+      link_high_reg            <= {ROOM_HIGH_W{1'b0}};
+      link_low_reg             <= {ROOM_LOW_W{1'b0}};
+      link_pending_reg         <= {PENDING_W{1'b0}};
+      link_fraction_sum_reg    <= {1'b0, RESET_RATE[FRAC-1:0]};
+      link_fraction_shadow_reg <= {1'b0, RESET_RATE[FRAC-1:0]};
+      link_committed_reg       <= 1'b0;
     end else begin
-      link_high_reg         <= high_next;
-      link_low_reg          <= low_sum[ROOM_LOW_W-1:0];
-      link_pending_reg      <= low_sum[LOW_SUM_W-1:ROOM_LOW_W];
-      link_fraction_sum_reg <= link_sum_next;
+      link_high_reg            <= high_next;
+      link_low_reg             <= low_sum[ROOM_LOW_W-1:0];
+      link_pending_reg         <= low_sum[LOW_SUM_W-1:ROOM_LOW_W];
+      link_fraction_sum_reg    <= link_sum_next;
+      link_fraction_shadow_reg <= link_sum_next_shadow;
+      link_committed_reg       <= commit_pulse;
     end
   end
 
@@ -383,7 +388,7 @@ module mtm_shape #(
   wire [LIMIT_W-1:0] link_room = {link_high_reg, link_low_reg} +
       {{(ROOM_HIGH_W - PENDING_W) {link_pending_reg[PENDING_W-1]}}, link_pending_reg, {ROOM_LOW_W{1'b0}}};
   wire [LIMIT_W-1:0] link_whole = link_depth_wide - link_room;
-  wire [FRAC-1:0] link_fraction = link_fraction_sum_reg[FRAC-1:0] - link_rate_reg[FRAC-1:0];
+  wire [FRAC-1:0] link_fraction = link_fraction_sum[FRAC-1:0] - link_rate_reg[FRAC-1:0];
   wire [TOKEN_W-1:0] link_tokens = {link_whole[INT_W-1:0], link_fraction};
 
   wire [LINK_OWED_W-1:0] link_owed_next = link_owed_reg +
