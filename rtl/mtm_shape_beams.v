@@ -530,8 +530,16 @@ module mtm_shape_beams #(
   wire dc_at_p5 = dc_valid && p5_valid_reg && dc_beam == p5_beam;
   wire [OWED_W-1:0] p4_owed = owed_reg[p4_beam*OWED_W+:OWED_W];
 
+  // Add the changes that wait for the committed bytes. A waiting charge is
+  // never of this beam, because it left stage 5 a cycle ago and the two
+  // operations were in flight together.
+  wire waiting_dc_at_p4 = change_dc_valid_reg && change_dc_beam_reg == p4_beam;
+  wire waiting_sc_at_p4 = change_sc_valid_reg && change_sc_beam_reg == p4_beam;
+
   always @(posedge clk) begin
     p5_owed_reg <= p4_owed +
+        (waiting_dc_at_p4 ? change_dc_length_reg : {OWED_W{1'b0}}) -
+        (waiting_sc_at_p4 ? change_unsent_reg : {OWED_W{1'b0}}) +
         (dc_at_p4 ? {{(OWED_W - LEN_W) {1'b0}}, dc_length} : {OWED_W{1'b0}}) -
         (p4_owes_reg ? {{(OWED_W - CHARGE_W) {1'b0}}, p4_charge} : {OWED_W{1'b0}});
   end
@@ -651,7 +659,46 @@ module mtm_shape_beams #(
     end
   end
 
-  wire [OWED_W-1:0] unsent = {{(OWED_W - LEN_W) {1'b0}}, sc_length - sc_sent};
+  // Register every change of the committed bytes with its beam decoded, and
+  // add it a cycle later, because the sum of each beam does not fit in the
+  // cycle behind the decode. The check of stage 4 adds the changes still
+  // waiting here for its beam.
+  reg change_dc_valid_reg;
+  reg [BEAM_W-1:0] change_dc_beam_reg;
+  reg [NUM_BEAMS-1:0] change_dc_hit_reg;
+  reg [OWED_W-1:0] change_dc_length_reg;
+  reg change_sc_valid_reg;
+  reg [BEAM_W-1:0] change_sc_beam_reg;
+  reg [NUM_BEAMS-1:0] change_sc_hit_reg;
+  reg [OWED_W-1:0] change_unsent_reg;
+  reg [NUM_BEAMS-1:0] change_drop_reg;
+  reg [OWED_W-1:0] change_charge_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      change_dc_valid_reg <= 1'b0;
+      change_dc_hit_reg   <= {NUM_BEAMS{1'b0}};
+      change_sc_valid_reg <= 1'b0;
+      change_sc_hit_reg   <= {NUM_BEAMS{1'b0}};
+      change_drop_reg     <= {NUM_BEAMS{1'b0}};
+    end else begin
+      change_dc_valid_reg <= dc_valid;
+      change_sc_valid_reg <= sc_valid;
+      change_drop_reg     <= p5_drop_reg;
+      for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
+        change_dc_hit_reg[beam] <= dc_valid && dc_beam == beam[BEAM_W-1:0];
+        change_sc_hit_reg[beam] <= sc_valid && sc_beam == beam[BEAM_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    change_dc_beam_reg   <= dc_beam;
+    change_dc_length_reg <= {{(OWED_W - LEN_W) {1'b0}}, dc_length};
+    change_sc_beam_reg   <= sc_beam;
+    change_unsent_reg    <= {{(OWED_W - LEN_W) {1'b0}}, sc_length - sc_sent};
+    change_charge_reg    <= {{(OWED_W - CHARGE_W) {1'b0}}, p5_charge};
+  end
 
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
@@ -659,9 +706,9 @@ module mtm_shape_beams #(
     end else begin
       for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
         owed_reg[beam*OWED_W+:OWED_W] <= owed_reg[beam*OWED_W+:OWED_W] +
-            ((dc_valid && dc_beam == beam[BEAM_W-1:0]) ? {{(OWED_W - LEN_W) {1'b0}}, dc_length} : {OWED_W{1'b0}}) -
-            ((sc_valid && sc_beam == beam[BEAM_W-1:0]) ? unsent : {OWED_W{1'b0}}) -
-            (p5_drop_reg[beam] ? {{(OWED_W - CHARGE_W) {1'b0}}, p5_charge} : {OWED_W{1'b0}});
+            (change_dc_hit_reg[beam] ? change_dc_length_reg : {OWED_W{1'b0}}) -
+            (change_sc_hit_reg[beam] ? change_unsent_reg : {OWED_W{1'b0}}) -
+            (change_drop_reg[beam] ? change_charge_reg : {OWED_W{1'b0}});
       end
     end
   end
