@@ -165,8 +165,20 @@ module mtm_shape_beams #(
   wire p5_cir_rate_ok = p5_stage_reg[ST_CIR_RATE];
   wire p5_pir_rate_ok = p5_stage_reg[ST_PIR_RATE];
 
-  // Committed bytes not yet charged, eligibility and margins
+  // Committed bytes not yet charged, their changes a cycle before they are
+  // added, eligibility and margins
   reg [NUM_BEAMS*OWED_W-1:0] owed_reg;
+  reg change_dc_valid_reg;
+  reg [BEAM_W-1:0] change_dc_beam_reg;
+  reg [NUM_BEAMS-1:0] change_dc_hit_reg;
+  reg [OWED_W-1:0] change_dc_length_reg;
+  reg change_sc_valid_reg;
+  reg [BEAM_W-1:0] change_sc_beam_reg;
+  reg [NUM_BEAMS-1:0] change_sc_hit_reg;
+  reg [OWED_W-1:0] change_unsent_reg;
+  reg [NUM_BEAMS-1:0] change_drop_reg;
+  reg [OWED_W-1:0] change_charge_reg;
+
   reg [NUM_BEAMS-1:0] cir_ok_reg;
   reg [NUM_BEAMS-1:0] pir_ok_reg;
   reg [NUM_BEAMS-1:0] cir_margin_reg;
@@ -663,17 +675,6 @@ module mtm_shape_beams #(
   // add it a cycle later, because the sum of each beam does not fit in the
   // cycle behind the decode. The check of stage 4 adds the changes still
   // waiting here for its beam.
-  reg change_dc_valid_reg;
-  reg [BEAM_W-1:0] change_dc_beam_reg;
-  reg [NUM_BEAMS-1:0] change_dc_hit_reg;
-  reg [OWED_W-1:0] change_dc_length_reg;
-  reg change_sc_valid_reg;
-  reg [BEAM_W-1:0] change_sc_beam_reg;
-  reg [NUM_BEAMS-1:0] change_sc_hit_reg;
-  reg [OWED_W-1:0] change_unsent_reg;
-  reg [NUM_BEAMS-1:0] change_drop_reg;
-  reg [OWED_W-1:0] change_charge_reg;
-
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
       change_dc_valid_reg <= 1'b0;
