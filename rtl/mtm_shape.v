@@ -391,15 +391,20 @@ module mtm_shape #(
   wire [FRAC-1:0] link_fraction = link_fraction_sum[FRAC-1:0] - link_rate_reg[FRAC-1:0];
   wire [TOKEN_W-1:0] link_tokens = {link_whole[INT_W-1:0], link_fraction};
 
-  wire [LINK_OWED_W-1:0] link_owed_next = link_owed_reg +
-      (dc_valid_reg ? {{(LINK_OWED_W - LEN_W) {1'b0}}, dc_length_reg} : {LINK_OWED_W{1'b0}}) -
-      (sc_valid_reg ? {{(LINK_OWED_W - LEN_W) {1'b0}}, sc_length_reg} : {LINK_OWED_W{1'b0}});
+  // Register the change of the committed bytes and add it a cycle later, so
+  // that their sum starts from registers. The compare below adds the change
+  // that still waits.
+  reg [LINK_OWED_W-1:0] link_change_reg;
 
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
-      link_owed_reg <= {LINK_OWED_W{1'b0}};
+      link_change_reg <= {LINK_OWED_W{1'b0}};
+      link_owed_reg   <= {LINK_OWED_W{1'b0}};
     end else begin
-      link_owed_reg <= link_owed_next;
+      link_change_reg <=
+          (dc_valid_reg ? {{(LINK_OWED_W - LEN_W) {1'b0}}, dc_length_reg} : {LINK_OWED_W{1'b0}}) -
+          (sc_valid_reg ? {{(LINK_OWED_W - LEN_W) {1'b0}}, sc_length_reg} : {LINK_OWED_W{1'b0}});
+      link_owed_reg <= link_owed_reg + link_change_reg;
     end
   end
 
@@ -424,11 +429,18 @@ module mtm_shape #(
   wire [LIMIT_W-1:0] spare_save2 = spare_save1 ^ spare_carry1 ^ spare_term4;
   wire [LIMIT_W-1:0] spare_major2 = (spare_save1 & spare_carry1) | (spare_save1 & spare_term4) |
       (spare_carry1 & spare_term4);
-  wire [LIMIT_W-1:0] link_spare = spare_save2 + {spare_major2[LIMIT_W-2:0], 1'b1} +
+  wire [LIMIT_W-1:0] spare_carry2 = {spare_major2[LIMIT_W-2:0], 1'b1};
+  wire [LIMIT_W-1:0] spare_term5 = ~{
+    {(LIMIT_W - LINK_OWED_W) {link_change_reg[LINK_OWED_W-1]}}, link_change_reg
+  };
+  wire [LIMIT_W-1:0] spare_save3 = spare_save2 ^ spare_carry2 ^ spare_term5;
+  wire [LIMIT_W-1:0] spare_major3 = (spare_save2 & spare_carry2) | (spare_save2 & spare_term5) |
+      (spare_carry2 & spare_term5);
+  wire [LIMIT_W-1:0] link_spare = spare_save3 + {spare_major3[LIMIT_W-2:0], 1'b1} +
       {{(LIMIT_W - 1) {1'b0}}, 1'b1};
 
   wire unused_ok = &{1'b0, link_whole[LIMIT_W-1], spare_major0[LIMIT_W-1], spare_major1[LIMIT_W-1],
-      spare_major2[LIMIT_W-1]};
+      spare_major2[LIMIT_W-1], spare_major3[LIMIT_W-1]};
 
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
