@@ -562,10 +562,11 @@ Uncorrectable words
 ~~~~~~~~~~~~~~~~~~~
 
 An uncorrectable word counts in ``SCRUB_UNCORRECTABLE``, writes an error log entry
-of kind 1 and raises ``ECC_DOUBLE``, once per word: the block remembers the last four
-uncorrectable words it reported and does not report them again until a soft reset.
-The words met in one cycle are checked against the four remembered before that
-cycle and against each other. What else happens depends on where the word is met.
+of kind 1 and raises ``ECC_DOUBLE``. The block remembers the last four uncorrectable
+words it reported and does not report them again until a soft reset, so a word is
+reported once while at most four distinct uncorrectable words stay in the RAMs. With
+five or more, each scrub pass can report them again. The words met in one cycle are
+checked against the four remembered before that cycle and against each other. What else happens depends on where the word is met.
 
 .. list-table::
    :header-rows: 1
@@ -594,8 +595,11 @@ A quarantined queue is never chosen by the scheduler again, every later arrival 
 is dropped with reason error, and ``QUEUE_STATE.FLAGS`` bit 1 shows it. Every word
 met by the reader or by a decrement quarantines its queue, however many queues meet
 uncorrectable words at once and in whatever cycles. Requests for one queue are
-merged. The flag is set a few cycles after the word is met (up to 4 cycles for each
-queue still waiting for its flag), and copies of the queue that the scheduler
+merged. The queue manager takes a quarantine in an issue slot that no pop, enqueue or
+host command wants, which takes up to 4 cycles for each queue still waiting for its
+flag while those leave slots free. Under full traffic, and while the copies of a
+multicast packet are enqueued, the flag can wait longer (about 100 cycles behind
+the 32 copies of one packet). Copies of the queue that the scheduler
 chose before then are sent as usual, like copies chosen before a flush. Its copies and
 their buffers stay where they are until a soft reset, and no decrement frees a
 poisoned record or its chain. ``QUARANTINE`` is raised when a queue is quarantined.
@@ -635,11 +639,23 @@ The port outcomes are these.
    * - AXI4-Lite
      - Every register and table can be read and written as usual.
 
-A packet taken before ``FATAL`` that needs more indexes than are returned waits for
-them, and a soft reset then waits for it as well (see Reset and initialization), so
-only ``rst_n`` recovers from that case. Otherwise a soft reset recovers: it threads
-every list again and clears ``STATUS.FATAL``, and a later fatal word raises
-``FATAL`` again. The scrub reports an uncorrectable word of a free list like any
+A soft reset always recovers the block. It threads every list again and clears
+``STATUS.FATAL``, and a later fatal word raises ``FATAL`` again. A packet taken before
+``FATAL`` can need more indexes than are returned after it. It waits for them, and a
+pending soft reset ends the wait:
+
+* A packet that waits 16 cycles for a buffer while the soft reset is pending is
+  abandoned. The rest of its beats are taken and discarded, its buffers are returned,
+  and it is counted once per copy as a drop with reason error, as after a length
+  mismatch.
+* A packet whose writes have all been answered and that waits 16 cycles for a record
+  while the soft reset is pending is abandoned in the same way.
+* When an enqueue command waits 256 cycles for a queue entry while the soft reset is
+  pending, its packet and the packets behind it are lost in step 4 without being
+  counted, like queued packets.
+
+Every AXI4 write that was issued for these packets completes and its response is
+accepted before step 4. The scrub reports an uncorrectable word of a free list like any
 other word (kind 1), and the list finds it only when the word reaches its head.
 
 To break the buffer list in a test, write ``ECC_INJECT`` with RAM 0, bit 4 and bit
@@ -1609,7 +1625,8 @@ out under Statistics.
      - Indirect commands are taken as usual.
    * - ``s_axis``
      - ``s_axis_tready`` is low on every first beat. The beats of the packet being
-       received are taken, and the packet is stored and then lost in step 4.
+       received are taken, and the packet is stored and then lost in step 4. After
+       ``FATAL`` it can be abandoned instead, as described under Free lists and FATAL.
      - A first beat can be accepted in cycle 0.
    * - ``m_axis``
      - The packet being sent ends as in step 2, and no beat starts after it.
@@ -1626,8 +1643,8 @@ and cleared by writing 1. When a clear and a new event of the same bit fall in o
 cycle, the bit stays set, so the event is not lost.
 
 A write to ``IRQ_STATUS`` clears its bits in the cycle after the later of its AW and W
-handshakes. A read returns the bits as they stand after every set and clear up to and
-including the cycle of its AR handshake. ``META_ERROR`` is set in cycle h + 3 when the
+handshakes. A read returns the bits that the register holds in the cycle after its AR
+handshake, as for every register. ``META_ERROR`` is set in cycle h + 3 when the
 first beat of the packet that fails the metadata checks is taken on ``s_axis`` in
 cycle h. A write of 0x2 whose later handshake is in cycle h + 2 therefore meets that
 event and leaves bit 1 set, and one in cycle h + 3 clears it.
