@@ -79,10 +79,10 @@ Each engine issues at most one operation a cycle and runs it through five stages
      - Elapsed cycles, epoch check, choice of the bank, first stage of the arithmetic.
        A bank copy writes the parameter word in this cycle.
    * - 2
-     - Elapsed cycles times the three bytes of the rate, and the test of the
-       registered elapsed cycles for 2^15 or more
+     - Choice of the elapsed cycles, each of their two bytes times each of the three
+       bytes of the rate, and the test of the elapsed cycles for 2^15 or more
    * - 3
-     - Bucket plus refill minus charge, reduced to two terms by carry-save adders,
+     - Bucket plus the six products minus charge, reduced to two terms by carry-save adders,
        with the fraction bits added, and room under the cap less the charge
    * - 4
      - Whole bytes of the sum, and in parallel their compares with the cap and
@@ -93,7 +93,12 @@ Each engine issues at most one operation a cycle and runs it through five stages
 A bucket is written back by every charge, by the first touch after a commit and by
 any operation that finds 2^15 or more cycles since the bucket's refill cycle. The
 last test is made in stage 2 on the registered elapsed cycles, because the RAM's
-read data arrives about 5.2 ns into stage 1 at the slow corner. The
+read data arrives about 5.2 ns into stage 1 at the slow corner. For the same
+reason stage 1 subtracts the refill cycle in two bytes, from the current cycle and
+from the commit cycle alike, and gives the high byte for both carries out of the
+low byte. Stage 2 chooses by the registered carry and the epoch check. A
+subtraction of the full 16 bits behind the epoch check missed the clock by 0.35 ns
+with ideal wires at 5af790a. The
 refill cycle is a 16-bit count, and every bucket is visited at least once every
 2^14 cycles plus a pass (see Sweep), so the count never wraps. Nothing issues in a
 cycle in which stage 5 writes the bucket RAM or stage 1 writes the parameter RAM.
@@ -141,7 +146,8 @@ travel as one stage word.
      - The bytes charged, 0 for a check
 
 Whether the charge still owes its bytes to the committed bytes is kept beside the
-word, because a soft reset clears it and nothing else of the word.
+word up to stage 4, because a soft reset clears it and nothing else of the word.
+Stage 4 decodes it with the beam into one bit per beam for stage 5.
 
 Eligibility bits
 ----------------
@@ -162,6 +168,15 @@ which every check meets a decision in stage 4 and no check restores the margin.
 The committed bytes of a beam fall by the unsent part of a copy when it closes and
 by the sent part when its charge is written, so that the bucket and the committed
 bytes always change together.
+
+Every change of the committed bytes (a decision, the unsent part of a close, the
+charge of stage 5) is first registered with its beam decoded into one bit per
+beam, and the committed bytes of each beam take it a cycle later. The sum of every
+beam then starts from registers, where the decode in front of it had missed the
+clock by 2.2 ns with ideal wires in the full design. So that the check sees the
+same figure as before, stage 4 adds the decision and the close that still wait for
+its beam. A waiting charge is never of the beam in stage 4, because the two
+operations would have been in flight together.
 
 The queue engine counts the decisions on the queue made since its word was read.
 Their charges still wait in the decision buffer, because no other operation on the
@@ -209,7 +224,9 @@ recheck of its beam, ahead of the sweep.
 The queue sweep checks only the queues whose bit or margin is clear, in turn from
 the last one checked, because a set margin cannot be lost without a decision, and
 the decision's own charge rechecks the queue. A full pass checks every queue. It
-runs after every commit and every 2^14 cycles.
+runs after every commit and every 2^14 cycles. During a full pass the sweep counts
+through the queues without the search, and it starts again at queue 0 when the
+pass ends.
 
 The next queue is found in two levels. Every group of 16 queues gives its first
 wanted queue, and the search then takes the sweep's own group above the sweep, the
@@ -292,8 +309,12 @@ with a fraction left, which only the low part and a test of the high part and it
 carry for zero and sign decide. A commit adds the change of depth to the room,
 which a host write of the depth has prepared. The cap test and the commit pulse
 both arrive late in the cycle, so every combination of the two is summed in
-parallel and they only select the result. A read of the link's ``TOKENS``
-rebuilds the bucket from the depth, the room and the fraction.
+parallel and they only select the result. The next fraction is registered for
+both the active and the shadow rate, and the cycle after a pulse takes the one for
+the shadow rate. Synthesis would otherwise share the two sums and steer the rate
+operand with the pulse, which the SDC gives 0.3 of the period before the edge. A read
+of the link's ``TOKENS`` rebuilds the bucket from the depth, the room and the
+fraction.
 
 The link bit compares the bucket before the cycle's refill and charge with the
 committed bytes before the cycle's close, plus the cycle's decision. A close takes
@@ -314,7 +335,7 @@ while an engine's answer waits for the register.
 Budgets and timing
 ------------------
 
-The figures below were measured on the RTL of 27547d8.
+The figures below were measured on the RTL of 7af84a3.
 
 .. list-table::
    :header-rows: 1
@@ -324,49 +345,69 @@ The figures below were measured on the RTL of 27547d8.
      - Value
      - Measured by
    * - Flip-flops
-     - 3,357
+     - 3,725
      - ``make synth TOP=mtm_shape``
    * - SRAM macros
      - 8
      - the same
    * - Setup slack, synthesis estimate with wires and clock tree
-     - +0.08 ns
+     - +0.18 ns
      - the same
    * - Setup slack, ideal clock and fan-out wires
-     - -0.47 ns
+     - +0.35 ns
      - the same
    * - Setup slack after layout, slow corner
-     - +0.76 ns
+     - +0.75 ns
      - ``make pnr TOP=mtm_shape``
    * - Hold slack after layout, fast corner
-     - +0.12 ns
+     - +0.11 ns
      - the same
    * - Nets not routed, router DRC errors
-     - 0 of 43,142, 0
+     - 0 of 44,404, 0
      - the same
    * - Synthesized netlist equal to the RTL
      - proved
      - ``make equiv TOP=mtm_shape``
 
-The worst paths with ideal wires are the link's fraction and room, from
-``commit_pulse``, which the SDC gives 0.3 of the period before the edge. The layout
-meets them, and its worst path runs from ``host_req_data`` to the link's prepared
-change of depth. Without the answer register, at b0488d9, the layout missed by
-0.02 ns on a path from a queue parameter RAM to ``host_rsp_data``.
+With ideal wires the worst path runs from ``host_req_data`` to the link's prepared
+change of depth. The worst path that starts inside the block, at +0.64 ns, runs
+from the beam bucket RAM through the epoch check to the capped depth of stage 1.
 
-The flip-flops go to the bits and margins (645), the committed bytes of the beams
-(512), the three refill pipelines (1,149), the link (194), the charge FIFO and
-decision buffer (269), the stage registers (240) and the host request and answer
-(87). That is over twice the unit's rough allotment of 1,500. Only the bits are read
-by the scheduler every cycle. The committed bytes of a beam would fit in the 21
-unused bits of its bucket word, which the two 64-bit macros of the bucket RAM
-already hold, and a charge could update them together with the bucket. A decision
-and the unsent part of a close would then each need a read and a write of the RAM
-that the charges and checks share, and a check would have to count the decisions
-not yet written, as the queue engine does. This was not done, so the committed
-bytes stay in flops.
+At 27547d8 the flip-flops went to the bits and margins (645), the committed bytes
+of the beams (512), the three refill pipelines (1,149), the link (194), the charge
+FIFO and decision buffer (269), the stage registers (240) and the host request and
+answer (87). The timing work since then added 368, for the bytewise elapsed cycles
+and products of the refill pipelines, the decoded changes of the committed bytes
+and the link's shadow fraction and waiting change. That is well over twice the
+unit's rough allotment of 1,500. Only the bits are read by the scheduler every
+cycle. The committed bytes of a beam would fit in the 21 unused bits of its bucket
+word, which the two 64-bit macros of the bucket RAM already hold, and a charge
+could update them together with the bucket. A decision and the unsent part of a
+close would then each need a read and a write of the RAM that the charges and
+checks share, and a check would have to count the decisions not yet written, as
+the queue engine does. This was not done, so the committed bytes stay in flops.
 
-In the full-top ``make synth`` at 27547d8 (27,735 flip-flops) one path of the
-shaper is among the ten worst with ideal wires, at -2.20 ns, from the beam of stage
-5 through the decode of every beam to its committed bytes. The layout estimate of
-the same run meets the clock with +0.008 ns.
+In the full-top ``make synth`` at 7af84a3 (28,355 flip-flops, layout estimate
++0.05 ns) the ten worst paths with ideal wires are all outside the shaper. A timing
+query of the same netlist for the shaper's endpoints still finds misses with ideal
+wires, which synthesis of the shaper alone does not show.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Path in the full top, ideal wires
+     - Slack
+   * - Queue engine, registered epoch check through the choice of the elapsed
+       cycles to the products of stage 2
+     - -0.77 ns
+   * - Link, register of the pulse through the choice of the fraction to the
+       shadow fraction
+     - -0.58 ns
+   * - Link, register of the pulse to the host answer register
+     - -0.34 ns
+   * - Queue bucket RAM through the epoch check to the capped depth
+     - -0.17 ns
+
+At 27547d8 the worst path of the shaper in the full top missed by 2.20 ns, from
+the beam of stage 5 through the decode of every beam to its committed bytes.
