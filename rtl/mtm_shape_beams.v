@@ -149,7 +149,6 @@ module mtm_shape_beams #(
   reg p2_owes_reg;
   reg p3_owes_reg;
   reg p4_owes_reg;
-  reg p5_owes_reg;
   reg [OWED_W-1:0] p5_owed_reg;
 
   wire [BEAM_W-1:0] p2_beam = p2_stage_reg[ST_BEAM+:BEAM_W];
@@ -166,8 +165,20 @@ module mtm_shape_beams #(
   wire p5_cir_rate_ok = p5_stage_reg[ST_CIR_RATE];
   wire p5_pir_rate_ok = p5_stage_reg[ST_PIR_RATE];
 
-  // Committed bytes not yet charged, eligibility and margins
+  // Committed bytes not yet charged, their changes a cycle before they are
+  // added, eligibility and margins
   reg [NUM_BEAMS*OWED_W-1:0] owed_reg;
+  reg change_dc_valid_reg;
+  reg [BEAM_W-1:0] change_dc_beam_reg;
+  reg [NUM_BEAMS-1:0] change_dc_hit_reg;
+  reg [OWED_W-1:0] change_dc_length_reg;
+  reg change_sc_valid_reg;
+  reg [BEAM_W-1:0] change_sc_beam_reg;
+  reg [NUM_BEAMS-1:0] change_sc_hit_reg;
+  reg [OWED_W-1:0] change_unsent_reg;
+  reg [NUM_BEAMS-1:0] change_drop_reg;
+  reg [OWED_W-1:0] change_charge_reg;
+
   reg [NUM_BEAMS-1:0] cir_ok_reg;
   reg [NUM_BEAMS-1:0] pir_ok_reg;
   reg [NUM_BEAMS-1:0] cir_margin_reg;
@@ -393,8 +404,6 @@ module mtm_shape_beams #(
   wire [TIME_W-1:0] word_stamp = bucket_rdata[EPOCH_BIT-1:STAMP_LSB];
   wire [HALF_W-1:0] refill_half = word_epoch ? half1 : half0;
   wire crossing = word_epoch != bank;
-  wire [TIME_W-1:0] refill_until = crossing ? commit_time : time_now;
-  wire [TIME_W-1:0] elapsed = refill_until - word_stamp;
   wire p1_bucket_op = p1_valid_reg && p1_kind_reg != OP_TOKENS;
   wire p1_charge_now = p1_valid_reg && p1_charge_reg && !crossing;
   wire p1_charge_later = p1_valid_reg && p1_charge_reg && crossing && !p1_retry_reg && !retry_valid_reg;
@@ -450,13 +459,11 @@ module mtm_shape_beams #(
       p2_owes_reg   <= 1'b0;
       p3_owes_reg   <= 1'b0;
       p4_owes_reg   <= 1'b0;
-      p5_owes_reg   <= 1'b0;
     end else begin
       p1_charge_reg <= issue_charge;
       p2_owes_reg   <= p1_charge_now;
       p3_owes_reg   <= p2_owes_reg;
       p4_owes_reg   <= p3_owes_reg;
-      p5_owes_reg   <= p4_owes_reg;
     end
   end
 
@@ -493,30 +500,36 @@ module mtm_shape_beams #(
       .TIME_W  (TIME_W),
       .CHARGE_W(CHARGE_W)
   ) u_cir (
-      .clk         (clk),
-      .in_tokens   (bucket_rdata[TOKEN_W-1:0]),
-      .in_elapsed  (elapsed),
-      .in_rate     (refill_half[RATE_W-1:0]),
-      .in_depth    (cbs_depth),
-      .charge      (p3_charge),
-      .floor_enable(1'b1),
-      .out_tokens  (cir_tokens_next),
-      .stale       (cir_stale)
+      .clk           (clk),
+      .in_tokens     (bucket_rdata[TOKEN_W-1:0]),
+      .in_time_now   (time_now),
+      .in_commit_time(commit_time),
+      .in_stamp      (word_stamp),
+      .in_crossing   (crossing),
+      .in_rate       (refill_half[RATE_W-1:0]),
+      .in_depth      (cbs_depth),
+      .charge        (p3_charge),
+      .floor_enable  (1'b1),
+      .out_tokens    (cir_tokens_next),
+      .stale         (cir_stale)
   );
 
   mtm_shape_refill #(
       .TIME_W  (TIME_W),
       .CHARGE_W(CHARGE_W)
   ) u_pir (
-      .clk         (clk),
-      .in_tokens   (bucket_rdata[2*TOKEN_W-1:TOKEN_W]),
-      .in_elapsed  (elapsed),
-      .in_rate     (refill_half[2*RATE_W-1:RATE_W]),
-      .in_depth    (pbs_depth),
-      .charge      (p3_charge),
-      .floor_enable(1'b0),
-      .out_tokens  (pir_tokens_next),
-      .stale       (pir_stale)
+      .clk           (clk),
+      .in_tokens     (bucket_rdata[2*TOKEN_W-1:TOKEN_W]),
+      .in_time_now   (time_now),
+      .in_commit_time(commit_time),
+      .in_stamp      (word_stamp),
+      .in_crossing   (crossing),
+      .in_rate       (refill_half[2*RATE_W-1:RATE_W]),
+      .in_depth      (pbs_depth),
+      .charge        (p3_charge),
+      .floor_enable  (1'b0),
+      .out_tokens    (pir_tokens_next),
+      .stale         (pir_stale)
   );
 
   // Stage 5 takes the committed bytes as they stand in stage 4, with a
@@ -529,8 +542,16 @@ module mtm_shape_beams #(
   wire dc_at_p5 = dc_valid && p5_valid_reg && dc_beam == p5_beam;
   wire [OWED_W-1:0] p4_owed = owed_reg[p4_beam*OWED_W+:OWED_W];
 
+  // Add the changes that wait for the committed bytes. A waiting charge is
+  // never of this beam, because it left stage 5 a cycle ago and the two
+  // operations were in flight together.
+  wire waiting_dc_at_p4 = change_dc_valid_reg && change_dc_beam_reg == p4_beam;
+  wire waiting_sc_at_p4 = change_sc_valid_reg && change_sc_beam_reg == p4_beam;
+
   always @(posedge clk) begin
     p5_owed_reg <= p4_owed +
+        (waiting_dc_at_p4 ? change_dc_length_reg : {OWED_W{1'b0}}) -
+        (waiting_sc_at_p4 ? change_unsent_reg : {OWED_W{1'b0}}) +
         (dc_at_p4 ? {{(OWED_W - LEN_W) {1'b0}}, dc_length} : {OWED_W{1'b0}}) -
         (p4_owes_reg ? {{(OWED_W - CHARGE_W) {1'b0}}, p4_charge} : {OWED_W{1'b0}});
   end
@@ -636,16 +657,59 @@ module mtm_shape_beams #(
 
   // Committed bytes: a decision adds its length, a close removes what was not
   // sent, and the charge removes what was sent as it reaches the bucket
+  // Decode the beam that stage 5 charges one stage ahead, because the stage
+  // word fans out to every beam's sum
+  reg [NUM_BEAMS-1:0] p5_drop_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      p5_drop_reg <= {NUM_BEAMS{1'b0}};
+    end else begin
+      for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
+        p5_drop_reg[beam] <= p4_valid_reg && p4_owes_reg && p4_beam == beam[BEAM_W-1:0];
+      end
+    end
+  end
+
+  // Register every change of the committed bytes with its beam decoded, and
+  // add it a cycle later, because the sum of each beam does not fit in the
+  // cycle behind the decode. The check of stage 4 adds the changes still
+  // waiting here for its beam.
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      change_dc_valid_reg <= 1'b0;
+      change_dc_hit_reg   <= {NUM_BEAMS{1'b0}};
+      change_sc_valid_reg <= 1'b0;
+      change_sc_hit_reg   <= {NUM_BEAMS{1'b0}};
+      change_drop_reg     <= {NUM_BEAMS{1'b0}};
+    end else begin
+      change_dc_valid_reg <= dc_valid;
+      change_sc_valid_reg <= sc_valid;
+      change_drop_reg     <= p5_drop_reg;
+      for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
+        change_dc_hit_reg[beam] <= dc_valid && dc_beam == beam[BEAM_W-1:0];
+        change_sc_hit_reg[beam] <= sc_valid && sc_beam == beam[BEAM_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    change_dc_beam_reg   <= dc_beam;
+    change_dc_length_reg <= {{(OWED_W - LEN_W) {1'b0}}, dc_length};
+    change_sc_beam_reg   <= sc_beam;
+    change_unsent_reg    <= {{(OWED_W - LEN_W) {1'b0}}, sc_length - sc_sent};
+    change_charge_reg    <= {{(OWED_W - CHARGE_W) {1'b0}}, p5_charge};
+  end
+
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
       owed_reg <= {(NUM_BEAMS * OWED_W) {1'b0}};
     end else begin
       for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
         owed_reg[beam*OWED_W+:OWED_W] <= owed_reg[beam*OWED_W+:OWED_W] +
-            ((dc_valid && dc_beam == beam[BEAM_W-1:0]) ? {{(OWED_W - LEN_W) {1'b0}}, dc_length} : {OWED_W{1'b0}}) -
-            ((sc_valid && sc_beam == beam[BEAM_W-1:0]) ? {{(OWED_W - LEN_W) {1'b0}}, sc_length - sc_sent} : {OWED_W{1'b0}}) -
-            ((p5_valid_reg && p5_owes_reg && p5_beam == beam[BEAM_W-1:0]) ?
-             {{(OWED_W - CHARGE_W) {1'b0}}, p5_charge} : {OWED_W{1'b0}});
+            (change_dc_hit_reg[beam] ? change_dc_length_reg : {OWED_W{1'b0}}) -
+            (change_sc_hit_reg[beam] ? change_unsent_reg : {OWED_W{1'b0}}) -
+            (change_drop_reg[beam] ? change_charge_reg : {OWED_W{1'b0}});
       end
     end
   end
