@@ -852,10 +852,9 @@ Six scenarios repeat the failing cases of the design review at the ports.
      - ``unwritten 1`` shows beats of a packet still waiting to be written just
        before the soft reset. ``last_before`` places a jumbo packet's first beat
        less than 540 cycles before the poll that saw ``FATAL``, and ``abandoned``
-       has the model count that
-       packet as a drop with reason error instead of a linked packet. The soft reset
-       completes, ``FATAL`` clears, every packet after it is sent, ``FREE_BUFFERS``
-       reads 32,768 and the audit finds nothing held.
+       has the model count that packet as a drop with reason error instead of a
+       linked packet. The soft reset completes, ``FATAL`` clears, every packet after
+       it is sent, ``FREE_BUFFERS`` reads 32,768 and the audit finds nothing held.
    * - ``shape_wdrr_pbs``
      - Beams 12 and 13 with weight 1,500, CIR 0 and a PIR of 12 Gb/s. Beam 13 has a
        PBS of 8,000 bytes and beam 12 one of 16,384. 8,000 packets of 64 bytes
@@ -880,7 +879,7 @@ Six scenarios repeat the failing cases of the design review at the ports.
        shows as many entries. With both, ``errlog_words`` finds entries for exactly
        that many distinct link words and no other entry.
 
-These scenarios add two lines to ``checks.txt``.
+These scenarios add three lines to ``checks.txt``.
 
 .. list-table::
    :header-rows: 1
