@@ -80,9 +80,10 @@ commit.
      - The CIR tier (eligible beams with ``sh_cir_ok``) is granted round robin. When
        it is empty, the PIR tier (eligible beams with ``sh_pir_ok``) is searched
        from the current PIR beam upward for a beam whose head fits its beam deficit,
-       with the weight added when its turn has not started. When none fits, the
-       beams whose turns ended in that search are searched again in the same order
-       with a new turn. The beam, the tier and the beams passed over are registered.
+       with the weight added when its turn has not started. When none fits and the
+       current beam's turn ended in that search, the current beam is taken with a
+       new turn if its head fits then. The beam, the tier and the beams passed over
+       are registered.
    * - Capture
      - The granted beam's class, head, next length, list counts, spendable amount
        and beam deficit are registered, with the head already taken off both
@@ -125,19 +126,33 @@ strict class that gains or loses its tokens takes or leaves the beam.
 Beam weighted DRR
 -----------------
 
-Each beam keeps a 17-bit deficit, a turn flag and its active weight in flops, and the
-tier keeps the current beam as a thermometer mask. While the current beam's turn has
-started, it is backlogged and it is not in the tier, the tier holds it for up to 6
-cycles: the decisions go to the beams after it and the mask stays. The hold covers a
-load, most answers to a pop and a short fall of a shaper bit. A beam whose turn ends during such a hold is
-marked spent and is left out of the tier until the mask moves past it, so that it
-takes one turn a round. A beam whose turn started and
-whose head no longer fits its deficit ends its turn and keeps the deficit. A beam
-whose turn had not started and that is passed over gains its weight. A beam with
-nothing to send (every queue empty, blocked or quarantined, counting two pops in
-flight as a packet) drops its deficit and turn. Decisions of the CIR tier leave the
-beam deficits alone. A beam that is not in the PIR tier is not looked at, so a beam
-held by ``xoff``, by a bucket or by the 9,216-byte rule keeps its turn and deficit.
+Each beam keeps a 17-bit deficit and a turn flag, and the tier keeps the current
+beam as a thermometer mask (``pir_from_reg``), set from the beam of every PIR commit.
+The rule is the one of the interface chapter, and the hardware follows it as
+written. A search reads only the registered PIR request vector, so a beam outside
+the tier is never looked at and its deficit, its turn flag and the mask stay as they
+were. The slot then goes to the next requesting beam above the mask, which becomes
+the current beam when it commits.
+
+A beam is backlogged while one of its queues is neither blocked nor quarantined and
+has a known length or a pop in flight. Only a beam that is not backlogged drops its
+deficit and turn. Because the answer to the last pop of a queue is still pending when
+that pop commits, the beam keeps its deficit until the answer shows the queue empty.
+
+A PIR search that chooses no beam ends the turns it passed over, adds the weights of
+the turns it started, and sends nothing. The current beam's second look is part of
+the same search, so a beam alone in the tier never loses a slot at the end of its
+turn.
+
+A backlogged beam drops out of the tier only for ``xoff``, a bucket, the 9,216-byte
+rule or a candidate that is not known yet. The last one never happens while the queue
+manager answers every pop within 8 cycles of its commit. With the commit in cycle 0,
+an answer taken in cycle 8 updates the tally in cycle 9, which the grant of cycle 10
+reads through the registered eligibility, and the grant of cycle 10 is the earliest
+that can need that length (two decisions after the commit, with one length already
+known). A load applies three cycles after the commit that caused it, in time for the
+same grant. The queue manager takes pops ahead of its other requests to meet this
+bound.
 
 DRR turns
 ---------
