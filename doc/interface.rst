@@ -423,8 +423,9 @@ beam that it chooses. ``L`` is the length of the beam's candidate.
 * A beam whose turn has not started gets ``W`` added to ``D`` and its turn starts.
   It is chosen if ``L <= D``. Otherwise its turn ends at once and it keeps ``D``.
 * The chosen beam becomes ``P`` and ``D`` falls by ``L``.
-* When no beam is chosen and the turn of ``P`` ended in this look, ``P`` is looked at
-  once more as a beam whose turn has not started.
+* When no beam is chosen and ``P`` had a started turn that ended in this look, ``P``
+  is looked at once more as a beam whose turn has not started. A ``P`` whose turn had
+  not started before the look gets no second look.
 * When still no beam is chosen, the decision sends nothing and keeps the turns and
   deficits that it changed, and ``P`` stays. This happens only when no beam's
   deficit plus weight covers its candidate's length.

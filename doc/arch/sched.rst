@@ -81,8 +81,8 @@ commit.
        it is empty, the PIR tier (eligible beams with ``sh_pir_ok``) is searched
        from the current PIR beam upward for a beam whose head fits its beam deficit,
        with the weight added when its turn has not started. When none fits and the
-       current beam's turn ended in that search, the current beam is taken with a
-       new turn if its head fits then. The beam, the tier and the beams passed over
+       current beam's started turn ended in that search, the current beam is taken
+       with a new turn if its head fits then. The beam, the tier and the beams passed over
        are registered.
    * - Capture
      - The granted beam's class, head, next length, list counts, spendable amount
