@@ -431,18 +431,21 @@ beam that it chooses. ``L`` is the length of the beam's candidate.
   deficit plus weight covers its candidate's length.
 
 A backlogged beam that is not in the PIR tier at a decision (held by ``xoff``, by a
-bucket, by the 9,216-byte rule or by a candidate that is not known yet) is not looked
-at, keeps ``D`` and its turn flag, and keeps its place in the ring. When it is ``P``,
-the decision goes on to the beams after it, and the beam finishes its started turn
-with the ``D`` that it kept when the ring comes back to it. Decisions of the CIR tier
-leave ``P``, ``D`` and the turn flags alone.
+bucket or by the 9,216-byte rule) is not looked at, keeps ``D`` and its turn flag, and
+keeps its place in the ring. When it is ``P``, the decision goes on to the beams after
+it, and the beam finishes its started turn with the ``D`` that it kept when the ring
+comes back to it. Decisions of the CIR tier leave ``P``, ``D`` and the turn flags
+alone.
 
-The candidate of a backlogged beam is known at every decision while the queue
-manager answers each pop on ``qe_*`` no later than the 8th cycle after the decision
-that chose it. The queue manager takes a pop ahead of its other requests, and with
-``qe_ready`` high it meets this bound. The PIR tier then serves the backlogged beams
-that nothing else holds in exactly the order of the rules above, which you can replay
-from the decisions alone.
+A beam whose current queue has two pops in flight and no known length waits for the
+answer to the older pop, which can bring the next length. It is not passed over: a
+decision whose look reaches such a beam before it chooses one waits until that answer
+has been taken. The queue manager takes a pop ahead of its other requests and answers
+it on ``qe_*`` no later than the 8th cycle after the decision that chose it while
+``qe_ready`` is high and its copy output has room, so no decision waits at one
+decision per 6 cycles. The PIR tier therefore serves the backlogged beams that
+nothing else holds in exactly the order of the rules above, which you can replay from
+the decisions alone.
 
 ``D`` stays below ``W + 9,216`` and never goes negative, and every queue deficit stays
 below its quantum plus 9,216 bytes. ``SCHED_BEAM.DEFICIT`` reads ``D`` as the last

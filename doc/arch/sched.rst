@@ -66,8 +66,7 @@ A beam is eligible when all of these hold:
 * its registered ``xoff`` bit is clear and ``sh_link_ok`` is set,
 * its unfinished bytes plus the head length are at most 9,216.
 
-The eligibility vector and the 9,216-byte test are registered. A decision then takes
-three cycles, which keeps the wide beam multiplexers out of the paths that end in the
+The eligibility vector is registered. A decision then takes three cycles, which keeps the wide beam multiplexers out of the paths that end in the
 commit.
 
 .. list-table::
@@ -80,10 +79,10 @@ commit.
      - The CIR tier (eligible beams with ``sh_cir_ok``) is granted round robin. When
        it is empty, the PIR tier (eligible beams with ``sh_pir_ok``) is searched
        from the current PIR beam upward for a beam whose head fits its beam deficit,
-       with the weight added when its turn has not started. When none fits and the
-       current beam's started turn ended in that search, the current beam is taken
-       with a new turn if its head fits then. The beam, the tier and the beams passed over
-       are registered.
+       with the weight added when its turn has not started, and waits when it meets
+       a settling beam first. When none fits and the current beam's started turn
+       ended in that search, the current beam is taken with a new turn if its head
+       fits then. The beam, the tier and the beams passed over are registered.
    * - Capture
      - The granted beam's class, head, next length, list counts, spendable amount
        and beam deficit are registered, with the head already taken off both
@@ -128,31 +127,44 @@ Beam weighted DRR
 
 Each beam keeps a 17-bit deficit and a turn flag, and the tier keeps the current
 beam as a thermometer mask (``pir_from_reg``), set from the beam of every PIR commit.
-The rule is the one of the interface chapter, and the hardware follows it as
-written. A search reads only the registered PIR request vector, so a beam outside
-the tier is never looked at and its deficit, its turn flag and the mask stay as they
-were. The slot then goes to the next requesting beam above the mask, which becomes
-the current beam when it commits.
+The hardware follows the rule of the interface chapter as written. A search reads
+the registered eligibility with the shaper's tier bits, so a beam held by ``xoff``, a
+bucket or the 9,216-byte rule is never looked at, and its deficit, its turn flag and
+the mask stay as they were.
 
 A beam is backlogged while one of its queues is neither blocked nor quarantined and
 has a known length or a pop in flight. Only a beam that is not backlogged drops its
-deficit and turn. Because the answer to the last pop of a queue is still pending when
-that pop commits, the beam keeps its deficit until the answer shows the queue empty.
+deficit and turn, so a beam whose last known packet has just been popped keeps its
+deficit until the answer shows the queue empty.
+
+A backlogged beam is settling when nothing outside the scheduler holds it and its
+current queue has two pops in flight and no known length, so that the older answer
+can bring the next length. A queue with one pop in flight and no length is not
+settling, because the answer to the pop of its last known packet never carries a
+length. The settling vector is registered beside the eligibility, and the search
+stops at the first beam from the mask upward that can send or is settling. A settling
+beam at that place makes the grant wait, so the beams behind it are not passed over
+and the order is the one a replay gives. The CIR tier never waits.
 
 A PIR search that chooses no beam ends the turns it passed over, adds the weights of
-the turns it started, and sends nothing. The current beam's second look is part of
-the same search, so a beam alone in the tier never loses a slot at the end of its
+the turns it started, and sends nothing. When the current beam's started turn ended
+in that search, the current beam is taken with a new turn in the same search if its
+head fits then, so a beam alone in the tier never loses a slot at the end of its
 turn.
 
-A backlogged beam drops out of the tier only for ``xoff``, a bucket, the 9,216-byte
-rule or a candidate that is not known yet. The last one never happens while the queue
-manager answers every pop within 8 cycles of its commit. With the commit in cycle 0,
-an answer taken in cycle 8 updates the tally in cycle 9, which the grant of cycle 10
-reads through the registered eligibility, and the grant of cycle 10 is the earliest
-that can need that length (two decisions after the commit, with one length already
-known). A load applies three cycles after the commit that caused it, in time for the
-same grant. The queue manager takes pops ahead of its other requests to meet this
-bound.
+Waits do not happen at full rate because the queue manager answers pops first. When
+its copy output is full, the answers come late, but then the output sets the pace and
+a wait costs no bandwidth. With the
+commit in cycle 0, an answer taken in cycle 8 updates the tally in cycle 9, which the
+grant of cycle 10 reads through the registered eligibility, and that grant is the
+earliest that can need the length (two decisions after the commit, with one length
+already known). The 9,216-byte test is made on the head and the unfinished bytes in
+the same cycle as the rest of the eligibility, so a head that an answer has just
+written costs no cycle. A DRR queue alone on its list whose turn ends at a commit or
+at the answer that brings its next length starts its next turn at once when that
+length fits the new quantum, as the engine's restart evaluation would, so the beam
+keeps its next slot. A load applies three cycles after the commit that caused it, in
+time for the next grant.
 
 DRR turns
 ---------
