@@ -215,18 +215,25 @@ module mtm_sched_beam #(
     end
   end
 
-  // Register xoff once
+  // Register xoff and the shaper's tier bits once
+  reg [NUM_BEAMS-1:0] cir_ok_reg;
+  reg [NUM_BEAMS-1:0] pir_ok_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      xoff_reg <= {NUM_BEAMS{1'b0}};
+      xoff_reg   <= {NUM_BEAMS{1'b0}};
+      cir_ok_reg <= {NUM_BEAMS{1'b0}};
+      pir_ok_reg <= {NUM_BEAMS{1'b0}};
     end else begin
-      xoff_reg <= xoff;
+      xoff_reg   <= xoff;
+      cir_ok_reg <= sh_cir_ok;
+      pir_ok_reg <= sh_pir_ok;
     end
   end
 
   // Take the CIR tier round robin
-  wire [NUM_BEAMS-1:0] cir_request = eligible_reg & sh_cir_ok;
-  wire [NUM_BEAMS-1:0] pir_request = eligible_reg & sh_pir_ok;
+  wire [NUM_BEAMS-1:0] cir_request = eligible_reg & cir_ok_reg;
+  wire [NUM_BEAMS-1:0] pir_request = eligible_reg & pir_ok_reg;
   wire [NUM_BEAMS-1:0] cir_grant;
   wire                 cir_any = |cir_request;
   wire                 grant_take;
@@ -248,7 +255,7 @@ module mtm_sched_beam #(
   // started turn ended in it, the current beam gets a second look with a new turn.
   wire [NUM_BEAMS-1:0] pir_fit = (beam_turn_reg & fit_turn_reg) | (~beam_turn_reg & fit_new_reg);
   wire [NUM_BEAMS-1:0] pir_ready = pir_request & pir_fit;
-  wire [NUM_BEAMS-1:0] pir_wait = settling_reg & sh_pir_ok & ~eligible_reg;
+  wire [NUM_BEAMS-1:0] pir_wait = settling_reg & pir_ok_reg & ~eligible_reg;
   wire [NUM_BEAMS-1:0] pir_stop = pir_ready | pir_wait;
   wire [NUM_BEAMS-1:0] pir_upper = pir_stop & pir_from_reg;
   wire pir_wrap = !(|pir_upper);
