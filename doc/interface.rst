@@ -440,12 +440,10 @@ alone.
 A beam whose current queue has two pops in flight and no known length waits for the
 answer to the older pop, which can bring the next length. It is not passed over: a
 decision whose look reaches such a beam before it chooses one waits until that answer
-has been taken. The queue manager takes a pop ahead of its other requests and answers
-it on ``qe_*`` no later than the 8th cycle after the decision that chose it while
-``qe_ready`` is high and its copy output has room, so no decision waits at one
-decision per 6 cycles. The PIR tier therefore serves the backlogged beams that
-nothing else holds in exactly the order of the rules above, which you can replay from
-the decisions alone.
+has been taken. The PIR tier therefore serves the backlogged beams that nothing else
+holds in exactly the order of the rules above, which you can replay from the
+decisions alone. The queue manager takes a pop ahead of its other requests, so that
+at one decision per 6 cycles the answer normally arrives before a decision needs it.
 
 ``D`` stays below ``W + 9,216`` and never goes negative, and every queue deficit stays
 below its quantum plus 9,216 bytes. ``SCHED_BEAM.DEFICIT`` reads ``D`` as the last

@@ -152,15 +152,16 @@ in that search, the current beam is taken with a new turn in the same search if 
 head fits then, so a beam alone in the tier never loses a slot at the end of its
 turn.
 
-Waits do not happen at full rate because the queue manager answers pops first. When
-its copy output is full, the answers come late, but then the output sets the pace and
-a wait costs no bandwidth. With the
+Waits are rare at full rate because the queue manager answers pops first. With the
 commit in cycle 0, an answer taken in cycle 8 updates the tally in cycle 9, which the
 grant of cycle 10 reads through the registered eligibility, and that grant is the
 earliest that can need the length (two decisions after the commit, with one length
-already known). The 9,216-byte test is made on the head and the unfinished bytes in
-the same cycle as the rest of the eligibility, so a head that an answer has just
-written costs no cycle. A DRR queue alone on its list whose turn ends at a commit or
+already known). In ``top_shape_mpps`` 2,969 of 2,999 answers are taken in cycle 7 and
+23 in cycle 10. When the copy output of the queue manager is full, the answers come
+later, but then the output sets the pace and a wait costs no bandwidth.
+
+The 9,216-byte test is made on the head and the unfinished bytes in the same cycle as
+the rest of the eligibility, so a head that an answer has just written costs no cycle. A DRR queue alone on its list whose turn ends at a commit or
 at the answer that brings its next length starts its next turn at once when that
 length fits the new quantum, as the engine's restart evaluation would, so the beam
 keeps its next slot. A load applies three cycles after the commit that caused it, in
@@ -323,8 +324,9 @@ State in flops
    * - Per beam
      - Current queue (valid, class, head, next, link, spendable amount, quantum),
        turn started, list head and tail, evaluation mark, held mark, registered
-       ``xoff``, unfinished bytes, active weight, beam deficit and beam turn flag,
-       registered eligibility and deficit tests
+       ``xoff``, ``sh_cir_ok`` and ``sh_pir_ok``, unfinished bytes, active weight,
+       beam deficit and beam turn flag, registered eligibility, settling bit and
+       deficit tests
 
 The on-list bit is kept apart from the list count, so a queue that is blocked stays
 linked until it reaches the head, and an arrival to a queue still on the list only
@@ -414,18 +416,21 @@ fan-out, and the unit's inputs arrive 0.3 of the period late.
    * - Figure
      - Value
    * - Worst slack, ideal clock and fan-out wires
-     - +0.27 ns, from the host request input to the host response
+     - -0.96 ns, from a beam turn flag through the PIR search to
+       ``grant_beam_reg``
    * - Worst slack of the layout estimate
-     - +0.02 ns, from the ``sh_queue_ok`` input through the evaluation to
-       ``host_req_ready``
+     - +0.23 ns, from the ``sh_queue_ok`` input through the evaluation to
+       ``fq_block_ready``
    * - Flip-flops
-     - 6,890
+     - 6,722
    * - Macros
      - 2 for the scheduler queue RAM
 
 The decision path that missed the clock before (the granted beam through the 32-beam
 multiplexers into the next evaluation) now ends in the capture registers. The PIR
-search reads registered request vectors and marks the first request in log steps.
+search reads the registered eligibility and tier bits and marks the first stop in
+log steps. The search still misses the clock with unsized cells, and the sizing of
+the layout estimate closes it.
 
 Checks
 ------
@@ -436,7 +441,10 @@ queue, deficits within [0, quantum + 9,216) at every commit and load, a beam def
 that only grows to less than its weight plus 9,216, no decision of a quarantined
 queue, a ``dc_*`` pulse exactly at each commit, unfinished bytes within 9,216,
 decisions at least 6 cycles apart, no engine access in a commit cycle or while a
-queued RAM write is pending, and, every cycle, that walking each ActiveList from its
+queued RAM write is pending, beam deficits and turn flags that change only in a
+decision slot or when the beam leaves the beam ActiveList, a PIR search that passes
+over beams of the tier only and never a settling beam, a second look only for the
+current beam with a started turn, and, every cycle, that walking each ActiveList from its
 head reaches every queue marked on it exactly once and ends at the tail. A second
 checker follows the lengths that the scheduler knows and asserts the service bound of
 the interface specification for every class 0 queue in the CIR tier.
@@ -465,7 +473,7 @@ a delay, and drains copies through a model of the reader. Its results at seed 1:
    * - One class 0 queue, 64 bytes
      - 6.0 cycles a pop
    * - One DRR queue, 64 bytes, quantum 1,500
-     - 6.1 cycles a pop
+     - 6.0 cycles a pop
    * - 48 queues over 16 beams, 64 bytes
      - 6.0 cycles a pop
    * - Quantum raised from 500 to 1,000 before the turn pops, two 400-byte packets
@@ -477,7 +485,7 @@ a delay, and drains copies through a model of the reader. Its results at seed 1:
    * - One beam in the CIR tier and two in the PIR tier, 64 bytes
      - 4 PIR decisions before the CIR beam drains, all in its loading slots
    * - Beam weights 1,500, 3,000 and 4,500, one queue each, 64 bytes
-     - Byte shares within 0.3% of the weight ratios, 6.0 cycles a decision
+     - Byte shares within 0.28% of the weight ratios, 6.0 cycles a decision
    * - Class 0 without rate tokens, then with them, and no link tokens
      - No decision without link tokens, class 1 and 2 served, class 0 back at once
    * - A queue quarantined in mid-backlog, then RESUME and new arrivals
