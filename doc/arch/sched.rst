@@ -484,8 +484,12 @@ a delay, and drains copies through a model of the reader. Its results at seed 1:
      - Shadow values read back, BUSY during the copy, the weight active after it
    * - One beam in the CIR tier and two in the PIR tier, 64 bytes
      - 4 PIR decisions before the CIR beam drains, all in its loading slots
-   * - Beam weights 1,500, 3,000 and 4,500, one queue each, 64 bytes
-     - Byte shares within 0.28% of the weight ratios, 6.0 cycles a decision
+   * - Beam weights 1,500, 3,000 and 4,500, one queue each, 64 bytes, answers after
+       5 cycles
+     - Byte shares within 0.28% of the weight ratios, 6.0 cycles a decision, 7,174
+       decisions in the order of an independent replay of the rule
+   * - The same with answers after 14 cycles
+     - 1,161 decisions in the order of the replay, 9.95 cycles a decision
    * - Class 0 without rate tokens, then with them, and no link tokens
      - No decision without link tokens, class 1 and 2 served, class 0 back at once
    * - A queue quarantined in mid-backlog, then RESUME and new arrivals
