@@ -405,8 +405,8 @@ simulator's checkers need.
 Timing
 ------
 
-Synthesis of the unit alone (``make synth TOP=mtm_sched``) at the slow corner gives
-these figures. The ideal-wire slack uses an ideal clock and wires estimated by
+Synthesis of the unit alone (``make synth TOP=mtm_sched``, at ddbd0af) at the slow
+corner gives these figures. The ideal-wire slack uses an ideal clock and wires estimated by
 fan-out, and the unit's inputs arrive 0.3 of the period late.
 
 .. list-table::
@@ -425,6 +425,24 @@ fan-out, and the unit's inputs arrive 0.3 of the period late.
      - 6,722
    * - Macros
      - 2 for the scheduler queue RAM
+
+The unit laid out alone (``make pnr TOP=mtm_sched`` after that synthesis, at
+ddbd0af) meets both corners.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Setup slack, slow corner
+     - +0.06 ns, from the ``qe_length_valid`` input to a current head register
+   * - Hold slack, fast corner
+     - +0.17 ns
+   * - Nets not routed
+     - 0 of 103,287
+   * - Router DRC errors
+     - 0
 
 The decision path that missed the clock before (the granted beam through the 32-beam
 multiplexers into the next evaluation) now ends in the capture registers. The PIR
