@@ -282,9 +282,6 @@ module mtm_sched_beam #(
   wire [NUM_BEAMS-1:0] pir_reach = pir_wrap ? stop_reach[BEAM_W] : upper_reach[BEAM_W];
   wire [NUM_BEAMS-1:0] pir_first = (pir_wrap ? pir_stop : pir_upper) & ~(pir_reach << 1);
   wire pir_any = pir_found && !(|(pir_first & pir_wait));
-  wire [NUM_BEAMS-1:0] pir_below = ~pir_reach;
-  wire [NUM_BEAMS-1:0] pir_range = pir_wrap ? pir_from_reg | pir_below : pir_from_reg & pir_below;
-  wire [NUM_BEAMS-1:0] pir_skipped = pir_any ? pir_request & pir_range : pir_request & ~again_first;
   wire [NUM_BEAMS-1:0] beam_grant = cir_any ? cir_grant : pir_any ? pir_first : again_first;
   wire grant_pop = cir_any || pir_any || pir_restart;
   wire grant_pass = !cir_any && !pir_found && (|pir_request);
@@ -307,7 +304,9 @@ module mtm_sched_beam #(
   reg                 grant_pop_reg;
   reg                 grant_pir_reg;
   reg                 grant_restart_reg;
-  reg [NUM_BEAMS-1:0] grant_skipped_reg;
+  reg                 grant_found_reg;
+  reg [NUM_BEAMS-1:0] grant_first_reg;
+  reg [NUM_BEAMS-1:0] grant_request_reg;
   reg [   BEAM_W-1:0] grant_beam_reg;
   reg                 touch_valid_reg;
   reg [   BEAM_W-1:0] touch_beam_reg;
@@ -336,9 +335,21 @@ module mtm_sched_beam #(
       grant_pop_reg     <= grant_pop;
       grant_pir_reg     <= !cir_any;
       grant_restart_reg <= pir_restart;
-      grant_skipped_reg <= cir_any ? {NUM_BEAMS{1'b0}} : pir_skipped;
+      grant_found_reg   <= pir_any;
+      grant_first_reg   <= pir_any ? pir_first : again_first;
+      grant_request_reg <= cir_any ? {NUM_BEAMS{1'b0}} : pir_request;
     end
   end
+
+  // Work out the beams that the PIR search passed over in the capture cycle, which keeps
+  // the second pass over the tier off the grant. The current beam mask holds, because
+  // no commit comes between a grant and its capture.
+  wire [NUM_BEAMS-1:0] grant_below = grant_first_reg - 1'b1;
+  wire grant_wrapped = !(|(grant_first_reg & pir_from_reg));
+  wire [NUM_BEAMS-1:0] grant_range = grant_wrapped ? pir_from_reg | grant_below :
+                                                     pir_from_reg & grant_below;
+  wire [NUM_BEAMS-1:0] grant_skipped = grant_found_reg ? grant_request_reg & grant_range :
+                                                         grant_request_reg & ~grant_first_reg;
 
   // Capture the granted beam
   wire [CLASS_W-1:0] grant_class = cur_class_reg[grant_beam_reg*CLASS_W+:CLASS_W];
@@ -388,7 +399,7 @@ module mtm_sched_beam #(
     if (grant_valid_reg) begin
       slot_pop_reg <= grant_pop_reg;
       slot_pir_reg <= grant_pir_reg;
-      slot_skipped_reg <= grant_skipped_reg;
+      slot_skipped_reg <= grant_skipped;
       slot_beam_reg <= grant_beam_reg;
       slot_class_reg <= grant_class;
       slot_head_reg <= grant_head;

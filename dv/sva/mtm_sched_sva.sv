@@ -76,8 +76,11 @@ module mtm_sched_sva #(
     input wire                                                 pir_restart,
     input wire [                            (1<<BEAM_W)-1:0] pir_request,
     input wire [                            (1<<BEAM_W)-1:0] pir_wait,
-    input wire [                            (1<<BEAM_W)-1:0] pir_range,
-    input wire [                            (1<<BEAM_W)-1:0] pir_skipped,
+    input wire [                            (1<<BEAM_W)-1:0] pir_first,
+    input wire [                            (1<<BEAM_W)-1:0] pir_from_reg,
+    input wire                                                 grant_valid_reg,
+    input wire [                            (1<<BEAM_W)-1:0] grant_request_reg,
+    input wire [                            (1<<BEAM_W)-1:0] grant_skipped,
     input wire [                            (1<<BEAM_W)-1:0] pir_current,
     input wire [                            (1<<BEAM_W)-1:0] beam_grant,
     input wire                                                 dc_valid,
@@ -227,12 +230,15 @@ module mtm_sched_sva #(
 
   // A PIR search passes over only beams of the tier, never a beam it must wait for, and
   // gives the second look only to the current beam with a started turn
+  wire [NB-1:0] first_below = pir_first - 1'b1;
+  wire [NB-1:0] first_range = (pir_first & pir_from_reg) != 0 ? pir_from_reg & first_below :
+                                                                pir_from_reg | first_below;
   pir_passes_tier_only :
   assert property (@(posedge clk) disable iff (in_reset)
-      grant_take && !cir_any |-> (pir_skipped & ~pir_request) == 0);
+      grant_valid_reg |-> (grant_skipped & ~grant_request_reg) == 0);
   pir_never_passes_waiting :
   assert property (@(posedge clk) disable iff (in_reset)
-      grant_take && !cir_any && pir_any |-> (pir_range & pir_wait) == 0);
+      grant_take && !cir_any && pir_any |-> (first_range & pir_wait) == 0);
   pir_second_look_current :
   assert property (@(posedge clk) disable iff (in_reset)
       grant_take && !cir_any && pir_restart |->
@@ -322,8 +328,11 @@ bind mtm_sched mtm_sched_sva #(
     .pir_restart    (u_beam.pir_restart),
     .pir_request    (u_beam.pir_request),
     .pir_wait       (u_beam.pir_wait),
-    .pir_range      (u_beam.pir_range),
-    .pir_skipped    (u_beam.pir_skipped),
+    .pir_first      (u_beam.pir_first),
+    .pir_from_reg   (u_beam.pir_from_reg),
+    .grant_valid_reg(u_beam.grant_valid_reg),
+    .grant_request_reg(u_beam.grant_request_reg),
+    .grant_skipped  (u_beam.grant_skipped),
     .pir_current    (u_beam.pir_current),
     .beam_grant     (u_beam.beam_grant)
 );
