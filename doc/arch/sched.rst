@@ -405,7 +405,7 @@ simulator's checkers need.
 Timing
 ------
 
-Synthesis of the unit alone (``make synth TOP=mtm_sched``, at ddbd0af) at the slow
+Synthesis of the unit alone (``make synth TOP=mtm_sched``, at cd0a116) at the slow
 corner gives these figures. The ideal-wire slack uses an ideal clock and wires estimated by
 fan-out, and the unit's inputs arrive 0.3 of the period late.
 
@@ -416,13 +416,13 @@ fan-out, and the unit's inputs arrive 0.3 of the period late.
    * - Figure
      - Value
    * - Worst slack, ideal clock and fan-out wires
-     - -0.96 ns, from a beam turn flag through the PIR search to
-       ``grant_beam_reg``
+     - -0.37 ns, from ``grant_first_reg`` through the passed-over range to
+       ``slot_skipped_reg``
    * - Worst slack of the layout estimate
-     - +0.23 ns, from the ``sh_queue_ok`` input through the evaluation to
-       ``fq_block_ready``
+     - +0.05 ns, from the ``sh_queue_ok`` input through the evaluation to
+       ``host_req_ready``
    * - Flip-flops
-     - 6,722
+     - 6,819
    * - Macros
      - 2 for the scheduler queue RAM
 
@@ -447,8 +447,9 @@ ddbd0af) meets both corners.
 The decision path that missed the clock before (the granted beam through the 32-beam
 multiplexers into the next evaluation) now ends in the capture registers. The PIR
 search reads the registered eligibility and tier bits and marks the first stop in
-log steps. The search still misses the clock with unsized cells, and the sizing of
-the layout estimate closes it.
+log steps, and the range that it passed over is worked out in the capture cycle. The
+capture still misses the clock with unsized cells, and the sizing of the layout
+estimate closes it.
 
 Checks
 ------
