@@ -4,7 +4,9 @@
 
 module mtm_stats #(
     parameter integer QUEUE_W = `MTM_QUEUE_W,
-    parameter integer BEAM_W  = `MTM_BEAM_W
+    parameter integer BEAM_W = `MTM_BEAM_W,
+    parameter integer ENQ_SLOTS = 16,
+    parameter integer DEQ_SLOTS = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -23,26 +25,29 @@ module mtm_stats #(
     input wire [            1:0] admit_ev_color,
     input wire [ `MTM_LEN_W-1:0] admit_ev_length,
 
-    input wire                   enq_ev_valid,
-    input wire [  `MTM_EV_W-1:0] enq_ev_kind,
-    input wire [`MTM_DROP_W-1:0] enq_ev_reason,
-    input wire [    QUEUE_W-1:0] enq_ev_queue,
-    input wire [            1:0] enq_ev_color,
-    input wire [ `MTM_LEN_W-1:0] enq_ev_length,
+    input  wire                   enq_ev_valid,
+    input  wire [  `MTM_EV_W-1:0] enq_ev_kind,
+    input  wire [`MTM_DROP_W-1:0] enq_ev_reason,
+    input  wire [    QUEUE_W-1:0] enq_ev_queue,
+    input  wire [            1:0] enq_ev_color,
+    input  wire [ `MTM_LEN_W-1:0] enq_ev_length,
+    output wire                   enq_ev_free,
 
-    input wire                   qman_ev_valid,
-    input wire [  `MTM_EV_W-1:0] qman_ev_kind,
-    input wire [`MTM_DROP_W-1:0] qman_ev_reason,
-    input wire [    QUEUE_W-1:0] qman_ev_queue,
-    input wire [            1:0] qman_ev_color,
-    input wire [ `MTM_LEN_W-1:0] qman_ev_length,
+    input  wire                   qman_ev_valid,
+    input  wire [  `MTM_EV_W-1:0] qman_ev_kind,
+    input  wire [`MTM_DROP_W-1:0] qman_ev_reason,
+    input  wire [    QUEUE_W-1:0] qman_ev_queue,
+    input  wire [            1:0] qman_ev_color,
+    input  wire [ `MTM_LEN_W-1:0] qman_ev_length,
+    output wire                   qman_ev_room,
 
-    input wire                   deq_ev_valid,
-    input wire [  `MTM_EV_W-1:0] deq_ev_kind,
-    input wire [`MTM_DROP_W-1:0] deq_ev_reason,
-    input wire [    QUEUE_W-1:0] deq_ev_queue,
-    input wire [            1:0] deq_ev_color,
-    input wire [ `MTM_LEN_W-1:0] deq_ev_length,
+    input  wire                   deq_ev_valid,
+    input  wire [  `MTM_EV_W-1:0] deq_ev_kind,
+    input  wire [`MTM_DROP_W-1:0] deq_ev_reason,
+    input  wire [    QUEUE_W-1:0] deq_ev_queue,
+    input  wire [            1:0] deq_ev_color,
+    input  wire [ `MTM_LEN_W-1:0] deq_ev_length,
+    output wire                   deq_ev_free,
 
     input  wire                    host_req_valid,
     output wire                    host_req_ready,
@@ -78,12 +83,18 @@ module mtm_stats #(
   localparam integer DEQ = 4;
   localparam integer INTAKE_DEPTH = 8;
   localparam integer ADMIT_DEPTH = 8;
-  localparam integer ENQ_DEPTH = 16;
+  localparam integer ENQ_DEPTH = ENQ_SLOTS;
   localparam integer QMAN_DEPTH = 16;
-  localparam integer DEQ_DEPTH = 16;
+  localparam integer DEQ_DEPTH = DEQ_SLOTS;
   localparam integer COUNT_W = 5;
 
-  // A snapshot starts only when every FIFO holds this many events or fewer
+  // enq presents a new enqueue command only at or below this level. Up to three commands
+  // inside qman and the one presented can still add their events.
+  localparam integer QMAN_ROOM_LEVEL = QMAN_DEPTH - 4;
+
+  // A snapshot starts only when the intake and admit FIFOs hold this many events or fewer,
+  // which keeps them within their depth while issue stops. The other sources wait for
+  // room, and a wait for them to drain could last as long as their traffic.
   localparam [COUNT_W-1:0] SNAP_START_LEVEL = 5'd1;
 
   // A buffer read takes an issue slot that no event wants, or any slot after this wait
@@ -134,7 +145,6 @@ module mtm_stats #(
   wire [SOURCES-1:0] fifo_valid;
   wire [SOURCES-1:0] fifo_ready;
   wire [SOURCES-1:0] fifo_full_n;
-  wire [SOURCES*COUNT_W-1:0] fifo_count;
   wire [NARROW_W-1:0] intake_head;
   wire [NARROW_W-1:0] admit_head;
   wire [NARROW_W-1:0] enq_head;
@@ -231,18 +241,26 @@ module mtm_stats #(
       .count(deq_count)
   );
 
-  assign fifo_count = {
-    {(COUNT_W - $clog2(DEQ_DEPTH + 1)) {1'b0}},
-    deq_count,
-    {(COUNT_W - $clog2(QMAN_DEPTH + 1)) {1'b0}},
-    qman_count,
-    {(COUNT_W - $clog2(ENQ_DEPTH + 1)) {1'b0}},
-    enq_count,
-    {(COUNT_W - $clog2(ADMIT_DEPTH + 1)) {1'b0}},
-    admit_count,
-    {(COUNT_W - $clog2(INTAKE_DEPTH + 1)) {1'b0}},
-    intake_count
-  };
+  // Return event slots to enq and deq, and tell enq whether qman's FIFO has room
+  reg enq_free_reg;
+  reg deq_free_reg;
+  reg qman_room_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      enq_free_reg  <= 1'b0;
+      deq_free_reg  <= 1'b0;
+      qman_room_reg <= 1'b0;
+    end else begin
+      enq_free_reg  <= fifo_ready[ENQ];
+      deq_free_reg  <= fifo_ready[DEQ];
+      qman_room_reg <= ({1'b0, qman_count} <= QMAN_ROOM_LEVEL[$clog2(QMAN_DEPTH+1):0]);
+    end
+  end
+
+  assign enq_ev_free  = enq_free_reg;
+  assign deq_ev_free  = deq_free_reg;
+  assign qman_ev_room = qman_room_reg;
 
   // Widen every head to a common op
   function [WIDE_W-1:0] widen(input [NARROW_W-1:0] head);
@@ -425,17 +443,13 @@ module mtm_stats #(
     end
   end
 
-  // Check that every FIFO is at or below the start level
-  reg fifos_low;
+  // Check the intake and admit FIFOs against the start level
+  localparam integer INTAKE_COUNT_W = $clog2(INTAKE_DEPTH + 1);
+  localparam integer ADMIT_COUNT_W = $clog2(ADMIT_DEPTH + 1);
 
-  always @(*) begin
-    fifos_low = 1'b1;
-    for (source = 0; source < SOURCES; source = source + 1) begin
-      if (fifo_count[source*COUNT_W+:COUNT_W] > SNAP_START_LEVEL) begin
-        fifos_low = 1'b0;
-      end
-    end
-  end
+  wire intake_low = (intake_count <= SNAP_START_LEVEL[INTAKE_COUNT_W-1:0]);
+  wire admit_low = (admit_count <= SNAP_START_LEVEL[ADMIT_COUNT_W-1:0]);
+  wire fifos_low = intake_low && admit_low;
 
   wire queue_busy;
   wire beam_busy;
