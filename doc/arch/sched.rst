@@ -427,7 +427,7 @@ fan-out, and the unit's inputs arrive 0.3 of the period late.
      - 2 for the scheduler queue RAM
 
 The unit laid out alone (``make pnr TOP=mtm_sched`` after that synthesis, at
-ddbd0af) meets both corners.
+cd0a116) meets both corners.
 
 .. list-table::
    :header-rows: 1
@@ -436,11 +436,11 @@ ddbd0af) meets both corners.
    * - Figure
      - Value
    * - Setup slack, slow corner
-     - +0.06 ns, from the ``qe_length_valid`` input to a current head register
+     - +0.08 ns, from the ``qe_queue`` input to ``u_store.extra_valid_reg``
    * - Hold slack, fast corner
-     - +0.17 ns
+     - +0.14 ns
    * - Nets not routed
-     - 0 of 103,287
+     - 0 of 103,528
    * - Router DRC errors
      - 0
 
