@@ -344,7 +344,17 @@ module mtm_sched_beam #(
   // Work out the beams that the PIR search passed over in the capture cycle, which keeps
   // the second pass over the tier off the grant. The current beam mask holds, because
   // no commit comes between a grant and its capture.
-  wire [NUM_BEAMS-1:0] grant_below = grant_first_reg - 1'b1;
+  wire [NUM_BEAMS-1:0] first_reach[0:BEAM_W];
+
+  assign first_reach[0] = grant_first_reg;
+
+  generate
+    for (level = 0; level < BEAM_W; level = level + 1) begin : g_first_reach
+      assign first_reach[level+1] = first_reach[level] | (first_reach[level] << (1 << level));
+    end
+  endgenerate
+
+  wire [NUM_BEAMS-1:0] grant_below = ~first_reach[BEAM_W];
   wire grant_wrapped = !(|(grant_first_reg & pir_from_reg));
   wire [NUM_BEAMS-1:0] grant_range = grant_wrapped ? pir_from_reg | grant_below :
                                                      pir_from_reg & grant_below;
