@@ -405,7 +405,7 @@ simulator's checkers need.
 Timing
 ------
 
-Synthesis of the unit alone (``make synth TOP=mtm_sched``, at cd0a116) at the slow
+Synthesis of the unit alone (``make synth TOP=mtm_sched``, at 4c9ed43) at the slow
 corner gives these figures. The ideal-wire slack uses an ideal clock and wires estimated by
 fan-out, and the unit's inputs arrive 0.3 of the period late.
 
@@ -416,11 +416,11 @@ fan-out, and the unit's inputs arrive 0.3 of the period late.
    * - Figure
      - Value
    * - Worst slack, ideal clock and fan-out wires
-     - -0.37 ns, from ``grant_first_reg`` through the passed-over range to
-       ``slot_skipped_reg``
+     - -0.85 ns, from the registered eligibility through the PIR search to
+       ``grant_beam_reg``
    * - Worst slack of the layout estimate
-     - +0.05 ns, from the ``sh_queue_ok`` input through the evaluation to
-       ``host_req_ready``
+     - +0.01 ns, from the evaluated beam through the evaluation to a beam's
+       ``dirty_reg``
    * - Flip-flops
      - 6,819
    * - Macros
@@ -444,11 +444,16 @@ cd0a116) meets both corners.
    * - Router DRC errors
      - 0
 
+The same run at 4c9ed43 misses setup at the slow corner by 0.13 ns (hold +0.11 ns,
+0 of 102,488 nets unrouted, no DRC error). Its worst path runs from the
+``host_req_valid`` input to ``u_store.host_rsp_code``, and the hold repair placed
+about 3.7 ns of delay cells on it to meet the 0.1 ns minimum input delay.
+
 The decision path that missed the clock before (the granted beam through the 32-beam
 multiplexers into the next evaluation) now ends in the capture registers. The PIR
 search reads the registered eligibility and tier bits and marks the first stop in
 log steps, and the range that it passed over is worked out in the capture cycle. The
-capture still misses the clock with unsized cells, and the sizing of the layout
+search still misses the clock with unsized cells, and the sizing of the layout
 estimate closes it.
 
 Checks
