@@ -311,6 +311,25 @@ def measure_green_tail(evaluation, words):
                 for color in seen], [policing.color_name(color) for color in colors])
 
 
+def measure_least(evaluation, words):
+    """A count of counters.txt that must reach a floor, so that a reset check had
+    something to act on"""
+    name, floor = words[1], int(words[2])
+    value = evaluation.logs.counters.get(name.upper())
+    passed = value is not None and value >= floor
+    return passed, "%s %s, at least %d" % (name, "missing" if value is None else value, floor)
+
+
+def measure_closes(evaluation, words):
+    """Copies that closed in the cycle after the copy before them, on another beam"""
+    floor = int(words[1])
+    lines = sorted(evaluation.logs.out, key=lambda line: line.last)
+    count = sum(1 for before, after in zip(lines, lines[1:])
+                if after.last == before.last + 1 and after.tdest != before.tdest)
+    return count >= floor, "%d copies closed a cycle after another beam's copy, at least %d" % (
+        count, floor)
+
+
 def compare_counters(evaluation, counters):
     differences = []
     for name, (low, high) in evaluation.expected_counters.items():
@@ -357,6 +376,10 @@ def run_checks(evaluation, differences):
                 value = evaluation.logs.counters.get(name.upper())
                 passed = value is not None and value <= limit
                 text = "%s %s, at most %d" % (name, "missing" if value is None else value, limit)
+            elif kind == "closes":
+                passed, text = measure_closes(evaluation, words)
+            elif kind == "least":
+                passed, text = measure_least(evaluation, words)
             elif kind == "wred":
                 passed, text = measure_wred(evaluation, words)
             elif kind == "ecn":

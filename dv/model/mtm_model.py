@@ -988,11 +988,20 @@ class Evaluation:
                 self.latency.append((event.start, int(words[1]), int(words[2])))
         self.read_latency_floor = min(entry[1] for entry in self.latency)
 
-        # Pair each FLUSH with the RESUME that ends it
+        # Pair each FLUSH with the RESUME that ends it. A reset clears the queue state, so
+        # a flush still open at a reset ends with it.
         self.flush_windows = collections.defaultdict(list)
         for queue, entries in self.flushes.items():
             opened = None
-            for event, op in entries:
+            for event, op in entries + [(None, None)]:
+                if opened is not None:
+                    reset = self._reset_after(opened.end)
+                    ends = event.start if event is not None else NEVER
+                    if reset is not None and reset[0] < ends:
+                        self.flush_windows[queue].append((opened.start, opened.end) + reset)
+                        opened = None
+                if event is None:
+                    break
                 if op == OPS["FLUSH"] and opened is None:
                     opened = event
                 elif op == OPS["RESUME"] and opened is not None:
@@ -1001,6 +1010,11 @@ class Evaluation:
                     opened = None
             if opened is not None:
                 self.flush_windows[queue].append((opened.start, opened.end, NEVER, NEVER))
+
+    def _reset_after(self, cycle):
+        """(start, end) of the first reset that starts after the cycle, or None"""
+        later = [(start, end) for start, end, _ in self.resets if start > cycle]
+        return min(later) if later else None
 
     def write_latency_at(self, cycle):
         value = DEFAULT_WRITE_LATENCY
@@ -1538,6 +1552,28 @@ class Evaluation:
             return "maybe"
         return None
 
+    def _flush_settled(self, life, flush, start):
+        """Whether a flush drop was settled before a soft reset written at start: True for
+        a copy removed by a flush whose queue then read 0 packets, False for a copy refused
+        at a flushed queue and surely decided, None otherwise"""
+        packet = life.packet
+        for flush_start, flush_end, resume_start, _ in self.flush_windows.get(packet.queue, []):
+            if flush_end >= start:
+                continue
+            if flush == "removed" and life.last_vis < flush_start:
+                for event in self.scenario.host:
+                    if event.kind != "ind" or not flush_end < event.start <= event.end < start:
+                        continue
+                    op, table, field, index, _ = parse_indirect(event.words)
+                    if op == OPS["READ"] and table == TABLES["QUEUE_STATE"] and \
+                            field == FIELDS["QUEUE_STATE"]["PACKETS"] and \
+                            index == packet.queue and len(event.words) > 7 and \
+                            int(event.words[7], 16) == 0:
+                        return True
+            elif flush_end < life.arrival and life.admit_high < min(resume_start, start):
+                return False
+        return None
+
     def _later_line(self, life):
         """First cycle of the next packet of the same queue that was sent"""
         best = NEVER
@@ -1603,10 +1639,15 @@ class Evaluation:
                 life.add(HELD, True, "held by XOFF at the end")
             if life.soft_reset is not None:
                 start, end = life.soft_reset
-                if (life.line is None or life.line.last >= start) and \
+                settled = self._flush_settled(life, flush, start)
+                if settled is not None:
+                    life.replace("DROP_FLUSH", settled, "flush settled before the soft reset")
+                elif (life.line is None or life.line.last >= start) and \
                         self._later_line(life) >= start:
+                    # A packet whose first beat came before the write is received in
+                    # full and may be linked before the queues are cleared
                     linked = []
-                    if life.first_vis <= start:
+                    if life.first_vis <= start or life.arrival < start:
                         linked.append(True)
                     if life.last_vis >= start:
                         linked.append(False)
