@@ -404,35 +404,55 @@ committed bytes, is served by weighted deficit round robin. An eligible beam in
 neither tier waits.
 
 In the PIR tier every beam has a weight ``W`` in bytes (``SCHED_BEAM.WEIGHT``), a
-deficit ``D`` and a turn flag, and the tier has a current beam ``P`` (beam 0 after
-reset). A decision looks at the beams of the PIR tier in the order ``P``, ``P+1``
-and so on up to ``P-1`` (beam numbers modulo 32). When that look chooses no beam, the
-beams whose started turn ended in it are looked at once more in the same order, as
-beams whose turn has not started. ``L`` is the length of the beam's candidate.
+deficit ``D`` and a turn flag, and the tier has a current beam ``P``, the beam that
+it chose last (beam 0 after reset). The beams take their turns in the ring order of
+their numbers, which never changes.
+
+A beam is on the beam ActiveList while it is backlogged, that is from the arrival
+that gives one of its queues a packet until the queue manager's answers show every
+one of its queues empty, flushed or quarantined. A pop that is not answered yet
+keeps its beam backlogged. A beam joins with ``D = 0`` and no turn, and leaving
+clears ``D`` and its turn flag.
+
+A decision of the PIR tier looks at each beam of the tier once, in the order ``P``,
+``P+1`` and so on up to ``P-1`` (beam numbers modulo 32), and stops at the first
+beam that it chooses. ``L`` is the length of the beam's candidate.
 
 * A beam whose turn has started is chosen if ``L <= D``. Otherwise its turn ends and
   it keeps ``D``.
 * A beam whose turn has not started gets ``W`` added to ``D`` and its turn starts.
   It is chosen if ``L <= D``. Otherwise its turn ends at once and it keeps ``D``.
-* The chosen beam becomes ``P`` and ``D`` falls by ``L``. The beams after it are
-  not looked at.
-* When no beam is chosen, the decision sends nothing. This happens only when no
-  beam's deficit plus weight covers its candidate's length.
+* The chosen beam becomes ``P`` and ``D`` falls by ``L``.
+* When no beam is chosen and ``P`` had a started turn that ended in this look, ``P``
+  is looked at once more as a beam whose turn has not started. A ``P`` whose turn had
+  not started before the look gets no second look.
+* When still no beam is chosen, the decision sends nothing and keeps the turns and
+  deficits that it changed, and ``P`` stays. This happens only when no beam's
+  deficit plus weight covers its candidate's length.
 
-While the current beam's turn has started, the beam is backlogged and it is not in
-the PIR tier, it stays the current beam for up to 6 cycles, which covers the
-scheduler's own short waits (the answer to an earlier pop, a change of the queue it
-sends from). The decisions in that time go to the beams after it in the order above,
-and each of them takes at most one turn until the current beam has moved on. The
-exact order of the packets is then free.
+A backlogged beam that is not in the PIR tier at a decision (held by ``xoff``, by a
+bucket, by the 9,216-byte rule or by a candidate that is not known yet) is not looked
+at, keeps ``D`` and its turn flag, and keeps its place in the ring. When it is ``P``,
+the decision goes on to the beams after it, and the beam finishes its started turn
+with the ``D`` that it kept when the ring comes back to it. Decisions of the CIR tier
+leave ``P``, ``D`` and the turn flags alone.
 
-Packets chosen in the CIR tier leave ``D`` and the turn flags alone. A beam that has
-no packet in any queue that may be chosen (every queue empty, flushed or
-quarantined) has ``D = 0`` and no turn. A beam that is backlogged but not in the
-PIR tier (held by ``xoff``, its buckets or the 9,216-byte rule) keeps ``D`` and its
-turn flag and is simply not looked at. ``D`` stays below ``W + 9,216`` and never
-goes negative, and every queue deficit stays below its quantum plus 9,216 bytes.
-``SCHED_BEAM.DEFICIT`` reads ``D`` as the last decision left it.
+The candidate of a backlogged beam is known at every decision while the queue
+manager answers each pop on ``qe_*`` no later than the 8th cycle after the decision
+that chose it. The PIR tier then serves the backlogged beams that nothing else holds
+in exactly the order of the rules above, which you can replay from the decisions
+alone.
+
+.. note::
+
+   The beam level of this release does not follow these rules exactly yet. It keeps
+   the current beam for up to 6 cycles while the beam waits for a pop answer or a
+   shaper bit, and it can pass over a beam whose bits fell after its own decision.
+   The known-issues list of the README gives the measured shares.
+
+``D`` stays below ``W + 9,216`` and never goes negative, and every queue deficit stays
+below its quantum plus 9,216 bytes. ``SCHED_BEAM.DEFICIT`` reads ``D`` as the last
+decision left it.
 
 The block makes at most one decision per 6 cycles. ``xoff`` is registered once at
 the input, and no packet of a beam is chosen from the second cycle after its
