@@ -281,6 +281,8 @@ module mtm_sched #(
       .hold                (retune_hold),
       .pop_in_ready        (pop_in_ready),
       .outstanding_in_ready(outstanding_in_ready),
+      .quarantine_fire     (qq_valid),
+      .quarantine_queue    (qq_queue),
       .weight_we           (weight_we),
       .weight_beam         (weight_beam),
       .weight              (weight),

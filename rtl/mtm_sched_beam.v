@@ -54,6 +54,8 @@ module mtm_sched_beam #(
     input wire                   hold,
     input wire                   pop_in_ready,
     input wire                   outstanding_in_ready,
+    input wire                   quarantine_fire,
+    input wire [    QUEUE_W-1:0] quarantine_queue,
 
     input wire                 weight_we,
     input wire [   BEAM_W-1:0] weight_beam,
@@ -437,9 +439,25 @@ module mtm_sched_beam #(
   assign commit_count = slot_count_reg + {1'b0, patch_valid_reg};
   assign commit_pending = slot_pending_reg - {1'b0, patch_valid_reg && patch_answer_reg};
   assign commit_deficit = slot_deficit_reg;
+  // Refuse the queue quarantined in the cycle before, because its blocked bit reaches the
+  // registered eligibility only a cycle later
+  reg               quarantine_last_reg;
+  reg [QUEUE_W-1:0] quarantine_last_queue_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      quarantine_last_reg <= 1'b0;
+    end else begin
+      quarantine_last_reg <= quarantine_fire;
+    end
+    quarantine_last_queue_reg <= quarantine_queue;
+  end
+
+  wire slot_quarantined = quarantine_last_reg && quarantine_last_queue_reg == commit_queue;
+
   assign commit_fire = slot_valid_reg && slot_pop_reg && eligible_reg[slot_beam_reg] &&
-                       !xoff_reg[slot_beam_reg] && !slot_touched && pop_in_ready &&
-                       outstanding_in_ready;
+                       !xoff_reg[slot_beam_reg] && !slot_touched && !slot_quarantined &&
+                       pop_in_ready && outstanding_in_ready;
   assign commit_drr = {1'b0, slot_class_reg} >= FIRST_DRR_CLASS;
 
   wire commit_turn_end = commit_count == 2'd2 &&
