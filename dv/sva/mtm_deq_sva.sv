@@ -220,9 +220,12 @@ module mtm_deq_sva #(
   event_slot_held :
   assert property (event_take |-> event_free_reg != 0);
 
+  // Compare with the cycle before, because idle is registered and stays high for one
+  // cycle after dp_stop falls
   idle_means_quiet :
-  assert property (idle |-> dp_stop && !m_axi_arvalid && !m_axis_tvalid && !rr_req_valid &&
-      !nb_req_valid);
+  assert property (idle |-> $past(
+      dp_stop && !m_axi_arvalid && !m_axis_tvalid && !rr_req_valid && !nb_req_valid
+  ));
 
   // Compare the record length with the popped length, in request order
   integer length_queue[$];
