@@ -152,7 +152,8 @@ synth:
 	  --sdc $(SYNTH_SDC) --out $(SYNTH_DIR) --flop-target $(FLOP_TARGET) \
 	  $(addprefix --param ,$(SYNTH_PARAMS)) \
 	  $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --macro-lib ,$(MACRO_LIBS)) \
-	  $(addprefix --lef ,$(SYNTH_LEFS)) $(addprefix --dont-use ,$(DONT_USE_CELLS))
+	  $(addprefix --lef ,$(SYNTH_LEFS)) $(addprefix --dont-use ,$(DONT_USE_CELLS)) \
+	  $(if $(SYNTH_THREADS),--threads $(SYNTH_THREADS))
 
 # Murphi models, each with a time limit
 model: | $(BUILD)/model
@@ -199,12 +200,16 @@ pnr:
 	@$(PNR) --top $(TOP) --netlist $(SYNTH_DIR)/$(TOP).v --sdc $(PNR_SDC) \
 	  --config $(PNR_CONFIG) --out $(PNR_DIR)
 
-# Equivalence of the synthesized netlist with the RTL (outside CI)
+# Equivalence of the synthesized netlist with the RTL (outside CI). A check
+# still open after EQUIV_BUDGET seconds of wall clock fails.
+EQUIV_BUDGET ?= 1800
+
 equiv:
 	@test -f $(SYNTH_DIR)/$(TOP).v || { echo "equiv: run make synth TOP=$(TOP) first"; exit 1; }
 	@echo "=== equiv: $(TOP)"
 	@$(EQUIV) --top $(TOP) --filelist $(SYNTH_LIST) --exclude $(MACRO_MODELS) \
 	  --synth-dir $(SYNTH_DIR) --out $(SYNTH_DIR)/equiv $(addprefix --param ,$(SYNTH_PARAMS)) \
+	  --budget $(EQUIV_BUDGET) $(if $(EQUIV_THREADS),--threads $(EQUIV_THREADS)) \
 	  $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --macro-lib ,$(MACRO_LIBS))
 
 # Unit by unit, because the checker does not finish the whole top in reasonable time
@@ -235,6 +240,7 @@ equiv-routed:
 	@cp $(ROUTED_NETLIST) $(ROUTED_DIR)/$(TOP).v && cp -r $(SYNTH_DIR)/stages $(ROUTED_DIR)/
 	@$(EQUIV) --top $(TOP) --filelist $(SYNTH_LIST) --exclude $(MACRO_MODELS) \
 	  --synth-dir $(ROUTED_DIR) --out $(ROUTED_DIR)/equiv --reset rst_n=0 $(addprefix --param ,$(SYNTH_PARAMS)) \
+	  --budget $(EQUIV_BUDGET) $(if $(EQUIV_THREADS),--threads $(EQUIV_THREADS)) \
 	  $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --macro-lib ,$(MACRO_LIBS))
 
 # Top-level test on the synthesized netlist from unknown state (outside CI)
