@@ -44,7 +44,7 @@ MODEL_CFLAGS := -O2 -mcx16
 
 help:
 	@echo "CI targets:    lint elab test mutants formal coverage"
-	@echo "Other targets: synth model pnr equiv equiv-units equiv-routed gatesim clean"
+	@echo "Other targets: synth model pnr equiv equiv-units equiv-routed signoff-units gatesim clean"
 	@echo "               longrun (the long runs of dv/tests_long.list)"
 	@echo "Settings:      TESTS='<name> ...' runs those tests, JOBS=<n>"
 	@echo "               PROOFS='<name> ...' runs those proofs of dv/formal"
@@ -242,6 +242,38 @@ equiv-routed:
 	  --synth-dir $(ROUTED_DIR) --out $(ROUTED_DIR)/equiv --reset rst_n=0 $(addprefix --param ,$(SYNTH_PARAMS)) \
 	  --budget $(EQUIV_BUDGET) $(if $(EQUIV_THREADS),--threads $(EQUIV_THREADS)) \
 	  $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --macro-lib ,$(MACRO_LIBS))
+
+# Unit by unit sign-off: synthesis, layout and routed equivalence of every unit of
+# the top, each alone from the one config and SDC. Each unit logs to
+# build/signoff/<unit>.log and the routed figures are gathered in
+# build/signoff/summary.txt.
+SIGNOFF_UNITS ?= mtm_intake mtm_admit mtm_alloc mtm_enq mtm_qman mtm_sched mtm_shape \
+	mtm_deq mtm_stats mtm_integ mtm_ctrl
+
+.PHONY: signoff-units
+signoff-units:
+	@mkdir -p $(BUILD)/signoff; \
+	summary=$(BUILD)/signoff/summary.txt; : > $$summary; \
+	status=0; \
+	for unit in $(SIGNOFF_UNITS); do \
+	  log=$(BUILD)/signoff/$$unit.log; \
+	  start=$$(date +%s); \
+	  echo "signoff-units: $$unit started, log $$log"; \
+	  result=PASS; \
+	  $(MAKE) synth TOP=$$unit > $$log 2>&1 || result="FAIL (synth)"; \
+	  if [ "$$result" = PASS ]; then $(MAKE) pnr TOP=$$unit >> $$log 2>&1 || result="FAIL (pnr)"; fi; \
+	  routed=$(BUILD)/pnr/$$unit/results/ihp-sg13g2/$$unit/base/6_final.v; \
+	  if [ "$$result" != "FAIL (synth)" ] && [ $$routed -nt $(BUILD)/synth/$$unit/$$unit.v ]; then \
+	    $(MAKE) equiv-routed TOP=$$unit >> $$log 2>&1 || result="$$result FAIL (equiv-routed)"; \
+	  fi; \
+	  [ "$$result" = PASS ] || status=1; \
+	  { echo "$$unit: $$result after $$(( $$(date +%s) - start )) s"; \
+	    grep -E '^(cells|flip-flops|setup worst (slack|start|end)|hold worst slack|nets not routed|router DRC errors) ' \
+	      $(BUILD)/pnr/$$unit/report.txt 2>/dev/null | sed 's/^/  /'; \
+	    grep -E '^eqcheck: (PASS|FAIL)' $$log | sed 's/^/  /'; } | tee -a $$summary; \
+	done; \
+	echo "signoff-units: summary in $$summary"; \
+	exit $$status
 
 # Top-level test on the synthesized netlist from unknown state (outside CI)
 GATE_CASE  ?= drr_example
