@@ -290,4 +290,4 @@ $(BUILD)/lint $(BUILD)/model:
 	@mkdir -p $@
 
 clean:
-	rm -rf $(addprefix $(BUILD)/,lint elab test coverage synth model formal mutants pnr equiv venv)
+	rm -rf $(addprefix $(BUILD)/,lint elab test coverage synth model formal mutants pnr equiv routed signoff gatesim venv)

@@ -1036,7 +1036,13 @@ Cover points
 ``make coverage`` builds every passing test of ``dv/tests.list`` under Verilator with
 line, branch and cover-point coverage, runs them, merges the data and fails unless
 90% of the RTL's lines and branches are hit, every cover point is hit and every test
-passes. Lines are counted once however many instances a module has. Tests left out
+passes. Tests that share sources, top and parameters share one build, so the
+top-level testbench is compiled once for all its tests. That build is started first
+on all ``JOBS`` slots, because it is the longest step of the run, and each build's
+tests start as soon as it is ready, while the other builds take the free slots.
+Each build line gives its time. The models are compiled at ``-O1`` instead of
+Verilator's ``-Os``, which took several times as long on the coverage builds of
+the top-level and scheduler testbenches. ``COVERAGE_OPT_FAST`` overrides it. Lines are counted once however many instances a module has. Tests left out
 of the run are listed in ``dv/coverage/skip.txt`` and excluded lines in
 ``dv/coverage/exclusions.txt``, each with its reason; the only exclusions are the
 constant functions that size the macro tiling and the SECDED masks, which run at
@@ -1366,6 +1372,6 @@ control output and the reference model accepts the scenario's result.
 example of the reference documents). At 1f2f7ff it passed in about 11 seconds,
 58,461 cycles after reset, with every control output known from the first
 cycle after reset.
-At ff55c30, with the shaper and the beam level of the scheduler, and at 46906dd it
-passed again, 58,490 cycles after reset, with every control output known from the
-first cycle.
+At ff55c30, with the shaper and the beam level of the scheduler, at 46906dd and at
+b0488d9 it passed again, 58,490 cycles after reset, with every control output known
+from the first cycle.

@@ -8,16 +8,21 @@ import re
 import shutil
 import subprocess
 import sys
-import threading
 import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 REPO = os.path.dirname(os.path.dirname(HERE))
 sys.path.insert(0, os.path.join(REPO, "dv"))
+sys.path.insert(0, os.path.join(REPO, "dv", "lint"))
+import filelist  # noqa: E402
 import run_tests  # noqa: E402
 
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 VERILATOR_COVERAGE = os.environ.get("VERILATOR_COVERAGE", "verilator_coverage")
+# Compile the models at -O1 rather than Verilator's -Os. With coverage counters in
+# every branch, -Os took several times as long on the top-level and scheduler
+# testbenches, far more than the runs gain from it.
+OPT_FAST = os.environ.get("COVERAGE_OPT_FAST", "-O1")
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 FIELD = re.compile(r"\x01([a-z]+)\x02([^\x01]*)")
 
@@ -63,10 +68,11 @@ def excluded(exclusions, source, line):
     return None
 
 
-def verilator_command(test, folder):
+def verilator_command(test, folder, width):
     command = [VERILATOR, "--binary", "--timing", "--assert", "--coverage-line",
                "--coverage-user", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "--x-assign", "unique", "--x-initial", "unique", "-j", "2",
+               "--x-assign", "unique", "--x-initial", "unique", "-j", str(width),
+               "-MAKEFLAGS", "OPT_FAST=" + OPT_FAST,
                "--top-module", test.top, "--Mdir", folder, "-o", "sim"]
     for source in test.sources:
         command += ["-f", source] if source.endswith(".f") else [source]
@@ -77,13 +83,59 @@ def verilator_command(test, folder):
     return command
 
 
-def build(tests, folder):
+def build(tests, folder, width):
     os.makedirs(folder, exist_ok=True)
     log = os.path.join(folder, "build.log")
+    start = time.monotonic()
     with open(log, "w") as handle:
-        status = subprocess.call(verilator_command(tests[0], folder), cwd=REPO,
+        status = subprocess.call(verilator_command(tests[0], folder, width), cwd=REPO,
                                  stdout=handle, stderr=subprocess.STDOUT)
-    return status == 0, log
+    return status == 0, log, time.monotonic() - start
+
+
+def source_size(test):
+    """Bytes of the sources of a build, which rank the builds by their compile time"""
+    size = 0
+    for source in test.sources:
+        if source.endswith(".f"):
+            sources, _, _ = filelist.expand(source, REPO)
+        else:
+            sources = [source]
+        for path in sources:
+            path = os.path.join(REPO, path)
+            if os.path.isfile(path):
+                size += os.path.getsize(path)
+    return size
+
+
+class Scheduler:
+    """Runs tasks on a fixed number of job slots, the waiting task of highest rank first"""
+
+    def __init__(self, slots):
+        self.slots = slots
+        self.free = slots
+        self.waiting = []
+        self.running = {}
+        self.pool = concurrent.futures.ThreadPoolExecutor(slots)
+
+    def add(self, rank, width, kind, function, *arguments):
+        self.waiting.append((rank, min(width, self.slots), kind, function, arguments))
+        self.waiting.sort(key=lambda task: task[0], reverse=True)
+
+    def finished(self):
+        """Start what fits, then wait for one task and return (kind, result)"""
+        while self.waiting and self.waiting[0][1] <= self.free:
+            rank, width, kind, function, arguments = self.waiting.pop(0)
+            self.free -= width
+            self.running[self.pool.submit(function, *arguments)] = (width, kind)
+        if not self.running:
+            return None
+        done, _ = concurrent.futures.wait(self.running,
+                                          return_when=concurrent.futures.FIRST_COMPLETED)
+        future = done.pop()
+        width, kind = self.running.pop(future)
+        self.free += width
+        return kind, future.result()
 
 
 def run(test, binary):
@@ -221,43 +273,57 @@ def main():
     for test in tests:
         test.folder = os.path.join(out, "run", test.name)
 
-    # Build every distinct testbench once
+    # Build every distinct testbench once, largest sources first. The largest takes
+    # every slot because its compile is the longest step of the run, and the next
+    # takes two. The rest compile into one file each and take one slot. Builds go
+    # ahead of tests, and the tests of a build start as soon as it is ready.
     builds = {}
     for test in tests:
         builds.setdefault(test.build_key(), []).append(test)
-    print("coverage: %d tests in %d builds" % (len(tests), len(builds)), flush=True)
+    sizes = {key: source_size(members[0]) for key, members in builds.items()}
+    order = sorted(builds, key=lambda key: (sizes[key], len(builds[key])), reverse=True)
+    print("coverage: %d tests in %d builds, %d jobs" % (len(tests), len(builds), args.jobs),
+          flush=True)
     start = time.monotonic()
-    folders = {key: os.path.join(out, "build", "%02d_%s" % (index, members[0].top))
-               for index, (key, members) in enumerate(builds.items())}
+    folders = {key: os.path.join(out, "build", "%02d_%s" % (index, builds[key][0].top))
+               for index, key in enumerate(order)}
+    scheduler = Scheduler(max(1, args.jobs))
+    for index, key in enumerate(order):
+        width = args.jobs if index == 0 else 2 if index == 1 else 1
+        scheduler.add((1, sizes[key]), width, "build", lambda key, width: (
+            key, build(builds[key], folders[key], width)), key, width)
     failed = []
-    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // 2)) as pool:
-        results = {key: pool.submit(build, members, folders[key])
-                   for key, members in builds.items()}
-        runnable = []
-        for key, members in builds.items():
-            ok, log = results[key].result()
-            print("coverage: build %s of %s: %s" % (os.path.basename(folders[key]),
-                  ", ".join(test.name for test in members), "ok" if ok else "FAILED, " + log),
-                  flush=True)
-            if ok:
-                runnable += [(test, os.path.join(folders[key], "sim")) for test in members]
-            else:
+    runnable = []
+    while True:
+        result = scheduler.finished()
+        if result is None:
+            break
+        kind, value = result
+        if kind == "build":
+            key, (ok, log, seconds) = value
+            members = builds[key]
+            names = ", ".join(test.name for test in members[:3])
+            if len(members) > 3:
+                names += " and %d more" % (len(members) - 3)
+            print("coverage: build %s of %s: %s (%.0f s)" % (
+                os.path.basename(folders[key]), names, "ok" if ok else "FAILED, " + log,
+                seconds), flush=True)
+            if not ok:
                 failed += members
-
-    # Run the tests
-    lock = threading.Lock()
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(run, test, binary) for test, binary in runnable]
-        for future in concurrent.futures.as_completed(futures):
-            test = future.result()
-            with lock:
-                print("coverage: %-5s %s (%.1f s)%s" % (test.outcome, test.name, test.seconds,
-                      ": " + test.detail if test.detail else ""), flush=True)
-            if test.outcome != "PASS":
-                failed.append(test)
+                continue
+            binary = os.path.join(folders[key], "sim")
+            for test in members:
+                runnable.append(test)
+                scheduler.add((0, -len(runnable)), 1, "run", run, test, binary)
+            continue
+        test = value
+        print("coverage: %-5s %s (%.1f s)%s" % (test.outcome, test.name, test.seconds,
+              ": " + test.detail if test.detail else ""), flush=True)
+        if test.outcome != "PASS":
+            failed.append(test)
 
     # Merge and count
-    data = [os.path.join(test.folder, "coverage.dat") for test, _ in runnable
+    data = [os.path.join(test.folder, "coverage.dat") for test in runnable
             if test.outcome == "PASS"]
     merged_path = os.path.join(out, "merged.dat")
     if not data:
