@@ -21,9 +21,13 @@ export MTM_TIME_RESET = 1
 export CORNERS           = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 
-export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY    ?= 0.65
-export USE_FILL          = 1
+# Repair setup 0.2 ns past zero and place densely. With the flow's defaults the
+# scheduler kept 0.45 ns of negative slack on long wires between its queue store
+# and beam level.
+export SETUP_SLACK_MARGIN ?= 0.2
+export CORE_UTILIZATION   ?= 40
+export PLACE_DENSITY      ?= 0.75
+export USE_FILL            = 1
 
 # Fill cells alone, because the decap cells break rule M1.b
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
