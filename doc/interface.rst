@@ -1,5 +1,5 @@
 Malaga-TM interface specification
-==========================
+=================================
 Malaga-TM takes IP packets on a 128-bit AXI4-Stream slave, stores them in 256-byte
 buffers in external DRAM through an AXI4 master, queues them in 256 class queues
 and sends them on a 128-bit AXI4-Stream master to 32 beams. You configure it and
@@ -404,35 +404,55 @@ committed bytes, is served by weighted deficit round robin. An eligible beam in
 neither tier waits.
 
 In the PIR tier every beam has a weight ``W`` in bytes (``SCHED_BEAM.WEIGHT``), a
-deficit ``D`` and a turn flag, and the tier has a current beam ``P`` (beam 0 after
-reset). A decision looks at the beams of the PIR tier in the order ``P``, ``P+1``
-and so on up to ``P-1`` (beam numbers modulo 32). When that look chooses no beam, the
-beams whose started turn ended in it are looked at once more in the same order, as
-beams whose turn has not started. ``L`` is the length of the beam's candidate.
+deficit ``D`` and a turn flag, and the tier has a current beam ``P``, the beam that
+it chose last (beam 0 after reset). The beams take their turns in the ring order of
+their numbers, which never changes.
+
+A beam is on the beam ActiveList while it is backlogged, that is from the arrival
+that gives one of its queues a packet until the queue manager's answers show every
+one of its queues empty, flushed or quarantined. A pop that is not answered yet
+keeps its beam backlogged. A beam joins with ``D = 0`` and no turn, and leaving
+clears ``D`` and its turn flag.
+
+A decision of the PIR tier looks at each beam of the tier once, in the order ``P``,
+``P+1`` and so on up to ``P-1`` (beam numbers modulo 32), and stops at the first
+beam that it chooses. ``L`` is the length of the beam's candidate.
 
 * A beam whose turn has started is chosen if ``L <= D``. Otherwise its turn ends and
   it keeps ``D``.
 * A beam whose turn has not started gets ``W`` added to ``D`` and its turn starts.
   It is chosen if ``L <= D``. Otherwise its turn ends at once and it keeps ``D``.
-* The chosen beam becomes ``P`` and ``D`` falls by ``L``. The beams after it are
-  not looked at.
-* When no beam is chosen, the decision sends nothing. This happens only when no
-  beam's deficit plus weight covers its candidate's length.
+* The chosen beam becomes ``P`` and ``D`` falls by ``L``.
+* When no beam is chosen and ``P`` had a started turn that ended in this look, ``P``
+  is looked at once more as a beam whose turn has not started. A ``P`` whose turn had
+  not started before the look gets no second look.
+* When still no beam is chosen, the decision sends nothing and keeps the turns and
+  deficits that it changed, and ``P`` stays. This happens only when no beam's
+  deficit plus weight covers its candidate's length.
 
-While the current beam's turn has started, the beam is backlogged and it is not in
-the PIR tier, it stays the current beam for up to 6 cycles, which covers the
-scheduler's own short waits (the answer to an earlier pop, a change of the queue it
-sends from). The decisions in that time go to the beams after it in the order above,
-and each of them takes at most one turn until the current beam has moved on. The
-exact order of the packets is then free.
+A backlogged beam that is not in the PIR tier at a decision (held by ``xoff``, by a
+bucket, by the 9,216-byte rule or by a candidate that is not known yet) is not looked
+at, keeps ``D`` and its turn flag, and keeps its place in the ring. When it is ``P``,
+the decision goes on to the beams after it, and the beam finishes its started turn
+with the ``D`` that it kept when the ring comes back to it. Decisions of the CIR tier
+leave ``P``, ``D`` and the turn flags alone.
 
-Packets chosen in the CIR tier leave ``D`` and the turn flags alone. A beam that has
-no packet in any queue that may be chosen (every queue empty, flushed or
-quarantined) has ``D = 0`` and no turn. A beam that is backlogged but not in the
-PIR tier (held by ``xoff``, its buckets or the 9,216-byte rule) keeps ``D`` and its
-turn flag and is simply not looked at. ``D`` stays below ``W + 9,216`` and never
-goes negative, and every queue deficit stays below its quantum plus 9,216 bytes.
-``SCHED_BEAM.DEFICIT`` reads ``D`` as the last decision left it.
+The candidate of a backlogged beam is known at every decision while the queue
+manager answers each pop on ``qe_*`` no later than the 8th cycle after the decision
+that chose it. The PIR tier then serves the backlogged beams that nothing else holds
+in exactly the order of the rules above, which you can replay from the decisions
+alone.
+
+.. note::
+
+   The beam level of this release does not follow these rules exactly yet. It keeps
+   the current beam for up to 6 cycles while the beam waits for a pop answer or a
+   shaper bit, and it can pass over a beam whose bits fell after its own decision.
+   The known-issues list of the README gives the measured shares.
+
+``D`` stays below ``W + 9,216`` and never goes negative, and every queue deficit stays
+below its quantum plus 9,216 bytes. ``SCHED_BEAM.DEFICIT`` reads ``D`` as the last
+decision left it.
 
 The block makes at most one decision per 6 cycles. ``xoff`` is registered once at
 the input, and no packet of a beam is chosen from the second cycle after its
@@ -562,9 +582,11 @@ Uncorrectable words
 ~~~~~~~~~~~~~~~~~~~
 
 An uncorrectable word counts in ``SCRUB_UNCORRECTABLE``, writes an error log entry
-of kind 1 and raises ``ECC_DOUBLE``, once per word: the block remembers the last four
-uncorrectable words it reported and does not report them again until a soft reset.
-What else happens depends on where the word is met.
+of kind 1 and raises ``ECC_DOUBLE``. The block remembers the last four uncorrectable
+words it reported and does not report them again until a soft reset, so a word is
+reported once while at most four distinct uncorrectable words stay in the RAMs. With
+five or more, each scrub pass can report them again. The words met in one cycle are
+checked against the four remembered before that cycle and against each other. What else happens depends on where the word is met.
 
 .. list-table::
    :header-rows: 1
@@ -583,20 +605,89 @@ What else happens depends on where the word is met.
        queue of the copy is quarantined.
    * - The walk to a chain's tail when a record is freed
      - The walk stops and the rest of the chain is left in place (DR-6).
-   * - A free list
-     - Fatal: ``STATUS.FATAL`` is set, ``FATAL`` is raised, an error log entry of
-       kind 2 (word index 0) is written, and no packet starts on ``s_axis`` until a
-       soft reset or ``rst_n`` threads the free lists again.
+   * - A free list, when it takes its head
+     - Fatal, as described under Free lists and FATAL
    * - The scrub
      - Logged and counted only. The queue is quarantined when the datapath meets
        the word.
 
 A quarantined queue is never chosen by the scheduler again, every later arrival to it
-is dropped with reason error, and ``QUEUE_STATE.FLAGS`` bit 1 shows it. The flag is
-set a few cycles after the word is met, and copies of the queue that the scheduler
+is dropped with reason error, and ``QUEUE_STATE.FLAGS`` bit 1 shows it. Every word
+met by the reader or by a decrement quarantines its queue, however many queues meet
+uncorrectable words at once and in whatever cycles. Requests for one queue are
+merged. The queue manager takes a quarantine in an issue slot that no pop, enqueue or
+host command wants, which takes up to 4 cycles for each queue still waiting for its
+flag while those leave slots free. Under full traffic, and while the copies of a
+multicast packet are enqueued, the flag can wait longer (about 100 cycles behind
+the 32 copies of one packet). Copies of the queue that the scheduler
 chose before then are sent as usual, like copies chosen before a flush. Its copies and
 their buffers stay where they are until a soft reset, and no decrement frees a
 poisoned record or its chain. ``QUARANTINE`` is raised when a queue is quarantined.
+
+Free lists and FATAL
+~~~~~~~~~~~~~~~~~~~~
+
+The free buffers, records and entries are each kept on a list threaded through the
+words of their own RAM (link, record and entry). When a list takes its head, it reads
+the head's word to learn the next index. A single-bit error in that word is corrected.
+An uncorrectable word leaves the list without a next index, which is fatal. The
+block then:
+
+* sets ``STATUS.FATAL``, raises ``FATAL`` and writes an error log entry of kind 2
+  whose RAM names the list (word index 0),
+* gives up the indexes that the list still held. They count as neither free nor
+  held, so ``FREE_BUFFERS`` falls by them for the buffer list, and the next leak
+  audit reports a mismatch,
+* takes indexes returned after that into a new list and hands them out as before.
+
+The port outcomes are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Port
+     - After ``STATUS.FATAL`` is set
+   * - ``s_axis``
+     - No packet starts. ``s_axis_tready`` is low on every first beat until a soft
+       reset or ``rst_n``. A packet whose first beat was taken is taken to its end
+       and then handled as usual.
+   * - ``m_axis``
+     - Copies already queued are scheduled and sent as usual.
+   * - Memory master
+     - Every transaction of the packets above runs and completes as usual.
+   * - AXI4-Lite
+     - Every register and table can be read and written as usual.
+
+A soft reset always recovers the block. It threads every list again and clears
+``STATUS.FATAL``, and a later fatal word raises ``FATAL`` again. A packet taken before
+``FATAL`` can need more indexes than are returned after it. It waits for them, and a
+pending soft reset ends the wait:
+
+* A packet that waits 16 cycles for a buffer while the soft reset is pending is
+  abandoned. The rest of its beats are taken and discarded, its buffers are returned,
+  and it is counted once per copy as a drop with reason error, as after a length
+  mismatch.
+* A packet whose writes have all been answered and that waits 16 cycles for a record
+  while the soft reset is pending is abandoned in the same way.
+* When an enqueue command waits 256 cycles for a queue entry while the soft reset is
+  pending, its packet and the packets behind it are lost in step 4 without being
+  counted, like queued packets.
+
+Every AXI4 write that was issued for these packets completes and its response is
+accepted before step 4. The scrub reports an uncorrectable word of a free list like any
+other word (kind 1), and the list finds it only when the word reaches its head.
+
+To break the buffer list in a test, write ``ECC_INJECT`` with RAM 0, bit 4 and bit
+8 set while the block is idle, and then write ``CTRL.SOFT_RESET``. The threading of
+the list counts as a datapath write, and its first word is ``link[0]``, the head of
+the new list. The list takes the head before ``STATUS.INIT_DONE`` is set, so
+``STATUS.FATAL`` is set no later than ``STATUS.INIT_DONE`` and no packet is taken.
+``FREE_BUFFERS`` then reads 1, the head that the list had already handed on. The
+error log holds the entry of kind 2 for RAM 0, then the audit mismatch (the block was
+quiet through the initialization, so the audit runs as soon as it ends), and then an
+entry of kind 1 for word 0 of RAM 0 once the scrub has read it. A second soft reset
+brings the block back with every buffer free.
 
 Error log
 ~~~~~~~~~
@@ -604,15 +695,20 @@ Error log
 The error log is a FIFO of 16 entries in the ``ERRLOG_DATA`` format: RAM (0 link,
 1 record, 2 entry, 3 audit), kind (0 corrected, 1 uncorrectable, 2 fatal, 3 audit
 mismatch) and word index (0 for fatal and audit entries). ``ERRLOG`` is raised for
-every entry written. An entry that finds the log full is lost, sets the overflow
-flag and raises ``ERRLOG_OVERFLOW``. When two sources write in one cycle, they are
-logged one after the other, the scrub's entries last.
+every entry written. Every event gets its own entry, apart from the repeats of an
+uncorrectable word described above, and an entry is lost only when it finds the log
+full. It then sets the overflow flag and raises
+``ERRLOG_OVERFLOW``. Events of one cycle are logged in this order: fatal, audit,
+reader, queue manager, decrement, walk, then the scrub of the link, record and entry
+RAMs. When the log has room for only some of them, the first ones are kept.
 
 Error injection
 ~~~~~~~~~~~~~~~
 
 Write ``ECC_INJECT`` with bit 8 set to arm it. The next datapath write to the RAM that
-bits 1:0 name stores its word with data bit 0 inverted, and bit 1 as well when bit 4
+bits 1:0 name (a write of a packet's chain, a record, an entry or a free list, and
+the writes that thread a free list after a reset) stores its word with data bit 0
+inverted, and bit 1 as well when bit 4
 is set, and bit 8 then clears. The check bits are those of the true word, so a later
 read finds a single-bit or an uncorrectable error. Scrub write-backs never take the
 injection. A write to ``ECC_INJECT`` while it is armed replaces the setting.
@@ -676,15 +772,10 @@ refill in every cycle.
   closed. The link's committed bytes are the sum over all beams.
 
 A beam's charges reach its buckets in the order of the closes, and a queue's charges
-in the order of the decisions. The shaper applies one beam charge every 2 cycles and
-holds eight waiting. A close of the same beam as the newest waiting charge adds to
-that charge, so a run of closes of one beam takes one place. Runs of closes that
-sent bytes, counting a run of one beam once, must number at most W/2 + 8 in every
-window of W cycles, which every copy of two beats or more meets. From a commit
-until the banks are synchronized, a charge that is the first touch of its bucket
-takes twice as long, and the limit is W/4 + 8, which copies of four beats (49
-bytes) or more meet. A charge is applied to the bucket refilled to the cycle
-in which the shaper applies it, a few cycles after the close or decision.
+in the order of the decisions. A charge is applied to the bucket refilled to the
+cycle in which the shaper applies it, a few cycles after the close or decision. No
+charge is ever lost, whatever the rate of closes, because the output starts a copy
+only when one of the shaper's eight charge slots is free for its close.
 
 Eligibility
 ~~~~~~~~~~~
@@ -733,9 +824,14 @@ condition that becomes true is granted late by at most these times:
 
 A queue waits for tokens when its bucket is negative, or its rate is 0, or it has
 been chosen since its last check with less than 9,216 bytes in its bucket. With up
-to 64 such queues the queue condition is late by 1 us at most. Because the tokens
-accumulate while a grant is late, a late grant costs no rate as long as the depth
-holds the rate times the lateness.
+to 64 such queues the queue condition is late by 1 us at most.
+
+A late grant never lets an owner send more, so the lateness cannot break a burst
+bound. It costs no rate either, because the tokens accumulate while the grant is
+late, unless the bucket reaches its depth in that time. A queue therefore keeps its
+rate within 0.5% with all 256 queues waiting when its depth holds 384 cycles of its
+rate, which is 6,144 bytes at the largest rate and 5,000 bytes at 10 Gb/s. A beam
+needs 96 cycles of its rate (1,536 bytes at most).
 
 A beam's output in any window of W cycles stays within its PIR times W plus its PBS
 plus 9,216 bytes, and the same holds for the link, even when ``m_axis_tready`` stalls
@@ -752,10 +848,22 @@ capped at the new depth from the commit cycle on. A commit never resets a bucket
 
 After the commit the shaper copies the new active bank into the shadow bank and
 brings every bucket to the new bank, which takes about 2,000 cycles under full
-traffic (at most 2,007 cycles in the runs of ``make test``, ``shape_unit``). Until
-then ``COMMIT`` bit 0 reads 1, and a rate set to 0 or a smaller depth may not yet
-show in the eligibility of the entries not yet reached. When it is done the
-``COMMIT`` interrupt is raised.
+traffic (at most 2,013 cycles in the runs of ``make test``, ``shape_unit``). Until
+then ``COMMIT`` bit 0 reads 1. When it is done the ``COMMIT`` interrupt is raised.
+
+The eligibility follows the new bank well before that:
+
+* A beam whose rate or depth was written since the previous commit is not eligible
+  from the cycle after the commit until a check with the new bank sets its bits
+  again, at most 189 cycles later in the runs of ``make test`` (``shape_unit``). Its
+  burst bound therefore holds with the new depth from the commit cycle on.
+* Every other beam and every queue can be chosen at most once more on the bits it
+  held at the commit, before a check with the new bank. So a queue whose rate was
+  set to 0 can send one more packet before its own charge or the synchronizing
+  pass checks it.
+
+The bytes chosen before the commit stay committed, so a depth set below a beam's
+committed bytes holds for the copies chosen after the commit.
 
 Table access
 ~~~~~~~~~~~~
@@ -940,8 +1048,45 @@ after the block has gone idle therefore holds every event.
    * - ``FLUSH``, ``RESUME`` or an operation above 5
      - BAD_OP
 
-The counters and both buffers are 0 after ``rst_n`` and keep their values through a
-soft reset.
+Soft reset and the counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The counters and both buffers are 0 after ``rst_n``. A soft reset keeps them, and the
+block counts every event of a copy whose outcome was settled before the queues are
+cleared (step 4 under Soft reset), even when the unit that reports the event is
+cleared before the count is made. A copy whose outcome was not settled by then is
+lost without a further count. The table gives the count of each copy by where it is
+when you write ``CTRL.SOFT_RESET``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Copy at the write
+     - Counted
+   * - Sent, dropped by its policer or at admission, or dropped for age or a read
+       error at the output
+     - As usual. The count may be made during the soft reset.
+   * - Linked and still in its queue, or chosen by the scheduler and not yet started
+       on ``m_axis``
+     - ``ENQ_PKTS`` when it was linked, and nothing more. The output starts no copy
+       and drops none after the write.
+   * - Being sent on ``m_axis`` and cut short in step 2
+     - Nothing more, unless a read error had already aborted it, in which case it
+       counts as an error drop as usual
+   * - Removed by a flush, or refused on arrival at a flushed or quarantined queue
+     - A drop with reason flush or error, also when the soft reset follows at once
+   * - In a packet whose first beat the writer has taken
+     - The packet is written in full. Each copy is linked and counts in
+       ``ENQ_PKTS``, or is dropped and counts as a drop, as in normal operation.
+   * - In a packet still in the input buffer
+     - Only the drops that its policer or admission had already decided. Which
+       packets are decided by then is free.
+
+A flush that is still removing copies when the queues are cleared stops there. The
+copies it has removed count as flush drops and the others are lost with the queue,
+so how many of its copies count is free. A flush whose queue was already empty when
+you write ``CTRL.SOFT_RESET`` (``QUEUE_STATE.PACKETS`` reads 0) counts in full.
 
 Requests that meet
 ------------------
@@ -979,7 +1124,6 @@ Requests that meet
      - The command acts at one cycle ``h`` as described under Policers. Packets
        accepted up to the cycle of the ``IND_CMD`` write see the old values, and
        packets accepted after ``IND_RC`` bit 31 clears see the new ones.
-=======
    * - Snapshot of a queue or beam while its events arrive
      - Each event counts once, before or after the snapshot's instant, as set out
        under Statistics.
@@ -1047,6 +1191,12 @@ AW and W may come in either order.
      - ``FREE_BUFFERS``
      - RO
      - Buffers on the free list, in its prefetch and in its return path
+   * - 0x02C
+     - ``VERSION``
+     - RO
+     - Release of the block: bits 15:8 major, bits 7:0 minor. Release 1.0 reads
+       0x00000100. A build made before release 1.0 is declared reads 0x00000009
+       (0.9).
    * - 0x030, 0x034
      - ``SENT_PKTS``
      - RO
@@ -1142,6 +1292,15 @@ hold its return code and ``IRQ_STATUS`` bit 5 is set. A write to ``IND_CMD`` whi
 command is pending is ignored. Every command returns BUSY until
 ``STATUS.INIT_DONE`` is set.
 
+A soft reset does not wait for a pending command to ``QUEUE_STATE`` (READ, FLUSH or
+RESUME), because a FLUSH waits until the copies already chosen from its queue have
+been handed to the reader (see Flush), and the stopped reader takes no more. Unless
+it has already returned, such a command returns BUSY in step 4 of the soft reset,
+before ``RESETTING`` clears. The reset empties every queue and clears its flush flag,
+so after it the queue is empty and not flushed, whatever the command had done. A
+pending command to any other table never waits for the datapath, and it returns as
+usual before step 4.
+
 .. list-table::
    :header-rows: 1
 
@@ -1153,8 +1312,9 @@ command is pending is ignored. Every command returns BUSY until
      - Done
    * - 1
      - BUSY
-     - Not done because the block is initializing, or a RESUME found copies still
-       being removed. Try again.
+     - Not done because the block is initializing, a RESUME found copies still
+       being removed, or a soft reset ended a command to ``QUEUE_STATE``. Try
+       again.
    * - 2
      - BAD_TABLE
      - No such table
@@ -1404,43 +1564,135 @@ index of ``WRED`` is the profile set (0 to 15).
 Reset and initialization
 ------------------------
 
-While ``rst_n`` is low and until initialization is done, ``s_axis_tready`` is low,
-``m_axis_tvalid`` and every AXI4 valid are low, and BREADY and RREADY are low. After
-``rst_n`` rises, the block threads its free lists and clears its queue state, which
-takes about 32,800 cycles, and then sets ``STATUS.INIT_DONE`` and
-``IRQ_STATUS`` bit 0. The AXI4-Lite slave answers from the first cycle after reset.
-Registers and table fields return to their reset values. The memory sees only this
-one reset, so reset the memory controller with the block.
+The block has two resets: ``rst_n``, which resets everything, and the soft reset of
+``CTRL.SOFT_RESET``, which resets the datapath alone. Both are synchronous to
+``clk``. A status bit is set or clear in a cycle when the register holds that value
+in the cycle, and a read returns what the register holds in the cycle after its AR
+handshake. In the tables below, cycle 0 is the first cycle in which ``rst_n`` is
+high again, or the first cycle in which ``STATUS.RESETTING`` is clear after a soft
+reset.
+
+Hard reset
+~~~~~~~~~~
+
+``rst_n`` low resets every register, table and list. After it rises, the block
+threads its free lists and clears its queue state, which takes about 32,800 cycles,
+and then sets ``STATUS.INIT_DONE`` and ``IRQ_STATUS`` bit 0. Registers and table
+fields return to their reset values. The memory sees only this one reset, so reset
+the memory controller and the packet source and sink with the block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Port
+     - Transfer in progress when ``rst_n`` falls
+     - While ``rst_n`` is low
+     - From cycle 0
+   * - AXI4-Lite
+     - Lost without a response. A write may or may not have taken effect before
+       the reset.
+     - AWREADY, WREADY, ARREADY, BVALID and RVALID are low in every cycle.
+     - AW, W and AR are accepted from cycle 0. Registers read their reset values
+       and ``STATUS`` reads 0 until initialization is done. Indirect commands return
+       BUSY until then.
+   * - ``s_axis``
+     - Cut. The block takes the next beat after the reset as a first beat.
+     - ``s_axis_tready`` is low in every cycle.
+     - ``s_axis_tready`` is low until initialization is done, and can rise one
+       cycle before ``STATUS.INIT_DONE`` is set.
+   * - ``m_axis``
+     - Cut without TLAST. The sink must drop the partial packet.
+     - ``m_axis_tvalid`` is low from the first clock edge that samples ``rst_n``
+       low.
+     - ``m_axis_tvalid`` is low until a packet has been received and queued.
+   * - Memory master
+     - Abandoned. The memory must be reset with the block.
+     - AWVALID, WVALID and ARVALID are low from the first clock edge that samples
+       ``rst_n`` low. BREADY and RREADY are low from that edge on.
+     - Every valid is low until a packet has been received, and BREADY and RREADY
+       stay low until initialization is done.
 
 Soft reset
 ~~~~~~~~~~
 
 Writing 1 to ``CTRL.SOFT_RESET`` resets the datapath alone. ``STATUS.RESETTING`` is
-set at once, and then:
+set at once, ``STATUS.INIT_DONE`` reads 0 from then on, and then:
 
-1. The input stops taking packets at the next packet boundary.
+1. The input stops taking packets at the next packet boundary. The reset waits for a
+   packet being received to end, so the source must finish it.
 2. A packet being sent on ``m_axis`` ends on its next beat with TLAST and TUSER
    error.
-3. Every outstanding AXI4 transaction completes and its response is accepted.
+3. The block waits until every outstanding AXI4 transaction has completed and its
+   response has been accepted, and until a pending indirect command to a table
+   other than ``QUEUE_STATE`` has returned.
 4. Queues, free lists and packets in flight are cleared, and the free lists are
-   threaded again, which takes about 32,800 cycles.
+   threaded again, which takes about 32,800 cycles. A command to ``QUEUE_STATE``
+   that is still pending returns BUSY (see Indirect table access).
 
-``STATUS.INIT_DONE`` reads 0 from step 4 until the free lists are threaded again,
-and indirect commands return BUSY in that time. Then ``RESETTING`` clears and
-``SOFT_RESET`` reads 0. Registers, configuration fields of the tables
-(``RESERVED``, ``CAP``, ``QUANTUM``, ``PROFILE``, ``GROUP`` and ``WRED``), the WRED
-LFSR and the global counters keep their values. ``AVERAGE`` returns to 0.
-Packets that were queued, and the copy cut short on ``m_axis`` in step 2, are lost
-without being counted as sent or as drops. From step 1 until ``RESETTING`` clears,
-``s_axis_tready`` is low outside the packet that was being received, and after
-step 3 no AXI4 transaction and no ``m_axis`` beat starts.
+Then ``RESETTING`` clears, ``SOFT_RESET`` reads 0, ``STATUS.INIT_DONE`` reads 1 and
+``IRQ_STATUS`` bit 0 is set again. A write of 1 to ``SOFT_RESET`` while
+``RESETTING`` is set is ignored.
+
+A soft reset always completes. ``RESETTING`` clears no more than 33,000 cycles
+after the last of these events:
+
+* the write of 1 to ``SOFT_RESET`` is made,
+* the last beat of the packet being received is taken on ``s_axis``,
+* the beat that ends the packet being sent (step 2) is taken on ``m_axis``,
+* the memory gives its last response (B or the last R beat),
+* a pending command to a table other than ``QUEUE_STATE`` returns.
+
+After ``STATUS.FATAL`` is set, the waits that end a packet's wait for indexes (see
+Free lists and FATAL) come on top of this bound.
+
+Registers, configuration fields of the tables (``RESERVED``, ``CAP``, ``QUANTUM``,
+``PROFILE``, ``GROUP`` and ``WRED``), the WRED LFSR, the global counters,
+``IRQ_STATUS``, the error log with its overflow flag, and the scrub counters keep
+their values. ``AVERAGE`` returns to 0. ``STATUS.FATAL`` clears in step 4, and
+``AUDIT_STATUS`` and ``AUDIT_HELD`` read 0 after it. Packets that were queued, and
+the copy cut short on ``m_axis`` in step 2, are lost without being counted as sent or
+as drops. What the per-queue and per-beam counters count across a soft reset is set
+out under Statistics.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Port
+     - From the ``SOFT_RESET`` write until ``RESETTING`` clears
+     - From cycle 0
+   * - AXI4-Lite
+     - Never reset. The write that sets ``SOFT_RESET`` gets its response as usual,
+       and every access is answered. Indirect commands return BUSY, apart from one
+       already pending, which returns as usual before step 4, or BUSY in step 4
+       for ``QUEUE_STATE``.
+     - Indirect commands are taken as usual.
+   * - ``s_axis``
+     - ``s_axis_tready`` is low on every first beat. The beats of the packet being
+       received are taken, and the packet is stored and then lost in step 4. After
+       ``FATAL`` it can be abandoned instead, as described under Free lists and FATAL.
+     - A first beat can be accepted in cycle 0.
+   * - ``m_axis``
+     - The packet being sent ends as in step 2, and no beat starts after it.
+     - ``m_axis_tvalid`` is low until a packet taken after the reset is queued.
+   * - Memory master
+     - Transactions already started complete. None starts after step 3.
+     - Every valid is low until a packet taken after the reset is written.
 
 Interrupts
 ----------
 
 ``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``. Status bits are set by their events
-and cleared by writing 1. When a clear and a new event of the same source fall in one
-cycle, the bit stays set.
+and cleared by writing 1. When a clear and a new event of the same bit fall in one
+cycle, the bit stays set, so the event is not lost.
+
+A write to ``IRQ_STATUS`` clears its bits in the cycle after the later of its AW and W
+handshakes. A read returns the bits that the register holds in the cycle after its AR
+handshake, as for every register. ``META_ERROR`` is set in cycle h + 3 when the
+first beat of the packet that fails the metadata checks is taken on ``s_axis`` in
+cycle h. A write of 0x2 whose later handshake is in cycle h + 2 therefore meets that
+event and leaves bit 1 set, and one in cycle h + 3 clears it.
 
 .. list-table::
    :header-rows: 1

@@ -62,7 +62,8 @@ Models
      - None of its own (the port checker covers the handshake)
    * - Modulator sinks (``mtm_tb_sink``)
      - Drive TREADY from a per-beam probability drawn every cycle for the beam on
-       offer, and drive ``xoff``.
+       offer, and drive ``xoff``. A scenario can also have the sink raise a beam's
+       ``xoff`` bit itself, on a packet start of that beam (see ``xoff_beats.txt``).
      - TKEEP all ones on every beat but the last, and contiguous from lane 0 on the
        last. TDEST equal to queue / 8. TDEST and TUSER (error flag aside) constant
        within a packet. The error flag only with TLAST and TKEEP all ones. Color
@@ -130,12 +131,19 @@ The testbench counts at the ports and writes these raw counts to ``counters.txt`
      - Most bytes any beam sent while its ``xoff`` bit was set
    * - ``tb_cut_packets``
      - Output packets cut by a hardware reset
+   * - ``tb_reset_open_bursts``, ``tb_reset_input_cuts``, ``tb_reset_lite_lost``
+     - Hardware resets that found a memory burst open or requested, that cut a packet
+       on ``s_axis``, and register accesses that ``rst wr`` or ``rst rd`` cut
+   * - ``tb_soft_first_beats``
+     - First beats that waited through a ``softrst tight ports`` and were taken in its
+       window
 
 Scenario files
 --------------
 
-Each scenario is a folder under ``dv/tests/cases/`` with three input files. Lines of
-``meta.txt`` and ``host.txt`` may carry a comment after ``#``.
+Each scenario is a folder under ``dv/tests/cases/`` with three input files and an
+optional fourth. Lines of ``meta.txt``, ``host.txt`` and ``xoff_beats.txt`` may carry
+a comment after ``#``.
 
 ``packets.pcap`` is a little-endian pcap file with link type 101 (raw IP). Each record
 holds the bytes sent on ``s_axis`` for one packet. The source drives the same TUSER on
@@ -146,6 +154,15 @@ TUSER is 12 hex digits and may claim another length than the record has. ``idle`
 the number of cycles with TVALID low before the first beat. With
 ``keep_error_beat=n``, beat n (from 0) carries a TKEEP with a gap: lane 1 is cleared
 when the beat has three lanes or more, otherwise TKEEP is 0x0005.
+
+``xoff_beats.txt`` lists XOFF rises that the sink raises on an observed beat, one
+``<cycle> <beam>`` a line, taken in order. From that cycle on, the first beat of the
+next packet of the beam that is not also its last beat sets the beam's bit in the
+``xoff`` vector from the following cycle, and the other bits keep their values. The
+next ``xoff`` command of ``host.txt`` sets the whole vector again, so it ends the
+episode. A rise that has found no such beat by the next ``xoff`` command or by the
+end of the run fails the test, because it would leave its headroom check with
+nothing to measure.
 
 ``host.txt`` is executed line by line. Cycle numbers count from cycle 0 defined under
 Testbench and never restart, not even after ``rst``.
@@ -172,6 +189,12 @@ Testbench and never restart, not even after ``rst``.
        are names from :doc:`interface` or decimal numbers, the index is decimal and
        the data are hex. A BUSY answer is retried every 100 cycles, up to 1,000 times,
        unless BUSY is the expected code.
+   * - ``ind ... nowait``
+     - Writes the command as ``ind`` does and goes on without waiting for its answer
+   * - ``indrc <code | any> [<cycles>]``
+     - Polls ``IND_RC`` until the pending command has answered and checks its code,
+       unless ``any`` is given. It fails when the command is still pending after that
+       many cycles (200,000 unless given).
    * - ``xoff <mask>``
      - Sets the ``xoff`` vector (hex) from the next cycle
    * - ``tready <beam or *> <percent>``
@@ -188,6 +211,15 @@ Testbench and never restart, not even after ``rst``.
      - Holds ``rst_n`` low for 16 cycles and resets the memory. The next command acts
        in the first cycle after reset. A packet that the source was sending is sent
        again whole.
+   * - ``rst ports``
+     - The same, and checks every port while ``rst_n`` is low: AWREADY, WREADY,
+       ARREADY, BVALID and RVALID in every cycle, and ``s_axis_tready``,
+       ``m_axis_tvalid`` and the memory master's valids and readies from the second
+       cycle on
+   * - ``rst wr <addr> <data>``, ``rst rd <addr>``
+     - Starts that register access and lowers ``rst_n`` in the cycle after its address
+       handshake, then checks the ports as ``rst ports`` does and that the access
+       ends without a response
    * - ``init``
      - Polls ``STATUS`` until ``INIT_DONE`` reads 1 and writes the default
        ``BUFFER_BASE`` as at the start
@@ -197,6 +229,24 @@ Testbench and never restart, not even after ``rst``.
    * - ``softrst tight``
      - The same, polling ``STATUS`` back to back instead of every 16 cycles, so that
        the next command starts within a register read of the reset's end
+   * - ``softrst tight ports``
+     - A tight soft reset that also checks the ports. While ``RESETTING`` is set, an
+       indirect READ returns BUSY. A first beat that waited through the reset is
+       taken after the last read of ``RESETTING`` set and no later than the cycle
+       that the first read of it clear returned. Until the next first beat, no
+       ``m_axis`` beat and no memory request is offered.
+   * - ``softrst ... release <percent>``
+     - Sets every sink's TREADY chance to the percentage right after the ``CTRL``
+       write has been seen to set ``RESETTING``, so that an output held until then is
+       released inside the reset
+   * - ``softrst ... within <cycles>``
+     - Fails when ``RESETTING`` is still set that many cycles after the write
+       (200,000 unless given)
+   * - ``softrst [tight] sop <n>``
+     - Waits for the next first beat taken on ``s_axis`` and starts the ``CTRL``
+       write n cycles after the testbench sees it, with AW and W together. The write
+       is then taken a fixed number of cycles after that first beat, whatever the
+       host's random draws.
    * - ``mem_slverr <n>``
      - Read beat n from now (0 is the next beat the memory offers) returns SLVERR
    * - ``mem_bresp_err <n>``
@@ -224,6 +274,12 @@ Testbench and never restart, not even after ``rst``.
        mismatch bit unless given as ``-``. A mismatch must have set IRQ_STATUS.AUDIT.
    * - ``irq <0|1>``
      - Checks the ``irq`` output two cycles later
+   * - ``unwritten <0|1>``
+     - Checks whether beats taken on ``s_axis`` are still waiting to be written on
+       W (1) or not (0), and prints their number
+   * - ``irqrise <cycles>``
+     - Fails unless ``irq`` is high within that many cycles of the end of the
+       previous command, and prints the count
    * - ``irq_race <bit> <delay>``
      - Clears the bit, waits until the source is 16 cycles before its next first
        beat, waits the delay, clears the bit again and reads it 64 cycles after that
@@ -257,7 +313,9 @@ The testbench writes its results to the run folder.
        the last packet sent. For a packet sent again after ``rst``, the second time.
    * - ``xoff.txt``
      - ``<cycle> <mask>`` for every ``xoff`` command, with the first cycle that the new
-       mask is driven and the mask in 8 hex digits
+       mask is driven and the mask in 8 hex digits. A rise from ``xoff_beats.txt``
+       adds a line ``<cycle> <mask> beat``. Only the lines of ``xoff`` commands
+       place the host commands and count as ``xoff<n>`` anchors.
    * - ``resets.txt``
      - ``<first cycle> <last cycle> hard`` for every ``rst`` (the cycles with
        ``rst_n`` low) and ``<write cycle> <done cycle> soft`` for every ``softrst``
@@ -437,11 +495,19 @@ Checks
    * - ``rotation <beam> ...``
      - While every listed beam still has packets, they are served in one fixed
        rotation.
-   * - ``headroom <beam>``
-     - At least one XOFF episode of the beam saw traffic.
+   * - ``headroom <beam> [<n>]``
+     - At least one XOFF episode of the beam saw traffic. With ``n``, the sink raised
+       the beam's XOFF on a beat at least n times, and bytes of the beam left after
+       every one of those rises.
    * - ``most <counter> <value>``
      - A count of ``counters.txt`` is at most the value (for example
        ``tb_w_idle_cycles``, which holds the gaps on W).
+   * - ``closes <n>``
+     - At least n copies closed in the cycle after the copy before them, on another
+       beam
+   * - ``least <counter> <value>``
+     - A count of ``counters.txt`` is at least the value, so that a reset check had a
+       cut packet, an open burst or a cut access to act on
    * - ``stats all``, ``stats queue <q> ...``, ``stats beam <b> ...``
      - Per entry, the sum of the clearing snapshots and of a last snapshot that did
        not clear lies in the model's range for every counter. With ``all``, each beam
@@ -457,7 +523,30 @@ Checks
    * - ``irq_race``
      - Ordered by the clear's offset from the first beat, the bits read back are ones
        then zeros, with both present, so that the sweep crossed the event and no
-       clear after a miss set the bit again.
+       clear after a miss set the bit again. Every trial shows a rise of ``irq``, the
+       last one is the clear taken 2 cycles after the first beat, which meets the
+       event, and the first zero is the clear taken a cycle later.
+   * - ``fatal <n>``
+     - Soft reset ``n`` broke the buffer list. From its end to the next soft reset no
+       first beat is taken on ``s_axis``, a packet that waited is taken as soon as
+       that reset ends, and the error log read back begins with the fatal entry of
+       RAM 0, the audit mismatch and the scrub's uncorrectable word 0 of RAM 0, in
+       this order.
+   * - ``errlog_words <ram> <kind> <n> ...``
+     - The error log read back holds entries of each RAM and kind for exactly ``n``
+       distinct words, and no other entry
+   * - ``fatal_traffic <line>``
+     - The poll on that line of ``host.txt`` saw ``FATAL``. From then to the next soft
+       reset no first beat is taken, every packet admitted before it leaves whole
+       before that reset, and a packet that waited is taken as soon as the reset ends.
+   * - ``audit_held <n>``
+     - The ``n``-th audit report of the run shows ``AUDIT_HELD`` equal to the
+       buffers kept by the quarantined copies in the model and by the packets of
+       ``kept`` lines, and its free count plus ``AUDIT_HELD`` is 32,768. A run with
+       no such copy fails.
+   * - ``kept <packet>``
+     - A decrement meets the packet's bad record, which keeps the packet's buffers
+       until a soft reset (read by ``audit_held``)
    * - ``wred <queue> <color>``
      - Of the copies of that queue and color that drew, the share selected (dropped
        or marked) lies within four standard deviations plus one of the sum of their
@@ -520,6 +609,20 @@ Where the specification leaves a point open, the scenarios assume this:
 * A soft reset may still take a packet whose first beat comes within 8 cycles after
   its ``CTRL`` write, and traffic may restart up to 60 cycles (a poll and a register
   read) before the testbench sees ``RESETTING`` clear.
+* A first beat that waits through a soft reset is taken in cycle 0, the first cycle
+  with ``RESETTING`` clear, because the specification lets it and the source offers
+  it. The testbench brackets cycle 0 between the last ``STATUS`` read that saw
+  ``RESETTING`` set and the first that saw it clear, and checks the quiet ``m_axis``
+  and memory master only from the cycle it sees the reset end.
+* Under a soft reset, a copy removed by a flush counts as a flush drop exactly when a
+  ``QUEUE_STATE.PACKETS`` read of 0 lies between the flush's return and the ``CTRL``
+  write. A copy refused at a flushed queue counts as one when its admission bound
+  (400 cycles after its first beat) ends before the write. Other copies in flight
+  may be lost or counted, as the specification leaves free. A flush that no RESUME
+  has ended is ended by the next reset, which clears the queue state, so later
+  arrivals to its queue are admitted. A packet whose first beat
+  came before the write may be linked and counted in ``ENQ_PKTS``, because it is
+  received in full.
 * Buffer counts are checked through ``FREE_BUFFERS``, ``USAGE`` and ``CHARGED``. The
   specification gives no register for records or entries, so ``mc_exhaust`` shows
   that every entry came back by admitting the full load of entries a second time.
@@ -579,11 +682,21 @@ may not yet have been visible at a measured packet's first beat.
    * - ``wdrr <beam> ...``
      - The exact order of the listed beams, by a replay of the PIR tier's weighted DRR
        from reset on the lengths that each beam sent, until the first of them runs
-       out. The beams must have no CIR and no other beam may send meanwhile.
-   * - ``burst <beam>``
+       out. The replay looks at the beams once each from the current beam on, and
+       gives the current beam its second look only when its turn had started before
+       the decision. The beams must have no CIR and no other beam may send meanwhile.
+   * - ``burst <beam> [from <anchor> [<offset>]]``
      - In every window ``[s, e]`` of ``runs.txt``, the beam's bytes are at most the
        PIR integrated over the window plus the largest PBS plus 9,216 (DR-12). While a
-       commit is in flight the higher of the two rates counts.
+       commit is in flight the higher of the two rates counts. With ``from``, only the
+       windows that start at the anchor or later are taken, against the largest PBS
+       in force from the anchor on, so a depth cut by a commit before the anchor
+       counts at its new value.
+   * - ``stopped <beam> from <anchor> [<offset>] to <anchor> [<offset>]``
+     - The beam has a CIR and a PIR of 0 throughout the phase, and at most 9,216 bytes
+       of it leave in the phase, the packets that were chosen before it began. A
+       packet of the beam that was visible before the phase and left after it must
+       show that the beam was backlogged.
    * - ``noreset <beam> <n>``
      - In every window that starts at or after the n-th ``COMMIT`` write, the beam's
        bytes are at most the PIR integrated over the window plus 9,216 bytes, twice
@@ -609,12 +722,16 @@ question to the specification until it says otherwise.
   rate, and strict priority does not hold the other classes behind it, because the
   beam passes it over while its bucket is negative. The DRR classes keep their exact
   order, since they wait for a limited queue's tokens.
-* A beam whose queues hold packets keeps its deficit and turn in the PIR tier even
-  in a slot where the scheduler does not yet hold its next length (a pop in flight).
-  The specification defines "no packet in any queue" and "backlogged but not in the
-  PIR tier" but not this case. ``shape_mpps`` gives every beam three queues so that a
-  length is always known, while ``shape_wdrr`` has one queue per beam and so relies
-  on this reading.
+* The weighted DRR order is exact only for beams that nothing holds, and the ports
+  do not show when a bucket or the 9,216-byte rule holds a beam. The ``wdrr`` replay
+  takes every listed beam as in the PIR tier at every decision, so ``shape_wdrr``
+  and ``shape_mpps`` keep the beams far from those limits: no CIR, the PIR at full
+  scale and packets of at most 256 bytes. A beam that waits for a pop's answer is
+  never passed over, so one queue per beam (``shape_wdrr``) and three
+  (``shape_mpps``) have the same exact order.
+* A queue waits for tokens while its bucket is negative, whether or not it holds a
+  packet. ``shape_queue_wait`` relies on this, because its 255 overdrawn queues are
+  empty after their one packet.
 * "Not reset" is read as the bucket continuing across the commit. It is seen at the
   ports only as the absence of a burst after the commit, so the scenarios commit
   while the beam is backlogged and its bucket is nearly empty.
@@ -640,9 +757,10 @@ outcome of each copy, as a range where the outcome is left open. A copy aborted 
 read error or by an uncorrectable word counts as a drop with reason error. The
 ``MARKED`` counter is 0 until the model has WRED. ``dv/model/integ.py`` gives the
 copies of a quarantined queue their outcomes (the ``quarantine`` line of
-``checks.txt``) and checks the interrupt clear sweep. The model also takes every
-copy that waited for 1,024 ticks or more as aged, because the scrub marks a record
-aged before its time field wraps.
+``checks.txt``), counts the buffers that those copies keep, and checks the interrupt
+clear sweep, the error log and the behaviour after ``FATAL``. The model also takes
+every copy that waited for 1,024 ticks or more as aged, because the scrub marks a
+record aged before its time field wraps.
 
 ``dv/tests/gen_integ.py`` writes these scenarios, in the format of the others. Any
 test can end with a leak audit by adding ``+audit`` to its line in
@@ -660,10 +778,10 @@ Where the specification leaves a point open, the scenarios assume this:
 * The scrub needs at most 2,000,000 cycles to reach every word, and a word that it
   corrected is never counted again. A copy held in the block keeps its words, so the
   scrub, not the datapath, finds the single-bit errors of ``integ_single``.
-* The buffers of a quarantined queue count as held, so the double-bit scenarios
-  require an audit of the free count that ``FREE_BUFFERS`` shows and no mismatch.
-  They give no fixed ``AUDIT_HELD``, because it depends on which copies behind the
-  bad one were still sent.
+* The buffers of a quarantined queue count as held, one record's worth (its length
+  in 256-byte buffers) for every copy that was queued before the release and did not
+  leave whole. The model learns from ``out.txt`` which copies behind the bad one were
+  still sent, so the double-bit scenarios check ``AUDIT_HELD`` against that count.
 * The ports do not show when the scheduler chose a copy, so the model cannot tell
   whether a copy queued behind the bad one was chosen before the quarantine flag was
   set. It accepts such a copy as sent or as kept, in queue order, and does not bound
@@ -678,15 +796,132 @@ Where the specification leaves a point open, the scenarios assume this:
   the ``softrst`` poll, up to 16 cycles after ``RESETTING`` clears. The integrity
   unit test makes the access in the first cycle.
 * The ``irq`` output may follow ``IRQ_STATUS`` and ``IRQ_ENABLE`` two cycles late.
-* The host cannot place a clear exactly in the cycle of an event, because neither
-  the event's latency nor the register write's is specified. ``irq_race`` therefore
-  sweeps the clear in one-cycle steps from 15 cycles before the first beat of a
-  metadata-error packet to 26 after it, so that one trial meets the event's cycle,
-  and requires a consistent result. A design in which the clear wins looks the same
-  as one whose event comes a cycle later.
-* ``FATAL`` is not tested, because which link word of a free list a splice writes
-  first is not specified. ``ECC_INJECT`` names only the next datapath write to a RAM,
-  and the specification does not say where the free lists are kept.
+* The ports cannot place two uncorrectable words in given cycles, so
+  ``integ_quarantine_six`` makes its reads and decrements meet their words as close
+  together as the host can. The six reads follow one ``xoff`` write, one decision
+  apart, and the flush commands behind it bring the decrements among them, under
+  16 Mpps of other traffic that keeps the queue manager busy.
+  ``integ_quarantine_sweep`` moves a flush in 2-cycle steps across the release of
+  another beam instead, so that the read and the decrement meet their words at a
+  range of offsets around each other. The ports do not show whether a trial puts
+  them in consecutive cycles.
+* A flushed queue whose bad record a decrement meets reads ``FLAGS`` 3 (flush and
+  quarantine), and 2 after ``RESUME``. The flushed copy counts as a flush drop, and
+  its record, left in place, keeps its buffers, which ``AUDIT_HELD`` counts.
+* Joining a returned chain of two or more buffers to the buffer list writes the word
+  of the list's tail, and that write takes an armed injection. Later chains are
+  joined behind it, so the list reaches the bad word once it has handed out the
+  buffers that were free ahead of it. ``fatal_traffic`` relies on both, and it fails
+  when ``ECC_INJECT`` stays armed or ``FATAL`` is not seen. Records taken one after
+  the other in a fresh block are read by the scrub a few words apart in
+  ``errlog_close``, and the test passes, only less sharply, when they are not.
+* An aborted copy's decrement may meet its bad record again, and the block reports
+  a word again once four other words have been reported since. The log of
+  ``integ_quarantine_six`` may therefore hold a word more than once, and the check
+  counts distinct words.
+
+Review cases
+~~~~~~~~~~~~
+
+Six scenarios repeat the failing cases of the design review at the ports.
+``shape_wdrr_pbs`` is written by ``dv/tests/gen_shape.py`` and the others by
+``dv/tests/gen_integ.py``. Each runs as ``top_<scenario>`` in its own section of
+``dv/tests.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Scenario
+     - Stimulus
+     - Checks
+   * - ``reset_flush_stall``
+     - The sinks hold TREADY low while 400 packets of 64 bytes to queue 50 fill the
+       output path. ``FLUSH`` of queue 50 is written with ``nowait``, ``IND_RC`` must
+       still read pending 2,000 cycles later, and ``softrst release 100 within
+       34000`` follows. Packets to queue 50 and other beams are sent after the reset.
+     - The pending ``FLUSH`` has answered BUSY by the first ``IND_RC`` read after
+       ``RESETTING`` clears, and ``RESETTING`` clears within 34,000 cycles of the
+       write. ``QUEUE_STATE.FLAGS`` of queue 50 reads 0, and the later traffic passes
+       the model's checks and the leak audit.
+   * - ``fatal_jumbo``
+     - The buffer list is broken as in ``fatal_traffic``. The second round holds
+       single buffers up to 12 jumbo packets, less 17 buffers, short of the bad word
+       and then sends 24 packets of 9,216 bytes to held queues, so that no buffer is
+       returned. ``softrst within 34000`` is written 20,000 cycles after ``FATAL``.
+     - ``unwritten 1`` shows beats of a packet still waiting to be written just
+       before the soft reset. ``last_before`` places a jumbo packet's first beat
+       less than 540 cycles before the poll that saw ``FATAL``, and ``abandoned``
+       has the model count that packet as a drop with reason error instead of a
+       linked packet. The soft reset completes, ``FATAL`` clears, every packet after
+       it is sent, ``FREE_BUFFERS`` reads 32,768 and the audit finds nothing held.
+   * - ``shape_wdrr_pbs``
+     - Beams 12 and 13 with weight 1,500, CIR 0 and a PIR of 12 Gb/s. Beam 13 has a
+       PBS of 8,000 bytes and beam 12 one of 16,384. 8,000 packets of 64 bytes
+       alternate between the beams over three DRR queues each and are released
+       together.
+     - ``beamshares 1.0 12 13``: each beam within 1% of a 50% share
+   * - ``integ_quarantine_mc``
+     - A bad record heads held queue 72. Six multicast packets to a group of all 32
+       beams arrive amid 600 unicast packets at 16 Mpps on beam 1. About 500 cycles
+       after the first multicast packet, one ``xoff`` write frees beam 9 and holds
+       every other beam, so that queue 72 is the only candidate.
+     - ``irqrise 192`` with only ``QUARANTINE`` enabled, ``FLAGS`` of queue 72 reads
+       2, ``window`` places the release 400 to 1,152 cycles after the first
+       multicast first beat, and ``quarantine`` and ``audit_held`` hold as in the
+       other double-bit scenarios.
+   * - ``scrub_four_links``, ``scrub_five_links``
+     - Double-bit errors are injected into a link word of a 700-byte packet on each
+       of four or five held queues, and the beams are released together. The scrub
+       then runs for 540,672 cycles, 1.1 times three link passes of an idle block.
+     - ``SCRUB_UNCORRECTABLE`` reads the number of words after the reader has met
+       them. With four words it still does after the scrub and ``ERRLOG_STATUS``
+       shows as many entries. With both, ``errlog_words`` finds entries for exactly
+       that many distinct link words and no other entry.
+
+These scenarios add three lines to ``checks.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Line
+     - Measurement and pass rule
+   * - ``window <line> <packet> <low> <high>``
+     - The command on that line of ``host.txt`` starts between ``low`` and ``high``
+       cycles after the first beat of the packet, so that it met the traffic it was
+       placed against
+   * - ``last_before <line> <first> <last> <span>``
+     - The last first beat taken before the command on that line ended belongs to one
+       of packets ``first`` to ``last`` and lies at most ``span`` cycles before that
+       end
+   * - ``abandoned <line>``
+     - The packet of that last first beat waits for buffers after ``FATAL``, so the
+       next soft reset abandons it. The model counts each of its copies as a drop
+       with reason error and none as linked.
+
+Where the specification leaves a point open, these scenarios assume this:
+
+* The quarantine latency is counted from the ``xoff`` write that frees the beam,
+  because the ports do not show the cycle in which the reader meets the word. The
+  bound allows 2 cycles for the registered ``xoff``, one 6-cycle decision slot, 16
+  cycles for the pop's answer, 16 for the reader's record read and check, 4 for the
+  one queue waiting for its flag, 128 for the "about 100 cycles" behind the copies
+  of one multicast packet, and 2 for ``irq``, rounded up to 192.
+* The soft reset bound of 33,000 cycles counts from the last event that the reset
+  waits for. The testbench counts from the ``CTRL`` write, so ``within`` adds 1,000
+  cycles for the sinks' release, the last output beat and the memory's last
+  response.
+* ``SCRUB_UNCORRECTABLE`` counts the reports of the reader as well as those of the
+  scrub. With five words the specification lets each pass report them again, so
+  ``scrub_five_links`` checks only which words the log names.
+* The jumbo packet of ``fatal_jumbo`` is the packet that waits 16 cycles for a buffer
+  while the soft reset is pending. Its beats after ``FATAL`` are still offered by
+  the source, so it is abandoned rather than lost in step 4.
+* The buffers that the block holds in hand when the list breaks are not visible at
+  the ports. Without the 17 extra single buffers the list broke 19 buffers into a
+  jumbo packet and the packet was still written whole, so ``unwritten 1`` guards
+  against a change that moves the break out of reach.
 
 Unit tests
 ----------
@@ -862,6 +1097,31 @@ model section.
    * - ``reset_soft``
      - Soft reset in mid-traffic, the cut packet, configuration and counters kept,
        first access after it
+   * - ``reset_ports``
+     - Both resets at every port. Hardware resets of the idle block that cut a register
+       write and a read, with a write and a read in the first cycle after each and
+       the register back at its reset value. A hardware reset that cuts a packet on
+       ``s_axis`` and one on ``m_axis`` with bursts open, then ID, STATUS and a BUSY
+       indirect command in the first cycles after it. A soft reset 40 cycles into a
+       packet of 1,200 bytes or more while a slow beam sends, one between two packets
+       so that the next first beat waits, and one of the idle block, each with a BUSY
+       indirect command during it and a table read as soon as it ends. The packet
+       being received at the write must be taken whole before the reset ends.
+   * - ``stats_flood``
+     - 3,000 packets of 1 to 16 bytes, one in four multicast to 8 beams, wait behind
+       ``m_axis`` held at TREADY low on every beam. TREADY then rises, and falls for
+       120 cycles in every 180 until the block drains, so that each release closes
+       the copies that wait at the output one per cycle on alternating beams, at
+       least 1,000 of them. Every counter of every queue and beam equals the model.
+   * - ``stats_softrst``
+     - A soft reset right after a flush of 1,500 one-beat copies has emptied its queue
+       (``QUEUE_STATE.PACKETS`` reads 0), with copies of another queue of the beam
+       still held, a second one 150 cycles after a burst of 300 packets refused at a
+       flushed queue, and a third 10 cycles after TREADY rises on 600 waiting
+       one-beat copies, while they close one per cycle. The flushed and refused
+       copies count as flush drops, the sent ones as sent, the held and queued ones
+       only in ``ENQ_PKTS``, and every counter of every queue and beam equals the
+       model.
    * - ``rate_64``
      - 16 Mpps of 64-byte packets with 1 us reads and 10% stalls
    * - ``rate_128``, ``rate_129``, ``rate_256``, ``rate_1500``, ``rate_9216``, ``rate_mix``
@@ -886,8 +1146,9 @@ model section.
        15,000 on a 6 Gb/s link. The first gets at least 3 Gb/s and the link runs at
        its rate.
    * - ``shape_wdrr``
-     - Four beams with weights 1,200 to 5,100 bytes on a 9 Gb/s link, byte shares
-       within 1% of the weights and the link rate within 0.5%
+     - Four beams with weights 1,200 to 5,100 bytes and one queue each on a 9 Gb/s
+       link, byte shares within 1% of the weights, the exact weighted DRR order and
+       the link rate within 0.5%
    * - ``shape_drr_shaped``
      - Four DRR queues in a beam shaped to 3 Gb/s, byte shares within 1% of the
        quanta, the DRR order and the beam's rate
@@ -909,8 +1170,27 @@ model section.
        queues each, 16 Mpps with no failed slot (DR-13), the shares and the exact
        weighted DRR order
    * - ``shape_xoff``
-     - Four beams under weighted DRR on a 9 Gb/s link with packets up to 9,216 bytes
-       and XOFF rising and falling 40 times, at most 9,216 bytes after each rise
+     - Four beams under weighted DRR on a 9 Gb/s link with packets up to 9,216 bytes.
+       In 24 steps two beams are held and the sink raises the XOFF of a third on the
+       first beat of one of its packets, six times per beam. Every rise measures
+       bytes and at most 9,216 leave after each. It runs again with seed 2.
+   * - ``shape_charges``
+     - Copies of 1 to 16 bytes on beams 8 to 15, all in the CIR tier at 60 Mb/s, so
+       that consecutive closes are of different beams. The sinks stall for 1,000
+       cycles in every 4,000 while decisions go on, and the held copies then leave
+       one beat a cycle, four times just after a ``COMMIT``. Every rate within 0.5%
+       and the burst bound with the configured PBS show that no charge was lost. It
+       runs again with seed 2.
+   * - ``shape_queue_wait``
+     - All 256 queues wait for tokens: 255 overdrawn once against a rate of one step,
+       and queue 26 backlogged at 1 Gb/s with a 2,048-byte bucket, which holds 384
+       cycles of its rate above its largest packet. Queue 26 within 0.5% of its rate.
+   * - ``shape_depth_cut``
+     - Beam 27 at 1 Gb/s fills a 65,536-byte bucket while held, a ``COMMIT`` cuts its
+       PBS to 4,096, and the backlog is released. From the commit on, every window
+       stays within the rate plus the new PBS plus 9,216, and the rate holds within
+       0.5%. A PIR of 0 committed in mid-backlog stops the beam from the commit
+       until a further commit restores the rate.
    * - ``shape_dr9``
      - One beam at 5 Gb/s of 9,216-byte packets within 0.5% (DR-9)
    * - ``shape_queue_rate``
@@ -927,7 +1207,13 @@ model section.
        model's totals.
    * - ``irq_basic``
      - INIT_DONE, META_ERROR and CMD_DONE raised, masked, cleared and raised again,
-       and a clear of META_ERROR swept across the event (see Interrupts below)
+       and a clear of META_ERROR swept across the event in 88 trials with the source
+       enabled in ``IRQ_ENABLE``. Because the host's handshake delays are random, the
+       sweep passes the middle four times. A trial whose clear comes after the event
+       still shows ``irq`` rise, and a clear that won in the event's own cycle would
+       leave a trial with no rise, so the sweep tells that clear from an event a cycle
+       later. A clear in the event's own cycle must leave the bit set. It runs with
+       seeds 1 and 2, which draw different handshake delays.
    * - ``irq_sources``
      - SNAPSHOT and COMMIT raised, masked, cleared and raised again
    * - ``integ_single``
@@ -939,7 +1225,8 @@ model section.
      - A double-bit error in a queued packet's word, twice, on two queues (DR-6). The
        queue is quarantined, its copies stay and its arrivals are dropped with reason
        error, the log, ECC_DOUBLE, ERRLOG and QUARANTINE are raised, and the audit
-       counts the free buffers that FREE_BUFFERS shows, without a mismatch. A copy
+       counts the free buffers that FREE_BUFFERS shows, without a mismatch, and holds
+       the buffers of the kept copies in ``AUDIT_HELD``. A copy
        that meets a bad link word after its first beat ends with the error flag.
        Other queues, one of them on the same beam, are unaffected, and a soft reset
        frees every buffer.
@@ -952,7 +1239,38 @@ model section.
      - A double-bit error in the record of a class 0 packet quarantines the queue while
        copies are left in it. A class 1 backlog of 64-byte packets on the same beam
        then leaves at 9.8 Mpps or more, class 2 is served too, and the audit shows no
-       mismatch.
+       mismatch and the kept copies' buffers in ``AUDIT_HELD``.
+   * - ``integ_quarantine_six``
+     - Double-bit errors in the records of nine held queues. Six beams are released
+       in one write and the other three queues are flushed behind it, under 16 Mpps
+       of other traffic. Every queue is quarantined, the log holds an entry for each
+       of the nine words without an overflow, arrivals to the six are dropped with
+       reason error, the audit shows no mismatch and the kept buffers in
+       ``AUDIT_HELD``, and a soft reset ends it all.
+   * - ``integ_quarantine_sweep``
+     - Twelve trials, each with a bad record at the head of a held queue whose beam is
+       released and of another held queue flushed 0 to 22 cycles later. Both queues
+       of every trial are quarantined, the log holds all 24 words without an overflow,
+       and ``AUDIT_HELD`` counts the kept buffers of both kinds. It runs with seeds 1
+       and 2.
+   * - ``fatal_free_list``
+     - ``ECC_INJECT`` armed for two bits of the link RAM and then a soft reset, which
+       breaks the buffer list at its head. ``STATUS.FATAL`` reads 1 with
+       ``INIT_DONE``, FATAL is raised and drives ``irq``, ``FREE_BUFFERS`` reads 1,
+       the audit reports 1 free, 0 held and a mismatch, and the log holds the fatal,
+       audit and scrub entries in order. Packets offered meanwhile wait, a table
+       write and read work, and a second soft reset clears ``FATAL``, after which
+       the waiting packets are carried and every buffer is free.
+   * - ``fatal_traffic``
+     - A held chain of two buffers is returned with ``ECC_INJECT`` armed, so the word
+       that joins it to the buffer list is bad. Two rounds of about 16,000 held
+       packets of 1 and 300 bytes take the list to that word. ``FATAL`` then stops
+       the input, the copies already queued are sent once their beams are released,
+       the audit reports the lost list with nothing held, and a soft reset recovers.
+   * - ``errlog_close``
+     - Single-bit errors in the records of four packets in a row and in two links of
+       one chain, in a fresh block, so the scrub meets them a few words apart. With
+       room in the log, each word gets its own entry and no overflow shows.
    * - ``dr7_age_wrap``
      - Packets held by XOFF for three and a half wraps of the arrival time are
        dropped for age, and a packet held for less than the limit is sent (DR-7)
@@ -961,8 +1279,9 @@ model section.
        in quiet windows while the audit runs, each followed by an access in the first
        cycle after it and a clean audit
    * - ``errlog_overflow``
-     - Twice 40 corrected errors fill the error log. ERRLOG_OVERFLOW and the overflow
-       flag are raised, masked and cleared, and reading the empty log clears the flag.
+     - Twice 40 corrected errors fill the error log, which holds 16 entries when the
+       overflow flag is set. ERRLOG_OVERFLOW and the overflow flag are raised, masked
+       and cleared, and reading the empty log clears the flag.
    * - ``mc_beams``
      - Multicast to 1, 2 and 32 beams mixed with unicast, then held 32-beam copies
        refused by a beam cap and by WRED. Usage and charged counts return to 0.
@@ -984,9 +1303,11 @@ model section.
    * - ``mc_rate_32``
      - 64-byte packets to a 32-beam group carry 16 Mpps of copies
    * - ``softrst_phase``, ``mc_softrst_phase``
-     - 24 soft resets into 64-byte traffic, unicast or with 4-beam multicast, whose
-       writes cover every phase of the 6-cycle frame, each followed at once by a
-       table read and an ID read
+     - 36 soft resets into 64-byte traffic, unicast or with 4-beam multicast, each
+       followed at once by a table read and an ID read. Each write is placed one
+       cycle later after a first beat than the one before, six rounds of 0 to 5
+       cycles, so that every seed covers every phase of the 6-cycle frame. The test
+       fails when a phase is missed.
    * - ``wred_colors``
      - Green, yellow and red copies of two held queues on their WRED slopes, one
        dropping and one marking, against the LFSR replay
@@ -1022,6 +1343,13 @@ model section.
    * - ``police_mc``
      - Multicast through a policer that drops red: a red packet is one policed drop,
        and the policed color picks the WRED profile of each copy
+   * - ``police_stats``
+     - Green, yellow and red packets through a color-aware policer that passes red, a
+       color-aware one and a color-blind one that drop red, with multicast and
+       unpoliced packets among them. A WRED profile that drops red takes the red copies
+       that pass. Every counter of every queue and beam equals the model, a policed
+       multicast packet counts once in its TUSER queue, and the queues add up to the
+       global registers.
 
 
 Planned tests

@@ -1,5 +1,7 @@
 // Host register checker
 
+`include "mtm_defs.vh"
+
 module mtm_ctrl_sva (
     input wire clk,
     input wire rst_n,
@@ -45,6 +47,9 @@ module mtm_ctrl_sva (
     input wire [11:0] irq_clear,
     input wire [11:0] irq_enable_reg,
     input wire       idle_all_reg,
+    input wire       resetting,
+    input wire       ind_busy,
+    input wire [5:0] ind_owner_reg,
     input wire       aw_held_reg,
     input wire       w_held_reg,
     input wire       b_valid_reg,
@@ -107,6 +112,31 @@ module mtm_ctrl_sva (
 
   reset_pulse_stopped :
   assert property (dp_rst |-> dp_stop && $past(idle_all_reg));
+
+  // Only a queue-state command may meet the pulse, and it has returned before the end
+  reset_pulse_command :
+  assert property (dp_rst |-> !ind_busy || ind_owner_reg == (6'd1 << `MTM_OWNER_QMAN));
+
+  reset_ends_answered :
+  assert property (resetting ##1 !resetting |-> !ind_busy);
+
+  // Count from the pulse, which follows the last event that the bound of 33,000 cycles
+  // is measured from
+  bit pulse_seen;
+  int unsigned reset_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n || !resetting) begin
+      pulse_seen   <= 1'b0;
+      reset_cycles <= 0;
+    end else begin
+      pulse_seen   <= pulse_seen || dp_rst;
+      reset_cycles <= reset_cycles + (pulse_seen || dp_rst);
+    end
+  end
+
+  reset_within_bound :
+  assert property (reset_cycles < 33000);
 
   // Interrupt line and time base
   irq_follows_status :

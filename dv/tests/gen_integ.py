@@ -30,10 +30,13 @@ AUDIT_STATUS = 0x0B0
 AUDIT_HELD = 0x0B4
 INTEG_CFG = 0x0B8
 ECC_INJECT = 0x0BC
+IND_RC = 0x090
+IND_RC_PENDING = 1 << 31
 
 # Interrupt bits
 IRQ_INIT_DONE = 0
 IRQ_META_ERROR = 1
+IRQ_FATAL = 2
 IRQ_ECC_SINGLE = 3
 IRQ_ECC_DOUBLE = 4
 IRQ_CMD_DONE = 5
@@ -53,7 +56,13 @@ INJECT_DOUBLE = 0x10
 INJECT_ARMED = 0x100
 KIND_CORRECTED = 0
 KIND_UNCORRECTABLE = 1
+KIND_FATAL = 2
+KIND_AUDIT = 3
+RAM_AUDIT = 3
+STATUS_INIT_DONE = 0x1
+STATUS_FATAL = 0x4
 QUARANTINE_FLAG = 0x2
+ERRLOG_DEPTH = 16
 
 # Scrub passes are not bounded by the specification, so the scenarios allow this long
 SCRUB_WAIT = 2000000
@@ -215,7 +224,7 @@ def stats_b2b():
 def irq_basic():
     case = IntegCase("irq_basic", "INIT_DONE, META_ERROR and CMD_DONE raised, masked, cleared "
                      "and raised again, and a clear of META_ERROR swept across the cycle of a "
-                     "new event.", 43)
+                     "new event, which must win over a clear in its own cycle.", 43)
     case.rd(IRQ_STATUS, 1 << IRQ_INIT_DONE)
     case.rd(IRQ_ENABLE, 0)
     case.cmd("irq", 0)
@@ -245,17 +254,22 @@ def irq_basic():
     case.irq_cycle(IRQ_META_ERROR, lambda: case.cmd("wait", 1))
     case.xoff(0)
 
-    # Clear swept across the event in one-cycle steps
+    # Sweep a clear across the event in one-cycle steps. The source is enabled, so that
+    # irq shows when the event set the bit even where the clear then removed it.
     race = first + 6000
     case.at(race)
     case.xoff(0)
+    case.wr(IRQ_ENABLE, 1 << IRQ_META_ERROR)
     case.pause(race + 300)
-    trials = 40
-    for delay in range(trials):
-        case.packet(5, 64, color=3, idle=400 if delay else 0)
+    # Sweep the middle three more times, because the host's random handshake delays
+    # leave some offsets out of each pass.
+    delays = list(range(40)) + 3 * list(range(12, 28))
+    for number, delay in enumerate(delays):
+        case.packet(5, 64, color=3, idle=400 if number else 0)
         case.cmd("irq_race", IRQ_META_ERROR, delay)
     case.cmd("drain")
-    case.rd(META_ERRORS, 2 + trials)
+    case.wr(IRQ_ENABLE, 0)
+    case.rd(META_ERRORS, 2 + len(delays))
 
     # INIT_DONE raised again by a hardware reset
     case.cmd("rst")
@@ -446,6 +460,7 @@ def integ_double(ram):
     may_send = 1 if ram == RAM_ENTRY else 0
     case.check("quarantine", first, victim, may_send, release, settled + 3000)
     case.check("quarantine", second, second_victim, may_send, second_release, second_settled)
+    case.check("audit_held", 1)
     return case
 
 
@@ -577,6 +592,7 @@ def integ_double_strict():
     case.cmd("limit", 2000000)
     case.check("quarantine", strict, victim, 0, release, settled)
     case.check("rate", 9.8, "Mpps", "queue", backlog)
+    case.check("audit_held", 1)
     return case
 
 
@@ -669,7 +685,8 @@ def reset_integ():
 
 def errlog_overflow():
     case = IntegCase("errlog_overflow", "Twice 40 single-bit errors in link words of packets "
-                     "held on beam 30 fill the error log past its size. ERRLOG_OVERFLOW and "
+                     "held on beam 30 fill the error log past its size. The log holds 16 "
+                     "entries when the overflow flag is set. ERRLOG_OVERFLOW and "
                      "the overflow flag are raised, masked and cleared between the two.", 51)
     held = 30
     case.mask = 1 << held
@@ -694,6 +711,7 @@ def errlog_overflow():
         # would otherwise enter the log between the last read and ERRLOG_STATUS.
         case.cmd("wait", 5000)
         case.poll(ERRLOG_STATUS, 0x100, 0x100, 100)
+        case.rd(ERRLOG_STATUS, 0x100 | ERRLOG_DEPTH)
         if flood == 0:
             case.wr(IRQ_ENABLE, 1 << IRQ_ERRLOG_OVERFLOW)
             case.cmd("irq", 1)
@@ -718,10 +736,654 @@ def errlog_overflow():
     return case
 
 
+def fatal_free_list():
+    case = IntegCase("fatal_free_list", "A double-bit error injected into the threading of "
+                     "the buffer list by a soft reset breaks the list at its head. FATAL is "
+                     "set and raised, the log holds the fatal entry, the scrub's entry and "
+                     "the audit mismatch, no packet starts while FATAL is set, the registers "
+                     "and tables stay usable, and a second soft reset recovers.", 54)
+    beams = other_beams()
+    case.start()
+    case.background(80, beams)
+
+    # Arm the injection in an idle block and thread the list again
+    idle = case.settled()
+    case.at(idle)
+    case.xoff(0)
+    case.rd(STATUS, STATUS_INIT_DONE)
+    case.wr(IRQ_STATUS, 0xFFF)
+    case.wr(ECC_INJECT, RAM_LINK | INJECT_DOUBLE | INJECT_ARMED)
+    case.cmd("softrst")
+    case.rd(STATUS, STATUS_INIT_DONE | STATUS_FATAL)
+    case.rd(ECC_INJECT, RAM_LINK | INJECT_DOUBLE)
+    case.rd(FREE_BUFFERS, 1)
+    case.poll_irq(IRQ_FATAL, 100)
+    case.wr(IRQ_ENABLE, 1 << IRQ_FATAL)
+    case.cmd("irq", 1)
+    case.wr(IRQ_ENABLE, 0)
+    case.cmd("irq", 0)
+
+    # Offer packets that must wait, and use the tables meanwhile
+    case.pause(idle + 36000)
+    for number in range(12):
+        case.packet(case.rng.choice(beams) << 3 | number % 8, case.rng.randint(64, 1500),
+                    color=number % 3)
+    case.ind("WRITE", "ADMIT_QUEUE", "RESERVED", 9, 4)
+    case.ind("READ", "ADMIT_QUEUE", "RESERVED", 9, expected=4)
+    case.ind("WRITE", "ADMIT_QUEUE", "RESERVED", 9, 0)
+    case.cmd("wait", 6000)
+    case.cmd("audit", 1, 0, 1)
+    case.cmd("errlog", RAM_LINK, KIND_FATAL, RAM_LINK, KIND_UNCORRECTABLE, RAM_AUDIT, KIND_AUDIT)
+    case.rd(STATUS, STATUS_INIT_DONE | STATUS_FATAL)
+    case.rd(FREE_BUFFERS, 1)
+    case.xoff(0)
+
+    # Recover with a second soft reset. Read FREE_BUFFERS only after the drain, because
+    # the first waiting packet can enter before the poll sees the reset end.
+    case.cmd("softrst")
+    case.rd(STATUS, STATUS_INIT_DONE)
+    case.wr(IRQ_STATUS, 1 << IRQ_FATAL | 1 << IRQ_AUDIT)
+    case.cmd("drain")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.poll(IRQ_STATUS, 1 << IRQ_FATAL, 0, 100)
+    case.cmd("audit", model.BUFFERS, 0, 0)
+    case.cmd("end")
+    case.cmd("limit", 2000000)
+    case.check("fatal", 1)
+    return case
+
+
+def integ_quarantine_six():
+    case = IntegCase("integ_quarantine_six", "Double-bit errors injected into the records of "
+                     "packets on nine held queues. Six beams are released in one write, so "
+                     "that the reader meets six bad records within a few decisions, and the "
+                     "other three queues are flushed at once, so that decrements meet theirs "
+                     "among the reads, all under 16 Mpps of other traffic. Every queue ends "
+                     "quarantined, the log keeps an entry "
+                     "for each word without an overflow, and arrivals are dropped.", 55)
+    read_beams = [4, 8, 13, 17, 22, 29]
+    flush_beams = [5, 18, 26]
+    read_queues = [beam << 3 | (2 + number) for number, beam in enumerate(read_beams)]
+    flush_queues = [beam << 3 | 3 for beam in flush_beams]
+    beams = other_beams(*(read_beams + flush_beams))
+    case.mask = sum(1 << beam for beam in read_beams + flush_beams)
+    case.wr(INTEG_CFG, 0x2)
+    case.xoff(case.mask)
+    case.start()
+    case.background(60, beams)
+
+    # Put a bad record at the head of each held queue
+    victims = {}
+    cycle = case.settled()
+    for queue in read_queues + flush_queues:
+        case.at(cycle)
+        case.xoff(case.mask)
+        case.inject(RAM_RECORD, True)
+        victims[queue] = len(case.records)
+        if queue in flush_queues:
+            case.check("kept", len(case.records))
+        quiet_packets(case, cycle + 200, [(queue, 600), (queue, 200)])
+        case.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
+        cycle = case.clock + 3000
+
+    # Release the six beams together and flush the other three right behind them, while
+    # 64-byte packets at 16 Mpps on the other beams keep the queue manager busy
+    release = case.settled()
+    case.pause(release - 300)
+    case.background(800, beams, low=64, high=64, idle=(0, 0))
+    case.at(release)
+    case.xoff(case.mask)
+    case.mask = sum(1 << beam for beam in flush_beams)
+    case.xoff(case.mask)
+    for queue in flush_queues:
+        case.ind("FLUSH", "QUEUE_STATE", "PACKETS", queue)
+    case.xoff(case.mask)
+
+    # Check the flags and the log
+    settled = max(release + 20000, case.settled())
+    case.at(settled)
+    case.xoff(case.mask)
+    case.poll_irq(IRQ_QUARANTINE, 100)
+    case.poll_irq(IRQ_ECC_DOUBLE, 100)
+    for queue in read_queues:
+        case.ind("READ", "QUEUE_STATE", "FLAGS", queue, expected=QUARANTINE_FLAG)
+    for queue in flush_queues:
+        case.ind("READ", "QUEUE_STATE", "FLAGS", queue, expected=QUARANTINE_FLAG | 1)
+    case.poll(ERRLOG_STATUS, 0x100, 0, 100)
+    case.cmd("errlog", RAM_RECORD, KIND_UNCORRECTABLE)
+    for queue in flush_queues:
+        case.ind("RESUME", "QUEUE_STATE", "PACKETS", queue)
+        case.ind("READ", "QUEUE_STATE", "FLAGS", queue, expected=QUARANTINE_FLAG)
+    case.xoff(case.mask)
+
+    # Send arrivals to the quarantined queues
+    case.pause(settled + 20000)
+    for queue in read_queues:
+        case.packet(queue, case.rng.randint(64, 900), color=case.rng.randrange(3))
+    case.background(40, beams)
+    arrivals = case.settled()
+    case.at(arrivals)
+    case.xoff(case.mask)
+    case.xoff(0)
+    case.cmd("drain")
+    case.cmd("audit", "=", "-", 0)
+    case.rd(ERRLOG_STATUS, 0)
+
+    # End the quarantines with a soft reset
+    case.xoff(0)
+    case.cmd("softrst")
+    for queue in read_queues + flush_queues:
+        case.ind("READ", "QUEUE_STATE", "FLAGS", queue, expected=0)
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("end")
+    case.cmd("limit", 3000000)
+    for queue in read_queues:
+        case.check("quarantine", queue, victims[queue], 0, release, settled + 20000)
+    case.check("errlog_words", RAM_RECORD, KIND_UNCORRECTABLE, len(victims))
+    case.check("audit_held", 1)
+    return case
+
+
+def fatal_traffic():
+    case = IntegCase("fatal_traffic", "A double-bit error injected into the word that joins a "
+                     "returned chain to the buffer list, which the list meets at its head "
+                     "after two rounds of about 16,000 held packets. FATAL stops the input "
+                     "while the copies already queued are sent, the audit reports the lost "
+                     "list, and a soft reset recovers.", 56)
+    first_round = list(range(16))
+    second_round = list(range(16, 31))
+    chain_beam = 31
+    count, pairs = 15700, 500
+    case.wr(INTEG_CFG, 0x2)
+    case.mask = sum(1 << beam for beam in first_round) | 1 << chain_beam
+    case.xoff(case.mask)
+    case.start()
+    case.background(30, second_round)
+
+    # Hold a chain of two buffers, then about half the pool
+    chain = case.settled()
+    quiet_packets(case, chain, [(chain_beam << 3 | 2, 400)])
+    for number in range(count + pairs):
+        queue = first_round[number % len(first_round)] << 3 | number // len(first_round) % 8
+        case.packet(queue, 300 if number % 32 == 0 else 1, idle=0, color=number % 3)
+
+    # Return the chain with the injection armed, so that the list's word ahead of it is bad
+    inject = case.settled()
+    case.at(inject)
+    case.xoff(case.mask)
+    case.inject(RAM_LINK, True)
+    case.mask &= ~(1 << chain_beam)
+    case.xoff(case.mask)
+    case.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
+    case.rd(STATUS, STATUS_INIT_DONE)
+
+    # Send the first round, which returns its buffers behind the bad word
+    case.mask = sum(1 << beam for beam in second_round)
+    case.xoff(case.mask)
+    case.pause(inject + 3000)
+    second = inject + 3000 + 6 * (count + pairs) + 20000
+    case.at(second)
+    case.xoff(case.mask)
+    case.rd(STATUS, STATUS_INIT_DONE)
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+
+    # Take the list to the bad word with the second round
+    case.pause(second + 1000)
+    for number in range(count + pairs):
+        queue = second_round[number % len(second_round)] << 3 | number // len(second_round) % 8
+        case.packet(queue, 300 if number % 32 == 0 else 1, idle=0, color=number % 3)
+    case.poll(STATUS, STATUS_FATAL, STATUS_FATAL, 400000)
+    fatal_line = len(case.host) + 1
+    case.poll_irq(IRQ_FATAL, 100)
+    case.xoff(case.mask)
+    case.xoff(0)
+    case.cmd("wait", 150000)
+    case.rd(STATUS, STATUS_INIT_DONE | STATUS_FATAL)
+    case.cmd("audit", "=", 0, 1)
+    case.cmd("errlog", RAM_LINK, KIND_FATAL, RAM_AUDIT, KIND_AUDIT)
+
+    # Recover with a soft reset
+    case.xoff(0)
+    case.cmd("softrst")
+    case.rd(STATUS, STATUS_INIT_DONE)
+    case.wr(IRQ_STATUS, 1 << IRQ_FATAL | 1 << IRQ_AUDIT)
+    case.cmd("drain")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.poll(IRQ_STATUS, 1 << IRQ_FATAL, 0, 100)
+    case.cmd("audit", model.BUFFERS, 0, 0)
+    case.cmd("end")
+    case.cmd("limit", 3000000)
+    case.check("fatal_traffic", fatal_line)
+    return case
+
+
+def errlog_close():
+    case = IntegCase("errlog_close", "Single-bit errors injected into the records of four "
+                     "packets in a row, and twice into the chain of one 9,216-byte packet, "
+                     "all held on beam 7 in a fresh block, so that the scrub meets them a "
+                     "few words apart. With room in the log, each word gets its own entry "
+                     "and no overflow is reported.", 57)
+    held = 7
+    case.mask = 1 << held
+    case.xoff(case.mask)
+    case.start()
+    cycle = START + 1000
+
+    # Corrupt four records taken in a row, which lie side by side in a fresh block
+    for number in range(4):
+        case.at(cycle)
+        case.xoff(case.mask)
+        case.inject(RAM_RECORD, False)
+        case.pause(cycle + 200)
+        case.packet(held << 3 | number, 64, color=number % 3)
+        case.poll(ECC_INJECT, INJECT_ARMED, 0, 2000)
+        cycle = case.clock + 400
+
+    # Corrupt two links of one chain while it is written
+    case.at(cycle)
+    case.xoff(case.mask)
+    case.inject(RAM_LINK, False)
+    case.pause(cycle + 200)
+    case.packet(held << 3 | 5, model.MAX_PACKET)
+    case.poll(ECC_INJECT, INJECT_ARMED, 0, 2000)
+    case.inject(RAM_LINK, False)
+    case.poll(ECC_INJECT, INJECT_ARMED, 0, 2000)
+    case.xoff(case.mask)
+
+    # Wait for the scrub and read the log
+    case.poll(SCRUB_CORRECTED, 0xFFFFFFFF, 6, SCRUB_WAIT)
+    case.cmd("wait", 2000)
+    case.rd(ERRLOG_STATUS, 6)
+    case.cmd("errlog", RAM_RECORD, KIND_CORRECTED, RAM_LINK, KIND_CORRECTED)
+    case.rd(ERRLOG_STATUS, 0)
+    case.xoff(case.mask)
+    case.xoff(0)
+    case.cmd("drain")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("end")
+    case.cmd("limit", 3000000)
+    case.check("errlog_words", RAM_RECORD, KIND_CORRECTED, 4, RAM_LINK, KIND_CORRECTED, 2)
+    return case
+
+
+def integ_quarantine_sweep():
+    case = IntegCase("integ_quarantine_sweep", "Twelve trials, each with a bad record at the "
+                     "head of a queue whose beam is released and of a queue that is flushed "
+                     "0 to 22 cycles later, so that the reader and a decrement meet their "
+                     "words at every offset around each other. Both queues of every trial "
+                     "end quarantined and the log keeps every word.", 58)
+    trials = 12
+    read_beams = list(range(trials))
+    flush_beams = list(range(trials, 2 * trials))
+    beams = other_beams(*(read_beams + flush_beams))
+    case.mask = sum(1 << beam for beam in read_beams + flush_beams)
+    case.wr(INTEG_CFG, 0x2)
+    case.xoff(case.mask)
+    case.start()
+    case.background(40, beams)
+    cycle = case.settled()
+    victims = []
+
+    for trial in range(trials):
+        read_queue = read_beams[trial] << 3 | 2 + trial % 6
+        flush_queue = flush_beams[trial] << 3 | 2 + (trial + 3) % 6
+
+        # Put a bad record at the head of both queues
+        for queue in (read_queue, flush_queue):
+            case.at(cycle)
+            case.xoff(case.mask)
+            case.inject(RAM_RECORD, True)
+            if queue == read_queue:
+                victims.append((read_queue, len(case.records)))
+            else:
+                case.check("kept", len(case.records))
+            quiet_packets(case, cycle + 200, [(queue, 300), (queue, 100)])
+            case.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
+            cycle = case.clock + 3000
+
+        # Release the read queue's beam, then flush the other queue after the trial's delay
+        release = cycle
+        case.at(release)
+        case.xoff(case.mask)
+        case.mask &= ~(1 << read_beams[trial])
+        case.xoff(case.mask)
+        if 2 * trial:
+            case.cmd("wait", 2 * trial)
+        case.ind("FLUSH", "QUEUE_STATE", "PACKETS", flush_queue)
+        case.xoff(case.mask)
+        case.cmd("wait", 3000)
+        case.ind("READ", "QUEUE_STATE", "FLAGS", read_queue, expected=QUARANTINE_FLAG)
+        case.ind("READ", "QUEUE_STATE", "FLAGS", flush_queue, expected=QUARANTINE_FLAG | 1)
+        case.poll(ERRLOG_STATUS, 0x100, 0, 100)
+        case.cmd("errlog", RAM_RECORD, KIND_UNCORRECTABLE)
+        case.xoff(case.mask)
+        cycle = release + 12000
+        case.check("quarantine", read_queue, victims[-1][1], 0, release, cycle)
+
+    # End the quarantines with a soft reset
+    case.at(cycle)
+    case.xoff(case.mask)
+    case.xoff(0)
+    case.cmd("drain")
+    case.cmd("audit", "=", "-", 0)
+    case.xoff(0)
+    case.cmd("softrst")
+    for trial in range(trials):
+        case.ind("READ", "QUEUE_STATE", "FLAGS", read_beams[trial] << 3 | 2 + trial % 6,
+                 expected=0)
+    case.cmd("drain")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("end")
+    case.cmd("limit", 3000000)
+    case.check("errlog_words", RAM_RECORD, KIND_UNCORRECTABLE, 2 * trials)
+    case.check("audit_held", 1)
+    return case
+
+
+
+# Design review cases
+
+# A soft reset ends within 33,000 cycles of the last event it waits for. The bound counts
+# from the CTRL write, so it adds 1,000 cycles for the sinks' release, the last output
+# beat and the memory's last response.
+SOFT_RESET_BOUND = 34000
+
+
+def reset_flush_stall():
+    case = IntegCase("reset_flush_stall", "The sinks hold TREADY low while 64-byte packets to "
+                     "queue 50 fill the output path, until a pop of that queue goes "
+                     "unanswered. FLUSH of queue 50 is left pending, CTRL.SOFT_RESET is "
+                     "written and only then are the sinks released. The FLUSH answers BUSY, "
+                     "RESETTING clears within 34,000 cycles of the write, and the block then "
+                     "carries traffic normally.", 57)
+    queue = 6 << 3 | 2
+    beams = other_beams(6)
+    case.cmd("tready", "*", 0)
+    case.start()
+
+    # Fill the output path while nothing leaves
+    for number in range(400):
+        case.packet(queue, 64, idle=0, color=number % 3)
+
+    # Check that the flush waits, then reset under it
+    stalled = case.settled()
+    case.at(stalled)
+    case.xoff(0)
+    case.rd(STATUS, STATUS_INIT_DONE)
+    case.cmd("ind", "FLUSH", "QUEUE_STATE", "PACKETS", queue, "%016x" % 0, "OK", "nowait")
+    case.cmd("wait", 2000)
+    case.poll(IND_RC, IND_RC_PENDING, IND_RC_PENDING, 0)
+    case.cmd("softrst", "release", 100, "within", SOFT_RESET_BOUND)
+    case.cmd("indrc", "BUSY", 0)
+    case.rd(STATUS, STATUS_INIT_DONE)
+    case.ind("READ", "QUEUE_STATE", "FLAGS", queue, expected=0)
+    case.xoff(0)
+
+    # Carry traffic after the reset
+    case.pause(stalled + 60000)
+    for number in range(12):
+        case.packet(queue, case.rng.randint(64, 1500), color=number % 3)
+    case.background(40, beams)
+    case.cmd("drain")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("end")
+    case.cmd("limit", 1000000)
+    return case
+
+
+# Single buffers added ahead of the jumbo packets, so that the list breaks early in one
+# of them. With none, the break fell 19 buffers into a jumbo packet and the block's
+# buffers in hand still finished it, which leaves nothing to measure.
+JUMBO_SHIFT = 17
+
+
+def fatal_jumbo():
+    case = IntegCase("fatal_jumbo", "The buffer list is taken to a bad word, as in "
+                     "fatal_traffic, by held packets that end in a run of 9,216-byte packets, "
+                     "so that the list breaks while one of them is being written and no "
+                     "buffer comes back. A soft reset then completes within 34,000 cycles, "
+                     "abandons that packet with reason error, and the block recovers with "
+                     "every buffer free.", 58)
+    first_round = list(range(16))
+    second_round = list(range(16, 31))
+    chain_beam = 31
+    count, pairs, jumbos, jumbo_margin = 15700, 500, 24, 12
+    case.wr(INTEG_CFG, 0x2)
+    case.mask = sum(1 << beam for beam in first_round) | 1 << chain_beam
+    case.xoff(case.mask)
+    case.start()
+    case.background(30, second_round)
+
+    # Hold a chain of two buffers, then about half the pool
+    chain = case.settled()
+    quiet_packets(case, chain, [(chain_beam << 3 | 2, 400)])
+    held = 0
+    for number in range(count + pairs):
+        queue = first_round[number % len(first_round)] << 3 | number // len(first_round) % 8
+        length = 300 if number % 32 == 0 else 1
+        held += model.ceil_div(length, 256)
+        case.packet(queue, length, idle=0, color=number % 3)
+
+    # Return the chain with the injection armed, so that the list's word ahead of it is bad
+    inject = case.settled()
+    case.at(inject)
+    case.xoff(case.mask)
+    case.inject(RAM_LINK, True)
+    case.mask &= ~(1 << chain_beam)
+    case.xoff(case.mask)
+    case.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
+    case.rd(STATUS, STATUS_INIT_DONE)
+
+    # Send the first round, which returns its buffers behind the bad word
+    case.mask = sum(1 << beam for beam in second_round)
+    case.xoff(case.mask)
+    case.pause(inject + 3000)
+    second = inject + 3000 + 6 * (count + pairs) + 20000
+    case.at(second)
+    case.xoff(case.mask)
+    case.rd(STATUS, STATUS_INIT_DONE)
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+
+    # Hold single buffers up to a few jumbo packets short of the bad word, then jumbos.
+    # The list hands out the buffers that were free when the chain came back.
+    ahead = model.BUFFERS - held - 2
+    case.pause(second + 1000)
+    for number in range(ahead - jumbo_margin * 36 + JUMBO_SHIFT):
+        queue = second_round[number % len(second_round)] << 3 | number // len(second_round) % 8
+        case.packet(queue, 1, idle=0, color=number % 3)
+    first_jumbo = len(case.records)
+    for number in range(jumbos):
+        case.packet(second_round[number % len(second_round)] << 3 | 6, 9216, idle=0,
+                    color=number % 3)
+    case.poll(STATUS, STATUS_FATAL, STATUS_FATAL, 800000)
+    fatal_line = len(case.host) + 1
+    case.poll_irq(IRQ_FATAL, 100)
+    case.xoff(case.mask)
+    case.cmd("wait", 20000)
+    case.rd(STATUS, STATUS_INIT_DONE | STATUS_FATAL)
+    case.cmd("unwritten", 1)
+
+    # Recover with a soft reset while the held copies keep their buffers
+    case.cmd("softrst", "within", SOFT_RESET_BOUND)
+    case.rd(STATUS, STATUS_INIT_DONE)
+    case.wr(IRQ_STATUS, 1 << IRQ_FATAL | 1 << IRQ_AUDIT)
+    case.xoff(0)
+    case.cmd("drain")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("audit", model.BUFFERS, 0, 0)
+    case.cmd("end")
+    case.cmd("limit", 3000000)
+
+    # A jumbo packet began less than its 576 beats before the poll saw FATAL, and the
+    # soft reset abandons it
+    case.check("last_before", fatal_line, first_jumbo, first_jumbo + jumbos - 1, 540)
+    case.check("abandoned", fatal_line)
+    return case
+
+
+# Cycles from the xoff write that frees the held beam to the rise of irq: two for the
+# registered xoff, a decision slot of 6, 16 for the pop's answer, 16 taken for the
+# reader's record read and check, 4 for the one queue waiting for its flag, 128 for
+# "about 100 cycles" behind the copies of one multicast packet, and 2 for irq,
+# rounded up
+QUARANTINE_LATENCY = 192
+
+
+def integ_quarantine_mc():
+    case = IntegCase("integ_quarantine_mc", "A bad record at the head of held queue 72 is met "
+                     "by the reader while copies of 32-beam multicast packets are enqueued "
+                     "and 16 Mpps of unicast runs. The QUARANTINE interrupt rises within "
+                     "%d cycles of the release, and QUEUE_STATE.FLAGS bit 1 is set."
+                     % QUARANTINE_LATENCY, 59)
+    bad_beam, busy_beam, group = 9, 1, 7
+    queue = bad_beam << 3
+    everything = (1 << model.BEAMS) - 1
+    case.wr(INTEG_CFG, 0x2)
+    case.ind("WRITE", "GROUP", "MASK", group, everything)
+    case.mask = 1 << bad_beam
+    case.xoff(case.mask)
+    case.start()
+    case.background(40, other_beams(bad_beam))
+
+    # Put a bad record at the head of the held queue
+    cycle = case.settled()
+    case.at(cycle)
+    case.xoff(case.mask)
+    case.inject(RAM_RECORD, True)
+    victim = len(case.records)
+    quiet_packets(case, cycle + 200, [(queue, 600), (queue, 200)])
+    case.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
+    case.wr(IRQ_STATUS, 0xFFF)
+    case.wr(IRQ_ENABLE, 1 << IRQ_QUARANTINE)
+    case.cmd("irq", 0)
+
+    # Unicast at 16 Mpps on one beam, with six multicast packets in a row in the middle
+    burst = case.settled()
+    case.pause(burst)
+    for number in range(300):
+        case.packet(busy_beam << 3 | number % 8, 64, idle=0, color=number % 3)
+    multicast = case.clock + 6
+    first_multicast = len(case.records)
+    for number in range(6):
+        case.packet(2, 64, idle=0, color=number % 3, multicast=1, group=group)
+    for number in range(300):
+        case.packet(busy_beam << 3 | number % 8, 64, idle=0, color=number % 3)
+
+    # Free only the bad beam, in the middle of the multicast enqueues
+    release = multicast + 500
+    case.at(release)
+    case.xoff(case.mask)
+    case.mask = everything & ~(1 << bad_beam)
+    case.xoff(case.mask)
+    release_line = len(case.host) + 1
+    case.cmd("irqrise", QUARANTINE_LATENCY)
+    case.ind("READ", "QUEUE_STATE", "FLAGS", queue, expected=QUARANTINE_FLAG)
+    case.wr(IRQ_ENABLE, 0)
+    case.xoff(case.mask)
+
+    # Send the rest and end the quarantine
+    settled = case.settled() + 5000
+    case.at(settled)
+    case.xoff(case.mask)
+    case.mask = 0
+    case.xoff(0)
+    case.cmd("drain")
+    case.cmd("audit", "=", "-", 0)
+    case.cmd("softrst")
+    case.ind("READ", "QUEUE_STATE", "FLAGS", queue, expected=0)
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("end")
+    case.cmd("limit", 1000000)
+    case.check("quarantine", queue, victim, 0, release, settled)
+    case.check("audit_held", 1)
+
+    # The six packets take 192 copy decisions, one per 6 cycles, and admission starts
+    # within 400 cycles of a first beat, so the release meets copies being enqueued
+    case.check("window", release_line, first_multicast, 400, 6 * 32 * 6)
+    return case
+
+
+# Three link passes of an idle block at about 5 cycles a word, with a margin
+SCRUB_PASSES = 3
+LINK_PASS = 163840
+
+
+def scrub_links(count):
+    names = {4: "four", 5: "five"}
+    name = "scrub_%s_links" % names[count]
+    exact = count <= 4
+    outcome = ("Each word is reported once, so SCRUB_UNCORRECTABLE reads %d and the log holds "
+               "%d entries." % (count, count) if exact else
+               "The passes may report the words again, but the log names only these %d "
+               "words." % count)
+    case = IntegCase(name, "Double-bit errors injected into a link word of packets on %s held "
+                     "queues, which the reader meets and quarantines. Three passes of the link "
+                     "scrub then run over the kept chains. %s" % (names[count], outcome),
+                     60 + count)
+    held_beams = [3, 7, 11, 19, 25][:count]
+    queues = [beam << 3 | 2 for beam in held_beams]
+    beams = other_beams(*held_beams)
+    case.mask = sum(1 << beam for beam in held_beams)
+    case.wr(INTEG_CFG, 0x2)
+    case.xoff(case.mask)
+    case.start()
+    case.background(40, beams)
+
+    # Put a bad link word into one chain on each held queue
+    victims = {}
+    cycle = case.settled()
+    for queue in queues:
+        case.at(cycle)
+        case.xoff(case.mask)
+        case.inject(RAM_LINK, True)
+        victims[queue] = len(case.records)
+        quiet_packets(case, cycle + 200, [(queue, 700), (queue, 300)])
+        case.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
+        cycle = case.clock + 3000
+
+    # Release the beams, so that the reader meets every word
+    release = case.settled()
+    case.at(release)
+    case.xoff(case.mask)
+    case.mask = 0
+    case.xoff(0)
+    settled = release + 20000
+    case.at(settled)
+    case.xoff(0)
+    case.poll_irq(IRQ_QUARANTINE, 100)
+    for queue in queues:
+        case.ind("READ", "QUEUE_STATE", "FLAGS", queue, expected=QUARANTINE_FLAG)
+    case.rd(SCRUB_UNCORRECTABLE, count)
+
+    # Scrub the idle block three times over
+    case.wr(INTEG_CFG, 0x3)
+    case.cmd("wait", int(SCRUB_PASSES * LINK_PASS * 1.1))
+    case.wr(INTEG_CFG, 0x2)
+    case.rd(SCRUB_UNCORRECTABLE, count if exact else None)
+    case.rd(ERRLOG_STATUS, count if exact else None)
+    case.cmd("errlog", RAM_LINK, KIND_UNCORRECTABLE)
+    case.xoff(0)
+    case.cmd("audit", "=", "-", 0)
+    case.cmd("softrst")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("end")
+    case.cmd("limit", 2000000)
+    for queue in queues:
+        case.check("quarantine", queue, victims[queue], 0, release, settled)
+    case.check("errlog_words", RAM_LINK, KIND_UNCORRECTABLE, count)
+    case.check("audit_held", 1)
+    return case
+
+
+
 BUILDERS = [stats_mixed, stats_b2b, irq_basic, irq_sources, integ_single,
             lambda: integ_double(RAM_LINK), lambda: integ_double(RAM_RECORD),
             lambda: integ_double(RAM_ENTRY), dr7_age_wrap, reset_integ, errlog_overflow,
-            integ_double_walk, integ_double_strict]
+            integ_double_walk, integ_double_strict, fatal_free_list,
+            integ_quarantine_six, fatal_traffic,
+            errlog_close, integ_quarantine_sweep, reset_flush_stall, fatal_jumbo,
+            integ_quarantine_mc, lambda: scrub_links(4),
+            lambda: scrub_links(5)]
 
 
 def main():

@@ -17,6 +17,7 @@ module mtm_enq_tb #(
   localparam int MAX_PACKET = 9216;
   localparam int MAX_OUTSTANDING = 32;
   localparam int WATCHDOG = 3000000;
+  localparam int STOP_BOUND = 1000;
   localparam logic [8:0] BASE = 9'h15A;
 
   logic clk = 1'b0;
@@ -107,8 +108,14 @@ module mtm_enq_tb #(
   wire                         rl_entry;
   wire                         rl_free;
   wire  [         QUEUE_W-1:0] rl_owner;
-  wire                         drop_valid;
-  wire  [                 2:0] drop_reason;
+  wire                         ev_valid;
+  wire  [                 2:0] ev_kind;
+  wire  [                 2:0] ev_reason;
+  wire  [         QUEUE_W-1:0] ev_queue;
+  wire  [                 1:0] ev_color;
+  wire  [                13:0] ev_length;
+  logic                        ev_free;
+  logic                        qman_ev_room;
 
   mtm_enq #(
       .QUEUE_W(QUEUE_W),
@@ -168,6 +175,7 @@ module mtm_enq_tb #(
       .m_axi_bready   (bready),
       .m_axi_bid      (4'd0),
       .m_axi_bresp    (bresp),
+      .qman_ev_room   (qman_ev_room),
       .eq_valid       (eq_valid),
       .eq_ready       (eq_ready),
       .eq_queue       (eq_queue),
@@ -195,6 +203,7 @@ module mtm_enq_tb #(
       .qd_ready       (qd_ready),
       .qd_record      (qd_record),
       .qd_queue       (qd_queue),
+      .qd_reason      (`MTM_DROP_FLUSH),
       .qd_length      (qd_length),
       .rl_valid       (rl_valid),
       .rl_ready       (rl_ready),
@@ -204,8 +213,13 @@ module mtm_enq_tb #(
       .rl_entry       (rl_entry),
       .rl_free        (rl_free),
       .rl_owner       (rl_owner),
-      .drop_valid     (drop_valid),
-      .drop_reason    (drop_reason),
+      .ev_valid       (ev_valid),
+      .ev_kind        (ev_kind),
+      .ev_reason      (ev_reason),
+      .ev_queue       (ev_queue),
+      .ev_color       (ev_color),
+      .ev_length      (ev_length),
+      .ev_free        (ev_free),
       .sc_req_valid   (1'b0),
       .sc_req_ready   (),
       .sc_req_index   ('0),
@@ -247,6 +261,7 @@ module mtm_enq_tb #(
     bit poisoned;
     int enqueued;
     int upset;
+    bit starved;
   endclass
 
   // One write burst as the test expects it
@@ -302,6 +317,9 @@ module mtm_enq_tb #(
   bit hold_decrements = 1'b0;
   int upset_next = 0;
   int upsets_done = 0;
+  int buffer_budget = -1;
+  bit records_gone = 1'b0;
+  bit enqueue_stopped = 1'b0;
 
   // Test state
   Packet send_queue[$];
@@ -329,6 +347,32 @@ module mtm_enq_tb #(
   Chain chain_expect[$];
   int drops_expected = 0;
   int drops_seen = 0;
+  int qd_events = 0;
+  int qd_taken = 0;
+  int event_held = 0;
+  int event_peak = 0;
+
+  // Model the statistics unit: an event FIFO of 16 that keeps its events through dp_rst
+  // and takes one every other cycle at most, and a qman FIFO whose room comes and goes
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      event_held = 0;
+      ev_free <= 1'b0;
+      qman_ev_room <= 1'b1;
+    end else begin
+      ev_free <= 1'b0;
+      if (event_held > 0 && cycle % 2 == 0 && pass(sink_gap)) begin
+        event_held--;
+        ev_free <= 1'b1;
+      end
+      if (ev_valid) begin
+        event_held++;
+        if (event_held > 16) fail("an event found the statistics FIFO full");
+      end
+      if (event_held > event_peak) event_peak = event_held;
+      qman_ev_room <= pass(sink_gap);
+    end
+  end
   Packet record_owner[int];
   Packet rr_queue[$];
   Packet rr_expect[$];
@@ -469,7 +513,7 @@ module mtm_enq_tb #(
   function automatic void resolve(Packet packet);
     packet.responses_done = 1'b1;
     packet.time_low = time_now;
-    if (packet.len_error || packet.bad_burst >= 0) begin
+    if (packet.len_error || packet.bad_burst >= 0 || packet.starved || records_gone) begin
       Chain chain = new();
       for (int copy = 0; copy < packet.copies; copy++) begin
         Release item = new();
@@ -492,6 +536,14 @@ module mtm_enq_tb #(
     end else begin
       visible_expect.push_back(packet);
     end
+  endfunction
+
+  // Expect a packet that waits for its record to be abandoned instead
+  function automatic void expect_abandon(Packet packet);
+    packet.starved = 1'b1;
+    packet.responses_done = 1'b0;
+    visible_expect.delete(visible_expect.size() - 1);
+    resolve(packet);
   endfunction
 
   function automatic bit same_release(Release item, int queue, int length, bit copy, bit entry,
@@ -526,6 +578,8 @@ module mtm_enq_tb #(
     chain_expect.delete();
     drops_expected = 0;
     drops_seen = 0;
+    qd_events = 0;
+    qd_taken = 0;
     record_owner.delete();
     rr_queue.delete();
     rr_expect.delete();
@@ -659,8 +713,10 @@ module mtm_enq_tb #(
           burst.packet.bufs.push_back(ab_buffer);
         end
         void'(pool.pop_front());
+        if (buffer_budget > 0) buffer_budget--;
       end
-      if ((!ab_valid || ab_ready) && pool.size() > 0 && pass(buffer_gap)) begin
+      if ((!ab_valid || ab_ready) && pool.size() > 0 && buffer_budget != 0 && pass(buffer_gap))
+      begin
         ab_valid  <= 1'b1;
         ab_buffer <= pool[0];
       end else if (ab_valid && ab_ready) begin
@@ -802,7 +858,7 @@ module mtm_enq_tb #(
           end
         end
       end
-      eq_ready <= pass(sink_gap);
+      eq_ready <= pass(sink_gap) && !enqueue_stopped;
 
       // Releases
       if (rl_valid && rl_ready) begin
@@ -822,10 +878,12 @@ module mtm_enq_tb #(
       end
       rl_ready <= pass(sink_gap);
 
-      // Drops
-      if (drop_valid) begin
-        drops_seen++;
-        if (drop_reason != 3'd5) fail("drop reason is not error");
+      // Drops of abandoned copies and of copies that qman dropped
+      if (ev_valid) begin
+        if (ev_kind != `MTM_EV_DROP) fail("event is not a drop");
+        if (ev_reason == `MTM_DROP_ERROR) drops_seen++;
+        else if (ev_reason == `MTM_DROP_FLUSH) qd_events++;
+        else fail("drop reason is neither error nor flush");
       end
 
       // Chain returns
@@ -899,7 +957,10 @@ module mtm_enq_tb #(
 
       // Decrements through both ports
       if (dd_valid && dd_ready) decrement_taken(dec_queue_take(1'b1));
-      if (qd_valid && qd_ready) decrement_taken(dec_queue_take(1'b0));
+      if (qd_valid && qd_ready) begin
+        decrement_taken(dec_queue_take(1'b0));
+        qd_taken++;
+      end
       if (!dd_valid || dd_ready) begin
         automatic Decrement item = dec_queue_peek(1'b1, dd_valid && dd_ready);
         if (item != null && !hold_decrements && pass(sink_gap)) begin
@@ -986,8 +1047,16 @@ module mtm_enq_tb #(
                      release_expect.size(), chain_expect.size()));
     end
     if (!idle) fail($sformatf("%s: idle low after the traffic drained", where));
+    if (dut.ev_slots_reg + ev_free + event_held != 16) begin
+      fail($sformatf("%s: %0d event slots free and %0d events held, of 16", where,
+                     dut.ev_slots_reg + ev_free, event_held));
+    end
     if (drops_seen != drops_expected) begin
       fail($sformatf("%s: %0d drops, expected %0d", where, drops_seen, drops_expected));
+    end
+    if (qd_events != qd_taken) begin
+      fail($sformatf("%s: %0d drop events for %0d decrements from qman", where, qd_events,
+                     qd_taken));
     end
     if (pool.size() + leaked_buffers != TOTAL_BUFFERS) begin
       fail($sformatf("%s: %0d buffers back and %0d poisoned of %0d", where, pool.size(),
@@ -995,6 +1064,8 @@ module mtm_enq_tb #(
     end
     $display("[%0d] %s: drained, %0d enqueued, %0d abandoned, %0d drops, %0d buffers back",
              cycle, where, ok_packets, abandoned_packets, drops_seen, pool.size());
+    $display("[%0d] %s: %0d qman drops counted, event slots held at most %0d of 16", cycle, where,
+             qd_events, event_peak);
   endtask
 
   task automatic random_packets(int count);
@@ -1180,6 +1251,110 @@ module mtm_enq_tb #(
     join
     random_packets(200);
     wait_drained("after full reset");
+
+    // Buffer supply stops after three buffers of a long packet, then the datapath stops.
+    // The packet must be abandoned with its chain of three, and idle must rise in time.
+    begin
+      automatic Packet packet = make_packet(MAX_PACKET, 0);
+      automatic int stop_cycle;
+      source_gap = 0;
+      packet.starved = 1'b1;
+      packet.written = 48;
+      packet.buffers = 3;
+      buffer_budget = 3;
+      abandoned_packets = 0;
+      send_packet(packet);
+      while (current_beat < 48 && cycle < WATCHDOG) step();
+      step(200);
+      if (current_beat != 48) fail($sformatf("%0d beats taken without a buffer", current_beat - 48));
+      if (idle) fail("idle high while a packet waits for a buffer");
+      dp_stop <= 1'b1;
+      stop_cycle = cycle;
+      step();
+      while (!idle && cycle - stop_cycle < STOP_BOUND) step();
+      if (!idle) fail($sformatf("idle low %0d cycles after the stop with no buffer", STOP_BOUND));
+      step(4);
+      if (current != null || chain_expect.size() != 0 || release_expect.size() != 0 ||
+          drops_seen != drops_expected || abandoned_packets != 1) begin
+        fail($sformatf("starved packet: %0d chains, %0d releases, %0d of %0d drops left",
+                       chain_expect.size(), release_expect.size(), drops_seen, drops_expected));
+      end
+      $display("[%0d] buffer supply stopped: idle %0d cycles after the stop, %0d copies dropped",
+               cycle, cycle - stop_cycle, packet.copies);
+      reset_block(1'b1);
+      dp_stop <= 1'b0;
+      buffer_budget = -1;
+      source_gap = 20;
+      random_packets(50);
+      wait_drained("after buffer starvation");
+    end
+
+    // Every record stays in use, then the datapath stops. The packets that wait for a
+    // record must be abandoned, and idle must rise in time.
+    if (TOTAL_RECORDS <= 256) begin
+      automatic int stop_cycle;
+      automatic int quiet = 0;
+      automatic int waiting;
+      hold_decrements = 1'b1;
+      for (int index = 0; index < TOTAL_RECORDS + 4; index++) send_packet(make_packet(64, 0));
+      while (quiet < 500 && cycle < WATCHDOG) begin
+        step();
+        quiet = (eq_valid || copy_cursor != 0 || visible_expect.size() == 0) ? 0 : quiet + 1;
+      end
+      waiting = visible_expect.size();
+      abandoned_packets = 0;
+      dp_stop <= 1'b1;
+      stop_cycle = cycle;
+      records_gone = 1'b1;
+      while (visible_expect.size() != 0) expect_abandon(visible_expect[visible_expect.size()-1]);
+      step();
+      while (current != null && current_beat != 0) step();
+      while (!idle && cycle - stop_cycle < STOP_BOUND) step();
+      if (!idle) fail($sformatf("idle low %0d cycles after the stop with no record", STOP_BOUND));
+      step(4);
+      if (chain_expect.size() != 0 || release_expect.size() != 0 ||
+          drops_seen != drops_expected) begin
+        fail($sformatf("record starvation: %0d chains, %0d releases, %0d of %0d drops left",
+                       chain_expect.size(), release_expect.size(), drops_seen, drops_expected));
+      end
+      $display("[%0d] records used up: %0d packets waited, %0d abandoned, idle %0d cycles after the stop",
+               cycle, waiting, abandoned_packets, cycle - stop_cycle);
+      if (waiting == 0) fail("no packet waited for a record");
+      reset_block(1'b1);
+      dp_stop <= 1'b0;
+      records_gone = 1'b0;
+      hold_decrements = 1'b0;
+      random_packets(50);
+      wait_drained("after record starvation");
+    end
+
+    // qman takes no enqueue command, then the datapath stops. idle must rise once the
+    // command has waited 256 cycles and every write has finished, and not before.
+    begin
+      automatic int stop_cycle;
+      automatic int start = cycle;
+      enqueue_stopped = 1'b1;
+      for (int index = 0; index < 8; index++) send_packet(make_packet(pick_length(), 0));
+      while ((current != null || send_queue.size() != 0 || b_expect.size() != 0 || !eq_valid) &&
+             cycle - start < 100000) begin
+        step();
+      end
+      step(100);
+      if (idle) fail("idle high while an enqueue command waits");
+      dp_stop <= 1'b1;
+      stop_cycle = cycle;
+      step();
+      while (!idle && cycle - stop_cycle < STOP_BOUND) step();
+      if (!idle) fail($sformatf("idle low %0d cycles after the stop with no entry", STOP_BOUND));
+      if (cycle - stop_cycle < 256) fail("idle rose before the enqueue command had waited");
+      $display("[%0d] enqueue commands refused: idle %0d cycles after the stop, %0d packets left",
+               cycle, cycle - stop_cycle, visible_expect.size());
+      reset_block(1'b1);
+      dp_stop <= 1'b0;
+      enqueue_stopped = 1'b0;
+      random_packets(50);
+      wait_drained("after enqueue stall");
+    end
 
     if (fatal) fail("fatal raised");
 
