@@ -37,8 +37,7 @@ set_design_rules -same_polarity
 read_sdc [setting SYNTH_SDC]
 
 # Aim at 85% of the period. Synthesis trims every path until its layout estimate just
-# meets, which left the ideal-wire figure of the full top 1.8 ns short; the tighter aim
-# halves that for 0.01% more area.
+# meets, which left the ideal-wire figure of the full top 1.8 ns short.
 set_layout_estimate -figures {aim 0.85}
 synthesize -stages $out/stages
 
