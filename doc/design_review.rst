@@ -4,7 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and who
 had only the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan added DR-10 to
-DR-14. Each fault below was fixed in the plan and the specification, or is
+DR-14. A third review covered the changes of the release: the charge and event slots,
+the soft reset of the statistics, lossless quarantine and error log, FATAL and its
+recovery, the outcome of each reset at every port, the shaper's commit clearing and
+the exact beam weighted DRR rule. It added DR-15 to DR-22. Each fault below was fixed in the plan and the specification, or is
 scheduled with the unit that it concerns, and each names the test that covers it.
 "Not yet written" means that the covering test does not exist yet. The known-issues
 list in the README carries every case whose test is missing or failing.
@@ -143,3 +146,75 @@ list in the README carries every case whose test is missing or failing.
      - ECN field 11 counts as ECN-capable. A CE packet selected by WRED is forwarded
        unchanged and counted as marked.
      - ``admit_small``, ``admit_full`` (phase 10, CE packets marked and passed unchanged), ``top_ecn_dr14`` (CE, ECT and non-ECT IPv4 and IPv6 copies with scapy checksums) and ``top_ecn_counted`` (CE copies counted as marked in the per-queue and per-beam MARKED counters).
+   * - DR-15
+     - The sink holds TREADY low until a pop for queue q is unanswered, the host
+       writes FLUSH q and then ``CTRL.SOFT_RESET``. deq takes no copy during the
+       reset, so the pop and the flush handshake never finish, ctrl waits for the
+       FLUSH to answer, and ``STATUS.RESETTING`` never clears.
+     - Hang
+     - The soft reset no longer waits for a pending ``QUEUE_STATE`` command. qman
+       answers it BUSY in the cycle after ``dp_rst``, and the specification bounds the
+       reset at 33,000 cycles after the last transfer that it waits for.
+     - ``ctrl_registers`` and ``qman_unit`` (a command pending at the reset ends BUSY),
+       ``top_reset_flush_stall`` and ``top_reset_flush_stall_seed2`` (BUSY answer, reset bound)
+   * - DR-16
+     - Two beams of weight 1,500 at 16 Mpps of 64-byte packets, one of them with a
+       PIR depth of 8,000 bytes. A decision clears that beam's PIR bit until a
+       recheck about 8 cycles later, so it is passed over at its next slot and gets
+       3.9% of the bytes instead of 50%.
+     - Wrong order, target missed
+     - Not fixed in this release. A spare figure per beam, and for one queue of each
+       beam, that a decision lowers by its length keeps the bits through
+       back-to-back decisions and brought this case to 50.09/49.91 with the exact
+       beam rule, but it adds 800 flip-flops and took ``make synth`` to 30,085, so it
+       was not taken. The known-issues list carries it.
+     - ``top_shape_wdrr_pbs`` (known: shares 96.0/4.0)
+   * - DR-17
+     - A queue's rate is set to 0 and committed while a charge of the queue that
+       read the old bank is in the shaper's pipeline. The charge restores the
+       queue's bit after a decision that the commit allowed, so the queue sends two
+       packets after the commit instead of one.
+     - Bound exceeded (one packet)
+     - Not fixed in this release. The known-issues list carries it.
+     - Not yet written (a shaper unit test with a charge in flight at the commit)
+   * - DR-18
+     - An uncorrectable word is met while the 32 copies of a multicast packet are
+       enqueued at full traffic. The quarantine waits for a free issue slot of the
+       queue manager for about 100 cycles, against the 4 cycles a queue that the
+       specification stated.
+     - Bound exceeded
+     - The specification states the wait under full traffic. Quarantine still takes
+       only free slots.
+     - ``top_integ_quarantine_mc`` and ``top_integ_quarantine_mc_seed2`` (QUARANTINE 44 cycles after the release, bound 192)
+   * - DR-19
+     - Five uncorrectable link words stay in chains of quarantined queues. The block
+       remembers four reported words, so every scrub pass reports all five again and
+       the error log overflows.
+     - Lost event, wrong count
+     - The specification states the four-word memory and that more words are
+       reported again on each pass. The known-issues list carries the repeat.
+     - ``top_scrub_four_links`` and ``top_scrub_four_links_seed2`` (each word reported once), ``top_scrub_five_links`` (the log names exactly the five words)
+   * - DR-20
+     - 400 one-beat copies of two beams close alternately, so the 8 charge slots stay
+       in use for about 800 cycles. A commit in that window keeps the written beams
+       ineligible for about 800 cycles, and the lateness bound is not derived.
+     - Target missed (rate), bound not stated
+     - Not fixed in this release. The known-issues list carries it.
+     - Not yet written
+   * - DR-21
+     - After FATAL an idle block writes a 9,216-byte packet whose buffers the broken
+       list can no longer give. The writer stalls mid-packet and the soft reset waits
+       for it for good.
+     - Hang
+     - During a soft reset a wait for a buffer or a record longer than 16 cycles
+       abandons the packet as a length mismatch, and an enqueue command that waits
+       256 cycles for an entry is cleared.
+     - ``enq_full``, ``enq_small_records``, ``enq_small_size`` (buffer supply stopped
+       mid-packet, records exhausted, qman taking no command), ``top_fatal_jumbo`` and ``top_fatal_jumbo_seed2`` (the packet waiting at FATAL is dropped and the reset completes)
+   * - DR-22
+     - A read of ``IRQ_STATUS`` one cycle before an event. Two rules of the
+       specification gave different cycles for what a read returns.
+     - Minor
+     - One rule is kept: a read returns what the register holds in the cycle after
+       its AR handshake.
+     - Not yet written (no test reads at a given offset from an event)

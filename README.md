@@ -56,11 +56,17 @@ What works now, at the ports:
   bucket, with rates in 4.20 bytes per clock, lazy refill from elapsed cycles, beam and
   link buckets charged with the bytes sent at each copy's last beat, the CIR bucket
   floored at -9,216 bytes, and rates and depths in two banks that `COMMIT` makes active
-  without resetting a bucket.
+  without resetting a bucket. A beam whose parameters a commit changed is not chosen on
+  the old ones.
+- No lost charge or counter event: the output starts a copy only with a free charge
+  slot in the shaper and a free event slot in the statistics unit, and enq presents an
+  enqueue command only while the queue manager's event FIFO has room.
 - Read bursts with next-buffer prefetch and 32 outstanding through a 4 KB staging
   buffer, age drop, SLVERR abort with the TUSER error flag.
 - AXI4-Lite registers, indirect tables, 64-bit global packet and byte counters, drop
-  counters by reason, interrupts and the datapath soft reset.
+  counters by reason, interrupts, a `VERSION` register, and the datapath soft reset,
+  which completes within a stated bound in every case, also with a queue state command
+  pending and after `FATAL`.
 - Per-queue and per-beam statistics: 26 counters of 64 bits for each of 256 queues and
   32 beams in SRAM, with snapshot and clear-on-read.
 - 512 two-rate three-color policers (RFC 2698), color-blind or color-aware, with red
@@ -69,8 +75,9 @@ What works now, at the ports:
 - Integrity: a scrub of the link, record and entry RAMs with write-back of corrected
   words, aged marking of records (DR-7), a 16-entry error log with overflow, error
   injection through `ECC_INJECT`, quarantine of the queue of an uncorrectable word with
-  a poisoned record and kept buffers (DR-6), a stop on a broken free list, and a leak
-  audit in quiet windows.
+  a poisoned record and kept buffers (DR-6), never dropping a quarantine or a log entry
+  while the log has room, `FATAL` on a broken free list with recovery by soft reset,
+  and a leak audit in quiet windows.
 
 The known-issues list below carries what is still missing or failing.
 
@@ -106,6 +113,7 @@ and ends with a line `N passed, N failed`. The other targets are:
 | `make equiv` | Equivalence of the synthesized netlist against the RTL (not in CI) |
 | `make equiv-units` | The same for every unit of the top, each synthesized alone (not in CI) |
 | `make equiv-routed` | Equivalence of the routed netlist of `make pnr` against the RTL (not in CI) |
+| `make signoff-units` | `make synth`, `make pnr` and `make equiv-routed` of each of the eleven units alone (not in CI) |
 | `make gatesim` | One top-level scenario on the synthesized netlist from unknown state (not in CI) |
 | `make longrun` | The long shaping runs of `dv/tests_long.list`, generated into `build/` (not in CI) |
 
