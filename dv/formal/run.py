@@ -40,8 +40,8 @@ def read_options(proof):
                     proof.mode = value.strip()
                 elif key == "depth":
                     proof.depth = int(value.strip())
-    if proof.mode not in ("bmc", "prove"):
-        raise ValueError("%s: mode must be bmc or prove" % proof.path)
+    if proof.mode not in ("bmc", "prove", "cover"):
+        raise ValueError("%s: mode must be bmc, prove or cover" % proof.path)
 
 
 def find_proofs(names):
@@ -93,9 +93,15 @@ def run_proof(proof, out, limit):
     if status == "PASS" and completed.returncode == 0:
         proof.passed = True
         if proof.mode == "prove":
-            proof.result = "proved (unbounded)"
+            proof.result = "proved (unbounded, induction depth %d)" % proof.depth
+        elif proof.mode == "cover":
+            proof.result = "every cover reached within depth %d" % proof.depth
         else:
             proof.result = "passed (bounded, depth %d)" % proof.depth
+    elif status == "FAIL" and proof.mode == "cover":
+        missed = re.findall(r"[Uu]nreached cover statement at \S+ (\S+)", output)
+        proof.result = "FAILED: cover %s not reached within depth %d" % (
+            ", ".join(missed) or "?", proof.depth)
     elif status == "FAIL":
         proof.result = describe_failure(output, proof.folder)
     elif status in ("UNKNOWN", "TIMEOUT"):

@@ -206,6 +206,13 @@ module mtm_alloc_formal #(
     end
   end
 
+  // Show that the depth reaches a state with every buffer held
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover (held_count == COUNT);
+    end
+  end
+
   // Compare the free count with the buffers held a cycle earlier, because the allocator
   // registers handouts and returns before it counts them
   reg [BUF_W:0] held_before_reg;

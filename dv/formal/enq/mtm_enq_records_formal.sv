@@ -243,7 +243,8 @@ module mtm_enq_records_formal #(
     end
   end
 
-  // Show how far the depth reaches: a record used again, a two-copy packet's chain back
+  // Show how far the depth reaches: a record used again, a two-copy packet's chain back,
+  // every record live
   reg [NUM_RECORDS-1:0] used_reg;
   reg [  NUM_HEADS-1:0] pair_reg;
   always @(posedge clk) begin
@@ -262,6 +263,7 @@ module mtm_enq_records_formal #(
     if (rst_n) begin
       cover (first_copy && used_reg[eq_record]);
       cover (cr_fire && pair_reg[cr_head]);
+      cover (&record_live_reg);
     end
   end
 

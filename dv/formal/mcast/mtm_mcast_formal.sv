@@ -381,6 +381,13 @@ module mtm_mcast_formal #(
     end
   end
 
+  // Show that the depth reaches a state with every buffer held
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover (held_count == COUNT);
+    end
+  end
+
   reg [BUF_W:0] held_before_reg;
   reg           counting_reg;
   always @(posedge clk) begin
