@@ -1,9 +1,14 @@
 // Free list ownership checker
 
 module mtm_freelist_formal_sva #(
-    parameter integer IDX_W   = 8,
-    parameter integer COUNT   = 256,
-    parameter integer COUNT_W = 9
+    parameter integer IDX_W        = 8,
+    parameter integer COUNT        = 256,
+    parameter integer COUNT_W      = 9,
+    parameter integer PREFETCH     = 16,
+    parameter integer RETURN_DEPTH = 8,
+    parameter integer PTR_W        = (PREFETCH > 1) ? $clog2(PREFETCH) : 1,
+    parameter integer FILL_W       = $clog2(PREFETCH + 1),
+    parameter integer RETURN_W     = $clog2(RETURN_DEPTH + 1)
 ) (
     input wire               clk,
     input wire               rst_n,
@@ -20,7 +25,23 @@ module mtm_freelist_formal_sva #(
     input wire               mem_req_valid,
     input wire               mem_req_ready,
     input wire               mem_req_write,
-    input wire [  IDX_W-1:0] mem_req_addr
+    input wire [  IDX_W-1:0] mem_req_addr,
+    input wire               mem_rsp_valid,
+
+    // List state inside the unit
+    input wire                init_busy_reg,
+    input wire                pop_reading_reg,
+    input wire [         1:0] held_kind_reg,
+    input wire [ COUNT_W-1:0] list_count_reg,
+    input wire [ COUNT_W-1:0] free_count_reg,
+    input wire [   PTR_W-1:0] prefetch_read_reg,
+    input wire [   PTR_W-1:0] prefetch_write_reg,
+    input wire [  FILL_W-1:0] prefetch_fill_reg,
+    input wire                prefetch_valid_reg,
+    input wire                return_push,
+    input wire                return_pop,
+    input wire [ COUNT_W-1:0] chain_count,
+    input wire [RETURN_W-1:0] return_fill
 );
 
   wire m_fire = m_valid && m_ready;
@@ -69,12 +90,69 @@ module mtm_freelist_formal_sva #(
   no_write_to_held :
   assert property (@(posedge clk) disable iff (!rst_n) init_done && link_write |-> !write_held);
 
+  // Count the indexes in the return FIFO
+  localparam [1:0] KIND_INIT = 2'd1;
+  localparam [1:0] KIND_POP = 2'd2;
+  localparam [1:0] KIND_SPLICE = 2'd3;
+  integer returned_total;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      returned_total <= 0;
+    end else begin
+      returned_total <= returned_total + (return_push ? int'(s_count) : 0) -
+          (return_pop ? int'(chain_count) : 0);
+    end
+  end
+
+  // Check the invariants that close the induction of the proof
+  init_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) init_busy_reg == !init_done);
+
+  empty_during_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !init_done |-> list_count_reg == 0 && prefetch_fill_reg == 0 && return_fill == 0 &&
+      free_count_reg == 0 && !pop_reading_reg && held_kind_reg != KIND_POP &&
+      held_kind_reg != KIND_SPLICE);
+
+  no_init_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_done |-> held_kind_reg != KIND_INIT);
+
+  prefetch_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prefetch_fill_reg <= PREFETCH && prefetch_valid_reg == (prefetch_fill_reg != 0) &&
+      int'(prefetch_write_reg) == (int'(prefetch_read_reg) + int'(prefetch_fill_reg)) % PREFETCH);
+
+  held_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_kind_reg == KIND_POP |-> !pop_reading_reg && list_count_reg >= 2 &&
+      prefetch_fill_reg < PREFETCH);
+
+  held_splice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_kind_reg == KIND_SPLICE |-> return_fill != 0 && list_count_reg != 0);
+
+  reading_list_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pop_reading_reg |-> list_count_reg != 0 && list_count_reg <= COUNT);
+
+  answer_only_when_reading :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_rsp_valid |-> pop_reading_reg);
+
+  free_count_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_done |-> int'(free_count_reg) ==
+      int'(list_count_reg) + int'(prefetch_fill_reg) + returned_total);
+
   final $display("mtm_freelist_formal_sva: %0d handouts checked", handouts);
 
 endmodule
 
 bind mtm_freelist mtm_freelist_formal_sva #(
-    .IDX_W  (IDX_W),
-    .COUNT  (COUNT),
-    .COUNT_W(COUNT_W)
+    .IDX_W       (IDX_W),
+    .COUNT       (COUNT),
+    .COUNT_W     (COUNT_W),
+    .PREFETCH    (PREFETCH),
+    .RETURN_DEPTH(RETURN_DEPTH)
 ) u_mtm_freelist_formal_sva (.*);
