@@ -1070,8 +1070,19 @@ operators. The table was committed before its first run. Rows leave it only when
 they do not build or their line is gone, and later draws only add rows. The units
 listed in ``dv/mutants/enabled_units.txt`` run in CI.
 
+Every row is a deliberate test bug. It is applied only to the copy, and no switch
+in the RTL turns it on.
+
 A survivor either gets a new test or is shown equivalent. The table's status column
 says which, and at most two rows are waived.
+
+Note that ``eqy`` proves each partition between the registers that it matches by
+name, and it does not follow the two designs from reset. A fault that changes a
+reset value (M037, M051) or a stored field that is never read (M012, M040) is
+therefore not shown equivalent by ``eqy`` alone, because a register differs between
+the designs until a later cycle. These rows stay ``known`` until a test or a
+sequential equivalence proof from reset settles them.
+You can run a single row with ``python3 dv/mutants/run.py --id M037``.
 
 Formal proofs
 -------------
@@ -1083,7 +1094,9 @@ the properties as immediate assertions. Yosys reads the sources with ``read_slan
 which takes no concurrent SVA, so every property is also written as a concurrent
 assertion in a checker under ``dv/sva`` that is bound into the unit and runs in the
 unit's own tests. The harnesses watch the units at their ports only, so a unit can
-be split into modules without touching its proof.
+be split into modules without touching its proof. The one exception is the
+``freelist`` harness, whose induction invariants read the list state, the prefetch
+FIFO and the return FIFO inside ``mtm_freelist`` by hierarchical names.
 
 You run every proof with ``make formal``, or some of them with
 ``make formal PROOFS='qman sched_deficit'``. Each proof runs in
@@ -1106,6 +1119,13 @@ Proofs
      - ``mtm_freelist``, 16 indexes, prefetch 4, return FIFO 2
      - The free count plus the indexes that users hold is 16. No index is handed
        out while a user holds it. The list never writes the link of a held index.
+   * - ``freelist_invariants``
+     - ``mtm_freelist``, 8 indexes, prefetch 4, return FIFO 2
+     - The properties of ``freelist`` and the invariants that its induction needs
+       (see below)
+   * - ``freelist_induction``
+     - ``mtm_freelist``, 8 indexes, prefetch 4, return FIFO 2
+     - The same, proved by induction
    * - ``alloc``
      - ``mtm_alloc``, 16 buffers
      - The free count plus the buffers that users held a cycle earlier is 16. No
@@ -1145,6 +1165,11 @@ Proofs
        (from the reader or from a flush, in either order or in one cycle) or for an
        abandoned packet, and it holds exactly the buffers of that packet. No buffer
        is handed out while held, and the free count plus the held buffers is 16.
+
+The ``alloc_reach``, ``enq_records_reach`` and ``mcast_reach`` proofs run the
+harnesses of ``alloc``, ``enq_records`` and ``mcast`` in ``mode cover`` at the depth of
+the bounded proof, so they show which states that depth reaches. They fail when a
+cover statement is not reached.
 
 The allocator registers a handout and a returned chain before it counts them, so
 ``free_count`` follows them one cycle later. Classes 0 and 1 are strict, so 4 queues and 2 beams have no DRR class. The deficit
@@ -1218,7 +1243,7 @@ with ``FORMAL_LIMIT=900``:
      - 191 s
    * - ``freelist``
      - Passed, bounded at depth 33
-     - 125 s
+     - 125 s, 342 s on a loaded machine
    * - ``qman``
      - Passed, bounded at depth 33
      - 179 s
@@ -1239,22 +1264,101 @@ with ``FORMAL_LIMIT=900``:
    * - ``mcast``
      - Passed, bounded at depth 40
      - 56 s alone, 327 s on a loaded machine
+   * - ``freelist_invariants``
+     - Passed, bounded at depth 22, at 8 indexes
+     - 311 s
+   * - ``freelist_induction``
+     - Proved by induction (unbounded), at 8 indexes
+     - 140 s
+   * - ``alloc_reach``
+     - Failed, every buffer held is not reached at depth 45
+     - 199 s
+   * - ``enq_records_reach``
+     - Failed, every record live is not reached at depth 28
+     - 423 s
+   * - ``mcast_reach``
+     - Failed, every buffer held is not reached at depth 40
+     - 498 s
 
-Every proof is bounded, and the depth counts cycles from reset. The free lists of
-buffers, entries and records are linked lists in RAM, and neither k-induction nor
-``abc pdr`` closed the ``freelist`` proof without invariants that tie the list in
-RAM to what the users hold. ``abc pdr`` gave no answer in 10 minutes, and
-k-induction to depth 20 failed its induction step from states that reset never
-reaches. Initialization takes 16 cycles in ``freelist`` and ``alloc`` and 4 to 8 in
-the others, so the depth leaves about 15 to 30 cycles of traffic. Within it, an
-index is handed out again from step 23 and a chain of three comes back from step 25,
-a buffer is handed out again from step 27, a chain of three is walked from step 32
-and a link read is answered from step 33, the second chosen record of ``qman`` is
-popped after the first from step 23, and a record goes to a second packet from step
-22. In ``mcast`` the chain of a two-copy packet whose copies ended by a flush and a
-read comes back from step 36, which leaves that proof 4 cycles past its first such
-return. At depth 44 it had not finished after 6 minutes. The harnesses hold these as
-cover statements, which a copy of the ``.sby`` file with ``mode cover`` reaches.
+The rows of the reach and invariant proofs come from runs of one or two proofs at a
+time on a heavily loaded machine.
+
+Every proof other than ``freelist_induction`` is bounded, and the depth counts
+cycles from reset. Initialization
+takes 16 cycles in ``freelist`` and ``alloc`` and 4 to 8 in the others, so the depth
+leaves about 15 to 30 cycles of traffic.
+
+Induction of the free list
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The free lists of buffers, entries and records are linked lists in RAM. Neither
+k-induction nor ``abc pdr`` closes the ``freelist`` proof on its own properties,
+because the induction step starts from list states that reset never reaches. The
+``freelist`` harness therefore keeps a model of the list and asserts the invariants
+that tie it to the unit. They are immediate assertions in a combinational block, so
+a single induction step assumes them in the state it starts from:
+
+* Every index has exactly one place (a user, the chain that the users build, the
+  list, the prefetch FIFO or one of the two returned chains) and a rank in it. The
+  index at each rank of a place is the index placed there, so no index appears twice.
+* The ranks of the list, of each returned chain and of the chain being built follow
+  the links in the link RAM, from the head to the tail. The head of the list is the
+  link that a pending pop has read, once that pop is granted.
+* The free count is the sum of the list count, the prefetch fill and the counts of
+  the returned chains. The prefetch and return FIFO pointers match their fills.
+* A held POP request finds at least two indexes in the list and room in the prefetch
+  FIFO, a held SPLICE request a returned chain and a list that is not empty, and no
+  pop is pending on an empty list. Before initialization ends nothing is held, every
+  count is 0 and the links below the initialization index point to the next index.
+
+``freelist_induction`` proves the properties and the invariants by induction of
+depth 1 at 8 indexes with bitwuzla, which is an unbounded proof at that size. The
+same proof closes at 4 indexes with yices, while yices gave no answer at 8 indexes
+in 10 minutes. IND16_TEXT
+
+``freelist_invariants`` checks the invariants in a bounded proof at 8 indexes, where
+initialization takes 8 cycles and the depth of 22 leaves 14 cycles of traffic. At 16
+indexes they make the bounded proof too slow for the limit, so ``freelist`` runs
+without them (``-G INVARIANTS=0``).
+
+The ``alloc``, ``enq_records``, ``mcast`` and ``qman`` proofs stay bounded, because
+their harnesses have no model of the free lists inside those units.
+
+Reach of the bounded proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cover statements of the harnesses show how far each depth reaches. An index is
+handed out again from step 23 and a chain of three comes back from step 25 in
+``freelist``. A buffer is handed out again from step 27, a chain of three is walked
+from step 32 and a link read is answered from step 33 in ``alloc``. The second chosen
+record of ``qman`` is popped after the first from step 23. A record goes to a second
+packet from step 22 and a two-copy packet's chain comes back from step 25 in
+``enq_records``. In ``mcast`` the chain of a two-copy packet, the most copies that 2
+beams allow, whose copies ended by a flush and a read comes back from step 36.
+
+The depths do not reach a full free list or a full record table:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Proof
+     - Cover statement not reached
+     - Depth
+   * - ``alloc_reach``
+     - All 16 buffers held by users at once
+     - 45
+   * - ``mcast_reach``
+     - All 16 buffers held by writers and packets at once
+     - 40
+   * - ``enq_records_reach``
+     - All 8 records live at once
+     - 28
+
+A pop from the list waits for its link read, so the list gives out at most one
+index every two cycles, and 16 handouts after 16 cycles of initialization need more
+than 45 steps. The bounded proofs of buffer conservation, multicast release and record
+reuse therefore leave the full list and the full record table unchecked.
 
 Simulation checkers
 ~~~~~~~~~~~~~~~~~~~
@@ -1268,7 +1372,10 @@ Simulation checkers
      - Assertions
    * - ``mtm_freelist_formal_sva``
      - ``common_freelist*``
-     - Free count plus held indexes, no handout and no link write of a held index
+     - Free count plus held indexes, no handout and no link write of a held index,
+       and the invariants of the free list induction that need no link RAM (flags
+       during initialization, the held request, the prefetch pointers, a pending
+       pop on a list that is not empty, and the split of the free count)
    * - ``mtm_alloc_formal_sva``
      - ``alloc_*``
      - Free count plus held buffers, no handout of a held buffer, every returned
