@@ -110,6 +110,9 @@ module mtm_ctrl #(
 
   localparam [`MTM_AXIL_ADDR_W-1:0] DROP_BASE = `MTM_REG_DROP_BASE;
 
+  // Release in VERSION, major in bits 15:8 and minor in bits 7:0. It reads 0.9 until
+  // release 1.0 is declared, and then 0x0100.
+  localparam [31:0] VERSION_VALUE = 32'h0000_0009;
 
   // Write channel: hold AW and W until both are in
   reg                        aw_held_reg;
@@ -119,9 +122,10 @@ module mtm_ctrl #(
   reg [                 3:0] w_strb_reg;
   reg                        b_valid_reg;
 
-  assign s_axil_awready = !aw_held_reg && !b_valid_reg;
-  assign s_axil_wready  = !w_held_reg && !b_valid_reg;
-  assign s_axil_bvalid  = b_valid_reg;
+  // Gate the handshakes with rst_n, because the registers clear only at the next edge
+  assign s_axil_awready = rst_n && !aw_held_reg && !b_valid_reg;
+  assign s_axil_wready  = rst_n && !w_held_reg && !b_valid_reg;
+  assign s_axil_bvalid  = rst_n && b_valid_reg;
   assign s_axil_bresp   = `MTM_RESP_OKAY;
 
   wire aw_fire = s_axil_awvalid && s_axil_awready;
@@ -173,8 +177,8 @@ module mtm_ctrl #(
   reg r_valid_reg;
   reg [31:0] r_data_reg;
 
-  assign s_axil_arready = !ar_held_reg && !r_valid_reg;
-  assign s_axil_rvalid  = r_valid_reg;
+  assign s_axil_arready = rst_n && !ar_held_reg && !r_valid_reg;
+  assign s_axil_rvalid  = rst_n && r_valid_reg;
   assign s_axil_rdata   = r_data_reg;
   assign s_axil_rresp   = `MTM_RESP_OKAY;
 
@@ -378,6 +382,7 @@ module mtm_ctrl #(
   reg idle_all_reg;
   reg fatal_reg;
   wire ind_busy;
+  wire ind_holds_reset;
 
   wire resetting = (reset_state_reg != RESET_IDLE);
   wire soft_reset_write = write_at_ctrl && w_bits[`MTM_CTRL_SOFT_RESET];
@@ -395,7 +400,9 @@ module mtm_ctrl #(
   end
 
   // Hold dp_rst back until a pending indirect command has been answered, so that no
-  // owner loses a request half way through its own reset.
+  // owner loses a request half way through its own reset. A command to qman does not
+  // hold it, because a FLUSH can wait for a pop that the stopped datapath never answers.
+  // qman answers such a command with BUSY in the cycle after dp_rst.
   always @(posedge clk) begin
     if (!rst_n) begin
       reset_state_reg  <= RESET_IDLE;
@@ -410,7 +417,7 @@ module mtm_ctrl #(
           end
         end
         RESET_STOP: begin
-          if (idle_all_reg && !ind_busy) begin
+          if (idle_all_reg && !ind_holds_reset) begin
             reset_state_reg <= RESET_PULSE;
             dp_rst_reg      <= 1'b1;
           end
@@ -458,6 +465,7 @@ module mtm_ctrl #(
   reg [OWNERS-1:0] req_valid_reg;
 
   assign ind_busy = (ind_state_reg != IND_IDLE);
+  assign ind_holds_reset = ind_busy && (ind_owner_reg != OWNER_QMAN);
 
   wire [`MTM_OP_W-1:0] op_mask = w_mask[`MTM_IND_OP_MSB:`MTM_IND_OP_LSB];
   wire [`MTM_TABLE_W-1:0] table_mask = w_mask[`MTM_IND_TABLE_MSB:`MTM_IND_TABLE_LSB];
@@ -725,6 +733,7 @@ module mtm_ctrl #(
       `MTM_REG_IRQ_STATUS: read_word[IRQ_W-1:0] = irq_status_reg;
       `MTM_REG_IRQ_ENABLE: read_word[IRQ_W-1:0] = irq_enable_reg;
       `MTM_REG_FREE_BUFFERS: read_word[BUF_W:0] = free_buffers;
+      `MTM_REG_VERSION: read_word = VERSION_VALUE;
       `MTM_REG_SENT_PKTS_LO: read_word = sent_pkts_lo;
       `MTM_REG_SENT_PKTS_HI: read_word = sent_pkts_hi;
       `MTM_REG_SENT_BYTES_LO: read_word = sent_bytes_lo;

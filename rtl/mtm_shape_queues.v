@@ -336,8 +336,6 @@ module mtm_shape_queues #(
   wire [TIME_W-1:0] word_stamp = bucket_rdata[EPOCH_BIT-1:TOKEN_W];
   wire [HALF_W-1:0] refill_half = word_epoch ? half1 : half0;
   wire crossing = word_epoch != bank;
-  wire [TIME_W-1:0] refill_until = crossing ? commit_time : time_now;
-  wire [TIME_W-1:0] elapsed = refill_until - word_stamp;
   wire p1_bucket_op = p1_valid_reg && p1_kind_reg != OP_TOKENS;
   wire p1_charge_now = p1_valid_reg && p1_charge_reg && !crossing;
 
@@ -415,15 +413,18 @@ module mtm_shape_queues #(
       .TIME_W  (TIME_W),
       .CHARGE_W(LEN_W)
   ) u_refill (
-      .clk         (clk),
-      .in_tokens   (bucket_rdata[TOKEN_W-1:0]),
-      .in_elapsed  (elapsed),
-      .in_rate     (refill_half[RATE_W-1:0]),
-      .in_depth    (depth),
-      .charge      (p3_charge_reg),
-      .floor_enable(1'b0),
-      .out_tokens  (tokens_next),
-      .stale       (refill_stale)
+      .clk           (clk),
+      .in_tokens     (bucket_rdata[TOKEN_W-1:0]),
+      .in_time_now   (time_now),
+      .in_commit_time(commit_time),
+      .in_stamp      (word_stamp),
+      .in_crossing   (crossing),
+      .in_rate       (refill_half[RATE_W-1:0]),
+      .in_depth      (depth),
+      .charge        (p3_charge_reg),
+      .floor_enable  (1'b0),
+      .out_tokens    (tokens_next),
+      .stale         (refill_stale)
   );
 
   // Mark the operations that read the parameters before the commit, which
@@ -494,7 +495,7 @@ module mtm_shape_queues #(
   localparam HIGH_W = QUEUE_W - LOW_W;
   localparam GROUPS = 1 << HIGH_W;
 
-  wire [NUM_QUEUES-1:0] wanted = full_reg ? {NUM_QUEUES{1'b1}} : ~(ok_reg & margin_reg);
+  wire [NUM_QUEUES-1:0] wanted = ~(ok_reg & margin_reg);
   wire [HIGH_W-1:0] sweep_group = sweep_reg[QUEUE_W-1:LOW_W];
   wire [LOW_W-1:0] sweep_low = sweep_reg[LOW_W-1:0];
   reg [GROUPS-1:0] group_any;
@@ -587,8 +588,14 @@ module mtm_shape_queues #(
           full_reg <= 1'b0;
           sync_reg <= 1'b0;
         end
+        // Restart at queue 0 after a full pass, as a search over every queue
+        // would. The full pass stays out of the search, because its flag
+        // would otherwise reach every queue's wanted bit.
         if (full_reg && !full_end) begin
           sweep_reg       <= sweep_reg + issue_sweep;
+          sweep_found_reg <= 1'b1;
+        end else if (full_end) begin
+          sweep_reg       <= {QUEUE_W{1'b0}};
           sweep_found_reg <= 1'b1;
         end else begin
           sweep_reg       <= stay ? sweep_reg : found_after ? first_after : first_any;

@@ -120,11 +120,18 @@ the group RAM in cycle 1 and becomes one copy per set beam, lowest beam first, o
 queue ``{beam, class}``. A policed header, and a multicast header whose mask is 0,
 become one copy on the TUSER queue that only carries a drop (reason policed or error)
 and writes nothing. The next header is taken in the frame in which the last copy
-leaves the fan-out.
+leaves the fan-out. The lowest beam of the mask, the mask without it and whether it
+was the last are registered in the cycle after the mask changes. A group's mask is
+taken from the RAM even when it is empty, because the copy that then stands for the
+packet never reads it. The mask changes only
+in cycles 1 and 2, so these registers are current when the next copy moves in cycle 1,
+and ``hdr_ready`` depends on no carry chain.
 
 A copy moves into the lookup stage in cycle 1 and reads its queue's profile and
 average in cycle 2. The arrival of the same frame writes its average in cycle 4, so
-when it names the same queue its new average is taken instead. The lookup then reads
+when it names the same queue its new average is taken instead. The two queues are
+compared in cycle 5, so that the choice of level does not delay the subtraction of
+``MIN`` in cycle 0. The lookup then reads
 three words of the group RAM and forms the WRED result, which the decision of the
 next frame uses.
 
@@ -139,17 +146,21 @@ next frame uses.
    * - 5
      - Register ``MIN`` and ``MAX``, read the ``SLOPE``/``ECN`` word
    * - 0
-     - Compare the level with ``MIN`` and ``MAX``, pick the factors of the product,
-       read the shift word
+     - Compare the level with ``MIN`` and ``MAX``, register the excess ``a - MIN``
+       and ``SLOPE``, read the shift word
    * - 1
-     - Form the product with a carry-save tree and one add, register the shift
+     - Pick the factors of the product, register the shift
+   * - 2
+     - Form the product as two 16 x 4 halves
    * - 3
-     - Compare the LFSR state with the product
+     - Compare the LFSR state with the sum of the halves
 
 The group RAM macro (512 x 32) gives its data about 6.4 ns after the clock at the slow
 corner, so its words pass through at most a mux before a register. When both the
 excess ``a - MIN`` and ``SLOPE`` reach 256 the product is at least 65,536 and every
-draw selects, so only a 16 x 8 product is formed.
+draw selects, so only a 16 x 8 product is formed. Each step of the lookup holds at
+most one carry chain, because two in one cycle miss the clock at the size of the full
+top.
 
 Group RAM
 ---------
@@ -187,8 +198,13 @@ so that no cycle holds more than one carry chain.
    beam's usage and cap, and whether a record, an entry and ``n`` buffers are
    free. A copy after the packet's first admitted copy needs only the entry.
 2. In cycle 2 it registers ``R - charged``, ``usage + n``, ``charged + n``, ``R``
-   plus the scaled pool and ``beam_usage + n``, and the shifted EWMA step.
-3. In cycle 3 it registers the compares and the new average. A copy beyond its
+   plus the scaled pool and ``beam_usage + n``, and the parts of the EWMA step:
+   ``(256 * usage) >> w`` and ``average >> w``, and whether the bits that the shift
+   drops from the usage are below those of the average.
+3. In cycle 3 it registers the compares and the new average, which is the average
+   plus the first part, less the second part and less one if those dropped bits
+   are below. This is the step ``(256 * usage - average) >> w`` rounded toward minus
+   infinity, without a subtraction and an add in one cycle. A copy beyond its
    reservation takes ``n - unused`` from the pool, which is below ``n``, so the
    pool compare and the pool update have an operand no wider than ``n``. A later
    copy of a packet never passes by reservation and takes nothing from the pool.
@@ -362,12 +378,12 @@ Timing and size
    * - Figure
      - Value
    * - Worst setup slack at 96 MHz, ideal wires
-     - 0.89 ns, through the carry-save product
+     - 0.09 ns, through the new EWMA average
    * - Worst setup slack, layout estimate
-     - 0.25 ns, from the ``dp_rst`` port through its fan-out to the ``pk_*``
-       registers
+     - 0.06 ns, from the ``dp_rst`` port through its fan-out to the fan-out
+       register
    * - Flip-flops
-     - 2,808 (2,078 before multicast and WRED), against about 2,000 allotted. The
+     - 2,918 (2,078 before multicast and WRED), against about 2,000 allotted. The
        decision FIFO holds 264 of them and the beam usage and caps 1,024.
    * - Macros
      - 256 x 64 and 256 x 16 for the queue words, 512 x 32 for the group RAM

@@ -14,7 +14,11 @@ is made in the cycle after both are in. B is then raised, and neither AW nor W i
 accepted again until B has been taken, so one write is outstanding at a time. A
 read takes the address in one cycle and registers the data in the next, and ARREADY
 stays low until R has been taken. Every response is OKAY. The byte offset of an
-address is ignored, and WSTRB selects the bytes written.
+address is ignored, and WSTRB selects the bytes written. AWREADY, WREADY, ARREADY,
+BVALID and RVALID are gated with ``rst_n``, because the registers behind them clear
+only at the edge that samples the reset. No handshake is therefore accepted or
+answered in any cycle in which ``rst_n`` is low, and AW, W and AR are accepted from
+the first cycle after it.
 
 The register map and reset values are those of the block's interface
 specification. Two points are particular to this unit:
@@ -22,6 +26,9 @@ specification. Two points are particular to this unit:
 * ``ADMIT_CFG`` reads back as written, but ``cfg_alpha`` is clamped to 9 before it
   leaves for admit.
 * ``CTRL.SOFT_RESET`` reads as 1 for as long as ``STATUS.RESETTING`` is set.
+* ``VERSION`` reads the localparam ``VERSION_VALUE``, 0x0000_0009 (0.9) until
+  release 1.0 is declared, when it becomes 0x0000_0100. Its offset, 0x02C, is the
+  localparam ``REG_VERSION``.
 
 Counters
 --------
@@ -119,8 +126,10 @@ commit. Every other source arrives as a one-cycle pulse on its bit of
 ``irq_event`` from the unit that sees the event. ``irq_event`` is registered once,
 and the registered bits are ORed into the set vector. A write of 1 to
 ``IRQ_STATUS`` clears a bit in the cycle after both AW and W are in, and a set in
-that same cycle wins over the clear, so no event is lost. ``irq`` is registered
-from ``IRQ_STATUS & IRQ_ENABLE``.
+that same cycle wins over the clear, so no event is lost. ``meta_error`` is
+registered once before it sets bit 1, so a pulse in cycle t meets a clear whose
+later handshake is in cycle t, two cycles after the first beat on ``s_axis``.
+``irq`` is registered from ``IRQ_STATUS & IRQ_ENABLE``.
 
 .. list-table::
    :header-rows: 1
@@ -173,7 +182,8 @@ Soft reset
      - Leaves when
    * - Stop
      - ``dp_stop``
-     - Both units in ``idle_vec`` are idle and no indirect command is pending
+     - Both units in ``idle_vec`` are idle and no indirect command to an owner
+       other than qman is pending
    * - Pulse
      - ``dp_stop``, ``dp_rst``
      - After one cycle
@@ -188,6 +198,26 @@ Soft reset
 state ends. The reset waits for a pending indirect command because an owner could
 otherwise lose a request in the middle of its own reset. Registers, counters,
 ``IND_*`` and ``time_now`` keep their values.
+
+A command to qman is the exception. A FLUSH waits for the scheduler to acknowledge
+its block, and the scheduler waits for the queue's pops to be answered. Once
+``dp_stop`` is high the reader takes no more copies, so a pop that found the copy
+output full is never answered, and waiting for the FLUSH would hang the reset. The
+Stop state therefore ignores a pending qman command. qman answers whatever command
+it holds with BUSY in the cycle after ``dp_rst`` and takes no request in the cycle
+of ``dp_rst``. The answer passes through the usual response register, and ``IND_RC``
+reads BUSY three cycles after ``dp_rst``, long before the Init state ends.
+
+The other owners never wait for the datapath, so their commands still return before
+the pulse. This also keeps a command away from their reset paths, which do not all
+answer one that ``dp_rst`` cuts off (the scheduler drops a read that it issues in the
+cycle of ``dp_rst``). Because only qman can hold a command at the pulse, and it
+answers at once, no answer can reach the unit after the soft reset has ended. The
+checker asserts both rules: a pulse meets no command other than a qman one, and no
+command is pending when ``STATUS.RESETTING`` clears. It also asserts that
+``STATUS.RESETTING`` clears less than 33,000 cycles after the pulse. The
+specification counts the same bound from the last event that the Stop state waits
+for, a few cycles before the pulse.
 
 Shadow bank commit
 ------------------

@@ -132,8 +132,12 @@ the FIFO is empty, so it leaves one cycle after stage 4 as from a plain FIFO.
 Issue
 -----
 
-The issue slot is shared round robin among ``eq_*``, ``pop_*``, the host sequencer
-and flush removal. A command that can push into an output issues only while that
+A pop takes the issue slot ahead of every other request, and ``eq_*``, the host
+sequencer and flush removal share the rest round robin. The scheduler needs the
+answer to a pop within 8 cycles of its decision to keep a beam's next length known,
+and a pop that finds room in the outputs issues in the first slot after
+``pop_valid``. Pops come at most once per 6 cycles, so the other requesters keep two
+slots of every three. A command that can push into an output issues only while that
 output holds at most one transfer, which leaves room for every command in flight.
 This room is worked out one cycle ahead from the fill, the push and the take of
 that cycle, and kept in a register per requester. The arbiter compares every
@@ -207,8 +211,15 @@ Host table
 
 You read ``QUEUE_STATE`` by queue with the fields ``PACKETS``, ``BYTES`` and
 ``FLAGS``, and the answer comes from the merged state in stage 2. WRITE returns
-BAD_FIELD because every field is read-only. FLUSH and RESUME take any field. A
-datapath reset answers a command in progress with BUSY.
+BAD_FIELD because every field is read-only. FLUSH and RESUME take any field.
+
+A datapath reset answers a command in progress with BUSY in the cycle after
+``dp_rst``, whatever state the host sequencer is in, and the sequencer takes no
+request in the cycle of ``dp_rst``, which would otherwise be lost. The soft reset
+relies on this, because it does not wait for a pending command to this table. A
+FLUSH can otherwise wait for ever: the scheduler acknowledges the block only when
+the queue's pops are answered, and a pop waits for room in the copy output, which
+the stopped reader no longer drains.
 
 Pulses
 ------
@@ -219,11 +230,11 @@ Pulses
 
    * - Pulse
      - Sent for
-   * - ``count_valid``
-     - Every copy linked into a queue
-   * - ``drop_valid``
+   * - ``ev_valid``
+     - Every copy linked into a queue (ENQ or ENQ_MARKED)
+   * - ``qd_valid``
      - Every arrival dropped (reason flush or error) and every copy removed by a
-       flush (reason flush)
+       flush (reason flush), as a decrement for enq, which counts the drop
    * - ``entry_free``
      - Every popped or removed entry and every dropped arrival
    * - ``qf_valid``
@@ -235,7 +246,9 @@ Errors
 A single-bit error in an entry word is corrected. An uncorrectable word met by a
 pop sets the queue's quarantine flag and reports it on ``qf_*``. The pop still sends
 its copy, its event carries no length, and later pops of the queue get
-``POP_MISS``. An uncorrectable word in the free list raises ``fatal``.
+``POP_MISS``. An uncorrectable word in the free list raises ``fatal``. The list then
+gives up the entries it held and goes on with the entries returned after it (see the
+allocator's design notes, which share the free-list engine).
 
 Reset and initialization
 ------------------------
@@ -277,7 +290,8 @@ within their bounds, no arrival linked to a flagged queue, the two-entry event r
 ``fq_resume`` only after the last earlier event, and one host response per request.
 They also check that the stage 1 compares pick the same state as compares made in
 stage 2, and that stages 3 and 4 together change packets by one and bytes by the
-copy's length.
+copy's length. At a datapath reset they check that no host request is taken and
+that an open one is answered BUSY in the next cycle.
 
 The unit test checks every copy on ``pc_*`` and ``qd_*`` against a reference of the
 queues in arrival order, and every pop's length against the length that a model of
@@ -285,8 +299,13 @@ the scheduler committed for it from the events. It runs random interleavings ove
 1, 4 and 64 queues with random back-pressure, flushes under traffic with a pop in
 flight and an arrival during the handshake, RESUME while copies remain, pops of
 empty queues, the host return codes and a datapath reset in traffic, at 16,384 and
-at 32 entries. At the end of each case the free list must hold every entry again.
-The rate cases require an enqueue and a pop at least every 5 cycles.
+at 32 entries. Three cases reset the datapath under a pending host command: a FLUSH
+whose acknowledge waits for a pop that the full copy output holds back, a RESUME
+whose events the scheduler does not take, and a READ offered from three cycles
+before to two cycles after ``dp_rst``. Each command must get exactly one answer
+(BUSY in the cycle after ``dp_rst`` for the first two), and initialization must
+finish with every entry free. At the end of each case the free list must hold every
+entry again. The rate cases require an enqueue and a pop at least every 5 cycles.
 
 Not built yet
 -------------

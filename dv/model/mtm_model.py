@@ -100,6 +100,9 @@ LONG_COMMANDS = {
     "audit": (2, NEVER),
     "irq": (2, 2),
     "irq_race": (10, NEVER),
+    "indrc": (2, NEVER),
+    "irqrise": (0, NEVER),
+    "unwritten": (0, 2),
 }
 
 
@@ -557,11 +560,14 @@ def read_numbers(path, columns):
 
 
 def read_xoff(path):
+    """(cycle, mask, raised by the sink on a beat) of every line of xoff.txt"""
     changes = []
     for number, words in read_numbers(path, 2):
         try:
-            changes.append((int(words[0]), int(words[1], 16)))
+            changes.append((int(words[0]), int(words[1], 16), words[2:] == ["beat"]))
         except ValueError:
+            raise ScenarioError("%s:%d: cannot parse the line" % (path, number))
+        if words[2:] not in ([], ["beat"]):
             raise ScenarioError("%s:%d: cannot parse the line" % (path, number))
     return changes
 
@@ -764,7 +770,12 @@ class RunLogs:
         self.counters = read_counters(os.path.join(folder, "counters.txt"))
         self.arrivals = [int(words[0]) for _, words in
                          read_numbers(os.path.join(folder, "arrivals.txt"), 1)]
-        self.xoff = read_xoff(os.path.join(folder, "xoff.txt"))
+        # Lines of xoff commands time the host, and the sink's own rises join them in
+        # the XOFF history
+        changes = read_xoff(os.path.join(folder, "xoff.txt"))
+        self.xoff_all = [(cycle, mask) for cycle, mask, _ in changes]
+        self.xoff = [(cycle, mask) for cycle, mask, beat in changes if not beat]
+        self.xoff_beats = [(cycle, mask) for cycle, mask, beat in changes if beat]
         self.resets = read_resets(os.path.join(folder, "resets.txt"))
         runs = os.path.join(folder, "runs.txt")
         self.runs = read_runs(runs) if os.path.exists(runs) else None
@@ -855,7 +866,7 @@ class Evaluation:
         self.problems = []
         self.notes = []
         self.lives = [Life(packet) for packet in scenario.packets]
-        self.xoff = XoffHistory(logs.xoff)
+        self.xoff = XoffHistory(logs.xoff_all)
         self.static_orders = {}
         self.expected_counters = {}
         self.timing_dependent = []
@@ -980,11 +991,20 @@ class Evaluation:
                 self.latency.append((event.start, int(words[1]), int(words[2])))
         self.read_latency_floor = min(entry[1] for entry in self.latency)
 
-        # Pair each FLUSH with the RESUME that ends it
+        # Pair each FLUSH with the RESUME that ends it. A reset clears the queue state, so
+        # a flush still open at a reset ends with it.
         self.flush_windows = collections.defaultdict(list)
         for queue, entries in self.flushes.items():
             opened = None
-            for event, op in entries:
+            for event, op in entries + [(None, None)]:
+                if opened is not None:
+                    reset = self._reset_after(opened.end)
+                    ends = event.start if event is not None else NEVER
+                    if reset is not None and reset[0] < ends:
+                        self.flush_windows[queue].append((opened.start, opened.end) + reset)
+                        opened = None
+                if event is None:
+                    break
                 if op == OPS["FLUSH"] and opened is None:
                     opened = event
                 elif op == OPS["RESUME"] and opened is not None:
@@ -993,6 +1013,11 @@ class Evaluation:
                     opened = None
             if opened is not None:
                 self.flush_windows[queue].append((opened.start, opened.end, NEVER, NEVER))
+
+    def _reset_after(self, cycle):
+        """(start, end) of the first reset that starts after the cycle, or None"""
+        later = [(start, end) for start, end, _ in self.resets if start > cycle]
+        return min(later) if later else None
 
     def write_latency_at(self, cycle):
         value = DEFAULT_WRITE_LATENCY
@@ -1530,6 +1555,28 @@ class Evaluation:
             return "maybe"
         return None
 
+    def _flush_settled(self, life, flush, start):
+        """Whether a flush drop was settled before a soft reset written at start: True for
+        a copy removed by a flush whose queue then read 0 packets, False for a copy refused
+        at a flushed queue and surely decided, None otherwise"""
+        packet = life.packet
+        for flush_start, flush_end, resume_start, _ in self.flush_windows.get(packet.queue, []):
+            if flush_end >= start:
+                continue
+            if flush == "removed" and life.last_vis < flush_start:
+                for event in self.scenario.host:
+                    if event.kind != "ind" or not flush_end < event.start <= event.end < start:
+                        continue
+                    op, table, field, index, _ = parse_indirect(event.words)
+                    if op == OPS["READ"] and table == TABLES["QUEUE_STATE"] and \
+                            field == FIELDS["QUEUE_STATE"]["PACKETS"] and \
+                            index == packet.queue and len(event.words) > 7 and \
+                            int(event.words[7], 16) == 0:
+                        return True
+            elif flush_end < life.arrival and life.admit_high < min(resume_start, start):
+                return False
+        return None
+
     def _later_line(self, life):
         """First cycle of the next packet of the same queue that was sent"""
         best = NEVER
@@ -1595,10 +1642,15 @@ class Evaluation:
                 life.add(HELD, True, "held by XOFF at the end")
             if life.soft_reset is not None:
                 start, end = life.soft_reset
-                if (life.line is None or life.line.last >= start) and \
+                settled = self._flush_settled(life, flush, start)
+                if settled is not None:
+                    life.replace("DROP_FLUSH", settled, "flush settled before the soft reset")
+                elif (life.line is None or life.line.last >= start) and \
                         self._later_line(life) >= start:
+                    # A packet whose first beat came before the write is received in
+                    # full and may be linked before the queues are cleared
                     linked = []
-                    if life.first_vis <= start:
+                    if life.first_vis <= start or life.arrival < start:
                         linked.append(True)
                     if life.last_vis >= start:
                         linked.append(False)

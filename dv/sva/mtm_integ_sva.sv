@@ -2,7 +2,9 @@
 
 `include "mtm_defs.vh"
 
-module mtm_integ_sva (
+module mtm_integ_sva #(
+    parameter QUEUE_W = 8
+) (
     input wire clk,
     input wire rst_n,
     input wire dp_rst,
@@ -11,15 +13,22 @@ module mtm_integ_sva (
     input wire [2:0] sc_req_ready,
     input wire [2:0] sc_wait,
     input wire [2:0] sc_rsp_valid,
-    input wire [7:0] pend_take,
-    input wire       log_write,
+    input wire       log_lost,
+    input wire [4:0] log_room,
+    input wire [3:0] log_written,
     input wire [4:0] errlog_count,
     input wire [31:0] errlog_head,
     input wire [31:0] scrub_corrected,
     input wire [31:0] scrub_uncorrectable,
     input wire       audit_done,
     input wire       qr_valid,
-    input wire       qr_ready
+    input wire       qr_ready,
+
+    input wire                      read_error_valid,
+    input wire [       QUEUE_W-1:0] read_error_queue,
+    input wire                      dec_error_valid,
+    input wire [       QUEUE_W-1:0] dec_error_queue,
+    input wire [(1<<QUEUE_W)-1:0]   quarantine_wait
 );
 
   default clocking cb @(posedge clk);
@@ -42,8 +51,8 @@ module mtm_integ_sva (
   endgenerate
 
   // Check the log
-  one_entry_a_cycle :
-  assert property ($onehot0(pend_take));
+  lost_only_when_full :
+  assert property (log_lost |-> log_room == {1'b0, log_written});
 
   log_within_depth :
   assert property (errlog_count <= 5'd16);
@@ -62,12 +71,27 @@ module mtm_integ_sva (
   quarantine_held :
   assert property (qr_valid && !qr_ready && !dp_rst |=> qr_valid);
 
+  // Check that every quarantine request waits for the queue manager
+  read_request_kept :
+  assert property (read_error_valid && !dp_rst |=> quarantine_wait[$past(read_error_queue)]);
+
+  dec_request_kept :
+  assert property (dec_error_valid && !dp_rst |=> quarantine_wait[$past(dec_error_queue)]);
+
+  many_requests_waiting :
+  cover property ($countones(quarantine_wait) >= 6);
+
   log_full_seen :
-  cover property (errlog_count == 5'd16 && log_write);
+  cover property (errlog_count == 5'd16 && log_written != 4'd0);
+
+  several_entries_at_once :
+  cover property (log_written > 4'd1);
 
 endmodule
 
-bind mtm_integ mtm_integ_sva u_mtm_integ_sva (
+bind mtm_integ mtm_integ_sva #(
+    .QUEUE_W(QUEUE_W)
+) u_mtm_integ_sva (
     .clk                (clk),
     .rst_n              (rst_n),
     .dp_rst             (dp_rst),
@@ -75,13 +99,19 @@ bind mtm_integ mtm_integ_sva u_mtm_integ_sva (
     .sc_req_ready       ({entry_sc_req_ready, record_sc_req_ready, link_sc_req_ready}),
     .sc_wait            ({entry_wait_reg, record_wait_reg, link_wait_reg}),
     .sc_rsp_valid       ({entry_sc_rsp_valid, record_sc_rsp_valid, link_sc_rsp_valid}),
-    .pend_take          (pend_take),
-    .log_write          (log_write),
+    .log_lost           (log_lost),
+    .log_room           (log_room),
+    .log_written        (log_written),
     .errlog_count       (errlog_count),
     .errlog_head        (errlog_head),
     .scrub_corrected    (scrub_corrected),
     .scrub_uncorrectable(scrub_uncorrectable),
     .audit_done         (audit_done_reg),
     .qr_valid           (qr_valid),
-    .qr_ready           (qr_ready)
+    .qr_ready           (qr_ready),
+    .read_error_valid   (read_error_valid),
+    .read_error_queue   (read_error_queue),
+    .dec_error_valid    (dec_error_valid),
+    .dec_error_queue    (dec_error_queue),
+    .quarantine_wait    (quarantine_wait_reg)
 );
