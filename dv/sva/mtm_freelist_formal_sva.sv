@@ -31,6 +31,7 @@ module mtm_freelist_formal_sva #(
 
     // List state inside the unit
     input wire                init_busy_reg,
+    input wire                threaded_reg,
     input wire                pop_reading_reg,
     input wire [         1:0] held_kind_reg,
     input wire [ COUNT_W-1:0] list_count_reg,
@@ -108,17 +109,18 @@ module mtm_freelist_formal_sva #(
 
   // Check the invariants that close the induction of the proof
   init_flags :
-  assert property (@(posedge clk) disable iff (!rst_n) init_busy_reg == !init_done);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init_busy_reg == !threaded_reg && (!init_done || threaded_reg));
 
   empty_during_init :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !init_done |-> list_count_reg == 0 && prefetch_fill_reg == 0 && return_fill == 0 &&
+      !threaded_reg |-> list_count_reg == 0 && prefetch_fill_reg == 0 && return_fill == 0 &&
       free_count_reg == 0 && !pop_reading_reg && held_kind_reg != KIND_POP &&
       held_kind_reg != KIND_SPLICE);
 
   no_init_after_init :
   assert property (@(posedge clk) disable iff (!rst_n)
-      init_done |-> held_kind_reg != KIND_INIT);
+      threaded_reg |-> held_kind_reg != KIND_INIT);
 
   prefetch_pointers :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -143,7 +145,7 @@ module mtm_freelist_formal_sva #(
 
   free_count_split :
   assert property (@(posedge clk) disable iff (!rst_n)
-      init_done |-> int'(free_count_reg) ==
+      threaded_reg |-> int'(free_count_reg) ==
       int'(list_count_reg) + int'(prefetch_fill_reg) + returned_total);
 
   final $display("mtm_freelist_formal_sva: %0d handouts checked", handouts);

@@ -177,6 +177,7 @@ module mtm_freelist_formal #(
   localparam [1:0] KIND_SPLICE = 2'd3;
 
   wire               init_busy = u_dut.init_busy_reg;
+  wire               threaded = u_dut.threaded_reg;
   wire [  IDX_W-1:0] init_index = u_dut.init_index_reg;
   wire               pop_reading = u_dut.pop_reading_reg;
   wire [        1:0] held_kind = u_dut.held_kind_reg;
@@ -187,11 +188,11 @@ module mtm_freelist_formal #(
   wire [  PTR_W-1:0] prefetch_write = u_dut.prefetch_write_reg;
   wire [ FILL_W-1:0] prefetch_fill = u_dut.prefetch_fill_reg;
   wire               prefetch_valid = u_dut.prefetch_valid_reg;
-  wire               return_read = u_dut.u_return_fifo.read_ptr_reg;
-  wire               return_write = u_dut.u_return_fifo.write_ptr_reg;
-  wire [        1:0] return_fill = u_dut.u_return_fifo.count_reg;
-  wire               return_full = u_dut.u_return_fifo.full_reg;
-  wire               return_valid = u_dut.u_return_fifo.valid_reg;
+  wire               return_read = u_dut.u_return_fifo.read_ptr;
+  wire               return_write = u_dut.u_return_fifo.write_ptr;
+  wire [        1:0] return_fill = u_dut.u_return_fifo.count;
+  wire               return_full = u_dut.u_return_fifo.full;
+  wire               return_valid = u_dut.u_return_fifo.filled;
   wire [CHAIN_W-1:0] return_slot                                 [0:1];
   assign return_slot[0] = u_dut.u_return_fifo.slot[0];
   assign return_slot[1] = u_dut.u_return_fifo.slot[1];
@@ -311,7 +312,8 @@ module mtm_freelist_formal #(
   always @(*) begin
     if (rst_n && INVARIANTS != 0) begin
       assert (!u_dut.fatal_reg);
-      assert (init_busy == !init_done);
+      assert (init_busy == !threaded);
+      assert (!init_done || threaded);
       assert (pending_reg == pop_reading);
       assert (prefetch_fill <= PREFETCH);
       assert (prefetch_valid == (prefetch_fill != 0));
@@ -326,6 +328,10 @@ module mtm_freelist_formal #(
       assert (chain_count_reg <= COUNT);
 
       if (!init_done) begin
+        assert (held_reg == 0 && !offering_reg && chain_count_reg == 0);
+      end
+
+      if (!threaded) begin
         assert (held_kind == KIND_NONE || held_kind == KIND_INIT);
         assert (list_count == 0 && prefetch_fill == 0 && return_fill == 0);
         assert (!pop_reading && u_dut.free_count_reg == 0);
