@@ -1571,7 +1571,7 @@ with ``FORMAL_LIMIT=900``:
      - 191 s
    * - ``freelist``
      - Passed, bounded at depth 33
-     - 125 s, 342 s on a loaded machine
+     - 137 s
    * - ``qman``
      - Passed, bounded at depth 33
      - 179 s
@@ -1594,27 +1594,25 @@ with ``FORMAL_LIMIT=900``:
      - 56 s alone, 327 s on a loaded machine
    * - ``freelist_invariants``
      - Passed, bounded at depth 22, at 8 indexes
-     - 311 s
+     - 139 s
    * - ``freelist_induction``
      - Proved by induction (unbounded), at 8 indexes
-     - 140 s
+     - 46 s
    * - ``alloc_reach``
-     - Failed, every buffer held is not reached at depth 45
-     - 199 s
+     - Failed, 1 of 4 covers not reached at depth 45
+     - 21 s
    * - ``enq_records_reach``
-     - Failed, every record live is not reached at depth 28
-     - 423 s
+     - Failed, 2 of 3 covers not reached at depth 28
+     - 101 s
    * - ``mcast_reach``
-     - Failed, every buffer held is not reached at depth 40
-     - 498 s
+     - Failed, 2 of 2 covers not reached at depth 40
+     - 35 s
 
-The rows of the reach and invariant proofs come from runs of one or two proofs at a
-time on a heavily loaded machine.
+The rows of the free list and reach proofs come from runs of two proofs at a time.
 
 Every proof other than ``freelist_induction`` is bounded, and the depth counts
-cycles from reset. Initialization
-takes 16 cycles in ``freelist`` and ``alloc`` and 4 to 8 in the others, so the depth
-leaves about 15 to 30 cycles of traffic.
+cycles from reset. Initialization takes 16 cycles in ``freelist`` and ``alloc`` and
+4 to 8 in the others, so the depth leaves about 15 to 30 cycles of traffic.
 
 Induction of the free list
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1640,9 +1638,11 @@ a single induction step assumes them in the state it starts from:
   count is 0 and the links below the initialization index point to the next index.
 
 ``freelist_induction`` proves the properties and the invariants by induction of
-depth 1 at 8 indexes with bitwuzla, which is an unbounded proof at that size. The
-same proof closes at 4 indexes with yices, while yices gave no answer at 8 indexes
-in 10 minutes. IND16_TEXT
+depth 1 at 8 indexes with bitwuzla, which is an unbounded proof at that size. With
+yices the same step closed at 4 indexes but gave no answer at 8 indexes in 10
+minutes. At 16 indexes, the formal size, an earlier run of the step gave no answer
+in 7 minutes with bitwuzla, so buffer conservation at the formal size still rests on
+the bounded ``freelist`` proof.
 
 ``freelist_invariants`` checks the invariants in a bounded proof at 8 indexes, where
 initialization takes 8 cycles and the depth of 22 leaves 14 cycles of traffic. At 16
@@ -1655,16 +1655,16 @@ their harnesses have no model of the free lists inside those units.
 Reach of the bounded proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The cover statements of the harnesses show how far each depth reaches. An index is
-handed out again from step 23 and a chain of three comes back from step 25 in
-``freelist``. A buffer is handed out again from step 27, a chain of three is walked
-from step 32 and a link read is answered from step 33 in ``alloc``. The second chosen
-record of ``qman`` is popped after the first from step 23. A record goes to a second
-packet from step 22 and a two-copy packet's chain comes back from step 25 in
-``enq_records``. In ``mcast`` the chain of a two-copy packet, the most copies that 2
-beams allow, whose copies ended by a flush and a read comes back from step 36.
+The cover statements of the harnesses show how far each depth reaches. In
+``alloc`` a buffer is handed out again from step 31, a chain of three is walked from
+step 32 and a link read is answered from step 33. In ``enq_records`` a record goes
+to a second packet from step 26. Before the free lists waited for their first head
+read to report initialization done, an index was handed out again from step 23 and
+a chain of three came back from step 25 in ``freelist``, and the second chosen
+record of ``qman`` was popped after the first from step 23.
 
-The depths do not reach a full free list or a full record table:
+The depths do not reach a full free list, a full record table or the return of a
+multicast packet with the most copies that 2 beams allow:
 
 .. list-table::
    :header-rows: 1
@@ -1679,14 +1679,24 @@ The depths do not reach a full free list or a full record table:
    * - ``mcast_reach``
      - All 16 buffers held by writers and packets at once
      - 40
+   * - ``mcast_reach``
+     - The chain of a two-copy packet whose copies ended by a flush and a read comes
+       back (step 36 before the first head read was added)
+     - 40
    * - ``enq_records_reach``
      - All 8 records live at once
+     - 28
+   * - ``enq_records_reach``
+     - The chain of a two-copy packet comes back (step 25 before the first head read
+       was added)
      - 28
 
 A pop from the list waits for its link read, so the list gives out at most one
 index every two cycles, and 16 handouts after 16 cycles of initialization need more
 than 45 steps. The bounded proofs of buffer conservation, multicast release and record
-reuse therefore leave the full list and the full record table unchecked.
+reuse therefore leave the full list and the full record table unchecked, and
+``make formal`` fails on the three reach proofs until a deeper bound or an
+induction covers those states.
 
 Simulation checkers
 ~~~~~~~~~~~~~~~~~~~
