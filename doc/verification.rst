@@ -1640,9 +1640,10 @@ a single induction step assumes them in the state it starts from:
 ``freelist_induction`` proves the properties and the invariants by induction of
 depth 1 at 8 indexes with bitwuzla, which is an unbounded proof at that size. With
 yices the same step closed at 4 indexes but gave no answer at 8 indexes in 10
-minutes. At 16 indexes, the formal size, an earlier run of the step gave no answer
-in 7 minutes with bitwuzla, so buffer conservation at the formal size still rests on
-the bounded ``freelist`` proof.
+minutes. A copy of ``freelist_induction.sby`` with ``-G IDX_W=4``, which is the
+formal size of 16 indexes, was proved with bitwuzla in 761 s, run with one other
+proof beside it. That is over the default ``FORMAL_LIMIT`` of 600 s, so ``make
+formal`` runs the proof at 8 indexes.
 
 ``freelist_invariants`` checks the invariants in a bounded proof at 8 indexes, where
 initialization takes 8 cycles and the depth of 22 leaves 14 cycles of traffic. At 16
