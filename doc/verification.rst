@@ -1406,8 +1406,19 @@ operators. The table was committed before its first run. Rows leave it only when
 they do not build or their line is gone, and later draws only add rows. The units
 listed in ``dv/mutants/enabled_units.txt`` run in CI.
 
+Every row is a deliberate test bug. It is applied only to the copy, and no switch
+in the RTL turns it on.
+
 A survivor either gets a new test or is shown equivalent. The table's status column
 says which, and at most two rows are waived.
+
+Note that ``eqy`` proves each partition between the registers that it matches by
+name, and it does not follow the two designs from reset. A fault that changes a
+reset value (M037, M051) or a stored field that is never read (M012, M040) is
+therefore not shown equivalent by ``eqy`` alone, because a register differs between
+the designs until a later cycle. These rows stay ``known`` until a test or a
+sequential equivalence proof from reset settles them.
+You can run a single row with ``python3 dv/mutants/run.py --id M037``.
 
 Formal proofs
 -------------
@@ -1419,7 +1430,9 @@ the properties as immediate assertions. Yosys reads the sources with ``read_slan
 which takes no concurrent SVA, so every property is also written as a concurrent
 assertion in a checker under ``dv/sva`` that is bound into the unit and runs in the
 unit's own tests. The harnesses watch the units at their ports only, so a unit can
-be split into modules without touching its proof.
+be split into modules without touching its proof. The one exception is the
+``freelist`` harness, whose induction invariants read the list state, the prefetch
+FIFO and the return FIFO inside ``mtm_freelist`` by hierarchical names.
 
 You run every proof with ``make formal``, or some of them with
 ``make formal PROOFS='qman sched_deficit'``. Each proof runs in
@@ -1442,6 +1455,13 @@ Proofs
      - ``mtm_freelist``, 16 indexes, prefetch 4, return FIFO 2
      - The free count plus the indexes that users hold is 16. No index is handed
        out while a user holds it. The list never writes the link of a held index.
+   * - ``freelist_invariants``
+     - ``mtm_freelist``, 8 indexes, prefetch 4, return FIFO 2
+     - The properties of ``freelist`` and the invariants that its induction needs
+       (see below)
+   * - ``freelist_induction``
+     - ``mtm_freelist``, 8 indexes, prefetch 4, return FIFO 2
+     - The same, proved by induction
    * - ``alloc``
      - ``mtm_alloc``, 16 buffers
      - The free count plus the buffers that users held a cycle earlier is 16. No
@@ -1481,6 +1501,11 @@ Proofs
        (from the reader or from a flush, in either order or in one cycle) or for an
        abandoned packet, and it holds exactly the buffers of that packet. No buffer
        is handed out while held, and the free count plus the held buffers is 16.
+
+The ``alloc_reach``, ``enq_records_reach`` and ``mcast_reach`` proofs run the
+harnesses of ``alloc``, ``enq_records`` and ``mcast`` in ``mode cover`` at the depth of
+the bounded proof, so they show which states that depth reaches. They fail when a
+cover statement is not reached.
 
 The allocator registers a handout and a returned chain before it counts them, so
 ``free_count`` follows them one cycle later. Classes 0 and 1 are strict, so 4 queues and 2 beams have no DRR class. The deficit
@@ -1554,7 +1579,7 @@ with ``FORMAL_LIMIT=900``:
      - 191 s
    * - ``freelist``
      - Passed, bounded at depth 33
-     - 125 s
+     - 137 s
    * - ``qman``
      - Passed, bounded at depth 33
      - 179 s
@@ -1575,22 +1600,112 @@ with ``FORMAL_LIMIT=900``:
    * - ``mcast``
      - Passed, bounded at depth 40
      - 56 s alone, 327 s on a loaded machine
+   * - ``freelist_invariants``
+     - Passed, bounded at depth 22, at 8 indexes
+     - 139 s
+   * - ``freelist_induction``
+     - Proved by induction (unbounded), at 8 indexes
+     - 46 s
+   * - ``alloc_reach``
+     - Failed, 1 of 4 covers not reached at depth 45
+     - 21 s
+   * - ``enq_records_reach``
+     - Failed, 2 of 3 covers not reached at depth 28
+     - 101 s
+   * - ``mcast_reach``
+     - Failed, 2 of 2 covers not reached at depth 40
+     - 35 s
 
-Every proof is bounded, and the depth counts cycles from reset. The free lists of
-buffers, entries and records are linked lists in RAM, and neither k-induction nor
-``abc pdr`` closed the ``freelist`` proof without invariants that tie the list in
-RAM to what the users hold. ``abc pdr`` gave no answer in 10 minutes, and
-k-induction to depth 20 failed its induction step from states that reset never
-reaches. Initialization takes 16 cycles in ``freelist`` and ``alloc`` and 4 to 8 in
-the others, so the depth leaves about 15 to 30 cycles of traffic. Within it, an
-index is handed out again from step 23 and a chain of three comes back from step 25,
-a buffer is handed out again from step 27, a chain of three is walked from step 32
-and a link read is answered from step 33, the second chosen record of ``qman`` is
-popped after the first from step 23, and a record goes to a second packet from step
-22. In ``mcast`` the chain of a two-copy packet whose copies ended by a flush and a
-read comes back from step 36, which leaves that proof 4 cycles past its first such
-return. At depth 44 it had not finished after 6 minutes. The harnesses hold these as
-cover statements, which a copy of the ``.sby`` file with ``mode cover`` reaches.
+The rows of the free list and reach proofs come from runs of two proofs at a time.
+
+Every proof other than ``freelist_induction`` is bounded, and the depth counts
+cycles from reset. Initialization takes 16 cycles in ``freelist`` and ``alloc`` and
+4 to 8 in the others, so the depth leaves about 15 to 30 cycles of traffic.
+
+Induction of the free list
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The free lists of buffers, entries and records are linked lists in RAM. Neither
+k-induction nor ``abc pdr`` closes the ``freelist`` proof on its own properties,
+because the induction step starts from list states that reset never reaches. The
+``freelist`` harness therefore keeps a model of the list and asserts the invariants
+that tie it to the unit. They are immediate assertions in a combinational block, so
+a single induction step assumes them in the state it starts from:
+
+* Every index has exactly one place (a user, the chain that the users build, the
+  list, the prefetch FIFO or one of the two returned chains) and a rank in it. The
+  index at each rank of a place is the index placed there, so no index appears twice.
+* The ranks of the list, of each returned chain and of the chain being built follow
+  the links in the link RAM, from the head to the tail. The head of the list is the
+  link that a pending pop has read, once that pop is granted.
+* The free count is the sum of the list count, the prefetch fill and the counts of
+  the returned chains. The prefetch and return FIFO pointers match their fills.
+* A held POP request finds at least two indexes in the list and room in the prefetch
+  FIFO, a held SPLICE request a returned chain and a list that is not empty, and no
+  pop is pending on an empty list. Before initialization ends nothing is held, every
+  count is 0 and the links below the initialization index point to the next index.
+
+``freelist_induction`` proves the properties and the invariants by induction of
+depth 1 at 8 indexes with bitwuzla, which is an unbounded proof at that size. With
+yices the same step closed at 4 indexes but gave no answer at 8 indexes in 10
+minutes. A copy of ``freelist_induction.sby`` with ``-G IDX_W=4``, which is the
+formal size of 16 indexes, was proved with bitwuzla in 761 s, run with one other
+proof beside it. That is over the default ``FORMAL_LIMIT`` of 600 s, so ``make
+formal`` runs the proof at 8 indexes.
+
+``freelist_invariants`` checks the invariants in a bounded proof at 8 indexes, where
+initialization takes 8 cycles and the depth of 22 leaves 14 cycles of traffic. At 16
+indexes they make the bounded proof too slow for the limit, so ``freelist`` runs
+without them (``-G INVARIANTS=0``).
+
+The ``alloc``, ``enq_records``, ``mcast`` and ``qman`` proofs stay bounded, because
+their harnesses have no model of the free lists inside those units.
+
+Reach of the bounded proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cover statements of the harnesses show how far each depth reaches. In
+``alloc`` a buffer is handed out again from step 31, a chain of three is walked from
+step 32 and a link read is answered from step 33. In ``enq_records`` a record goes
+to a second packet from step 26. Before the free lists waited for their first head
+read to report initialization done, an index was handed out again from step 23 and
+a chain of three came back from step 25 in ``freelist``, and the second chosen
+record of ``qman`` was popped after the first from step 23.
+
+The depths do not reach a full free list, a full record table or the return of a
+multicast packet with the most copies that 2 beams allow:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Proof
+     - Cover statement not reached
+     - Depth
+   * - ``alloc_reach``
+     - All 16 buffers held by users at once
+     - 45
+   * - ``mcast_reach``
+     - All 16 buffers held by writers and packets at once
+     - 40
+   * - ``mcast_reach``
+     - The chain of a two-copy packet whose copies ended by a flush and a read comes
+       back (step 36 before the first head read was added)
+     - 40
+   * - ``enq_records_reach``
+     - All 8 records live at once
+     - 28
+   * - ``enq_records_reach``
+     - The chain of a two-copy packet comes back (step 25 before the first head read
+       was added)
+     - 28
+
+A pop from the list waits for its link read, so the list gives out at most one
+index every two cycles, and 16 handouts after 16 cycles of initialization need more
+than 45 steps. The bounded proofs of buffer conservation, multicast release and record
+reuse therefore leave the full list and the full record table unchecked, and
+``make formal`` fails on the three reach proofs until a deeper bound or an
+induction covers those states.
 
 Simulation checkers
 ~~~~~~~~~~~~~~~~~~~
@@ -1604,7 +1719,10 @@ Simulation checkers
      - Assertions
    * - ``mtm_freelist_formal_sva``
      - ``common_freelist*``
-     - Free count plus held indexes, no handout and no link write of a held index
+     - Free count plus held indexes, no handout and no link write of a held index,
+       and the invariants of the free list induction that need no link RAM (flags
+       during initialization, the held request, the prefetch pointers, a pending
+       pop on a list that is not empty, and the split of the free count)
    * - ``mtm_alloc_formal_sva``
      - ``alloc_*``
      - Free count plus held buffers, no handout of a held buffer, every returned
