@@ -1440,6 +1440,9 @@ You run every proof with ``make formal``, or some of them with
 target prints one line per proof, writes the lines to ``build/formal/summary.txt``
 and fails when a proof fails, stops with an error or ends undecided. A failure names
 the assertion, the step and the trace, ``build/formal/<proof>/engine_0/trace.vcd``.
+A proof whose ``.sby`` file begins with a ``# known: <reason>`` line reports its
+outcome and does not fail the target, as a known test does, and the README's
+known-issues list carries it.
 
 Proofs
 ~~~~~~

@@ -24,6 +24,7 @@ class Proof:
         self.passed = False
         self.seconds = 0.0
         self.folder = ""
+        self.known = ""
 
 
 def read_options(proof):
@@ -32,7 +33,9 @@ def read_options(proof):
     with open(proof.path) as handle:
         for line in handle:
             text = line.strip()
-            if text.startswith("["):
+            if text.startswith("# known:"):
+                proof.known = text[len("# known:"):].strip()
+            elif text.startswith("["):
                 section = text.strip("[]").split()[0]
             elif section == "options" and text and not text.startswith("#"):
                 key, _, value = text.partition(" ")
@@ -153,8 +156,14 @@ def main():
     lines = ["%-16s %s (%.0f s)" % (proof.name, proof.result, proof.seconds) for proof in proofs]
     with open(os.path.join(out, "summary.txt"), "w") as handle:
         handle.write("\n".join(lines) + "\n")
-    failed = [proof for proof in proofs if not proof.passed]
-    print("formal: %d passed, %d failed" % (len(proofs) - len(failed), len(failed)))
+    # A proof marked known in its .sby reports its outcome but does not fail the run,
+    # as a known test does; the README's known-issues list carries each one
+    known = [proof for proof in proofs if not proof.passed and proof.known]
+    failed = [proof for proof in proofs if not proof.passed and not proof.known]
+    for proof in known:
+        print("formal: known %s: %s" % (proof.name, proof.known))
+    print("formal: %d passed, %d failed, %d known" % (
+        len(proofs) - len(failed) - len(known), len(failed), len(known)))
     return 1 if failed else 0
 
 

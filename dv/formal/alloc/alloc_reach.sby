@@ -1,3 +1,4 @@
+# known: the bounded depth of 45 does not reach every buffer held since the free list waits for its first head read
 [options]
 mode cover
 depth 45

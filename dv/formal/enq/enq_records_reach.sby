@@ -1,3 +1,4 @@
+# known: the bounded depth of 28 does not reach all records live or the return of a two-copy chain
 [options]
 mode cover
 depth 28

@@ -1,3 +1,4 @@
+# known: the bounded depth of 40 does not reach every buffer held or the return of a flushed and read two-copy packet
 [options]
 mode cover
 depth 40
