@@ -12,6 +12,7 @@ dv/sva/mtm_enq_formal_sva.sv
 dv/sva/mtm_fifo_sva.sv
 dv/sva/mtm_freelist_sva.sv
 dv/sva/mtm_freelist_formal_sva.sv
+dv/sva/mtm_intake_policer_sva.sv
 dv/sva/mtm_intake_sva.sv
 dv/sva/mtm_integ_sva.sv
 dv/sva/mtm_qman_sva.sv
