@@ -19,8 +19,7 @@ Testbench
 The top-level testbench is ``tb_top`` in ``dv/tb/``. Its file list ``dv/tb/mtm_tb.f``
 reads ``rtl/mtm_top.f`` and adds the testbench, the port checker and the bound
 checker of every unit, so every top-level test runs with all concurrent assertions of
-the design on. The policer's checker is left out until its refill-time assertion
-matches the pipelined policer (see the README's known issues). It runs in the simulator and, for the coverage run, under Verilator 5
+the design on. It runs in the simulator and, for the coverage run, under Verilator 5
 with ``--timing``. It reads the pcap file in SystemVerilog and needs no DPI-C.
 
 You run one scenario with ``python3 dv/run_tests.py --only <test>``. The test line
