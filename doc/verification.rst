@@ -1675,39 +1675,50 @@ a chain of three came back from step 25 in ``freelist``, and the second chosen
 record of ``qman`` was popped after the first from step 23.
 
 The depths do not reach a full free list, a full record table or the return of a
-multicast packet with the most copies that 2 beams allow:
+multicast packet with the most copies that 2 beams allow. The last column gives the
+step at which a copy of the reach proof at depth 70 reached the cover, or the last
+step it had checked when it was stopped after 18 minutes. The copies ran side by side
+on a loaded machine:
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 46 30
+   :widths: 20 44 12 24
 
    * - Proof
      - Cover statement not reached
      - Depth
+     - Step at depth 70
    * - ``alloc_reach``
      - All 16 buffers held by users at once
      - 45
+     - Not reached by step 58
    * - ``mcast_reach``
      - All 16 buffers held by writers and packets at once
      - 40
+     - Not reached by step 59
    * - ``mcast_reach``
      - The chain of a two-copy packet whose copies ended by a flush and a read comes
-       back (step 36 before the first head read was added)
+       back
+     - 40
      - 40
    * - ``enq_records_reach``
      - All 8 records live at once
      - 28
+     - Not reached by step 53
    * - ``enq_records_reach``
-     - The chain of a two-copy packet comes back (step 25 before the first head read
-       was added)
+     - The chain of a two-copy packet comes back
      - 28
+     - 29
 
 A pop from the list waits for its link read, so the list gives out at most one
 index every two cycles, and 16 handouts after 16 cycles of initialization need more
-than 45 steps. The bounded proofs of buffer conservation, multicast release and record
-reuse therefore leave the full list and the full record table unchecked, and
-``make formal`` fails on the three reach proofs until a deeper bound or an
-induction covers those states.
+than 45 steps. A copy of ``alloc`` at depth 52 had reached step 44 after 514 s on
+the same loaded machine, so raising the bounded depths to reach the full list does
+not fit in the default ``FORMAL_LIMIT``. The bounded proofs of buffer conservation,
+multicast release and record reuse therefore leave the full list and the full
+record table unchecked. The three reach proofs keep their ``# known:`` line, and
+``make formal`` reports them as known until a deeper bound or an induction covers
+those states.
 
 Simulation checkers
 ~~~~~~~~~~~~~~~~~~~
