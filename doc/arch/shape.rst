@@ -21,7 +21,7 @@ refilled every cycle in flops.
    * - ``mtm_shape_beams``
      - Beam engine: charge FIFO of eight charge slots, which merges a close into
        the newest charge of the same beam, the slot return, retry register,
-       committed bytes, CIR and PIR bits with their margins, recheck requests, the
+       committed bytes, CIR and PIR bits with their spare figures, recheck requests, the
        beams written since the last commit, sweep and bank copy, beam RAMs
    * - ``mtm_shape_queues``
      - Queue engine: four-place decision buffer, queue bits with their margins, the
@@ -152,19 +152,47 @@ Stage 4 decodes it with the beam into one bit per beam for stage 5.
 Eligibility bits
 ----------------
 
-Each queue and each beam bucket has an eligibility bit and a margin bit. A check in
-stage 5 sets the bit when the condition of the interface specification holds, and
-the margin when it would still hold after one more packet of 9,216 bytes. A decision
-cannot wait for a check, because the next decision may sample the bits two cycles
-later. So a decision copies each margin into its bit and clears the margin, and the
-next check restores both.
+Each queue has an eligibility bit and a margin bit. A check in stage 5 sets the
+bit when the condition of the interface specification holds, and the margin when it
+would still hold after one more packet of 9,216 bytes. A decision cannot wait for a
+check, because the next decision may sample the bits two cycles later. So a decision
+copies the queue's margin into its bit and clears the margin, and the next check
+restores both.
+
+Each beam bucket has an eligibility bit and a spare figure, the whole bytes by
+which the bucket exceeded the committed bytes at the last check. The figure is
+kept in units of 64 bytes, rounded down, and saturates at 255 units (16,320
+bytes). It is 0 whenever the bit is clear. A decision on the beam keeps the bit
+only while the figure covers the decided length, rounded up to whole units, and
+takes that length off the figure. The bit is therefore correct in the cycle after
+the decision, and the scheduler finds it set for the beam's next decision six
+cycles later whenever the bucket covered both packets at the last check. A single
+margin of 9,216 bytes was used before, which a beam with a PBS below that figure
+never reached, so its bits fell after every decision and rose only with the
+recheck about eight cycles later, after the scheduler had passed the beam over.
+
+The figure can only be low. Refills and the unsent part of a close raise the true
+figure, and a charge lowers the bucket and the committed bytes together. The
+CIR floor only lowers a charge. The commit, which can lower a bucket to a new
+depth, clears every figure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Contents
+   * - ``cir_ok_reg``, ``pir_ok_reg``
+     - One bit per beam, driven on ``sh_cir_ok`` and ``sh_pir_ok``
+   * - ``cir_spare_reg``, ``pir_spare_reg``
+     - 8 bits per beam, the spare figure in units of 64 bytes
 
 The beam engine compares its buckets with the committed bytes of the beam in stage
 4, with a decision on the beam in that cycle and less the charge of the operation
-itself. A decision on the beam in stage 5 is not in that figure, so its check takes
-the margin as the bit, as a decision does. The decision of stage 4 is counted
-because a beam decided every six cycles could otherwise settle into a phase in
-which every check meets a decision in stage 4 and no check restores the margin.
+itself. A decision on the beam in stage 5 is not in that figure, so stage 5 takes
+the decided length off the new spare figure, as a decision does. The decision of
+stage 4 is counted because a beam decided every six cycles could otherwise settle
+into a phase in which every check meets a decision in stage 4.
 The committed bytes of a beam fall by the unsent part of a copy when it closes and
 by the sent part when its charge is written, so that the bucket and the committed
 bytes always change together.
@@ -254,8 +282,9 @@ pulse itself.
 The pass takes about 2,000 cycles under full traffic, because it waits behind the
 charges. So that the eligibility does not wait for it, the pulse also does this:
 
-* It clears every margin of both engines. An operation that read the parameter word
-  before the pulse reaches stage 5 up to four cycles after it, and sets no margin.
+* It clears every margin and spare figure of both engines. An operation that read
+  the parameter word before the pulse reaches stage 5 up to four cycles after it,
+  and sets none.
 * It clears both bits of every beam whose shadow parameters were written since the
   previous pulse, as a 32-bit register records them. For four cycles no check
   changes the bits of those beams, so they stay clear until a check of the new bank.
