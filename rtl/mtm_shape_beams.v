@@ -587,9 +587,9 @@ module mtm_shape_beams #(
 
   // Take a decision in stage 5 off the check as a third operand, which keeps
   // a second subtraction off the end of the path
-  wire signed [INT_W-1:0] eval_dc_bytes = eval_decided ?
-      $signed({{(INT_W - SPARE_W - SPARE_SHIFT - 1) {1'b0}}, dc_units, {SPARE_SHIFT{1'b0}}}) :
-      {INT_W{1'b0}};
+  wire signed [INT_W-1:0] eval_dc_bytes = eval_decided ? $signed(
+      {{(INT_W - SPARE_W - SPARE_SHIFT - 1) {1'b0}}, dc_units, {SPARE_SHIFT{1'b0}}}
+  ) : {INT_W{1'b0}};
   wire signed [INT_W-1:0] cir_diff = cir_whole - owed_whole - eval_dc_bytes;
   wire signed [INT_W-1:0] pir_diff = pir_whole - owed_whole - eval_dc_bytes;
   wire eval_cir_ok = p5_cir_rate_ok && !cir_diff[INT_W-1];

@@ -24,7 +24,8 @@ refilled every cycle in flops.
        committed bytes, CIR and PIR bits with their spare figures, recheck requests, the
        beams written since the last commit, sweep and bank copy, beam RAMs
    * - ``mtm_shape_queues``
-     - Queue engine: four-place decision buffer, queue bits with their margins, the
+     - Queue engine: four-place decision buffer, queue bits with their margins, a
+       spare figure for one queue of each beam, the
        sweep of the queues that wait, full passes, queue RAMs
    * - ``mtm_shape_refill``
      - Four-stage bucket arithmetic: refill, charge, cap and CIR floor
@@ -211,6 +212,32 @@ Their charges still wait in the decision buffer, because no other operation on t
 queue issues meanwhile. One later decision is covered by the margin, and two clear
 the bit until the next check.
 
+A spare figure per queue would cost 2,048 flip-flops, so the queue engine keeps one
+for a single queue of each beam, named by a tag of the queue's class. A check of a
+queue with no decision waiting in the buffer sees every earlier charge in the
+bucket. It moves the tag to its queue and sets the figure from the bucket, less a
+decision on the queue in stage 5. A decision on the tagged queue takes its length
+off the figure as in the beam engine, and the queue keeps its bit while the figure
+covers the length or the margin is set. A check that finds a decision waiting
+leaves the tag alone. When the tag already names its queue, the waiting decisions
+have been taken off the figure, because the tag cannot move to a queue while a
+decision of that queue waits. Such a check keeps the bit while the figure is not
+0. The scheduler serves the queues of a beam in runs, so the tag normally follows
+the queue being served.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Contents
+   * - ``ok_reg``, ``margin_reg``
+     - One bit per queue, the bit driven on ``sh_queue_ok`` and its margin
+   * - ``tag_reg``
+     - The class of the tagged queue of each beam
+   * - ``spare_reg``
+     - 8 bits per beam, the tagged queue's spare figure in units of 64 bytes
+
 Charge slots
 ------------
 
@@ -282,17 +309,17 @@ pulse itself.
 The pass takes about 2,000 cycles under full traffic, because it waits behind the
 charges. So that the eligibility does not wait for it, the pulse also does this:
 
-* It clears every margin and spare figure of both engines. An operation that read
-  the parameter word before the pulse reaches stage 5 up to four cycles after it,
-  and sets none.
-* It clears both bits of every beam whose shadow parameters were written since the
-  previous pulse, as a 32-bit register records them. For four cycles no check
+* It clears every margin of both engines and every spare figure of the queue
+  engine. An operation that read the parameter word before the pulse reaches
+  stage 5 up to four cycles after it, and sets none of them.
+* It clears both bits and both spare figures of every beam whose shadow parameters
+  were written since the previous pulse, as a 32-bit register records them. For four cycles no check
   changes the bits of those beams, so they stay clear until a check of the new bank.
 * It asks for a recheck of every beam. Rechecks go ahead of the sweep, and in the
   runs of ``shape_unit`` every written beam was checked again within 189 cycles.
 
-A beam that was not written can be chosen once more on the bit it held at the
-pulse, which its unchanged parameters still justify. A queue can be chosen once
+A beam that was not written keeps its bits and spare figures, which its unchanged
+parameters still justify. A queue can be chosen once
 more on its old bit, after which its own charge, or the pass, checks it with the
 new bank.
 
@@ -319,8 +346,7 @@ be chosen on bits computed against the old depth, and with its margin twice, so 
 to 2 x 9,216 bytes more than the new depth allowed, which breaks the burst bound by
 9,216 bytes. A rate set to 0 let a beam or a queue be chosen until the pass. With
 the clearing at the pulse above, a beam whose parameters were written is never
-chosen on them after the pulse, and the others at most once on bits that still
-hold. So the burst bound holds with the new depth from the pulse on. The rate
+chosen on them after the pulse, and the others only on bits that still hold. So the burst bound holds with the new depth from the pulse on. The rate
 accuracy does not suffer, because a late grant loses no tokens while the depth
 holds 189 cycles of the rate.
 
