@@ -431,19 +431,24 @@ beam that it chooses. ``L`` is the length of the beam's candidate.
   deficit plus weight covers its candidate's length.
 
 A backlogged beam that is not in the PIR tier at a decision (held by ``xoff``, by a
-bucket or by the 9,216-byte rule) is not looked at, keeps ``D`` and its turn flag, and
-keeps its place in the ring. When it is ``P``, the decision goes on to the beams after
-it, and the beam finishes its started turn with the ``D`` that it kept when the ring
-comes back to it. Decisions of the CIR tier leave ``P``, ``D`` and the turn flags
+bucket, by the 9,216-byte rule or by a candidate that is not known yet) is not looked
+at, keeps ``D`` and its turn flag, and keeps its place in the ring. When it is ``P``,
+the decision goes on to the beams after it, and the beam finishes its started turn
+with the ``D`` that it kept when the ring comes back to it. Decisions of the CIR tier
+leave ``P``, ``D`` and the turn flags alone.
+
+The candidate of a backlogged beam is known at every decision while the queue
+manager answers each pop on ``qe_*`` no later than the 8th cycle after the decision
+that chose it. The PIR tier then serves the backlogged beams that nothing else holds
+in exactly the order of the rules above, which you can replay from the decisions
 alone.
 
-A beam whose current queue has two pops in flight and no known length waits for the
-answer to the older pop, which can bring the next length. It is not passed over: a
-decision whose look reaches such a beam before it chooses one waits until that answer
-has been taken. The PIR tier therefore serves the backlogged beams that nothing else
-holds in exactly the order of the rules above, which you can replay from the
-decisions alone. The queue manager takes a pop ahead of its other requests, so that
-at one decision per 6 cycles the answer normally arrives before a decision needs it.
+.. note::
+
+   The beam level of this release does not follow these rules exactly yet. It keeps
+   the current beam for up to 6 cycles while the beam waits for a pop answer or a
+   shaper bit, and it can pass over a beam whose bits fell after its own decision.
+   The known-issues list of the README gives the measured shares.
 
 ``D`` stays below ``W + 9,216`` and never goes negative, and every queue deficit stays
 below its quantum plus 9,216 bytes. ``SCHED_BEAM.DEFICIT`` reads ``D`` as the last
