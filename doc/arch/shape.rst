@@ -390,7 +390,8 @@ while an engine's answer waits for the register.
 Budgets and timing
 ------------------
 
-The figures below were measured on the RTL of 7af84a3.
+The synthesis figures below were measured on the RTL of 9c69a5b. The layout and
+equivalence figures are those of 7af84a3 and were not measured again.
 
 .. list-table::
    :header-rows: 1
@@ -400,16 +401,16 @@ The figures below were measured on the RTL of 7af84a3.
      - Value
      - Measured by
    * - Flip-flops
-     - 3,725
+     - 4,525
      - ``make synth TOP=mtm_shape``
    * - SRAM macros
      - 8
      - the same
    * - Setup slack, synthesis estimate with wires and clock tree
-     - +0.18 ns
+     - +0.33 ns
      - the same
    * - Setup slack, ideal clock and fan-out wires
-     - +0.35 ns
+     - +0.14 ns
      - the same
    * - Setup slack after layout, slow corner
      - +0.75 ns
@@ -424,9 +425,14 @@ The figures below were measured on the RTL of 7af84a3.
      - proved
      - ``make equiv TOP=mtm_shape``
 
-With ideal wires the worst path runs from ``host_req_data`` to the link's prepared
-change of depth. The worst path that starts inside the block, at +0.64 ns, runs
-from the beam bucket RAM through the epoch check to the capped depth of stage 1.
+With ideal wires the worst path runs from the beam of stage 4 through the choice of
+its committed bytes to ``p5_owed_reg``. The check of stage 5, which now subtracts
+a decision in the same cycle, was at -0.31 ns while the decision was taken off the
+spare figure after the subtraction, and met the clock once the decision became a
+third operand of the subtraction.
+
+The spare figures added 800 flip-flops at 9c69a5b: 512 for the beam figures in
+place of 64 margins and 352 for the tags and figures of the queue engine.
 
 At 27547d8 the flip-flops went to the bits and margins (645), the committed bytes
 of the beams (512), the three refill pipelines (1,149), the link (194), the charge
