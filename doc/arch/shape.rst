@@ -390,8 +390,8 @@ while an engine's answer waits for the register.
 Budgets and timing
 ------------------
 
-The synthesis figures below were measured on the RTL of 9c69a5b. The layout and
-equivalence figures are those of 7af84a3 and were not measured again.
+The synthesis and equivalence figures below were measured on the RTL of 9c69a5b.
+The layout figures are those of 7af84a3 and were not measured again.
 
 .. list-table::
    :header-rows: 1
