@@ -391,7 +391,10 @@ Budgets and timing
 ------------------
 
 The synthesis and equivalence figures below were measured on the RTL of 9c69a5b.
-The layout figures are those of 7af84a3 and were not measured again.
+The layout figures are those of 7af84a3 and were not measured again. With the
+synthesis aimed at 85% of the period, at a6a8f40 and with the same RTL, the setup
+slack is +1.73 ns in the estimate with wires and clock tree and +1.09 ns with
+ideal wires, for 4,525 flip-flops.
 
 .. list-table::
    :header-rows: 1
