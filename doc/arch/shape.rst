@@ -162,12 +162,15 @@ restores both.
 
 Each beam bucket has an eligibility bit and a spare figure, the whole bytes by
 which the bucket exceeded the committed bytes at the last check. The figure is
-kept in units of 64 bytes, rounded down, and saturates at 255 units (16,320
+kept in units of 1,024 bytes, rounded down, and saturates at 15 units (15,360
 bytes). It is 0 whenever the bit is clear. A decision on the beam keeps the bit
 only while the figure covers the decided length, rounded up to whole units, and
 takes that length off the figure. The bit is therefore correct in the cycle after
 the decision, and the scheduler finds it set for the beam's next decision six
-cycles later whenever the bucket covered both packets at the last check. A single
+cycles later whenever the figure of the last check covered both packets, each
+rounded up. The coarse unit keeps the figures within the flip-flop budget. Note
+that it costs a 64-byte packet a whole unit, so a full bucket covers 15 such
+decisions between two checks of the beam, which come about every eight cycles. A single
 margin of 9,216 bytes was used before, which a beam with a PBS below that figure
 never reached, so its bits fell after every decision and rose only with the
 recheck about eight cycles later, after the scheduler had passed the beam over.
@@ -186,7 +189,7 @@ depth, clears every figure.
    * - ``cir_ok_reg``, ``pir_ok_reg``
      - One bit per beam, driven on ``sh_cir_ok`` and ``sh_pir_ok``
    * - ``cir_spare_reg``, ``pir_spare_reg``
-     - 8 bits per beam, the spare figure in units of 64 bytes
+     - 4 bits per beam, the spare figure in units of 1,024 bytes
 
 The beam engine compares its buckets with the committed bytes of the beam in stage
 4, with a decision on the beam in that cycle and less the charge of the operation
@@ -223,7 +226,10 @@ leaves the tag alone. When the tag already names its queue, the waiting decision
 have been taken off the figure, because the tag cannot move to a queue while a
 decision of that queue waits. Such a check keeps the bit while the figure is not
 0. The scheduler serves the queues of a beam in runs, so the tag normally follows
-the queue being served.
+the queue being served. The queue figure keeps units of 64 bytes, because a
+queue decided every six cycles always has a decision waiting at its checks and
+lives on the figure of one check. In units of 256 bytes, a queue of 8,000 bytes
+cleared its bit at 69 of 100 decisions of 64 bytes in the unit testbench.
 
 .. list-table::
    :header-rows: 1

@@ -4,7 +4,8 @@
 
 module mtm_shape_sva #(
     parameter QUEUE_W = `MTM_QUEUE_W,
-    parameter BEAM_W  = `MTM_BEAM_W
+    parameter BEAM_W  = `MTM_BEAM_W,
+    parameter SPARE_W = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -34,10 +35,10 @@ module mtm_shape_sva #(
     input wire [                             2:0] wait_count_reg,
     input wire                                    charge_pop,
 
-    input wire [    (1<<BEAM_W)-1:0] sh_cir_ok,
-    input wire [    (1<<BEAM_W)-1:0] sh_pir_ok,
-    input wire [((1<<BEAM_W)*8)-1:0] cir_spare_reg,
-    input wire [((1<<BEAM_W)*8)-1:0] pir_spare_reg
+    input wire [          (1<<BEAM_W)-1:0] sh_cir_ok,
+    input wire [          (1<<BEAM_W)-1:0] sh_pir_ok,
+    input wire [((1<<BEAM_W)*SPARE_W)-1:0] cir_spare_reg,
+    input wire [((1<<BEAM_W)*SPARE_W)-1:0] pir_spare_reg
 );
 
   localparam NUM_BEAMS = 1 << BEAM_W;
@@ -69,10 +70,10 @@ module mtm_shape_sva #(
 
       // A beam's spare bytes count only while its bit is set
       cir_spare_needs_bit :
-      assert property (!sh_cir_ok[beam] |-> cir_spare_reg[beam*8+:8] == 8'd0);
+      assert property (!sh_cir_ok[beam] |-> cir_spare_reg[beam*SPARE_W+:SPARE_W] == '0);
 
       pir_spare_needs_bit :
-      assert property (!sh_pir_ok[beam] |-> pir_spare_reg[beam*8+:8] == 8'd0);
+      assert property (!sh_pir_ok[beam] |-> pir_spare_reg[beam*SPARE_W+:SPARE_W] == '0);
     end
   endgenerate
 
