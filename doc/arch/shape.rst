@@ -396,8 +396,9 @@ while an engine's answer waits for the register.
 Budgets and timing
 ------------------
 
-The synthesis and equivalence figures below were measured on the RTL of 9c69a5b.
-The layout figures are those of 7af84a3 and were not measured again. With the
+The synthesis figures below were measured on the RTL of a4bdfd5, and the
+equivalence proof on that of 9c69a5b. The layout figures are those of 7af84a3 and
+were not measured again. With the
 synthesis aimed at 85% of the period, at a6a8f40 and with the same RTL, the setup
 slack is +1.73 ns in the estimate with wires and clock tree and +1.09 ns with
 ideal wires, for 4,525 flip-flops.
@@ -410,16 +411,16 @@ ideal wires, for 4,525 flip-flops.
      - Value
      - Measured by
    * - Flip-flops
-     - 4,525
+     - 4,269
      - ``make synth TOP=mtm_shape``
    * - SRAM macros
      - 8
      - the same
    * - Setup slack, synthesis estimate with wires and clock tree
-     - +0.33 ns
+     - +1.58 ns
      - the same
    * - Setup slack, ideal clock and fan-out wires
-     - +0.14 ns
+     - +0.89 ns
      - the same
    * - Setup slack after layout, slow corner
      - +0.75 ns
@@ -441,7 +442,10 @@ spare figure after the subtraction, and met the clock once the decision became a
 third operand of the subtraction.
 
 The spare figures added 800 flip-flops at 9c69a5b: 512 for the beam figures in
-place of 64 margins and 352 for the tags and figures of the queue engine.
+place of 64 margins and 352 for the tags and figures of the queue engine. The full
+top then counted 30,085. At a4bdfd5 the beam figures take 4 bits instead of 8,
+which saves 256, and the full top counts 29,829 flip-flops with +1.31 ns in the
+layout estimate and -1.36 ns with ideal wires (``make synth``).
 
 At 27547d8 the flip-flops went to the bits and margins (645), the committed bytes
 of the beams (512), the three refill pipelines (1,149), the link (194), the charge
