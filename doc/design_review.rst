@@ -165,9 +165,9 @@ list in the README carries every case whose test is missing or failing.
      - Wrong order, target missed
      - Not fixed in this release. A spare figure per beam, and for one queue of each
        beam, that a decision lowers by its length keeps the bits through
-       back-to-back decisions and brought this case to 50.09/49.91 with the exact
-       beam rule, but it adds 800 flip-flops and took ``make synth`` to 30,085, so it
-       was not taken. The known-issues list carries it.
+       back-to-back decisions and brought this case within 0.49% of 50/50, but it
+       left ``top_stats_flood`` below its floor of closes, so it was not taken. The
+       known-issues list carries it.
      - ``top_shape_wdrr_pbs`` (known: shares 96.0/4.0)
    * - DR-17
      - A queue's rate is set to 0 and committed while a charge of the queue that
