@@ -81,8 +81,9 @@ module mtm_integ_sva #(
   many_requests_waiting :
   cover property ($countones(quarantine_wait) >= 6);
 
+  // A full log takes no write, so cover the full log itself
   log_full_seen :
-  cover property (errlog_count == 5'd16 && log_written != 4'd0);
+  cover property (errlog_count == 5'd16);
 
   several_entries_at_once :
   cover property (log_written > 4'd1);
