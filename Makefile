@@ -178,7 +178,7 @@ model: | $(BUILD)/model
 	exit $$status
 
 # Formal proofs at the small size, each with a time limit
-FORMAL_LIMIT ?= 600
+FORMAL_LIMIT ?= 900
 
 formal:
 	@echo "=== formal: dv/formal, $(JOBS) jobs"

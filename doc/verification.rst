@@ -1435,7 +1435,7 @@ FIFO and the return FIFO inside ``mtm_freelist`` by hierarchical names.
 
 You run every proof with ``make formal``, or some of them with
 ``make formal PROOFS='qman sched_deficit'``. Each proof runs in
-``build/formal/<proof>/`` within ``FORMAL_LIMIT`` seconds (600 by default). The
+``build/formal/<proof>/`` within ``FORMAL_LIMIT`` seconds (900 by default). The
 target prints one line per proof, writes the lines to ``build/formal/summary.txt``
 and fails when a proof fails, stops with an error or ends undecided. A failure names
 the assertion, the step and the trace, ``build/formal/<proof>/engine_0/trace.vcd``.
