@@ -125,7 +125,9 @@ coverage. The tools that run each step, and their versions, are listed in
 
 Every figure below was measured with the memory model answering reads 96 cycles
 (1 us) after AR and stalling one beat in ten on every channel. The rate checks take a
-least-squares fit of the first beats of the middle 80% of the packets.
+least-squares fit of the first beats of the middle 80% of the packets. The `make test`
+figures were measured on the RTL of bb2905f, and `make longrun` figures on earlier RTL
+as their rows say.
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
@@ -137,156 +139,190 @@ least-squares fit of the first beats of the middle 80% of the packets.
 | Sustained rate, mix of 128 to 9,216 bytes | 10 Gb/s | 11.14 Gb/s | `make test` (`top_rate_mix`) |
 | 64-byte packets across queues | 16 Mpps | 16.00 Mpps | `make test` (`top_rate_64`) |
 | 64-byte packets in DRR classes of one beam | 16 Mpps | 16.00 Mpps | `make test` (`top_drr_rate`) |
-| 64-byte packets to one queue | 9.8 Mpps | 15.97 Mpps | `make test` (`top_dr2_one_queue`) |
+| 64-byte packets to one queue | 9.8 Mpps | 15.37 Mpps | `make test` (`top_dr2_one_queue`) |
 | Copies of 64-byte packets to a 32-beam group | 16 Mpps | 16.00 Mpps | `make test` (`top_mc_rate_32`) |
 | DRR byte shares against quantum ratio | within 1% | within 0.15% | `make test` (`top_drr_shares`) |
-| Bytes sent on a beam after its XOFF rises | at most 9,216 | 8,720 | `make test` (`top_xoff_headroom`) |
-| Beam rates from 20 Mb/s to 5 Gb/s | within 0.5% | within 0.021% (5, 2, 1 Gb/s) and 0.002% (500 to 20 Mb/s) | `make test` (`top_shape_rates_fast`, `top_shape_rates_slow`) |
-| Beam rates from 20 Mb/s to 5 Gb/s together, 108,964 packets over 50 ms | within 0.5% | within 0.001% | `make longrun` (`top_shape_rates_long`) |
-| One beam at 5 Gb/s, 9,216-byte packets | within 0.5% | within 0.001% (90 and 2,101 packets) | `make test` (`top_shape_dr9`), `make longrun` (`top_shape_dr9_long`) |
+| Bytes sent on a beam after its XOFF rises | at most 9,216 | 6,844 (rise at a fixed cycle), at most 9,216 (24 rises on an observed beat of the beam) | `make test` (`top_xoff_headroom`, `top_shape_xoff`) |
+| Beam rates from 20 Mb/s to 5 Gb/s | within 0.5% | within 0.020% (5, 2, 1 Gb/s) and 0.003% (500 to 20 Mb/s) | `make test` (`top_shape_rates_fast`, `top_shape_rates_slow`) |
+| Beam rates from 20 Mb/s to 5 Gb/s together, 108,964 packets over 50 ms | within 0.5% | within 0.001% at 46906dd | `make longrun` (`top_shape_rates_long`) |
+| One beam at 5 Gb/s, 9,216-byte packets | within 0.5% | within 0.001% (72 packets, and 2,101 at 46906dd) | `make test` (`top_shape_dr9`), `make longrun` (`top_shape_dr9_long`) |
 | Bytes of a beam in any window above rate times window | at most depth + 9,216 (27,648) | 24,749 | `make test` (`top_shape_burst`, `top_shape_burst_seed2`) |
-| CIR of a beam after an excess phase, from one refill on | at least 1 Gb/s (0.5%) | 0.998 Gb/s | `make test` (`top_shape_cir_debt`) |
-| WDRR byte shares against beam weights | within 1% | within 0.77% with three queues a beam, 19% off with one | `make test` (`top_shape_mpps`, `top_shape_wdrr`) |
-| DRR byte shares in a beam shaped to 3 Gb/s | within 1% | within 0.03% | `make test` (`top_shape_drr_shaped`) |
+| CIR of a beam after an excess phase, from one refill on | at least 1 Gb/s (0.5%) | 0.9988 Gb/s (-0.12%) | `make test` (`top_shape_cir_debt`) |
+| WDRR byte shares against beam weights | within 1% | within 0.92% with three queues a beam (order missed), 18.65% off with one queue a beam, 96.0/4.0 against 50/50 with a PIR depth below 9,216 bytes (missed) | `make test` (`top_shape_mpps`, `top_shape_wdrr`, `top_shape_wdrr_pbs`) |
+| DRR byte shares in a beam shaped to 3 Gb/s | within 1% | within 0.21% | `make test` (`top_shape_drr_shaped`) |
 | 64-byte packets across beams under beam WDRR | 16 Mpps | 16.00 Mpps | `make test` (`top_shape_mpps`) |
-| 64-byte packets across beams during a rate commit | 16 Mpps | 16.00 Mpps (seed 1), 15.98 Mpps (seed 2) | `make test` (`top_shape_commit_mpps`, `top_shape_commit_mpps_seed2`) |
+| 64-byte packets across beams during a rate commit | 16 Mpps | 15.993 Mpps (seed 1, 15.987 under the coverage build), 15.979 Mpps (seed 2), missed | `make test` (`top_shape_commit_mpps`, `top_shape_commit_mpps_seed2`) |
 | Mixed unicast and multicast, 128 to 1,500 bytes | 10 Gb/s | 11.16 Gb/s | `make test` (`top_mc_mixed_rate`) |
-| Policer green bytes against its CIR (1.536 Gb/s) under 16 Mpps of 64-byte packets | none stated (RFC 2698 bound: CBS plus 9,216 bytes) | +0.026% (20 of 77,100 bytes) | `make test` (`top_police_rate`) |
-| The same over 150,000 packets | none stated | -0.001% (20 of 1,451,988 bytes) | `make longrun` (`top_police_rate_long`) |
-| Flip-flops | below 30,000 | 27,671 at 46906dd, 30,659 at ff55c30 (missed), 26,083 at 1f2f7ff before the shaper and the beam level | `make synth` |
-| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +0.07 ns at 46906dd (-2.03 ns with ideal clock and fan-out wires), -6.50 ns at ff55c30 (-10.68 ns), 0.00 ns at 1f2f7ff (-2.67 ns) | `make synth` |
-| Setup slack after layout, slow corner | 0 or more | -1.13 ns for the full top at 46906dd, -0.16 ns at 1f2f7ff (-0.27 ns and -0.13 ns on earlier RTL), -0.45 ns for mtm_sched and -1.00 ns for mtm_shape at ff55c30 | `make pnr`, `make pnr TOP=mtm_sched`, `make pnr TOP=mtm_shape` |
-| Hold slack after layout, fast corner | 0 or more | +0.10 ns for the full top at 46906dd, +0.06 ns at 1f2f7ff, +0.19 ns for mtm_sched and +0.14 ns for mtm_shape at ff55c30 | the same |
-| Router DRC errors | 0 | 0 in each of the four layouts | the same |
-| Nets not routed | 0 | 0 of 287,802 for the full top at 46906dd, 0 of 242,707 at 1f2f7ff, 0 of 99,203 for mtm_sched and 0 of 41,543 for mtm_shape at ff55c30 | the same |
-| Units whose synthesized netlist equals their RTL | all | 32 of 32 at 46906dd and at ff55c30, 27 of 27 at 1f2f7ff | `make equiv-units` |
-| Full-top synthesized netlist equal to the RTL | proved | proved at 46906dd, ff55c30 and 1f2f7ff (one to three minutes each) | `make equiv` |
-| Full-top routed netlist equal to the RTL | proved | not proved: no answer for the full top at 1f2f7ff (stopped after 36 minutes) | `make equiv-routed` |
-| Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`) at 46906dd, ff55c30 and 1f2f7ff, every control output known from the first cycle after reset | `make gatesim` |
-| Line and branch coverage of the RTL by the passing tests | 90% each, every cover point hit | 100.0% of 904 lines, 99.6% of 1,814 branches, every cover point hit | `make coverage` |
-| Flip-flops of the shaper alone | about 1,500 | 3,289 | `make synth TOP=mtm_shape` |
-| Flip-flops of the scheduler alone | about 4,000 | 6,890 | `make synth TOP=mtm_sched` |
-| Setup slack of the scheduler alone at 96 MHz, synthesis layout estimate | 0 or more | +0.02 ns (+0.27 ns with ideal clock and fan-out wires) | `make synth TOP=mtm_sched` |
-| Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +0.02 ns (-0.15 ns with ideal clock and fan-out wires) | `make synth TOP=mtm_shape` |
-| Beam rate against its PIR, unit level, 2 to 5 bytes a cycle | within 0.5% | within 0.25% | `make test` (`shape_unit_rates`) |
+| One-beat copies of alternating beams released at full speed after a long stall | rates within 0.5%, burst at most depth + 9,216 | within 0.041%, 97 bytes above rate times window (limit 10,240) | `make test` (`top_shape_charges`, `top_shape_charges_seed2`) |
+| A queue's maximum rate while all 256 queues wait for tokens | within 0.5% | -0.005% | `make test` (`top_shape_queue_wait`) |
+| Bytes of a beam above rate times window after a commit lowers its depth | at most the new depth + 9,216 (13,312) | 5,151 | `make test` (`top_shape_depth_cut`) |
+| Counters after 8,250 copies of 1 to 16 bytes released at full speed after a stall | no event lost | all 7,488 per-queue and per-beam counters equal the model's | `make test` (`top_stats_flood`, `top_stats_softrst`) |
+| Policer green bytes against its CIR (1.536 Gb/s) under 16 Mpps of 64-byte packets | none stated (RFC 2698 bound: CBS plus 9,216 bytes) | +0.016% (12 of 76,788 bytes) | `make test` (`top_police_rate`) |
+| The same over 150,000 packets | none stated | +0.001% (12 of 1,439,988 bytes) at 897bcdd | `make longrun` (`top_police_rate_long`) |
+| Flip-flops | below 30,000 | 29,286 at bb2905f, 27,671 at 46906dd | `make synth` |
+| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +1.25 ns at bb2905f, +0.07 ns at 46906dd | `make synth` |
+| Setup slack at 96 MHz with ideal clock and fan-out wires | 0 or more | -0.53 ns at bb2905f (missed), -2.03 ns at 46906dd | `make synth` |
+| Setup slack after layout, slow corner | 0 or more | every unit laid out alone met at b0488d9: intake +1.06 ns, admit +0.83, alloc +0.56, enq +0.45, qman +0.42, sched +0.40, shape +0.19, deq +0.89, stats +0.50, integ +2.08, ctrl +4.31; the shaper at 7af84a3 +0.75 ns. No full-top layout at 96 MHz: -1.13 ns at 46906dd | `make signoff-units`, `make pnr TOP=<unit>`, `make pnr` |
+| Hold slack after layout, fast corner | 0 or more | between +0.04 ns (enq) and +0.19 ns for every unit at b0488d9, +0.11 ns for the shaper at 7af84a3, +0.10 ns for the full top at 46906dd | the same |
+| Router DRC errors | 0 | 0 in every layout above | the same |
+| Nets not routed | 0 | 0 in every layout above (44,404 nets for the shaper at 7af84a3, 103,528 for the scheduler) | the same |
+| Routed netlist of each unit equal to its RTL | proved | 11 of 11 units at b0488d9, from 1 s (integ) to 1,300 s (sched) | `make equiv-routed TOP=<unit>` |
+| Units whose synthesized netlist equals their RTL | all | 32 of 32 at 46906dd | `make equiv-units` |
+| Full-top synthesized netlist equal to the RTL | proved | proved at b0488d9 (781 s) and 46906dd | `make equiv` |
+| Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`, 58,490 cycles) at b0488d9 and 46906dd, every control output known from the first cycle after reset | `make gatesim` |
+| Line and branch coverage of the RTL by the passing tests | 90% each, every cover point hit | 100.0% of 961 lines, 99.5% of 1,844 branches at bb2905f; one cover point (a full error log) was not hit as written and was corrected after the run | `make coverage` |
+| Flip-flops of the shaper alone | about 1,500 | 3,725 at 7af84a3 | `make synth TOP=mtm_shape` |
+| Flip-flops of the scheduler alone | about 4,000 | 6,890 at b0488d9 | `make synth TOP=mtm_sched` |
+| Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +0.18 ns (+0.35 ns with ideal clock and fan-out wires) at 7af84a3 | `make synth TOP=mtm_shape` |
+| Beam rate against its PIR, unit level, 2 to 5 bytes a cycle | within 0.5% | within 0.149% | `make test` (`shape_unit_rates`) |
 
 The commit of each figure in the synthesis, layout and equivalence rows is that of
-the RTL measured. 46906dd holds the complete block. ff55c30 has the shaper and the
-beam level before the shaper's two-level queue search and the writer's queue in RAM,
-and 1f2f7ff has neither. These targets run outside CI.
+the RTL measured. bb2905f is the RTL of this tree. b0488d9 is the RTL before this
+release's changes to the units, and 46906dd the first complete block. The layouts of
+b0488d9 ran the units alone under `make signoff-units`, intake, admit, alloc, enq,
+qman, deq and stats with the layout config before its setup margin and density
+change. These targets run outside CI, and syn/README.rst says how the unit-by-unit
+layout is run.
 
 The flip-flops of each unit below are counted by instance name in the netlist of the
-full-top `make synth`, and beside them in the netlist of the unit synthesized alone
-by `make equiv-units` (`make synth TOP=<unit>`), which keeps the flops that the top's
-constants and unused outputs remove. At 1f2f7ff one flop sat in the top itself.
+full-top `make synth`.
 
-| Unit | Full top at 46906dd | Alone at 46906dd | Full top at ff55c30 | Full top at 1f2f7ff |
-|---|---|---|---|---|
-| mtm_intake | 1,474 | 1,530 | 1,474 | 1,488 |
-| mtm_admit | 2,792 | 2,808 | 2,792 | 2,792 |
-| mtm_alloc | 1,232 | 1,233 | 1,232 | 1,232 |
-| mtm_enq | 2,263 | 2,300 | 5,342 | 5,342 |
-| mtm_qman | 2,130 | 2,133 | 2,130 | 2,131 |
-| mtm_sched | 6,893 | 6,890 | 6,892 | 5,480 |
-| mtm_shape | 3,275 | 3,289 | 3,178 | none |
-| mtm_deq | 3,076 | 3,077 | 3,074 | 3,074 |
-| mtm_stats | 2,458 | 2,662 | 2,467 | 2,467 |
-| mtm_integ | 707 | 728 | 707 | 707 |
-| mtm_ctrl | 1,371 | 1,389 | 1,371 | 1,369 |
-| Total | 27,671 |  | 30,659 | 26,083 |
+| Unit | Full top at bb2905f | Full top at 46906dd |
+|---|---|---|
+| mtm_intake | 2,266 | 1,474 |
+| mtm_admit | 2,902 | 2,792 |
+| mtm_alloc | 1,235 | 1,232 |
+| mtm_enq | 2,288 | 2,263 |
+| mtm_qman | 2,132 | 2,130 |
+| mtm_sched | 6,884 | 6,893 |
+| mtm_shape | 3,714 | 3,275 |
+| mtm_deq | 3,087 | 3,076 |
+| mtm_stats | 2,470 | 2,458 |
+| mtm_integ | 937 | 707 |
+| mtm_ctrl | 1,371 | 1,371 |
+| Total | 29,286 | 27,671 |
 
 ## Known issues
 
-Every feature of the first release is built and wired into the top. The list below
-holds the targets that are missed, the tests that fail (status `known` in
-`dv/tests.list`, which never fails the run) and the weaknesses found by tests, probes
-or reading.
+Every feature of the first release is built and wired into the top. Release 1.0 is
+not declared: the beam level misses the weighted DRR shares with one queue per beam
+and 16 Mpps during a rate commit, the full top has no layout that meets 96 MHz, and synthesis of the full top misses
+96 MHz with ideal wires, so `VERSION` reads 0.9. The list below holds the targets that
+are missed, the tests and proofs that fail (status `known` in `dv/tests.list`, or a
+`# known:` line in the proof's `.sby` file, neither of which fails the run) and the
+weaknesses found by tests, reviews or reading. None of them is a known data
+corruption or hang.
 
 Missed targets:
 
-- `make pnr` of the full top at 46906dd misses setup at the slow corner by 1.13 ns
-  (963 endpoints, -275 ns in all), worst from `u_qman.event_data_reg` to
-  `u_sched.u_store.b_class_reg`. It routed every net with no DRC error and met hold
-  at the fast corner (+0.10 ns). The best layout so far is the full top at 1f2f7ff,
-  which missed by 0.16 ns before the shaper and the beam level. Laid out alone at
-  ff55c30, the scheduler missed by 0.45 ns and the shaper by 1.00 ns.
-- The full top misses 96 MHz with ideal clock and fan-out wires by 2.03 ns in
-  `make synth`, on the policer's refill and compare (`u_intake.u_policer`), after two
-  attempts at that path (carry-save refill, then a parallel-prefix adder). The layout
-  estimate of the same run meets the clock with +0.07 ns. `make synth TOP=mtm_intake`
-  misses by 0.30 ns with ideal wires.
-- Units over their rough flop allotments, although the block is under its 30,000:
-  the scheduler (6,890 in `make synth TOP=mtm_sched`, allotment 4,000) and the shaper
-  (3,289 in `make synth TOP=mtm_shape`, allotment 1,500) hold about 10,180 together
-  against the 7,500 they were aimed at. The scheduler's beam level keeps a weight and a
-  deficit register per beam (about 1,100), because every beam's test of its head
-  against its deficit plus weight is registered each cycle. The shaper keeps its
-  eligibility and margin bits (642), the committed bytes of the beams (512) and three
-  refill pipelines (about 880) in flops. mtm_admit has 2,808 (allotment 2,000),
-  mtm_stats 2,662 (2,500) and intake 1,530 (1,500).
-- Beam weighted DRR with one queue per beam: a beam whose only queue waits for the
-  queue manager's answer leaves the PIR tier for a few cycles, so `top_shape_wdrr`
-  measures shares up to 19% off their weights (limit 1%). A rule that lets the tier
-  wait for such a beam brought the shares within 0.15% but cost decision slots
-  (15.96 Mpps in `top_shape_commit_mpps`, which must carry 16), so it was not taken.
+- Beam weighted DRR: the beam level keeps the current beam for up to 6 cycles while it
+  waits for a pop answer or a shaper bit, and it passes over a beam whose PIR or queue
+  bit fell after its own decision until the shaper's recheck about 8 cycles later.
+  It does not follow the exact rule of the specification (Scheduling across beams).
+  `top_shape_wdrr` measures shares 18.65% off their weights with one queue per beam,
+  `top_shape_wdrr_pbs` (a beam with a PIR depth below 9,216 bytes, DR-16) 96.0/4.0
+  instead of 50/50, and `top_shape_mpps` leaves the exact order after 299 packets with
+  shares within 0.92% at 16.00 Mpps (`make test`). A scheduler that follows the exact
+  rule, with pops answered ahead of other queue manager requests, and a shaper that
+  keeps a spare figure of each beam and of one queue of each beam, lowered by every
+  decision, were built and measured. With both, all four tests passed (shares within
+  0.31%, 16.00 Mpps), and `top_beam_rotation` too, but `top_reset_ports` failed on a
+  race of its soft-reset poll with the 5 cycles longer reset, and `top_stats_flood`
+  found 92 closes a cycle after another beam's copy against its floor of 1,000. With
+  the spare figures alone (29,829 flip-flops in `make synth`), `top_shape_mpps` and
+  `top_shape_wdrr_pbs` passed, but `top_stats_flood` found 667 such closes (958 with
+  twice its packets). Neither change was taken, because each left a passing test
+  failing.
+- 64-byte packets during a rate commit: `top_shape_commit_mpps_seed2` measures 15.979
+  Mpps against 16 (`make test`), and `top_shape_commit_mpps` 15.993 Mpps, which its
+  check's resolution accepts, but 15.987 Mpps under the coverage build, so both are
+  `known`. It was 16.00 before the shaper began clearing the bits of the beams that a
+  commit changes.
+- Layout: the full top has no layout at 96 MHz. A `make pnr` of the full top with the
+  current config was stopped in global routing after 64 minutes on a loaded machine.
+  The last full-top layout, at 46906dd, missed setup by 1.13 ns at the slow corner.
+- Units laid out alone (`make signoff-units`): at b0488d9 all eleven units met setup
+  at the slow corner and hold at the fast corner with every net routed and no router
+  DRC error, mtm_sched (+0.40 ns), mtm_shape (+0.19 ns), mtm_integ and mtm_ctrl with the
+  current config and the other seven with the config before its setup margin and
+  density change. The shaper at 7af84a3 met with +0.75 ns. The units changed since
+  (intake, admit, enq, deq, stats, integ, ctrl, qman, shape) were not laid out again at
+  the final RTL, and no routed equivalence check ran on them.
+- `make synth` of the full top meets 96 MHz in its layout estimate but misses with
+  ideal clock and fan-out wires, by 0.53 ns at bb2905f, worst on the error log's slot write in mtm_integ
+  (`known_words_reg` to `log_slot_reg`). A staged log write cleared that path but the
+  worst path then moved into the scheduler's beam fit at -0.88 ns, so it was not
+  taken. Synthesis aims at 85% of the period (tools/README.rst gives the
+  figures without that aim). The figure varies by up to 1.5 ns between runs of the
+  same logic because synthesis trims every path down to its estimate.
+- Flip-flops per unit against their rough allotments (the block is below its 30,000):
+  the scheduler and the shaper hold 10,598 together in `make synth` against the 7,500
+  aimed at.
+  Beam weights and quanta are still in flops.
+- Proofs: buffer conservation and exclusive ownership are proved unbounded only for
+  the free list (`freelist_induction`, 8 indexes in `make formal`; 16 indexes proved
+  in 761 s outside the CI limit). Multicast release once, per-queue order, the deficit
+  bounds and the service bound remain bounded proofs (depths 26 to 45). The reach
+  covers `alloc_reach`, `enq_records_reach` and `mcast_reach` (known) show that those
+  depths do not reach a full free list, a full record table or the return of a
+  two-copy packet since the free lists wait for their first head read.
+- Mutants M012, M031, M037, M040 and M051 survive as `known` in
+  `dv/mutants/mutants.tsv` with reasons (M031 only adds scheduler evaluations). Rows
+  M004, M043 and M046 left the table because this release's changes removed their
+  lines. eqy proves sections between matched registers and cannot show a
+  reset-value or unread-field fault equivalent, and an attempt on M037 was stopped
+  after 25 minutes. No rows were drawn for this release's changes.
 
-Failing tests:
+Failing tests (status `known`):
 
-- `top_shape_wdrr`: as above.
-- `top_shape_mpps`: after 299 packets a beam whose turn has ended sends again ahead of
-  the beam whose turn has started. The shares hold within 0.77% and the rate is
-  16.00 Mpps.
-- `top_shape_commit_mpps_seed2` loses three decision slots at the rate commit and
-  measures 15.98 Mpps against 16. Seed 1 loses none.
-- `top_shape_xoff`: since the shaper's link bit moved a cycle later, none of the run's
-  XOFF rises finds beam 11 sending, so its headroom check has nothing to measure. The
-  9,216-byte bound holds on every beam at every rise.
-- `top_softrst_phase_seed2`: the run's soft resets land in five of the six phases of
-  the admit frame (phase 2 is missed, with 24 and with 36 resets) since the shaper and
-  the beam level changed the run's timing. Seed 1 meets all six.
+- `top_shape_wdrr`, `top_shape_mpps`, `top_shape_wdrr_pbs`, `top_shape_commit_mpps`,
+  `top_shape_commit_mpps_seed2`: as above.
+- `intake_policers_small`: as below.
 
 Weaknesses:
 
-- A queue's eligibility is late by up to 1.5 cycles per queue waiting for tokens, so
-  more than 64 waiting queues make it later than the 1 us of the plan (384 cycles with
-  all 256 waiting). A beam's is late by at most 1 us only while charges leave every
-  other cycle of the beam engine free.
-- The shaper charges one close every 2 cycles and holds eight waiting, merging a close
-  into the newest waiting charge of its beam. Closes of alternating beams at more than
-  W/2 + 8 in W cycles (copies of one beat) would overflow its charge FIFO and lose a
-  charge; while the banks synchronize after a commit the limit is W/4 + 8. An
-  assertion flags the overflow, and no test reaches it.
-- After a commit, a rate of 0 or a smaller depth shows in the eligibility bits only
-  when the synchronizing pass reaches the entry, about 2,000 cycles later under full
-  traffic.
-- The event FIFOs of mtm_stats are sized for each source's peak and 2 events in 5
-  cycles overall, with bursts of 8. A long run of copies of 16 bytes or less closing
-  at one per cycle after the output was stalled is not covered, and the bound checker
-  would fail on the overflow. A copy that qman removed or refused is counted when enq
-  takes its record decrement, so a soft reset between the two loses that count.
-- An error log source that raises a second event while its first still waits for the
-  log loses it (the overflow flag is set), and a fifth quarantine request while four
-  wait for the queue manager is lost. Neither happened in the tests.
+- The policer's assertion that no refill time passes half its range
+  (`elapsed_in_range`) fires in `intake_policers_small` (4 policers) under the coverage
+  build, after the policed headers are held back until the header queue fills, and it
+  fired once in `top_police_rate` on a tree with the scheduler that was later taken
+  back. The simulator's runs of both pass (largest elapsed time 3,072 cycles against
+  8,192 in `top_police_rate`). The cause is not known: a refill time past half its
+  range still refills exactly up to the full range, but the idle sweep's bound
+  (DR-7) is then not shown. `intake_policers_small` is `known`.
+- DR-17: a queue set to rate 0 by a commit while a charge of it that read the old bank
+  is in the shaper's pipeline can send two packets after the commit instead of one.
+- DR-20: a commit while the 8 charge slots stay busy (alternating one-beat copies of
+  two beams) keeps the written beams ineligible for about 800 cycles, and the shaper's
+  lateness bound after a commit is measured (202 cycles in `shape_unit_seed5`), not
+  derived.
+- DR-18, DR-19: a quarantine waits for a free issue slot of the queue manager, about
+  100 cycles behind the 32 copies of a multicast packet. With five or more
+  uncorrectable words left in the RAMs, each scrub pass reports them again. The
+  specification states both.
+- After `FATAL` a soft reset abandons a packet that waits 16 cycles for a buffer or a
+  record and counts it as an error drop. An enqueue command that waits 256 cycles for
+  an entry is cleared uncounted, and a copy that qman refuses in the 2 cycles before
+  `dp_rst` can lose its drop count.
+- enq's room check on qman's statistics FIFO assumes that qman takes an enqueue command
+  at most every other cycle and answers it within 5 cycles. A flush still removing
+  copies when `dp_rst` comes can lose the count of its last removals, which the
+  specification allows.
+- A queue's eligibility is late by up to 384 cycles with all 256 queues waiting for
+  tokens. It keeps its rate when its depth holds 384 cycles of its rate (6,144 bytes
+  at the largest rate), which the specification states; `top_shape_queue_wait`
+  measures -0.005%.
+- The ports cannot place two integrity events in given cycles. The quarantine and
+  error log scenarios bring reads, decrements and scrub events within a few cycles of
+  each other and find no lost entry or quarantine, but cannot show that two fell in
+  consecutive cycles. No test reads `IRQ_STATUS` at a given offset from an event
+  (DR-22).
 - Aged marking keeps a held packet from looking fresh only when `TIME_TICK` and
   `AGE_LIMIT` meet the rule of the specification, which no age limit meets at the
-  reset tick of 96 cycles. The 131,072-cycle record scrub pass that the rule allows is
-  not measured under full traffic.
-- No test raises `FATAL`, because the specification does not say how to place an
-  uncorrectable word in a free list. The double-bit scenarios check no fixed
-  `AUDIT_HELD`, which depends on which copies behind the bad word were chosen before
-  the quarantine. The clear sweep of `top_irq_basic` cannot tell a clear that wins over
-  a same-cycle event from an event one cycle later. No top-level test checks the
-  per-queue statistics of policed drops.
-- The shaping, multicast and integrity checks rest on readings of the specification
-  where it is silent (the initial bucket, a CIR of 0, the bucket that bounds a beam's
-  bursts, the phase of admission's frame, record and entry counts that no register
-  shows), which the verification guide lists with each scenario.
-- Mutants survive with reasons in their rows of `dv/mutants/mutants.tsv`: M012, M037
-  and M040 are equivalent by reasoning but not proved, M031 only adds scheduler
-  evaluations, and M051 only grants a beam early in the first pass after
-  initialization, which the specification allows.
-- The routed netlist is not proved equal to the RTL. `make equiv-routed` on the full
-  top at 1f2f7ff was stopped undecided after 36 minutes, and the same check without
-  the reset ended with no answer after 23 minutes, with 1,415 registers unpaired. It
-  was not run at the later commits. The synthesized netlist of the full top is proved
-  equal by `make equiv` at every commit measured.
+  reset tick of 96 cycles.
+- The shaping, multicast, integrity and reset checks rest on readings of the
+  specification where it is silent, which the verification guide lists with each
+  scenario.
+- CI is above its half-hour aim. A `.ci/run` of bb2905f on a machine loaded by other
+  runs took 3,409 s: `make test` 843 s, `make mutants` 160 s, `make formal` 836 s
+  (three bounded proofs ran past the 600 s limit there, which is now 900 s) and
+  `make coverage` 1,506 s.
