@@ -458,6 +458,22 @@ module mtm_shape #(
 
   assign init_done = beam_init_done && queue_init_done;
 
+  // Mark the four cycles after a commit, in which stage 5 of both bucket engines
+  // holds operations that read the parameters before it
+  reg [2:0] commit_tail_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commit_tail_reg <= 3'd0;
+    end else if (commit_pulse) begin
+      commit_tail_reg <= 3'd4;
+    end else if (commit_tail_reg != 3'd0) begin
+      commit_tail_reg <= commit_tail_reg - 1'b1;
+    end
+  end
+
+  wire commit_recent = commit_pulse || commit_tail_reg != 3'd0;
+
   mtm_shape_beams #(
       .BEAM_W(BEAM_W),
       .TIME_W(TIME_W)
@@ -470,6 +486,7 @@ module mtm_shape #(
       .commit_time  (commit_time_reg),
       .bank         (bank_reg),
       .commit_pulse (commit_pulse),
+      .commit_recent(commit_recent),
       .shadow_locked(shadow_locked),
       .dc_valid     (dc_valid_reg),
       .dc_beam      (dc_queue_reg[QUEUE_W-1:CLASS_W]),
@@ -505,6 +522,7 @@ module mtm_shape #(
       .commit_time  (commit_time_reg),
       .bank         (bank_reg),
       .commit_pulse (commit_pulse),
+      .commit_recent(commit_recent),
       .shadow_locked(shadow_locked),
       .dc_valid     (dc_valid_reg),
       .dc_queue     (dc_queue_reg),

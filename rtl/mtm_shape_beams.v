@@ -15,6 +15,7 @@ module mtm_shape_beams #(
     input wire [TIME_W-1:0] commit_time,
     input wire              bank,
     input wire              commit_pulse,
+    input wire              commit_recent,
     input wire              shadow_locked,
 
     input wire                  dc_valid,
@@ -566,21 +567,8 @@ module mtm_shape_beams #(
   wire eval_pir_margin = p5_pir_rate_ok && (pir_whole >= owed_margin);
   wire eval_decided = dc_at_p5;
 
-  // Mark the operations that read the parameters before the commit, which
-  // stage 5 holds for four cycles after it
-  reg [2:0] commit_tail_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      commit_tail_reg <= 3'd0;
-    end else if (commit_pulse) begin
-      commit_tail_reg <= 3'd4;
-    end else if (commit_tail_reg != 3'd0) begin
-      commit_tail_reg <= commit_tail_reg - 1'b1;
-    end
-  end
-
-  wire p5_before_commit = commit_pulse || commit_tail_reg != 3'd0;
+  // Stage 5 holds operations that read the parameters before the commit
+  wire p5_before_commit = commit_recent;
 
   // Track the beams whose shadow parameters were written since the last
   // commit. A commit clears their bits, which stay clear until a check that

@@ -15,6 +15,7 @@ module mtm_shape_queues #(
     input wire [TIME_W-1:0] commit_time,
     input wire              bank,
     input wire              commit_pulse,
+    input wire              commit_recent,
     input wire              shadow_locked,
 
     input wire                  dc_valid,
@@ -427,21 +428,8 @@ module mtm_shape_queues #(
       .stale         (refill_stale)
   );
 
-  // Mark the operations that read the parameters before the commit, which
-  // stage 5 holds for four cycles after it
-  reg [2:0] commit_tail_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      commit_tail_reg <= 3'd0;
-    end else if (commit_pulse) begin
-      commit_tail_reg <= 3'd4;
-    end else if (commit_tail_reg != 3'd0) begin
-      commit_tail_reg <= commit_tail_reg - 1'b1;
-    end
-  end
-
-  wire p5_before_commit = commit_pulse || commit_tail_reg != 3'd0;
+  // Stage 5 holds operations that read the parameters before the commit
+  wire p5_before_commit = commit_recent;
 
   // Stage 5: count the decisions made since the word was read. Their charges
   // still wait, because no other operation on the queue issues meanwhile. One
