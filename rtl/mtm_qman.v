@@ -213,8 +213,10 @@ module mtm_qman #(
     end
   end
 
-  // Arbitrate the issue slot round robin. Every requester wins against the requests ahead of
-  // it in turn, so a ready depends on the other valids through one gate level.
+  // Arbitrate the issue slot. A pop goes first, so that its answer reaches the scheduler
+  // before the beam's next decision needs the length it brings. The other requesters
+  // take turns round robin, each winning against the requests ahead of it in turn, so a
+  // ready depends on the other valids through one gate level.
   wire       issue_slot = ready && !phase_reg && !hold;
   wire [3:0] request;
   assign request[REQ_ENQ] = eq_valid && free_valid && enq_room_reg;
@@ -229,7 +231,9 @@ module mtm_qman #(
     for (requester = 0; requester < 4; requester = requester + 1) begin : g_win
       localparam [3:0] BELOW = (4'd1 << requester) - 4'd1;
       wire [3:0] ahead = turn_reg[requester] ? (turn_reg & BELOW) : (turn_reg | BELOW);
-      assign win[requester] = request[requester] && !(|(request & ahead));
+      localparam [3:0] POP_BIT = 4'd1 << REQ_POP;
+      wire [3:0] beaten_by = requester == REQ_POP ? 4'd0 : (request & ahead) | (request & POP_BIT);
+      assign win[requester] = request[requester] && !(|beaten_by);
     end
   endgenerate
 
@@ -243,11 +247,11 @@ module mtm_qman #(
   wire issue_quarantine = issue_slot && !(|request) && qr_valid;
   assign qr_ready = issue_quarantine;
 
-  // Start the next turn above the winner
+  // Start the next turn above the winner, except after a pop
   always @(posedge clk) begin
     if (!datapath_rst_n) begin
       turn_reg <= 4'b1111;
-    end else if (issue) begin
+    end else if (issue && !win[REQ_POP]) begin
       turn_reg <= ~(win | (win - 1'b1));
     end
   end

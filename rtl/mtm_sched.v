@@ -98,7 +98,6 @@ module mtm_sched #(
   wire [          NUM_BEAMS-1:0] event_store_vec;
   wire [          NUM_BEAMS-1:0] event_first_vec;
   wire [          NUM_BEAMS-1:0] event_join_vec;
-  wire [          NUM_BEAMS-1:0] event_head_vec;
   wire [          NUM_BEAMS-1:0] event_next_vec;
   wire [          NUM_BEAMS-1:0] event_turn_end_vec;
   wire [          NUM_BEAMS-1:0] event_emptied_vec;
@@ -118,6 +117,7 @@ module mtm_sched #(
   wire                           commit_drr;
   wire [          DEFICIT_W-1:0] commit_deficit;
   wire                           commit_mark;
+  wire                           commit_restart;
   wire [NUM_BEAMS*DEFICIT_W-1:0] beam_deficit_reg;
 
   // Engine operations
@@ -129,7 +129,6 @@ module mtm_sched #(
   wire                           op_fire;
   wire                           op_quiet;
   wire [             BEAM_W-1:0] op_beam;
-  wire                           event_head_we;
   wire                           flush_fire;
   wire [             BEAM_W-1:0] flush_beam;
   wire                           flush_cur_clear;
@@ -258,6 +257,9 @@ module mtm_sched #(
       .cur_head_reg        (cur_head_reg),
       .cur_next_reg        (cur_next_reg),
       .spendable_reg       (spendable_reg),
+      .quantum_reg         (quantum_reg),
+      .list_head_reg       (list_head_reg),
+      .list_tail_reg       (list_tail_reg),
       .parked_reg          (parked_reg),
       .dirty_reg           (dirty_reg),
       .busy                (busy),
@@ -267,8 +269,6 @@ module mtm_sched #(
       .op_beam             (op_beam),
       .quiet_answer        (answer),
       .quiet_length        (qe_length),
-      .head_written        (event_fire && event_head_we),
-      .head_beam           (qe_queue[QUEUE_W-1:CLASS_W]),
       .load_fire           (load_fire),
       .load_beam           (load_beam),
       .load_class          (load_class),
@@ -309,6 +309,7 @@ module mtm_sched #(
       .commit_drr          (commit_drr),
       .commit_deficit      (commit_deficit),
       .commit_mark         (commit_mark),
+      .commit_restart      (commit_restart),
       .beam_deficit_reg    (beam_deficit_reg),
       .dc_valid            (dc_valid),
       .dc_queue            (dc_queue),
@@ -369,7 +370,6 @@ module mtm_sched #(
       .event_store_vec     (event_store_vec),
       .event_first_vec     (event_first_vec),
       .event_join_vec      (event_join_vec),
-      .event_head_vec      (event_head_vec),
       .event_next_vec      (event_next_vec),
       .event_turn_end_vec  (event_turn_end_vec),
       .event_emptied_vec   (event_emptied_vec),
@@ -390,7 +390,6 @@ module mtm_sched #(
       .op_fire             (op_fire),
       .op_quiet            (op_quiet),
       .op_beam             (op_beam),
-      .event_head_we       (event_head_we),
       .flush_fire          (flush_fire),
       .flush_beam          (flush_beam),
       .flush_cur_clear     (flush_cur_clear),
@@ -460,6 +459,7 @@ module mtm_sched #(
       .commit_mark       (commit_mark),
       .commit_next       (commit_next),
       .commit_deficit    (commit_deficit),
+      .commit_restart    (commit_restart),
       .event_fire        (event_fire),
       .event_queue       (qe_queue),
       .event_kind        (qe_kind),
@@ -528,7 +528,6 @@ module mtm_sched #(
       .event_store_vec   (event_store_vec),
       .event_first_vec   (event_first_vec),
       .event_join_vec    (event_join_vec),
-      .event_head_vec    (event_head_vec),
       .event_next_vec    (event_next_vec),
       .event_turn_end_vec(event_turn_end_vec),
       .event_emptied_vec (event_emptied_vec),

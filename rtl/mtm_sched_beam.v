@@ -30,6 +30,9 @@ module mtm_sched_beam #(
     input wire [    (1<<BEAM_W)*LEN_W-1:0] cur_head_reg,
     input wire [    (1<<BEAM_W)*LEN_W-1:0] cur_next_reg,
     input wire [(1<<BEAM_W)*DEFICIT_W-1:0] spendable_reg,
+    input wire [(1<<BEAM_W)*QUANTUM_W-1:0] quantum_reg,
+    input wire [  (1<<BEAM_W)*CLASS_W-1:0] list_head_reg,
+    input wire [  (1<<BEAM_W)*CLASS_W-1:0] list_tail_reg,
     input wire [          (1<<BEAM_W)-1:0] parked_reg,
     input wire [          (1<<BEAM_W)-1:0] dirty_reg,
 
@@ -40,8 +43,6 @@ module mtm_sched_beam #(
     input wire [     BEAM_W-1:0] op_beam,
     input wire                   quiet_answer,
     input wire [      LEN_W-1:0] quiet_length,
-    input wire                   head_written,
-    input wire [     BEAM_W-1:0] head_beam,
     input wire                   load_fire,
     input wire [     BEAM_W-1:0] load_beam,
     input wire [    CLASS_W-1:0] load_class,
@@ -85,6 +86,7 @@ module mtm_sched_beam #(
     output wire                             commit_drr,
     output wire [            DEFICIT_W-1:0] commit_deficit,
     output wire                             commit_mark,
+    output wire                             commit_restart,
     output reg  [(1<<BEAM_W)*DEFICIT_W-1:0] beam_deficit_reg,
 
     output wire               dc_valid,
@@ -95,8 +97,6 @@ module mtm_sched_beam #(
   localparam NUM_BEAMS = 1 << BEAM_W;
   localparam BYTES_W = LEN_W;
   localparam DECISION_GAP = 3;
-  localparam HOLD_W = 4;
-  localparam [HOLD_W-1:0] HOLD_LIMIT = 6;
 
   localparam [BYTES_W-1:0] MAX_PKT = `MTM_MAX_PKT;
   localparam [CLASS_W:0] FIRST_DRR_CLASS = 2;
@@ -109,21 +109,18 @@ module mtm_sched_beam #(
   reg  [NUM_BEAMS*QUANTUM_W-1:0] weight_reg;
   reg  [          NUM_BEAMS-1:0] beam_turn_reg;
   reg  [          NUM_BEAMS-1:0] pir_from_reg;
-  reg  [          NUM_BEAMS-1:0] spent_reg;
 
   // Find each beam's candidate and eligibility
   wire [          NUM_BEAMS-1:0] fits;
   wire [          NUM_BEAMS-1:0] eligible;
   wire [          NUM_BEAMS-1:0] backlogged;
+  wire [          NUM_BEAMS-1:0] settling;
   wire [          NUM_BEAMS-1:0] fit_turn;
   wire [          NUM_BEAMS-1:0] fit_new;
   wire [NUM_BEAMS*DEFICIT_W-1:0] renewed;
-  reg  [          NUM_BEAMS-1:0] fits_reg;
-  reg  [          NUM_BEAMS-1:0] touched_reg;
   reg  [          NUM_BEAMS-1:0] eligible_reg;
+  reg  [          NUM_BEAMS-1:0] settling_reg;
   reg  [          NUM_BEAMS-1:0] fit_turn_reg;
-  reg  [          NUM_BEAMS-1:0] cir_request_reg;
-  reg  [          NUM_BEAMS-1:0] pir_request_reg;
   reg  [          NUM_BEAMS-1:0] fit_new_reg;
 
   genvar beam;
@@ -146,13 +143,21 @@ module mtm_sched_beam #(
       ) begin : g_class
         localparam QUEUE = beam * (1 << CLASS_W) + class_index;
         assign queue_backlogged[class_index] = !blocked_reg[QUEUE] &&
-            (count_reg[QUEUE*2+:2] != 2'd0 || pending_reg[QUEUE*2+:2] == 2'd2);
+            (count_reg[QUEUE*2+:2] != 2'd0 || pending_reg[QUEUE*2+:2] != 2'd0);
       end
 
       assign fits[beam] = demand <= {1'b0, MAX_PKT};
-      assign eligible[beam] = candidate && fits_reg[beam] && !touched_reg[beam] &&
-                              !xoff_reg[beam] && sh_link_ok;
+      assign eligible[beam] = candidate && fits[beam] && !xoff_reg[beam] && sh_link_ok;
       assign backlogged[beam] = |queue_backlogged;
+
+      // Find a beam whose current queue has two pops in flight and no known length, so
+      // that the answer to the older pop can bring its next length
+      wire answer_due = cur_valid_reg[beam] && count_reg[cur_queue*2+:2] == 2'd0 &&
+                        pending_reg[cur_queue*2+:2] == 2'd2 && !blocked_reg[cur_queue] &&
+                        sh_queue_ok[cur_queue];
+      assign settling[beam] = backlogged[beam] && answer_due && !parked_reg[beam] &&
+                              !dirty_reg[beam] && !busy[beam] && !misplaced[beam] &&
+                              !xoff_reg[beam] && sh_link_ok;
 
       assign renewed[beam*DEFICIT_W+:DEFICIT_W] = deficit +
           {{(DEFICIT_W - QUANTUM_W) {1'b0}}, weight_reg[beam*QUANTUM_W+:QUANTUM_W]};
@@ -162,13 +167,11 @@ module mtm_sched_beam #(
     end
   endgenerate
 
-  // Register the 9,216-byte test and the eligibility that the arbiters see. A load
-  // registers the tests of the queue it applies, one cycle ahead of the beam's own
-  // registers, so that a turn change at a pop costs no decision slot. The capture cycle
-  // checks the beam's own eligibility again. A beam whose head length an event has just
-  // written waits one cycle instead, so that its registered test matches the head. A
-  // commit is followed by the decision gap, and beats and closes only lower the count,
-  // which leaves a registered pass safe.
+  // Register the eligibility that the arbiters see. A load registers the tests of the
+  // queue it applies, one cycle ahead of the beam's own registers, so that a turn change
+  // at a pop costs no decision slot. The capture cycle checks the beam's own eligibility
+  // again. A commit is followed by the decision gap, and beats and closes only lower the
+  // count, which leaves a registered pass safe.
   wire [BYTES_W:0] load_demand = {1'b0, unfinished_reg[load_beam*BYTES_W+:BYTES_W]} +
                                  {{(BYTES_W + 1 - LEN_W) {1'b0}}, load_head};
   wire load_fits = load_demand <= {1'b0, MAX_PKT};
@@ -191,55 +194,50 @@ module mtm_sched_beam #(
   integer beam_index;
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
-      fits_reg        <= {NUM_BEAMS{1'b0}};
-      touched_reg     <= {NUM_BEAMS{1'b0}};
-      eligible_reg    <= {NUM_BEAMS{1'b0}};
-      fit_turn_reg    <= {NUM_BEAMS{1'b0}};
-      fit_new_reg     <= {NUM_BEAMS{1'b0}};
-      cir_request_reg <= {NUM_BEAMS{1'b0}};
-      pir_request_reg <= {NUM_BEAMS{1'b0}};
+      eligible_reg <= {NUM_BEAMS{1'b0}};
+      settling_reg <= {NUM_BEAMS{1'b0}};
+      fit_turn_reg <= {NUM_BEAMS{1'b0}};
+      fit_new_reg  <= {NUM_BEAMS{1'b0}};
     end else begin
-      fits_reg        <= fits;
-      eligible_reg    <= eligible;
-      fit_turn_reg    <= fit_turn;
-      fit_new_reg     <= fit_new;
-      cir_request_reg <= eligible & sh_cir_ok;
-      pir_request_reg <= eligible & sh_pir_ok;
-      for (beam_index = 0; beam_index < NUM_BEAMS; beam_index = beam_index + 1) begin
-        touched_reg[beam_index] <= head_written && head_beam == beam_index[BEAM_W-1:0];
-      end
+      eligible_reg <= eligible;
+      settling_reg <= settling;
+      fit_turn_reg <= fit_turn;
+      fit_new_reg  <= fit_new;
       if (early_fire) begin
         eligible_reg[early_beam] <= early_eligible;
-        cir_request_reg[early_beam] <= early_eligible && sh_cir_ok[early_beam];
-        pir_request_reg[early_beam] <= early_eligible && sh_pir_ok[early_beam];
         fit_turn_reg[early_beam]    <= early_length <=
                                        beam_deficit_reg[early_beam*DEFICIT_W+:DEFICIT_W];
         fit_new_reg[early_beam] <= early_length <= renewed[early_beam*DEFICIT_W+:DEFICIT_W];
       end
       if (load_fire) begin
-        fits_reg[load_beam] <= load_fits;
         eligible_reg[load_beam] <= load_eligible;
-        cir_request_reg[load_beam] <= load_eligible && sh_cir_ok[load_beam];
-        pir_request_reg[load_beam] <= load_eligible && sh_pir_ok[load_beam];
         fit_turn_reg[load_beam] <= load_length <= beam_deficit_reg[load_beam*DEFICIT_W+:DEFICIT_W];
-        fit_new_reg[load_beam] <= load_length <= renewed[load_beam*DEFICIT_W+:DEFICIT_W];
+        fit_new_reg[load_beam]  <= load_length <= renewed[load_beam*DEFICIT_W+:DEFICIT_W];
       end
     end
   end
 
-  // Register xoff once
+  // Register xoff and the shaper's tier bits once
+  reg [NUM_BEAMS-1:0] cir_ok_reg;
+  reg [NUM_BEAMS-1:0] pir_ok_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      xoff_reg <= {NUM_BEAMS{1'b0}};
+      xoff_reg   <= {NUM_BEAMS{1'b0}};
+      cir_ok_reg <= {NUM_BEAMS{1'b0}};
+      pir_ok_reg <= {NUM_BEAMS{1'b0}};
     end else begin
-      xoff_reg <= xoff;
+      xoff_reg   <= xoff;
+      cir_ok_reg <= sh_cir_ok;
+      pir_ok_reg <= sh_pir_ok;
     end
   end
 
   // Take the CIR tier round robin
-  wire [NUM_BEAMS-1:0] pir_request = pir_request_reg & ~spent_reg;
+  wire [NUM_BEAMS-1:0] cir_request = eligible_reg & cir_ok_reg;
+  wire [NUM_BEAMS-1:0] pir_request = eligible_reg & pir_ok_reg;
   wire [NUM_BEAMS-1:0] cir_grant;
-  wire                 cir_any = |cir_request_reg;
+  wire                 cir_any = |cir_request;
   wire                 grant_take;
 
   mtm_sched_arb #(
@@ -247,68 +245,48 @@ module mtm_sched_beam #(
   ) u_cir_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (cir_request_reg),
+      .req    (cir_request),
       .advance(grant_take && cir_any),
       .grant  (cir_grant)
   );
 
   // Look at the PIR tier from the current beam upward. A beam in its turn competes with
-  // the test against its deficit, any other with the test after its weight is added. When
-  // no beam can send, the beams whose turn ended in that look get a second look with a new
-  // turn, in the same order.
+  // the test against its deficit, any other with the test after its weight is added. The
+  // look stops at the first beam that can send or that is settling, and a settling beam
+  // makes the decision wait for it. When no beam stops the look and the current beam's
+  // started turn ended in it, the current beam gets a second look with a new turn.
   wire [NUM_BEAMS-1:0] pir_fit = (beam_turn_reg & fit_turn_reg) | (~beam_turn_reg & fit_new_reg);
   wire [NUM_BEAMS-1:0] pir_ready = pir_request & pir_fit;
-  wire [NUM_BEAMS-1:0] pir_upper = pir_ready & pir_from_reg;
+  wire [NUM_BEAMS-1:0] pir_wait = settling_reg & pir_ok_reg & ~eligible_reg;
+  wire [NUM_BEAMS-1:0] pir_stop = pir_ready | pir_wait;
+  wire [NUM_BEAMS-1:0] pir_upper = pir_stop & pir_from_reg;
   wire pir_wrap = !(|pir_upper);
-  wire pir_any = |pir_ready;
-  wire [NUM_BEAMS-1:0] again_ready = pir_request & beam_turn_reg & fit_new_reg;
-  wire [NUM_BEAMS-1:0] again_upper = again_ready & pir_from_reg;
-  wire again_wrap = !(|again_upper);
-  wire pir_restart = !pir_any && (|again_ready);
-
-  // Keep the current beam for up to 6 cycles while its started turn cannot send, which
-  // covers a load, most answers to a pop and a short fall of a shaper bit. The decisions in
-  // between go to the beams after it without taking its turn away.
-  reg [HOLD_W-1:0] hold_count_reg;
+  wire pir_found = |pir_stop;
   wire [NUM_BEAMS-1:0] pir_current = pir_from_reg & ~(pir_from_reg << 1);
-  wire pir_waiting = |(pir_current & beam_turn_reg & backlogged & ~pir_request);
-  wire pir_hold = pir_waiting && hold_count_reg != HOLD_LIMIT;
+  wire [NUM_BEAMS-1:0] again_first = pir_request & pir_current & beam_turn_reg & fit_new_reg;
+  wire pir_restart = !pir_found && (|again_first);
 
-  // Mark the bits at and above the lowest request in log steps, once for the requests
-  // from the current beam up and once for all of them
+  // Mark the bits at and above the lowest stop in log steps
   wire [NUM_BEAMS-1:0] upper_reach[0:BEAM_W];
-  wire [NUM_BEAMS-1:0] ready_reach[0:BEAM_W];
-  wire [NUM_BEAMS-1:0] again_upper_reach[0:BEAM_W];
-  wire [NUM_BEAMS-1:0] again_ready_reach[0:BEAM_W];
+  wire [NUM_BEAMS-1:0] stop_reach[0:BEAM_W];
 
   assign upper_reach[0] = pir_upper;
-  assign ready_reach[0] = pir_ready;
-  assign again_upper_reach[0] = again_upper;
-  assign again_ready_reach[0] = again_ready;
+  assign stop_reach[0]  = pir_stop;
 
   genvar level;
   generate
     for (level = 0; level < BEAM_W; level = level + 1) begin : g_reach
       assign upper_reach[level+1] = upper_reach[level] | (upper_reach[level] << (1 << level));
-      assign ready_reach[level+1] = ready_reach[level] | (ready_reach[level] << (1 << level));
-      assign again_upper_reach[level+1] = again_upper_reach[level] |
-                                          (again_upper_reach[level] << (1 << level));
-      assign again_ready_reach[level+1] = again_ready_reach[level] |
-                                          (again_ready_reach[level] << (1 << level));
+      assign stop_reach[level+1]  = stop_reach[level] | (stop_reach[level] << (1 << level));
     end
   endgenerate
 
-  wire [NUM_BEAMS-1:0] pir_reach = pir_wrap ? ready_reach[BEAM_W] : upper_reach[BEAM_W];
-  wire [NUM_BEAMS-1:0] pir_first = (pir_wrap ? pir_ready : pir_upper) & ~(pir_reach << 1);
-  wire [NUM_BEAMS-1:0] pir_below = ~pir_reach;
-  wire [NUM_BEAMS-1:0] again_reach = again_wrap ? again_ready_reach[BEAM_W] :
-                                                  again_upper_reach[BEAM_W];
-  wire [NUM_BEAMS-1:0] again_first = (again_wrap ? again_ready : again_upper) & ~(again_reach << 1);
-  wire [NUM_BEAMS-1:0] pir_range = pir_wrap ? pir_from_reg | pir_below : pir_from_reg & pir_below;
-  wire [NUM_BEAMS-1:0] pir_skipped = pir_any ? pir_request & pir_range : pir_request & ~again_first;
+  wire [NUM_BEAMS-1:0] pir_reach = pir_wrap ? stop_reach[BEAM_W] : upper_reach[BEAM_W];
+  wire [NUM_BEAMS-1:0] pir_first = (pir_wrap ? pir_stop : pir_upper) & ~(pir_reach << 1);
+  wire pir_any = pir_found && !(|(pir_first & pir_wait));
   wire [NUM_BEAMS-1:0] beam_grant = cir_any ? cir_grant : pir_any ? pir_first : again_first;
   wire grant_pop = cir_any || pir_any || pir_restart;
-  wire grant_pass = !cir_any && (|pir_request);
+  wire grant_pass = !cir_any && !pir_found && (|pir_request);
   reg [BEAM_W-1:0] beam_grant_index;
 
   // Encode the one-hot grant with OR gates
@@ -327,10 +305,10 @@ module mtm_sched_beam #(
   // length, or a rise of its xoff, cancels the decision, which then starts again.
   reg                 grant_pop_reg;
   reg                 grant_pir_reg;
-  reg                 grant_hold_reg;
   reg                 grant_restart_reg;
-  reg [NUM_BEAMS-1:0] grant_skipped_reg;
-  reg [NUM_BEAMS-1:0] grant_range_reg;
+  reg                 grant_found_reg;
+  reg [NUM_BEAMS-1:0] grant_first_reg;
+  reg [NUM_BEAMS-1:0] grant_request_reg;
   reg [   BEAM_W-1:0] grant_beam_reg;
   reg                 touch_valid_reg;
   reg [   BEAM_W-1:0] touch_beam_reg;
@@ -358,12 +336,32 @@ module mtm_sched_beam #(
       grant_beam_reg    <= beam_grant_index;
       grant_pop_reg     <= grant_pop;
       grant_pir_reg     <= !cir_any;
-      grant_hold_reg    <= pir_hold;
       grant_restart_reg <= pir_restart;
-      grant_skipped_reg <= cir_any ? {NUM_BEAMS{1'b0}} : pir_skipped;
-      grant_range_reg   <= pir_any ? pir_range : {NUM_BEAMS{1'b1}};
+      grant_found_reg   <= pir_any;
+      grant_first_reg   <= pir_any ? pir_first : again_first;
+      grant_request_reg <= cir_any ? {NUM_BEAMS{1'b0}} : pir_request;
     end
   end
+
+  // Work out the beams that the PIR search passed over in the capture cycle, which keeps
+  // the second pass over the tier off the grant. The current beam mask holds, because
+  // no commit comes between a grant and its capture.
+  wire [NUM_BEAMS-1:0] first_reach[0:BEAM_W];
+
+  assign first_reach[0] = grant_first_reg;
+
+  generate
+    for (level = 0; level < BEAM_W; level = level + 1) begin : g_first_reach
+      assign first_reach[level+1] = first_reach[level] | (first_reach[level] << (1 << level));
+    end
+  endgenerate
+
+  wire [NUM_BEAMS-1:0] grant_below = ~first_reach[BEAM_W];
+  wire grant_wrapped = !(|(grant_first_reg & pir_from_reg));
+  wire [NUM_BEAMS-1:0] grant_range = grant_wrapped ? pir_from_reg | grant_below :
+                                                     pir_from_reg & grant_below;
+  wire [NUM_BEAMS-1:0] grant_skipped = grant_found_reg ? grant_request_reg & grant_range :
+                                                         grant_request_reg & ~grant_first_reg;
 
   // Capture the granted beam
   wire [CLASS_W-1:0] grant_class = cur_class_reg[grant_beam_reg*CLASS_W+:CLASS_W];
@@ -378,9 +376,7 @@ module mtm_sched_beam #(
 
   reg slot_pop_reg;
   reg slot_pir_reg;
-  reg slot_hold_reg;
   reg [NUM_BEAMS-1:0] slot_skipped_reg;
-  reg [NUM_BEAMS-1:0] slot_range_reg;
   reg [BEAM_W-1:0] slot_beam_reg;
   reg [CLASS_W-1:0] slot_class_reg;
   reg [LEN_W-1:0] slot_head_reg;
@@ -389,6 +385,8 @@ module mtm_sched_beam #(
   reg [1:0] slot_pending_reg;
   reg [DEFICIT_W-1:0] slot_deficit_reg;
   reg [DEFICIT_W-1:0] slot_beam_deficit_reg;
+  reg slot_alone_reg;
+  reg [QUANTUM_W-1:0] slot_quantum_reg;
   reg patch_valid_reg;
   reg patch_answer_reg;
   reg [LEN_W-1:0] patch_length_reg;
@@ -411,19 +409,20 @@ module mtm_sched_beam #(
       slot_valid_reg <= grant_valid_reg && (grant_ok || !grant_pop_reg);
     end
     if (grant_valid_reg) begin
-      slot_pop_reg          <= grant_pop_reg;
-      slot_pir_reg          <= grant_pir_reg;
-      slot_hold_reg         <= grant_hold_reg;
-      slot_skipped_reg      <= grant_skipped_reg;
-      slot_range_reg        <= grant_range_reg;
-      slot_beam_reg         <= grant_beam_reg;
-      slot_class_reg        <= grant_class;
-      slot_head_reg         <= grant_head;
-      slot_next_reg         <= cur_next_reg[grant_beam_reg*LEN_W+:LEN_W];
-      slot_count_reg        <= count_reg[grant_queue*2+:2];
-      slot_pending_reg      <= pending_reg[grant_queue*2+:2];
-      slot_deficit_reg      <= grant_spendable - {{(DEFICIT_W - LEN_W) {1'b0}}, grant_head};
+      slot_pop_reg <= grant_pop_reg;
+      slot_pir_reg <= grant_pir_reg;
+      slot_skipped_reg <= grant_skipped;
+      slot_beam_reg <= grant_beam_reg;
+      slot_class_reg <= grant_class;
+      slot_head_reg <= grant_head;
+      slot_next_reg <= cur_next_reg[grant_beam_reg*LEN_W+:LEN_W];
+      slot_count_reg <= count_reg[grant_queue*2+:2];
+      slot_pending_reg <= pending_reg[grant_queue*2+:2];
+      slot_deficit_reg <= grant_spendable - {{(DEFICIT_W - LEN_W) {1'b0}}, grant_head};
       slot_beam_deficit_reg <= grant_beam_deficit - {{(DEFICIT_W - LEN_W) {1'b0}}, grant_head};
+      slot_alone_reg <= list_head_reg[grant_beam_reg*CLASS_W+:CLASS_W] == grant_class &&
+                        list_tail_reg[grant_beam_reg*CLASS_W+:CLASS_W] == grant_class;
+      slot_quantum_reg <= quantum_reg[grant_beam_reg*QUANTUM_W+:QUANTUM_W];
     end
   end
 
@@ -438,7 +437,6 @@ module mtm_sched_beam #(
   assign commit_next = patch_valid_reg ? patch_length_reg : slot_next_reg;
   assign commit_count = slot_count_reg + {1'b0, patch_valid_reg};
   assign commit_pending = slot_pending_reg - {1'b0, patch_valid_reg && patch_answer_reg};
-  assign commit_deficit = slot_deficit_reg;
   // Refuse the queue quarantined in the cycle before, because its blocked bit reaches the
   // registered eligibility only a cycle later
   reg               quarantine_last_reg;
@@ -461,10 +459,19 @@ module mtm_sched_beam #(
   assign commit_drr = {1'b0, slot_class_reg} >= FIRST_DRR_CLASS;
 
   wire commit_turn_end = commit_count == 2'd2 &&
-                         {{(DEFICIT_W - LEN_W) {1'b0}}, commit_next} > commit_deficit;
+                         {{(DEFICIT_W - LEN_W) {1'b0}}, commit_next} > slot_deficit_reg;
   wire commit_emptied = commit_count == 2'd1 && commit_pending == 2'd0;
 
-  assign commit_mark = commit_drr && (commit_turn_end || commit_emptied);
+  // Start the next turn at once when the queue is alone on its list and the next length
+  // fits the new quantum, as the engine's restart would, so that the beam keeps its next
+  // decision slot
+  wire [DEFICIT_W-1:0] commit_renewed = slot_deficit_reg +
+                                        {{(DEFICIT_W - QUANTUM_W) {1'b0}}, slot_quantum_reg};
+
+  assign commit_restart = commit_drr && commit_turn_end && slot_alone_reg &&
+                          {{(DEFICIT_W - LEN_W) {1'b0}}, commit_next} <= commit_renewed;
+  assign commit_deficit = commit_restart ? commit_renewed : slot_deficit_reg;
+  assign commit_mark = commit_drr && ((commit_turn_end && !commit_restart) || commit_emptied);
 
   // Space decisions. A pass that sends nothing takes a slot as well, so that the beams it
   // passed see their new deficits before the next look.
@@ -514,39 +521,11 @@ module mtm_sched_beam #(
     end
   endgenerate
 
-  // Mark the beams whose turn of this round ended while the current beam held the tier,
-  // so that they wait for the current beam to pass them before their next turn. A move
-  // of the current beam clears the marks of the beams it passes.
-  wire pir_move = commit_fire && slot_pir_reg && !slot_hold_reg;
-
-  // A tier in which every beam that could send is marked starts a new round, so that a
-  // beam left alone never waits for the current beam to pass it.
-  wire round_over = !(|(pir_request_reg & ~spent_reg)) && (|(pir_request_reg & spent_reg));
-
-  always @(posedge clk) begin
-    if (!rst_n || dp_rst || round_over) begin
-      spent_reg <= {NUM_BEAMS{1'b0}};
-    end else if (pir_move) begin
-      spent_reg <= spent_reg & ~slot_range_reg;
-    end else if (slot_apply && slot_hold_reg) begin
-      spent_reg <= (spent_reg | slot_skipped_reg) & backlogged;
-    end else begin
-      spent_reg <= spent_reg & backlogged;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n || dp_rst || !pir_waiting || pir_move) begin
-      hold_count_reg <= {HOLD_W{1'b0}};
-    end else if (hold_count_reg != HOLD_LIMIT) begin
-      hold_count_reg <= hold_count_reg + 1'b1;
-    end
-  end
-
+  // Move the current beam to the beam of every PIR commit
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
       pir_from_reg <= {NUM_BEAMS{1'b1}};
-    end else if (commit_fire && slot_pir_reg && !slot_hold_reg) begin
+    end else if (commit_fire && slot_pir_reg) begin
       pir_from_reg <= {NUM_BEAMS{1'b1}} << slot_beam_reg;
     end
   end

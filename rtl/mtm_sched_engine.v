@@ -66,7 +66,6 @@ module mtm_sched_engine #(
     input wire [(1<<BEAM_W)-1:0] event_store_vec,
     input wire [(1<<BEAM_W)-1:0] event_first_vec,
     input wire [(1<<BEAM_W)-1:0] event_join_vec,
-    input wire [(1<<BEAM_W)-1:0] event_head_vec,
     input wire [(1<<BEAM_W)-1:0] event_next_vec,
     input wire [(1<<BEAM_W)-1:0] event_turn_end_vec,
     input wire [(1<<BEAM_W)-1:0] event_emptied_vec,
@@ -87,32 +86,31 @@ module mtm_sched_engine #(
     output wire [QUEUE_W-1:0] remove_queue,
 
     output wire [(1<<BEAM_W)-1:0] misplaced,
-    output wire                 op_fire,
-    output wire                 op_quiet,
-    output wire [   BEAM_W-1:0] op_beam,
-    output wire                 event_head_we,
-    output wire                 flush_fire,
-    output wire [   BEAM_W-1:0] flush_beam,
-    output wire                 flush_cur_clear,
-    output wire                 flush_turn_clear,
-    output wire                 eval_fire,
-    output wire [   BEAM_W-1:0] eval_beam,
-    output wire                 eval_cur_valid_we,
-    output wire                 eval_cur_valid_next,
-    output wire                 eval_turn_clear,
-    output wire                 eval_list_clear,
-    output wire                 eval_list_move,
-    output wire                 eval_list_rotate,
-    output wire [  CLASS_W-1:0] eval_list_head_next,
-    output wire [  CLASS_W-1:0] eval_list_tail_next,
-    output wire                 eval_dirty,
-    output wire                 eval_parked,
-    output wire                 eval_spendable_we,
-    output wire [DEFICIT_W-1:0] eval_spendable_next,
-    output reg                  retune_apply_reg,
-    output reg  [   BEAM_W-1:0] retune_beam_reg,
-    output reg  [DEFICIT_W-1:0] retune_spendable_reg,
-    output wire                 retune_hold,
+    output wire                   op_fire,
+    output wire                   op_quiet,
+    output wire [     BEAM_W-1:0] op_beam,
+    output wire                   flush_fire,
+    output wire [     BEAM_W-1:0] flush_beam,
+    output wire                   flush_cur_clear,
+    output wire                   flush_turn_clear,
+    output wire                   eval_fire,
+    output wire [     BEAM_W-1:0] eval_beam,
+    output wire                   eval_cur_valid_we,
+    output wire                   eval_cur_valid_next,
+    output wire                   eval_turn_clear,
+    output wire                   eval_list_clear,
+    output wire                   eval_list_move,
+    output wire                   eval_list_rotate,
+    output wire [    CLASS_W-1:0] eval_list_head_next,
+    output wire [    CLASS_W-1:0] eval_list_tail_next,
+    output wire                   eval_dirty,
+    output wire                   eval_parked,
+    output wire                   eval_spendable_we,
+    output wire [  DEFICIT_W-1:0] eval_spendable_next,
+    output reg                    retune_apply_reg,
+    output reg  [     BEAM_W-1:0] retune_beam_reg,
+    output reg  [  DEFICIT_W-1:0] retune_spendable_reg,
+    output wire                   retune_hold,
 
     output wire                 access_en,
     output wire                 access_we,
@@ -169,23 +167,23 @@ module mtm_sched_engine #(
     end
   endfunction
 
-  reg                     pick_valid_reg;
-  reg     [   BEAM_W-1:0] pick_beam_reg;
-  reg                     force_valid_reg;
-  reg     [   BEAM_W-1:0] eval_beam_reg;
-  reg     [   BEAM_W-1:0] force_beam_reg;
-  reg                     ack_wait_reg;
-  reg                     retune_valid_reg;
-  reg                     retune_sum_reg;
-  reg     [QUANTUM_W-1:0] retune_old_reg;
-  reg     [QUANTUM_W-1:0] retune_new_reg;
-  reg     [DEFICIT_W-1:0] retune_base_reg;
-  reg     [DEFICIT_W-1:0] retune_change_reg;
+  reg                  pick_valid_reg;
+  reg  [   BEAM_W-1:0] pick_beam_reg;
+  reg                  force_valid_reg;
+  reg  [   BEAM_W-1:0] eval_beam_reg;
+  reg  [   BEAM_W-1:0] force_beam_reg;
+  reg                  ack_wait_reg;
+  reg                  retune_valid_reg;
+  reg                  retune_sum_reg;
+  reg  [QUANTUM_W-1:0] retune_old_reg;
+  reg  [QUANTUM_W-1:0] retune_new_reg;
+  reg  [DEFICIT_W-1:0] retune_base_reg;
+  reg  [DEFICIT_W-1:0] retune_change_reg;
 
   // Find the beams whose current class is not the one that should send, which happens
   // when a strict class gains or loses its rate tokens, and the beams held by xoff or by
   // a current queue without tokens
-  wire    [NUM_BEAMS-1:0] held;
+  wire [NUM_BEAMS-1:0] held;
 
   genvar beam;
   generate
@@ -465,8 +463,6 @@ module mtm_sched_engine #(
                    engine_grant[REQ_EVENT] ? event_beam :
                    engine_grant[REQ_FLUSH] ? flush_beam :
                    engine_grant[REQ_SWEEP] ? sweep_beam : host_beam;
-
-  assign event_head_we = event_head_vec[event_beam];
 
   // An answer that only brings the current queue's next length leaves the beam's
   // decision standing

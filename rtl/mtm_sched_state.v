@@ -22,6 +22,7 @@ module mtm_sched_state #(
     input wire                 commit_mark,
     input wire [    LEN_W-1:0] commit_next,
     input wire [DEFICIT_W-1:0] commit_deficit,
+    input wire                 commit_restart,
 
     input wire                  event_fire,
     input wire [   QUEUE_W-1:0] event_queue,
@@ -98,7 +99,6 @@ module mtm_sched_state #(
     output wire [(1<<BEAM_W)-1:0] event_store_vec,
     output wire [(1<<BEAM_W)-1:0] event_first_vec,
     output wire [(1<<BEAM_W)-1:0] event_join_vec,
-    output wire [(1<<BEAM_W)-1:0] event_head_vec,
     output wire [(1<<BEAM_W)-1:0] event_next_vec,
     output wire [(1<<BEAM_W)-1:0] event_turn_end_vec,
     output wire [(1<<BEAM_W)-1:0] event_emptied_vec,
@@ -221,6 +221,8 @@ module mtm_sched_state #(
       wire event_long = {{(DEFICIT_W - LEN_W) {1'b0}}, event_length} >
                         spendable_reg[beam*DEFICIT_W+:DEFICIT_W];
       wire event_single = list_head == list_tail;
+      wire [DEFICIT_W-1:0] event_renewed = spendable_reg[beam*DEFICIT_W+:DEFICIT_W] +
+          {{(DEFICIT_W - QUANTUM_W) {1'b0}}, quantum_reg[beam*QUANTUM_W+:QUANTUM_W]};
       wire event_first = event_join && !list_valid_reg[beam];
 
       // Settle a turn end or an emptied queue at the event that reveals it. The pop that is
@@ -233,20 +235,26 @@ module mtm_sched_state #(
       wire event_emptied = event_settle && event_answer && !event_miss && !event_append &&
                            event_count == 2'd0;
 
+      // Start the next turn at once when the queue is alone on its list and the new head
+      // fits the new quantum, as the engine's restart would, so that the beam keeps its
+      // next decision slot
+      wire event_restart = event_settle && turn_reg[beam] && event_single &&
+                           list_head == cur_class && event_head && event_long &&
+                           {{(DEFICIT_W - LEN_W) {1'b0}}, event_length} <= event_renewed;
+
       // Mark the beam when its class or its list may have to change
       wire cur_idle = count_reg[cur_queue*2+:2] == 2'd0 && pending_reg[cur_queue*2+:2] == 2'd0;
       wire event_above = !cur_valid_reg[beam] || (!event_drr && event_class < cur_class) ||
                          (cur_idle && cur_class != event_class);
       wire event_drained = event_answer && !event_append && event_count == 2'd0 &&
                            event_pending == 2'd1 && (!event_drr || event_is_cur);
-      wire event_mark = event_miss || (event_head && event_drr && event_long) ||
+      wire event_mark = event_miss || (event_head && event_drr && event_long && !event_restart) ||
                         (event_store && event_above) || event_first || event_drained ||
                         event_turn_end || event_emptied;
 
       assign event_store_vec[beam] = event_store;
       assign event_first_vec[beam] = event_count == 2'd0;
       assign event_join_vec[beam] = event_join;
-      assign event_head_vec[beam] = event_head;
       assign event_next_vec[beam] = event_next;
       assign event_turn_end_vec[beam] = event_turn_end;
       assign event_emptied_vec[beam] = event_emptied;
@@ -282,7 +290,7 @@ module mtm_sched_state #(
             cur_head_reg[beam*LEN_W+:LEN_W] <= commit_next;
             if (commit_drr) begin
               spendable_reg[beam*DEFICIT_W+:DEFICIT_W] <= commit_deficit;
-              turn_reg[beam] <= 1'b1;
+              turn_reg[beam] <= !commit_restart;
             end
             if (commit_mark) begin
               dirty_reg[beam] <= 1'b1;
@@ -294,6 +302,10 @@ module mtm_sched_state #(
             if (event_turn_end || event_emptied) begin
               cur_valid_reg[beam] <= 1'b0;
               turn_reg[beam]      <= 1'b0;
+            end
+            if (event_restart) begin
+              spendable_reg[beam*DEFICIT_W+:DEFICIT_W] <= event_renewed;
+              turn_reg[beam] <= 1'b0;
             end
             if (event_head) begin
               cur_head_reg[beam*LEN_W+:LEN_W] <= event_length;

@@ -132,8 +132,12 @@ the FIFO is empty, so it leaves one cycle after stage 4 as from a plain FIFO.
 Issue
 -----
 
-The issue slot is shared round robin among ``eq_*``, ``pop_*``, the host sequencer
-and flush removal. A command that can push into an output issues only while that
+A pop takes the issue slot ahead of every other request, and ``eq_*``, the host
+sequencer and flush removal share the rest round robin. The scheduler needs the
+answer to a pop within 8 cycles of its decision to keep a beam's next length known,
+and a pop that finds room in the outputs issues in the first slot after
+``pop_valid``. Pops come at most once per 6 cycles, so the other requesters keep two
+slots of every three. A command that can push into an output issues only while that
 output holds at most one transfer, which leaves room for every command in flight.
 This room is worked out one cycle ahead from the fill, the push and the take of
 that cycle, and kept in a register per requester. The arbiter compares every

@@ -66,8 +66,7 @@ A beam is eligible when all of these hold:
 * its registered ``xoff`` bit is clear and ``sh_link_ok`` is set,
 * its unfinished bytes plus the head length are at most 9,216.
 
-The eligibility vector and the 9,216-byte test are registered. A decision then takes
-three cycles, which keeps the wide beam multiplexers out of the paths that end in the
+The eligibility vector is registered. A decision then takes three cycles, which keeps the wide beam multiplexers out of the paths that end in the
 commit.
 
 .. list-table::
@@ -80,9 +79,10 @@ commit.
      - The CIR tier (eligible beams with ``sh_cir_ok``) is granted round robin. When
        it is empty, the PIR tier (eligible beams with ``sh_pir_ok``) is searched
        from the current PIR beam upward for a beam whose head fits its beam deficit,
-       with the weight added when its turn has not started. When none fits, the
-       beams whose turns ended in that search are searched again in the same order
-       with a new turn. The beam, the tier and the beams passed over are registered.
+       with the weight added when its turn has not started, and waits when it meets
+       a settling beam first. When none fits and the current beam's started turn
+       ended in that search, the current beam is taken with a new turn if its head
+       fits then. The beam, the tier and the beams passed over are registered.
    * - Capture
      - The granted beam's class, head, next length, list counts, spendable amount
        and beam deficit are registered, with the head already taken off both
@@ -125,19 +125,47 @@ strict class that gains or loses its tokens takes or leaves the beam.
 Beam weighted DRR
 -----------------
 
-Each beam keeps a 17-bit deficit, a turn flag and its active weight in flops, and the
-tier keeps the current beam as a thermometer mask. While the current beam's turn has
-started, it is backlogged and it is not in the tier, the tier holds it for up to 6
-cycles: the decisions go to the beams after it and the mask stays. The hold covers a
-load, most answers to a pop and a short fall of a shaper bit. A beam whose turn ends during such a hold is
-marked spent and is left out of the tier until the mask moves past it, so that it
-takes one turn a round. A beam whose turn started and
-whose head no longer fits its deficit ends its turn and keeps the deficit. A beam
-whose turn had not started and that is passed over gains its weight. A beam with
-nothing to send (every queue empty, blocked or quarantined, counting two pops in
-flight as a packet) drops its deficit and turn. Decisions of the CIR tier leave the
-beam deficits alone. A beam that is not in the PIR tier is not looked at, so a beam
-held by ``xoff``, by a bucket or by the 9,216-byte rule keeps its turn and deficit.
+Each beam keeps a 17-bit deficit and a turn flag, and the tier keeps the current
+beam as a thermometer mask (``pir_from_reg``), set from the beam of every PIR commit.
+The hardware follows the rule of the interface chapter as written. A search reads
+the registered eligibility with the shaper's tier bits, so a beam held by ``xoff``, a
+bucket or the 9,216-byte rule is never looked at, and its deficit, its turn flag and
+the mask stay as they were.
+
+A beam is backlogged while one of its queues is neither blocked nor quarantined and
+has a known length or a pop in flight. Only a beam that is not backlogged drops its
+deficit and turn, so a beam whose last known packet has just been popped keeps its
+deficit until the answer shows the queue empty.
+
+A backlogged beam is settling when nothing outside the scheduler holds it and its
+current queue has two pops in flight and no known length, so that the older answer
+can bring the next length. A queue with one pop in flight and no length is not
+settling, because the answer to the pop of its last known packet never carries a
+length. The settling vector is registered beside the eligibility, and the search
+stops at the first beam from the mask upward that can send or is settling. A settling
+beam at that place makes the grant wait, so the beams behind it are not passed over
+and the order is the one a replay gives. The CIR tier never waits.
+
+A PIR search that chooses no beam ends the turns it passed over, adds the weights of
+the turns it started, and sends nothing. When the current beam's started turn ended
+in that search, the current beam is taken with a new turn in the same search if its
+head fits then, so a beam alone in the tier never loses a slot at the end of its
+turn.
+
+Waits are rare at full rate because the queue manager answers pops first. With the
+commit in cycle 0, an answer taken in cycle 8 updates the tally in cycle 9, which the
+grant of cycle 10 reads through the registered eligibility, and that grant is the
+earliest that can need the length (two decisions after the commit, with one length
+already known). In ``top_shape_mpps`` 2,969 of 2,999 answers are taken in cycle 7 and
+23 in cycle 10. When the copy output of the queue manager is full, the answers come
+later, but then the output sets the pace and a wait costs no bandwidth.
+
+The 9,216-byte test is made on the head and the unfinished bytes in the same cycle as
+the rest of the eligibility, so a head that an answer has just written costs no cycle. A DRR queue alone on its list whose turn ends at a commit or
+at the answer that brings its next length starts its next turn at once when that
+length fits the new quantum, as the engine's restart evaluation would, so the beam
+keeps its next slot. A load applies three cycles after the commit that caused it, in
+time for the next grant.
 
 DRR turns
 ---------
@@ -296,8 +324,9 @@ State in flops
    * - Per beam
      - Current queue (valid, class, head, next, link, spendable amount, quantum),
        turn started, list head and tail, evaluation mark, held mark, registered
-       ``xoff``, unfinished bytes, active weight, beam deficit and beam turn flag,
-       registered eligibility and deficit tests
+       ``xoff``, ``sh_cir_ok`` and ``sh_pir_ok``, unfinished bytes, active weight,
+       beam deficit and beam turn flag, registered eligibility, settling bit and
+       deficit tests
 
 The on-list bit is kept apart from the list count, so a queue that is blocked stays
 linked until it reaches the head, and an arrival to a queue still on the list only
@@ -376,8 +405,8 @@ simulator's checkers need.
 Timing
 ------
 
-Synthesis of the unit alone (``make synth TOP=mtm_sched``) at the slow corner gives
-these figures. The ideal-wire slack uses an ideal clock and wires estimated by
+Synthesis of the unit alone (``make synth TOP=mtm_sched``, at 4c9ed43) at the slow
+corner gives these figures. The ideal-wire slack uses an ideal clock and wires estimated by
 fan-out, and the unit's inputs arrive 0.3 of the period late.
 
 .. list-table::
@@ -387,18 +416,45 @@ fan-out, and the unit's inputs arrive 0.3 of the period late.
    * - Figure
      - Value
    * - Worst slack, ideal clock and fan-out wires
-     - +0.27 ns, from the host request input to the host response
+     - -0.85 ns, from the registered eligibility through the PIR search to
+       ``grant_beam_reg``
    * - Worst slack of the layout estimate
-     - +0.02 ns, from the ``sh_queue_ok`` input through the evaluation to
-       ``host_req_ready``
+     - +0.01 ns, from the evaluated beam through the evaluation to a beam's
+       ``dirty_reg``
    * - Flip-flops
-     - 6,890
+     - 6,819
    * - Macros
      - 2 for the scheduler queue RAM
 
+The unit laid out alone (``make pnr TOP=mtm_sched`` after that synthesis, at
+cd0a116) meets both corners.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Value
+   * - Setup slack, slow corner
+     - +0.08 ns, from the ``qe_queue`` input to ``u_store.extra_valid_reg``
+   * - Hold slack, fast corner
+     - +0.14 ns
+   * - Nets not routed
+     - 0 of 103,528
+   * - Router DRC errors
+     - 0
+
+The same run at 4c9ed43 misses setup at the slow corner by 0.13 ns (hold +0.11 ns,
+0 of 102,488 nets unrouted, no DRC error). Its worst path runs from the
+``host_req_valid`` input to ``u_store.host_rsp_code``, and the hold repair placed
+about 3.7 ns of delay cells on it to meet the 0.1 ns minimum input delay.
+
 The decision path that missed the clock before (the granted beam through the 32-beam
 multiplexers into the next evaluation) now ends in the capture registers. The PIR
-search reads registered request vectors and marks the first request in log steps.
+search reads the registered eligibility and tier bits and marks the first stop in
+log steps, and the range that it passed over is worked out in the capture cycle. The
+search still misses the clock with unsized cells, and the sizing of the layout
+estimate closes it.
 
 Checks
 ------
@@ -409,7 +465,10 @@ queue, deficits within [0, quantum + 9,216) at every commit and load, a beam def
 that only grows to less than its weight plus 9,216, no decision of a quarantined
 queue, a ``dc_*`` pulse exactly at each commit, unfinished bytes within 9,216,
 decisions at least 6 cycles apart, no engine access in a commit cycle or while a
-queued RAM write is pending, and, every cycle, that walking each ActiveList from its
+queued RAM write is pending, beam deficits and turn flags that change only in a
+decision slot or when the beam leaves the beam ActiveList, a PIR search that passes
+over beams of the tier only and never a settling beam, a second look only for the
+current beam with a started turn, and, every cycle, that walking each ActiveList from its
 head reaches every queue marked on it exactly once and ends at the tail. A second
 checker follows the lengths that the scheduler knows and asserts the service bound of
 the interface specification for every class 0 queue in the CIR tier.
@@ -438,7 +497,7 @@ a delay, and drains copies through a model of the reader. Its results at seed 1:
    * - One class 0 queue, 64 bytes
      - 6.0 cycles a pop
    * - One DRR queue, 64 bytes, quantum 1,500
-     - 6.1 cycles a pop
+     - 6.0 cycles a pop
    * - 48 queues over 16 beams, 64 bytes
      - 6.0 cycles a pop
    * - Quantum raised from 500 to 1,000 before the turn pops, two 400-byte packets
@@ -449,8 +508,12 @@ a delay, and drains copies through a model of the reader. Its results at seed 1:
      - Shadow values read back, BUSY during the copy, the weight active after it
    * - One beam in the CIR tier and two in the PIR tier, 64 bytes
      - 4 PIR decisions before the CIR beam drains, all in its loading slots
-   * - Beam weights 1,500, 3,000 and 4,500, one queue each, 64 bytes
-     - Byte shares within 0.3% of the weight ratios, 6.0 cycles a decision
+   * - Beam weights 1,500, 3,000 and 4,500, one queue each, 64 bytes, answers after
+       5 cycles
+     - Byte shares within 0.28% of the weight ratios, 6.0 cycles a decision, 7,174
+       decisions in the order of an independent replay of the rule
+   * - The same with answers after 14 cycles
+     - 1,161 decisions in the order of the replay, 9.95 cycles a decision
    * - Class 0 without rate tokens, then with them, and no link tokens
      - No decision without link tokens, class 1 and 2 served, class 0 back at once
    * - A queue quarantined in mid-backlog, then RESUME and new arrivals

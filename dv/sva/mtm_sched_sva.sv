@@ -67,6 +67,22 @@ module mtm_sched_sva #(
     input wire [                           (1<<QUEUE_W)-1:0] quarantined_reg,
     input wire [             (1<<BEAM_W)*17-1:0] beam_deficit_reg,
     input wire [             (1<<BEAM_W)*16-1:0] weight_reg,
+    input wire [                            (1<<BEAM_W)-1:0] beam_turn_reg,
+    input wire [                            (1<<BEAM_W)-1:0] backlogged,
+    input wire                                                 slot_apply,
+    input wire                                                 grant_take,
+    input wire                                                 cir_any,
+    input wire                                                 pir_any,
+    input wire                                                 pir_restart,
+    input wire [                            (1<<BEAM_W)-1:0] pir_request,
+    input wire [                            (1<<BEAM_W)-1:0] pir_wait,
+    input wire [                            (1<<BEAM_W)-1:0] pir_first,
+    input wire [                            (1<<BEAM_W)-1:0] pir_from_reg,
+    input wire                                                 grant_valid_reg,
+    input wire [                            (1<<BEAM_W)-1:0] grant_request_reg,
+    input wire [                            (1<<BEAM_W)-1:0] grant_skipped,
+    input wire [                            (1<<BEAM_W)-1:0] pir_current,
+    input wire [                            (1<<BEAM_W)-1:0] beam_grant,
     input wire                                                 dc_valid,
     input wire [                                  QUEUE_W-1:0] dc_queue,
     input wire [                                         13:0] dc_length
@@ -196,6 +212,38 @@ module mtm_sched_sva #(
     end
   end
 
+  // A beam deficit and turn flag change only in a decision slot, or when the beam leaves
+  // the beam ActiveList and both are cleared
+  genvar beam_index;
+  generate
+    for (beam_index = 0; beam_index < NB; beam_index++) begin : g_beam_rule
+      beam_state_at_decisions :
+      assert property (@(posedge clk) disable iff (in_reset)
+          !slot_apply && backlogged[beam_index] |=>
+          $stable(beam_deficit_reg[beam_index*17+:17]) && $stable(beam_turn_reg[beam_index]));
+      beam_left_cleared :
+      assert property (@(posedge clk) disable iff (in_reset)
+          !backlogged[beam_index] |=> beam_deficit_reg[beam_index*17+:17] == 0 &&
+          !beam_turn_reg[beam_index]);
+    end
+  endgenerate
+
+  // A PIR search passes over only beams of the tier, never a beam it must wait for, and
+  // gives the second look only to the current beam with a started turn
+  wire [NB-1:0] first_below = pir_first - 1'b1;
+  wire [NB-1:0] first_range = (pir_first & pir_from_reg) != 0 ? pir_from_reg & first_below :
+                                                                pir_from_reg | first_below;
+  pir_passes_tier_only :
+  assert property (@(posedge clk) disable iff (in_reset)
+      grant_valid_reg |-> (grant_skipped & ~grant_request_reg) == 0);
+  pir_never_passes_waiting :
+  assert property (@(posedge clk) disable iff (in_reset)
+      grant_take && !cir_any && pir_any |-> (first_range & pir_wait) == 0);
+  pir_second_look_current :
+  assert property (@(posedge clk) disable iff (in_reset)
+      grant_take && !cir_any && pir_restart |->
+      beam_grant == pir_current && (beam_grant & beam_turn_reg) != 0);
+
   // A quarantined queue is never chosen, and the shaper sees every decision once
   quarantined_never_chosen :
   assert property (@(posedge clk) disable iff (in_reset)
@@ -270,5 +318,21 @@ bind mtm_sched mtm_sched_sva #(
     .extra_link_reg (u_store.extra_link_reg),
     .copy_valid_reg (u_store.copy_valid_reg),
     .unfinished_reg (u_beam.unfinished_reg),
-    .weight_reg     (u_beam.weight_reg)
+    .weight_reg     (u_beam.weight_reg),
+    .beam_turn_reg  (u_beam.beam_turn_reg),
+    .backlogged     (u_beam.backlogged),
+    .slot_apply     (u_beam.slot_apply),
+    .grant_take     (u_beam.grant_take),
+    .cir_any        (u_beam.cir_any),
+    .pir_any        (u_beam.pir_any),
+    .pir_restart    (u_beam.pir_restart),
+    .pir_request    (u_beam.pir_request),
+    .pir_wait       (u_beam.pir_wait),
+    .pir_first      (u_beam.pir_first),
+    .pir_from_reg   (u_beam.pir_from_reg),
+    .grant_valid_reg(u_beam.grant_valid_reg),
+    .grant_request_reg(u_beam.grant_request_reg),
+    .grant_skipped  (u_beam.grant_skipped),
+    .pir_current    (u_beam.pir_current),
+    .beam_grant     (u_beam.beam_grant)
 );

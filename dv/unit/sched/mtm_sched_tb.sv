@@ -1180,8 +1180,9 @@ module mtm_sched_tb;
     pop_latency = 4;
   endtask
 
-  // Weighted DRR shares among beams, and 6 cycles a decision across turn changes
-  task automatic beam_shares();
+  // Weighted DRR shares and order among beams, and 6 cycles a decision across turn
+  // changes. With answers later than a decision needs them, the order stays the same.
+  task automatic beam_shares(int latency, int packets);
     int beams[3] = '{12, 13, 14};
     int weights[3] = '{1500, 3000, 4500};
     longint window[3];
@@ -1189,19 +1190,20 @@ module mtm_sched_tb;
     int first_empty;
     real rate;
     scenario = "beam weighted DRR";
-    $display("[%0d] %s: weights 1500, 3000, 4500 at 64 bytes", cycle, scenario);
+    $display("[%0d] %s: weights 1500, 3000, 4500 at 64 bytes, answers after %0d cycles",
+             cycle, scenario, latency);
     clear_records();
     pop_ready_percent = 100;
     event_percent = 100;
-    pop_latency = 5;
+    pop_latency = latency;
     sh_cir_ok <= '0;
     for (int index = 0; index < 3; index++) begin
       xoff[beams[index]] <= 1'b1;
       set_weight(beams[index], weights[index]);
     end
-    for (int count = 0; count < 3600; count++) begin
+    for (int count = 0; count < 3 * packets; count++) begin
       for (int index = 0; index < 3; index++) begin
-        if (count < 1200 * (index + 1)) enqueue(beams[index] * NC + 3, 64);
+        if (count < packets * (index + 1)) enqueue(beams[index] * NC + 3, 64);
       end
     end
     wait_loaded();
@@ -1229,13 +1231,68 @@ module mtm_sched_tb;
       real target = real'(weights[index]) / 9000.0;
       $display("[%0d] %s: beam %0d share %f, weight ratio %f", cycle, scenario, beams[index],
                share, target);
-      if (share < target * 0.99 || share > target * 1.01) begin
+      if (latency <= 5 && (share < target * 0.99 || share > target * 1.01)) begin
         fail($sformatf("beam %0d share %f is not within 1%% of %f", beams[index], share, target));
       end
     end
     rate = real'(decision_time[first_empty-1] - decision_time[0]) / real'(first_empty - 1);
     $display("[%0d] %s: %f cycles a decision", cycle, scenario, rate);
-    if (rate > 6.02) fail($sformatf("%f cycles a decision across beam turns", rate));
+    if (latency <= 5 && rate > 6.02) begin
+      fail($sformatf("%f cycles a decision across beam turns", rate));
+    end
+
+    // Replay the rule of the specification: a look from the current beam up, a weight at
+    // the start of each turn, and a second look for a started turn of the current beam
+    begin
+      int deficit[3] = '{0, 0, 0};
+      bit turn[3] = '{0, 0, 0};
+      int current = decision_beam[0];
+      int wrong = -1;
+      for (int position = 0; position < first_empty && wrong < 0; position++) begin
+        int start = current;
+        int expected = -1;
+        bit again = 1'b0;
+        for (int step = 0; step < 32 && expected < 0; step++) begin
+          for (int index = 0; index < 3; index++) begin
+            if (beams[index] == (start + step) % 32 && expected < 0) begin
+              bit started = turn[index];
+              if (!turn[index]) begin
+                deficit[index] += weights[index];
+                turn[index] = 1'b1;
+              end
+              if (64 <= deficit[index]) begin
+                deficit[index] -= 64;
+                expected = beams[index];
+              end else begin
+                turn[index] = 1'b0;
+                if (step == 0 && started) again = 1'b1;
+              end
+            end
+          end
+        end
+        for (int index = 0; index < 3; index++) begin
+          if (expected < 0 && again && beams[index] == start) begin
+            deficit[index] += weights[index];
+            turn[index] = 1'b1;
+            if (64 <= deficit[index]) begin
+              deficit[index] -= 64;
+              expected = beams[index];
+            end else begin
+              turn[index] = 1'b0;
+            end
+          end
+        end
+        if (expected >= 0) current = expected;
+        if (expected != decision_beam[position]) wrong = position;
+      end
+      if (wrong >= 0) begin
+        fail($sformatf("decision %0d went to beam %0d, where the rule chooses another",
+                       wrong, decision_beam[wrong]));
+      end else begin
+        $display("[%0d] %s: %0d decisions in the order of the rule", cycle, scenario,
+                 first_empty);
+      end
+    end
     check_idle();
     for (int index = 0; index < 3; index++) set_weight(beams[index], 1500);
     sh_cir_ok <= '1;
@@ -1437,7 +1494,8 @@ module mtm_sched_tb;
     quantum_cut_before_turn();
     beam_host_checks();
     beam_tiers();
-    beam_shares();
+    beam_shares(5, 1200);
+    beam_shares(14, 200);
     rate_gating();
     quarantine_queue();
 
