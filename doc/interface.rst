@@ -443,13 +443,6 @@ that chose it. The PIR tier then serves the backlogged beams that nothing else h
 in exactly the order of the rules above, which you can replay from the decisions
 alone.
 
-.. note::
-
-   The beam level of this release does not follow these rules exactly yet. It keeps
-   the current beam for up to 6 cycles while the beam waits for a pop answer or a
-   shaper bit, and it can pass over a beam whose bits fell after its own decision.
-   The known-issues list of the README gives the measured shares.
-
 ``D`` stays below ``W + 9,216`` and never goes negative, and every queue deficit stays
 below its quantum plus 9,216 bytes. ``SCHED_BEAM.DEFICIT`` reads ``D`` as the last
 decision left it.
