@@ -848,12 +848,12 @@ The eligibility follows the new bank well before that:
 
 * A beam whose rate or depth was written since the previous commit is not eligible
   from the cycle after the commit until a check with the new bank sets its bits
-  again, at most 189 cycles later in the runs of ``make test`` (``shape_unit``). Its
+  again, at most 202 cycles later in the runs of ``make test`` (``shape_unit``). Its
   burst bound therefore holds with the new depth from the commit cycle on.
-* Every other beam and every queue can be chosen at most once more on the bits it
-  held at the commit, before a check with the new bank. So a queue whose rate was
-  set to 0 can send one more packet before its own charge or the synchronizing
-  pass checks it.
+* Every other beam keeps its bits, because its parameters did not change.
+* Every queue can be chosen at most once more on the bit it held at the commit,
+  before a check with the new bank. So a queue whose rate was set to 0 can send one
+  more packet before its own charge or the synchronizing pass checks it.
 
 The bytes chosen before the commit stay committed, so a depth set below a beam's
 committed bytes holds for the copies chosen after the commit.

@@ -512,6 +512,7 @@ module mtm_shape #(
 
   mtm_shape_queues #(
       .QUEUE_W(QUEUE_W),
+      .BEAM_W (BEAM_W),
       .TIME_W (TIME_W)
   ) u_queues (
       .clk          (clk),

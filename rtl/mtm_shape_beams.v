@@ -88,7 +88,11 @@ module mtm_shape_beams #(
   localparam [1:0] HOST_WRITE = 2'd2;
 
   localparam [TIME_W-1:0] STAGE_TIME = 4;
-  localparam [OWED_W-1:0] MAX_PKT = `MTM_MAX_PKT;
+
+  // Spare bytes are kept in units of 64 bytes up to 16,320 bytes
+  localparam SPARE_W = 4;
+  localparam SPARE_SHIFT = 10;
+  localparam [SPARE_W-1:0] SPARE_MAX = {SPARE_W{1'b1}};
 
   integer beam;
 
@@ -182,8 +186,8 @@ module mtm_shape_beams #(
 
   reg [NUM_BEAMS-1:0] cir_ok_reg;
   reg [NUM_BEAMS-1:0] pir_ok_reg;
-  reg [NUM_BEAMS-1:0] cir_margin_reg;
-  reg [NUM_BEAMS-1:0] pir_margin_reg;
+  reg [NUM_BEAMS*SPARE_W-1:0] cir_spare_reg;
+  reg [NUM_BEAMS*SPARE_W-1:0] pir_spare_reg;
   reg [NUM_BEAMS-1:0] recheck_reg;
 
   // Sweep and bank synchronization
@@ -535,10 +539,9 @@ module mtm_shape_beams #(
 
   // Stage 5 takes the committed bytes as they stand in stage 4, with a
   // decision on the beam in that cycle and less its own charge. A decision in
-  // stage 5 is not in that figure, so it takes the margin as for any decision.
-  // The stage 4 decision is counted because a beam decided every six cycles
-  // can otherwise lock into a phase in which every check meets a decision and
-  // no margin is ever restored.
+  // stage 5 is not in that figure and is taken off below. The stage 4
+  // decision is counted because a beam decided every six cycles can otherwise
+  // lock into a phase in which every check meets a decision.
   wire dc_at_p4 = dc_valid && p4_valid_reg && dc_beam == p4_beam;
   wire dc_at_p5 = dc_valid && p5_valid_reg && dc_beam == p5_beam;
   wire [OWED_W-1:0] p4_owed = owed_reg[p4_beam*OWED_W+:OWED_W];
@@ -557,18 +560,43 @@ module mtm_shape_beams #(
         (p4_owes_reg ? {{(OWED_W - CHARGE_W) {1'b0}}, p4_charge} : {OWED_W{1'b0}});
   end
 
+  // Stage 5 holds operations that read the parameters before the commit
+  wire p5_before_commit = commit_recent;
+
   wire signed [INT_W-1:0] cir_whole = cir_tokens_next[TOKEN_W-1:FRAC];
   wire signed [INT_W-1:0] pir_whole = pir_tokens_next[TOKEN_W-1:FRAC];
   wire signed [INT_W-1:0] owed_whole = $signed({{(INT_W - OWED_W) {1'b0}}, p5_owed_reg});
-  wire signed [INT_W-1:0] owed_margin = owed_whole + $signed({{(INT_W - OWED_W) {1'b0}}, MAX_PKT});
-  wire eval_cir_ok = p5_cir_rate_ok && (cir_whole >= owed_whole);
-  wire eval_pir_ok = p5_pir_rate_ok && (pir_whole >= owed_whole);
-  wire eval_cir_margin = p5_cir_rate_ok && (cir_whole >= owed_margin);
-  wire eval_pir_margin = p5_pir_rate_ok && (pir_whole >= owed_margin);
   wire eval_decided = dc_at_p5;
 
-  // Stage 5 holds operations that read the parameters before the commit
-  wire p5_before_commit = commit_recent;
+  // Round the spare bytes down and the decided length up, so that a bit
+  // computed from them is never early
+  wire [SPARE_W:0] dc_units = {{(SPARE_W + SPARE_SHIFT + 1 - LEN_W) {1'b0}}, dc_length[LEN_W-1:SPARE_SHIFT]} +
+      {{SPARE_W{1'b0}}, |dc_length[SPARE_SHIFT-1:0]};
+
+  // Take a decision in stage 5 off the check as a third operand, which keeps
+  // a second subtraction off the end of the path
+  wire signed [INT_W-1:0] eval_dc_bytes = eval_decided ? $signed(
+      {{(INT_W - SPARE_W - SPARE_SHIFT - 1) {1'b0}}, dc_units, {SPARE_SHIFT{1'b0}}}
+  ) : {INT_W{1'b0}};
+  wire signed [INT_W-1:0] cir_diff = cir_whole - owed_whole - eval_dc_bytes;
+  wire signed [INT_W-1:0] pir_diff = pir_whole - owed_whole - eval_dc_bytes;
+  wire eval_cir_ok = p5_cir_rate_ok && !cir_diff[INT_W-1];
+  wire eval_pir_ok = p5_pir_rate_ok && !pir_diff[INT_W-1];
+
+  wire cir_diff_high = |cir_diff[INT_W-2:SPARE_W+SPARE_SHIFT];
+  wire pir_diff_high = |pir_diff[INT_W-2:SPARE_W+SPARE_SHIFT];
+  wire [SPARE_W-1:0] eval_cir_spare = !eval_cir_ok ? {SPARE_W{1'b0}} :
+      cir_diff_high ? SPARE_MAX : cir_diff[SPARE_W+SPARE_SHIFT-1:SPARE_SHIFT];
+  wire [SPARE_W-1:0] eval_pir_spare = !eval_pir_ok ? {SPARE_W{1'b0}} :
+      pir_diff_high ? SPARE_MAX : pir_diff[SPARE_W+SPARE_SHIFT-1:SPARE_SHIFT];
+
+  // Take the decided length off the spare of the decided beam
+  wire [SPARE_W-1:0] dc_cir_spare = cir_spare_reg[dc_beam*SPARE_W+:SPARE_W];
+  wire [SPARE_W-1:0] dc_pir_spare = pir_spare_reg[dc_beam*SPARE_W+:SPARE_W];
+  wire [SPARE_W+1:0] dc_cir_left = {2'b00, dc_cir_spare} - {1'b0, dc_units};
+  wire [SPARE_W+1:0] dc_pir_left = {2'b00, dc_pir_spare} - {1'b0, dc_units};
+  wire dc_cir_covers = cir_ok_reg[dc_beam] && !dc_cir_left[SPARE_W+1];
+  wire dc_pir_covers = pir_ok_reg[dc_beam] && !dc_pir_left[SPARE_W+1];
 
   // Track the beams whose shadow parameters were written since the last
   // commit. A commit clears their bits, which stay clear until a check that
@@ -599,45 +627,47 @@ module mtm_shape_beams #(
 
   wire p5_changed = changed_reg[p5_beam];
 
-  // Update the bits: a decision keeps each bit from its margin and clears the
-  // margin, and an evaluation in stage 5 overrides the decision on its beam.
-  // A commit clears every margin, and both bits of every beam written since
-  // the last commit, and no check from before the commit sets them again. A
-  // beam makes at most one decision on old parameters, and none on parameters
-  // that the commit replaced.
+  // Update the bits. A check sets each bit and keeps the bytes by which the
+  // bucket exceeds the committed bytes. A decision keeps the bit only while
+  // those spare bytes cover its length, and takes the length off them, so a
+  // beam decided every six cycles keeps its bit between checks. A commit
+  // clears both bits and both figures of every beam written since the last
+  // commit, and no check from before the commit sets them again, so no
+  // decision is made on parameters that the commit replaced. The figures of
+  // the other beams still hold, because their parameters did not change.
   always @(posedge clk) begin
     if (!rst_n) begin
-      cir_ok_reg     <= {NUM_BEAMS{1'b0}};
-      pir_ok_reg     <= {NUM_BEAMS{1'b0}};
-      cir_margin_reg <= {NUM_BEAMS{1'b0}};
-      pir_margin_reg <= {NUM_BEAMS{1'b0}};
+      cir_ok_reg    <= {NUM_BEAMS{1'b0}};
+      pir_ok_reg    <= {NUM_BEAMS{1'b0}};
+      cir_spare_reg <= {(NUM_BEAMS * SPARE_W) {1'b0}};
+      pir_spare_reg <= {(NUM_BEAMS * SPARE_W) {1'b0}};
     end else begin
       for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
         if (p5_valid_reg && p5_beam == beam[BEAM_W-1:0] && p5_before_commit && p5_changed) begin
-          cir_ok_reg[beam]     <= 1'b0;
-          pir_ok_reg[beam]     <= 1'b0;
-          cir_margin_reg[beam] <= 1'b0;
-          pir_margin_reg[beam] <= 1'b0;
+          cir_ok_reg[beam] <= 1'b0;
+          pir_ok_reg[beam] <= 1'b0;
+          cir_spare_reg[beam*SPARE_W+:SPARE_W] <= {SPARE_W{1'b0}};
+          pir_spare_reg[beam*SPARE_W+:SPARE_W] <= {SPARE_W{1'b0}};
         end else if (p5_valid_reg && p5_beam == beam[BEAM_W-1:0]) begin
-          cir_ok_reg[beam]     <= eval_decided ? eval_cir_margin : eval_cir_ok;
-          pir_ok_reg[beam]     <= eval_decided ? eval_pir_margin : eval_pir_ok;
-          cir_margin_reg[beam] <= (eval_decided || p5_before_commit) ? 1'b0 : eval_cir_margin;
-          pir_margin_reg[beam] <= (eval_decided || p5_before_commit) ? 1'b0 : eval_pir_margin;
+          cir_ok_reg[beam] <= eval_cir_ok;
+          pir_ok_reg[beam] <= eval_pir_ok;
+          cir_spare_reg[beam*SPARE_W+:SPARE_W] <= eval_cir_spare;
+          pir_spare_reg[beam*SPARE_W+:SPARE_W] <= eval_pir_spare;
         end else if (dc_valid && dc_beam == beam[BEAM_W-1:0]) begin
-          cir_ok_reg[beam]     <= cir_margin_reg[beam];
-          pir_ok_reg[beam]     <= pir_margin_reg[beam];
-          cir_margin_reg[beam] <= 1'b0;
-          pir_margin_reg[beam] <= 1'b0;
+          cir_ok_reg[beam] <= dc_cir_covers;
+          pir_ok_reg[beam] <= dc_pir_covers;
+          cir_spare_reg[beam*SPARE_W+:SPARE_W] <= dc_cir_covers ?
+              dc_cir_left[SPARE_W-1:0] : {SPARE_W{1'b0}};
+          pir_spare_reg[beam*SPARE_W+:SPARE_W] <= dc_pir_covers ?
+              dc_pir_left[SPARE_W-1:0] : {SPARE_W{1'b0}};
         end
       end
       for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
-        if (commit_pulse) begin
-          cir_margin_reg[beam] <= 1'b0;
-          pir_margin_reg[beam] <= 1'b0;
-          if (written_reg[beam]) begin
-            cir_ok_reg[beam] <= 1'b0;
-            pir_ok_reg[beam] <= 1'b0;
-          end
+        if (commit_pulse && written_reg[beam]) begin
+          cir_ok_reg[beam] <= 1'b0;
+          pir_ok_reg[beam] <= 1'b0;
+          cir_spare_reg[beam*SPARE_W+:SPARE_W] <= {SPARE_W{1'b0}};
+          pir_spare_reg[beam*SPARE_W+:SPARE_W] <= {SPARE_W{1'b0}};
         end
       end
     end

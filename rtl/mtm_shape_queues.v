@@ -4,6 +4,7 @@
 
 module mtm_shape_queues #(
     parameter QUEUE_W = `MTM_QUEUE_W,
+    parameter BEAM_W  = `MTM_BEAM_W,
     parameter TIME_W  = 16
 ) (
     input  wire clk,
@@ -43,6 +44,13 @@ module mtm_shape_queues #(
   localparam DEPTH_W = `MTM_DEPTH_W;
   localparam FRAC = `MTM_RATE_FRAC;
   localparam INT_W = TOKEN_W - FRAC;
+  localparam CLASS_W = QUEUE_W - BEAM_W;
+  localparam NUM_BEAMS = 1 << BEAM_W;
+
+  // Spare bytes are kept in units of 64 bytes up to 16,320 bytes
+  localparam SPARE_W = 8;
+  localparam SPARE_SHIFT = 6;
+  localparam [SPARE_W-1:0] SPARE_MAX = {SPARE_W{1'b1}};
 
   // Bucket word: tokens, refill time, epoch
   localparam BUCKET_W = TOKEN_W + TIME_W + 1;
@@ -75,6 +83,7 @@ module mtm_shape_queues #(
   localparam REFRESH_W = TIME_W - 2;
 
   integer queue;
+  integer beam;
 
   // Initialization
   reg init_active_reg;
@@ -182,9 +191,11 @@ module mtm_shape_queues #(
   reg p5_epoch_reg;
   reg p5_rate_ok_reg;
 
-  // Eligibility and margins
+  // Eligibility and margins, and the spare bytes of one queue of each beam
   reg [NUM_QUEUES-1:0] ok_reg;
   reg [NUM_QUEUES-1:0] margin_reg;
+  reg [NUM_BEAMS*CLASS_W-1:0] tag_reg;
+  reg [NUM_BEAMS*SPARE_W-1:0] spare_reg;
 
   // Sweep: the next queue to check, and full passes for a commit or a refresh
   reg [QUEUE_W-1:0] sweep_reg;
@@ -435,12 +446,15 @@ module mtm_shape_queues #(
   // still wait, because no other operation on the queue issues meanwhile. One
   // is covered by the margin, and two clear the bit until the next check.
   reg [2:0] later;
+  reg waiting;
 
   always @(*) begin
-    later = {2'b00, dc_at_p5};
+    later   = {2'b00, dc_at_p5};
+    waiting = 1'b0;
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       if (slot < wait_count_reg && wait_queue_reg[slot] == p5_queue_reg) begin
-        later = later + 1'b1;
+        later   = later + 1'b1;
+        waiting = 1'b1;
       end
     end
   end
@@ -450,8 +464,46 @@ module mtm_shape_queues #(
   wire signed [INT_W-1:0] whole = tokens_next[TOKEN_W-1:FRAC];
   wire eval_ok = p5_rate_ok_reg && !whole[INT_W-1];
   wire eval_margin = p5_rate_ok_reg && (whole >= MAX_PKT);
-  wire bit_ok = later_two ? 1'b0 : later_one ? eval_margin : eval_ok;
   wire bit_margin = (later_one || p5_before_commit) ? 1'b0 : eval_margin;
+
+  // Round the spare bytes down and the decided length up, so that a bit
+  // computed from them is never early
+  wire [SPARE_W:0] dc_units = {{(SPARE_W + SPARE_SHIFT + 1 - LEN_W) {1'b0}}, dc_length[LEN_W-1:SPARE_SHIFT]} +
+      {{SPARE_W{1'b0}}, |dc_length[SPARE_SHIFT-1:0]};
+
+  // Keep the spare bytes of the queue of each beam that was checked last with
+  // no decision waiting. Every decision on that queue takes its length off
+  // them, so the queue keeps its bit between checks while they cover it.
+  wire [BEAM_W-1:0] dc_beam = dc_queue[QUEUE_W-1:CLASS_W];
+  wire [CLASS_W-1:0] dc_class = dc_queue[CLASS_W-1:0];
+  wire [SPARE_W-1:0] dc_spare = spare_reg[dc_beam*SPARE_W+:SPARE_W];
+  wire [SPARE_W+1:0] dc_left = {2'b00, dc_spare} - {1'b0, dc_units};
+  wire dc_tagged = tag_reg[dc_beam*CLASS_W+:CLASS_W] == dc_class;
+  wire dc_covers = dc_tagged && !dc_left[SPARE_W+1];
+
+  // Take a decision in stage 5 off the check as a third operand. A check with
+  // no decision waiting sees every earlier charge in the bucket.
+  wire signed [INT_W-1:0] eval_dc_bytes = dc_at_p5 ? $signed(
+      {{(INT_W - SPARE_W - SPARE_SHIFT - 1) {1'b0}}, dc_units, {SPARE_SHIFT{1'b0}}}
+  ) : {INT_W{1'b0}};
+  wire signed [INT_W-1:0] eval_left = whole - eval_dc_bytes;
+  wire eval_covers = p5_rate_ok_reg && !eval_left[INT_W-1];
+  wire eval_high = |eval_left[INT_W-2:SPARE_W+SPARE_SHIFT];
+  wire [SPARE_W-1:0] eval_spare = (!eval_covers || p5_before_commit) ? {SPARE_W{1'b0}} :
+      eval_high ? SPARE_MAX : eval_left[SPARE_W+SPARE_SHIFT-1:SPARE_SHIFT];
+
+  wire [BEAM_W-1:0] p5_beam = p5_queue_reg[QUEUE_W-1:CLASS_W];
+  wire [CLASS_W-1:0] p5_class = p5_queue_reg[CLASS_W-1:0];
+  wire p5_tagged = tag_reg[p5_beam*CLASS_W+:CLASS_W] == p5_class;
+  wire p5_spare_set = spare_reg[p5_beam*SPARE_W+:SPARE_W] != {SPARE_W{1'b0}};
+  wire p5_retag = p5_valid_reg && !waiting;
+
+  // A waiting decision on a tagged queue has taken its length off the spare
+  // bytes already, because no check could move the tag to the queue while
+  // the decision waited
+  wire waiting_ok = later_two ? 1'b0 : later_one ? eval_margin : eval_ok;
+  wire spare_ok = p5_tagged && (dc_at_p5 ? !dc_left[SPARE_W+1] : p5_spare_set);
+  wire bit_ok = waiting ? (waiting_ok || spare_ok) : eval_covers;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -463,12 +515,31 @@ module mtm_shape_queues #(
           ok_reg[queue]     <= bit_ok;
           margin_reg[queue] <= bit_margin;
         end else if (dc_valid && dc_queue == queue[QUEUE_W-1:0]) begin
-          ok_reg[queue]     <= margin_reg[queue];
+          ok_reg[queue]     <= margin_reg[queue] || dc_covers;
           margin_reg[queue] <= 1'b0;
         end
       end
       if (commit_pulse) begin
         margin_reg <= {NUM_QUEUES{1'b0}};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tag_reg   <= {(NUM_BEAMS * CLASS_W) {1'b0}};
+      spare_reg <= {(NUM_BEAMS * SPARE_W) {1'b0}};
+    end else begin
+      for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
+        if (p5_retag && p5_beam == beam[BEAM_W-1:0]) begin
+          tag_reg[beam*CLASS_W+:CLASS_W]   <= p5_class;
+          spare_reg[beam*SPARE_W+:SPARE_W] <= eval_spare;
+        end else if (dc_valid && dc_tagged && dc_beam == beam[BEAM_W-1:0]) begin
+          spare_reg[beam*SPARE_W+:SPARE_W] <= dc_covers ? dc_left[SPARE_W-1:0] : {SPARE_W{1'b0}};
+        end
+      end
+      if (commit_pulse) begin
+        spare_reg <= {(NUM_BEAMS * SPARE_W) {1'b0}};
       end
     end
   end

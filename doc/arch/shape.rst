@@ -21,10 +21,11 @@ refilled every cycle in flops.
    * - ``mtm_shape_beams``
      - Beam engine: charge FIFO of eight charge slots, which merges a close into
        the newest charge of the same beam, the slot return, retry register,
-       committed bytes, CIR and PIR bits with their margins, recheck requests, the
+       committed bytes, CIR and PIR bits with their spare figures, recheck requests, the
        beams written since the last commit, sweep and bank copy, beam RAMs
    * - ``mtm_shape_queues``
-     - Queue engine: four-place decision buffer, queue bits with their margins, the
+     - Queue engine: four-place decision buffer, queue bits with their margins, a
+       spare figure for one queue of each beam, the
        sweep of the queues that wait, full passes, queue RAMs
    * - ``mtm_shape_refill``
      - Four-stage bucket arithmetic: refill, charge, cap and CIR floor
@@ -152,19 +153,50 @@ Stage 4 decodes it with the beam into one bit per beam for stage 5.
 Eligibility bits
 ----------------
 
-Each queue and each beam bucket has an eligibility bit and a margin bit. A check in
-stage 5 sets the bit when the condition of the interface specification holds, and
-the margin when it would still hold after one more packet of 9,216 bytes. A decision
-cannot wait for a check, because the next decision may sample the bits two cycles
-later. So a decision copies each margin into its bit and clears the margin, and the
-next check restores both.
+Each queue has an eligibility bit and a margin bit. A check in stage 5 sets the
+bit when the condition of the interface specification holds, and the margin when it
+would still hold after one more packet of 9,216 bytes. A decision cannot wait for a
+check, because the next decision may sample the bits two cycles later. So a decision
+copies the queue's margin into its bit and clears the margin, and the next check
+restores both.
+
+Each beam bucket has an eligibility bit and a spare figure, the whole bytes by
+which the bucket exceeded the committed bytes at the last check. The figure is
+kept in units of 1,024 bytes, rounded down, and saturates at 15 units (15,360
+bytes). It is 0 whenever the bit is clear. A decision on the beam keeps the bit
+only while the figure covers the decided length, rounded up to whole units, and
+takes that length off the figure. The bit is therefore correct in the cycle after
+the decision, and the scheduler finds it set for the beam's next decision six
+cycles later whenever the figure of the last check covered both packets, each
+rounded up. The coarse unit keeps the figures within the flip-flop budget. Note
+that it costs a 64-byte packet a whole unit, so a full bucket covers 15 such
+decisions between two checks of the beam, which come about every eight cycles. A single
+margin of 9,216 bytes was used before, which a beam with a PBS below that figure
+never reached, so its bits fell after every decision and rose only with the
+recheck about eight cycles later, after the scheduler had passed the beam over.
+
+The figure can only be low. Refills and the unsent part of a close raise the true
+figure, and a charge lowers the bucket and the committed bytes together. The
+CIR floor only lowers a charge. The commit, which can lower a bucket to a new
+depth, clears every figure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Contents
+   * - ``cir_ok_reg``, ``pir_ok_reg``
+     - One bit per beam, driven on ``sh_cir_ok`` and ``sh_pir_ok``
+   * - ``cir_spare_reg``, ``pir_spare_reg``
+     - 4 bits per beam, the spare figure in units of 1,024 bytes
 
 The beam engine compares its buckets with the committed bytes of the beam in stage
 4, with a decision on the beam in that cycle and less the charge of the operation
-itself. A decision on the beam in stage 5 is not in that figure, so its check takes
-the margin as the bit, as a decision does. The decision of stage 4 is counted
-because a beam decided every six cycles could otherwise settle into a phase in
-which every check meets a decision in stage 4 and no check restores the margin.
+itself. A decision on the beam in stage 5 is not in that figure, so stage 5 takes
+the decided length off the new spare figure, as a decision does. The decision of
+stage 4 is counted because a beam decided every six cycles could otherwise settle
+into a phase in which every check meets a decision in stage 4.
 The committed bytes of a beam fall by the unsent part of a copy when it closes and
 by the sent part when its charge is written, so that the bucket and the committed
 bytes always change together.
@@ -182,6 +214,35 @@ The queue engine counts the decisions on the queue made since its word was read.
 Their charges still wait in the decision buffer, because no other operation on the
 queue issues meanwhile. One later decision is covered by the margin, and two clear
 the bit until the next check.
+
+A spare figure per queue would cost 2,048 flip-flops, so the queue engine keeps one
+for a single queue of each beam, named by a tag of the queue's class. A check of a
+queue with no decision waiting in the buffer sees every earlier charge in the
+bucket. It moves the tag to its queue and sets the figure from the bucket, less a
+decision on the queue in stage 5. A decision on the tagged queue takes its length
+off the figure as in the beam engine, and the queue keeps its bit while the figure
+covers the length or the margin is set. A check that finds a decision waiting
+leaves the tag alone. When the tag already names its queue, the waiting decisions
+have been taken off the figure, because the tag cannot move to a queue while a
+decision of that queue waits. Such a check keeps the bit while the figure is not
+0. The scheduler serves the queues of a beam in runs, so the tag normally follows
+the queue being served. The queue figure keeps units of 64 bytes, because a
+queue decided every six cycles always has a decision waiting at its checks and
+lives on the figure of one check. In units of 256 bytes, a queue of 8,000 bytes
+cleared its bit at 69 of 100 decisions of 64 bytes in the unit testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Contents
+   * - ``ok_reg``, ``margin_reg``
+     - One bit per queue, the bit driven on ``sh_queue_ok`` and its margin
+   * - ``tag_reg``
+     - The class of the tagged queue of each beam
+   * - ``spare_reg``
+     - 8 bits per beam, the tagged queue's spare figure in units of 64 bytes
 
 Charge slots
 ------------
@@ -254,16 +315,17 @@ pulse itself.
 The pass takes about 2,000 cycles under full traffic, because it waits behind the
 charges. So that the eligibility does not wait for it, the pulse also does this:
 
-* It clears every margin of both engines. An operation that read the parameter word
-  before the pulse reaches stage 5 up to four cycles after it, and sets no margin.
-* It clears both bits of every beam whose shadow parameters were written since the
-  previous pulse, as a 32-bit register records them. For four cycles no check
+* It clears every margin of both engines and every spare figure of the queue
+  engine. An operation that read the parameter word before the pulse reaches
+  stage 5 up to four cycles after it, and sets none of them.
+* It clears both bits and both spare figures of every beam whose shadow parameters
+  were written since the previous pulse, as a 32-bit register records them. For four cycles no check
   changes the bits of those beams, so they stay clear until a check of the new bank.
 * It asks for a recheck of every beam. Rechecks go ahead of the sweep, and in the
-  runs of ``shape_unit`` every written beam was checked again within 189 cycles.
+  runs of ``shape_unit`` every written beam was checked again within 202 cycles.
 
-A beam that was not written can be chosen once more on the bit it held at the
-pulse, which its unchanged parameters still justify. A queue can be chosen once
+A beam that was not written keeps its bits and spare figures, which its unchanged
+parameters still justify. A queue can be chosen once
 more on its old bit, after which its own charge, or the pass, checks it with the
 new bank.
 
@@ -290,10 +352,9 @@ be chosen on bits computed against the old depth, and with its margin twice, so 
 to 2 x 9,216 bytes more than the new depth allowed, which breaks the burst bound by
 9,216 bytes. A rate set to 0 let a beam or a queue be chosen until the pass. With
 the clearing at the pulse above, a beam whose parameters were written is never
-chosen on them after the pulse, and the others at most once on bits that still
-hold. So the burst bound holds with the new depth from the pulse on. The rate
+chosen on them after the pulse, and the others only on bits that still hold. So the burst bound holds with the new depth from the pulse on. The rate
 accuracy does not suffer, because a late grant loses no tokens while the depth
-holds 189 cycles of the rate.
+holds 202 cycles of the rate.
 
 Link bucket
 -----------
@@ -335,7 +396,12 @@ while an engine's answer waits for the register.
 Budgets and timing
 ------------------
 
-The figures below were measured on the RTL of 7af84a3.
+The synthesis figures below were measured on the RTL of a4bdfd5, and the
+equivalence proof on that of 9c69a5b. The layout figures are those of 7af84a3 and
+were not measured again. With the
+synthesis aimed at 85% of the period, at a6a8f40 and with the same RTL, the setup
+slack is +1.73 ns in the estimate with wires and clock tree and +1.09 ns with
+ideal wires, for 4,525 flip-flops.
 
 .. list-table::
    :header-rows: 1
@@ -345,16 +411,16 @@ The figures below were measured on the RTL of 7af84a3.
      - Value
      - Measured by
    * - Flip-flops
-     - 3,725
+     - 4,269
      - ``make synth TOP=mtm_shape``
    * - SRAM macros
      - 8
      - the same
    * - Setup slack, synthesis estimate with wires and clock tree
-     - +0.18 ns
+     - +1.58 ns
      - the same
    * - Setup slack, ideal clock and fan-out wires
-     - +0.35 ns
+     - +0.89 ns
      - the same
    * - Setup slack after layout, slow corner
      - +0.75 ns
@@ -369,9 +435,17 @@ The figures below were measured on the RTL of 7af84a3.
      - proved
      - ``make equiv TOP=mtm_shape``
 
-With ideal wires the worst path runs from ``host_req_data`` to the link's prepared
-change of depth. The worst path that starts inside the block, at +0.64 ns, runs
-from the beam bucket RAM through the epoch check to the capped depth of stage 1.
+With ideal wires the worst path runs from the beam of stage 4 through the choice of
+its committed bytes to ``p5_owed_reg``. The check of stage 5, which now subtracts
+a decision in the same cycle, was at -0.31 ns while the decision was taken off the
+spare figure after the subtraction, and met the clock once the decision became a
+third operand of the subtraction.
+
+The spare figures added 800 flip-flops at 9c69a5b: 512 for the beam figures in
+place of 64 margins and 352 for the tags and figures of the queue engine. The full
+top then counted 30,085. At a4bdfd5 the beam figures take 4 bits instead of 8,
+which saves 256, and the full top counts 29,829 flip-flops with +1.31 ns in the
+layout estimate and -1.36 ns with ideal wires (``make synth``).
 
 At 27547d8 the flip-flops went to the bits and margins (645), the committed bytes
 of the beams (512), the three refill pipelines (1,149), the link (194), the charge

@@ -4,7 +4,8 @@
 
 module mtm_shape_sva #(
     parameter QUEUE_W = `MTM_QUEUE_W,
-    parameter BEAM_W  = `MTM_BEAM_W
+    parameter BEAM_W  = `MTM_BEAM_W,
+    parameter SPARE_W = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -32,7 +33,12 @@ module mtm_shape_sva #(
     input wire                                    charge_push,
     input wire                                    charge_space,
     input wire [                             2:0] wait_count_reg,
-    input wire                                    charge_pop
+    input wire                                    charge_pop,
+
+    input wire [          (1<<BEAM_W)-1:0] sh_cir_ok,
+    input wire [          (1<<BEAM_W)-1:0] sh_pir_ok,
+    input wire [((1<<BEAM_W)*SPARE_W)-1:0] cir_spare_reg,
+    input wire [((1<<BEAM_W)*SPARE_W)-1:0] pir_spare_reg
 );
 
   localparam NUM_BEAMS = 1 << BEAM_W;
@@ -61,6 +67,13 @@ module mtm_shape_sva #(
 
       close_within_owed :
       assert property (sc_valid && sc_beam == beam && !dp_rst |-> owed >= sc_length - sc_sent);
+
+      // A beam's spare bytes count only while its bit is set
+      cir_spare_needs_bit :
+      assert property (!sh_cir_ok[beam] |-> cir_spare_reg[beam*SPARE_W+:SPARE_W] == '0);
+
+      pir_spare_needs_bit :
+      assert property (!sh_pir_ok[beam] |-> pir_spare_reg[beam*SPARE_W+:SPARE_W] == '0);
     end
   endgenerate
 
@@ -140,5 +153,7 @@ bind mtm_shape mtm_shape_sva #(
     .charge_push   (u_beams.close_push),
     .charge_space  (u_beams.charge_space),
     .wait_count_reg(u_queues.wait_count_reg),
-    .charge_pop    (u_queues.charge_pop)
+    .charge_pop    (u_queues.charge_pop),
+    .cir_spare_reg (u_beams.cir_spare_reg),
+    .pir_spare_reg (u_beams.pir_spare_reg)
 );

@@ -954,16 +954,17 @@ module mtm_shape_tb #(
   endtask
 
   // One queue decided every 6 cycles with full buckets: every bit must still be
-  // set two cycles after each decision, or one queue could not reach 9.8 Mpps
-  task automatic back_to_back(input int queue);
+  // set two cycles after each decision, or one queue could not reach 9.8 Mpps.
+  // Depths below 9,216 bytes must not stop this either.
+  task automatic back_to_back(input int queue, input int depth);
     int beam = queue >> CLASS_W;
     int refused = 0;
     traffic_on = 0;
     while (copies.size() != 0) tick();
     configure(TBL_QUEUE, 0, queue, MAX_VALUE);
-    configure(TBL_QUEUE, 1, queue, 16384);
+    configure(TBL_QUEUE, 1, queue, depth);
     configure(TBL_BEAM, 1, beam, MAX_VALUE);
-    configure(TBL_BEAM, 3, beam, 16384);
+    configure(TBL_BEAM, 3, beam, depth);
     configure(TBL_LINK, 0, 0, MAX_VALUE);
     configure(TBL_LINK, 1, 0, 16384);
     commit_wanted = 1;
@@ -989,8 +990,8 @@ module mtm_shape_tb #(
       repeat (2) @(negedge clk);
     end
     if (refused != 0) begin
-      fail($sformatf("queue %0d refused %0d times in 100 decisions 6 cycles apart", queue, refused
-           ));
+      fail($sformatf("queue %0d with depths of %0d refused %0d times in 100 decisions 6 cycles apart",
+                     queue, depth, refused));
     end
     traffic_on = 1;
   endtask
@@ -1164,7 +1165,9 @@ module mtm_shape_tb #(
     settle_until = cycle + 2 * COMMIT_SETTLE;
     beam_settle_until = settle_until;
     $display("one queue decided every 6 cycles");
-    back_to_back($urandom_range(0, NQ - 1));
+    back_to_back($urandom_range(0, NQ - 1), 16384);
+    $display("one queue decided every 6 cycles, queue depth and PBS of 8000 bytes");
+    back_to_back($urandom_range(0, NQ - 1), 8000);
     repeat (2 * COMMIT_SETTLE) tick();
     check_refusals();
 
