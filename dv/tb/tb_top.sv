@@ -497,7 +497,10 @@ module tb_top;
     longint first_beats;
     longint set_read;
     longint clear_read;
+    longint write_beats;
+    longint beats_sample;
     bit waiting;
+    bit waiting_sample;
     int waited = 0;
 
     // Place the write after a first beat
@@ -518,6 +521,7 @@ module tb_top;
     start = now_cycle() + 1;
     u_host.write(`MTM_REG_CTRL, 32'h1 << `MTM_CTRL_SOFT_RESET, sop_offset >= 0);
     command_cycle = u_host.write_cycle;
+    write_beats = sop_count;
     reg_read(`MTM_REG_STATUS, status);
     reg_read(`MTM_REG_CTRL, control);
     if (!status[`MTM_STATUS_RESETTING])
@@ -540,21 +544,32 @@ module tb_top;
         fail("RESETTING cleared during the BUSY check, so the check proves nothing");
     end
 
+    // Sample the source just before each read of STATUS, and keep the sample of the
+    // last read that found RESETTING set. A sample taken after that read returns
+    // can miss a first beat that the block took while the read completed.
     set_read = u_host.read_cycle;
+    waiting = s_axis_tvalid && !in_packet;
+    first_beats = sop_count;
     while (status[`MTM_STATUS_RESETTING]) begin
       if (waited > bound) begin
         fail($sformatf("STATUS.RESETTING still set %0d cycles after soft reset", waited));
         finish_run(1'b0);
       end
       set_read = u_host.read_cycle;
-      waiting = s_axis_tvalid && !in_packet;
-      first_beats = sop_count;
       repeat (poll_cycles) @(posedge clk);
       waited += poll_cycles;
+      waiting_sample = s_axis_tvalid && !in_packet;
+      beats_sample = sop_count;
       reg_read(`MTM_REG_STATUS, status);
+      if (status[`MTM_STATUS_RESETTING]) begin
+        waiting = waiting_sample;
+        first_beats = beats_sample;
+      end
     end
     clear_read = u_host.read_cycle;
-    if (ports && sop_count == first_beats) soft_quiet = 1'b1;
+    // Arm the quiet check only when no first beat was taken since the write, since
+    // the block can take one a poll before RESETTING reads clear
+    if (ports && sop_count == write_beats) soft_quiet = 1'b1;
 
     // Check that the packet open at the write ended within the reset
     if (ports && in_packet && sop_cycle < set_read + 2)
