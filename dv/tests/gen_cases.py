@@ -1091,6 +1091,12 @@ def stats_flood():
     group_beams = (1, 5, 9, 13, 17, 21, 25, 29)
     mask = sum(1 << beam for beam in group_beams)
     case.ind("WRITE", "GROUP", "MASK", group, mask)
+
+    # Give every beam a weight of 16 bytes, so that a turn of the beam WDRR is one copy
+    # and the closes alternate beams
+    for beam in range(32):
+        case.ind("WRITE", "SCHED_BEAM", "WEIGHT", beam, 16)
+    commit_banks(case)
     case.cmd("tready", "*", 0)
     case.start()
     for number in range(3000):
