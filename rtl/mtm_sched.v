@@ -74,7 +74,9 @@ module mtm_sched #(
   localparam LEN_W = `MTM_LEN_W;
   localparam QUANTUM_W = 16;
   localparam DEFICIT_W = QUANTUM_W + 1;
-  localparam OUTSTANDING = 8;
+  // Four pops in flight cover answers up to 18 cycles after their decisions, two more
+  // than the service bound allows the queue manager
+  localparam OUTSTANDING = 4;
 
   // Queue and beam state
   wire [       2*NUM_QUEUES-1:0] count_reg;
@@ -217,10 +219,8 @@ module mtm_sched #(
   wire [                    1:0] pop_fill;
   wire                           outstanding_in_ready;
   wire                           outstanding_valid;
-  wire [      QUEUE_W+LEN_W-1:0] outstanding_data;
-  wire [                    3:0] outstanding_fill;
-  wire [            QUEUE_W-1:0] outstanding_queue = outstanding_data[QUEUE_W+LEN_W-1:LEN_W];
-  wire [              LEN_W-1:0] outstanding_length = outstanding_data[LEN_W-1:0];
+  wire [                    2:0] outstanding_fill;
+  wire [              LEN_W-1:0] outstanding_length;
 
   // Hold the FIFOs in reset one cycle past dp_rst. The simulator judges a checker attempt by
   // the reset value at its last clock, so the FIFO hold checks would otherwise fail on a
@@ -287,7 +287,7 @@ module mtm_sched #(
       .weight_beam         (weight_beam),
       .weight              (weight),
       .miss_fire           (miss),
-      .miss_beam           (outstanding_queue[QUEUE_W-1:CLASS_W]),
+      .miss_beam           (qe_queue[QUEUE_W-1:CLASS_W]),
       .miss_length         (outstanding_length),
       .ob_valid            (ob_valid),
       .ob_beam             (ob_beam),
@@ -632,18 +632,20 @@ module mtm_sched #(
       .count  (pop_fill)
   );
 
+  // Keep only the length of each pop in flight. The answers come in pop order, so the
+  // queue of an answer is the queue of the pop it answers.
   mtm_fifo #(
-      .WIDTH(QUEUE_W + LEN_W),
+      .WIDTH(LEN_W),
       .DEPTH(OUTSTANDING)
   ) u_outstanding_fifo (
       .clk    (clk),
       .rst_n  (fifo_rst_n),
       .s_valid(commit_fire),
       .s_ready(outstanding_in_ready),
-      .s_data ({commit_queue, commit_length}),
+      .s_data (commit_length),
       .m_valid(outstanding_valid),
       .m_ready(answer),
-      .m_data (outstanding_data),
+      .m_data (outstanding_length),
       .count  (outstanding_fill)
   );
 

@@ -108,7 +108,8 @@ module mtm_sched_beam #(
   // Beam weighted DRR state
   reg  [NUM_BEAMS*QUANTUM_W-1:0] weight_reg;
   reg  [          NUM_BEAMS-1:0] beam_turn_reg;
-  reg  [          NUM_BEAMS-1:0] pir_from_reg;
+  reg  [             BEAM_W-1:0] pir_beam_reg;
+  wire [          NUM_BEAMS-1:0] pir_from = {NUM_BEAMS{1'b1}} << pir_beam_reg;
 
   // Find each beam's candidate and eligibility
   wire [          NUM_BEAMS-1:0] fits;
@@ -259,10 +260,10 @@ module mtm_sched_beam #(
   wire [NUM_BEAMS-1:0] pir_ready = pir_request & pir_fit;
   wire [NUM_BEAMS-1:0] pir_wait = settling_reg & pir_ok_reg & ~eligible_reg;
   wire [NUM_BEAMS-1:0] pir_stop = pir_ready | pir_wait;
-  wire [NUM_BEAMS-1:0] pir_upper = pir_stop & pir_from_reg;
+  wire [NUM_BEAMS-1:0] pir_upper = pir_stop & pir_from;
   wire pir_wrap = !(|pir_upper);
   wire pir_found = |pir_stop;
-  wire [NUM_BEAMS-1:0] pir_current = pir_from_reg & ~(pir_from_reg << 1);
+  wire [NUM_BEAMS-1:0] pir_current = {{(NUM_BEAMS - 1) {1'b0}}, 1'b1} << pir_beam_reg;
   wire [NUM_BEAMS-1:0] again_first = pir_request & pir_current & beam_turn_reg & fit_new_reg;
   wire pir_restart = !pir_found && (|again_first);
 
@@ -298,20 +299,26 @@ module mtm_sched_beam #(
     end
   end
 
+  // Find the beams that the PIR search passes over, from the current beam up to the one
+  // it stops at. The marks at and above the first stop are the reach of the search.
+  wire [NUM_BEAMS-1:0] pir_range = pir_wrap ? pir_from | ~pir_reach : pir_from & ~pir_reach;
+  wire [NUM_BEAMS-1:0] grant_skipped = cir_any ? {NUM_BEAMS{1'b0}} :
+                                       pir_any ? pir_request & pir_range :
+                                                 pir_request & ~again_first;
+
   // Run a decision over three cycles: grant from the registered vectors, capture the
-  // granted beam's state, commit. The commit checks the eligibility registered in the
+  // granted beam's state, commit. The grant registers hold until the commit, because no
+  // grant is taken while a decision is in flight. The commit checks the eligibility registered in the
   // capture cycle, which covers any engine operation of the grant cycle. An engine
   // operation on the beam in the capture cycle, other than one that only brings the next
   // length, or a rise of its xoff, cancels the decision, which then starts again.
-  reg                 grant_pop_reg;
-  reg                 grant_pir_reg;
-  reg                 grant_restart_reg;
-  reg                 grant_found_reg;
-  reg [NUM_BEAMS-1:0] grant_first_reg;
-  reg [NUM_BEAMS-1:0] grant_request_reg;
-  reg [   BEAM_W-1:0] grant_beam_reg;
-  reg                 touch_valid_reg;
-  reg [   BEAM_W-1:0] touch_beam_reg;
+  reg grant_pop_reg;
+  reg grant_pir_reg;
+  reg grant_restart_reg;
+  reg [NUM_BEAMS-1:0] grant_skipped_reg;
+  reg [BEAM_W-1:0] grant_beam_reg;
+  reg touch_valid_reg;
+  reg [BEAM_W-1:0] touch_beam_reg;
 
   assign grant_take = init_done && !grant_valid_reg && !slot_valid_reg &&
                       gap_reg == DECISION_GAP[2:0] && (grant_pop || grant_pass) &&
@@ -337,31 +344,9 @@ module mtm_sched_beam #(
       grant_pop_reg     <= grant_pop;
       grant_pir_reg     <= !cir_any;
       grant_restart_reg <= pir_restart;
-      grant_found_reg   <= pir_any;
-      grant_first_reg   <= pir_any ? pir_first : again_first;
-      grant_request_reg <= cir_any ? {NUM_BEAMS{1'b0}} : pir_request;
+      grant_skipped_reg <= grant_skipped;
     end
   end
-
-  // Work out the beams that the PIR search passed over in the capture cycle, which keeps
-  // the second pass over the tier off the grant. The current beam mask holds, because
-  // no commit comes between a grant and its capture.
-  wire [NUM_BEAMS-1:0] first_reach[0:BEAM_W];
-
-  assign first_reach[0] = grant_first_reg;
-
-  generate
-    for (level = 0; level < BEAM_W; level = level + 1) begin : g_first_reach
-      assign first_reach[level+1] = first_reach[level] | (first_reach[level] << (1 << level));
-    end
-  endgenerate
-
-  wire [NUM_BEAMS-1:0] grant_below = ~first_reach[BEAM_W];
-  wire grant_wrapped = !(|(grant_first_reg & pir_from_reg));
-  wire [NUM_BEAMS-1:0] grant_range = grant_wrapped ? pir_from_reg | grant_below :
-                                                     pir_from_reg & grant_below;
-  wire [NUM_BEAMS-1:0] grant_skipped = grant_found_reg ? grant_request_reg & grant_range :
-                                                         grant_request_reg & ~grant_first_reg;
 
   // Capture the granted beam
   wire [CLASS_W-1:0] grant_class = cur_class_reg[grant_beam_reg*CLASS_W+:CLASS_W];
@@ -374,10 +359,6 @@ module mtm_sched_beam #(
       renewed[grant_beam_reg*DEFICIT_W+:DEFICIT_W];
   wire grant_ok = eligible_reg[grant_beam_reg];
 
-  reg slot_pop_reg;
-  reg slot_pir_reg;
-  reg [NUM_BEAMS-1:0] slot_skipped_reg;
-  reg [BEAM_W-1:0] slot_beam_reg;
   reg [CLASS_W-1:0] slot_class_reg;
   reg [LEN_W-1:0] slot_head_reg;
   reg [LEN_W-1:0] slot_next_reg;
@@ -409,10 +390,6 @@ module mtm_sched_beam #(
       slot_valid_reg <= grant_valid_reg && (grant_ok || !grant_pop_reg);
     end
     if (grant_valid_reg) begin
-      slot_pop_reg <= grant_pop_reg;
-      slot_pir_reg <= grant_pir_reg;
-      slot_skipped_reg <= grant_skipped;
-      slot_beam_reg <= grant_beam_reg;
       slot_class_reg <= grant_class;
       slot_head_reg <= grant_head;
       slot_next_reg <= cur_next_reg[grant_beam_reg*LEN_W+:LEN_W];
@@ -428,11 +405,11 @@ module mtm_sched_beam #(
 
   // Commit the decision. The remaining deficit is compared with the next length, and a
   // turn that cannot go on or a queue left empty marks the beam.
-  wire slot_touched = touch_valid_reg && touch_beam_reg == slot_beam_reg;
-  wire slot_pass = slot_valid_reg && !slot_pop_reg;
+  wire slot_touched = touch_valid_reg && touch_beam_reg == grant_beam_reg;
+  wire slot_pass = slot_valid_reg && !grant_pop_reg;
 
-  assign commit_beam = slot_beam_reg;
-  assign commit_queue = {slot_beam_reg, slot_class_reg};
+  assign commit_beam = grant_beam_reg;
+  assign commit_queue = {grant_beam_reg, slot_class_reg};
   assign commit_length = slot_head_reg;
   assign commit_next = patch_valid_reg ? patch_length_reg : slot_next_reg;
   assign commit_count = slot_count_reg + {1'b0, patch_valid_reg};
@@ -453,8 +430,8 @@ module mtm_sched_beam #(
 
   wire slot_quarantined = quarantine_last_reg && quarantine_last_queue_reg == commit_queue;
 
-  assign commit_fire = slot_valid_reg && slot_pop_reg && eligible_reg[slot_beam_reg] &&
-                       !xoff_reg[slot_beam_reg] && !slot_touched && !slot_quarantined &&
+  assign commit_fire = slot_valid_reg && grant_pop_reg && eligible_reg[grant_beam_reg] &&
+                       !xoff_reg[grant_beam_reg] && !slot_touched && !slot_quarantined &&
                        pop_in_ready && outstanding_in_ready;
   assign commit_drr = {1'b0, slot_class_reg} >= FIRST_DRR_CLASS;
 
@@ -493,8 +470,8 @@ module mtm_sched_beam #(
   generate
     for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin : g_deficit
       wire [BEAM_W-1:0] beam_id = beam;
-      wire sent_here = commit_fire && slot_pir_reg && slot_beam_reg == beam_id;
-      wire skipped_here = slot_apply && slot_skipped_reg[beam] && !sent_here;
+      wire sent_here = commit_fire && grant_pir_reg && grant_beam_reg == beam_id;
+      wire skipped_here = slot_apply && grant_skipped_reg[beam] && !sent_here;
 
       always @(posedge clk) begin
         if (!rst_n || dp_rst || !backlogged[beam]) begin
@@ -524,9 +501,9 @@ module mtm_sched_beam #(
   // Move the current beam to the beam of every PIR commit
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
-      pir_from_reg <= {NUM_BEAMS{1'b1}};
-    end else if (commit_fire && slot_pir_reg) begin
-      pir_from_reg <= {NUM_BEAMS{1'b1}} << slot_beam_reg;
+      pir_beam_reg <= {BEAM_W{1'b0}};
+    end else if (commit_fire && grant_pir_reg) begin
+      pir_beam_reg <= grant_beam_reg;
     end
   end
 

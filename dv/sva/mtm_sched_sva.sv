@@ -34,7 +34,6 @@ module mtm_sched_sva #(
     input wire                                                 pop_in_ready,
     input wire                                                 outstanding_in_ready,
     input wire                                                 outstanding_valid,
-    input wire [                                  QUEUE_W-1:0] outstanding_queue,
     input wire                                                 answer,
     input wire                                                 event_fire,
     input wire                                                 load_fire,
@@ -78,8 +77,6 @@ module mtm_sched_sva #(
     input wire [                            (1<<BEAM_W)-1:0] pir_wait,
     input wire [                            (1<<BEAM_W)-1:0] pir_first,
     input wire [                            (1<<BEAM_W)-1:0] pir_from_reg,
-    input wire                                                 grant_valid_reg,
-    input wire [                            (1<<BEAM_W)-1:0] grant_request_reg,
     input wire [                            (1<<BEAM_W)-1:0] grant_skipped,
     input wire [                            (1<<BEAM_W)-1:0] pir_current,
     input wire [                            (1<<BEAM_W)-1:0] beam_grant,
@@ -125,9 +122,29 @@ module mtm_sched_sva #(
   assert property (@(posedge clk) disable iff (in_reset) commit_fire |-> outstanding_in_ready);
   outstanding_no_underflow :
   assert property (@(posedge clk) disable iff (in_reset) answer |-> outstanding_valid);
+
+  // Record the queue of every pop in flight, which the answers must follow
+  reg [QUEUE_W-1:0] pop_order[16];
+  reg [3:0] order_write;
+  reg [3:0] order_read;
+  always @(posedge clk) begin
+    if (in_reset) begin
+      order_write <= 4'd0;
+      order_read  <= 4'd0;
+    end else begin
+      if (commit_fire) begin
+        pop_order[order_write] <= commit_queue;
+        order_write <= order_write + 4'd1;
+      end
+      if (answer) begin
+        order_read <= order_read + 4'd1;
+      end
+    end
+  end
+
   answer_in_order :
   assert property (@(posedge clk) disable iff (in_reset)
-      answer |-> outstanding_queue == qe_queue);
+      answer |-> pop_order[order_read] == qe_queue);
 
   // Lists of lengths and pops in flight stay within the queue manager's two entries
   wire [1:0] event_count = count_reg[qe_queue*2+:2];
@@ -235,7 +252,10 @@ module mtm_sched_sva #(
                                                                 pir_from_reg | first_below;
   pir_passes_tier_only :
   assert property (@(posedge clk) disable iff (in_reset)
-      grant_valid_reg |-> (grant_skipped & ~grant_request_reg) == 0);
+      grant_take |-> (grant_skipped & ~pir_request) == 0);
+  pir_passes_range :
+  assert property (@(posedge clk) disable iff (in_reset)
+      grant_take && !cir_any && pir_any |-> grant_skipped == (pir_request & first_range));
   pir_never_passes_waiting :
   assert property (@(posedge clk) disable iff (in_reset)
       grant_take && !cir_any && pir_any |-> (first_range & pir_wait) == 0);
@@ -329,9 +349,7 @@ bind mtm_sched mtm_sched_sva #(
     .pir_request    (u_beam.pir_request),
     .pir_wait       (u_beam.pir_wait),
     .pir_first      (u_beam.pir_first),
-    .pir_from_reg   (u_beam.pir_from_reg),
-    .grant_valid_reg(u_beam.grant_valid_reg),
-    .grant_request_reg(u_beam.grant_request_reg),
+    .pir_from_reg   (u_beam.pir_from),
     .grant_skipped  (u_beam.grant_skipped),
     .pir_current    (u_beam.pir_current),
     .beam_grant     (u_beam.beam_grant)
