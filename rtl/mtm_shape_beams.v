@@ -154,6 +154,7 @@ module mtm_shape_beams #(
   reg p2_owes_reg;
   reg p3_owes_reg;
   reg p4_owes_reg;
+  reg p5_owes_reg;
   reg [OWED_W-1:0] p5_owed_reg;
 
   wire [BEAM_W-1:0] p2_beam = p2_stage_reg[ST_BEAM+:BEAM_W];
@@ -172,16 +173,19 @@ module mtm_shape_beams #(
 
   // Committed bytes not yet charged, their changes a cycle before they are
   // added, eligibility and margins
+  localparam LOW_BEAM_W = BEAM_W - BEAM_W / 2;
+  localparam LOW_BEAMS = 1 << LOW_BEAM_W;
+  localparam HIGH_BEAMS = 1 << (BEAM_W / 2);
+
   reg [NUM_BEAMS*OWED_W-1:0] owed_reg;
-  reg change_dc_valid_reg;
-  reg [BEAM_W-1:0] change_dc_beam_reg;
-  reg [NUM_BEAMS-1:0] change_dc_hit_reg;
+  reg [HIGH_BEAMS-1:0] change_dc_high_reg;
+  reg [LOW_BEAMS-1:0] change_dc_low_reg;
   reg [OWED_W-1:0] change_dc_length_reg;
-  reg change_sc_valid_reg;
-  reg [BEAM_W-1:0] change_sc_beam_reg;
-  reg [NUM_BEAMS-1:0] change_sc_hit_reg;
+  reg [HIGH_BEAMS-1:0] change_sc_high_reg;
+  reg [LOW_BEAMS-1:0] change_sc_low_reg;
   reg [OWED_W-1:0] change_unsent_reg;
-  reg [NUM_BEAMS-1:0] change_drop_reg;
+  reg [HIGH_BEAMS-1:0] change_drop_high_reg;
+  reg [LOW_BEAMS-1:0] change_drop_low_reg;
   reg [OWED_W-1:0] change_charge_reg;
 
   reg [NUM_BEAMS-1:0] cir_ok_reg;
@@ -464,11 +468,13 @@ module mtm_shape_beams #(
       p2_owes_reg   <= 1'b0;
       p3_owes_reg   <= 1'b0;
       p4_owes_reg   <= 1'b0;
+      p5_owes_reg   <= 1'b0;
     end else begin
       p1_charge_reg <= issue_charge;
       p2_owes_reg   <= p1_charge_now;
       p3_owes_reg   <= p2_owes_reg;
       p4_owes_reg   <= p3_owes_reg;
+      p5_owes_reg   <= p4_owes_reg;
     end
   end
 
@@ -549,8 +555,19 @@ module mtm_shape_beams #(
   // Add the changes that wait for the committed bytes. A waiting charge is
   // never of this beam, because it left stage 5 a cycle ago and the two
   // operations were in flight together.
-  wire waiting_dc_at_p4 = change_dc_valid_reg && change_dc_beam_reg == p4_beam;
-  wire waiting_sc_at_p4 = change_sc_valid_reg && change_sc_beam_reg == p4_beam;
+  reg waiting_dc_at_p4;
+  reg waiting_sc_at_p4;
+
+  always @(*) begin
+    waiting_dc_at_p4 = 1'b0;
+    waiting_sc_at_p4 = 1'b0;
+    for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
+      if (p4_beam == beam[BEAM_W-1:0]) begin
+        waiting_dc_at_p4 = change_dc_high_reg[beam/LOW_BEAMS] && change_dc_low_reg[beam%LOW_BEAMS];
+        waiting_sc_at_p4 = change_sc_high_reg[beam/LOW_BEAMS] && change_sc_low_reg[beam%LOW_BEAMS];
+      end
+    end
+  end
 
   always @(posedge clk) begin
     p5_owed_reg <= p4_owed +
@@ -674,63 +691,83 @@ module mtm_shape_beams #(
   end
 
   // Committed bytes: a decision adds its length, a close removes what was not
-  // sent, and the charge removes what was sent as it reaches the bucket
-  // Decode the beam that stage 5 charges one stage ahead, because the stage
-  // word fans out to every beam's sum
-  reg [NUM_BEAMS-1:0] p5_drop_reg;
+  // sent, and the charge removes what was sent as it reaches the bucket.
+  // Register every change with its beam split into two one-hot parts, and add
+  // it a cycle later. A full decode per beam would cost 32 flops a change, and
+  // an encoded beam left the decode and the sum too long for one cycle. The
+  // check of stage 4 adds the changes still waiting here for its beam.
+  reg [HIGH_BEAMS-1:0] dc_high;
+  reg [ LOW_BEAMS-1:0] dc_low;
+  reg [HIGH_BEAMS-1:0] sc_high;
+  reg [ LOW_BEAMS-1:0] sc_low;
+  reg [HIGH_BEAMS-1:0] p5_high;
+  reg [ LOW_BEAMS-1:0] p5_low;
 
-  always @(posedge clk) begin
-    if (!rst_n || dp_rst) begin
-      p5_drop_reg <= {NUM_BEAMS{1'b0}};
-    end else begin
-      for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
-        p5_drop_reg[beam] <= p4_valid_reg && p4_owes_reg && p4_beam == beam[BEAM_W-1:0];
+  always @(*) begin
+    dc_high = {HIGH_BEAMS{1'b0}};
+    dc_low  = {LOW_BEAMS{1'b0}};
+    sc_high = {HIGH_BEAMS{1'b0}};
+    sc_low  = {LOW_BEAMS{1'b0}};
+    p5_high = {HIGH_BEAMS{1'b0}};
+    p5_low  = {LOW_BEAMS{1'b0}};
+    for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
+      if (dc_beam == beam[BEAM_W-1:0]) begin
+        dc_high[beam/LOW_BEAMS] = 1'b1;
+        dc_low[beam%LOW_BEAMS]  = 1'b1;
+      end
+      if (sc_beam == beam[BEAM_W-1:0]) begin
+        sc_high[beam/LOW_BEAMS] = 1'b1;
+        sc_low[beam%LOW_BEAMS]  = 1'b1;
+      end
+      if (p5_beam == beam[BEAM_W-1:0]) begin
+        p5_high[beam/LOW_BEAMS] = 1'b1;
+        p5_low[beam%LOW_BEAMS]  = 1'b1;
       end
     end
   end
 
-  // Register every change of the committed bytes with its beam decoded, and
-  // add it a cycle later, because the sum of each beam does not fit in the
-  // cycle behind the decode. The check of stage 4 adds the changes still
-  // waiting here for its beam.
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
-      change_dc_valid_reg <= 1'b0;
-      change_dc_hit_reg   <= {NUM_BEAMS{1'b0}};
-      change_sc_valid_reg <= 1'b0;
-      change_sc_hit_reg   <= {NUM_BEAMS{1'b0}};
-      change_drop_reg     <= {NUM_BEAMS{1'b0}};
+      change_dc_high_reg   <= {HIGH_BEAMS{1'b0}};
+      change_sc_high_reg   <= {HIGH_BEAMS{1'b0}};
+      change_drop_high_reg <= {HIGH_BEAMS{1'b0}};
     end else begin
-      change_dc_valid_reg <= dc_valid;
-      change_sc_valid_reg <= sc_valid;
-      change_drop_reg     <= p5_drop_reg;
-      for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
-        change_dc_hit_reg[beam] <= dc_valid && dc_beam == beam[BEAM_W-1:0];
-        change_sc_hit_reg[beam] <= sc_valid && sc_beam == beam[BEAM_W-1:0];
-      end
+      change_dc_high_reg   <= dc_valid ? dc_high : {HIGH_BEAMS{1'b0}};
+      change_sc_high_reg   <= sc_valid ? sc_high : {HIGH_BEAMS{1'b0}};
+      change_drop_high_reg <= p5_valid_reg && p5_owes_reg ? p5_high : {HIGH_BEAMS{1'b0}};
     end
   end
 
   always @(posedge clk) begin
-    change_dc_beam_reg   <= dc_beam;
+    change_dc_low_reg    <= dc_low;
+    change_sc_low_reg    <= sc_low;
+    change_drop_low_reg  <= p5_low;
     change_dc_length_reg <= {{(OWED_W - LEN_W) {1'b0}}, dc_length};
-    change_sc_beam_reg   <= sc_beam;
     change_unsent_reg    <= {{(OWED_W - LEN_W) {1'b0}}, sc_length - sc_sent};
     change_charge_reg    <= {{(OWED_W - CHARGE_W) {1'b0}}, p5_charge};
   end
 
-  always @(posedge clk) begin
-    if (!rst_n || dp_rst) begin
-      owed_reg <= {(NUM_BEAMS * OWED_W) {1'b0}};
-    end else begin
-      for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
-        owed_reg[beam*OWED_W+:OWED_W] <= owed_reg[beam*OWED_W+:OWED_W] +
-            (change_dc_hit_reg[beam] ? change_dc_length_reg : {OWED_W{1'b0}}) -
-            (change_sc_hit_reg[beam] ? change_unsent_reg : {OWED_W{1'b0}}) -
-            (change_drop_reg[beam] ? change_charge_reg : {OWED_W{1'b0}});
+  genvar owed_beam;
+  generate
+    for (owed_beam = 0; owed_beam < NUM_BEAMS; owed_beam = owed_beam + 1) begin : g_owed
+      localparam HIGH = owed_beam / LOW_BEAMS;
+      localparam LOW = owed_beam % LOW_BEAMS;
+      wire dc_hit = change_dc_high_reg[HIGH] && change_dc_low_reg[LOW];
+      wire sc_hit = change_sc_high_reg[HIGH] && change_sc_low_reg[LOW];
+      wire drop_hit = change_drop_high_reg[HIGH] && change_drop_low_reg[LOW];
+
+      always @(posedge clk) begin
+        if (!rst_n || dp_rst) begin
+          owed_reg[owed_beam*OWED_W+:OWED_W] <= {OWED_W{1'b0}};
+        end else begin
+          owed_reg[owed_beam*OWED_W+:OWED_W] <= owed_reg[owed_beam*OWED_W+:OWED_W] +
+              (dc_hit ? change_dc_length_reg : {OWED_W{1'b0}}) -
+              (sc_hit ? change_unsent_reg : {OWED_W{1'b0}}) -
+              (drop_hit ? change_charge_reg : {OWED_W{1'b0}});
+        end
       end
     end
-  end
+  endgenerate
 
   // Ask for a prompt check of every decided beam, ahead of the sweep, and of
   // every beam after a commit, so that new parameters reach the bits within a
