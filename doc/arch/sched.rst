@@ -34,7 +34,8 @@ The unit is split into six modules, one per file.
        copy writes, the read pipeline, the load, the bank select and its copy sweep,
        and the host response
    * - ``mtm_sched_arb``
-     - Round-robin arbiter that marks the requests above the winner in log steps
+     - Round-robin arbiter that keeps the number of the next requester in turn and
+       marks the requests above the winner in log steps
 
 Lengths and the current queue
 -----------------------------
@@ -82,7 +83,8 @@ commit.
        with the weight added when its turn has not started, and waits when it meets
        a settling beam first. When none fits and the current beam's started turn
        ended in that search, the current beam is taken with a new turn if its head
-       fits then. The beam, the tier and the beams passed over are registered.
+       fits then. The beam, the tier and the beams passed over are registered, and
+       these registers hold until the commit.
    * - Capture
      - The granted beam's class, head, next length, list counts, spendable amount
        and beam deficit are registered, with the head already taken off both
@@ -94,8 +96,8 @@ commit.
        capture cycle. An answer that only brings the current queue's next length
        does not count as a touch, and is patched into the captured counts.
 
-A commit pushes the pop into a two-entry FIFO toward ``pop_*``, records the queue and
-length in an eight-entry FIFO of pops awaiting their answer, drives ``dc_*`` in the
+A commit pushes the pop into a two-entry FIFO toward ``pop_*``, records the length in
+a four-entry FIFO of pops awaiting their answer, drives ``dc_*`` in the
 same cycle, adds the length to the beam's unfinished bytes, takes it from the
 spendable amount of a DRR queue and, for a PIR decision, from the beam deficit, and
 shifts the current list. The next grant comes no earlier than the fourth cycle after
@@ -110,9 +112,12 @@ against 9,216 bytes and the deficit, so that the beam can be granted in the cycl
 the load applies, and again in its third cycle from the loaded word with every test,
 which the capture checks.
 
-The queue manager answers pops in pop order, so every ``POP_DONE`` and ``POP_MISS`` is
-matched against the head of the outstanding FIFO. A ``POP_MISS`` returns that pop's
-length to the beam's unfinished bytes and clears the queue's list.
+The queue manager answers pops in pop order, so every ``POP_DONE`` and ``POP_MISS``
+answers the pop at the head of the outstanding FIFO, and the answer's own queue is
+the queue of that pop. A ``POP_MISS`` returns the length at the head of the FIFO to
+the unfinished bytes of the answer's beam and clears the queue's list. Four entries
+cover answers up to 18 cycles after their decisions, two more than the service
+bound allows. When the FIFO is full, grants wait.
 
 A strict class keeps the beam while it has a known length or a pop in flight. When
 its list is empty and a pop is still unanswered, the beam waits for the answer rather
@@ -125,8 +130,9 @@ strict class that gains or loses its tokens takes or leaves the beam.
 Beam weighted DRR
 -----------------
 
-Each beam keeps a 17-bit deficit and a turn flag, and the tier keeps the current
-beam as a thermometer mask (``pir_from_reg``), set from the beam of every PIR commit.
+Each beam keeps a 17-bit deficit and a turn flag, and the tier keeps the number of
+the current beam (``pir_beam_reg``), set from the beam of every PIR commit and
+decoded into the mask of the beams from it upward.
 The hardware follows the rule of the interface chapter as written. A search reads
 the registered eligibility with the shaper's tier bits, so a beam held by ``xoff``, a
 bucket or the 9,216-byte rule is never looked at, and its deficit, its turn flag and
@@ -332,6 +338,15 @@ The on-list bit is kept apart from the list count, so a queue that is blocked st
 linked until it reaches the head, and an arrival to a queue still on the list only
 appends its length.
 
+Both banks of the weights and the quanta live in the scheduler queue RAM, and the
+active weight of every beam and the quantum of every current DRR queue are copied
+into flops. Neither copy can move into the RAM. A PIR search that passes over
+several beams adds each one's weight in the same decision slot and registers the
+fit of every beam's head against its deficit plus weight in every cycle. The
+quantum is added at a commit or an answer that restarts a queue alone on its list,
+in the cycle that the restart is decided, and a read of the RAM there would cost
+the beam its next slot.
+
 Flush handshake and quarantine
 ------------------------------
 
@@ -405,7 +420,7 @@ simulator's checkers need.
 Timing
 ------
 
-Synthesis of the unit alone (``make synth TOP=mtm_sched``, at 4c9ed43) at the slow
+Synthesis of the unit alone (``make synth TOP=mtm_sched``, at 04e5c0a) at the slow
 corner gives these figures. The ideal-wire slack uses an ideal clock and wires estimated by
 fan-out, and the unit's inputs arrive 0.3 of the period late.
 
@@ -416,15 +431,43 @@ fan-out, and the unit's inputs arrive 0.3 of the period late.
    * - Figure
      - Value
    * - Worst slack, ideal clock and fan-out wires
-     - -0.85 ns, from the registered eligibility through the PIR search to
-       ``grant_beam_reg``
+     - +0.81 ns, from a beam's ``quantum_reg`` through the restart at an answer to its
+       ``spendable_reg``
    * - Worst slack of the layout estimate
-     - +0.01 ns, from the evaluated beam through the evaluation to a beam's
-       ``dirty_reg``
+     - +1.38 ns
    * - Flip-flops
-     - 6,819
+     - 6,578
    * - Macros
      - 2 for the scheduler queue RAM
+
+The same synthesis at 42d8537 counted 6,829 flip-flops, with +0.64 ns and +1.35 ns.
+The 251 flip-flops saved at 04e5c0a come from the outstanding FIFO, which keeps
+only the lengths and four entries instead of eight, from the grant registers, which
+now hold the beams passed over and serve the commit without a copy in the capture
+cycle, and from the two round-robin arbiters and the current PIR beam, which keep a
+beam number in place of a 32-bit mask.
+
+The full top synthesized at 9d97b64 (``make synth``, 29,384 flip-flops, +1.27 ns in
+the layout estimate) misses with ideal wires by 1.11 ns, and its worst paths are in
+the scheduler, although the unit alone meets the clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Path in the full top, ideal wires
+     - Slack
+   * - ``pir_beam_reg`` through the decode of the current-beam mask and the PIR
+       search to ``grant_beam_reg``
+     - -1.11 ns
+   * - ``beat_beam_reg`` through the decode of the beam to ``unfinished_reg``
+     - -1.05 ns
+   * - The evaluation arbiter's pointer through its mask to ``eval_beam_reg``
+     - -1.02 ns
+
+The first and third start at a beam number that is decoded in front of the search.
+The registered mask that the number replaced kept the decode off the path, at a
+cost of 27 more flip-flops each.
 
 The unit laid out alone (``make pnr TOP=mtm_sched`` after that synthesis, at
 cd0a116) meets both corners.
@@ -452,9 +495,11 @@ about 3.7 ns of delay cells on it to meet the 0.1 ns minimum input delay.
 The decision path that missed the clock before (the granted beam through the 32-beam
 multiplexers into the next evaluation) now ends in the capture registers. The PIR
 search reads the registered eligibility and tier bits and marks the first stop in
-log steps, and the range that it passed over is worked out in the capture cycle. The
-search still misses the clock with unsized cells, and the sizing of the layout
-estimate closes it.
+log steps. The beams it passed over are those from the current beam up to the
+first stop, so the grant takes them from the marks of the search itself. They were
+worked out again in the capture cycle before, from the registered stop, and in the
+full top synthesis built that second pass as a ripple chain that missed the clock by
+1.12 ns with ideal wires.
 
 Checks
 ------

@@ -147,8 +147,7 @@ travel as one stage word.
      - The bytes charged, 0 for a check
 
 Whether the charge still owes its bytes to the committed bytes is kept beside the
-word up to stage 4, because a soft reset clears it and nothing else of the word.
-Stage 4 decodes it with the beam into one bit per beam for stage 5.
+word up to stage 5, because a soft reset clears it and nothing else of the word.
 
 Eligibility bits
 ----------------
@@ -202,10 +201,13 @@ by the sent part when its charge is written, so that the bucket and the committe
 bytes always change together.
 
 Every change of the committed bytes (a decision, the unsent part of a close, the
-charge of stage 5) is first registered with its beam decoded into one bit per
-beam, and the committed bytes of each beam take it a cycle later. The sum of every
-beam then starts from registers, where the decode in front of it had missed the
-clock by 2.2 ns with ideal wires in the full design. So that the check sees the
+charge of stage 5) is first registered with its beam split into two one-hot parts,
+4 bits for the upper two bits of the beam number and 8 bits for the lower three,
+and the committed bytes of each beam take it a cycle later. Each beam then finds
+its changes with one AND gate in front of its sum. A full decode into one bit per
+beam costs 32 flip-flops a change, and an encoded beam leaves the decode and the
+sum too long for one cycle. With the beam encoded and decoded in front of the sum,
+the full design missed the clock by 2.2 ns with ideal wires at 27547d8. So that the check sees the
 same figure as before, stage 4 adds the decision and the close that still wait for
 its beam. A waiting charge is never of the beam in stage 4, because the two
 operations would have been in flight together.
@@ -396,12 +398,11 @@ while an engine's answer waits for the register.
 Budgets and timing
 ------------------
 
-The synthesis figures below were measured on the RTL of a4bdfd5, and the
+The synthesis figures below were measured on the RTL of 9d97b64, and the
 equivalence proof on that of 9c69a5b. The layout figures are those of 7af84a3 and
-were not measured again. With the
-synthesis aimed at 85% of the period, at a6a8f40 and with the same RTL, the setup
-slack is +1.73 ns in the estimate with wires and clock tree and +1.09 ns with
-ideal wires, for 4,525 flip-flops.
+were not measured again. At 42d8537 the same synthesis gave 4,269 flip-flops with
++1.59 ns in the estimate and +0.84 ns with ideal wires, and the split one-hot
+changes of the committed bytes saved 103 of them.
 
 .. list-table::
    :header-rows: 1
@@ -411,16 +412,16 @@ ideal wires, for 4,525 flip-flops.
      - Value
      - Measured by
    * - Flip-flops
-     - 4,269
+     - 4,166
      - ``make synth TOP=mtm_shape``
    * - SRAM macros
      - 8
      - the same
    * - Setup slack, synthesis estimate with wires and clock tree
-     - +1.58 ns
+     - +1.60 ns
      - the same
    * - Setup slack, ideal clock and fan-out wires
-     - +0.89 ns
+     - +0.59 ns
      - the same
    * - Setup slack after layout, slow corner
      - +0.75 ns
@@ -435,8 +436,8 @@ ideal wires, for 4,525 flip-flops.
      - proved
      - ``make equiv TOP=mtm_shape``
 
-With ideal wires the worst path runs from the beam of stage 4 through the choice of
-its committed bytes to ``p5_owed_reg``. The check of stage 5, which now subtracts
+With ideal wires the worst path runs from the fraction carry of the PIR refill's
+stage C to its result register (``d_tokens_reg``). The check of stage 5, which now subtracts
 a decision in the same cycle, was at -0.31 ns while the decision was taken off the
 spare figure after the subtraction, and met the clock once the decision became a
 third operand of the subtraction.
