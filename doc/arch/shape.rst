@@ -398,9 +398,9 @@ while an engine's answer waits for the register.
 Budgets and timing
 ------------------
 
-The synthesis figures below were measured on the RTL of 9d97b64, and the
-equivalence proof on that of 9c69a5b. The layout figures are those of 7af84a3 and
-were not measured again. At 42d8537 the same synthesis gave 4,269 flip-flops with
+The figures below were measured on the RTL of 9d97b64, the layout with
+``NUM_CORES=2`` in 422 s. The synthesized netlist was last proved equal at 9c69a5b,
+and the routed netlist of 9d97b64 was proved equal from reset in 257 s. At 42d8537 the same synthesis gave 4,269 flip-flops with
 +1.59 ns in the estimate and +0.84 ns with ideal wires, and the split one-hot
 changes of the committed bytes saved 103 of them.
 
@@ -423,18 +423,24 @@ changes of the committed bytes saved 103 of them.
    * - Setup slack, ideal clock and fan-out wires
      - +0.59 ns
      - the same
-   * - Setup slack after layout, slow corner
-     - +0.75 ns
+   * - Cells after layout
+     - 48,980
      - ``make pnr TOP=mtm_shape``
+   * - Setup slack after layout, slow corner
+     - +1.08 ns, from the ``host_req_data`` input to ``link_change_high_reg``
+     - the same
    * - Hold slack after layout, fast corner
-     - +0.11 ns
+     - +0.16 ns
      - the same
    * - Nets not routed, router DRC errors
-     - 0 of 44,404, 0
+     - 0 of 49,553, 0
      - the same
    * - Synthesized netlist equal to the RTL
-     - proved
+     - proved at 9c69a5b
      - ``make equiv TOP=mtm_shape``
+   * - Routed netlist equal to the RTL
+     - proved
+     - ``make equiv-routed TOP=mtm_shape``
 
 With ideal wires the worst path runs from the fraction carry of the PIR refill's
 stage C to its result register (``d_tokens_reg``). The check of stage 5, which now subtracts
