@@ -138,6 +138,9 @@ The testbench counts at the ports and writes these raw counts to ``counters.txt`
    * - ``tb_soft_first_beats``
      - First beats that waited through a ``softrst tight ports`` and were taken in its
        window
+   * - ``tb_soft_quiet_checks``
+     - Soft resets with ``ports`` after which the quiet ports were checked, because no
+       first beat came after the last ``STATUS`` read that saw ``RESETTING`` set
 
 Scenario files
 --------------

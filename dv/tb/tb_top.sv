@@ -471,6 +471,7 @@ module tb_top;
   end
 
   int unsigned soft_first_beats;
+  int unsigned soft_quiet_checks;
 
   // Check for m_axis beats and memory requests between a soft reset and the next
   // first beat
@@ -567,9 +568,18 @@ module tb_top;
       end
     end
     clear_read = u_host.read_cycle;
-    // Arm the quiet check only when no first beat was taken since the write, since
-    // the block can take one a poll before RESETTING reads clear
-    if (ports && sop_count == write_beats) soft_quiet = 1'b1;
+
+    // Arm the quiet check unless a first beat came after the sample of the last read
+    // of RESETTING set. That beat can belong to a packet taken once the reset ended,
+    // while a beat taken earlier in the reset belongs to a packet the reset discards.
+    if (ports && sop_count == first_beats) begin
+      soft_quiet = 1'b1;
+      soft_quiet_checks++;
+      note($sformatf("quiet ports checked from cycle %0d until the next first beat (%0d first beats since the write)",
+                     now_cycle(), sop_count - write_beats));
+    end else if (ports) begin
+      note("a first beat was taken as the reset ended, so the ports are not checked for quiet");
+    end
 
     // Check that the packet open at the write ended within the reset
     if (ports && in_packet && sop_cycle < set_read + 2)
@@ -1047,6 +1057,7 @@ module tb_top;
     $fwrite(fd, "tb_reset_input_cuts %0d\n", reset_input_cuts);
     $fwrite(fd, "tb_reset_lite_lost %0d\n", reset_lite_lost);
     $fwrite(fd, "tb_soft_first_beats %0d\n", soft_first_beats);
+    $fwrite(fd, "tb_soft_quiet_checks %0d\n", soft_quiet_checks);
     $fclose(fd);
   endtask
 

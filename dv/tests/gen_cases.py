@@ -1079,6 +1079,7 @@ def reset_ports():
     case.check("least", "tb_reset_lite_lost", 2)
     case.check("least", "tb_m_axis_error_packets", 1)
     case.check("least", "tb_soft_first_beats", 2)
+    case.check("least", "tb_soft_quiet_checks", 1)
     return case
 
 
