@@ -392,84 +392,101 @@ def run_checks(evaluation, differences):
 
     for number, words in evaluation.scenario.checks:
         try:
-            kind = words[0]
-            if kind == "rate":
-                passed, text = measure_rate(evaluation, words)
-            elif kind == "shares":
-                passed, text = measure_shares(evaluation, words)
-            elif kind == "rotation":
-                passed, text = measure_rotation(evaluation, words)
-            elif kind == "static":
-                beam = int(words[1])
-                orders = [value for key, value in evaluation.static_orders.items()
-                          if key[1] == beam]
-                passed = any(isinstance(value, list) and value for value in orders)
-                reasons = [value for value in orders if not isinstance(value, list)]
-                text = "static order of beam %d: %s" % (
-                    beam, "fixed" if passed else (reasons[0] if reasons else "no packets"))
-            elif kind == "most":
-                name, limit = words[1], int(words[2])
-                value = evaluation.logs.counters.get(name.upper())
-                passed = value is not None and value <= limit
-                text = "%s %s, at most %d" % (name, "missing" if value is None else value, limit)
-            elif kind == "closes":
-                passed, text = measure_closes(evaluation, words)
-            elif kind == "window":
-                passed, text = measure_window(evaluation, words)
-            elif kind == "last_before":
-                passed, text = measure_last_before(evaluation, words)
-            elif kind == "least":
-                passed, text = measure_least(evaluation, words)
-            elif kind == "wred":
-                passed, text = measure_wred(evaluation, words)
-            elif kind == "ecn":
-                count, failures = check_checksums(evaluation)
-                passed = count >= int(words[1]) and not failures
-                text = "ecn: %d marked IPv4 copies left, checksums recomputed by scapy, " \
-                       "at least %s needed" % (count, words[1])
-            elif kind == "phases":
-                passed, text = measure_phases(evaluation, words)
-            elif kind == "police":
-                passed, text = measure_police(evaluation, words)
-            elif kind == "police_rate":
-                passed, text = measure_police_rate(evaluation, words)
-            elif kind == "green_tail":
-                passed, text = measure_green_tail(evaluation, words)
-            elif kind == "headroom" and len(words) > 2:
-                passed, text = measure_beat_rises(evaluation, words)
-            elif kind == "headroom":
-                beam = int(words[1])
-                sent, rise = headroom.get(beam, (0, None))
-                passed = sent > 0
-                text = "headroom beam %d: at most %d bytes after XOFF%s" % (
-                    beam, sent, "" if rise is None else " (rise at cycle %d)" % rise)
-            elif kind == "stats":
-                passed, text = stats.check(evaluation, words, differences)
-            elif kind == "irq_race":
-                passed, text = integ.check_irq_race(evaluation, words, differences)
-            elif kind == "fatal":
-                passed, text = integ.check_fatal(evaluation, words, differences)
-            elif kind == "fatal_traffic":
-                passed, text = integ.check_fatal_traffic(evaluation, words, differences)
-            elif kind == "errlog_words":
-                passed, text = integ.check_errlog_words(evaluation, words, differences)
-            elif kind == "audit_held":
-                passed, text = integ.check_audit_held(evaluation, words, differences)
-            elif kind == "abandoned":
-                passed, text = True, "the packet in flight at host line %s is abandoned" % words[1]
-            elif kind == "kept":
-                passed, text = True, "packet %s keeps its buffers" % words[1]
-            elif kind == "quarantine":
-                passed, text = True, "quarantine of queue %s from packet %s" % (words[1], words[2])
-            elif kind in shaping.CHECKS:
+            measure = MEASUREMENTS.get(words[0])
+            if measure is None and words[0] in shaping.CHECKS:
                 passed, text = shaping.run_check(evaluation, words)
+            elif measure is None:
+                raise ValueError("unknown check '%s'" % words[0])
             else:
-                raise ValueError("unknown check '%s'" % kind)
+                passed, text = measure(evaluation, words, differences, headroom)
         except (ValueError, IndexError) as error:
             passed, text = False, "checks.txt line %d: %s" % (number, error)
         print("check: " + text)
         if not passed:
             differences.append(text)
+
+
+def measure_static(evaluation, words):
+    """static <beam>: the exact order of the beam is known"""
+    beam = int(words[1])
+    orders = [value for key, value in evaluation.static_orders.items() if key[1] == beam]
+    passed = any(isinstance(value, list) and value for value in orders)
+    reasons = [value for value in orders if not isinstance(value, list)]
+    return passed, "static order of beam %d: %s" % (
+        beam, "fixed" if passed else (reasons[0] if reasons else "no packets"))
+
+
+def measure_most(evaluation, words):
+    """most <counter> <value>: a count of counters.txt is at most the value"""
+    name, limit = words[1], int(words[2])
+    value = evaluation.logs.counters.get(name.upper())
+    passed = value is not None and value <= limit
+    return passed, "%s %s, at most %d" % (name, "missing" if value is None else value, limit)
+
+
+def measure_ecn(evaluation, words):
+    """ecn <n>: marked IPv4 copies left, each with the checksum that scapy computes"""
+    count, failures = check_checksums(evaluation)
+    passed = count >= int(words[1]) and not failures
+    return passed, "ecn: %d marked IPv4 copies left, checksums recomputed by scapy, " \
+        "at least %s needed" % (count, words[1])
+
+
+def measure_headroom(evaluation, words, headroom):
+    """headroom <beam> [<n>]: an XOFF episode of the beam saw traffic"""
+    if len(words) > 2:
+        return measure_beat_rises(evaluation, words)
+    beam = int(words[1])
+    sent, rise = headroom.get(beam, (0, None))
+    return sent > 0, "headroom beam %d: at most %d bytes after XOFF%s" % (
+        beam, sent, "" if rise is None else " (rise at cycle %d)" % rise)
+
+
+def _plain(measure):
+    return lambda evaluation, words, differences, headroom: measure(evaluation, words)
+
+
+def _noted(text):
+    return lambda evaluation, words, differences, headroom: (
+        True, text % tuple(words[1:1 + text.count("%s")]))
+
+
+# Measurements of checks.txt by their first word. Each takes the evaluation, the words,
+# the list of differences and the XOFF headroom, and returns (passed, text).
+MEASUREMENTS = {
+    "rate": _plain(measure_rate),
+    "shares": _plain(measure_shares),
+    "rotation": _plain(measure_rotation),
+    "static": _plain(measure_static),
+    "most": _plain(measure_most),
+    "closes": _plain(measure_closes),
+    "window": _plain(measure_window),
+    "last_before": _plain(measure_last_before),
+    "least": _plain(measure_least),
+    "wred": _plain(measure_wred),
+    "ecn": _plain(measure_ecn),
+    "phases": _plain(measure_phases),
+    "police": _plain(measure_police),
+    "police_rate": _plain(measure_police_rate),
+    "green_tail": _plain(measure_green_tail),
+    "headroom": lambda evaluation, words, differences, headroom:
+        measure_headroom(evaluation, words, headroom),
+    "stats": lambda evaluation, words, differences, headroom:
+        stats.check(evaluation, words, differences),
+    "irq_race": lambda evaluation, words, differences, headroom:
+        integ.check_irq_race(evaluation, words, differences),
+    "fatal": lambda evaluation, words, differences, headroom:
+        integ.check_fatal(evaluation, words, differences),
+    "fatal_traffic": lambda evaluation, words, differences, headroom:
+        integ.check_fatal_traffic(evaluation, words, differences),
+    "errlog_words": lambda evaluation, words, differences, headroom:
+        integ.check_errlog_words(evaluation, words, differences),
+    "audit_held": lambda evaluation, words, differences, headroom:
+        integ.check_audit_held(evaluation, words, differences),
+    "abandoned": _noted("the packet in flight at host line %s is abandoned"),
+    "kept": _noted("packet %s keeps its buffers"),
+    "quarantine": _noted("quarantine of queue %s from packet %s"),
+}
 
 
 def main(argv):

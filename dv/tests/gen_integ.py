@@ -106,6 +106,18 @@ class IntegCase(Case):
         value = ram | INJECT_ARMED | (INJECT_DOUBLE if double else 0)
         self.wr(ECC_INJECT, value)
 
+    def inject_held(self, cycle, ram, double, packets):
+        """Arm an error at cycle, send the packets that take it to held queues in the
+        quiet window after it and wait for the error to land. Returns the number of the
+        first packet."""
+        self.at(cycle)
+        self.xoff(self.mask)
+        self.inject(ram, double)
+        first = len(self.records)
+        quiet_packets(self, cycle + 200, packets)
+        self.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
+        return first
+
     def write(self, root):
         gen_cases.HEADER = HEADER
         folder = Case.write(self, root)
@@ -318,11 +330,7 @@ def integ_single():
     case.background(150, beams)
     cycle = case.settled()
     for ram in (RAM_LINK, RAM_RECORD, RAM_ENTRY):
-        case.at(cycle)
-        case.xoff(case.mask)
-        case.inject(ram, False)
-        quiet_packets(case, cycle + 200, [(held << 3 | 2, 700), (held << 3 | 2, 300)])
-        case.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
+        case.inject_held(cycle, ram, False, [(held << 3 | 2, 700), (held << 3 | 2, 300)])
         case.pause(case.clock + 1500)
         case.background(100, beams, idle=(50, 200))
         cycle = case.settled()
@@ -366,13 +374,8 @@ def integ_double(ram):
 
     # First error, met when the held queue is served
     cycle = case.settled()
-    case.at(cycle)
-    case.xoff(case.mask)
-    case.inject(ram, True)
-    victim = len(case.records)
-    quiet_packets(case, cycle + 200, [(first, 700), (first, 300), (first, 520),
-                                      (sibling, 400), (sibling, 64)])
-    case.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
+    victim = case.inject_held(cycle, ram, True, [(first, 700), (first, 300), (first, 520),
+                                                 (sibling, 400), (sibling, 64)])
     release = case.settled()
     case.at(release)
     case.xoff(case.mask)
@@ -409,12 +412,8 @@ def integ_double(ram):
 
     # Second error, which raises the sources again
     cycle = case.settled()
-    case.at(cycle)
-    case.xoff(case.mask)
-    case.inject(ram, True)
-    second_victim = len(case.records)
-    quiet_packets(case, cycle + 200, [(second, 900), (second, 256), (second, 64)])
-    case.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
+    second_victim = case.inject_held(cycle, ram, True, [(second, 900), (second, 256),
+                                                        (second, 64)])
     second_release = case.settled()
     case.at(second_release)
     case.xoff(case.mask)
@@ -480,11 +479,7 @@ def integ_double_walk():
 
     # Two chains of several buffers, one of which takes the bad link word
     cycle = case.settled()
-    case.at(cycle)
-    case.xoff(case.mask)
-    case.inject(RAM_LINK, True)
-    quiet_packets(case, cycle + 200, [(queue, 1000), (queue, 900)])
-    case.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
+    case.inject_held(cycle, RAM_LINK, True, [(queue, 1000), (queue, 900)])
 
     # Flush the held queue, so that its records are freed without a read
     flush = case.settled()
@@ -552,12 +547,7 @@ def integ_double_strict():
     # Quarantine class 0 with copies behind the bad record. The beam's 9,216 unfinished
     # bytes let the scheduler choose only the first two of them before the flag is set.
     cycle = case.settled()
-    case.at(cycle)
-    case.xoff(case.mask)
-    case.inject(RAM_RECORD, True)
-    victim = len(case.records)
-    quiet_packets(case, cycle + 200, [(strict, 700)] + [(strict, 3000)] * 5)
-    case.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
+    victim = case.inject_held(cycle, RAM_RECORD, True, [(strict, 700)] + [(strict, 3000)] * 5)
     release = case.settled()
     case.at(release)
     case.xoff(case.mask)
@@ -644,11 +634,7 @@ def reset_integ():
     case.start()
     case.background(100, beams)
     cycle = case.settled()
-    case.at(cycle)
-    case.xoff(case.mask)
-    case.inject(RAM_LINK, False)
-    quiet_packets(case, cycle + 200, [(held << 3 | 2, 1000), (held << 3 | 3, 300)])
-    case.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
+    case.inject_held(cycle, RAM_LINK, False, [(held << 3 | 2, 1000), (held << 3 | 3, 300)])
     case.pause(case.clock + 1500)
     case.background(100, beams, idle=(0, 10))
     during = case.settled() - 2000
@@ -816,14 +802,9 @@ def integ_quarantine_six():
     victims = {}
     cycle = case.settled()
     for queue in read_queues + flush_queues:
-        case.at(cycle)
-        case.xoff(case.mask)
-        case.inject(RAM_RECORD, True)
-        victims[queue] = len(case.records)
+        victims[queue] = case.inject_held(cycle, RAM_RECORD, True, [(queue, 600), (queue, 200)])
         if queue in flush_queues:
-            case.check("kept", len(case.records))
-        quiet_packets(case, cycle + 200, [(queue, 600), (queue, 200)])
-        case.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
+            case.check("kept", victims[queue])
         cycle = case.clock + 3000
 
     # Release the six beams together and flush the other three right behind them, while
@@ -1030,15 +1011,11 @@ def integ_quarantine_sweep():
 
         # Put a bad record at the head of both queues
         for queue in (read_queue, flush_queue):
-            case.at(cycle)
-            case.xoff(case.mask)
-            case.inject(RAM_RECORD, True)
+            victim = case.inject_held(cycle, RAM_RECORD, True, [(queue, 300), (queue, 100)])
             if queue == read_queue:
-                victims.append((read_queue, len(case.records)))
+                victims.append((read_queue, victim))
             else:
-                case.check("kept", len(case.records))
-            quiet_packets(case, cycle + 200, [(queue, 300), (queue, 100)])
-            case.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
+                case.check("kept", victim)
             cycle = case.clock + 3000
 
         # Release the read queue's beam, then flush the other queue after the trial's delay
@@ -1247,12 +1224,7 @@ def integ_quarantine_mc():
 
     # Put a bad record at the head of the held queue
     cycle = case.settled()
-    case.at(cycle)
-    case.xoff(case.mask)
-    case.inject(RAM_RECORD, True)
-    victim = len(case.records)
-    quiet_packets(case, cycle + 200, [(queue, 600), (queue, 200)])
-    case.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
+    victim = case.inject_held(cycle, RAM_RECORD, True, [(queue, 600), (queue, 200)])
     case.wr(IRQ_STATUS, 0xFFF)
     case.wr(IRQ_ENABLE, 1 << IRQ_QUARANTINE)
     case.cmd("irq", 0)
@@ -1333,12 +1305,7 @@ def scrub_links(count):
     victims = {}
     cycle = case.settled()
     for queue in queues:
-        case.at(cycle)
-        case.xoff(case.mask)
-        case.inject(RAM_LINK, True)
-        victims[queue] = len(case.records)
-        quiet_packets(case, cycle + 200, [(queue, 700), (queue, 300)])
-        case.poll(ECC_INJECT, INJECT_ARMED, 0, 20000)
+        victims[queue] = case.inject_held(cycle, RAM_LINK, True, [(queue, 700), (queue, 300)])
         cycle = case.clock + 3000
 
     # Release the beams, so that the reader meets every word
