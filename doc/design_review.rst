@@ -217,4 +217,5 @@ list in the README carries every case whose test is missing or failing.
      - Minor
      - One rule is kept: a read returns what the register holds in the cycle after
        its AR handshake.
-     - Not yet written (no test reads at a given offset from an event)
+     - ``top_irq_read`` (reads swept across META_ERROR, first set read with its AR
+       handshake 3 cycles after the first beat)

@@ -284,6 +284,10 @@ Testbench and never restart, not even after ``rst``.
    * - ``irqrise <cycles>``
      - Fails unless ``irq`` is high within that many cycles of the end of the
        previous command, and prints the count
+   * - ``irq_read <bit> <delay>``
+     - Clears the bit, waits until the source is 16 cycles before its next first beat,
+       waits the delay and reads ``IRQ_STATUS``. Each trial is a line of
+       ``irq_read.txt``.
    * - ``irq_race <bit> <delay>``
      - Clears the bit, waits until the source is 16 cycles before its next first
        beat, waits the delay, clears the bit again and reads it 64 cycles after that
@@ -335,10 +339,11 @@ The testbench writes its results to the run folder.
      - ``<first cycle> <last cycle> <tdest> <bytes>`` for every run of beats of one
        beam on ``m_axis`` in consecutive cycles, so that a TREADY stall or a change of
        beam starts a new line. It gives the bytes that left in every window exactly.
-   * - ``errlog.txt``, ``irq_race.txt``
-     - The error log entries read by ``errlog`` (cycle and hex word), and ``<delay>
+   * - ``errlog.txt``, ``irq_race.txt``, ``irq_read.txt``
+     - The error log entries read by ``errlog`` (cycle and hex word), ``<delay>
        <first beat> <clear> <irq rise> <bit>`` for every ``irq_race`` trial, where the
-       clear is the cycle of the later of its AW and W handshakes
+       clear is the cycle of the later of its AW and W handshakes, and ``<delay> <first
+       beat> <AR handshake> <bit>`` for every ``irq_read`` trial
 
 
 ``dv/tests/gen_cases.py`` writes every scenario folder except ``smoke``. Besides the
@@ -530,6 +535,11 @@ Checks
        clear after a miss set the bit again. Every trial shows a rise of ``irq``, the
        last one is the clear taken 2 cycles after the first beat, which meets the
        event, and the first zero is the clear taken a cycle later.
+   * - ``irq_read``
+     - Ordered by the AR handshake's offset from the first beat, every read before
+       offset 3 returns the bit clear and every read from offset 3 on returns it set
+       (DR-22). Reads at offsets 2 and 3 must both be present, so that the sweep
+       crosses the event.
    * - ``fatal <n>``
      - Soft reset ``n`` broke the buffer list. From its end to the next soft reset no
        first beat is taken on ``s_axis``, a packet that waited is taken as soon as
@@ -1218,6 +1228,14 @@ model section.
        leave a trial with no rise, so the sweep tells that clear from an event a cycle
        later. A clear in the event's own cycle must leave the bit set. It runs with
        seeds 1 and 2, which draw different handshake delays.
+   * - ``irq_read``
+     - Reads of IRQ_STATUS swept in one-cycle steps across the cycle in which
+       META_ERROR is set, in 74 trials (DR-22). A read returns what the register holds
+       in the cycle after its AR handshake. The event and a clear in cycle c act at
+       the end of that cycle, which is the reading under which a clear and an event
+       can meet in one cycle, so the bit set in cycle h + 3 is first returned by a
+       read whose AR handshake is in cycle h + 3. The AR handshake does not depend on
+       the testbench's random draws, so the test runs with seed 1 only.
    * - ``irq_sources``
      - SNAPSHOT and COMMIT raised, masked, cleared and raised again
    * - ``integ_single``

@@ -475,6 +475,8 @@ MEASUREMENTS = {
         stats.check(evaluation, words, differences),
     "irq_race": lambda evaluation, words, differences, headroom:
         integ.check_irq_race(evaluation, words, differences),
+    "irq_read": lambda evaluation, words, differences, headroom:
+        integ.check_irq_read(evaluation, words, differences),
     "fatal": lambda evaluation, words, differences, headroom:
         integ.check_fatal(evaluation, words, differences),
     "fatal_traffic": lambda evaluation, words, differences, headroom:

@@ -9,6 +9,12 @@ import mtm_model as model
 # handshake, so a clear taken 2 cycles after the first beat meets the event.
 SAME_CYCLE_OFFSET = 2
 
+# An event or a clear in cycle c acts on the register at the end of that cycle, which is
+# how a clear and an event can meet in one cycle. The bit set in cycle h + 3 is therefore
+# held from h + 4, and a read returns what the register holds in the cycle after its AR
+# handshake, so the first read that sees it is taken 3 cycles after the first beat.
+FIRST_SET_READ_OFFSET = 3
+
 
 def apply(evaluation):
     """Outcomes of the copies of a quarantined queue, from checks.txt lines
@@ -122,6 +128,37 @@ def check_irq_race(evaluation, words, differences):
              "clear one" % (rises[last_one], rises[first_zero]))
     if rises[first_zero] != rises[last_one] - 1:
         return False, text + ", so the two trials are not one cycle apart at the event"
+    return True, text
+
+
+def check_irq_read(evaluation, words, differences):
+    """checks.txt line 'irq_read': reads of IRQ_STATUS swept across an event (DR-22)"""
+    path = os.path.join(evaluation.logs.folder, "irq_read.txt")
+    if not os.path.exists(path):
+        return False, "irq_read: %s is missing" % path
+    trials = []
+    for number, fields in model.read_numbers(path, 4):
+        try:
+            trials.append(tuple(int(word) for word in fields[:4]))
+        except ValueError:
+            return False, "irq_read: %s:%d cannot be parsed" % (path, number)
+    if not trials:
+        return False, "irq_read: no trials"
+
+    # Offsets are counted from the first beat of the packet that raises the event
+    trials.sort(key=lambda trial: trial[2] - trial[1])
+    offsets = [trial[2] - trial[1] for trial in trials]
+    bits = [trial[3] for trial in trials]
+    text = "irq_read: %d reads at %d to %d cycles after the first beat, bits %s" % (
+        len(trials), offsets[0], offsets[-1], "".join(str(bit) for bit in bits))
+    early = [offset for offset, bit in zip(offsets, bits)
+             if bit != (offset >= FIRST_SET_READ_OFFSET)]
+    if early:
+        return False, text + (", reads at offsets %s disagree with the first set read at "
+                              "offset %d" % (sorted(set(early)), FIRST_SET_READ_OFFSET))
+    for wanted in (FIRST_SET_READ_OFFSET - 1, FIRST_SET_READ_OFFSET):
+        if wanted not in offsets:
+            return False, text + ", no read at offset %d, so the sweep misses the event" % wanted
     return True, text
 
 

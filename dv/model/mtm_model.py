@@ -100,6 +100,7 @@ LONG_COMMANDS = {
     "audit": (2, NEVER),
     "irq": (2, 2),
     "irq_race": (10, NEVER),
+    "irq_read": (10, NEVER),
     "indrc": (2, NEVER),
     "irqrise": (0, NEVER),
     "unwritten": (0, 2),

@@ -251,6 +251,7 @@ module tb_top;
   int          stats_fd;
   int          errlog_fd;
   int          irq_fd;
+  int          irq_read_fd;
   int          runs_fd;
   int          host_log_fd;
   longint      command_cycle;
@@ -291,6 +292,7 @@ module tb_top;
   logic   irq_seen;
   longint axil_aw_cycle;
   longint axil_w_cycle;
+  longint axil_ar_cycle;
 
   always @(posedge clk) begin
     if (!rst_n) in_packet <= 1'b0;
@@ -304,6 +306,7 @@ module tb_top;
     irq_seen <= irq;
     if (s_axil_awvalid && s_axil_awready) axil_aw_cycle <= now_cycle();
     if (s_axil_wvalid && s_axil_wready) axil_w_cycle <= now_cycle();
+    if (s_axil_arvalid && s_axil_arready) axil_ar_cycle <= now_cycle();
     if (irq && !irq_seen) irq_rise_cycle <= now_cycle();
   end
 
@@ -985,6 +988,31 @@ module tb_top;
     $fflush(irq_fd);
   endtask
 
+  // Clear one interrupt bit, wait until the source is RACE_LEAD cycles before its next
+  // first beat and read IRQ_STATUS after the given delay. Each trial is a line of
+  // irq_read.txt: <delay> <first beat> <AR handshake> <bit read>.
+  task automatic irq_read(input int bit_index, input int delay);
+    logic [31:0] value;
+    longint sops;
+    longint address_cycle;
+    reg_write(`MTM_REG_IRQ_STATUS, 32'h1 << bit_index);
+    reg_read(`MTM_REG_IRQ_STATUS, value);
+    if (value[bit_index]) fail($sformatf("irq_read: IRQ_STATUS 0x%08h after the clear", value));
+    sops = sop_count;
+    while (u_source.driving || u_source.idle_left != RACE_LEAD) @(posedge clk);
+    repeat (delay) @(posedge clk);
+    reg_read(`MTM_REG_IRQ_STATUS, value);
+    address_cycle = axil_ar_cycle;
+
+    // Wait for the first beat, which a read that came early can precede, and for the
+    // event, so that the next trial's clear comes after it
+    while (sop_count == sops) @(posedge clk);
+    repeat (64) @(posedge clk);
+    if (irq_read_fd == 0) irq_read_fd = $fopen({out_dir, "/irq_read.txt"}, "w");
+    $fwrite(irq_read_fd, "%0d %0d %0d %0d\n", delay, sop_cycle, address_cycle, value[bit_index]);
+    $fflush(irq_read_fd);
+  endtask
+
   // Wait until every packet has been sent and the datapath has been quiet a while
   task automatic drain(input int unsigned quiet_limit);
     int unsigned quiet_seen = 0;
@@ -1204,6 +1232,7 @@ module tb_top;
             fail($sformatf("irq is %0d, expected %s", irq, (words.size() < 2) ? "?" : words[1]));
         end
         "irq_race": irq_race(int'(number(words[1])), int'(number(words[2])));
+        "irq_read": irq_read(int'(number(words[1])), int'(number(words[2])));
         "unwritten": begin
           longint unwritten = longint'(u_source.beats_sent) - longint'(u_mem.w_beats);
           note($sformatf("%0d beats taken on s_axis and not yet written", unwritten));

@@ -292,6 +292,27 @@ def irq_basic():
     return case
 
 
+def irq_read():
+    case = IntegCase("irq_read", "Reads of IRQ_STATUS swept in one-cycle steps across the cycle "
+                     "in which META_ERROR is set. A read returns the bit as it is in the cycle "
+                     "after its AR handshake, so the first read that sees it is taken 2 cycles "
+                     "after the first beat of the packet (DR-22).", 47)
+    case.start(START + 2000)
+    case.xoff(0)
+
+    # Sweep the middle three more times, because the host's random handshake delays
+    # leave some offsets out of each pass
+    delays = list(range(32)) + 3 * list(range(10, 24))
+    for delay in delays:
+        case.packet(6, 64, color=3, idle=400)
+        case.cmd("irq_read", IRQ_META_ERROR, delay)
+    case.cmd("drain")
+    case.rd(META_ERRORS, len(delays))
+    case.cmd("end")
+    case.check("irq_read")
+    return case
+
+
 def irq_sources():
     case = IntegCase("irq_sources", "SNAPSHOT and COMMIT raised, masked, cleared and raised "
                      "again.", 44)
@@ -1343,7 +1364,7 @@ def scrub_links(count):
 
 
 
-BUILDERS = [stats_mixed, stats_b2b, irq_basic, irq_sources, integ_single,
+BUILDERS = [stats_mixed, stats_b2b, irq_basic, irq_read, irq_sources, integ_single,
             lambda: integ_double(RAM_LINK), lambda: integ_double(RAM_RECORD),
             lambda: integ_double(RAM_ENTRY), dr7_age_wrap, reset_integ, errlog_overflow,
             integ_double_walk, integ_double_strict, fatal_free_list,
