@@ -136,8 +136,8 @@ list in the README carries every case whose test is missing or failing.
        queue is removed in the same slot.
      - ``top_drr_rate``, ``top_beam_rotation`` (16 Mpps over four beams under beam
        weighted DRR), ``sched_unit`` (6.0 cycles a decision across queue and beam
-       turns), and at beam level ``top_shape_mpps`` (16 Mpps under weighted DRR; known
-       for its exact beam order)
+       turns), and at beam level ``top_shape_mpps`` and ``top_shape_mpps_seed2`` (16 Mpps
+       under weighted DRR in the exact beam order)
    * - DR-14
      - A CE-marked packet arrives at a queue whose WRED profile selects it for
        marking. Only ECT(0) and ECT(1) were marked and everything else dropped, so
@@ -168,7 +168,8 @@ list in the README carries every case whose test is missing or failing.
        back-to-back decisions and brought this case within 0.49% of 50/50, but it
        left ``top_stats_flood`` below its floor of closes, so it was not taken. The
        known-issues list carries it.
-     - ``top_shape_wdrr_pbs`` (known: shares 96.0/4.0)
+     - ``top_shape_wdrr_pbs`` and ``top_shape_wdrr_pbs_seed2`` (shares and the beam order
+       apart from beam 13's bucket holds)
    * - DR-17
      - A queue's rate is set to 0 and committed while a charge of the queue that
        read the old bank is in the shaper's pipeline. The charge restores the

@@ -693,12 +693,19 @@ may not yet have been visible at a measured packet's first beat.
    * - ``beamshares [<percent>] <beam> ...``
      - Bytes of each listed beam from the first packet until the first of them sends
        its last, against its share of the beam weights, within 1% unless given
-   * - ``wdrr <beam> ...``
+   * - ``wdrr <beam> ... [held <beam> ...] [unfinished <beam> ...] [resumed|rejoined|newweight <beam> <n>] ...``
      - The exact order of the listed beams, by a replay of the PIR tier's weighted DRR
-       from reset on the lengths that each beam sent, until the first of them runs
-       out. The replay looks at the beams once each from the current beam on, and
-       gives the current beam its second look only when its turn had started before
-       the decision. The beams must have no CIR and no other beam may send meanwhile.
+       from reset on the lengths that each beam sent, until the last of them has sent
+       its last packet. The test fails at the first packet that no explanation of the
+       decisions allows (see Beam scheduling replay). The beams must have no CIR and
+       no other beam may send meanwhile. A beam under ``held`` may be out of the tier
+       at any decision, and one under ``unfinished`` wherever the 9,216-byte rule may
+       hold it. ``resumed`` needs n holds of the beam in a started turn that it then
+       finished, ``rejoined`` n returns after the beam left the list, and
+       ``newweight`` n turns started surely on the beam's last new weight, in every
+       explanation. Each of them also needs the replay with that rule broken to leave
+       the order: a held beam's turn and deficit cleared, a leaving beam's deficit
+       kept, or the last weight change left out or moved to the change before it.
    * - ``burst <beam> [from <anchor> [<offset>]]``
      - In every window ``[s, e]`` of ``runs.txt``, the beam's bytes are at most the
        PIR integrated over the window plus the largest PBS plus 9,216 (DR-12). While a
@@ -737,12 +744,11 @@ question to the specification until it says otherwise.
   beam passes it over while its bucket is negative. The DRR classes keep their exact
   order, since they wait for a limited queue's tokens.
 * The weighted DRR order is exact only for beams that nothing holds, and the ports
-  do not show when a bucket or the 9,216-byte rule holds a beam. The ``wdrr`` replay
-  takes every listed beam as in the PIR tier at every decision, so ``shape_wdrr``
-  and ``shape_mpps`` keep the beams far from those limits: no CIR, the PIR at full
-  scale and packets of at most 256 bytes. A beam that waits for a pop's answer is
-  never passed over, so one queue per beam (``shape_wdrr``) and three
-  (``shape_mpps``) have the same exact order.
+  do not show when a bucket holds a beam. ``shape_wdrr`` and ``shape_mpps`` keep the
+  beams far from the buckets' limits: no CIR, the PIR at full scale and packets of
+  at most 256 bytes. A beam that waits for a pop's answer is never passed over, so
+  one queue per beam (``shape_wdrr``) and three (``shape_mpps``) have the same exact
+  order.
 * A queue waits for tokens while its bucket is negative, whether or not it holds a
   packet. ``shape_queue_wait`` relies on this, because its 255 overdrawn queues are
   empty after their one packet.
@@ -752,6 +758,120 @@ question to the specification until it says otherwise.
 * The rate requirement "over 20,000 packets" counts the packets of the run. In
   ``shape_rates_long`` the beams send about 109,000 packets in all and the slowest
   beam about 2,000.
+
+Beam scheduling replay
+~~~~~~~~~~~~~~~~~~~~~~
+
+The ``wdrr`` check replays the beam rule of :doc:`interface` (Scheduling across
+beams) on the packets as they left ``m_axis``. Each packet is one decision, and the
+decisions come in the order of the output. The ports do not show the cycle of a
+decision, so the replay gives each one a window. It ends at the packet's first beat
+less the read latency, and it starts at the later of the earliest cycle at which
+the packet was visible, 6 cycles after the window start of the decision before, and
+the cycle at which enough of the beam's earlier packets had left for the 9,216-byte
+rule to let this one go.
+
+Within that window the replay keeps every state of the rule that the windows
+allow, and drops a state as soon as it would choose another beam than the one that
+left. The test fails at the first packet that no state explains, and prints the
+beams that the states would have chosen. A state holds the current beam, ``D`` and
+the turn flag of every beam, the beams on the beam ActiveList, the earliest cycle of
+its last decision, and how far each hold of a listed beam has gone. States that
+agree on all of these are merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - How the replay places it
+   * - ``xoff`` rise at cycle R, fall at cycle F
+     - The beam is held at decisions from R + 1 to F + 2, and free up to R + 1 and
+       from F + 1. Each episode moves once from before to held to after, so a
+       beam never comes back to a hold that it left.
+   * - PIR set to 0 by a commit, restored by a later one
+     - Held from the cycle after the first commit's write starts, free up to the end
+       of that write. Free from the cycle after the second commit's write starts, and
+       held at most until 96 cycles after the poll that reads ``COMMIT`` bit 0 clear.
+   * - 9,216-byte rule
+     - The beam is out when the bytes of its earlier chosen packets that cannot have
+       left by the end of the window, plus its candidate, pass 9,216. For a beam under
+       ``unfinished`` it may also be out unless the bytes that can still be unfinished
+       at the window start leave room.
+   * - The beam's queue runs empty
+     - The beam leaves the list, with ``D`` and the turn flag cleared, when the packet
+       after the one chosen cannot have been visible 8 cycles after the window's end.
+       When it may have been, both outcomes are kept. A beam that left joins again
+       with ``D`` = 0 at a decision at which its next packet may be visible, and
+       surely once it is.
+   * - Weight change by ``COMMIT``
+     - A turn that starts before the commit's write takes the old weight, a turn that
+       starts after the poll that reads ``COMMIT`` bit 0 clear takes the new one, and
+       a turn in between either of them.
+   * - A decision that sends nothing
+     - Replayed with the same beams until one is chosen, because it leaves no trace at
+       the ports
+
+Where the specification leaves a point open, the replay takes this reading:
+
+* ``COMMIT`` bit 0 reads 1 until the banks of the shaper and of the scheduler are
+  both synchronized, because the register describes them together. The scheduler's
+  copy is therefore done by the end of the poll that reads it clear.
+* A beam whose ``xoff`` bit falls may still be held at the decisions of the two
+  cycles after the fall, because the bit is registered once and the decision takes a
+  cycle. The specification states only the rise.
+* A packet's decision is no later than its first beat less the read latency, and a
+  beam's unfinished bytes fall no faster than 16 bytes a cycle, which gives the
+  window start from the 9,216-byte rule.
+* A hold by a bucket that the ports cannot place (``held``) may fall on any
+  decision. A check with ``held`` is therefore weaker, and the scenarios place their
+  holds with ``xoff``, a PIR of 0 or the 9,216-byte rule instead.
+
+The special cases of the rule are checked by the scenarios below, each against
+the replay and against the replay with the rule broken. The memory stalls at random,
+so each of them also runs with seed 2, apart from the two that fail
+(``shape_wdrr_jumbo_turn`` and ``shape_wdrr_weight_traffic``, in the known-issues list).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Scenario
+     - Stimulus
+     - Measured
+   * - ``shape_wdrr_hold``
+     - Beam 8 with a weight of 20,000 bytes against beams 9 to 11 with 1,500 to
+       3,500. The sink raises beam 8's ``xoff`` on one of its packet starts eight
+       times, and the host clears it 1,500 cycles later.
+     - ``resumed 8 3`` and ``headroom 8 8``
+   * - ``shape_wdrr_unfinished``
+     - Beam 12 sends 9,216-byte packets with a weight of 30,000 bytes beside beams 13
+       and 14 with 64-byte packets and 20,000 bytes each, every queue quantum 30,000
+       bytes and every bucket 1 MB deep. The 9,216-byte rule holds beam 12 after each
+       packet, and its kept deficit covers two more packets and then ends the turn.
+     - ``resumed 12 5`` with ``unfinished 12 13 14``
+   * - ``shape_wdrr_jumbo_turn``
+     - Beam 12 sends 4,000-byte packets with a weight of 30,000 bytes beside beams 13
+       and 14 with 64-byte packets and 6,000 bytes each. Beam 12's one queue keeps the
+       reset quantum of 1,500 bytes, so that a queue turn passes to the next turn of
+       the same queue within a decision, and two packets fit in 9,216 bytes.
+     - The exact order with ``unfinished 12``
+   * - ``shape_wdrr_stop``
+     - Beam 15 with a weight of 12,000 bytes beside beams 16 and 17 with 2,000. Four
+       times a commit sets its PIR to 0 and a later one restores it, each while every
+       beam is held by ``xoff``.
+     - ``resumed 15 2``, and ``stopped`` between the first pair of commits
+   * - ``shape_wdrr_rejoin``
+     - Beams 25 and 26 backlogged, and beam 24 with bursts of six 200-byte packets
+       1,500 cycles apart, so that its one queue runs empty after every burst
+     - ``rejoined 24 8``
+   * - ``shape_wdrr_weight``
+     - Beams 27 to 29 with weights 1,000 to 3,000 bytes. A commit raises beam 28's
+       weight to 6,000 while every beam is held by ``xoff``.
+     - ``newweight 28 5``
+   * - ``shape_wdrr_weight_traffic``
+     - The same beams backlogged while a commit raises beam 27's weight to 2,500
+     - ``newweight 27 5``
 
 Long runs
 ~~~~~~~~~
@@ -874,7 +994,9 @@ Six scenarios repeat the failing cases of the design review at the ports.
        PBS of 8,000 bytes and beam 12 one of 16,384. 8,000 packets of 64 bytes
        alternate between the beams over three DRR queues each and are released
        together.
-     - ``beamshares 1.0 12 13``: each beam within 1% of a 50% share
+     - ``beamshares 1.0 12 13``: each beam within 1% of a 50% share, and ``wdrr 12 13
+       held 13``, the exact order apart from the decisions at which beam 13's bucket
+       may hold it. It runs again with seed 2.
    * - ``integ_quarantine_mc``
      - A bad record heads held queue 72. Six multicast packets to a group of all 32
        beams arrive amid 600 unicast packets at 16 Mpps on beam 1. About 500 cycles
@@ -1162,7 +1284,7 @@ model section.
    * - ``shape_wdrr``
      - Four beams with weights 1,200 to 5,100 bytes and one queue each on a 9 Gb/s
        link, byte shares within 1% of the weights, the exact weighted DRR order and
-       the link rate within 0.5%
+       the link rate within 0.5%. It runs again with seed 2.
    * - ``shape_drr_shaped``
      - Four DRR queues in a beam shaped to 3 Gb/s, byte shares within 1% of the
        quanta, the DRR order and the beam's rate
@@ -1182,7 +1304,14 @@ model section.
    * - ``shape_mpps``
      - 64-byte packets over four beams with weights 600 to 130 bytes and three DRR
        queues each, 16 Mpps with no failed slot (DR-13), the shares and the exact
-       weighted DRR order
+       weighted DRR order. It runs again with seed 2.
+   * - ``shape_wdrr_hold``, ``shape_wdrr_unfinished``, ``shape_wdrr_jumbo_turn``,
+       ``shape_wdrr_stop``, ``shape_wdrr_rejoin``, ``shape_wdrr_weight``,
+       ``shape_wdrr_weight_traffic``
+     - The special cases of the beam rule (a beam held by ``xoff``, by the 9,216-byte
+       rule and by a PIR of 0 finishes its started turn, a beam that runs empty
+       rejoins with ``D`` = 0, and a new weight applies to the turns after the copy),
+       as listed under Beam scheduling replay
    * - ``shape_xoff``
      - Four beams under weighted DRR on a 9 Gb/s link with packets up to 9,216 bytes.
        In 24 steps two beams are held and the sink raises the XOFF of a third on the

@@ -542,48 +542,492 @@ class BeamWdrr:
         self.turn[beam] = False
 
 
+# Decision windows of the weighted DRR replay. A beam's XOFF bit is registered once, so a
+# decision in the cycle after a rise may still choose the beam, and one in the first two
+# cycles after a fall may still pass it over. A pop is answered within 8 cycles of its
+# decision.
+XOFF_RISE_CYCLES = 1
+XOFF_FALL_CYCLES = 2
+POP_ANSWER_CYCLES = 8
+
+# Most replay states kept at once, and the empty decisions tried before a choice
+STATE_LIMIT = 20000
+EMPTY_DECISIONS = MAX_PACKET
+
+WDRR_OPTIONS = ("held", "unfinished", "resumed", "rejoined", "newweight")
+
+# A condition of a bucket is granted late by at most 96 cycles
+GRANT_CYCLES = 96
+NEVER_CYCLE = float("inf")
+
+# Phases of a hold episode at a decision
+BEFORE, HELD, AFTER = 0, 1, 2
+
+
+class ReplayState(BeamWdrr):
+    """One explanation of the decisions so far: the beam DRR state, the earliest cycle of
+    the last decision, the beams on the beam ActiveList, how far each XOFF episode has
+    gone, and the events that the scenario wants counted"""
+
+    def __init__(self, weights):
+        super().__init__(weights)
+        self.low = 0
+        self.joined = set()
+        self.left = set()
+        self.pending = set()
+        self.phases = {}
+        self.new_weight = frozenset()
+        self.counts = {}
+        self.lose_held = False
+
+    def copy(self):
+        other = ReplayState.__new__(ReplayState)
+        other.weights = self.weights
+        other.current = self.current
+        other.deficit = dict(self.deficit)
+        other.turn = dict(self.turn)
+        other.low = self.low
+        other.joined = set(self.joined)
+        other.left = set(self.left)
+        other.pending = set(self.pending)
+        other.phases = dict(self.phases)
+        other.new_weight = self.new_weight
+        other.counts = dict(self.counts)
+        other.lose_held = self.lose_held
+        return other
+
+    def key(self, beams):
+        return (self.current, self.low, tuple(self.deficit[beam] for beam in beams),
+                tuple(self.turn[beam] for beam in beams),
+                tuple(beam in self.joined for beam in beams),
+                tuple(beam in self.pending for beam in beams),
+                tuple(sorted(self.phases.items())))
+
+    def count(self, kind, beam):
+        self.counts[(kind, beam)] = self.counts.get((kind, beam), 0) + 1
+
+    def _look(self, beam, length):
+        if beam in self.pending and self.turn[beam]:
+            self.count("resumed", beam)
+        self.pending.discard(beam)
+        if not self.turn[beam] and beam in self.new_weight:
+            self.count("newweight", beam)
+        return super()._look(beam, length)
+
+    def hold(self, beam):
+        """The beam is backlogged but outside the tier at this decision"""
+        if self.turn[beam] and self.deficit[beam] > 0:
+            self.pending.add(beam)
+        if self.lose_held:
+            self.empty(beam)
+
+
+class WdrrReplay:
+    """The PIR tier's weighted DRR replayed on the observed decisions. The ports do not
+    show when a decision was made, so the replay keeps every explanation that the
+    decision windows allow and fails at the first decision that none of them makes."""
+
+    def __init__(self, evaluation, parameters, beams, held, unfinished=()):
+        self.evaluation = evaluation
+        self.parameters = parameters
+        self.beams = beams
+        self.held = held
+        self.unfinished = unfinished
+        self.latency = getattr(evaluation, "read_latency_floor", 0)
+        self.lives = dict((life.packet.index, life) for life in evaluation.lives)
+        self.episodes = self._episodes()
+        self.weight_steps = dict((beam, self._weight_windows(beam)) for beam in beams)
+
+    def _copy_done(self, end):
+        """End of the first poll that reads COMMIT bit 0 clear after a commit, when the
+        banks of the shaper and the scheduler agree again"""
+        for event in self.evaluation.scenario.host:
+            if event.start >= end and event.kind == "poll" and \
+                    int(event.words[1], 16) == REG_COMMIT and int(event.words[3], 16) & 1 == 0:
+                return event.end
+        return NEVER_CYCLE
+
+    def _episodes(self):
+        """(beam, last cycle before, first held, last held, first after) of every XOFF
+        episode and every stop by a PIR of 0 of the listed beams"""
+        episodes = []
+        xoff = getattr(self.evaluation, "xoff", None)
+        for beam in self.beams:
+            for rise, fall in (xoff.rises(beam) if xoff is not None else []):
+                episodes.append((beam, rise + XOFF_RISE_CYCLES, rise + XOFF_RISE_CYCLES,
+                                 fall + XOFF_FALL_CYCLES, fall + 1))
+            stop = None
+            for start, end, old, new in self.parameters.steps("PIR", beam):
+                if new == 0:
+                    stop = (start, end)
+                elif old == 0 and stop is not None:
+                    episodes.append((beam, stop[1], stop[0] + 1,
+                                     self._copy_done(end) + GRANT_CYCLES, start + 1))
+                    stop = None
+            if stop is not None:
+                episodes.append((beam, stop[1], stop[0] + 1, NEVER_CYCLE, NEVER_CYCLE))
+        return episodes
+
+    def moved_step(self, beam, earlier):
+        """The weight changes with the beam's last change left out, or made together
+        with the change before it (at reset when there is none)"""
+        steps = dict(self.weight_steps)
+        own = list(steps[beam])
+        last = own.pop()
+        if earlier and own:
+            before = own.pop()
+            own.append((before[0], before[1], before[2], last[3]))
+        elif earlier:
+            own.append((-1, -1, last[2], last[3]))
+        steps[beam] = own
+        return steps
+
+    def _weight_windows(self, beam):
+        """(start, copy done, old, new) of every weight change. A commit's copy of the
+        scheduler's banks is done when COMMIT bit 0 next reads 0."""
+        return [(start, self._copy_done(end), old, new)
+                for start, end, old, new in self.parameters.steps("WEIGHT", beam)]
+
+    def visible(self, line):
+        """Earliest and latest cycle at which the line's packet became visible"""
+        life = self.lives.get(line.packet.index) if line.packet is not None else None
+        if life is None or life.last_vis is None:
+            return 0, 0
+        first = getattr(life, "first_vis", None)
+        return (life.last_vis if first is None else first), life.last_vis
+
+    def weight_choices(self, low, high):
+        """Weights that a turn started in [low, high] can take, and the beams surely on
+        a new weight"""
+        choices = [({}, frozenset())]
+        for beam in self.beams:
+            options = []
+            for start, done, old, new in self.steps[beam]:
+                if high < start:
+                    options = [(old, False)]
+                    break
+                if low > done:
+                    options = [(new, True)]
+                    continue
+                options = [(old, False), (new, False)]
+                break
+            if not options:
+                continue
+            choices = [(_with(weights, beam, weight), used | {beam} if marked else used)
+                       for weights, used in choices for weight, marked in options]
+        return choices
+
+    def phase_choices(self, state, chosen, low, high):
+        """(phases, low, high) for every way the XOFF episodes can stand at a decision in
+        [low, high]. An episode goes from before its rise to held to after its fall."""
+        results = [({}, low, high)]
+        for number, (beam, before, held_first, held_last, after) in enumerate(self.episodes):
+            phase = state.phases.get(number, BEFORE)
+            grown = []
+            for phases, first, last in results:
+                for next_phase in range(phase, AFTER + 1):
+                    if next_phase == HELD and beam == chosen:
+                        continue
+                    if next_phase == BEFORE:
+                        window = (first, min(last, before))
+                    elif next_phase == HELD:
+                        window = (max(first, held_first), min(last, held_last))
+                    else:
+                        window = (max(first, after), last)
+                    if window[0] <= window[1]:
+                        grown.append((_with(phases, number, next_phase),) + window)
+            results = grown
+        return results
+
+    def unfinished_out(self, beam, chosen, length, high):
+        """Whether the 9,216-byte rule surely holds the beam at every cycle up to high"""
+        firsts, totals = self.sums[beam]
+        started = min(chosen, bisect.bisect_right(firsts, high))
+        left = totals[started]
+        if started:
+            line = self.by_beam[beam][started - 1]
+            left -= line.count - min(line.count, 16 * (min(line.last, high) - line.first + 1))
+        return totals[chosen] - left + length > MAX_PACKET
+
+    def unfinished_in(self, beam, chosen, length, low):
+        """Whether the 9,216-byte rule surely lets the beam go at every cycle from low"""
+        _, totals = self.sums[beam]
+        done = bisect.bisect_right(self.lasts[beam], low, 0, chosen)
+        left = totals[done]
+        if done < chosen:
+            line = self.by_beam[beam][done]
+            left += max(0, line.count - 16 * (line.last - low))
+        return totals[chosen] - left + length <= MAX_PACKET
+
+    def unfinished_low(self, beam, chosen, length):
+        """Earliest cycle at which the beam's earlier packets have left enough bytes for
+        the 9,216-byte rule to let this one be chosen"""
+        _, totals = self.sums[beam]
+        need = totals[chosen] + length - MAX_PACKET
+        if need <= 0:
+            return 0
+        index = bisect.bisect_left(totals, need) - 1
+        line = self.by_beam[beam][index]
+        return line.first + -(-(need - totals[index]) // 16) - 1
+
+    def run(self, lines, lose_held=False, keep_on_empty=False, steps=None):
+        """(None, states, checked) when every decision is explained, or (text, states,
+        checked) at the first decision that no state explains"""
+        self.steps = steps or self.weight_steps
+        self.by_beam = dict((beam, [line for line in lines if line.tdest == beam])
+                            for beam in self.beams)
+        self.sums = {}
+        for beam, own in self.by_beam.items():
+            totals = [0]
+            for line in own:
+                totals.append(totals[-1] + line.count)
+            self.sums[beam] = ([line.first for line in own], totals)
+        self.lasts = dict((beam, [line.last for line in own])
+                          for beam, own in self.by_beam.items())
+        position = dict((beam, 0) for beam in self.beams)
+        start = ReplayState(dict((beam, self.parameters.value("WEIGHT", beam, 0)[0])
+                                 for beam in range(BeamWdrr.BEAMS)))
+        start.lose_held = lose_held
+        states = [start]
+        for checked, line in enumerate(lines):
+            chosen = line.tdest
+            high = line.first - self.latency
+            earliest, _ = self.visible(line)
+            survivors = {}
+            earliest = max(earliest, self.unfinished_low(chosen, position[chosen], line.count))
+            for state in states:
+                low = max(state.low + (DECISION_CYCLES if checked else 0), earliest)
+                for result in self.explain(state, position, chosen, low, high,
+                                           keep_on_empty):
+                    key = result.key(self.beams)
+                    kept = survivors.get(key)
+                    if kept is None:
+                        survivors[key] = result
+                        continue
+                    for name in set(kept.counts) | set(result.counts):
+                        kept.counts[name] = min(kept.counts.get(name, 0),
+                                                result.counts.get(name, 0))
+            if not survivors:
+                expected = sorted(set(self.expected(states, position, line)))
+                return ("%s, where the weighted DRR replay chooses beam %s after %d packets"
+                        % (line.describe(), " or ".join(str(beam) for beam in expected)
+                           or "none", checked)), states, checked
+            if len(survivors) > STATE_LIMIT:
+                return ("%s leaves %d explanations, more than the replay follows, so the "
+                        "order is not decided" % (line.describe(), len(survivors))), states, \
+                    checked
+            states = list(survivors.values())
+            position[chosen] += 1
+        return None, states, len(lines)
+
+    def tier_options(self, state, position, chosen, phases, low, high):
+        """For every backlogged beam, the (beam, how) choices that the window allows:
+        away (not yet on the list), in or held, each with join when it joins now"""
+        xoff_held = set(self.episodes[number][0] for number, phase in phases.items()
+                        if phase == HELD)
+        options = []
+        for beam in self.beams:
+            if position[beam] >= len(self.by_beam[beam]):
+                continue
+            line = self.by_beam[beam][position[beam]]
+            joins = [False]
+            if beam in state.joined:
+                joins = [True]
+            else:
+                earliest, latest = self.visible(line)
+                if latest <= low:
+                    joins = [True]
+                elif earliest <= high:
+                    joins = [False, True]
+            out = beam in xoff_held or \
+                self.unfinished_out(beam, position[beam], line.count, high)
+            free = beam not in self.unfinished or \
+                self.unfinished_in(beam, position[beam], line.count, low)
+            if beam == chosen:
+                if True not in joins or out:
+                    return None
+                joins = [True]
+            choices = []
+            for joined in joins:
+                if not joined:
+                    choices.append((beam, "away"))
+                    continue
+                join = "join " if beam not in state.joined else ""
+                if not out:
+                    choices.append((beam, join + "in"))
+                if beam != chosen and (out or not free or beam in self.held):
+                    choices.append((beam, join + "held"))
+            options.append(choices)
+        return options
+
+    def explain(self, state, position, chosen, low, high, keep_on_empty):
+        """Every state that chooses the observed beam in a decision within [low, high]"""
+        results = []
+        for phases, first, last in self.phase_choices(state, chosen, low, high):
+            options = self.tier_options(state, position, chosen, phases, first, last)
+            if options is None:
+                continue
+            combinations = [[]]
+            for choices in options:
+                combinations = [done + [choice] for done in combinations
+                                for choice in choices]
+            for weights, used in self.weight_choices(first, last):
+                for combination in combinations:
+                    trial = state.copy()
+                    trial.weights = _merged(state.weights, weights)
+                    trial.new_weight = used
+                    trial.low = first
+                    trial.phases = phases
+                    picked = self.decide(trial, position, combination)
+                    if picked == chosen:
+                        results.extend(self.after_choice(trial, position, chosen, first,
+                                                         last, keep_on_empty))
+        return results
+
+    def decide(self, state, position, combination):
+        candidates = {}
+        for beam, how in combination:
+            if how == "away":
+                continue
+            if how.startswith("join"):
+                state.joined.add(beam)
+                if beam in state.left:
+                    state.count("rejoined", beam)
+            if how.endswith("held"):
+                state.hold(beam)
+            else:
+                candidates[beam] = self.by_beam[beam][position[beam]].count
+        for _ in range(EMPTY_DECISIONS):
+            picked = state.decide(candidates)
+            if picked is not None:
+                return picked
+        return None
+
+    def after_choice(self, state, position, chosen, low, high, keep_on_empty):
+        """The chosen beam leaves the list when the pop's answer shows it empty"""
+        following = position[chosen] + 1
+        if following >= len(self.by_beam[chosen]):
+            return [self.leave(state, chosen, keep_on_empty)]
+        earliest, latest = self.visible(self.by_beam[chosen][following])
+        if latest <= low:
+            return [state]
+        if earliest > high + POP_ANSWER_CYCLES:
+            return [self.leave(state, chosen, keep_on_empty)]
+        return [state, self.leave(state.copy(), chosen, keep_on_empty)]
+
+    def leave(self, state, beam, keep_on_empty):
+        state.joined.discard(beam)
+        state.pending.discard(beam)
+        state.left.add(beam)
+        if not keep_on_empty:
+            state.empty(beam)
+        return state
+
+    def expected(self, states, position, line):
+        """Beams that the states would choose at the decision, for the report"""
+        chosen = []
+        high = line.first - self.latency
+        for state in states[:50]:
+            for phases, first, last in self.phase_choices(state, None, state.low, high):
+                options = self.tier_options(state, position, None, phases, first, last)
+                combination = [choices[-1] if choices[-1][1].endswith("in") else choices[0]
+                               for choices in options or []]
+                picked = self.decide(state.copy(), position, combination)
+                if picked is not None:
+                    chosen.append(picked)
+        return chosen
+
+
 def check_wdrr(evaluation, parameters, words):
-    """wdrr <beam> ...: exact order of beams that only the PIR tier serves, from reset"""
-    beams = [int(word) for word in words[1:]]
-    lines = [line for line in beam_lines(evaluation, None)]
+    """wdrr <beam> ... [held <beam> ...] [resumed|rejoined|newweight <beam> <n>] ...: the
+    exact order of the listed beams under the PIR tier's weighted DRR, from reset"""
+    beams = []
+    lists = {"held": set(), "unfinished": set()}
+    wanted = []
+    position = 1
+    while position < len(words) and words[position] not in WDRR_OPTIONS:
+        beams.append(int(words[position]))
+        position += 1
+    while position < len(words):
+        option = words[position]
+        if option in lists:
+            position += 1
+            while position < len(words) and words[position] not in WDRR_OPTIONS:
+                lists[option].add(int(words[position]))
+                position += 1
+        elif option in WDRR_OPTIONS:
+            wanted.append((option, int(words[position + 1]), int(words[position + 2])))
+            position += 3
+        else:
+            raise ShapeError("unknown wdrr word '%s'" % option)
+    for beam in beams:
+        cir, _ = parameters.value("CIR", beam, 0)
+        if cir or parameters.steps("CIR", beam):
+            raise ShapeError("beam %d has a CIR, so the CIR tier can serve it" % beam)
+
+    lines = beam_lines(evaluation, None)
     if not lines:
         return False, "wdrr: nothing sent"
-    start = lines[0].first
-    weights = dict((beam, parameters.value("WEIGHT", beam, start)[0])
-                   for beam in range(BeamWdrr.BEAMS))
-    for beam in beams:
-        cir, _ = parameters.value("CIR", beam, start)
-        if cir:
-            raise ShapeError("beam %d has a CIR, so the CIR tier can serve it" % beam)
-    queues = dict((beam, [line for line in lines if line.tdest == beam]) for beam in beams)
-    if any(not queues[beam] for beam in beams):
+    if any(not [line for line in lines if line.tdest == beam] for beam in beams):
         return False, "wdrr: a listed beam sent nothing"
-    end = min(queues[beam][-1].first for beam in beams)
-    position = dict((beam, 0) for beam in beams)
-    replay = BeamWdrr(weights)
-    checked = 0
+    last = max(line.first for line in lines if line.tdest in beams)
+    lines = [line for line in lines if line.first <= last]
     for line in lines:
-        if line.first > end:
-            break
         if line.tdest not in beams:
             return False, "wdrr: %s is on a beam outside the list" % line.describe()
-        candidates = dict((beam, queues[beam][position[beam]].count) for beam in beams
-                          if position[beam] < len(queues[beam]))
-        # A decision that sends nothing leaves no trace at the ports, so replay empty
-        # decisions until one chooses a beam
-        expected = replay.decide(candidates)
-        for _ in range(MAX_PACKET):
-            if expected is not None:
-                break
-            expected = replay.decide(candidates)
-        if expected != line.tdest:
-            return False, ("wdrr: %s, where the weighted DRR replay chooses beam %s after %d "
-                           "packets" % (line.describe(), expected, checked))
-        position[line.tdest] += 1
-        if position[line.tdest] == len(queues[line.tdest]):
-            replay.empty(line.tdest)
-        checked += 1
-    return True, "wdrr: %d packets of beams %s in weighted DRR order" % (checked, words[1:])
+
+    replay = WdrrReplay(evaluation, parameters, beams, lists["held"], lists["unfinished"])
+    failure, states, checked = replay.run(lines)
+    if failure is not None:
+        return False, "wdrr: " + failure
+    texts = []
+    for kind, beam, floor in wanted:
+        least = min(state.counts.get((kind, beam), 0) for state in states)
+        if kind == "resumed":
+            variant = {"lose_held": True}
+        elif kind == "rejoined":
+            variant = {"keep_on_empty": True}
+        elif not replay.weight_steps.get(beam):
+            raise ShapeError("the weight of beam %d never changes" % beam)
+        else:
+            variant = {"steps": replay.moved_step(beam, False)}
+        departed, _, where = replay.run(lines, **variant)
+        texts.append("%s beam %d %d times (at least %d), the replay %s %s" % (
+            kind, beam, least, floor, COUNTERFACTUAL[kind],
+            "leaves the order after %d packets" % where if departed else "also holds"))
+        if least < floor or departed is None:
+            return False, "wdrr: %d packets of beams %s in order, but %s" % (
+                checked, words[1:len(beams) + 1], texts[-1])
+        if kind == "newweight":
+            departed, _, where = replay.run(lines, steps=replay.moved_step(beam, True))
+            texts.append("the replay with the new weight from the change before %s" % (
+                "leaves the order after %d packets" % where if departed else "also holds"))
+            if departed is None:
+                return False, "wdrr: %s" % texts[-1]
+    return True, "wdrr: %d packets of beams %s in weighted DRR order (%d explanations)%s" % (
+        checked, " ".join(str(beam) for beam in beams), len(states),
+        "".join(", " + text for text in texts))
+
+
+def _with(weights, beam, weight):
+    changed = dict(weights)
+    changed[beam] = weight
+    return changed
+
+
+def _merged(weights, changes):
+    if not changes:
+        return weights
+    merged = dict(weights)
+    merged.update(changes)
+    return merged
+
+
+COUNTERFACTUAL = {
+    "resumed": "that clears a held beam's turn and deficit",
+    "rejoined": "that keeps the deficit of a beam that left",
+    "newweight": "without the last weight change",
+}
 
 
 CHECKS = {

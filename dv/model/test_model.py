@@ -326,6 +326,43 @@ def test_shaping_beam_wdrr_held_beam_keeps_its_turn():
     assert (replay.deficit[5], replay.turn[5]) == (36, False)
 
 
+def test_shaping_wdrr_replay_holds_a_beam_by_xoff():
+    # Weights of 300 against 100-byte packets: beam 1 sends three, beam 2 three, and so
+    # on. XOFF holds beam 1 after its first packet of the second round, so beam 2 takes
+    # a turn, and beam 1 then finishes its started turn with two packets.
+    host = [(0, 0, "ind WRITE SCHED_BEAM WEIGHT 1 000000000000012c OK"),
+            (0, 0, "ind WRITE SCHED_BEAM WEIGHT 2 000000000000012c OK"),
+            (0, 0, "wr 094 00000001"),
+            (0, 10, "poll 094 1 0")]
+    beams = [1, 1, 1, 2, 2, 2, 1, 2, 2, 2, 1, 1, 2, 2, 2, 1, 1, 1, 2, 2, 2]
+    packets = [(1000 + 200 * number, 1006 + 200 * number, beam, 100, 0)
+               for number, beam in enumerate(beams)]
+    shaping, evaluation = shaping_run(host, packets)
+    evaluation.xoff = model.XoffHistory([(2250, 1 << 1), (2850, 0)])
+    passed, text = shaping.run_check(evaluation, ["wdrr", "1", "2", "resumed", "1", "1"])
+    assert passed, text
+
+    # A replay that clears the held beam's turn gives it three packets on its return
+    assert "leaves the order" in text, text
+    beams[11] = 2
+    shaping, evaluation = shaping_run(host, [(1000 + 200 * number, 1006 + 200 * number,
+                                              beam, 100, 0)
+                                             for number, beam in enumerate(beams)])
+    evaluation.xoff = model.XoffHistory([(2250, 1 << 1), (2850, 0)])
+    passed, text = shaping.run_check(evaluation, ["wdrr", "1", "2"])
+    assert not passed, text
+
+
+def test_shaping_wdrr_moved_weight_change():
+    import shaping
+    replay = shaping.WdrrReplay.__new__(shaping.WdrrReplay)
+    replay.weight_steps = {3: [(10, 20, 1500, 1000), (100, 200, 1000, 4000)]}
+    assert replay.moved_step(3, False)[3] == [(10, 20, 1500, 1000)]
+    assert replay.moved_step(3, True)[3] == [(10, 20, 1500, 4000)]
+    replay.weight_steps = {3: [(100, 200, 1500, 4000)]}
+    assert replay.moved_step(3, True)[3] == [(-1, -1, 1500, 4000)]
+
+
 def shaping_run(host_lines, packets):
     """A stand-in evaluation: packets are (first, last, beam, bytes, visible by)"""
     import types

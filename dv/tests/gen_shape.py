@@ -642,6 +642,188 @@ def shape_mpps():
 
 
 
+# Special cases of the beam weighted DRR rule
+
+FULL_RATE = 0xFFFFFF
+DEEP_BUCKET = 1 << 20
+
+
+def wdrr_case(name, title, seed, weights, quantum=None, deep=False):
+    """Beams under weighted DRR alone, held by XOFF until the backlog is queued. A deep
+    case makes every bucket of the beams and the link 1 MB deep, far above what any
+    window of the run can draw."""
+    case = ShapeCase(name, title, seed)
+    memory(case)
+    for beam, weight in weights.items():
+        case.beam(beam, weight=weight, pbs=DEEP_BUCKET if deep else None)
+        for cls in range(model.CLASSES):
+            if deep:
+                case.ind("WRITE", "SHAPE_QUEUE", "DEPTH", queue_of(beam, cls), DEEP_BUCKET)
+        if quantum is not None:
+            case.ind("WRITE", "SCHED_QUEUE", "QUANTUM", queue_of(beam), quantum)
+    if deep:
+        case.link(depth=DEEP_BUCKET)
+    case.commit()
+    case.xoff(sum(1 << beam for beam in weights))
+    case.start()
+    return case
+
+
+def shape_wdrr_hold():
+    weights = {8: 20000, 9: 1500, 10: 2500, 11: 3500}
+    held = 8
+    case = wdrr_case("shape_wdrr_hold", "Beam 8 with a weight of 20,000 bytes against beams 9 "
+                     "to 11 with 1,500 to 3,500. The sink raises beam 8's XOFF on one of its "
+                     "packet starts, eight times, and the host clears it 1,500 cycles later. "
+                     "The held beam keeps its place, its deficit and its started turn, and "
+                     "finishes that turn when the ring comes back to it.", 120, weights)
+    case.preload([(queue_of(8), 200000, (64, 192)), (queue_of(9), 70000, (64, 192)),
+                  (queue_of(10), 110000, (64, 192)), (queue_of(11), 150000, (64, 192))])
+    begin = case.settled()
+    case.at(begin)
+    case.xoff(0)
+    for episode in range(8):
+        rise = begin + 1000 + 3000 * episode
+        case.xoff_on_beat(rise, held)
+        case.at(rise + 1500)
+        case.xoff(0)
+    case.finish()
+    case.check("wdrr", *weights, "resumed", held, 3)
+    case.check("headroom", held, 8)
+    return case
+
+
+def shape_wdrr_unfinished():
+    weights = {12: 30000, 13: 20000, 14: 20000}
+    case = wdrr_case("shape_wdrr_unfinished", "Beam 12 sends 9,216-byte packets with a "
+                     "weight of 30,000 bytes, so that the 9,216-byte rule holds it after "
+                     "every packet of a turn, beside beams 13 and 14 with 64-byte packets "
+                     "and 20,000 bytes each. Every queue has a quantum of 30,000 bytes and "
+                     "every bucket is 1 MB deep, so that only the rule holds a beam. The "
+                     "held beam finishes its started turn with the deficit it kept, which "
+                     "covers two more packets and then ends the turn.", 121, weights,
+                     quantum=30000, deep=True)
+    jumbo = (model.MAX_PACKET, model.MAX_PACKET)
+    case.preload([(queue_of(12), 8 * model.MAX_PACKET, jumbo),
+                  (queue_of(13), 220000, (64, 64)), (queue_of(14), 220000, (64, 64))])
+    case.at(case.settled())
+    case.xoff(0)
+    case.finish()
+    case.check("wdrr", *weights, "unfinished", *weights, "resumed", 12, 5)
+    return case
+
+
+def shape_wdrr_jumbo_turn():
+    weights = {12: 30000, 13: 6000, 14: 6000}
+    case = wdrr_case("shape_wdrr_jumbo_turn", "Beam 12 sends 4,000-byte packets with a "
+                     "weight of 30,000 bytes beside beams 13 and 14 with 64-byte packets "
+                     "and 6,000 bytes each. Beam 12's one queue keeps the reset quantum of "
+                     "1,500 bytes and every bucket is 1 MB deep. A queue turn that cannot "
+                     "send its head passes to the next turn in the same decision, so beam "
+                     "12 always has its head as candidate and sends two packets, 8,000 "
+                     "bytes, before the 9,216-byte rule holds it.", 125, weights,
+                     deep=True)
+    case.preload([(queue_of(12), 200000, (4000, 4000)), (queue_of(13), 120000, (64, 64)),
+                  (queue_of(14), 120000, (64, 64))])
+    case.at(case.settled())
+    case.xoff(0)
+    case.finish()
+    case.check("wdrr", *weights, "unfinished", 12)
+    return case
+
+
+def shape_wdrr_stop():
+    weights = {15: 12000, 16: 2000, 17: 2000}
+    stopped = 15
+    everyone = sum(1 << beam for beam in weights)
+    case = wdrr_case("shape_wdrr_stop", "Beam 15 with a weight of 12,000 bytes beside "
+                     "beams 16 and 17 with 2,000 bytes each. Four times a COMMIT sets beam "
+                     "15's PIR to 0, which holds it by its bucket condition, and a later one "
+                     "restores it, each while every beam is held by XOFF so that the commit "
+                     "meets no decision. Beam 15 keeps its place and deficit and finishes its "
+                     "started turn when the ring comes back to it.", 122, weights,
+                     deep=True)
+    case.preload([(queue_of(15), 160000, (64, 512)), (queue_of(16), 160000, (64, 512)),
+                  (queue_of(17), 160000, (64, 512))])
+    begin = case.settled()
+    case.at(begin)
+    case.xoff(0)
+    for episode in range(4):
+        for rate in (0, FULL_RATE):
+            case.at(begin + 2000 + 8000 * episode + (4000 if rate else 0))
+            case.xoff(everyone)
+            case.ind("WRITE", "SHAPE_BEAM", "PIR", stopped, rate)
+            case.commit()
+            case.xoff(0)
+    case.finish()
+    case.check("wdrr", *weights, "resumed", stopped, 2)
+    case.check("stopped", stopped, "from", "commit1", "to", "commit2")
+    return case
+
+
+def shape_wdrr_rejoin():
+    weights = {24: 1000, 25: 2000, 26: 2000}
+    rejoining = 24
+    case = wdrr_case("shape_wdrr_rejoin", "Beams 25 and 26 stay backlogged while beam 24, "
+                     "whose one queue gets bursts of six 200-byte packets 1,500 cycles "
+                     "apart, empties after every burst. It leaves the beam list and "
+                     "rejoins with a deficit of 0 and no started turn.", 123, weights)
+    case.preload([(queue_of(25), 130000, (64, 256)), (queue_of(26), 130000, (64, 256))])
+    begin = case.settled()
+    case.at(begin)
+    case.xoff(0)
+    for burst in range(10):
+        case.pause(begin + 500 + 1500 * burst)
+        for _ in range(6):
+            case.packet(queue_of(rejoining), 200, idle=0)
+    case.finish()
+    case.check("wdrr", *weights, "rejoined", rejoining, 8)
+    return case
+
+
+def shape_wdrr_weight():
+    weights = {27: 1000, 28: 2000, 29: 3000}
+    everyone = sum(1 << beam for beam in weights)
+    case = wdrr_case("shape_wdrr_weight", "Beams 27 to 29 with weights 1,000, 2,000 and "
+                     "3,000 bytes. A COMMIT raises beam 28's weight to 6,000 while every "
+                     "beam is held by XOFF. Turns that start after the copy of the banks "
+                     "take the new weight, and the turns started before it keep their "
+                     "deficits.", 124, weights)
+    case.preload([(queue_of(27), 80000, (64, 256)), (queue_of(28), 150000, (64, 256)),
+                  (queue_of(29), 130000, (64, 256))])
+    begin = case.settled()
+    case.at(begin)
+    case.xoff(0)
+    case.at(begin + 6000)
+    case.xoff(everyone)
+    case.beam(28, weight=6000)
+    case.commit()
+    case.xoff(0)
+    case.finish()
+    case.check("wdrr", *weights, "newweight", 28, 5)
+    return case
+
+
+def shape_wdrr_weight_traffic():
+    weights = {27: 1000, 28: 2000, 29: 3000}
+    case = wdrr_case("shape_wdrr_weight_traffic", "Beams 27 to 29 with weights 1,000, "
+                     "2,000 and 3,000 bytes stay backlogged while a COMMIT raises beam 27's "
+                     "weight to 2,500. The turns of the other beams go on unchanged, and a "
+                     "turn of beam 27 takes the old or the new weight until the copy of the "
+                     "banks is done and the new one after it.", 126, weights)
+    case.preload([(queue_of(27), 100000, (64, 256)), (queue_of(28), 160000, (64, 256)),
+                  (queue_of(29), 200000, (64, 256))])
+    begin = case.settled()
+    case.at(begin)
+    case.xoff(0)
+    case.at(begin + 8000)
+    case.beam(27, weight=2500)
+    case.commit()
+    case.finish()
+    case.check("wdrr", *weights, "newweight", 27, 5)
+    return case
+
+
 # Design review cases
 
 def shape_wdrr_pbs():
@@ -666,6 +848,7 @@ def shape_wdrr_pbs():
     case.xoff(0)
     case.finish()
     case.check("beamshares", "1.0", *depths)
+    case.check("wdrr", *depths, "held", 13)
     return case
 
 def shape_xoff():
@@ -746,7 +929,9 @@ def shape_dr9_long():
 BUILDERS = [shape_rates_fast, shape_rates_slow, shape_burst, shape_cir_debt, shape_tiers,
             shape_wdrr, shape_drr_shaped, shape_jumbo, shape_change, shape_commit_mpps,
             shape_mpps, shape_xoff, shape_dr9, shape_queue_rate, shape_charges,
-            shape_queue_wait, shape_depth_cut, shape_wdrr_pbs]
+            shape_queue_wait, shape_depth_cut, shape_wdrr_pbs, shape_wdrr_hold,
+            shape_wdrr_unfinished, shape_wdrr_jumbo_turn, shape_wdrr_stop, shape_wdrr_rejoin,
+            shape_wdrr_weight, shape_wdrr_weight_traffic]
 LONG_BUILDERS = [shape_rates_long, shape_dr9_long]
 
 
