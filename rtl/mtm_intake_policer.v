@@ -238,9 +238,12 @@ module mtm_intake_policer #(
   assign hdr_ip_version = hq_ip_version[rd_ptr_reg];
   assign hdr_ecn        = hq_ecn[rd_ptr_reg];
 
-  // Find work for the slot
+  // Find work for the slot. The policer pointer skips done entries, so in a full
+  // queue of held headers it comes round to an entry still in flight, which must not
+  // be issued again.
   wire slot_start = !init_busy_reg && (phase_reg == PHASE_READ);
-  wire police_waiting = hq_valid_reg[police_ptr_reg] && !hq_done_reg[police_ptr_reg];
+  wire police_waiting = hq_valid_reg[police_ptr_reg] && !hq_done_reg[police_ptr_reg] &&
+      !hq_issued_reg[police_ptr_reg];
   wire police_skip = hq_valid_reg[police_ptr_reg] && hq_done_reg[police_ptr_reg];
   wire packet_pending = |(hq_valid_reg & ~hq_done_reg & ~hq_issued_reg);
   wire host_wants = host_req_valid && !host_busy_reg && !host_init_reply_reg;

@@ -126,10 +126,13 @@ enable is clear is done at once. Any other header is done when the policer has
 decided its color, which replaces the TUSER color in the entry, and whether it is to
 be dropped. ``hdr_*`` shows the oldest entry once it is done, so headers leave in
 arrival order. A policer pointer walks the queue in order, skips entries that are
-already done and issues the others to the policer engine. ``hdr_policed`` marks a
-red packet of a policer set to drop red, and admit drops it with reason policed. A
-multicast header carries its group on to admission, which reads the group's beams,
-and its beam field is not compared with its queue.
+already done and issues the others to the policer engine. In a full queue of held
+headers the pointer comes round to an entry that is issued but not yet done, and it
+waits there until that entry is done. Issuing it again would charge the packet twice,
+and could refill its policer from a stamp older than a sweep that ran in between.
+``hdr_policed`` marks a red packet of a policer set to drop red, and admit drops it
+with reason policed. A multicast header carries its group on to admission, which
+reads the group's beams, and its beam field is not compared with its queue.
 Intake raises the statistics event of the drop (``ev_*``) one cycle after such a
 header leaves.
 

@@ -23,6 +23,7 @@ module mtm_intake_policer_sva #(
     input wire        issue,
     input wire        issue_packet,
     input wire        packet_pending,
+    input wire        police_issued,
     input wire        host_busy,
     input wire        ram_en,
     input wire        ram_we,
@@ -59,6 +60,11 @@ module mtm_intake_policer_sva #(
 
   packet_first :
   assert property (issue && !issue_packet |-> !packet_pending);
+
+  // Police each header once. The pointer comes round a full queue to an entry that
+  // is still in flight.
+  packet_issued_once :
+  assert property (issue_packet |-> !police_issued);
 
   write_after_start :
   assert property (!init_busy && ram_en && ram_we |-> phase == 2'd2);
@@ -121,6 +127,7 @@ bind mtm_intake_policer mtm_intake_policer_sva #(
     .issue             (issue),
     .issue_packet      (issue_packet),
     .packet_pending    (packet_pending),
+    .police_issued     (hq_issued_reg[police_ptr_reg]),
     .host_busy         (host_busy_reg),
     .ram_en            (ram_en),
     .ram_we            (ram_we),
