@@ -929,8 +929,15 @@ module mtm_intake_tb;
     repeat (20) send(KIND_GOOD, $urandom_range(4096, MAX_PKT));
     drain();
 
-    // Hold the header output until the header queue fills
+    // Hold the header output until the header queue fills. A slow policer keeps every
+    // charge in its buckets, so the reads after the hold show a packet charged twice.
     $display("phase 2: policed headers held back until the header queue fills");
+    policer_low = 1 % NUM_POLICERS;
+    policer_high = policer_low;
+    policer_write(policer_low, `MTM_FLD_PO_CIR, 1 << 8);
+    policer_write(policer_low, `MTM_FLD_PO_PIR, 1 << 9);
+    policer_write(policer_low, `MTM_FLD_PO_CBS, 2000);
+    policer_write(policer_low, `MTM_FLD_PO_PBS, 4000);
     police_percent = 100;
     hdr_ready_percent = 0;
     count = starts;
@@ -946,6 +953,17 @@ module mtm_intake_tb;
     join
     police_percent = 50;
     drain();
+    policer_read(policer_low, `MTM_FLD_PO_TC);
+    policer_read(policer_low, `MTM_FLD_PO_TP);
+    drain();
+
+    // Restore the reset rates and depths
+    policer_write(policer_low, `MTM_FLD_PO_CIR, RESET_RATE);
+    policer_write(policer_low, `MTM_FLD_PO_PIR, RESET_RATE);
+    policer_write(policer_low, `MTM_FLD_PO_CBS, RESET_DEPTH);
+    policer_write(policer_low, `MTM_FLD_PO_PBS, RESET_DEPTH);
+    policer_low = 0;
+    policer_high = NUM_POLICERS - 1;
 
     // Phase 6: policers through the host port, at line rate and spread out
     phase = 6;
