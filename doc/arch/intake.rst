@@ -238,5 +238,5 @@ finishes as a refresh, without charging.
 ``make synth TOP=mtm_intake`` counts 2,322 flip-flops for the whole intake. The
 policer holds about 1,400 of them, mostly the word as read (200), the eight parts of
 each product (208), the later refill stages and the result buckets (88). The layout
-estimate meets 96 MHz with 0.09 ns to spare, and with ideal wires the intake meets it
-with 1.15 ns.
+estimate meets 96 MHz with 1.61 ns to spare, and with ideal wires the intake meets it
+with 1.42 ns.
