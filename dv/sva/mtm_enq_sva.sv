@@ -100,182 +100,106 @@ module mtm_enq_sva #(
   always @(posedge clk) dp_rst_seen <= dp_rst;
   wire in_reset = !rst_n || dp_rst || dp_rst_seen;
 
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (in_reset);
+
   // Hold payloads while a transfer waits
+  property held(valid, ready, payload);
+    valid && !ready |=> valid && $stable(
+        payload
+    );
+  endproperty
+
   pk_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
-      pk_valid && !pk_ready |=> pk_valid && $stable(
-      pk_data
-  ) && $stable(
-      pk_first
-  ) && $stable(
-      pk_last
-  ) && $stable(
-      pk_length
-  ));
+  assert property (held(pk_valid, pk_ready, {pk_data, pk_first, pk_last, pk_length}));
   ab_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
-      ab_valid && !ab_ready |=> ab_valid && $stable(
-      ab_buffer
-  ));
+  assert property (held(ab_valid, ab_ready, ab_buffer));
   lw_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
-      lw_valid && !lw_ready |=> lw_valid && $stable(
-      lw_buffer
-  ) && $stable(
-      lw_next
-  ));
+  assert property (held(lw_valid, lw_ready, {lw_buffer, lw_next}));
   cr_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
-      cr_valid && !cr_ready |=> cr_valid && $stable(
-      cr_head
-  ) && $stable(
-      cr_count
-  ) && $stable(
-      cr_tail
-  ) && $stable(
-      cr_tail_valid
-  ));
+  assert property (held(cr_valid, cr_ready, {cr_head, cr_count, cr_tail, cr_tail_valid}));
   aw_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
-      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
-      m_axi_awaddr
-  ) && $stable(
-      m_axi_awlen
-  ));
+  assert property (held(m_axi_awvalid, m_axi_awready, {m_axi_awaddr, m_axi_awlen}));
   w_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
-      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
-      m_axi_wdata
-  ) && $stable(
-      m_axi_wstrb
-  ) && $stable(
-      m_axi_wlast
-  ));
+  assert property (held(m_axi_wvalid, m_axi_wready, {m_axi_wdata, m_axi_wstrb, m_axi_wlast}));
   b_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
-      m_axi_bvalid && !m_axi_bready |=> m_axi_bvalid && $stable(
-      m_axi_bresp
-  ));
+  assert property (held(m_axi_bvalid, m_axi_bready, m_axi_bresp));
   eq_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
-      eq_valid && !eq_ready |=> eq_valid && $stable(
-      eq_queue
-  ) && $stable(
-      eq_record
-  ) && $stable(
-      eq_length
-  ));
+  assert property (held(eq_valid, eq_ready, {eq_queue, eq_record, eq_length}));
   rr_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
-      rr_req_valid && !rr_req_ready |=> rr_req_valid && $stable(
-      rr_req_record
-  ));
+  assert property (held(rr_req_valid, rr_req_ready, rr_req_record));
   dd_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
-      dd_valid && !dd_ready |=> dd_valid && $stable(
-      dd_record
-  ) && $stable(
-      dd_queue
-  ) && $stable(
-      dd_poison
-  ));
+  assert property (held(dd_valid, dd_ready, {dd_record, dd_queue, dd_poison}));
   qd_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
-      qd_valid && !qd_ready |=> qd_valid && $stable(
-      qd_record
-  ) && $stable(
-      qd_queue
-  ));
+  assert property (held(qd_valid, qd_ready, {qd_record, qd_queue}));
   rl_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
-      rl_valid && !rl_ready |=> rl_valid && $stable(
-      rl_queue
-  ) && $stable(
-      rl_length
-  ) && $stable(
-      rl_copy
-  ) && $stable(
-      rl_entry
-  ) && $stable(
-      rl_free
-  ));
+  assert property (held(rl_valid, rl_ready, {rl_queue, rl_length, rl_copy, rl_entry, rl_free}));
 
   // Mark packet starts only on the first beat
   first_beat_marked :
-  assert property (@(posedge clk) disable iff (in_reset)
-      pk_valid && writer_mode == 2'd0 |-> pk_first);
+  assert property (pk_valid && writer_mode == 2'd0 |-> pk_first);
   later_beat_unmarked :
-  assert property (@(posedge clk) disable iff (in_reset)
-      pk_valid && (writer_mode == 2'd1 || writer_mode == 2'd2) |-> !pk_first);
+  assert property (pk_valid && (writer_mode == 2'd1 || writer_mode == 2'd2) |-> !pk_first);
 
   // Keep within the write window and quiet while not ready
   outstanding_limit :
-  assert property (@(posedge clk) disable iff (in_reset) writer_outstanding <= 6'd32);
+  assert property (writer_outstanding <= 6'd32);
   idle_means_no_writes :
-  assert property (@(posedge clk) disable iff (in_reset)
-      idle |-> writer_outstanding == 6'd0 && !m_axi_awvalid && !m_axi_wvalid);
+  assert property (idle |-> writer_outstanding == 6'd0 && !m_axi_awvalid && !m_axi_wvalid);
   quiet_before_init :
-  assert property (@(posedge clk) disable iff (in_reset)
-      !init_done |-> !pk_ready && !m_axi_bready && !rr_req_ready && !dd_ready && !qd_ready);
+  assert property (!init_done |->
+      !pk_ready && !m_axi_bready && !rr_req_ready && !dd_ready && !qd_ready);
   no_start_in_stop :
-  assert property (@(posedge clk) disable iff (in_reset)
-      dp_stop && pk_valid && writer_mode == 2'd0 |-> !pk_ready);
+  assert property (dp_stop && pk_valid && writer_mode == 2'd0 |-> !pk_ready);
 
   // Give up a wait only while the datapath stops
   buffer_wait_ends_in_stop :
-  assert property (@(posedge clk) disable iff (in_reset) writer_give_up |-> $past(dp_stop));
+  assert property (writer_give_up |-> $past(dp_stop));
   record_wait_ends_in_stop :
-  assert property (@(posedge clk) disable iff (in_reset) record_give_up |-> $past(dp_stop));
+  assert property (record_give_up |-> $past(dp_stop));
   enqueue_wait_ends_in_stop :
-  assert property (@(posedge clk) disable iff (in_reset) enqueue_stalled |-> $past(dp_stop));
+  assert property (enqueue_stalled |-> $past(dp_stop));
 
   // Give the record RAM to one access at a time, and its write slot to the decrement
   one_record_access :
-  assert property (@(posedge clk) disable iff (in_reset) $onehot0(
-      {grant_read, grant_decrement, grant_write, grant_list}
-  ));
+  assert property ($onehot0({grant_read, grant_decrement, grant_write, grant_list}));
   decrement_owns_write_slot :
-  assert property (@(posedge clk) disable iff (in_reset)
-      dec_write |-> !grant_read && !grant_decrement && !grant_write && !grant_list);
+  assert property (dec_write |-> !grant_read && !grant_decrement && !grant_write && !grant_list);
   one_decrement_in_flight :
-  assert property (@(posedge clk) disable iff (in_reset)
-      dec_read || dec_ram || dec_decode || dec_write |-> !grant_decrement);
+  assert property (dec_read || dec_ram || dec_decode || dec_write |-> !grant_decrement);
   decrement_sequence :
-  assert property (@(posedge clk) disable iff (in_reset)
-      grant_decrement |=> dec_read ##1 dec_ram ##1 dec_decode ##1 dec_write);
+  assert property (grant_decrement |=> dec_read ##1 dec_ram ##1 dec_decode ##1 dec_write);
   no_decrement_below_zero :
-  assert property (@(posedge clk) disable iff (in_reset)
-      dec_decode && dec_word_ok |-> dec_old_count != 6'd0);
+  assert property (dec_decode && dec_word_ok |-> dec_old_count != 6'd0);
 
   // Keep new records behind queued free-list requests, and write links as links
   new_record_behind_list :
-  assert property (@(posedge clk) disable iff (in_reset) grant_write |-> !list_queued);
+  assert property (grant_write |-> !list_queued);
   list_writes_link :
-  assert property (@(posedge clk) disable iff (in_reset)
-      grant_list && list_write |-> list_data_ok);
+  assert property (grant_list && list_write |-> list_data_ok);
 
   // See a record read pass a poisoning decrement
   read_passes_poison :
-  cover property (@(posedge clk) disable iff (in_reset) rr_forward);
+  cover property (rr_forward);
 
   // Enqueue only behind the record write
   enqueue_after_write :
-  assert property (@(posedge clk) disable iff (in_reset) $rose(eq_valid) |->
-      $past(grant_write, 2) || $past(enqueue_blocked));
+  assert property ($rose(eq_valid) |-> $past(grant_write, 2) || $past(enqueue_blocked));
 
   // Keep the event slots within the statistics unit's FIFO
   event_slots_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_slots <= 5'd16);
+  assert property (disable iff (!rst_n) ev_slots <= 5'd16);
   event_slot_held :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_slot_take |-> ev_slots > ev_promised);
+  assert property (disable iff (!rst_n) ev_slot_take |-> ev_slots > ev_promised);
   event_slot_promised :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_valid |-> ev_slots != 5'd0);
+  assert property (disable iff (!rst_n) ev_valid |-> ev_slots != 5'd0);
 
   // Keep releases well formed
   release_has_copy :
-  assert property (@(posedge clk) disable iff (in_reset) rl_valid |-> rl_copy);
+  assert property (rl_valid |-> rl_copy);
   chain_not_empty :
-  assert property (@(posedge clk) disable iff (in_reset) cr_valid |-> cr_count != 6'd0);
+  assert property (cr_valid |-> cr_count != 6'd0);
 
   // Answer every record read once, in order
   int unsigned rr_open;
@@ -288,7 +212,7 @@ module mtm_enq_sva #(
   end
 
   rr_no_extra_response :
-  assert property (@(posedge clk) disable iff (in_reset) rr_rsp_valid |-> rr_open != 0);
+  assert property (rr_rsp_valid |-> rr_open != 0);
 
 endmodule
 
