@@ -24,6 +24,7 @@ module mtm_intake_policer_sva #(
     input wire        issue_packet,
     input wire        packet_pending,
     input wire        police_issued,
+    input wire        police_done,
     input wire        host_busy,
     input wire        ram_en,
     input wire        ram_we,
@@ -106,6 +107,9 @@ module mtm_intake_policer_sva #(
   queue_full_seen :
   cover property (hq_valid == 4'hF);
 
+  pointer_wait_seen :
+  cover property (police_issued && !police_done);
+
 endmodule
 
 bind mtm_intake_policer mtm_intake_policer_sva #(
@@ -128,6 +132,7 @@ bind mtm_intake_policer mtm_intake_policer_sva #(
     .issue_packet      (issue_packet),
     .packet_pending    (packet_pending),
     .police_issued     (hq_issued_reg[police_ptr_reg]),
+    .police_done       (hq_done_reg[police_ptr_reg]),
     .host_busy         (host_busy_reg),
     .ram_en            (ram_en),
     .ram_we            (ram_we),
