@@ -163,11 +163,9 @@ list in the README carries every case whose test is missing or failing.
        recheck about 8 cycles later, so it is passed over at its next slot and gets
        3.9% of the bytes instead of 50%.
      - Wrong order, target missed
-     - Not fixed in this release. A spare figure per beam, and for one queue of each
-       beam, that a decision lowers by its length keeps the bits through
-       back-to-back decisions and brought this case within 0.49% of 50/50, but it
-       left ``top_stats_flood`` below its floor of closes, so it was not taken. The
-       known-issues list carries it.
+     - The shaper keeps a spare figure per beam, and for one queue of each beam,
+       that a decision lowers by its length, so the bits hold through back-to-back
+       decisions. The case measures 50.25/49.75.
      - ``top_shape_wdrr_pbs`` and ``top_shape_wdrr_pbs_seed2`` (shares and the beam order
        apart from beam 13's bucket holds)
    * - DR-17
