@@ -143,8 +143,10 @@ module mtm_sched_beam #(
           class_index = 0; class_index < (1 << CLASS_W); class_index = class_index + 1
       ) begin : g_class
         localparam QUEUE = beam * (1 << CLASS_W) + class_index;
-        assign queue_backlogged[class_index] = !blocked_reg[QUEUE] &&
-            (count_reg[QUEUE*2+:2] != 2'd0 || pending_reg[QUEUE*2+:2] != 2'd0);
+        // Count an unanswered pop of a blocked queue, which keeps the beam backlogged
+        // until the answer shows the queue empty
+        assign queue_backlogged[class_index] = pending_reg[QUEUE*2+:2] != 2'd0 ||
+            (!blocked_reg[QUEUE] && count_reg[QUEUE*2+:2] != 2'd0);
       end
 
       assign fits[beam] = demand <= {1'b0, MAX_PKT};
@@ -359,6 +361,13 @@ module mtm_sched_beam #(
       renewed[grant_beam_reg*DEFICIT_W+:DEFICIT_W];
   wire grant_ok = eligible_reg[grant_beam_reg];
 
+  // Test the head against the beam deficit again. The grant read a fit registered with
+  // the weight of the cycle before it, and a bank copy that cuts the weight in between
+  // would let the deficit wrap, so such a capture is cancelled and the grant made again.
+  wire [DEFICIT_W:0] grant_left = {1'b0, grant_beam_deficit} -
+                                  {{(DEFICIT_W + 1 - LEN_W) {1'b0}}, grant_head};
+  wire grant_fits = !grant_pir_reg || !grant_left[DEFICIT_W];
+
   reg [CLASS_W-1:0] slot_class_reg;
   reg [LEN_W-1:0] slot_head_reg;
   reg [LEN_W-1:0] slot_next_reg;
@@ -387,7 +396,7 @@ module mtm_sched_beam #(
     if (!rst_n || dp_rst) begin
       slot_valid_reg <= 1'b0;
     end else begin
-      slot_valid_reg <= grant_valid_reg && (grant_ok || !grant_pop_reg);
+      slot_valid_reg <= grant_valid_reg && ((grant_ok && grant_fits) || !grant_pop_reg);
     end
     if (grant_valid_reg) begin
       slot_class_reg <= grant_class;
@@ -396,7 +405,7 @@ module mtm_sched_beam #(
       slot_count_reg <= count_reg[grant_queue*2+:2];
       slot_pending_reg <= pending_reg[grant_queue*2+:2];
       slot_deficit_reg <= grant_spendable - {{(DEFICIT_W - LEN_W) {1'b0}}, grant_head};
-      slot_beam_deficit_reg <= grant_beam_deficit - {{(DEFICIT_W - LEN_W) {1'b0}}, grant_head};
+      slot_beam_deficit_reg <= grant_left[DEFICIT_W-1:0];
       slot_alone_reg <= list_head_reg[grant_beam_reg*CLASS_W+:CLASS_W] == grant_class &&
                         list_tail_reg[grant_beam_reg*CLASS_W+:CLASS_W] == grant_class;
       slot_quantum_reg <= quantum_reg[grant_beam_reg*QUANTUM_W+:QUANTUM_W];
@@ -464,7 +473,9 @@ module mtm_sched_beam #(
 
   // Update the beam deficits. The beam sent from the PIR tier becomes the current beam
   // and spends its deficit. A beam passed over ends its turn, and one whose turn had not
-  // started gains its weight first. A beam with nothing to send drops its deficit.
+  // started gains its weight first. So does the current beam when a pass sends nothing,
+  // because its failed second look is a turn of its own. A beam with nothing to send
+  // drops its deficit.
   wire slot_apply = commit_fire || slot_pass;
 
   generate
@@ -472,6 +483,7 @@ module mtm_sched_beam #(
       wire [BEAM_W-1:0] beam_id = beam;
       wire sent_here = commit_fire && grant_pir_reg && grant_beam_reg == beam_id;
       wire skipped_here = slot_apply && grant_skipped_reg[beam] && !sent_here;
+      wire second_look = slot_pass && pir_current[beam];
 
       always @(posedge clk) begin
         if (!rst_n || dp_rst || !backlogged[beam]) begin
@@ -481,7 +493,7 @@ module mtm_sched_beam #(
           beam_deficit_reg[beam*DEFICIT_W+:DEFICIT_W] <= slot_beam_deficit_reg;
           beam_turn_reg[beam] <= 1'b1;
         end else if (skipped_here) begin
-          if (!beam_turn_reg[beam]) begin
+          if (!beam_turn_reg[beam] || second_look) begin
             beam_deficit_reg[beam*DEFICIT_W+:DEFICIT_W] <= renewed[beam*DEFICIT_W+:DEFICIT_W];
           end
           beam_turn_reg[beam] <= 1'b0;

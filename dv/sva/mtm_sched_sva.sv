@@ -67,6 +67,11 @@ module mtm_sched_sva #(
     input wire [             (1<<BEAM_W)*17-1:0] beam_deficit_reg,
     input wire [             (1<<BEAM_W)*16-1:0] weight_reg,
     input wire [                            (1<<BEAM_W)-1:0] beam_turn_reg,
+    input wire [                            (1<<BEAM_W)-1:0] turn_reg,
+    input wire                                                 grant_pop_reg,
+    input wire                                                 grant_pir_reg,
+    input wire [                                   BEAM_W-1:0] grant_beam_reg,
+    input wire [                                         16:0] slot_beam_deficit_reg,
     input wire [                            (1<<BEAM_W)-1:0] backlogged,
     input wire                                                 slot_apply,
     input wire                                                 grant_take,
@@ -175,15 +180,36 @@ module mtm_sched_sva #(
     end
   end
 
+  // Keep the quantum that each current queue's turn started with. A turn keeps it when a
+  // commit cuts the quantum, so the bound takes the larger of the two.
+  reg [NB*16-1:0] quantum_last;
+  reg [NB*16-1:0] quantum_turn;
+
+  always @(posedge clk) begin
+    quantum_last <= quantum_reg;
+    for (int beam = 0; beam < NB; beam++) begin
+      if (!turn_reg[beam]) begin
+        quantum_turn[beam*16+:16] <= quantum_reg[beam*16+:16];
+      end
+    end
+  end
+
+  function automatic [16:0] larger(input [15:0] first, input [15:0] second, input [15:0] third);
+    larger = first > second ? (first > third ? first : third) : (second > third ? second : third);
+  endfunction
+
   // Deficits stay in [0, quantum + 9216)
   wire [BEAM_W-1:0] commit_beam = commit_queue[QUEUE_W-1:CLASS_W];
+  wire [16:0] commit_quantum = larger(quantum_reg[commit_beam*16+:16],
+                                      quantum_last[commit_beam*16+:16],
+                                      quantum_turn[commit_beam*16+:16]);
   deficit_covers_pop :
   assert property (@(posedge clk) disable iff (in_reset)
       commit_fire && commit_drr |-> {3'd0, commit_length} <= spendable_reg[commit_beam*17+:17]);
   deficit_bounded_at_pop :
   assert property (@(posedge clk) disable iff (in_reset)
       commit_fire && commit_drr |->
-      {1'b0, spendable_reg[commit_beam*17+:17]} < {2'd0, quantum_reg[commit_beam*16+:16]} + MAX_PKT);
+      {1'b0, spendable_reg[commit_beam*17+:17]} < {1'b0, commit_quantum} + MAX_PKT);
   deficit_bounded_at_load :
   assert property (@(posedge clk) disable iff (in_reset)
       load_fire && load_drr |-> {1'b0, load_spendable} < {2'd0, load_quantum} + MAX_PKT);
@@ -209,25 +235,51 @@ module mtm_sched_sva #(
     end
   end
 
-  // A beam deficit only grows at the start of a turn or when a turn ends unused, and then
-  // stays below the weight plus 9,216, so it lies in [0, weight + 9,216) whenever the
-  // weight is unchanged
+  // Keep the weight that each beam's turn started with, and the weight of the cycle
+  // before, because a capture adds the weight it reads a cycle ahead of the commit
   reg [NB*17-1:0] beam_deficit_last;
   reg [NB*16-1:0] weight_last;
+  reg [NB*16-1:0] weight_turn;
+
   always @(posedge clk) begin
     beam_deficit_last <= beam_deficit_reg;
     weight_last <= weight_reg;
+    for (int beam = 0; beam < NB; beam++) begin
+      if (!beam_turn_reg[beam]) begin
+        weight_turn[beam*16+:16] <= weight_last[beam*16+:16];
+      end
+    end
+  end
+
+  function automatic [17:0] beam_bound(input int beam);
+    beam_bound = larger(weight_reg[beam*16+:16], weight_last[beam*16+:16],
+                        weight_turn[beam*16+:16]) + MAX_PKT;
+  endfunction
+
+  // A beam deficit only grows at the start of a turn or when a turn ends unused, and then
+  // stays below the weight of the turn plus 9,216
+  always @(posedge clk) begin
     if (!in_reset && rst_n && !dp_rst_seen) begin
       for (int beam = 0; beam < NB; beam++) begin
         beam_deficit_bounded :
         assert (beam_deficit_reg[beam*17+:17] <= beam_deficit_last[beam*17+:17] ||
-                {1'b0, beam_deficit_reg[beam*17+:17]} <
-                {2'd0, weight_last[beam*16+:16]} + MAX_PKT)
+                {1'b0, beam_deficit_reg[beam*17+:17]} < beam_bound(beam))
         else $error("beam %0d deficit grew to %0d with weight %0d", beam,
                     beam_deficit_reg[beam*17+:17], weight_last[beam*16+:16]);
       end
     end
   end
+
+  // Check the beam deficit that a capture computes, before the commit writes it, and the
+  // one the commit leaves
+  beam_deficit_bounded_at_capture :
+  assert property (@(posedge clk) disable iff (in_reset)
+      slot_valid && grant_pop_reg && grant_pir_reg |->
+      {1'b0, slot_beam_deficit_reg} < beam_bound(grant_beam_reg));
+  beam_deficit_bounded_at_commit :
+  assert property (@(posedge clk) disable iff (in_reset)
+      commit_fire && grant_pir_reg |=>
+      {1'b0, beam_deficit_reg[$past(grant_beam_reg)*17+:17]} < beam_bound($past(grant_beam_reg)));
 
   // A beam deficit and turn flag change only in a decision slot, or when the beam leaves
   // the beam ActiveList and both are cleared
@@ -340,6 +392,10 @@ bind mtm_sched mtm_sched_sva #(
     .unfinished_reg (u_beam.unfinished_reg),
     .weight_reg     (u_beam.weight_reg),
     .beam_turn_reg  (u_beam.beam_turn_reg),
+    .grant_pop_reg  (u_beam.grant_pop_reg),
+    .grant_pir_reg  (u_beam.grant_pir_reg),
+    .grant_beam_reg (u_beam.grant_beam_reg),
+    .slot_beam_deficit_reg(u_beam.slot_beam_deficit_reg),
     .backlogged     (u_beam.backlogged),
     .slot_apply     (u_beam.slot_apply),
     .grant_take     (u_beam.grant_take),

@@ -1301,6 +1301,85 @@ module mtm_sched_tb;
     pop_latency = 4;
   endtask
 
+  // A weight cut whose bank copy lands on a grant of a beam with no started turn must not
+  // let the capture spend more than the new weight. Beam 20 waits with a deficit of 0,
+  // a 1,000-byte head and a weight of 1,000 outside the PIR tier, and joins it 0 to 5
+  // cycles after the copy reads its weight word, which is written 2 cycles later with
+  // the cut to 500. The copy's reads of the beam's words hold its grant until they are
+  // done, and the capture tests the head against the new sum in any case.
+  bit deficit_watch = 1'b0;
+  int deficit_most = 0;
+
+  always @(posedge clk) begin
+    if (deficit_watch && rst_n && !dp_rst) begin
+      int deficit;
+      deficit = dut.u_beam.beam_deficit_reg[20*17+:17];
+      if (deficit > deficit_most) deficit_most = deficit;
+      if (deficit >= 1000 + 9216) fail($sformatf("beam 20 deficit %0d", deficit));
+    end
+  end
+
+  task automatic weight_cut_at_grant();
+    int beam = 20;
+    int queue = 20 * NC + 3;
+    int code;
+    int hits = 0;
+    longint result;
+    scenario = "weight cut at a grant";
+    $display("[%0d] %s: beam 20 at 1,000 bytes, weight 1,000 cut to 500", cycle, scenario);
+    clear_records();
+    sh_cir_ok <= '0;
+    set_weight(beam, 1000);
+    deficit_watch = 1'b1;
+    deficit_most = 0;
+    for (int delay = 0; delay < 6; delay++) begin
+      longint grant_cycle = -100;
+      longint write_cycle = -100;
+      sh_pir_ok[beam] <= 1'b0;
+      for (int count = 0; count < 4; count++) enqueue(queue, 1000);
+      wait_loaded();
+      wait_cycles(20);
+
+      // Write the cut and commit, and let the beam into the PIR tier after the delay
+      host_table = 4'd5;
+      host(1, 0, beam, 500, code, result);
+      host_table = 4'd3;
+      if (code != 0) fail($sformatf("weight write to beam %0d returned %0d", beam, code));
+      fork
+        commit_banks();
+        begin
+          int waited = 0;
+          while (!(dut.access_sweep && dut.sweep_queue[QUEUE_W-1:QUEUE_W-BEAM_W] == beam) &&
+                 waited < 20000) begin
+            @(posedge clk);
+            waited++;
+          end
+          for (int step = 0; step < 32; step++) begin
+            if (step == delay) sh_pir_ok[beam] <= 1'b1;
+            @(posedge clk);
+            if (dut.u_beam.weight_we && dut.u_beam.weight_beam == beam) write_cycle = cycle;
+            if (dut.u_beam.grant_take && dut.u_beam.beam_grant_index == beam &&
+                grant_cycle < 0) begin
+              grant_cycle = cycle;
+            end
+          end
+        end
+      join
+      $display("[%0d] %s: delay %0d, first grant %0d cycles after the weight write", cycle,
+               scenario, delay, grant_cycle - write_cycle);
+      if (grant_cycle < 0 || write_cycle < 0) fail("no grant or no weight write seen");
+      if (grant_cycle == write_cycle || grant_cycle == write_cycle + 1) hits++;
+      wait_drained(200000);
+      set_weight(beam, 1000);
+    end
+    deficit_watch = 1'b0;
+    check_idle();
+    $display("[%0d] %s: %0d grants in the cycle of the weight write or the next, deficit at most %0d",
+             cycle, scenario, hits, deficit_most);
+    set_weight(beam, 1500);
+    sh_cir_ok <= '1;
+  endtask
+
   // A strict class without rate tokens is passed over and takes the beam back when they
   // return, and no decision is made without link tokens
   task automatic rate_gating();
@@ -1496,6 +1575,7 @@ module mtm_sched_tb;
     beam_tiers();
     beam_shares(5, 1200);
     beam_shares(14, 200);
+    weight_cut_at_grant();
     rate_gating();
     quarantine_queue();
 
