@@ -89,7 +89,7 @@ module mtm_shape_beams #(
 
   localparam [TIME_W-1:0] STAGE_TIME = 4;
 
-  // Spare bytes are kept in units of 64 bytes up to 16,320 bytes
+  // Spare bytes are kept in units of 1,024 bytes up to 15,360 bytes
   localparam SPARE_W = 4;
   localparam SPARE_SHIFT = 10;
   localparam [SPARE_W-1:0] SPARE_MAX = {SPARE_W{1'b1}};

@@ -177,7 +177,8 @@ recheck about eight cycles later, after the scheduler had passed the beam over.
 The figure can only be low. Refills and the unsent part of a close raise the true
 figure, and a charge lowers the bucket and the committed bytes together. The
 CIR floor only lowers a charge. The commit, which can lower a bucket to a new
-depth, clears every figure.
+depth, clears the bits and figures of the beams written since the last commit. The
+figures of the other beams still hold, because their parameters did not change.
 
 .. list-table::
    :header-rows: 1
