@@ -154,13 +154,15 @@ module mtm_sched_beam #(
       assign backlogged[beam] = |queue_backlogged;
 
       // Find a beam whose current queue has two pops in flight and no known length, so
-      // that the answer to the older pop can bring its next length
+      // that the answer to the older pop can bring its next length. A beam marked for the
+      // engine settles too, because its DRR queue may need several evaluations, one
+      // quantum each, before its head fits.
       wire answer_due = cur_valid_reg[beam] && count_reg[cur_queue*2+:2] == 2'd0 &&
                         pending_reg[cur_queue*2+:2] == 2'd2 && !blocked_reg[cur_queue] &&
                         sh_queue_ok[cur_queue];
-      assign settling[beam] = backlogged[beam] && answer_due && !parked_reg[beam] &&
-                              !dirty_reg[beam] && !busy[beam] && !misplaced[beam] &&
-                              !xoff_reg[beam] && sh_link_ok;
+      assign settling[beam] = backlogged[beam] && !parked_reg[beam] && !xoff_reg[beam] &&
+                              sh_link_ok && (dirty_reg[beam] ||
+                              (answer_due && !busy[beam] && !misplaced[beam]));
 
       assign renewed[beam*DEFICIT_W+:DEFICIT_W] = deficit +
           {{(DEFICIT_W - QUANTUM_W) {1'b0}}, weight_reg[beam*QUANTUM_W+:QUANTUM_W]};
