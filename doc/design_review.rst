@@ -218,3 +218,84 @@ list in the README carries every case whose test is missing or failing.
        its AR handshake.
      - ``top_irq_read`` (reads swept across META_ERROR, first set read with its AR
        handshake 3 cycles after the first beat)
+   * - DR-23
+     - A ``COMMIT`` cuts beam b's weight from 1,500 to 500, and the bank copy writes
+       the new weight in the cycle of a PIR grant of b, or the cycle before, while b
+       has no started turn, a deficit of 0 and a 1,000-byte head. The grant tests the
+       head against the old weight and the capture takes it from the new sum, so the
+       17-bit deficit wraps to 130,572 and b holds the PIR tier for about 130 KB.
+     - Bound exceeded
+     - The copy's read of the beam's weight word marks the beam busy, which already
+       keeps its grant out of those two cycles. The capture now also tests the head
+       against the sum that it takes it from and cancels the decision when it does
+       not fit, so the bound no longer rests on that timing. The checker asserts the
+       beam deficit bound at every capture and commit.
+     - ``sched_unit`` (weight cut at a grant, the beam let into the PIR tier 0 to 5
+       cycles after the copy reads its weight word, deficit at most 500)
+   * - DR-24
+     - The current beam has a started turn, no beam fits, and its head is longer than
+       its deficit plus its weight. The second look of the rule adds the weight and
+       ends the turn, while the hardware kept the deficit and only ended the turn. With
+       a weight of 16 and 64-byte packets the beam sent in every 5th slot instead of
+       every 4th.
+     - Wrong order, target missed
+     - A pass that sends nothing adds the weight of the current beam as well.
+     - ``top_stats_flood``, ``top_shape_wdrr`` and the other beam weighted DRR
+       scenarios
+   * - DR-25
+     - Beams 27 to 29 are backlogged with weights of 1,000, 2,000 and 3,000 bytes, and
+       a ``COMMIT`` raises beam 27's weight. During the bank copy the turns of beams 28
+       and 29 end early. The shaper clears the margin and spare figure of every queue
+       at a commit and keeps them clear until the copy is done, so after each decision
+       the queue's ``sh_queue_ok`` bit drops for about 7 cycles, and the PIR look
+       passes over the beam as one held by a bucket.
+     - Wrong order
+     - Not fixed in the scheduler, which follows the rule for a beam held by a bucket.
+       The shaper must keep the figures of the queues whose parameters were not
+       written, as it does for the beams. The known-issues list carries it.
+     - ``top_shape_wdrr_weight_traffic`` (known)
+   * - DR-26
+     - A flush blocks a beam's only backlogged queue while its last pop is still
+       unanswered. The beam counted as not backlogged and lost its deficit and turn
+       flag, although the rule keeps a beam backlogged while a pop is unanswered.
+     - Wrong order
+     - An unanswered pop keeps its beam backlogged whether or not the queue is
+       blocked.
+     - Not yet written
+   * - DR-27
+     - A ``COMMIT`` cuts queue 194's quantum from 30,000 to 500 during its turn. The
+       turn keeps what it started with, but the deficit bounds were stated against the
+       current quantum or weight, and the checker failed 12 times in
+       ``top_shape_drr_shaped``.
+     - Bound not stated
+     - The specification states both bounds against the quantum or weight that the
+       turn started with, and the larger of the old and new value during the bank
+       copy. The checker keeps the value that each turn started with.
+     - ``top_shape_drr_shaped``, ``sched_unit``
+   * - DR-28
+     - The specification passed over a beam whose candidate was not known yet, while
+       the hardware made the PIR decision wait for a settling beam.
+     - Specification and design disagree
+     - The wait is kept, because it keeps the replayed order, and it costs no slot
+       while the queue manager answers within 8 cycles. The specification states the
+       wait and that a later answer delays every PIR decision by the cycles it is late.
+       The model's replay must not pass over such a beam.
+     - ``top_shape_wdrr_unfinished``, ``top_shape_mpps``
+   * - DR-29
+     - Beam 12 (weight 30,000) sends 4,000-byte packets from one queue at the reset
+       quantum of 1,500 beside two beams of 64-byte packets. The queue rule passes
+       every turn that cannot send in the same decision, so beam 12 always has a
+       candidate and should send two packets a pass. The hardware adds one quantum per
+       engine evaluation, so the beam is marked for the engine during two further
+       evaluations, and the PIR look passes over it after one packet.
+     - Wrong order
+     - A beam marked for the engine counts as settling, so the PIR decision waits for
+       its evaluations instead of passing over it. The specification states the wait.
+     - ``top_shape_wdrr_jumbo_turn``
+   * - DR-30
+     - The shaper's description said the commit clears every spare figure, and a
+       comment gave the figure in 64-byte units up to 16,320 bytes.
+     - Minor
+     - The description says that the commit clears the figures of the beams written
+       since the last commit, and the comment gives 1,024-byte units up to 15,360 bytes.
+     - None (text only)

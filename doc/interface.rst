@@ -431,21 +431,30 @@ beam that it chooses. ``L`` is the length of the beam's candidate.
   deficit plus weight covers its candidate's length.
 
 A backlogged beam that is not in the PIR tier at a decision (held by ``xoff``, by a
-bucket, by the 9,216-byte rule or by a candidate that is not known yet) is not looked
-at, keeps ``D`` and its turn flag, and keeps its place in the ring. When it is ``P``,
-the decision goes on to the beams after it, and the beam finishes its started turn
-with the ``D`` that it kept when the ring comes back to it. Decisions of the CIR tier
-leave ``P``, ``D`` and the turn flags alone.
-
-The candidate of a backlogged beam is known at every decision while the queue
-manager answers each pop on ``qe_*`` no later than the 8th cycle after the decision
-that chose it. The PIR tier then serves the backlogged beams that nothing else holds
-in exactly the order of the rules above, which you can replay from the decisions
+bucket or by the 9,216-byte rule) is not looked at, keeps ``D`` and its turn flag,
+and keeps its place in the ring. When it is ``P``, the decision goes on to the beams
+after it, and the beam finishes its started turn with the ``D`` that it kept when the
+ring comes back to it. Decisions of the CIR tier leave ``P``, ``D`` and the turn flags
 alone.
 
-``D`` stays below ``W + 9,216`` and never goes negative, and every queue deficit stays
-below its quantum plus 9,216 bytes. ``SCHED_BEAM.DEFICIT`` reads ``D`` as the last
-decision left it.
+A beam whose candidate is not known yet, because its current queue has two pops
+waiting for their answers and no known length, is not passed over. When the look
+reaches it before any beam that it chooses, the PIR decision waits until the answer
+brings the length and then looks again. The candidate is known at every decision
+while the queue manager answers each pop on ``qe_*`` no later than the 8th cycle after
+the decision that chose it, so the wait then costs nothing. A later answer delays
+every PIR decision by the cycles it is late, while the CIR tier goes on. A PIR
+decision also waits while the block moves a beam to its next queue or adds the
+quantum of a DRR queue alone on its list, one quantum at a time, so a queue whose
+quantum is far below its packet length slows the PIR tier. The PIR tier serves
+the backlogged beams that nothing else holds in exactly the order of the rules above,
+which you can replay from the decisions alone.
+
+``D`` never goes negative and stays below ``W + 9,216``, and every queue deficit stays
+below its quantum plus 9,216 bytes. Both bounds take the weight or quantum that the
+turn in progress started with. While the banks are copied after a ``COMMIT`` the
+bound is the larger of the old and the new value. ``SCHED_BEAM.DEFICIT`` reads ``D``
+as the last decision left it.
 
 The block makes at most one decision per 6 cycles. ``xoff`` is registered once at
 the input, and no packet of a beam is chosen from the second cycle after its

@@ -89,7 +89,8 @@ commit.
      - The granted beam's class, head, next length, list counts, spendable amount
        and beam deficit are registered, with the head already taken off both
        deficits. The capture goes on only if the beam's eligibility registered in
-       the grant cycle holds.
+       the grant cycle holds and, for a PIR decision, the head still fits the beam
+       deficit.
    * - Commit
      - The pop is made if the eligibility registered in the capture cycle holds, the
        ``xoff`` bit is still clear and no engine operation touched the beam in the
@@ -138,22 +139,29 @@ the registered eligibility with the shaper's tier bits, so a beam held by ``xoff
 bucket or the 9,216-byte rule is never looked at, and its deficit, its turn flag and
 the mask stay as they were.
 
-A beam is backlogged while one of its queues is neither blocked nor quarantined and
-has a known length or a pop in flight. Only a beam that is not backlogged drops its
-deficit and turn, so a beam whose last known packet has just been popped keeps its
-deficit until the answer shows the queue empty.
+A beam is backlogged while one of its queues has a pop in flight, or is neither
+blocked nor quarantined and has a known length. Only a beam that is not backlogged
+drops its deficit and turn, so a beam whose last known packet has just been popped
+keeps its deficit until the answer shows the queue empty. This holds for a queue that
+a flush has just blocked as well.
 
 A backlogged beam is settling when nothing outside the scheduler holds it and its
 current queue has two pops in flight and no known length, so that the older answer
 can bring the next length. A queue with one pop in flight and no length is not
 settling, because the answer to the pop of its last known packet never carries a
-length. The settling vector is registered beside the eligibility, and the search
+length. A backlogged beam that nothing outside the scheduler holds is settling as
+well while it is marked for the engine. The engine's restart of a DRR queue alone on
+its list adds one quantum per evaluation, so a queue whose quantum is far below its
+head (1,500 against 4,000 bytes, for example) needs several evaluations before its
+head fits, and in the rule the queue has that head as its candidate all the while.
+The settling vector is registered beside the eligibility, and the search
 stops at the first beam from the mask upward that can send or is settling. A settling
 beam at that place makes the grant wait, so the beams behind it are not passed over
 and the order is the one a replay gives. The CIR tier never waits.
 
 A PIR search that chooses no beam ends the turns it passed over, adds the weights of
-the turns it started, and sends nothing. When the current beam's started turn ended
+the turns it started, and sends nothing. The current beam's failed second look is a
+turn that started, so its weight is added as well. When the current beam's started turn ended
 in that search, the current beam is taken with a new turn in the same search if its
 head fits then, so a beam alone in the tier never loses a slot at the end of its
 turn.
@@ -165,6 +173,14 @@ earliest that can need the length (two decisions after the commit, with one leng
 already known). In ``top_shape_mpps`` 2,969 of 2,999 answers are taken in cycle 7 and
 23 in cycle 10. When the copy output of the queue manager is full, the answers come
 later, but then the output sets the pace and a wait costs no bandwidth.
+
+The grant tests each head against the beam deficit plus a weight registered one cycle
+earlier, and the capture adds the weight of its own cycle. When the bank copy cuts
+the weight in between, the capture finds the head longer than the new sum, and it
+then cancels the decision like a failed eligibility, and the grant is made again with
+the new weight. Without that test the 17-bit deficit would wrap. Grants are not held
+around weight writes, because the copy writes every beam's weight and the holds
+would cost the 16 Mpps rate during the copy.
 
 The 9,216-byte test is made on the head and the unfinished bytes in the same cycle as
 the rest of the eligibility, so a head that an answer has just written costs no cycle. A DRR queue alone on its list whose turn ends at a commit or
@@ -507,7 +523,8 @@ Checks
 The bound checker asserts handshake stability on every port, no overflow or
 underflow of the two FIFOs, answers in pop order, at most two lengths and pops per
 queue, deficits within [0, quantum + 9,216) at every commit and load, a beam deficit
-that only grows to less than its weight plus 9,216, no decision of a quarantined
+that only grows to less than its weight plus 9,216 and stays below that bound at every
+capture and commit, no decision of a quarantined
 queue, a ``dc_*`` pulse exactly at each commit, unfinished bytes within 9,216,
 decisions at least 6 cycles apart, no engine access in a commit cycle or while a
 queued RAM write is pending, beam deficits and turn flags that change only in a
@@ -517,6 +534,11 @@ current beam with a started turn, and, every cycle, that walking each ActiveList
 head reaches every queue marked on it exactly once and ends at the tail. A second
 checker follows the lengths that the scheduler knows and asserts the service bound of
 the interface specification for every class 0 queue in the CIR tier.
+
+The deficit bounds take the quantum or weight that the turn in progress started
+with, and the larger of that and the current value, because a turn keeps what it
+started with when a commit cuts it. The checker samples the value while the turn has
+not started and holds it for the rest of the turn.
 
 The unit test drives ``qe_*`` from a model of the queue manager, answers pops after
 a delay, and drains copies through a model of the reader. Its results at seed 1:
@@ -559,6 +581,9 @@ a delay, and drains copies through a model of the reader. Its results at seed 1:
        decisions in the order of an independent replay of the rule
    * - The same with answers after 14 cycles
      - 1,161 decisions in the order of the replay, 9.95 cycles a decision
+   * - Weight 1,000 cut to 500 by a commit, beam 20 with a 1,000-byte head let
+       into the PIR tier 0 to 5 cycles after the copy reads its weight word
+     - First grant 10 to 16 cycles after the weight write, beam deficit at most 500
    * - Class 0 without rate tokens, then with them, and no link tokens
      - No decision without link tokens, class 1 and 2 served, class 0 back at once
    * - A queue quarantined in mid-backlog, then RESUME and new arrivals
