@@ -42,6 +42,7 @@ class Test:
         self.outcome = ""
         self.detail = ""
         self.seconds = 0.0
+        self.cpu_seconds = 0.0
         self.folder = ""
 
     def build_key(self):
@@ -133,6 +134,54 @@ def sim_command(test, root, log, build_only=False):
     return command
 
 
+def case_bytes(test, root):
+    """Bytes of the scenario files that a test reads through +case="""
+    size = 0
+    for plusarg in test.plusargs:
+        if not plusarg.startswith("+case="):
+            continue
+        folder = os.path.join(root, plusarg[len("+case="):])
+        if os.path.isdir(folder):
+            size += sum(os.path.getsize(os.path.join(folder, entry))
+                        for entry in os.listdir(folder))
+    return size
+
+
+def read_history(path):
+    """Seconds that each test took in an earlier run, from its results file"""
+    try:
+        with open(path) as handle:
+            rows = json.load(handle)
+        return {row["name"]: float(row["seconds"]) for row in rows
+                if row.get("outcome") == "PASS"}
+    except (OSError, ValueError, TypeError, KeyError):
+        return {}
+
+
+def expected_cost(test, root, history):
+    """Sort key that puts the longest tests first
+
+    An earlier run's time ranks a test where there is one. Without it, the unit tests
+    go first, because a few of them run as long as the larger top-level scenarios
+    while all of them together take little. The top-level tests follow, largest
+    scenario first, which tracks their run time.
+    """
+    if test.name in history:
+        return (2, history[test.name])
+    size = case_bytes(test, root)
+    if not size:
+        return (1, test.timeout)
+    return (0, size)
+
+
+def run_command(command, **options):
+    """Run a command and return (exit status, CPU seconds of it and its children)"""
+    process = subprocess.Popen(command, **options)
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
+
 def check_build(tests, root, folder):
     """Elaborate one build and return (ok, log path)"""
     index = sorted(test.name for test in tests)[0]
@@ -189,9 +238,12 @@ def run_test(test, root):
     if os.path.exists(log):
         os.remove(log)
     start = time.monotonic()
-    status = subprocess.call(sim_command(test, root, log),
-                             stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+    status, test.cpu_seconds = run_command(sim_command(test, root, log),
+                                           stdout=subprocess.DEVNULL,
+                                           stderr=subprocess.STDOUT)
     test.seconds = time.monotonic() - start
+    if status < 0:
+        status = 128 - status
 
     # Classify the run
     if status == 124:
@@ -227,6 +279,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--results", default="",
                         help="JSON results file; OUT/results.json by default")
+    parser.add_argument("--history", default="",
+                        help="results file of an earlier run, whose times order the "
+                             "tests; the results file by default")
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
@@ -252,6 +307,8 @@ def main():
     for test in tests:
         test.folder = os.path.join(out, test.name)
     os.makedirs(out, exist_ok=True)
+    results = args.results or os.path.join(out, "results.json")
+    history = read_history(args.history or results)
 
     # Elaborate every distinct build once
     builds = {}
@@ -285,8 +342,9 @@ def main():
             mark = test.outcome
             if test.status == "known" and test.outcome != "PASS":
                 mark += "*"
-            line = "[%*d/%d] %-8s %s (seed %d, %.1f s)" % (
-                width, len(finished), len(tests), mark, test.name, test.seed, test.seconds)
+            line = "[%*d/%d] %-8s %s (seed %d, %.1f s, %.1f s CPU)" % (
+                width, len(finished), len(tests), mark, test.name, test.seed, test.seconds,
+                test.cpu_seconds)
             if test.detail:
                 line += ": " + test.detail
             print(line, flush=True)
@@ -294,6 +352,8 @@ def main():
     for test in tests:
         if test.outcome:
             report(test)
+    # Start the longest tests first so that none of them is left to run alone at the end
+    runnable.sort(key=lambda test: expected_cost(test, root, history), reverse=True)
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         futures = [pool.submit(run_test, test, root) for test in runnable]
         for future in concurrent.futures.as_completed(futures):
@@ -304,14 +364,14 @@ def main():
     failed = [test for test in tests if test.outcome != "PASS" and test.status == "pass"]
     known = [test for test in tests if test.outcome != "PASS" and test.status == "known"]
     fixed = [test for test in passed if test.status == "known"]
-    results = args.results or os.path.join(out, "results.json")
     with open(results, "w") as handle:
         json.dump([{"name": test.name, "status": test.status, "outcome": test.outcome,
                     "detail": test.detail, "seconds": round(test.seconds, 2),
+                    "cpu_seconds": round(test.cpu_seconds, 2),
                     "seed": test.seed, "folder": test.folder} for test in tests],
                   handle, indent=1)
-    print("run_tests: %.0f s wall, results in %s" % (time.monotonic() - start,
-                                                    relative(results)))
+    print("run_tests: %.0f s wall, %.0f s CPU in the tests, results in %s" % (
+        time.monotonic() - start, sum(test.cpu_seconds for test in tests), relative(results)))
     for test in failed:
         print("failed: %s (%s), logs in %s" % (test.name, test.detail, relative(test.folder)))
     for test in known:
