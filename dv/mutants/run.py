@@ -127,7 +127,15 @@ def main():
     except (OSError, run_tests.ListError) as error:
         print("mutants: %s" % error)
         return 1
-    tests = sorted({row["test"] for row in rows if row["test"] in known_tests})
+    listed = {test.name: test for test in run_tests.read_list(TEST_LIST)}
+    history = run_tests.read_history(os.path.join(REPO, "build", "test", "results.json"))
+
+    def cost(name):
+        return run_tests.expected_cost(listed[name], REPO, history) if name in listed else ()
+
+    # Start the longest tests first, as the regression does
+    tests = sorted({row["test"] for row in rows if row["test"] in known_tests},
+                   key=cost, reverse=True)
     print("mutants: baseline of %d tests" % len(tests), flush=True)
     baseline_failed = []
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
@@ -138,6 +146,7 @@ def main():
             if outcome != "PASS":
                 baseline_failed.append(test)
     rows_to_run = [row for row in rows if row["test"] not in baseline_failed]
+    rows_to_run.sort(key=lambda row: cost(row["test"]), reverse=True)
 
     # Run the mutants
     results = []
