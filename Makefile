@@ -177,14 +177,16 @@ model: | $(BUILD)/model
 	done; \
 	exit $$status
 
-# Formal proofs at the small size, each with a time limit
+# Formal proofs at the small size, each with a time limit. The proofs that took
+# longest start first, so that none is left to run alone at the end.
 FORMAL_LIMIT ?= 900
+FORMAL_FIRST ?= sched_deficit sched_quantum alloc enq_records qman
 
 formal:
 	@echo "=== formal: dv/formal, $(JOBS) jobs"
 	@command -v sby >/dev/null || { echo "formal: sby not found"; exit 1; }
 	@$(PYTHON) dv/formal/run.py --jobs $(JOBS) --limit $(FORMAL_LIMIT) --out $(BUILD)/formal \
-	  $(addprefix --only ,$(PROOFS))
+	  $(addprefix --first ,$(FORMAL_FIRST)) $(addprefix --only ,$(PROOFS))
 
 # Mutation analysis of the enabled units
 mutants:

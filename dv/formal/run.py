@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -61,6 +62,20 @@ def find_proofs(names):
     return proofs
 
 
+def read_history(path):
+    """Seconds that each proof took in an earlier run, from its summary"""
+    history = {}
+    try:
+        with open(path) as handle:
+            for line in handle:
+                match = re.match(r"^(\S+)\s.*\((\d+) s\)$", line.strip())
+                if match:
+                    history[match.group(1)] = int(match.group(2))
+    except OSError:
+        pass
+    return history
+
+
 def describe_failure(log_text, folder):
     # Name the first failed assertion and its step, and point at the trace
     match = re.search(r"failed assertion \S+ at (\S+) step (\d+)", log_text)
@@ -74,16 +89,18 @@ def describe_failure(log_text, folder):
 def run_proof(proof, out, limit):
     proof.folder = os.path.join(out, proof.name)
     command = ["sby", "-f", "-d", proof.folder, os.path.basename(proof.path)]
+    print("formal: start %s" % proof.name, flush=True)
     start = time.time()
+    # Stop the solvers with sby at the limit, because they would run on beside the
+    # next proofs
+    process = subprocess.Popen(command, cwd=os.path.dirname(proof.path),
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, errors="replace", start_new_session=True)
     try:
-        completed = subprocess.run(command, cwd=os.path.dirname(proof.path),
-                                   stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                   text=True, timeout=limit)
-        output = completed.stdout
-    except subprocess.TimeoutExpired as expired:
-        output = expired.stdout or ""
-        if isinstance(output, bytes):
-            output = output.decode(errors="replace")
+        output, _ = process.communicate(timeout=limit)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
         proof.seconds = time.time() - start
         proof.result = "UNDECIDED: over the %d s limit" % limit
         write_log(proof, output)
@@ -93,7 +110,7 @@ def run_proof(proof, out, limit):
 
     status = re.findall(r"DONE \((\w+), rc=\d+\)", output)
     status = status[-1] if status else "ERROR"
-    if status == "PASS" and completed.returncode == 0:
+    if status == "PASS" and process.returncode == 0:
         proof.passed = True
         if proof.mode == "prove":
             proof.result = "proved (unbounded, induction depth %d)" % proof.depth
@@ -128,6 +145,8 @@ def main():
                         help="wall-clock seconds for one proof")
     parser.add_argument("--only", action="append", default=[],
                         help="run this proof (the .sby name without extension)")
+    parser.add_argument("--first", action="append", default=[],
+                        help="start this proof ahead of the others (repeatable, in order)")
     arguments = parser.parse_args()
 
     out = os.path.abspath(arguments.out)
@@ -139,13 +158,23 @@ def main():
     for proof in proofs:
         read_options(proof)
 
+    # Start the longest proofs first: those named by --first, then the rest by their
+    # time in the last summary, so that no long proof is left to run alone at the end
+    history = read_history(os.path.join(out, "summary.txt"))
+    unknown = sorted(set(arguments.first) - {proof.name for proof in find_proofs([])})
+    if unknown:
+        print("formal: --first names no proof: %s" % ", ".join(unknown))
+        return 1
+    order = sorted(proofs, key=lambda proof: history.get(proof.name, 0), reverse=True)
+    order.sort(key=lambda proof: arguments.first.index(proof.name)
+               if proof.name in arguments.first else len(arguments.first))
+
     # Run the proofs side by side and report each as it ends
     print("formal: %d proofs, %d jobs" % (len(proofs), arguments.jobs), flush=True)
     jobs = max(1, arguments.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = []
-        for proof in proofs:
-            print("formal: start %s" % proof.name, flush=True)
+        for proof in order:
             futures.append(pool.submit(run_proof, proof, out, arguments.limit))
         for future in concurrent.futures.as_completed(futures):
             proof = future.result()
