@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import fcntl
 import json
 import os
 import re
@@ -21,8 +22,55 @@ NAME_PATTERN = re.compile(r"^[A-Za-z0-9_.-]+$")
 DEFAULT_TIMEOUT = 300
 
 
+SLOTS = os.environ.get("CI_SLOTS", "")
+
+
 class ListError(Exception):
     pass
+
+
+class Slot:
+    """One of the job slots that the stages of a CI run share
+
+    CI_SLOTS names a folder with one file a slot, and a job holds its slot by an
+    exclusive lock on the file. The kernel drops the lock when the holder exits,
+    however it exits, so a stage that dies gives its slots back. Without CI_SLOTS
+    every job runs at once, as --jobs allows.
+    """
+
+    def __init__(self):
+        self.handle = None
+
+    def take(self, wait=True):
+        """Lock a free slot, waiting for one unless told not to; True once held"""
+        if not SLOTS:
+            return True
+        names = sorted(os.listdir(SLOTS))
+        while True:
+            for name in names:
+                handle = open(os.path.join(SLOTS, name), "a")
+                try:
+                    fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+                except BlockingIOError:
+                    handle.close()
+                    continue
+                self.handle = handle
+                return True
+            if not wait:
+                return False
+            time.sleep(0.5)
+
+    def give_back(self):
+        if self.handle:
+            self.handle.close()
+            self.handle = None
+
+    def __enter__(self):
+        self.take()
+        return self
+
+    def __exit__(self, *details):
+        self.give_back()
 
 
 class Test:
@@ -187,8 +235,9 @@ def check_build(tests, root, folder):
     index = sorted(test.name for test in tests)[0]
     log = os.path.join(folder, "build_%s.log" % index)
     command = sim_command(tests[0], root, log, build_only=True)
-    status = subprocess.call(command, stdout=subprocess.DEVNULL,
-                             stderr=subprocess.STDOUT)
+    with Slot():
+        status = subprocess.call(command, stdout=subprocess.DEVNULL,
+                                 stderr=subprocess.STDOUT)
     return status == 0, log
 
 
@@ -233,6 +282,11 @@ def run_post(test, root, log):
 
 
 def run_test(test, root):
+    with Slot():
+        return run_test_in_slot(test, root)
+
+
+def run_test_in_slot(test, root):
     os.makedirs(test.folder, exist_ok=True)
     log = os.path.join(test.folder, "sim.log")
     if os.path.exists(log):

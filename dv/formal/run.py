@@ -13,6 +13,8 @@ import time
 FORMAL = os.path.dirname(os.path.abspath(__file__))
 REPO = os.path.dirname(os.path.dirname(FORMAL))
 DEFAULT_LIMIT = 600
+sys.path.insert(0, os.path.join(REPO, "dv"))
+import run_tests  # noqa: E402
 
 
 class Proof:
@@ -87,6 +89,11 @@ def describe_failure(log_text, folder):
 
 
 def run_proof(proof, out, limit):
+    with run_tests.Slot():
+        return run_proof_in_slot(proof, out, limit)
+
+
+def run_proof_in_slot(proof, out, limit):
     proof.folder = os.path.join(out, proof.name)
     command = ["sby", "-f", "-d", proof.folder, os.path.basename(proof.path)]
     print("formal: start %s" % proof.name, flush=True)
