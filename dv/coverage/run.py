@@ -8,6 +8,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -23,6 +24,9 @@ VERILATOR_COVERAGE = os.environ.get("VERILATOR_COVERAGE", "verilator_coverage")
 # every branch, -Os took several times as long on the top-level and scheduler
 # testbenches, far more than the runs gain from it.
 OPT_FAST = os.environ.get("COVERAGE_OPT_FAST", "-O1")
+# Compile through ccache where it is installed. Every build compiles the same
+# Verilator runtime, which costs a small testbench four times its own model.
+CCACHE = shutil.which("ccache")
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 FIELD = re.compile(r"\x01([a-z]+)\x02([^\x01]*)")
 
@@ -74,6 +78,8 @@ def verilator_command(test, folder, width):
                "--x-assign", "unique", "--x-initial", "unique", "-j", str(width),
                "-MAKEFLAGS", "OPT_FAST=" + OPT_FAST,
                "--top-module", test.top, "--Mdir", folder, "-o", "sim"]
+    if CCACHE:
+        command += ["-MAKEFLAGS", "OBJCACHE=" + CCACHE]
     for source in test.sources:
         command += ["-f", source] if source.endswith(".f") else [source]
     for define in test.defines:
@@ -86,11 +92,27 @@ def verilator_command(test, folder, width):
 def build(tests, folder, width):
     os.makedirs(folder, exist_ok=True)
     log = os.path.join(folder, "build.log")
+
+    # Take one shared slot, and as many more up to the width as are free now. The
+    # compile keeps its width, so that the model is split into that many files.
+    slots = [run_tests.Slot()]
+    slots[0].take()
+    while len(slots) < width:
+        slot = run_tests.Slot()
+        if not slot.take(wait=False):
+            break
+        slots.append(slot)
+
     start = time.monotonic()
-    with open(log, "w") as handle:
-        status = subprocess.call(verilator_command(tests[0], folder, width), cwd=REPO,
-                                 stdout=handle, stderr=subprocess.STDOUT)
-    return status == 0, log, time.monotonic() - start
+    try:
+        with open(log, "w") as handle:
+            status, cpu_seconds = run_tests.run_command(
+                verilator_command(tests[0], folder, width), cwd=REPO, stdout=handle,
+                stderr=subprocess.STDOUT)
+    finally:
+        for slot in slots:
+            slot.give_back()
+    return status == 0, log, time.monotonic() - start, cpu_seconds
 
 
 def source_size(test):
@@ -139,6 +161,11 @@ class Scheduler:
 
 
 def run(test, binary):
+    with run_tests.Slot():
+        return run_in_slot(test, binary)
+
+
+def run_in_slot(test, binary):
     os.makedirs(test.folder, exist_ok=True)
     log = os.path.join(test.folder, "sim.log")
     data = os.path.join(test.folder, "coverage.dat")
@@ -149,13 +176,24 @@ def run(test, binary):
                "+verilator+coverage+file+" + data]
     command += test.plusargs + ["+outdir=" + test.folder]
     start = time.monotonic()
-    try:
-        with open(log, "w") as handle:
-            status = subprocess.call(command, cwd=REPO, stdout=handle,
-                                     stderr=subprocess.STDOUT, timeout=test.timeout * 3)
-    except subprocess.TimeoutExpired:
+    expired = threading.Event()
+
+    def stop():
+        expired.set()
+        process.kill()
+
+    with open(log, "w") as handle:
+        process = subprocess.Popen(command, cwd=REPO, stdout=handle,
+                                   stderr=subprocess.STDOUT)
+        timer = threading.Timer(test.timeout * 3, stop)
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+    process.returncode = status = os.waitstatus_to_exitcode(status)
+    if expired.is_set():
         status = 124
     test.seconds = time.monotonic() - start
+    test.cpu_seconds = usage.ru_utime + usage.ru_stime
     if status == 124:
         test.outcome, test.detail = "TIMEOUT", "wall-clock limit"
         return test
@@ -251,9 +289,16 @@ def main():
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--only", action="append", default=[])
     parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--history", default=os.path.join(REPO, "build", "test", "results.json"),
+                        help="results file of an earlier test run, whose times order the runs")
     args = parser.parse_args()
 
     out = os.path.abspath(args.out)
+    history = run_tests.read_history(args.history)
+    if CCACHE:
+        os.environ.setdefault("CCACHE_DIR", os.path.join(REPO, "build", "ccache"))
+        print("coverage: compiling through %s, cache in %s" % (
+            CCACHE, os.path.relpath(os.environ["CCACHE_DIR"], os.getcwd())), flush=True)
     skips = read_skips(os.path.join(HERE, "skip.txt"))
     exclusions = read_exclusions(os.path.join(HERE, "exclusions.txt"))
     tests = [test for test in run_tests.read_list(os.path.join(REPO, "dv", "tests.list"))
@@ -288,39 +333,49 @@ def main():
     folders = {key: os.path.join(out, "build", "%02d_%s" % (index, builds[key][0].top))
                for index, key in enumerate(order)}
     scheduler = Scheduler(max(1, args.jobs))
+    # Under CI the shared slots limit the jobs, so every build counts as one here
     for index, key in enumerate(order):
         width = args.jobs if index == 0 else 2 if index == 1 else 1
-        scheduler.add((1, sizes[key]), width, "build", lambda key, width: (
-            key, build(builds[key], folders[key], width)), key, width)
+        scheduler.add((1, sizes[key]), 1 if run_tests.SLOTS else width, "build",
+                      lambda key, width: (key, build(builds[key], folders[key], width)),
+                      key, width)
     failed = []
     runnable = []
+    build_cpu = run_cpu = 0.0
     while True:
         result = scheduler.finished()
         if result is None:
             break
         kind, value = result
         if kind == "build":
-            key, (ok, log, seconds) = value
+            key, (ok, log, seconds, cpu_seconds) = value
+            build_cpu += cpu_seconds
             members = builds[key]
             names = ", ".join(test.name for test in members[:3])
             if len(members) > 3:
                 names += " and %d more" % (len(members) - 3)
-            print("coverage: build %s of %s: %s (%.0f s)" % (
+            print("coverage: build %s of %s: %s (%.0f s, %.0f s CPU)" % (
                 os.path.basename(folders[key]), names, "ok" if ok else "FAILED, " + log,
-                seconds), flush=True)
+                seconds, cpu_seconds), flush=True)
             if not ok:
                 failed += members
                 continue
             binary = os.path.join(folders[key], "sim")
             for test in members:
                 runnable.append(test)
-                scheduler.add((0, -len(runnable)), 1, "run", run, test, binary)
+                scheduler.add((0, run_tests.expected_cost(test, REPO, history)), 1, "run",
+                              run, test, binary)
             continue
         test = value
-        print("coverage: %-5s %s (%.1f s)%s" % (test.outcome, test.name, test.seconds,
-              ": " + test.detail if test.detail else ""), flush=True)
+        run_cpu += test.cpu_seconds
+        print("coverage: %-5s %s (%.1f s, %.1f s CPU)%s" % (
+            test.outcome, test.name, test.seconds, test.cpu_seconds,
+            ": " + test.detail if test.detail else ""), flush=True)
         if test.outcome != "PASS":
             failed.append(test)
+
+    print("coverage: builds took %.0f s CPU and runs %.0f s CPU, %.0f s so far" % (
+        build_cpu, run_cpu, time.monotonic() - start), flush=True)
 
     # Merge and count
     data = [os.path.join(test.folder, "coverage.dat") for test in runnable
