@@ -1369,9 +1369,17 @@ passes. Tests that share sources, top and parameters share one build, so the
 top-level testbench is compiled once for all its tests. That build is started first
 on all ``JOBS`` slots, because it is the longest step of the run, and each build's
 tests start as soon as it is ready, while the other builds take the free slots.
-Each build line gives its time. The models are compiled at ``-O1`` instead of
-Verilator's ``-Os``, which took several times as long on the coverage builds of
-the top-level and scheduler testbenches. ``COVERAGE_OPT_FAST`` overrides it. Lines are counted once however many instances a module has. Tests left out
+The tests of a build run longest first, ranked as ``make test`` ranks them. Each
+build and run line gives its wall-clock and CPU time, and a line before the totals
+gives the CPU time of all builds and of all runs. The models are compiled at
+``-O1`` instead of Verilator's ``-Os``, which took several times as long on the
+coverage builds of the top-level and scheduler testbenches. ``COVERAGE_OPT_FAST``
+overrides it. Where ``ccache`` is installed, the builds compile through it, with
+the cache in ``build/ccache`` (``CCACHE_DIR`` overrides it). Every build compiles
+the same Verilator runtime, which costs a small testbench about 19 s of CPU time
+against 3 to 7 s for the rest of its build, so the cache saves most of the unit
+builds.
+Lines are counted once however many instances a module has. Tests left out
 of the run are listed in ``dv/coverage/skip.txt`` and excluded lines in
 ``dv/coverage/exclusions.txt``, each with its reason; the only exclusions are the
 constant functions that size the macro tiling and the SECDED masks, which run at
@@ -1836,3 +1844,53 @@ cycle after reset.
 At ff55c30, with the shaper and the beam level of the scheduler, at 46906dd and at
 b0488d9 it passed again, 58,490 cycles after reset, with every control output known
 from the first cycle.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs its Debian packages (make, gcc, g++ and ccache) and runs the
+six CI targets side by side, each into its own log, ``build/ci_<target>.log``.
+Every line that a target prints also reaches the console, marked with the
+target's name. The targets share one job slot a core. A slot is a file in
+``build/ci_slots``, and every simulation, proof and coverage build holds an
+exclusive lock on one while it runs, so together the targets never start more
+jobs than the machine has cores, and no run nears its wall-clock limit for want
+of a core. The kernel drops the lock when its holder exits, so a target that
+dies gives its slots back. A coverage build takes one slot, and more if they are
+free when it starts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Lane
+     - Jobs
+     - Notes
+   * - ``formal``
+     - half the cores
+     - Starts first, at normal priority, because its longest proofs run for
+       minutes against ``FORMAL_LIMIT``.
+   * - ``lint``, then ``elab``
+     - one
+     - Lower priority. Neither takes a slot.
+   * - ``test``, then ``mutants``
+     - all cores
+     - Lower priority.
+   * - ``coverage``
+     - all cores
+     - Lower priority.
+
+Each runner starts its longest work first. ``make test`` ranks the tests by their
+time in the last results file of its output folder (``build/test/results.json``).
+Without one, the unit tests go first, because a few of them run as long as the
+larger top-level scenarios while all of them together take little, and the
+top-level tests follow, largest scenario first. ``make coverage`` and ``make
+mutants`` rank their runs the same way. ``make formal`` starts the proofs that
+``FORMAL_FIRST`` names, in that order, and then the others by their time in the
+last ``build/formal/summary.txt``.
+
+The run fails when a target fails, when its log lacks its closing result line
+(``N passed, 0 failed`` for ``test``, ``formal: N passed, 0 failed`` for
+``formal`` and ``coverage: PASS`` for ``coverage``), or when it never ends. The
+summary gives each target's result, its time and the time at which it ended, and
+the last line of the log repeats the closing line of ``make test``.

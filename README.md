@@ -117,8 +117,16 @@ and ends with a line `N passed, N failed`. The other targets are:
 | `make gatesim` | One top-level scenario on the synthesized netlist from unknown state (not in CI) |
 | `make longrun` | The long shaping runs of `dv/tests_long.list`, generated into `build/` (not in CI) |
 
+`make test TESTS='<name> ...'` runs some of the tests, and `JOBS=<n>` sets how many
+run at once (every core by default). The tests run longest first, ranked by their
+times in the last `build/test/results.json`.
+
 `.ci/run` installs what it needs and runs lint, elab, test, mutants, formal and
-coverage. The tools that run each step, and their versions, are listed in
+coverage side by side. The targets share one job slot per core, and the proofs
+start first. Each target logs to `build/ci_<target>.log`, the summary gives each
+target's result and time, and the log ends with the `N passed, N failed` line of
+`make test`. Verification, section Continuous integration, describes the lanes and
+the measured times. The tools that run each step, and their versions, are listed in
 [tools/README.rst](tools/README.rst).
 
 ## Measured results
