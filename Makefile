@@ -125,11 +125,17 @@ test:
 	@echo "=== test: dv/tests.list, $(JOBS) jobs"
 	@$(PYTHON) dv/run_tests.py --jobs $(JOBS) --out $(BUILD)/test $(addprefix --only ,$(TESTS))
 
-# Line and branch coverage of the passing tests under Verilator
+# Line and branch coverage of the passing tests under Verilator. The runs that take
+# longest there start first: the soft reset sequences, which run five times as long
+# as in the simulator, and the largest scenario.
+COVERAGE_FIRST ?= top_mc_softrst_phase top_mc_softrst_phase_seed2 top_softrst_phase \
+	top_softrst_phase_seed2 top_exhaust_buffers
+
 coverage:
 	@echo "=== coverage: dv/tests.list under Verilator, $(JOBS) jobs"
 	@command -v $(VERILATOR) >/dev/null || { echo "coverage: $(VERILATOR) not found"; exit 1; }
-	@$(PYTHON) dv/coverage/run.py --jobs $(JOBS) --out $(BUILD)/coverage $(addprefix --only ,$(TESTS))
+	@$(PYTHON) dv/coverage/run.py --jobs $(JOBS) --out $(BUILD)/coverage \
+	  $(addprefix --first ,$(COVERAGE_FIRST)) $(addprefix --only ,$(TESTS))
 
 # Long runs outside CI, with their scenarios generated into the build folder
 longrun:

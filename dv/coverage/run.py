@@ -291,6 +291,8 @@ def main():
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--history", default=os.path.join(REPO, "build", "test", "results.json"),
                         help="results file of an earlier test run, whose times order the runs")
+    parser.add_argument("--first", action="append", default=[],
+                        help="start this test's run ahead of the others (repeatable, in order)")
     args = parser.parse_args()
 
     out = os.path.abspath(args.out)
@@ -303,9 +305,9 @@ def main():
     exclusions = read_exclusions(os.path.join(HERE, "exclusions.txt"))
     tests = [test for test in run_tests.read_list(os.path.join(REPO, "dv", "tests.list"))
              if test.status == "pass"]
-    unknown = sorted(set(skips) - {test.name for test in tests})
+    unknown = sorted((set(skips) | set(args.first)) - {test.name for test in tests})
     if unknown:
-        print("coverage: skip.txt names tests that are not passing tests: %s"
+        print("coverage: skip.txt or --first names tests that are not passing tests: %s"
               % ", ".join(unknown))
         return 1
     if args.only:
@@ -363,8 +365,11 @@ def main():
             binary = os.path.join(folders[key], "sim")
             for test in members:
                 runnable.append(test)
-                scheduler.add((0, run_tests.expected_cost(test, REPO, history)), 1, "run",
-                              run, test, binary)
+                if test.name in args.first:
+                    cost = (3, len(args.first) - args.first.index(test.name))
+                else:
+                    cost = run_tests.expected_cost(test, REPO, history)
+                scheduler.add((0, cost), 1, "run", run, test, binary)
             continue
         test = value
         run_cpu += test.cpu_seconds
