@@ -1884,13 +1884,70 @@ Each runner starts its longest work first. ``make test`` ranks the tests by thei
 time in the last results file of its output folder (``build/test/results.json``).
 Without one, the unit tests go first, because a few of them run as long as the
 larger top-level scenarios while all of them together take little, and the
-top-level tests follow, largest scenario first. ``make coverage`` and ``make
-mutants`` rank their runs the same way. ``make formal`` starts the proofs that
-``FORMAL_FIRST`` names, in that order, and then the others by their time in the
-last ``build/formal/summary.txt``.
+top-level tests follow, largest scenario first. ``make mutants`` ranks its runs
+the same way, and so does ``make coverage`` after the runs that ``COVERAGE_FIRST``
+names, which take far longer under the coverage build than in the simulator (see
+the table below). ``make formal`` starts the proofs that ``FORMAL_FIRST`` names,
+in that order, and then the others by their time in the last
+``build/formal/summary.txt``.
 
 The run fails when a target fails, when its log lacks its closing result line
 (``N passed, 0 failed`` for ``test``, ``formal: N passed, 0 failed`` for
 ``formal`` and ``coverage: PASS`` for ``coverage``), or when it never ends. The
 summary gives each target's result, its time and the time at which it ended, and
 the last line of the log repeats the closing line of ``make test``.
+
+CI time
+~~~~~~~
+
+The figures below are CPU times, taken from runs of a few tests, two jobs at a
+time, while other work kept the machine's load average between 30 and 90. They
+stand in for a full run because the machine was shared. Wall-clock times on the
+loaded machine were two to ten times the CPU times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 34 24
+
+   * - Measurement
+     - Command, commit
+     - CPU time
+   * - Top-level test in the simulator, 8 tests drawn evenly from the list
+     - ``make test``, 83aaa75
+     - 25 s mean, 16 to 51 s
+   * - ``top_exhaust_buffers``, the largest scenario, in the simulator
+     - ``make test``, 83aaa75
+     - 89 s
+   * - Unit tests, 18 drawn from the list
+     - ``make test``, 83aaa75
+     - 3.5 s mean, 38.6 s for ``sched_unit``
+   * - Coverage build of the top-level testbench, without the cache
+     - ``make coverage``, de6a93f
+     - 227 s
+   * - Coverage build of ``mtm_rr_arb_tb``, without and with the cache
+     - ``make coverage``, de6a93f
+     - 23 s and 4 s
+   * - ``top_rate_128``, ``top_smoke``, ``top_exhaust_buffers`` and
+       ``top_mc_softrst_phase_seed2`` under the coverage build
+     - ``make coverage``, de6a93f
+     - 12, 9, 219 and 270 s, against 18, 11, 89 and 51 s in the simulator
+   * - ``sched_deficit`` alone
+     - ``make formal``, ebbe1af
+     - 256 s (473 s wall)
+   * - Lint and elaboration
+     - ``make lint``, ``make elab``, 83aaa75
+     - 56 s and 6 s
+
+Runs under the coverage build take about as long as in the simulator for short
+scenarios, and two to five times as long for the longest ones and for the soft
+reset sequences. A profile of ``top_mc_softrst_phase_seed2`` shows 15% of its
+time in copying the sampled values of the free list checkers' ``held`` and
+``held_since`` arrays (330 KB at every time step) and 12% in Verilator's
+assertion control lookups.
+
+From these figures a full run holds about 10,200 s of CPU time: 3,600 s of
+tests, 5,000 s of coverage runs and builds, 1,000 s of proofs (half the wall-clock
+times of the formal results table, as ``sched_deficit`` measured), 530 s of
+mutants and 60 s of lint and elaboration. On 8 slots that is about 1,300 s, and
+with the packages and the last runs about 1,400 s (23 minutes). A full
+``.ci/run`` on the machine alone has not been timed yet.
