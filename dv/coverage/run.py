@@ -305,11 +305,14 @@ def main():
     exclusions = read_exclusions(os.path.join(HERE, "exclusions.txt"))
     tests = [test for test in run_tests.read_list(os.path.join(REPO, "dv", "tests.list"))
              if test.status == "pass"]
-    unknown = sorted((set(skips) | set(args.first)) - {test.name for test in tests})
+    unknown = sorted(set(skips) - {test.name for test in tests})
     if unknown:
-        print("coverage: skip.txt or --first names tests that are not passing tests: %s"
+        print("coverage: skip.txt names tests that are not passing tests: %s"
               % ", ".join(unknown))
         return 1
+    stray = sorted(set(args.first) - {test.name for test in tests})
+    if stray:
+        print("coverage: no passing test to start first is named %s" % ", ".join(stray))
     if args.only:
         tests = [test for test in tests if test.name in args.only]
     for name, reason in sorted(skips.items()):

@@ -168,10 +168,9 @@ def main():
     # Start the longest proofs first: those named by --first, then the rest by their
     # time in the last summary, so that no long proof is left to run alone at the end
     history = read_history(os.path.join(out, "summary.txt"))
-    unknown = sorted(set(arguments.first) - {proof.name for proof in find_proofs([])})
-    if unknown:
-        print("formal: --first names no proof: %s" % ", ".join(unknown))
-        return 1
+    stray = sorted(set(arguments.first) - {proof.name for proof in find_proofs([])})
+    if stray:
+        print("formal: no proof to start first is named %s" % ", ".join(stray))
     order = sorted(proofs, key=lambda proof: history.get(proof.name, 0), reverse=True)
     order.sort(key=lambda proof: arguments.first.index(proof.name)
                if proof.name in arguments.first else len(arguments.first))
