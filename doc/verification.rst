@@ -2095,9 +2095,10 @@ time in copying the sampled values of the free list checkers' ``held`` and
 ``held_since`` arrays (330 KB at every time step) and 12% in Verilator's
 assertion control lookups.
 
-From these figures a full run holds about 10,200 s of CPU time: 3,600 s of
-tests, 5,000 s of coverage runs and builds, 1,000 s of proofs (half the wall-clock
-times of the formal results table, as ``sched_deficit`` measured), 530 s of
-mutants and 60 s of lint and elaboration. On 8 slots that is about 1,300 s, and
-with the packages and the last runs about 1,400 s (23 minutes). A full
-``.ci/run`` on the machine alone has not been timed yet.
+From these figures the 203 tests of the list (142 of them top-level) and the
+other targets hold about 10,900 s of CPU time: 4,000 s of tests, 5,300 s of
+coverage runs and builds, 1,000 s of proofs (half the wall-clock times of the
+formal results table, as ``sched_deficit`` measured), 530 s of mutants and 60 s
+of lint and elaboration. On 8 slots that is about 1,360 s, and with the packages
+and the last runs about 1,460 s (24 minutes). A full ``.ci/run`` on the machine
+alone has not been timed yet.
