@@ -2081,6 +2081,9 @@ loaded machine were two to ten times the CPU times.
        ``top_mc_softrst_phase_seed2`` under the coverage build
      - ``make coverage``, de6a93f
      - 12, 9, 219 and 270 s, against 18, 11, 89 and 51 s in the simulator
+   * - The same build and three of the runs at ``COVERAGE_OPT_FAST=-O2``
+     - ``make coverage``, 2705dad
+     - 1,141 s build, runs 14, 9 and 293 s
    * - ``sched_deficit`` alone
      - ``make formal``, ebbe1af
      - 256 s (473 s wall)
@@ -2088,8 +2091,9 @@ loaded machine were two to ten times the CPU times.
      - ``make lint``, ``make elab``, 83aaa75
      - 56 s and 6 s
 
-Runs under the coverage build take about as long as in the simulator for short
-scenarios, and two to five times as long for the longest ones and for the soft
+At ``-O2`` the build took five times as long and the runs were no faster, so the
+builds stay at ``-O1``. Runs under the coverage build take about as long as in the
+simulator for short scenarios, and two to five times as long for the longest ones and for the soft
 reset sequences. A profile of ``top_mc_softrst_phase_seed2`` shows 15% of its
 time in copying the sampled values of the free list checkers' ``held`` and
 ``held_since`` arrays (330 KB at every time step) and 12% in Verilator's
