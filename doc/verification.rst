@@ -2082,7 +2082,7 @@ loaded machine were two to ten times the CPU times.
      - ``make coverage``, de6a93f
      - 12, 9, 219 and 270 s, against 18, 11, 89 and 51 s in the simulator
    * - The same build and three of the runs at ``COVERAGE_OPT_FAST=-O2``
-     - ``make coverage``, 2705dad
+     - ``make coverage``, de6a93f
      - 1,141 s build, runs 14, 9 and 293 s
    * - ``sched_deficit`` alone
      - ``make formal``, ebbe1af
