@@ -197,6 +197,17 @@ def shuffle(entries, count, source):
     return [line for line in output.split("\n") if line]
 
 
+def changed_lines(path, revision):
+    """Return the line numbers of a file that differ from its text at revision"""
+    output = subprocess.run(["git", "-C", REPO, "diff", "--unified=0", revision, "--", path],
+                            capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", output, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or "1")
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def pick(options, seed, key):
     digest = hashlib.sha256(("%s:%s" % (seed, key)).encode()).hexdigest()
     return options[int(digest, 16) % len(options)]
@@ -211,6 +222,8 @@ def main():
                         help="draw only from this unit (repeatable)")
     parser.add_argument("--test", action="append", default=[],
                         help="UNIT=TEST, the test named for a unit's mutants")
+    parser.add_argument("--changed-since", metavar="REV",
+                        help="draw only from lines added or changed since this revision")
     parser.add_argument("--dry-run", action="store_true")
     args = parser.parse_args()
 
@@ -232,8 +245,11 @@ def main():
     pools = {"control": [], "data": []}
     lines_by_key = {}
     for path in files:
+        changed = changed_lines(path, args.changed_since) if args.changed_since else None
         for number, line, kind in scan_file(path):
             if (path, mutants.normalize(line)) in taken:
+                continue
+            if changed is not None and number not in changed:
                 continue
             key = "%s:%d" % (path, number)
             pools[kind].append(key)
