@@ -271,7 +271,8 @@ def main():
     parser.add_argument("--table", default=os.path.join(HERE, "mutants.tsv"))
     parser.add_argument("--out", default=os.path.join(REPO, "build", "mutants", "proofs"))
     parser.add_argument("--depth", type=int, default=1, help="induction depth")
-    parser.add_argument("--timeout", type=int, default=1800, help="seconds for the solver")
+    parser.add_argument("--timeout", type=int, default=3600, help="seconds for the solver")
+    parser.add_argument("--engine", default="smtbmc yices", help="SymbiYosys engine line")
     args = parser.parse_args()
     start = time.monotonic()
 
@@ -301,10 +302,10 @@ def main():
 
         # Prove by induction from a common start state
         with open(os.path.join(folder, "proof.sby"), "w") as handle:
-            handle.write("[options]\nmode prove\ndepth %d\n\n[engines]\nsmtbmc yices\n\n"
+            handle.write("[options]\nmode prove\ndepth %d\n\n[engines]\n%s\n\n"
                          "[script]\nread_verilog -formal miter.sv\nread_verilog gold.v\n"
                          "read_verilog gate.v\nprep -top miter\n\n[files]\nmiter.sv\n"
-                         "gold.v\ngate.v\n" % args.depth)
+                         "gold.v\ngate.v\n" % (args.depth, args.engine))
         with open(os.path.join(folder, "sby.log"), "w") as log:
             try:
                 status = subprocess.call(["sby", "-f", "proof.sby"], cwd=folder, stdout=log,
