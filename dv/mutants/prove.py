@@ -272,7 +272,7 @@ def main():
     parser.add_argument("--out", default=os.path.join(REPO, "build", "mutants", "proofs"))
     parser.add_argument("--depth", type=int, default=1, help="induction depth")
     parser.add_argument("--timeout", type=int, default=3600, help="seconds for the solver")
-    parser.add_argument("--engine", default="smtbmc yices", help="SymbiYosys engine line")
+    parser.add_argument("--engine", default="smtbmc bitwuzla", help="SymbiYosys engine line")
     args = parser.parse_args()
     start = time.monotonic()
 
