@@ -1405,19 +1405,102 @@ operators. The table was committed before its first run. Rows leave it only when
 they do not build or their line is gone, and later draws only add rows. The units
 listed in ``dv/mutants/enabled_units.txt`` run in CI.
 
+Rows M058 to M067 cover the lines that this release changed. They were drawn at
+commit 42d8537 with ``--changed-since 22e8ef0``, which keeps only the lines added or
+changed since that revision, from the scheduler, shaper, reader, statistics,
+integrity, queue manager and writer units, with seed ``42d8537``.
+
 Every row is a deliberate test bug. It is applied only to the copy, and no switch
 in the RTL turns it on.
 
-A survivor either gets a new test or is shown equivalent. The table's status column
-says which, and at most two rows are waived.
+A survivor either gets a new test or is proved equivalent. The table's status column
+says which, and at most two rows are waived. You can run a single row with
+``python3 dv/mutants/run.py --id M037``.
 
-Note that ``eqy`` proves each partition between the registers that it matches by
-name, and it does not follow the two designs from reset. A fault that changes a
-reset value (M037, M051) or a stored field that is never read (M012, M040) is
-therefore not shown equivalent by ``eqy`` alone, because a register differs between
-the designs until a later cycle. These rows stay ``known`` until a test or a
-sequential equivalence proof from reset settles them.
-You can run a single row with ``python3 dv/mutants/run.py --id M037``.
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+``python3 dv/mutants/prove.py <id>`` proves a row equivalent to its unit with
+SymbiYosys. The script flattens the synthesis view of the unit and of the mutated
+copy and places both in one miter, which gives them the same inputs. Undefined
+values are set to 0 in both designs, and every register of each design is brought
+out as a port. The RAM wrappers are cut out of both designs. Their read data is a
+single miter input that feeds both, and the miter asserts that both designs drive
+each RAM alike (see the table below). Two RAMs that are driven alike
+from the same contents hold the same words, so the shared read data covers every
+value that the real RAMs could return.
+
+The miter starts both designs from the same state and asserts in every cycle that
+the unit's outputs are equal and that each register is equal in both designs. The
+relation file ``dv/mutants/proofs/<id>.rel`` names the registers that may differ
+and gives, as a Verilog expression over the registers of both designs, the condition
+under which they may. When the proof passes, these assertions are an inductive
+invariant, so they hold in every reachable state. An induction of depth 1 is
+enough, and ``--depth`` can raise it. A proof that ends without a pass, or that
+runs past ``--timeout`` (3,600 s by default), is a failure. Note that ``eqy`` could
+not settle these rows, because it proves each partition between registers matched
+by name and a relaxed register breaks the match. Yices did not close the induction
+of M012 within 20 minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - RAM
+     - Driven alike when
+   * - ``mtm_ram_sp``
+     - ``en`` is equal, ``we`` and ``addr`` are equal while ``en`` is asserted, and
+       ``wmask`` and the masked ``wdata`` are equal in a write
+   * - ``mtm_ram_2p``
+     - ``wr_en`` and ``rd_en`` are equal, with ``wr_addr`` and ``wr_data`` equal in a
+       write and ``rd_addr`` equal in a read
+
+The rows settled after their first run are listed below. Each proof ran with the
+default induction depth of 1 and Bitwuzla at commit 314a573, and the time is the
+whole run of the script, flattening included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Row
+     - Unit
+     - Settlement
+   * - M012
+     - deq
+     - Proved equivalent in 228 s. A tracker slot may differ in its length field
+       while both copies of the slot hold a marker, because the length is compared
+       only in a read beat, which a marker at the head never takes.
+   * - M037
+     - admit
+     - Proved equivalent in 110 s. ``x_write_reg`` may differ while
+       ``init_done_reg`` is clear, because both resets clear ``init_done_reg`` and
+       the register is read only in the commit phase of a running frame.
+   * - M040
+     - stats
+     - Proved equivalent in 106 s. ``job_row_reg`` may differ while the command
+       engine is idle or answering, and each ``copy_row_reg`` stage may differ while
+       its copy is not pending, because an unknown field is answered ``BAD_FIELD``
+       and the next command loads the row again.
+   * - M059
+     - shape
+     - Killed by ``shape_commit_others``, which commits a change of beam 0 and
+       requires the bits of every other beam with a full bucket to stay set.
+   * - M062
+     - qman
+     - Known. Both versions share the issue slot round robin. The mutant also moves
+       the turn in cycles without an issue, which only changes the requester that
+       goes first after an idle slot, an order that the specification leaves open.
+   * - M065
+     - sched
+     - Known. A head that exactly fits the renewed deficit at a load reads as not
+       fitting only until the next cycle's registered test, so a PIR grant of that
+       beam can move by a cycle. The beam WDRR tests do not see it.
+   * - M066
+     - shape
+     - Known. After a full pass the sweep skips the check of queue 0, or makes it a
+       cycle later, so the bucket and bits of queue 0 are rewritten at its next
+       check instead, within the specification's lateness bound.
 
 Formal proofs
 -------------
