@@ -130,14 +130,23 @@ def main():
     tests = sorted({row["test"] for row in rows if row["test"] in known_tests})
     print("mutants: baseline of %d tests" % len(tests), flush=True)
     baseline_failed = []
+    baseline_seconds = {}
+
+    def baseline(test):
+        start = time.monotonic()
+        outcome = run_test(REPO, test, os.path.join(out, "baseline", test))
+        return test, outcome, time.monotonic() - start
+
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        outcomes = pool.map(lambda test: (test, run_test(REPO, test, os.path.join(
-            out, "baseline", test))), tests)
-        for test, outcome in outcomes:
-            print("mutants: baseline %s %s" % (test, outcome), flush=True)
+        for test, outcome, seconds in pool.map(baseline, tests):
+            print("mutants: baseline %s %s, %.0f s" % (test, outcome, seconds), flush=True)
+            baseline_seconds[test] = seconds
             if outcome != "PASS":
                 baseline_failed.append(test)
+
+    # Start the rows of the slowest tests first, so that no long run is left for the end
     rows_to_run = [row for row in rows if row["test"] not in baseline_failed]
+    rows_to_run.sort(key=lambda row: -baseline_seconds.get(row["test"], 0.0))
 
     # Run the mutants
     results = []
