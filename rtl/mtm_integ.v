@@ -149,12 +149,12 @@ module mtm_integ #(
 
   wire scrub_run = cfg_scrub_en && init_done && !dp_rst;
 
-  assign link_sc_req_valid = scrub_run && !link_wait_reg;
+  assign link_sc_req_valid   = scrub_run && !link_wait_reg;
   assign record_sc_req_valid = scrub_run && !record_wait_reg;
-  assign entry_sc_req_valid = scrub_run && !entry_wait_reg;
-  assign link_sc_req_index = link_index_reg;
+  assign entry_sc_req_valid  = scrub_run && !entry_wait_reg;
+  assign link_sc_req_index   = link_index_reg;
   assign record_sc_req_index = record_index_reg;
-  assign entry_sc_req_index = entry_index_reg;
+  assign entry_sc_req_index  = entry_index_reg;
 
   always @(posedge clk) begin
     if (!local_rst_n) begin
@@ -240,11 +240,11 @@ module mtm_integ #(
   end
 
   assign audit_status = {audit_done_reg, audit_mismatch_reg, 14'd0, audit_free_reg};
-  assign audit_held = {16'd0, audit_held_reg};
+  assign audit_held   = {16'd0, audit_held_reg};
 
   // Collect the events of the cycle
   wire [SOURCES-1:0] event_valid;
-  wire [ENTRY_W-1:0] event_entry[0:SOURCES-1];
+  wire [ENTRY_W-1:0] event_entry [0:SOURCES-1];
 
   assign event_valid[SRC_FATAL] = |fatal_rise;
   assign event_entry[SRC_FATAL] = {fatal_ram, `MTM_ERR_KIND_FATAL, {INDEX_W{1'b0}}};
@@ -254,15 +254,21 @@ module mtm_integ #(
   assign event_entry[SRC_READ] = {read_error_ram, `MTM_ERR_KIND_UNCORRECTABLE, read_error_index};
   assign event_valid[SRC_QUEUE] = entry_error_valid;
   assign event_entry[SRC_QUEUE] = {
-    `MTM_ERR_RAM_ENTRY, `MTM_ERR_KIND_UNCORRECTABLE, widen({{(INDEX_W - ENT_W) {1'b0}}, entry_error_index})
+    `MTM_ERR_RAM_ENTRY,
+    `MTM_ERR_KIND_UNCORRECTABLE,
+    widen({{(INDEX_W - ENT_W) {1'b0}}, entry_error_index})
   };
   assign event_valid[SRC_DEC] = dec_error_valid;
   assign event_entry[SRC_DEC] = {
-    `MTM_ERR_RAM_RECORD, `MTM_ERR_KIND_UNCORRECTABLE, widen({{(INDEX_W - REC_W) {1'b0}}, dec_error_record})
+    `MTM_ERR_RAM_RECORD,
+    `MTM_ERR_KIND_UNCORRECTABLE,
+    widen({{(INDEX_W - REC_W) {1'b0}}, dec_error_record})
   };
   assign event_valid[SRC_WALK] = walk_error_valid;
   assign event_entry[SRC_WALK] = {
-    `MTM_ERR_RAM_LINK, `MTM_ERR_KIND_UNCORRECTABLE, widen({{(INDEX_W - BUF_W) {1'b0}}, walk_error_buffer})
+    `MTM_ERR_RAM_LINK,
+    `MTM_ERR_KIND_UNCORRECTABLE,
+    widen({{(INDEX_W - BUF_W) {1'b0}}, walk_error_buffer})
   };
   assign event_valid[SRC_LINK] = link_sc_rsp_valid && (link_sc_rsp_single || link_sc_rsp_double);
   assign event_entry[SRC_LINK] = {
@@ -287,7 +293,7 @@ module mtm_integ #(
 
   // Register every event, so that the log sees flops only
   reg [SOURCES-1:0] stage_valid_reg;
-  reg [ENTRY_W-1:0] stage_entry_reg[0:SOURCES-1];
+  reg [ENTRY_W-1:0] stage_entry_reg [0:SOURCES-1];
 
   always @(posedge clk) begin
     if (!local_rst_n) begin
@@ -378,17 +384,11 @@ module mtm_integ #(
     end
   end
 
-  // Place the kept entries of the cycle in the log one after the other
-  reg [ENTRY_W-1:0] log_slot_reg[0:LOG_DEPTH-1];
-  reg [LOG_PTR_W-1:0] log_write_ptr_reg;
-  reg [LOG_PTR_W-1:0] log_read_ptr_reg;
-  reg [LOG_COUNT_W-1:0] log_count_reg;
-  reg overflow_reg;
-
-  wire [LOG_COUNT_W-1:0] log_room = LOG_DEPTH[LOG_COUNT_W-1:0] - log_count_reg;
+  // Line up the kept entries of the cycle in log order
   reg [SOURCES*SOURCE_COUNT_W-1:0] place;
-  reg [SOURCES-1:0] log_write;
+  reg [ENTRY_W-1:0] ordered_entry[0:SOURCES-1];
   integer order;
+  integer rank;
 
   always @(*) begin
     for (order = 0; order < SOURCES; order = order + 1) begin
@@ -398,14 +398,57 @@ module mtm_integ #(
         place[order*SOURCE_COUNT_W+:SOURCE_COUNT_W] = place[(order-1)*SOURCE_COUNT_W+:SOURCE_COUNT_W] +
             {{(SOURCE_COUNT_W - 1) {1'b0}}, keep[order-1]};
       end
-      log_write[order] = keep[order] &&
-          ({{(LOG_COUNT_W - SOURCE_COUNT_W) {1'b0}}, place[order*SOURCE_COUNT_W+:SOURCE_COUNT_W]} <
-           log_room);
+    end
+    for (rank = 0; rank < SOURCES; rank = rank + 1) begin
+      ordered_entry[rank] = {ENTRY_W{1'b0}};
+      for (order = rank; order < SOURCES; order = order + 1) begin
+        if (keep[order] && (place[order*SOURCE_COUNT_W+:SOURCE_COUNT_W] == rank[SOURCE_COUNT_W-1:0])) begin
+          ordered_entry[rank] = stage_entry_reg[order];
+        end
+      end
     end
   end
 
-  wire [SOURCE_COUNT_W-1:0] log_written = ones(log_write);
-  wire log_lost = |(keep & ~log_write);
+  wire [SOURCE_COUNT_W-1:0] kept_count = ones(keep);
+
+  // Register the ordered entries and write the log a cycle later, because the repeat
+  // compare, the ordering and the slot select do not fit in one cycle with ideal wires.
+  // The count resets only with rst_n, so that entries caught by a soft reset still reach the log.
+  reg [SOURCE_COUNT_W-1:0] ordered_count_reg;
+  reg [ENTRY_W-1:0] ordered_entry_reg[0:SOURCES-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ordered_count_reg <= {SOURCE_COUNT_W{1'b0}};
+    end else begin
+      ordered_count_reg <= kept_count;
+    end
+  end
+
+  generate
+    for (source = 0; source < SOURCES; source = source + 1) begin : g_ordered
+      always @(posedge clk) begin
+        if (kept_count > source) begin
+          ordered_entry_reg[source] <= ordered_entry[source];
+        end
+      end
+    end
+  endgenerate
+
+  // Place the ordered entries in the log while it has room
+  reg [ENTRY_W-1:0] log_slot_reg[0:LOG_DEPTH-1];
+  reg [LOG_PTR_W-1:0] log_write_ptr_reg;
+  reg [LOG_PTR_W-1:0] log_read_ptr_reg;
+  reg [LOG_COUNT_W-1:0] log_count_reg;
+  reg overflow_reg;
+
+  wire [LOG_COUNT_W-1:0] log_room = LOG_DEPTH[LOG_COUNT_W-1:0] - log_count_reg;
+  wire [LOG_COUNT_W-1:0] ordered_count = {
+    {(LOG_COUNT_W - SOURCE_COUNT_W) {1'b0}}, ordered_count_reg
+  };
+  wire log_lost = (ordered_count > log_room);
+  wire [LOG_COUNT_W-1:0] log_written_wide = log_lost ? log_room : ordered_count;
+  wire [SOURCE_COUNT_W-1:0] log_written = log_written_wide[SOURCE_COUNT_W-1:0];
   wire log_valid = (log_count_reg != {LOG_COUNT_W{1'b0}});
   wire log_pop = errlog_pop && log_valid;
 
@@ -413,20 +456,16 @@ module mtm_integ #(
   generate
     for (position = 0; position < LOG_DEPTH; position = position + 1) begin : g_log
       localparam [LOG_PTR_W-1:0] POSITION = position;
-      reg [LOG_PTR_W-1:0] target;
-      reg slot_write;
+      wire [LOG_PTR_W-1:0] offset = POSITION - log_write_ptr_reg;
+      wire slot_write = ({{(LOG_COUNT_W - LOG_PTR_W) {1'b0}}, offset} < log_written_wide);
       reg [ENTRY_W-1:0] slot_entry;
       integer candidate;
 
       always @(*) begin
-        slot_write = 1'b0;
-        slot_entry = stage_entry_reg[0];
-        target = log_write_ptr_reg;
-        for (candidate = 0; candidate < SOURCES; candidate = candidate + 1) begin
-          target = log_write_ptr_reg + place[candidate*SOURCE_COUNT_W+:LOG_PTR_W];
-          if (log_write[candidate] && (target == POSITION)) begin
-            slot_write = 1'b1;
-            slot_entry = stage_entry_reg[candidate];
+        slot_entry = ordered_entry_reg[0];
+        for (candidate = 1; candidate < SOURCES; candidate = candidate + 1) begin
+          if (offset == candidate[LOG_PTR_W-1:0]) begin
+            slot_entry = ordered_entry_reg[candidate];
           end
         end
       end
@@ -534,7 +573,7 @@ module mtm_integ #(
     end else begin
       irq_single_reg   <= |(keep & stage_single);
       irq_double_reg   <= |keep_double;
-      irq_log_reg      <= |log_write;
+      irq_log_reg      <= (log_written != {SOURCE_COUNT_W{1'b0}});
       irq_overflow_reg <= log_lost;
       irq_audit_reg    <= audit_now && audit_bad;
     end

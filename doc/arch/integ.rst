@@ -53,25 +53,33 @@ can be lost once and is made again in the next pass.
 Error log
 ---------
 
-Every event of a cycle is registered in a stage slot of its source, and in the next
-cycle all of them are placed in the log at once, in the order fatal, audit, reader,
-queue manager, decrement, walk, then the three scrub channels. Each kept entry takes
-the slot after the one before it, so an entry is lost only when the log has no room
-left. An uncorrectable word is compared with a list of the last four reported words
-(RAM and index), as it stood at the start of the cycle, and with the earlier
-uncorrectable words of the same cycle. It is dropped on a match, because a bad word
-stays bad and would otherwise be logged on every pass and by every copy that meets
-it. New words enter the list in log order.
+Every event of a cycle is registered in a stage slot of its source. In the next
+cycle the kept entries are lined up in the order fatal, audit, reader, queue manager,
+decrement, walk, then the three scrub channels, and registered again with their
+number. In the cycle after that they are placed in the log at once, each in the slot
+after the one before it, so an entry is lost only when it finds the log full and the
+first ones of a cycle are kept. An uncorrectable word is compared with a list of the
+last four reported words (RAM and index), as it stood at the start of the cycle, and
+with the earlier uncorrectable words of the same cycle. It is dropped on a match,
+because a bad word stays bad and would otherwise be logged on every pass and by
+every copy that meets it. New words enter the list in log order.
 
 The log is a ring of 16 entries of 20 bits in flops, with a write pointer that moves
 by the number of entries placed and a read pointer that moves by one for each read
-of ``ERRLOG_DATA``. ``SCRUB_CORRECTED`` and ``SCRUB_UNCORRECTABLE`` count every
-kept word, also one lost to a full log, and take up to three and seven steps a
-cycle. The steps are registered before the adders, so the counters change a cycle
-after the log. The adders are ``mtm_prefix_add`` instances, because the full top
-otherwise builds them as a ripple carry that misses 96 MHz with ideal wires. The interrupt pulses go out once a cycle for any entry of their kind. The log
-and the counters keep their values over a soft reset, the word indexes, the list of
-reported words and the audit start again.
+of ``ERRLOG_DATA``. Each slot takes the ordered entry at its distance from the write
+pointer, which is a 9-way choice on registered values. The room of the log is
+compared with the number of ordered entries in the cycle of the write, so a read in
+the cycle before it still makes room. ``SCRUB_CORRECTED`` and
+``SCRUB_UNCORRECTABLE`` count every kept word, also one lost to a full log, and take
+up to three and seven steps a cycle. The steps are registered before the adders, so
+the counters change in the same cycle as the log. The adders are ``mtm_prefix_add``
+instances, because the full top otherwise builds them as a ripple carry that misses
+96 MHz with ideal wires. The interrupt pulses go out once a cycle for any entry of
+their kind, and ``ERRLOG`` and ``ERRLOG_OVERFLOW`` follow the write of the log.
+
+The log, the ordered entries and the counters keep their values over a soft reset,
+so events staged before it still reach the log. The word indexes, the stage slots,
+the list of reported words and the audit start again.
 
 Quarantine
 ----------
@@ -115,8 +123,27 @@ that it used the arm until the controller clears it after ``inject_done``.
 Size and timing
 ---------------
 
-``make synth TOP=mtm_integ`` counts 959 flip-flops, of which the error log takes
-320 and the quarantine request vector 256, and meets 96 MHz with 0.04 ns to spare on
-the layout estimate and 0.21 ns with ideal wires. The worst path runs from a stage
-slot through the repeat compare and the placement of the entries to a log slot. The scrub ports add about 135 flip-flops to their owners, mostly the
+The unit is timed on its own with ``make synth TOP=mtm_integ`` and within the top
+with ``make synth``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Run
+     - Flip-flops
+     - Slack, layout estimate
+     - Slack, ideal wires
+   * - ``make synth TOP=mtm_integ``
+     - 1127
+     - 1.59 ns
+     - 1.10 ns
+
+The error log takes 320 flip-flops and the quarantine request vector 256. The
+ordered entries hold 9 entries of 20 bits and their count, less the bits that are
+constant. On its own, the worst path with ideal wires runs from the ``free_count``
+port through the audit sum to ``audit_mismatch_reg``. In ``make synth`` of the full
+top, the ten worst paths with ideal wires all lie in the scheduler, and none of them
+in this unit.
+The scrub ports add about 135 flip-flops to their owners, mostly the
 word that waits for its write back.

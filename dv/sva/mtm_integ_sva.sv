@@ -16,6 +16,7 @@ module mtm_integ_sva #(
     input wire       log_lost,
     input wire [4:0] log_room,
     input wire [3:0] log_written,
+    input wire [3:0] ordered_count,
     input wire [4:0] errlog_count,
     input wire [31:0] errlog_head,
     input wire [31:0] scrub_corrected,
@@ -54,6 +55,12 @@ module mtm_integ_sva #(
   lost_only_when_full :
   assert property (log_lost |-> log_room == {1'b0, log_written});
 
+  batch_within_sources :
+  assert property (ordered_count <= 4'd9);
+
+  batch_written_with_room :
+  assert property (!log_lost |-> log_written == ordered_count);
+
   log_within_depth :
   assert property (errlog_count <= 5'd16);
 
@@ -85,6 +92,9 @@ module mtm_integ_sva #(
   log_full_seen :
   cover property (errlog_count == 5'd16);
 
+  batch_split_at_full_log :
+  cover property (log_lost && log_written != 4'd0);
+
   several_entries_at_once :
   cover property (log_written > 4'd1);
 
@@ -103,6 +113,7 @@ bind mtm_integ mtm_integ_sva #(
     .log_lost           (log_lost),
     .log_room           (log_room),
     .log_written        (log_written),
+    .ordered_count      (ordered_count_reg),
     .errlog_count       (errlog_count),
     .errlog_head        (errlog_head),
     .scrub_corrected    (scrub_corrected),
