@@ -293,13 +293,18 @@ module mtm_integ #(
 
   // Register every event, so that the log sees flops only
   reg [SOURCES-1:0] stage_valid_reg;
+  reg [SOURCES-1:0] stage_keep_reg;
   reg [ENTRY_W-1:0] stage_entry_reg [0:SOURCES-1];
+  reg [SOURCES-1:0] event_double;
+  reg [SOURCES-1:0] event_repeat;
 
   always @(posedge clk) begin
     if (!local_rst_n) begin
       stage_valid_reg <= {SOURCES{1'b0}};
+      stage_keep_reg  <= {SOURCES{1'b0}};
     end else begin
       stage_valid_reg <= event_valid;
+      stage_keep_reg  <= event_valid & ~(event_double & event_repeat);
     end
   end
 
@@ -314,15 +319,10 @@ module mtm_integ #(
     end
   endgenerate
 
-  // Report an uncorrectable word once, by a list of the last few reported
-  reg [KNOWN-1:0] known_valid_reg;
-  reg [KNOWN*WORD_W-1:0] known_words_reg;
+  // Classify the staged entries
   reg [SOURCES-1:0] stage_double;
   reg [SOURCES-1:0] stage_single;
-  reg [SOURCES-1:0] stage_repeat;
   integer check;
-  integer earlier;
-  integer slot;
 
   always @(*) begin
     for (check = 0; check < SOURCES; check = check + 1) begin
@@ -330,31 +330,16 @@ module mtm_integ #(
           (stage_entry_reg[check][INDEX_W+:KIND_W] == `MTM_ERR_KIND_UNCORRECTABLE);
       stage_single[check] = stage_valid_reg[check] &&
           (stage_entry_reg[check][INDEX_W+:KIND_W] == `MTM_ERR_KIND_CORRECTED);
-      stage_repeat[check] = 1'b0;
-      for (slot = 0; slot < KNOWN; slot = slot + 1) begin
-        if (known_valid_reg[slot] &&
-            (known_words_reg[slot*WORD_W+:WORD_W] == {
-              stage_entry_reg[check][ENTRY_W-1-:RAM_W], stage_entry_reg[check][INDEX_W-1:0]
-            })) begin
-          stage_repeat[check] = 1'b1;
-        end
-      end
-
-      // Two sources can meet one word in the same cycle
-      for (earlier = 0; earlier < check; earlier = earlier + 1) begin
-        if (stage_double[earlier] &&
-            (stage_entry_reg[earlier][ENTRY_W-1-:RAM_W] == stage_entry_reg[check][ENTRY_W-1-:RAM_W]) &&
-            (stage_entry_reg[earlier][INDEX_W-1:0] == stage_entry_reg[check][INDEX_W-1:0])) begin
-          stage_repeat[check] = 1'b1;
-        end
-      end
     end
   end
 
-  wire [SOURCES-1:0] keep = stage_valid_reg & ~(stage_double & stage_repeat);
+  wire [SOURCES-1:0] keep = stage_keep_reg;
   wire [SOURCES-1:0] keep_double = keep & stage_double;
 
-  // Remember the new uncorrectable words in log order
+  // Report an uncorrectable word once, by a list of the last few reported. New words
+  // enter it in log order.
+  reg [KNOWN-1:0] known_valid_reg;
+  reg [KNOWN*WORD_W-1:0] known_words_reg;
   reg [KNOWN-1:0] known_valid_next;
   reg [KNOWN*WORD_W-1:0] known_words_next;
   integer remember;
@@ -384,58 +369,39 @@ module mtm_integ #(
     end
   end
 
-  // Line up the kept entries of the cycle in log order
-  reg [SOURCES*SOURCE_COUNT_W-1:0] place;
-  reg [ENTRY_W-1:0] ordered_entry[0:SOURCES-1];
-  integer order;
-  integer rank;
+  // Compare each event with the reported words as the list will stand once the event is
+  // staged, and register whether it is kept. The compare and the log placement do not
+  // fit in one cycle with ideal wires.
+  integer incoming;
+  integer slot;
+  integer earlier;
 
   always @(*) begin
-    for (order = 0; order < SOURCES; order = order + 1) begin
-      if (order == 0) begin
-        place[0+:SOURCE_COUNT_W] = {SOURCE_COUNT_W{1'b0}};
-      end else begin
-        place[order*SOURCE_COUNT_W+:SOURCE_COUNT_W] = place[(order-1)*SOURCE_COUNT_W+:SOURCE_COUNT_W] +
-            {{(SOURCE_COUNT_W - 1) {1'b0}}, keep[order-1]};
+    for (incoming = 0; incoming < SOURCES; incoming = incoming + 1) begin
+      event_double[incoming] = event_valid[incoming] &&
+          (event_entry[incoming][INDEX_W+:KIND_W] == `MTM_ERR_KIND_UNCORRECTABLE);
+      event_repeat[incoming] = 1'b0;
+      for (slot = 0; slot < KNOWN; slot = slot + 1) begin
+        if (known_valid_next[slot] &&
+            (known_words_next[slot*WORD_W+:WORD_W] == {
+              event_entry[incoming][ENTRY_W-1-:RAM_W], event_entry[incoming][INDEX_W-1:0]
+            })) begin
+          event_repeat[incoming] = 1'b1;
+        end
       end
-    end
-    for (rank = 0; rank < SOURCES; rank = rank + 1) begin
-      ordered_entry[rank] = {ENTRY_W{1'b0}};
-      for (order = rank; order < SOURCES; order = order + 1) begin
-        if (keep[order] && (place[order*SOURCE_COUNT_W+:SOURCE_COUNT_W] == rank[SOURCE_COUNT_W-1:0])) begin
-          ordered_entry[rank] = stage_entry_reg[order];
+
+      // Two sources can meet one word in the same cycle
+      for (earlier = 0; earlier < incoming; earlier = earlier + 1) begin
+        if (event_double[earlier] &&
+            (event_entry[earlier][ENTRY_W-1-:RAM_W] == event_entry[incoming][ENTRY_W-1-:RAM_W]) &&
+            (event_entry[earlier][INDEX_W-1:0] == event_entry[incoming][INDEX_W-1:0])) begin
+          event_repeat[incoming] = 1'b1;
         end
       end
     end
   end
 
-  wire [SOURCE_COUNT_W-1:0] kept_count = ones(keep);
-
-  // Register the ordered entries and write the log a cycle later, because the repeat
-  // compare, the ordering and the slot select do not fit in one cycle with ideal wires.
-  // The count resets only with rst_n, so that entries caught by a soft reset still reach the log.
-  reg [SOURCE_COUNT_W-1:0] ordered_count_reg;
-  reg [ENTRY_W-1:0] ordered_entry_reg[0:SOURCES-1];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ordered_count_reg <= {SOURCE_COUNT_W{1'b0}};
-    end else begin
-      ordered_count_reg <= kept_count;
-    end
-  end
-
-  generate
-    for (source = 0; source < SOURCES; source = source + 1) begin : g_ordered
-      always @(posedge clk) begin
-        if (kept_count > source) begin
-          ordered_entry_reg[source] <= ordered_entry[source];
-        end
-      end
-    end
-  endgenerate
-
-  // Place the ordered entries in the log while it has room
+  // Place the kept entries of the cycle in the log one after the other
   reg [ENTRY_W-1:0] log_slot_reg[0:LOG_DEPTH-1];
   reg [LOG_PTR_W-1:0] log_write_ptr_reg;
   reg [LOG_PTR_W-1:0] log_read_ptr_reg;
@@ -443,29 +409,62 @@ module mtm_integ #(
   reg overflow_reg;
 
   wire [LOG_COUNT_W-1:0] log_room = LOG_DEPTH[LOG_COUNT_W-1:0] - log_count_reg;
-  wire [LOG_COUNT_W-1:0] ordered_count = {
-    {(LOG_COUNT_W - SOURCE_COUNT_W) {1'b0}}, ordered_count_reg
-  };
-  wire log_lost = (ordered_count > log_room);
-  wire [LOG_COUNT_W-1:0] log_written_wide = log_lost ? log_room : ordered_count;
+  wire [SOURCE_COUNT_W-1:0] kept_count = ones(keep);
+  wire [LOG_COUNT_W-1:0] kept_wide = {{(LOG_COUNT_W - SOURCE_COUNT_W) {1'b0}}, kept_count};
+  wire log_lost = (kept_wide > log_room);
+  wire [LOG_COUNT_W-1:0] log_written_wide = log_lost ? log_room : kept_wide;
   wire [SOURCE_COUNT_W-1:0] log_written = log_written_wide[SOURCE_COUNT_W-1:0];
   wire log_valid = (log_count_reg != {LOG_COUNT_W{1'b0}});
   wire log_pop = errlog_pop && log_valid;
 
+  // Take the read off the count beside the sum of the kept entries, not after it
+  wire [LOG_COUNT_W-1:0] log_count_popped = log_count_reg - {{(LOG_COUNT_W - 1) {1'b0}}, log_pop};
+  wire [LOG_COUNT_W-1:0] log_full_popped = LOG_DEPTH[LOG_COUNT_W-1:0] -
+      {{(LOG_COUNT_W - 1) {1'b0}}, log_pop};
+
+  // Line up the kept entries of the cycle in log order. A chain of shifts through the
+  // sources gives each kept entry its rank, one-hot, which is shallower than a count
+  // and a compare per source.
+  reg [SOURCES*SOURCES-1:0] rank;
+  reg [SOURCES-1:0] ahead;
+  reg [ENTRY_W-1:0] ordered_entry[0:SOURCES-1];
+  integer order;
+  integer place;
+
+  always @(*) begin
+    ahead = {{(SOURCES - 1) {1'b0}}, 1'b1};
+    for (order = 0; order < SOURCES; order = order + 1) begin
+      rank[order*SOURCES+:SOURCES] = keep[order] ? ahead : {SOURCES{1'b0}};
+      if (keep[order]) begin
+        ahead = {ahead[SOURCES-2:0], 1'b0};
+      end
+    end
+    for (place = 0; place < SOURCES; place = place + 1) begin
+      ordered_entry[place] = {ENTRY_W{1'b0}};
+      for (order = place; order < SOURCES; order = order + 1) begin
+        if (rank[order*SOURCES+place]) begin
+          ordered_entry[place] = ordered_entry[place] | stage_entry_reg[order];
+        end
+      end
+    end
+  end
+
+  // Fill each slot from the ordered entry at its distance from the write pointer
   genvar position;
   generate
     for (position = 0; position < LOG_DEPTH; position = position + 1) begin : g_log
       localparam [LOG_PTR_W-1:0] POSITION = position;
       wire [LOG_PTR_W-1:0] offset = POSITION - log_write_ptr_reg;
-      wire slot_write = ({{(LOG_COUNT_W - LOG_PTR_W) {1'b0}}, offset} < log_written_wide);
+      wire slot_write = ({{(LOG_COUNT_W - LOG_PTR_W) {1'b0}}, offset} < log_room) &&
+          (offset < kept_count);
       reg [ENTRY_W-1:0] slot_entry;
       integer candidate;
 
       always @(*) begin
-        slot_entry = ordered_entry_reg[0];
+        slot_entry = ordered_entry[0];
         for (candidate = 1; candidate < SOURCES; candidate = candidate + 1) begin
           if (offset == candidate[LOG_PTR_W-1:0]) begin
-            slot_entry = ordered_entry_reg[candidate];
+            slot_entry = ordered_entry[candidate];
           end
         end
       end
@@ -489,8 +488,7 @@ module mtm_integ #(
       if (log_pop) begin
         log_read_ptr_reg <= log_read_ptr_reg + 1'b1;
       end
-      log_count_reg <= log_count_reg + {{(LOG_COUNT_W - SOURCE_COUNT_W) {1'b0}}, log_written} -
-          {{(LOG_COUNT_W - 1) {1'b0}}, log_pop};
+      log_count_reg <= log_lost ? log_full_popped : log_count_popped + kept_wide;
       if (log_lost) begin
         overflow_reg <= 1'b1;
       end else if (errlog_pop && !log_valid) begin
@@ -649,6 +647,6 @@ module mtm_integ #(
   assign qr_valid = qr_valid_reg;
   assign qr_queue = qr_queue_reg;
 
-  wire unused_ok = &{1'b0, audit_sum[BUF_W+1]};
+  wire unused_ok = &{1'b0, audit_sum[BUF_W+1], log_written_wide[LOG_COUNT_W-1]};
 
 endmodule

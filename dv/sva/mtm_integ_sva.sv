@@ -16,7 +16,11 @@ module mtm_integ_sva #(
     input wire       log_lost,
     input wire [4:0] log_room,
     input wire [3:0] log_written,
-    input wire [3:0] ordered_count,
+    input wire [8:0] stage_valid,
+    input wire [8:0] stage_keep,
+    input wire [9*20-1:0] stage_entries,
+    input wire [3:0] known_valid,
+    input wire [4*18-1:0] known_words,
     input wire [4:0] errlog_count,
     input wire [31:0] errlog_head,
     input wire [31:0] scrub_corrected,
@@ -51,15 +55,50 @@ module mtm_integ_sva #(
     end
   endgenerate
 
+  // Recompute which staged entries are kept from the list as it stands now, and compare
+  // with the flags registered a cycle ahead
+  function [17:0] word_of;
+    input [19:0] entry;
+    begin
+      word_of = {entry[19:18], entry[15:0]};
+    end
+  endfunction
+
+  reg [8:0] stage_double;
+  reg [8:0] expected_repeat;
+  integer check;
+  integer slot;
+  integer earlier;
+
+  always @(*) begin
+    for (check = 0; check < 9; check = check + 1) begin
+      stage_double[check] = stage_valid[check] &&
+          stage_entries[check*20+16+:2] == `MTM_ERR_KIND_UNCORRECTABLE;
+      expected_repeat[check] = 1'b0;
+      for (slot = 0; slot < 4; slot = slot + 1) begin
+        if (known_valid[slot] &&
+            known_words[slot*18+:18] == word_of(stage_entries[check*20+:20])) begin
+          expected_repeat[check] = 1'b1;
+        end
+      end
+      for (earlier = 0; earlier < check; earlier = earlier + 1) begin
+        if (stage_double[earlier] &&
+            word_of(stage_entries[earlier*20+:20]) == word_of(stage_entries[check*20+:20])) begin
+          expected_repeat[check] = 1'b1;
+        end
+      end
+    end
+  end
+
+  keep_flags_ahead :
+  assert property (stage_keep == (stage_valid & ~(stage_double & expected_repeat)));
+
+  repeat_dropped :
+  cover property (|(stage_double & ~stage_keep));
+
   // Check the log
   lost_only_when_full :
   assert property (log_lost |-> log_room == {1'b0, log_written});
-
-  batch_within_sources :
-  assert property (ordered_count <= 4'd9);
-
-  batch_written_with_room :
-  assert property (!log_lost |-> log_written == ordered_count);
 
   log_within_depth :
   assert property (errlog_count <= 5'd16);
@@ -92,9 +131,6 @@ module mtm_integ_sva #(
   log_full_seen :
   cover property (errlog_count == 5'd16);
 
-  batch_split_at_full_log :
-  cover property (log_lost && log_written != 4'd0);
-
   several_entries_at_once :
   cover property (log_written > 4'd1);
 
@@ -113,7 +149,21 @@ bind mtm_integ mtm_integ_sva #(
     .log_lost           (log_lost),
     .log_room           (log_room),
     .log_written        (log_written),
-    .ordered_count      (ordered_count_reg),
+    .stage_valid        (stage_valid_reg),
+    .stage_keep         (stage_keep_reg),
+    .stage_entries      ({
+      stage_entry_reg[8],
+      stage_entry_reg[7],
+      stage_entry_reg[6],
+      stage_entry_reg[5],
+      stage_entry_reg[4],
+      stage_entry_reg[3],
+      stage_entry_reg[2],
+      stage_entry_reg[1],
+      stage_entry_reg[0]
+    }),
+    .known_valid        (known_valid_reg),
+    .known_words        (known_words_reg),
     .errlog_count       (errlog_count),
     .errlog_head        (errlog_head),
     .scrub_corrected    (scrub_corrected),
