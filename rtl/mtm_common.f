@@ -10,4 +10,3 @@ rtl/common/mtm_secded_dec.v
 rtl/common/mtm_lfsr.v
 rtl/common/mtm_freelist.v
 rtl/common/mtm_scrub_port.v
-rtl/common/mtm_prefix_add.v

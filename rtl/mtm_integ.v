@@ -511,48 +511,70 @@ module mtm_integ #(
   assign errlog_count = log_count_reg;
   assign errlog_overflow = overflow_reg;
 
-  // Count corrected and uncorrectable words, saturating. The steps are registered
-  // first, and the sums use prefix adders, because the word compares and a ripple
-  // carry over 32 bits do not fit in one cycle.
-  reg [SOURCE_COUNT_W-1:0] corrected_step_reg;
-  reg [SOURCE_COUNT_W-1:0] uncorrectable_step_reg;
-  reg [31:0] corrected_reg;
-  reg [31:0] uncorrectable_reg;
-  wire [32:0] corrected_sum;
-  wire [32:0] uncorrectable_sum;
+  // Count corrected and uncorrectable words, saturating. The steps are registered first.
+  // Each counter is kept in two 16-bit pieces, because synthesis of the full top builds a
+  // 32-bit sum as a ripple carry that misses 96 MHz with ideal wires. The carry out of the
+  // low piece is registered, and the high piece takes its value plus one, held in its own
+  // register, in the next cycle. The visible value applies a pending carry through a
+  // multiplexer, so it is exact in every cycle. A step of at most 9 cannot carry twice in
+  // a row.
+  localparam COUNTERS = 2;
+  localparam COUNTER_CORRECTED = 0;
+  localparam COUNTER_UNCORRECTABLE = 1;
+  localparam PIECE_W = 16;
+  localparam [PIECE_W-1:0] PIECE_ONE = 1;
 
-  mtm_prefix_add #(
-      .WIDTH(33)
-  ) u_corrected_add (
-      .left ({1'b0, corrected_reg}),
-      .right({29'd0, corrected_step_reg}),
-      .sum  (corrected_sum)
-  );
+  reg [SOURCE_COUNT_W-1:0] step_reg[0:COUNTERS-1];
+  reg [PIECE_W-1:0] count_low_reg[0:COUNTERS-1];
+  reg [PIECE_W-1:0] count_high_reg[0:COUNTERS-1];
+  reg [PIECE_W-1:0] count_high_plus_reg[0:COUNTERS-1];
+  reg [COUNTERS-1:0] count_carry_reg;
+  wire [SOURCE_COUNT_W-1:0] step_next[0:COUNTERS-1];
+  wire [31:0] count_value[0:COUNTERS-1];
 
-  mtm_prefix_add #(
-      .WIDTH(33)
-  ) u_uncorrectable_add (
-      .left ({1'b0, uncorrectable_reg}),
-      .right({29'd0, uncorrectable_step_reg}),
-      .sum  (uncorrectable_sum)
-  );
+  assign step_next[COUNTER_CORRECTED] = ones(keep & stage_single);
+  assign step_next[COUNTER_UNCORRECTABLE] = ones(keep_double);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      corrected_step_reg     <= {SOURCE_COUNT_W{1'b0}};
-      uncorrectable_step_reg <= {SOURCE_COUNT_W{1'b0}};
-      corrected_reg          <= 32'd0;
-      uncorrectable_reg      <= 32'd0;
-    end else begin
-      corrected_step_reg     <= ones(keep & stage_single);
-      uncorrectable_step_reg <= ones(keep_double);
-      corrected_reg          <= corrected_sum[32] ? COUNT_MAX : corrected_sum[31:0];
-      uncorrectable_reg      <= uncorrectable_sum[32] ? COUNT_MAX : uncorrectable_sum[31:0];
+  genvar counter;
+  generate
+    for (counter = 0; counter < COUNTERS; counter = counter + 1) begin : g_count
+      wire [PIECE_W:0] low_sum = {1'b0, count_low_reg[counter]} +
+          {{(PIECE_W + 1 - SOURCE_COUNT_W) {1'b0}}, step_reg[counter]};
+      wire full = count_carry_reg[counter] && (&count_high_reg[counter]);
+
+      assign count_value[counter] = full ? COUNT_MAX :
+          count_carry_reg[counter] ? {count_high_plus_reg[counter], count_low_reg[counter]} :
+          {count_high_reg[counter], count_low_reg[counter]};
+
+      // Hold a saturated counter at all ones, whatever the low piece does meanwhile
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          step_reg[counter]            <= {SOURCE_COUNT_W{1'b0}};
+          count_low_reg[counter]       <= {PIECE_W{1'b0}};
+          count_high_reg[counter]      <= {PIECE_W{1'b0}};
+          count_high_plus_reg[counter] <= PIECE_ONE;
+          count_carry_reg[counter]     <= 1'b0;
+        end else begin
+          step_reg[counter] <= step_next[counter];
+          if (full) begin
+            count_low_reg[counter]   <= {PIECE_W{1'b1}};
+            count_high_reg[counter]  <= {PIECE_W{1'b1}};
+            count_carry_reg[counter] <= 1'b0;
+          end else begin
+            count_low_reg[counter]   <= low_sum[PIECE_W-1:0];
+            count_carry_reg[counter] <= low_sum[PIECE_W];
+            if (count_carry_reg[counter]) begin
+              count_high_reg[counter]      <= count_high_plus_reg[counter];
+              count_high_plus_reg[counter] <= count_high_plus_reg[counter] + PIECE_ONE;
+            end
+          end
+        end
+      end
     end
-  end
+  endgenerate
 
-  assign scrub_corrected = corrected_reg;
-  assign scrub_uncorrectable = uncorrectable_reg;
+  assign scrub_corrected = count_value[COUNTER_CORRECTED];
+  assign scrub_uncorrectable = count_value[COUNTER_UNCORRECTABLE];
 
   // Raise the interrupt events a cycle later
   reg irq_single_reg;

@@ -79,11 +79,18 @@ the write pointer, a choice that depends on flip-flops alone. The chain replaces
 count of the entries ahead of each source and a compare per slot, which missed
 96 MHz with ideal wires in the full top. ``SCRUB_CORRECTED``
 and ``SCRUB_UNCORRECTABLE`` count every kept word, also one lost to a full log, and
-take up to three and seven steps a cycle. The steps are registered before the
-adders, so the counters change a cycle after the log. The adders are
-``mtm_prefix_add`` instances, because the full top otherwise builds them as a ripple
-carry that misses 96 MHz with ideal wires. The interrupt pulses go out once a cycle
-for any entry of their kind.
+take up to three and seven steps a cycle. The steps are registered, so the counters
+change a cycle after the log. The interrupt pulses go out once a cycle for any entry
+of their kind.
+
+Each counter is kept in two 16-bit pieces, because synthesis of the full top builds
+a 32-bit sum as a ripple carry that misses 96 MHz with ideal wires. The carry out of
+the low piece is registered, and in the next cycle the high piece takes its value
+plus one, which it keeps in a register of its own. The counter that is read applies
+a pending carry through a multiplexer, so it is exact in every cycle. A step of at
+most 9 cannot make the low piece carry in two cycles in a row. A counter that passes
+2^32 - 1 is held at all ones. The unit testbench loads the pieces just below a carry
+and just below saturation, because scrubbing alone would take hours to reach them.
 
 The log and the counters keep their values over a soft reset. The word indexes, the
 stage slots, the list of reported words and the audit start again.
@@ -142,12 +149,12 @@ with ``make synth``.
      - Slack, layout estimate
      - Slack, ideal wires
    * - ``make synth TOP=mtm_integ``
-     - 966
-     - 1.64 ns
+     - 1000
+     - 1.67 ns
      - 1.43 ns
 
-The error log takes 320 flip-flops and the quarantine request vector 256, and the
-keep flags add 9. On its own, the worst path with ideal wires runs from the
+The error log takes 320 flip-flops and the quarantine request vector 256. The keep
+flags add 9, and the high pieces of the counters with their carries 34. On its own, the worst path with ideal wires runs from the
 ``held_count`` port through the audit compare to ``audit_mismatch_reg``. The scrub
 ports add about 135 flip-flops to their owners, mostly the word that waits for its
 write back.

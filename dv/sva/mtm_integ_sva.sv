@@ -25,6 +25,8 @@ module mtm_integ_sva #(
     input wire [31:0] errlog_head,
     input wire [31:0] scrub_corrected,
     input wire [31:0] scrub_uncorrectable,
+    input wire [3:0] corrected_step,
+    input wire [3:0] uncorrectable_step,
     input wire       audit_done,
     input wire       qr_valid,
     input wire       qr_ready,
@@ -110,6 +112,26 @@ module mtm_integ_sva #(
   assert property ($past(rst_n) |-> scrub_corrected >= $past(scrub_corrected) &&
                    scrub_uncorrectable >= $past(scrub_uncorrectable));
 
+  // Check that each counter, kept in pieces, moves by exactly its registered step
+  function [31:0] saturated_sum;
+    input [31:0] count;
+    input [3:0] step;
+    reg [32:0] sum;
+    begin
+      sum = {1'b0, count} + {29'd0, step};
+      saturated_sum = sum[32] ? 32'hFFFF_FFFF : sum[31:0];
+    end
+  endfunction
+
+  corrected_steps :
+  assert property ($past(rst_n) |->
+                   scrub_corrected == saturated_sum($past(scrub_corrected), $past(corrected_step)));
+
+  uncorrectable_steps :
+  assert property ($past(rst_n) |->
+                   scrub_uncorrectable ==
+                   saturated_sum($past(scrub_uncorrectable), $past(uncorrectable_step)));
+
   audit_kept :
   assert property (audit_done && !dp_rst |=> audit_done || $past(dp_rst));
 
@@ -168,6 +190,8 @@ bind mtm_integ mtm_integ_sva #(
     .errlog_head        (errlog_head),
     .scrub_corrected    (scrub_corrected),
     .scrub_uncorrectable(scrub_uncorrectable),
+    .corrected_step     (step_reg[0]),
+    .uncorrectable_step (step_reg[1]),
     .audit_done         (audit_done_reg),
     .qr_valid           (qr_valid),
     .qr_ready           (qr_ready),

@@ -151,8 +151,8 @@ module mtm_integ_tb;
 
   entry_t expected_log[$];
   entry_t known[$];
-  integer expected_corrected = 0;
-  integer expected_uncorrectable = 0;
+  longint expected_corrected = 0;
+  longint expected_uncorrectable = 0;
   integer expected_lost = 0;
   integer single_pulses = 0;
   integer double_pulses = 0;
@@ -428,15 +428,19 @@ module mtm_integ_tb;
     repeat (30) @(negedge clk);
   endtask
 
+  function automatic longint saturated(input longint count);
+    return (count > 64'hFFFF_FFFF) ? 64'hFFFF_FFFF : count;
+  endfunction
+
   task automatic check_counts(input string where);
     begin
       settle();
-      if (scrub_corrected != expected_corrected)
+      if (scrub_corrected != saturated(expected_corrected))
         fail($sformatf("%s: SCRUB_CORRECTED %0d, expected %0d", where, scrub_corrected,
-                       expected_corrected));
-      if (scrub_uncorrectable != expected_uncorrectable)
+                       saturated(expected_corrected)));
+      if (scrub_uncorrectable != saturated(expected_uncorrectable))
         fail($sformatf("%s: SCRUB_UNCORRECTABLE %0d, expected %0d", where, scrub_uncorrectable,
-                       expected_uncorrectable));
+                       saturated(expected_uncorrectable)));
       if (single_pulses != expected_single_pulses || double_pulses != expected_double_pulses)
         fail($sformatf("%s: %0d single and %0d double pulses, expected %0d and %0d", where,
                        single_pulses, double_pulses, expected_single_pulses,
@@ -447,6 +451,46 @@ module mtm_integ_tb;
       if (errlog_overflow != overflow_expected)
         fail($sformatf("%s: overflow %0d, expected %0d", where, errlog_overflow,
                        overflow_expected));
+    end
+  endtask
+
+  // Load both counters with one value, which scrubbing alone would take hours to reach.
+  // The unit keeps each counter in two 16-bit pieces and the high piece plus one.
+  task automatic load_counters(input [31:0] value);
+    integer counter;
+    begin
+      settle();
+
+      // Hold the checker's assertions over the load, because the counters then jump
+      $assertoff;
+      for (counter = 0; counter < 2; counter = counter + 1) begin
+        u_dut.count_low_reg[counter] = value[15:0];
+        u_dut.count_high_reg[counter] = value[31:16];
+        u_dut.count_high_plus_reg[counter] = value[31:16] + 16'd1;
+      end
+      expected_corrected = value;
+      expected_uncorrectable = value;
+      @(negedge clk);
+      $asserton;
+      if (scrub_corrected != value || scrub_uncorrectable != value)
+        fail($sformatf("counters read %h and %h after loading %h", scrub_corrected,
+                       scrub_uncorrectable, value));
+    end
+  endtask
+
+  // Empty a log that overflowed and clear its overflow flag
+  task automatic empty_log();
+    begin
+      expected_log.delete();
+      while (errlog_head[31]) begin
+        @(negedge clk);
+        errlog_pop = 1'b1;
+        @(negedge clk);
+        errlog_pop = 1'b0;
+      end
+      pop_log();
+      settle();
+      if (errlog_overflow) fail("overflow flag not cleared by reading the empty log");
     end
   endtask
 
@@ -550,16 +594,7 @@ module mtm_integ_tb;
 
     // Empty the full log without the order check, because the three channels race for
     // its last free entry
-    expected_log.delete();
-    while (errlog_head[31]) begin
-      @(negedge clk);
-      errlog_pop = 1'b1;
-      @(negedge clk);
-      errlog_pop = 1'b0;
-    end
-    pop_log();
-    settle();
-    if (errlog_overflow) fail("overflow flag not cleared by reading the empty log");
+    empty_log();
     error_percent = 2;
     double_percent = 1;
 
@@ -636,6 +671,28 @@ module mtm_integ_tb;
     check_counts("phase 6");
     drain_log();
     if (!audit_status[31]) fail("no audit after the soft reset");
+
+    // Phase 7: counters across the boundary of their pieces, then at saturation
+    $display("phase 7: counters across a piece boundary and at saturation");
+    error_percent = 100;
+    double_percent = 50;
+    load_counters(32'h0000_FFC0);
+    cfg_scrub_en = 1'b1;
+    wait (expected_corrected > 64'h1_0040 && expected_uncorrectable > 64'h1_0040);
+    cfg_scrub_en = 1'b0;
+    check_counts("phase 7 boundary");
+    empty_log();
+    load_counters(32'hFFFF_FFC0);
+    cfg_scrub_en = 1'b1;
+    wait (expected_corrected > 64'h1_0000_0040 && expected_uncorrectable > 64'h1_0000_0040);
+    repeat (500) @(negedge clk);
+    cfg_scrub_en = 1'b0;
+    check_counts("phase 7 saturation");
+    if (scrub_corrected != 32'hFFFF_FFFF || scrub_uncorrectable != 32'hFFFF_FFFF)
+      fail("counters not saturated");
+    empty_log();
+    $display("phase 7: %0d corrected and %0d uncorrectable words counted in all",
+             expected_corrected, expected_uncorrectable);
 
     $display("integ test: %0d log entries checked, %0d lost to overflow", popped, expected_lost);
     if (errors == 0) begin
