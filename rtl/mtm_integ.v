@@ -615,11 +615,32 @@ module mtm_integ #(
   wire [NUM_QUEUES-1:0] dec_request = dec_error_valid ?
       ({{(NUM_QUEUES - 1) {1'b0}}, 1'b1} << dec_error_queue) : {NUM_QUEUES{1'b0}};
 
-  // Find the lowest waiting queue, first its group and then its place in the group
+  // Find the lowest waiting queue, first its group and then its place in the group, each
+  // as a one-hot vector. The bit taken is the product of the two, so that no decoder of
+  // the queue number lies on the path back to the request bits.
+  localparam FIRST_W = (GROUPS > GROUP_SIZE) ? GROUPS : GROUP_SIZE;
+
+  // Keep the lowest set bit, below which a prefix OR of logarithmic depth finds none
+  function [FIRST_W-1:0] lowest_one;
+    input [FIRST_W-1:0] bits;
+    reg [FIRST_W-1:0] below;
+    integer span;
+    begin
+      below = bits;
+      for (span = 1; span < FIRST_W; span = span * 2) begin
+        below = below | (below << span);
+      end
+      lowest_one = bits & ~(below << 1);
+    end
+  endfunction
+
   reg [GROUPS-1:0] group_any;
-  reg [HIGH_W-1:0] group_pick;
+  reg [GROUPS-1:0] group_first;
   reg [GROUP_SIZE-1:0] group_bits;
+  reg [GROUP_SIZE-1:0] member_first;
+  reg [HIGH_W-1:0] group_pick;
   reg [LOW_W-1:0] member_pick;
+  reg [FIRST_W-1:0] first_wide;
   integer group;
   integer member;
 
@@ -627,17 +648,28 @@ module mtm_integ #(
     for (group = 0; group < GROUPS; group = group + 1) begin
       group_any[group] = |quarantine_wait_reg[group*GROUP_SIZE+:GROUP_SIZE];
     end
+    first_wide = {FIRST_W{1'b0}};
+    first_wide[GROUPS-1:0] = group_any;
+    first_wide = lowest_one(first_wide);
+    group_first = first_wide[GROUPS-1:0];
+
+    group_bits = {GROUP_SIZE{1'b0}};
     group_pick = {HIGH_W{1'b0}};
-    for (group = GROUPS - 1; group >= 0; group = group - 1) begin
-      if (group_any[group]) begin
-        group_pick = group[HIGH_W-1:0];
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      if (group_first[group]) begin
+        group_bits = group_bits | quarantine_wait_reg[group*GROUP_SIZE+:GROUP_SIZE];
+        group_pick = group_pick | group[HIGH_W-1:0];
       end
     end
-    group_bits  = quarantine_wait_reg[group_pick*GROUP_SIZE+:GROUP_SIZE];
+
+    first_wide = {FIRST_W{1'b0}};
+    first_wide[GROUP_SIZE-1:0] = group_bits;
+    first_wide = lowest_one(first_wide);
+    member_first = first_wide[GROUP_SIZE-1:0];
     member_pick = {LOW_W{1'b0}};
-    for (member = GROUP_SIZE - 1; member >= 0; member = member - 1) begin
-      if (group_bits[member]) begin
-        member_pick = member[LOW_W-1:0];
+    for (member = 0; member < GROUP_SIZE; member = member + 1) begin
+      if (member_first[member]) begin
+        member_pick = member_pick | member[LOW_W-1:0];
       end
     end
   end
@@ -645,8 +677,18 @@ module mtm_integ #(
   wire [QUEUE_W-1:0] wait_pick = {group_pick, member_pick};
   wire wait_any = |group_any;
   wire qr_load = !qr_valid_reg || qr_ready;
-  wire [NUM_QUEUES-1:0] wait_taken = (qr_load && wait_any) ?
-      ({{(NUM_QUEUES - 1) {1'b0}}, 1'b1} << wait_pick) : {NUM_QUEUES{1'b0}};
+  reg [NUM_QUEUES-1:0] wait_taken;
+  integer taken_group;
+  integer taken_member;
+
+  always @(*) begin
+    for (taken_group = 0; taken_group < GROUPS; taken_group = taken_group + 1) begin
+      for (taken_member = 0; taken_member < GROUP_SIZE; taken_member = taken_member + 1) begin
+        wait_taken[taken_group*GROUP_SIZE+taken_member] = qr_load && group_first[taken_group] &&
+            member_first[taken_member];
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!local_rst_n) begin

@@ -104,12 +104,14 @@ with the copy's queue. The record engine reports a decrement whose read found th
 record uncorrectable. Each report sets the queue's bit in a vector of one request bit
 per queue, so a report is never dropped and reports for one queue merge. Each cycle
 in which the ``qr_*`` output register is free, the lowest set bit is moved into it
-and cleared, found in two steps (first the group of 16 queues, then the queue). The
-queue manager issues a quarantine command in an issue slot that no other requester
-wants. The command sets the queue's quarantine flag and sends the flag event that
-admit already uses to drop arrivals and that raises ``QUARANTINE``. The queue manager
-quarantines a queue on its own when an entry read is uncorrectable, and reports the
-entry index for the log.
+and cleared, found in two steps (first the group of 16 queues, then the queue). Each
+step gives a one-hot vector, and the bit cleared is the product of the two, because a
+decoder of the queue number on the path back to the request bits missed 96 MHz with
+ideal wires in the full top. The queue manager issues a quarantine command in an
+issue slot that no other requester wants. The command sets the queue's quarantine
+flag and sends the flag event that admit already uses to drop arrivals and that
+raises ``QUARANTINE``. The queue manager quarantines a queue on its own when an entry
+read is uncorrectable, and reports the entry index for the log.
 
 A decrement request now carries the copy's length (``dd_length`` from the reader,
 ``qd_length`` from the flush), so the record engine sends the copy's release even
@@ -150,8 +152,8 @@ with ``make synth``.
      - Slack, ideal wires
    * - ``make synth TOP=mtm_integ``
      - 1000
-     - 1.67 ns
-     - 1.43 ns
+     - 1.61 ns
+     - 0.93 ns
 
 The error log takes 320 flip-flops and the quarantine request vector 256. The keep
 flags add 9, and the high pieces of the counters with their carries 34. On its own, the worst path with ideal wires runs from the
