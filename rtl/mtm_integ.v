@@ -370,8 +370,8 @@ module mtm_integ #(
   end
 
   // Compare each event with the reported words as the list will stand once the event is
-  // staged, and register whether it is kept. The compare and the log placement do not
-  // fit in one cycle with ideal wires.
+  // staged, and register whether it is kept. The compare and the ordering do not fit
+  // in one cycle with ideal wires.
   integer incoming;
   integer slot;
   integer earlier;
@@ -401,27 +401,6 @@ module mtm_integ #(
     end
   end
 
-  // Place the kept entries of the cycle in the log one after the other
-  reg [ENTRY_W-1:0] log_slot_reg[0:LOG_DEPTH-1];
-  reg [LOG_PTR_W-1:0] log_write_ptr_reg;
-  reg [LOG_PTR_W-1:0] log_read_ptr_reg;
-  reg [LOG_COUNT_W-1:0] log_count_reg;
-  reg overflow_reg;
-
-  wire [LOG_COUNT_W-1:0] log_room = LOG_DEPTH[LOG_COUNT_W-1:0] - log_count_reg;
-  wire [SOURCE_COUNT_W-1:0] kept_count = ones(keep);
-  wire [LOG_COUNT_W-1:0] kept_wide = {{(LOG_COUNT_W - SOURCE_COUNT_W) {1'b0}}, kept_count};
-  wire log_lost = (kept_wide > log_room);
-  wire [LOG_COUNT_W-1:0] log_written_wide = log_lost ? log_room : kept_wide;
-  wire [SOURCE_COUNT_W-1:0] log_written = log_written_wide[SOURCE_COUNT_W-1:0];
-  wire log_valid = (log_count_reg != {LOG_COUNT_W{1'b0}});
-  wire log_pop = errlog_pop && log_valid;
-
-  // Take the read off the count beside the sum of the kept entries, not after it
-  wire [LOG_COUNT_W-1:0] log_count_popped = log_count_reg - {{(LOG_COUNT_W - 1) {1'b0}}, log_pop};
-  wire [LOG_COUNT_W-1:0] log_full_popped = LOG_DEPTH[LOG_COUNT_W-1:0] -
-      {{(LOG_COUNT_W - 1) {1'b0}}, log_pop};
-
   // Line up the kept entries of the cycle in log order. A chain of shifts through the
   // sources gives each kept entry its rank, one-hot, which is shallower than a count
   // and a compare per source.
@@ -449,22 +428,63 @@ module mtm_integ #(
     end
   end
 
-  // Fill each slot from the ordered entry at its distance from the write pointer
+  wire [SOURCE_COUNT_W-1:0] kept_count = ones(keep);
+
+  // Register the ordered entries and write the log a cycle later, because the ordering
+  // and the slot select do not fit in one cycle with ideal wires. The count resets only
+  // with rst_n, so that entries caught by a soft reset still reach the log.
+  reg [SOURCE_COUNT_W-1:0] ordered_count_reg;
+  reg [ENTRY_W-1:0] ordered_entry_reg[0:SOURCES-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ordered_count_reg <= {SOURCE_COUNT_W{1'b0}};
+    end else begin
+      ordered_count_reg <= kept_count;
+    end
+  end
+
+  generate
+    for (source = 0; source < SOURCES; source = source + 1) begin : g_ordered
+      always @(posedge clk) begin
+        if (kept_count > source) begin
+          ordered_entry_reg[source] <= ordered_entry[source];
+        end
+      end
+    end
+  endgenerate
+
+  // Place the ordered entries in the log while it has room
+  reg [ENTRY_W-1:0] log_slot_reg[0:LOG_DEPTH-1];
+  reg [LOG_PTR_W-1:0] log_write_ptr_reg;
+  reg [LOG_PTR_W-1:0] log_read_ptr_reg;
+  reg [LOG_COUNT_W-1:0] log_count_reg;
+  reg overflow_reg;
+
+  wire [LOG_COUNT_W-1:0] log_room = LOG_DEPTH[LOG_COUNT_W-1:0] - log_count_reg;
+  wire [LOG_COUNT_W-1:0] ordered_count = {
+    {(LOG_COUNT_W - SOURCE_COUNT_W) {1'b0}}, ordered_count_reg
+  };
+  wire log_lost = (ordered_count > log_room);
+  wire [LOG_COUNT_W-1:0] log_written_wide = log_lost ? log_room : ordered_count;
+  wire [SOURCE_COUNT_W-1:0] log_written = log_written_wide[SOURCE_COUNT_W-1:0];
+  wire log_valid = (log_count_reg != {LOG_COUNT_W{1'b0}});
+  wire log_pop = errlog_pop && log_valid;
+
   genvar position;
   generate
     for (position = 0; position < LOG_DEPTH; position = position + 1) begin : g_log
       localparam [LOG_PTR_W-1:0] POSITION = position;
       wire [LOG_PTR_W-1:0] offset = POSITION - log_write_ptr_reg;
-      wire slot_write = ({{(LOG_COUNT_W - LOG_PTR_W) {1'b0}}, offset} < log_room) &&
-          (offset < kept_count);
+      wire slot_write = ({{(LOG_COUNT_W - LOG_PTR_W) {1'b0}}, offset} < log_written_wide);
       reg [ENTRY_W-1:0] slot_entry;
       integer candidate;
 
       always @(*) begin
-        slot_entry = ordered_entry[0];
+        slot_entry = ordered_entry_reg[0];
         for (candidate = 1; candidate < SOURCES; candidate = candidate + 1) begin
           if (offset == candidate[LOG_PTR_W-1:0]) begin
-            slot_entry = ordered_entry[candidate];
+            slot_entry = ordered_entry_reg[candidate];
           end
         end
       end
@@ -488,7 +508,8 @@ module mtm_integ #(
       if (log_pop) begin
         log_read_ptr_reg <= log_read_ptr_reg + 1'b1;
       end
-      log_count_reg <= log_lost ? log_full_popped : log_count_popped + kept_wide;
+      log_count_reg <= log_count_reg + {{(LOG_COUNT_W - SOURCE_COUNT_W) {1'b0}}, log_written} -
+          {{(LOG_COUNT_W - 1) {1'b0}}, log_pop};
       if (log_lost) begin
         overflow_reg <= 1'b1;
       end else if (errlog_pop && !log_valid) begin
@@ -711,6 +732,6 @@ module mtm_integ #(
   assign qr_valid = qr_valid_reg;
   assign qr_queue = qr_queue_reg;
 
-  wire unused_ok = &{1'b0, audit_sum[BUF_W+1], log_written_wide[LOG_COUNT_W-1]};
+  wire unused_ok = &{1'b0, audit_sum[BUF_W+1]};
 
 endmodule

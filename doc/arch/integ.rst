@@ -53,35 +53,38 @@ can be lost once and is made again in the next pass.
 Error log
 ---------
 
-Every event of a cycle is registered in a stage slot of its source, and in the next
-cycle all of them are placed in the log at once, in the order fatal, audit, reader,
-queue manager, decrement, walk, then the three scrub channels. Each kept entry takes
-the slot after the one before it, so an entry is lost only when the log has no room
-left. An uncorrectable word is dropped when it matches a list of the last four
-reported words (RAM and index), as the list stands at the start of the cycle in
-which the word is staged, or an earlier uncorrectable word of the same cycle. A bad
-word stays bad and would otherwise be logged on every pass and by every copy that
-meets it. New words enter the list in log order.
+Every event of a cycle is registered in a stage slot of its source. In the next
+cycle the kept entries are lined up in the order fatal, audit, reader, queue manager,
+decrement, walk, then the three scrub channels, and registered again with their
+number. In the cycle after that they are placed in the log at once, each in the slot
+after the one before it, so an entry is lost only when it finds the log full and the
+first ones of a cycle are kept. An uncorrectable word is dropped when it matches a
+list of the last four reported words (RAM and index), as the list stands at the start
+of the cycle in which the word is staged, or an earlier uncorrectable word of the
+same cycle. A bad word stays bad and would otherwise be logged on every pass and by
+every copy that meets it. New words enter the list in log order.
 
 The compare is made a cycle ahead, on the incoming events, against the list as it
 will stand once they are staged, and each stage slot is registered with a keep flag.
-The placement in the log then starts from flip-flops. The integrity checker
-recomputes the flags from the staged words and the list and compares them in every
+The integrity checker recomputes the flags from the staged words and the list and
+compares them in every cycle. A chain of shifts through the sources then gives each
+kept entry its rank among the kept entries of the cycle, one-hot, and the entries are
+lined up by rank. Both the early compare and the second register are kept, because
+with either alone some runs of the full top missed 96 MHz with ideal wires, on the
+ordering and the slot select in one cycle or on the compare and the ordering in one
 cycle.
 
 The log is a ring of 16 entries of 20 bits in flops, with a write pointer that moves
 by the number of entries placed and a read pointer that moves by one for each read
-of ``ERRLOG_DATA``. The number placed is the number of kept entries or the room left,
-whichever is smaller. A chain of shifts through the sources in log order gives each
-kept entry its rank among the kept entries of the cycle, one-hot, and the kept
-entries are lined up by rank. Each slot takes the lined-up entry at its distance from
-the write pointer, a choice that depends on flip-flops alone. The chain replaces a
-count of the entries ahead of each source and a compare per slot, which missed
-96 MHz with ideal wires in the full top. ``SCRUB_CORRECTED``
-and ``SCRUB_UNCORRECTABLE`` count every kept word, also one lost to a full log, and
-take up to three and seven steps a cycle. The steps are registered, so the counters
-change a cycle after the log. The interrupt pulses go out once a cycle for any entry
-of their kind.
+of ``ERRLOG_DATA``. Each slot takes the ordered entry at its distance from the write
+pointer, which is a 9-way choice on registered values. The room of the log is
+compared with the number of ordered entries in the cycle of the write, so a read in
+the cycle before it still makes room. ``SCRUB_CORRECTED`` and
+``SCRUB_UNCORRECTABLE`` count every kept word, also one lost to a full log, and take
+up to three and seven steps a cycle. The steps are registered, so the counters
+change in the same cycle as the log. The interrupt pulses go out once a cycle for any
+entry of their kind, and ``ERRLOG`` and ``ERRLOG_OVERFLOW`` follow the write of the
+log.
 
 Each counter is kept in two 16-bit pieces, because synthesis of the full top builds
 a 32-bit sum as a ripple carry that misses 96 MHz with ideal wires. The carry out of
@@ -92,8 +95,9 @@ most 9 cannot make the low piece carry in two cycles in a row. A counter that pa
 2^32 - 1 is held at all ones. The unit testbench loads the pieces just below a carry
 and just below saturation, because scrubbing alone would take hours to reach them.
 
-The log and the counters keep their values over a soft reset. The word indexes, the
-stage slots, the list of reported words and the audit start again.
+The log, the ordered entries and the counters keep their values over a soft reset,
+so events staged before it still reach the log. The word indexes, the stage slots,
+the list of reported words and the audit start again.
 
 Quarantine
 ----------
@@ -151,12 +155,13 @@ with ``make synth``.
      - Slack, layout estimate
      - Slack, ideal wires
    * - ``make synth TOP=mtm_integ``
-     - 1000
-     - 1.61 ns
-     - 0.93 ns
+     - 1168
+     - 1.57 ns
+     - 0.99 ns
 
-The error log takes 320 flip-flops and the quarantine request vector 256. The keep
-flags add 9, and the high pieces of the counters with their carries 34. On its own, the worst path with ideal wires runs from the
-``held_count`` port through the audit compare to ``audit_mismatch_reg``. The scrub
-ports add about 135 flip-flops to their owners, mostly the word that waits for its
-write back.
+The error log takes 320 flip-flops and the quarantine request vector 256. The ordered
+entries hold 9 entries of 20 bits and their count, less the bits that are constant.
+The keep flags add 9, and the high pieces of the counters with their carries 34. On
+its own, the worst path with ideal wires runs from the ``held_count`` port through
+the audit compare to ``audit_mismatch_reg``. The scrub ports add about 135 flip-flops
+to their owners, mostly the word that waits for its write back.

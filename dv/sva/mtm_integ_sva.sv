@@ -16,6 +16,7 @@ module mtm_integ_sva #(
     input wire       log_lost,
     input wire [4:0] log_room,
     input wire [3:0] log_written,
+    input wire [3:0] ordered_count,
     input wire [8:0] stage_valid,
     input wire [8:0] stage_keep,
     input wire [9*20-1:0] stage_entries,
@@ -102,6 +103,12 @@ module mtm_integ_sva #(
   lost_only_when_full :
   assert property (log_lost |-> log_room == {1'b0, log_written});
 
+  batch_within_sources :
+  assert property (ordered_count <= 4'd9);
+
+  batch_written_with_room :
+  assert property (!log_lost |-> log_written == ordered_count);
+
   log_within_depth :
   assert property (errlog_count <= 5'd16);
 
@@ -153,6 +160,9 @@ module mtm_integ_sva #(
   log_full_seen :
   cover property (errlog_count == 5'd16);
 
+  batch_split_at_full_log :
+  cover property (log_lost && log_written != 4'd0);
+
   several_entries_at_once :
   cover property (log_written > 4'd1);
 
@@ -171,6 +181,7 @@ bind mtm_integ mtm_integ_sva #(
     .log_lost           (log_lost),
     .log_room           (log_room),
     .log_written        (log_written),
+    .ordered_count      (ordered_count_reg),
     .stage_valid        (stage_valid_reg),
     .stage_keep         (stage_keep_reg),
     .stage_entries      ({
