@@ -251,6 +251,7 @@ module tb_top;
   int          stats_fd;
   int          errlog_fd;
   int          irq_fd;
+  int          irq_read_fd;
   int          runs_fd;
   int          host_log_fd;
   longint      command_cycle;
@@ -291,6 +292,7 @@ module tb_top;
   logic   irq_seen;
   longint axil_aw_cycle;
   longint axil_w_cycle;
+  longint axil_ar_cycle;
 
   always @(posedge clk) begin
     if (!rst_n) in_packet <= 1'b0;
@@ -304,6 +306,7 @@ module tb_top;
     irq_seen <= irq;
     if (s_axil_awvalid && s_axil_awready) axil_aw_cycle <= now_cycle();
     if (s_axil_wvalid && s_axil_wready) axil_w_cycle <= now_cycle();
+    if (s_axil_arvalid && s_axil_arready) axil_ar_cycle <= now_cycle();
     if (irq && !irq_seen) irq_rise_cycle <= now_cycle();
   end
 
@@ -471,6 +474,7 @@ module tb_top;
   end
 
   int unsigned soft_first_beats;
+  int unsigned soft_quiet_checks;
 
   // Check for m_axis beats and memory requests between a soft reset and the next
   // first beat
@@ -567,9 +571,18 @@ module tb_top;
       end
     end
     clear_read = u_host.read_cycle;
-    // Arm the quiet check only when no first beat was taken since the write, since
-    // the block can take one a poll before RESETTING reads clear
-    if (ports && sop_count == write_beats) soft_quiet = 1'b1;
+
+    // Arm the quiet check unless a first beat came after the sample of the last read
+    // of RESETTING set. That beat can belong to a packet taken once the reset ended,
+    // while a beat taken earlier in the reset belongs to a packet the reset discards.
+    if (ports && sop_count == first_beats) begin
+      soft_quiet = 1'b1;
+      soft_quiet_checks++;
+      note($sformatf("quiet ports checked from cycle %0d until the next first beat (%0d first beats since the write)",
+                     now_cycle(), sop_count - write_beats));
+    end else if (ports) begin
+      note("a first beat was taken as the reset ended, so the ports are not checked for quiet");
+    end
 
     // Check that the packet open at the write ended within the reset
     if (ports && in_packet && sop_cycle < set_read + 2)
@@ -975,6 +988,31 @@ module tb_top;
     $fflush(irq_fd);
   endtask
 
+  // Clear one interrupt bit, wait until the source is RACE_LEAD cycles before its next
+  // first beat and read IRQ_STATUS after the given delay. Each trial is a line of
+  // irq_read.txt: <delay> <first beat> <AR handshake> <bit read>.
+  task automatic irq_read(input int bit_index, input int delay);
+    logic [31:0] value;
+    longint sops;
+    longint address_cycle;
+    reg_write(`MTM_REG_IRQ_STATUS, 32'h1 << bit_index);
+    reg_read(`MTM_REG_IRQ_STATUS, value);
+    if (value[bit_index]) fail($sformatf("irq_read: IRQ_STATUS 0x%08h after the clear", value));
+    sops = sop_count;
+    while (u_source.driving || u_source.idle_left != RACE_LEAD) @(posedge clk);
+    repeat (delay) @(posedge clk);
+    reg_read(`MTM_REG_IRQ_STATUS, value);
+    address_cycle = axil_ar_cycle;
+
+    // Wait for the first beat, which a read that came early can precede, and for the
+    // event, so that the next trial's clear comes after it
+    while (sop_count == sops) @(posedge clk);
+    repeat (64) @(posedge clk);
+    if (irq_read_fd == 0) irq_read_fd = $fopen({out_dir, "/irq_read.txt"}, "w");
+    $fwrite(irq_read_fd, "%0d %0d %0d %0d\n", delay, sop_cycle, address_cycle, value[bit_index]);
+    $fflush(irq_read_fd);
+  endtask
+
   // Wait until every packet has been sent and the datapath has been quiet a while
   task automatic drain(input int unsigned quiet_limit);
     int unsigned quiet_seen = 0;
@@ -1047,6 +1085,7 @@ module tb_top;
     $fwrite(fd, "tb_reset_input_cuts %0d\n", reset_input_cuts);
     $fwrite(fd, "tb_reset_lite_lost %0d\n", reset_lite_lost);
     $fwrite(fd, "tb_soft_first_beats %0d\n", soft_first_beats);
+    $fwrite(fd, "tb_soft_quiet_checks %0d\n", soft_quiet_checks);
     $fclose(fd);
   endtask
 
@@ -1193,6 +1232,7 @@ module tb_top;
             fail($sformatf("irq is %0d, expected %s", irq, (words.size() < 2) ? "?" : words[1]));
         end
         "irq_race": irq_race(int'(number(words[1])), int'(number(words[2])));
+        "irq_read": irq_read(int'(number(words[1])), int'(number(words[2])));
         "unwritten": begin
           longint unwritten = longint'(u_source.beats_sent) - longint'(u_mem.w_beats);
           note($sformatf("%0d beats taken on s_axis and not yet written", unwritten));
