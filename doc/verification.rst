@@ -1555,10 +1555,13 @@ operators. The table was committed before its first run. Rows leave it only when
 they do not build or their line is gone, and later draws only add rows. The units
 listed in ``dv/mutants/enabled_units.txt`` run in CI.
 
-Rows M058 to M067 cover the lines that this release changed. They were drawn at
-commit 42d8537 with ``--changed-since 22e8ef0``, which keeps only the lines added or
-changed since that revision, from the scheduler, shaper, reader, statistics,
-integrity, queue manager and writer units, with seed ``42d8537``.
+Rows M058 to M068 cover the lines that this release changed. M058 to M067 were
+drawn at commit 42d8537 with ``--changed-since 22e8ef0``, which keeps only the lines
+added or changed since that revision, from the scheduler, shaper, reader,
+statistics, integrity, queue manager and writer units, with seed ``42d8537``. M067
+left the table when the integrity unit's error log was staged, and M068 was drawn
+in its place from the integrity unit's changed lines at commit 228a9f1, with seed
+``228a9f1``.
 
 Every row is a deliberate test bug. It is applied only to the copy, and no switch
 in the RTL turns it on.
