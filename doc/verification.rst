@@ -1592,8 +1592,10 @@ invariant, so they hold in every reachable state. An induction of depth 1 is
 enough, and ``--depth`` can raise it. A proof that ends without a pass, or that
 runs past ``--timeout`` (3,600 s by default), is a failure. Note that ``eqy`` could
 not settle these rows, because it proves each partition between registers matched
-by name and a relaxed register breaks the match. Yices did not close the induction
-of M012 within 20 minutes.
+by name and a relaxed register breaks the match. The equivalence check of the
+synthesis flow (``make equiv``) gave no answer on a netlist of M037 against the RTL
+after 450 s, because ``x_write_reg`` differs in a state that no port shows. Yices
+did not close the induction of M012 within 20 minutes.
 
 .. list-table::
    :header-rows: 1
