@@ -308,10 +308,11 @@ module mtm_sched_beam #(
 
   // Run a decision over three cycles: grant from the registered vectors, capture the
   // granted beam's state, commit. The grant registers hold until the commit, because no
-  // grant is taken while a decision is in flight. The commit checks the eligibility registered in the
-  // capture cycle, which covers any engine operation of the grant cycle. An engine
-  // operation on the beam in the capture cycle, other than one that only brings the next
-  // length, or a rise of its xoff, cancels the decision, which then starts again.
+  // grant is taken while a decision is in flight. The commit checks the eligibility
+  // registered in the capture cycle, which covers any engine operation of the grant
+  // cycle. An engine operation on the beam in the capture cycle, other than one that only
+  // brings the next length, or a rise of its xoff, cancels the decision, which then
+  // starts again.
   reg grant_pop_reg;
   reg grant_pir_reg;
   reg grant_restart_reg;
