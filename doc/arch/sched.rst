@@ -465,12 +465,13 @@ the scheduler, although the unit alone meets the clock.
    * - The evaluation arbiter's pointer through its mask to ``eval_beam_reg``
      - -1.02 ns
 
-The first and third start at a beam number that is decoded in front of the search.
-The registered mask that the number replaced kept the decode off the path, at a
-cost of 27 more flip-flops each.
+The first and third start at a beam number that is decoded into a mask in front of
+the search or the arbiter. The registered mask that the number replaced kept the
+decode off the path, at a cost of 27 more flip-flops each.
 
-The unit laid out alone (``make pnr TOP=mtm_sched`` after that synthesis, at
-cd0a116) meets both corners.
+The unit laid out alone from that synthesis (``make pnr TOP=mtm_sched`` with
+``NUM_CORES=2`` and ``SETUP_SLACK_MARGIN=0.4``, at 04e5c0a, in 780 s) meets both
+corners.
 
 .. list-table::
    :header-rows: 1
@@ -478,28 +479,34 @@ cd0a116) meets both corners.
 
    * - Figure
      - Value
+   * - Cells after layout
+     - 102,948
    * - Setup slack, slow corner
-     - +0.08 ns, from the ``qe_queue`` input to ``u_store.extra_valid_reg``
+     - +0.32 ns, from the ``qe_queue`` input to ``u_beam.patch_valid_reg``
    * - Hold slack, fast corner
-     - +0.14 ns
+     - +0.16 ns
    * - Nets not routed
-     - 0 of 103,528
+     - 0 of 103,353
    * - Router DRC errors
      - 0
+   * - Routed netlist equal to the RTL
+     - proved from reset in 616 s (``make equiv-routed TOP=mtm_sched``)
 
-The same run at 4c9ed43 misses setup at the slow corner by 0.13 ns (hold +0.11 ns,
-0 of 102,488 nets unrouted, no DRC error). Its worst path runs from the
-``host_req_valid`` input to ``u_store.host_rsp_code``, and the hold repair placed
-about 3.7 ns of delay cells on it to meet the 0.1 ns minimum input delay.
+With the config's setup margin of 0.2 ns the same netlist missed setup by 0.09 ns
+on the same path (hold +0.15 ns, 0 of 103,802 nets unrouted, no DRC error, 928 s).
+That path starts at an input that is timed 0.3 of the period late, and the hold
+repair put 1.8 ns of delay cells in front of the register for the 0.1 ns minimum
+input delay. With the margin of 0.4 ns the path meets by 0.32 ns. In the full top
+the same input comes from the queue manager's event FIFO.
 
 The decision path that missed the clock before (the granted beam through the 32-beam
 multiplexers into the next evaluation) now ends in the capture registers. The PIR
 search reads the registered eligibility and tier bits and marks the first stop in
 log steps. The beams it passed over are those from the current beam up to the
 first stop, so the grant takes them from the marks of the search itself. They were
-worked out again in the capture cycle before, from the registered stop, and in the
-full top synthesis built that second pass as a ripple chain that missed the clock by
-1.12 ns with ideal wires.
+worked out again in the capture cycle before, from the registered stop, and the full
+top synthesis at 42d8537 built that second pass as a ripple chain that missed the
+clock by 1.12 ns with ideal wires.
 
 Checks
 ------
