@@ -465,9 +465,13 @@ the scheduler, although the unit alone meets the clock.
    * - The evaluation arbiter's pointer through its mask to ``eval_beam_reg``
      - -1.02 ns
 
-The first and third start at a beam number that is decoded into a mask in front of
-the search or the arbiter. The registered mask that the number replaced kept the
-decode off the path, at a cost of 27 more flip-flops each.
+The synthesis of the full top at 89499d5, whose scheduler and shaper differ from
+9d97b64 in a comment only, gives the same 29,384 flip-flops and +1.31 ns in the
+layout estimate, and misses with ideal wires by 1.40 ns from ``pir_beam_reg``
+through the decode and the search to ``grant_skipped_reg``. The first and third
+paths of the table and this one start at a beam number that is decoded into a mask
+in front of the search or the arbiter. The registered mask that the number replaced
+kept the decode off the path, at a cost of 27 more flip-flops each.
 
 The unit laid out alone from that synthesis (``make pnr TOP=mtm_sched`` with
 ``NUM_CORES=2`` and ``SETUP_SLACK_MARGIN=0.4``, at 04e5c0a, in 780 s) meets both
