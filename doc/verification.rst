@@ -2122,9 +2122,10 @@ Each runner starts its longest work first. ``make test`` ranks the tests by thei
 time in the last results file of its output folder (``build/test/results.json``).
 Without one, the unit tests go first, because a few of them run as long as the
 larger top-level scenarios while all of them together take little, and the
-top-level tests follow, largest scenario first. ``make mutants`` ranks its runs
-the same way, and so does ``make coverage`` after the runs that ``COVERAGE_FIRST``
-names, which take far longer under the coverage build than in the simulator (see
+top-level tests follow, largest scenario first. ``make mutants`` starts its
+baseline tests in that order and its rows by the baseline time of their test.
+``make coverage`` ranks its runs as ``make test`` does, after the runs that
+``COVERAGE_FIRST`` names, which take far longer under the coverage build than in the simulator (see
 the table below). ``make formal`` starts the proofs that ``FORMAL_FIRST`` names,
 in that order, and then the others by their time in the last
 ``build/formal/summary.txt``.
