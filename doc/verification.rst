@@ -2188,7 +2188,7 @@ time in copying the sampled values of the free list checkers' ``held`` and
 ``held_since`` arrays (330 KB at every time step) and 12% in Verilator's
 assertion control lookups.
 
-From these figures the 203 tests of the list (142 of them top-level) and the
+From these figures the 204 tests of the list (142 of them top-level) and the
 other targets hold about 10,900 s of CPU time: 4,000 s of tests, 5,300 s of
 coverage runs and builds, 1,000 s of proofs (half the wall-clock times of the
 formal results table, as ``sched_deficit`` measured), 530 s of mutants and 60 s
