@@ -1519,9 +1519,17 @@ passes. Tests that share sources, top and parameters share one build, so the
 top-level testbench is compiled once for all its tests. That build is started first
 on all ``JOBS`` slots, because it is the longest step of the run, and each build's
 tests start as soon as it is ready, while the other builds take the free slots.
-Each build line gives its time. The models are compiled at ``-O1`` instead of
-Verilator's ``-Os``, which took several times as long on the coverage builds of
-the top-level and scheduler testbenches. ``COVERAGE_OPT_FAST`` overrides it. Lines are counted once however many instances a module has. Tests left out
+The tests of a build run longest first, ranked as ``make test`` ranks them. Each
+build and run line gives its wall-clock and CPU time, and a line before the totals
+gives the CPU time of all builds and of all runs. The models are compiled at
+``-O1`` instead of Verilator's ``-Os``, which took several times as long on the
+coverage builds of the top-level and scheduler testbenches. ``COVERAGE_OPT_FAST``
+overrides it. Where ``ccache`` is installed, the builds compile through it, with
+the cache in ``build/ccache`` (``CCACHE_DIR`` overrides it). Every build compiles
+the same Verilator runtime, which costs a small testbench about 19 s of CPU time
+against 3 to 7 s for the rest of its build, so the cache saves most of the unit
+builds.
+Lines are counted once however many instances a module has. Tests left out
 of the run are listed in ``dv/coverage/skip.txt`` and excluded lines in
 ``dv/coverage/exclusions.txt``, each with its reason; the only exclusions are the
 constant functions that size the macro tiling and the SECDED masks, which run at
@@ -1555,19 +1563,107 @@ operators. The table was committed before its first run. Rows leave it only when
 they do not build or their line is gone, and later draws only add rows. The units
 listed in ``dv/mutants/enabled_units.txt`` run in CI.
 
+Rows M058 to M068 cover the lines that this release changed. M058 to M067 were
+drawn at commit 42d8537 with ``--changed-since 22e8ef0``, which keeps only the lines
+added or changed since that revision, from the scheduler, shaper, reader,
+statistics, integrity, queue manager and writer units, with seed ``42d8537``. M067
+left the table when the integrity unit's error log was staged, and M068 was drawn
+in its place from the integrity unit's changed lines at commit 228a9f1, with seed
+``228a9f1``.
+
 Every row is a deliberate test bug. It is applied only to the copy, and no switch
 in the RTL turns it on.
 
-A survivor either gets a new test or is shown equivalent. The table's status column
-says which, and at most two rows are waived.
+A survivor either gets a new test or is proved equivalent. The table's status column
+says which, and at most two rows are waived. You can run a single row with
+``python3 dv/mutants/run.py --id M037``.
 
-Note that ``eqy`` proves each partition between the registers that it matches by
-name, and it does not follow the two designs from reset. A fault that changes a
-reset value (M037, M051) or a stored field that is never read (M012, M040) is
-therefore not shown equivalent by ``eqy`` alone, because a register differs between
-the designs until a later cycle. These rows stay ``known`` until a test or a
-sequential equivalence proof from reset settles them.
-You can run a single row with ``python3 dv/mutants/run.py --id M037``.
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+``python3 dv/mutants/prove.py <id>`` proves a row equivalent to its unit with
+SymbiYosys. The script flattens the synthesis view of the unit and of the mutated
+copy and places both in one miter, which gives them the same inputs. Undefined
+values are set to 0 in both designs, and every register of each design is brought
+out as a port. The RAM wrappers are cut out of both designs. Their read data is a
+single miter input that feeds both, and the miter asserts that both designs drive
+each RAM alike (see the table below). Two RAMs that are driven alike
+from the same contents hold the same words, so the shared read data covers every
+value that the real RAMs could return.
+
+The miter starts both designs from the same state and asserts in every cycle that
+the unit's outputs are equal and that each register is equal in both designs. The
+relation file ``dv/mutants/proofs/<id>.rel`` names the registers that may differ
+and gives, as a Verilog expression over the registers of both designs, the condition
+under which they may. When the proof passes, these assertions are an inductive
+invariant, so they hold in every reachable state. An induction of depth 1 is
+enough, and ``--depth`` can raise it. A proof that ends without a pass, or that
+runs past ``--timeout`` (3,600 s by default), is a failure. Note that ``eqy`` could
+not settle these rows, because it proves each partition between registers matched
+by name and a relaxed register breaks the match. The equivalence check of the
+synthesis flow (``make equiv``) gave no answer on a netlist of M037 against the RTL
+after 450 s, because ``x_write_reg`` differs in a state that no port shows. Yices
+did not close the induction of M012 within 20 minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - RAM
+     - Driven alike when
+   * - ``mtm_ram_sp``
+     - ``en`` is equal, ``we`` and ``addr`` are equal while ``en`` is asserted, and
+       ``wmask`` and the masked ``wdata`` are equal in a write
+   * - ``mtm_ram_2p``
+     - ``wr_en`` and ``rd_en`` are equal, with ``wr_addr`` and ``wr_data`` equal in a
+       write and ``rd_addr`` equal in a read
+
+The rows settled after their first run are listed below. Each proof ran with the
+default induction depth of 1 and Bitwuzla at commit 314a573, and the time is the
+whole run of the script, flattening included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Row
+     - Unit
+     - Settlement
+   * - M012
+     - deq
+     - Proved equivalent in 228 s. A tracker slot may differ in its length field
+       while both copies of the slot hold a marker, because the length is compared
+       only in a read beat, which a marker at the head never takes.
+   * - M037
+     - admit
+     - Proved equivalent in 110 s. ``x_write_reg`` may differ while
+       ``init_done_reg`` is clear, because both resets clear ``init_done_reg`` and
+       the register is read only in the commit phase of a running frame.
+   * - M040
+     - stats
+     - Proved equivalent in 106 s. ``job_row_reg`` may differ while the command
+       engine is idle or answering, and each ``copy_row_reg`` stage may differ while
+       its copy is not pending, because an unknown field is answered ``BAD_FIELD``
+       and the next command loads the row again.
+   * - M059
+     - shape
+     - Killed by ``shape_commit_others``, which commits a change of beam 0 and
+       requires the bits of every other beam with a full bucket to stay set.
+   * - M062
+     - qman
+     - Known. Both versions share the issue slot round robin. The mutant also moves
+       the turn in cycles without an issue, which only changes the requester that
+       goes first after an idle slot, an order that the specification leaves open.
+   * - M065
+     - sched
+     - Known. A head that exactly fits the renewed deficit at a load reads as not
+       fitting only until the next cycle's registered test, so a PIR grant of that
+       beam can move by a cycle. The beam WDRR tests do not see it.
+   * - M066
+     - shape
+     - Known. After a full pass the sweep skips the check of queue 0, or makes it a
+       cycle later, so the bucket and bits of queue 0 are rewritten at its next
+       check instead, within the specification's lateness bound.
 
 Formal proofs
 -------------
@@ -1986,3 +2082,116 @@ cycle after reset.
 At ff55c30, with the shaper and the beam level of the scheduler, at 46906dd and at
 b0488d9 it passed again, 58,490 cycles after reset, with every control output known
 from the first cycle.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs its Debian packages (make, gcc, g++ and ccache) and runs the
+six CI targets side by side, each into its own log, ``build/ci_<target>.log``.
+Every line that a target prints also reaches the console, marked with the
+target's name. The targets share one job slot a core. A slot is a file in
+``build/ci_slots``, and every simulation, proof and coverage build holds an
+exclusive lock on one while it runs, so together the targets never start more
+jobs than the machine has cores, and no run nears its wall-clock limit for want
+of a core. The kernel drops the lock when its holder exits, so a target that
+dies gives its slots back. A coverage build takes one slot, and more if they are
+free when it starts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Lane
+     - Jobs
+     - Notes
+   * - ``formal``
+     - half the cores
+     - Starts first, at normal priority, because its longest proofs run for
+       minutes against ``FORMAL_LIMIT``.
+   * - ``lint``, then ``elab``
+     - one
+     - Lower priority. Neither takes a slot.
+   * - ``test``, then ``mutants``
+     - all cores
+     - Lower priority.
+   * - ``coverage``
+     - all cores
+     - Lower priority.
+
+Each runner starts its longest work first. ``make test`` ranks the tests by their
+time in the last results file of its output folder (``build/test/results.json``).
+Without one, the unit tests go first, because a few of them run as long as the
+larger top-level scenarios while all of them together take little, and the
+top-level tests follow, largest scenario first. ``make mutants`` starts its
+baseline tests in that order and its rows by the baseline time of their test.
+``make coverage`` ranks its runs as ``make test`` does, after the runs that
+``COVERAGE_FIRST`` names, which take far longer under the coverage build than in the simulator (see
+the table below). ``make formal`` starts the proofs that ``FORMAL_FIRST`` names,
+in that order, and then the others by their time in the last
+``build/formal/summary.txt``.
+
+The run fails when a target fails, when its log lacks its closing result line
+(``N passed, 0 failed`` for ``test``, ``formal: N passed, 0 failed`` for
+``formal`` and ``coverage: PASS`` for ``coverage``), or when it never ends. The
+summary gives each target's result, its time and the time at which it ended, and
+the last line of the log repeats the closing line of ``make test``.
+
+CI time
+~~~~~~~
+
+The figures below are CPU times, taken from runs of a few tests, two jobs at a
+time, while other work kept the machine's load average between 30 and 90. They
+stand in for a full run because the machine was shared. Wall-clock times on the
+loaded machine were two to ten times the CPU times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 34 24
+
+   * - Measurement
+     - Command, commit
+     - CPU time
+   * - Top-level test in the simulator, 8 tests drawn evenly from the list
+     - ``make test``, 83aaa75
+     - 25 s mean, 16 to 51 s
+   * - ``top_exhaust_buffers``, the largest scenario, in the simulator
+     - ``make test``, 83aaa75
+     - 89 s
+   * - Unit tests, 18 drawn from the list
+     - ``make test``, 83aaa75
+     - 3.5 s mean, 38.6 s for ``sched_unit``
+   * - Coverage build of the top-level testbench, without the cache
+     - ``make coverage``, de6a93f
+     - 227 s
+   * - Coverage build of ``mtm_rr_arb_tb``, without and with the cache
+     - ``make coverage``, de6a93f
+     - 23 s and 4 s
+   * - ``top_rate_128``, ``top_smoke``, ``top_exhaust_buffers`` and
+       ``top_mc_softrst_phase_seed2`` under the coverage build
+     - ``make coverage``, de6a93f
+     - 12, 9, 219 and 270 s, against 18, 11, 89 and 51 s in the simulator
+   * - The same build and three of the runs at ``COVERAGE_OPT_FAST=-O2``
+     - ``make coverage``, de6a93f
+     - 1,141 s build, runs 14, 9 and 293 s
+   * - ``sched_deficit`` alone
+     - ``make formal``, ebbe1af
+     - 256 s (473 s wall)
+   * - Lint and elaboration
+     - ``make lint``, ``make elab``, 83aaa75
+     - 56 s and 6 s
+
+At ``-O2`` the build took five times as long and the runs were no faster, so the
+builds stay at ``-O1``. Runs under the coverage build take about as long as in the
+simulator for short scenarios, and two to five times as long for the longest ones and for the soft
+reset sequences. A profile of ``top_mc_softrst_phase_seed2`` shows 15% of its
+time in copying the sampled values of the free list checkers' ``held`` and
+``held_since`` arrays (330 KB at every time step) and 12% in Verilator's
+assertion control lookups.
+
+From these figures the 204 tests of the list (142 of them top-level) and the
+other targets hold about 10,900 s of CPU time: 4,000 s of tests, 5,300 s of
+coverage runs and builds, 1,000 s of proofs (half the wall-clock times of the
+formal results table, as ``sched_deficit`` measured), 530 s of mutants and 60 s
+of lint and elaboration. On 8 slots that is about 1,360 s, and with the packages
+and the last runs about 1,460 s (24 minutes). A full ``.ci/run`` on the machine
+alone has not been timed yet.
