@@ -463,6 +463,12 @@ now hold the beams passed over and serve the commit without a copy in the captur
 cycle, and from the two round-robin arbiters and the current PIR beam, which keep a
 beam number in place of a 32-bit mask.
 
+With the beam fixes, the same synthesis at ac2ae4b counts 6,514 flip-flops, with
++0.69 ns with ideal wires and +1.45 ns in the layout estimate. The worst ideal-wire
+path now runs from ``pir_beam_reg`` through the PIR search to ``grant_skipped_reg``.
+The 64 flip-flops fewer are the on-list bits of the class 0 and class 1 queues, which
+are never set and which synthesis now removes.
+
 The full top synthesized at 9d97b64 (``make synth``, 29,384 flip-flops, +1.27 ns in
 the layout estimate) misses with ideal wires by 1.11 ns, and its worst paths are in
 the scheduler, although the unit alone meets the clock.
