@@ -261,7 +261,8 @@ list in the README carries every case whose test is missing or failing.
      - Wrong order
      - An unanswered pop keeps its beam backlogged whether or not the queue is
        blocked.
-     - Not yet written
+     - ``sched_unit`` (flush with a pop in flight, deficit 1,300 and turn flag kept
+       for 56 cycles until the answer)
    * - DR-27
      - A ``COMMIT`` cuts queue 194's quantum from 30,000 to 500 during its turn. The
        turn keeps what it started with, but the deficit bounds were stated against the

@@ -601,6 +601,9 @@ a delay, and drains copies through a model of the reader. Its results at seed 1:
    * - Weight 1,000 cut to 500 by a commit, beam 20 with a 1,000-byte head let
        into the PIR tier 0 to 5 cycles after the copy reads its weight word
      - First grant 10 to 16 cycles after the weight write, beam deficit at most 500
+   * - A beam's only queue blocked by a flush while its last pop waits 60 cycles for
+       its answer
+     - Beam deficit 1,300 and turn flag kept until the answer, both cleared after it
    * - Class 0 without rate tokens, then with them, and no link tokens
      - No decision without link tokens, class 1 and 2 served, class 0 back at once
    * - A queue quarantined in mid-backlog, then RESUME and new arrivals

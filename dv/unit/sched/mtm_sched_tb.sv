@@ -1301,6 +1301,71 @@ module mtm_sched_tb;
     pop_latency = 4;
   endtask
 
+  // A flush of a beam's only backlogged queue while its last pop is unanswered leaves
+  // the beam backlogged, so its deficit and turn flag stay until the answer shows the
+  // queue empty
+  task automatic flush_with_pop_in_flight();
+    int beam = 24;
+    int queue = 24 * NC + 3;
+    int expected = 1500 - 200;
+    int held = 0;
+    longint waited;
+    scenario = "flush with a pop in flight";
+    $display("[%0d] %s", cycle, scenario);
+    clear_records();
+    sh_cir_ok <= '0;
+    pop_latency = 60;
+    enqueue(queue, 200);
+    wait_decisions(beam, 1);
+    wait_cycles(4);
+
+    // Block the queue and check the beam until the answer
+    fq_block_valid <= 1'b1;
+    fq_block_queue <= queue;
+    do @(posedge clk); while (!fq_block_ready);
+    fq_block_valid <= 1'b0;
+    view_blocked[queue] = 1'b1;
+    while (pop_wait_queue.size() != 0) begin
+      @(posedge clk);
+      if (dut.u_beam.beam_turn_reg[beam] !== 1'b1 ||
+          dut.u_beam.beam_deficit_reg[beam*17+:17] != expected) begin
+        fail($sformatf("beam %0d deficit %0d turn %0d with its pop unanswered, expected %0d",
+                       beam, dut.u_beam.beam_deficit_reg[beam*17+:17],
+                       dut.u_beam.beam_turn_reg[beam], expected));
+        break;
+      end
+      held++;
+    end
+    waited = 0;
+    while (!fq_ack_valid) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 10000) begin
+        fail("no flush acknowledge");
+        break;
+      end
+    end
+    wait_cycles(4);
+    if (dut.u_beam.beam_turn_reg[beam] !== 1'b0 || dut.u_beam.beam_deficit_reg[beam*17+:17] != 0) begin
+      fail("beam kept its deficit after the answer emptied its queue");
+    end
+    $display("[%0d] %s: deficit %0d and turn checked for %0d cycles before the answer",
+             cycle, scenario, expected, held);
+
+    // Resume the queue
+    @(posedge clk);
+    fq_resume_valid <= 1'b1;
+    fq_resume_queue <= queue;
+    do @(posedge clk); while (!fq_resume_ready);
+    fq_resume_valid <= 1'b0;
+    view_blocked[queue] = 1'b0;
+    view_count[queue] = 0;
+    wait_drained(100000);
+    check_idle();
+    pop_latency = 4;
+    sh_cir_ok <= '1;
+  endtask
+
   // A weight cut whose bank copy lands on a grant of a beam with no started turn must not
   // let the capture spend more than the new weight. Beam 20 waits with a deficit of 0,
   // a 1,000-byte head and a weight of 1,000 outside the PIR tier, and joins it 0 to 5
@@ -1576,6 +1641,7 @@ module mtm_sched_tb;
     beam_shares(5, 1200);
     beam_shares(14, 200);
     weight_cut_at_grant();
+    flush_with_pop_in_flight();
     rate_gating();
     quarantine_queue();
 
