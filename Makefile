@@ -253,7 +253,8 @@ SIGNOFF_UNITS ?= mtm_intake mtm_admit mtm_alloc mtm_enq mtm_qman mtm_sched mtm_s
 .PHONY: signoff-units
 signoff-units:
 	@mkdir -p $(BUILD)/signoff; \
-	summary=$(BUILD)/signoff/summary.txt; : > $$summary; \
+	summary=$(BUILD)/signoff/summary.txt; \
+	echo "RTL at $$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl || echo ', modified')" > $$summary; \
 	status=0; \
 	for unit in $(SIGNOFF_UNITS); do \
 	  log=$(BUILD)/signoff/$$unit.log; \
@@ -268,9 +269,10 @@ signoff-units:
 	  fi; \
 	  [ "$$result" = PASS ] || status=1; \
 	  { echo "$$unit: $$result after $$(( $$(date +%s) - start )) s"; \
-	    grep -E '^(cells|flip-flops|setup worst (slack|start|end)|hold worst slack|nets not routed|router DRC errors) ' \
-	      $(BUILD)/pnr/$$unit/report.txt 2>/dev/null | sed 's/^/  /'; \
-	    grep -E '^eqcheck: (PASS|FAIL)' $$log | sed 's/^/  /'; } | tee -a $$summary; \
+	    grep -E '^cells ' $(BUILD)/synth/$$unit/report.txt 2>/dev/null | sed 's/^/  synthesis /'; \
+	    grep -E '^(cells|flip-flops|setup worst (slack|corner|start|end)|hold worst (slack|corner)|nets not routed|router DRC errors) ' \
+	      $(BUILD)/pnr/$$unit/report.txt 2>/dev/null | sed 's/^/  layout /'; \
+	    grep -E '^[[:alnum:]_-]+: (PASS|FAIL) .* after [0-9]+ s, logs in ' $$log | sed 's/^/  /'; } | tee -a $$summary; \
 	done; \
 	echo "signoff-units: summary in $$summary"; \
 	exit $$status
