@@ -149,12 +149,12 @@ module mtm_integ #(
 
   wire scrub_run = cfg_scrub_en && init_done && !dp_rst;
 
-  assign link_sc_req_valid = scrub_run && !link_wait_reg;
+  assign link_sc_req_valid   = scrub_run && !link_wait_reg;
   assign record_sc_req_valid = scrub_run && !record_wait_reg;
-  assign entry_sc_req_valid = scrub_run && !entry_wait_reg;
-  assign link_sc_req_index = link_index_reg;
+  assign entry_sc_req_valid  = scrub_run && !entry_wait_reg;
+  assign link_sc_req_index   = link_index_reg;
   assign record_sc_req_index = record_index_reg;
-  assign entry_sc_req_index = entry_index_reg;
+  assign entry_sc_req_index  = entry_index_reg;
 
   always @(posedge clk) begin
     if (!local_rst_n) begin
@@ -240,11 +240,11 @@ module mtm_integ #(
   end
 
   assign audit_status = {audit_done_reg, audit_mismatch_reg, 14'd0, audit_free_reg};
-  assign audit_held = {16'd0, audit_held_reg};
+  assign audit_held   = {16'd0, audit_held_reg};
 
   // Collect the events of the cycle
   wire [SOURCES-1:0] event_valid;
-  wire [ENTRY_W-1:0] event_entry[0:SOURCES-1];
+  wire [ENTRY_W-1:0] event_entry [0:SOURCES-1];
 
   assign event_valid[SRC_FATAL] = |fatal_rise;
   assign event_entry[SRC_FATAL] = {fatal_ram, `MTM_ERR_KIND_FATAL, {INDEX_W{1'b0}}};
@@ -254,15 +254,21 @@ module mtm_integ #(
   assign event_entry[SRC_READ] = {read_error_ram, `MTM_ERR_KIND_UNCORRECTABLE, read_error_index};
   assign event_valid[SRC_QUEUE] = entry_error_valid;
   assign event_entry[SRC_QUEUE] = {
-    `MTM_ERR_RAM_ENTRY, `MTM_ERR_KIND_UNCORRECTABLE, widen({{(INDEX_W - ENT_W) {1'b0}}, entry_error_index})
+    `MTM_ERR_RAM_ENTRY,
+    `MTM_ERR_KIND_UNCORRECTABLE,
+    widen({{(INDEX_W - ENT_W) {1'b0}}, entry_error_index})
   };
   assign event_valid[SRC_DEC] = dec_error_valid;
   assign event_entry[SRC_DEC] = {
-    `MTM_ERR_RAM_RECORD, `MTM_ERR_KIND_UNCORRECTABLE, widen({{(INDEX_W - REC_W) {1'b0}}, dec_error_record})
+    `MTM_ERR_RAM_RECORD,
+    `MTM_ERR_KIND_UNCORRECTABLE,
+    widen({{(INDEX_W - REC_W) {1'b0}}, dec_error_record})
   };
   assign event_valid[SRC_WALK] = walk_error_valid;
   assign event_entry[SRC_WALK] = {
-    `MTM_ERR_RAM_LINK, `MTM_ERR_KIND_UNCORRECTABLE, widen({{(INDEX_W - BUF_W) {1'b0}}, walk_error_buffer})
+    `MTM_ERR_RAM_LINK,
+    `MTM_ERR_KIND_UNCORRECTABLE,
+    widen({{(INDEX_W - BUF_W) {1'b0}}, walk_error_buffer})
   };
   assign event_valid[SRC_LINK] = link_sc_rsp_valid && (link_sc_rsp_single || link_sc_rsp_double);
   assign event_entry[SRC_LINK] = {
@@ -287,13 +293,18 @@ module mtm_integ #(
 
   // Register every event, so that the log sees flops only
   reg [SOURCES-1:0] stage_valid_reg;
-  reg [ENTRY_W-1:0] stage_entry_reg[0:SOURCES-1];
+  reg [SOURCES-1:0] stage_keep_reg;
+  reg [ENTRY_W-1:0] stage_entry_reg [0:SOURCES-1];
+  reg [SOURCES-1:0] event_double;
+  reg [SOURCES-1:0] event_repeat;
 
   always @(posedge clk) begin
     if (!local_rst_n) begin
       stage_valid_reg <= {SOURCES{1'b0}};
+      stage_keep_reg  <= {SOURCES{1'b0}};
     end else begin
       stage_valid_reg <= event_valid;
+      stage_keep_reg  <= event_valid & ~(event_double & event_repeat);
     end
   end
 
@@ -308,15 +319,10 @@ module mtm_integ #(
     end
   endgenerate
 
-  // Report an uncorrectable word once, by a list of the last few reported
-  reg [KNOWN-1:0] known_valid_reg;
-  reg [KNOWN*WORD_W-1:0] known_words_reg;
+  // Classify the staged entries
   reg [SOURCES-1:0] stage_double;
   reg [SOURCES-1:0] stage_single;
-  reg [SOURCES-1:0] stage_repeat;
   integer check;
-  integer earlier;
-  integer slot;
 
   always @(*) begin
     for (check = 0; check < SOURCES; check = check + 1) begin
@@ -324,31 +330,16 @@ module mtm_integ #(
           (stage_entry_reg[check][INDEX_W+:KIND_W] == `MTM_ERR_KIND_UNCORRECTABLE);
       stage_single[check] = stage_valid_reg[check] &&
           (stage_entry_reg[check][INDEX_W+:KIND_W] == `MTM_ERR_KIND_CORRECTED);
-      stage_repeat[check] = 1'b0;
-      for (slot = 0; slot < KNOWN; slot = slot + 1) begin
-        if (known_valid_reg[slot] &&
-            (known_words_reg[slot*WORD_W+:WORD_W] == {
-              stage_entry_reg[check][ENTRY_W-1-:RAM_W], stage_entry_reg[check][INDEX_W-1:0]
-            })) begin
-          stage_repeat[check] = 1'b1;
-        end
-      end
-
-      // Two sources can meet one word in the same cycle
-      for (earlier = 0; earlier < check; earlier = earlier + 1) begin
-        if (stage_double[earlier] &&
-            (stage_entry_reg[earlier][ENTRY_W-1-:RAM_W] == stage_entry_reg[check][ENTRY_W-1-:RAM_W]) &&
-            (stage_entry_reg[earlier][INDEX_W-1:0] == stage_entry_reg[check][INDEX_W-1:0])) begin
-          stage_repeat[check] = 1'b1;
-        end
-      end
     end
   end
 
-  wire [SOURCES-1:0] keep = stage_valid_reg & ~(stage_double & stage_repeat);
+  wire [SOURCES-1:0] keep = stage_keep_reg;
   wire [SOURCES-1:0] keep_double = keep & stage_double;
 
-  // Remember the new uncorrectable words in log order
+  // Report an uncorrectable word once, by a list of the last few reported. New words
+  // enter it in log order.
+  reg [KNOWN-1:0] known_valid_reg;
+  reg [KNOWN*WORD_W-1:0] known_words_reg;
   reg [KNOWN-1:0] known_valid_next;
   reg [KNOWN*WORD_W-1:0] known_words_next;
   integer remember;
@@ -378,7 +369,92 @@ module mtm_integ #(
     end
   end
 
-  // Place the kept entries of the cycle in the log one after the other
+  // Compare each event with the reported words as the list will stand once the event is
+  // staged, and register whether it is kept. The compare and the ordering do not fit
+  // in one cycle with ideal wires.
+  integer incoming;
+  integer slot;
+  integer earlier;
+
+  always @(*) begin
+    for (incoming = 0; incoming < SOURCES; incoming = incoming + 1) begin
+      event_double[incoming] = event_valid[incoming] &&
+          (event_entry[incoming][INDEX_W+:KIND_W] == `MTM_ERR_KIND_UNCORRECTABLE);
+      event_repeat[incoming] = 1'b0;
+      for (slot = 0; slot < KNOWN; slot = slot + 1) begin
+        if (known_valid_next[slot] &&
+            (known_words_next[slot*WORD_W+:WORD_W] == {
+              event_entry[incoming][ENTRY_W-1-:RAM_W], event_entry[incoming][INDEX_W-1:0]
+            })) begin
+          event_repeat[incoming] = 1'b1;
+        end
+      end
+
+      // Two sources can meet one word in the same cycle
+      for (earlier = 0; earlier < incoming; earlier = earlier + 1) begin
+        if (event_double[earlier] &&
+            (event_entry[earlier][ENTRY_W-1-:RAM_W] == event_entry[incoming][ENTRY_W-1-:RAM_W]) &&
+            (event_entry[earlier][INDEX_W-1:0] == event_entry[incoming][INDEX_W-1:0])) begin
+          event_repeat[incoming] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Line up the kept entries of the cycle in log order. A chain of shifts through the
+  // sources gives each kept entry its rank, one-hot, which is shallower than a count
+  // and a compare per source.
+  reg [SOURCES*SOURCES-1:0] rank;
+  reg [SOURCES-1:0] ahead;
+  reg [ENTRY_W-1:0] ordered_entry[0:SOURCES-1];
+  integer order;
+  integer place;
+
+  always @(*) begin
+    ahead = {{(SOURCES - 1) {1'b0}}, 1'b1};
+    for (order = 0; order < SOURCES; order = order + 1) begin
+      rank[order*SOURCES+:SOURCES] = keep[order] ? ahead : {SOURCES{1'b0}};
+      if (keep[order]) begin
+        ahead = {ahead[SOURCES-2:0], 1'b0};
+      end
+    end
+    for (place = 0; place < SOURCES; place = place + 1) begin
+      ordered_entry[place] = {ENTRY_W{1'b0}};
+      for (order = place; order < SOURCES; order = order + 1) begin
+        if (rank[order*SOURCES+place]) begin
+          ordered_entry[place] = ordered_entry[place] | stage_entry_reg[order];
+        end
+      end
+    end
+  end
+
+  wire [SOURCE_COUNT_W-1:0] kept_count = ones(keep);
+
+  // Register the ordered entries and write the log a cycle later, because the ordering
+  // and the slot select do not fit in one cycle with ideal wires. The count resets only
+  // with rst_n, so that entries caught by a soft reset still reach the log.
+  reg [SOURCE_COUNT_W-1:0] ordered_count_reg;
+  reg [ENTRY_W-1:0] ordered_entry_reg[0:SOURCES-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ordered_count_reg <= {SOURCE_COUNT_W{1'b0}};
+    end else begin
+      ordered_count_reg <= kept_count;
+    end
+  end
+
+  generate
+    for (source = 0; source < SOURCES; source = source + 1) begin : g_ordered
+      always @(posedge clk) begin
+        if (kept_count > source) begin
+          ordered_entry_reg[source] <= ordered_entry[source];
+        end
+      end
+    end
+  endgenerate
+
+  // Place the ordered entries in the log while it has room
   reg [ENTRY_W-1:0] log_slot_reg[0:LOG_DEPTH-1];
   reg [LOG_PTR_W-1:0] log_write_ptr_reg;
   reg [LOG_PTR_W-1:0] log_read_ptr_reg;
@@ -386,26 +462,12 @@ module mtm_integ #(
   reg overflow_reg;
 
   wire [LOG_COUNT_W-1:0] log_room = LOG_DEPTH[LOG_COUNT_W-1:0] - log_count_reg;
-  reg [SOURCES*SOURCE_COUNT_W-1:0] place;
-  reg [SOURCES-1:0] log_write;
-  integer order;
-
-  always @(*) begin
-    for (order = 0; order < SOURCES; order = order + 1) begin
-      if (order == 0) begin
-        place[0+:SOURCE_COUNT_W] = {SOURCE_COUNT_W{1'b0}};
-      end else begin
-        place[order*SOURCE_COUNT_W+:SOURCE_COUNT_W] = place[(order-1)*SOURCE_COUNT_W+:SOURCE_COUNT_W] +
-            {{(SOURCE_COUNT_W - 1) {1'b0}}, keep[order-1]};
-      end
-      log_write[order] = keep[order] &&
-          ({{(LOG_COUNT_W - SOURCE_COUNT_W) {1'b0}}, place[order*SOURCE_COUNT_W+:SOURCE_COUNT_W]} <
-           log_room);
-    end
-  end
-
-  wire [SOURCE_COUNT_W-1:0] log_written = ones(log_write);
-  wire log_lost = |(keep & ~log_write);
+  wire [LOG_COUNT_W-1:0] ordered_count = {
+    {(LOG_COUNT_W - SOURCE_COUNT_W) {1'b0}}, ordered_count_reg
+  };
+  wire log_lost = (ordered_count > log_room);
+  wire [LOG_COUNT_W-1:0] log_written_wide = log_lost ? log_room : ordered_count;
+  wire [SOURCE_COUNT_W-1:0] log_written = log_written_wide[SOURCE_COUNT_W-1:0];
   wire log_valid = (log_count_reg != {LOG_COUNT_W{1'b0}});
   wire log_pop = errlog_pop && log_valid;
 
@@ -413,20 +475,16 @@ module mtm_integ #(
   generate
     for (position = 0; position < LOG_DEPTH; position = position + 1) begin : g_log
       localparam [LOG_PTR_W-1:0] POSITION = position;
-      reg [LOG_PTR_W-1:0] target;
-      reg slot_write;
+      wire [LOG_PTR_W-1:0] offset = POSITION - log_write_ptr_reg;
+      wire slot_write = ({{(LOG_COUNT_W - LOG_PTR_W) {1'b0}}, offset} < log_written_wide);
       reg [ENTRY_W-1:0] slot_entry;
       integer candidate;
 
       always @(*) begin
-        slot_write = 1'b0;
-        slot_entry = stage_entry_reg[0];
-        target = log_write_ptr_reg;
-        for (candidate = 0; candidate < SOURCES; candidate = candidate + 1) begin
-          target = log_write_ptr_reg + place[candidate*SOURCE_COUNT_W+:LOG_PTR_W];
-          if (log_write[candidate] && (target == POSITION)) begin
-            slot_write = 1'b1;
-            slot_entry = stage_entry_reg[candidate];
+        slot_entry = ordered_entry_reg[0];
+        for (candidate = 1; candidate < SOURCES; candidate = candidate + 1) begin
+          if (offset == candidate[LOG_PTR_W-1:0]) begin
+            slot_entry = ordered_entry_reg[candidate];
           end
         end
       end
@@ -474,48 +532,70 @@ module mtm_integ #(
   assign errlog_count = log_count_reg;
   assign errlog_overflow = overflow_reg;
 
-  // Count corrected and uncorrectable words, saturating. The steps are registered
-  // first, and the sums use prefix adders, because the word compares and a ripple
-  // carry over 32 bits do not fit in one cycle.
-  reg [SOURCE_COUNT_W-1:0] corrected_step_reg;
-  reg [SOURCE_COUNT_W-1:0] uncorrectable_step_reg;
-  reg [31:0] corrected_reg;
-  reg [31:0] uncorrectable_reg;
-  wire [32:0] corrected_sum;
-  wire [32:0] uncorrectable_sum;
+  // Count corrected and uncorrectable words, saturating. The steps are registered first.
+  // Each counter is kept in two 16-bit pieces, because synthesis of the full top builds a
+  // 32-bit sum as a ripple carry that misses 96 MHz with ideal wires. The carry out of the
+  // low piece is registered, and the high piece takes its value plus one, held in its own
+  // register, in the next cycle. The visible value applies a pending carry through a
+  // multiplexer, so it is exact in every cycle. A step of at most 9 cannot carry twice in
+  // a row.
+  localparam COUNTERS = 2;
+  localparam COUNTER_CORRECTED = 0;
+  localparam COUNTER_UNCORRECTABLE = 1;
+  localparam PIECE_W = 16;
+  localparam [PIECE_W-1:0] PIECE_ONE = 1;
 
-  mtm_prefix_add #(
-      .WIDTH(33)
-  ) u_corrected_add (
-      .left ({1'b0, corrected_reg}),
-      .right({29'd0, corrected_step_reg}),
-      .sum  (corrected_sum)
-  );
+  reg [SOURCE_COUNT_W-1:0] step_reg[0:COUNTERS-1];
+  reg [PIECE_W-1:0] count_low_reg[0:COUNTERS-1];
+  reg [PIECE_W-1:0] count_high_reg[0:COUNTERS-1];
+  reg [PIECE_W-1:0] count_high_plus_reg[0:COUNTERS-1];
+  reg [COUNTERS-1:0] count_carry_reg;
+  wire [SOURCE_COUNT_W-1:0] step_next[0:COUNTERS-1];
+  wire [31:0] count_value[0:COUNTERS-1];
 
-  mtm_prefix_add #(
-      .WIDTH(33)
-  ) u_uncorrectable_add (
-      .left ({1'b0, uncorrectable_reg}),
-      .right({29'd0, uncorrectable_step_reg}),
-      .sum  (uncorrectable_sum)
-  );
+  assign step_next[COUNTER_CORRECTED] = ones(keep & stage_single);
+  assign step_next[COUNTER_UNCORRECTABLE] = ones(keep_double);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      corrected_step_reg     <= {SOURCE_COUNT_W{1'b0}};
-      uncorrectable_step_reg <= {SOURCE_COUNT_W{1'b0}};
-      corrected_reg          <= 32'd0;
-      uncorrectable_reg      <= 32'd0;
-    end else begin
-      corrected_step_reg     <= ones(keep & stage_single);
-      uncorrectable_step_reg <= ones(keep_double);
-      corrected_reg          <= corrected_sum[32] ? COUNT_MAX : corrected_sum[31:0];
-      uncorrectable_reg      <= uncorrectable_sum[32] ? COUNT_MAX : uncorrectable_sum[31:0];
+  genvar counter;
+  generate
+    for (counter = 0; counter < COUNTERS; counter = counter + 1) begin : g_count
+      wire [PIECE_W:0] low_sum = {1'b0, count_low_reg[counter]} +
+          {{(PIECE_W + 1 - SOURCE_COUNT_W) {1'b0}}, step_reg[counter]};
+      wire full = count_carry_reg[counter] && (&count_high_reg[counter]);
+
+      assign count_value[counter] = full ? COUNT_MAX :
+          count_carry_reg[counter] ? {count_high_plus_reg[counter], count_low_reg[counter]} :
+          {count_high_reg[counter], count_low_reg[counter]};
+
+      // Hold a saturated counter at all ones, whatever the low piece does meanwhile
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          step_reg[counter]            <= {SOURCE_COUNT_W{1'b0}};
+          count_low_reg[counter]       <= {PIECE_W{1'b0}};
+          count_high_reg[counter]      <= {PIECE_W{1'b0}};
+          count_high_plus_reg[counter] <= PIECE_ONE;
+          count_carry_reg[counter]     <= 1'b0;
+        end else begin
+          step_reg[counter] <= step_next[counter];
+          if (full) begin
+            count_low_reg[counter]   <= {PIECE_W{1'b1}};
+            count_high_reg[counter]  <= {PIECE_W{1'b1}};
+            count_carry_reg[counter] <= 1'b0;
+          end else begin
+            count_low_reg[counter]   <= low_sum[PIECE_W-1:0];
+            count_carry_reg[counter] <= low_sum[PIECE_W];
+            if (count_carry_reg[counter]) begin
+              count_high_reg[counter]      <= count_high_plus_reg[counter];
+              count_high_plus_reg[counter] <= count_high_plus_reg[counter] + PIECE_ONE;
+            end
+          end
+        end
+      end
     end
-  end
+  endgenerate
 
-  assign scrub_corrected = corrected_reg;
-  assign scrub_uncorrectable = uncorrectable_reg;
+  assign scrub_corrected = count_value[COUNTER_CORRECTED];
+  assign scrub_uncorrectable = count_value[COUNTER_UNCORRECTABLE];
 
   // Raise the interrupt events a cycle later
   reg irq_single_reg;
@@ -534,7 +614,7 @@ module mtm_integ #(
     end else begin
       irq_single_reg   <= |(keep & stage_single);
       irq_double_reg   <= |keep_double;
-      irq_log_reg      <= |log_write;
+      irq_log_reg      <= (log_written != {SOURCE_COUNT_W{1'b0}});
       irq_overflow_reg <= log_lost;
       irq_audit_reg    <= audit_now && audit_bad;
     end
@@ -556,11 +636,32 @@ module mtm_integ #(
   wire [NUM_QUEUES-1:0] dec_request = dec_error_valid ?
       ({{(NUM_QUEUES - 1) {1'b0}}, 1'b1} << dec_error_queue) : {NUM_QUEUES{1'b0}};
 
-  // Find the lowest waiting queue, first its group and then its place in the group
+  // Find the lowest waiting queue, first its group and then its place in the group, each
+  // as a one-hot vector. The bit taken is the product of the two, so that no decoder of
+  // the queue number lies on the path back to the request bits.
+  localparam FIRST_W = (GROUPS > GROUP_SIZE) ? GROUPS : GROUP_SIZE;
+
+  // Keep the lowest set bit, below which a prefix OR of logarithmic depth finds none
+  function [FIRST_W-1:0] lowest_one;
+    input [FIRST_W-1:0] bits;
+    reg [FIRST_W-1:0] below;
+    integer span;
+    begin
+      below = bits;
+      for (span = 1; span < FIRST_W; span = span * 2) begin
+        below = below | (below << span);
+      end
+      lowest_one = bits & ~(below << 1);
+    end
+  endfunction
+
   reg [GROUPS-1:0] group_any;
-  reg [HIGH_W-1:0] group_pick;
+  reg [GROUPS-1:0] group_first;
   reg [GROUP_SIZE-1:0] group_bits;
+  reg [GROUP_SIZE-1:0] member_first;
+  reg [HIGH_W-1:0] group_pick;
   reg [LOW_W-1:0] member_pick;
+  reg [FIRST_W-1:0] first_wide;
   integer group;
   integer member;
 
@@ -568,17 +669,28 @@ module mtm_integ #(
     for (group = 0; group < GROUPS; group = group + 1) begin
       group_any[group] = |quarantine_wait_reg[group*GROUP_SIZE+:GROUP_SIZE];
     end
+    first_wide = {FIRST_W{1'b0}};
+    first_wide[GROUPS-1:0] = group_any;
+    first_wide = lowest_one(first_wide);
+    group_first = first_wide[GROUPS-1:0];
+
+    group_bits = {GROUP_SIZE{1'b0}};
     group_pick = {HIGH_W{1'b0}};
-    for (group = GROUPS - 1; group >= 0; group = group - 1) begin
-      if (group_any[group]) begin
-        group_pick = group[HIGH_W-1:0];
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      if (group_first[group]) begin
+        group_bits = group_bits | quarantine_wait_reg[group*GROUP_SIZE+:GROUP_SIZE];
+        group_pick = group_pick | group[HIGH_W-1:0];
       end
     end
-    group_bits  = quarantine_wait_reg[group_pick*GROUP_SIZE+:GROUP_SIZE];
+
+    first_wide = {FIRST_W{1'b0}};
+    first_wide[GROUP_SIZE-1:0] = group_bits;
+    first_wide = lowest_one(first_wide);
+    member_first = first_wide[GROUP_SIZE-1:0];
     member_pick = {LOW_W{1'b0}};
-    for (member = GROUP_SIZE - 1; member >= 0; member = member - 1) begin
-      if (group_bits[member]) begin
-        member_pick = member[LOW_W-1:0];
+    for (member = 0; member < GROUP_SIZE; member = member + 1) begin
+      if (member_first[member]) begin
+        member_pick = member_pick | member[LOW_W-1:0];
       end
     end
   end
@@ -586,8 +698,18 @@ module mtm_integ #(
   wire [QUEUE_W-1:0] wait_pick = {group_pick, member_pick};
   wire wait_any = |group_any;
   wire qr_load = !qr_valid_reg || qr_ready;
-  wire [NUM_QUEUES-1:0] wait_taken = (qr_load && wait_any) ?
-      ({{(NUM_QUEUES - 1) {1'b0}}, 1'b1} << wait_pick) : {NUM_QUEUES{1'b0}};
+  reg [NUM_QUEUES-1:0] wait_taken;
+  integer taken_group;
+  integer taken_member;
+
+  always @(*) begin
+    for (taken_group = 0; taken_group < GROUPS; taken_group = taken_group + 1) begin
+      for (taken_member = 0; taken_member < GROUP_SIZE; taken_member = taken_member + 1) begin
+        wait_taken[taken_group*GROUP_SIZE+taken_member] = qr_load && group_first[taken_group] &&
+            member_first[taken_member];
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!local_rst_n) begin
