@@ -2071,6 +2071,6 @@ control output and the reference model accepts the scenario's result.
 example of the reference documents). At 1f2f7ff it passed in about 11 seconds,
 58,461 cycles after reset, with every control output known from the first
 cycle after reset.
-At ff55c30, with the shaper and the beam level of the scheduler, at 46906dd and at
-b0488d9 it passed again, 58,490 cycles after reset, with every control output known
-from the first cycle.
+At ff55c30, with the shaper and the beam level of the scheduler, at 46906dd, at
+b0488d9 and at e2472bb it passed again, 58,490 cycles after reset, with every
+control output known from the first cycle. At e2472bb the run took 46 s.
