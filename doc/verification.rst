@@ -1519,9 +1519,17 @@ passes. Tests that share sources, top and parameters share one build, so the
 top-level testbench is compiled once for all its tests. That build is started first
 on all ``JOBS`` slots, because it is the longest step of the run, and each build's
 tests start as soon as it is ready, while the other builds take the free slots.
-Each build line gives its time. The models are compiled at ``-O1`` instead of
-Verilator's ``-Os``, which took several times as long on the coverage builds of
-the top-level and scheduler testbenches. ``COVERAGE_OPT_FAST`` overrides it. Lines are counted once however many instances a module has. Tests left out
+The tests of a build run longest first, ranked as ``make test`` ranks them. Each
+build and run line gives its wall-clock and CPU time, and a line before the totals
+gives the CPU time of all builds and of all runs. The models are compiled at
+``-O1`` instead of Verilator's ``-Os``, which took several times as long on the
+coverage builds of the top-level and scheduler testbenches. ``COVERAGE_OPT_FAST``
+overrides it. Where ``ccache`` is installed, the builds compile through it, with
+the cache in ``build/ccache`` (``CCACHE_DIR`` overrides it). Every build compiles
+the same Verilator runtime, which costs a small testbench about 19 s of CPU time
+against 3 to 7 s for the rest of its build, so the cache saves most of the unit
+builds.
+Lines are counted once however many instances a module has. Tests left out
 of the run are listed in ``dv/coverage/skip.txt`` and excluded lines in
 ``dv/coverage/exclusions.txt``, each with its reason; the only exclusions are the
 constant functions that size the macro tiling and the SECDED masks, which run at
@@ -2074,3 +2082,116 @@ cycle after reset.
 At ff55c30, with the shaper and the beam level of the scheduler, at 46906dd, at
 b0488d9 and at e2472bb it passed again, 58,490 cycles after reset, with every
 control output known from the first cycle. At e2472bb the run took 46 s.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs its Debian packages (make, gcc, g++ and ccache) and runs the
+six CI targets side by side, each into its own log, ``build/ci_<target>.log``.
+Every line that a target prints also reaches the console, marked with the
+target's name. The targets share one job slot a core. A slot is a file in
+``build/ci_slots``, and every simulation, proof and coverage build holds an
+exclusive lock on one while it runs, so together the targets never start more
+jobs than the machine has cores, and no run nears its wall-clock limit for want
+of a core. The kernel drops the lock when its holder exits, so a target that
+dies gives its slots back. A coverage build takes one slot, and more if they are
+free when it starts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Lane
+     - Jobs
+     - Notes
+   * - ``formal``
+     - half the cores
+     - Starts first, at normal priority, because its longest proofs run for
+       minutes against ``FORMAL_LIMIT``.
+   * - ``lint``, then ``elab``
+     - one
+     - Lower priority. Neither takes a slot.
+   * - ``test``, then ``mutants``
+     - all cores
+     - Lower priority.
+   * - ``coverage``
+     - all cores
+     - Lower priority.
+
+Each runner starts its longest work first. ``make test`` ranks the tests by their
+time in the last results file of its output folder (``build/test/results.json``).
+Without one, the unit tests go first, because a few of them run as long as the
+larger top-level scenarios while all of them together take little, and the
+top-level tests follow, largest scenario first. ``make mutants`` starts its
+baseline tests in that order and its rows by the baseline time of their test.
+``make coverage`` ranks its runs as ``make test`` does, after the runs that
+``COVERAGE_FIRST`` names, which take far longer under the coverage build than in the simulator (see
+the table below). ``make formal`` starts the proofs that ``FORMAL_FIRST`` names,
+in that order, and then the others by their time in the last
+``build/formal/summary.txt``.
+
+The run fails when a target fails, when its log lacks its closing result line
+(``N passed, 0 failed`` for ``test``, ``formal: N passed, 0 failed`` for
+``formal`` and ``coverage: PASS`` for ``coverage``), or when it never ends. The
+summary gives each target's result, its time and the time at which it ended, and
+the last line of the log repeats the closing line of ``make test``.
+
+CI time
+~~~~~~~
+
+The figures below are CPU times, taken from runs of a few tests, two jobs at a
+time, while other work kept the machine's load average between 30 and 90. They
+stand in for a full run because the machine was shared. Wall-clock times on the
+loaded machine were two to ten times the CPU times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 34 24
+
+   * - Measurement
+     - Command, commit
+     - CPU time
+   * - Top-level test in the simulator, 8 tests drawn evenly from the list
+     - ``make test``, 83aaa75
+     - 25 s mean, 16 to 51 s
+   * - ``top_exhaust_buffers``, the largest scenario, in the simulator
+     - ``make test``, 83aaa75
+     - 89 s
+   * - Unit tests, 18 drawn from the list
+     - ``make test``, 83aaa75
+     - 3.5 s mean, 38.6 s for ``sched_unit``
+   * - Coverage build of the top-level testbench, without the cache
+     - ``make coverage``, de6a93f
+     - 227 s
+   * - Coverage build of ``mtm_rr_arb_tb``, without and with the cache
+     - ``make coverage``, de6a93f
+     - 23 s and 4 s
+   * - ``top_rate_128``, ``top_smoke``, ``top_exhaust_buffers`` and
+       ``top_mc_softrst_phase_seed2`` under the coverage build
+     - ``make coverage``, de6a93f
+     - 12, 9, 219 and 270 s, against 18, 11, 89 and 51 s in the simulator
+   * - The same build and three of the runs at ``COVERAGE_OPT_FAST=-O2``
+     - ``make coverage``, de6a93f
+     - 1,141 s build, runs 14, 9 and 293 s
+   * - ``sched_deficit`` alone
+     - ``make formal``, ebbe1af
+     - 256 s (473 s wall)
+   * - Lint and elaboration
+     - ``make lint``, ``make elab``, 83aaa75
+     - 56 s and 6 s
+
+At ``-O2`` the build took five times as long and the runs were no faster, so the
+builds stay at ``-O1``. Runs under the coverage build take about as long as in the
+simulator for short scenarios, and two to five times as long for the longest ones and for the soft
+reset sequences. A profile of ``top_mc_softrst_phase_seed2`` shows 15% of its
+time in copying the sampled values of the free list checkers' ``held`` and
+``held_since`` arrays (330 KB at every time step) and 12% in Verilator's
+assertion control lookups.
+
+From these figures the 204 tests of the list (142 of them top-level) and the
+other targets hold about 10,900 s of CPU time: 4,000 s of tests, 5,300 s of
+coverage runs and builds, 1,000 s of proofs (half the wall-clock times of the
+formal results table, as ``sched_deficit`` measured), 530 s of mutants and 60 s
+of lint and elaboration. On 8 slots that is about 1,360 s, and with the packages
+and the last runs about 1,460 s (24 minutes). A full ``.ci/run`` on the machine
+alone has not been timed yet.

@@ -127,7 +127,15 @@ def main():
     except (OSError, run_tests.ListError) as error:
         print("mutants: %s" % error)
         return 1
-    tests = sorted({row["test"] for row in rows if row["test"] in known_tests})
+    listed = {test.name: test for test in run_tests.read_list(TEST_LIST)}
+    history = run_tests.read_history(os.path.join(REPO, "build", "test", "results.json"))
+
+    def cost(name):
+        return run_tests.expected_cost(listed[name], REPO, history) if name in listed else ()
+
+    # Start the longest tests first, as the regression does
+    tests = sorted({row["test"] for row in rows if row["test"] in known_tests},
+                   key=cost, reverse=True)
     print("mutants: baseline of %d tests" % len(tests), flush=True)
     baseline_failed = []
     baseline_seconds = {}
