@@ -365,6 +365,87 @@ module mtm_sched_formal #(
     end
   end
 
+  // Show how far the deficit proofs reach: every DRR class of a beam on its ActiveList,
+  // and a beam turn that ends while the beam still has traffic, for every beam
+  localparam NUM_CLASSES = 1 << CLASS_W;
+  localparam FIRST_DRR = 2;
+
+  wire [NUM_BEAMS-1:0] beam_turn = u_dut.u_beam.beam_turn_reg;
+  wire [NUM_BEAMS-1:0] backlogged = u_dut.u_beam.backlogged;
+  wire [NUM_QUEUES-1:0] on_list = u_dut.on_list_reg;
+  wire [NUM_BEAMS-1:0] list_full;
+  reg [NUM_BEAMS-1:0] turn_before_reg;
+  reg [NUM_BEAMS-1:0] backlogged_before_reg;
+  reg [NUM_BEAMS-1:0] list_full_seen_reg;
+  reg [NUM_BEAMS-1:0] turn_done_reg;
+
+  genvar beam;
+  generate
+    for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin : g_reach
+      if (NUM_CLASSES > FIRST_DRR) begin : g_drr
+        assign list_full[beam] =
+            &on_list[beam*NUM_CLASSES+FIRST_DRR+:NUM_CLASSES-FIRST_DRR];
+      end else begin : g_strict
+        assign list_full[beam] = 1'b0;
+      end
+    end
+  endgenerate
+
+  // Start from the second cycle after reset, when the registers sampled here are reset
+  reg running_reg = 1'b0;
+  always @(posedge clk) begin
+    running_reg           <= rst_n;
+    turn_before_reg       <= beam_turn;
+    backlogged_before_reg <= backlogged;
+    if (!running_reg) begin
+      list_full_seen_reg <= {NUM_BEAMS{1'b0}};
+      turn_done_reg      <= {NUM_BEAMS{1'b0}};
+    end else begin
+      list_full_seen_reg <= list_full_seen_reg | list_full;
+      turn_done_reg      <= turn_done_reg | (turn_before_reg & backlogged_before_reg & ~beam_turn);
+    end
+  end
+
+  // Show how far the service proof reaches: the watched queue served after a wait in
+  // which every other beam was served
+  wire [NUM_BEAMS-1:0] watched_mask = {{(NUM_BEAMS - 1) {1'b0}}, 1'b1} << watched_beam;
+  wire [NUM_BEAMS-1:0] pop_beam_mask = {{(NUM_BEAMS - 1) {1'b0}}, pop_fire} <<
+                                       pop_queue[QUEUE_W-1:CLASS_W];
+  reg [NUM_BEAMS-1:0] served_while_waiting_reg;
+  always @(posedge clk) begin
+    if (!rst_n || !watched_free || watched_served) begin
+      served_while_waiting_reg <= {NUM_BEAMS{1'b0}};
+    end else begin
+      served_while_waiting_reg <= served_while_waiting_reg | pop_beam_mask;
+    end
+  end
+
+  generate
+    if (CHECK_DEFICIT && NUM_CLASSES > FIRST_DRR) begin : g_list_cover
+      always @(posedge clk) begin
+        if (running_reg) begin
+          cover (list_full != 0);
+          cover (&list_full_seen_reg);
+        end
+      end
+    end
+    if (CHECK_DEFICIT) begin : g_turn_cover
+      always @(posedge clk) begin
+        if (running_reg) begin
+          cover (&turn_done_reg);
+        end
+      end
+    end
+    if (CHECK_SERVICE) begin : g_service_cover
+      always @(posedge clk) begin
+        if (running_reg) begin
+          cover (watched_served && wait_reg != 0 &&
+                 (served_while_waiting_reg | watched_mask) == {NUM_BEAMS{1'b1}});
+        end
+      end
+    end
+  endgenerate
+
   // Check deficits as the host reads them, and service of the watched queue
   wire [CLASS_W-1:0] read_class = host_queue_reg[CLASS_W-1:0];
   wire [17:0] read_limit = {2'd0, quantum_top[host_queue_reg]} + MAX_PKT;
