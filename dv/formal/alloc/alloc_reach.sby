@@ -1,6 +1,7 @@
 # known: the bounded depth of 45 does not reach every buffer held since the free list waits for its first head read
 [options]
 mode cover
+vcd_sim on
 depth 45
 
 [engines]

@@ -1,6 +1,7 @@
 # known: the bounded depth of 28 does not reach all records live or the return of a two-copy chain
 [options]
 mode cover
+vcd_sim on
 depth 28
 
 [engines]

@@ -1,6 +1,7 @@
 # known: the bounded depth of 40 does not reach every buffer held or the return of a flushed and read two-copy packet
 [options]
 mode cover
+vcd_sim on
 depth 40
 
 [engines]
