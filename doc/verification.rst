@@ -1469,6 +1469,10 @@ Proofs
      - The free count plus the buffers that users held a cycle earlier is 16. No
        buffer is handed out while a user holds it. A read on ``nb_*`` returns the
        link that the user wrote.
+   * - ``alloc_small``
+     - ``mtm_alloc``, 4 buffers
+     - The properties of ``alloc``, at a size where the depth reaches every buffer
+       held
    * - ``qman``
      - ``mtm_qman``, 4 queues, 2 beams, 8 entries, 8 records
      - Two chosen records are sent in that order to one chosen queue. The first
@@ -1496,6 +1500,10 @@ Proofs
        Every chain comes back on ``cr_*`` once, after the last decrement of its
        record or for an abandoned packet. It comes back within 16 cycles of that
        decrement while ``cr_ready`` and ``rl_ready`` are high.
+   * - ``enq_records_small``
+     - ``mtm_enq_records``, 4 queues, 2 beams, 8 buffers, 2 records
+     - The properties of ``enq_records``, at a size where the depth reaches every
+       record live
    * - ``mcast``
      - ``mtm_enq_records`` and ``mtm_alloc`` together, 4 queues, 2 beams, 16
        buffers, 8 records
@@ -1503,11 +1511,18 @@ Proofs
        (from the reader or from a flush, in either order or in one cycle) or for an
        abandoned packet, and it holds exactly the buffers of that packet. No buffer
        is handed out while held, and the free count plus the held buffers is 16.
+   * - ``mcast_small``
+     - As ``mcast``, with 4 buffers and 4 records
+     - The properties of ``mcast``, at a size where the depth reaches every buffer
+       held
 
-The ``alloc_reach``, ``enq_records_reach`` and ``mcast_reach`` proofs run the
-harnesses of ``alloc``, ``enq_records`` and ``mcast`` in ``mode cover`` at the depth of
-the bounded proof, so they show which states that depth reaches. They fail when a
-cover statement is not reached.
+A reach proof (``<proof>_reach``) runs the harness of a bounded proof at the same
+size and depth in ``mode cover``, so it shows which states that depth reaches. It
+fails when a cover statement is not reached. ``sched_deficit_reach`` also stands for
+``sched_quantum``, which differs only in that it lets the host write a quantum at any
+time, so every trace of the first is a trace of the second. The reach proofs write
+their traces by simulating the witness (``vcd_sim on``), because reading every signal
+of a trace back from the solver took several minutes a trace on a loaded machine.
 
 The allocator registers a handout and a returned chain before it counts them, so
 ``free_count`` follows them one cycle later. Classes 0 and 1 are strict, so 4 queues and 2 beams have no DRR class. The deficit
@@ -1564,61 +1579,108 @@ for every wait that starts within 9 cycles of reset.
 Results
 ~~~~~~~
 
-``make formal`` on the 8-core build machine, with all proofs side by side, takes
-about 3 minutes for the proofs other than ``sched_*``. The ``sched_deficit`` and
-``sched_quantum`` rows come from runs of those proofs alone, two at a time at most,
-with ``FORMAL_LIMIT=900``:
+Every row comes from ``make formal PROOFS=...`` at commit c8802c5, three proofs at a
+time with ``FORMAL_LIMIT=900``, while the load average of the 8-core build machine was
+between 6 and 15.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 50 30
+   :widths: 26 14 40 20
 
    * - Proof
+     - Mode, depth
      - Result
      - Time
    * - ``alloc``
-     - Passed, bounded at depth 45
-     - 191 s
+     - bmc, 45
+     - Passed
+     - 129 s
+   * - ``alloc_small``
+     - bmc, 30
+     - Passed
+     - 19 s
    * - ``freelist``
-     - Passed, bounded at depth 33
-     - 137 s
-   * - ``qman``
-     - Passed, bounded at depth 33
-     - 179 s
-   * - ``sched_deficit``
-     - Passed, bounded at depth 26, with the beam deficit reads (run with
-       ``sched_service`` only)
-     - 533 s
-   * - ``sched_quantum``
-     - Passed, bounded at depth 26, with commits and beam deficit reads (run alone)
-     - 185 s
-   * - ``sched_service``
-     - Passed, bounded at depth 44 (run alone with the default limit while other jobs
-       loaded the machine)
-     - 76 s, and 142 s under a heavier load
-   * - ``enq_records``
-     - Passed, bounded at depth 28
-     - 191 s
-   * - ``mcast``
-     - Passed, bounded at depth 40
-     - 56 s alone, 327 s on a loaded machine
+     - bmc, 33
+     - Passed
+     - 71 s
    * - ``freelist_invariants``
-     - Passed, bounded at depth 22, at 8 indexes
-     - 139 s
+     - bmc, 22
+     - Passed, at 8 indexes
+     - 72 s
    * - ``freelist_induction``
+     - prove, 1
      - Proved by induction (unbounded), at 8 indexes
-     - 46 s
+     - 32 s
+   * - ``qman``
+     - bmc, 33
+     - Passed
+     - 51 s
+   * - ``sched_deficit``
+     - bmc, 26
+     - Passed
+     - 243 s
+   * - ``sched_quantum``
+     - bmc, 26
+     - Passed
+     - 214 s
+   * - ``sched_service``
+     - bmc, 44
+     - Passed
+     - 149 s
+   * - ``enq_records``
+     - bmc, 28
+     - Passed
+     - 39 s
+   * - ``enq_records_small``
+     - bmc, 24
+     - Passed
+     - 31 s
+   * - ``mcast``
+     - bmc, 40
+     - Passed
+     - 49 s
+   * - ``mcast_small``
+     - bmc, 29
+     - Passed
+     - 36 s
    * - ``alloc_reach``
-     - Failed, 1 of 4 covers not reached at depth 45
-     - 21 s
+     - cover, 45
+     - Known, 1 of 4 covers not reached
+     - 12 s
+   * - ``alloc_small_reach``
+     - cover, 30
+     - Every cover reached
+     - 4 s
    * - ``enq_records_reach``
-     - Failed, 2 of 3 covers not reached at depth 28
-     - 101 s
+     - cover, 28
+     - Known, 2 of 3 covers not reached
+     - 22 s
+   * - ``enq_records_small_reach``
+     - cover, 24
+     - Every cover reached
+     - 14 s
    * - ``mcast_reach``
-     - Failed, 2 of 2 covers not reached at depth 40
-     - 35 s
+     - cover, 40
+     - Known, 2 of 2 covers not reached
+     - 24 s
+   * - ``mcast_small_reach``
+     - cover, 29
+     - Every cover reached
+     - 17 s
+   * - ``sched_deficit_reach``
+     - cover, 26
+     - Known, 1 of 3 covers not reached
+     - 23 s
+   * - ``sched_service_reach``
+     - cover, 44
+     - Every cover reached
+     - 11 s
 
-The rows of the free list and reach proofs come from runs of two proofs at a time.
+The limit holds only while the machine has cores to spare. At a load average of 30
+to 85 the three scheduler proofs each ran past it (``sched_deficit`` at step 20,
+``sched_quantum`` at step 23 and ``sched_service`` at step 42), and runs of the same
+``.sby`` files without the limit, three at a time, passed in 1,536 s, 1,511 s and
+548 s.
 
 Every proof other than ``freelist_induction`` is bounded, and the depth counts
 cycles from reset. Initialization takes 16 cycles in ``freelist`` and ``alloc`` and
@@ -1663,6 +1725,20 @@ without them (``-G INVARIANTS=0``).
 The ``alloc``, ``enq_records``, ``mcast`` and ``qman`` proofs stay bounded, because
 their harnesses have no model of the free lists inside those units.
 
+The scheduler proofs stay bounded too. ``abc pdr`` was given copies of
+``sched_service`` and ``sched_deficit`` in ``mode prove`` and ran 30 and 10 minutes
+on a loaded machine without an answer (frame 30 and frame 15), and a copy of
+``enq_records`` at 8 buffers and 4 records stopped at frame 18 after 10 minutes. An
+induction by hand needs more than the deficit registers. The beam deficit keeps its bound only because
+a beam is passed over when its head does not fit, so the induction must also bound
+every length that the scheduler holds (the head and next length in each RAM word
+and in the current-queue flops, and the load and capture registers) by 9,216, and tie
+the registered fit tests to the deficits they were made from. The queue deficits
+live in the RAM words beside two banks of the quantum, and the beam weights sit in the
+deficit fields of the class 0 and class 1 words, so the RAM needs invariants of its
+own. The harness's checks of pops and lengths also need its queue manager model tied
+to the scheduler's tallies. None of these invariants is written yet.
+
 Reach of the bounded proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1674,20 +1750,69 @@ read to report initialization done, an index was handed out again from step 23 a
 a chain of three came back from step 25 in ``freelist``, and the second chosen
 record of ``qman`` was popped after the first from step 23.
 
-The depths do not reach a full free list, a full record table or the return of a
-multicast packet with the most copies that 2 beams allow. The last column gives the
-step at which a copy of the reach proof at depth 70 reached the cover, or the last
-step it had checked when it was stopped after 18 minutes. The copies ran side by side
-on a loaded machine:
+The scheduler harness covers, at 8 queues and 2 beams, both DRR classes of a beam on
+its ActiveList, both lists full at some time, and a beam turn that ends while its
+beam still has traffic, for both beams. At 4 queues it covers the watched class 0
+queue served after a wait in which the other beam was served.
+
+A pop from the free list waits for its link read, so the list gives out at most one
+index every two cycles, and a full list at 16 buffers lies beyond any depth that fits
+the limit. The ``_small`` proofs therefore run ``alloc`` and ``mcast`` at 4 buffers
+and 4 records, and ``enq_records`` at 8 buffers and 2 records. The ``enq_records``
+harness gives every packet a head buffer of its own for the whole proof, so 4 buffers
+would allow only 4 packets and no record could be used again. At these sizes the
+bounded depth reaches a full list, a full record table and the return of a two-copy
+packet, which is the most copies that 2 beams allow.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 44 12 24
+   :widths: 24 46 10 20
 
    * - Proof
-     - Cover statement not reached
+     - Cover statement
      - Depth
-     - Step at depth 70
+     - First reached at step
+   * - ``sched_deficit_reach``
+     - Both DRR classes of one beam on its ActiveList
+     - 26
+     - 12
+   * - ``sched_deficit_reach``
+     - The ActiveLists of both beams have each been full
+     - 26
+     - 17
+   * - ``sched_deficit_reach``
+     - Both beams have ended a turn while backlogged
+     - 26
+     - 31, not reached
+   * - ``sched_service_reach``
+     - The watched queue served after a wait in which the other beam was served
+     - 44
+     - 20
+   * - ``alloc_small_reach``
+     - All 4 buffers held by users at once
+     - 30
+     - 24
+   * - ``mcast_small_reach``
+     - All 4 buffers held by writers and packets at once
+     - 29
+     - 24
+   * - ``mcast_small_reach``
+     - The chain of a two-copy packet whose copies ended by a flush and a read comes
+       back
+     - 29
+     - 28
+   * - ``enq_records_small_reach``
+     - Both records live at once
+     - 24
+     - 16
+   * - ``enq_records_small_reach``
+     - A record goes to a second packet
+     - 24
+     - 20
+   * - ``enq_records_small_reach``
+     - The chain of a two-copy packet comes back
+     - 24
+     - 23
    * - ``alloc_reach``
      - All 16 buffers held by users at once
      - 45
@@ -1710,15 +1835,21 @@ on a loaded machine:
      - 28
      - 29
 
-A pop from the list waits for its link read, so the list gives out at most one
-index every two cycles, and 16 handouts after 16 cycles of initialization need more
-than 45 steps. A copy of ``alloc`` at depth 52 had reached step 44 after 514 s on
-the same loaded machine, so raising the bounded depths to reach the full list does
-not fit in the default ``FORMAL_LIMIT``. The bounded proofs of buffer conservation,
-multicast release and record reuse therefore leave the full list and the full
-record table unchecked. The three reach proofs keep their ``# known:`` line, and
-``make formal`` reports them as known until a deeper bound or an induction covers
-those states.
+The steps beyond a proof's depth come from copies of the reach proof run deeper on a
+loaded machine: at depth 70 for the scheduler (the finished turns of both beams after
+24 minutes) and for the 16-buffer proofs (stopped after 18 minutes). At 8 buffers the
+``alloc`` harness had not reached a full list by step 43 after 27 minutes. At 4
+records the ``enq_records`` harness reached every record live at step 28, but its
+bounded proof at depth 30 was still at step 28 when the limit ended it on a loaded
+machine, so ``enq_records_small`` keeps 2 records.
+
+``sched_deficit_reach`` keeps its ``# known:`` line, because the finished turns of
+both beams need depth 32, and ``sched_deficit`` at depth 26 already runs past the
+limit on a loaded machine. The deficit proofs therefore check the deficit reads with
+both ActiveLists full, but not in a state where both beams have finished a turn.
+``sched_service`` reaches a full round of the CIR tier. The 16-buffer reach proofs
+keep their ``# known:`` lines, and the ``_small`` proofs close those gaps at the
+smaller size.
 
 Simulation checkers
 ~~~~~~~~~~~~~~~~~~~
