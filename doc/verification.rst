@@ -138,6 +138,9 @@ The testbench counts at the ports and writes these raw counts to ``counters.txt`
    * - ``tb_soft_first_beats``
      - First beats that waited through a ``softrst tight ports`` and were taken in its
        window
+   * - ``tb_soft_quiet_checks``
+     - Soft resets with ``ports`` after which the quiet ports were checked, because no
+       first beat came after the last ``STATUS`` read that saw ``RESETTING`` set
 
 Scenario files
 --------------
@@ -281,6 +284,10 @@ Testbench and never restart, not even after ``rst``.
    * - ``irqrise <cycles>``
      - Fails unless ``irq`` is high within that many cycles of the end of the
        previous command, and prints the count
+   * - ``irq_read <bit> <delay>``
+     - Clears the bit, waits until the source is 16 cycles before its next first beat,
+       waits the delay and reads ``IRQ_STATUS``. Each trial is a line of
+       ``irq_read.txt``.
    * - ``irq_race <bit> <delay>``
      - Clears the bit, waits until the source is 16 cycles before its next first
        beat, waits the delay, clears the bit again and reads it 64 cycles after that
@@ -332,10 +339,11 @@ The testbench writes its results to the run folder.
      - ``<first cycle> <last cycle> <tdest> <bytes>`` for every run of beats of one
        beam on ``m_axis`` in consecutive cycles, so that a TREADY stall or a change of
        beam starts a new line. It gives the bytes that left in every window exactly.
-   * - ``errlog.txt``, ``irq_race.txt``
-     - The error log entries read by ``errlog`` (cycle and hex word), and ``<delay>
+   * - ``errlog.txt``, ``irq_race.txt``, ``irq_read.txt``
+     - The error log entries read by ``errlog`` (cycle and hex word), ``<delay>
        <first beat> <clear> <irq rise> <bit>`` for every ``irq_race`` trial, where the
-       clear is the cycle of the later of its AW and W handshakes
+       clear is the cycle of the later of its AW and W handshakes, and ``<delay> <first
+       beat> <AR handshake> <bit>`` for every ``irq_read`` trial
 
 
 ``dv/tests/gen_cases.py`` writes every scenario folder except ``smoke``. Besides the
@@ -527,6 +535,11 @@ Checks
        clear after a miss set the bit again. Every trial shows a rise of ``irq``, the
        last one is the clear taken 2 cycles after the first beat, which meets the
        event, and the first zero is the clear taken a cycle later.
+   * - ``irq_read``
+     - Ordered by the AR handshake's offset from the first beat, every read before
+       offset 3 returns the bit clear and every read from offset 3 on returns it set
+       (DR-22). Reads at offsets 2 and 3 must both be present, so that the sweep
+       crosses the event.
    * - ``fatal <n>``
      - Soft reset ``n`` broke the buffer list. From its end to the next soft reset no
        first beat is taken on ``s_axis``, a packet that waited is taken as soon as
@@ -680,12 +693,19 @@ may not yet have been visible at a measured packet's first beat.
    * - ``beamshares [<percent>] <beam> ...``
      - Bytes of each listed beam from the first packet until the first of them sends
        its last, against its share of the beam weights, within 1% unless given
-   * - ``wdrr <beam> ...``
+   * - ``wdrr <beam> ... [held <beam> ...] [unfinished <beam> ...] [resumed|rejoined|newweight <beam> <n>] ...``
      - The exact order of the listed beams, by a replay of the PIR tier's weighted DRR
-       from reset on the lengths that each beam sent, until the first of them runs
-       out. The replay looks at the beams once each from the current beam on, and
-       gives the current beam its second look only when its turn had started before
-       the decision. The beams must have no CIR and no other beam may send meanwhile.
+       from reset on the lengths that each beam sent, until the last of them has sent
+       its last packet. The test fails at the first packet that no explanation of the
+       decisions allows (see Beam scheduling replay). The beams must have no CIR and
+       no other beam may send meanwhile. A beam under ``held`` may be out of the tier
+       at any decision, and one under ``unfinished`` wherever the 9,216-byte rule may
+       hold it. ``resumed`` needs n holds of the beam in a started turn that it then
+       finished, ``rejoined`` n returns after the beam left the list, and
+       ``newweight`` n turns started surely on the beam's last new weight, in every
+       explanation. Each of them also needs the replay with that rule broken to leave
+       the order: a held beam's turn and deficit cleared, a leaving beam's deficit
+       kept, or the last weight change left out or moved to the change before it.
    * - ``burst <beam> [from <anchor> [<offset>]]``
      - In every window ``[s, e]`` of ``runs.txt``, the beam's bytes are at most the
        PIR integrated over the window plus the largest PBS plus 9,216 (DR-12). While a
@@ -724,12 +744,11 @@ question to the specification until it says otherwise.
   beam passes it over while its bucket is negative. The DRR classes keep their exact
   order, since they wait for a limited queue's tokens.
 * The weighted DRR order is exact only for beams that nothing holds, and the ports
-  do not show when a bucket or the 9,216-byte rule holds a beam. The ``wdrr`` replay
-  takes every listed beam as in the PIR tier at every decision, so ``shape_wdrr``
-  and ``shape_mpps`` keep the beams far from those limits: no CIR, the PIR at full
-  scale and packets of at most 256 bytes. A beam that waits for a pop's answer is
-  never passed over, so one queue per beam (``shape_wdrr``) and three
-  (``shape_mpps``) have the same exact order.
+  do not show when a bucket holds a beam. ``shape_wdrr`` and ``shape_mpps`` keep the
+  beams far from the buckets' limits: no CIR, the PIR at full scale and packets of
+  at most 256 bytes. A beam that waits for a pop's answer is never passed over, so
+  one queue per beam (``shape_wdrr``) and three (``shape_mpps``) have the same exact
+  order.
 * A queue waits for tokens while its bucket is negative, whether or not it holds a
   packet. ``shape_queue_wait`` relies on this, because its 255 overdrawn queues are
   empty after their one packet.
@@ -739,6 +758,120 @@ question to the specification until it says otherwise.
 * The rate requirement "over 20,000 packets" counts the packets of the run. In
   ``shape_rates_long`` the beams send about 109,000 packets in all and the slowest
   beam about 2,000.
+
+Beam scheduling replay
+~~~~~~~~~~~~~~~~~~~~~~
+
+The ``wdrr`` check replays the beam rule of :doc:`interface` (Scheduling across
+beams) on the packets as they left ``m_axis``. Each packet is one decision, and the
+decisions come in the order of the output. The ports do not show the cycle of a
+decision, so the replay gives each one a window. It ends at the packet's first beat
+less the read latency, and it starts at the later of the earliest cycle at which
+the packet was visible, 6 cycles after the window start of the decision before, and
+the cycle at which enough of the beam's earlier packets had left for the 9,216-byte
+rule to let this one go.
+
+Within that window the replay keeps every state of the rule that the windows
+allow, and drops a state as soon as it would choose another beam than the one that
+left. The test fails at the first packet that no state explains, and prints the
+beams that the states would have chosen. A state holds the current beam, ``D`` and
+the turn flag of every beam, the beams on the beam ActiveList, the earliest cycle of
+its last decision, and how far each hold of a listed beam has gone. States that
+agree on all of these are merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - How the replay places it
+   * - ``xoff`` rise at cycle R, fall at cycle F
+     - The beam is held at decisions from R + 1 to F + 2, and free up to R + 1 and
+       from F + 1. Each episode moves once from before to held to after, so a
+       beam never comes back to a hold that it left.
+   * - PIR set to 0 by a commit, restored by a later one
+     - Held from the cycle after the first commit's write starts, free up to the end
+       of that write. Free from the cycle after the second commit's write starts, and
+       held at most until 96 cycles after the poll that reads ``COMMIT`` bit 0 clear.
+   * - 9,216-byte rule
+     - The beam is out when the bytes of its earlier chosen packets that cannot have
+       left by the end of the window, plus its candidate, pass 9,216. For a beam under
+       ``unfinished`` it may also be out unless the bytes that can still be unfinished
+       at the window start leave room.
+   * - The beam's queue runs empty
+     - The beam leaves the list, with ``D`` and the turn flag cleared, when the packet
+       after the one chosen cannot have been visible 8 cycles after the window's end.
+       When it may have been, both outcomes are kept. A beam that left joins again
+       with ``D`` = 0 at a decision at which its next packet may be visible, and
+       surely once it is.
+   * - Weight change by ``COMMIT``
+     - A turn that starts before the commit's write takes the old weight, a turn that
+       starts after the poll that reads ``COMMIT`` bit 0 clear takes the new one, and
+       a turn in between either of them.
+   * - A decision that sends nothing
+     - Replayed with the same beams until one is chosen, because it leaves no trace at
+       the ports
+
+Where the specification leaves a point open, the replay takes this reading:
+
+* ``COMMIT`` bit 0 reads 1 until the banks of the shaper and of the scheduler are
+  both synchronized, because the register describes them together. The scheduler's
+  copy is therefore done by the end of the poll that reads it clear.
+* A beam whose ``xoff`` bit falls may still be held at the decisions of the two
+  cycles after the fall, because the bit is registered once and the decision takes a
+  cycle. The specification states only the rise.
+* A packet's decision is no later than its first beat less the read latency, and a
+  beam's unfinished bytes fall no faster than 16 bytes a cycle, which gives the
+  window start from the 9,216-byte rule.
+* A hold by a bucket that the ports cannot place (``held``) may fall on any
+  decision. A check with ``held`` is therefore weaker, and the scenarios place their
+  holds with ``xoff``, a PIR of 0 or the 9,216-byte rule instead.
+
+The special cases of the rule are checked by the scenarios below, each against
+the replay and against the replay with the rule broken. The memory stalls at random,
+so each of them also runs with seed 2, apart from the two that fail
+(``shape_wdrr_jumbo_turn`` and ``shape_wdrr_weight_traffic``, in the known-issues list).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Scenario
+     - Stimulus
+     - Measured
+   * - ``shape_wdrr_hold``
+     - Beam 8 with a weight of 20,000 bytes against beams 9 to 11 with 1,500 to
+       3,500. The sink raises beam 8's ``xoff`` on one of its packet starts eight
+       times, and the host clears it 1,500 cycles later.
+     - ``resumed 8 3`` and ``headroom 8 8``
+   * - ``shape_wdrr_unfinished``
+     - Beam 12 sends 9,216-byte packets with a weight of 30,000 bytes beside beams 13
+       and 14 with 64-byte packets and 20,000 bytes each, every queue quantum 30,000
+       bytes and every bucket 1 MB deep. The 9,216-byte rule holds beam 12 after each
+       packet, and its kept deficit covers two more packets and then ends the turn.
+     - ``resumed 12 5`` with ``unfinished 12 13 14``
+   * - ``shape_wdrr_jumbo_turn``
+     - Beam 12 sends 4,000-byte packets with a weight of 30,000 bytes beside beams 13
+       and 14 with 64-byte packets and 6,000 bytes each. Beam 12's one queue keeps the
+       reset quantum of 1,500 bytes, so that a queue turn passes to the next turn of
+       the same queue within a decision, and two packets fit in 9,216 bytes.
+     - The exact order with ``unfinished 12``
+   * - ``shape_wdrr_stop``
+     - Beam 15 with a weight of 12,000 bytes beside beams 16 and 17 with 2,000. Four
+       times a commit sets its PIR to 0 and a later one restores it, each while every
+       beam is held by ``xoff``.
+     - ``resumed 15 2``, and ``stopped`` between the first pair of commits
+   * - ``shape_wdrr_rejoin``
+     - Beams 25 and 26 backlogged, and beam 24 with bursts of six 200-byte packets
+       1,500 cycles apart, so that its one queue runs empty after every burst
+     - ``rejoined 24 8``
+   * - ``shape_wdrr_weight``
+     - Beams 27 to 29 with weights 1,000 to 3,000 bytes. A commit raises beam 28's
+       weight to 6,000 while every beam is held by ``xoff``.
+     - ``newweight 28 5``
+   * - ``shape_wdrr_weight_traffic``
+     - The same beams backlogged while a commit raises beam 27's weight to 2,500
+     - ``newweight 27 5``
 
 Long runs
 ~~~~~~~~~
@@ -861,7 +994,9 @@ Six scenarios repeat the failing cases of the design review at the ports.
        PBS of 8,000 bytes and beam 12 one of 16,384. 8,000 packets of 64 bytes
        alternate between the beams over three DRR queues each and are released
        together.
-     - ``beamshares 1.0 12 13``: each beam within 1% of a 50% share
+     - ``beamshares 1.0 12 13``: each beam within 1% of a 50% share, and ``wdrr 12 13
+       held 13``, the exact order apart from the decisions at which beam 13's bucket
+       may hold it. It runs again with seed 2.
    * - ``integ_quarantine_mc``
      - A bad record heads held queue 72. Six multicast packets to a group of all 32
        beams arrive amid 600 unicast packets at 16 Mpps on beam 1. About 500 cycles
@@ -1149,7 +1284,7 @@ model section.
    * - ``shape_wdrr``
      - Four beams with weights 1,200 to 5,100 bytes and one queue each on a 9 Gb/s
        link, byte shares within 1% of the weights, the exact weighted DRR order and
-       the link rate within 0.5%
+       the link rate within 0.5%. It runs again with seed 2.
    * - ``shape_drr_shaped``
      - Four DRR queues in a beam shaped to 3 Gb/s, byte shares within 1% of the
        quanta, the DRR order and the beam's rate
@@ -1169,7 +1304,14 @@ model section.
    * - ``shape_mpps``
      - 64-byte packets over four beams with weights 600 to 130 bytes and three DRR
        queues each, 16 Mpps with no failed slot (DR-13), the shares and the exact
-       weighted DRR order
+       weighted DRR order. It runs again with seed 2.
+   * - ``shape_wdrr_hold``, ``shape_wdrr_unfinished``, ``shape_wdrr_jumbo_turn``,
+       ``shape_wdrr_stop``, ``shape_wdrr_rejoin``, ``shape_wdrr_weight``,
+       ``shape_wdrr_weight_traffic``
+     - The special cases of the beam rule (a beam held by ``xoff``, by the 9,216-byte
+       rule and by a PIR of 0 finishes its started turn, a beam that runs empty
+       rejoins with ``D`` = 0, and a new weight applies to the turns after the copy),
+       as listed under Beam scheduling replay
    * - ``shape_xoff``
      - Four beams under weighted DRR on a 9 Gb/s link with packets up to 9,216 bytes.
        In 24 steps two beams are held and the sink raises the XOFF of a third on the
@@ -1215,6 +1357,14 @@ model section.
        leave a trial with no rise, so the sweep tells that clear from an event a cycle
        later. A clear in the event's own cycle must leave the bit set. It runs with
        seeds 1 and 2, which draw different handshake delays.
+   * - ``irq_read``
+     - Reads of IRQ_STATUS swept in one-cycle steps across the cycle in which
+       META_ERROR is set, in 74 trials (DR-22). A read returns what the register holds
+       in the cycle after its AR handshake. The event and a clear in cycle c act at
+       the end of that cycle, which is the reading under which a clear and an event
+       can meet in one cycle, so the bit set in cycle h + 3 is first returned by a
+       read whose AR handshake is in cycle h + 3. The AR handshake does not depend on
+       the testbench's random draws, so the test runs with seed 1 only.
    * - ``irq_sources``
      - SNAPSHOT and COMMIT raised, masked, cleared and raised again
    * - ``integ_single``
@@ -1369,9 +1519,17 @@ passes. Tests that share sources, top and parameters share one build, so the
 top-level testbench is compiled once for all its tests. That build is started first
 on all ``JOBS`` slots, because it is the longest step of the run, and each build's
 tests start as soon as it is ready, while the other builds take the free slots.
-Each build line gives its time. The models are compiled at ``-O1`` instead of
-Verilator's ``-Os``, which took several times as long on the coverage builds of
-the top-level and scheduler testbenches. ``COVERAGE_OPT_FAST`` overrides it. Lines are counted once however many instances a module has. Tests left out
+The tests of a build run longest first, ranked as ``make test`` ranks them. Each
+build and run line gives its wall-clock and CPU time, and a line before the totals
+gives the CPU time of all builds and of all runs. The models are compiled at
+``-O1`` instead of Verilator's ``-Os``, which took several times as long on the
+coverage builds of the top-level and scheduler testbenches. ``COVERAGE_OPT_FAST``
+overrides it. Where ``ccache`` is installed, the builds compile through it, with
+the cache in ``build/ccache`` (``CCACHE_DIR`` overrides it). Every build compiles
+the same Verilator runtime, which costs a small testbench about 19 s of CPU time
+against 3 to 7 s for the rest of its build, so the cache saves most of the unit
+builds.
+Lines are counted once however many instances a module has. Tests left out
 of the run are listed in ``dv/coverage/skip.txt`` and excluded lines in
 ``dv/coverage/exclusions.txt``, each with its reason; the only exclusions are the
 constant functions that size the macro tiling and the SECDED masks, which run at
@@ -1405,19 +1563,107 @@ operators. The table was committed before its first run. Rows leave it only when
 they do not build or their line is gone, and later draws only add rows. The units
 listed in ``dv/mutants/enabled_units.txt`` run in CI.
 
+Rows M058 to M068 cover the lines that this release changed. M058 to M067 were
+drawn at commit 42d8537 with ``--changed-since 22e8ef0``, which keeps only the lines
+added or changed since that revision, from the scheduler, shaper, reader,
+statistics, integrity, queue manager and writer units, with seed ``42d8537``. M067
+left the table when the integrity unit's error log was staged, and M068 was drawn
+in its place from the integrity unit's changed lines at commit 228a9f1, with seed
+``228a9f1``.
+
 Every row is a deliberate test bug. It is applied only to the copy, and no switch
 in the RTL turns it on.
 
-A survivor either gets a new test or is shown equivalent. The table's status column
-says which, and at most two rows are waived.
+A survivor either gets a new test or is proved equivalent. The table's status column
+says which, and at most two rows are waived. You can run a single row with
+``python3 dv/mutants/run.py --id M037``.
 
-Note that ``eqy`` proves each partition between the registers that it matches by
-name, and it does not follow the two designs from reset. A fault that changes a
-reset value (M037, M051) or a stored field that is never read (M012, M040) is
-therefore not shown equivalent by ``eqy`` alone, because a register differs between
-the designs until a later cycle. These rows stay ``known`` until a test or a
-sequential equivalence proof from reset settles them.
-You can run a single row with ``python3 dv/mutants/run.py --id M037``.
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+``python3 dv/mutants/prove.py <id>`` proves a row equivalent to its unit with
+SymbiYosys. The script flattens the synthesis view of the unit and of the mutated
+copy and places both in one miter, which gives them the same inputs. Undefined
+values are set to 0 in both designs, and every register of each design is brought
+out as a port. The RAM wrappers are cut out of both designs. Their read data is a
+single miter input that feeds both, and the miter asserts that both designs drive
+each RAM alike (see the table below). Two RAMs that are driven alike
+from the same contents hold the same words, so the shared read data covers every
+value that the real RAMs could return.
+
+The miter starts both designs from the same state and asserts in every cycle that
+the unit's outputs are equal and that each register is equal in both designs. The
+relation file ``dv/mutants/proofs/<id>.rel`` names the registers that may differ
+and gives, as a Verilog expression over the registers of both designs, the condition
+under which they may. When the proof passes, these assertions are an inductive
+invariant, so they hold in every reachable state. An induction of depth 1 is
+enough, and ``--depth`` can raise it. A proof that ends without a pass, or that
+runs past ``--timeout`` (3,600 s by default), is a failure. Note that ``eqy`` could
+not settle these rows, because it proves each partition between registers matched
+by name and a relaxed register breaks the match. The equivalence check of the
+synthesis flow (``make equiv``) gave no answer on a netlist of M037 against the RTL
+after 450 s, because ``x_write_reg`` differs in a state that no port shows. Yices
+did not close the induction of M012 within 20 minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - RAM
+     - Driven alike when
+   * - ``mtm_ram_sp``
+     - ``en`` is equal, ``we`` and ``addr`` are equal while ``en`` is asserted, and
+       ``wmask`` and the masked ``wdata`` are equal in a write
+   * - ``mtm_ram_2p``
+     - ``wr_en`` and ``rd_en`` are equal, with ``wr_addr`` and ``wr_data`` equal in a
+       write and ``rd_addr`` equal in a read
+
+The rows settled after their first run are listed below. Each proof ran with the
+default induction depth of 1 and Bitwuzla at commit 314a573, and the time is the
+whole run of the script, flattening included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 12 78
+
+   * - Row
+     - Unit
+     - Settlement
+   * - M012
+     - deq
+     - Proved equivalent in 228 s. A tracker slot may differ in its length field
+       while both copies of the slot hold a marker, because the length is compared
+       only in a read beat, which a marker at the head never takes.
+   * - M037
+     - admit
+     - Proved equivalent in 110 s. ``x_write_reg`` may differ while
+       ``init_done_reg`` is clear, because both resets clear ``init_done_reg`` and
+       the register is read only in the commit phase of a running frame.
+   * - M040
+     - stats
+     - Proved equivalent in 106 s. ``job_row_reg`` may differ while the command
+       engine is idle or answering, and each ``copy_row_reg`` stage may differ while
+       its copy is not pending, because an unknown field is answered ``BAD_FIELD``
+       and the next command loads the row again.
+   * - M059
+     - shape
+     - Killed by ``shape_commit_others``, which commits a change of beam 0 and
+       requires the bits of every other beam with a full bucket to stay set.
+   * - M062
+     - qman
+     - Known. Both versions share the issue slot round robin. The mutant also moves
+       the turn in cycles without an issue, which only changes the requester that
+       goes first after an idle slot, an order that the specification leaves open.
+   * - M065
+     - sched
+     - Known. A head that exactly fits the renewed deficit at a load reads as not
+       fitting only until the next cycle's registered test, so a PIR grant of that
+       beam can move by a cycle. The beam WDRR tests do not see it.
+   * - M066
+     - shape
+     - Known. After a full pass the sweep skips the check of queue 0, or makes it a
+       cycle later, so the bucket and bits of queue 0 are rewritten at its next
+       check instead, within the specification's lateness bound.
 
 Formal proofs
 -------------
@@ -1967,3 +2213,116 @@ cycle after reset.
 At ff55c30, with the shaper and the beam level of the scheduler, at 46906dd and at
 b0488d9 it passed again, 58,490 cycles after reset, with every control output known
 from the first cycle.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs its Debian packages (make, gcc, g++ and ccache) and runs the
+six CI targets side by side, each into its own log, ``build/ci_<target>.log``.
+Every line that a target prints also reaches the console, marked with the
+target's name. The targets share one job slot a core. A slot is a file in
+``build/ci_slots``, and every simulation, proof and coverage build holds an
+exclusive lock on one while it runs, so together the targets never start more
+jobs than the machine has cores, and no run nears its wall-clock limit for want
+of a core. The kernel drops the lock when its holder exits, so a target that
+dies gives its slots back. A coverage build takes one slot, and more if they are
+free when it starts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Lane
+     - Jobs
+     - Notes
+   * - ``formal``
+     - half the cores
+     - Starts first, at normal priority, because its longest proofs run for
+       minutes against ``FORMAL_LIMIT``.
+   * - ``lint``, then ``elab``
+     - one
+     - Lower priority. Neither takes a slot.
+   * - ``test``, then ``mutants``
+     - all cores
+     - Lower priority.
+   * - ``coverage``
+     - all cores
+     - Lower priority.
+
+Each runner starts its longest work first. ``make test`` ranks the tests by their
+time in the last results file of its output folder (``build/test/results.json``).
+Without one, the unit tests go first, because a few of them run as long as the
+larger top-level scenarios while all of them together take little, and the
+top-level tests follow, largest scenario first. ``make mutants`` starts its
+baseline tests in that order and its rows by the baseline time of their test.
+``make coverage`` ranks its runs as ``make test`` does, after the runs that
+``COVERAGE_FIRST`` names, which take far longer under the coverage build than in the simulator (see
+the table below). ``make formal`` starts the proofs that ``FORMAL_FIRST`` names,
+in that order, and then the others by their time in the last
+``build/formal/summary.txt``.
+
+The run fails when a target fails, when its log lacks its closing result line
+(``N passed, 0 failed`` for ``test``, ``formal: N passed, 0 failed`` for
+``formal`` and ``coverage: PASS`` for ``coverage``), or when it never ends. The
+summary gives each target's result, its time and the time at which it ended, and
+the last line of the log repeats the closing line of ``make test``.
+
+CI time
+~~~~~~~
+
+The figures below are CPU times, taken from runs of a few tests, two jobs at a
+time, while other work kept the machine's load average between 30 and 90. They
+stand in for a full run because the machine was shared. Wall-clock times on the
+loaded machine were two to ten times the CPU times.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 34 24
+
+   * - Measurement
+     - Command, commit
+     - CPU time
+   * - Top-level test in the simulator, 8 tests drawn evenly from the list
+     - ``make test``, 83aaa75
+     - 25 s mean, 16 to 51 s
+   * - ``top_exhaust_buffers``, the largest scenario, in the simulator
+     - ``make test``, 83aaa75
+     - 89 s
+   * - Unit tests, 18 drawn from the list
+     - ``make test``, 83aaa75
+     - 3.5 s mean, 38.6 s for ``sched_unit``
+   * - Coverage build of the top-level testbench, without the cache
+     - ``make coverage``, de6a93f
+     - 227 s
+   * - Coverage build of ``mtm_rr_arb_tb``, without and with the cache
+     - ``make coverage``, de6a93f
+     - 23 s and 4 s
+   * - ``top_rate_128``, ``top_smoke``, ``top_exhaust_buffers`` and
+       ``top_mc_softrst_phase_seed2`` under the coverage build
+     - ``make coverage``, de6a93f
+     - 12, 9, 219 and 270 s, against 18, 11, 89 and 51 s in the simulator
+   * - The same build and three of the runs at ``COVERAGE_OPT_FAST=-O2``
+     - ``make coverage``, de6a93f
+     - 1,141 s build, runs 14, 9 and 293 s
+   * - ``sched_deficit`` alone
+     - ``make formal``, ebbe1af
+     - 256 s (473 s wall)
+   * - Lint and elaboration
+     - ``make lint``, ``make elab``, 83aaa75
+     - 56 s and 6 s
+
+At ``-O2`` the build took five times as long and the runs were no faster, so the
+builds stay at ``-O1``. Runs under the coverage build take about as long as in the
+simulator for short scenarios, and two to five times as long for the longest ones and for the soft
+reset sequences. A profile of ``top_mc_softrst_phase_seed2`` shows 15% of its
+time in copying the sampled values of the free list checkers' ``held`` and
+``held_since`` arrays (330 KB at every time step) and 12% in Verilator's
+assertion control lookups.
+
+From these figures the 204 tests of the list (142 of them top-level) and the
+other targets hold about 10,900 s of CPU time: 4,000 s of tests, 5,300 s of
+coverage runs and builds, 1,000 s of proofs (half the wall-clock times of the
+formal results table, as ``sched_deficit`` measured), 530 s of mutants and 60 s
+of lint and elaboration. On 8 slots that is about 1,360 s, and with the packages
+and the last runs about 1,460 s (24 minutes). A full ``.ci/run`` on the machine
+alone has not been timed yet.
