@@ -1825,9 +1825,11 @@ for every wait that starts within 9 cycles of reset.
 Results
 ~~~~~~~
 
-Every row comes from ``make formal PROOFS=...`` at commit c8802c5, three proofs at a
-time with ``FORMAL_LIMIT=900``, while the load average of the 8-core build machine was
-between 6 and 15.
+Every row comes from ``make formal PROOFS=...``, two or three proofs at a time with
+``FORMAL_LIMIT=900``, while the load average of the 8-core build machine was between
+3 and 15. The scheduler rows and the ``_small`` rows were run at commit eabcc25, and
+the others at commit c8802c5, whose allocator, record engine, queue manager and free
+list are those of eabcc25.
 
 .. list-table::
    :header-rows: 1
@@ -1864,15 +1866,15 @@ between 6 and 15.
    * - ``sched_deficit``
      - bmc, 26
      - Passed
-     - 243 s
+     - 176 s
    * - ``sched_quantum``
      - bmc, 26
      - Passed
-     - 214 s
+     - 249 s
    * - ``sched_service``
      - bmc, 44
      - Passed
-     - 149 s
+     - 93 s
    * - ``enq_records``
      - bmc, 28
      - Passed
@@ -1880,7 +1882,7 @@ between 6 and 15.
    * - ``enq_records_small``
      - bmc, 24
      - Passed
-     - 31 s
+     - 27 s
    * - ``mcast``
      - bmc, 40
      - Passed
@@ -1888,7 +1890,7 @@ between 6 and 15.
    * - ``mcast_small``
      - bmc, 29
      - Passed
-     - 36 s
+     - 27 s
    * - ``alloc_reach``
      - cover, 45
      - Known, 1 of 4 covers not reached
@@ -1904,7 +1906,7 @@ between 6 and 15.
    * - ``enq_records_small_reach``
      - cover, 24
      - Every cover reached
-     - 14 s
+     - 12 s
    * - ``mcast_reach``
      - cover, 40
      - Known, 2 of 2 covers not reached
@@ -1912,21 +1914,21 @@ between 6 and 15.
    * - ``mcast_small_reach``
      - cover, 29
      - Every cover reached
-     - 17 s
+     - 13 s
    * - ``sched_deficit_reach``
      - cover, 26
      - Known, 1 of 3 covers not reached
-     - 23 s
+     - 15 s
    * - ``sched_service_reach``
      - cover, 44
      - Every cover reached
-     - 11 s
+     - 9 s
 
 The limit holds only while the machine has cores to spare. At a load average of 30
 to 85 the three scheduler proofs each ran past it (``sched_deficit`` at step 20,
-``sched_quantum`` at step 23 and ``sched_service`` at step 42), and runs of the same
-``.sby`` files without the limit, three at a time, passed in 1,536 s, 1,511 s and
-548 s.
+``sched_quantum`` at step 23 and ``sched_service`` at step 42, in ``make formal`` at
+commit 6dd94d3), and ``sby`` runs of the same ``.sby`` files at that commit without
+the limit, three at a time, passed in 1,536 s, 1,511 s and 548 s.
 
 Every proof other than ``freelist_induction`` is bounded, and the depth counts
 cycles from reset. Initialization takes 16 cycles in ``freelist`` and ``alloc`` and
