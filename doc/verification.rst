@@ -1925,10 +1925,11 @@ list are those of eabcc25.
      - 9 s
 
 The limit holds only while the machine has cores to spare. At a load average of 30
-to 85 the three scheduler proofs each ran past it (``sched_deficit`` at step 20,
-``sched_quantum`` at step 23 and ``sched_service`` at step 42, in ``make formal`` at
-commit 6dd94d3), and ``sby`` runs of the same ``.sby`` files at that commit without
-the limit, three at a time, passed in 1,536 s, 1,511 s and 548 s.
+to 85 the three scheduler proofs each ran past it in the proof runner
+(``sched_deficit`` at step 20 at commit 42d8537, ``sched_quantum`` at step 23 and
+``sched_service`` at step 42 at commit 6dd94d3), and ``sby`` runs of the same
+``.sby`` files at 6dd94d3 without the limit, three at a time, passed in 1,536 s,
+1,511 s and 548 s.
 
 Every proof other than ``freelist_induction`` is bounded, and the depth counts
 cycles from reset. Initialization takes 16 cycles in ``freelist`` and ``alloc`` and
