@@ -143,8 +143,10 @@ module mtm_sched_beam #(
           class_index = 0; class_index < (1 << CLASS_W); class_index = class_index + 1
       ) begin : g_class
         localparam QUEUE = beam * (1 << CLASS_W) + class_index;
-        assign queue_backlogged[class_index] = !blocked_reg[QUEUE] &&
-            (count_reg[QUEUE*2+:2] != 2'd0 || pending_reg[QUEUE*2+:2] != 2'd0);
+        // Count an unanswered pop of a blocked queue, which keeps the beam backlogged
+        // until the answer shows the queue empty
+        assign queue_backlogged[class_index] = pending_reg[QUEUE*2+:2] != 2'd0 ||
+            (!blocked_reg[QUEUE] && count_reg[QUEUE*2+:2] != 2'd0);
       end
 
       assign fits[beam] = demand <= {1'b0, MAX_PKT};
@@ -152,13 +154,15 @@ module mtm_sched_beam #(
       assign backlogged[beam] = |queue_backlogged;
 
       // Find a beam whose current queue has two pops in flight and no known length, so
-      // that the answer to the older pop can bring its next length
+      // that the answer to the older pop can bring its next length. A beam marked for the
+      // engine settles too, because its DRR queue may need several evaluations, one
+      // quantum each, before its head fits.
       wire answer_due = cur_valid_reg[beam] && count_reg[cur_queue*2+:2] == 2'd0 &&
                         pending_reg[cur_queue*2+:2] == 2'd2 && !blocked_reg[cur_queue] &&
                         sh_queue_ok[cur_queue];
-      assign settling[beam] = backlogged[beam] && answer_due && !parked_reg[beam] &&
-                              !dirty_reg[beam] && !busy[beam] && !misplaced[beam] &&
-                              !xoff_reg[beam] && sh_link_ok;
+      assign settling[beam] = backlogged[beam] && !parked_reg[beam] && !xoff_reg[beam] &&
+                              sh_link_ok && (dirty_reg[beam] ||
+                              (answer_due && !busy[beam] && !misplaced[beam]));
 
       assign renewed[beam*DEFICIT_W+:DEFICIT_W] = deficit +
           {{(DEFICIT_W - QUANTUM_W) {1'b0}}, weight_reg[beam*QUANTUM_W+:QUANTUM_W]};
@@ -360,6 +364,13 @@ module mtm_sched_beam #(
       renewed[grant_beam_reg*DEFICIT_W+:DEFICIT_W];
   wire grant_ok = eligible_reg[grant_beam_reg];
 
+  // Test the head against the beam deficit again. The grant read a fit registered with
+  // the weight of the cycle before it, and a bank copy that cuts the weight in between
+  // would let the deficit wrap, so such a capture is cancelled and the grant made again.
+  wire [DEFICIT_W:0] grant_left = {1'b0, grant_beam_deficit} -
+                                  {{(DEFICIT_W + 1 - LEN_W) {1'b0}}, grant_head};
+  wire grant_fits = !grant_pir_reg || !grant_left[DEFICIT_W];
+
   reg [CLASS_W-1:0] slot_class_reg;
   reg [LEN_W-1:0] slot_head_reg;
   reg [LEN_W-1:0] slot_next_reg;
@@ -388,7 +399,7 @@ module mtm_sched_beam #(
     if (!rst_n || dp_rst) begin
       slot_valid_reg <= 1'b0;
     end else begin
-      slot_valid_reg <= grant_valid_reg && (grant_ok || !grant_pop_reg);
+      slot_valid_reg <= grant_valid_reg && ((grant_ok && grant_fits) || !grant_pop_reg);
     end
     if (grant_valid_reg) begin
       slot_class_reg <= grant_class;
@@ -397,7 +408,7 @@ module mtm_sched_beam #(
       slot_count_reg <= count_reg[grant_queue*2+:2];
       slot_pending_reg <= pending_reg[grant_queue*2+:2];
       slot_deficit_reg <= grant_spendable - {{(DEFICIT_W - LEN_W) {1'b0}}, grant_head};
-      slot_beam_deficit_reg <= grant_beam_deficit - {{(DEFICIT_W - LEN_W) {1'b0}}, grant_head};
+      slot_beam_deficit_reg <= grant_left[DEFICIT_W-1:0];
       slot_alone_reg <= list_head_reg[grant_beam_reg*CLASS_W+:CLASS_W] == grant_class &&
                         list_tail_reg[grant_beam_reg*CLASS_W+:CLASS_W] == grant_class;
       slot_quantum_reg <= quantum_reg[grant_beam_reg*QUANTUM_W+:QUANTUM_W];
@@ -465,7 +476,9 @@ module mtm_sched_beam #(
 
   // Update the beam deficits. The beam sent from the PIR tier becomes the current beam
   // and spends its deficit. A beam passed over ends its turn, and one whose turn had not
-  // started gains its weight first. A beam with nothing to send drops its deficit.
+  // started gains its weight first. So does the current beam when a pass sends nothing,
+  // because its failed second look is a turn of its own. A beam with nothing to send
+  // drops its deficit.
   wire slot_apply = commit_fire || slot_pass;
 
   generate
@@ -473,6 +486,7 @@ module mtm_sched_beam #(
       wire [BEAM_W-1:0] beam_id = beam;
       wire sent_here = commit_fire && grant_pir_reg && grant_beam_reg == beam_id;
       wire skipped_here = slot_apply && grant_skipped_reg[beam] && !sent_here;
+      wire second_look = slot_pass && pir_current[beam];
 
       always @(posedge clk) begin
         if (!rst_n || dp_rst || !backlogged[beam]) begin
@@ -482,7 +496,7 @@ module mtm_sched_beam #(
           beam_deficit_reg[beam*DEFICIT_W+:DEFICIT_W] <= slot_beam_deficit_reg;
           beam_turn_reg[beam] <= 1'b1;
         end else if (skipped_here) begin
-          if (!beam_turn_reg[beam]) begin
+          if (!beam_turn_reg[beam] || second_look) begin
             beam_deficit_reg[beam*DEFICIT_W+:DEFICIT_W] <= renewed[beam*DEFICIT_W+:DEFICIT_W];
           end
           beam_turn_reg[beam] <= 1'b0;

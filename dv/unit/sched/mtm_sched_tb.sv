@@ -1301,6 +1301,150 @@ module mtm_sched_tb;
     pop_latency = 4;
   endtask
 
+  // A flush of a beam's only backlogged queue while its last pop is unanswered leaves
+  // the beam backlogged, so its deficit and turn flag stay until the answer shows the
+  // queue empty
+  task automatic flush_with_pop_in_flight();
+    int beam = 24;
+    int queue = 24 * NC + 3;
+    int expected = 1500 - 200;
+    int held = 0;
+    longint waited;
+    scenario = "flush with a pop in flight";
+    $display("[%0d] %s", cycle, scenario);
+    clear_records();
+    sh_cir_ok <= '0;
+    pop_latency = 60;
+    enqueue(queue, 200);
+    wait_decisions(beam, 1);
+    wait_cycles(4);
+
+    // Block the queue and check the beam until the answer
+    fq_block_valid <= 1'b1;
+    fq_block_queue <= queue;
+    do @(posedge clk); while (!fq_block_ready);
+    fq_block_valid <= 1'b0;
+    view_blocked[queue] = 1'b1;
+    while (pop_wait_queue.size() != 0) begin
+      @(posedge clk);
+      if (dut.u_beam.beam_turn_reg[beam] !== 1'b1 ||
+          dut.u_beam.beam_deficit_reg[beam*17+:17] != expected) begin
+        fail($sformatf("beam %0d deficit %0d turn %0d with its pop unanswered, expected %0d",
+                       beam, dut.u_beam.beam_deficit_reg[beam*17+:17],
+                       dut.u_beam.beam_turn_reg[beam], expected));
+        break;
+      end
+      held++;
+    end
+    waited = 0;
+    while (!fq_ack_valid) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 10000) begin
+        fail("no flush acknowledge");
+        break;
+      end
+    end
+    wait_cycles(4);
+    if (dut.u_beam.beam_turn_reg[beam] !== 1'b0 || dut.u_beam.beam_deficit_reg[beam*17+:17] != 0) begin
+      fail("beam kept its deficit after the answer emptied its queue");
+    end
+    $display("[%0d] %s: deficit %0d and turn checked for %0d cycles before the answer",
+             cycle, scenario, expected, held);
+
+    // Resume the queue
+    @(posedge clk);
+    fq_resume_valid <= 1'b1;
+    fq_resume_queue <= queue;
+    do @(posedge clk); while (!fq_resume_ready);
+    fq_resume_valid <= 1'b0;
+    view_blocked[queue] = 1'b0;
+    view_count[queue] = 0;
+    wait_drained(100000);
+    check_idle();
+    pop_latency = 4;
+    sh_cir_ok <= '1;
+  endtask
+
+  // A weight cut whose bank copy lands on a grant of a beam with no started turn must not
+  // let the capture spend more than the new weight. Beam 20 waits with a deficit of 0,
+  // a 1,000-byte head and a weight of 1,000 outside the PIR tier, and joins it 0 to 5
+  // cycles after the copy reads its weight word, which is written 2 cycles later with
+  // the cut to 500. The copy's reads of the beam's words hold its grant until they are
+  // done, and the capture tests the head against the new sum in any case.
+  bit deficit_watch = 1'b0;
+  int deficit_most = 0;
+
+  always @(posedge clk) begin
+    if (deficit_watch && rst_n && !dp_rst) begin
+      int deficit;
+      deficit = dut.u_beam.beam_deficit_reg[20*17+:17];
+      if (deficit > deficit_most) deficit_most = deficit;
+      if (deficit >= 1000 + 9216) fail($sformatf("beam 20 deficit %0d", deficit));
+    end
+  end
+
+  task automatic weight_cut_at_grant();
+    int beam = 20;
+    int queue = 20 * NC + 3;
+    int code;
+    int hits = 0;
+    longint result;
+    scenario = "weight cut at a grant";
+    $display("[%0d] %s: beam 20 at 1,000 bytes, weight 1,000 cut to 500", cycle, scenario);
+    clear_records();
+    sh_cir_ok <= '0;
+    set_weight(beam, 1000);
+    deficit_watch = 1'b1;
+    deficit_most = 0;
+    for (int delay = 0; delay < 6; delay++) begin
+      longint grant_cycle = -100;
+      longint write_cycle = -100;
+      sh_pir_ok[beam] <= 1'b0;
+      for (int count = 0; count < 4; count++) enqueue(queue, 1000);
+      wait_loaded();
+      wait_cycles(20);
+
+      // Write the cut and commit, and let the beam into the PIR tier after the delay
+      host_table = 4'd5;
+      host(1, 0, beam, 500, code, result);
+      host_table = 4'd3;
+      if (code != 0) fail($sformatf("weight write to beam %0d returned %0d", beam, code));
+      fork
+        commit_banks();
+        begin
+          int waited = 0;
+          while (!(dut.access_sweep && dut.sweep_queue[QUEUE_W-1:QUEUE_W-BEAM_W] == beam) &&
+                 waited < 20000) begin
+            @(posedge clk);
+            waited++;
+          end
+          for (int step = 0; step < 32; step++) begin
+            if (step == delay) sh_pir_ok[beam] <= 1'b1;
+            @(posedge clk);
+            if (dut.u_beam.weight_we && dut.u_beam.weight_beam == beam) write_cycle = cycle;
+            if (dut.u_beam.grant_take && dut.u_beam.beam_grant_index == beam &&
+                grant_cycle < 0) begin
+              grant_cycle = cycle;
+            end
+          end
+        end
+      join
+      $display("[%0d] %s: delay %0d, first grant %0d cycles after the weight write", cycle,
+               scenario, delay, grant_cycle - write_cycle);
+      if (grant_cycle < 0 || write_cycle < 0) fail("no grant or no weight write seen");
+      if (grant_cycle == write_cycle || grant_cycle == write_cycle + 1) hits++;
+      wait_drained(200000);
+      set_weight(beam, 1000);
+    end
+    deficit_watch = 1'b0;
+    check_idle();
+    $display("[%0d] %s: %0d grants in the cycle of the weight write or the next, deficit at most %0d",
+             cycle, scenario, hits, deficit_most);
+    set_weight(beam, 1500);
+    sh_cir_ok <= '1;
+  endtask
+
   // A strict class without rate tokens is passed over and takes the beam back when they
   // return, and no decision is made without link tokens
   task automatic rate_gating();
@@ -1496,6 +1640,8 @@ module mtm_sched_tb;
     beam_tiers();
     beam_shares(5, 1200);
     beam_shares(14, 200);
+    weight_cut_at_grant();
+    flush_with_pop_in_flight();
     rate_gating();
     quarantine_queue();
 
