@@ -439,8 +439,28 @@ module mtm_shape_queues #(
       .stale         (refill_stale)
   );
 
+  // Track the beams with a queue whose shadow parameters were written since the
+  // last commit. A commit takes the margins and spare bytes of those beams'
+  // queues away, and leaves the others, whose parameters did not change.
+  reg [NUM_BEAMS-1:0] written_reg;
+  reg [NUM_BEAMS-1:0] changed_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      written_reg <= {NUM_BEAMS{1'b0}};
+      changed_reg <= {NUM_BEAMS{1'b0}};
+    end else if (commit_pulse) begin
+      written_reg <= {NUM_BEAMS{1'b0}};
+      changed_reg <= written_reg;
+    end else if (host_write) begin
+      written_reg[host_queue[QUEUE_W-1:CLASS_W]] <= 1'b1;
+    end
+  end
+
   // Stage 5 holds operations that read the parameters before the commit
-  wire p5_before_commit = commit_recent;
+  wire [BEAM_W-1:0] p5_beam = p5_queue_reg[QUEUE_W-1:CLASS_W];
+  wire p5_changed = commit_pulse ? written_reg[p5_beam] : changed_reg[p5_beam];
+  wire p5_before_commit = commit_recent && p5_changed;
 
   // Stage 5: count the decisions made since the word was read. Their charges
   // still wait, because no other operation on the queue issues meanwhile. One
@@ -492,7 +512,6 @@ module mtm_shape_queues #(
   wire [SPARE_W-1:0] eval_spare = (!eval_covers || p5_before_commit) ? {SPARE_W{1'b0}} :
       eval_high ? SPARE_MAX : eval_left[SPARE_W+SPARE_SHIFT-1:SPARE_SHIFT];
 
-  wire [BEAM_W-1:0] p5_beam = p5_queue_reg[QUEUE_W-1:CLASS_W];
   wire [CLASS_W-1:0] p5_class = p5_queue_reg[CLASS_W-1:0];
   wire p5_tagged = tag_reg[p5_beam*CLASS_W+:CLASS_W] == p5_class;
   wire p5_spare_set = spare_reg[p5_beam*SPARE_W+:SPARE_W] != {SPARE_W{1'b0}};
@@ -519,8 +538,10 @@ module mtm_shape_queues #(
           margin_reg[queue] <= 1'b0;
         end
       end
-      if (commit_pulse) begin
-        margin_reg <= {NUM_QUEUES{1'b0}};
+      for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin
+        if (commit_pulse && written_reg[queue>>CLASS_W]) begin
+          margin_reg[queue] <= 1'b0;
+        end
       end
     end
   end
@@ -538,8 +559,10 @@ module mtm_shape_queues #(
           spare_reg[beam*SPARE_W+:SPARE_W] <= dc_covers ? dc_left[SPARE_W-1:0] : {SPARE_W{1'b0}};
         end
       end
-      if (commit_pulse) begin
-        spare_reg <= {(NUM_BEAMS * SPARE_W) {1'b0}};
+      for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
+        if (commit_pulse && written_reg[beam]) begin
+          spare_reg[beam*SPARE_W+:SPARE_W] <= {SPARE_W{1'b0}};
+        end
       end
     end
   end
