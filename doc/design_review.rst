@@ -250,9 +250,11 @@ list in the README carries every case whose test is missing or failing.
        the queue's ``sh_queue_ok`` bit drops for about 7 cycles, and the PIR look
        passes over the beam as one held by a bucket.
      - Wrong order
-     - Not fixed in the scheduler, which follows the rule for a beam held by a bucket.
-       The shaper must keep the figures of the queues whose parameters were not
-       written, as it does for the beams. The known-issues list carries it.
+     - The shaper clears at a commit only the margins and spare figures of the
+       queues of beams with a queue written since the last commit, as it does for
+       the beams. The scenario then keeps the replayed order through the bank copy,
+       but still leaves it about 200 cycles after the copy ends (line 803 of 2,894),
+       for a cause not yet found. The known-issues list carries it.
      - ``top_shape_wdrr_weight_traffic`` (known)
    * - DR-26
      - A flush blocks a beam's only backlogged queue while its last pop is still

@@ -179,6 +179,10 @@ figure, and a charge lowers the bucket and the committed bytes together. The
 CIR floor only lowers a charge. The commit, which can lower a bucket to a new
 depth, clears the bits and figures of the beams written since the last commit. The
 figures of the other beams still hold, because their parameters did not change.
+The queue engine does the same for the queues. A commit clears the margins and the
+spare figure of every queue of a beam with a queue written since the last commit,
+and leaves the others, so a beam whose queues were not written keeps its place in
+the weighted DRR order while the banks are copied.
 
 .. list-table::
    :header-rows: 1
