@@ -2327,5 +2327,11 @@ other targets hold about 10,900 s of CPU time: 4,000 s of tests, 5,300 s of
 coverage runs and builds, 1,000 s of proofs (half the wall-clock times of the
 formal results table, as ``sched_deficit`` measured), 530 s of mutants and 60 s
 of lint and elaboration. On 8 slots that is about 1,360 s, and with the packages
-and the last runs about 1,460 s (24 minutes). A full ``.ci/run`` on the machine
-alone has not been timed yet.
+and the last runs about 1,460 s (24 minutes).
+
+A full ``.ci/run`` of d5e3d03 on the 8-core machine alone took 2,104 s (35
+minutes), above the half-hour aim. The coverage runs held 9,002 s of CPU and their
+builds 1,428 s, twice the estimate, and the coverage lane took every free slot for
+its first 25 minutes, so that ``make test`` (2,015 s from its start) ran mostly
+after it and ``make mutants`` (74 s) last. ``make formal`` took 390 s, lint and
+elaboration 89 s.

@@ -134,175 +134,180 @@ the measured times. The tools that run each step, and their versions, are listed
 Every figure below was measured with the memory model answering reads 96 cycles
 (1 us) after AR and stalling one beat in ten on every channel. The rate checks take a
 least-squares fit of the first beats of the middle 80% of the packets. The `make test`
-figures were measured on the RTL of bb2905f, and `make longrun` figures on earlier RTL
-as their rows say.
+figures were measured on the tree of d5e3d03 by its `.ci/run`, and `make longrun`
+figures on earlier RTL as their rows say.
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
 | Sustained rate, 128-byte packets | 10 Gb/s | 11.17 Gb/s | `make test` (`top_rate_128`) |
-| Sustained rate, 129-byte packets | 10 Gb/s | 10.007 Gb/s | `make test` (`top_rate_129`) |
+| Sustained rate, 129-byte packets | 10 Gb/s | 10.006 Gb/s | `make test` (`top_rate_129`) |
 | Sustained rate, 256-byte packets | 10 Gb/s | 11.17 Gb/s | `make test` (`top_rate_256`) |
 | Sustained rate, 1,500-byte packets | 10 Gb/s | 11.14 Gb/s | `make test` (`top_rate_1500`) |
 | Sustained rate, 9,216-byte packets | 10 Gb/s | 11.17 Gb/s | `make test` (`top_rate_9216`) |
 | Sustained rate, mix of 128 to 9,216 bytes | 10 Gb/s | 11.14 Gb/s | `make test` (`top_rate_mix`) |
 | 64-byte packets across queues | 16 Mpps | 16.00 Mpps | `make test` (`top_rate_64`) |
 | 64-byte packets in DRR classes of one beam | 16 Mpps | 16.00 Mpps | `make test` (`top_drr_rate`) |
-| 64-byte packets to one queue | 9.8 Mpps | 15.37 Mpps | `make test` (`top_dr2_one_queue`) |
+| 64-byte packets to one queue | 9.8 Mpps | 16.00 Mpps | `make test` (`top_dr2_one_queue`) |
 | Copies of 64-byte packets to a 32-beam group | 16 Mpps | 16.00 Mpps | `make test` (`top_mc_rate_32`) |
 | DRR byte shares against quantum ratio | within 1% | within 0.15% | `make test` (`top_drr_shares`) |
-| Bytes sent on a beam after its XOFF rises | at most 9,216 | 6,844 (rise at a fixed cycle), at most 9,216 (24 rises on an observed beat of the beam) | `make test` (`top_xoff_headroom`, `top_shape_xoff`) |
-| Beam rates from 20 Mb/s to 5 Gb/s | within 0.5% | within 0.020% (5, 2, 1 Gb/s) and 0.003% (500 to 20 Mb/s) | `make test` (`top_shape_rates_fast`, `top_shape_rates_slow`) |
+| Bytes sent on a beam after its XOFF rises | at most 9,216 | at most 9,216 (rise at a fixed cycle, and 24 rises on an observed beat of the beam) | `make test` (`top_xoff_headroom`, `top_shape_xoff`) |
+| Beam rates from 20 Mb/s to 5 Gb/s | within 0.5% | within 0.025% (5, 2, 1 Gb/s) and 0.002% (500 to 20 Mb/s) | `make test` (`top_shape_rates_fast`, `top_shape_rates_slow`) |
 | Beam rates from 20 Mb/s to 5 Gb/s together, 108,964 packets over 50 ms | within 0.5% | within 0.001% at 46906dd | `make longrun` (`top_shape_rates_long`) |
-| One beam at 5 Gb/s, 9,216-byte packets | within 0.5% | within 0.001% (72 packets, and 2,101 at 46906dd) | `make test` (`top_shape_dr9`), `make longrun` (`top_shape_dr9_long`) |
+| One beam at 5 Gb/s, 9,216-byte packets | within 0.5% | within 0.002% (72 packets), within 0.001% (2,101 packets at 46906dd) | `make test` (`top_shape_dr9`), `make longrun` (`top_shape_dr9_long`) |
 | Bytes of a beam in any window above rate times window | at most depth + 9,216 (27,648) | 24,749 | `make test` (`top_shape_burst`, `top_shape_burst_seed2`) |
 | CIR of a beam after an excess phase, from one refill on | at least 1 Gb/s (0.5%) | 0.9988 Gb/s (-0.12%) | `make test` (`top_shape_cir_debt`) |
-| WDRR byte shares against beam weights | within 1% | within 0.92% with three queues a beam (order missed), 18.65% off with one queue a beam, 96.0/4.0 against 50/50 with a PIR depth below 9,216 bytes (missed) | `make test` (`top_shape_mpps`, `top_shape_wdrr`, `top_shape_wdrr_pbs`) |
+| WDRR byte shares against beam weights | within 1% | within 0.15% with one queue a beam, 0.31% with several, 50.25/49.75 against 50/50 with a PIR depth below 9,216 bytes, each at both seeds, in the exact order that the model replays | `make test` (`top_shape_wdrr`, `top_shape_mpps`, `top_shape_wdrr_pbs` and their `_seed2` runs) |
 | DRR byte shares in a beam shaped to 3 Gb/s | within 1% | within 0.21% | `make test` (`top_shape_drr_shaped`) |
-| 64-byte packets across beams under beam WDRR | 16 Mpps | 16.00 Mpps | `make test` (`top_shape_mpps`) |
-| 64-byte packets across beams during a rate commit | 16 Mpps | 15.993 Mpps (seed 1, 15.987 under the coverage build), 15.979 Mpps (seed 2), missed | `make test` (`top_shape_commit_mpps`, `top_shape_commit_mpps_seed2`) |
+| 64-byte packets across beams under beam WDRR | 16 Mpps | 16.00 Mpps at both seeds | `make test` (`top_shape_mpps`, `top_shape_mpps_seed2`) |
+| 64-byte packets across beams during a rate commit | 16 Mpps | 15.998 Mpps (seed 1, within the check's resolution of 0.045%), 16.00 Mpps (seed 2); 15.932 Mpps for seed 1 under the coverage build (missed) | `make test` (`top_shape_commit_mpps`, `top_shape_commit_mpps_seed2`), `make coverage` |
 | Mixed unicast and multicast, 128 to 1,500 bytes | 10 Gb/s | 11.16 Gb/s | `make test` (`top_mc_mixed_rate`) |
-| One-beat copies of alternating beams released at full speed after a long stall | rates within 0.5%, burst at most depth + 9,216 | within 0.041%, 97 bytes above rate times window (limit 10,240) | `make test` (`top_shape_charges`, `top_shape_charges_seed2`) |
+| One-beat copies of alternating beams released at full speed after a long stall | rates within 0.5%, burst at most depth + 9,216 | within 0.048%, 98 bytes above rate times window (limit 10,240) | `make test` (`top_shape_charges`, `top_shape_charges_seed2`) |
 | A queue's maximum rate while all 256 queues wait for tokens | within 0.5% | -0.005% | `make test` (`top_shape_queue_wait`) |
 | Bytes of a beam above rate times window after a commit lowers its depth | at most the new depth + 9,216 (13,312) | 5,151 | `make test` (`top_shape_depth_cut`) |
-| Counters after 8,250 copies of 1 to 16 bytes released at full speed after a stall | no event lost | all 7,488 per-queue and per-beam counters equal the model's | `make test` (`top_stats_flood`, `top_stats_softrst`) |
-| Policer green bytes against its CIR (1.536 Gb/s) under 16 Mpps of 64-byte packets | none stated (RFC 2698 bound: CBS plus 9,216 bytes) | +0.016% (12 of 76,788 bytes) | `make test` (`top_police_rate`) |
+| Counters after 8,250 copies of 1 to 16 bytes released at full speed after a stall, 3,252 closing a cycle after another beam's copy | no event lost | all 7,488 per-queue and per-beam counters equal the model's | `make test` (`top_stats_flood`, `top_stats_softrst`) |
+| Policer green bytes against its CIR (1.536 Gb/s) under 16 Mpps of 64-byte packets | none stated (RFC 2698 bound: CBS plus 9,216 bytes) | -0.055% (44 of 79,980 bytes) | `make test` (`top_police_rate`) |
 | The same over 150,000 packets | none stated | +0.001% (12 of 1,439,988 bytes) at 897bcdd | `make longrun` (`top_police_rate_long`) |
-| Flip-flops | below 30,000 | 29,286 at bb2905f, 27,671 at 46906dd | `make synth` |
-| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +1.25 ns at bb2905f, +0.07 ns at 46906dd | `make synth` |
-| Setup slack at 96 MHz with ideal clock and fan-out wires | 0 or more | -0.53 ns at bb2905f (missed), -2.03 ns at 46906dd | `make synth` |
-| Setup slack after layout, slow corner | 0 or more | every unit laid out alone met at b0488d9: intake +1.06 ns, admit +0.83, alloc +0.56, enq +0.45, qman +0.42, sched +0.40, shape +0.19, deq +0.89, stats +0.50, integ +2.08, ctrl +4.31; the shaper at 7af84a3 +0.75 ns. No full-top layout at 96 MHz: -1.13 ns at 46906dd | `make signoff-units`, `make pnr TOP=<unit>`, `make pnr` |
-| Hold slack after layout, fast corner | 0 or more | between +0.04 ns (enq) and +0.19 ns for every unit at b0488d9, +0.11 ns for the shaper at 7af84a3, +0.10 ns for the full top at 46906dd | the same |
+| Flip-flops | below 30,000 | 29,663 at d5e3d03, 27,671 at 46906dd | `make synth` |
+| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +1.27 ns at d5e3d03, +0.07 ns at 46906dd | `make synth` |
+| Setup slack at 96 MHz with ideal clock and fan-out wires | 0 or more | -1.40 ns at d5e3d03 and -0.96 ns at e2472bb (missed); every unit alone meets | `make synth`, `make synth TOP=<unit>` |
+| Setup slack after layout, slow corner | 0 or more | every unit laid out alone met: intake +0.97 ns, admit +1.22, alloc +0.88, enq +0.32, qman +0.84, deq +0.88, stats +0.88, integ +1.63, ctrl +2.44 at the RTL of e2472bb; shape +1.08 at 9d97b64; sched +0.32 at 04e5c0a with a setup margin of 0.4 ns given to make, -0.09 with the config's 0.2. No full-top layout at 96 MHz: -3.21 ns at 42d8537 | `make signoff-units`, `make pnr TOP=<unit>`, `make pnr` |
+| Hold slack after layout, fast corner | 0 or more | between +0.08 ns (enq) and +0.19 ns for every unit in the row above, +0.05 ns for the full top at 42d8537 | the same |
 | Router DRC errors | 0 | 0 in every layout above | the same |
-| Nets not routed | 0 | 0 in every layout above (44,404 nets for the shaper at 7af84a3, 103,528 for the scheduler) | the same |
-| Routed netlist of each unit equal to its RTL | proved | 11 of 11 units at b0488d9, from 1 s (integ) to 1,300 s (sched) | `make equiv-routed TOP=<unit>` |
+| Nets not routed | 0 | 0 in every layout above (329,122 nets for the full top, 103,353 for the scheduler) | the same |
+| Routed netlist of each unit equal to its RTL | proved | 11 of 11 units at the commits of their layouts, from 7 s (enq) to 616 s (sched) | `make equiv-routed TOP=<unit>` |
 | Units whose synthesized netlist equals their RTL | all | 32 of 32 at 46906dd | `make equiv-units` |
-| Full-top synthesized netlist equal to the RTL | proved | proved at b0488d9 (781 s) and 46906dd | `make equiv` |
-| Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`, 58,490 cycles) at b0488d9 and 46906dd, every control output known from the first cycle after reset | `make gatesim` |
-| Line and branch coverage of the RTL by the passing tests | 90% each, every cover point hit | 100.0% of 961 lines, 99.5% of 1,844 branches at bb2905f; one cover point (a full error log) was not hit as written and was corrected after the run | `make coverage` |
-| Flip-flops of the shaper alone | about 1,500 | 3,725 at 7af84a3 | `make synth TOP=mtm_shape` |
-| Flip-flops of the scheduler alone | about 4,000 | 6,890 at b0488d9 | `make synth TOP=mtm_sched` |
-| Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +0.18 ns (+0.35 ns with ideal clock and fan-out wires) at 7af84a3 | `make synth TOP=mtm_shape` |
+| Full-top synthesized netlist equal to the RTL | proved | proved at e2472bb (77 s) | `make equiv` |
+| Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`, 58,490 cycles) at e2472bb, every control output known from the first cycle after reset | `make gatesim` |
+| Line and branch coverage of the RTL by the passing tests | 90% each, every cover point hit | 100.0% of 971 lines, 99.6% of 1,890 branches, every cover point hit, at d5e3d03 | `make coverage` |
+| CI (`.ci/run`) on the 8-core machine alone | about half an hour | 2,104 s at d5e3d03 (missed): test 2,015 s, coverage 1,900 s, formal 390 s, mutants 74 s, side by side | `.ci/run` |
+| Flip-flops of the shaper alone | about 1,500 | 4,166 at 9d97b64 | `make synth TOP=mtm_shape` |
+| Flip-flops of the scheduler alone | about 4,000 | 6,514 at ac2ae4b | `make synth TOP=mtm_sched` |
+| Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +1.60 ns (+0.59 ns with ideal clock and fan-out wires) at 9d97b64 | `make synth TOP=mtm_shape` |
 | Beam rate against its PIR, unit level, 2 to 5 bytes a cycle | within 0.5% | within 0.149% | `make test` (`shape_unit_rates`) |
 
 The commit of each figure in the synthesis, layout and equivalence rows is that of
-the RTL measured. bb2905f is the RTL of this tree. b0488d9 is the RTL before this
-release's changes to the units, and 46906dd the first complete block. The layouts of
-b0488d9 ran the units alone under `make signoff-units`, intake, admit, alloc, enq,
-qman, deq and stats with the layout config before its setup margin and density
-change. These targets run outside CI, and syn/README.rst says how the unit-by-unit
-layout is run.
+the tree measured. d5e3d03 holds the RTL of this tree. The units laid out alone ran
+under `make signoff-units` or `make pnr TOP=<unit>` with the config and SDC of syn/,
+each at the newest RTL of its unit when it started; the scheduler's and the shaper's
+last fixes came after their layouts. 46906dd is the first complete block. These
+targets run outside CI, and syn/README.rst says how the unit-by-unit layout is run.
 
 The flip-flops of each unit below are counted by instance name in the netlist of the
 full-top `make synth`.
 
-| Unit | Full top at bb2905f | Full top at 46906dd |
+| Unit | Full top at d5e3d03 | Full top at 46906dd |
 |---|---|---|
 | mtm_intake | 2,266 | 1,474 |
 | mtm_admit | 2,902 | 2,792 |
-| mtm_alloc | 1,235 | 1,232 |
+| mtm_alloc | 1,233 | 1,232 |
 | mtm_enq | 2,288 | 2,263 |
-| mtm_qman | 2,132 | 2,130 |
-| mtm_sched | 6,884 | 6,893 |
-| mtm_shape | 3,714 | 3,275 |
+| mtm_qman | 2,131 | 2,130 |
+| mtm_sched | 6,556 | 6,893 |
+| mtm_shape | 4,216 | 3,275 |
 | mtm_deq | 3,087 | 3,076 |
 | mtm_stats | 2,470 | 2,458 |
-| mtm_integ | 937 | 707 |
+| mtm_integ | 1,143 | 707 |
 | mtm_ctrl | 1,371 | 1,371 |
-| Total | 29,286 | 27,671 |
+| Total | 29,663 | 27,671 |
 
 ## Known issues
 
 Every feature of the first release is built and wired into the top. Release 1.0 is
-not declared: the beam level misses the weighted DRR shares with one queue per beam
-and 16 Mpps during a rate commit, the full top has no layout that meets 96 MHz, and synthesis of the full top misses
-96 MHz with ideal wires, so `VERSION` reads 0.9. The list below holds the targets that
-are missed, the tests and proofs that fail (status `known` in `dv/tests.list`, or a
-`# known:` line in the proof's `.sby` file, neither of which fails the run) and the
-weaknesses found by tests, reviews or reading. None of them is a known data
-corruption or hang.
+not declared, so `VERSION` reads 0.9. What is missing for it: synthesis of the full
+top misses 96 MHz with ideal wires, the full top has no layout at 96 MHz, the
+scheduler laid out alone meets only with a larger setup margin than the config's,
+three mutants survive without a test or a proof, three beam scenarios fail under
+the coverage build and one in both builds, and CI takes longer than its half-hour aim. The list below holds the targets that are missed, the tests and proofs that
+fail (status `known` in `dv/tests.list`, or a `# known:` line in the proof's `.sby`
+file, neither of which fails the run) and the weaknesses found by tests, reviews or
+reading. None of them is a known data corruption or hang.
 
 Missed targets:
 
-- Beam weighted DRR: the beam level keeps the current beam for up to 6 cycles while it
-  waits for a pop answer or a shaper bit, and it passes over a beam whose PIR or queue
-  bit fell after its own decision until the shaper's recheck about 8 cycles later.
-  It does not follow the exact rule of the specification (Scheduling across beams).
-  `top_shape_wdrr` measures shares 18.65% off their weights with one queue per beam,
-  `top_shape_wdrr_pbs` (a beam with a PIR depth below 9,216 bytes, DR-16) 96.0/4.0
-  instead of 50/50, and `top_shape_mpps` leaves the exact order after 299 packets with
-  shares within 0.92% at 16.00 Mpps (`make test`). A scheduler that follows the exact
-  rule, with pops answered ahead of other queue manager requests, and a shaper that
-  keeps a spare figure of each beam and of one queue of each beam, lowered by every
-  decision, were built and measured. With both, all four tests passed (shares within
-  0.31%, 16.00 Mpps), and `top_beam_rotation` too, but `top_reset_ports` failed on a
-  race of its soft-reset poll with the 5 cycles longer reset, and `top_stats_flood`
-  found 92 closes a cycle after another beam's copy against its floor of 1,000. With
-  the spare figures alone (29,829 flip-flops in `make synth`), `top_shape_mpps` and
-  `top_shape_wdrr_pbs` passed, but `top_stats_flood` found 667 such closes (958 with
-  twice its packets). Neither change was taken, because each left a passing test
-  failing.
-- 64-byte packets during a rate commit: `top_shape_commit_mpps_seed2` measures 15.979
-  Mpps against 16 (`make test`), and `top_shape_commit_mpps` 15.993 Mpps, which its
-  check's resolution accepts, but 15.987 Mpps under the coverage build, so both are
-  `known`. It was 16.00 before the shaper began clearing the bits of the beams that a
-  commit changes.
-- Layout: the full top has no layout at 96 MHz. A `make pnr` of the full top with the
-  current config was stopped in global routing after 64 minutes on a loaded machine.
-  The last full-top layout, at 46906dd, missed setup by 1.13 ns at the slow corner.
-- Units laid out alone (`make signoff-units`): at b0488d9 all eleven units met setup
-  at the slow corner and hold at the fast corner with every net routed and no router
-  DRC error, mtm_sched (+0.40 ns), mtm_shape (+0.19 ns), mtm_integ and mtm_ctrl with the
-  current config and the other seven with the config before its setup margin and
-  density change. The shaper at 7af84a3 met with +0.75 ns. The units changed since
-  (intake, admit, enq, deq, stats, integ, ctrl, qman, shape) were not laid out again at
-  the final RTL, and no routed equivalence check ran on them.
-- `make synth` of the full top meets 96 MHz in its layout estimate but misses with
-  ideal clock and fan-out wires, by 0.53 ns at bb2905f, worst on the error log's slot write in mtm_integ
-  (`known_words_reg` to `log_slot_reg`). A staged log write cleared that path but the
-  worst path then moved into the scheduler's beam fit at -0.88 ns, so it was not
-  taken. Synthesis aims at 85% of the period (tools/README.rst gives the
-  figures without that aim). The figure varies by up to 1.5 ns between runs of the
-  same logic because synthesis trims every path down to its estimate.
-- Flip-flops per unit against their rough allotments (the block is below its 30,000):
-  the scheduler and the shaper hold 10,598 together in `make synth` against the 7,500
-  aimed at.
-  Beam weights and quanta are still in flops.
-- Proofs: buffer conservation and exclusive ownership are proved unbounded only for
-  the free list (`freelist_induction`, 8 indexes in `make formal`; 16 indexes proved
-  in 761 s outside the CI limit). Multicast release once, per-queue order, the deficit
-  bounds and the service bound remain bounded proofs (depths 26 to 45). The reach
-  covers `alloc_reach`, `enq_records_reach` and `mcast_reach` (known) show that those
-  depths do not reach a full free list, a full record table or the return of a
-  two-copy packet since the free lists wait for their first head read.
-- Mutants M012, M031, M037, M040 and M051 survive as `known` in
-  `dv/mutants/mutants.tsv` with reasons (M031 only adds scheduler evaluations). Rows
-  M004, M043 and M046 left the table because this release's changes removed their
-  lines. eqy proves sections between matched registers and cannot show a
-  reset-value or unread-field fault equivalent, and an attempt on M037 was stopped
-  after 25 minutes. No rows were drawn for this release's changes.
+- `make synth` of the full top meets 96 MHz in its layout estimate (+1.27 ns) but
+  misses it with ideal clock and fan-out wires by 1.40 ns at d5e3d03, from the
+  scheduler's current PIR beam (`u_sched.u_beam.pir_beam_reg`) through the PIR search
+  to `grant_beam_reg`. The figure moves by about 1 ns between runs of nearly the same
+  logic, because synthesis trims every path down to its estimate: the same tree
+  without the last scheduler and shaper changes gave -0.96 ns on a path of the queue
+  manager's entry scrub, and earlier runs -1.05 ns from the shaper's `dc_queue_reg` to
+  the scheduler's `unfinished_reg`. Every unit synthesized alone meets with ideal wires
+  (`make synth TOP=<unit>`, the scheduler +0.69 ns at its last change). Inside the
+  full top the integrity unit's quarantine pick, the policer's refill and admit's EWMA
+  sum or WRED product missed by up to 0.35 ns in some runs.
+- Layout: the full top has no layout at 96 MHz. `make pnr` at 42d8537 routed every net
+  with no router DRC error and met hold at the fast corner (+0.05 ns), but missed
+  setup at the slow corner by 3.21 ns on 1,119 endpoints. The worst path runs from the
+  shaper's queue eligibility bits to the scheduler's queue list registers, where small
+  cells drive long wires between the two units. Most other failing endpoints are in
+  the scheduler's queue state. syn/README.rst gives the figures.
+- The scheduler laid out alone (`make pnr TOP=mtm_sched`) at 04e5c0a met setup at the
+  slow corner (+0.32 ns) and hold (+0.16 ns) with every net routed, no DRC error and
+  its routed netlist proved equal, but only with `SETUP_SLACK_MARGIN=0.4` given to
+  make. With the config's 0.2 ns it missed by 0.09 ns, from the `qe_queue` input to
+  `u_beam.patch_valid_reg` behind hold delay cells. The scheduler's and the shaper's
+  last changes (the fixes of DR-23 to DR-26 and the shaper's commit rule of DR-25)
+  were not laid out again.
+- Flip-flops of the scheduler and the shaper: 10,772 together in `make synth` at
+  d5e3d03 against the 7,500 aimed at (the block has 29,663 of its 30,000). The active
+  beam weights and the current DRR quanta stay in flops (1,024), because every
+  decision reads them side by side: a PIR search adds the weight of every beam it
+  passes over in one slot.
+- Proofs: the deficit bounds, the service bound, multicast release once and per-queue
+  order remain bounded proofs (depths 24 to 45); `abc pdr` did not close them within
+  30 minutes, and their strengthening invariants are not written. The reach cover
+  `sched_deficit_reach` (known) shows that depth 26 reaches full ActiveLists of both
+  beams but not a finished turn of both, which first appears at step 31. The 16-buffer
+  reach covers `alloc_reach`, `enq_records_reach` and `mcast_reach` stay known.
+  `alloc_small`, `mcast_small` (4 buffers) and `enq_records_small` (2 records) reach
+  a full free list, a full record table and the return of a two-copy packet within
+  their depths. Buffer conservation is proved unbounded for the free list only
+  (`freelist_induction`).
+- Mutants M062, M065 and M066 survive as `known` in `dv/mutants/mutants.tsv`, and both
+  waivers are used (M014, M023). Each survivor only moves an action by a cycle or
+  leaves out an action whose timing the specification does not fix: the first
+  requester after an idle issue slot of the queue manager, a PIR grant after an
+  exact-fit load, and the check of queue 0 after a full pass of the shaper. None is
+  equivalent, and a test would need cycle-exact expectations.
+
+- CI: `.ci/run` of d5e3d03 on the 8-core machine alone took 2,104 s (35 minutes)
+  against the half-hour aim. Its stages run side by side on one job slot a core, but
+  the coverage lane took every slot for its first 25 minutes, so `make test` (2,015
+  s) ran mostly after it. The coverage builds rerun every passing test under
+  Verilator, 9,002 s of CPU in runs and 1,428 s in builds.
 
 Failing tests (status `known`):
 
-- `top_shape_wdrr`, `top_shape_mpps`, `top_shape_wdrr_pbs`, `top_shape_commit_mpps`,
-  `top_shape_commit_mpps_seed2`: as above.
-- `intake_policers_small`: as below.
+- `top_shape_wdrr_weight_traffic`: beams 27 to 29 backlogged with weights of 1,000,
+  2,000 and 3,000 bytes while a `COMMIT` raises beam 27's weight. The exact order now
+  holds through the bank copy (DR-25), but about 200 cycles after the copy ends beam
+  29 sends where the replay of the rule chooses beam 28 (out.txt line 803). The cause
+  is not found.
+- `top_shape_commit_mpps`: passes in the simulator (15.998 Mpps, within the check's
+  resolution) but measures 15.932 Mpps under the Verilator coverage build during the
+  rate commit, against 16. The cause is not found.
+- `top_shape_wdrr_hold`, `top_shape_wdrr_hold_seed2` (a beam held by XOFF finishes its
+  started turn): pass in the simulator but leave the replayed order at out.txt line
+  2578 under the Verilator coverage build. The cause is not found. The coverage build
+  starts non-reset registers from other random values than the simulator, so a
+  dependence of the beam order on such a register has not been ruled out.
 
 Weaknesses:
 
-- The policer's assertion that no refill time passes half its range
-  (`elapsed_in_range`) fires in `intake_policers_small` (4 policers) under the coverage
-  build, after the policed headers are held back until the header queue fills, and it
-  fired once in `top_police_rate` on a tree with the scheduler that was later taken
-  back. The simulator's runs of both pass (largest elapsed time 3,072 cycles against
-  8,192 in `top_police_rate`). The cause is not known: a refill time past half its
-  range still refills exactly up to the full range, but the idle sweep's bound
-  (DR-7) is then not shown. `intake_policers_small` is `known`.
 - DR-17: a queue set to rate 0 by a commit while a charge of it that read the old bank
   is in the shaper's pipeline can send two packets after the commit instead of one.
 - DR-20: a commit while the 8 charge slots stay busy (alternating one-beat copies of
   two beams) keeps the written beams ineligible for about 800 cycles, and the shaper's
   lateness bound after a commit is measured (202 cycles in `shape_unit_seed5`), not
   derived.
+- DR-28: a PIR decision waits while a beam's candidate is settling or the beam is
+  marked for the engine, which the specification states. A queue answer later than 8
+  cycles after its pop delays every PIR decision by the cycles it is late, and a DRR
+  queue whose quantum is far below its packet length gains one quantum per engine
+  evaluation and slows the PIR tier. The reference model's replay was not changed for
+  the stated wait; the beam scenarios pass with it.
+- The covering tests of DR-24 and DR-28 are the beam weighted DRR scenarios, which pass,
+  but it was not shown that any of them fails on the RTL before the fix.
 - DR-18, DR-19: a quarantine waits for a free issue slot of the queue manager, about
   100 cycles behind the 32 copies of a multicast packet. With five or more
   uncorrectable words left in the RAMs, each scrub pass reports them again. The
@@ -318,19 +323,19 @@ Weaknesses:
 - A queue's eligibility is late by up to 384 cycles with all 256 queues waiting for
   tokens. It keeps its rate when its depth holds 384 cycles of its rate (6,144 bytes
   at the largest rate), which the specification states; `top_shape_queue_wait`
-  measures -0.005%.
+  measures it.
 - The ports cannot place two integrity events in given cycles. The quarantine and
   error log scenarios bring reads, decrements and scrub events within a few cycles of
   each other and find no lost entry or quarantine, but cannot show that two fell in
-  consecutive cycles. No test reads `IRQ_STATUS` at a given offset from an event
-  (DR-22).
+  consecutive cycles.
 - Aged marking keeps a held packet from looking fresh only when `TIME_TICK` and
   `AGE_LIMIT` meet the rule of the specification, which no age limit meets at the
   reset tick of 96 cycles.
+- Counter saturation of the integrity unit's split scrub counters is checked only with
+  values loaded by the unit testbench, not by a proof.
+- Coverage runs of the soft reset scenarios take about five times as long under
+  Verilator as in the simulator, because the free list's formal checker reads its
+  whole held-buffer arrays in concurrent assertions.
 - The shaping, multicast, integrity and reset checks rest on readings of the
   specification where it is silent, which the verification guide lists with each
   scenario.
-- CI is above its half-hour aim. A `.ci/run` of bb2905f on a machine loaded by other
-  runs took 3,409 s: `make test` 843 s, `make mutants` 160 s, `make formal` 836 s
-  (three bounded proofs ran past the 600 s limit there, which is now 900 s) and
-  `make coverage` 1,506 s.
