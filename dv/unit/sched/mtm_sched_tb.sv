@@ -491,6 +491,28 @@ module mtm_sched_tb;
     while (decisions[beam].size() < count) @(posedge clk);
   endtask
 
+  // Block a queue as the queue manager's flush does, and mark it in the view
+  task automatic block_queue(input int queue);
+    fq_block_valid <= 1'b1;
+    fq_block_queue <= queue;
+    do @(posedge clk); while (!fq_block_ready);
+    fq_block_valid <= 1'b0;
+    view_blocked[queue] = 1'b1;
+  endtask
+
+  // Wait for the flush acknowledge, which follows the last answer of a pop in flight
+  task automatic wait_flush_ack();
+    longint waited = 0;
+    while (!fq_ack_valid) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 10000) begin
+        fail("no flush acknowledge");
+        break;
+      end
+    end
+  endtask
+
   task automatic wait_loaded();
     while (arrival_queue.size() != 0 || event_queue.size() != 0) @(posedge clk);
   endtask
@@ -1030,7 +1052,6 @@ module mtm_sched_tb;
     int queues[4] = '{18, 19, 20, 21};
     int code;
     longint result;
-    longint waited;
     scenario = "flush in the middle of the ActiveList";
     $display("[%0d] %s", cycle, scenario);
     clear_records();
@@ -1042,20 +1063,8 @@ module mtm_sched_tb;
 
     // Block queue 19 while pops of it are in flight
     @(posedge clk);
-    fq_block_valid <= 1'b1;
-    fq_block_queue <= 19;
-    do @(posedge clk); while (!fq_block_ready);
-    fq_block_valid <= 1'b0;
-    view_blocked[19] = 1'b1;
-    waited = 0;
-    while (!fq_ack_valid) begin
-      @(posedge clk);
-      waited++;
-      if (waited > 10000) begin
-        fail("no flush acknowledge");
-        break;
-      end
-    end
+    block_queue(19);
+    wait_flush_ack();
     if (fq_ack_queue != 19) fail("acknowledge names another queue");
     if (unprocessed[19] != 0 || view_pending[19] != 0) fail("acknowledge with a pop in flight");
 
@@ -1309,7 +1318,6 @@ module mtm_sched_tb;
     int queue = 24 * NC + 3;
     int expected = 1500 - 200;
     int held = 0;
-    longint waited;
     scenario = "flush with a pop in flight";
     $display("[%0d] %s", cycle, scenario);
     clear_records();
@@ -1320,11 +1328,7 @@ module mtm_sched_tb;
     wait_cycles(4);
 
     // Block the queue and check the beam until the answer
-    fq_block_valid <= 1'b1;
-    fq_block_queue <= queue;
-    do @(posedge clk); while (!fq_block_ready);
-    fq_block_valid <= 1'b0;
-    view_blocked[queue] = 1'b1;
+    block_queue(queue);
     while (pop_wait_queue.size() != 0) begin
       @(posedge clk);
       if (dut.u_beam.beam_turn_reg[beam] !== 1'b1 ||
@@ -1336,15 +1340,7 @@ module mtm_sched_tb;
       end
       held++;
     end
-    waited = 0;
-    while (!fq_ack_valid) begin
-      @(posedge clk);
-      waited++;
-      if (waited > 10000) begin
-        fail("no flush acknowledge");
-        break;
-      end
-    end
+    wait_flush_ack();
     wait_cycles(4);
     if (dut.u_beam.beam_turn_reg[beam] !== 1'b0 || dut.u_beam.beam_deficit_reg[beam*17+:17] != 0) begin
       fail("beam kept its deficit after the answer emptied its queue");
