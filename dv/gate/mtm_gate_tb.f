@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/sva
 dv/unit/common/mtm_sram_models.sv
 dv/tb/mtm_tb_pkg.sv
 dv/sva/mtm_ports_sva.sv

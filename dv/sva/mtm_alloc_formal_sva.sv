@@ -29,13 +29,15 @@ module mtm_alloc_formal_sva #(
     input wire             walk_drop
 );
 
+  `include "mtm_sva.vh"
+
   localparam TOTAL = 1 << BUF_W;
 
   wire ab_fire = ab_valid && ab_ready;
   wire lw_fire = lw_valid && lw_ready;
   wire cr_fire = cr_valid && cr_ready;
   wire nb_fire = nb_req_valid && nb_req_ready;
-  wire in_reset = !rst_n || dp_rst;
+  wire in_reset = reset_window || dp_rst;
 
   // Follow the buffers that users hold, and the links they wrote, so that a returned chain
   // can be walked to clear every buffer in it

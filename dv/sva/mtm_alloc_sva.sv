@@ -40,12 +40,14 @@ module mtm_alloc_sva #(
     input wire             list_access_valid
 );
 
+  `include "mtm_sva.vh"
+
   localparam int TOTAL = 1 << BUF_W;
 
   // Extend the datapath reset by a cycle, so that no check starts in the reset cycle
   reg dp_rst_seen;
   always @(posedge clk) dp_rst_seen <= dp_rst;
-  wire in_reset = !rst_n || dp_rst || dp_rst_seen;
+  wire in_reset = reset_window || dp_rst || dp_rst_seen;
 
   // Hold payloads while a transfer waits
   ab_stable :

@@ -57,9 +57,11 @@ module mtm_ctrl_sva (
     input wire       r_valid_reg
 );
 
+  `include "mtm_sva.vh"
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (reset_window);
 
   // Hold payloads while stalled
   aw_held :

@@ -89,16 +89,18 @@ module mtm_deq_sva #(
     input wire [5:0] dd_ptr_reg
 );
 
+  `include "mtm_sva.vh"
+
   // Stay disabled for one cycle after dp_rst, because the partners drop their valids then
-  reg reset_tail;
+  reg dp_rst_seen;
 
   always @(posedge clk) begin
-    reset_tail <= !rst_n || dp_rst;
+    dp_rst_seen <= dp_rst;
   end
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || dp_rst || reset_tail);
+  default disable iff (reset_window || dp_rst || dp_rst_seen);
 
   wire [5:0] ring_written = wr_ptr_reg - out_ptr_reg;
   wire [5:0] ring_read = wr_ptr_reg - rd_ptr_reg;

@@ -27,6 +27,8 @@ module mtm_enq_formal_sva #(
     input wire [BUF_W-1:0] cr_head
 );
 
+  `include "mtm_sva.vh"
+
   localparam NUM_RECORDS = 1 << REC_W;
 
   wire done_fire = done_valid && done_ready;
@@ -115,13 +117,14 @@ module mtm_enq_formal_sva #(
   // decremented past zero, and every chain returned belongs to a freed record or an
   // abandoned packet and comes back once
   record_not_reused_early :
-  assert property (@(posedge clk) disable iff (!rst_n) reuse_seen_reg |-> reuse_ok_reg);
+  assert property (@(posedge clk) disable iff (reset_window) reuse_seen_reg |-> reuse_ok_reg);
 
   decrement_of_live_record :
-  assert property (@(posedge clk) disable iff (!rst_n) decrement_seen_reg |-> decrement_ok_reg);
+  assert property (@(posedge clk) disable iff (reset_window)
+      decrement_seen_reg |-> decrement_ok_reg);
 
   chain_returned_once :
-  assert property (@(posedge clk) disable iff (!rst_n) return_seen_reg |-> return_ok_reg);
+  assert property (@(posedge clk) disable iff (reset_window) return_seen_reg |-> return_ok_reg);
 
   final
     $display(

@@ -95,10 +95,12 @@ module mtm_enq_sva #(
     input wire               list_data_ok
 );
 
+  `include "mtm_sva.vh"
+
   // Extend the datapath reset by a cycle, so that no check starts in the reset cycle
   reg dp_rst_seen;
   always @(posedge clk) dp_rst_seen <= dp_rst;
-  wire in_reset = !rst_n || dp_rst || dp_rst_seen;
+  wire in_reset = reset_window || dp_rst || dp_rst_seen;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -189,11 +191,11 @@ module mtm_enq_sva #(
 
   // Keep the event slots within the statistics unit's FIFO
   event_slots_in_range :
-  assert property (disable iff (!rst_n) ev_slots <= 5'd16);
+  assert property (disable iff (reset_window) ev_slots <= 5'd16);
   event_slot_held :
-  assert property (disable iff (!rst_n) ev_slot_take |-> ev_slots > ev_promised);
+  assert property (disable iff (reset_window) ev_slot_take |-> ev_slots > ev_promised);
   event_slot_promised :
-  assert property (disable iff (!rst_n) ev_valid |-> ev_slots != 5'd0);
+  assert property (disable iff (reset_window) ev_valid |-> ev_slots != 5'd0);
 
   // Keep releases well formed
   release_has_copy :

@@ -16,17 +16,11 @@ module mtm_fifo_sva #(
     input wire [COUNT_W-1:0] count
 );
 
-  // Keep checks off for one cycle after reset too, because a property that started
-  // in the reset cycle would otherwise see the cleared FIFO as a broken handshake
-  reg reset_tail;
-
-  always @(posedge clk) begin
-    reset_tail <= !rst_n;
-  end
+  `include "mtm_sva.vh"
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || reset_tail);
+  default disable iff (reset_window);
 
   // Check occupancy
   no_push_when_full :

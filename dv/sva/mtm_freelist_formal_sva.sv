@@ -46,6 +46,8 @@ module mtm_freelist_formal_sva #(
     input wire [RETURN_W-1:0] return_fill
 );
 
+  `include "mtm_sva.vh"
+
   wire m_fire = m_valid && m_ready;
   wire s_fire = s_valid && s_ready;
   wire link_write = mem_req_valid && mem_req_ready && mem_req_write;
@@ -83,14 +85,15 @@ module mtm_freelist_formal_sva #(
 
   // Check conservation and exclusive ownership
   free_plus_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset_window)
       init_done && !fatal |-> int'(free_count) + held_total == COUNT);
 
   no_second_handout :
-  assert property (@(posedge clk) disable iff (!rst_n) m_fire |-> !handout_held);
+  assert property (@(posedge clk) disable iff (reset_window) m_fire |-> !handout_held);
 
   no_write_to_held :
-  assert property (@(posedge clk) disable iff (!rst_n) init_done && link_write |-> !write_held);
+  assert property (@(posedge clk) disable iff (reset_window)
+      init_done && link_write |-> !write_held);
 
   // Count the indexes in the return FIFO
   localparam [1:0] KIND_INIT = 2'd1;
@@ -109,42 +112,42 @@ module mtm_freelist_formal_sva #(
 
   // Check the invariants that close the induction of the proof
   init_flags :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset_window)
       init_busy_reg == !threaded_reg && (!init_done || threaded_reg));
 
   empty_during_init :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset_window)
       !threaded_reg |-> list_count_reg == 0 && prefetch_fill_reg == 0 && return_fill == 0 &&
       free_count_reg == 0 && !pop_reading_reg && held_kind_reg != KIND_POP &&
       held_kind_reg != KIND_SPLICE);
 
   no_init_after_init :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset_window)
       threaded_reg |-> held_kind_reg != KIND_INIT);
 
   prefetch_pointers :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset_window)
       prefetch_fill_reg <= PREFETCH && prefetch_valid_reg == (prefetch_fill_reg != 0) &&
       int'(prefetch_write_reg) == (int'(prefetch_read_reg) + int'(prefetch_fill_reg)) % PREFETCH);
 
   held_pop :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset_window)
       held_kind_reg == KIND_POP |-> !pop_reading_reg && list_count_reg >= 2 &&
       prefetch_fill_reg < PREFETCH);
 
   held_splice :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset_window)
       held_kind_reg == KIND_SPLICE |-> return_fill != 0 && list_count_reg != 0);
 
   reading_list_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset_window)
       pop_reading_reg |-> list_count_reg != 0 && list_count_reg <= COUNT);
 
   answer_only_when_reading :
-  assert property (@(posedge clk) disable iff (!rst_n) mem_rsp_valid |-> pop_reading_reg);
+  assert property (@(posedge clk) disable iff (reset_window) mem_rsp_valid |-> pop_reading_reg);
 
   free_count_split :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset_window)
       threaded_reg |-> int'(free_count_reg) ==
       int'(list_count_reg) + int'(prefetch_fill_reg) + returned_total);
 

@@ -40,9 +40,11 @@ module mtm_intake_policer_sva #(
     input wire [ 3:0] hq_issued
 );
 
+  `include "mtm_sva.vh"
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (reset_window);
 
   // Check the header queue
   push_has_space :

@@ -51,6 +51,8 @@ module mtm_intake_sva #(
     input wire       s1_first
 );
 
+  `include "mtm_sva.vh"
+
   localparam BUF_DEPTH = 64;
   localparam OUT_DEPTH = 3;
 
@@ -58,7 +60,7 @@ module mtm_intake_sva #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (reset_window);
 
   // Check the input handshake
   s_axis_held :

@@ -39,9 +39,11 @@ module mtm_integ_sva #(
     input wire [(1<<QUEUE_W)-1:0]   quarantine_wait
 );
 
+  `include "mtm_sva.vh"
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (reset_window);
 
   // Check the scrub channels: one word in flight per RAM, and no answer unasked
   genvar ram;

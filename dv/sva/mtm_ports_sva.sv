@@ -71,12 +71,16 @@ module mtm_ports_sva (
 );
   import mtm_tb_pkg::fail;
 
+  `include "mtm_sva.vh"
+
   wire quiet = !(s_axis_tready || m_axis_tvalid || m_axi_awvalid || m_axi_wvalid ||
                  m_axi_arvalid || m_axi_bready || m_axi_rready);
 
   // Stability while valid and not ready
   property stable_until_ready(valid, ready, payload);
-    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(payload);
+    @(posedge clk) disable iff (reset_window) valid && !ready |=> valid && $stable(
+        payload
+    );
   endproperty
 
   assert property (stable_until_ready(s_axis_tvalid, s_axis_tready,
@@ -125,7 +129,7 @@ module mtm_ports_sva (
   else fail("s_axil R changed or dropped before RREADY");
 
   // Known handshake signals out of reset
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset_window)
                    !$isunknown({s_axis_tready, m_axis_tvalid, m_axi_awvalid, m_axi_wvalid,
                                 m_axi_bready, m_axi_arvalid, m_axi_rready, s_axil_awready,
                                 s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid}))
@@ -138,7 +142,7 @@ module mtm_ports_sva (
   // AXI4 burst rules of the packet buffer
   property burst_ok(logic valid, logic [3:0] id, logic [31:0] addr, logic [7:0] len,
                     logic [2:0] size, logic [1:0] burst);
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (reset_window)
       valid |-> id == '0 && len <= 8'd15 && size == 3'd4 && burst == 2'b01 && addr[3:0] == 4'd0 &&
                 ({1'b0, addr[7:0]} + 9'(({1'b0, len} + 9'd1) << 4)) <= 9'd256;
   endproperty
@@ -154,20 +158,22 @@ module mtm_ports_sva (
                       m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst, m_axi_arid));
 
   // Output beat shape
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset_window)
                    m_axis_tvalid && !m_axis_tlast |-> m_axis_tkeep == '1)
   else fail($sformatf("m_axis TKEEP 0x%04h on a beat that is not the last", m_axis_tkeep));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset_window)
                    m_axis_tvalid |-> m_axis_tkeep != '0 &&
                                      ((m_axis_tkeep + 1'b1) & m_axis_tkeep) == '0)
   else fail($sformatf("m_axis TKEEP 0x%04h not contiguous from lane 0", m_axis_tkeep));
 
   // Every register access answered OKAY
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> s_axil_bresp == 2'b00)
+  assert property (@(posedge clk) disable iff (reset_window)
+      s_axil_bvalid |-> s_axil_bresp == 2'b00)
   else fail("s_axil BRESP is not OKAY");
 
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> s_axil_rresp == 2'b00)
+  assert property (@(posedge clk) disable iff (reset_window)
+      s_axil_rvalid |-> s_axil_rresp == 2'b00)
   else fail("s_axil RRESP is not OKAY");
 
   // Datapath handshake signals stay low until INIT_DONE. A STATUS read that returns

@@ -10,17 +10,11 @@ module mtm_rr_arb_sva #(
     input wire         advance
 );
 
-  // Keep checks off for one cycle after reset too, because a property that started
-  // in a one-cycle reset would otherwise see the cleared state as a broken rule
-  reg reset_tail;
-
-  always @(posedge clk) begin
-    reset_tail <= !rst_n;
-  end
+  `include "mtm_sva.vh"
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || reset_tail);
+  default disable iff (reset_window);
 
   // Check the grant
   grant_one_hot :

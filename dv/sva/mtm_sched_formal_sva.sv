@@ -46,6 +46,8 @@ module mtm_sched_formal_sva #(
     input wire [           63:0] host_rsp_data
 );
 
+  `include "mtm_sva.vh"
+
   localparam CLASS_W = QUEUE_W - BEAM_W;
   localparam NUM_QUEUES = 1 << QUEUE_W;
   localparam NUM_BEAMS = 1 << BEAM_W;
@@ -56,7 +58,7 @@ module mtm_sched_formal_sva #(
 
   reg dp_rst_seen;
   always @(posedge clk) dp_rst_seen <= dp_rst;
-  wire in_reset = !rst_n || dp_rst || dp_rst_seen;
+  wire in_reset = reset_window || dp_rst || dp_rst_seen;
 
   wire host_fire = host_req_valid && host_req_ready;
   wire pop_fire = pop_valid && pop_ready;
@@ -157,7 +159,7 @@ module mtm_sched_formal_sva #(
 
   // Check deficits as the host reads them, and service of every class 0 queue
   deficit_read_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset_window)
       host_rsp_valid && host_rsp_code == `MTM_RC_OK && read_deficit_reg && read_drr |->
       deficit_in_range);
 

@@ -90,6 +90,8 @@ module mtm_sched_sva #(
     input wire [                                         13:0] dc_length
 );
 
+  `include "mtm_sva.vh"
+
   localparam int CLASS_W = QUEUE_W - BEAM_W;
   localparam int NQ = 1 << QUEUE_W;
   localparam int NB = 1 << BEAM_W;
@@ -103,30 +105,33 @@ module mtm_sched_sva #(
 
   // Hold payloads while a transfer waits
   pop_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       pop_valid && !pop_ready |=> pop_valid && $stable(pop_queue));
   qe_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       qe_valid && !qe_ready |=> qe_valid && $stable(qe_queue) && $stable(qe_kind) &&
       $stable(qe_length) && $stable(qe_length_valid));
   block_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       fq_block_valid && !fq_block_ready |=> fq_block_valid && $stable(fq_block_queue));
   resume_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       fq_resume_valid && !fq_resume_ready |=> fq_resume_valid && $stable(fq_resume_queue));
   host_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       host_req_valid && !host_req_ready |=> host_req_valid && $stable(host_req_index) &&
       $stable(host_req_op));
 
   // Pop and outstanding FIFOs
   pop_no_overflow :
-  assert property (@(posedge clk) disable iff (in_reset) commit_fire |-> pop_in_ready);
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
+      commit_fire |-> pop_in_ready);
   outstanding_no_overflow :
-  assert property (@(posedge clk) disable iff (in_reset) commit_fire |-> outstanding_in_ready);
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
+      commit_fire |-> outstanding_in_ready);
   outstanding_no_underflow :
-  assert property (@(posedge clk) disable iff (in_reset) answer |-> outstanding_valid);
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
+      answer |-> outstanding_valid);
 
   // Record the queue of every pop in flight, which the answers must follow
   reg [QUEUE_W-1:0] pop_order[16];
@@ -148,21 +153,22 @@ module mtm_sched_sva #(
   end
 
   answer_in_order :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       answer |-> pop_order[order_read] == qe_queue);
 
   // Lists of lengths and pops in flight stay within the queue manager's two entries
   wire [1:0] event_count = count_reg[qe_queue*2+:2];
   wire [1:0] event_pending = pending_reg[qe_queue*2+:2];
   no_answer_without_pop :
-  assert property (@(posedge clk) disable iff (in_reset) answer |-> event_pending != 2'd0);
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
+      answer |-> event_pending != 2'd0);
   no_third_length :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       event_fire && qe_length_valid && qe_kind != 2'd2 |-> event_count != 2'd2);
   // The scheduler keeps both counts in one tally that cannot hold a sum above 2, so
   // check the append that would make it, before it is encoded
   no_length_past_pops :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       event_fire && qe_length_valid && qe_kind != 2'd2 |->
       {1'b0, event_count} + {1'b0, event_pending} - {2'd0, answer} < 3'd2);
 
@@ -204,24 +210,24 @@ module mtm_sched_sva #(
                                       quantum_last[commit_beam*16+:16],
                                       quantum_turn[commit_beam*16+:16]);
   deficit_covers_pop :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       commit_fire && commit_drr |-> {3'd0, commit_length} <= spendable_reg[commit_beam*17+:17]);
   deficit_bounded_at_pop :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       commit_fire && commit_drr |->
       {1'b0, spendable_reg[commit_beam*17+:17]} < {1'b0, commit_quantum} + MAX_PKT);
   deficit_bounded_at_load :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       load_fire && load_drr |-> {1'b0, load_spendable} < {2'd0, load_quantum} + MAX_PKT);
 
   // The engine leaves the commit cycle and the queued RAM writes alone, and decisions stay
   // 6 cycles apart
   engine_idle_at_decision :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       slot_valid || save_valid_reg || extra_valid_reg || copy_valid_reg |->
       !access_en && !event_fire);
   decisions_spaced :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       commit_fire |=> !commit_fire [* 5]);
 
   // Beam byte counts never go below zero
@@ -273,11 +279,11 @@ module mtm_sched_sva #(
   // Check the beam deficit that a capture computes, before the commit writes it, and the
   // one the commit leaves
   beam_deficit_bounded_at_capture :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       slot_valid && grant_pop_reg && grant_pir_reg |->
       {1'b0, slot_beam_deficit_reg} < beam_bound(grant_beam_reg));
   beam_deficit_bounded_at_commit :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       commit_fire && grant_pir_reg |=>
       {1'b0, beam_deficit_reg[$past(grant_beam_reg)*17+:17]} < beam_bound($past(grant_beam_reg)));
 
@@ -287,11 +293,11 @@ module mtm_sched_sva #(
   generate
     for (beam_index = 0; beam_index < NB; beam_index++) begin : g_beam_rule
       beam_state_at_decisions :
-      assert property (@(posedge clk) disable iff (in_reset)
+      assert property (@(posedge clk) disable iff (reset_window || in_reset)
           !slot_apply && backlogged[beam_index] |=>
           $stable(beam_deficit_reg[beam_index*17+:17]) && $stable(beam_turn_reg[beam_index]));
       beam_left_cleared :
-      assert property (@(posedge clk) disable iff (in_reset)
+      assert property (@(posedge clk) disable iff (reset_window || in_reset)
           !backlogged[beam_index] |=> beam_deficit_reg[beam_index*17+:17] == 0 &&
           !beam_turn_reg[beam_index]);
     end
@@ -303,25 +309,25 @@ module mtm_sched_sva #(
   wire [NB-1:0] first_range = (pir_first & pir_from_reg) != 0 ? pir_from_reg & first_below :
                                                                 pir_from_reg | first_below;
   pir_passes_tier_only :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       grant_take |-> (grant_skipped & ~pir_request) == 0);
   pir_passes_range :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       grant_take && !cir_any && pir_any |-> grant_skipped == (pir_request & first_range));
   pir_never_passes_waiting :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       grant_take && !cir_any && pir_any |-> (first_range & pir_wait) == 0);
   pir_second_look_current :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       grant_take && !cir_any && pir_restart |->
       beam_grant == pir_current && (beam_grant & beam_turn_reg) != 0);
 
   // A quarantined queue is never chosen, and the shaper sees every decision once
   quarantined_never_chosen :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       commit_fire |-> !quarantined_reg[commit_queue]);
   decision_reported :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       dc_valid == commit_fire && (!dc_valid || (dc_queue == commit_queue &&
       dc_length == commit_length)));
 

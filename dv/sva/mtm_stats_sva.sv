@@ -42,6 +42,8 @@ module mtm_stats_sva (
     input wire [2:0] job_state_reg
 );
 
+  `include "mtm_sva.vh"
+
   localparam [2:0] EV_ENQ = 3'd0;
   localparam [2:0] EV_SENT = 3'd1;
   localparam [2:0] EV_DROP = 3'd2;
@@ -54,7 +56,7 @@ module mtm_stats_sva (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (reset_window);
 
   // No event is lost: every FIFO takes its event
   intake_fifo_room :

@@ -1,5 +1,6 @@
 -f rtl/mtm_top.f
 +incdir+rtl/include
++incdir+dv/sva
 dv/tb/mtm_tb_pkg.sv
 dv/sva/mtm_ports_sva.sv
 dv/sva/mtm_admit_sva.sv

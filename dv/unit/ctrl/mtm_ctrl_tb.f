@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/sva
 rtl/mtm_ctrl_counters.v
 rtl/mtm_ctrl.v
 dv/sva/mtm_ctrl_sva.sv

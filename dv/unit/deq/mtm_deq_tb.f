@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/sva
 -f rtl/mtm_common.f
 rtl/mtm_deq_reader.v
 rtl/mtm_deq_output.v

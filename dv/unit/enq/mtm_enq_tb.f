@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/sva
 -f rtl/mtm_common.f
 rtl/mtm_enq_writer.v
 rtl/mtm_enq_records.v

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/sva
 -f rtl/mtm_common.f
 rtl/mtm_intake_policer.v
 rtl/mtm_intake.v

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/sva
 -f rtl/mtm_common.f
 rtl/mtm_integ.v
 dv/sva/mtm_fifo_sva.sv

@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/sva
 -f rtl/mtm_common.f
 rtl/mtm_shape_add.v
 rtl/mtm_shape_refill.v
