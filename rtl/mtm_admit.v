@@ -65,6 +65,7 @@ module mtm_admit #(
     input wire [QUEUE_W-1:0] qf_queue,
     input wire               qf_flush,
     input wire               qf_quarantine,
+    output wire              qf_room,
     input wire               entry_free,
 
     input  wire                    host_req_valid,
@@ -143,7 +144,7 @@ module mtm_admit #(
 
   localparam DECISION_DEPTH = 4;
   localparam DECISION_W = 4 + QUEUE_W + NUM_BEAMS + REFCNT_W + LEN_W + COLOR_W;
-  localparam FLAG_EVENT_DEPTH = 2;
+  localparam FLAG_EVENT_DEPTH = 4;
   localparam FLAG_EVENT_W = QUEUE_W + 2;
 
   function [NBUF_W-1:0] buffers_of;
@@ -327,9 +328,12 @@ module mtm_admit #(
   reg [NBUF_W-1:0] free_nbuf_reg;
 
   // Queue flag changes from qman
+  localparam FLAG_COUNT_W = $clog2(FLAG_EVENT_DEPTH + 1);
+
   wire flag_event_valid;
   wire [FLAG_EVENT_W-1:0] flag_event_data;
   wire flag_event_ready;
+  wire [FLAG_COUNT_W-1:0] flag_event_count;
 
   mtm_fifo #(
       .WIDTH(FLAG_EVENT_W),
@@ -343,8 +347,26 @@ module mtm_admit #(
       .m_valid(flag_event_valid),
       .m_ready(flag_event_ready),
       .m_data (flag_event_data),
-      .count  ()
+      .count  (flag_event_count)
   );
+
+  // Give qman room for a flag change only while the FIFO will hold at most one. qman
+  // can have two more changes in flight in its pipeline behind the one it issues.
+  localparam [FLAG_COUNT_W:0] FLAG_ROOM_LIMIT = FLAG_EVENT_DEPTH - 3;
+
+  wire [FLAG_COUNT_W:0] flag_count_next = {1'b0, flag_event_count} +
+      {{FLAG_COUNT_W{1'b0}}, qf_valid} - {{FLAG_COUNT_W{1'b0}}, flag_event_ready};
+  reg flag_room_reg;
+
+  always @(posedge clk) begin
+    if (!local_rst_n) begin
+      flag_room_reg <= 1'b1;
+    end else begin
+      flag_room_reg <= flag_count_next <= FLAG_ROOM_LIMIT;
+    end
+  end
+
+  assign qf_room = flag_room_reg;
 
   // Grant the other slot: flag change, then host, then release
   reg host_busy_reg;

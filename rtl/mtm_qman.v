@@ -11,6 +11,7 @@ module mtm_qman #(
     input  wire clk,
     input  wire rst_n,
     input  wire dp_rst,
+    input  wire dp_stop,
     output wire init_done,
     output wire fatal,
 
@@ -58,6 +59,8 @@ module mtm_qman #(
     output wire [QUEUE_W-1:0] qf_queue,
     output wire               qf_flush,
     output wire               qf_quarantine,
+    output wire               qf_raised,
+    input  wire               qf_room,
     output wire               entry_free,
 
     input  wire                    host_req_valid,
@@ -106,6 +109,7 @@ module mtm_qman #(
   localparam [2:0] CMD_ENQ = 3'd0;
   localparam [2:0] CMD_POP = 3'd1;
   localparam [2:0] CMD_REMOVE = 3'd2;
+  localparam [2:0] CMD_READ = 3'd3;
   localparam [2:0] CMD_QUARANTINE = 3'd6;
 
   // Issue requesters
@@ -213,6 +217,15 @@ module mtm_qman #(
     end
   end
 
+  // Hold back every command that can change a queue flag while admit has no room for the
+  // change. A pop or removal can meet an uncorrectable entry word, which is known only
+  // after the read.
+  wire host_flag = host_request && host_cmd != CMD_READ;
+
+  // Pause a flush's removal while the datapath stops for a soft reset, so that enq can
+  // report idle. The reset clears the rest of the queue.
+  wire remove_request = removing && !dp_stop;
+
   // Arbitrate the issue slot. A pop goes first, so that its answer reaches the scheduler
   // before the beam's next decision needs the length it brings. The other requesters
   // take turns round robin, each winning against the requests ahead of it in turn, so a
@@ -220,9 +233,9 @@ module mtm_qman #(
   wire       issue_slot = ready && !phase_reg && !hold;
   wire [3:0] request;
   assign request[REQ_ENQ] = eq_valid && free_valid && enq_room_reg;
-  assign request[REQ_POP] = pop_valid && pop_room_reg;
-  assign request[REQ_HOST] = host_request;
-  assign request[REQ_REMOVE] = removing && remove_room_reg;
+  assign request[REQ_POP] = pop_valid && pop_room_reg && qf_room;
+  assign request[REQ_HOST] = host_request && (qf_room || !host_flag);
+  assign request[REQ_REMOVE] = remove_request && remove_room_reg && qf_room;
 
   reg  [3:0] turn_reg;
   wire [3:0] win;
@@ -244,7 +257,7 @@ module mtm_qman #(
   wire issue_remove = issue_slot && win[REQ_REMOVE];
 
   // Quarantine a queue in a slot that no other requester wants
-  wire issue_quarantine = issue_slot && !(|request) && qr_valid;
+  wire issue_quarantine = issue_slot && !(|request) && qr_valid && qf_room;
   assign qr_ready = issue_quarantine;
 
   // Start the next turn above the winner, except after a pop
@@ -332,6 +345,7 @@ module mtm_qman #(
       .qf_queue            (qf_queue),
       .qf_flush            (qf_flush),
       .qf_quarantine       (qf_quarantine),
+      .qf_raised           (qf_raised),
       .entry_lost          (entry_error_valid),
       .entry_lost_index    (entry_error_index)
   );

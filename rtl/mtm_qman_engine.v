@@ -63,6 +63,7 @@ module mtm_qman_engine #(
     output wire [    QUEUE_W-1:0] qf_queue,
     output wire                   qf_flush,
     output wire                   qf_quarantine,
+    output wire                   qf_raised,
     output wire                   entry_lost,
     output wire [      ENT_W-1:0] entry_lost_index
 );
@@ -183,18 +184,19 @@ module mtm_qman_engine #(
   wire [HIGH_W-1:0] high_final = high_up4_reg ? high4 + 1'b1 :
       high_down4_reg ? high4 - 1'b1 : high4;
 
-  // Finish a pop with the entry it read
+  // Finish a pop with the entry it read. An uncorrectable word quarantines the queue and
+  // leaves its copies where they are, so its undefined fields must never become the second
+  // copy, which a later removal would take.
   reg [QS_W-1:0] s4_final;
   always @(*) begin
     s4_final = st4_reg;
     s4_final[QS_BYTES+LEN_W+:HIGH_W] = high_final;
-    if (read4_reg) begin
+    if (read4_reg && read_double) begin
+      s4_final[QS_QUARANTINE] = 1'b1;
+    end else if (read4_reg) begin
       s4_final[QS_SECOND_ENTRY+:ENT_W] = read_next;
       s4_final[QS_SECOND_REC+:REC_W]   = read_record;
       s4_final[QS_SECOND_LEN+:LEN_W]   = read_length;
-      if (read_double) begin
-        s4_final[QS_QUARANTINE] = 1'b1;
-      end
     end
   end
 
@@ -237,6 +239,7 @@ module mtm_qman_engine #(
   reg [`MTM_DROP_W-1:0] s2_drop_reason;
   reg s2_free;
   reg s2_qf;
+  reg s2_raise;
   reg s2_rsp;
   reg [`MTM_RC_W-1:0] s2_rsp_code;
   reg [63:0] s2_rsp_data;
@@ -259,6 +262,7 @@ module mtm_qman_engine #(
     s2_drop_reason = `MTM_DROP_FLUSH;
     s2_free = 1'b0;
     s2_qf = 1'b0;
+    s2_raise = 1'b0;
     s2_rsp = 1'b0;
     s2_rsp_code = `MTM_RC_OK;
     s2_rsp_data = 64'd0;
@@ -299,10 +303,12 @@ module mtm_qman_engine #(
           if (cmd2_reg == CMD_POP) begin
             s2_qe = 1'b1;
           end
-          if (cmd2_reg == CMD_REMOVE && (empty || single)) begin
+
+          // Take nothing from a quarantined queue, whose chain may be broken
+          if (cmd2_reg == CMD_REMOVE && (empty || single || quarantined)) begin
             s2_remove_done = 1'b1;
           end
-          if (empty || (cmd2_reg == CMD_POP && (flushing || quarantined))) begin
+          if (empty || quarantined || (cmd2_reg == CMD_POP && flushing)) begin
             s2_qe_kind = `MTM_QEV_POP_MISS;
           end else begin
             // Take the first entry, promote the second, read the third
@@ -345,11 +351,13 @@ module mtm_qman_engine #(
         CMD_QUARANTINE: begin
           s2_write = 1'b1;
           s2_state[QS_QUARANTINE] = 1'b1;
-          s2_qf = 1'b1;
+          s2_qf = !quarantined;
+          s2_raise = !quarantined;
         end
 
+        // Resume a quarantined queue whatever it holds. Its copies stay until a soft reset.
         default: begin
-          if (!empty) begin
+          if (!empty && !quarantined) begin
             s2_rsp = 1'b1;
             s2_rsp_code = `MTM_RC_BUSY;
           end else if (!flushing) begin
@@ -365,26 +373,29 @@ module mtm_qman_engine #(
     end
   end
 
-  // Results carried from stage 2 to stage 4
-  localparam OUT_W = 1 + 1 + REC_W + LEN_W + 1 + `MTM_QEV_W + LEN_W + 1 + 1 + 1 + ENT_W + 1 +
-      `MTM_DROP_W + 1 + 1 + 1 + 1 + 1 + `MTM_RC_W + 64;
+  // Results carried from stage 2 to stage 4. An arrival reports its own record and length,
+  // a pop or removal those of the head it takes.
+  localparam OUT_W = 1 + 1 + REC_W + LEN_W + 1 + `MTM_QEV_W + 1 + 1 + 1 + ENT_W + 1 +
+      `MTM_DROP_W + 1 + 1 + 1 + 1 + 1 + 1 + `MTM_RC_W + 64;
+
+  wire is_enq2 = cmd2_reg == CMD_ENQ;
 
   wire [OUT_W-1:0] s2_out = {
     s2_pc,
     s2_qe,
-    (cmd2_reg == CMD_ENQ) ? rec2_reg : first_record,
-    first_length,
+    is_enq2 ? rec2_reg : first_record,
+    is_enq2 ? len2_reg : first_length,
     s2_qe_length_valid,
     s2_qe_kind,
-    len2_reg,
     s2_qd,
-    (cmd2_reg == CMD_ENQ),
+    is_enq2,
     s2_return,
     s2_return_entry,
     s2_count,
     s2_drop_reason,
     s2_free,
     s2_qf,
+    s2_raise,
     s2_state[QS_FLUSH],
     s2_state[QS_QUARANTINE],
     s2_rsp,
@@ -400,7 +411,6 @@ module mtm_qman_engine #(
   wire out_qe;
   wire out_qe_length_valid;
   wire [`MTM_QEV_W-1:0] out_qe_kind;
-  wire [LEN_W-1:0] out_enq_length;
   wire out_qd;
   wire out_is_enq;
   wire out_return;
@@ -408,13 +418,14 @@ module mtm_qman_engine #(
   wire [`MTM_DROP_W-1:0] out_drop_reason;
   wire out_free;
   wire out_qf;
+  wire out_raise;
   wire out_flush;
   wire out_quarantine;
   wire out_rsp;
   assign {out_pc, out_qe, out_record, out_length, out_qe_length_valid, out_qe_kind,
-          out_enq_length, out_qd, out_is_enq, out_return, return_entry, out_count,
-          out_drop_reason, out_free, out_qf, out_flush, out_quarantine, out_rsp, rsp_code,
-          rsp_data} = out4_reg;
+          out_qd, out_is_enq, out_return, return_entry, out_count,
+          out_drop_reason, out_free, out_qf, out_raise, out_flush, out_quarantine, out_rsp,
+          rsp_code, rsp_data} = out4_reg;
 
   // Count the copy in stage 3: packets and the low half of the bytes, whose carry goes into
   // the high half in stage 4. No carry chain is then longer than a copy length.
@@ -522,6 +533,7 @@ module mtm_qman_engine #(
   reg [QUEUE_W-1:0] qf_queue_reg;
   reg qf_flush_reg;
   reg qf_quarantine_reg;
+  reg qf_raised_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -534,16 +546,18 @@ module mtm_qman_engine #(
       qf_queue_reg      <= {QUEUE_W{1'b0}};
       qf_flush_reg      <= 1'b0;
       qf_quarantine_reg <= 1'b0;
+      qf_raised_reg     <= 1'b0;
     end else begin
       count_reg         <= v4_reg && out_count;
       count_queue_reg   <= q4_reg;
-      count_length_reg  <= out_enq_length;
+      count_length_reg  <= out_length;
       count_marked_reg  <= marked4_reg;
       free_reg          <= v4_reg && out_free;
       qf_valid_reg      <= v4_reg && (out_qf || read_lost);
       qf_queue_reg      <= q4_reg;
       qf_flush_reg      <= out_flush;
       qf_quarantine_reg <= out_quarantine || read_lost;
+      qf_raised_reg     <= v4_reg && (out_raise || read_lost);
     end
   end
 
@@ -600,7 +614,7 @@ module mtm_qman_engine #(
   assign return_push = v4_reg && out_return;
   assign out_queue = q4_reg;
   assign qe_push_kind = out_qe_kind;
-  assign qe_push_length = out_is_enq ? out_enq_length : read_length;
+  assign qe_push_length = out_is_enq ? out_length : read_length;
   assign qe_push_length_valid = out_qe_length_valid && !read_lost;
 
   assign flush_set = v2_reg && cmd2_reg == CMD_FLUSH;
@@ -620,6 +634,7 @@ module mtm_qman_engine #(
   assign qf_queue = qf_queue_reg;
   assign qf_flush = qf_flush_reg;
   assign qf_quarantine = qf_quarantine_reg;
+  assign qf_raised = qf_raised_reg;
   assign entry_lost = v4_reg && read_lost;
   assign entry_lost_index = read_entry4_reg;
 

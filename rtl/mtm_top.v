@@ -323,6 +323,8 @@ module mtm_top #(
   wire [QUEUE_W-1:0] qf_queue;
   wire               qf_flush;
   wire               qf_quarantine;
+  wire               qf_raised;
+  wire               qf_room;
   wire               entry_free;
 
   // Buffers, links and chain returns at alloc
@@ -550,6 +552,7 @@ module mtm_top #(
       .qf_queue        (qf_queue),
       .qf_flush        (qf_flush),
       .qf_quarantine   (qf_quarantine),
+      .qf_room         (qf_room),
       .entry_free      (entry_free),
       .host_req_valid  (admit_host_req_valid),
       .host_req_ready  (admit_host_req_ready),
@@ -745,6 +748,7 @@ module mtm_top #(
       .clk            (clk),
       .rst_n          (rst_n),
       .dp_rst         (dp_rst),
+      .dp_stop        (dp_stop),
       .init_done      (qman_init_done),
       .fatal          (qman_fatal),
       .eq_valid       (eq_valid),
@@ -785,6 +789,8 @@ module mtm_top #(
       .qf_queue       (qf_queue),
       .qf_flush       (qf_flush),
       .qf_quarantine  (qf_quarantine),
+      .qf_raised      (qf_raised),
+      .qf_room        (qf_room),
       .entry_free     (entry_free),
       .host_req_valid (qman_host_req_valid),
       .host_req_ready (qman_host_req_ready),
@@ -1121,7 +1127,7 @@ module mtm_top #(
 
   // Every quarantine, from the datapath or the entry RAM, sets the queue's flag in the
   // queue manager, whose flag event reports it
-  assign quarantine_event = qf_valid & qf_quarantine;
+  assign quarantine_event = qf_raised;
 
   // Global counters from the event buses: ENQ events come only from qman, SENT only
   // from deq, and the drops of qman reach the enq bus with their color

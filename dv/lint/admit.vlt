@@ -3,7 +3,9 @@
 // The beam of a unicast packet is taken from its queue, which intake checks
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mtm_admit.v" -match "*hdr_beam*"
 
-// Flag events come at most once per host command, far below the FIFO depth (the
-// checker asserts no overflow), and no FIFO level is needed
+// qman issues a flag change only while qf_room is high, so the flag FIFO never refuses
+// one (the checkers assert the rule and no overflow)
 lint_off -rule PINCONNECTEMPTY -file "*rtl/mtm_admit.v" -match "*s_ready*"
+
+// The other FIFOs are read by their valid alone and need no level
 lint_off -rule PINCONNECTEMPTY -file "*rtl/mtm_admit.v" -match "*count*"

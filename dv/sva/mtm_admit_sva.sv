@@ -97,6 +97,8 @@ module mtm_admit_sva #(
     input wire               pk_marked
 );
 
+  `include "mtm_sva.vh"
+
   localparam [BUF_W:0] TOTAL_BUFFERS = 1 << BUF_W;
   localparam [REC_W:0] TOTAL_RECORDS = 1 << REC_W;
   localparam [ENT_W:0] TOTAL_ENTRIES = 1 << ENT_W;
@@ -124,7 +126,7 @@ module mtm_admit_sva #(
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (reset_window);
 
   // Check the input handshakes
   hdr_held :

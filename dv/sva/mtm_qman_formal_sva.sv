@@ -21,6 +21,8 @@ module mtm_qman_formal_sva #(
     input wire [  REC_W-1:0] qd_record
 );
 
+  `include "mtm_sva.vh"
+
   localparam NUM_QUEUES = 1 << QUEUE_W;
 
   wire eq_fire = eq_valid && eq_ready;
@@ -71,10 +73,11 @@ module mtm_qman_formal_sva #(
 
   // Check that every popped copy was queued, leaves once and follows the copies popped before it
   pop_in_arrival_order :
-  assert property (@(posedge clk) disable iff (!rst_n || dp_rst) pop_seen_reg |-> pop_ok_reg);
+  assert property (@(posedge clk) disable iff (reset_window || dp_rst) pop_seen_reg |-> pop_ok_reg);
 
   drop_of_queued_copy :
-  assert property (@(posedge clk) disable iff (!rst_n || dp_rst) drop_seen_reg |-> drop_ok_reg);
+  assert property (@(posedge clk) disable iff (reset_window || dp_rst)
+      drop_seen_reg |-> drop_ok_reg);
 
   final $display("mtm_qman_formal_sva: %0d pops checked for order", pops_checked);
 

@@ -56,8 +56,19 @@ module mtm_qman_sva #(
     input wire [        2:0] pc_fill,
     input wire [        2:0] qe_fill,
     input wire [        2:0] qd_fill,
-    input wire [        2:0] return_fill
+    input wire [        2:0] return_fill,
+    input wire               issue_pop,
+    input wire               issue_host,
+    input wire               issue_quarantine,
+    input wire               host_flag,
+    input wire               qf_room,
+    input wire               qf_valid,
+    input wire               qf_quarantine,
+    input wire               qf_raised,
+    input wire               dp_stop
 );
+
+  `include "mtm_sva.vh"
 
   localparam int DEPTH = 4;
 
@@ -67,53 +78,72 @@ module mtm_qman_sva #(
 
   // Hold payloads while a transfer waits
   eq_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       eq_valid && !eq_ready |=> eq_valid && $stable(eq_queue) && $stable(eq_record) &&
       $stable(eq_length));
   pop_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       pop_valid && !pop_ready |=> pop_valid && $stable(pop_queue));
   pc_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       pc_valid && !pc_ready |=> pc_valid && $stable(pc_queue) && $stable(pc_record) &&
       $stable(pc_length));
   qe_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       qe_valid && !qe_ready |=> qe_valid && $stable(qe_queue) && $stable(qe_kind) &&
       $stable(qe_length) && $stable(qe_length_valid));
   qd_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       qd_valid && !qd_ready |=> qd_valid && $stable(qd_queue) && $stable(qd_record));
   block_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       fq_block_valid && !fq_block_ready |=> fq_block_valid && $stable(fq_block_queue));
   resume_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       fq_resume_valid && !fq_resume_ready |=> fq_resume_valid && $stable(fq_resume_queue));
   host_stable :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       host_req_valid && !host_req_ready |=> host_req_valid && $stable(host_req_index) &&
       $stable(host_req_op));
 
   // Output FIFOs never overflow
   pc_no_overflow :
-  assert property (@(posedge clk) disable iff (in_reset) pc_push |-> pc_fill < DEPTH);
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
+      pc_push |-> pc_fill < DEPTH);
   qe_no_overflow :
-  assert property (@(posedge clk) disable iff (in_reset) qe_push |-> qe_fill < DEPTH);
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
+      qe_push |-> qe_fill < DEPTH);
   qd_no_overflow :
-  assert property (@(posedge clk) disable iff (in_reset) qd_push |-> qd_fill < DEPTH);
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
+      qd_push |-> qd_fill < DEPTH);
   return_no_overflow :
-  assert property (@(posedge clk) disable iff (in_reset) return_push |-> return_fill < DEPTH);
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
+      return_push |-> return_fill < DEPTH);
 
   // Commands issue on even cycles, so that state writes fall between reads
   issue_on_slot :
-  assert property (@(posedge clk) disable iff (in_reset) issue |-> !phase_reg && !hold);
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
+      issue |-> !phase_reg && !hold);
   remove_only_flushing :
-  assert property (@(posedge clk) disable iff (in_reset) issue_remove |-> removing);
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
+      issue_remove |-> removing);
+  remove_paused_at_stop :
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
+      issue_remove |-> !dp_stop);
+
+  // A command that can change a queue flag issues only while admit has room for the change
+  flag_change_with_room :
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
+      issue_pop || issue_remove || issue_quarantine || (issue_host && host_flag) |-> qf_room);
+
+  // A newly raised quarantine is a flag change that sets the quarantine flag
+  raised_is_quarantine :
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
+      qf_raised |-> qf_valid && qf_quarantine);
 
   // A resume leaves only after every earlier event
   resume_after_events :
-  assert property (@(posedge clk) disable iff (in_reset)
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
       fq_resume_valid |-> hold && !qe_valid);
 
   // Every host request gets one response
@@ -126,16 +156,16 @@ module mtm_qman_sva #(
     end
   end
   host_one_open :
-  assert property (@(posedge clk) disable iff (!rst_n) host_open <= 1);
+  assert property (@(posedge clk) disable iff (reset_window) host_open <= 1);
   host_no_extra_response :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset_window)
       host_rsp_valid |-> host_open == 1 || (host_req_valid && host_req_ready));
 
   // A datapath reset answers the open request with BUSY and takes none in its cycle
   host_none_taken_at_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) dp_rst |-> !host_req_ready);
+  assert property (@(posedge clk) disable iff (reset_window) dp_rst |-> !host_req_ready);
   host_busy_at_reset :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset_window)
       dp_rst && host_open == 1 && !host_rsp_valid |=>
       host_rsp_valid && host_rsp_code == `MTM_RC_BUSY);
 
@@ -176,20 +206,23 @@ module mtm_qman_engine_sva #(
     input wire [5*ENT_W+2*REC_W+44:0] s4_final
 );
 
+  `include "mtm_sva.vh"
+
   localparam int ENTRIES = 1 << ENT_W;
   localparam [2:0] CMD_ENQ = 3'd0;
   localparam [2:0] CMD_POP = 3'd1;
+  localparam [2:0] CMD_REMOVE = 3'd2;
   localparam [1:0] QEV_APPEND = 2'd0;
 
   state_port_free :
-  assert property (@(posedge clk) disable iff (!rst_n) !(issue && write5_reg));
+  assert property (@(posedge clk) disable iff (reset_window) !(issue && write5_reg));
 
   // The stage 1 compares pick the same state as compares made in stage 2
   forward_newest :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset_window)
       v2_reg |-> forward4_reg == (v4_reg && q4_reg == q2_reg));
   forward_written :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset_window)
       v2_reg && !forward4_reg |-> forward5_reg == (st5_valid_reg && q5_reg == q2_reg));
 
   // Stages 3 and 4 together add or subtract one copy
@@ -205,31 +238,36 @@ module mtm_qman_engine_sva #(
   wire [ENT_W+13:0] bytes_expected = !change3_reg ? bytes3 :
       change_down3_reg ? bytes3 - length3 : bytes3 + length3;
   count_update :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset_window)
       v3_reg |=> s4_final[QS_PACKETS+:ENT_W+1] == $past(packets_expected) &&
       s4_final[QS_BYTES+:ENT_W+14] == $past(bytes_expected));
 
   // Queue state stays consistent
   packets_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) v2_reg |-> packets <= ENTRIES);
+  assert property (@(posedge clk) disable iff (reset_window) v2_reg |-> packets <= ENTRIES);
   empty_has_no_bytes :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset_window)
       v2_reg && packets == 0 |-> bytes == 0);
   bytes_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset_window)
       v2_reg |-> bytes <= packets * 9216);
 
   // A flushed or quarantined queue takes no arrival
   no_link_when_flagged :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset_window)
       v2_reg && cmd2_reg == CMD_ENQ && (flushing || quarantined) |-> !s2_write);
+
+  // Nothing is popped or removed from a quarantined queue
+  quarantined_kept :
+  assert property (@(posedge clk) disable iff (reset_window)
+      v2_reg && (cmd2_reg == CMD_POP || cmd2_reg == CMD_REMOVE) && quarantined |-> !s2_write);
 
   // Events follow the two-entry rule
   append_rule :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset_window)
       v2_reg && s2_qe && s2_qe_kind == QEV_APPEND |-> cmd2_reg == CMD_ENQ && packets <= 1);
   third_rule :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (reset_window)
       v2_reg && cmd2_reg == CMD_POP && s2_qe_length_valid |-> s2_read && packets >= 3);
 
 endmodule
@@ -242,11 +280,13 @@ module mtm_qman_entries_sva (
     input wire list_grant
 );
 
+  `include "mtm_sva.vh"
+
   // The free list uses the entry RAM only in cycles without a stage 2 command
   entry_port_free :
-  assert property (@(posedge clk) disable iff (!rst_n) !(stage_access && list_grant));
+  assert property (@(posedge clk) disable iff (reset_window) !(stage_access && list_grant));
   stage_owns_port :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_en |-> stage_access);
+  assert property (@(posedge clk) disable iff (reset_window) stage_en |-> stage_access);
 
 endmodule
 

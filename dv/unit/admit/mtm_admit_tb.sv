@@ -84,6 +84,7 @@ module mtm_admit_tb;
   reg [QUEUE_W-1:0] qf_queue = '0;
   reg qf_flush = 1'b0;
   reg qf_quarantine = 1'b0;
+  wire qf_room;
   reg entry_free = 1'b0;
 
   reg host_req_valid = 1'b0;
@@ -167,6 +168,7 @@ module mtm_admit_tb;
       .qf_queue      (qf_queue),
       .qf_flush      (qf_flush),
       .qf_quarantine (qf_quarantine),
+      .qf_room       (qf_room),
       .entry_free    (entry_free),
       .host_req_valid(host_req_valid),
       .host_req_ready(host_req_ready),
@@ -970,6 +972,7 @@ module mtm_admit_tb;
   task automatic send_flags(input integer queue, input bit flush, input bit quarantine);
     begin
       @(negedge clk);
+      while (!qf_room) @(negedge clk);
       qf_valid = 1'b1;
       qf_queue = queue;
       qf_flush = flush;

@@ -24,6 +24,7 @@ module mtm_qman_tb #(
 
   logic               rst_n;
   logic               dp_rst;
+  logic               dp_stop;
   wire                init_done;
   wire                fatal;
   logic               eq_valid;
@@ -58,11 +59,19 @@ module mtm_qman_tb #(
   wire  [  REC_W-1:0] qd_record;
   wire  [QUEUE_W-1:0] qd_queue;
   wire  [        2:0] qd_reason;
+  wire  [  LEN_W-1:0] qd_length;
   wire                qf_valid;
   wire  [QUEUE_W-1:0] qf_queue;
   wire                qf_flush;
   wire                qf_quarantine;
   wire                entry_free;
+  logic               qf_room;
+  logic               qr_valid;
+  wire                qr_ready;
+  logic [QUEUE_W-1:0] qr_queue;
+  wire                entry_error_valid;
+  logic               inject_arm;
+  wire                inject_done;
   logic               host_req_valid;
   wire                host_req_ready;
   logic [        3:0] host_req_table;
@@ -85,6 +94,7 @@ module mtm_qman_tb #(
       .clk            (clk),
       .rst_n          (rst_n),
       .dp_rst         (dp_rst),
+      .dp_stop        (dp_stop),
       .init_done      (init_done),
       .fatal          (fatal),
       .eq_valid       (eq_valid),
@@ -119,11 +129,13 @@ module mtm_qman_tb #(
       .qd_record      (qd_record),
       .qd_queue       (qd_queue),
       .qd_reason      (qd_reason),
-      .qd_length      (),
+      .qd_length      (qd_length),
       .qf_valid       (qf_valid),
       .qf_queue       (qf_queue),
       .qf_flush       (qf_flush),
       .qf_quarantine  (qf_quarantine),
+      .qf_raised      (),
+      .qf_room        (qf_room),
       .entry_free     (entry_free),
       .host_req_valid (host_req_valid),
       .host_req_ready (host_req_ready),
@@ -141,10 +153,10 @@ module mtm_qman_tb #(
       .ev_queue       (),
       .ev_color       (),
       .ev_length      (),
-      .qr_valid       (1'b0),
-      .qr_ready       (),
-      .qr_queue       ('0),
-      .entry_error_valid(),
+      .qr_valid       (qr_valid),
+      .qr_ready       (qr_ready),
+      .qr_queue       (qr_queue),
+      .entry_error_valid(entry_error_valid),
       .entry_error_index(),
       .sc_req_valid   (1'b0),
       .sc_req_ready   (),
@@ -152,9 +164,9 @@ module mtm_qman_tb #(
       .sc_rsp_valid   (),
       .sc_rsp_single  (),
       .sc_rsp_double  (),
-      .inject_arm     (1'b0),
-      .inject_double  (1'b0),
-      .inject_done    ()
+      .inject_arm     (inject_arm),
+      .inject_double  (1'b1),
+      .inject_done    (inject_done)
   );
 
   int errors = 0;
@@ -418,6 +430,10 @@ module mtm_qman_tb #(
           fail($sformatf("decrement of record %0d not held by queue %0d", qd_record, queue));
         end else begin
           if (!flushed[queue]) fail($sformatf("decrement for queue %0d, which is not flushed", queue));
+          if (qd_length != ref_length[queue][position]) begin
+            fail($sformatf("decrement of record %0d in queue %0d has length %0d, expected %0d",
+                           qd_record, queue, qd_length, ref_length[queue][position]));
+          end
           if (position == 0) removed++;
           else dropped_arrivals++;
           ref_record[queue].delete(position);
@@ -436,6 +452,48 @@ module mtm_qman_tb #(
         in_use--;
       end
       if (fatal) fail("fatal raised");
+    end
+  end
+
+  // Model admit's flag FIFO, which takes one change a frame and gives room while it will
+  // hold at most one
+  localparam int FLAG_DEPTH = 4;
+  int flag_fill = 0;
+  int flag_peak = 0;
+  int flag_frame = 6;
+  int flag_wait = 0;
+  bit flag_stall = 1'b0;
+  int flag_queue[$];
+  bit flag_flush[$];
+  bit flag_quarantine[$];
+
+  always @(posedge clk) begin
+    int fill_next;
+    if (!rst_n || dp_rst) begin
+      flag_fill = 0;
+      flag_wait = 0;
+      qf_room <= 1'b1;
+    end else begin
+      fill_next = flag_fill;
+      if (qf_valid) begin
+        if (flag_fill == FLAG_DEPTH) begin
+          fail($sformatf("flag change of queue %0d pushed into a full FIFO", qf_queue));
+        end else begin
+          fill_next++;
+          flag_queue.push_back(qf_queue);
+          flag_flush.push_back(qf_flush);
+          flag_quarantine.push_back(qf_quarantine);
+        end
+      end
+      if (flag_wait != 0) begin
+        flag_wait--;
+      end else if (flag_fill != 0 && !flag_stall) begin
+        fill_next--;
+        flag_wait = flag_frame - 1;
+      end
+      flag_fill = fill_next;
+      if (flag_fill > flag_peak) flag_peak = flag_fill;
+      qf_room <= flag_fill <= FLAG_DEPTH - 3;
     end
   end
 
@@ -484,7 +542,10 @@ module mtm_qman_tb #(
         idle = 0;
       end
     end
-    if (waited >= limit) fail("traffic did not settle");
+    if (waited >= limit) begin
+      fail($sformatf("traffic did not settle (%0d arrivals, %0d pops and %0d copies waiting)",
+                     arrival_queue.size(), pop_wait_queue.size(), done_queue.size()));
+    end
   endtask
 
   // Compare every queue's state with the reference through QUEUE_STATE
@@ -710,6 +771,259 @@ module mtm_qman_tb #(
     check_balance();
   endtask
 
+  // Arrivals at a flushed queue, empty and behind a held backlog
+  task automatic refused_arrivals(input int queue);
+    int code;
+    int drops_before = drops;
+    longint result;
+    scenario = "refused arrival length";
+    $display("[%0d] %s: queue %0d", cycle, scenario, queue);
+    flushed[queue] = 1'b1;
+    host(2, 0, queue, code, result);
+    if (code != 0) fail($sformatf("FLUSH returned %0d", code));
+    enqueue(queue, 1000);
+    enqueue(queue, 3000);
+    enqueue(queue, 64);
+    wait_quiet(10000);
+    if (drops != drops_before + 3) fail($sformatf("%0d of 3 arrivals dropped", drops - drops_before));
+    expect_host(3, 0, queue, 0, 0);
+    flushed[queue] = 1'b0;
+
+    // Refuse arrivals at a queue whose head is longer than each of them
+    held[queue] = 1'b1;
+    enqueue(queue, 9000);
+    enqueue(queue, 8000);
+    wait_quiet(10000);
+    flushed[queue] = 1'b1;
+    fork
+      host(2, 0, queue, code, result);
+      begin
+        wait_cycles($urandom_range(0, 4));
+        enqueue(queue, 200);
+        enqueue(queue, 300);
+      end
+    join
+    if (code != 0) fail($sformatf("FLUSH returned %0d", code));
+    wait_quiet(10000);
+    held[queue] = 1'b0;
+    if (ref_record[queue].size() != 0) fail($sformatf("%0d copies left", ref_record[queue].size()));
+    expect_host(3, 0, queue, 0, 0);
+    flushed[queue] = 1'b0;
+    $display("[%0d] %s: %0d decrements, each with its own length", cycle, scenario,
+             drops - drops_before);
+    check_balance();
+  endtask
+
+  // Quarantine many queues back to back while admit takes no flag change, with traffic,
+  // FLUSH and RESUME on other queues. Every change must arrive once and in order.
+  task automatic flag_burst();
+    int quarantines = 0;
+    int code;
+    longint result;
+    scenario = "flag changes in a burst";
+    $display("[%0d] %s: 64 quarantines, admit stalled for 400 cycles", cycle, scenario);
+    flag_queue.delete();
+    flag_flush.delete();
+    flag_quarantine.delete();
+    flag_peak = 0;
+    flag_stall = 1'b1;
+    flag_frame = 12;
+    fork
+      begin
+        for (int queue = 0; queue < 64; queue++) begin
+          qr_valid <= 1'b1;
+          qr_queue <= queue;
+          do @(posedge clk); while (!qr_ready);
+        end
+        qr_valid <= 1'b0;
+      end
+      begin
+        for (int count = 0; count < 300; count++) begin
+          enqueue($urandom_range(100, 140), $urandom_range(64, 2000));
+          if ($urandom_range(3) == 0) wait_cycles(1);
+        end
+      end
+      begin
+        wait_cycles(400);
+        flag_stall = 1'b0;
+      end
+    join
+    flush_case(150, 1'b0);
+    drain_all(200000);
+    wait_cycles(2000);
+    scenario = "flag changes in a burst";
+
+    // Check the changes: one quarantine a queue in issue order, then FLUSH and RESUME
+    foreach (flag_queue[index]) begin
+      if (flag_quarantine[index]) begin
+        if (flag_queue[index] != quarantines) begin
+          fail($sformatf("quarantine %0d reached admit for queue %0d", quarantines,
+                         flag_queue[index]));
+        end
+        quarantines++;
+      end
+    end
+    if (quarantines != 64) fail($sformatf("%0d of 64 quarantines reached admit", quarantines));
+    if (flag_queue.size() != 66) fail($sformatf("%0d flag changes for 66", flag_queue.size()));
+    if (flag_peak < 3) fail($sformatf("flag FIFO peaked at %0d", flag_peak));
+    for (int queue = 0; queue < 64; queue += 9) begin
+      expect_host(0, 2, queue, 0, 2);
+    end
+    $display("[%0d] %s: %0d changes in order, FIFO peak %0d", cycle, scenario,
+             flag_queue.size(), flag_peak);
+    check_balance();
+
+    // Clear the quarantines
+    pulse_datapath_reset();
+    wait_cycles(2);
+    wait_init();
+    flag_frame = 6;
+  endtask
+
+  // Count uncorrectable entry words met by pops and removals
+  int entry_errors = 0;
+  always @(posedge clk) begin
+    if (entry_error_valid) entry_errors++;
+  end
+
+  // Spoil the entry word that links the second copy of a held queue to the third, then
+  // let a pop or a removal meet it. The queue must be quarantined once, and keep every
+  // copy from the second on.
+  task automatic uncorrectable_entry(input int queue, input bit by_removal);
+    int code;
+    int errors_before;
+    int drops_before;
+    int sent_before;
+    int changes;
+    longint result;
+    longint bytes = 0;
+    scenario = by_removal ? "uncorrectable entry met by a removal" :
+        "uncorrectable entry met by a pop";
+    $display("[%0d] %s: queue %0d", cycle, scenario, queue);
+    held[queue] = 1'b1;
+    enqueue(queue, 100);
+    enqueue(queue, 200);
+    wait_quiet(10000);
+    @(negedge clk);
+    inject_arm = 1'b1;
+    enqueue(queue, 300);
+    while (!inject_done) @(posedge clk);
+    @(negedge clk);
+    inject_arm = 1'b0;
+    enqueue(queue, 400);
+    enqueue(queue, 500);
+    wait_quiet(10000);
+    expect_host(0, 0, queue, 0, 5);
+
+    // Meet the word
+    errors_before = entry_errors;
+    drops_before = drops;
+    sent_before = sent;
+    flag_queue.delete();
+    flag_flush.delete();
+    flag_quarantine.delete();
+    expect_miss = 1'b1;
+    if (by_removal) begin
+      flushed[queue] = 1'b1;
+      host(2, 0, queue, code, result);
+      if (code != 0) fail($sformatf("FLUSH returned %0d", code));
+    end else begin
+      held[queue] = 1'b0;
+    end
+    wait_quiet(10000);
+    wait_cycles(200);
+    if (entry_errors != errors_before + 1) begin
+      fail($sformatf("%0d reads of the uncorrectable word", entry_errors - errors_before));
+    end
+    if (by_removal && (drops != drops_before + 1 || sent != sent_before)) begin
+      fail($sformatf("removal took %0d copies and sent %0d", drops - drops_before,
+                     sent - sent_before));
+    end
+    if (!by_removal && (sent != sent_before + 1 || drops != drops_before)) begin
+      fail($sformatf("pops sent %0d copies and dropped %0d", sent - sent_before,
+                     drops - drops_before));
+    end
+    changes = 0;
+    foreach (flag_queue[index]) begin
+      if (flag_queue[index] == queue && flag_quarantine[index] && !flag_flush[index]) changes++;
+      if (flag_queue[index] == queue && flag_quarantine[index] && flag_flush[index] &&
+          by_removal) begin
+        changes++;
+      end
+    end
+    if (changes != 1) fail($sformatf("%0d quarantine changes reached admit", changes));
+
+    // Check that the queue keeps the copies from the second on
+    if (ref_record[queue].size() != 4) begin
+      fail($sformatf("reference holds %0d copies", ref_record[queue].size()));
+    end
+    foreach (ref_length[queue][index]) bytes += ref_length[queue][index];
+    expect_host(0, 0, queue, 0, 4);
+    expect_host(0, 1, queue, 0, bytes);
+    expect_host(0, 2, queue, 0, by_removal ? 3 : 2);
+
+    // FLUSH removes nothing, and RESUME clears the flushed flag only
+    flushed[queue] = 1'b1;
+    host(2, 0, queue, code, result);
+    if (code != 0) fail($sformatf("FLUSH of the quarantined queue returned %0d", code));
+    wait_quiet(10000);
+    wait_cycles(100);
+    expect_host(0, 0, queue, 0, 4);
+    expect_host(0, 2, queue, 0, 3);
+    host(3, 0, queue, code, result);
+    if (code != 0) fail($sformatf("RESUME of the quarantined queue returned %0d", code));
+    expect_host(0, 0, queue, 0, 4);
+    expect_host(0, 1, queue, 0, bytes);
+    expect_host(0, 2, queue, 0, 2);
+    if (drops != drops_before + by_removal) fail("a copy was removed from the quarantined queue");
+    if (entry_errors != errors_before + 1) fail("the uncorrectable word was read again");
+    expect_miss = 1'b0;
+    $display("[%0d] %s: quarantined once, 4 copies kept through FLUSH and RESUME", cycle,
+             scenario);
+
+    // Clear the quarantine
+    pulse_datapath_reset();
+    wait_cycles(2);
+    wait_init();
+  endtask
+
+  // Stop the datapath for a soft reset while a flush removes a long backlog. Removal must
+  // pause within the copies already in flight, so that the decrements stop.
+  task automatic removal_at_stop(input int queue);
+    int code;
+    int drops_stopped;
+    int copies = ENTRIES / 2 < 300 ? ENTRIES / 2 : 300;
+    longint result;
+    scenario = "removal paused at a datapath stop";
+    $display("[%0d] %s: %0d copies in queue %0d", cycle, scenario, copies, queue);
+    held[queue] = 1'b1;
+    for (int count = 0; count < copies; count++) enqueue(queue, 64);
+    wait_quiet(20000);
+    flushed[queue] = 1'b1;
+    host(2, 0, queue, code, result);
+    if (code != 0) fail($sformatf("FLUSH returned %0d", code));
+    @(negedge clk);
+    dp_stop = 1'b1;
+    wait_cycles(30);
+    if (qd_valid) fail("decrements still offered 30 cycles after the stop");
+    drops_stopped = drops;
+    wait_cycles(500);
+    if (drops != drops_stopped || qd_valid) begin
+      fail($sformatf("%0d copies removed while the datapath stopped", drops - drops_stopped));
+    end
+    if (ref_record[queue].size() < copies - 10) begin
+      fail($sformatf("only %0d copies left at the stop", ref_record[queue].size()));
+    end
+    $display("[%0d] %s: %0d removed before the stop, %0d left for the reset", cycle, scenario,
+             drops_stopped, ref_record[queue].size());
+    pulse_datapath_reset();
+    @(negedge clk);
+    dp_stop = 1'b0;
+    wait_cycles(2);
+    wait_init();
+    check_tables(queue, queue);
+  endtask
+
   task automatic host_errors();
     scenario = "host codes";
     $display("[%0d] %s", cycle, scenario);
@@ -927,6 +1241,7 @@ module mtm_qman_tb #(
   initial begin
     rst_n = 1'b0;
     dp_rst = 1'b0;
+    dp_stop = 1'b0;
     host_req_valid = 1'b0;
     host_req_table = 4'd4;
     host_req_op = '0;
@@ -939,6 +1254,9 @@ module mtm_qman_tb #(
     eq_record = '0;
     eq_length = '0;
     pop_queue = '0;
+    qr_valid = 1'b0;
+    qr_queue = '0;
+    inject_arm = 1'b0;
     reset_models();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -950,6 +1268,7 @@ module mtm_qman_tb #(
 
     host_errors();
     bad_table();
+    refused_arrivals(44);
     order_random("order, few queues, bursts", 3000, 4, 90);
     order_random("order, one queue, bursts", 1500, 1, 95);
     order_random("order, many queues", 3000, 64, 50);
@@ -958,6 +1277,10 @@ module mtm_qman_tb #(
     fill_and_hold();
     missed_pops();
     flush_scenarios();
+    flag_burst();
+    uncorrectable_entry(70, 1'b0);
+    uncorrectable_entry(71, 1'b1);
+    removal_at_stop(80);
     reset_in_traffic();
     flush_cut_by_reset(90);
     resume_cut_by_reset(120);
