@@ -205,8 +205,10 @@ module mtm_deq #(
   assign rr_req_record = rr_req_record_reg;
 
   // Age check on the registered record
+  // AGE_LIMIT 0 turns the check off, also for a record that the scrub has marked aged.
   wire [TIME_W-1:0] rsp_age = time_now - rsp_time_reg;
-  wire rsp_too_old = rsp_aged_reg || ((cfg_age_limit != {TIME_W{1'b0}}) && (rsp_age >= cfg_age_limit));
+  wire age_check_on = cfg_age_limit != {TIME_W{1'b0}};
+  wire rsp_too_old = age_check_on && (rsp_aged_reg || (rsp_age >= cfg_age_limit));
   wire [1:0] rsp_kind = rsp_error_reg ? KIND_ERROR : (rsp_too_old ? KIND_AGE : KIND_NORMAL);
 
   // Pop both FIFOs during dp_rst as well, so that their entries leave through the read

@@ -38,8 +38,9 @@ A popped copy passes these stages:
 6. The record decrement (``dd_*``) of a copy is sent once its last read beat has
    arrived, in ring order.
 
-A copy is dropped for age when ``AGE_LIMIT`` is not zero and
-``(time_now - arrival_time) mod 1024 >= AGE_LIMIT``, or when its aged bit is set.
+While ``AGE_LIMIT`` is not zero, a copy is dropped for age when its aged bit is set
+or ``(time_now - arrival_time) mod 1024 >= AGE_LIMIT``. An ``AGE_LIMIT`` of zero
+turns both tests off, so a record that the scrub marked aged earlier is sent.
 Such a copy and a copy whose record read failed (``rr_rsp_error``) issue no burst.
 They take a ring slot and a marker entry in the tracker so that their close and
 decrement keep their place in the order.

@@ -232,6 +232,7 @@ module mtm_deq_tb;
   integer buffer_position[int];
   integer read_error_key[int];
   integer copy_count = 0;
+  integer mark_normal_aged = 0;
   integer next_buffer_serial = 0;
   integer next_record_serial = 0;
 
@@ -285,7 +286,7 @@ module mtm_deq_tb;
       copy_length[copy] = length;
       copy_kind[copy] = kind;
       copy_color[copy] = $urandom % 3;
-      copy_aged_bit[copy] = (kind == KIND_AGE) ? $urandom % 2 : 0;
+      copy_aged_bit[copy] = (kind == KIND_AGE || mark_normal_aged) ? $urandom % 2 : 0;
       copy_chain_base[copy] = chain_buffer.size();
       copy_buffers[copy] = buffers;
       copy_beats_out[copy] = 0;
@@ -396,6 +397,8 @@ module mtm_deq_tb;
         age = 0;
         if (copy_kind[copy] == KIND_AGE && !copy_aged_bit[copy]) begin
           age = cfg_age_limit + (1023 - cfg_age_limit) / 2;
+        end else if (copy_kind[copy] == KIND_NORMAL && copy_aged_bit[copy]) begin
+          age = $urandom % 1024;
         end
         rr_rsp_valid  <= 1'b1;
         rr_rsp_head   <= (copy_kind[copy] == KIND_RECORD_ERROR) ? $urandom : chain_at(copy, 0);
@@ -1110,7 +1113,11 @@ module mtm_deq_tb;
         $display("mtm_deq_tb: random copies with errors, age drops and backpressure");
         for (run = 0; run < 6; run = run + 1) begin
           set_traffic(run == 5);
-          if (run == 2) cfg_age_limit <= 10'd0;
+          mark_normal_aged = (run == 2);
+          if (run == 2) begin
+            $display("mtm_deq_tb: AGE_LIMIT 0, half the records marked aged and old");
+            cfg_age_limit <= 10'd0;
+          end
           if (run == 3) cfg_age_limit <= 10'd1000;
           run_batch(150, 0, run != 2);
           $display("mtm_deq_tb: batch %0d done at cycle %0d, %0d sent, %0d dropped, %0d bursts",
