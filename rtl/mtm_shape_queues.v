@@ -158,10 +158,12 @@ module mtm_shape_queues #(
   reg [QUEUE_W-1:0] p1_queue_reg;
   reg p1_sync_reg;
   reg p1_last_reg;
+  reg p1_full_reg;
   reg p1_charge_reg;
   reg p2_valid_reg;
   reg [QUEUE_W-1:0] p2_queue_reg;
   reg p2_last_reg;
+  reg p2_full_reg;
   reg p2_write_reg;
   wire refill_stale;
   reg p2_cross_reg;
@@ -171,6 +173,7 @@ module mtm_shape_queues #(
   reg p3_valid_reg;
   reg [QUEUE_W-1:0] p3_queue_reg;
   reg p3_last_reg;
+  reg p3_full_reg;
   reg p3_write_reg;
   reg p3_cross_reg;
   reg p3_epoch_reg;
@@ -179,6 +182,7 @@ module mtm_shape_queues #(
   reg p4_valid_reg;
   reg [QUEUE_W-1:0] p4_queue_reg;
   reg p4_last_reg;
+  reg p4_full_reg;
   reg p4_write_reg;
   reg p4_cross_reg;
   reg p4_epoch_reg;
@@ -186,6 +190,7 @@ module mtm_shape_queues #(
   reg p5_valid_reg;
   reg [QUEUE_W-1:0] p5_queue_reg;
   reg p5_last_reg;
+  reg p5_full_reg;
   reg p5_write_reg;
   reg p5_cross_reg;
   reg p5_epoch_reg;
@@ -197,17 +202,21 @@ module mtm_shape_queues #(
   reg [NUM_BEAMS*CLASS_W-1:0] tag_reg;
   reg [NUM_BEAMS*SPARE_W-1:0] spare_reg;
 
-  // Sweep: the next queue to check, and full passes for a commit or a refresh
+  // Sweep of the waiting queues, and full passes for a commit or a refresh
   reg [QUEUE_W-1:0] sweep_reg;
   reg sweep_found_reg;
+  reg [QUEUE_W-1:0] full_index_reg;
   reg full_reg;
+  reg full_turn_reg;
   reg sync_reg;
   reg sync_tail_reg;
 
   // Find the candidates of the issue among the operations in flight: the
-  // waiting decisions and the sweep
-  wire [QUEUE_W-1:0] candidate[0:SLOTS];
-  wire [SLOTS:0] candidate_busy;
+  // waiting decisions, the sweep and the full pass
+  localparam FULL = SLOTS + 1;
+
+  wire [QUEUE_W-1:0] candidate[0:FULL];
+  wire [FULL:0] candidate_busy;
 
   genvar index;
   generate
@@ -217,9 +226,10 @@ module mtm_shape_queues #(
   endgenerate
 
   assign candidate[SLOTS] = sweep_reg;
+  assign candidate[FULL]  = full_index_reg;
 
   generate
-    for (index = 0; index <= SLOTS; index = index + 1) begin : g_busy
+    for (index = 0; index <= FULL; index = index + 1) begin : g_busy
       assign candidate_busy[index] =
           (p1_valid_reg && p1_kind_reg != OP_TOKENS && p1_queue_reg == candidate[index]) ||
           (p2_valid_reg && p2_queue_reg == candidate[index]) ||
@@ -253,10 +263,48 @@ module mtm_shape_queues #(
     end
   end
 
+  // Let a check of a full pass go while every waiting charge is held by its
+  // own queue in stages 2 to 5, once the pass is late or for a commit. A queue
+  // decided every 6 cycles with one decision behind would otherwise keep every
+  // check out. The check writes back after the charge can issue, but it still
+  // delays a waiting queue's grant by a few cycles, so a refresh pass takes
+  // these slots only in the second half of the period.
+  wire [SLOTS-1:0] slot_in_p1;
+
+  generate
+    for (index = 0; index < SLOTS; index = index + 1) begin : g_in_p1
+      assign slot_in_p1[index] = index < wait_count_reg && p1_valid_reg &&
+          p1_kind_reg != OP_TOKENS && p1_queue_reg == wait_queue_reg[index];
+    end
+  endgenerate
+
   wire issue_charge = port_free && charge_found;
   wire issue_host = port_free && !issue_charge && host_valid;
-  wire issue_sweep = port_free && wait_count_reg == 3'd0 && !host_valid && sweep_found_reg &&
-      !candidate_busy[SLOTS];
+  wire check_free = port_free && wait_count_reg == 3'd0 && !host_valid;
+  wire charges_held = !charge_found && slot_in_p1 == {SLOTS{1'b0}};
+  wire full_free = check_free ||
+      (port_free && !host_valid && charges_held && (sync_reg || time_now[REFRESH_W-1]));
+
+  // Share the checks between the sweep and a full pass. A refresh pass takes
+  // only the slots that the sweep leaves, so that the queues waiting for tokens
+  // are checked as often as outside the pass, until half the refresh period
+  // has gone by, and from then on every other slot. A commit pass goes first,
+  // as the bank copy must end promptly. A full pass that reaches the sweep's
+  // own queue checks it for both.
+  wire search_ready = sweep_found_reg && !candidate_busy[SLOTS];
+  wire full_ready = full_reg && !candidate_busy[FULL];
+  wire full_late = time_now[REFRESH_W-1] && full_turn_reg;
+  wire full_first = sync_reg || full_late || full_index_reg == sweep_reg;
+  wire issue_full = full_free && full_ready && (full_first || !search_ready || !check_free);
+  wire issue_search = check_free && search_ready && !issue_full;
+  wire issue_sweep = issue_full || issue_search;
+
+  // Count a charge of the pass's queue as the pass's visit, because a queue
+  // decided every 6 cycles has its charge in stages 1 to 4 in every check slot
+  // and would hold the pass. The charge reads and writes back the bucket and
+  // reads the parameter word, as a check does.
+  wire full_charge = issue_charge && full_reg && wait_queue_reg[charge_slot] == full_index_reg;
+  wire full_visit = issue_full || full_charge;
   wire issue_bucket = issue_charge || issue_sweep || (issue_host && host_kind == HOST_TOKENS);
 
   reg [QUEUE_W-1:0] issue_queue;
@@ -269,6 +317,9 @@ module mtm_shape_queues #(
     end else if (issue_host) begin
       issue_queue = host_queue;
       issue_kind  = OP_TOKENS;
+    end else if (issue_full) begin
+      issue_queue = full_index_reg;
+      issue_kind  = OP_EVAL;
     end else begin
       issue_queue = sweep_reg;
       issue_kind  = OP_EVAL;
@@ -369,6 +420,23 @@ module mtm_shape_queues #(
     end
   end
 
+  // Mark the checks of a full pass, which leave the spare bytes alone
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      p1_full_reg <= 1'b0;
+      p2_full_reg <= 1'b0;
+      p3_full_reg <= 1'b0;
+      p4_full_reg <= 1'b0;
+      p5_full_reg <= 1'b0;
+    end else begin
+      p1_full_reg <= issue_full;
+      p2_full_reg <= p1_full_reg;
+      p3_full_reg <= p2_full_reg;
+      p4_full_reg <= p3_full_reg;
+      p5_full_reg <= p4_full_reg;
+    end
+  end
+
   // Drop the charges in flight at a soft reset
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
@@ -384,8 +452,8 @@ module mtm_shape_queues #(
     p1_kind_reg <= issue_kind;
     p1_slot_reg <= charge_slot - {{(SLOT_W - 1) {1'b0}}, charge_pop && p1_slot_reg < charge_slot};
     p1_queue_reg <= issue_queue;
-    p1_sync_reg <= issue_sweep && sync_reg;
-    p1_last_reg <= issue_sweep && full_reg && (&sweep_reg);
+    p1_sync_reg <= full_visit && sync_reg;
+    p1_last_reg <= full_visit && (&full_index_reg);
     p2_queue_reg <= p1_queue_reg;
     p2_last_reg <= p1_last_reg;
     p2_write_reg <= (p1_kind_reg == OP_CHARGE) || crossing;
@@ -501,6 +569,19 @@ module mtm_shape_queues #(
   wire dc_tagged = tag_reg[dc_beam*CLASS_W+:CLASS_W] == dc_class;
   wire dc_covers = dc_tagged && !dc_left[SPARE_W+1];
 
+  // A set margin vouches for 9,216 bytes after every charge so far, so a
+  // decision that finds it leaves the queue at least 9,216 bytes less its
+  // length. The queue takes the tag with that figure, which lets the queue
+  // being served win the tag back from a check of another queue of its beam.
+  localparam [31:0] MARGIN_WORD = `MTM_MAX_PKT >> SPARE_SHIFT;
+  localparam [SPARE_W:0] MARGIN_UNITS = MARGIN_WORD[SPARE_W:0];
+
+  wire [SPARE_W:0] margin_left = MARGIN_UNITS - dc_units;
+  wire dc_margin = margin_reg[dc_queue] && !margin_left[SPARE_W];
+  wire margin_better = dc_margin && (!dc_covers || margin_left[SPARE_W-1:0] > dc_left[SPARE_W-1:0]);
+  wire [SPARE_W-1:0] dc_spare_next = margin_better ? margin_left[SPARE_W-1:0] :
+      dc_covers ? dc_left[SPARE_W-1:0] : {SPARE_W{1'b0}};
+
   // Take a decision in stage 5 off the check as a third operand. A check with
   // no decision waiting sees every earlier charge in the bucket.
   wire signed [INT_W-1:0] eval_dc_bytes = dc_at_p5 ? $signed(
@@ -515,7 +596,7 @@ module mtm_shape_queues #(
   wire [CLASS_W-1:0] p5_class = p5_queue_reg[CLASS_W-1:0];
   wire p5_tagged = tag_reg[p5_beam*CLASS_W+:CLASS_W] == p5_class;
   wire p5_spare_set = spare_reg[p5_beam*SPARE_W+:SPARE_W] != {SPARE_W{1'b0}};
-  wire p5_retag = p5_valid_reg && !waiting;
+  wire p5_retag = p5_valid_reg && !waiting && !p5_full_reg;
 
   // A waiting decision on a tagged queue has taken its length off the spare
   // bytes already, because no check could move the tag to the queue while
@@ -555,8 +636,9 @@ module mtm_shape_queues #(
         if (p5_retag && p5_beam == beam[BEAM_W-1:0]) begin
           tag_reg[beam*CLASS_W+:CLASS_W]   <= p5_class;
           spare_reg[beam*SPARE_W+:SPARE_W] <= eval_spare;
-        end else if (dc_valid && dc_tagged && dc_beam == beam[BEAM_W-1:0]) begin
-          spare_reg[beam*SPARE_W+:SPARE_W] <= dc_covers ? dc_left[SPARE_W-1:0] : {SPARE_W{1'b0}};
+        end else if (dc_valid && (dc_tagged || dc_margin) && dc_beam == beam[BEAM_W-1:0]) begin
+          tag_reg[beam*CLASS_W+:CLASS_W]   <= dc_class;
+          spare_reg[beam*SPARE_W+:SPARE_W] <= dc_spare_next;
         end
       end
       for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
@@ -567,11 +649,11 @@ module mtm_shape_queues #(
     end
   end
 
-  // Pick the next queue to check: any queue in a full pass, otherwise the next
-  // queue after the last one checked whose bits are not both set. Search in two
-  // levels, the groups and then the queues of one group, and find the queue
-  // after the sweep and the sweep itself apart, so that the issue of this cycle
-  // only selects between them at the end.
+  // Pick the next queue for the sweep, the next queue after the last one
+  // checked whose bits are not both set. Search in two levels, the groups and
+  // then the queues of one group, and find the queue after the sweep and the
+  // sweep itself apart, so that the issue of this cycle only selects between
+  // them at the end.
   localparam LOW_W = QUEUE_W / 2;
   localparam GROUP_SIZE = 1 << LOW_W;
   localparam HIGH_W = QUEUE_W - LOW_W;
@@ -644,45 +726,50 @@ module mtm_shape_queues #(
       {later_group, group_first[later_group]};
   wire [QUEUE_W-1:0] first_any = {any_group, group_first[any_group]};
 
-  // Keep the sweep on its queue while it did not issue and is still wanted
-  wire stay = !issue_sweep && own_wanted[sweep_low];
-
-  // Start a full pass at each commit and every 2^(TIME_W-2) cycles, so that
-  // every bucket is written back before its elapsed time can wrap
-  wire refresh_due = time_now[REFRESH_W-1:0] == {REFRESH_W{1'b0}};
-  wire full_start = commit_pulse || (refresh_due && !full_reg);
-  wire full_end = issue_sweep && full_reg && (&sweep_reg);
+  // Keep the sweep on its queue while nothing checked it and it is still wanted
+  wire sweep_checked = issue_search || (issue_full && full_index_reg == sweep_reg);
+  wire stay = !sweep_checked && own_wanted[sweep_low];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       sweep_reg       <= {QUEUE_W{1'b0}};
       sweep_found_reg <= 1'b0;
-      full_reg        <= 1'b0;
-      sync_reg        <= 1'b0;
+    end else begin
+      sweep_reg       <= stay ? sweep_reg : found_after ? first_after : first_any;
+      sweep_found_reg <= stay || found_after || found_any;
+    end
+  end
+
+  // Start a full pass at each commit and every 2^(TIME_W-2) cycles, so that
+  // every bucket is written back before its elapsed time can wrap
+  wire refresh_due = time_now[REFRESH_W-1:0] == {REFRESH_W{1'b0}};
+  wire full_start = commit_pulse || (refresh_due && !full_reg);
+  wire full_end = full_visit && (&full_index_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      full_index_reg <= {QUEUE_W{1'b0}};
+      full_reg       <= 1'b0;
+      full_turn_reg  <= 1'b0;
+      sync_reg       <= 1'b0;
     end else begin
       if (full_start) begin
-        sweep_reg       <= {QUEUE_W{1'b0}};
-        sweep_found_reg <= 1'b1;
-        full_reg        <= 1'b1;
-        sync_reg        <= commit_pulse;
-      end else begin
-        if (full_end) begin
-          full_reg <= 1'b0;
-          sync_reg <= 1'b0;
-        end
-        // Restart at queue 0 after a full pass, as a search over every queue
-        // would. The full pass stays out of the search, because its flag
-        // would otherwise reach every queue's wanted bit.
-        if (full_reg && !full_end) begin
-          sweep_reg       <= sweep_reg + issue_sweep;
-          sweep_found_reg <= 1'b1;
-        end else if (full_end) begin
-          sweep_reg       <= {QUEUE_W{1'b0}};
-          sweep_found_reg <= 1'b1;
-        end else begin
-          sweep_reg       <= stay ? sweep_reg : found_after ? first_after : first_any;
-          sweep_found_reg <= stay || found_after || found_any;
-        end
+        full_index_reg <= {QUEUE_W{1'b0}};
+        full_reg       <= 1'b1;
+        sync_reg       <= commit_pulse;
+      end else if (full_end) begin
+        full_index_reg <= {QUEUE_W{1'b0}};
+        full_reg       <= 1'b0;
+        sync_reg       <= 1'b0;
+      end else if (full_visit) begin
+        full_index_reg <= full_index_reg + 1'b1;
+      end
+
+      // Hand the next check to the other side
+      if (issue_full) begin
+        full_turn_reg <= 1'b0;
+      end else if (issue_search) begin
+        full_turn_reg <= 1'b1;
       end
     end
   end

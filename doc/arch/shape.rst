@@ -112,10 +112,18 @@ earlier write. The order of issue is:
    operation in flight.
 2. The host.
 3. In the beam engine, a recheck of a beam decided since its last check.
-4. The sweep.
+4. The sweep. In the queue engine, the sweep and a full pass share this place
+   (see Sweep).
 
 Checks and the sweep wait while any charge waits, because their writes would keep
-the charges out of the RAM.
+the charges out of the RAM. In the queue engine a check of a commit pass, or of
+a refresh pass in the second half of the refresh period, may still issue while
+every waiting charge is held by its own queue in stages 2 to 5. Its write then
+comes after the charge can issue. Without this, a queue decided every 6 cycles
+with one decision behind would keep every check out for as long as the
+decisions last. A refresh pass leaves these slots alone in the first half,
+because its writes there made a waiting queue's grant up to 3 cycles later in
+``shape_unit_rates``.
 
 At 16 Mpps the beam engine uses two bucket RAM slots of every six for the charge and
 one for a recheck, and the queue engine two for the charge. The rest goes to the
@@ -230,13 +238,25 @@ decision on the queue in stage 5. A decision on the tagged queue takes its lengt
 off the figure as in the beam engine, and the queue keeps its bit while the figure
 covers the length or the margin is set. A check that finds a decision waiting
 leaves the tag alone. When the tag already names its queue, the waiting decisions
-have been taken off the figure, because the tag cannot move to a queue while a
-decision of that queue waits. Such a check keeps the bit while the figure is not
-0. The scheduler serves the queues of a beam in runs, so the tag normally follows
-the queue being served. The queue figure keeps units of 64 bytes, because a
-queue decided every six cycles always has a decision waiting at its checks and
-lives on the figure of one check. In units of 256 bytes, a queue of 8,000 bytes
-cleared its bit at 69 of 100 decisions of 64 bytes in the unit testbench.
+have been taken off the figure, because a check cannot move the tag to a queue
+while a decision of that queue waits, and a decision that takes the tag takes its
+own length off. Such a check keeps the bit while the figure is not 0. The queue
+figure keeps units of 64 bytes, because a queue decided every six cycles always
+has a decision waiting at its checks and lives on the figure of one check. In
+units of 256 bytes, a queue of 8,000 bytes cleared its bit at 69 of 100 decisions
+of 64 bytes in the unit testbench.
+
+The scheduler serves the queues of a beam in runs, and two rules keep the tag on
+the queue being served:
+
+* A check of a full pass leaves the tag and the figure alone. It would otherwise
+  move the tag to an idle queue of the same beam, and the served queue's bit would
+  fall at its second decision between two checks.
+* A decision on a queue that is not tagged takes the tag when the queue's margin
+  is set. The margin covers 9,216 bytes after every earlier charge, so the figure
+  becomes 144 units less the decided length in units. A decision on the tagged
+  queue with its margin set keeps the larger of that figure and the old figure
+  less the length.
 
 .. list-table::
    :header-rows: 1
@@ -291,10 +311,45 @@ recheck of its beam, ahead of the sweep.
 
 The queue sweep checks only the queues whose bit or margin is clear, in turn from
 the last one checked, because a set margin cannot be lost without a decision, and
-the decision's own charge rechecks the queue. A full pass checks every queue. It
-runs after every commit and every 2^14 cycles. During a full pass the sweep counts
-through the queues without the search, and it starts again at queue 0 when the
-pass ends.
+the decision's own charge rechecks the queue.
+
+A full pass checks every queue, from queue 0 up, with an index of its own. It runs
+after every commit and every 2^14 cycles, and the sweep goes on while it runs.
+The two share the check slots as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Pass
+     - Share of the check slots
+   * - Refresh pass, first 2^13 cycles of the refresh period
+     - The slots that the sweep leaves, because its queue is busy or it has none
+   * - Refresh pass, after that
+     - Every other slot while both have a queue ready, so that the pass ends within
+       the period whatever the sweep has to do
+   * - Commit pass
+     - Every slot that the pass can use, because the bank copy must end promptly.
+       The sweep takes the slots in which the pass's queue is busy.
+
+When the pass reaches the sweep's own queue, it checks the queue for both, and the
+sweep moves on. A refresh pass therefore leaves a waiting queue's checks as they are
+outside the pass, except that a bucket that the pass writes back takes the RAM for
+a cycle. The register ``full_turn_reg`` records which side takes the next slot
+while they alternate.
+
+A charge of the queue at the pass's index also counts as the pass's visit of that
+queue, and the index moves on. The charge reads and writes back the bucket and
+reads the parameter word, as a check does, and a commit pass copies the parameter
+word from it in stage 1. This is needed for a queue decided every 6 cycles,
+because its charge is then in stages 1 to 4 in every slot free for a check, and
+a check of the queue could not issue while the decisions last. With this rule the
+longest pass took about 730 cycles in ``top_fatal_jumbo`` and ``top_fatal_traffic``,
+and 762 cycles in ``shape_unit`` with one queue decided every 6 cycles. The
+checker assertion ``full_pass_within_period`` requires every pass to end within
+2^14 cycles, and ``shape_unit`` requires a refresh pass to end within 10,240
+cycles (half the period and 2,048 cycles) while one queue is decided every 6
+cycles.
 
 The next queue is found in two levels. Every group of 16 queues gives its first
 wanted queue, and the search then takes the sweep's own group above the sweep, the
@@ -352,6 +407,15 @@ its bit is late, so the rate is kept unless the bucket reaches its depth first. 
 the largest rate (16 bytes a cycle) 384 cycles are 6,144 bytes, and at 10 Gb/s
 5,000 bytes, both below the reset depth of 16,384 bytes. The specification states
 the depth that a queue needs, and the sweep was not shortened.
+
+A single waiting queue is checked every 6 cycles, as soon as its previous check
+has left stage 5, so its bit rises at most 10 to 12 cycles after the bucket
+reaches 0 in ``shape_unit``, or 15 cycles with 8 queues (``shape_unit_small``).
+During a refresh pass the figure grows by a few cycles, from the write-backs of
+the pass and the checks that the pass takes in the slots of waiting charges (13
+cycles against 10 outside in ``shape_unit_rates`` under the coverage build).
+``shape_unit`` checks both against the specification's bound of 16 cycles with one
+queue waiting across two passes.
 
 A commit used to reach the bits only when the synchronizing pass arrived, up to
 2,013 cycles after the pulse in ``shape_unit``. A beam whose depth fell could meanwhile
@@ -452,6 +516,10 @@ stage C to its result register (``d_tokens_reg``). The check of stage 5, which n
 a decision in the same cycle, was at -0.31 ns while the decision was taken off the
 spare figure after the subtraction, and met the clock once the decision became a
 third operand of the subtraction.
+
+The full pass's own index, its turn bit and the full-pass marks of stages 1 to 5
+take 14 flip-flops (4,230 before and 4,244 after in ``make synth TOP=mtm_shape``,
+with +0.51 ns instead of +0.57 ns with ideal wires).
 
 The spare figures added 800 flip-flops at 9c69a5b: 512 for the beam figures in
 place of 64 margins and 352 for the tags and figures of the queue engine. The full

@@ -38,22 +38,22 @@ module mtm_shape_sva #(
     input wire [          (1<<BEAM_W)-1:0] sh_cir_ok,
     input wire [          (1<<BEAM_W)-1:0] sh_pir_ok,
     input wire [((1<<BEAM_W)*SPARE_W)-1:0] cir_spare_reg,
-    input wire [((1<<BEAM_W)*SPARE_W)-1:0] pir_spare_reg
+    input wire [((1<<BEAM_W)*SPARE_W)-1:0] pir_spare_reg,
+
+    input wire full_pass,
+    input wire full_check,
+    input wire [((1<<BEAM_W)*(QUEUE_W-BEAM_W))-1:0] tag_reg
 );
+
+  `include "mtm_sva.vh"
 
   localparam NUM_BEAMS = 1 << BEAM_W;
   localparam OWED_W = `MTM_LEN_W + 2;
   localparam LINK_OWED_W = `MTM_LEN_W + BEAM_W + 2;
 
-  reg reset_tail;
-
-  always @(posedge clk) begin
-    reset_tail <= !rst_n;
-  end
-
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n || reset_tail);
+  default disable iff (reset_window);
 
   // Committed bytes never go below zero: a close or charge never removes more
   // than its beam holds, and the counts never wrap
@@ -134,6 +134,26 @@ module mtm_shape_sva #(
   decision_spacing :
   assert property (dc_valid |=> !dc_valid [* 5]);
 
+  // A full pass ends within the refresh period, however busy the sweep is
+  localparam PASS_LIMIT = 1 << 14;
+
+  reg [14:0] pass_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n || !full_pass) begin
+      pass_cycles <= 15'd0;
+    end else if (pass_cycles != PASS_LIMIT) begin
+      pass_cycles <= pass_cycles + 15'd1;
+    end
+  end
+
+  full_pass_within_period :
+  assert property (pass_cycles < PASS_LIMIT);
+
+  // A check of a full pass never moves a queue tag
+  full_check_keeps_tag :
+  assert property (full_check && !dc_valid |=> $stable(tag_reg));
+
 endmodule
 
 bind mtm_shape mtm_shape_sva #(
@@ -155,5 +175,8 @@ bind mtm_shape mtm_shape_sva #(
     .wait_count_reg(u_queues.wait_count_reg),
     .charge_pop    (u_queues.charge_pop),
     .cir_spare_reg (u_beams.cir_spare_reg),
-    .pir_spare_reg (u_beams.pir_spare_reg)
+    .pir_spare_reg (u_beams.pir_spare_reg),
+    .full_pass     (u_queues.full_reg),
+    .full_check    (u_queues.p5_valid_reg && u_queues.p5_full_reg),
+    .tag_reg       (u_queues.tag_reg)
 );

@@ -953,12 +953,10 @@ module mtm_shape_tb #(
     end while (host_code != RC_OK);
   endtask
 
-  // One queue decided every 6 cycles with full buckets: every bit must still be
-  // set two cycles after each decision, or one queue could not reach 9.8 Mpps.
-  // Depths below 9,216 bytes must not stop this either.
-  task automatic back_to_back(input int queue, input int depth);
+  // Give one queue, its beam and the link the largest rates, with the queue's and
+  // the beam's depths given, and commit them with no other traffic
+  task automatic open_one_queue(input int queue, input int depth);
     int beam = queue >> CLASS_W;
-    int refused = 0;
     traffic_on = 0;
     while (copies.size() != 0) tick();
     configure(TBL_QUEUE, 0, queue, MAX_VALUE);
@@ -969,29 +967,192 @@ module mtm_shape_tb #(
     configure(TBL_LINK, 1, 0, 16384);
     commit_wanted = 1;
     while (commit_wanted || shadow_busy) tick();
+  endtask
+
+  // Decide a 64-byte copy of the queue and close it at once, so that the beam's
+  // committed bytes stay small, in 6 cycles. Report whether every bit of the
+  // decision was still set two cycles after it.
+  task automatic decide_and_close(input int queue, output bit granted);
+    int beam = queue >> CLASS_W;
+    @(negedge clk);
+    dc_valid  <= 1'b1;
+    dc_queue  <= queue[QUEUE_W-1:0];
+    dc_length <= 14'd64;
+    @(negedge clk);
+    dc_valid <= 1'b0;
+    @(negedge clk);
+    granted = sh_queue_ok[queue] && sh_pir_ok[beam] && sh_link_ok;
+    wait_for_slot();
+    sc_valid  <= 1'b1;
+    sc_beam   <= beam[BEAM_W-1:0];
+    sc_length <= 14'd64;
+    sc_sent   <= 14'd64;
+    @(negedge clk);
+    sc_valid <= 1'b0;
+    repeat (2) @(negedge clk);
+  endtask
+
+  // One queue decided every 6 cycles with full buckets: every bit must still be
+  // set two cycles after each decision, or one queue could not reach 9.8 Mpps.
+  // Depths below 9,216 bytes must not stop this either.
+  task automatic back_to_back(input int queue, input int depth);
+    int refused = 0;
+    bit granted;
+    open_one_queue(queue, depth);
     repeat (3000) tick();
     for (int packet = 0; packet < 100; packet++) begin
-      @(negedge clk);
-      dc_valid  <= 1'b1;
-      dc_queue  <= queue[QUEUE_W-1:0];
-      dc_length <= 14'd64;
-      @(negedge clk);
-      dc_valid <= 1'b0;
-      @(negedge clk);
-      if (!sh_queue_ok[queue] || !sh_pir_ok[beam] || !sh_link_ok) refused++;
-      // Close each copy at once, so that the beam's committed bytes stay small
-      wait_for_slot();
-      sc_valid  <= 1'b1;
-      sc_beam   <= beam[BEAM_W-1:0];
-      sc_length <= 14'd64;
-      sc_sent   <= 14'd64;
-      @(negedge clk);
-      sc_valid <= 1'b0;
-      repeat (2) @(negedge clk);
+      decide_and_close(queue, granted);
+      if (!granted) refused++;
     end
     if (refused != 0) begin
       fail($sformatf("queue %0d with depths of %0d refused %0d times in 100 decisions 6 cycles apart",
                      queue, depth, refused));
+    end
+    traffic_on = 1;
+  endtask
+
+  // One queue decided every 6 cycles through a refresh pass. Its charge is in
+  // flight in every slot that a check could take, so the pass must still get
+  // past the queue. With a decision waiting behind the charge, the pass may wait
+  // for the second half of the refresh period.
+  localparam int PASS_UNDER_LOAD = (1 << 13) + 2048;
+
+  task automatic pass_under_back_to_back(input int queue);
+    int limit = ((1 << 14) + 2 * PASS_UNDER_LOAD) / 6;
+    longint started = -1;
+    longint length = -1;
+    bit granted;
+    open_one_queue(queue, 16384);
+    while (dut.u_queues.full_reg) tick();
+
+    for (int packet = 0; packet < limit && length < 0; packet++) begin
+      decide_and_close(queue, granted);
+      decisions++;
+
+      // Time the pass
+      if (dut.u_queues.full_reg && started < 0) started = cycle;
+      if (!dut.u_queues.full_reg && started >= 0) length = cycle - started;
+    end
+
+    if (length < 0) begin
+      fail($sformatf("no full pass ended in %0d decisions of queue %0d 6 cycles apart", limit,
+                     queue));
+    end else if (length > PASS_UNDER_LOAD) begin
+      fail($sformatf("full pass took %0d cycles with queue %0d decided every 6 cycles", length,
+                     queue));
+    end else begin
+      $display("full pass took %0d cycles with queue %0d decided every 6 cycles", length, queue);
+    end
+    traffic_on = 1;
+  endtask
+
+  // One queue waits for tokens while every other queue is at the reset rate.
+  // Each grant is timed from the cycle in which the model's bucket climbs back
+  // to 0, and must come within the specification's bound for one waiting queue,
+  // inside a full pass as well as outside.
+  localparam int LATE_ONE_QUEUE = 16;
+
+  task automatic waiting_queue(input int queue, input longint rate, input longint length);
+    int beam = queue >> CLASS_W;
+    longint stop;
+    longint due_at = -1;
+    int others;
+    longint late;
+    bit in_pass = 0;
+    bit pending = 0;
+    bit emptied = 0;
+    int len;
+    int pass_grants = 0;
+    int other_grants = 0;
+    int passes = 0;
+    bit pass_seen = 0;
+    longint latest_in_pass = 0;
+    longint latest_outside = 0;
+
+    traffic_on = 0;
+    while (copies.size() != 0) tick();
+    configure(TBL_QUEUE, 0, queue, rate);
+    configure(TBL_QUEUE, 1, queue, 16384);
+    commit_wanted = 1;
+    while (commit_wanted) tick();
+    repeat (2) tick();
+    while (shadow_busy) tick();
+
+    // Wait until no other queue waits for tokens
+    do begin
+      tick();
+      others = 0;
+      for (int k = 0; k < NQ; k++) begin
+        if (k != queue && (queue_tokens[k] < 0 || queue_rate[active][k] == 0)) others++;
+      end
+    end while (others != 0);
+    repeat (100) tick();
+
+    stop = cycle + length;
+    while (cycle < stop) begin
+      @(negedge clk);
+      dc_valid <= 1'b0;
+      sc_valid <= 1'b0;
+
+      // Time the grant from the first cycle with tokens
+      if (queue_tokens[queue] < 0) emptied = 1;
+      if (due_at < 0 && emptied && !pending && queue_tokens[queue] >= 0) due_at = cycle;
+      if (dut.u_queues.full_reg) in_pass = 1;
+      if (dut.u_queues.full_reg && !pass_seen) passes++;
+      pass_seen = dut.u_queues.full_reg;
+
+      // Decide the queue as soon as its bit is set
+      if (sh_queue_ok[queue] && cycle - last_dc_cycle >= 6 && cycle + 10 < stop) begin
+        if (due_at >= 0) begin
+          late = cycle - due_at;
+          if (in_pass) begin
+            pass_grants++;
+            if (late > latest_in_pass) latest_in_pass = late;
+          end else begin
+            other_grants++;
+            if (late > latest_outside) latest_outside = late;
+          end
+        end
+        len = $urandom_range(64, 256);
+        dc_valid  <= 1'b1;
+        dc_queue  <= queue[QUEUE_W-1:0];
+        dc_length <= len[LEN_W-1:0];
+        last_dc_cycle = cycle;
+        decisions++;
+        due_at  = -1;
+        emptied = 0;
+        in_pass = 0;
+        pending = 1;
+      end else if (pending && cycle - last_dc_cycle >= 3 && free_slots > 0) begin
+        // Close the copy at once, so that the beam's bits stay set
+        sc_valid  <= 1'b1;
+        sc_beam   <= beam[BEAM_W-1:0];
+        sc_length <= dc_length;
+        sc_sent   <= dc_length;
+        closes++;
+        pending = 0;
+      end
+      @(posedge clk);
+
+      // Let the last copy close before the end
+      if (cycle >= stop - 1 && pending) stop++;
+    end
+    dc_valid <= 1'b0;
+    sc_valid <= 1'b0;
+    repeat (10) tick();
+
+    $display("waiting queue %0d: %0d full passes, latest grant %0d cycles in a pass (%0d grants)",
+             queue, passes, latest_in_pass, pass_grants);
+    $display("waiting queue %0d: latest grant %0d cycles outside the passes (%0d grants)", queue,
+             latest_outside, other_grants);
+    if (pass_grants == 0) fail("no grant waited across a full pass");
+    if (latest_outside > LATE_ONE_QUEUE) begin
+      fail($sformatf("waiting queue %0d granted %0d cycles late, limit %0d", queue, latest_outside,
+                     LATE_ONE_QUEUE));
+    end
+    if (latest_in_pass > LATE_ONE_QUEUE) begin
+      fail($sformatf("waiting queue %0d granted %0d cycles late in a full pass, limit %0d", queue,
+                     latest_in_pass, LATE_ONE_QUEUE));
     end
     traffic_on = 1;
   endtask
@@ -1168,8 +1329,12 @@ module mtm_shape_tb #(
     back_to_back($urandom_range(0, NQ - 1), 16384);
     $display("one queue decided every 6 cycles, queue depth and PBS of 8000 bytes");
     back_to_back($urandom_range(0, NQ - 1), 8000);
+    $display("one queue decided every 6 cycles through a refresh pass");
+    pass_under_back_to_back($urandom_range(0, NQ - 1));
     repeat (2 * COMMIT_SETTLE) tick();
     check_refusals();
+    $display("one queue waiting for tokens across two full passes");
+    waiting_queue($urandom_range(0, NQ - 1), 64'd3 << 20, 35000);
 
     if (mode == 1) begin
       $display("rate run");
