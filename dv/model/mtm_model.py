@@ -104,6 +104,8 @@ LONG_COMMANDS = {
     "indrc": (2, NEVER),
     "irqrise": (0, NEVER),
     "unwritten": (0, 2),
+    "counts": (8, NEVER),
+    "atmost": (2, NEVER),
 }
 
 
@@ -677,7 +679,7 @@ def read_host(path):
                 elif kind in LONG_COMMANDS:
                     cost = LONG_COMMANDS[kind]
                 elif kind in ("xoff", "tready", "start", "mem_slverr", "mem_bresp_err",
-                              "mem_latency", "mem_stall", "limit", "end"):
+                              "mem_latency", "mem_stall", "mem_strict", "limit", "end"):
                     cost = (0, 2)
                 else:
                     raise ScenarioError("%s:%d: unknown command '%s'" % (path, number, kind))
@@ -1589,14 +1591,21 @@ class Evaluation:
 
     def _age_fate(self, life):
         packet = life.packet
-        limit = self.register_at(REG_AGE_LIMIT, life.first_vis, 0) & 0x3FF
-        if limit == 0:
-            return "pass"
         tick = max(1, self.register_at(REG_TIME_TICK, life.first_vis, DEFAULT_TIME_TICK) & 0xFFFF)
         reader_low = life.reader_low
         if reader_low == NEVER:
             return "pass"
         reader_high = life.line.first if life.line is not None else self._later_line(life)
+
+        # The limit in force when the copy reaches the reader decides, and 0 passes a copy
+        # whose record the scrub marked aged
+        limits = set(self.register_at(REG_AGE_LIMIT, cycle, 0) & 0x3FF
+                     for cycle in (reader_low, min(reader_high, NEVER - 1)))
+        if limits == {0}:
+            return "pass"
+        if len(limits) > 1:
+            return "maybe"
+        limit = limits.pop()
         age_low = max(0, reader_low - life.last_vis) // tick
         age_high = NEVER if reader_high == NEVER else ceil_div(reader_high - life.first_vis, tick)
 

@@ -556,6 +556,11 @@ EMPTY_DECISIONS = MAX_PACKET
 
 WDRR_OPTIONS = ("held", "unfinished", "resumed", "rejoined", "newweight")
 
+# Most cycles from a queue's grant to the first beat of its decision, taken as four
+# decision slots, beyond the latency of the read. A queue whose tokens return sooner
+# than that after its last decision is held by its own pop and charge instead.
+GRANT_PIPELINE = 24
+
 # A condition of a bucket is granted late by at most 96 cycles
 GRANT_CYCLES = 96
 NEVER_CYCLE = float("inf")
@@ -1030,6 +1035,75 @@ COUNTERFACTUAL = {
 }
 
 
+def check_beam_order(evaluation, parameters, words):
+    """beamorder <beam> ...: the beams of every copy that left, in order"""
+    wanted = [int(word) for word in words[1:]]
+    seen = [line.tdest for line in beam_lines(evaluation, None)]
+    text = "beamorder: copies left from beams %s, expected %s" % (
+        " ".join(str(beam) for beam in seen), " ".join(str(beam) for beam in wanted))
+    return seen == wanted, text
+
+
+def check_queue_grant(evaluation, parameters, words):
+    """queuegrant <queue> <cycles> [from ...] [to ...]: a backlogged queue alone under its
+    rate sends no copy before its tokens return, and each copy that waited for them
+    within the given cycles of the earliest one"""
+    queue, limit = int(words[1]), int(words[2])
+    low, high = phase_bounds(evaluation, parameters, words[3:])
+    lines = [line for line in beam_lines(evaluation, None)
+             if line.queue == queue and low <= line.first <= high]
+    if len(lines) < 20:
+        return False, "queuegrant queue %d: only %d copies in the phase" % (queue, len(lines))
+    others = [line for line in beam_lines(evaluation, None)
+              if line.queue != queue and lines[0].first <= line.first <= lines[-1].first]
+    if others:
+        raise ShapeError("%s shares the output with the measured queue" % others[0].describe())
+    rate, sure_rate = parameters.value("QRATE", queue, lines[0].first)
+    depth, sure_depth = parameters.value("QDEPTH", queue, lines[0].first)
+    for name in ("QRATE", "QDEPTH"):
+        if [change for change in parameters.steps(name, queue)
+                if change[1] >= lines[0].first]:
+            raise ShapeError("%s of queue %d changes inside the measured phase" % (name, queue))
+    if not rate or not sure_rate or not sure_depth:
+        raise ShapeError("queue %d has no settled rate in the phase" % queue)
+
+    # Replay the bucket on the first beats, starting full because the queue is idle
+    # until its first copy. The decision to first beat latency is the same for every
+    # copy while the output is idle, so it drops out of every difference.
+    lives = dict((life.packet.index, life) for life in evaluation.lives)
+    full = depth << 20
+    tokens = full
+    waits = []
+    for number, line in enumerate(lines):
+        if number:
+            before = lines[number - 1]
+            tokens = min(full, tokens + rate * (line.first - before.first))
+            life = lives.get(line.packet.index) if line.packet is not None else None
+            backlogged = life is not None and life.last_vis is not None and \
+                life.last_vis < low
+            if waiting and backlogged and line.first > before.last + 1 and \
+                    ready - before.first >= GRANT_PIPELINE:
+                waits.append((line.first - ready, line))
+        tokens -= line.count << 20
+        waiting = tokens < 0
+        ready = line.first - (tokens // rate)
+    if not waits:
+        return False, "queuegrant queue %d: no copy waited for tokens" % queue
+
+    # The ports do not show the fixed cycles from a grant to its decision, so the
+    # earliest copy stands for them, within a bound that keeps a late grant of every
+    # copy from passing
+    earliest = min(waits, key=lambda wait: wait[0])
+    latest = max(waits, key=lambda wait: wait[0])
+    late = [line for cycles, line in waits if cycles - earliest[0] > limit]
+    text = ("queuegrant queue %d: %d copies waited for tokens and left %d to %d cycles after "
+            "they returned (latest %s), limit %d to %d, %d late%s"
+            % (queue, len(waits), earliest[0], latest[0], latest[1].describe(), 0,
+               min(earliest[0], GRANT_PIPELINE) + limit, len(late),
+               "" if not late else ", first " + late[0].describe()))
+    return 0 <= earliest[0] <= GRANT_PIPELINE and not late, text
+
+
 CHECKS = {
     "queuerate": check_rate,
     "wdrr": check_wdrr,
@@ -1039,6 +1113,8 @@ CHECKS = {
     "burst": check_burst,
     "noreset": check_no_reset,
     "stopped": check_stopped,
+    "beamorder": check_beam_order,
+    "queuegrant": check_queue_grant,
 }
 
 

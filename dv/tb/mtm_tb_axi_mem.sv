@@ -57,6 +57,7 @@ module mtm_tb_axi_mem (
   int unsigned     read_latency = 96;
   int unsigned     write_latency = 32;
   int unsigned     stall_percent = 0;
+  bit              strict_reads;
 
   // Contents, one word per 16 bytes
   logic [127:0]    words[longint unsigned];
@@ -211,6 +212,9 @@ module mtm_tb_axi_mem (
           longint unsigned index = 64'(araddr >> 4) + 64'(i);
           if (write_pending.exists(index))
             fail($sformatf("AR addr 0x%08h len %0d reads word 0x%08h before its write response",
+                           araddr, arlen, index << 4));
+          else if (strict_reads && !words.exists(index))
+            fail($sformatf("AR addr 0x%08h len %0d reads word 0x%08h, which was never written",
                            araddr, arlen, index << 4));
         end
       end

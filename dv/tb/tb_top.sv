@@ -494,7 +494,7 @@ module tb_top;
   // beat taken on s_axis, with AW and W together.
   task automatic soft_reset(input int poll_cycles = 16, input int sop_offset = -1,
                             input bit ports = 1'b0, input int release_percent = -1,
-                            input int bound = POLL_LIMIT);
+                            input int bound = POLL_LIMIT, input int write_bound = -1);
     logic [31:0] status;
     logic [31:0] control;
     longint start;
@@ -502,6 +502,7 @@ module tb_top;
     longint set_read;
     longint clear_read;
     longint write_beats;
+    longint write_cycle;
     longint beats_sample;
     bit waiting;
     bit waiting_sample;
@@ -525,6 +526,7 @@ module tb_top;
     start = now_cycle() + 1;
     u_host.write(`MTM_REG_CTRL, 32'h1 << `MTM_CTRL_SOFT_RESET, sop_offset >= 0);
     command_cycle = u_host.write_cycle;
+    write_cycle = u_host.write_cycle;
     write_beats = sop_count;
     reg_read(`MTM_REG_STATUS, status);
     reg_read(`MTM_REG_CTRL, control);
@@ -571,6 +573,15 @@ module tb_top;
       end
     end
     clear_read = u_host.read_cycle;
+
+    // Bound the clear from the CTRL write. A read returns the register as it is in the
+    // cycle after its AR handshake, so the clear lies after the last read that found
+    // RESETTING set and no later than the first that found it clear.
+    note($sformatf("RESETTING cleared %0d to %0d cycles after the CTRL write of cycle %0d",
+                   set_read + 2 - write_cycle, clear_read + 1 - write_cycle, write_cycle));
+    if (write_bound >= 0 && clear_read + 1 - write_cycle > write_bound)
+      fail($sformatf("RESETTING cleared %0d to %0d cycles after the CTRL write, bound %0d",
+                     set_read + 2 - write_cycle, clear_read + 1 - write_cycle, write_bound));
 
     // Arm the quiet check unless a first beat came after the sample of the last read
     // of RESETTING set. That beat can belong to a packet taken once the reset ended,
@@ -710,7 +721,15 @@ module tb_top;
     bit check_data;
     bit no_wait;
     int tries = 0;
+    int sop_offset = -1;
+    longint sops;
 
+    // Take the placement option off the end
+    if (words.size() > 8 && words[words.size()-2] == "sop") begin
+      sop_offset = int'(number(words[words.size()-1]));
+      void'(words.pop_back());
+      void'(words.pop_back());
+    end
     if (words.size() < 7) begin
       fail("host.txt: ind needs op, table, field, index, data and return code");
       return;
@@ -733,8 +752,16 @@ module tb_top;
       reg_write(`MTM_REG_IND_INDEX, index);
       reg_write(`MTM_REG_IND_DATA0, data[31:0]);
       reg_write(`MTM_REG_IND_DATA1, data[63:32]);
-      reg_write(`MTM_REG_IND_CMD, command);
-      command_cycle = u_host.write_cycle;
+      if (sop_offset >= 0) begin
+        sops = sop_count;
+        wait_sop_lead(sop_offset);
+        u_host.write(`MTM_REG_IND_CMD, command, 1'b1);
+        command_cycle = u_host.write_cycle;
+        check_sop_offset(sops, sop_offset);
+      end else begin
+        reg_write(`MTM_REG_IND_CMD, command);
+        command_cycle = u_host.write_cycle;
+      end
 
       // Leave the command pending for a later indrc
       if (no_wait) begin
@@ -767,6 +794,41 @@ module tb_top;
         fail($sformatf("indirect %s %s %s index %0d read 0x%016h, expected 0x%016h", words[1],
                        words[2], words[3], index, result, expected));
     end
+  endtask
+
+  // Wait until a write started next, with AW and W together, is taken the given number
+  // of cycles after the next first beat on s_axis. The source must be idle for more than
+  // RACE_LEAD cycles ahead of that beat.
+  task automatic wait_sop_lead(input int offset);
+    int waited = 0;
+    while (u_source.driving || u_source.idle_left != RACE_LEAD) begin
+      if (waited > POLL_LIMIT) begin
+        fail($sformatf("source not %0d cycles before a first beat within %0d cycles", RACE_LEAD,
+                       waited));
+        return;
+      end
+      @(posedge clk);
+      waited++;
+    end
+    repeat (RACE_LEAD + offset) @(posedge clk);
+  endtask
+
+  // Check where the write placed by wait_sop_lead was taken
+  task automatic check_sop_offset(input longint sops, input int offset);
+    int waited = 0;
+    while (sop_count == sops && waited < POLL_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (sop_count == sops) begin
+      fail("no first beat on s_axis for a placed indirect command");
+      return;
+    end
+    note($sformatf("IND_CMD taken in cycle %0d, %0d cycles after the first beat of cycle %0d",
+                   command_cycle, command_cycle - sop_cycle, sop_cycle));
+    if (command_cycle - sop_cycle != offset)
+      fail($sformatf("IND_CMD taken %0d cycles after the first beat, expected %0d",
+                     command_cycle - sop_cycle, offset));
   endtask
 
   // Wait for the answer of an indirect command left pending by "ind ... nowait", within
@@ -813,6 +875,47 @@ module tb_top;
       repeat (100) @(posedge clk);
     end
     code = rc[3:0];
+  endtask
+
+  // Read one field of a table entry
+  task automatic table_read(input int table_id, input int field, input int index,
+                            output logic [63:0] value);
+    logic [3:0] code;
+    reg_write(`MTM_REG_IND_INDEX, index);
+    command_wait(32'(`MTM_OP_READ) | (32'(table_id) << 8) | (32'(field) << 16), code);
+    value = '1;
+    if (code != `MTM_RC_OK)
+      fail($sformatf("READ of table %0d field %0d index %0d returned code %0d", table_id, field,
+                     index, code));
+    else read64(`MTM_REG_IND_DATA0, value);
+  endtask
+
+  // counts <queue> <usage> <charged> <beam usage> <free buffers>, '-' for no check. The
+  // beam is the queue's own.
+  task automatic counts(input string words[$]);
+    string names[4] = '{"ADMIT_QUEUE.USAGE", "ADMIT_QUEUE.CHARGED", "BEAM_CAP.USAGE",
+                        "FREE_BUFFERS"};
+    logic [63:0] values[4];
+    logic [31:0] free;
+    string wrong = "";
+    int queue;
+
+    if (words.size() != 6) begin
+      fail("host.txt: counts needs a queue and four values");
+      return;
+    end
+    queue = int'(number(words[1]));
+    table_read(int'(`MTM_TBL_ADMIT_QUEUE), int'(`MTM_FLD_AQ_USAGE), queue, values[0]);
+    table_read(int'(`MTM_TBL_ADMIT_QUEUE), int'(`MTM_FLD_AQ_CHARGED), queue, values[1]);
+    table_read(int'(`MTM_TBL_BEAM_CAP), int'(`MTM_FLD_BC_USAGE), queue / 8, values[2]);
+    reg_read(`MTM_REG_FREE_BUFFERS, free);
+    values[3] = 64'(free);
+    note($sformatf("counts of queue %0d: usage %0d charged %0d, beam %0d usage %0d, free %0d",
+                   queue, values[0], values[1], queue / 8, values[2], values[3]));
+    for (int i = 0; i < 4; i++)
+      if (words[i+2] != "-" && values[i] != 64'(number(words[i+2])))
+        wrong = {wrong, $sformatf(" %s %0d (expected %s)", names[i], values[i], words[i+2])};
+    if (wrong.len() != 0) fail($sformatf("counts of queue %0d:%s", queue, wrong));
   endtask
 
   // Snapshot one queue or beam, read its counters and append them to stats.txt as
@@ -1179,6 +1282,15 @@ module tb_top;
             fail($sformatf("rd 0x%03h returned 0x%08h, expected 0x%08h", hex(words[1]), value,
                            hex(words[2])));
         end
+        "atmost": begin
+          logic [31:0] value;
+          reg_read(12'(hex(words[1])), value);
+          note($sformatf("rd 0x%03h returned %0d, at most %s allowed", hex(words[1]), value,
+                         words[2]));
+          if (64'(value) > 64'(number(words[2])))
+            fail($sformatf("rd 0x%03h returned %0d, expected at most %s", hex(words[1]), value,
+                           words[2]));
+        end
         "ind": indirect(words);
         "indrc":
         indirect_answer((words.size() > 1) ? words[1] : "any",
@@ -1189,14 +1301,21 @@ module tb_top;
         "start": u_source.begin_sending();
         "drain": drain((words.size() > 1) ? int'(number(words[1])) : DRAIN_QUIET);
         "rst": begin
+          int cycles = RESET_CYCLES;
+          if (words.size() > 2 && words[1] == "cycles") begin
+            cycles = int'(number(words[2]));
+            words.delete(2);
+            words.delete(1);
+          end
           check_reset_ports = words.size() > 1;
-          hard_reset(RESET_CYCLES, words);
+          hard_reset(cycles, words);
         end
         "init": wait_init(1'b0);
         "softrst": begin
           int offset = -1;
           int release_percent = -1;
           int bound = POLL_LIMIT;
+          int write_bound = -1;
           bit ports = 1'b0;
           for (int position = 1; position < words.size(); position++) begin
             if (words[position] == "sop" && position + 1 < words.size())
@@ -1205,10 +1324,12 @@ module tb_top;
               release_percent = int'(number(words[position+1]));
             if (words[position] == "within" && position + 1 < words.size())
               bound = int'(number(words[position+1]));
+            if (words[position] == "bound" && position + 1 < words.size())
+              write_bound = int'(number(words[position+1]));
             if (words[position] == "ports") ports = 1'b1;
           end
           soft_reset((words.size() > 1 && words[1] == "tight") ? 1 : 16, offset, ports,
-                     release_percent, bound);
+                     release_percent, bound, write_bound);
         end
         "mem_slverr": u_mem.inject_read_error(32'(number(words[1])));
         "mem_bresp_err": u_mem.inject_write_error(32'(number(words[1])));
@@ -1217,6 +1338,8 @@ module tb_top;
           u_mem.write_latency = 32'(number(words[2]));
         end
         "mem_stall": u_mem.stall_percent = 32'(number(words[1]));
+        "mem_strict": u_mem.strict_reads = (number(words[1]) != 0);
+        "counts": counts(words);
         "stats": stats_command(words);
         "poll":
         poll(12'(hex(words[1])), 32'(hex(words[2])), 32'(hex(words[3])),
