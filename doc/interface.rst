@@ -89,6 +89,44 @@ synchronous active-low reset.
      - 1
      - Level, active high
 
+Sizes
+~~~~~
+
+This specification describes the default sizes of ``mtm_top``. Its parameters set
+smaller sizes for the proofs and some tests, and at another size queue ``q`` belongs to
+beam ``q >> (QUEUE_W - BEAM_W)``. Figures that follow from the sizes, such as the
+order of the error log entries in the FATAL example under Free lists and FATAL, are
+those of the default sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``QUEUE_W``
+     - 8
+     - Queue index bits (256 queues)
+   * - ``BEAM_W``
+     - 5
+     - Beam index bits (32 beams)
+   * - ``BUF_W``
+     - 15
+     - Buffer index bits (32,768 buffers)
+   * - ``REC_W``
+     - 14
+     - Record index bits (16,384 records)
+   * - ``ENT_W``
+     - 14
+     - Queue entry index bits (16,384 entries)
+   * - ``POLICER_W``
+     - 9
+     - Policer index bits (512 policers)
+   * - ``GROUP_W``
+     - 8
+     - Multicast group index bits (256 groups)
+
 Input TUSER
 ~~~~~~~~~~~
 
@@ -177,8 +215,10 @@ queue.
 * The first beat's TKEEP is zero or not contiguous from lane 0, or the first beat is
   not the last beat and its TKEEP is not all ones.
 
-A TKEEP fault on a later beat is found after the packet has started to be stored.
-It is then handled like a length mismatch.
+A later beat is a TKEEP fault when its TKEEP is zero or not contiguous from lane 0,
+or when it is not the last beat and its TKEEP is not all ones. Such a fault is found
+after the packet has started to be stored, and it is then handled like a length
+mismatch.
 
 Length mismatch
 ~~~~~~~~~~~~~~~
@@ -287,11 +327,12 @@ part of the owner. A copy for queue q on beam b passes the buffer check when
 
 When a copy is admitted, ``usage_q`` and ``beam_usage_b`` grow by ``n``. When the
 packet is admitted, ``charged`` of its owner grows by ``n`` and ``free`` falls by
-``n``. When a copy ends (sent, dropped for age, aborted, flushed or abandoned),
-``usage`` and ``beam_usage`` fall by ``n``. When the last copy of a packet has
-ended and its record is freed, ``charged`` of the owner falls by ``n`` and ``free``
-grows by ``n``. A write to ``R`` or to a cap applies to later decisions, and a value
-above 32,768 is stored as 32,768.
+``n``. When a copy ends (sent, dropped for age, aborted, flushed, abandoned, or
+refused by a flushed or quarantined queue after it was admitted), ``usage`` and
+``beam_usage`` fall by the ``n`` of the copy's own packet. When the last copy of a
+packet has ended and its record is freed, ``charged`` of the owner falls by ``n``
+and ``free`` grows by ``n``. A write to ``R`` or to a cap applies to later
+decisions, and a value above 32,768 is stored as 32,768.
 
 Admissions and releases never take ``shared_free`` below zero. A write that raises
 ``R`` can, because the new reservation is taken from buffers that other queues may
@@ -365,11 +406,16 @@ With a quantum of 500 and a 200-byte packet followed by a 750-byte packet, the
 deficit is 300 after the first turn and 800 at the start of the second, when the
 750-byte packet is sent.
 
-DRR state changes only when a decision is made for the beam. The quantum is added
-when a turn's first packet is chosen, and a turn that cannot send its head packet
-is passed to the next queue in the same decision, so ``SCHED_QUEUE.DEFICIT`` reads
-what the last decision left (300 between the two turns of the example). While a
-beam's ``xoff`` bit is set, its DRR queues neither gain quantum nor change places.
+The order of service is that of the rule, but DRR state does not change only at
+decisions. A queue whose head does not fit at the start of its turn takes its failed
+turns between decisions, and a queue alone on its list gains its quanta between
+decisions, one evaluation at a time. The ``SCHED_QUEUE.DEFICIT`` of such a queue
+already includes those quanta. The queue whose turn is under way reads what the last
+decision left (300 between the two turns of the example). With a second queue B on
+the list whose head is 9,216 bytes, B reads 500 after the decision that sends the
+200-byte packet, 1,000 after the next, and then one quantum more per evaluation while
+it waits alone until its head fits (9,000 at one read). While a beam's ``xoff`` bit
+is set, its DRR queues neither gain quantum nor change places.
 
 A queue can send only while its maximum-rate bucket (table ``SHAPE_QUEUE``) is not
 negative. A class 0 or class 1 queue with a negative bucket is passed over, and the
@@ -437,18 +483,19 @@ after it, and the beam finishes its started turn with the ``D`` that it kept whe
 ring comes back to it. Decisions of the CIR tier leave ``P``, ``D`` and the turn flags
 alone.
 
-A beam whose candidate is not known yet, because its current queue has two pops
-waiting for their answers and no known length, is not passed over. When the look
-reaches it before any beam that it chooses, the PIR decision waits until the answer
-brings the length and then looks again. The candidate is known at every decision
-while the queue manager answers each pop on ``qe_*`` no later than the 8th cycle after
-the decision that chose it, so the wait then costs nothing. A later answer delays
-every PIR decision by the cycles it is late, while the CIR tier goes on. A PIR
-decision also waits while the block moves a beam to its next queue or adds the
-quantum of a DRR queue alone on its list, one quantum at a time, so a queue whose
-quantum is far below its packet length slows the PIR tier. The PIR tier serves
-the backlogged beams that nothing else holds in exactly the order of the rules above,
-which you can replay from the decisions alone.
+A beam whose candidate is not known yet, because its current queue has a pop waiting
+for its answer and no known length, is not passed over. A strict class waiting for
+the answer to its last pop is such a case. When the look reaches it before any beam
+that it chooses, the PIR decision waits until the answer brings the length and then
+looks again. The candidate is known at every decision while the queue manager
+answers each pop on ``qe_*`` no later than the 8th cycle after the decision that
+chose it, so the wait then costs nothing. A later answer delays every PIR decision
+by the cycles it is late, while the CIR tier goes on. A PIR decision also waits
+while the block moves a beam to its next queue or adds the quantum of a DRR queue
+alone on its list, one quantum at a time, so a queue whose quantum is far below its
+packet length slows the PIR tier. The PIR tier serves the backlogged beams that
+nothing else holds in exactly the order of the rules above, which you can replay
+from the decisions alone.
 
 ``D`` never goes negative and stays below ``W + 9,216``, and every queue deficit stays
 below its quantum plus 9,216 bytes. Both bounds take the weight or quantum that the
@@ -456,12 +503,13 @@ turn in progress started with. While the banks are copied after a ``COMMIT`` the
 bound is the larger of the old and the new value. ``SCHED_BEAM.DEFICIT`` reads ``D``
 as the last decision left it.
 
-The block makes at most one decision per 6 cycles. ``xoff`` is registered once at
+The block makes at most one decision per 6 cycles. An arrival at another queue of
+the chosen beam never cancels a decision. ``xoff`` is registered once at
 the input, and no packet of a beam is chosen from the second cycle after its
-``xoff`` bit rises, so a beam sends at most 9,216 bytes after that (the packets
-already chosen). The shaper's view of a decision is at most 2 cycles old when the
-next decision for the same beam is made, so every decision sees the buckets
-charged by all earlier decisions.
+``xoff`` bit rises, so a beam sends at most 9,216 bytes in the cycles after the first
+cycle in which its ``xoff`` bit is high (the packets already chosen). The shaper's
+view of a decision is at most 2 cycles old when the next decision for the same beam
+is made, so every decision sees the buckets charged by all earlier decisions.
 
 Service bound
 ~~~~~~~~~~~~~
@@ -493,9 +541,10 @@ of either field returns the shadow bank. Writing 1 to bit 0 of ``COMMIT`` makes 
 shadow bank active. The scheduler then copies the new active bank into the new
 shadow bank, and a WRITE to either field returns BUSY until the copy is done. The
 copy takes about 1,030 cycles when the scheduler has no other work, and longer under
-traffic. A new quantum or weight applies to every turn that starts
-after the copy is done. For a turn that starts between the ``COMMIT`` write and the
-end of the copy, either the old or the new value applies.
+traffic. Decisions go on at their usual rate while the banks are copied. A new
+quantum or weight applies to every turn that starts after the copy is done. For a
+turn that starts between the ``COMMIT`` write and the end of the copy, either the
+old or the new value applies.
 
 Output
 ------
@@ -516,18 +565,20 @@ Age limit
 cycle when ``TIME_TICK`` is 0 or 1). When a copy reaches the reader and
 ``AGE_LIMIT`` is not 0, the copy is dropped with reason age if its record is marked
 aged or ``(time_now - arrival time) mod 1024 >= AGE_LIMIT``. It sends nothing and
-its buffers are released as for a sent copy. The scrub marks records aged (see
-Integrity), which keeps a packet held for whole wraps of ``time_now`` from looking
-fresh, provided that ``TIME_TICK * (1023 - AGE_LIMIT) >= 131,072`` (DR-7). With the
-reset ``TIME_TICK`` of 96 no age limit meets that rule, so raise ``TIME_TICK`` to at
-least 129 before you set ``AGE_LIMIT`` (for example 256 cycles with a limit of up to
-511 ticks).
+its buffers are released as for a sent copy. While ``AGE_LIMIT`` is 0 no copy is
+dropped for age, even when its record is marked aged.
+
+The scrub marks records aged (see Integrity), which keeps a packet held for whole
+wraps of ``time_now`` from looking fresh, provided that
+``TIME_TICK * (1023 - AGE_LIMIT) >= 131,072`` (DR-7). With the reset ``TIME_TICK``
+of 96 no age limit meets that rule, so raise ``TIME_TICK`` to at least 129 before
+you set ``AGE_LIMIT`` (for example 256 cycles with a limit of up to 511 ticks).
 
 Read errors
 ~~~~~~~~~~~
 
-A read beat with SLVERR aborts its copy. If no beat of the copy has left ``m_axis``
-yet, the copy sends nothing. Otherwise the next beat of the copy on ``m_axis``
+A read beat with any response other than OKAY (SLVERR or DECERR) aborts its copy.
+If no beat of the copy has left ``m_axis`` yet, the copy sends nothing. Otherwise the next beat of the copy on ``m_axis``
 carries TLAST and TUSER error, with TKEEP all ones and undefined data. The rest of
 the copy's read data is discarded as it arrives, and whether the reader still
 issues the copy's remaining bursts is free. An aborted copy counts as a drop with
@@ -541,13 +592,14 @@ Every copy of a packet holds a reference on the packet's record and buffers. A
 packet's buffers return to the free list exactly once, after its last copy has been
 sent, dropped or flushed, and after every read of them has returned.
 
-Each copy ends on its own (sent, dropped for age, aborted by a read error, flushed
-or abandoned) and lowers ``usage`` of its queue and ``beam_usage`` of its beam as it
-ends. The copy that ends last frees the record, and only then does ``charged`` of
-the owner fall and ``free`` rise, as for a unicast packet. A copy flushed while
-another copy of the same packet is being read only drops its own reference. A read
-error aborts only the copy that met it. A packet abandoned after a length mismatch
-or a write error is counted once per admitted copy as a drop with reason error.
+Each copy ends on its own (sent, dropped for age, aborted by a read error, flushed,
+refused by a flushed or quarantined queue, or abandoned) and lowers ``usage`` of its
+queue and ``beam_usage`` of its beam as it ends. The copy that ends last frees the
+record, and only then does ``charged`` of the owner fall and ``free`` rise, as for a
+unicast packet. A copy flushed while another copy of the same packet is being read
+only drops its own reference. A read error aborts only the copy that met it. A
+packet abandoned after a length mismatch or a write error is counted once per
+admitted copy as a drop with reason error.
 
 Integrity
 ---------
@@ -601,7 +653,9 @@ checked against the four remembered before that cycle and against each other. Wh
        otherwise nothing is sent) and counted as a drop with reason error. The record
        is poisoned and the queue of the copy is quarantined.
    * - The queue manager, in an entry of a queue
-     - The queue is quarantined.
+     - The queue is quarantined once. Nothing is taken from the entry. Its copy
+       and every copy behind it stay in the queue until a soft reset, and no drop,
+       release or reference decrement reaches a record through the entry.
    * - A decrement of a record's reference count
      - The copy's usage is released as usual. The record is left as it is, and the
        queue of the copy is quarantined.
@@ -613,18 +667,19 @@ checked against the four remembered before that cycle and against each other. Wh
      - Logged and counted only. The queue is quarantined when the datapath meets
        the word.
 
-A quarantined queue is never chosen by the scheduler again, every later arrival to it
-is dropped with reason error, and ``QUEUE_STATE.FLAGS`` bit 1 shows it. Every word
-met by the reader or by a decrement quarantines its queue, however many queues meet
-uncorrectable words at once and in whatever cycles. Requests for one queue are
-merged. The queue manager takes a quarantine in an issue slot that no pop, enqueue or
-host command wants, which takes up to 4 cycles for each queue still waiting for its
-flag while those leave slots free. Under full traffic, and while the copies of a
-multicast packet are enqueued, the flag can wait longer (about 100 cycles behind
-the 32 copies of one packet). Copies of the queue that the scheduler
-chose before then are sent as usual, like copies chosen before a flush. Its copies and
-their buffers stay where they are until a soft reset, and no decrement frees a
-poisoned record or its chain. ``QUARANTINE`` is raised when a queue is quarantined.
+A quarantined queue is never chosen by the scheduler again and a flush removes none
+of its copies. Every later arrival to it is dropped with reason error, and
+``QUEUE_STATE.FLAGS`` bit 1 shows it. Every word met by the reader or by a decrement
+quarantines its queue, however many queues meet uncorrectable words at once and in
+whatever cycles. Requests for one queue are merged. The queue manager takes a
+quarantine in an issue slot that no pop, enqueue or host command wants, which takes
+up to 4 cycles for each queue still waiting for its flag while those leave slots
+free. Under full traffic, and while the copies of a multicast packet are enqueued,
+the flag can wait longer (about 100 cycles behind the 32 copies of one packet).
+Copies of the queue that the scheduler chose before then are sent as usual, like
+copies chosen before a flush. Its copies and their buffers stay where they are until
+a soft reset, and no decrement frees a poisoned record or its chain. ``QUARANTINE``
+is raised when a queue is quarantined.
 
 Free lists and FATAL
 ~~~~~~~~~~~~~~~~~~~~
@@ -725,8 +780,9 @@ that ``FREE_BUFFERS`` shows and, counted on its own, the buffers held by records
 use and by packets still being written. ``AUDIT_STATUS`` bits 15:0 then hold the free
 count, bit 31 is set, and bit 30 is set when the free count plus ``AUDIT_HELD``
 differs from 32,768. A mismatch writes an error log entry of RAM 3 and kind 3 and
-raises ``AUDIT``. The buffers of a quarantined queue's copies count as held, and a
-chain left in place by a stopped walk counts as neither, so it shows as a mismatch.
+raises ``AUDIT``. The buffers of a quarantined queue's copies and of a poisoned
+record count as held, and a chain left in place by a stopped walk counts as neither,
+so it shows as a mismatch.
 The next audit waits for the next quiet window. A soft reset clears ``AUDIT_STATUS``
 and ``AUDIT_HELD``.
 
@@ -743,9 +799,42 @@ The ``FLUSH`` operation on table ``QUEUE_STATE`` empties a queue and keeps it em
    every later arrival to the queue is dropped with reason flush, until the flag is
    cleared.
 
-The ``RESUME`` operation clears the flag. It returns BUSY while copies of the queue
-are still being removed, and OK once it has cleared the flag. Arrivals after the
-RESUME are queued normally. ``QUEUE_STATE.FLAGS`` bit 0 shows the flag.
+The ``RESUME`` operation clears the flag, and arrivals after it are queued normally.
+``QUEUE_STATE.FLAGS`` bit 0 shows the flag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 10 48
+
+   * - Operation
+     - Queue
+     - Returns
+     - Effect
+   * - FLUSH
+     - Not quarantined (flushed or not)
+     - OK
+     - Steps 1 to 3
+   * - FLUSH
+     - Quarantined
+     - OK
+     - Steps 1 and 2. No copy is removed, and the copies stay until a soft reset.
+   * - RESUME
+     - Holds copies and not quarantined
+     - BUSY
+     - None
+   * - RESUME
+     - Empty
+     - OK
+     - Clears the flag if it is set
+   * - RESUME
+     - Quarantined
+     - OK
+     - Clears the flag. The queue stays quarantined.
+
+Admission takes every change of a queue's flush or quarantine flag in the order the
+queue manager makes them, however many queues change at once and with host FLUSH and
+RESUME among them. The queue manager holds back an operation that would change a flag
+while admission has no room for the change.
 
 Shaping
 -------
@@ -821,12 +910,15 @@ condition that becomes true is granted late by at most these times:
      - 96 cycles (1 us) while charges leave every other cycle free
      - 69 cycles
    * - Queue under its rate
-     - 1.5 cycles per queue that waits for tokens, 384 cycles with all 256 waiting
-     - 256 cycles
+     - 1.5 cycles per queue that waits for tokens but at least 16 cycles, which is
+       384 cycles with all 256 waiting
+     - 13 cycles with one queue waiting, 256 cycles with all 256
 
 A queue waits for tokens when its bucket is negative, or its rate is 0, or it has
 been chosen since its last check with less than 9,216 bytes in its bucket. With up
-to 64 such queues the queue condition is late by 1 us at most.
+to 64 such queues the queue condition is late by 1 us at most. These bounds also
+hold while the shaper makes its full pass over every queue, once every 16,384
+cycles.
 
 A late grant never lets an owner send more, so the lateness cannot break a burst
 bound. It costs no rate either, because the tokens accumulate while the grant is
@@ -844,7 +936,8 @@ Rate changes
 
 Rates and depths of the shaper, and the beam weights of the scheduler, live in two
 banks. Host writes go to the shadow bank and a write of 1 to ``COMMIT`` bit 0 makes
-the shadow bank active at one cycle, the commit cycle. Every bucket then refills
+the shadow bank active at one cycle, the commit cycle, which is the second cycle
+after the later handshake of the ``COMMIT`` write. Every bucket then refills
 with the old rate up to the commit cycle and with the new rate after it, and is
 capped at the new depth from the commit cycle on. A commit never resets a bucket.
 
@@ -1005,6 +1098,7 @@ counter wraps at 2^64, which no test reaches.
        whose packet has color ``c`` (0 green, 1 yellow, 2 red)
 
 The color of a drop is the packet's color after policing, so a policed drop is red.
+A drop whose record is uncorrectable counts as red.
 A packet dropped by its policer has no copies yet and counts once, in the queue of
 its TUSER queue field. Every other drop counts once per copy, in the queue of that
 copy, for the reasons of the ``DROP`` registers: WRED, threshold, exhausted and an
@@ -1085,10 +1179,11 @@ when you write ``CTRL.SOFT_RESET``.
      - Only the drops that its policer or admission had already decided. Which
        packets are decided by then is free.
 
-A flush that is still removing copies when the queues are cleared stops there. The
-copies it has removed count as flush drops and the others are lost with the queue,
-so how many of its copies count is free. A flush whose queue was already empty when
-you write ``CTRL.SOFT_RESET`` (``QUEUE_STATE.PACKETS`` reads 0) counts in full.
+A flush that is still removing copies stops when ``RESETTING`` is set, as described
+under Reset and initialization. The copies it has removed count as flush drops and
+the others are lost with the queue, so how many of its copies count is free. A flush
+whose queue was already empty when you write ``CTRL.SOFT_RESET``
+(``QUEUE_STATE.PACKETS`` reads 0) counts in full.
 
 Requests that meet
 ------------------
@@ -1108,9 +1203,12 @@ Requests that meet
    * - Enqueue and FLUSH on one queue
      - A copy linked before the flush flag is set counts in ``ENQ_PKTS`` and is
        then removed by the flush. A copy arriving after it is dropped without being
-       linked. Either way it counts as a flush drop. Which of the two a copy that
-       arrives during the handshake meets is free, so its count in ``ENQ_PKTS`` is
-       free too.
+       linked. Either way it counts as a flush drop and releases its buffers as
+       under Buffer accounting. Which of the two a copy that arrives during the
+       handshake meets is free, so its count in ``ENQ_PKTS`` is free too. Once the
+       FLUSH and a RESUME have returned, ``ADMIT_QUEUE.USAGE``,
+       ``ADMIT_QUEUE.CHARGED``, ``BEAM_CAP.USAGE`` and ``FREE_BUFFERS`` read as
+       they did before the copy arrived.
    * - Host write and datapath use of one table entry
      - The owner of the table serves them one at a time. A write of ``R`` or a cap
        applies to every decision made after the command returns. Which of
@@ -1140,6 +1238,12 @@ All registers are 32 bits wide. Reads of unmapped addresses return 0 and writes 
 them, or to read-only registers, are ignored. Every access gets an OKAY response.
 AW and W may come in either order.
 
+A write takes effect at the end of the cycle after the later of its AW and W
+handshakes, so the register holds the new value from the second cycle after that
+handshake. A read returns what the register holds in the cycle after its AR
+handshake. A write changes only the bytes whose WSTRB bit is set, so a write with
+WSTRB 0 changes nothing.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 22 8 60
@@ -1165,10 +1269,14 @@ AW and W may come in either order.
      - ``BUFFER_BASE``
      - RW
      - Bits 31:23 of the packet buffer's base address. Bits 22:0 read 0. Reset 0.
+       A write moves every burst to the new base at once, also for packets stored
+       earlier. Do not write it while any packet is stored, being written or being
+       read.
    * - 0x010
      - ``AGE_LIMIT``
      - RW
-     - Bits 9:0, in ticks of ``time_now``. 0 disables the age check. Reset 0.
+     - Bits 9:0, in ticks of ``time_now``. 0 disables every age drop, including
+       that of a record marked aged. Reset 0.
    * - 0x014
      - ``TIME_TICK``
      - RW
@@ -1188,7 +1296,8 @@ AW and W may come in either order.
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
-     - Same bits. ``irq`` is high while any enabled status bit is set. Reset 0.
+     - Same bits. ``irq`` is high in the cycle after a cycle in which an enabled
+       status bit is set. Reset 0.
    * - 0x028
      - ``FREE_BUFFERS``
      - RO
@@ -1224,7 +1333,8 @@ AW and W may come in either order.
    * - 0x080
      - ``IND_CMD``
      - RW
-     - Bits 3:0 operation, 11:8 table, 23:16 field. A write starts the command.
+     - Bits 3:0 operation, 11:8 table, 23:16 field. A write starts the command
+       whatever its WSTRB, with the bytes not written taken from the last command.
    * - 0x084
      - ``IND_INDEX``
      - RW
@@ -1246,7 +1356,7 @@ AW and W may come in either order.
      - RW
      - Write 1 to bit 0 to make the shadow bank of the shaper and scheduler
        parameters active. Bit 0 reads 1 until the banks are synchronized again,
-       bit 1 is the active bank.
+       bit 1 is the active bank. A write of 1 while bit 0 reads 1 is ignored.
    * - 0x0A0
      - ``ERRLOG_STATUS``
      - RO
@@ -1292,7 +1402,10 @@ Write ``IND_INDEX`` and, for a write, ``IND_DATA0`` and ``IND_DATA1``, then writ
 ``IND_CMD``. ``IND_RC`` bit 31 is set until the command is done, and then bits 3:0
 hold its return code and ``IRQ_STATUS`` bit 5 is set. A write to ``IND_CMD`` while a
 command is pending is ignored. Every command returns BUSY until
-``STATUS.INIT_DONE`` is set.
+``STATUS.INIT_DONE`` is set. A command takes ``IND_INDEX``, ``IND_DATA0`` and
+``IND_DATA1`` as they are when its ``IND_CMD`` write takes effect. Writes to them while
+it is pending do not change it, and the result of a READ still replaces ``IND_DATA0``
+and ``IND_DATA1``.
 
 A soft reset does not wait for a pending command to ``QUEUE_STATE`` (READ, FLUSH or
 RESUME), because a FLUSH waits until the copies already chosen from its queue have
@@ -1314,9 +1427,9 @@ usual before step 4.
      - Done
    * - 1
      - BUSY
-     - Not done because the block is initializing, a RESUME found copies still
-       being removed, or a soft reset ended a command to ``QUEUE_STATE``. Try
-       again.
+     - Not done because the block is initializing, a RESUME found copies in a queue
+       that is not quarantined, or a soft reset ended a command to
+       ``QUEUE_STATE``. Try again.
    * - 2
      - BAD_TABLE
      - No such table
@@ -1415,7 +1528,8 @@ field of one entry.
      - ``FLAGS``
      - 2
      - RO
-     - Bit 0 flush, bit 1 quarantine
+     - Bit 0 flush, bit 1 quarantine. RESUME clears bit 0 only, and bit 1 stays
+       set until a soft reset.
    * - ``SCHED_BEAM``
      - 5
      - ``WEIGHT``
@@ -1569,19 +1683,19 @@ Reset and initialization
 The block has two resets: ``rst_n``, which resets everything, and the soft reset of
 ``CTRL.SOFT_RESET``, which resets the datapath alone. Both are synchronous to
 ``clk``. A status bit is set or clear in a cycle when the register holds that value
-in the cycle, and a read returns what the register holds in the cycle after its AR
-handshake. In the tables below, cycle 0 is the first cycle in which ``rst_n`` is
-high again, or the first cycle in which ``STATUS.RESETTING`` is clear after a soft
-reset.
+in the cycle (see Registers for when a read sees it). In the tables below, cycle 0
+is the first cycle in which ``rst_n`` is high again, or the first cycle in which
+``STATUS.RESETTING`` is clear after a soft reset.
 
 Hard reset
 ~~~~~~~~~~
 
-``rst_n`` low resets every register, table and list. After it rises, the block
-threads its free lists and clears its queue state, which takes about 32,800 cycles,
-and then sets ``STATUS.INIT_DONE`` and ``IRQ_STATUS`` bit 0. Registers and table
-fields return to their reset values. The memory sees only this one reset, so reset
-the memory controller and the packet source and sink with the block.
+``rst_n`` low resets every register, table and list, and one cycle is enough (a
+single clock edge that samples it low). After it rises, the block threads its free
+lists and clears its queue state, which takes about 32,800 cycles, and then sets
+``STATUS.INIT_DONE`` and ``IRQ_STATUS`` bit 0. Registers and table fields return to
+their reset values. The memory sees only this one reset, so reset the memory
+controller and the packet source and sink with the block.
 
 .. list-table::
    :header-rows: 1
@@ -1595,9 +1709,10 @@ the memory controller and the packet source and sink with the block.
      - Lost without a response. A write may or may not have taken effect before
        the reset.
      - AWREADY, WREADY, ARREADY, BVALID and RVALID are low in every cycle.
-     - AW, W and AR are accepted from cycle 0. Registers read their reset values
-       and ``STATUS`` reads 0 until initialization is done. Indirect commands return
-       BUSY until then.
+     - AW, W and AR are accepted from cycle 0. A register write takes effect at
+       once, also before initialization is done, and a register not written reads
+       its reset value. ``STATUS`` reads 0 until initialization is done. Indirect
+       commands return BUSY until then.
    * - ``s_axis``
      - Cut. The block takes the next beat after the reset as a first beat.
      - ``s_axis_tready`` is low in every cycle.
@@ -1612,14 +1727,17 @@ the memory controller and the packet source and sink with the block.
      - Abandoned. The memory must be reset with the block.
      - AWVALID, WVALID and ARVALID are low from the first clock edge that samples
        ``rst_n`` low. BREADY and RREADY are low from that edge on.
-     - Every valid is low until a packet has been received, and BREADY and RREADY
-       stay low until initialization is done.
+     - Every valid is low until a packet has been received. BREADY and RREADY rise
+       in the same cycle as ``s_axis_tready``, one cycle before
+       ``STATUS.INIT_DONE`` is set.
 
 Soft reset
 ~~~~~~~~~~
 
 Writing 1 to ``CTRL.SOFT_RESET`` resets the datapath alone. ``STATUS.RESETTING`` is
-set at once, ``STATUS.INIT_DONE`` reads 0 from then on, and then:
+held from the second cycle after the later handshake of the write, as for every
+register write, and ``STATUS.INIT_DONE`` reads 0 from then on. A flush that is still
+removing copies stops in the cycle ``RESETTING`` is set. Then:
 
 1. The input stops taking packets at the next packet boundary. The reset waits for a
    packet being received to end, so the source must finish it.
@@ -1632,12 +1750,18 @@ set at once, ``STATUS.INIT_DONE`` reads 0 from then on, and then:
    threaded again, which takes about 32,800 cycles. A command to ``QUEUE_STATE``
    that is still pending returns BUSY (see Indirect table access).
 
+In the cycle after the write's later handshake, ``m_axis`` still offers a normal beat
+and ``s_axis`` can still take a first beat. From the second cycle on, the packet being
+sent ends on its beat with TLAST and TUSER error (step 2). The first beat of a new
+copy can still be offered in that cycle, and that copy then ends on its next beat in
+the same way.
+
 Then ``RESETTING`` clears, ``SOFT_RESET`` reads 0, ``STATUS.INIT_DONE`` reads 1 and
 ``IRQ_STATUS`` bit 0 is set again. A write of 1 to ``SOFT_RESET`` while
 ``RESETTING`` is set is ignored.
 
 A soft reset always completes. ``RESETTING`` clears no more than 33,000 cycles
-after the last of these events:
+after the last of these events, whatever a flush had left to remove:
 
 * the write of 1 to ``SOFT_RESET`` is made,
 * the last beat of the packet being received is taken on ``s_axis``,
@@ -1662,7 +1786,7 @@ out under Statistics.
    :widths: 16 42 42
 
    * - Port
-     - From the ``SOFT_RESET`` write until ``RESETTING`` clears
+     - While ``RESETTING`` is set
      - From cycle 0
    * - AXI4-Lite
      - Never reset. The write that sets ``SOFT_RESET`` gets its response as usual,
@@ -1674,7 +1798,7 @@ out under Statistics.
      - ``s_axis_tready`` is low on every first beat. The beats of the packet being
        received are taken, and the packet is stored and then lost in step 4. After
        ``FATAL`` it can be abandoned instead, as described under Free lists and FATAL.
-     - A first beat can be accepted in cycle 0.
+     - A first beat that is waiting is accepted in cycle 0.
    * - ``m_axis``
      - The packet being sent ends as in step 2, and no beat starts after it.
      - ``m_axis_tvalid`` is low until a packet taken after the reset is queued.
@@ -1685,16 +1809,18 @@ out under Statistics.
 Interrupts
 ----------
 
-``irq`` is the OR of ``IRQ_STATUS & IRQ_ENABLE``. Status bits are set by their events
+``irq`` is a register. It is high in the cycle after a cycle in which
+``IRQ_STATUS & IRQ_ENABLE`` is not zero. Status bits are set by their events
 and cleared by writing 1. When a clear and a new event of the same bit fall in one
 cycle, the bit stays set, so the event is not lost.
 
-A write to ``IRQ_STATUS`` clears its bits in the cycle after the later of its AW and W
-handshakes. A read returns the bits that the register holds in the cycle after its AR
-handshake, as for every register. ``META_ERROR`` is set in cycle h + 3 when the
-first beat of the packet that fails the metadata checks is taken on ``s_axis`` in
-cycle h. A write of 0x2 whose later handshake is in cycle h + 2 therefore meets that
-event and leaves bit 1 set, and one in cycle h + 3 clears it.
+A write to ``IRQ_STATUS`` takes effect as every register write does (see Registers),
+so the register holds the cleared bits from the second cycle after the later of its
+AW and W handshakes. ``META_ERROR`` is held from cycle h + 4 when the first beat of
+the packet that fails the metadata checks is taken on ``s_axis`` in cycle h, so a
+read whose AR handshake is in cycle h + 2 returns it clear and one in cycle h + 3
+returns it set. A write of 0x2 whose later handshake is in cycle h + 2 therefore
+meets that event and leaves bit 1 set, and one in cycle h + 3 clears it.
 
 .. list-table::
    :header-rows: 1
@@ -1744,5 +1870,11 @@ Performance
 -----------
 
 With the memory answering reads 1 us after AR and stalling 10% of beats at random,
-the block carries 10 Gb/s of packets of 128 to 9,216 bytes, 16 Mpps of 64-byte
-packets across queues, and 9.8 Mpps of 64-byte packets to one queue.
+the block carries 10 Gb/s of packets of 128 to 9,216 bytes and 9.8 Mpps of 64-byte
+packets to one queue. When the input offers a 64-byte packet every 6 cycles, copies
+leave at 16 Mpps whether the packets go:
+
+* to the six DRR classes of one beam in turn,
+* to 64 queues chosen at random among the 256,
+* to a multicast group of all 32 beams, or
+* to one queue of each beam in turn while new beam rates are committed.

@@ -195,6 +195,12 @@ Testbench and never restart, not even after ``rst``.
        unless BUSY is the expected code.
    * - ``ind ... nowait``
      - Writes the command as ``ind`` does and goes on without waiting for its answer
+   * - ``ind ... sop <n>``
+     - Writes ``IND_INDEX`` and the data, waits until the source is 16 cycles before
+       its next first beat and writes ``IND_CMD`` with AW and W together, so that the
+       write is taken exactly n cycles after that first beat. It fails when the write
+       lands in any other cycle, and the source must be idle for more than 16 cycles
+       before that packet.
    * - ``indrc <code | any> [<cycles>]``
      - Polls ``IND_RC`` until the pending command has answered and checks its code,
        unless ``any`` is given. It fails when the command is still pending after that
@@ -220,6 +226,9 @@ Testbench and never restart, not even after ``rst``.
        ARREADY, BVALID and RVALID in every cycle, and ``s_axis_tready``,
        ``m_axis_tvalid`` and the memory master's valids and readies from the second
        cycle on
+   * - ``rst cycles <n> [...]``
+     - Holds ``rst_n`` low for n cycles instead of 16. With 1, exactly one clock edge
+       samples it low.
    * - ``rst wr <addr> <data>``, ``rst rd <addr>``
      - Starts that register access and lowers ``rst_n`` in the cycle after its address
        handshake, then checks the ports as ``rst ports`` does and that the access
@@ -246,6 +255,12 @@ Testbench and never restart, not even after ``rst``.
    * - ``softrst ... within <cycles>``
      - Fails when ``RESETTING`` is still set that many cycles after the write
        (200,000 unless given)
+   * - ``softrst ... bound <cycles>``
+     - Fails when ``RESETTING`` may have been set later than that many cycles after
+       the cycle in which the ``CTRL`` write was taken. The clear lies after the last
+       read of ``RESETTING`` set and no later than the first read of it clear, and the
+       testbench prints that window. Use it with ``tight``, which makes the window a
+       few cycles wide.
    * - ``softrst [tight] sop <n>``
      - Waits for the next first beat taken on ``s_axis`` and starts the ``CTRL``
        write n cycles after the testbench sees it, with AW and W together. The write
@@ -260,6 +275,15 @@ Testbench and never restart, not even after ``rst``.
        response, for later bursts
    * - ``mem_stall <percent>``
      - Share of beats on every AXI4 channel that wait one cycle
+   * - ``mem_strict <0|1>``
+     - With 1, a read burst that covers a word never written since the start of the
+       run fails the test
+   * - ``counts <queue> <usage> <charged> <beam usage> <free>``
+     - Reads ``ADMIT_QUEUE.USAGE`` and ``ADMIT_QUEUE.CHARGED`` of the queue,
+       ``BEAM_CAP.USAGE`` of its beam and ``FREE_BUFFERS``, prints them on one line
+       and checks each value (decimal) unless it is ``-``
+   * - ``atmost <addr> <value>``
+     - Reads a register and fails when it is above the value (decimal)
    * - ``limit <cycles>``
      - Cycle limit of the run
    * - ``stats <all | queue q | beam b> [clear]``
@@ -1059,6 +1083,196 @@ Where the specification leaves a point open, these scenarios assume this:
   jumbo packet and the packet was still written whole, so ``unwritten 1`` guards
   against a change that moves the break out of reach.
 
+Repair cases
+~~~~~~~~~~~~
+
+These scenarios cover flushes that meet arriving copies, uncorrectable entry and
+record words met by pops and removals, many quarantines at once, ``AGE_LIMIT`` 0 after
+the scrub has marked a record aged, a soft reset right after a long flush, and a
+one-cycle ``rst_n`` pulse. ``dv/tests/gen_repairs.py`` writes them, and each runs as
+``top_<scenario>`` in its own section of ``dv/tests.list``. Every one of them sets
+``mem_strict 1`` and runs the end-of-test audit. The scenarios of the integrity
+family check the values that :doc:`interface` gives directly in ``host.txt``, and the
+others are also checked by the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - Scenario
+     - Stimulus
+     - Checks
+   * - ``repair_flush_arrival``
+     - 22 packets of 64 bytes to idle queue 42, 3,000 cycles apart. ``FLUSH`` of the
+       queue is placed with ``sop`` 0 to 19, 22 and 25 on each packet in turn, and
+       ``RESUME`` follows 300 cycles later, once the copy has met the flag.
+     - After each ``RESUME``, ``counts 42 0 0 0 32768`` and ``FLAGS`` 0. Every copy
+       counts in ``DROP_FLUSH`` (22 at the end).
+   * - ``repair_flush_arrival_held``
+     - The same on queue 51, whose beam 6 is held by XOFF. Before each 64-byte packet a
+       copy of 700 to 1,500 bytes is queued, so that the flush meets the arrival
+       behind a longer head.
+     - The same counts after each ``RESUME``, no underflow assertion, and 44 flush
+       drops at the end.
+   * - ``repair_entry_removal``
+     - ``ECC_INJECT`` 0x112 (entry RAM, two bits). Three copies of 1 to 200 bytes to
+       queue 84 of held beam 10, the third of which takes the injection, then a
+       fourth, and copies to queue 85 of the same beam and to queue 26. ``FLUSH`` of
+       queue 84 while XOFF still holds.
+     - ``FLUSH`` returns OK, ``FLAGS`` reads 3, ``QUARANTINE`` is raised,
+       ``SCRUB_UNCORRECTABLE`` and ``ERRLOG_STATUS`` read 1 (one entry of RAM 2,
+       kind 1), at most 2 flush drops and no error drop. ``RESUME`` returns OK and
+       leaves ``FLAGS`` at 2. Queues 85 and 26 empty after the release, a later
+       arrival to queue 84 is the only error drop, the audit finds no mismatch and
+       the log stays empty. After the soft reset every buffer is free.
+   * - ``repair_entry_pop``
+     - The same copies, but XOFF falls so that a pop meets the bad word. ``FLUSH`` of
+       queue 84 once ``QUARANTINE`` is raised.
+     - ``FLUSH`` returns OK, removes nothing (``DROP_FLUSH`` 0) and ``FLAGS`` reads
+       3. The other checks are those of ``repair_entry_removal``.
+   * - ``repair_mc_quarantine_8``, ``_16``, ``_32_flush``
+     - ``ECC_INJECT`` 0x111 (record RAM, two bits). A multicast packet of 1 to 2,000
+       bytes to group 11 (8, 16 or 32 beams spread evenly, class 2), held by XOFF,
+       takes the injection. A second packet to the group and one to queue 5 of the
+       last beam of the group follow, and then every beam is released. In the 32-beam
+       case that queue is flushed and resumed twice while the quarantines are made.
+     - Every queue of the group reads ``FLAGS`` 2, ``SCRUB_UNCORRECTABLE`` and
+       ``ERRLOG_STATUS`` read 1, and every copy of the bad packet is one error drop.
+       A later unicast packet to each queue of the group is refused with reason
+       error, and later packets to the other queue are sent. One flush drop in the
+       32-beam case.
+   * - ``repair_age_zero_3``, ``_8``
+     - ``TIME_TICK`` 140 and ``AGE_LIMIT`` 3 or 8. Three copies on held beam 12 wait
+       110,000 cycles, which covers a whole record scrub pass after they passed the
+       limit. ``AGE_LIMIT`` 0 is then written and XOFF released.
+     - Every copy is sent and ``DROP_AGE`` reads 0.
+   * - ``repair_softrst_flush_300``, ``_1200``
+     - 300 or 1,200 copies of 64 bytes held in queue 58 by XOFF. ``FLUSH`` of the
+       queue, and ``softrst tight bound 33000`` as soon as it returns OK. Traffic
+       follows the reset.
+     - ``RESETTING`` clears within 33,000 cycles of the ``CTRL`` write, the queue is
+       empty and not flushed, its counts are 0, and the later traffic passes the
+       model's checks.
+   * - ``repair_reset_pulse``
+     - ``TIME_TICK`` 1 and ``IRQ_ENABLE`` 0xFFF under traffic on random queues, then
+       ``rst cycles 1`` while the traffic goes on. It runs with seeds 1 and 2.
+     - No assertion fires, ``ID`` reads correctly in the first access,
+       ``TIME_TICK`` reads 96 and ``irq`` is low after initialization, and the
+       traffic after the reset passes the model's checks.
+
+``RESUME`` is held back 300 cycles in the flush scenarios, so that the flag is still
+set when the copy is decided and linked, about 28 cycles after its first beat. A
+``RESUME`` right after ``FLUSH`` returns lets the copy in as a normal arrival, and the
+scenario would then test nothing.
+
+The integrity scenarios leave some outcomes open, so they check ranges or the state
+that must hold whatever happened. Which of the copies ahead of the bad entry word a
+removal takes is not given, so ``repair_entry_removal`` allows up to two flush
+drops. Copies of the second multicast packet that the scheduler chose before their
+queue was quarantined are sent, so the sent count of the multicast scenarios is not
+checked.
+
+The model applies the ``AGE_LIMIT`` that is in force when a copy can first reach the
+reader, not the one at its enqueue, and a limit of 0 there passes the copy whatever
+the scrub marked.
+
+Decision rate and queue grants
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/gen_rate.py`` writes the scenarios below, which hold the beam order, the
+16 Mpps target and the queue grant together. Each runs as ``top_<scenario>`` in its
+own section of ``dv/tests.list``. The 16 Mpps scenarios send 64-byte packets with a
+first beat every 6 cycles on ``s_axis``, the memory answers reads 96 cycles after AR
+and stalls one transfer in ten on every channel, and ``m_axis_tready`` stays high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Scenario
+     - Stimulus
+     - Checks
+   * - ``wdrr_strict_wait``
+     - Beams 0 and 1 with weight 9,000 bytes and no CIR, held by ``xoff`` while beam
+       0 gets two 100-byte copies in class 0 and three in class 1 and beam 1 three in
+       class 0, then released together
+     - ``beamorder 0 0 0 0 0 1 1 1`` and ``wdrr 0 1``
+   * - ``wdrr_strict_random``
+     - Beam 0 (class 0, weight 9,000) and beam 1 (class 1, weight 5,500), one queue
+       each. Bursts of 2 to 6 copies of 64 to 1,000 bytes alternate between the beams
+       behind ``xoff``, about 30 weights of each. It runs with seeds 1 and 2.
+     - ``wdrr 0 1`` and ``beamshares 1.0 0 1``
+   * - ``wdrr_drr_random``
+     - The same with one DRR queue in class 2 on each beam. It runs with seeds 1 and
+       2.
+     - ``wdrr 0 1`` and ``beamshares 1.0 0 1``
+   * - ``mpps_drr_classes``
+     - 4,000 packets to the six DRR classes of beam 6 in turn, so that each queue
+       holds 0 or 1 copy
+     - ``rate 16 Mpps``
+   * - ``mpps_random_queues``
+     - 4,000 packets, each to one of 64 queues drawn at random among the 256
+     - ``rate 16 Mpps``
+   * - ``mpps_group``
+     - 150 multicast packets to a group of all 32 beams, every copy in class 2
+     - ``rate 16 Mpps``
+   * - ``mpps_commit``
+     - 3,000 packets to class 2 of each beam in turn. The PIR of beams 0, 9, 18 and
+       27 is written to 8 Gb/s before the run and ``COMMIT`` 6,000 cycles in, so
+       that the scheduler copies its banks under traffic.
+     - ``pktrate 16`` over the run, and again over the first beats from 200 to
+       1,200 cycles after the ``COMMIT`` write
+   * - ``queue_grant_class0``, ``queue_grant_class1``
+     - Queue 24 (class 0) at 3 bytes a cycle or queue 41 (class 1) at 2.25 bytes a
+       cycle, with a depth of 1,600 bytes. Every other queue keeps the reset rate,
+       so no other queue waits for tokens. 100,000 cycles of the rate in packets of
+       64 to 1,500 bytes are queued behind ``xoff`` and released, which takes the
+       run across six full passes of the shaper.
+     - ``queuegrant <queue> 22`` and ``queuerate <queue> 0.5``
+   * - ``queue_grant_fast``
+     - Queue 24 at 11.16 bytes a cycle with a depth of 1,600 bytes (143 cycles of
+       its rate), a backlog of 10,000 cycles and then 50,000 cycles of input 5%
+       above the rate
+     - ``queuerate 24 0.5``
+
+These scenarios add two lines to ``checks.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Line
+     - Measurement and pass rule
+   * - ``beamorder <beam> ...``
+     - The beams of the copies that left ``m_axis``, in order, are exactly the list
+   * - ``queuegrant <queue> <cycles> [from ...] [to ...]``
+     - The queue's bucket is replayed on the first beats of its copies, full at the
+       first copy of the phase and charged with each copy's length. No copy may
+       leave before the tokens of the copy ahead of it have returned. Each copy that
+       waited for tokens must leave within the given cycles of the earliest such
+       copy, and the earliest no more than 24 cycles after its tokens returned. A
+       copy is not judged when its first beat follows the last beat of the copy
+       ahead, when its packet arrived during the phase, or when its tokens returned
+       less than 24 cycles after the copy ahead, because the queue's own pop and
+       charge then hold it. No other queue may send in the phase.
+
+The ``queuegrant`` check rests on these readings of the ports:
+
+* The cycles from a decision to its first beat are the same for every copy while
+  the output is idle and the memory does not stall, so the first beats carry the
+  spacing of the decisions. The ``queue_grant`` scenarios leave the memory at its
+  fixed latency without stalls for that reason.
+* The ports do not show the fixed cycles from a grant to the decision that uses it,
+  so the check takes the earliest copy as that pipeline and bounds it by four
+  decision slots (24 cycles). A grant that is late for every copy alike therefore
+  still fails.
+* With one queue waiting, a grant is late by at most 16 cycles (the Eligibility
+  table of :doc:`interface`), and the decision then waits for the next 6-cycle slot.
+  The scenarios allow 22 cycles above the earliest copy, which still fails the
+  grants that a full pass of the shaper delayed by hundreds of cycles.
+* At 11.16 bytes a cycle the output is often busy with the copy ahead, which hides
+  the decision cycle, so ``queue_grant_fast`` checks the rate alone.
+
 Unit tests
 ----------
 
@@ -1659,11 +1873,6 @@ whole run of the script, flattening included.
      - Known. A head that exactly fits the renewed deficit at a load reads as not
        fitting only until the next cycle's registered test, so a PIR grant of that
        beam can move by a cycle. The beam WDRR tests do not see it.
-   * - M066
-     - shape
-     - Known. After a full pass the sweep skips the check of queue 0, or makes it a
-       cycle later, so the bucket and bits of queue 0 are rewritten at its next
-       check instead, within the specification's lateness bound.
 
 Formal proofs
 -------------
@@ -2267,8 +2476,10 @@ in that order, and then the others by their time in the last
 The run fails when a target fails, when its log lacks its closing result line
 (``N passed, 0 failed`` for ``test``, ``formal: N passed, 0 failed`` for
 ``formal`` and ``coverage: PASS`` for ``coverage``), or when it never ends. The
-summary gives each target's result, its time and the time at which it ended, and
-the last line of the log repeats the closing line of ``make test``.
+summary gives each target's result, its time and the time at which it ended. For a
+target that failed, the failing lines and the last lines of its log follow, and the
+end of the build log of every coverage build that failed. The last line of the log
+repeats the closing line of ``make test``.
 
 CI time
 ~~~~~~~

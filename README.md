@@ -134,7 +134,7 @@ the measured times. The tools that run each step, and their versions, are listed
 Every figure below was measured with the memory model answering reads 96 cycles
 (1 us) after AR and stalling one beat in ten on every channel. The rate checks take a
 least-squares fit of the first beats of the middle 80% of the packets. The `make test`
-figures were measured on the tree of d5e3d03 by its `.ci/run`, and `make longrun`
+figures were measured on the tree of a316c49 by its `.ci/run`, and `make longrun`
 figures on earlier RTL as their rows say.
 
 | Target | Required | Measured | Measured by |
@@ -163,30 +163,35 @@ figures on earlier RTL as their rows say.
 | Mixed unicast and multicast, 128 to 1,500 bytes | 10 Gb/s | 11.16 Gb/s | `make test` (`top_mc_mixed_rate`) |
 | One-beat copies of alternating beams released at full speed after a long stall | rates within 0.5%, burst at most depth + 9,216 | within 0.048%, 98 bytes above rate times window (limit 10,240) | `make test` (`top_shape_charges`, `top_shape_charges_seed2`) |
 | A queue's maximum rate while all 256 queues wait for tokens | within 0.5% | -0.005% | `make test` (`top_shape_queue_wait`) |
+| A queue's maximum rate with a depth of 143 cycles of its rate, across the shaper's full passes | within 0.5% | -0.002% | `make test` (`top_queue_grant_fast`) |
+| Grant of one queue waiting for tokens, from the return of its tokens to its first beat, across the shaper's full passes | the specification's lateness bound (Eligibility) | 13 to 19 cycles for 366 copies against the check's limit of 21 | `make test` (`top_queue_grant_class0`, `top_queue_grant_class1`) |
 | Bytes of a beam above rate times window after a commit lowers its depth | at most the new depth + 9,216 (13,312) | 5,151 | `make test` (`top_shape_depth_cut`) |
 | Counters after 8,250 copies of 1 to 16 bytes released at full speed after a stall, 3,252 closing a cycle after another beam's copy | no event lost | all 7,488 per-queue and per-beam counters equal the model's | `make test` (`top_stats_flood`, `top_stats_softrst`) |
 | Policer green bytes against its CIR (1.536 Gb/s) under 16 Mpps of 64-byte packets | none stated (RFC 2698 bound: CBS plus 9,216 bytes) | -0.055% (44 of 79,980 bytes) | `make test` (`top_police_rate`) |
 | The same over 150,000 packets | none stated | +0.001% (12 of 1,439,988 bytes) at 897bcdd | `make longrun` (`top_police_rate_long`) |
-| Flip-flops | below 30,000 | 29,663 at d5e3d03, 27,671 at 46906dd | `make synth` |
-| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +1.27 ns at d5e3d03, +0.07 ns at 46906dd | `make synth` |
-| Setup slack at 96 MHz with ideal clock and fan-out wires | 0 or more | -1.40 ns at d5e3d03 and -0.96 ns at e2472bb (missed); every unit alone meets | `make synth`, `make synth TOP=<unit>` |
+| Flip-flops | below 30,000 | 29,676 at a316c49, 29,663 at d5e3d03, 27,671 at 46906dd | `make synth` |
+| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +1.23 ns at a316c49, +1.27 ns at d5e3d03, +0.07 ns at 46906dd | `make synth` |
+| Setup slack at 96 MHz with ideal clock and fan-out wires | 0 or more | -1.07 ns at a316c49, -1.40 ns at d5e3d03 and -0.96 ns at e2472bb (missed); every unit alone meets | `make synth`, `make synth TOP=<unit>` |
 | Setup slack after layout, slow corner | 0 or more | every unit laid out alone met: intake +0.97 ns, admit +1.22, alloc +0.88, enq +0.32, qman +0.84, deq +0.88, stats +0.88, integ +1.63, ctrl +2.44 at the RTL of e2472bb; shape +1.08 at 9d97b64; sched +0.32 at 04e5c0a with a setup margin of 0.4 ns given to make, -0.09 with the config's 0.2. No full-top layout at 96 MHz: -3.21 ns at 42d8537 | `make signoff-units`, `make pnr TOP=<unit>`, `make pnr` |
 | Hold slack after layout, fast corner | 0 or more | between +0.08 ns (enq) and +0.19 ns for every unit in the row above, +0.05 ns for the full top at 42d8537 | the same |
 | Router DRC errors | 0 | 0 in every layout above | the same |
+| Nets with antenna violations | 0 | not read for the layouts above, whose summary did not count them; `make pnr` now fails on any | the same |
 | Nets not routed | 0 | 0 in every layout above (329,122 nets for the full top, 103,353 for the scheduler) | the same |
 | Routed netlist of each unit equal to its RTL | proved | 11 of 11 units at the commits of their layouts, from 7 s (enq) to 616 s (sched) | `make equiv-routed TOP=<unit>` |
 | Units whose synthesized netlist equals their RTL | all | 32 of 32 at 46906dd | `make equiv-units` |
 | Full-top synthesized netlist equal to the RTL | proved | proved at e2472bb (77 s) | `make equiv` |
 | Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`, 58,490 cycles) at e2472bb, every control output known from the first cycle after reset | `make gatesim` |
-| Line and branch coverage of the RTL by the passing tests | 90% each, every cover point hit | 100.0% of 971 lines, 99.6% of 1,890 branches, every cover point hit, at d5e3d03 | `make coverage` |
-| CI (`.ci/run`) on the 8-core machine alone | about half an hour | 2,104 s at d5e3d03 (missed): test 2,015 s, coverage 1,900 s, formal 390 s, mutants 74 s, side by side | `.ci/run` |
+| Line and branch coverage of the RTL by the passing tests | 90% each, every cover point hit | 100.0% of 976 lines, 99.6% of 1,896 branches, every cover point hit, at 1174599 | `make coverage` |
+| CI (`.ci/run`) on the 8-core machine alone | about half an hour | 2,652 s at 1174599 (missed): test 2,505 s, coverage 2,024 s, formal 438 s, mutants 129 s, side by side | `.ci/run` |
 | Flip-flops of the shaper alone | about 1,500 | 4,166 at 9d97b64 | `make synth TOP=mtm_shape` |
 | Flip-flops of the scheduler alone | about 4,000 | 6,514 at ac2ae4b | `make synth TOP=mtm_sched` |
 | Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +1.60 ns (+0.59 ns with ideal clock and fan-out wires) at 9d97b64 | `make synth TOP=mtm_shape` |
 | Beam rate against its PIR, unit level, 2 to 5 bytes a cycle | within 0.5% | within 0.149% | `make test` (`shape_unit_rates`) |
 
 The commit of each figure in the synthesis, layout and equivalence rows is that of
-the tree measured. d5e3d03 holds the RTL of this tree. The units laid out alone ran
+the tree measured. a316c49 holds the RTL of this tree. The queue manager, admission,
+the reader, the shaper's queue engine and the top's wiring changed after d5e3d03,
+and none of the layout, equivalence and netlist-test rows was run again on them. The units laid out alone ran
 under `make signoff-units` or `make pnr TOP=<unit>` with the config and SDC of syn/,
 each at the newest RTL of its unit when it started; the scheduler's and the shaper's
 last fixes came after their layouts. 46906dd is the first complete block. These
@@ -195,39 +200,58 @@ targets run outside CI, and syn/README.rst says how the unit-by-unit layout is r
 The flip-flops of each unit below are counted by instance name in the netlist of the
 full-top `make synth`.
 
-| Unit | Full top at d5e3d03 | Full top at 46906dd |
-|---|---|---|
-| mtm_intake | 2,266 | 1,474 |
-| mtm_admit | 2,902 | 2,792 |
-| mtm_alloc | 1,233 | 1,232 |
-| mtm_enq | 2,288 | 2,263 |
-| mtm_qman | 2,131 | 2,130 |
-| mtm_sched | 6,556 | 6,893 |
-| mtm_shape | 4,216 | 3,275 |
-| mtm_deq | 3,087 | 3,076 |
-| mtm_stats | 2,470 | 2,458 |
-| mtm_integ | 1,143 | 707 |
-| mtm_ctrl | 1,371 | 1,371 |
-| Total | 29,663 | 27,671 |
+| Unit | Full top at a316c49 | Full top at d5e3d03 | Full top at 46906dd |
+|---|---|---|---|
+| mtm_intake | 2,266 | 2,266 | 1,474 |
+| mtm_admit | 2,926 | 2,902 | 2,792 |
+| mtm_alloc | 1,233 | 1,233 | 1,232 |
+| mtm_enq | 2,288 | 2,288 | 2,263 |
+| mtm_qman | 2,106 | 2,131 | 2,130 |
+| mtm_sched | 6,556 | 6,556 | 6,893 |
+| mtm_shape | 4,230 | 4,216 | 3,275 |
+| mtm_deq | 3,087 | 3,087 | 3,076 |
+| mtm_stats | 2,470 | 2,470 | 2,458 |
+| mtm_integ | 1,143 | 1,143 | 707 |
+| mtm_ctrl | 1,371 | 1,371 | 1,371 |
+| Total | 29,676 | 29,663 | 27,671 |
 
 ## Known issues
 
 Every feature of the first release is built and wired into the top. Release 1.0 is
-not declared, so `VERSION` reads 0.9. What is missing for it: synthesis of the full
-top misses 96 MHz with ideal wires, the full top has no layout at 96 MHz, the
-scheduler laid out alone meets only with a larger setup margin than the config's,
-three mutants survive without a test or a proof, three beam scenarios fail under
-the coverage build and one in both builds, and CI takes longer than its half-hour aim. The list below holds the targets that are missed, the tests and proofs that
-fail (status `known` in `dv/tests.list`, or a `# known:` line in the proof's `.sby`
-file, neither of which fails the run) and the weaknesses found by tests, reviews or
-reading. None of them is a known data corruption or hang.
+not declared, so `VERSION` reads 0.9. What is missing for it: the scheduler faults
+listed under Known faults, synthesis of the full top misses 96 MHz with ideal wires,
+the full top has no layout at 96 MHz, the units changed since their layouts (queue
+manager, admission, reader, shaper) have not been laid out again, two mutants survive
+without a test or a proof, and CI takes longer than its half-hour aim. The list below
+holds those faults, the targets that are missed, the tests and proofs that fail
+(status `known` in `dv/tests.list`, or a `# known:` line in the proof's `.sby` file,
+neither of which fails the run) and the weaknesses found by tests, reviews or
+reading.
+
+Known faults of this tree. Each is shown by the `known` tests named with it.
+
+- The PIR tier can pass over a beam whose started turn still covers its next copy:
+  a beam that waits for the answer to its last strict-class pop (copies of beams
+  0 0 1 1 1 0 0 0 where the rule gives 0 0 0 0 0 1 1 1, `top_wdrr_strict_wait`), and
+  with one queue a beam and random bursts (`top_wdrr_strict_random`,
+  `top_wdrr_drr_random` and their `_seed2` runs), where the byte shares miss the
+  weights by 7.3% to 11.3%. The beam order then leaves the rule of the specification.
+- 64-byte packets are not carried at 16 Mpps in every pattern with traffic flowing
+  rather than loaded behind XOFF: 11.99 Mpps to the six DRR classes of one beam in
+  turn (`top_mpps_drr_classes`), 15.18 Mpps to 64 random queues
+  (`top_mpps_random_queues`), 15.23 Mpps of copies to a 32-beam group in one class
+  (`top_mpps_group`), and 15.02 Mpps across beams during a rate commit, 9.31 Mpps in
+  the 1,000 cycles after the `COMMIT` write (`top_mpps_commit`). Arrivals to other
+  queues of a beam cancel its decisions, beams settling or moving to their next
+  queue hold the PIR tier, and the bank copy after a commit leaves backlogged beams
+  without a loaded queue.
 
 Missed targets:
 
-- `make synth` of the full top meets 96 MHz in its layout estimate (+1.27 ns) but
-  misses it with ideal clock and fan-out wires by 1.40 ns at d5e3d03, from the
+- `make synth` of the full top meets 96 MHz in its layout estimate (+1.23 ns) but
+  misses it with ideal clock and fan-out wires by 1.07 ns at a316c49, from the
   scheduler's current PIR beam (`u_sched.u_beam.pir_beam_reg`) through the PIR search
-  to `grant_beam_reg`. The figure moves by about 1 ns between runs of nearly the same
+  to `grant_skipped_reg` (1.40 ns to `grant_beam_reg` at d5e3d03). The figure moves by about 1 ns between runs of nearly the same
   logic, because synthesis trims every path down to its estimate: the same tree
   without the last scheduler and shaper changes gave -0.96 ns on a path of the queue
   manager's entry scrub, and earlier runs -1.05 ns from the shaper's `dc_queue_reg` to
@@ -263,34 +287,31 @@ Missed targets:
   a full free list, a full record table and the return of a two-copy packet within
   their depths. Buffer conservation is proved unbounded for the free list only
   (`freelist_induction`).
-- Mutants M062, M065 and M066 survive as `known` in `dv/mutants/mutants.tsv`, and both
-  waivers are used (M014, M023). Each survivor only moves an action by a cycle or
-  leaves out an action whose timing the specification does not fix: the first
-  requester after an idle issue slot of the queue manager, a PIR grant after an
-  exact-fit load, and the check of queue 0 after a full pass of the shaper. None is
+- Mutants M062 and M065 survive as `known` in `dv/mutants/mutants.tsv`, and both
+  waivers are used (M014, M023). Each survivor only moves an action by a cycle whose
+  timing the specification does not fix: the first requester after an idle issue
+  slot of the queue manager, and a PIR grant after an exact-fit load. Neither is
   equivalent, and a test would need cycle-exact expectations.
 
-- CI: `.ci/run` of d5e3d03 on the 8-core machine alone took 2,104 s (35 minutes)
+- CI: `.ci/run` of 1174599 on the 8-core machine alone took 2,652 s (44 minutes)
   against the half-hour aim. Its stages run side by side on one job slot a core, but
-  the coverage lane took every slot for its first 25 minutes, so `make test` (2,015
+  the coverage lane took every slot for its first 34 minutes, so `make test` (2,505
   s) ran mostly after it. The coverage builds rerun every passing test under
-  Verilator, 9,002 s of CPU in runs and 1,428 s in builds.
+  Verilator, 10,124 s of CPU in runs and 1,622 s in builds.
 
-Failing tests (status `known`):
+Failing tests (status `known`), besides those of the known faults above:
 
 - `top_shape_wdrr_weight_traffic`: beams 27 to 29 backlogged with weights of 1,000,
-  2,000 and 3,000 bytes while a `COMMIT` raises beam 27's weight. The exact order now
+  2,000 and 3,000 bytes while a `COMMIT` raises beam 27's weight. The exact order
   holds through the bank copy (DR-25), but about 200 cycles after the copy ends beam
   29 sends where the replay of the rule chooses beam 28 (out.txt line 803). The cause
   is not found.
 - `top_shape_commit_mpps`: passes in the simulator (15.998 Mpps, within the check's
   resolution) but measures 15.932 Mpps under the Verilator coverage build during the
-  rate commit, against 16. The cause is not found.
-- `top_shape_wdrr_hold`, `top_shape_wdrr_hold_seed2` (a beam held by XOFF finishes its
-  started turn): pass in the simulator but leave the replayed order at out.txt line
-  2578 under the Verilator coverage build. The cause is not found. The coverage build
-  starts non-reset registers from other random values than the simulator, so a
-  dependence of the beam order on such a register has not been ruled out.
+  rate commit, against 16. Every control register of the shaper and the scheduler is
+  reset, and the two builds draw the testbench's memory stalls from other random
+  values, so their traffic differs from the first packets on. The cause of the lower
+  rate is the scheduler's bank copy of the known faults above.
 
 Weaknesses:
 
@@ -320,6 +341,17 @@ Weaknesses:
   at most every other cycle and answers it within 5 cycles. A flush still removing
   copies when `dp_rst` comes can lose the count of its last removals, which the
   specification allows.
+- While one queue is decided every 6 cycles with a further decision waiting behind
+  it, a charge waits in every cycle and the shaper's queue engine makes no check for
+  its search, and none for a refresh pass in the first half of the refresh period. The
+  rate bits of other queues waiting for tokens can then come up to about 8,192 cycles
+  late, beyond the specification's lateness bound. This was found with a unit-level
+  probe and by reading; no top-level test reaches it.
+- One queue waiting for tokens gets its rate bit 10 cycles after its bucket reaches 0
+  outside the shaper's full passes and up to 13 cycles during them (`shape_unit_rates`
+  under the coverage build), 15 cycles at the 8-queue size, because each check takes
+  the 5-stage pipeline. The specification gives 1.5 cycles per waiting queue but at
+  least 16 cycles, not 1.5 cycles for a single queue.
 - A queue's eligibility is late by up to 384 cycles with all 256 queues waiting for
   tokens. It keeps its rate when its depth holds 384 cycles of its rate (6,144 bytes
   at the largest rate), which the specification states; `top_shape_queue_wait`
