@@ -1735,7 +1735,10 @@ on all ``JOBS`` slots, because it is the longest step of the run, and each build
 tests start as soon as it is ready, while the other builds take the free slots.
 The tests of a build run longest first, ranked as ``make test`` ranks them. Each
 build and run line gives its wall-clock and CPU time, and a line before the totals
-gives the CPU time of all builds and of all runs. The models are compiled at
+gives the CPU time of all builds and of all runs. A run stops as a failure once
+its CPU time reaches three times the test's ``timeout`` (the coverage build runs
+slower than the simulator), or its wall-clock time four times that. The limit
+counts CPU time, so a run slowed by a loaded machine is not cut short. The models are compiled at
 ``-O1`` instead of Verilator's ``-Os``, which took several times as long on the
 coverage builds of the top-level and scheduler testbenches. ``COVERAGE_OPT_FAST``
 overrides it. Where ``ccache`` is installed, the builds compile through it, with
@@ -2435,8 +2438,8 @@ Every line that a target prints also reaches the console, marked with the
 target's name. The targets share one job slot a core. A slot is a file in
 ``build/ci_slots``, and every simulation, proof and coverage build holds an
 exclusive lock on one while it runs, so together the targets never start more
-jobs than the machine has cores, and no run nears its wall-clock limit for want
-of a core. The kernel drops the lock when its holder exits, so a target that
+jobs than the machine has cores. Every simulator run and coverage run uses one
+thread, so a slot stands for one core. The kernel drops the lock when its holder exits, so a target that
 dies gives its slots back. A coverage build takes one slot, and more if they are
 free when it starts.
 

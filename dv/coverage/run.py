@@ -5,7 +5,9 @@ import argparse
 import concurrent.futures
 import os
 import re
+import resource
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -17,6 +19,14 @@ sys.path.insert(0, os.path.join(REPO, "dv"))
 sys.path.insert(0, os.path.join(REPO, "dv", "lint"))
 import filelist  # noqa: E402
 import run_tests  # noqa: E402
+
+COVERAGE_SLOWDOWN = 3
+WALL_BACKSTOP = 4
+
+
+def limit_cpu(seconds):
+    """Set the CPU-time limit of this process (SIGXCPU, then SIGKILL 30 s later)"""
+    resource.setrlimit(resource.RLIMIT_CPU, (seconds, seconds + 30))
 
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 VERILATOR_COVERAGE = os.environ.get("VERILATOR_COVERAGE", "verilator_coverage")
@@ -175,6 +185,11 @@ def run_in_slot(test, binary):
     command = [binary, "+verilator+seed+%d" % test.seed, "+verilator+rand+reset+2",
                "+verilator+coverage+file+" + data]
     command += test.plusargs + ["+outdir=" + test.folder]
+    # Limit the run by its own CPU time, three times the simulator's limit because the
+    # coverage build runs slower. A loaded machine stretches the wall clock but not the
+    # CPU time, so only a run that truly spins too long ends here. The wall-clock
+    # backstop catches a run that sleeps without using the CPU.
+    cpu_limit = int(test.timeout * COVERAGE_SLOWDOWN)
     start = time.monotonic()
     expired = threading.Event()
 
@@ -184,18 +199,21 @@ def run_in_slot(test, binary):
 
     with open(log, "w") as handle:
         process = subprocess.Popen(command, cwd=REPO, stdout=handle,
-                                   stderr=subprocess.STDOUT)
-        timer = threading.Timer(test.timeout * 3, stop)
+                                   stderr=subprocess.STDOUT,
+                                   preexec_fn=lambda: limit_cpu(cpu_limit))
+        timer = threading.Timer(cpu_limit * WALL_BACKSTOP, stop)
         timer.start()
         _, status, usage = os.wait4(process.pid, 0)
         timer.cancel()
     process.returncode = status = os.waitstatus_to_exitcode(status)
-    if expired.is_set():
-        status = 124
     test.seconds = time.monotonic() - start
     test.cpu_seconds = usage.ru_utime + usage.ru_stime
-    if status == 124:
-        test.outcome, test.detail = "TIMEOUT", "wall-clock limit"
+    if expired.is_set():
+        test.outcome = "TIMEOUT"
+        test.detail = "wall-clock backstop of %d s" % (cpu_limit * WALL_BACKSTOP)
+        return test
+    if status in (-signal.SIGXCPU, -signal.SIGKILL) and test.cpu_seconds >= cpu_limit:
+        test.outcome, test.detail = "TIMEOUT", "CPU-time limit of %d s" % cpu_limit
         return test
     reason = run_tests.judge_log(log)
     if status != 0:
