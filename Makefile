@@ -278,7 +278,7 @@ signoff-units:
 	  [ "$$result" = PASS ] || status=1; \
 	  { echo "$$unit: $$result after $$(( $$(date +%s) - start )) s"; \
 	    grep -E '^cells ' $(BUILD)/synth/$$unit/report.txt 2>/dev/null | sed 's/^/  synthesis /'; \
-	    grep -E '^(cells|flip-flops|setup worst (slack|corner|start|end)|hold worst (slack|corner)|nets not routed|router DRC errors) ' \
+	    grep -E '^(cells|flip-flops|setup worst (slack|corner|start|end)|hold worst (slack|corner)|nets not routed|router DRC errors|antenna nets) ' \
 	      $(BUILD)/pnr/$$unit/report.txt 2>/dev/null | sed 's/^/  layout /'; \
 	    grep -E '^[[:alnum:]_-]+: (PASS|FAIL) .* after [0-9]+ s, logs in ' $$log | sed 's/^/  /'; } | tee -a $$summary; \
 	done; \
