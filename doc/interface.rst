@@ -1242,7 +1242,8 @@ A write takes effect at the end of the cycle after the later of its AW and W
 handshakes, so the register holds the new value from the second cycle after that
 handshake. A read returns what the register holds in the cycle after its AR
 handshake. A write changes only the bytes whose WSTRB bit is set, so a write with
-WSTRB 0 changes nothing.
+WSTRB 0 changes no register. Such a write to ``IND_CMD`` still starts a command,
+and one to ``LFSR_SEED`` still loads the LFSR.
 
 .. list-table::
    :header-rows: 1
@@ -1342,7 +1343,7 @@ WSTRB 0 changes nothing.
    * - 0x088
      - ``IND_DATA0``
      - RW
-     - Bits 31:0 of the data. A read command leaves its result here.
+     - Bits 31:0 of the data. A READ that returns OK leaves its result here.
    * - 0x08C
      - ``IND_DATA1``
      - RW
@@ -1401,11 +1402,11 @@ Indirect table access
 Write ``IND_INDEX`` and, for a write, ``IND_DATA0`` and ``IND_DATA1``, then write
 ``IND_CMD``. ``IND_RC`` bit 31 is set until the command is done, and then bits 3:0
 hold its return code and ``IRQ_STATUS`` bit 5 is set. A write to ``IND_CMD`` while a
-command is pending is ignored. Every command returns BUSY until
-``STATUS.INIT_DONE`` is set. A command takes ``IND_INDEX``, ``IND_DATA0`` and
-``IND_DATA1`` as they are when its ``IND_CMD`` write takes effect. Writes to them while
-it is pending do not change it, and the result of a READ still replaces ``IND_DATA0``
-and ``IND_DATA1``.
+command is pending is ignored. Every command returns BUSY until ``STATUS.INIT_DONE``
+is set. A command takes ``IND_INDEX``, ``IND_DATA0`` and ``IND_DATA1`` as they are
+when its ``IND_CMD`` write takes effect. Writes to them while it is pending do not
+change it, and a READ that returns OK still puts its result in ``IND_DATA0`` and
+``IND_DATA1``, over any such write.
 
 A soft reset does not wait for a pending command to ``QUEUE_STATE`` (READ, FLUSH or
 RESUME), because a FLUSH waits until the copies already chosen from its queue have
