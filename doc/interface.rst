@@ -1751,15 +1751,14 @@ removing copies stops in the cycle ``RESETTING`` is set. Then:
    threaded again, which takes about 32,800 cycles. A command to ``QUEUE_STATE``
    that is still pending returns BUSY (see Indirect table access).
 
-In the cycle after the write's later handshake, ``m_axis`` still offers a normal beat
-and ``s_axis`` can still take a first beat. From the second cycle on, the packet being
-sent ends on its beat with TLAST and TUSER error (step 2). The first beat of a new
-copy can still be offered in that cycle, and that copy then ends on its next beat in
-the same way.
+With the write's later handshake in cycle h, ``s_axis`` can take a first beat up to
+cycle h + 1. ``m_axis`` offers normal beats up to cycle h + 2, and the beat offered
+in h + 2 can be the first beat of a new copy. The beat that follows it carries TLAST
+and TUSER error when its copy has not ended (step 2).
 
-Then ``RESETTING`` clears, ``SOFT_RESET`` reads 0, ``STATUS.INIT_DONE`` reads 1 and
-``IRQ_STATUS`` bit 0 is set again. A write of 1 to ``SOFT_RESET`` while
-``RESETTING`` is set is ignored.
+When step 4 is done, ``RESETTING`` clears, ``SOFT_RESET`` reads 0,
+``STATUS.INIT_DONE`` reads 1 and ``IRQ_STATUS`` bit 0 is set again. A write of 1 to
+``SOFT_RESET`` while ``RESETTING`` is set is ignored.
 
 A soft reset always completes. ``RESETTING`` clears no more than 33,000 cycles
 after the last of these events, whatever a flush had left to remove:
