@@ -93,8 +93,8 @@ Sizes
 ~~~~~
 
 This specification describes the default sizes of ``mtm_top``. Its parameters set
-smaller sizes for the proofs and some tests, and at another size queue ``q`` belongs to
-beam ``q >> (QUEUE_W - BEAM_W)``. Figures that follow from the sizes, such as the
+smaller sizes for the proofs and some tests, and at another size queue ``q`` belongs
+to beam ``q >> (QUEUE_W - BEAM_W)``. Figures that follow from the sizes, such as the
 order of the error log entries in the FATAL example under Free lists and FATAL, are
 those of the default sizes.
 
@@ -577,13 +577,13 @@ you set ``AGE_LIMIT`` (for example 256 cycles with a limit of up to 511 ticks).
 Read errors
 ~~~~~~~~~~~
 
-A read beat with any response other than OKAY (SLVERR or DECERR) aborts its copy.
-If no beat of the copy has left ``m_axis`` yet, the copy sends nothing. Otherwise the next beat of the copy on ``m_axis``
-carries TLAST and TUSER error, with TKEEP all ones and undefined data. The rest of
-the copy's read data is discarded as it arrives, and whether the reader still
-issues the copy's remaining bursts is free. An aborted copy counts as a drop with
-reason error and not as sent. Its buffers are released once every read of the copy
-has returned.
+A read beat with any response other than OKAY (SLVERR or DECERR) aborts its copy. If
+no beat of the copy has left ``m_axis`` yet, the copy sends nothing. Otherwise the
+next beat of the copy on ``m_axis`` carries TLAST and TUSER error, with TKEEP all
+ones and undefined data. The rest of the copy's read data is discarded as it
+arrives, and whether the reader still issues the copy's remaining bursts is free. An
+aborted copy counts as a drop with reason error and not as sent. Its buffers are
+released once every read of the copy has returned.
 
 Multicast references
 ~~~~~~~~~~~~~~~~~~~~
@@ -668,18 +668,18 @@ checked against the four remembered before that cycle and against each other. Wh
        the word.
 
 A quarantined queue is never chosen by the scheduler again and a flush removes none
-of its copies. Every later arrival to it is dropped with reason error, and
-``QUEUE_STATE.FLAGS`` bit 1 shows it. Every word met by the reader or by a decrement
-quarantines its queue, however many queues meet uncorrectable words at once and in
-whatever cycles. Requests for one queue are merged. The queue manager takes a
-quarantine in an issue slot that no pop, enqueue or host command wants, which takes
-up to 4 cycles for each queue still waiting for its flag while those leave slots
-free. Under full traffic, and while the copies of a multicast packet are enqueued,
-the flag can wait longer (about 100 cycles behind the 32 copies of one packet).
-Copies of the queue that the scheduler chose before then are sent as usual, like
-copies chosen before a flush. Its copies and their buffers stay where they are until
-a soft reset, and no decrement frees a poisoned record or its chain. ``QUARANTINE``
-is raised when a queue is quarantined.
+of its copies. Every later arrival to it is dropped with reason error, or flush
+while its flush flag is also set, and ``QUEUE_STATE.FLAGS`` bit 1 shows it. Every
+word met by the reader or by a decrement quarantines its queue, however many queues
+meet uncorrectable words at once and in whatever cycles. Requests for one queue are
+merged. The queue manager takes a quarantine in an issue slot that no pop, enqueue
+or host command wants, which takes up to 4 cycles for each queue still waiting for
+its flag while those leave slots free. Under full traffic, and while the copies of a
+multicast packet are enqueued, the flag can wait longer (about 100 cycles behind the
+32 copies of one packet). Copies of the queue that the scheduler chose before then
+are sent as usual, like copies chosen before a flush. Its copies and their buffers
+stay where they are until a soft reset, and no decrement frees a poisoned record or
+its chain. ``QUARANTINE`` is raised when a queue is quarantined.
 
 Free lists and FATAL
 ~~~~~~~~~~~~~~~~~~~~
@@ -829,7 +829,7 @@ The ``RESUME`` operation clears the flag, and arrivals after it are queued norma
    * - RESUME
      - Quarantined
      - OK
-     - Clears the flag. The queue stays quarantined.
+     - Clears the flag if it is set. The queue stays quarantined.
 
 Admission takes every change of a queue's flush or quarantine flag in the order the
 queue manager makes them, however many queues change at once and with host FLUSH and
@@ -1098,7 +1098,10 @@ counter wraps at 2^64, which no test reaches.
        whose packet has color ``c`` (0 green, 1 yellow, 2 red)
 
 The color of a drop is the packet's color after policing, so a policed drop is red.
-A drop whose record is uncorrectable counts as red.
+A copy that a flush removes, or that a flushed or quarantined queue refuses after
+admission, counts as red when its record is uncorrectable. A copy that the reader
+drops because its record is uncorrectable counts in the color bits of the record as
+read, so its color is free.
 A packet dropped by its policer has no copies yet and counts once, in the queue of
 its TUSER queue field. Every other drop counts once per copy, in the queue of that
 copy, for the reasons of the ``DROP`` registers: WRED, threshold, exhausted and an
