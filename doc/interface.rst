@@ -93,8 +93,8 @@ Sizes
 ~~~~~
 
 This specification describes the default sizes of ``mtm_top``. Its parameters set
-smaller sizes for the proofs and some tests, and at another size queue ``q`` belongs to
-beam ``q >> (QUEUE_W - BEAM_W)``. Figures that follow from the sizes, such as the
+smaller sizes for the proofs and some tests, and at another size queue ``q`` belongs
+to beam ``q >> (QUEUE_W - BEAM_W)``. Figures that follow from the sizes, such as the
 order of the error log entries in the FATAL example under Free lists and FATAL, are
 those of the default sizes.
 
@@ -535,16 +535,16 @@ ever sending in the PIR tier. Do not configure either.
 Parameter banks
 ~~~~~~~~~~~~~~~
 
-Quanta (``SCHED_QUEUE.QUANTUM``) and beam weights (``SCHED_BEAM.WEIGHT``) are kept in
-two banks like the shaper's rates. A host WRITE goes to the shadow bank, and a READ
-of either field returns the shadow bank. Writing 1 to bit 0 of ``COMMIT`` makes the
-shadow bank active. The scheduler then copies the new active bank into the new
-shadow bank, and a WRITE to either field returns BUSY until the copy is done. The
-copy takes about 1,030 cycles when the scheduler has no other work, and longer under
-traffic. Decisions go on at their usual rate while the banks are copied. A new
-quantum or weight applies to every turn that starts after the copy is done. For a
-turn that starts between the ``COMMIT`` write and the end of the copy, either the
-old or the new value applies.
+Quanta (``SCHED_QUEUE.QUANTUM``) and beam weights (``SCHED_BEAM.WEIGHT``) are kept
+in two banks like the shaper's rates. A host WRITE goes to the shadow bank, and a
+READ of either field returns the shadow bank. Writing 1 to bit 0 of ``COMMIT`` makes
+the shadow bank active in the commit cycle (see Rate changes). The scheduler then
+copies the new active bank into the new shadow bank, and a WRITE to either field
+returns BUSY until the copy is done. The copy takes about 1,030 cycles when the
+scheduler has no other work, and longer under traffic. Decisions go on at their
+usual rate while the banks are copied. A new quantum or weight applies to every turn
+that starts after the copy is done. For a turn that starts between the ``COMMIT``
+write and the end of the copy, either the old or the new value applies.
 
 Output
 ------
@@ -577,13 +577,13 @@ you set ``AGE_LIMIT`` (for example 256 cycles with a limit of up to 511 ticks).
 Read errors
 ~~~~~~~~~~~
 
-A read beat with any response other than OKAY (SLVERR or DECERR) aborts its copy.
-If no beat of the copy has left ``m_axis`` yet, the copy sends nothing. Otherwise the next beat of the copy on ``m_axis``
-carries TLAST and TUSER error, with TKEEP all ones and undefined data. The rest of
-the copy's read data is discarded as it arrives, and whether the reader still
-issues the copy's remaining bursts is free. An aborted copy counts as a drop with
-reason error and not as sent. Its buffers are released once every read of the copy
-has returned.
+A read beat with any response other than OKAY (SLVERR or DECERR) aborts its copy. If
+no beat of the copy has left ``m_axis`` yet, the copy sends nothing. Otherwise the
+next beat of the copy on ``m_axis`` carries TLAST and TUSER error, with TKEEP all
+ones and undefined data. The rest of the copy's read data is discarded as it
+arrives, and whether the reader still issues the copy's remaining bursts is free. An
+aborted copy counts as a drop with reason error and not as sent. Its buffers are
+released once every read of the copy has returned.
 
 Multicast references
 ~~~~~~~~~~~~~~~~~~~~
@@ -668,18 +668,18 @@ checked against the four remembered before that cycle and against each other. Wh
        the word.
 
 A quarantined queue is never chosen by the scheduler again and a flush removes none
-of its copies. Every later arrival to it is dropped with reason error, and
-``QUEUE_STATE.FLAGS`` bit 1 shows it. Every word met by the reader or by a decrement
-quarantines its queue, however many queues meet uncorrectable words at once and in
-whatever cycles. Requests for one queue are merged. The queue manager takes a
-quarantine in an issue slot that no pop, enqueue or host command wants, which takes
-up to 4 cycles for each queue still waiting for its flag while those leave slots
-free. Under full traffic, and while the copies of a multicast packet are enqueued,
-the flag can wait longer (about 100 cycles behind the 32 copies of one packet).
-Copies of the queue that the scheduler chose before then are sent as usual, like
-copies chosen before a flush. Its copies and their buffers stay where they are until
-a soft reset, and no decrement frees a poisoned record or its chain. ``QUARANTINE``
-is raised when a queue is quarantined.
+of its copies. Every later arrival to it is dropped with reason error, or flush
+while its flush flag is also set, and ``QUEUE_STATE.FLAGS`` bit 1 shows it. Every
+word met by the reader or by a decrement quarantines its queue, however many queues
+meet uncorrectable words at once and in whatever cycles. Requests for one queue are
+merged. The queue manager takes a quarantine in an issue slot that no pop, enqueue
+or host command wants, which takes up to 4 cycles for each queue still waiting for
+its flag while those leave slots free. Under full traffic, and while the copies of a
+multicast packet are enqueued, the flag can wait longer (about 100 cycles behind the
+32 copies of one packet). Copies of the queue that the scheduler chose before then
+are sent as usual, like copies chosen before a flush. Its copies and their buffers
+stay where they are until a soft reset, and no decrement frees a poisoned record or
+its chain. ``QUARANTINE`` is raised when a queue is quarantined.
 
 Free lists and FATAL
 ~~~~~~~~~~~~~~~~~~~~
@@ -829,7 +829,7 @@ The ``RESUME`` operation clears the flag, and arrivals after it are queued norma
    * - RESUME
      - Quarantined
      - OK
-     - Clears the flag. The queue stays quarantined.
+     - Clears the flag if it is set. The queue stays quarantined.
 
 Admission takes every change of a queue's flush or quarantine flag in the order the
 queue manager makes them, however many queues change at once and with host FLUSH and
@@ -1098,7 +1098,10 @@ counter wraps at 2^64, which no test reaches.
        whose packet has color ``c`` (0 green, 1 yellow, 2 red)
 
 The color of a drop is the packet's color after policing, so a policed drop is red.
-A drop whose record is uncorrectable counts as red.
+A copy that a flush removes, or that a flushed or quarantined queue refuses after
+admission, counts as red when its record is uncorrectable. A copy that the reader
+drops because its record is uncorrectable counts in the color bits of the record as
+read, so its color is free.
 A packet dropped by its policer has no copies yet and counts once, in the queue of
 its TUSER queue field. Every other drop counts once per copy, in the queue of that
 copy, for the reasons of the ``DROP`` registers: WRED, threshold, exhausted and an
@@ -1242,7 +1245,8 @@ A write takes effect at the end of the cycle after the later of its AW and W
 handshakes, so the register holds the new value from the second cycle after that
 handshake. A read returns what the register holds in the cycle after its AR
 handshake. A write changes only the bytes whose WSTRB bit is set, so a write with
-WSTRB 0 changes nothing.
+WSTRB 0 changes no register. Such a write to ``IND_CMD`` still starts a command,
+and one to ``LFSR_SEED`` still loads the LFSR.
 
 .. list-table::
    :header-rows: 1
@@ -1342,7 +1346,7 @@ WSTRB 0 changes nothing.
    * - 0x088
      - ``IND_DATA0``
      - RW
-     - Bits 31:0 of the data. A read command leaves its result here.
+     - Bits 31:0 of the data. A READ that returns OK leaves its result here.
    * - 0x08C
      - ``IND_DATA1``
      - RW
@@ -1401,11 +1405,11 @@ Indirect table access
 Write ``IND_INDEX`` and, for a write, ``IND_DATA0`` and ``IND_DATA1``, then write
 ``IND_CMD``. ``IND_RC`` bit 31 is set until the command is done, and then bits 3:0
 hold its return code and ``IRQ_STATUS`` bit 5 is set. A write to ``IND_CMD`` while a
-command is pending is ignored. Every command returns BUSY until
-``STATUS.INIT_DONE`` is set. A command takes ``IND_INDEX``, ``IND_DATA0`` and
-``IND_DATA1`` as they are when its ``IND_CMD`` write takes effect. Writes to them while
-it is pending do not change it, and the result of a READ still replaces ``IND_DATA0``
-and ``IND_DATA1``.
+command is pending is ignored. Every command returns BUSY until ``STATUS.INIT_DONE``
+is set. A command takes ``IND_INDEX``, ``IND_DATA0`` and ``IND_DATA1`` as they are
+when its ``IND_CMD`` write takes effect. Writes to them while it is pending do not
+change it, and a READ that returns OK still puts its result in ``IND_DATA0`` and
+``IND_DATA1``, over any such write.
 
 A soft reset does not wait for a pending command to ``QUEUE_STATE`` (READ, FLUSH or
 RESUME), because a FLUSH waits until the copies already chosen from its queue have
@@ -1750,15 +1754,14 @@ removing copies stops in the cycle ``RESETTING`` is set. Then:
    threaded again, which takes about 32,800 cycles. A command to ``QUEUE_STATE``
    that is still pending returns BUSY (see Indirect table access).
 
-In the cycle after the write's later handshake, ``m_axis`` still offers a normal beat
-and ``s_axis`` can still take a first beat. From the second cycle on, the packet being
-sent ends on its beat with TLAST and TUSER error (step 2). The first beat of a new
-copy can still be offered in that cycle, and that copy then ends on its next beat in
-the same way.
+With the write's later handshake in cycle h, ``s_axis`` can take a first beat up to
+cycle h + 1. ``m_axis`` offers normal beats up to cycle h + 2, and the beat offered
+in h + 2 can be the first beat of a new copy. The beat that follows it carries TLAST
+and TUSER error when its copy has not ended (step 2).
 
-Then ``RESETTING`` clears, ``SOFT_RESET`` reads 0, ``STATUS.INIT_DONE`` reads 1 and
-``IRQ_STATUS`` bit 0 is set again. A write of 1 to ``SOFT_RESET`` while
-``RESETTING`` is set is ignored.
+When step 4 is done, ``RESETTING`` clears, ``SOFT_RESET`` reads 0,
+``STATUS.INIT_DONE`` reads 1 and ``IRQ_STATUS`` bit 0 is set again. A write of 1 to
+``SOFT_RESET`` while ``RESETTING`` is set is ignored.
 
 A soft reset always completes. ``RESETTING`` clears no more than 33,000 cycles
 after the last of these events, whatever a flush had left to remove:
