@@ -295,7 +295,7 @@ def irq_basic():
 def irq_read():
     case = IntegCase("irq_read", "Reads of IRQ_STATUS swept in one-cycle steps across the cycle "
                      "in which META_ERROR is set. A read returns the bit as it is in the cycle "
-                     "after its AR handshake, so the first read that sees it is taken 2 cycles "
+                     "after its AR handshake, so the first read that sees it is taken 3 cycles "
                      "after the first beat of the packet (DR-22).", 47)
     case.start(START + 2000)
     case.xoff(0)
