@@ -76,13 +76,15 @@ Models
        the last W beat, by default. With a stall percentage p set, one beat in
        every block of 100/p beats on every channel, at a random place in the
        block, waits one extra cycle, so every window sees the stated share. SLVERR
-       on chosen read beats and write responses.
+       or DECERR on chosen read beats, SLVERR on chosen write responses.
      - ID 0, 16-byte INCR bursts of at most 16 beats, aligned to 16 bytes, within one
        256-byte buffer and within the 8 MB window. WLAST on the last beat only. No
        read of a 16-byte word whose write has not had its response.
    * - Host master (``mtm_tb_host``)
-     - AXI4-Lite, one access at a time. AW and W go together or in either order, and
-       BREADY and RREADY come 0 to 2 cycles late, all drawn at random.
+     - AXI4-Lite, one access at a time, except that ``wrrd`` runs a write and a read
+       together. AW and W go together or in either order, and BREADY and RREADY come
+       0 to 2 cycles late, all drawn at random. WSTRB is all ones unless ``wrs`` gives
+       it.
      - OKAY on every access
    * - Port checker (``mtm_ports_sva``, bound into ``mtm_top``)
      - Concurrent assertions on the ports
@@ -153,11 +155,15 @@ a comment after ``#``.
 holds the bytes sent on ``s_axis`` for one packet. The source drives the same TUSER on
 every beat of a packet. A record of 0 bytes is sent as one beat with TKEEP zero.
 
-``meta.txt`` has one line per record, ``<tuser> <idle> [keep_error_beat=<n>]``. The
-TUSER is 12 hex digits and may claim another length than the record has. ``idle`` is
-the number of cycles with TVALID low before the first beat. With
-``keep_error_beat=n``, beat n (from 0) carries a TKEEP with a gap: lane 1 is cleared
-when the beat has three lanes or more, otherwise TKEEP is 0x0005.
+``meta.txt`` has one line per record, ``<tuser> <idle> [keep_error_beat=<n> |
+keep_beat=<n>:<keep>]``. The TUSER is 12 hex digits and may claim another length than
+the record has. ``idle`` is the number of cycles with TVALID low before the first
+beat. With ``keep_error_beat=n``, beat n (from 0) carries a TKEEP with a gap: lane 1 is
+cleared when the beat has three lanes or more, otherwise TKEEP is 0x0005. With
+``keep_beat=n:keep``, beat n carries the given TKEEP (4 hex digits) instead of its
+own. The model drops the packet as a TKEEP fault when that TKEEP is not all ones on a
+beat before the last, or on the last beat when it is not contiguous from lane 0 or
+covers another number of bytes than the record has left.
 
 ``xoff_beats.txt`` lists XOFF rises that the sink raises on an observed beat, one
 ``<cycle> <beam>`` a line, taken in order. From that cycle on, the first beat of the
@@ -261,6 +267,19 @@ Testbench and never restart, not even after ``rst``.
        read of ``RESETTING`` set and no later than the first read of it clear, and the
        testbench prints that window. Use it with ``tight``, which makes the window a
        few cycles wide.
+   * - ``softrst ... lead <n>``
+     - Waits until the source is 16 cycles before its next first beat and takes the
+       ``CTRL`` write, with AW and W together, exactly n cycles (1 to 16) before
+       that beat is offered
+   * - ``softrst ... edges``
+     - Checks ``m_axis`` and ``s_axis`` around the ``CTRL`` write, taken in cycle h,
+       with the sinks' TREADY at 100%. A packet must be open or a beat taken in h + 1.
+       The beat of h + 1 is a normal one. The packet open after it ends on the next
+       beat with TLAST and the error flag. When no packet is open, a first beat may
+       come in h + 2, and that copy ends the same way on its next beat. No other beat
+       follows within 64 cycles, and no first beat is taken on ``s_axis`` from h + 2
+       on. With ``lead``, the first beat must be offered in h + n. Each write adds a
+       line to ``edges.txt``.
    * - ``softrst [tight] sop <n>``
      - Waits for the next first beat taken on ``s_axis`` and starts the ``CTRL``
        write n cycles after the testbench sees it, with AW and W together. The write
@@ -268,6 +287,8 @@ Testbench and never restart, not even after ``rst``.
        host's random draws.
    * - ``mem_slverr <n>``
      - Read beat n from now (0 is the next beat the memory offers) returns SLVERR
+   * - ``mem_decerr <n>``
+     - Read beat n from now returns DECERR, counted as ``mem_slverr`` counts its beats
    * - ``mem_bresp_err <n>``
      - Write response n from now returns SLVERR
    * - ``mem_latency <read> <write>``
@@ -316,6 +337,24 @@ Testbench and never restart, not even after ``rst``.
      - Clears the bit, waits until the source is 16 cycles before its next first
        beat, waits the delay, clears the bit again and reads it 64 cycles after that
        first beat. Each trial is a line of ``irq_race.txt``.
+   * - ``wrs <addr> <data> <wstrb>``
+     - Writes a register with the given WSTRB (hex)
+   * - ``wrrd <waddr> <data> <raddr> <offset> <mask> <expected>``
+     - Writes ``waddr`` with AW and W together and reads ``raddr`` with its AR
+       handshake offset cycles after the write's (before it when negative). Fails when
+       either handshake misses its cycle, or when the read under the mask differs from
+       the expected value (all hex but the offset).
+   * - ``wrirq <addr> <data> <n>``
+     - Writes a register with AW and W together in cycle h and checks that ``irq``
+       keeps its value of cycle h through h + n - 1 and holds the other value from
+       h + n to h + n + 3
+   * - ``rstwatch [<offset> <init done>]``
+     - A hardware reset as ``rst`` that finds the cycle, counted from cycle 0, in
+       which ``s_axis_tready``, BREADY and RREADY first read 1, and fails unless all
+       three rise in one cycle within 40,000 cycles. With an offset, a ``STATUS`` read
+       is placed with its AR handshake that many cycles after the rise cycle of the
+       previous ``rstwatch``, and ``INIT_DONE`` must read as given. It fails when this
+       reset's rise comes in another cycle. It ends as ``init`` does.
    * - ``end``
      - Reads the counters and ends the run. The end of the file does the same.
 
@@ -363,6 +402,13 @@ The testbench writes its results to the run folder.
      - ``<first cycle> <last cycle> <tdest> <bytes>`` for every run of beats of one
        beam on ``m_axis`` in consecutive cycles, so that a TREADY stall or a change of
        beam starts a new line. It gives the bytes that left in every window exactly.
+   * - ``edges.txt``
+     - ``<write cycle> <lead> <end> <first beat taken> <trace>`` for every soft reset
+       with ``edges``. The end is the offset from the write of the beat that ended the
+       open packet, and the first beat taken is the offset of a first beat taken on
+       ``s_axis`` after the write (-1 for none). The trace gives ``m_axis`` in h to
+       h + 4 as ``offset:flags``, where B is a beat taken, v a beat offered but not
+       taken, L is TLAST and E the error flag.
    * - ``errlog.txt``, ``irq_race.txt``, ``irq_read.txt``
      - The error log entries read by ``errlog`` (cycle and hex word), ``<delay>
        <first beat> <clear> <irq rise> <bit>`` for every ``irq_race`` trial, where the
@@ -1272,6 +1318,53 @@ The ``queuegrant`` check rests on these readings of the ports:
   grants that a full pass of the shaper delayed by hundreds of cycles.
 * At 11.16 bytes a cycle the output is often busy with the copy ahead, which hides
   the decision cycle, so ``queue_grant_fast`` checks the rate alone.
+
+Register and reset cases
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/gen_regs.py`` writes the scenarios below, which place register accesses,
+resets and read responses in exact cycles. Each runs as ``top_<scenario>`` in its own
+section of ``dv/tests.list``. In the table, h is the cycle of the later of the AW and W
+handshakes of the write concerned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Scenario
+     - Stimulus
+     - Checks
+   * - ``regs_host_timing``
+     - Writes of ``IND_DATA0`` with the read's AR in h - 1 to h + 2. Writes with
+       WSTRB 0, 0x2, 0x5 and 0xA. Clears of ``IRQ_STATUS`` read in h and h + 1.
+       ``IRQ_ENABLE`` and ``IRQ_STATUS`` writes with ``CMD_DONE`` set. ``IND_CMD``
+       written with WSTRB 0 and 0x1. ``IND_DATA0`` and ``IND_INDEX`` written while a
+       WRITE and a READ of ``ADMIT_QUEUE.RESERVED`` are pending. Two ``COMMIT``
+       writes, the second followed by a third while bit 0 reads 1. Writes in the
+       first cycles after ``rst``.
+     - ``wrrd``, ``wrirq`` and ``rd`` in the testbench (no model run)
+   * - ``regs_reset_ports``
+     - Three ``rstwatch`` resets, the second and third with a ``STATUS`` read one
+       cycle before and in the cycle of the readies' rise
+     - ``rstwatch``
+   * - ``regs_softrst_edges``
+     - Three rounds of 60 packets of 400 bytes to queue 28 with the sinks at 50%,
+       then at 100%, and a ``softrst tight ports edges`` placed 1, 2 and 1 cycles
+       before a first beat
+     - ``edges`` and the model
+   * - ``regs_datapath_errors``
+     - DECERR on the first read beat of a 300-byte copy and on beat 100 of a
+       9,216-byte copy, behind ``xoff``. Ten packets with a ``keep_beat`` TKEEP,
+       seven of them faults, between packets without one.
+     - The model, ``DROP_ERROR`` and ``FREE_BUFFERS``
+
+Where the specification leaves a choice, the scenarios take it as follows:
+
+* A first beat offered in h + 1 of a ``CTRL`` write may be taken or not, and either
+  is accepted. A packet taken then is lost in step 4 of the soft reset.
+* ``COMMIT`` reads 0 after a hardware reset, so bit 1 starts at bank 0.
+* The edges of a soft reset are checked with TREADY high, because a beat offered in
+  h + 1 and not taken must stay stable and could not end the packet in h + 2.
 
 Unit tests
 ----------

@@ -106,6 +106,9 @@ LONG_COMMANDS = {
     "unwritten": (0, 2),
     "counts": (8, NEVER),
     "atmost": (2, NEVER),
+    "wrs": (2, NEVER),
+    "wrrd": (2, NEVER),
+    "wrirq": (2, NEVER),
 }
 
 
@@ -182,9 +185,13 @@ def read_meta(path):
                 keep_error = None
                 for word in words[2:]:
                     name, value = word.split("=")
-                    if name != "keep_error_beat":
+                    if name == "keep_error_beat":
+                        keep_error = int(value)
+                    elif name == "keep_beat":
+                        beat, keep = value.split(":")
+                        keep_error = (int(beat), int(keep, 16))
+                    else:
                         raise ValueError(word)
-                    keep_error = int(value)
             except (ValueError, IndexError):
                 raise ScenarioError("%s:%d: cannot parse '%s'" % (path, number, text))
             entries.append((tuser, idle, keep_error))
@@ -210,6 +217,9 @@ class Packet:
         self.tuser = tuser
         self.idle = idle
         self.keep_error = keep_error
+        self.beats = max(1, ceil_div(len(data), BEAT_BYTES))
+        if isinstance(keep_error, tuple):
+            self.keep_error = keep_fault(keep_error[0], keep_error[1], len(data), self.beats)
         self.queue = tuser & 0xFF
         self.beam = (tuser >> 8) & 0x1F
         self.policer = (tuser >> 13) & 0x1FF
@@ -234,6 +244,18 @@ class Packet:
             return "packet %d (copy to queue %d, %d bytes)" % (self.number, self.queue,
                                                               self.length)
         return "packet %d (queue %d, %d bytes)" % (self.number, self.queue, self.length)
+
+
+def keep_fault(beat, keep, length, beats):
+    """The beat of a TKEEP given in meta.txt when it breaks the packet, or None"""
+    if beat >= beats:
+        return None
+    contiguous = keep != 0 and (keep + 1) & keep == 0
+    if beat + 1 < beats:
+        return None if keep == 0xFFFF else beat
+    if not contiguous or bin(keep).count("1") != length - 16 * beat:
+        return beat
+    return None
 
 
 def metadata_error(packet):
@@ -678,7 +700,7 @@ def read_host(path):
                     cost = (100, INIT_CYCLES + HOST_COMMAND_CYCLES)
                 elif kind in LONG_COMMANDS:
                     cost = LONG_COMMANDS[kind]
-                elif kind in ("xoff", "tready", "start", "mem_slverr", "mem_bresp_err",
+                elif kind in ("xoff", "tready", "start", "mem_slverr", "mem_decerr", "mem_bresp_err",
                               "mem_latency", "mem_stall", "mem_strict", "limit", "end"):
                     cost = (0, 2)
                 else:
@@ -986,7 +1008,7 @@ class Evaluation:
                     self.config.append((event, ("table", table, field), index, data))
                 elif op in (OPS["FLUSH"], OPS["RESUME"]) and table == TABLES["QUEUE_STATE"]:
                     self.flushes[index].append((event, op))
-            elif event.kind == "mem_slverr":
+            elif event.kind in ("mem_slverr", "mem_decerr"):
                 self.read_errors.append((event, int(words[1])))
             elif event.kind == "mem_bresp_err":
                 self.write_errors.append((event, int(words[1])))

@@ -38,6 +38,7 @@ module mtm_tb_axi_mem (
   localparam longint unsigned WINDOW = 64'h80_0000;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
+  localparam logic [1:0] DECERR = 2'b11;
 
   typedef struct packed {
     longint      ready_cycle;
@@ -73,7 +74,7 @@ module mtm_tb_axi_mem (
   int unsigned     r_beat;
 
   // Error injection, by absolute beat or response number
-  bit              read_error_at[longint unsigned];
+  logic [1:0]      read_error_at[longint unsigned];
   bit              write_error_at[longint unsigned];
   longint unsigned read_beats_decided;
   longint unsigned write_responses_decided;
@@ -129,8 +130,8 @@ module mtm_tb_axi_mem (
     return stall;
   endfunction
 
-  task automatic inject_read_error(input int unsigned n);
-    read_error_at[read_beats_decided+longint'(n)] = 1'b1;
+  task automatic inject_read_error(input int unsigned n, input logic [1:0] response = SLVERR);
+    read_error_at[read_beats_decided+longint'(n)] = response;
   endtask
 
   task automatic inject_write_error(input int unsigned n);
@@ -337,9 +338,10 @@ module mtm_tb_axi_mem (
         r_on = 1'b1;
         r_resp_current = OKAY;
         if (read_error_at.exists(read_beats_decided)) begin
-          r_resp_current = SLVERR;
+          r_resp_current = read_error_at[read_beats_decided];
           read_error_at.delete(read_beats_decided);
-          note($sformatf("memory: SLVERR on read beat %0d of addr 0x%08h", r_beat, burst.addr));
+          note($sformatf("memory: %s on read beat %0d of addr 0x%08h",
+                         (r_resp_current == SLVERR) ? "SLVERR" : "DECERR", r_beat, burst.addr));
         end
         read_beats_decided++;
         rdata <= read_word(64'(burst.addr >> 4) + 64'(r_beat));

@@ -57,7 +57,7 @@ module mtm_tb_host (
   // Write one register. AW and W go together, AW first or W first, drawn at random,
   // unless together is set.
   task automatic write(input logic [11:0] address, input logic [31:0] data,
-                       input bit together = 1'b0);
+                       input bit together = 1'b0, input logic [3:0] strobe = 4'hF);
     int  order;
     int  gap;
     bit  aw_done;
@@ -73,7 +73,7 @@ module mtm_tb_host (
     w_on    = (order != 1);
     awaddr  <= address;
     wdata   <= data;
-    wstrb   <= 4'hF;
+    wstrb   <= strobe;
     awvalid <= aw_on;
     wvalid  <= w_on;
 

@@ -21,6 +21,8 @@ module mtm_tb_source (
   logic [47:0]  packet_tuser[$];
   int unsigned  packet_idle[$];
   int           packet_keep_error[$];
+  int           packet_keep_beat[$];
+  logic [15:0]  packet_keep_value[$];
   longint       arrival[$];
 
   int unsigned  seed;
@@ -127,20 +129,27 @@ module mtm_tb_source (
     while ($fgets(line, fd) > 0) begin
       string words[$];
       int keep_error;
+      int keep_beat;
+      logic [15:0] keep_value;
 
       line_number++;
       split(line, words);
       if (words.size() == 0) continue;
       keep_error = -1;
+      keep_beat = -1;
+      keep_value = '0;
       if (words.size() < 2 || words.size() > 3) begin
         fail($sformatf("meta.txt line %0d: cannot parse '%s'", line_number, line));
         continue;
       end
-      if (words.size() == 3 && $sscanf(words[2], "keep_error_beat=%d", keep_error) != 1)
+      if (words.size() == 3 && $sscanf(words[2], "keep_error_beat=%d", keep_error) != 1 &&
+          $sscanf(words[2], "keep_beat=%d:%h", keep_beat, keep_value) != 2)
         fail($sformatf("meta.txt line %0d: unknown option '%s'", line_number, words[2]));
       packet_tuser.push_back(48'(hex(words[0])));
       packet_idle.push_back(32'(number(words[1])));
       packet_keep_error.push_back(keep_error);
+      packet_keep_beat.push_back(keep_beat);
+      packet_keep_value.push_back(keep_value);
     end
     $fclose(fd);
 
@@ -184,6 +193,7 @@ module mtm_tb_source (
       if (lanes(keep) >= 3) keep[1] = 1'b0;
       else keep = 16'h0005;
     end
+    if (packet_keep_beat[packet] == int'(beat)) keep = packet_keep_value[packet];
 
     tvalid <= 1'b1;
     tdata  <= data;

@@ -310,6 +310,46 @@ module tb_top;
     if (irq && !irq_seen) irq_rise_cycle <= now_cycle();
   end
 
+  // Keep the last HISTORY cycles of irq, m_axis and s_axis for the exact-cycle checks,
+  // indexed by cycle_count so that cycles before cycle 0 have a slot too
+  localparam int HISTORY = 256;
+  localparam int EDGE_SPAN = 64;
+  localparam int INIT_WATCH = 40000;
+  bit     irq_at[HISTORY];
+  bit     m_beat_at[HISTORY];
+  bit     m_ready_at[HISTORY];
+  bit     m_valid_at[HISTORY];
+  bit     m_last_at[HISTORY];
+  bit     m_error_at[HISTORY];
+  bit     m_open_at[HISTORY];
+  bit     s_offer_at[HISTORY];
+  bit     s_first_at[HISTORY];
+  bit     m_open;
+  bit     s_offering;
+
+  function automatic int slot(input longint cycle);
+    return int'((cycle + cycle_base) % HISTORY);
+  endfunction
+
+  always @(posedge clk) begin
+    int index;
+    bit first_offer;
+    index = slot(now_cycle());
+    first_offer = rst_n && s_axis_tvalid && !in_packet;
+    irq_at[index] = irq;
+    m_valid_at[index] = rst_n && m_axis_tvalid;
+    m_ready_at[index] = m_axis_tready;
+    m_beat_at[index] = rst_n && m_axis_tvalid && m_axis_tready;
+    m_last_at[index] = m_axis_tlast;
+    m_error_at[index] = m_axis_tuser[0];
+    m_open_at[index] = m_open;
+    s_offer_at[index] = first_offer && !s_offering;
+    s_first_at[index] = first_offer && s_axis_tready;
+    if (!rst_n) m_open = 1'b0;
+    else if (m_axis_tvalid && m_axis_tready) m_open = !m_axis_tlast;
+    s_offering = first_offer && !s_axis_tready;
+  end
+
   // Log runs of back-to-back beats of one beam on m_axis, for the shaping window checks
   longint      run_first = -1;
   longint      run_last;
@@ -494,7 +534,8 @@ module tb_top;
   // beat taken on s_axis, with AW and W together.
   task automatic soft_reset(input int poll_cycles = 16, input int sop_offset = -1,
                             input bit ports = 1'b0, input int release_percent = -1,
-                            input int bound = POLL_LIMIT, input int write_bound = -1);
+                            input int bound = POLL_LIMIT, input int write_bound = -1,
+                            input int lead = -1, input bit edges = 1'b0);
     logic [31:0] status;
     logic [31:0] control;
     longint start;
@@ -523,11 +564,15 @@ module tb_top;
       waited = 0;
     end
 
+    // Place the write lead cycles before the next first beat that the source offers
+    if (lead >= 0) wait_sop_lead(-lead);
+
     start = now_cycle() + 1;
-    u_host.write(`MTM_REG_CTRL, 32'h1 << `MTM_CTRL_SOFT_RESET, sop_offset >= 0);
+    u_host.write(`MTM_REG_CTRL, 32'h1 << `MTM_CTRL_SOFT_RESET, sop_offset >= 0 || lead >= 0);
     command_cycle = u_host.write_cycle;
     write_cycle = u_host.write_cycle;
     write_beats = sop_count;
+    if (edges) check_edges(write_cycle, lead);
     reg_read(`MTM_REG_STATUS, status);
     reg_read(`MTM_REG_CTRL, control);
     if (!status[`MTM_STATUS_RESETTING])
@@ -1116,6 +1161,213 @@ module tb_top;
     $fflush(irq_read_fd);
   endtask
 
+  // Write a register with AW and W together and read another one whose AR handshake
+  // falls offset cycles after the write's (before it when negative). The read is
+  // checked under the mask. A handshake that misses its cycle fails, because the check
+  // would then test another cycle.
+  task automatic write_read(input logic [11:0] write_address, input logic [31:0] data,
+                            input logic [11:0] read_address, input int offset,
+                            input logic [31:0] mask, input logic [31:0] expected);
+    logic [31:0] value;
+    longint write_at;
+    longint read_at;
+
+    fork
+      begin
+        if (offset < 0) repeat (-offset) @(posedge clk);
+        u_host.write(write_address, data, 1'b1);
+      end
+      begin
+        if (offset > 0) repeat (offset) @(posedge clk);
+        u_host.read(read_address, value);
+      end
+    join
+    write_at = u_host.write_cycle;
+    read_at = u_host.read_cycle;
+    command_cycle = write_at;
+    note($sformatf("wrrd: write 0x%03h taken in cycle %0d, read 0x%03h with AR in cycle %0d returned 0x%08h",
+                   write_address, write_at, read_address, read_at, value));
+    if (read_at - write_at != offset)
+      fail($sformatf("wrrd: AR taken %0d cycles after the write, expected %0d", read_at - write_at,
+                     offset));
+    else if ((value & mask) != expected)
+      fail($sformatf("wrrd: 0x%03h read 0x%08h with AR %0d cycles after the write of 0x%03h, expected 0x%08h under mask 0x%08h",
+                     read_address, value, offset, write_address, expected, mask));
+  endtask
+
+  // Write a register with AW and W together and check that irq keeps its value through
+  // cycle h + delay - 1 and holds the other value from h + delay to h + delay + 3, where
+  // h is the cycle of the write's handshake
+  task automatic write_irq(input logic [11:0] address, input logic [31:0] data,
+                           input int delay);
+    longint taken;
+    bit earlier;
+    string trace = "";
+
+    u_host.write(address, data, 1'b1);
+    taken = u_host.write_cycle;
+    command_cycle = taken;
+    while (now_cycle() < taken + delay + 4) @(posedge clk);
+    earlier = irq_at[slot(taken)];
+    for (longint cycle = taken; cycle <= taken + delay + 3; cycle++)
+      trace = {trace, irq_at[slot(cycle)] ? "1" : "0"};
+    note($sformatf("wrirq: write 0x%03h taken in cycle %0d, irq from that cycle on %s", address,
+                   taken, trace));
+    for (longint cycle = taken + 1; cycle <= taken + delay + 3; cycle++) begin
+      bit wanted = (cycle < taken + delay) ? earlier : !earlier;
+      if (irq_at[slot(cycle)] != wanted) begin
+        fail($sformatf("wrirq: irq %0d in cycle %0d (h + %0d), expected %0d, irq from h on %s",
+                       irq_at[slot(cycle)], cycle, cycle - taken, wanted, trace));
+        break;
+      end
+    end
+  endtask
+
+  // Hardware reset that times the rise of s_axis_tready, BREADY and RREADY from cycle 0.
+  // With an aim, a STATUS read is placed at the rise of the previous rstwatch plus the
+  // aim, which is the same cycle relative to this rise when initialization takes as
+  // long, and INIT_DONE is checked against the expected bit.
+  longint ready_rise[3];
+  longint reset_zero;
+  longint last_rise = -1;
+  bit     ready_watch;
+
+  always @(posedge clk) begin
+    if (ready_watch && rst_n) begin
+      if (ready_rise[0] < 0 && s_axis_tready) ready_rise[0] = now_cycle() - reset_zero;
+      if (ready_rise[1] < 0 && m_axi_bready) ready_rise[1] = now_cycle() - reset_zero;
+      if (ready_rise[2] < 0 && m_axi_rready) ready_rise[2] = now_cycle() - reset_zero;
+    end
+  end
+
+  task automatic reset_watch(input int aim, input int expected);
+    string no_access[$];
+    logic [31:0] status;
+    longint target = -1;
+    longint read_at = -1;
+
+    ready_rise = '{-1, -1, -1};
+    hard_reset(RESET_CYCLES, no_access);
+    reset_zero = now_cycle() + 1;
+    ready_watch = 1'b1;
+
+    // Place the STATUS read from the previous rise
+    if (aim > -1000 && last_rise >= 0) begin
+      target = reset_zero + last_rise + aim;
+      while (now_cycle() + 1 < target) @(posedge clk);
+      u_host.read(`MTM_REG_STATUS, status);
+      read_at = u_host.read_cycle;
+    end
+
+    while ((ready_rise[0] < 0 || ready_rise[1] < 0 || ready_rise[2] < 0) &&
+           now_cycle() < reset_zero + INIT_WATCH) begin
+      @(posedge clk);
+    end
+    ready_watch = 1'b0;
+    note($sformatf("rstwatch: s_axis_tready rose in cycle %0d, BREADY in %0d, RREADY in %0d",
+                   ready_rise[0], ready_rise[1], ready_rise[2]));
+    if (ready_rise[1] < 0 || ready_rise[2] < 0 || ready_rise[0] < 0)
+      fail("rstwatch: a ready did not rise after the reset");
+    else if (ready_rise[1] != ready_rise[0] || ready_rise[2] != ready_rise[0])
+      fail($sformatf("rstwatch: BREADY rose in cycle %0d and RREADY in %0d, s_axis_tready in %0d",
+                     ready_rise[1], ready_rise[2], ready_rise[0]));
+
+    // Check the placed read
+    if (target >= 0) begin
+      note($sformatf("rstwatch: STATUS read 0x%08h with AR in cycle %0d, %0d cycles after the rise",
+                     status, read_at - reset_zero, read_at - reset_zero - ready_rise[1]));
+      if (read_at != target || ready_rise[1] != last_rise)
+        fail($sformatf("rstwatch: AR in cycle %0d with the rise in %0d, aimed at %0d from a rise in %0d",
+                       read_at - reset_zero, ready_rise[1], target - reset_zero, last_rise));
+      else if (32'(status[`MTM_STATUS_INIT_DONE]) != 32'(expected))
+        fail($sformatf("rstwatch: STATUS 0x%08h with AR %0d cycles after the readies rose, expected INIT_DONE %0d",
+                       status, aim, expected));
+    end else if (aim > -1000) begin
+      fail("rstwatch: no earlier rise to aim the STATUS read from");
+    end
+    if (ready_rise[1] >= 0) last_rise = ready_rise[1];
+    wait_init(1'b0);
+  endtask
+
+  // Check m_axis and s_axis around the CTRL write of a soft reset, taken in cycle h.
+  // With TREADY high, the beat of h + 1 is a normal one, and from h + 2 the open
+  // packet ends on its next beat with TLAST and the error flag. When no packet is open
+  // after h + 1, a new copy can start in h + 2 and then ends the same way on its next
+  // beat. No other beat follows within EDGE_SPAN cycles. On s_axis no first beat is
+  // taken from h + 2 on, and with a lead the first beat offered lead cycles after h
+  // must be the one that was placed.
+  int edges_fd;
+
+  task automatic check_edges(input longint taken, input int lead);
+    bit open_after;
+    bit ended = 1'b0;
+    longint end_cycle = -1;
+    longint s_taken = -1;
+    string trace = "";
+
+    while (now_cycle() <= taken + EDGE_SPAN) @(posedge clk);
+    for (longint cycle = taken; cycle <= taken + 4; cycle++)
+      trace = {trace, $sformatf(" %0d:%s%s%s", cycle - taken,
+                                m_valid_at[slot(cycle)] ? (m_beat_at[slot(cycle)] ? "B" : "v") : "-",
+                                m_last_at[slot(cycle)] && m_valid_at[slot(cycle)] ? "L" : "",
+                                m_error_at[slot(cycle)] && m_valid_at[slot(cycle)] ? "E" : "")};
+
+    // Check the m_axis beats
+    if (m_valid_at[slot(taken + 1)] && !m_ready_at[slot(taken + 1)])
+      fail("edges: m_axis_tready low in cycle h + 1, so the beats cannot be placed");
+    if (!m_beat_at[slot(taken + 1)] && !m_open_at[slot(taken + 1)])
+      fail("edges: no m_axis beat in cycle h + 1 and no packet open, so the check has nothing to act on");
+    if (m_beat_at[slot(taken + 1)] && m_error_at[slot(taken + 1)])
+      fail("edges: the m_axis beat of cycle h + 1 carries the error flag");
+    open_after = m_beat_at[slot(taken + 1)] ? !m_last_at[slot(taken + 1)] : m_open_at[slot(taken + 1)];
+    for (longint cycle = taken + 2; cycle <= taken + EDGE_SPAN; cycle++) begin
+      int index = slot(cycle);
+      if (!m_beat_at[index]) continue;
+      if (ended) begin
+        fail($sformatf("edges: m_axis beat in cycle h + %0d after the packet ended in h + %0d",
+                       cycle - taken, end_cycle - taken));
+        break;
+      end
+      if (open_after) begin
+        if (!(m_last_at[index] && m_error_at[index]))
+          fail($sformatf("edges: m_axis beat of cycle h + %0d has TLAST %0d and error %0d, expected both",
+                         cycle - taken, m_last_at[index], m_error_at[index]));
+        ended = 1'b1;
+        end_cycle = cycle;
+      end else if (cycle == taken + 2) begin
+        if (m_error_at[index])
+          fail("edges: the first beat of cycle h + 2 carries the error flag");
+        open_after = !m_last_at[index];
+        ended = m_last_at[index];
+        end_cycle = cycle;
+      end else begin
+        fail($sformatf("edges: m_axis first beat in cycle h + %0d during the soft reset",
+                       cycle - taken));
+        break;
+      end
+    end
+    if (open_after && !ended)
+      fail($sformatf("edges: the open m_axis packet did not end within %0d cycles", EDGE_SPAN));
+
+    // Check the s_axis first beats
+    for (longint cycle = taken + 1; cycle <= taken + EDGE_SPAN; cycle++) begin
+      if (!s_first_at[slot(cycle)]) continue;
+      if (cycle >= taken + 2)
+        fail($sformatf("edges: s_axis first beat taken in cycle h + %0d, after RESETTING was set",
+                       cycle - taken));
+      s_taken = cycle - taken;
+    end
+    if (lead >= 0 && !s_offer_at[slot(taken + lead)])
+      fail($sformatf("edges: no s_axis first beat offered in cycle h + %0d", lead));
+
+    note($sformatf("edges: CTRL write in cycle %0d, m_axis%s, end in h + %0d, s_axis first beat taken in h + %0d",
+                   taken, trace, (end_cycle < 0) ? -1 : end_cycle - taken, s_taken));
+    if (edges_fd == 0) edges_fd = $fopen({out_dir, "/edges.txt"}, "w");
+    $fwrite(edges_fd, "%0d %0d %0d %0d%s\n", taken, lead, (end_cycle < 0) ? -1 : end_cycle - taken,
+            s_taken, trace);
+    $fflush(edges_fd);
+  endtask
+
   // Wait until every packet has been sent and the datapath has been quiet a while
   task automatic drain(input int unsigned quiet_limit);
     int unsigned quiet_seen = 0;
@@ -1316,7 +1568,9 @@ module tb_top;
           int release_percent = -1;
           int bound = POLL_LIMIT;
           int write_bound = -1;
+          int lead = -1;
           bit ports = 1'b0;
+          bit edges = 1'b0;
           for (int position = 1; position < words.size(); position++) begin
             if (words[position] == "sop" && position + 1 < words.size())
               offset = int'(number(words[position+1]));
@@ -1326,12 +1580,16 @@ module tb_top;
               bound = int'(number(words[position+1]));
             if (words[position] == "bound" && position + 1 < words.size())
               write_bound = int'(number(words[position+1]));
+            if (words[position] == "lead" && position + 1 < words.size())
+              lead = int'(number(words[position+1]));
             if (words[position] == "ports") ports = 1'b1;
+            if (words[position] == "edges") edges = 1'b1;
           end
           soft_reset((words.size() > 1 && words[1] == "tight") ? 1 : 16, offset, ports,
-                     release_percent, bound, write_bound);
+                     release_percent, bound, write_bound, lead, edges);
         end
         "mem_slverr": u_mem.inject_read_error(32'(number(words[1])));
+        "mem_decerr": u_mem.inject_read_error(32'(number(words[1])), 2'b11);
         "mem_bresp_err": u_mem.inject_write_error(32'(number(words[1])));
         "mem_latency": begin
           u_mem.read_latency  = 32'(number(words[1]));
@@ -1370,6 +1628,17 @@ module tb_top;
           if (!irq) fail($sformatf("irq still low %0d cycles after the previous command", limit));
           else note($sformatf("irq rose %0d cycles after the previous command", now_cycle() - start));
         end
+        "wrs": begin
+          u_host.write(12'(hex(words[1])), 32'(hex(words[2])), 1'b0, 4'(hex(words[3])));
+          command_cycle = u_host.write_cycle;
+        end
+        "wrrd":
+        write_read(12'(hex(words[1])), 32'(hex(words[2])), 12'(hex(words[3])),
+                   int'(number(words[4])), 32'(hex(words[5])), 32'(hex(words[6])));
+        "wrirq": write_irq(12'(hex(words[1])), 32'(hex(words[2])), int'(number(words[3])));
+        "rstwatch":
+        reset_watch((words.size() > 2) ? int'(number(words[1])) : -1000,
+                    (words.size() > 2) ? int'(number(words[2])) : 0);
         "limit": cycle_limit = number(words[1]);
         "end": break;
         default: fail($sformatf("host.txt line %0d: unknown command '%s'", line_number, command));
