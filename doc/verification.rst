@@ -1357,6 +1357,12 @@ handshakes of the write concerned.
        9,216-byte copy, behind ``xoff``. Ten packets with a ``keep_beat`` TKEEP,
        seven of them faults, between packets without one.
      - The model, ``DROP_ERROR`` and ``FREE_BUFFERS``
+   * - ``regs_poisoned_record``
+     - A green 1,000-byte packet held by ``xoff`` whose record takes a two-bit
+       ``ECC_INJECT``, then released
+     - Quarantine flag, ``DROP_ERROR``, ``DROP[error][c]`` of the queue and beam
+       snapshots (red only), ``audit = 4 0`` and ``FREE_BUFFERS`` after a soft reset
+       (no model run)
 
 Where the specification leaves a choice, the scenarios take it as follows:
 

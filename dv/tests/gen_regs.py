@@ -36,6 +36,9 @@ OP_READ = 0
 OP_WRITE = 1
 ADMIT_QUEUE = 1
 
+# Counter field of DROP[error][green] in the statistics tables
+STATS_DROP_ERROR = 5 + 3 * model.DROP_REASONS.index("ERROR")
+
 # A register write is held from h + 2, a read returns the cycle after its AR, and irq
 # follows IRQ_STATUS & IRQ_ENABLE one cycle later
 IRQ_DELAY = 3
@@ -301,7 +304,49 @@ def datapath_errors():
     return case
 
 
-BUILDERS = [host_timing, reset_ports, softrst_edges, datapath_errors]
+# A copy that meets an uncorrectable record
+
+def poisoned_record():
+    case = RegsCase("regs_poisoned_record", "A green 1,000-byte packet whose record takes an "
+                    "uncorrectable word is met by the reader once XOFF falls. Its drop counts "
+                    "as red in the queue and beam counters, and the next leak audit counts "
+                    "its 4 buffers as held without a mismatch. A soft reset returns them.", 205)
+    beam = 12
+    queue = beam << model.CLASS_BITS | 3
+    length = 1000
+    buffers = model.ceil_div(length, model.BUFFER_BYTES)
+    case.xoff(1 << beam)
+    case.start()
+    case.inject(gen_integ.RAM_RECORD, True)
+    case.packet(queue, length, idle=100, color=0)
+    written = case.settled()
+    case.at(written)
+    case.xoff(1 << beam)
+    case.poll(gen_integ.ECC_INJECT, gen_integ.INJECT_ARMED, 0, 2000)
+    case.wr(IRQ_STATUS, ALL)
+    case.xoff(0)
+    case.poll_irq(gen_integ.IRQ_QUARANTINE, 5000)
+    case.cmd("wait", 2000)
+    case.ind("READ", "QUEUE_STATE", "FLAGS", queue, expected=gen_integ.QUARANTINE_FLAG)
+    case.rd(drop_register("ERROR"), 1)
+    case.rd(FREE_BUFFERS, model.BUFFERS - buffers)
+
+    # The drop counts as red, whatever the packet's color
+    for table, index in (("STATS_QUEUE", queue), ("STATS_BEAM", beam)):
+        case.ind("SNAPSHOT", table, 0, index)
+        for color, count in enumerate((0, 0, 1)):
+            case.ind("READ", table, STATS_DROP_ERROR + color, index, expected=count)
+
+    # The poisoned record's buffers count as held
+    case.cmd("audit", "=", buffers, 0)
+    case.cmd("softrst")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("end")
+    case.cmd("limit", 200000)
+    return case
+
+
+BUILDERS = [host_timing, reset_ports, softrst_edges, datapath_errors, poisoned_record]
 
 
 def main():

@@ -254,6 +254,11 @@ Known faults of this tree. Each is shown by the `known` tests named with it.
   `s_axis_tready`. Those two rise in cycle 32,773, one cycle before `INIT_DONE` is
   set as specified, but RREADY stays low through cycle 40,000 with no read issued
   (`top_regs_reset_ports`).
+- The error drop of a copy that met an uncorrectable record is counted under the
+  packet's own color in the queue and beam counters, where the specification counts
+  it as red. A green packet shows `DROP[error][green]` 1 and `DROP[error][red]` 0
+  (`top_regs_poisoned_record`). The leak audit counts the record's 4 buffers as held,
+  as specified.
 
 Missed targets:
 
