@@ -280,6 +280,13 @@ Testbench and never restart, not even after ``rst``.
        follows within 64 cycles, and no first beat is taken on ``s_axis`` from h + 2
        on. With ``lead``, the first beat must be offered in h + n. Each write adds a
        line to ``edges.txt``.
+   * - ``softrst ... aim [<offset> <resetting>]``
+     - Notes the cycle, counted from the ``CTRL`` write, in which the first beat
+       that waited through the reset is taken. With an offset, one poll of
+       ``STATUS`` is placed with its AR handshake that many cycles from the cycle
+       noted by the previous aimed soft reset, and ``RESETTING`` must read as given.
+       It fails when the first beat comes in another cycle this time. Use it with
+       ``tight ports`` and ``lead``.
    * - ``softrst [tight] sop <n>``
      - Waits for the next first beat taken on ``s_axis`` and starts the ``CTRL``
        write n cycles after the testbench sees it, with AW and W together. The write
@@ -1352,6 +1359,10 @@ handshakes of the write concerned.
        then at 100%, and a ``softrst tight ports edges`` placed 1, 2 and 1 cycles
        before a first beat
      - ``edges`` and the model
+   * - ``regs_softrst_zero``
+     - Three soft resets of an idle block written 2 cycles before a first beat is
+       offered. The second and third place ``aim -2 1`` and ``aim -1 0``.
+     - The waiting first beat is taken in cycle 0, and the model
    * - ``regs_datapath_errors``
      - DECERR on the first read beat of a 300-byte copy and on beat 100 of a
        9,216-byte copy, behind ``xoff``. Ten packets with a ``keep_beat`` TKEEP,

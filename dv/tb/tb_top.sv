@@ -516,6 +516,11 @@ module tb_top;
   int unsigned soft_first_beats;
   int unsigned soft_quiet_checks;
 
+  // Cycles from the CTRL write to the waiting first beat in the last aimed soft reset
+  localparam int NO_AIM = -100000;
+  localparam int AIM_MEASURE = -99999;
+  longint soft_zero_last = -1;
+
   // Check for m_axis beats and memory requests between a soft reset and the next
   // first beat
   bit soft_quiet;
@@ -535,7 +540,8 @@ module tb_top;
   task automatic soft_reset(input int poll_cycles = 16, input int sop_offset = -1,
                             input bit ports = 1'b0, input int release_percent = -1,
                             input int bound = POLL_LIMIT, input int write_bound = -1,
-                            input int lead = -1, input bit edges = 1'b0);
+                            input int lead = -1, input bit edges = 1'b0,
+                            input int aim = NO_AIM, input int aim_expected = 0);
     logic [31:0] status;
     logic [31:0] control;
     longint start;
@@ -548,6 +554,9 @@ module tb_top;
     bit waiting;
     bit waiting_sample;
     int waited = 0;
+    logic [31:0] placed = '0;
+    longint placed_at = -1;
+    longint aim_target = -1;
 
     // Place the write after a first beat
     if (sop_offset >= 0) begin
@@ -601,6 +610,23 @@ module tb_top;
     set_read = u_host.read_cycle;
     waiting = s_axis_tvalid && !in_packet;
     first_beats = sop_count;
+
+    // Place one STATUS read from the first beat of the previous aimed soft reset. It
+    // counts as a poll, so a RESETTING set that it sees moves the bracket.
+    if (aim > AIM_MEASURE && soft_zero_last >= 0) begin
+      aim_target = write_cycle + soft_zero_last + aim;
+      while (now_cycle() + 1 < aim_target) @(posedge clk);
+      waiting_sample = s_axis_tvalid && !in_packet;
+      beats_sample = sop_count;
+      reg_read(`MTM_REG_STATUS, placed);
+      placed_at = u_host.read_cycle;
+      status = placed;
+      if (placed[`MTM_STATUS_RESETTING]) begin
+        set_read = placed_at;
+        waiting = waiting_sample;
+        first_beats = beats_sample;
+      end
+    end
     while (status[`MTM_STATUS_RESETTING]) begin
       if (waited > bound) begin
         fail($sformatf("STATUS.RESETTING still set %0d cycles after soft reset", waited));
@@ -662,6 +688,25 @@ module tb_top;
       end
     end else if (ports && poll_cycles == 1) begin
       note("no first beat waited through the soft reset");
+    end
+
+    // Check the placed read against the cycle in which the waiting first beat was taken
+    if (aim != NO_AIM) begin
+      longint zero = (sop_count != write_beats) ? sop_cycle - write_cycle : -1;
+      if (aim == AIM_MEASURE)
+        note($sformatf("softrst aim: waiting first beat taken in h + %0d", zero));
+      else if (soft_zero_last < 0)
+        fail("softrst aim: no earlier aimed soft reset to place the read from");
+      else if (placed_at != aim_target || zero != soft_zero_last)
+        fail($sformatf("softrst aim: AR in h + %0d with the first beat in h + %0d, aimed at h + %0d from h + %0d",
+                       placed_at - write_cycle, zero, aim_target - write_cycle, soft_zero_last));
+      else if (32'(placed[`MTM_STATUS_RESETTING]) != 32'(aim_expected))
+        fail($sformatf("softrst aim: STATUS 0x%08h with AR %0d cycles from the first beat taken in h + %0d, expected RESETTING %0d",
+                       placed, aim, zero, aim_expected));
+      else
+        note($sformatf("softrst aim: STATUS 0x%08h with AR %0d cycles from the first beat taken in h + %0d",
+                       placed, aim, zero));
+      if (zero >= 0) soft_zero_last = zero;
     end
     reg_read(`MTM_REG_CTRL, control);
     if (control[`MTM_CTRL_SOFT_RESET])
@@ -1569,6 +1614,8 @@ module tb_top;
           int bound = POLL_LIMIT;
           int write_bound = -1;
           int lead = -1;
+          int aim = NO_AIM;
+          int aim_expected = 0;
           bit ports = 1'b0;
           bit edges = 1'b0;
           for (int position = 1; position < words.size(); position++) begin
@@ -1584,9 +1631,14 @@ module tb_top;
               lead = int'(number(words[position+1]));
             if (words[position] == "ports") ports = 1'b1;
             if (words[position] == "edges") edges = 1'b1;
+            if (words[position] == "aim" && position + 2 < words.size()) begin
+              aim = int'(number(words[position+1]));
+              aim_expected = int'(number(words[position+2]));
+            end
+            if (words[position] == "aim" && position + 1 == words.size()) aim = AIM_MEASURE;
           end
           soft_reset((words.size() > 1 && words[1] == "tight") ? 1 : 16, offset, ports,
-                     release_percent, bound, write_bound, lead, edges);
+                     release_percent, bound, write_bound, lead, edges, aim, aim_expected);
         end
         "mem_slverr": u_mem.inject_read_error(32'(number(words[1])));
         "mem_decerr": u_mem.inject_read_error(32'(number(words[1])), 2'b11);
