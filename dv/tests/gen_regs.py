@@ -254,6 +254,29 @@ def softrst_edges():
     return case
 
 
+# The first beat that waits through a soft reset is taken in cycle 0
+
+def softrst_zero():
+    case = RegsCase("regs_softrst_zero", "Three soft resets of an idle block, each written 2 "
+                    "cycles before a first beat is offered. The first finds the cycle in "
+                    "which the waiting beat is taken, and the next two place a STATUS read "
+                    "with AR 2 cycles and 1 cycle before that cycle, which must return "
+                    "RESETTING set and clear.", 206)
+    beam = 21
+    queue = beam << model.CLASS_BITS | 6
+    case.start()
+    for aim in ((), (-2, 1), (-1, 0)):
+        case.packet(queue, case.rng.randint(64, 1500), idle=100 if not aim else 2000)
+        case.cmd("softrst", "tight", "ports", "lead", 2, "bound", 34000, "aim", *aim)
+    for _ in range(5):
+        case.packet(queue, case.rng.randint(64, 1500), idle=20)
+    case.cmd("drain")
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("end")
+    case.cmd("limit", 200000)
+    return case
+
+
 # Read responses and later-beat TKEEP faults
 
 def datapath_errors():
@@ -346,7 +369,8 @@ def poisoned_record():
     return case
 
 
-BUILDERS = [host_timing, reset_ports, softrst_edges, datapath_errors, poisoned_record]
+BUILDERS = [host_timing, reset_ports, softrst_edges, softrst_zero, datapath_errors,
+            poisoned_record]
 
 
 def main():
