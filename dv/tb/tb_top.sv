@@ -1345,6 +1345,7 @@ module tb_top;
 
   task automatic check_edges(input longint taken, input int lead);
     bit open_after;
+    bit judged = 1'b0;
     bit ended = 1'b0;
     longint end_cycle = -1;
     longint s_taken = -1;
@@ -1374,17 +1375,18 @@ module tb_top;
         break;
       end
       if (open_after) begin
-        if (!(m_last_at[index] && m_error_at[index]))
+        if (!judged && !(m_last_at[index] && m_error_at[index]))
           fail($sformatf("edges: m_axis beat of cycle h + %0d has TLAST %0d and error %0d, expected both",
                          cycle - taken, m_last_at[index], m_error_at[index]));
-        ended = 1'b1;
-        end_cycle = cycle;
+        judged = 1'b1;
+        ended = m_last_at[index];
+        if (ended) end_cycle = cycle;
       end else if (cycle == taken + 2) begin
         if (m_error_at[index])
           fail("edges: the first beat of cycle h + 2 carries the error flag");
         open_after = !m_last_at[index];
         ended = m_last_at[index];
-        end_cycle = cycle;
+        if (ended) end_cycle = cycle;
       end else begin
         fail($sformatf("edges: m_axis first beat in cycle h + %0d during the soft reset",
                        cycle - taken));
