@@ -554,7 +554,7 @@ POP_ANSWER_CYCLES = 8
 STATE_LIMIT = 20000
 EMPTY_DECISIONS = MAX_PACKET
 
-WDRR_OPTIONS = ("held", "unfinished", "resumed", "rejoined", "newweight")
+WDRR_OPTIONS = ("held", "unfinished", "cir", "resumed", "rejoined", "newweight")
 
 # Most cycles from a queue's grant to the first beat of its decision, taken as four
 # decision slots, beyond the latency of the read. A queue whose tokens return sooner
@@ -632,12 +632,13 @@ class WdrrReplay:
     show when a decision was made, so the replay keeps every explanation that the
     decision windows allow and fails at the first decision that none of them makes."""
 
-    def __init__(self, evaluation, parameters, beams, held, unfinished=()):
+    def __init__(self, evaluation, parameters, beams, held, unfinished=(), cir=()):
         self.evaluation = evaluation
         self.parameters = parameters
         self.beams = beams
         self.held = held
         self.unfinished = unfinished
+        self.cir = cir
         self.latency = getattr(evaluation, "read_latency_floor", 0)
         self.lives = dict((life.packet.index, life) for life in evaluation.lives)
         self.episodes = self._episodes()
@@ -700,6 +701,12 @@ class WdrrReplay:
             return 0, 0
         first = getattr(life, "first_vis", None)
         return (life.last_vis if first is None else first), life.last_vis
+
+    def backlog(self, beam, index):
+        """Earliest and latest cycle at which the beam holds a packet again, from any of
+        its packets sent from the given one on. A packet of a higher class can leave
+        ahead of one that was waiting, so the next packet sent is not enough."""
+        return self.backlogs[beam][index]
 
     def weight_choices(self, low, high):
         """Weights that a turn started in [low, high] can take, and the beams surely on
@@ -780,7 +787,14 @@ class WdrrReplay:
         checked) at the first decision that no state explains"""
         self.steps = steps or self.weight_steps
         self.by_beam = dict((beam, [line for line in lines if line.tdest == beam])
-                            for beam in self.beams)
+                            for beam in list(self.beams) + list(self.cir))
+        self.backlogs = {}
+        for beam, own in self.by_beam.items():
+            bounds = [(NEVER_CYCLE, NEVER_CYCLE)]
+            for line in reversed(own):
+                earliest, latest = self.visible(line)
+                bounds.append((min(earliest, bounds[-1][0]), min(latest, bounds[-1][1])))
+            self.backlogs[beam] = bounds[::-1]
         self.sums = {}
         for beam, own in self.by_beam.items():
             totals = [0]
@@ -789,7 +803,7 @@ class WdrrReplay:
             self.sums[beam] = ([line.first for line in own], totals)
         self.lasts = dict((beam, [line.last for line in own])
                           for beam, own in self.by_beam.items())
-        position = dict((beam, 0) for beam in self.beams)
+        position = dict((beam, 0) for beam in self.by_beam)
         start = ReplayState(dict((beam, self.parameters.value("WEIGHT", beam, 0)[0])
                                  for beam in range(BeamWdrr.BEAMS)))
         start.lose_held = lose_held
@@ -802,8 +816,12 @@ class WdrrReplay:
             earliest = max(earliest, self.unfinished_low(chosen, position[chosen], line.count))
             for state in states:
                 low = max(state.low + (DECISION_CYCLES if checked else 0), earliest)
-                for result in self.explain(state, position, chosen, low, high,
-                                           keep_on_empty):
+                if chosen in self.cir:
+                    results = self.cir_decision(state, low, high)
+                else:
+                    results = self.explain(state, position, chosen, low, high,
+                                           keep_on_empty)
+                for result in results:
                     key = result.key(self.beams)
                     kept = survivors.get(key)
                     if kept is None:
@@ -825,6 +843,14 @@ class WdrrReplay:
             position[chosen] += 1
         return None, states, len(lines)
 
+    def cir_decision(self, state, low, high):
+        """A decision of the CIR tier takes a slot and leaves the PIR tier's state alone"""
+        if low > high:
+            return []
+        state = state.copy()
+        state.low = low
+        return [state]
+
     def tier_options(self, state, position, chosen, phases, low, high):
         """For every backlogged beam, the (beam, how) choices that the window allows:
         away (not yet on the list), in or held, each with join when it joins now"""
@@ -839,7 +865,7 @@ class WdrrReplay:
             if beam in state.joined:
                 joins = [True]
             else:
-                earliest, latest = self.visible(line)
+                earliest, latest = self.backlog(beam, position[beam])
                 if latest <= low:
                     joins = [True]
                 elif earliest <= high:
@@ -913,7 +939,7 @@ class WdrrReplay:
         following = position[chosen] + 1
         if following >= len(self.by_beam[chosen]):
             return [self.leave(state, chosen, keep_on_empty)]
-        earliest, latest = self.visible(self.by_beam[chosen][following])
+        earliest, latest = self.backlog(chosen, following)
         if latest <= low:
             return [state]
         if earliest > high + POP_ANSWER_CYCLES:
@@ -944,10 +970,11 @@ class WdrrReplay:
 
 
 def check_wdrr(evaluation, parameters, words):
-    """wdrr <beam> ... [held <beam> ...] [resumed|rejoined|newweight <beam> <n>] ...: the
-    exact order of the listed beams under the PIR tier's weighted DRR, from reset"""
+    """wdrr <beam> ... [held <beam> ...] [unfinished <beam> ...] [cir <beam> ...]
+    [resumed|rejoined|newweight <beam> <n>] ...: the exact order of the listed beams under
+    the PIR tier's weighted DRR, from reset, between the decisions of the CIR beams"""
     beams = []
-    lists = {"held": set(), "unfinished": set()}
+    lists = {"held": set(), "unfinished": set(), "cir": set()}
     wanted = []
     position = 1
     while position < len(words) and words[position] not in WDRR_OPTIONS:
@@ -970,18 +997,30 @@ def check_wdrr(evaluation, parameters, words):
         if cir or parameters.steps("CIR", beam):
             raise ShapeError("beam %d has a CIR, so the CIR tier can serve it" % beam)
 
+
     lines = beam_lines(evaluation, None)
     if not lines:
         return False, "wdrr: nothing sent"
+
+    # Keep a CIR beam out of the PIR tier with a PIR of 0, so that every packet it sends
+    # is a decision of the CIR tier
+    for beam in lists["cir"]:
+        cir, sure_cir = parameters.value("CIR", beam, lines[0].first)
+        pir, sure_pir = parameters.value("PIR", beam, lines[0].first)
+        later = [change for name in ("CIR", "PIR") for change in parameters.steps(name, beam)
+                 if change[1] >= lines[0].first]
+        if beam in beams or not cir or pir or not sure_cir or not sure_pir or later:
+            raise ShapeError("beam %d under cir needs a fixed CIR and a PIR of 0" % beam)
     if any(not [line for line in lines if line.tdest == beam] for beam in beams):
         return False, "wdrr: a listed beam sent nothing"
     last = max(line.first for line in lines if line.tdest in beams)
     lines = [line for line in lines if line.first <= last]
     for line in lines:
-        if line.tdest not in beams:
+        if line.tdest not in beams and line.tdest not in lists["cir"]:
             return False, "wdrr: %s is on a beam outside the list" % line.describe()
 
-    replay = WdrrReplay(evaluation, parameters, beams, lists["held"], lists["unfinished"])
+    replay = WdrrReplay(evaluation, parameters, beams, lists["held"], lists["unfinished"],
+                        lists["cir"])
     failure, states, checked = replay.run(lines)
     if failure is not None:
         return False, "wdrr: " + failure

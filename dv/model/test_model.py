@@ -353,6 +353,58 @@ def test_shaping_wdrr_replay_holds_a_beam_by_xoff():
     assert not passed, text
 
 
+def test_shaping_wdrr_beam_stays_while_any_packet_waits():
+    # Weights of 300 against 100-byte packets. Beam 1's second packet arrives late and
+    # leaves first, a strict packet ahead of one that was waiting, so the beam never runs
+    # empty and ends its turn after three packets.
+    host = [(0, 0, "ind WRITE SCHED_BEAM WEIGHT 1 000000000000012c OK"),
+            (0, 0, "ind WRITE SCHED_BEAM WEIGHT 2 000000000000012c OK"),
+            (0, 0, "wr 094 00000001")]
+    packets = []
+    for number, beam in enumerate([1, 1, 1, 2, 2, 2, 1, 1, 1, 2, 2, 2]):
+        packets.append((1000 + 200 * number, 1006 + 200 * number, beam, 100,
+                        1100 if number == 1 else 0))
+    shaping, evaluation = shaping_run(host, packets)
+    passed, text = shaping.run_check(evaluation, ["wdrr", "1", "2"])
+    assert passed, text
+
+    # A fourth packet of beam 1 in its turn needs a deficit that the rule does not give
+    packets[3] = packets[3][:2] + (1,) + packets[3][3:]
+    packets[6] = packets[6][:2] + (2,) + packets[6][3:]
+    shaping, evaluation = shaping_run(host, packets)
+    passed, text = shaping.run_check(evaluation, ["wdrr", "1", "2"])
+    assert not passed, text
+
+
+def test_shaping_wdrr_cir_decisions_leave_the_turns_alone():
+    # Beam 3 has a CIR and a PIR of 0, so its packets are CIR decisions between the
+    # turns of beams 1 and 2, and beam 1 finishes its turn of three packets around them
+    host = [(0, 0, "ind WRITE SCHED_BEAM WEIGHT 1 000000000000012c OK"),
+            (0, 0, "ind WRITE SCHED_BEAM WEIGHT 2 000000000000012c OK"),
+            (0, 0, "ind WRITE SHAPE_BEAM CIR 3 0000000000010000 OK"),
+            (0, 0, "ind WRITE SHAPE_BEAM PIR 3 0000000000000000 OK"),
+            (0, 0, "wr 094 00000001")]
+    beams = [1, 3, 1, 3, 1, 2, 3, 2, 2, 1, 1, 1]
+    packets = [(1000 + 200 * number, 1006 + 200 * number, beam, 100, 0)
+               for number, beam in enumerate(beams)]
+    shaping, evaluation = shaping_run(host, packets)
+    passed, text = shaping.run_check(evaluation, ["wdrr", "1", "2", "cir", "3"])
+    assert passed, text
+
+    # Without the CIR beam named, its packets are outside the list
+    passed, text = shaping.run_check(evaluation, ["wdrr", "1", "2"])
+    assert not passed, text
+
+    # A CIR decision that ended beam 1's turn would give beam 2 the next packet
+    beams[4] = 2
+    beams[5] = 1
+    shaping, evaluation = shaping_run(host, [(1000 + 200 * number, 1006 + 200 * number,
+                                              beam, 100, 0)
+                                             for number, beam in enumerate(beams)])
+    passed, text = shaping.run_check(evaluation, ["wdrr", "1", "2", "cir", "3"])
+    assert not passed, text
+
+
 def test_shaping_wdrr_moved_weight_change():
     import shaping
     replay = shaping.WdrrReplay.__new__(shaping.WdrrReplay)
