@@ -717,12 +717,15 @@ may not yet have been visible at a measured packet's first beat.
    * - ``beamshares [<percent>] <beam> ...``
      - Bytes of each listed beam from the first packet until the first of them sends
        its last, against its share of the beam weights, within 1% unless given
-   * - ``wdrr <beam> ... [held <beam> ...] [unfinished <beam> ...] [resumed|rejoined|newweight <beam> <n>] ...``
+   * - ``wdrr <beam> ... [held <beam> ...] [unfinished <beam> ...] [cir <beam> ...] [resumed|rejoined|newweight <beam> <n>] ...``
      - The exact order of the listed beams, by a replay of the PIR tier's weighted DRR
        from reset on the lengths that each beam sent, until the last of them has sent
        its last packet. The test fails at the first packet that no explanation of the
        decisions allows (see Beam scheduling replay). The beams must have no CIR and
-       no other beam may send meanwhile. A beam under ``held`` may be out of the tier
+       no other beam may send meanwhile, except a beam under ``cir``. Such a beam has
+       a CIR and a PIR of 0 from the first packet on, so each of its packets is a
+       decision of the CIR tier, which takes a decision slot and leaves the PIR
+       tier's state alone. A beam under ``held`` may be out of the tier
        at any decision, and one under ``unfinished`` wherever the 9,216-byte rule may
        hold it. ``resumed`` needs n holds of the beam in a started turn that it then
        finished, ``rejoined`` n returns after the beam left the list, and
@@ -823,11 +826,13 @@ agree on all of these are merged.
        ``unfinished`` it may also be out unless the bytes that can still be unfinished
        at the window start leave room.
    * - The beam's queue runs empty
-     - The beam leaves the list, with ``D`` and the turn flag cleared, when the packet
-       after the one chosen cannot have been visible 8 cycles after the window's end.
-       When it may have been, both outcomes are kept. A beam that left joins again
-       with ``D`` = 0 at a decision at which its next packet may be visible, and
-       surely once it is.
+     - The beam leaves the list, with ``D`` and the turn flag cleared, when none of
+       its later packets can have been visible 8 cycles after the window's end. When
+       one may have been, both outcomes are kept. A beam that left joins again with
+       ``D`` = 0 at a decision at which one of its packets may be visible, and surely
+       once one is. All of the beam's later packets count, not only the next one sent,
+       because a strict packet that arrives late leaves ahead of packets that were
+       already waiting.
    * - Weight change by ``COMMIT``
      - A turn that starts before the commit's write takes the old weight, a turn that
        starts after the poll that reads ``COMMIT`` bit 0 clear takes the new one, and
@@ -847,6 +852,9 @@ Where the specification leaves a point open, the replay takes this reading:
 * A packet's decision is no later than its first beat less the read latency, and a
   beam's unfinished bytes fall no faster than 16 bytes a cycle, which gives the
   window start from the 9,216-byte rule.
+* A beam's candidate at a decision is the next packet that the beam sent. A strict
+  packet that arrives while its beam waits for its turn changes the candidate, so the
+  scenarios that send such packets give every packet of a beam the same length.
 * A hold by a bucket that the ports cannot place (``held``) may fall on any
   decision. A check with ``held`` is therefore weaker, and the scenarios place their
   holds with ``xoff``, a PIR of 0 or the 9,216-byte rule instead.
@@ -1272,6 +1280,51 @@ The ``queuegrant`` check rests on these readings of the ports:
   grants that a full pass of the shaper delayed by hundreds of cycles.
 * At 11.16 bytes a cycle the output is often busy with the copy ahead, which hides
   the decision cycle, so ``queue_grant_fast`` checks the rate alone.
+
+Mixed beam scheduling
+~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/gen_sched_mix.py`` writes scenarios that mix what the scenarios above
+take one at a time. Each runs as ``top_<scenario>``. The memory answers reads 96
+cycles after AR and stalls one transfer in ten on every channel, and every weighted
+DRR order is checked from reset by the replay, with ``unfinished`` on every PIR beam
+whose packets are longer than 64 bytes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Scenario
+     - Stimulus
+     - Checks
+   * - ``sched_mix_tiers``
+     - Beams 2 and 5 with a CIR of 1 and 0.5 Gb/s and a PIR of 0 beside beams 3, 4
+       and 6 with weights of 1,500, 3,000 and 4,500 bytes, each with three DRR queues
+       of quanta 300, 700 and 1,100 bytes. Packets of 64 to 512 bytes are queued
+       behind ``xoff`` and released.
+     - ``wdrr 3 4 6 ... cir 2 5``, ``beamrate`` CIR of beams 2 and 5 within 1%,
+       ``shares`` of the PIR beams within 3%
+   * - ``sched_mix_classes``
+     - Beams 8 to 10 with weights of 2,000, 3,500 and 6,000 bytes, each with classes
+       0 and 1 and three DRR queues of quanta 256, 512 and 1,024 bytes, and one
+       packet length a beam (128, 200 and 320 bytes). Strict bursts arrive after the
+       release while the DRR queues are backlogged.
+     - ``wdrr 8 9 10``, ``shares`` within 3%
+   * - ``sched_mix_xoff``
+     - Beams 16 to 19 with weights of 1,000 to 6,000 bytes stay backlogged while the
+       host sets a random ``xoff`` mask over them 64 times, 300 to 1,200 cycles
+       apart. It runs with seeds 1 and 2.
+     - ``wdrr`` with ``resumed 18 3`` and ``resumed 19 3``, ``headroom`` of every beam
+   * - ``sched_mix_commit``
+     - Beams 20 to 23 with weights of 1,500 to 4,500 bytes and three DRR queues each
+       stay backlogged while one ``COMMIT`` raises beam 21's weight to 6,000, lowers
+       beam 23's to 1,000 and changes the quanta of beam 20
+     - ``wdrr`` with ``newweight 21 5`` and ``newweight 23 5``
+   * - ``sched_mix_mpps``
+     - 2,400 packets of 64 bytes at 16 Mpps in bursts of one to four to beams 24 to
+       27 drawn at random, a quarter of them in class 0 and the rest in class 2, with
+       weights of 300 to 1,200 bytes, so that the beams run empty and join again
+     - ``rate 16 Mpps`` and ``wdrr 24 25 26 27``
 
 Unit tests
 ----------

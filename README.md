@@ -236,12 +236,22 @@ Known faults of this tree. Each is shown by the `known` tests named with it.
   with one queue a beam and random bursts (`top_wdrr_strict_random`,
   `top_wdrr_drr_random` and their `_seed2` runs), where the byte shares miss the
   weights by 7.3% to 11.3%. The beam order then leaves the rule of the specification.
+  The same shows with strict and DRR classes in one beam (`top_sched_mix_classes`,
+  out.txt line 255), with three DRR queues a beam beside CIR-only beams
+  (`top_sched_mix_tiers`, line 1652) and at 16 Mpps when a beam's class 0 queue
+  empties (`top_sched_mix_mpps`, line 1563).
+- During the scheduler's bank copy after a `COMMIT` that changes weights and quanta
+  under backlog, the PIR tier passes over a beam whose new turn covers its copy
+  (`top_sched_mix_commit`, out.txt line 622, beam 21 sent where the rule gives beam
+  20).
 - 64-byte packets are not carried at 16 Mpps in every pattern with traffic flowing
   rather than loaded behind XOFF: 11.99 Mpps to the six DRR classes of one beam in
   turn (`top_mpps_drr_classes`), 15.18 Mpps to 64 random queues
   (`top_mpps_random_queues`), 15.23 Mpps of copies to a 32-beam group in one class
-  (`top_mpps_group`), and 15.02 Mpps across beams during a rate commit, 9.31 Mpps in
-  the 1,000 cycles after the `COMMIT` write (`top_mpps_commit`). Arrivals to other
+  (`top_mpps_group`), 15.02 Mpps across beams during a rate commit, 9.31 Mpps in
+  the 1,000 cycles after the `COMMIT` write (`top_mpps_commit`), and 14.88 Mpps in
+  bursts of one to four to four beams with class 0 and DRR queues
+  (`top_sched_mix_mpps`). Arrivals to other
   queues of a beam cancel its decisions, beams settling or moving to their next
   queue hold the PIR tier, and the bank copy after a commit leaves backlogged beams
   without a loaded queue.
