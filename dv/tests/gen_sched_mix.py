@@ -199,6 +199,37 @@ def sched_mix_commit():
     return case
 
 
+# Small and large packets against small weights
+
+def sched_mix_sizes():
+    weights = {12: 1000, 13: 2000, 14: 3000, 15: 5000}
+    case = MixCase("sched_mix_sizes", "Beams 12 to 15 with weights of 1,000, 2,000, 3,000 and "
+                   "5,000 bytes, each with a DRR queue of 64-byte packets and one of "
+                   "1,500-byte packets at quanta of 1,500 bytes. A beam whose weight is below "
+                   "its 1,500-byte candidate ends its turn at once and keeps its deficit, so "
+                   "turns fail, decisions send nothing and the current beam takes its second "
+                   "look, in the exact order of the rule.", 306)
+    memory(case)
+    for beam, weight in weights.items():
+        case.beam(beam, weight=weight)
+        quanta(case, beam, {2: 1500, 3: 1500})
+    case.commit()
+    case.xoff(mask_of(weights))
+    case.start()
+    flows = []
+    for beam, weight in weights.items():
+        flows += [(queue_of(beam, 2), 40 * weight // 2 // 64, (64, 64)),
+                  (queue_of(beam, 3), 40 * weight // 2 // 1500, (1500, 1500))]
+    interleave(case, flows)
+    case.at(case.settled())
+    case.xoff(0)
+    case.finish()
+    # Check no byte shares, because a deficit of up to a weight plus 1,500 bytes moves
+    # beam 12's share by more than 1% over 40 turns even in the order of the rule
+    case.check("wdrr", *weights, "unfinished", *weights)
+    return case
+
+
 # 16 Mpps with beams that keep running empty
 
 def sched_mix_mpps():
@@ -229,7 +260,7 @@ def sched_mix_mpps():
 
 
 BUILDERS = [sched_mix_tiers, sched_mix_classes, sched_mix_xoff, sched_mix_commit,
-            sched_mix_mpps]
+            sched_mix_sizes, sched_mix_mpps]
 
 
 def main():
