@@ -238,7 +238,8 @@ Known faults of this tree. Each is shown by the `known` tests named with it.
   weights by 7.3% to 11.3%. The beam order then leaves the rule of the specification.
   The same shows with strict and DRR classes in one beam (`top_sched_mix_classes`,
   out.txt line 255), with three DRR queues a beam beside CIR-only beams
-  (`top_sched_mix_tiers`, line 1652) and at 16 Mpps when a beam's class 0 queue
+  (`top_sched_mix_tiers`, line 1652), with 64-byte and 1,500-byte packets in one
+  beam (`top_sched_mix_sizes`, line 89) and at 16 Mpps when a beam's class 0 queue
   empties (`top_sched_mix_mpps`, line 1563).
 - During the scheduler's bank copy after a `COMMIT` that changes weights and quanta
   under backlog, the PIR tier passes over a beam whose new turn covers its copy
