@@ -1323,8 +1323,9 @@ whose packets are longer than 64 bytes.
    * - ``sched_mix_sizes``
      - Beams 12 to 15 with weights of 1,000 to 5,000 bytes, each with a DRR queue of
        64-byte packets and one of 1,500-byte packets at quanta of 1,500 bytes, so that
-       turns fail at once and decisions send nothing. The rule itself moves beam 12's
-       byte share by 1.1% over the 40 turns of the run, so no share is checked.
+       a beam whose weight is below its candidate ends its turn at once. The rule
+       itself moves beam 12's byte share by 1.1% over the 40 turns of the run, so no
+       share is checked.
      - ``wdrr 12 13 14 15``
    * - ``sched_mix_mpps``
      - 2,400 packets of 64 bytes at 16 Mpps in bursts of one to four to beams 24 to

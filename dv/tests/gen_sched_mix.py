@@ -206,9 +206,8 @@ def sched_mix_sizes():
     case = MixCase("sched_mix_sizes", "Beams 12 to 15 with weights of 1,000, 2,000, 3,000 and "
                    "5,000 bytes, each with a DRR queue of 64-byte packets and one of "
                    "1,500-byte packets at quanta of 1,500 bytes. A beam whose weight is below "
-                   "its 1,500-byte candidate ends its turn at once and keeps its deficit, so "
-                   "turns fail, decisions send nothing and the current beam takes its second "
-                   "look, in the exact order of the rule.", 306)
+                   "its 1,500-byte candidate ends its turn at once and keeps its deficit, and "
+                   "the copies leave in the exact order of the rule.", 306)
     memory(case)
     for beam, weight in weights.items():
         case.beam(beam, weight=weight)
