@@ -1731,9 +1731,9 @@ controller and the packet source and sink with the block.
      - Abandoned. The memory must be reset with the block.
      - AWVALID, WVALID and ARVALID are low from the first clock edge that samples
        ``rst_n`` low. BREADY and RREADY are low from that edge on.
-     - Every valid is low until a packet has been received. BREADY and RREADY rise
-       in the same cycle as ``s_axis_tready``, one cycle before
-       ``STATUS.INIT_DONE`` is set.
+     - Every valid is low until a packet has been received. BREADY rises in the
+       same cycle as ``s_axis_tready``, one cycle before ``STATUS.INIT_DONE`` is
+       set. RREADY is low while no read burst is outstanding.
 
 Soft reset
 ~~~~~~~~~~

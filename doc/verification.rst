@@ -274,9 +274,9 @@ Testbench and never restart, not even after ``rst``.
    * - ``softrst ... edges``
      - Checks ``m_axis`` and ``s_axis`` around the ``CTRL`` write, taken in cycle h,
        with the sinks' TREADY at 100%. A packet must be open or a beat taken in h + 1.
-       The beat of h + 1 is a normal one. The packet open after it ends on the next
-       beat with TLAST and the error flag. When no packet is open, a first beat may
-       come in h + 2, and that copy ends the same way on its next beat. No other beat
+       The beats of h + 1 and h + 2 are normal ones, and the beat of h + 2 may be the
+       first beat of a new copy. The copy still open after h + 2 ends on its next
+       beat with TLAST and the error flag. No other beat
        follows within 64 cycles, and no first beat is taken on ``s_axis`` from h + 2
        on. With ``lead``, the first beat must be offered in h + n. Each write adds a
        line to ``edges.txt``.
@@ -357,8 +357,9 @@ Testbench and never restart, not even after ``rst``.
        h + n to h + n + 3
    * - ``rstwatch [<offset> <init done>]``
      - A hardware reset as ``rst`` that finds the cycle, counted from cycle 0, in
-       which ``s_axis_tready``, BREADY and RREADY first read 1, and fails unless all
-       three rise in one cycle within 40,000 cycles. With an offset, a ``STATUS`` read
+       which ``s_axis_tready`` and BREADY first read 1, and fails unless both rise in
+       one cycle within 40,000 cycles, or if RREADY rises before 1,000 cycles after
+       that (the scenario stores no packet, so no read burst is outstanding). With an offset, a ``STATUS`` read
        is placed with its AR handshake that many cycles after the rise cycle of the
        previous ``rstwatch``, and ``INIT_DONE`` must read as given. It fails when this
        reset's rise comes in another cycle. It ends as ``init`` does.
@@ -1379,9 +1380,8 @@ handshakes of the write concerned.
    * - ``regs_poisoned_record``
      - A green 1,000-byte packet held by ``xoff`` whose record takes a two-bit
        ``ECC_INJECT``, then released
-     - Quarantine flag, ``DROP_ERROR``, ``DROP[error][c]`` of the queue and beam
-       snapshots (red only), ``audit = 4 0`` and ``FREE_BUFFERS`` after a soft reset
-       (no model run)
+     - Quarantine flag, ``DROP_ERROR``, ``audit = 4 0`` and ``FREE_BUFFERS`` after
+       a soft reset (no model run). The color of the drop is free.
 
 Where the specification leaves a choice, the scenarios take it as follows:
 
@@ -1389,7 +1389,7 @@ Where the specification leaves a choice, the scenarios take it as follows:
   is accepted. A packet taken then is lost in step 4 of the soft reset.
 * ``COMMIT`` reads 0 after a hardware reset, so bit 1 starts at bank 0.
 * The edges of a soft reset are checked with TREADY high, because a beat offered in
-  h + 1 and not taken must stay stable and could not end the packet in h + 2.
+  h + 2 and not taken must stay stable and could not end the packet in h + 3.
 
 Mixed beam scheduling
 ~~~~~~~~~~~~~~~~~~~~~

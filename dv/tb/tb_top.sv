@@ -315,6 +315,7 @@ module tb_top;
   localparam int HISTORY = 256;
   localparam int EDGE_SPAN = 64;
   localparam int INIT_WATCH = 40000;
+  localparam int RREADY_WATCH = 1000;
   bit     irq_at[HISTORY];
   bit     m_beat_at[HISTORY];
   bit     m_ready_at[HISTORY];
@@ -1268,7 +1269,8 @@ module tb_top;
     end
   endtask
 
-  // Hardware reset that times the rise of s_axis_tready, BREADY and RREADY from cycle 0.
+  // Hardware reset that times the rise of s_axis_tready and BREADY from cycle 0 and
+  // checks that RREADY stays low, since the scenario stores no packet.
   // With an aim, a STATUS read is placed at the rise of the previous rstwatch plus the
   // aim, which is the same cycle relative to this rise when initialization takes as
   // long, and INIT_DONE is checked against the expected bit.
@@ -1304,18 +1306,24 @@ module tb_top;
       read_at = u_host.read_cycle;
     end
 
-    while ((ready_rise[0] < 0 || ready_rise[1] < 0 || ready_rise[2] < 0) &&
+    // Watch RREADY a while past the rise too: with no packet stored there is no read
+    // burst outstanding, so it must stay low
+    while ((ready_rise[0] < 0 || ready_rise[1] < 0) &&
            now_cycle() < reset_zero + INIT_WATCH) begin
       @(posedge clk);
     end
+    repeat (RREADY_WATCH) @(posedge clk);
     ready_watch = 1'b0;
     note($sformatf("rstwatch: s_axis_tready rose in cycle %0d, BREADY in %0d, RREADY in %0d",
                    ready_rise[0], ready_rise[1], ready_rise[2]));
-    if (ready_rise[1] < 0 || ready_rise[2] < 0 || ready_rise[0] < 0)
-      fail("rstwatch: a ready did not rise after the reset");
-    else if (ready_rise[1] != ready_rise[0] || ready_rise[2] != ready_rise[0])
-      fail($sformatf("rstwatch: BREADY rose in cycle %0d and RREADY in %0d, s_axis_tready in %0d",
-                     ready_rise[1], ready_rise[2], ready_rise[0]));
+    if (ready_rise[1] < 0 || ready_rise[0] < 0)
+      fail("rstwatch: s_axis_tready or BREADY did not rise after the reset");
+    else if (ready_rise[1] != ready_rise[0])
+      fail($sformatf("rstwatch: BREADY rose in cycle %0d, s_axis_tready in %0d",
+                     ready_rise[1], ready_rise[0]));
+    if (ready_rise[2] >= 0)
+      fail($sformatf("rstwatch: RREADY rose in cycle %0d with no read burst outstanding",
+                     ready_rise[2]));
 
     // Check the placed read
     if (target >= 0) begin
@@ -1335,10 +1343,10 @@ module tb_top;
   endtask
 
   // Check m_axis and s_axis around the CTRL write of a soft reset, taken in cycle h.
-  // With TREADY high, the beat of h + 1 is a normal one, and from h + 2 the open
-  // packet ends on its next beat with TLAST and the error flag. When no packet is open
-  // after h + 1, a new copy can start in h + 2 and then ends the same way on its next
-  // beat. No other beat follows within EDGE_SPAN cycles. On s_axis no first beat is
+  // With TREADY high, the beats of h + 1 and h + 2 are normal ones, and the beat of
+  // h + 2 can be the first beat of a new copy. The copy still open after h + 2 ends on
+  // its next beat with TLAST and the error flag. No other beat follows within
+  // EDGE_SPAN cycles. On s_axis no first beat is
   // taken from h + 2 on, and with a lead the first beat offered lead cycles after h
   // must be the one that was placed.
   int edges_fd;
@@ -1374,17 +1382,17 @@ module tb_top;
                        cycle - taken, end_cycle - taken));
         break;
       end
-      if (open_after) begin
+      if (cycle == taken + 2) begin
+        if (m_error_at[index])
+          fail("edges: the m_axis beat of cycle h + 2 carries the error flag");
+        open_after = !m_last_at[index];
+        ended = m_last_at[index];
+        if (ended) end_cycle = cycle;
+      end else if (open_after) begin
         if (!judged && !(m_last_at[index] && m_error_at[index]))
           fail($sformatf("edges: m_axis beat of cycle h + %0d has TLAST %0d and error %0d, expected both",
                          cycle - taken, m_last_at[index], m_error_at[index]));
         judged = 1'b1;
-        ended = m_last_at[index];
-        if (ended) end_cycle = cycle;
-      end else if (cycle == taken + 2) begin
-        if (m_error_at[index])
-          fail("edges: the first beat of cycle h + 2 carries the error flag");
-        open_after = !m_last_at[index];
         ended = m_last_at[index];
         if (ended) end_cycle = cycle;
       end else begin

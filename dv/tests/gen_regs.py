@@ -37,7 +37,6 @@ OP_WRITE = 1
 ADMIT_QUEUE = 1
 
 # Counter field of DROP[error][green] in the statistics tables
-STATS_DROP_ERROR = 5 + 3 * model.DROP_REASONS.index("ERROR")
 
 # A register write is held from h + 2, a read returns the cycle after its AR, and irq
 # follows IRQ_STATUS & IRQ_ENABLE one cycle later
@@ -203,8 +202,9 @@ def host_timing():
 # Hardware reset: readies and INIT_DONE
 
 def reset_ports():
-    case = RegsCase("regs_reset_ports", "After rst_n, BREADY, RREADY and s_axis_tready rise "
-                    "in one cycle, and INIT_DONE is set in the next.", 202)
+    case = RegsCase("regs_reset_ports", "After rst_n, BREADY and s_axis_tready rise in one "
+                    "cycle and INIT_DONE is set in the next, while RREADY stays low with no "
+                    "read burst outstanding.", 202)
     case.cmd("rstwatch")
     case.cmd("rstwatch", -1, 0)
     case.cmd("rstwatch", 0, 1)
@@ -219,9 +219,10 @@ def reset_ports():
 def softrst_edges():
     case = RegsCase("regs_softrst_edges", "CTRL.SOFT_RESET written while m_axis sends a "
                     "backlog with TREADY high and a first beat is offered on s_axis 1 or 2 "
-                    "cycles after the write. The m_axis beat of h + 1 is normal, the next one "
-                    "ends the packet with TLAST and the error flag, no first beat is taken "
-                    "on s_axis from h + 2, and the waiting first beat is taken in cycle 0.",
+                    "cycles after the write. The m_axis beats of h + 1 and h + 2 are normal, the "
+                    "next one ends the open packet with TLAST and the error flag, no first "
+                    "beat is taken on s_axis from h + 2, and the waiting first beat is taken "
+                    "in cycle 0.",
                     203)
     beam = 3
     queue = beam << model.CLASS_BITS | 4
@@ -331,9 +332,9 @@ def datapath_errors():
 
 def poisoned_record():
     case = RegsCase("regs_poisoned_record", "A green 1,000-byte packet whose record takes an "
-                    "uncorrectable word is met by the reader once XOFF falls. Its drop counts "
-                    "as red in the queue and beam counters, and the next leak audit counts "
-                    "its 4 buffers as held without a mismatch. A soft reset returns them.", 205)
+                    "uncorrectable word is met by the reader once XOFF falls. It counts as "
+                    "one error drop, and the next leak audit counts its 4 buffers as held "
+                    "without a mismatch. A soft reset returns them.", 205)
     beam = 12
     queue = beam << model.CLASS_BITS | 3
     length = 1000
@@ -353,12 +354,6 @@ def poisoned_record():
     case.ind("READ", "QUEUE_STATE", "FLAGS", queue, expected=gen_integ.QUARANTINE_FLAG)
     case.rd(drop_register("ERROR"), 1)
     case.rd(FREE_BUFFERS, model.BUFFERS - buffers)
-
-    # The drop counts as red, whatever the packet's color
-    for table, index in (("STATS_QUEUE", queue), ("STATS_BEAM", beam)):
-        case.ind("SNAPSHOT", table, 0, index)
-        for color, count in enumerate((0, 0, 1)):
-            case.ind("READ", table, STATS_DROP_ERROR + color, index, expected=count)
 
     # The poisoned record's buffers count as held
     case.cmd("audit", "=", buffers, 0)

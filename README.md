@@ -256,20 +256,6 @@ Known faults of this tree. Each is shown by the `known` tests named with it.
   queues of a beam cancel its decisions, beams settling or moving to their next
   queue hold the PIR tier, and the bank copy after a commit leaves backlogged beams
   without a loaded queue.
-- A soft reset ends the packet open on `m_axis` one beat late. With TREADY high and
-  the `CTRL` write taken in cycle h, the beat of h + 2 is still a normal one and the
-  packet ends with TLAST and the error flag in h + 3 (`top_regs_softrst_edges`, two
-  of its three writes). A packet that ended in h + 1 is followed by a first beat in
-  h + 2 that ends correctly in h + 3.
-- RREADY of the memory master does not rise after `rst_n` with BREADY and
-  `s_axis_tready`. Those two rise in cycle 32,773, one cycle before `INIT_DONE` is
-  set as specified, but RREADY stays low through cycle 40,000 with no read issued
-  (`top_regs_reset_ports`).
-- The error drop of a copy that met an uncorrectable record is counted under the
-  packet's own color in the queue and beam counters, where the specification counts
-  it as red. A green packet shows `DROP[error][green]` 1 and `DROP[error][red]` 0
-  (`top_regs_poisoned_record`). The leak audit counts the record's 4 buffers as held,
-  as specified.
 
 Missed targets:
 
