@@ -321,8 +321,8 @@ def entry_storm():
         copies[queue] += 1
         case.packet(queue, rng.randint(64, 1500), idle=rng.randint(0, 20))
     for queue in queues:
-        if not copies[queue]:
-            copies[queue] = 1
+        while copies[queue] < 2:
+            copies[queue] += 1
             case.packet(queue, rng.randint(64, 1500))
     held = case.settled()
     case.at(held)
@@ -689,7 +689,115 @@ def quarantine_reset():
     return case
 
 
-BUILDERS = [flush_storm, softrst_storm, entry_storm, record_storm, quarantine_reset]
+# Four uncorrectable words met together
+
+def multi_quarantine():
+    case = ProbeCase("probe_multi_quarantine", "Two uncorrectable entry words and two "
+                     "uncorrectable records, each written for a copy of its own queue on "
+                     "four held beams among other held copies and a multicast group over "
+                     "them. Every beam is released in one XOFF write, and two of the four "
+                     "queues are flushed 0 to 40 cycles later, so that pops and removals meet "
+                     "the words together. Each of the four queues is quarantined, each word "
+                     "is counted and logged once, the other queues empty, arrivals to the "
+                     "four are refused with reason error, and a soft reset frees every "
+                     "buffer.", 206)
+    rng = case.rng
+    group, group_class = 40, 1
+    beams = rng.sample(range(model.BEAMS), 4)
+    mask = sum(1 << beam for beam in beams)
+    bad_classes = rng.sample([c for c in range(model.CLASSES) if c != group_class], 4)
+    bad = [beam << model.CLASS_BITS | cls for beam, cls in zip(beams, bad_classes)]
+    others = [beam << model.CLASS_BITS | group_class for beam in beams]
+    case.ind("WRITE", "GROUP", "MASK", group, mask)
+    case.cmd("mem_stall", 10)
+    case.xoff(mask)
+    case.start()
+
+    # Copies ahead in every queue and multicast copies in the others. An enqueue behind
+    # a single copy wrote no entry word in earlier runs, so each queue holds two or more.
+    for queue in bad + others:
+        for _ in range(rng.randint(2, 3)):
+            case.packet(queue, rng.randint(64, 1500), idle=rng.randint(0, 20))
+    for _ in range(3):
+        case.packet(group_class, rng.randint(64, 1500), idle=10, multicast=1, group=group)
+    cycle = case.settled()
+
+    # One bad word per queue, each armed in a quiet window
+    for queue, ram in zip(bad, (RAM_ENTRY, RAM_ENTRY, RAM_RECORD, RAM_RECORD)):
+        case.at(cycle)
+        case.xoff(mask)
+        case.inject(ram, True)
+        case.pause(cycle + 500)
+        case.packet(queue, rng.randint(64, 1500))
+        cycle = case.settled()
+        case.at(cycle)
+        case.xoff(mask)
+        case.poll(ECC_INJECT, INJECT_ARMED, 0, 2000)
+        cycle += 500
+    case.pause(cycle)
+    for queue in bad:
+        case.packet(queue, rng.randint(64, 1500), idle=rng.randint(0, 20))
+    cycle = case.settled()
+    case.at(cycle)
+    case.xoff(mask)
+    case.wr(IRQ_STATUS, IRQ_ALL)
+
+    # Release every beam at once and flush one entry queue and one record queue
+    flushed = [rng.choice(bad[:2]), rng.choice(bad[2:])]
+    rng.shuffle(flushed)
+    case.xoff(0)
+    for queue in flushed:
+        case.cmd("wait", rng.randrange(40))
+        case.flush(queue)
+    case.cmd("wait", 5000)
+    for queue in bad:
+        case.flags(queue, QUARANTINE_FLAG | (FLUSH_FLAG if queue in flushed else 0))
+    for queue in others:
+        case.flags(queue, 0)
+        case.held(queue, 0)
+    case.rd(SCRUB_UNCORRECTABLE, 4)
+    case.rd(ERRLOG_STATUS, 4)
+    case.cmd("errlog", RAM_ENTRY, KIND_UNCORRECTABLE, RAM_RECORD, KIND_UNCORRECTABLE)
+    case.cmd("atmost", "%03x" % drop_register("ERROR"), 2)
+    case.cmd("audit", "=", "-", 0)
+
+    # Arrivals to the four queues are refused, those to the others are sent
+    for queue in flushed:
+        case.resume(queue)
+    case.pause(cycle + 30000)
+    for _ in range(40):
+        case.packet(rng.choice(bad + others), rng.randint(64, 1500), idle=rng.randint(0, 30))
+    for _ in range(5):
+        case.packet(group_class, rng.randint(64, 1500), idle=10, multicast=1, group=group)
+    done = case.settled()
+    case.at(done)
+    case.xoff(0)
+    for queue in bad:
+        case.flags(queue, QUARANTINE_FLAG)
+    for queue in others:
+        case.held(queue, 0)
+        case.counts(queue, 0, 0, "-", "-")
+    case.rd(SCRUB_UNCORRECTABLE, 4)
+    case.cmd("audit", "=", "-", 0)
+
+    # The soft reset ends every quarantine
+    case.cmd("softrst", "tight", "bound", SOFT_RESET_BOUND)
+    for queue in bad + others:
+        case.flags(queue, 0)
+        case.counts(queue)
+    case.pause(done + 60000)
+    for _ in range(30):
+        case.packet(rng.choice(bad + others), rng.randint(64, 1500), idle=rng.randint(0, 30))
+    case.cmd("drain")
+    for queue in bad:
+        case.counts(queue)
+    case.cmd("end")
+    case.cmd("limit", 1000000)
+    return case
+
+
+BUILDERS = [flush_storm, softrst_storm, entry_storm, record_storm, quarantine_reset,
+            multi_quarantine]
 
 
 def main():
