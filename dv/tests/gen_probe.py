@@ -11,7 +11,8 @@ import gen_cases  # noqa: E402
 import gen_integ  # noqa: E402
 from gen_cases import Case, model, drop_register  # noqa: E402
 from gen_integ import (AGE_LIMIT, ECC_INJECT, ERRLOG_STATUS, FREE_BUFFERS,  # noqa: E402
-                       INJECT_ARMED, IRQ_INIT_DONE, IRQ_QUARANTINE, IRQ_STATUS, KIND_AUDIT,
+                       INJECT_ARMED, IRQ_CMD_DONE, IRQ_ECC_DOUBLE, IRQ_ERRLOG,
+                       IRQ_INIT_DONE, IRQ_QUARANTINE, IRQ_STATUS, KIND_AUDIT,
                        KIND_UNCORRECTABLE, QUARANTINE_FLAG, RAM_AUDIT, RAM_ENTRY, RAM_LINK,
                        RAM_RECORD, SCRUB_UNCORRECTABLE, STATUS, STATUS_INIT_DONE, TIME_TICK)
 
@@ -759,6 +760,9 @@ def multi_quarantine():
     case.rd(ERRLOG_STATUS, 4)
     case.cmd("errlog", RAM_ENTRY, KIND_UNCORRECTABLE, RAM_RECORD, KIND_UNCORRECTABLE)
     case.cmd("atmost", "%03x" % drop_register("ERROR"), 2)
+    case.rd(IRQ_STATUS, 1 << IRQ_ECC_DOUBLE | 1 << IRQ_CMD_DONE | 1 << IRQ_ERRLOG
+            | 1 << IRQ_QUARANTINE)
+    case.cmd("irq", 0)
     case.cmd("audit", "=", "-", 0)
 
     # Arrivals to the four queues are refused, those to the others are sent
