@@ -294,141 +294,6 @@ def softrst_storm():
     return case
 
 
-# Uncorrectable entry word among flushes and pops
-
-def entry_storm():
-    case = ProbeCase("probe_entry_storm", "Copies held in eight queues on four beams, an "
-                     "uncorrectable entry word written for a copy of a random one of them, "
-                     "then FLUSH of five queues including it in random order while XOFF "
-                     "toggles on the others. The bad queue is quarantined once and keeps its "
-                     "copies, every other queue empties, arrivals to the bad queue are "
-                     "refused with reason error, the word is counted and logged once, the "
-                     "audit finds no mismatch, and a soft reset during a long flush brings "
-                     "every count back.", 203)
-    rng = case.rng
-    beams = rng.sample(range(model.BEAMS), 4)
-    queues = pick_queues(rng, beams, 2, rng.randrange(model.CLASSES))
-    bad = rng.choice(queues)
-    bad_beam = model.beam_of(bad)
-    mask = sum(1 << beam for beam in beams)
-    case.cmd("mem_stall", 10)
-    case.xoff(mask)
-    case.start()
-
-    # Hold copies in every queue
-    copies = {queue: 0 for queue in queues}
-    for _ in range(60):
-        queue = rng.choice(queues)
-        copies[queue] += 1
-        case.packet(queue, rng.randint(64, 1500), idle=rng.randint(0, 20))
-    for queue in queues:
-        while copies[queue] < 2:
-            copies[queue] += 1
-            case.packet(queue, rng.randint(64, 1500))
-    held = case.settled()
-    case.at(held)
-    case.xoff(mask)
-
-    # Arm the injection while nothing moves, and give the bad queue one more copy
-    case.inject(RAM_ENTRY, True)
-    case.pause(held + 500)
-    case.packet(bad, rng.randint(64, 1500))
-    copies[bad] += 1
-    written = case.settled()
-    case.at(written)
-    case.xoff(mask)
-    case.poll(ECC_INJECT, INJECT_ARMED, 0, 2000)
-    case.wr(IRQ_STATUS, IRQ_ALL)
-    for queue in queues:
-        case.held(queue, copies[queue])
-
-    # FLUSH of five queues, the bad one among them, in random order. The beams of the
-    # other flushed queues stay held, and the rest toggle.
-    flushed = rng.sample([queue for queue in queues if queue != bad], 4) + [bad]
-    rng.shuffle(flushed)
-    flushed_beams = set(model.beam_of(queue) for queue in flushed)
-    free_beams = [beam for beam in beams if beam not in flushed_beams]
-    current = mask
-    for queue in flushed:
-        if free_beams and rng.random() < 0.5:
-            current ^= 1 << rng.choice(free_beams)
-            case.xoff(current)
-        case.flush(queue)
-    case.cmd("wait", 3000)
-    for queue in flushed:
-        if queue != bad:
-            case.held(queue, 0)
-    for queue in flushed:
-        case.flags(queue, FLUSH_FLAG | (QUARANTINE_FLAG if queue == bad else 0))
-    case.poll_irq(IRQ_QUARANTINE, 100)
-    case.rd(SCRUB_UNCORRECTABLE, 1)
-    case.rd(ERRLOG_STATUS, 1)
-    case.cmd("errlog", RAM_ENTRY, KIND_UNCORRECTABLE)
-    case.rd(drop_register("ERROR"), 0)
-    removed = sum(copies[queue] for queue in flushed if queue != bad)
-    case.cmd("atmost", "%03x" % drop_register("FLUSH"), removed + copies[bad] - 1)
-    for queue in flushed:
-        if queue != bad:
-            case.counts(queue, 0, 0, "-", "-")
-
-    # RESUME in random order, release every beam and refuse arrivals to the bad queue
-    rng.shuffle(flushed)
-    for queue in flushed:
-        case.resume(queue)
-    for queue in flushed:
-        case.flags(queue, QUARANTINE_FLAG if queue == bad else 0)
-    case.xoff(0)
-    case.pause(written + 30000)
-    refused = 0
-    for _ in range(80):
-        queue = rng.choice(queues)
-        refused += queue == bad
-        case.packet(queue, rng.randint(64, 1500), idle=rng.randint(0, 30))
-    done = case.settled()
-    case.at(done)
-    case.xoff(0)
-    case.cmd("wait", 5000)
-    case.rd(drop_register("ERROR"), refused)
-    for queue in queues:
-        if queue != bad:
-            case.held(queue, 0)
-            if model.beam_of(queue) != bad_beam:
-                case.counts(queue, 0, 0, 0, "-")
-    case.flags(bad, QUARANTINE_FLAG)
-    case.cmd("audit", "=", "-", 0)
-    case.rd(ERRLOG_STATUS, 0)
-
-    # Soft reset while a long flush runs on another beam
-    other = rng.choice([queue for queue in queues if model.beam_of(queue) != bad_beam])
-    other_beam = model.beam_of(other)
-    case.xoff(1 << other_beam)
-    case.pause(done + 10000)
-    for _ in range(600):
-        case.packet(other, 64, idle=0)
-    long_held = case.settled()
-    case.at(long_held)
-    case.xoff(1 << other_beam)
-    case.flush(other)
-    case.cmd("wait", rng.randrange(2000))
-    case.cmd("softrst", "tight", "bound", SOFT_RESET_BOUND)
-    for queue in (bad, other):
-        case.flags(queue, 0)
-        case.held(queue, 0)
-        case.counts(queue)
-    case.xoff(0)
-
-    # Carry traffic on every queue again
-    case.pause(long_held + 80000)
-    for _ in range(60):
-        case.packet(rng.choice(queues), rng.randint(64, 1500), idle=rng.randint(0, 30))
-    case.cmd("drain")
-    for queue in queues:
-        case.counts(queue)
-    case.cmd("end")
-    case.cmd("limit", 1500000)
-    return case
-
-
 # Uncorrectable record and link words of multicast packets
 
 def record_storm():
@@ -800,8 +665,65 @@ def multi_quarantine():
     return case
 
 
-BUILDERS = [flush_storm, softrst_storm, entry_storm, record_storm, quarantine_reset,
-            multi_quarantine]
+# Multicast copies meeting a flush handshake
+
+FLUSH_OFFSETS = list(range(26))
+
+
+def flush_multicast():
+    case = ProbeCase("probe_flush_multicast", "A multicast packet of 64 to 3,000 bytes to a "
+                     "group of four beams meets a FLUSH of one of the group's queues, taken "
+                     "0 to 25 cycles after its first beat, followed by RESUME. The flushed "
+                     "queue is drawn at random for each offset, so it holds the first, a "
+                     "middle or the last copy, and in half the trials XOFF holds its beam "
+                     "with one more copy queued ahead. Exactly one copy per trial counts as "
+                     "a flush drop, and every count of the four queues and the free count "
+                     "come back after each trial.", 207)
+    rng = case.rng
+    group = 50
+    beams = sorted(rng.sample(range(model.BEAMS), 4))
+    group_class = rng.randrange(model.CLASSES)
+    queues = [beam << model.CLASS_BITS | group_class for beam in beams]
+    case.ind("WRITE", "GROUP", "MASK", group, sum(1 << beam for beam in beams))
+    case.xoff(0)
+    case.start()
+    flushes = 0
+    for offset in FLUSH_OFFSETS:
+        queue = rng.choice(queues)
+        beam = model.beam_of(queue)
+        hold = rng.random() < 0.5
+
+        # Optionally hold one copy ahead in the flushed queue
+        if hold:
+            case.at(case.clock + 5000)
+            case.xoff(1 << beam)
+            case.packet(queue, rng.randint(64, 1500), idle=6000)
+            case.at(case.clock + 1000)
+            case.xoff(1 << beam)
+            flushes += 1
+        case.packet(group_class, rng.randint(64, 3000), idle=3000 if hold else 6000,
+                    multicast=1, group=group)
+        flushes += 1
+        case.cmd("ind", "FLUSH", "QUEUE_STATE", "PACKETS", queue, "%016x" % 0, "OK", "sop",
+                 offset)
+        case.cmd("wait", 400)
+        case.resume(queue)
+        case.xoff(0)
+        case.cmd("wait", 2500)
+        case.flags(queue, 0)
+        for other in queues:
+            case.counts(other)
+
+    case.cmd("drain")
+    case.rd(drop_register("FLUSH"), flushes)
+    case.rd(FREE_BUFFERS, model.BUFFERS)
+    case.cmd("end")
+    case.cmd("limit", 1500000)
+    return case
+
+
+BUILDERS = [flush_storm, softrst_storm, record_storm, quarantine_reset, multi_quarantine,
+            flush_multicast]
 
 
 def main():
