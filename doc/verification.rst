@@ -1443,6 +1443,57 @@ whose packets are longer than 64 bytes.
        weights of 300 to 1,200 bytes, so that the beams run empty and join again
      - ``rate 16 Mpps`` and ``wdrr 24 25 26 27``
 
+Random flush, quarantine and soft reset cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/gen_probe.py`` writes six randomized scenarios, each run at seeds 1 and 2
+as ``top_<scenario>`` and ``top_<scenario>_seed2`` with the leak audit at the end.
+Every one ends with the flags, ``counts`` and the free buffer count that the
+specification gives, and fails on any checker or on the cycle watchdog.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 52 22
+
+   * - Scenario
+     - Stimulus
+     - Checks
+   * - ``probe_flush_storm``
+     - Five beams of unicast and a four-beam group with slow sinks, stalls and
+       random ``xoff``. Four phases of FLUSH and RESUME of five random queues in
+       random order, one read SLVERR and four write SLVERRs.
+     - The model, ``counts`` of every queue, ``errlog none``
+   * - ``probe_softrst_storm``
+     - Three rounds of a held backlog of up to 400 copies, FLUSH, then a soft reset
+       0 to 3,000 cycles later with ``bound 33000``, twice with arrivals through the
+       reset. Then age drops at ``TIME_TICK`` 256 and ``AGE_LIMIT`` 12, and copies
+       held through a record scrub pass sent at ``AGE_LIMIT`` 0.
+     - The model and the bound
+   * - ``probe_record_storm``
+     - An uncorrectable record of a six-beam multicast packet, three of its queues
+       flushed while held and three beams released in random order. Then an
+       uncorrectable link word in a chain flushed from four queues.
+     - Flags, ``SCRUB_UNCORRECTABLE``, the error log, ``DROP_ERROR``, the audit
+       with and without a mismatch, refused arrivals
+   * - ``probe_quarantine_reset``
+     - An uncorrectable multicast record to 12 to 20 beams released a beam at a time
+       among FLUSH and RESUME of six other queues, ended by a soft reset, by a soft
+       reset that lands with the quarantines, and by a one-cycle ``rst_n`` pulse
+     - No flag and zero counts after each reset, later traffic to every queue sent
+   * - ``probe_multi_quarantine``
+     - Two uncorrectable entry words and two uncorrectable records in four queues,
+       every beam released in one ``xoff`` write and two FLUSHes 0 to 40 cycles
+       later
+     - Four words counted and logged, ``IRQ_STATUS``, the audit, refused arrivals
+   * - ``probe_flush_multicast``
+     - FLUSH of a random queue of a four-beam group 0 to 25 cycles after a multicast
+       first beat, half the time behind a held copy
+     - One flush drop a trial and every count of the group back after RESUME
+
+An injected entry word is taken by the next enqueue that writes the entry RAM, which
+the specification does not place, so the scenarios arm it only while the queue
+meant to take it holds two or more copies.
+
 Unit tests
 ----------
 
