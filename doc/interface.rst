@@ -768,7 +768,9 @@ the writes that thread a free list after a reset) stores its word with data bit 
 inverted, and bit 1 as well when bit 4
 is set, and bit 8 then clears. The check bits are those of the true word, so a later
 read finds a single-bit or an uncorrectable error. Scrub write-backs never take the
-injection. A write to ``ECC_INJECT`` while it is armed replaces the setting.
+injection. A write to ``ECC_INJECT`` while it is armed replaces the setting. An
+enqueue writes an entry word only when its queue already holds two or more copies,
+and the word it writes is that of the queue's last copy before it.
 
 Leak audit
 ~~~~~~~~~~
