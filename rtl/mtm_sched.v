@@ -213,6 +213,8 @@ module mtm_sched #(
   wire                           bank;
   wire                           sweep_request;
   wire [            QUEUE_W-1:0] sweep_queue;
+  wire                           ram_spare;
+  wire                           sweep_spare;
 
   // Pops and their answers
   wire                           pop_in_ready;
@@ -348,6 +350,8 @@ module mtm_sched #(
       .shadow_busy         (shadow_busy),
       .sweep_request       (sweep_request),
       .sweep_queue         (sweep_queue),
+      .ram_spare           (ram_spare),
+      .sweep_spare         (sweep_spare),
       .quantum_we          (quantum_we),
       .quantum_beam        (quantum_beam),
       .quantum_new         (quantum_new),
@@ -377,6 +381,7 @@ module mtm_sched #(
       .xoff_reg            (xoff_reg),
       .busy                (busy),
       .port_busy           (port_busy),
+      .commit_grant        (grant_valid),
       .commit_slot         (slot_valid),
       .commit_fire         (commit_fire),
       .commit_mark         (commit_mark),
@@ -564,6 +569,8 @@ module mtm_sched #(
       .sweep_request    (sweep_request),
       .sweep_queue      (sweep_queue),
       .sweep_fire       (access_sweep),
+      .ram_spare        (ram_spare),
+      .sweep_spare      (sweep_spare),
       .save_request     (save_request),
       .save_queue       (save_queue),
       .save_drr         (save_drr),

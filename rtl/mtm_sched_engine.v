@@ -42,6 +42,8 @@ module mtm_sched_engine #(
     input wire                    shadow_busy,
     input wire                    sweep_request,
     input wire [     QUEUE_W-1:0] sweep_queue,
+    output wire                   ram_spare,
+    output wire                   sweep_spare,
     input wire                    quantum_we,
     input wire [      BEAM_W-1:0] quantum_beam,
     input wire [   QUANTUM_W-1:0] quantum_new,
@@ -74,6 +76,7 @@ module mtm_sched_engine #(
     input wire [(1<<BEAM_W)-1:0] xoff_reg,
     input wire [(1<<BEAM_W)-1:0] busy,
     input wire                   port_busy,
+    input wire                   commit_grant,
     input wire                   commit_slot,
     input wire                   commit_fire,
     input wire                   commit_mark,
@@ -313,6 +316,31 @@ module mtm_sched_engine #(
       .grant  (engine_grant),
       .advance(shared_free && (|(engine_request & engine_grant)))
   );
+
+  // Leave the RAM to the bank copy in a decision's commit cycle and while nothing waits
+  // for the engine. A copy read makes its beam busy for two cycles, so it is kept off a
+  // beam that may be granted next: in the commit cycle it takes any other beam, and in
+  // a quiet cycle only a beam with nothing to send. A forced evaluation does not wait
+  // for the beam's reads either.
+  wire engine_quiet = !force_valid_reg && !pick_valid_reg && !qe_valid &&
+                      !engine_request[REQ_FLUSH] && !host_req_valid;
+  wire [CLASS_W-1:0] sweep_cur_class = cur_class_reg[sweep_beam*CLASS_W+:CLASS_W];
+  wire [QUEUE_W-1:0] sweep_cur_queue = {sweep_beam, sweep_cur_class};
+  wire sweep_beam_live = dirty_reg[sweep_beam] ||
+                         (cur_valid_reg[sweep_beam] && !xoff_reg[sweep_beam] &&
+                          (count_reg[sweep_cur_queue*2+:2] != 2'd0 ||
+                           pending_reg[sweep_cur_queue*2+:2] != 2'd0));
+  reg sweep_beam_live_reg;
+
+  always @(posedge clk) begin
+    sweep_beam_live_reg <= sweep_beam_live;
+  end
+
+  assign ram_spare = init_done && !retune_hold && (commit_slot || engine_quiet);
+  assign sweep_spare = ram_spare && !force_valid_reg && !busy[sweep_beam] &&
+                       (commit_slot ? commit_beam != sweep_beam :
+                                      !sweep_beam_live_reg &&
+                                      !(commit_grant && commit_beam == sweep_beam));
 
   // Force the evaluation of a beam whose commit ended the turn or emptied the queue, and
   // register the beam that the next evaluation reads

@@ -38,6 +38,8 @@ module mtm_sched_store #(
     output wire               sweep_request,
     output wire [QUEUE_W-1:0] sweep_queue,
     input  wire               sweep_fire,
+    input  wire               ram_spare,
+    input  wire               sweep_spare,
 
     input  wire                 save_request,
     input  wire [  QUEUE_W-1:0] save_queue,
@@ -151,6 +153,8 @@ module mtm_sched_store #(
   reg     [  QUEUE_W-1:0] copy_queue_reg;
   reg     [QUANTUM_W-1:0] copy_quantum_reg;
   reg                     copy_weight_reg;
+  reg     [          3:0] sweep_stall_reg;
+  wire                    sweep_urgent = &sweep_stall_reg;
 
   // Read pipeline
   reg                     b_valid_reg;
@@ -171,7 +175,7 @@ module mtm_sched_store #(
   wire [        SQ_W-1:0] ram_rdata;
 
   assign init_done = init_done_reg;
-  assign port_busy = save_valid_reg || extra_valid_reg || copy_valid_reg;
+  assign port_busy = save_valid_reg || extra_valid_reg || (copy_valid_reg && sweep_urgent);
 
   // Initialize the RAM
   always @(posedge clk) begin
@@ -257,19 +261,27 @@ module mtm_sched_store #(
                               ({{(SQ_W - QUANTUM_W) {1'b0}}, copy_quantum_reg} << SQ_SHADOW_LSB) |
                               ({{(SQ_W - QUANTUM_W) {1'b0}}, sweep_weight_reg} << SQ_DEFICIT_LSB);
   wire [SQ_W-1:0] copy_mask = shadow_quantum_mask | (copy_weight_reg ? MASK_DEFICIT : {SQ_W{1'b0}});
-  wire port_write = init_active_reg || save_valid_reg || extra_valid_reg || copy_valid_reg;
+  wire queued_write = init_active_reg || save_valid_reg || extra_valid_reg;
 
-  assign ram_en = port_write || access_en;
+  // Take the sweep's reads and copy writes in cycles that the engine leaves to the RAM,
+  // so that a commit costs no decision. A sweep that has waited too long takes the
+  // engine and the port instead.
+  wire sweep_due = sweep_active_reg && !sweep_wait_reg && !sweep_issued_reg && !copy_valid_reg;
+  wire sweep_read = sweep_due && !sweep_urgent && sweep_spare && !queued_write;
+  wire copy_write = copy_valid_reg && !queued_write && (sweep_urgent || ram_spare);
+  wire port_write = queued_write || copy_write;
+
+  assign ram_en = port_write || access_en || sweep_read;
   assign ram_we = port_write || access_we;
   assign ram_addr = init_active_reg ? init_index_reg :
                     save_valid_reg ? save_queue_reg :
                     extra_valid_reg ? extra_queue_reg :
-                    copy_valid_reg ? copy_queue_reg : access_queue;
+                    copy_write ? copy_queue_reg : sweep_read ? sweep_queue : access_queue;
   assign ram_wdata = init_active_reg ? init_word : save_valid_reg ? save_word :
-                     extra_valid_reg ? extra_word : copy_valid_reg ? copy_word : access_word;
+                     extra_valid_reg ? extra_word : copy_write ? copy_word : access_word;
   assign ram_wmask = init_active_reg ? (init_full_reg ? MASK_ALL : ~init_keep) :
                      save_valid_reg ? save_mask : extra_valid_reg ? MASK_LINK :
-                     copy_valid_reg ? copy_mask : access_mask;
+                     copy_write ? copy_mask : access_mask;
 
   mtm_ram_sp #(
       .DEPTH         (NUM_QUEUES),
@@ -286,7 +298,10 @@ module mtm_sched_store #(
   );
 
   // Carry reads through stages B and C
-  wire access_read = access_load || access_host || access_sweep;
+  wire access_read = access_load || access_host || access_sweep || sweep_read;
+  wire [BEAM_W-1:0] read_beam = sweep_read ? sweep_queue[QUEUE_W-1:CLASS_W] :
+                                              access_queue[QUEUE_W-1:CLASS_W];
+  wire [CLASS_W-1:0] read_class = sweep_read ? sweep_queue[CLASS_W-1:0] : access_class;
 
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
@@ -301,10 +316,10 @@ module mtm_sched_store #(
   always @(posedge clk) begin
     if (access_read) begin
       b_host_reg  <= access_host;
-      b_sweep_reg <= access_sweep;
+      b_sweep_reg <= access_sweep || sweep_read;
       b_beam_table_reg <= access_beam_table;
-      b_beam_reg  <= access_queue[QUEUE_W-1:CLASS_W];
-      b_class_reg <= access_class;
+      b_beam_reg  <= read_beam;
+      b_class_reg <= read_class;
       b_field_reg <= access_field;
     end
     if (b_valid_reg) begin
@@ -371,7 +386,7 @@ module mtm_sched_store #(
   wire c_current = cur_valid_reg[c_beam_reg] &&
                    cur_class_reg[c_beam_reg*CLASS_W+:CLASS_W] == c_class_reg;
 
-  assign sweep_request = sweep_active_reg && !sweep_wait_reg && !sweep_issued_reg;
+  assign sweep_request = sweep_due && sweep_urgent;
   wire [CLASS_W-1:0] bank_class = bank_reg ? CLASS_ONE : CLASS_ZERO;
 
   assign sweep_queue = {sweep_index_reg[QUEUE_W-1:CLASS_W], sweep_index_reg[CLASS_W-1:0] ^ bank_class};
@@ -394,7 +409,7 @@ module mtm_sched_store #(
       end
       if (dp_rst) begin
         sweep_wait_reg <= 1'b0;
-      end else if (sweep_fire) begin
+      end else if (sweep_fire || sweep_read) begin
         sweep_wait_reg <= 1'b1;
       end else if (sweep_back) begin
         sweep_wait_reg  <= 1'b0;
@@ -405,7 +420,7 @@ module mtm_sched_store #(
       end
       if (sweep_back) begin
         copy_valid_reg <= 1'b1;
-      end else if (!init_active_reg && !save_valid_reg && !extra_valid_reg) begin
+      end else if (copy_write) begin
         copy_valid_reg <= 1'b0;
       end
     end
@@ -416,6 +431,17 @@ module mtm_sched_store #(
     end
     if (sweep_back && c_weight_active) begin
       sweep_weight_reg <= word_deficit[QUANTUM_W-1:0];
+    end
+  end
+
+  // Count the cycles that a due read or a queued copy write has waited
+  wire sweep_stalled = (sweep_due && !sweep_read && !sweep_fire) || (copy_valid_reg && !copy_write);
+
+  always @(posedge clk) begin
+    if (!rst_n || !sweep_stalled) begin
+      sweep_stall_reg <= 4'd0;
+    end else if (!sweep_urgent) begin
+      sweep_stall_reg <= sweep_stall_reg + 1'b1;
     end
   end
 

@@ -49,7 +49,7 @@ module mtm_sched_sva #(
     input wire [                           QUEUE_W-BEAM_W+76:0] ram_wdata,
     input wire [                           QUEUE_W-BEAM_W+76:0] ram_wmask,
     input wire                                                 extra_valid_reg,
-    input wire                                                 copy_valid_reg,
+    input wire                                                 copy_write,
     input wire [                                  QUEUE_W-1:0] extra_queue_reg,
     input wire [                               QUEUE_W-BEAM_W-1:0] extra_link_reg,
     input wire [                       2*(1<<QUEUE_W)-1:0] count_reg,
@@ -224,7 +224,7 @@ module mtm_sched_sva #(
   // 6 cycles apart
   engine_idle_at_decision :
   assert property (@(posedge clk) disable iff (reset_window || in_reset)
-      slot_valid || save_valid_reg || extra_valid_reg || copy_valid_reg |->
+      slot_valid || save_valid_reg || extra_valid_reg || copy_write |->
       !access_en && !event_fire);
   decisions_spaced :
   assert property (@(posedge clk) disable iff (reset_window || in_reset)
@@ -394,7 +394,7 @@ bind mtm_sched mtm_sched_sva #(
     .extra_valid_reg(u_store.extra_valid_reg),
     .extra_queue_reg(u_store.extra_queue_reg),
     .extra_link_reg (u_store.extra_link_reg),
-    .copy_valid_reg (u_store.copy_valid_reg),
+    .copy_write     (u_store.copy_write),
     .unfinished_reg (u_beam.unfinished_reg),
     .weight_reg     (u_beam.weight_reg),
     .beam_turn_reg  (u_beam.beam_turn_reg),
