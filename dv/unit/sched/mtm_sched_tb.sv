@@ -1640,6 +1640,7 @@ module mtm_sched_tb;
     flush_with_pop_in_flight();
     rate_gating();
     quarantine_queue();
+    commit_in_traffic();
 
     $display("[%0d] longest bank copy after a commit: %0d cycles", cycle, copy_most);
     if (errors == 0) begin
@@ -1650,5 +1651,57 @@ module mtm_sched_tb;
     end
     $finish;
   end
+
+
+  // Offer one 64-byte packet every 6 cycles to class 2 of each beam in turn and commit
+  // the banks in the middle. Decisions must keep pace with the arrivals while the banks
+  // are copied.
+  task automatic commit_in_traffic();
+    localparam int PACKETS = 2000;
+    localparam int COMMIT_AT = 5000;
+    localparam int WINDOW = 1000;
+    longint commit_cycle = 0;
+    longint earlier;
+    int in_window;
+    int copy_cycles = 0;
+    scenario = "decisions during a bank copy";
+    $display("[%0d] %s", cycle, scenario);
+    clear_records();
+    pop_ready_percent = 100;
+    event_percent = 100;
+    fork
+      begin
+        for (int count = 0; count < PACKETS; count++) begin
+          enqueue((count % NB) * NC + 2, 64);
+          wait_cycles(6);
+        end
+      end
+      begin
+        wait_cycles(COMMIT_AT);
+        earlier = total_decisions;
+        commit_pulse <= 1'b1;
+        @(posedge clk);
+        commit_pulse <= 1'b0;
+        commit_cycle = cycle;
+        wait_cycles(WINDOW);
+        in_window = int'(total_decisions - earlier);
+        $display("[%0d] %s: %0d decisions in the %0d cycles after the commit", cycle,
+                 scenario, in_window, WINDOW);
+        if (in_window < WINDOW / 6 - 1) begin
+          fail($sformatf("%0d decisions in %0d cycles after a commit, at least %0d expected",
+                         in_window, WINDOW, WINDOW / 6 - 1));
+        end
+        while (shadow_busy) @(posedge clk);
+        copy_cycles = int'(cycle - commit_cycle);
+        $display("[%0d] %s: bank copy took %0d cycles", cycle, scenario, copy_cycles);
+      end
+    join
+    if (copy_cycles > copy_most) copy_most = copy_cycles;
+    wait_drained(200000);
+    if (decision_time.size() != PACKETS) fail("not every packet was chosen");
+    check_idle();
+    pop_ready_percent = 90;
+    event_percent = 90;
+  endtask
 
 endmodule
