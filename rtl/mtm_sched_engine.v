@@ -333,7 +333,11 @@ module mtm_sched_engine #(
   reg sweep_beam_live_reg;
 
   always @(posedge clk) begin
-    sweep_beam_live_reg <= sweep_beam_live;
+    if (!rst_n) begin
+      sweep_beam_live_reg <= 1'b0;
+    end else begin
+      sweep_beam_live_reg <= sweep_beam_live;
+    end
   end
 
   assign ram_spare = init_done && !retune_hold && (commit_slot || engine_quiet);
