@@ -319,9 +319,10 @@ module mtm_sched_engine #(
 
   // Leave the RAM to the bank copy in a decision's commit cycle and while nothing waits
   // for the engine. A copy read makes its beam busy for two cycles, so it is kept off a
-  // beam that may be granted next: in the commit cycle it takes any other beam, and in
-  // a quiet cycle only a beam with nothing to send. A forced evaluation does not wait
-  // for the beam's reads either.
+  // beam that may be granted next: in the commit cycle it takes any beam but the
+  // committing one, and in another quiet cycle only a beam with nothing to send. No
+  // copy read goes in a capture cycle, because a decision captured then would commit
+  // with the read in flight, and its forced evaluation does not wait for the read.
   wire engine_quiet = !force_valid_reg && !pick_valid_reg && !qe_valid &&
                       !engine_request[REQ_FLUSH] && !host_req_valid;
   wire [CLASS_W-1:0] sweep_cur_class = cur_class_reg[sweep_beam*CLASS_W+:CLASS_W];
@@ -331,20 +332,22 @@ module mtm_sched_engine #(
                           (count_reg[sweep_cur_queue*2+:2] != 2'd0 ||
                            pending_reg[sweep_cur_queue*2+:2] != 2'd0));
   reg sweep_beam_live_reg;
+  reg sweep_beam_granted_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      sweep_beam_live_reg <= 1'b0;
+      sweep_beam_live_reg    <= 1'b0;
+      sweep_beam_granted_reg <= 1'b0;
     end else begin
-      sweep_beam_live_reg <= sweep_beam_live;
+      sweep_beam_live_reg    <= sweep_beam_live;
+      sweep_beam_granted_reg <= commit_beam == sweep_beam;
     end
   end
 
   assign ram_spare = init_done && !retune_hold && (commit_slot || engine_quiet);
   assign sweep_spare = ram_spare && !force_valid_reg && !busy[sweep_beam] &&
-                       (commit_slot ? commit_beam != sweep_beam :
-                                      !sweep_beam_live_reg &&
-                                      !(commit_grant && commit_beam == sweep_beam));
+                       (commit_slot ? !sweep_beam_granted_reg :
+                                      !sweep_beam_live_reg && !commit_grant);
 
   // Force the evaluation of a beam whose commit ended the turn or emptied the queue, and
   // register the beam that the next evaluation reads
