@@ -42,6 +42,8 @@ module mtm_sched_engine #(
     input wire                    shadow_busy,
     input wire                    sweep_request,
     input wire [     QUEUE_W-1:0] sweep_queue,
+    output wire                   ram_spare,
+    output wire                   sweep_spare,
     input wire                    quantum_we,
     input wire [      BEAM_W-1:0] quantum_beam,
     input wire [   QUANTUM_W-1:0] quantum_new,
@@ -74,6 +76,7 @@ module mtm_sched_engine #(
     input wire [(1<<BEAM_W)-1:0] xoff_reg,
     input wire [(1<<BEAM_W)-1:0] busy,
     input wire                   port_busy,
+    input wire                   commit_grant,
     input wire                   commit_slot,
     input wire                   commit_fire,
     input wire                   commit_mark,
@@ -313,6 +316,38 @@ module mtm_sched_engine #(
       .grant  (engine_grant),
       .advance(shared_free && (|(engine_request & engine_grant)))
   );
+
+  // Leave the RAM to the bank copy in a decision's commit cycle and while nothing waits
+  // for the engine. A copy read makes its beam busy for two cycles, so it is kept off a
+  // beam that may be granted next: in the commit cycle it takes any beam but the
+  // committing one, and in another quiet cycle only a beam with nothing to send. No
+  // copy read goes in a capture cycle, because a decision captured then would commit
+  // with the read in flight, and its forced evaluation does not wait for the read.
+  wire engine_quiet = !force_valid_reg && !pick_valid_reg && !qe_valid &&
+                      !engine_request[REQ_FLUSH] && !host_req_valid;
+  wire [CLASS_W-1:0] sweep_cur_class = cur_class_reg[sweep_beam*CLASS_W+:CLASS_W];
+  wire [QUEUE_W-1:0] sweep_cur_queue = {sweep_beam, sweep_cur_class};
+  wire sweep_beam_live = dirty_reg[sweep_beam] ||
+                         (cur_valid_reg[sweep_beam] && !xoff_reg[sweep_beam] &&
+                          (count_reg[sweep_cur_queue*2+:2] != 2'd0 ||
+                           pending_reg[sweep_cur_queue*2+:2] != 2'd0));
+  reg sweep_beam_live_reg;
+  reg sweep_beam_granted_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_beam_live_reg    <= 1'b0;
+      sweep_beam_granted_reg <= 1'b0;
+    end else begin
+      sweep_beam_live_reg    <= sweep_beam_live;
+      sweep_beam_granted_reg <= commit_beam == sweep_beam;
+    end
+  end
+
+  assign ram_spare = init_done && !retune_hold && (commit_slot || engine_quiet);
+  assign sweep_spare = ram_spare && !force_valid_reg && !busy[sweep_beam] &&
+                       (commit_slot ? !sweep_beam_granted_reg :
+                                      !sweep_beam_live_reg && !commit_grant);
 
   // Force the evaluation of a beam whose commit ended the turn or emptied the queue, and
   // register the beam that the next evaluation reads
