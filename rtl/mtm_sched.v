@@ -104,6 +104,7 @@ module mtm_sched #(
   wire [          NUM_BEAMS-1:0] event_turn_end_vec;
   wire [          NUM_BEAMS-1:0] event_emptied_vec;
   wire [          NUM_BEAMS-1:0] event_is_cur_vec;
+  wire [          NUM_BEAMS-1:0] event_mark_vec;
 
   // Decisions
   wire [          NUM_BEAMS-1:0] xoff_reg;
@@ -267,6 +268,10 @@ module mtm_sched #(
       .op_fire             (op_fire),
       .op_quiet            (op_quiet),
       .op_beam             (op_beam),
+      .event_fire          (event_fire),
+      .event_is_cur_vec    (event_is_cur_vec),
+      .event_mark_vec      (event_mark_vec),
+      .event_join_vec      (event_join_vec),
       .quiet_answer        (answer),
       .quiet_length        (qe_length),
       .load_fire           (load_fire),
@@ -531,7 +536,8 @@ module mtm_sched #(
       .event_next_vec    (event_next_vec),
       .event_turn_end_vec(event_turn_end_vec),
       .event_emptied_vec (event_emptied_vec),
-      .event_is_cur_vec  (event_is_cur_vec)
+      .event_is_cur_vec  (event_is_cur_vec),
+      .event_mark_vec    (event_mark_vec)
   );
 
   mtm_sched_store #(

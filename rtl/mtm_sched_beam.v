@@ -41,6 +41,10 @@ module mtm_sched_beam #(
     input wire                   op_fire,
     input wire                   op_quiet,
     input wire [     BEAM_W-1:0] op_beam,
+    input wire                   event_fire,
+    input wire [(1<<BEAM_W)-1:0] event_is_cur_vec,
+    input wire [(1<<BEAM_W)-1:0] event_mark_vec,
+    input wire [(1<<BEAM_W)-1:0] event_join_vec,
     input wire                   quiet_answer,
     input wire [      LEN_W-1:0] quiet_length,
     input wire                   load_fire,
@@ -137,6 +141,7 @@ module mtm_sched_beam #(
                        !blocked_reg[cur_queue] && sh_queue_ok[cur_queue];
       wire [DEFICIT_W-1:0] deficit = beam_deficit_reg[beam*DEFICIT_W+:DEFICIT_W];
       wire [(1<<CLASS_W)-1:0] queue_backlogged;
+      wire [(1<<CLASS_W)-1:0] queue_known;
 
       genvar class_index;
       for (
@@ -147,22 +152,32 @@ module mtm_sched_beam #(
         // until the answer shows the queue empty
         assign queue_backlogged[class_index] = pending_reg[QUEUE*2+:2] != 2'd0 ||
             (!blocked_reg[QUEUE] && count_reg[QUEUE*2+:2] != 2'd0);
+
+        // Note a queue with a known length or with an answer that can bring one
+        assign queue_known[class_index] = pending_reg[QUEUE*2+:2] == 2'd2 ||
+            (!blocked_reg[QUEUE] && count_reg[QUEUE*2+:2] != 2'd0);
       end
 
       assign fits[beam] = demand <= {1'b0, MAX_PKT};
       assign eligible[beam] = candidate && fits[beam] && !xoff_reg[beam] && sh_link_ok;
       assign backlogged[beam] = |queue_backlogged;
 
-      // Find a beam whose current queue has two pops in flight and no known length, so
-      // that the answer to the older pop can bring its next length. A beam marked for the
-      // engine settles too, because its DRR queue may need several evaluations, one
-      // quantum each, before its head fits.
+      // Find a beam whose current queue has a pop in flight and no known length. The answer
+      // to the older of two pops can bring the next length, and the answer to a lone pop
+      // lets the beam move to its next queue, a strict class included. A read in flight
+      // for the beam or a class about to change keeps it settling, because the candidate
+      // is still unknown. A beam marked for the engine settles too, because its DRR queue
+      // may need several evaluations, one quantum each, before its head fits.
       wire answer_due = cur_valid_reg[beam] && count_reg[cur_queue*2+:2] == 2'd0 &&
-                        pending_reg[cur_queue*2+:2] == 2'd2 && !blocked_reg[cur_queue] &&
+                        pending_reg[cur_queue*2+:2] != 2'd0 && !blocked_reg[cur_queue] &&
                         sh_queue_ok[cur_queue];
+
+      // Leave out a beam whose backlog is only the last pops of its queues. Their answers
+      // carry no length, so the beam leaves the ring with them unless a packet arrives
+      // first, and waiting for them would only hold the PIR tier.
+      wire ending = !(|queue_known);
       assign settling[beam] = backlogged[beam] && !parked_reg[beam] && !xoff_reg[beam] &&
-                              sh_link_ok && (dirty_reg[beam] ||
-                              (answer_due && !busy[beam] && !misplaced[beam]));
+                              sh_link_ok && !ending && (dirty_reg[beam] || answer_due);
 
       assign renewed[beam*DEFICIT_W+:DEFICIT_W] = deficit +
           {{(DEFICIT_W - QUANTUM_W) {1'b0}}, weight_reg[beam*QUANTUM_W+:QUANTUM_W]};
@@ -314,9 +329,9 @@ module mtm_sched_beam #(
   // granted beam's state, commit. The grant registers hold until the commit, because no
   // grant is taken while a decision is in flight. The commit checks the eligibility
   // registered in the capture cycle, which covers any engine operation of the grant
-  // cycle. An engine operation on the beam in the capture cycle, other than one that only
-  // brings the next length, or a rise of its xoff, cancels the decision, which then
-  // starts again.
+  // cycle. An engine operation on the beam in the capture cycle, other than an event at
+  // another queue or one that only brings the next length, or a rise of its xoff, cancels
+  // the decision, which then starts again.
   reg grant_pop_reg;
   reg grant_pir_reg;
   reg grant_restart_reg;
@@ -329,11 +344,18 @@ module mtm_sched_beam #(
                       gap_reg == DECISION_GAP[2:0] && (grant_pop || grant_pass) &&
                       pop_in_ready && outstanding_in_ready && !hold;
 
+  // Let an event at another queue of the beam stand beside a decision unless it marks
+  // the beam, as an arrival at a higher strict class does. Such an event changes only
+  // that queue and the beam's list, and a queue joining the list in the capture cycle
+  // clears the captured test of a queue alone on it.
+  wire aside = event_fire && !event_is_cur_vec[op_beam] && !event_mark_vec[op_beam];
+  wire join_here = event_fire && event_join_vec[op_beam] && op_beam == grant_beam_reg;
+
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
       touch_valid_reg <= 1'b0;
     end else begin
-      touch_valid_reg <= op_fire && !op_quiet;
+      touch_valid_reg <= op_fire && !op_quiet && !aside;
     end
     touch_beam_reg <= op_beam;
   end
@@ -410,7 +432,8 @@ module mtm_sched_beam #(
       slot_deficit_reg <= grant_spendable - {{(DEFICIT_W - LEN_W) {1'b0}}, grant_head};
       slot_beam_deficit_reg <= grant_left[DEFICIT_W-1:0];
       slot_alone_reg <= list_head_reg[grant_beam_reg*CLASS_W+:CLASS_W] == grant_class &&
-                        list_tail_reg[grant_beam_reg*CLASS_W+:CLASS_W] == grant_class;
+                        list_tail_reg[grant_beam_reg*CLASS_W+:CLASS_W] == grant_class &&
+                        !join_here;
       slot_quantum_reg <= quantum_reg[grant_beam_reg*QUANTUM_W+:QUANTUM_W];
     end
   end

@@ -102,7 +102,8 @@ module mtm_sched_state #(
     output wire [(1<<BEAM_W)-1:0] event_next_vec,
     output wire [(1<<BEAM_W)-1:0] event_turn_end_vec,
     output wire [(1<<BEAM_W)-1:0] event_emptied_vec,
-    output wire [(1<<BEAM_W)-1:0] event_is_cur_vec
+    output wire [(1<<BEAM_W)-1:0] event_is_cur_vec,
+    output wire [(1<<BEAM_W)-1:0] event_mark_vec
 );
   localparam NUM_QUEUES = 1 << QUEUE_W;
   localparam NUM_BEAMS = 1 << BEAM_W;
@@ -259,6 +260,7 @@ module mtm_sched_state #(
       assign event_turn_end_vec[beam] = event_turn_end;
       assign event_emptied_vec[beam] = event_emptied;
       assign event_is_cur_vec[beam] = event_is_cur;
+      assign event_mark_vec[beam] = event_mark;
 
       wire commit_here = commit_fire && commit_beam == beam_id;
       wire event_here = event_fire && event_beam == beam_id;
