@@ -1566,6 +1566,135 @@ module mtm_sched_tb;
     set_quantum(100, 1500);
   endtask
 
+  // A beam whose strict class waits for the answer to its last pop keeps its turn, so
+  // the copies of each beam leave in one run. The weight of 1500 covers each backlog.
+  task automatic strict_answer_wait();
+    int first;
+    int runs;
+    scenario = "strict class waits for its last answer";
+    $display("[%0d] %s", cycle, scenario);
+    clear_records();
+    pop_ready_percent = 100;
+    event_percent = 100;
+    pop_latency = 12;
+    sh_cir_ok <= '0;
+    xoff[20] <= 1'b1;
+    xoff[21] <= 1'b1;
+    for (int count = 0; count < 2; count++) enqueue(20 * NC, 100);
+    for (int count = 0; count < 3; count++) enqueue(20 * NC + 1, 100);
+    for (int count = 0; count < 3; count++) enqueue(21 * NC, 100);
+    wait_loaded();
+    wait_cycles(100);
+    first = dut.u_beam.pir_beam_reg == 21 ? 21 : 20;
+    xoff[20] <= 1'b0;
+    xoff[21] <= 1'b0;
+    wait_drained(20000);
+    runs = 0;
+    foreach (decision_beam[index]) begin
+      if (index == 0 || decision_beam[index] != decision_beam[index-1]) runs++;
+    end
+    $display("[%0d] %s: %0d decisions in %0d runs", cycle, scenario, decision_beam.size(),
+             runs);
+    if (decision_beam.size() != 8 || runs != 2 || decision_beam[0] != first) begin
+      fail($sformatf("%0d decisions in %0d runs from beam %0d, expected 8 in 2 from beam %0d",
+                     decision_beam.size(), runs,
+                     decision_beam.size() ? decision_beam[0] : -1, first));
+    end
+    check_idle();
+    sh_cir_ok <= '1;
+    pop_ready_percent = 90;
+    event_percent = 90;
+    pop_latency = 4;
+  endtask
+
+  // A beam whose last pop waits for its answer, with nothing else queued, does not hold
+  // the PIR tier
+  task automatic last_answer_no_wait(input int lone, input int class_index);
+    longint gap;
+    int other = lone + 1;
+    scenario = $sformatf("last answer of class %0d", class_index);
+    $display("[%0d] %s", cycle, scenario);
+    clear_records();
+    pop_ready_percent = 100;
+    event_percent = 100;
+    pop_latency = 40;
+    sh_cir_ok <= '0;
+    xoff[lone] <= 1'b1;
+    xoff[other] <= 1'b1;
+    enqueue(lone * NC + class_index, 64);
+    for (int count = 0; count < 20; count++) enqueue(other * NC + class_index, 64);
+    wait_loaded();
+    wait_cycles(100);
+    if (dut.u_beam.pir_beam_reg == other) fail("the lone beam does not come first");
+    xoff[lone] <= 1'b0;
+    xoff[other] <= 1'b0;
+    wait_drained(20000);
+    if (decision_beam.size() != 21) begin
+      fail($sformatf("%0d decisions, expected 21", decision_beam.size()));
+    end else begin
+      gap = -1;
+      foreach (decision_beam[index]) begin
+        if (index != 0 && decision_beam[index-1] == lone) begin
+          gap = decision_time[index] - decision_time[index-1];
+        end
+      end
+      $display("[%0d] %s: next decision %0d cycles after beam %0d's", cycle, scenario, gap, lone);
+      if (gap < 0 || gap > 6) fail($sformatf("next decision %0d cycles after beam %0d's", gap, lone));
+    end
+    check_idle();
+    sh_cir_ok <= '1;
+    pop_ready_percent = 90;
+    event_percent = 90;
+    pop_latency = 4;
+  endtask
+
+  // Arrivals at the other queues of the chosen beam leave its decision standing
+  int aside_events = 0;
+  int aside_cancels = 0;
+  bit aside_capture = 1'b0;
+
+  always @(posedge clk) begin
+    if (dut.u_beam.grant_valid_reg && dut.u_beam.grant_pop_reg) begin
+      aside_capture <= dut.event_fire && beam_of(qe_queue) == dut.u_beam.grant_beam_reg &&
+                       class_of(qe_queue) != dut.cur_class_reg[dut.u_beam.grant_beam_reg*CLASS_W+:CLASS_W];
+    end else begin
+      aside_capture <= 1'b0;
+    end
+    if (aside_capture) begin
+      aside_events++;
+      if (dut.u_beam.slot_valid_reg && !dut.commit_fire) aside_cancels++;
+    end
+  end
+
+  task automatic arrivals_beside_decisions();
+    real rate;
+    scenario = "arrivals beside decisions";
+    $display("[%0d] %s", cycle, scenario);
+    clear_records();
+    pop_ready_percent = 100;
+    event_percent = 100;
+    pop_latency = 5;
+    aside_events = 0;
+    aside_cancels = 0;
+    for (int count = 0; count < 600; count++) begin
+      enqueue(6 * NC + 2 + count % 6, 64);
+      wait_cycles(6);
+    end
+    wait_drained(20000);
+    rate = real'(decision_time[decision_time.size()-1] - decision_time[0]) /
+        real'(decision_time.size() - 1);
+    $display("[%0d] %s: %0d decisions, %f cycles a decision, %0d arrivals in a capture cycle, %0d cancelled",
+             cycle, scenario, decision_beam.size(), rate, aside_events, aside_cancels);
+    if (decision_beam.size() != 600) fail($sformatf("%0d decisions, expected 600", decision_beam.size()));
+    if (rate > 6.02) fail($sformatf("%f cycles a decision with arrivals every 6 cycles", rate));
+    if (aside_events < 20) fail($sformatf("only %0d arrivals in a capture cycle", aside_events));
+    if (aside_cancels != 0) fail($sformatf("%0d decisions cancelled by arrivals", aside_cancels));
+    check_idle();
+    pop_ready_percent = 90;
+    event_percent = 90;
+    pop_latency = 4;
+  endtask
+
   initial begin
     rst_n = 1'b0;
     dp_rst = 1'b0;
@@ -1640,6 +1769,10 @@ module mtm_sched_tb;
     flush_with_pop_in_flight();
     rate_gating();
     quarantine_queue();
+    strict_answer_wait();
+    last_answer_no_wait(22, 2);
+    last_answer_no_wait(24, 0);
+    arrivals_beside_decisions();
 
     $display("[%0d] longest bank copy after a commit: %0d cycles", cycle, copy_most);
     if (errors == 0) begin
