@@ -95,7 +95,10 @@ commit.
      - The pop is made if the eligibility registered in the capture cycle holds, the
        ``xoff`` bit is still clear and no engine operation touched the beam in the
        capture cycle. An answer that only brings the current queue's next length
-       does not count as a touch, and is patched into the captured counts.
+       does not count as a touch, and is patched into the captured counts. Neither
+       does an event at another queue of the beam that leaves the beam unmarked,
+       such as an arrival that joins the DRR list. A queue that joins the list in
+       the capture cycle clears the captured test of a queue alone on its list.
 
 A commit pushes the pop into a two-entry FIFO toward ``pop_*``, records the length in
 a four-entry FIFO of pops awaiting their answer, drives ``dc_*`` in the
@@ -146,11 +149,17 @@ keeps its deficit until the answer shows the queue empty. This holds for a queue
 a flush has just blocked as well.
 
 A backlogged beam is settling when nothing outside the scheduler holds it and its
-current queue has two pops in flight and no known length, so that the older answer
-can bring the next length. A queue with one pop in flight and no length is not
-settling, because the answer to the pop of its last known packet never carries a
-length. A backlogged beam that nothing outside the scheduler holds is settling as
-well while it is marked for the engine. The engine's restart of a DRR queue alone on
+current queue has a pop in flight and no known length. With two pops in flight the
+older answer can bring the next length. With one, the answer moves the beam to its
+next queue, which is how a strict class that waits for the answer to its last pop
+keeps the beam's turn. A read in flight for the beam or a class about to change does
+not end the settling, because the candidate is still unknown. A backlogged beam that
+nothing outside the scheduler holds is settling as well while it is marked for the
+engine. A beam none of whose queues has a known length or two pops in flight never
+settles, because the answers to the pops of its last known packets carry no length.
+Such a beam leaves the ring at its last answer unless a packet arrives first, so it is
+treated like a beam held outside the tier and keeps its deficit and turn flag. The
+engine's restart of a DRR queue alone on
 its list adds one quantum per evaluation, so a queue whose quantum is far below its
 head (1,500 against 4,000 bytes, for example) needs several evaluations before its
 head fits, and in the rule the queue has that head as its candidate all the while.
@@ -237,7 +246,11 @@ a quantum change is being applied.
 Every queue and every beam works out what the current event would do to it from its
 own registers, and the engine takes the decisions of the event's beam from these
 vectors. The evaluation pick is registered, and the arbiter sees the marks of the
-previous cycle.
+previous cycle. An event that marks a beam with no current queue, such as the first
+arrival at a DRR queue after the list emptied, forces the evaluation of that beam in
+the next free cycle instead, so that the pick costs no decision slot. The force is
+not set while another is pending or while the banks are copied, because a forced
+evaluation holds back the copy sweep.
 
 .. list-table::
    :header-rows: 1
