@@ -379,7 +379,6 @@ module mtm_sched #(
       .event_turn_end_vec  (event_turn_end_vec),
       .event_emptied_vec   (event_emptied_vec),
       .event_is_cur_vec    (event_is_cur_vec),
-      .event_mark_vec      (event_mark_vec),
       .xoff_reg            (xoff_reg),
       .busy                (busy),
       .port_busy           (port_busy),

@@ -70,7 +70,6 @@ module mtm_sched_engine #(
     input wire [(1<<BEAM_W)-1:0] event_turn_end_vec,
     input wire [(1<<BEAM_W)-1:0] event_emptied_vec,
     input wire [(1<<BEAM_W)-1:0] event_is_cur_vec,
-    input wire [(1<<BEAM_W)-1:0] event_mark_vec,
 
     input wire [(1<<BEAM_W)-1:0] xoff_reg,
     input wire [(1<<BEAM_W)-1:0] busy,
@@ -315,14 +314,9 @@ module mtm_sched_engine #(
       .advance(shared_free && (|(engine_request & engine_grant)))
   );
 
-  // Force the evaluation of a beam whose commit ended the turn or emptied the queue, or
-  // that an event marks while it has no current queue, and register the beam that the
-  // next evaluation reads. An event's beam waits for the round robin while a force is
-  // pending or the banks are copied, because a forced evaluation holds back the copy.
-  wire event_force = event_fire && event_mark_vec[event_beam] && !cur_valid_reg[event_beam] &&
-                     !force_valid_reg && !shadow_busy;
-  wire force_set = (commit_fire && commit_mark) || event_force;
-  wire [BEAM_W-1:0] force_beam = commit_fire ? commit_beam : event_beam;
+  // Force the evaluation of a beam whose commit ended the turn or emptied the queue, and
+  // register the beam that the next evaluation reads
+  wire force_set = commit_fire && commit_mark;
   wire force_next = force_set || (force_valid_reg && !engine_fire);
 
   always @(posedge clk) begin
@@ -333,9 +327,9 @@ module mtm_sched_engine #(
     end else begin
       force_valid_reg <= force_next;
       if (force_set) begin
-        force_beam_reg <= force_beam;
+        force_beam_reg <= commit_beam;
       end
-      eval_beam_reg <= force_set ? force_beam : force_next ? force_beam_reg : pick_beam_next;
+      eval_beam_reg <= force_set ? commit_beam : force_next ? force_beam_reg : pick_beam_next;
     end
   end
 
