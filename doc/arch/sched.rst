@@ -246,11 +246,7 @@ a quantum change is being applied.
 Every queue and every beam works out what the current event would do to it from its
 own registers, and the engine takes the decisions of the event's beam from these
 vectors. The evaluation pick is registered, and the arbiter sees the marks of the
-previous cycle. An event that marks a beam with no current queue, such as the first
-arrival at a DRR queue after the list emptied, forces the evaluation of that beam in
-the next free cycle instead, so that the pick costs no decision slot. The force is
-not set while another is pending or while the banks are copied, because a forced
-evaluation holds back the copy sweep.
+previous cycle.
 
 .. list-table::
    :header-rows: 1
