@@ -86,7 +86,9 @@ def wdrr_random(name, title, seed, classes):
     case.at(case.settled())
     case.xoff(0)
     case.finish()
-    case.check("wdrr", *weights)
+
+    # The output is the bottleneck, so the 9,216-byte rule may hold either beam
+    case.check("wdrr", *weights, "unfinished", *weights)
     case.check("beamshares", "1.0", *weights)
     return case
 
