@@ -541,7 +541,8 @@ READ of either field returns the shadow bank. Writing 1 to bit 0 of ``COMMIT`` m
 the shadow bank active in the commit cycle (see Rate changes). The scheduler then
 copies the new active bank into the new shadow bank, and a WRITE to either field
 returns BUSY until the copy is done. The copy takes about 1,030 cycles when the
-scheduler has no other work, and longer under traffic. Decisions go on at their
+scheduler has no other work, and about 1,650 cycles when it makes a decision every 6
+cycles. Decisions go on at their
 usual rate while the banks are copied. A new quantum or weight applies to every turn
 that starts after the copy is done. For a turn that starts between the ``COMMIT``
 write and the end of the copy, either the old or the new value applies.

@@ -238,7 +238,8 @@ Engine
 The engine takes one operation a cycle. A forced evaluation goes first, and the
 others take turns round robin among five requesters: ``qe_*`` events, the flush
 handshake, evaluation of a marked or misplaced beam, host commands and the bank copy
-sweep. A granted request whose
+sweep. The sweep asks only in cycles that decisions leave free (see Parameter banks),
+or once a step has waited 15 cycles. A granted request whose
 beam has a read in flight loses its turn. The engine waits while the write-back or
 the link write of an earlier operation holds the RAM, in the commit cycle, and while
 a quantum change is being applied.
@@ -419,6 +420,15 @@ beam's quantum register and, when the queue's turn has not popped, changes its
 spendable amount by the difference of the two quanta through the three staged
 cycles of the engine. The read of the active weight word refreshes the beam's weight
 register. Loads read the quantum of the active bank from the moment of the flip.
+
+A sweep read goes in the commit cycle of a decision, for any beam but the committing
+one (compared a cycle early, from a register), or in a cycle in which no other
+request waits, for a beam with nothing to send. It never goes in a capture cycle or
+while a forced evaluation is pending. A sweep write goes in any cycle in which the
+RAM is free. A step that has waited 15 cycles takes the engine and the port as any
+requester does, which bounds the copy. A copy read still closes its beam for two
+cycles, so no decision sees a beam half copied. The copy takes about 1,030 cycles
+with no traffic and about 1,650 with a decision every 6 cycles.
 
 Host table
 ----------
