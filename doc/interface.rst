@@ -490,7 +490,11 @@ that it chooses, the PIR decision waits until the answer brings the length and t
 looks again. The candidate is known at every decision while the queue manager
 answers each pop on ``qe_*`` no later than the 8th cycle after the decision that
 chose it, so the wait then costs nothing. A later answer delays every PIR decision
-by the cycles it is late, while the CIR tier goes on. A PIR decision also waits
+by the cycles it is late, while the CIR tier goes on. A beam none of whose queues
+has a known length or a second pop in flight is not looked at, because the answers
+to its last pops carry no length. It keeps ``D`` and its turn flag like a held beam,
+and leaves the ActiveList at its last answer unless a packet arrives first. A PIR
+decision also waits
 while the block moves a beam to its next queue or adds the quantum of a DRR queue
 alone on its list, one quantum at a time, so a queue whose quantum is far below its
 packet length slows the PIR tier. The PIR tier serves the backlogged beams that
@@ -504,7 +508,8 @@ bound is the larger of the old and the new value. ``SCHED_BEAM.DEFICIT`` reads `
 as the last decision left it.
 
 The block makes at most one decision per 6 cycles. An arrival at another queue of
-the chosen beam never cancels a decision. ``xoff`` is registered once at
+the chosen beam cancels a decision only when it changes which queue of the beam must
+send (an arrival at a higher strict class), and the decision is then made again. ``xoff`` is registered once at
 the input, and no packet of a beam is chosen from the second cycle after its
 ``xoff`` bit rises, so a beam sends at most 9,216 bytes in the cycles after the first
 cycle in which its ``xoff`` bit is high (the packets already chosen). The shaper's
