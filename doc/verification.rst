@@ -915,8 +915,8 @@ Where the specification leaves a point open, the replay takes this reading:
 
 The special cases of the rule are checked by the scenarios below, each against
 the replay and against the replay with the rule broken. The memory stalls at random,
-so each of them also runs with seed 2, apart from the two that fail
-(``shape_wdrr_jumbo_turn`` and ``shape_wdrr_weight_traffic``, in the known-issues list).
+so each of them also runs with seed 2, apart from ``shape_wdrr_jumbo_turn`` and
+``shape_wdrr_weight_traffic``.
 
 .. list-table::
    :header-rows: 1
