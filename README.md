@@ -134,7 +134,7 @@ the measured times. The tools that run each step, and their versions, are listed
 Every figure below was measured with the memory model answering reads 96 cycles
 (1 us) after AR and stalling one beat in ten on every channel. The rate checks take a
 least-squares fit of the first beats of the middle 80% of the packets. The `make test`
-figures were measured on the tree of a316c49 by its `.ci/run`, and `make longrun`
+figures were measured on the tree of 4882814 by its `.ci/run`, and `make longrun`
 figures on earlier RTL as their rows say.
 
 | Target | Required | Measured | Measured by |
@@ -159,7 +159,7 @@ figures on earlier RTL as their rows say.
 | WDRR byte shares against beam weights | within 1% | within 0.15% with one queue a beam, 0.31% with several, 50.25/49.75 against 50/50 with a PIR depth below 9,216 bytes, each at both seeds, in the exact order that the model replays | `make test` (`top_shape_wdrr`, `top_shape_mpps`, `top_shape_wdrr_pbs` and their `_seed2` runs) |
 | DRR byte shares in a beam shaped to 3 Gb/s | within 1% | within 0.21% | `make test` (`top_shape_drr_shaped`) |
 | 64-byte packets across beams under beam WDRR | 16 Mpps | 16.00 Mpps at both seeds | `make test` (`top_shape_mpps`, `top_shape_mpps_seed2`) |
-| 64-byte packets across beams during a rate commit | 16 Mpps | 15.998 Mpps (seed 1, within the check's resolution of 0.045%), 16.00 Mpps (seed 2); 15.932 Mpps for seed 1 under the coverage build (missed) | `make test` (`top_shape_commit_mpps`, `top_shape_commit_mpps_seed2`), `make coverage` |
+| 64-byte packets across beams during a rate commit | 16 Mpps | 15.998 Mpps (seed 1, within the check's resolution of 0.045%), 16.00 Mpps (seed 2), and both pass under the coverage build | `make test` (`top_shape_commit_mpps`, `top_shape_commit_mpps_seed2`), `make coverage` |
 | Mixed unicast and multicast, 128 to 1,500 bytes | 10 Gb/s | 11.16 Gb/s | `make test` (`top_mc_mixed_rate`) |
 | One-beat copies of alternating beams released at full speed after a long stall | rates within 0.5%, burst at most depth + 9,216 | within 0.048%, 98 bytes above rate times window (limit 10,240) | `make test` (`top_shape_charges`, `top_shape_charges_seed2`) |
 | A queue's maximum rate while all 256 queues wait for tokens | within 0.5% | -0.005% | `make test` (`top_shape_queue_wait`) |
@@ -169,122 +169,105 @@ figures on earlier RTL as their rows say.
 | Counters after 8,250 copies of 1 to 16 bytes released at full speed after a stall, 3,252 closing a cycle after another beam's copy | no event lost | all 7,488 per-queue and per-beam counters equal the model's | `make test` (`top_stats_flood`, `top_stats_softrst`) |
 | Policer green bytes against its CIR (1.536 Gb/s) under 16 Mpps of 64-byte packets | none stated (RFC 2698 bound: CBS plus 9,216 bytes) | -0.055% (44 of 79,980 bytes) | `make test` (`top_police_rate`) |
 | The same over 150,000 packets | none stated | +0.001% (12 of 1,439,988 bytes) at 897bcdd | `make longrun` (`top_police_rate_long`) |
-| Flip-flops | below 30,000 | 29,676 at a316c49, 29,663 at d5e3d03, 27,671 at 46906dd | `make synth` |
-| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +1.23 ns at a316c49, +1.27 ns at d5e3d03, +0.07 ns at 46906dd | `make synth` |
-| Setup slack at 96 MHz with ideal clock and fan-out wires | 0 or more | -1.07 ns at a316c49, -1.40 ns at d5e3d03 and -0.96 ns at e2472bb (missed); every unit alone meets | `make synth`, `make synth TOP=<unit>` |
-| Setup slack after layout, slow corner | 0 or more | every unit laid out alone met: intake +0.97 ns, admit +1.22, alloc +0.88, enq +0.32, qman +0.84, deq +0.88, stats +0.88, integ +1.63, ctrl +2.44 at the RTL of e2472bb; shape +1.08 at 9d97b64; sched +0.32 at 04e5c0a with a setup margin of 0.4 ns given to make, -0.09 with the config's 0.2. No full-top layout at 96 MHz: -3.21 ns at 42d8537 | `make signoff-units`, `make pnr TOP=<unit>`, `make pnr` |
-| Hold slack after layout, fast corner | 0 or more | between +0.08 ns (enq) and +0.19 ns for every unit in the row above, +0.05 ns for the full top at 42d8537 | the same |
+| Flip-flops | below 30,000 | 29,682 at b4bcc8d, 29,676 at cbf491e, 27,671 at 46906dd | `make synth` |
+| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +1.29 ns at b4bcc8d, +1.23 ns at cbf491e, +0.07 ns at 46906dd | `make synth` |
+| Setup slack at 96 MHz with ideal clock and fan-out wires | 0 or more | -0.92 ns at b4bcc8d, -1.07 ns at cbf491e (missed); alone, the scheduler +0.52 ns at b4bcc8d, admission +1.64, reader +1.65 and shaper +0.50 at cbf491e, the queue manager -0.29 ns at cbf491e (missed) | `make synth`, `make synth TOP=<unit>` |
+| Setup slack after layout, slow corner | 0 or more | every unit laid out alone met: scheduler +0.26 ns at b4bcc8d; queue manager +0.90, admission +0.88, reader +0.78, shaper +0.87 at cbf491e; intake +0.97, alloc +0.88, enq +0.32, stats +0.88, integ +1.63, ctrl +2.44 at e2472bb, whose RTL of these six units is that of this tree. No full-top layout at 96 MHz: -3.21 ns at 42d8537 | `make signoff-units`, `make pnr TOP=<unit>`, `make pnr` |
+| Hold slack after layout, fast corner | 0 or more | scheduler +0.12 ns, queue manager +0.15, admission +0.17, reader +0.18, shaper +0.12, the six others between +0.08 ns (enq) and +0.19 ns; +0.05 ns for the full top at 42d8537 | the same |
 | Router DRC errors | 0 | 0 in every layout above | the same |
-| Nets with antenna violations | 0 | not read for the layouts above, whose summary did not count them; `make pnr` now fails on any | the same |
-| Nets not routed | 0 | 0 in every layout above (329,122 nets for the full top, 103,353 for the scheduler) | the same |
-| Routed netlist of each unit equal to its RTL | proved | 11 of 11 units at the commits of their layouts, from 7 s (enq) to 616 s (sched) | `make equiv-routed TOP=<unit>` |
+| Nets with antenna violations | 0 | 0 in the layouts of the scheduler, queue manager, admission, reader and shaper; not read for the six layouts at e2472bb, whose summary did not count them | the same |
+| Nets not routed | 0 | 0 in every layout above (329,122 nets for the full top, 105,384 for the scheduler) | the same |
+| Routed netlist of each unit equal to its RTL | proved | 11 of 11 units at the commits of their layouts, from 2 s (queue manager) to 44 s (scheduler) for the five laid out at cbf491e and b4bcc8d | `make equiv-routed TOP=<unit>` |
 | Units whose synthesized netlist equals their RTL | all | 32 of 32 at 46906dd | `make equiv-units` |
-| Full-top synthesized netlist equal to the RTL | proved | proved at e2472bb (77 s) | `make equiv` |
-| Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`, 58,490 cycles) at e2472bb, every control output known from the first cycle after reset | `make gatesim` |
+| Full-top synthesized netlist equal to the RTL | proved | proved at b4bcc8d (63 s) | `make equiv` |
+| Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`, 58,484 cycles) at b4bcc8d, every control output known from the first cycle after reset | `make gatesim` |
 | Line and branch coverage of the RTL by the passing tests | 90% each, every cover point hit | 100.0% of 976 lines, 99.6% of 1,896 branches, every cover point hit, at 1174599 | `make coverage` |
 | CI (`.ci/run`) on the 8-core machine alone | about half an hour | 2,652 s at 1174599 (missed): test 2,505 s, coverage 2,024 s, formal 438 s, mutants 129 s, side by side | `.ci/run` |
 | Flip-flops of the shaper alone | about 1,500 | 4,166 at 9d97b64 | `make synth TOP=mtm_shape` |
-| Flip-flops of the scheduler alone | about 4,000 | 6,514 at ac2ae4b | `make synth TOP=mtm_sched` |
+| Flip-flops of the scheduler alone | about 4,000 | 6,583 at b4bcc8d | `make synth TOP=mtm_sched` |
 | Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +1.60 ns (+0.59 ns with ideal clock and fan-out wires) at 9d97b64 | `make synth TOP=mtm_shape` |
 | Beam rate against its PIR, unit level, 2 to 5 bytes a cycle | within 0.5% | within 0.149% | `make test` (`shape_unit_rates`) |
 
 The commit of each figure in the synthesis, layout and equivalence rows is that of
-the tree measured. a316c49 holds the RTL of this tree. The queue manager, admission,
-the reader, the shaper's queue engine and the top's wiring changed after d5e3d03,
-and none of the layout, equivalence and netlist-test rows was run again on them. The units laid out alone ran
-under `make signoff-units` or `make pnr TOP=<unit>` with the config and SDC of syn/,
-each at the newest RTL of its unit when it started; the scheduler's and the shaper's
-last fixes came after their layouts. 46906dd is the first complete block. These
-targets run outside CI, and syn/README.rst says how the unit-by-unit layout is run.
+the tree measured. b4bcc8d holds the RTL of this tree, and every unit's RTL is that
+of its layout in the rows above. The units laid out alone ran under
+`make signoff-units` with the config and SDC of syn/. 46906dd is the first complete
+block. These targets run outside CI, and syn/README.rst says how the unit-by-unit
+layout is run.
 
 The flip-flops of each unit below are counted by instance name in the netlist of the
 full-top `make synth`.
 
-| Unit | Full top at a316c49 | Full top at d5e3d03 | Full top at 46906dd |
+| Unit | Full top at b4bcc8d | Full top at cbf491e | Full top at 46906dd |
 |---|---|---|---|
 | mtm_intake | 2,266 | 2,266 | 1,474 |
-| mtm_admit | 2,926 | 2,902 | 2,792 |
+| mtm_admit | 2,926 | 2,926 | 2,792 |
 | mtm_alloc | 1,233 | 1,233 | 1,232 |
 | mtm_enq | 2,288 | 2,288 | 2,263 |
-| mtm_qman | 2,106 | 2,131 | 2,130 |
-| mtm_sched | 6,556 | 6,556 | 6,893 |
-| mtm_shape | 4,230 | 4,216 | 3,275 |
+| mtm_qman | 2,106 | 2,106 | 2,130 |
+| mtm_sched | 6,562 | 6,556 | 6,893 |
+| mtm_shape | 4,230 | 4,230 | 3,275 |
 | mtm_deq | 3,087 | 3,087 | 3,076 |
 | mtm_stats | 2,470 | 2,470 | 2,458 |
 | mtm_integ | 1,143 | 1,143 | 707 |
 | mtm_ctrl | 1,371 | 1,371 | 1,371 |
-| Total | 29,676 | 29,663 | 27,671 |
+| Total | 29,682 | 29,676 | 27,671 |
 
 ## Known issues
 
 Every feature of the first release is built and wired into the top. Release 1.0 is
 not declared, so `VERSION` reads 0.9. What is missing for it: the scheduler faults
 listed under Known faults, synthesis of the full top misses 96 MHz with ideal wires,
-the full top has no layout at 96 MHz, the units changed since their layouts (queue
-manager, admission, reader, shaper) have not been laid out again, two mutants survive
-without a test or a proof, and CI takes longer than its half-hour aim. The list below
-holds those faults, the targets that are missed, the tests and proofs that fail
-(status `known` in `dv/tests.list`, or a `# known:` line in the proof's `.sby` file,
-neither of which fails the run) and the weaknesses found by tests, reviews or
-reading.
+the full top has no layout at 96 MHz, two mutants survive without a test or a proof,
+and CI takes longer than its half-hour aim. The list below holds those faults, the
+targets that are missed, the tests and proofs that fail (status `known` in
+`dv/tests.list`, or a `# known:` line in the proof's `.sby` file, neither of which
+fails the run) and the weaknesses found by tests, reviews or reading.
 
 Known faults of this tree. Each is shown by the `known` tests named with it.
 
-- The PIR tier can pass over a beam whose started turn still covers its next copy:
-  a beam that waits for the answer to its last strict-class pop (copies of beams
-  0 0 1 1 1 0 0 0 where the rule gives 0 0 0 0 0 1 1 1, `top_wdrr_strict_wait`), and
-  with one queue a beam and random bursts (`top_wdrr_strict_random`,
-  `top_wdrr_drr_random` and their `_seed2` runs), where the byte shares miss the
-  weights by 7.3% to 11.3%. The beam order then leaves the rule of the specification.
-  The same shows with strict and DRR classes in one beam (`top_sched_mix_classes`,
-  out.txt line 255), with three DRR queues a beam beside CIR-only beams
-  (`top_sched_mix_tiers`, line 1652), with 64-byte and 1,500-byte packets in one
-  beam (`top_sched_mix_sizes`, line 89) and at 16 Mpps when a beam's class 0 queue
-  empties (`top_sched_mix_mpps`, line 1563).
-- During the scheduler's bank copy after a `COMMIT` that changes weights and quanta
-  under backlog, the PIR tier passes over a beam whose new turn covers its copy
-  (`top_sched_mix_commit`, out.txt line 622, beam 21 sent where the rule gives beam
-  20).
+- The PIR tier can pass over a beam whose turn covers its next copy in some mixed
+  patterns, so the beam order leaves the rule of the specification: with three DRR
+  queues a beam beside CIR-only beams, after the beam's DRR queues change turns
+  (`top_sched_mix_tiers`, out.txt line 1652), with 64-byte and 1,500-byte packets in
+  one beam (`top_sched_mix_sizes`, line 89), during the scheduler's bank copy after a
+  `COMMIT` that changes weights and quanta under backlog (`top_sched_mix_commit`,
+  line 624), and about 200 cycles after such a copy (`top_shape_wdrr_weight_traffic`,
+  line 823). The causes are not found.
 - 64-byte packets are not carried at 16 Mpps in every pattern with traffic flowing
-  rather than loaded behind XOFF: 11.99 Mpps to the six DRR classes of one beam in
-  turn (`top_mpps_drr_classes`), 15.18 Mpps to 64 random queues
-  (`top_mpps_random_queues`), 15.23 Mpps of copies to a 32-beam group in one class
-  (`top_mpps_group`), 15.02 Mpps across beams during a rate commit, 9.31 Mpps in
-  the 1,000 cycles after the `COMMIT` write (`top_mpps_commit`), and 14.88 Mpps in
+  rather than loaded behind XOFF: 14.63 Mpps to the six DRR classes of one beam in
+  turn (`top_mpps_drr_classes`), 14.95 Mpps to 64 random queues
+  (`top_mpps_random_queues`), 15.75 Mpps of copies to a 32-beam group in one class
+  (`top_mpps_group`), 15.95 Mpps across beams during a rate commit and 15.76 Mpps in
+  the 1,000 cycles after the `COMMIT` write (`top_mpps_commit`), and 13.32 Mpps in
   bursts of one to four to four beams with class 0 and DRR queues
-  (`top_sched_mix_mpps`). Arrivals to other
-  queues of a beam cancel its decisions, beams settling or moving to their next
-  queue hold the PIR tier, and the bank copy after a commit leaves backlogged beams
-  without a loaded queue.
+  (`top_sched_mix_mpps`). The PIR tier waits, as the specification's order requires,
+  for a strict class whose last pop is answered after the next decision slot and for
+  a beam whose older of two pops in flight is answered late, and a beam whose DRR
+  list emptied waits two cycles for the engine's evaluation pick. Forcing that
+  evaluation gave 16.00 Mpps in `top_mpps_drr_classes` but made the PIR search path
+  0.58 ns longer in `make synth`, so it was not taken.
 
 Missed targets:
 
-- `make synth` of the full top meets 96 MHz in its layout estimate (+1.23 ns) but
-  misses it with ideal clock and fan-out wires by 1.07 ns at a316c49, from the
-  scheduler's current PIR beam (`u_sched.u_beam.pir_beam_reg`) through the PIR search
-  to `grant_skipped_reg` (1.40 ns to `grant_beam_reg` at d5e3d03). The figure moves by about 1 ns between runs of nearly the same
-  logic, because synthesis trims every path down to its estimate: the same tree
-  without the last scheduler and shaper changes gave -0.96 ns on a path of the queue
-  manager's entry scrub, and earlier runs -1.05 ns from the shaper's `dc_queue_reg` to
-  the scheduler's `unfinished_reg`. Every unit synthesized alone meets with ideal wires
-  (`make synth TOP=<unit>`, the scheduler +0.69 ns at its last change). Inside the
-  full top the integrity unit's quarantine pick, the policer's refill and admit's EWMA
-  sum or WRED product missed by up to 0.35 ns in some runs.
+- `make synth` of the full top meets 96 MHz in its layout estimate (+1.29 ns) but
+  misses it with ideal clock and fan-out wires by 0.92 ns at b4bcc8d, from the
+  scheduler's CIR arbiter. The figure moves by about 1 ns between runs of nearly the
+  same logic, because synthesis trims every path down to its estimate: the tree of
+  cbf491e gave -1.07 ns through the scheduler's PIR search, and earlier runs -0.96 ns
+  on the queue manager's entry scrub. Synthesized alone, the queue manager misses by
+  0.29 ns on that entry scrub path (through the SECDED decode to the scrub's
+  write-back register) at cbf491e and meets by +0.90 ns after its layout; the
+  scheduler, admission, reader and shaper meet alone.
 - Layout: the full top has no layout at 96 MHz. `make pnr` at 42d8537 routed every net
   with no router DRC error and met hold at the fast corner (+0.05 ns), but missed
   setup at the slow corner by 3.21 ns on 1,119 endpoints. The worst path runs from the
   shaper's queue eligibility bits to the scheduler's queue list registers, where small
   cells drive long wires between the two units. Most other failing endpoints are in
-  the scheduler's queue state. syn/README.rst gives the figures.
-- The scheduler laid out alone (`make pnr TOP=mtm_sched`) at 04e5c0a met setup at the
-  slow corner (+0.32 ns) and hold (+0.16 ns) with every net routed, no DRC error and
-  its routed netlist proved equal, but only with `SETUP_SLACK_MARGIN=0.4` given to
-  make. With the config's 0.2 ns it missed by 0.09 ns, from the `qe_queue` input to
-  `u_beam.patch_valid_reg` behind hold delay cells. The scheduler's and the shaper's
-  last changes (the fixes of DR-23 to DR-26 and the shaper's commit rule of DR-25)
-  were not laid out again.
-- Flip-flops of the scheduler and the shaper: 10,772 together in `make synth` at
-  d5e3d03 against the 7,500 aimed at (the block has 29,663 of its 30,000). The active
+  the scheduler's queue state. syn/README.rst gives the figures. Every unit laid out
+  alone meets (the results table).
+- Flip-flops of the scheduler and the shaper: 10,792 together in `make synth` at
+  b4bcc8d against the 7,500 aimed at (the block has 29,682 of its 30,000). The active
   beam weights and the current DRR quanta stay in flops (1,024), because every
   decision reads them side by side: a PIR search adds the weight of every beam it
   passes over in one slot.
@@ -304,25 +287,18 @@ Missed targets:
   slot of the queue manager, and a PIR grant after an exact-fit load. Neither is
   equivalent, and a test would need cycle-exact expectations.
 
-- CI: `.ci/run` of 1174599 on the 8-core machine alone took 2,652 s (44 minutes)
-  against the half-hour aim. Its stages run side by side on one job slot a core, but
-  the coverage lane took every slot for its first 34 minutes, so `make test` (2,505
-  s) ran mostly after it. The coverage builds rerun every passing test under
-  Verilator, 10,124 s of CPU in runs and 1,622 s in builds.
+- CI: see the CI row of the results table for `.ci/run` of this tree against the
+  half-hour aim. Its stages run side by side on one job slot a core, and the coverage
+  builds rerun every passing test under Verilator.
 
 Failing tests (status `known`), besides those of the known faults above:
 
-- `top_shape_wdrr_weight_traffic`: beams 27 to 29 backlogged with weights of 1,000,
-  2,000 and 3,000 bytes while a `COMMIT` raises beam 27's weight. The exact order
-  holds through the bank copy (DR-25), but about 200 cycles after the copy ends beam
-  29 sends where the replay of the rule chooses beam 28 (out.txt line 803). The cause
-  is not found.
-- `top_shape_commit_mpps`: passes in the simulator (15.998 Mpps, within the check's
-  resolution) but measures 15.932 Mpps under the Verilator coverage build during the
-  rate commit, against 16. Every control register of the shaper and the scheduler is
-  reset, and the two builds draw the testbench's memory stalls from other random
-  values, so their traffic differs from the first packets on. The cause of the lower
-  rate is the scheduler's bank copy of the known faults above.
+- `top_wdrr_strict_random`, `top_wdrr_drr_random` and their `_seed2` runs: two beams
+  of weights 9,000 and 5,500 bytes with one queue each and random bursts. The copies
+  leave in the rule's exact order, but the byte shares miss the weights by 7.3% to
+  11.3%, because with the output as the bottleneck the 9,216-byte rule holds the beam
+  of weight 9,000, which the specification allows. No requirement gives a share
+  figure across beams, and these scenarios check one within 1%.
 
 Weaknesses:
 
@@ -382,3 +358,23 @@ Weaknesses:
 - The shaping, multicast, integrity and reset checks rest on readings of the
   specification where it is silent, which the verification guide lists with each
   scenario.
+- The scheduler's bank copy takes the RAM cycles that decisions leave free, and a step
+  that has waited 15 cycles takes the engine. That fallback runs only a few times in
+  the top-level tests and no test forces it; under sustained overload a copy could
+  take about 4,900 cycles, a figure worked out and not measured. A copy read in a
+  commit cycle still closes its beam for two cycles, and whether a PIR search can
+  then pass over a settling beam when that decision is cancelled was not measured.
+- The soft reset bound has a small margin. `RESETTING` cleared 32,843 to 32,847
+  cycles after the `CTRL` write over 18 soft resets at the default memory latency
+  (`top_probe_softrst_storm`), and 33,187 to 33,191 cycles after it with reads
+  answered after 400 cycles. The specification counts the 33,000 cycles from the
+  memory's last response, which the testbench does not record, so the second case
+  is not judged.
+- The reference model cannot judge a read SLVERR at any time after a FLUSH, memory
+  errors among other traffic, or a `TIME_TICK` change while copies are held, so the
+  scenarios keep these apart.
+- Two statements of the specification rest on reading the RTL and have no test: an
+  arrival at a queue both flushed and quarantined is dropped with reason flush, and a
+  copy that the reader drops for an uncorrectable record counts in the color bits of
+  the record as read. BREADY rising one cycle before `INIT_DONE` holds at the default
+  sizes, where statistics initialization ends before the free list's.
