@@ -544,6 +544,15 @@ repair put 1.8 ns of delay cells in front of the register for the 0.1 ns minimum
 input delay. With the margin of 0.4 ns the path meets by 0.32 ns. In the full top
 the same input comes from the queue manager's event FIFO.
 
+At b4bcc8d, with the bank copy in free RAM cycles and the settling rules of the
+beam order, ``make signoff-units`` laid the unit out with the config's margin of
+0.2 ns. Synthesis alone gives 6,583 flip-flops, +0.52 ns with ideal wires and
++1.28 ns in the layout estimate. The layout has 104,915 cells, meets setup by
+0.26 ns at the slow corner (from ``u_state.cur_class_reg`` to
+``u_beam.eligible_reg``) and hold by 0.12 ns at the fast corner, routes all
+105,384 nets with no DRC error and no antenna net, and its routed netlist was
+proved equal from reset in 44 s.
+
 The decision path that missed the clock before (the granted beam through the 32-beam
 multiplexers into the next evaluation) now ends in the capture registers. The PIR
 search reads the registered eligibility and tier bits and marks the first stop in

@@ -467,6 +467,13 @@ while an engine's answer waits for the register.
 Budgets and timing
 ------------------
 
+At cbf491e ``make signoff-units`` laid the shaper out again after the queue
+engine's full-pass changes: 4,244 flip-flops, +1.67 ns in the synthesis estimate
+and +0.50 ns with ideal wires, 49,345 cells after layout, setup +0.87 ns at the
+slow corner (from the ``host_req_data`` input to ``link_change_low_reg``), hold
++0.12 ns at the fast corner, 0 of 49,934 nets unrouted, no DRC error, no antenna
+net, and the routed netlist proved equal in 23 s.
+
 The figures below were measured on the RTL of 9d97b64, the layout with
 ``NUM_CORES=2`` in 422 s. The synthesized netlist was last proved equal at 9c69a5b,
 and the routed netlist of 9d97b64 was proved equal from reset in 257 s. At 42d8537 the same synthesis gave 4,269 flip-flops with
