@@ -2764,7 +2764,10 @@ formal results table, as ``sched_deficit`` measured), 530 s of mutants and 60 s
 of lint and elaboration. On 8 slots that is about 1,360 s, and with the packages
 and the last runs about 1,460 s (24 minutes).
 
-A full ``.ci/run`` of d5e3d03 on the 8-core machine alone took 2,104 s (35
+A full ``.ci/run`` of de78d53 on the 8-core machine alone took 1,837 s: coverage
+1,829 s, test 1,659 s, formal 160 s, mutants 56 s, lint and elaboration 36 s. Each
+simulator run then used one thread. Before that, a simulator run took about three
+cores while it held one slot, and a full ``.ci/run`` of d5e3d03 took 2,104 s (35
 minutes), above the half-hour aim. The coverage runs held 9,002 s of CPU and their
 builds 1,428 s, twice the estimate, and the coverage lane took every free slot for
 its first 25 minutes, so that ``make test`` (2,015 s from its start) ran mostly

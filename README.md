@@ -134,7 +134,7 @@ the measured times. The tools that run each step, and their versions, are listed
 Every figure below was measured with the memory model answering reads 96 cycles
 (1 us) after AR and stalling one beat in ten on every channel. The rate checks take a
 least-squares fit of the first beats of the middle 80% of the packets. The `make test`
-figures were measured on the tree of 4882814 by its `.ci/run`, and `make longrun`
+figures were measured on the tree of de78d53 by its `.ci/run`, and `make longrun`
 figures on earlier RTL as their rows say.
 
 | Target | Required | Measured | Measured by |
@@ -181,8 +181,8 @@ figures on earlier RTL as their rows say.
 | Units whose synthesized netlist equals their RTL | all | 32 of 32 at 46906dd | `make equiv-units` |
 | Full-top synthesized netlist equal to the RTL | proved | proved at b4bcc8d (63 s) | `make equiv` |
 | Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`, 58,484 cycles) at b4bcc8d, every control output known from the first cycle after reset | `make gatesim` |
-| Line and branch coverage of the RTL by the passing tests | 90% each, every cover point hit | 100.0% of 976 lines, 99.6% of 1,896 branches, every cover point hit, at 1174599 | `make coverage` |
-| CI (`.ci/run`) on the 8-core machine alone | about half an hour | 2,652 s at 1174599 (missed): test 2,505 s, coverage 2,024 s, formal 438 s, mutants 129 s, side by side | `.ci/run` |
+| Line and branch coverage of the RTL by the passing tests | 90% each, every cover point hit | 100.0% of 979 lines, 99.7% of 1,906 branches, every cover point hit, at de78d53 | `make coverage` |
+| CI (`.ci/run`) on the 8-core machine alone | about half an hour | 1,837 s (31 minutes) at de78d53: coverage 1,829 s, test 1,659 s, formal 160 s, mutants 56 s, lint and elab 36 s, side by side; 1,759 s at 4882814 | `.ci/run` |
 | Flip-flops of the shaper alone | about 1,500 | 4,166 at 9d97b64 | `make synth TOP=mtm_shape` |
 | Flip-flops of the scheduler alone | about 4,000 | 6,583 at b4bcc8d | `make synth TOP=mtm_sched` |
 | Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +1.60 ns (+0.59 ns with ideal clock and fan-out wires) at 9d97b64 | `make synth TOP=mtm_shape` |
@@ -218,8 +218,8 @@ full-top `make synth`.
 Every feature of the first release is built and wired into the top. Release 1.0 is
 not declared, so `VERSION` reads 0.9. What is missing for it: the scheduler faults
 listed under Known faults, synthesis of the full top misses 96 MHz with ideal wires,
-the full top has no layout at 96 MHz, two mutants survive without a test or a proof,
-and CI takes longer than its half-hour aim. The list below holds those faults, the
+the full top has no layout at 96 MHz, and two mutants survive without a test or a
+proof. The list below holds those faults, the
 targets that are missed, the tests and proofs that fail (status `known` in
 `dv/tests.list`, or a `# known:` line in the proof's `.sby` file, neither of which
 fails the run) and the weaknesses found by tests, reviews or reading.
@@ -287,9 +287,8 @@ Missed targets:
   slot of the queue manager, and a PIR grant after an exact-fit load. Neither is
   equivalent, and a test would need cycle-exact expectations.
 
-- CI: see the CI row of the results table for `.ci/run` of this tree against the
-  half-hour aim. Its stages run side by side on one job slot a core, and the coverage
-  builds rerun every passing test under Verilator.
+- CI takes 1,837 s at de78d53, about its half-hour aim and a minute above it. The
+  coverage lane, which reruns every passing test under Verilator, is the longest.
 
 Failing tests (status `known`), besides those of the known faults above:
 
