@@ -1228,6 +1228,21 @@ BUILDERS = [single_packet, sizes, back_to_back, many_queues, backpressure, drr_e
             stats_softrst]
 
 
+def write_scenarios(tool, description, builders):
+    """Command line of a generator: write every scenario, or those named"""
+    parser = argparse.ArgumentParser(description=description)
+    parser.add_argument("--out", default=os.path.join(HERE, "cases"))
+    parser.add_argument("names", nargs="*", help="scenarios to write (default: all)")
+    options = parser.parse_args()
+    for builder in builders:
+        case = builder()
+        if options.names and case.name not in options.names:
+            continue
+        folder = case.write(options.out)
+        print("%s: %-28s %5d packets, %4d host lines -> %s"
+              % (tool, case.name, len(case.records), len(case.host), os.path.relpath(folder)))
+
+
 def main():
     parser = argparse.ArgumentParser(description="Write the top-level scenarios.")
     parser.add_argument("--out", default=os.path.join(HERE, "cases"))

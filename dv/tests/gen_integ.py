@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 # Statistics, interrupt and integrity scenario generator
 
-import argparse
 import os
 import sys
 
@@ -1375,18 +1374,9 @@ BUILDERS = [stats_mixed, stats_b2b, irq_basic, irq_read, irq_sources, integ_sing
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Write the statistics, interrupt and "
-                                     "integrity scenarios.")
-    parser.add_argument("--out", default=os.path.join(HERE, "cases"))
-    parser.add_argument("names", nargs="*", help="scenarios to write (default: all)")
-    options = parser.parse_args()
-    for builder in BUILDERS:
-        case = builder()
-        if options.names and case.name not in options.names:
-            continue
-        folder = case.write(options.out)
-        print("gen_integ: %-20s %6d packets, %5d host lines -> %s"
-              % (case.name, len(case.records), len(case.host), os.path.relpath(folder)))
+    gen_cases.write_scenarios("gen_integ", "Write the statistics, interrupt and "
+                              "integrity scenarios.",
+                              BUILDERS)
 
 
 if __name__ == "__main__":

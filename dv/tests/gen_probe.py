@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 # Random flush, quarantine and soft reset scenario generator
 
-import argparse
 import os
 import sys
 
@@ -727,18 +726,9 @@ BUILDERS = [flush_storm, softrst_storm, record_storm, quarantine_reset, multi_qu
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Write the random flush, quarantine and "
-                                     "soft reset scenarios.")
-    parser.add_argument("--out", default=os.path.join(HERE, "cases"))
-    parser.add_argument("names", nargs="*", help="scenarios to write (default: all)")
-    options = parser.parse_args()
-    for builder in BUILDERS:
-        case = builder()
-        if options.names and case.name not in options.names:
-            continue
-        folder = case.write(options.out)
-        print("gen_probe: %-22s %5d packets, %4d host lines -> %s"
-              % (case.name, len(case.records), len(case.host), os.path.relpath(folder)))
+    gen_cases.write_scenarios("gen_probe", "Write the random flush, quarantine and "
+                              "soft reset scenarios.",
+                              BUILDERS)
 
 
 if __name__ == "__main__":

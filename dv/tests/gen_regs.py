@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 # Register timing, reset port and host command scenario generator
 
-import argparse
 import os
 import sys
 
@@ -369,18 +368,9 @@ BUILDERS = [host_timing, reset_ports, softrst_edges, softrst_zero, datapath_erro
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Write the register timing, reset port and "
-                                     "host command scenarios.")
-    parser.add_argument("--out", default=os.path.join(HERE, "cases"))
-    parser.add_argument("names", nargs="*", help="scenarios to write (default: all)")
-    options = parser.parse_args()
-    for builder in BUILDERS:
-        case = builder()
-        if options.names and case.name not in options.names:
-            continue
-        folder = case.write(options.out)
-        print("gen_regs: %-26s %5d packets, %4d host lines -> %s"
-              % (case.name, len(case.records), len(case.host), os.path.relpath(folder)))
+    gen_cases.write_scenarios("gen_regs", "Write the register timing, reset port and "
+                              "host command scenarios.",
+                              BUILDERS)
 
 
 if __name__ == "__main__":

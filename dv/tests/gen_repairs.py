@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 # Flush, integrity, age and reset scenario generator
 
-import argparse
 import os
 import sys
 
@@ -419,18 +418,9 @@ BUILDERS = [flush_arrival, flush_arrival_held, entry_removal, entry_pop,
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Write the flush, integrity, age and reset "
-                                     "scenarios.")
-    parser.add_argument("--out", default=os.path.join(HERE, "cases"))
-    parser.add_argument("names", nargs="*", help="scenarios to write (default: all)")
-    options = parser.parse_args()
-    for builder in BUILDERS:
-        case = builder()
-        if options.names and case.name not in options.names:
-            continue
-        folder = case.write(options.out)
-        print("gen_repairs: %-28s %5d packets, %4d host lines -> %s"
-              % (case.name, len(case.records), len(case.host), os.path.relpath(folder)))
+    gen_cases.write_scenarios("gen_repairs", "Write the flush, integrity, age and reset "
+                              "scenarios.",
+                              BUILDERS)
 
 
 if __name__ == "__main__":

@@ -939,6 +939,28 @@ def size_of(folder):
     return sum(os.path.getsize(os.path.join(folder, name)) for name in os.listdir(folder))
 
 
+def write_scenarios(tool, builders, out, names, size_limit=SIZE_LIMIT):
+    """Write the scenarios of builders, or those named, each below size_limit bytes
+    unless it is None; 0 when every one was written"""
+    written = 0
+    for builder in builders:
+        if names and builder.__name__ not in names:
+            continue
+        case = builder()
+        folder = case.write(out)
+        size = size_of(folder)
+        print("%s: %-20s %6d packets, %5d host lines, %7d bytes -> %s"
+              % (tool, case.name, len(case.records), len(case.host), size,
+                 os.path.relpath(folder)))
+        if size_limit is not None and size > size_limit:
+            print("%s: %s is over %d bytes, generate it into build/ instead"
+                  % (tool, case.name, size_limit))
+            return 1
+        written += 1
+    print("%s: %d scenarios written" % (tool, written))
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description="Write the shaping scenarios.")
     parser.add_argument("--out", default=os.path.join(HERE, "cases"))
@@ -946,24 +968,9 @@ def main():
                         help="write the long runs instead (into build/, never committed)")
     parser.add_argument("names", nargs="*", help="scenarios to write (default: all)")
     options = parser.parse_args()
-    builders = LONG_BUILDERS if options.long else BUILDERS
-    written = 0
-    for builder in builders:
-        if options.names and builder.__name__ not in options.names:
-            continue
-        case = builder()
-        folder = case.write(options.out)
-        size = size_of(folder)
-        print("gen_shape: %-18s %6d packets, %5d host lines, %7d bytes -> %s"
-              % (case.name, len(case.records), len(case.host), size, os.path.relpath(folder)))
-        if not options.long and size > SIZE_LIMIT:
-            print("gen_shape: %s is over %d bytes, generate it into build/ instead"
-                  % (case.name, SIZE_LIMIT))
-            return 1
-        written += 1
-    print("gen_shape: %d scenarios written" % written)
-    return 0
-
+    if options.long:
+        return write_scenarios("gen_shape", LONG_BUILDERS, options.out, options.names, None)
+    return write_scenarios("gen_shape", BUILDERS, options.out, options.names)
 
 if __name__ == "__main__":
     sys.exit(main())
