@@ -374,9 +374,9 @@ def shape_jumbo():
     case.at(case.settled())
     case.xoff(0)
 
-    # Wait out the refill of a whole jumbo charge, which leaves the output idle
+    # Wait out the refill of a whole jumbo charge, which can leave the output idle
     # for longer than the usual drain window
-    case.finish(int(model.MAX_PACKET / bytes_per_cycle(2e9)) + 500)
+    case.finish(max(DRAIN_QUIET, int(model.MAX_PACKET / bytes_per_cycle(2e9)) + 500))
     case.check("static", beam)
     case.check("burst", beam)
     return case
