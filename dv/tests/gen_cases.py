@@ -492,15 +492,15 @@ def xoff_headroom():
 
 # Errors
 
-def read_error():
-    case = Case("read_error", "Read SLVERR on the first beat of a copy (nothing sent) and on "
-                "beat 100 of a 9,216-byte copy (cut with the error flag). No buffer leaks.", 12)
-    beam = 14
-    queue = beam << 3 | 2
+def read_error_rounds(case, queue, error_command):
+    """Two rounds of copies to queue, each held by XOFF while the read error command is
+    armed and then released, so that one copy meets the error on its first beat and a
+    9,216-byte copy on beat 100. Returns the release cycle of the second round."""
+    beam = model.beam_of(queue)
     first = [1500, 9216, 300, 64, 1500]
     beats = [model.ceil_div(length, 16) for length in first]
     case.xoff(1 << beam)
-    case.cmd("mem_slverr", sum(beats[:2]))
+    case.cmd(error_command, sum(beats[:2]))
     case.start()
     for length in first:
         case.packet(queue, length)
@@ -512,12 +512,20 @@ def read_error():
     second = release + 20000
     case.at(second)
     case.xoff(1 << beam)
-    case.cmd("mem_slverr", 100)
+    case.cmd(error_command, 100)
     case.pause(second + 2000)
     for length in (9216, 1500, 64):
         case.packet(queue, length)
-    case.at(case.settled())
+    third = case.settled()
+    case.at(third)
     case.xoff(0)
+    return third
+
+
+def read_error():
+    case = Case("read_error", "Read SLVERR on the first beat of a copy (nothing sent) and on "
+                "beat 100 of a 9,216-byte copy (cut with the error flag). No buffer leaks.", 12)
+    read_error_rounds(case, 14 << 3 | 2, "mem_slverr")
     case.cmd("drain")
     case.rd(FREE_BUFFERS, model.BUFFERS)
     case.rd(drop_register("ERROR"), 2)

@@ -286,29 +286,7 @@ def datapath_errors():
                     "beat that is not the last are dropped with reason error, and packets "
                     "whose given TKEEP is the regular one are sent.", 204)
     beam = 9
-    queue = beam << model.CLASS_BITS | 1
-    first = [1500, 9216, 300, 64, 1500]
-    beats = [model.ceil_div(length, 16) for length in first]
-    case.xoff(1 << beam)
-    case.cmd("mem_decerr", sum(beats[:2]))
-    case.start()
-    for length in first:
-        case.packet(queue, length)
-    release = case.settled()
-    case.at(release)
-    case.xoff(0)
-
-    # Cut a copy that has started
-    second = release + 20000
-    case.at(second)
-    case.xoff(1 << beam)
-    case.cmd("mem_decerr", 100)
-    case.pause(second + 2000)
-    for length in (9216, 1500, 64):
-        case.packet(queue, length)
-    third = case.settled()
-    case.at(third)
-    case.xoff(0)
+    third = gen_cases.read_error_rounds(case, beam << model.CLASS_BITS | 1, "mem_decerr")
 
     # TKEEP of later beats, 7 beats of 100 bytes and 8 of 128
     case.pause(third + 20000)
