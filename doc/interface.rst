@@ -1741,7 +1741,7 @@ controller and the packet source and sink with the block.
        ``rst_n`` low. BREADY and RREADY are low from that edge on.
      - Every valid is low until a packet has been received. BREADY rises in the
        same cycle as ``s_axis_tready``, one cycle before ``STATUS.INIT_DONE`` is
-       set. RREADY is low while no read burst is outstanding.
+       set. RREADY is low while no read burst is presented on AR or outstanding.
 
 Soft reset
 ~~~~~~~~~~

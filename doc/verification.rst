@@ -359,7 +359,7 @@ Testbench and never restart, not even after ``rst``.
      - A hardware reset as ``rst`` that finds the cycle, counted from cycle 0, in
        which ``s_axis_tready`` and BREADY first read 1, and fails unless both rise in
        one cycle within 40,000 cycles, or if RREADY rises before 1,000 cycles after
-       that (the scenario stores no packet, so no read burst is outstanding). With an offset, a ``STATUS`` read
+       that (the scenario stores no packet, so no read burst is presented on AR or outstanding). With an offset, a ``STATUS`` read
        is placed with its AR handshake that many cycles after the rise cycle of the
        previous ``rstwatch``, and ``INIT_DONE`` must read as given. It fails when this
        reset's rise comes in another cycle. It ends as ``init`` does.
