@@ -869,7 +869,9 @@ agree on all of these are merged.
    * - ``xoff`` rise at cycle R, fall at cycle F
      - The beam is held at decisions from R + 1 to F + 2, and free up to R + 1 and
        from F + 1. Each episode moves once from before to held to after, so a
-       beam never comes back to a hold that it left.
+       beam never comes back to a hold that it left. Beams whose bits rise and fall
+       in the same cycles pass one register, so they stand in the same phase at
+       every decision.
    * - PIR set to 0 by a commit, restored by a later one
      - Held from the cycle after the first commit's write starts, free up to the end
        of that write. Free from the cycle after the second commit's write starts, and

@@ -642,6 +642,7 @@ class WdrrReplay:
         self.latency = getattr(evaluation, "read_latency_floor", 0)
         self.lives = dict((life.packet.index, life) for life in evaluation.lives)
         self.episodes = self._episodes()
+        self.leaders = self._leaders()
         self.weight_steps = dict((beam, self._weight_windows(beam)) for beam in beams)
 
     def _copy_done(self, end):
@@ -673,6 +674,21 @@ class WdrrReplay:
             if stop is not None:
                 episodes.append((beam, stop[1], stop[0] + 1, NEVER_CYCLE, NEVER_CYCLE))
         return episodes
+
+    def _leaders(self):
+        """For every XOFF episode, the first episode of another beam whose bit rose and
+        fell in the same cycles. The bits pass through one register, so both episodes
+        stand in the same phase at every decision."""
+        leaders = {}
+        first = {}
+        xoff = getattr(self.evaluation, "xoff", None)
+        for beam in self.beams:
+            for rise, fall in (xoff.rises(beam) if xoff is not None else []):
+                number = self.episodes.index((beam, rise + XOFF_RISE_CYCLES,
+                                              rise + XOFF_RISE_CYCLES,
+                                              fall + XOFF_FALL_CYCLES, fall + 1))
+                leaders[number] = first.setdefault((rise, fall), number)
+        return leaders
 
     def moved_step(self, beam, earlier):
         """The weight changes with the beam's last change left out, or made together
@@ -735,10 +751,13 @@ class WdrrReplay:
         results = [({}, low, high)]
         for number, (beam, before, held_first, held_last, after) in enumerate(self.episodes):
             phase = state.phases.get(number, BEFORE)
+            leader = self.leaders.get(number, number)
             grown = []
             for phases, first, last in results:
                 for next_phase in range(phase, AFTER + 1):
                     if next_phase == HELD and beam == chosen:
+                        continue
+                    if leader != number and phases[leader] != next_phase:
                         continue
                     if next_phase == BEFORE:
                         window = (first, min(last, before))
