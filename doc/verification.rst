@@ -910,7 +910,9 @@ Where the specification leaves a point open, the replay takes this reading:
   window start from the 9,216-byte rule.
 * A beam's candidate at a decision is the next packet that the beam sent. A strict
   packet that arrives while its beam waits for its turn changes the candidate, so the
-  scenarios that send such packets give every packet of a beam the same length.
+  scenarios that send such packets give every packet of a beam the same length, or
+  give every strict packet at least the length of the beam's longest other packet.
+  A turn that a shorter candidate ends then also ends with the strict one.
 * A hold by a bucket that the ports cannot place (``held``) may fall on any
   decision. A check with ``held`` is therefore weaker, and the scenarios place their
   holds with ``xoff``, a PIR of 0 or the 9,216-byte rule instead.
@@ -1444,6 +1446,55 @@ whose packets are longer than 64 bytes.
        27 drawn at random, a quarter of them in class 0 and the rest in class 2, with
        weights of 300 to 1,200 bytes, so that the beams run empty and join again
      - ``rate 16 Mpps`` and ``wdrr 24 25 26 27``
+
+Beam order windows
+~~~~~~~~~~~~~~~~~~
+
+``dv/tests/gen_sched_order.py`` writes scenarios in which a backlogged beam that
+nothing holds has no final candidate for a while: a DRR walk that takes failed
+turns, the cycles after its ``xoff`` bit falls, a strict arrival or a negative strict
+bucket that moves it to another class, the bank copy after a ``COMMIT``, and a DRR
+queue alone on its list that gains its quantum one evaluation at a time. Each runs as
+``top_<scenario>`` and is checked by ``wdrr`` on its beams from reset. Apart from
+``sched_order_release``, the link bucket is 4,096 bytes deep at the reset rate, so
+the 9,216-byte rule never holds a beam and no check needs ``unfinished``. The memory
+stalls one transfer in ten in every scenario but the walks and the release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Scenario
+     - Stimulus
+   * - ``sched_order_walk``, ``sched_order_walk_2``
+     - Beams 3, 9, 16, 17, 18 and 29 with weights of 627 to 5,635 bytes and DRR
+       quanta of 300 to 3,000 bytes. 300 packets of 1 to 1,500 bytes to every class
+       are queued behind ``xoff`` and released. Two draws of the packets.
+   * - ``sched_order_release``
+     - Beams 16 and 21 with weights of 3,290 and 2,506 bytes and a link bucket of 64
+       bytes at half a byte a cycle. 24 copies behind ``xoff``, beam 16's DRR heads of
+       874, 1,020, 786, 655 and 681 bytes joining in classes 3, 7, 2, 6 and 4, and beam
+       21's in classes 0 to 7. Both bits fall in one cycle, and the first copy must be
+       beam 16's 786-byte copy.
+   * - ``sched_order_xoff_flow``, ``sched_order_xoff_walk``
+     - Beams 8 to 11 stay backlogged while the host holds one or two of them by
+       ``xoff`` for 150 to 500 cycles, 30 times. Quanta of 1,500 to 3,000 bytes, so
+       that no DRR walk takes a failed turn, or of 200 to 900 bytes.
+   * - ``sched_order_strict_arrival``
+     - Beams 4, 5 and 6 with DRR packets of 64 bytes to 1,000, 1,200 or 1,500 bytes and
+       quanta of 1,500 to 3,000 bytes. Bursts of class 0 or class 1 packets of the
+       beam's longest length arrive while the DRR queues are backlogged.
+   * - ``sched_order_strict_bucket``
+     - Beams 12, 13 and 14 with one packet length each, a class 0 queue limited to
+       1 Gb/s with a 1,024-byte bucket, and class 1 and DRR queues backlogged behind it
+   * - ``sched_order_commit``, ``sched_order_commit_walk``
+     - Beams 20 to 23 stay backlogged while one ``COMMIT`` changes two weights and the
+       quanta of two beams and a second restores the weights. Quanta as in the
+       ``xoff`` pair.
+   * - ``sched_order_lone``, ``sched_order_lone_join``
+     - Beam 24 with a weight of 4,000 bytes and one DRR queue of 1,000 to 1,500-byte
+       packets at a quantum of 100 bytes, beside beams 25 and 26. Beam 24 is released
+       from ``xoff`` with the others, or its packets arrive while the others send.
 
 Random flush, quarantine and soft reset cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
