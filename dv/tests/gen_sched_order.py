@@ -199,17 +199,17 @@ def sched_order_xoff_walk():
 
 def sched_order_strict_arrival():
     sizes = {4: (64, 1200), 5: (64, 1500), 6: (64, 1000)}
-    weights = {4: 1800, 5: 2600, 6: 1200}
+    weights = {4: 6000, 5: 8000, 6: 5000}
     case = order_case("sched_order_strict_arrival", "Beams 4, 5 and 6 in the PIR tier with "
-                      "weights of 1,800, 2,600 and 1,200 bytes send DRR packets of 64 bytes "
+                      "weights of 6,000, 8,000 and 5,000 bytes send DRR packets of 64 bytes "
                       "up to 1,200, 1,500 and 1,000 bytes from queues with quanta of 1,500 "
                       "to 3,000 bytes. After the release, bursts of one to three class 0 or "
-                      "class 1 packets of the beam's longest length arrive every 150 to 300 "
+                      "class 1 packets of the beam's longest length arrive every 100 to 250 "
                       "cycles while the DRR queues are backlogged. A beam whose strict class "
                       "takes over from a DRR turn under way is not passed over while it "
                       "settles.", 405, weights, WHOLE_QUANTA, slow_memory=True)
     hold(case, weights)
-    case.preload([(queue_of(beam, cls), 8 * weights[beam], size)
+    case.preload([(queue_of(beam, cls), 3 * weights[beam], size)
                   for beam, size in sizes.items() for cls in DRR_CLASSES])
     begin = case.settled()
     case.at(begin)
@@ -220,8 +220,8 @@ def sched_order_strict_arrival():
     # than a decision that passed over the beam then stands in for a shorter DRR copy,
     # which gives the same outcome only when it is at least as long.
     clock = begin
-    for _ in range(40):
-        clock += case.rng.randint(150, 300)
+    for _ in range(80):
+        clock += case.rng.randint(100, 250)
         case.pause(clock)
         beam = case.rng.choice(list(sizes))
         cls = case.rng.randrange(2)
