@@ -1459,6 +1459,8 @@ queue alone on its list that gains its quantum one evaluation at a time. Each ru
 ``sched_order_release``, the link bucket is 4,096 bytes deep at the reset rate, so
 the 9,216-byte rule never holds a beam and no check needs ``unfinished``. The memory
 stalls one transfer in ten in every scenario but the walks and the release.
+``sched_order_xoff_flow``, ``sched_order_strict_arrival``, ``sched_order_commit`` and
+``sched_order_lone_join`` also run with seed 2.
 
 .. list-table::
    :header-rows: 1
