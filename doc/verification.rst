@@ -1459,8 +1459,8 @@ queue alone on its list that gains its quantum one evaluation at a time. Each ru
 ``sched_order_release``, the link bucket is 4,096 bytes deep at the reset rate, so
 the 9,216-byte rule never holds a beam and no check needs ``unfinished``. The memory
 stalls one transfer in ten in every scenario but the walks and the release.
-``sched_order_xoff_flow``, ``sched_order_strict_arrival``, ``sched_order_commit`` and
-``sched_order_lone_join`` also run with seed 2.
+``sched_order_xoff_flow``, ``sched_order_strict_arrival``, ``sched_order_commit``,
+``sched_order_lone_join`` and ``sched_order_xoff_lone`` also run with seed 2.
 
 .. list-table::
    :header-rows: 1
@@ -1497,6 +1497,11 @@ stalls one transfer in ten in every scenario but the walks and the release.
      - Beam 24 with a weight of 4,000 bytes and one DRR queue of 1,000 to 1,500-byte
        packets at a quantum of 100 bytes, beside beams 25 and 26. Beam 24 is released
        from ``xoff`` with the others, or its packets arrive while the others send.
+   * - ``sched_order_xoff_lone``
+     - Beam 8 with a weight of 8,000 bytes and one DRR queue of 1,000 to 1,500-byte
+       packets at a quantum of 200 bytes joins while beams 9 and 10 send. The sink
+       raises its ``xoff`` on one of its packet starts twelve times, and the host
+       clears it 600 cycles later. The check asks for ``resumed 8 3``.
 
 Random flush, quarantine and soft reset cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

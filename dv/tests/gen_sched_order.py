@@ -360,10 +360,46 @@ def sched_order_lone_join():
     return case
 
 
+def sched_order_xoff_lone():
+    weights = {8: 8000, 9: 1500, 10: 2500}
+    held = 8
+    case = order_case("sched_order_xoff_lone", "Beam 8 with a weight of 8,000 bytes has one "
+                      "DRR queue with a quantum of 200 bytes and packets of 1,000 to 1,500 "
+                      "bytes, beside beams 9 and 10 with weights of 1,500 and 2,500 bytes and "
+                      "DRR quanta of 1,500 to 3,000 bytes, which are queued behind XOFF and "
+                      "released before beam 8's packets arrive. Twelve times the sink raises beam "
+                      "8's XOFF on one of its packet starts, before its queue has gained the "
+                      "quanta for the next packet, and the host clears it 600 cycles later "
+                      "while the other beams send. The released beam finishes its started "
+                      "turn and is not passed over while its queue gains quanta.", 412,
+                      weights, WHOLE_QUANTA, slow_memory=True)
+    quanta(case, held, {2: 200})
+
+    # Let beam 8 join while the others send, so that no release from reset meets its
+    # queue gaining quanta
+    hold(case, (9, 10))
+    case.preload([(queue_of(beam, cls), 8 * weights[beam], (64, 1500))
+                  for beam in (9, 10) for cls in DRR_CLASSES])
+    begin = case.settled()
+    case.at(begin)
+    case.xoff(0)
+    case.pause(begin + 300)
+    case.preload([(queue_of(held, 2), 100000, (1000, 1500))])
+    for episode in range(12):
+        rise = begin + 2000 + 1500 * episode
+        case.xoff_on_beat(rise, held)
+        case.at(rise + 600)
+        case.xoff(0)
+    case.finish()
+    case.check("wdrr", *weights, "resumed", held, 3)
+    case.check("headroom", held, 12)
+    return case
+
+
 BUILDERS = [sched_order_walk, sched_order_walk_2, sched_order_release, sched_order_xoff_flow,
             sched_order_xoff_walk, sched_order_strict_arrival, sched_order_strict_bucket,
             sched_order_commit, sched_order_commit_walk, sched_order_lone,
-            sched_order_lone_join]
+            sched_order_lone_join, sched_order_xoff_lone]
 
 
 def main():
