@@ -1472,6 +1472,11 @@ stalls one transfer in ten in every scenario but the walks and the release.
      - Beams 3, 9, 16, 17, 18 and 29 with weights of 627 to 5,635 bytes and DRR
        quanta of 300 to 3,000 bytes. 300 packets of 1 to 1,500 bytes to every class
        are queued behind ``xoff`` and released. Two draws of the packets.
+   * - ``sched_order_walk_heads``
+     - The same beams, with beam 16's class 1 copies of 118 and 86 bytes and DRR heads
+       of 1,149, 1,480 and 940 bytes in classes 3, 5 and 7 at quanta of 300, 400 and
+       1,000 bytes. After the 86-byte copy its turn holds 1,353 bytes, and the
+       940-byte copy must leave next.
    * - ``sched_order_release``
      - Beams 16 and 21 with weights of 3,290 and 2,506 bytes and a link bucket of 64
        bytes at half a byte a cycle. 24 copies behind ``xoff``, beam 16's DRR heads of

@@ -108,6 +108,34 @@ def sched_order_walk_2():
     return walk("sched_order_walk_2", 439)
 
 
+def sched_order_walk_heads():
+    weights = WALK_WEIGHTS
+    case = order_case("sched_order_walk_heads", "The beams, weights and link bucket of "
+                      "sched_order_walk with about 300 packets drawn at random, except beam "
+                      "16 (weight 1,557 bytes). Its class 1 queue holds copies of 118 and 86 "
+                      "bytes, and its DRR queues heads of 1,149 bytes in class 3 (quantum "
+                      "300), 1,480 in class 5 (quantum 400) and 940 in class 7 (quantum "
+                      "1,000). The 86-byte copy leaves 1,353 bytes in its turn, and its DRR "
+                      "walk passes classes 3 and 5 to the 940-byte copy, which must leave "
+                      "next.", 413, weights)
+    quanta(case, 16, {2: 1500, 3: 300, 4: 1500, 5: 400, 6: 1500, 7: 1000})
+    hold(case, weights)
+    for cls, length in ((1, 118), (1, 86), (3, 1149), (5, 1480), (7, 940)):
+        case.packet(queue_of(16, cls), length, idle=0)
+    beams = [beam for beam in weights if beam != 16]
+    for _ in range(283):
+        queue = queue_of(case.rng.choice(beams), case.rng.randrange(model.CLASSES))
+        case.packet(queue, case.rng.randint(1, 1500), idle=0)
+    for _ in range(12):
+        queue = queue_of(16, case.rng.choice((3, 5, 7)))
+        case.packet(queue, case.rng.randint(1, 1500), idle=0)
+    case.at(case.settled())
+    case.xoff(0)
+    case.finish()
+    case.check("wdrr", *weights)
+    return case
+
+
 # Both beams released in one cycle from reset
 
 def sched_order_release():
@@ -396,10 +424,10 @@ def sched_order_xoff_lone():
     return case
 
 
-BUILDERS = [sched_order_walk, sched_order_walk_2, sched_order_release, sched_order_xoff_flow,
-            sched_order_xoff_walk, sched_order_strict_arrival, sched_order_strict_bucket,
-            sched_order_commit, sched_order_commit_walk, sched_order_lone,
-            sched_order_lone_join, sched_order_xoff_lone]
+BUILDERS = [sched_order_walk, sched_order_walk_2, sched_order_walk_heads, sched_order_release,
+            sched_order_xoff_flow, sched_order_xoff_walk, sched_order_strict_arrival,
+            sched_order_strict_bucket, sched_order_commit, sched_order_commit_walk,
+            sched_order_lone, sched_order_lone_join, sched_order_xoff_lone]
 
 
 def main():
