@@ -68,8 +68,9 @@ def sched_reduced_sizes():
     case = held_case("sched_reduced_sizes", "Beam 12 (weight 1,000 bytes) holds twenty 64-byte "
                      "packets in class 2. Beam 15 (weight 5,000 bytes) holds two 1,500-byte "
                      "packets in class 3, queued first, and 28 packets of 64 bytes in class 2, "
-                     "at quanta of 1,500 bytes. After its second 1,500-byte copy beam 15's turn "
-                     "still holds 400 bytes, so it sends its next 64-byte copy before beam 12.",
+                     "at quanta of 1,500 bytes. Two copies after its second 1,500-byte copy, beam "
+                     "15's turn still holds 400 bytes, so its next 64-byte copy goes before "
+                     "beam 12.",
                      306, weights, dict((beam, {2: 1500, 3: 1500}) for beam in weights))
     queue_lengths(case, [(queue_of(12, 2), [64] * 20), (queue_of(15, 3), [1500] * 2),
                          (queue_of(15, 2), [64] * 28)])
