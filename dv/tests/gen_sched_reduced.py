@@ -28,11 +28,10 @@ class ReducedCase(ShapeCase):
         return folder
 
 
-def held_case(name, title, seed, weights, quanta, stall=True):
+def held_case(name, title, seed, weights, quanta):
     """Beams with their weights and DRR quanta, held by XOFF until the backlog is queued"""
     case = ReducedCase(name, title, seed)
-    if stall:
-        memory(case)
+    memory(case)
     for beam, weight in weights.items():
         case.beam(beam, weight=weight)
         for cls, quantum in quanta.get(beam, {}).items():
