@@ -99,6 +99,25 @@ def sched_reduced_walk():
     return case
 
 
+def sched_reduced_walk_mixed():
+    weights = {4: 3000, 6: 4500}
+    case = held_case("sched_reduced_walk_mixed", "Beam 4 (weight 3,000 bytes) holds twenty "
+                     "1,000-byte packets in class 2 (quantum 300) and 200 packets of 100 bytes "
+                     "in class 3 (quantum 700), and beam 6 (weight 4,500 bytes) 200 packets of "
+                     "200 bytes, all arriving in a random order. Class 2 fails two or three "
+                     "turns between its copies, and each beam sends while its turn covers its "
+                     "copy.", 301, weights, {4: {2: 300, 3: 700}, 6: {2: 1100}})
+    pending = [(queue_of(4, 2), 1000)] * 20 + [(queue_of(4, 3), 100)] * 200 + \
+        [(queue_of(6, 2), 200)] * 200
+    case.rng.shuffle(pending)
+    for queue, length in pending:
+        case.packet(queue, length, idle=0)
+    release(case)
+    case.finish()
+    case.check("wdrr", *weights, "unfinished", *weights)
+    return case
+
+
 # A COMMIT that changes no parameter, under backlog
 
 def sched_reduced_commit_copy():
@@ -140,8 +159,23 @@ def sched_reduced_commit_end():
     return case
 
 
-BUILDERS = [sched_reduced_sizes, sched_reduced_walk, sched_reduced_commit_copy,
-            sched_reduced_commit_end]
+def sched_reduced_commit_small():
+    weights = {28: 2000, 29: 3000}
+    case = held_case("sched_reduced_commit_small", "Beams 28 and 29 with weights 2,000 and "
+                     "3,000 bytes and one queue each of 64-byte packets stay backlogged while a "
+                     "COMMIT that changes no parameter copies the banks. The decisions during "
+                     "the copy keep the order of the rule.", 126, weights, {})
+    case.preload([(queue_of(28), 30000, (64, 64)), (queue_of(29), 40000, (64, 64))])
+    begin = release(case)
+    case.at(begin + 2000)
+    case.commit()
+    case.finish()
+    case.check("wdrr", *weights)
+    return case
+
+
+BUILDERS = [sched_reduced_sizes, sched_reduced_walk, sched_reduced_walk_mixed,
+            sched_reduced_commit_copy, sched_reduced_commit_end, sched_reduced_commit_small]
 
 
 def main():
