@@ -171,11 +171,59 @@ def mpps_commit():
     case.at(begin + 6000)
     commit, _, _ = case.commit()
     case.finish()
+    case.check("rate", 16, "Mpps")
     case.check("pktrate", 16)
 
     # Check the copy of the banks on its own, since the whole run dilutes it
     case.check("pktrate", 16, "from", commit, 200, "to", commit, 1200)
     return case
+
+
+def mpps_commit_rounds():
+    shaped = [0, 9, 18, 27]
+    case = mpps_case("mpps_commit_rounds", "4,000 packets of 64 bytes at 16 Mpps to class 2 of "
+                     "each beam in turn, while the PIR of beams 0, 9, 18 and 27 is written to "
+                     "4 or 8 Gb/s and committed over and over, each COMMIT as soon as the copy "
+                     "of the banks before it is done. The output must keep 16 Mpps through "
+                     "every copy.", 211)
+    case.start()
+    for number in range(4000):
+        case.packet(queue_of(number % model.BEAMS), 64, idle=0)
+
+    # Keep a bank copy running through the whole measured span
+    for round_number in range(12):
+        for beam in shaped:
+            case.beam(beam, pir=(4e9, 8e9)[round_number % 2])
+        case.commit()
+    case.finish()
+    case.check("rate", 16, "Mpps")
+    return case
+
+
+# 9.8 Mpps of 64-byte packets to one queue, with the input at 16 Mpps
+
+def mpps_one_queue(name, title, seed, queue):
+    case = mpps_case(name, title, seed)
+    case.start()
+    for _ in range(3000):
+        case.packet(queue, 64, idle=0)
+    case.finish()
+    case.check("rate", 9.8, "Mpps", "queue", queue)
+    return case
+
+
+def mpps_queue_drr():
+    return mpps_one_queue("mpps_queue_drr", "3,000 packets of 64 bytes at 16 Mpps to queue 98 "
+                          "(class 2 of beam 12) while it sends, with memory reads after 1 us "
+                          "and 10% of beats stalled. The queue must carry 9.8 Mpps.", 212,
+                          queue_of(12, 2))
+
+
+def mpps_queue_strict():
+    return mpps_one_queue("mpps_queue_strict", "3,000 packets of 64 bytes at 16 Mpps to queue "
+                          "160 (class 0 of beam 20) while it sends, with memory reads after "
+                          "1 us and 10% of beats stalled. The queue must carry 9.8 Mpps.", 213,
+                          queue_of(20, 0))
 
 
 # One queue under its rate across the shaper's full passes
@@ -233,7 +281,8 @@ def queue_grant_fast():
 
 
 BUILDERS = [wdrr_strict_wait, wdrr_strict_random, wdrr_drr_random, mpps_drr_classes, mpps_random_queues,
-            mpps_group, mpps_commit, queue_grant_class0, queue_grant_class1, queue_grant_fast]
+            mpps_group, mpps_commit, mpps_commit_rounds, mpps_queue_drr, mpps_queue_strict,
+            queue_grant_class0, queue_grant_class1, queue_grant_fast]
 
 
 def main():
