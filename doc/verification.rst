@@ -1243,9 +1243,10 @@ Decision rate and queue grants
 
 ``dv/tests/gen_rate.py`` writes the scenarios below, which hold the beam order, the
 16 Mpps target and the queue grant together. Each runs as ``top_<scenario>`` in its
-own section of ``dv/tests.list``. The 16 Mpps scenarios send 64-byte packets with a
-first beat every 6 cycles on ``s_axis``, the memory answers reads 96 cycles after AR
-and stalls one transfer in ten on every channel, and ``m_axis_tready`` stays high.
+own section of ``dv/tests.list``. The ``mpps`` scenarios send 64-byte packets with a
+first beat every 6 cycles on ``s_axis`` while the block sends, the memory answers
+reads 96 cycles after AR and stalls one transfer in ten on every channel, and
+``m_axis_tready`` stays high. Each 16 Mpps scenario runs with seeds 1 and 2.
 
 .. list-table::
    :header-rows: 1
@@ -1282,8 +1283,17 @@ and stalls one transfer in ten on every channel, and ``m_axis_tready`` stays hig
      - 3,000 packets to class 2 of each beam in turn. The PIR of beams 0, 9, 18 and
        27 is written to 8 Gb/s before the run and ``COMMIT`` 6,000 cycles in, so
        that the scheduler copies its banks under traffic.
-     - ``pktrate 16`` over the run, and again over the first beats from 200 to
-       1,200 cycles after the ``COMMIT`` write
+     - ``rate 16 Mpps`` and ``pktrate 16`` over the run, and ``pktrate 16`` over
+       the first beats from 200 to 1,200 cycles after the ``COMMIT`` write
+   * - ``mpps_commit_rounds``
+     - 4,000 packets to class 2 of each beam in turn. The PIR of beams 0, 9, 18 and
+       27 is written to 4 or 8 Gb/s and committed 12 times, each ``COMMIT`` as soon
+       as the copy before it is done, so that a copy runs through the measured span
+     - ``rate 16 Mpps``
+   * - ``mpps_queue_drr``, ``mpps_queue_strict``
+     - 3,000 packets to queue 98 (class 2 of beam 12) or queue 160 (class 0 of beam
+       20)
+     - ``rate 9.8 Mpps queue <queue>``
    * - ``queue_grant_class0``, ``queue_grant_class1``
      - Queue 24 (class 0) at 3 bytes a cycle or queue 41 (class 1) at 2.25 bytes a
        cycle, with a depth of 1,600 bytes. Every other queue keeps the reset rate,
@@ -1296,6 +1306,14 @@ and stalls one transfer in ten on every channel, and ``m_axis_tready`` stays hig
        its rate), a backlog of 10,000 cycles and then 50,000 cycles of input 5%
        above the rate
      - ``queuerate 24 0.5``
+
+You print the rate figures of a run with ``python3 dv/tests/perf_table.py <run
+folder>``. It reads the check log of every test of the Performance section (the
+``rate_128`` to ``rate_mix`` scenarios for 10 Gb/s and the ``mpps`` scenarios above)
+and prints one row per ``rate`` or ``pktrate`` line, with the figure, the target and
+whether the check met it. It exits with 1 when a test has no check log, when the log
+is older than the simulation log or ends without a verdict, or when a rate line
+cannot be read.
 
 These scenarios add two lines to ``checks.txt``.
 
