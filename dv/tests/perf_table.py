@@ -64,7 +64,7 @@ def read_figures(folder, test):
             continue
         seen.add(text)
         measure = match.group("check") + match.group("where")
-        measure += " %s-%s" % (match.group("first"), match.group("last"))
+        measure += ", cycles %s-%s" % (match.group("first"), match.group("last"))
         rows.append((measure, float(match.group("figure")), match.group("unit"),
                      float(match.group("target")), text not in failed))
     if not rows:
@@ -105,7 +105,7 @@ def main():
         return 1
 
     # Print one row per figure
-    header = ("Pattern", "Test", "Measure (first beats)", "Figure", "Target", "Result")
+    header = ("Pattern", "Test", "Check, first beats", "Figure", "Target", "Result")
     rows = [(pattern, test, measure, "%.4f %s" % (figure, unit), "%g %s" % (target, unit),
              "pass" if passed else "FAIL")
             for pattern, test, measure, figure, unit, target, passed in table]
