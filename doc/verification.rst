@@ -1311,9 +1311,10 @@ You print the rate figures of a run with ``python3 dv/tests/perf_table.py <run
 folder>``. It reads the check log of every test of the Performance section (the
 ``rate_128`` to ``rate_mix`` scenarios for 10 Gb/s and the ``mpps`` scenarios above)
 and prints one row per ``rate`` or ``pktrate`` line, with the figure, the target and
-whether the check met it. It exits with 1 when a test has no check log, when the log
-is older than the simulation log or ends without a verdict, or when a rate line
-cannot be read.
+whether the check met it. A test whose figures cannot be read gets a row marked
+``ERROR``, and the script then exits with 1. That is the case when a test has no check
+log, when the log is older than the simulation log or ends without a verdict, or when
+a rate line cannot be read.
 
 These scenarios add two lines to ``checks.txt``.
 

@@ -76,7 +76,7 @@ def main():
     parser = argparse.ArgumentParser(
         description="Print the measured rates of a run of the Performance tests against "
                     "their targets. Exits 1 when a log is missing or cannot be read, "
-                    "whatever the figures.")
+                    "whatever the figures, after printing the rest.")
     parser.add_argument("run", help="output folder of dv/run_tests.py (one folder a test)")
     parser.add_argument("tests", nargs="*", help="tests to show (default: every Performance test)")
     options = parser.parse_args()
@@ -88,27 +88,26 @@ def main():
     count = sum(len(tests) for _, tests in groups)
     print("perf_table: %d tests in %s" % (count, options.run))
 
-    # Read every log before printing, so that a bad log stops the table
-    table = []
+    # Read every log, keeping a row for each one that cannot be read
+    rows = []
+    passed = figures = 0
     errors = []
     for pattern, tests in groups:
         for test in tests:
             try:
-                for row in read_figures(options.run, test):
-                    table.append((pattern, test) + row)
+                found = read_figures(options.run, test)
             except ParseError as error:
                 errors.append(str(error))
-    for error in errors:
-        print("perf_table: error: %s" % error)
-    if errors:
-        print("perf_table: %d of %d logs could not be read" % (len(errors), count))
-        return 1
+                rows.append((pattern, test, "no figure", "-", "-", "ERROR"))
+                continue
+            for measure, figure, unit, target, met in found:
+                rows.append((pattern, test, measure, "%.4f %s" % (figure, unit),
+                             "%g %s" % (target, unit), "pass" if met else "FAIL"))
+                figures += 1
+                passed += met
 
     # Print one row per figure
     header = ("Pattern", "Test", "Check, first beats", "Figure", "Target", "Result")
-    rows = [(pattern, test, measure, "%.4f %s" % (figure, unit), "%g %s" % (target, unit),
-             "pass" if passed else "FAIL")
-            for pattern, test, measure, figure, unit, target, passed in table]
     widths = [max(len(str(row[column])) for row in [header] + rows)
               for column in range(len(header))]
     rule = "  ".join("-" * width for width in widths)
@@ -118,8 +117,12 @@ def main():
         if row is header:
             print(rule)
     print(rule)
-    passed = sum(1 for row in table if row[-1])
-    print("perf_table: %d of %d figures meet their targets" % (passed, len(table)))
+    print("perf_table: %d of %d figures meet their targets" % (passed, figures))
+    for error in errors:
+        print("perf_table: error: %s" % error)
+    if errors:
+        print("perf_table: %d of %d logs could not be read" % (len(errors), count))
+        return 1
     return 0
 
 
