@@ -1290,6 +1290,9 @@ reads 96 cycles after AR and stalls one transfer in ten on every channel, and
        27 is written to 4 or 8 Gb/s and committed 12 times, each ``COMMIT`` as soon
        as the copy before it is done, so that a copy runs through the measured span
      - ``rate 16 Mpps``
+   * - ``mpps_beams``
+     - The packets of ``mpps_commit_rounds`` with no rate written or committed
+     - ``rate 16 Mpps``
    * - ``mpps_queue_drr``, ``mpps_queue_strict``
      - 3,000 packets to queue 98 (class 2 of beam 12) or queue 160 (class 0 of beam
        20)

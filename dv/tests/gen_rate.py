@@ -179,6 +179,18 @@ def mpps_commit():
     return case
 
 
+def mpps_beams():
+    case = mpps_case("mpps_beams", "The packets of mpps_commit_rounds, 4,000 of 64 bytes at 16 "
+                     "Mpps to class 2 of each beam in turn, with no rate written or "
+                     "committed. The output must keep 16 Mpps.", 211)
+    case.start()
+    for number in range(4000):
+        case.packet(queue_of(number % model.BEAMS), 64, idle=0)
+    case.finish()
+    case.check("rate", 16, "Mpps")
+    return case
+
+
 def mpps_commit_rounds():
     shaped = [0, 9, 18, 27]
     case = mpps_case("mpps_commit_rounds", "4,000 packets of 64 bytes at 16 Mpps to class 2 of "
@@ -281,7 +293,7 @@ def queue_grant_fast():
 
 
 BUILDERS = [wdrr_strict_wait, wdrr_strict_random, wdrr_drr_random, mpps_drr_classes, mpps_random_queues,
-            mpps_group, mpps_commit, mpps_commit_rounds, mpps_queue_drr, mpps_queue_strict,
+            mpps_group, mpps_commit, mpps_beams, mpps_commit_rounds, mpps_queue_drr, mpps_queue_strict,
             queue_grant_class0, queue_grant_class1, queue_grant_fast]
 
 
