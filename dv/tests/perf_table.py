@@ -17,7 +17,7 @@ PATTERNS = [
     ("16 Mpps, 32-beam group", ["top_mpps_group", "top_mpps_group_seed2"]),
     ("16 Mpps, beam rate commits", ["top_mpps_commit", "top_mpps_commit_seed2",
                                     "top_mpps_commit_rounds", "top_mpps_commit_rounds_seed2"]),
-    ("16 Mpps, beams, no commit", ["top_mpps_beams"]),
+    ("16 Mpps, beams, no commit", ["top_mpps_beams", "top_mpps_beams_seed2"]),
 ]
 
 NUMBER = r"[0-9]+(?:\.[0-9]+)?"
