@@ -103,6 +103,8 @@ module mtm_qman #(
   localparam FIFO_DEPTH = 4;
   localparam FILL_W = $clog2(FIFO_DEPTH + 1);
   localparam [FILL_W:0] FILL_LIMIT = FIFO_DEPTH - 3;
+  localparam EVENT_DEPTH = 6;
+  localparam [FILL_W:0] EVENT_LIMIT = EVENT_DEPTH - 3;
   localparam EVENT_W = QUEUE_W + `MTM_QEV_W + LEN_W + 1;
 
   // Pipeline commands issued from here
@@ -194,7 +196,7 @@ module mtm_qman #(
   wire [           FILL_W:0] qd_fill_next = {1'b0, qd_fill} + qd_push - (qd_valid && qd_ready);
   wire [           FILL_W:0] return_fill_next = {1'b0, return_fill} + return_push - return_take;
   wire                       pc_room_next = pc_fill_next <= FILL_LIMIT;
-  wire                       qe_room_next = qe_fill_next <= FILL_LIMIT;
+  wire                       qe_room_next = qe_fill_next <= EVENT_LIMIT;
   wire                       qd_room_next = qd_fill_next <= FILL_LIMIT;
   wire                       return_room_next = return_fill_next <= FILL_LIMIT;
 
@@ -486,7 +488,7 @@ module mtm_qman #(
 
   mtm_fifo #(
       .WIDTH(EVENT_W),
-      .DEPTH(FIFO_DEPTH)
+      .DEPTH(EVENT_DEPTH)
   ) u_qe_fifo (
       .clk    (clk),
       .rst_n  (datapath_rst_n),

@@ -126,7 +126,7 @@ order they were taken.
 
 All outputs of a command are pushed in stage 4, so ``qe_*`` events leave in command
 order. Each output holds at least four transfers. ``qe_*`` is driven from a register
-with a four-entry FIFO behind it, and an event goes straight into the register when
+with a six-entry FIFO behind it, and an event goes straight into the register when
 the FIFO is empty, so it leaves one cycle after stage 4 as from a plain FIFO.
 
 Issue
@@ -138,7 +138,10 @@ answer to a pop within 8 cycles of its decision to keep a beam's next length kno
 and a pop that finds room in the outputs issues in the first slot after
 ``pop_valid``. Pops come at most once per 6 cycles, so the other requesters keep two
 slots of every three. A command that can push into an output issues only while that
-output holds at most one transfer, which leaves room for every command in flight.
+output holds at most one transfer, or three on ``qe_*``, which leaves room for every
+command in flight. The deeper event output keeps pops and arrivals issuing while the
+scheduler's engine is busy for a few cycles, so that the scheduler learns of an
+arrival before the decision that needs it.
 This room is worked out one cycle ahead from the fill, the push and the take of
 that cycle, and kept in a register per requester. The arbiter compares every
 request with the requests ahead of it in turn, so a ready depends on the other

@@ -71,6 +71,7 @@ module mtm_qman_sva #(
   `include "mtm_sva.vh"
 
   localparam int DEPTH = 4;
+  localparam int EVENT_DEPTH = 6;
 
   reg dp_rst_seen;
   always @(posedge clk) dp_rst_seen <= dp_rst;
@@ -112,7 +113,7 @@ module mtm_qman_sva #(
       pc_push |-> pc_fill < DEPTH);
   qe_no_overflow :
   assert property (@(posedge clk) disable iff (reset_window || in_reset)
-      qe_push |-> qe_fill < DEPTH);
+      qe_push |-> qe_fill < EVENT_DEPTH);
   qd_no_overflow :
   assert property (@(posedge clk) disable iff (reset_window || in_reset)
       qd_push |-> qd_fill < DEPTH);
