@@ -349,9 +349,20 @@ module mtm_sched_engine #(
                        (commit_slot ? !sweep_beam_granted_reg :
                                       !sweep_beam_live_reg && !commit_grant);
 
-  // Force the evaluation of a beam whose commit ended the turn or emptied the queue, and
-  // register the beam that the next evaluation reads
-  wire force_set = commit_fire && commit_mark;
+  // Force the evaluation of a beam whose commit ended the turn or emptied the queue, whose
+  // arrival finds it with no current queue, or whose current strict class the answer to
+  // its last pop leaves empty, and register the beam that the next evaluation reads. An
+  // event's beam waits for the round robin while a force is pending or the banks are
+  // copied, because a forced evaluation holds back the copy. An answer that brings a
+  // length instead leaves the forced evaluation with nothing to change.
+  wire event_strict = !is_drr(qe_queue[CLASS_W-1:0]);
+  wire event_last = event_is_cur_vec[event_beam] && event_strict && event_first_vec[event_beam] &&
+                    pending_reg[qe_queue*2+:2] == 2'd1;
+  wire event_wake = event_store_vec[event_beam] && !cur_valid_reg[event_beam];
+  wire event_drain = (qe_kind == `MTM_QEV_POP_DONE || qe_kind == `MTM_QEV_POP_MISS) && event_last;
+  wire event_force = event_fire && (event_wake || event_drain) && !force_valid_reg && !shadow_busy;
+  wire force_set = (commit_fire && commit_mark) || event_force;
+  wire [BEAM_W-1:0] force_beam = (commit_fire && commit_mark) ? commit_beam : event_beam;
   wire force_next = force_set || (force_valid_reg && !engine_fire);
 
   always @(posedge clk) begin
@@ -362,9 +373,9 @@ module mtm_sched_engine #(
     end else begin
       force_valid_reg <= force_next;
       if (force_set) begin
-        force_beam_reg <= commit_beam;
+        force_beam_reg <= force_beam;
       end
-      eval_beam_reg <= force_set ? commit_beam : force_next ? force_beam_reg : pick_beam_next;
+      eval_beam_reg <= force_set ? force_beam : force_next ? force_beam_reg : pick_beam_next;
     end
   end
 

@@ -244,6 +244,12 @@ beam has a read in flight loses its turn. The engine waits while the write-back 
 the link write of an earlier operation holds the RAM, in the commit cycle, and while
 a quantum change is being applied.
 
+Besides a commit that ends a turn or empties a queue, an arrival at a beam with no
+current queue and the answer that leaves a beam's current strict class empty force an
+evaluation of the beam in the next free engine cycle. The beam's next queue is then
+loaded without waiting for the pick. An event forces nothing while another forced
+evaluation is pending or the banks are copied, and its beam then waits for the pick.
+
 Every queue and every beam works out what the current event would do to it from its
 own registers, and the engine takes the decisions of the event's beam from these
 vectors. The evaluation pick is registered, and the arbiter sees the marks of the
