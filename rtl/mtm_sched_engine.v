@@ -272,7 +272,13 @@ module mtm_sched_engine #(
   wire [BEAM_W-1:0] host_beam = host_queue[QUEUE_W-1:CLASS_W];
   wire [BEAM_W-1:0] sweep_beam = sweep_queue[QUEUE_W-1:CLASS_W];
 
-  wire engine_free = init_done && !commit_slot && !port_busy && !retune_hold;
+  wire engine_open = init_done && !port_busy && !retune_hold;
+  wire engine_free = engine_open && !commit_slot;
+
+  // Take an event at another beam in a commit cycle, which leaves the committing beam's
+  // state to the commit. The bank copy keeps the commit cycle's RAM access while it runs.
+  wire slot_event = engine_open && commit_slot && !shadow_busy && !force_valid_reg &&
+                    event_beam != commit_beam;
 
   wire [REQUESTERS-1:0] engine_request;
   assign engine_request[REQ_EVENT] = qe_valid;
@@ -293,8 +299,9 @@ module mtm_sched_engine #(
   wire [REQUESTERS-1:0] engine_grant;
   wire eval_selected = force_valid_reg || engine_grant[REQ_EVAL];
   wire shared_free = engine_free && !force_valid_reg;
-  wire [REQUESTERS-1:0] shared_fires = {REQUESTERS{shared_free}} & engine_request & engine_grant &
-                                       engine_ok;
+  wire [REQUESTERS-1:0] shared_open = {REQUESTERS{shared_free}} |
+                                      ({{(REQUESTERS - 1) {1'b0}}, slot_event} << REQ_EVENT);
+  wire [REQUESTERS-1:0] shared_fires = shared_open & engine_request & engine_grant & engine_ok;
   wire host_fire = shared_fires[REQ_HOST];
   wire sweep_fire = shared_fires[REQ_SWEEP];
   wire shared_fire = |shared_fires;
@@ -314,7 +321,7 @@ module mtm_sched_engine #(
       .rst_n  (rst_n),
       .req    (engine_request),
       .grant  (engine_grant),
-      .advance(shared_free && (|(engine_request & engine_grant)))
+      .advance((shared_free && (|(engine_request & engine_grant))) || event_fire)
   );
 
   // Leave the RAM to the bank copy in a decision's commit cycle and while nothing waits

@@ -105,8 +105,9 @@ a four-entry FIFO of pops awaiting their answer, drives ``dc_*`` in the
 same cycle, adds the length to the beam's unfinished bytes, takes it from the
 spendable amount of a DRR queue and, for a PIR decision, from the beam deficit, and
 shifts the current list. The next grant comes no earlier than the fourth cycle after
-a commit, so decisions are at least 6 cycles apart. The engine starts nothing in a
-commit cycle. A PIR search that finds no beam that fits takes a decision slot too:
+a commit, so decisions are at least 6 cycles apart. In a commit cycle the engine
+takes only a ``qe_*`` event of another beam, and none while the banks are copied. A
+PIR search that finds no beam that fits takes a decision slot too:
 it ends the turns of the beams it passed over and adds their weights, and sends
 nothing.
 
@@ -241,8 +242,8 @@ handshake, evaluation of a marked or misplaced beam, host commands and the bank 
 sweep. The sweep asks only in cycles that decisions leave free (see Parameter banks),
 or once a step has waited 15 cycles. A granted request whose
 beam has a read in flight loses its turn. The engine waits while the write-back or
-the link write of an earlier operation holds the RAM, in the commit cycle, and while
-a quantum change is being applied.
+the link write of an earlier operation holds the RAM and while a quantum change is
+being applied, and in a commit cycle it takes only an event of another beam.
 
 Besides a commit that ends a turn or empties a queue, an arrival at a beam with no
 current queue and the answer that leaves a beam's current strict class empty force an
@@ -577,8 +578,8 @@ queue, deficits within [0, quantum + 9,216) at every commit and load, a beam def
 that only grows to less than its weight plus 9,216 and stays below that bound at every
 capture and commit, no decision of a quarantined
 queue, a ``dc_*`` pulse exactly at each commit, unfinished bytes within 9,216,
-decisions at least 6 cycles apart, no engine access in a commit cycle or while a
-queued RAM write is pending, beam deficits and turn flags that change only in a
+decisions at least 6 cycles apart, no engine access while a queued RAM write is
+pending and none in a commit cycle but an event of another beam outside a bank copy, beam deficits and turn flags that change only in a
 decision slot or when the beam leaves the beam ActiveList, a PIR search that passes
 over beams of the tier only and never a settling beam, a second look only for the
 current beam with a started turn, and, every cycle, that walking each ActiveList from its

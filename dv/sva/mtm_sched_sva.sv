@@ -41,6 +41,7 @@ module mtm_sched_sva #(
     input wire [                                         15:0] load_quantum,
     input wire                                                 load_drr,
     input wire                                                 slot_valid,
+    input wire                                                 shadow_busy,
     input wire                                                 access_en,
     input wire                                                 save_valid_reg,
     input wire                                                 ram_en,
@@ -220,12 +221,16 @@ module mtm_sched_sva #(
   assert property (@(posedge clk) disable iff (reset_window || in_reset)
       load_fire && load_drr |-> {1'b0, load_spendable} < {2'd0, load_quantum} + MAX_PKT);
 
-  // The engine leaves the commit cycle and the queued RAM writes alone, and decisions stay
-  // 6 cycles apart
+  // The engine leaves the queued RAM writes alone, takes only an event at another beam in
+  // a commit cycle and none there while the banks are copied, and decisions stay 6 cycles
+  // apart
   engine_idle_at_decision :
   assert property (@(posedge clk) disable iff (reset_window || in_reset)
-      slot_valid || save_valid_reg || extra_valid_reg || copy_write |->
-      !access_en && !event_fire);
+      save_valid_reg || extra_valid_reg || copy_write |-> !access_en && !event_fire);
+  event_beside_decision :
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
+      slot_valid && (access_en || event_fire) |->
+      event_fire && !shadow_busy && qe_queue[QUEUE_W-1:QUEUE_W-BEAM_W] != grant_beam_reg);
   decisions_spaced :
   assert property (@(posedge clk) disable iff (reset_window || in_reset)
       commit_fire |=> !commit_fire [* 5]);
