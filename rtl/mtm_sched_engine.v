@@ -272,6 +272,13 @@ module mtm_sched_engine #(
   wire [BEAM_W-1:0] host_beam = host_queue[QUEUE_W-1:CLASS_W];
   wire [BEAM_W-1:0] sweep_beam = sweep_queue[QUEUE_W-1:CLASS_W];
 
+  // Hold an answer or an arrival at the current queue of the beam being captured, other
+  // than one that only brings its next length, until the decision has committed. Taken
+  // in the capture cycle it would cancel the decision, and taken after the commit it
+  // changes nothing that the decision read. A POP_MISS still cancels.
+  wire event_held = commit_grant && event_beam == commit_beam && event_is_cur_vec[event_beam] &&
+                    !event_next_vec[event_beam] && qe_kind != `MTM_QEV_POP_MISS;
+
   wire engine_open = init_done && !port_busy && !retune_hold;
   wire engine_free = engine_open && !commit_slot;
 
@@ -288,7 +295,7 @@ module mtm_sched_engine #(
   assign engine_request[REQ_SWEEP] = sweep_request;
 
   wire [REQUESTERS-1:0] engine_ok;
-  assign engine_ok[REQ_EVENT] = !busy[event_beam];
+  assign engine_ok[REQ_EVENT] = !busy[event_beam] && !event_held;
   assign engine_ok[REQ_FLUSH] = fq_resume_valid ? !busy[resume_beam] : !busy[block_beam];
   assign engine_ok[REQ_EVAL]  = 1'b1;
   assign engine_ok[REQ_HOST]  = !(host_table_ok && host_index_ok && busy[host_beam]);
@@ -357,15 +364,19 @@ module mtm_sched_engine #(
                                       !sweep_beam_live_reg && !commit_grant);
 
   // Force the evaluation of a beam whose commit ended the turn or emptied the queue, whose
-  // arrival finds it with no current queue, or whose current strict class the answer to
-  // its last pop leaves empty, and register the beam that the next evaluation reads. An
-  // event's beam waits for the round robin while a force is pending or the banks are
-  // copied, because a forced evaluation holds back the copy. An answer that brings a
-  // length instead leaves the forced evaluation with nothing to change.
+  // arrival finds it with no current queue or comes to a strict class above the current
+  // one, or whose current strict class the answer to its last pop leaves empty, and
+  // register the beam that the next evaluation reads. An event's beam waits for the round
+  // robin while a force is pending or the banks are copied, because a forced evaluation
+  // holds back the copy. An answer that brings a length instead leaves the forced
+  // evaluation with nothing to change.
   wire event_strict = !is_drr(qe_queue[CLASS_W-1:0]);
   wire event_last = event_is_cur_vec[event_beam] && event_strict && event_first_vec[event_beam] &&
                     pending_reg[qe_queue*2+:2] == 2'd1;
-  wire event_wake = event_store_vec[event_beam] && !cur_valid_reg[event_beam];
+  wire [CLASS_W-1:0] event_cur_class = cur_class_reg[event_beam*CLASS_W+:CLASS_W];
+  wire event_above = !cur_valid_reg[event_beam] ||
+                     (event_strict && qe_queue[CLASS_W-1:0] < event_cur_class);
+  wire event_wake = event_store_vec[event_beam] && event_above;
   wire event_drain = (qe_kind == `MTM_QEV_POP_DONE || qe_kind == `MTM_QEV_POP_MISS) && event_last;
   wire event_force = event_fire && (event_wake || event_drain) && !force_valid_reg && !shadow_busy;
   wire force_set = (commit_fire && commit_mark) || event_force;

@@ -243,11 +243,15 @@ sweep. The sweep asks only in cycles that decisions leave free (see Parameter ba
 or once a step has waited 15 cycles. A granted request whose
 beam has a read in flight loses its turn. The engine waits while the write-back or
 the link write of an earlier operation holds the RAM and while a quantum change is
-being applied, and in a commit cycle it takes only an event of another beam.
+being applied, and in a commit cycle it takes only an event of another beam. In the
+capture cycle it holds an event at the granted beam's current queue, other than one
+that only brings the next length or a ``POP_MISS``, until the decision has committed,
+because the event would cancel the decision and changes nothing that it reads.
 
 Besides a commit that ends a turn or empties a queue, an arrival at a beam with no
-current queue and the answer that leaves a beam's current strict class empty force an
-evaluation of the beam in the next free engine cycle. The beam's next queue is then
+current queue or at a strict class above the current one, and the answer that leaves a
+beam's current strict class empty, force an evaluation of the beam in the next free
+engine cycle. The beam's next queue is then
 loaded without waiting for the pick. An event forces nothing while another forced
 evaluation is pending or the banks are copied, and its beam then waits for the pick.
 
