@@ -156,6 +156,7 @@ module mtm_qman #(
   wire [          REC_W-1:0] out_record;
   wire [          LEN_W-1:0] out_length;
   wire                       qe_push;
+  wire [        QUEUE_W-1:0] qe_push_queue;
   wire [     `MTM_QEV_W-1:0] qe_push_kind;
   wire [          LEN_W-1:0] qe_push_length;
   wire                       qe_push_length_valid;
@@ -322,6 +323,7 @@ module mtm_qman #(
       .out_record          (out_record),
       .out_length          (out_length),
       .qe_push             (qe_push),
+      .qe_push_queue       (qe_push_queue),
       .qe_push_kind        (qe_push_kind),
       .qe_push_length      (qe_push_length),
       .qe_push_length_valid(qe_push_length_valid),
@@ -476,7 +478,7 @@ module mtm_qman #(
   // An event goes straight into the register when the FIFO is empty, which keeps the
   // latency of a plain FIFO.
   wire [EVENT_W-1:0] event_push_data = {
-    out_queue, qe_push_kind, qe_push_length, qe_push_length_valid
+    qe_push_queue, qe_push_kind, qe_push_length, qe_push_length_valid
   };
   wire event_fifo_valid;
   wire [EVENT_W-1:0] event_fifo_data;

@@ -36,6 +36,7 @@ module mtm_qman_engine #(
     output wire [     REC_W-1:0] out_record,
     output wire [`MTM_LEN_W-1:0] out_length,
     output wire                  qe_push,
+    output wire [   QUEUE_W-1:0] qe_push_queue,
     output wire [`MTM_QEV_W-1:0] qe_push_kind,
     output wire [`MTM_LEN_W-1:0] qe_push_length,
     output wire                  qe_push_length_valid,
@@ -427,6 +428,17 @@ module mtm_qman_engine #(
           out_drop_reason, out_free, out_qf, out_raise, out_flush, out_quarantine, out_rsp,
           rsp_code, rsp_data} = out4_reg;
 
+  // Send an event that needs no entry read from stage 3, a cycle ahead of the others.
+  // Commands issue at least two cycles apart, so a stage 3 event never meets a stage 4 one
+  // and the events keep the order of their commands.
+  wire out3_qe = out3_reg[OUT_W-2];
+  wire [LEN_W-1:0] out3_length = out3_reg[OUT_W-3-REC_W-:LEN_W];
+  wire out3_qe_length_valid = out3_reg[OUT_W-3-REC_W-LEN_W];
+  wire [`MTM_QEV_W-1:0] out3_qe_kind = out3_reg[OUT_W-4-REC_W-LEN_W-:`MTM_QEV_W];
+  wire out3_is_enq = out3_reg[OUT_W-5-REC_W-LEN_W-`MTM_QEV_W];
+  wire early3 = v3_reg && out3_qe && (out3_is_enq || !out3_qe_length_valid);
+  wire late4 = v4_reg && out_qe && !out_is_enq && out_qe_length_valid;
+
   // Count the copy in stage 3: packets and the low half of the bytes, whose carry goes into
   // the high half in stage 4. No carry chain is then longer than a copy length.
   wire [PACKETS_W-1:0] packets3 = st3_reg[QS_PACKETS+:PACKETS_W];
@@ -608,14 +620,15 @@ module mtm_qman_engine #(
   assign entry_wcheck = link_check2_reg;
 
   assign pc_push = v4_reg && out_pc;
-  assign qe_push = v4_reg && out_qe;
+  assign qe_push = early3 || late4;
+  assign qe_push_queue = early3 ? q3_reg : q4_reg;
   assign qd_push = v4_reg && out_qd;
   assign qd_push_reason = out_drop_reason;
   assign return_push = v4_reg && out_return;
   assign out_queue = q4_reg;
-  assign qe_push_kind = out_qe_kind;
-  assign qe_push_length = out_is_enq ? out_length : read_length;
-  assign qe_push_length_valid = out_qe_length_valid && !read_lost;
+  assign qe_push_kind = early3 ? out3_qe_kind : out_qe_kind;
+  assign qe_push_length = early3 ? out3_length : read_length;
+  assign qe_push_length_valid = early3 ? out3_qe_length_valid : !read_lost;
 
   assign flush_set = v2_reg && cmd2_reg == CMD_FLUSH;
   assign remove_done = s2_remove_done;

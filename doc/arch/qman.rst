@@ -124,10 +124,13 @@ entry word to learn it. Its ``POP_DONE`` carries that third length. A pop of an
 empty, flushed or quarantined queue gets ``POP_MISS``. Pops are answered in the
 order they were taken.
 
-All outputs of a command are pushed in stage 4, so ``qe_*`` events leave in command
-order. Each output holds at least four transfers. ``qe_*`` is driven from a register
+All outputs of a command are pushed in stage 4, except a ``qe_*`` event that needs no
+entry read (an ``APPEND``, a ``POP_MISS`` and a ``POP_DONE`` without a length), which
+is pushed in stage 3. Commands issue at least two cycles apart, so the two stages never
+push in the same cycle and the events leave in command order. Each output holds at
+least four transfers. ``qe_*`` is driven from a register
 with a six-entry FIFO behind it, and an event goes straight into the register when
-the FIFO is empty, so it leaves one cycle after stage 4 as from a plain FIFO.
+the FIFO is empty, so it leaves one cycle after its push as from a plain FIFO.
 
 Issue
 -----
