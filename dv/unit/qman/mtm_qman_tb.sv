@@ -210,6 +210,7 @@ module mtm_qman_tb #(
   int pop_wait_length[$];
   int done_queue[$];
   int done_length[$];
+  int owed[NQ];
   bit popping = 1'b1;
   int pop_percent = 50;
   int qe_ready_percent = 90;
@@ -231,6 +232,7 @@ module mtm_qman_tb #(
   int accepted = 0;
   longint eq_times[$];
   longint pop_times[$];
+  longint answer_times[$];
 
   task automatic enqueue(input int queue, input int length);
     arrival_queue.push_back(queue);
@@ -284,14 +286,23 @@ module mtm_qman_tb #(
             void'(pop_wait_length.pop_front());
           end
           pending[queue]--;
+          answer_times.push_back(cycle);
         end
+        // A miss can overtake the copies of earlier pops of its queue, so it releases the
+        // first pop of the queue whose answer has not come yet
+        if (qe_kind == QEV_POP_DONE) owed[queue]++;
         if (qe_kind == QEV_POP_MISS) begin
+          int skip;
+          skip = owed[queue];
           misses++;
           for (int index = 0; index < done_queue.size(); index++) begin
             if (done_queue[index] == queue) begin
-              done_queue.delete(index);
-              done_length.delete(index);
-              break;
+              if (skip == 0) begin
+                done_queue.delete(index);
+                done_length.delete(index);
+                break;
+              end
+              skip--;
             end
           end
           if (!expect_miss) begin
@@ -382,6 +393,7 @@ module mtm_qman_tb #(
     end else begin
       if (pc_valid && pc_ready) begin
         queue = pc_queue;
+        owed[queue]--;
         if (ref_record[queue].size() == 0) begin
           fail($sformatf("queue %0d sent a copy it never held", queue));
         end else if (pc_record != ref_record[queue][0] || pc_length != ref_length[queue][0]) begin
@@ -600,6 +612,7 @@ module mtm_qman_tb #(
       blocked[queue] = 0;
       held[queue] = 0;
       pending[queue] = 0;
+      owed[queue] = 0;
     end
     arrival_queue.delete();
     arrival_length.delete();
@@ -676,6 +689,46 @@ module mtm_qman_tb #(
     pc_ready_percent = 80;
     qe_ready_percent = 90;
     qd_ready_percent = 80;
+    check_balance();
+  endtask
+
+  // Hold every event back and count the arrivals that still issue, then time the answer to
+  // a pop that leaves its queue empty, which needs no entry read
+  task automatic event_room();
+    int taken;
+    longint latency;
+    scenario = "events held back";
+    $display("[%0d] %s: 8 arrivals to empty queues while qe_ready is low", cycle, scenario);
+    popping = 1'b0;
+    eq_percent = 100;
+    qe_ready_percent = 0;
+    wait_cycles(4);
+    taken = accepted;
+    for (int index = 0; index < 8; index++) enqueue(100 + index, 64 + index);
+    wait_cycles(60);
+    taken = accepted - taken;
+    $display("[%0d] %s: %0d arrivals issued", cycle, scenario, taken);
+    if (taken < 5) begin
+      fail($sformatf("%0d arrivals issued while events were held, at least 5 expected", taken));
+    end
+    qe_ready_percent = 100;
+    drain_all(100000);
+
+    // Time a lone pop from its issue to its answer
+    popping = 1'b0;
+    enqueue(120, 64);
+    wait_quiet(10000);
+    pop_times.delete();
+    answer_times.delete();
+    pop_percent = 100;
+    popping = 1'b1;
+    wait_quiet(10000);
+    latency = answer_times[0] - pop_times[0];
+    $display("[%0d] %s: a lone pop answered %0d cycles after it issued", cycle, scenario, latency);
+    if (latency > 4) fail($sformatf("lone pop answered after %0d cycles, at most 4 expected", latency));
+    eq_percent = 80;
+    pop_percent = 50;
+    qe_ready_percent = 90;
     check_balance();
   endtask
 
@@ -1275,6 +1328,7 @@ module mtm_qman_tb #(
     rate("rate, one queue", 1, 2000);
     rate("rate, many queues", 40, 3000);
     fill_and_hold();
+    event_room();
     missed_pops();
     flush_scenarios();
     flag_burst();
