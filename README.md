@@ -147,6 +147,7 @@ figures on earlier RTL as their rows say.
 | Sustained rate, mix of 128 to 9,216 bytes | 10 Gb/s | 11.14 Gb/s | `make test` (`top_rate_mix`) |
 | 64-byte packets across queues | 16 Mpps | 16.00 Mpps | `make test` (`top_rate_64`) |
 | 64-byte packets in DRR classes of one beam | 16 Mpps | 16.00 Mpps | `make test` (`top_drr_rate`) |
+| 64-byte packets in DRR classes of one beam, with traffic flowing | 16 Mpps | 16.00 Mpps, also under the coverage build | `make test` (`top_mpps_drr_classes`), `make coverage` |
 | 64-byte packets to one queue | 9.8 Mpps | 16.00 Mpps | `make test` (`top_dr2_one_queue`) |
 | Copies of 64-byte packets to a 32-beam group | 16 Mpps | 16.00 Mpps | `make test` (`top_mc_rate_32`) |
 | DRR byte shares against quantum ratio | within 1% | within 0.15% | `make test` (`top_drr_shares`) |
@@ -159,7 +160,7 @@ figures on earlier RTL as their rows say.
 | WDRR byte shares against beam weights | within 1% | within 0.15% with one queue a beam, 0.31% with several, 50.25/49.75 against 50/50 with a PIR depth below 9,216 bytes, each at both seeds, in the exact order that the model replays | `make test` (`top_shape_wdrr`, `top_shape_mpps`, `top_shape_wdrr_pbs` and their `_seed2` runs) |
 | DRR byte shares in a beam shaped to 3 Gb/s | within 1% | within 0.21% | `make test` (`top_shape_drr_shaped`) |
 | 64-byte packets across beams under beam WDRR | 16 Mpps | 16.00 Mpps at both seeds | `make test` (`top_shape_mpps`, `top_shape_mpps_seed2`) |
-| 64-byte packets across beams during a rate commit | 16 Mpps | 15.998 Mpps (seed 1, within the check's resolution of 0.045%), 16.00 Mpps (seed 2), and both pass under the coverage build | `make test` (`top_shape_commit_mpps`, `top_shape_commit_mpps_seed2`), `make coverage` |
+| 64-byte packets across beams during a rate commit | 16 Mpps | 15.997 Mpps (seed 1) and 15.998 Mpps (seed 2), within the check's resolution of 0.045%, and both pass under the coverage build | `make test` (`top_shape_commit_mpps`, `top_shape_commit_mpps_seed2`), `make coverage` |
 | Mixed unicast and multicast, 128 to 1,500 bytes | 10 Gb/s | 11.16 Gb/s | `make test` (`top_mc_mixed_rate`) |
 | One-beat copies of alternating beams released at full speed after a long stall | rates within 0.5%, burst at most depth + 9,216 | within 0.048%, 98 bytes above rate times window (limit 10,240) | `make test` (`top_shape_charges`, `top_shape_charges_seed2`) |
 | A queue's maximum rate while all 256 queues wait for tokens | within 0.5% | -0.005% | `make test` (`top_shape_queue_wait`) |
@@ -235,18 +236,17 @@ Known faults of this tree. Each is shown by the `known` tests named with it.
   line 624), and about 200 cycles after such a copy (`top_shape_wdrr_weight_traffic`,
   line 823). The causes are not found.
 - 64-byte packets are not carried at 16 Mpps in every pattern with traffic flowing
-  rather than loaded behind XOFF: 14.63 Mpps to the six DRR classes of one beam in
-  turn (`top_mpps_drr_classes`), 14.95 Mpps to 64 random queues
-  (`top_mpps_random_queues`), 15.75 Mpps of copies to a 32-beam group in one class
-  (`top_mpps_group`), 15.95 Mpps across beams during a rate commit and 15.76 Mpps in
-  the 1,000 cycles after the `COMMIT` write (`top_mpps_commit`), and 13.32 Mpps in
-  bursts of one to four to four beams with class 0 and DRR queues
-  (`top_sched_mix_mpps`). The PIR tier waits, as the specification's order requires,
-  for a strict class whose last pop is answered after the next decision slot and for
-  a beam whose older of two pops in flight is answered late, and a beam whose DRR
-  list emptied waits two cycles for the engine's evaluation pick. Forcing that
-  evaluation gave 16.00 Mpps in `top_mpps_drr_classes` but made the PIR search path
-  0.58 ns longer in `make synth`, so it was not taken.
+  rather than loaded behind XOFF: 15.30 Mpps to 64 random queues
+  (`top_mpps_random_queues`), 15.93 Mpps of copies to a 32-beam group in one class
+  (`top_mpps_group`), 15.97 Mpps across beams during a rate commit (`top_mpps_commit`,
+  16.00 Mpps in the 1,000 cycles after the `COMMIT` write), and 14.32 Mpps in bursts
+  of one to four to four beams with class 0 and DRR queues (`top_sched_mix_mpps`). The
+  PIR tier waits, as the specification's order requires, for a strict class whose last
+  pop is answered after the next decision slot. The answer reaches the scheduler 5 or
+  6 cycles after the commit at the earliest, and the beam's next queue is loaded 2
+  cycles later. In
+  the group, pops also wait for room in the queue manager's copy output while the
+  reader takes the copies.
 
 Missed targets:
 
