@@ -164,20 +164,24 @@ module mtm_sched_beam #(
 
       // Find a beam whose current queue has a pop in flight and no known length. The answer
       // to the older of two pops can bring the next length, and the answer to a lone pop
-      // lets the beam move to its next queue, a strict class included. A read in flight
-      // for the beam or a class about to change keeps it settling, because the candidate
-      // is still unknown. A beam marked for the engine settles too, because its DRR queue
-      // may need several evaluations, one quantum each, before its head fits.
+      // lets the beam move to its next queue, a strict class included.
       wire answer_due = cur_valid_reg[beam] && count_reg[cur_queue*2+:2] == 2'd0 &&
                         pending_reg[cur_queue*2+:2] != 2'd0 && !blocked_reg[cur_queue] &&
                         sh_queue_ok[cur_queue];
+
+      // Find a beam that the engine has still to settle. A beam marked for the engine may
+      // need several evaluations, one quantum each, before its DRR head fits. A parked beam
+      // whose hold has lifted waits for its evaluation, a beam with a strict class about to
+      // change for its move, and a beam with a read in flight for the read.
+      wire unparked = parked_reg[beam] && sh_queue_ok[cur_queue];
+      wire unsettled = dirty_reg[beam] || unparked || misplaced[beam] || busy[beam];
 
       // Leave out a beam whose backlog is only the last pops of its queues. Their answers
       // carry no length, so the beam leaves the ring with them unless a packet arrives
       // first, and waiting for them would only hold the PIR tier.
       wire ending = !(|queue_known);
-      assign settling[beam] = backlogged[beam] && !parked_reg[beam] && !xoff_reg[beam] &&
-                              sh_link_ok && !ending && (dirty_reg[beam] || answer_due);
+      assign settling[beam] = backlogged[beam] && !xoff_reg[beam] && sh_link_ok && !ending &&
+                              (unsettled || answer_due);
 
       assign renewed[beam*DEFICIT_W+:DEFICIT_W] = deficit +
           {{(DEFICIT_W - QUANTUM_W) {1'b0}}, weight_reg[beam*QUANTUM_W+:QUANTUM_W]};
@@ -189,8 +193,9 @@ module mtm_sched_beam #(
 
   // Register the eligibility that the arbiters see. A load registers the tests of the
   // queue it applies, one cycle ahead of the beam's own registers, so that a turn change
-  // at a pop costs no decision slot. The capture cycle checks the beam's own eligibility
-  // again. A commit is followed by the decision gap, and beats and closes only lower the
+  // at a pop costs no decision slot. A load that registers the beam eligible also ends its
+  // settling, so that a final candidate that does not fit is passed over without a wait.
+  // The capture cycle checks the beam's own eligibility again. A commit is followed by the decision gap, and beats and closes only lower the
   // count, which leaves a registered pass safe.
   wire [BYTES_W:0] load_demand = {1'b0, unfinished_reg[load_beam*BYTES_W+:BYTES_W]} +
                                  {{(BYTES_W + 1 - LEN_W) {1'b0}}, load_head};
@@ -231,6 +236,7 @@ module mtm_sched_beam #(
       end
       if (load_fire) begin
         eligible_reg[load_beam] <= load_eligible;
+        settling_reg[load_beam] <= settling[load_beam] && !load_eligible;
         fit_turn_reg[load_beam] <= load_length <= beam_deficit_reg[load_beam*DEFICIT_W+:DEFICIT_W];
         fit_new_reg[load_beam]  <= load_length <= renewed[load_beam*DEFICIT_W+:DEFICIT_W];
       end
@@ -273,11 +279,13 @@ module mtm_sched_beam #(
   // Look at the PIR tier from the current beam upward. A beam in its turn competes with
   // the test against its deficit, any other with the test after its weight is added. The
   // look stops at the first beam that can send or that is settling, and a settling beam
-  // makes the decision wait for it. When no beam stops the look and the current beam's
-  // started turn ended in it, the current beam gets a second look with a new turn.
+  // makes the decision wait for it unless its registered candidate can send. A candidate
+  // registered early from an interim queue of a DRR walk may not fit, and the beam must
+  // not be passed over for it. When no beam stops the look and the current beam's started
+  // turn ended in it, the current beam gets a second look with a new turn.
   wire [NUM_BEAMS-1:0] pir_fit = (beam_turn_reg & fit_turn_reg) | (~beam_turn_reg & fit_new_reg);
   wire [NUM_BEAMS-1:0] pir_ready = pir_request & pir_fit;
-  wire [NUM_BEAMS-1:0] pir_wait = settling_reg & pir_ok_reg & ~eligible_reg;
+  wire [NUM_BEAMS-1:0] pir_wait = settling_reg & pir_ok_reg & ~pir_ready;
   wire [NUM_BEAMS-1:0] pir_stop = pir_ready | pir_wait;
   wire [NUM_BEAMS-1:0] pir_upper = pir_stop & pir_from;
   wire pir_wrap = !(|pir_upper);

@@ -1648,6 +1648,205 @@ module mtm_sched_tb;
     pop_latency = 4;
   endtask
 
+  // Hold the link from 6,000 bytes chosen and not yet sent until they fall below 1,500,
+  // so that decisions come in bursts and no beam meets the 9,216-byte rule, which leaves
+  // the PIR order to the rule of turns alone
+  bit link_throttle = 1'b0;
+
+  always @(posedge clk) begin
+    int total;
+    if (link_throttle) begin
+      total = 0;
+      for (int beam = 0; beam < NB; beam++) total += unfinished[beam];
+      sh_link_ok <= total < (sh_link_ok ? 6000 : 1500);
+    end
+  end
+
+  // Write quanta and weights into the shadow bank and make them active with one commit
+  task automatic set_banks(input int beams[], input int weights[], input int quanta[][NC]);
+    int code;
+    longint result;
+    foreach (beams[index]) begin
+      host_table = 4'd5;
+      host(1, 0, beams[index], weights[index], code, result);
+      host_table = 4'd3;
+      if (code != 0) fail($sformatf("weight write to beam %0d returned %0d", beams[index], code));
+      for (int class_index = 2; class_index < NC; class_index++) begin
+        host(1, 0, beams[index] * NC + class_index, quanta[index][class_index], code, result);
+        if (code != 0) fail($sformatf("quantum write to beam %0d returned %0d", beams[index], code));
+      end
+    end
+    commit_banks();
+  endtask
+
+  // Replay the PIR rule over beams that were loaded behind xoff and released together.
+  // Each beam's candidate is the next copy that it sent, because nothing arrives later.
+  task automatic replay_beam_order(input int beams[], input int weights[], input int start);
+    int deficit[NB];
+    bit turn[NB];
+    int next[NB];
+    int weight_of[NB];
+    int current = start;
+    for (int beam = 0; beam < NB; beam++) begin
+      deficit[beam] = 0;
+      turn[beam] = 1'b0;
+      next[beam] = 0;
+      weight_of[beam] = -1;
+    end
+    foreach (beams[index]) weight_of[beams[index]] = weights[index];
+    foreach (decision_beam[position]) begin
+      int expected = -1;
+      int looks = 0;
+      while (expected < 0 && looks < 4) begin
+        bit again = 1'b0;
+        looks++;
+        for (int step = 0; step < NB && expected < 0; step++) begin
+          int beam = (current + step) % NB;
+          if (weight_of[beam] >= 0 && next[beam] < decision_lengths[beam].size()) begin
+            int length = decision_lengths[beam][next[beam]];
+            bit started = turn[beam];
+            if (!turn[beam]) begin
+              deficit[beam] += weight_of[beam];
+              turn[beam] = 1'b1;
+            end
+            if (length <= deficit[beam]) begin
+              expected = beam;
+            end else begin
+              turn[beam] = 1'b0;
+              if (step == 0 && started) again = 1'b1;
+            end
+          end
+        end
+        if (expected < 0 && again) begin
+          deficit[current] += weight_of[current];
+          turn[current] = 1'b1;
+          if (decision_lengths[current][next[current]] <= deficit[current]) begin
+            expected = current;
+          end else begin
+            turn[current] = 1'b0;
+          end
+        end
+      end
+      if (expected != decision_beam[position]) begin
+        fail($sformatf("decision %0d went to beam %0d, where the rule chooses beam %0d",
+                       position, decision_beam[position], expected));
+        return;
+      end
+      deficit[expected] -= decision_length[position];
+      next[expected]++;
+      current = expected;
+    end
+    $display("[%0d] %s: %0d decisions in the order of the rule", cycle, scenario,
+             decision_beam.size());
+  endtask
+
+  // A parked beam whose xoff falls in the same cycle as another beam's waits for its
+  // evaluation before the look goes past it. The look reaches the parked DRR beam first,
+  // and its walk (class 3 fails, class 7 fails, class 2 fits) gives the 786-byte copy.
+  task automatic parked_release();
+    int start = dut.u_beam.pir_beam_reg;
+    int parked = (start + 2) % NB;
+    int strict = (start + 7) % NB;
+    int beams[] = '{parked, strict};
+    int weights[] = '{3290, 2506};
+    int quanta[][NC] = '{'{0, 0, 1650, 679, 1402, 362, 302, 237},
+                         '{0, 0, 1724, 211, 822, 1115, 915, 1526}};
+    int parked_heads[5] = '{874, 1020, 786, 655, 681};
+    int parked_classes[5] = '{3, 7, 2, 6, 4};
+    scenario = "parked beam after xoff falls";
+    $display("[%0d] %s: beams %0d and %0d from beam %0d", cycle, scenario, parked, strict, start);
+    set_banks(beams, weights, quanta);
+    clear_records();
+    pop_ready_percent = 100;
+    event_percent = 100;
+    pop_latency = 5;
+    sh_cir_ok <= '0;
+    link_throttle = 1'b1;
+    xoff[parked] <= 1'b1;
+    xoff[strict] <= 1'b1;
+    for (int index = 0; index < 5; index++) begin
+      enqueue(parked * NC + parked_classes[index], parked_heads[index]);
+    end
+    for (int index = 0; index < 7; index++) begin
+      enqueue(parked * NC + 2 + $urandom_range(5), $urandom_range(600, 1200));
+    end
+    enqueue(strict * NC, 1064);
+    for (int index = 0; index < 11; index++) begin
+      enqueue(strict * NC + $urandom_range(7), $urandom_range(600, 1200));
+    end
+    wait_loaded();
+    wait_cycles(100);
+    if (!dut.parked_reg[parked]) fail($sformatf("beam %0d is not parked under xoff", parked));
+    xoff[parked] <= 1'b0;
+    xoff[strict] <= 1'b0;
+    wait_drained(100000);
+    if (decision_beam.size() != 24) begin
+      fail($sformatf("%0d decisions, expected 24", decision_beam.size()));
+    end else if (decision_beam[0] != parked || decision_length[0] != 786) begin
+      fail($sformatf("first decision beam %0d with %0d bytes, expected beam %0d with 786",
+                     decision_beam[0], decision_length[0], parked));
+    end else begin
+      replay_beam_order(beams, weights, start);
+    end
+    check_idle();
+    link_throttle = 1'b0;
+    sh_link_ok <= 1'b1;
+    sh_cir_ok <= '1;
+    for (int index = 0; index < 2; index++) set_weight(beams[index], 1500);
+    pop_ready_percent = 90;
+    event_percent = 90;
+    pop_latency = 4;
+  endtask
+
+  // Six beams of DRR classes with quanta far below some heads, loaded behind xoff. The
+  // walks over their DRR lists read interim queues whose heads need not fit the beam
+  // deficit, and the look must wait for the walk rather than pass the beam over.
+  task automatic drr_walk_order(input int packets);
+    int start = dut.u_beam.pir_beam_reg;
+    int beams[] = new[6];
+    int weights[] = '{627, 1557, 2204, 3290, 4410, 5635};
+    int quanta[][NC] = new[6];
+    scenario = "beam order over DRR walks";
+    foreach (beams[index]) begin
+      beams[index] = (start + 1 + 3 * index) % NB;
+      for (int class_index = 0; class_index < NC; class_index++) begin
+        quanta[index][class_index] = $urandom_range(300, 3000);
+      end
+    end
+    $display("[%0d] %s: %0d packets to beams %0d to %0d", cycle, scenario, packets,
+             beams[0], beams[5]);
+    set_banks(beams, weights, quanta);
+    clear_records();
+    pop_ready_percent = 100;
+    event_percent = 100;
+    pop_latency = 5;
+    sh_cir_ok <= '0;
+    link_throttle = 1'b1;
+    foreach (beams[index]) xoff[beams[index]] <= 1'b1;
+    for (int count = 0; count < packets; count++) begin
+      int beam = beams[$urandom_range(5)];
+      int class_index = $urandom_range(9) == 0 ? 1 : $urandom_range(2, NC - 1);
+      enqueue(beam * NC + class_index, $urandom_range(1, 1500));
+    end
+    wait_loaded();
+    wait_cycles(100);
+    foreach (beams[index]) xoff[beams[index]] <= 1'b0;
+    wait_drained(400000);
+    if (decision_beam.size() != packets) begin
+      fail($sformatf("%0d decisions, expected %0d", decision_beam.size(), packets));
+    end else begin
+      replay_beam_order(beams, weights, start);
+    end
+    check_idle();
+    link_throttle = 1'b0;
+    sh_link_ok <= 1'b1;
+    sh_cir_ok <= '1;
+    foreach (beams[index]) set_weight(beams[index], 1500);
+    pop_ready_percent = 90;
+    event_percent = 90;
+    pop_latency = 4;
+  endtask
+
   // Arrivals at the other queues of the chosen beam leave its decision standing
   int aside_events = 0;
   int aside_cancels = 0;
@@ -1774,6 +1973,9 @@ module mtm_sched_tb;
     last_answer_no_wait(22, 2);
     last_answer_no_wait(24, 0);
     arrivals_beside_decisions();
+    parked_release();
+    drr_walk_order(600);
+    drr_walk_order(600);
 
     $display("[%0d] longest bank copy after a commit: %0d cycles", cycle, copy_most);
     if (errors == 0) begin
