@@ -286,6 +286,8 @@ module mtm_sched #(
       .early_class         (early_class),
       .early_head          (early_head),
       .hold                (retune_hold),
+      .retune_fire         (retune_apply),
+      .retune_beam         (retune_beam),
       .pop_in_ready        (pop_in_ready),
       .outstanding_in_ready(outstanding_in_ready),
       .quarantine_fire     (qq_valid),

@@ -57,6 +57,8 @@ module mtm_sched_beam #(
     input wire [    CLASS_W-1:0] early_class,
     input wire [      LEN_W-1:0] early_head,
     input wire                   hold,
+    input wire                   retune_fire,
+    input wire [     BEAM_W-1:0] retune_beam,
     input wire                   pop_in_ready,
     input wire                   outstanding_in_ready,
     input wire                   quarantine_fire,
@@ -119,6 +121,7 @@ module mtm_sched_beam #(
   wire [          NUM_BEAMS-1:0] fits;
   wire [          NUM_BEAMS-1:0] eligible;
   wire [          NUM_BEAMS-1:0] backlogged;
+  wire [          NUM_BEAMS-1:0] settle_free;
   wire [          NUM_BEAMS-1:0] settling;
   wire [          NUM_BEAMS-1:0] fit_turn;
   wire [          NUM_BEAMS-1:0] fit_new;
@@ -180,8 +183,8 @@ module mtm_sched_beam #(
       // carry no length, so the beam leaves the ring with them unless a packet arrives
       // first, and waiting for them would only hold the PIR tier.
       wire ending = !(|queue_known);
-      assign settling[beam] = backlogged[beam] && !xoff_reg[beam] && sh_link_ok && !ending &&
-                              (unsettled || answer_due);
+      assign settle_free[beam] = backlogged[beam] && !xoff_reg[beam] && sh_link_ok && !ending;
+      assign settling[beam] = settle_free[beam] && (unsettled || answer_due);
 
       assign renewed[beam*DEFICIT_W+:DEFICIT_W] = deficit +
           {{(DEFICIT_W - QUANTUM_W) {1'b0}}, weight_reg[beam*QUANTUM_W+:QUANTUM_W]};
@@ -195,6 +198,8 @@ module mtm_sched_beam #(
   // queue it applies, one cycle ahead of the beam's own registers, so that a turn change
   // at a pop costs no decision slot. A load that registers the beam eligible also ends its
   // settling, so that a final candidate that does not fit is passed over without a wait.
+  // A new weight leaves the registered fit a cycle old, and a quantum change of the bank
+  // copy marks the beam only as the grants resume, so both make the beam settle at once.
   // The capture cycle checks the beam's own eligibility again. A commit is followed by the decision gap, and beats and closes only lower the
   // count, which leaves a registered pass safe.
   wire [BYTES_W:0] load_demand = {1'b0, unfinished_reg[load_beam*BYTES_W+:BYTES_W]} +
@@ -215,6 +220,9 @@ module mtm_sched_beam #(
                         count_reg[early_queue*2+:2] != 2'd0 && sh_queue_ok[early_queue] &&
                         !xoff_reg[early_beam] && sh_link_ok;
   wire [DEFICIT_W-1:0] early_length = {{(DEFICIT_W - LEN_W) {1'b0}}, early_head};
+
+  // Find a weight write that changes the weight
+  wire weight_changed = weight_we && weight != weight_reg[weight_beam*QUANTUM_W+:QUANTUM_W];
 
   integer beam_index;
   always @(posedge clk) begin
@@ -239,6 +247,13 @@ module mtm_sched_beam #(
         settling_reg[load_beam] <= settling[load_beam] && !load_eligible;
         fit_turn_reg[load_beam] <= load_length <= beam_deficit_reg[load_beam*DEFICIT_W+:DEFICIT_W];
         fit_new_reg[load_beam]  <= load_length <= renewed[load_beam*DEFICIT_W+:DEFICIT_W];
+      end
+      if (weight_changed) begin
+        settling_reg[weight_beam] <= settle_free[weight_beam];
+      end
+      if (retune_fire) begin
+        eligible_reg[retune_beam] <= 1'b0;
+        settling_reg[retune_beam] <= settle_free[retune_beam];
       end
     end
   end
@@ -414,6 +429,24 @@ module mtm_sched_beam #(
   reg patch_answer_reg;
   reg [LEN_W-1:0] patch_length_reg;
 
+  // Cancel a decision whose look passed over a beam that gets a new weight before the
+  // commit applies the turns, because the look tested the old weight and the commit would
+  // add the new one
+  reg              weight_last_reg;
+  reg [BEAM_W-1:0] weight_last_beam_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      weight_last_reg <= 1'b0;
+    end else begin
+      weight_last_reg <= weight_changed;
+    end
+    weight_last_beam_reg <= weight_beam;
+  end
+
+  wire weight_moved = (weight_changed && grant_skipped_reg[weight_beam]) ||
+                      (weight_last_reg && grant_skipped_reg[weight_last_beam_reg]);
+
   // Patch the capture with a next length that arrives in the capture cycle
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
@@ -429,7 +462,8 @@ module mtm_sched_beam #(
     if (!rst_n || dp_rst) begin
       slot_valid_reg <= 1'b0;
     end else begin
-      slot_valid_reg <= grant_valid_reg && ((grant_ok && grant_fits) || !grant_pop_reg);
+      slot_valid_reg <= grant_valid_reg && ((grant_ok && grant_fits) || !grant_pop_reg) &&
+                        !weight_moved;
     end
     if (grant_valid_reg) begin
       slot_class_reg <= grant_class;
