@@ -868,7 +868,7 @@ def shape_xoff():
 
     # Queue the same mix on every beam, enough to stay backlogged through the last rise
     sizes = [9216, 64, 1500, 700, 9000, 300, 4096, 1500, 64, 2000]
-    for number in range(64):
+    for number in range(80):
         for position, beam in enumerate(beams):
             length = sizes[(number + 3 * position) % len(sizes)]
             case.packet(queue_of(beam, 2 + number % 2), length, idle=0)
