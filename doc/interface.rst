@@ -497,7 +497,9 @@ and leaves the ActiveList at its last answer unless a packet arrives first. A PI
 decision also waits
 while the block moves a beam to its next queue or adds the quantum of a DRR queue
 alone on its list, one quantum at a time, so a queue whose quantum is far below its
-packet length slows the PIR tier. The PIR tier serves the backlogged beams that
+packet length slows the PIR tier. It also waits a few cycles for a beam whose ``xoff``
+bit has just fallen, and for a beam whose weight or current quantum the bank copy
+after a ``COMMIT`` has just changed. The PIR tier serves the backlogged beams that
 nothing else holds in exactly the order of the rules above, which you can replay
 from the decisions alone.
 

@@ -81,7 +81,7 @@ commit.
        it is empty, the PIR tier (eligible beams with ``sh_pir_ok``) is searched
        from the current PIR beam upward for a beam whose head fits its beam deficit,
        with the weight added when its turn has not started, and waits when it meets
-       a settling beam first. When none fits and the current beam's started turn
+       a settling beam that cannot send first. When none fits and the current beam's started turn
        ended in that search, the current beam is taken with a new turn if its head
        fits then. The beam, the tier and the beams passed over are registered, and
        these registers hold until the commit.
@@ -149,13 +149,14 @@ keeps its deficit until the answer shows the queue empty. This holds for a queue
 a flush has just blocked as well.
 
 A backlogged beam is settling when nothing outside the scheduler holds it and its
-current queue has a pop in flight and no known length. With two pops in flight the
-older answer can bring the next length. With one, the answer moves the beam to its
-next queue, which is how a strict class that waits for the answer to its last pop
-keeps the beam's turn. A read in flight for the beam or a class about to change does
-not end the settling, because the candidate is still unknown. A backlogged beam that
-nothing outside the scheduler holds is settling as well while it is marked for the
-engine. A beam none of whose queues has a known length or two pops in flight never
+candidate is not final. That is the case while its current queue has a pop in flight
+and no known length. With two pops in flight the older answer can bring the next
+length. With one, the answer moves the beam to its next queue, which is how a strict
+class that waits for the answer to its last pop keeps the beam's turn. It is also the
+case while the beam is marked for the engine, while it is parked and its hold has
+lifted (the cycles after its ``xoff`` bit falls, until its evaluation), while a strict
+class is about to change, and while a read is in flight for the beam, a read of the
+bank copy included. A beam none of whose queues has a known length or two pops in flight never
 settles, because the answers to the pops of its last known packets carry no length.
 Such a beam leaves the ring at its last answer unless a packet arrives first, so it is
 treated like a beam held outside the tier and keeps its deficit and turn flag. The
@@ -165,8 +166,17 @@ head (1,500 against 4,000 bytes, for example) needs several evaluations before i
 head fits, and in the rule the queue has that head as its candidate all the while.
 The settling vector is registered beside the eligibility, and the search
 stops at the first beam from the mask upward that can send or is settling. A settling
-beam at that place makes the grant wait, so the beams behind it are not passed over
-and the order is the one a replay gives. The CIR tier never waits.
+beam at that place makes the grant wait unless its registered candidate can send, so
+the beams behind it are not passed over and the order is the one a replay gives. That
+candidate can be an interim queue of a DRR walk, registered from the store's early
+read, and the capture cancels the grant when the load marks the beam again. A load
+that registers the beam eligible clears its settling bit in the same cycle, so a final
+candidate that does not fit is passed over without a wait. A changed weight leaves the
+registered fit of a new turn a cycle old, and a quantum change of the bank copy marks
+the beam only as the grants resume, so both make the beam settle at once. A decision
+whose passed-over beam gets a changed weight between the search and the commit is
+cancelled and made again, because the commit would add the new weight to a turn that
+the search tested with the old one. The CIR tier never waits.
 
 A PIR search that chooses no beam ends the turns it passed over, adds the weights of
 the turns it started, and sends nothing. The current beam's failed second look is a
