@@ -1847,6 +1847,92 @@ module mtm_sched_tb;
     pop_latency = 4;
   endtask
 
+  // A beam whose class 0 queue loses its rate tokens moves to its DRR queue, and the
+  // look waits for the move rather than passing the beam over
+  task automatic strict_bucket_move();
+    int start = dut.u_beam.pir_beam_reg;
+    int moved = (start + 2) % NB;
+    int other = (start + 5) % NB;
+    scenario = "strict class losing its tokens";
+    $display("[%0d] %s: beams %0d and %0d from beam %0d", cycle, scenario, moved, other, start);
+    clear_records();
+    pop_ready_percent = 100;
+    event_percent = 100;
+    pop_latency = 5;
+    sh_cir_ok <= '0;
+    sh_link_ok <= 1'b0;
+    for (int count = 0; count < 3; count++) enqueue(moved * NC, 200);
+    for (int count = 0; count < 5; count++) enqueue(moved * NC + 2, 300);
+    for (int count = 0; count < 5; count++) enqueue(other * NC + 2, 300);
+    wait_loaded();
+    wait_cycles(100);
+    @(posedge clk);
+    sh_queue_ok[moved * NC] <= 1'b0;
+    sh_link_ok <= 1'b1;
+    wait_cycles(200);
+    sh_queue_ok[moved * NC] <= 1'b1;
+    wait_drained(20000);
+    if (decision_beam.size() != 13) begin
+      fail($sformatf("%0d decisions, expected 13", decision_beam.size()));
+    end else if (decisions[moved].size() == 0 || decision_beam[0] != moved ||
+                 decisions[moved][0] != moved * NC + 2) begin
+      fail($sformatf("first decision beam %0d, expected queue %0d", decision_beam[0],
+                     moved * NC + 2));
+    end else begin
+      $display("[%0d] %s: first decision from queue %0d", cycle, scenario, moved * NC + 2);
+    end
+    check_idle();
+    sh_cir_ok <= '1;
+    pop_ready_percent = 90;
+    event_percent = 90;
+    pop_latency = 4;
+  endtask
+
+  // A host read of a beam's queue word makes the beam busy for two cycles, and the look
+  // waits for it rather than passing it over
+  task automatic read_in_flight();
+    int start = dut.u_beam.pir_beam_reg;
+    int read = (start + 2) % NB;
+    int other = (start + 5) % NB;
+    scenario = "read in flight for a beam";
+    $display("[%0d] %s: beams %0d and %0d from beam %0d", cycle, scenario, read, other, start);
+    clear_records();
+    pop_ready_percent = 100;
+    event_percent = 100;
+    pop_latency = 5;
+    sh_cir_ok <= '0;
+    sh_link_ok <= 1'b0;
+    for (int count = 0; count < 5; count++) enqueue(read * NC + 2, 300);
+    for (int count = 0; count < 5; count++) enqueue(other * NC + 2, 300);
+    wait_loaded();
+    wait_cycles(100);
+
+    // Open the link in the cycle after the engine takes the read
+    @(posedge clk);
+    host_req_valid <= 1'b1;
+    host_req_table <= 4'd3;
+    host_req_op    <= 0;
+    host_req_field <= 0;
+    host_req_index <= read * NC + 2;
+    host_req_data  <= 0;
+    @(posedge clk iff host_req_ready);
+    host_req_valid <= 1'b0;
+    sh_link_ok <= 1'b1;
+    wait_drained(20000);
+    if (decision_beam.size() != 10) begin
+      fail($sformatf("%0d decisions, expected 10", decision_beam.size()));
+    end else if (decision_beam[0] != read) begin
+      fail($sformatf("first decision beam %0d, expected beam %0d", decision_beam[0], read));
+    end else begin
+      $display("[%0d] %s: first decision from beam %0d", cycle, scenario, read);
+    end
+    check_idle();
+    sh_cir_ok <= '1;
+    pop_ready_percent = 90;
+    event_percent = 90;
+    pop_latency = 4;
+  endtask
+
   // Arrivals at the other queues of the chosen beam leave its decision standing
   int aside_events = 0;
   int aside_cancels = 0;
@@ -1974,6 +2060,8 @@ module mtm_sched_tb;
     last_answer_no_wait(24, 0);
     arrivals_beside_decisions();
     parked_release();
+    strict_bucket_move();
+    read_in_flight();
     drr_walk_order(600);
     drr_walk_order(600);
 
