@@ -200,8 +200,9 @@ module mtm_sched_beam #(
   // settling, so that a final candidate that does not fit is passed over without a wait.
   // A new weight leaves the registered fit a cycle old, and a quantum change of the bank
   // copy marks the beam only as the grants resume, so both make the beam settle at once.
-  // The capture cycle checks the beam's own eligibility again. A commit is followed by the decision gap, and beats and closes only lower the
-  // count, which leaves a registered pass safe.
+  // The capture cycle checks the beam's own eligibility again. A commit is followed by the
+  // decision gap, and beats and closes only lower the count, which leaves a registered
+  // pass safe.
   wire [BYTES_W:0] load_demand = {1'b0, unfinished_reg[load_beam*BYTES_W+:BYTES_W]} +
                                  {{(BYTES_W + 1 - LEN_W) {1'b0}}, load_head};
   wire load_fits = load_demand <= {1'b0, MAX_PKT};
