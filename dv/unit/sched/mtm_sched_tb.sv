@@ -1933,6 +1933,93 @@ module mtm_sched_tb;
     pop_latency = 4;
   endtask
 
+  // A beam passed over in a look while the bank copy changes its weight keeps a deficit
+  // that one weight explains. Beam A (weight 500 raised to 1,200, a 1,000-byte head) comes
+  // before beam B in the look. With the link held, the copy waits at A's weight word until
+  // it takes the engine, and the link opens 0 to 9 cycles after the wait has lasted 8
+  // cycles, which puts the first grant around the weight write.
+  task automatic weight_raise_at_pass();
+    int start = dut.u_beam.pir_beam_reg;
+    int first = (start + 1) % NB == 0 ? 1 : (start + 1) % NB;
+    int second = (first + 1) % NB;
+    int code;
+    int hits = 0;
+    longint result;
+    scenario = "weight raise at a pass";
+    $display("[%0d] %s: beams %0d and %0d from beam %0d", cycle, scenario, first, second,
+             start);
+    clear_records();
+    pop_ready_percent = 100;
+    event_percent = 100;
+    pop_latency = 5;
+    sh_cir_ok <= '0;
+    for (int delay = 0; delay < 10; delay++) begin
+      longint write_cycle = -100;
+      longint grant_cycle = -100;
+      int passed_deficit = -1;
+      set_weight(first, 500);
+      sh_link_ok <= 1'b0;
+      for (int count = 0; count < 3; count++) enqueue(first * NC + 2, 1000);
+      for (int count = 0; count < 3; count++) enqueue(second * NC + 2, 64);
+      wait_loaded();
+      wait_cycles(20);
+
+      // Write the raise, commit, and open the link after the delay
+      host_table = 4'd5;
+      host(1, 0, first, 1200, code, result);
+      host_table = 4'd3;
+      if (code != 0) fail($sformatf("weight write to beam %0d returned %0d", first, code));
+      fork
+        commit_banks();
+        begin
+          int waited = 0;
+          while (!(dut.u_store.sweep_index_reg == first * NC &&
+                   dut.u_store.sweep_stall_reg == 4'd8) && waited < 20000) begin
+            @(posedge clk);
+            waited++;
+          end
+          for (int step = 0; step < 40; step++) begin
+            if (step == delay) sh_link_ok <= 1'b1;
+            @(posedge clk);
+            if (dut.u_beam.weight_we && dut.u_beam.weight_beam == first) write_cycle = cycle;
+            if (dut.u_beam.grant_take && grant_cycle < 0) grant_cycle = cycle;
+            if (dut.commit_fire && passed_deficit < 0 && decision_beam.size() == 0) begin
+              @(posedge clk);
+              if (decision_beam[0] == second) begin
+                passed_deficit = dut.u_beam.beam_deficit_reg[first*17+:17];
+              end else begin
+                passed_deficit = 0;
+              end
+            end
+          end
+        end
+      join
+      $display("[%0d] %s: delay %0d, first grant %0d cycles after the weight write, first decision beam %0d",
+               cycle, scenario, delay, grant_cycle - write_cycle,
+               decision_beam.size() ? decision_beam[0] : -1);
+      if (grant_cycle < 0) fail("no grant seen");
+      if (write_cycle >= 0 && grant_cycle >= write_cycle - 1 && grant_cycle <= write_cycle + 1) begin
+        hits++;
+      end
+      if (passed_deficit == 1200) begin
+        fail($sformatf("beam %0d passed over with a deficit of 1,200 for a 1,000-byte head",
+                       first));
+      end
+      wait_drained(20000);
+      check_idle();
+      clear_records();
+    end
+    $display("[%0d] %s: %0d first grants within a cycle of the weight write", cycle, scenario,
+             hits);
+    if (hits == 0) fail("no grant met the weight write");
+    set_weight(first, 1500);
+    sh_link_ok <= 1'b1;
+    sh_cir_ok <= '1;
+    pop_ready_percent = 90;
+    event_percent = 90;
+    pop_latency = 4;
+  endtask
+
   // Arrivals at the other queues of the chosen beam leave its decision standing
   int aside_events = 0;
   int aside_cancels = 0;
@@ -2062,6 +2149,7 @@ module mtm_sched_tb;
     parked_release();
     strict_bucket_move();
     read_in_flight();
+    weight_raise_at_pass();
     drr_walk_order(600);
     drr_walk_order(600);
 
