@@ -2020,6 +2020,70 @@ module mtm_sched_tb;
     pop_latency = 4;
   endtask
 
+  // A quantum cut by the bank copy on a current DRR queue whose turn has not popped
+  // makes the queue's head no longer fit, and the beam moves to its next DRR queue. The
+  // grants resume after the change, and the look must wait for the move. Beam A (weight
+  // 600) has a 1,000-byte head at a quantum cut from 1,500 to 500 and a 200-byte head
+  // next on its list, and comes before beam B in the look.
+  task automatic quantum_cut_in_copy();
+    int start = dut.u_beam.pir_beam_reg;
+    int first = (start + 1) % NB;
+    int second = (first + 1) % NB;
+    int code;
+    longint result;
+    scenario = "quantum cut in the bank copy";
+    $display("[%0d] %s: beams %0d and %0d from beam %0d", cycle, scenario, first, second,
+             start);
+    clear_records();
+    pop_ready_percent = 100;
+    event_percent = 100;
+    pop_latency = 5;
+    sh_cir_ok <= '0;
+    set_weight(first, 600);
+    set_quantum(first * NC + 2, 1500);
+    set_quantum(first * NC + 3, 3000);
+    sh_link_ok <= 1'b0;
+    enqueue(first * NC + 2, 1000);
+    enqueue(first * NC + 3, 200);
+    for (int count = 0; count < 3; count++) enqueue(second * NC + 2, 64);
+    wait_loaded();
+    wait_cycles(20);
+
+    // Cut the quantum, commit, and open the link while the change holds the grants
+    host(1, 0, first * NC + 2, 500, code, result);
+    if (code != 0) fail($sformatf("quantum write to queue %0d returned %0d", first * NC + 2, code));
+    fork
+      commit_banks();
+      begin
+        int waited = 0;
+        while (!(dut.u_engine.retune_valid_reg && dut.u_engine.retune_beam_reg == first) &&
+               waited < 20000) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (waited >= 20000) fail("no quantum change seen");
+        sh_link_ok <= 1'b1;
+      end
+    join
+    wait_drained(20000);
+    if (decision_beam.size() != 5) begin
+      fail($sformatf("%0d decisions, expected 5", decision_beam.size()));
+    end else if (decision_beam[0] != first || decision_length[0] != 200) begin
+      fail($sformatf("first decision beam %0d with %0d bytes, expected beam %0d with 200",
+                     decision_beam[0], decision_length[0], first));
+    end else begin
+      $display("[%0d] %s: first decision beam %0d with 200 bytes", cycle, scenario, first);
+    end
+    check_idle();
+    set_weight(first, 1500);
+    set_quantum(first * NC + 2, 1500);
+    set_quantum(first * NC + 3, 1500);
+    sh_cir_ok <= '1;
+    pop_ready_percent = 90;
+    event_percent = 90;
+    pop_latency = 4;
+  endtask
+
   // Arrivals at the other queues of the chosen beam leave its decision standing
   int aside_events = 0;
   int aside_cancels = 0;
@@ -2150,6 +2214,7 @@ module mtm_sched_tb;
     strict_bucket_move();
     read_in_flight();
     weight_raise_at_pass();
+    quantum_cut_in_copy();
     drr_walk_order(600);
     drr_walk_order(600);
 
