@@ -2084,6 +2084,57 @@ module mtm_sched_tb;
     pop_latency = 4;
   endtask
 
+  // An arrival at a higher strict class changes the beam's candidate, and a grant in the
+  // next cycle reads registers that do not show it yet. The look waits for the move
+  // rather than passing the beam over on its DRR head. Beam A (weight 600) has a
+  // 1,000-byte DRR head and comes before beam B.
+  task automatic arrival_before_grant();
+    int start = dut.u_beam.pir_beam_reg;
+    int first = (start + 1) % NB;
+    int second = (first + 1) % NB;
+    scenario = "arrival in the cycle before a grant";
+    $display("[%0d] %s: beams %0d and %0d from beam %0d", cycle, scenario, first, second,
+             start);
+    clear_records();
+    pop_ready_percent = 100;
+    event_percent = 100;
+    pop_latency = 5;
+    sh_cir_ok <= '0;
+    set_weight(first, 600);
+    sh_link_ok <= 1'b0;
+    enqueue(first * NC + 2, 1000);
+    for (int count = 0; count < 3; count++) enqueue(second * NC + 2, 64);
+    wait_loaded();
+    wait_cycles(20);
+
+    // Hold the arrival's event, then present it and open the link in the same cycle.
+    // The changes wait a step past the clock edge, so that the model's own process has
+    // taken that edge with the values before them.
+    event_percent = 0;
+    enqueue(first * NC, 64);
+    while (event_queue.size() == 0) @(posedge clk);
+    @(posedge clk);
+    #1 event_percent = 100;
+    @(posedge clk);
+    #1 sh_link_ok = 1'b1;
+    wait_drained(20000);
+    if (decision_beam.size() != 5) begin
+      fail($sformatf("%0d decisions, expected 5", decision_beam.size()));
+    end else if (decisions[first].size() == 0 || decision_beam[0] != first ||
+                 decisions[first][0] != first * NC) begin
+      fail($sformatf("first decision beam %0d, expected queue %0d", decision_beam[0],
+                     first * NC));
+    end else begin
+      $display("[%0d] %s: first decision from queue %0d", cycle, scenario, first * NC);
+    end
+    check_idle();
+    set_weight(first, 1500);
+    sh_cir_ok <= '1;
+    pop_ready_percent = 90;
+    event_percent = 90;
+    pop_latency = 4;
+  endtask
+
   // Arrivals at the other queues of the chosen beam leave its decision standing
   int aside_events = 0;
   int aside_cancels = 0;
@@ -2171,52 +2222,57 @@ module mtm_sched_tb;
     wait_init();
     $display("[%0d] initialization done", cycle);
 
-    host_checks();
-    worked_example();
-    jumbo_behind_small_quantum();
-    preloaded_order("preloaded DRR order", 4, 120, 1, 3000, 1'b0);
-    preloaded_order("preloaded strict and DRR order", 6, 100, 1, 9216, 1'b1);
-    byte_shares();
-    single_queue_rate(40, 1000, 6.02);
-    single_queue_rate(43, 1000, 6.3);
-    many_queue_rate(16, 60);
-    turn_per_pop();
-    turn_change_rate(2);
-    turn_change_rate(5);
-    live_traffic("strict priority and xoff", 3000, 32, 20, 1500);
-    deq_stall_percent = 30;
-    live_traffic("unfinished bytes limit", 600, 4, 0, 9216);
-    deq_stall_percent = 0;
-    age_drop_percent = 5;
-    abort_percent = 5;
-    live_traffic("age drops and aborts", 1500, 16, 10, 4000);
-    age_drop_percent = 0;
-    abort_percent = 0;
-    flush_middle();
-    reset_in_traffic(1'b0);
-    reset_in_traffic(1'b1);
-    quantum_before_turn();
-    quantum_cut_before_turn();
-    beam_host_checks();
-    beam_tiers();
-    beam_shares(5, 1200);
-    beam_shares(14, 200);
-    weight_cut_at_grant();
-    flush_with_pop_in_flight();
-    rate_gating();
-    quarantine_queue();
-    commit_in_traffic();
-    strict_answer_wait();
-    last_answer_no_wait(22, 2);
-    last_answer_no_wait(24, 0);
-    arrivals_beside_decisions();
-    parked_release();
-    strict_bucket_move();
-    read_in_flight();
-    weight_raise_at_pass();
-    quantum_cut_in_copy();
-    drr_walk_order(600);
-    drr_walk_order(600);
+    // Run the arrival before a grant alone when asked, because its window is still open
+    if ($test$plusargs("arrival_window")) begin
+      arrival_before_grant();
+    end else begin
+      host_checks();
+      worked_example();
+      jumbo_behind_small_quantum();
+      preloaded_order("preloaded DRR order", 4, 120, 1, 3000, 1'b0);
+      preloaded_order("preloaded strict and DRR order", 6, 100, 1, 9216, 1'b1);
+      byte_shares();
+      single_queue_rate(40, 1000, 6.02);
+      single_queue_rate(43, 1000, 6.3);
+      many_queue_rate(16, 60);
+      turn_per_pop();
+      turn_change_rate(2);
+      turn_change_rate(5);
+      live_traffic("strict priority and xoff", 3000, 32, 20, 1500);
+      deq_stall_percent = 30;
+      live_traffic("unfinished bytes limit", 600, 4, 0, 9216);
+      deq_stall_percent = 0;
+      age_drop_percent = 5;
+      abort_percent = 5;
+      live_traffic("age drops and aborts", 1500, 16, 10, 4000);
+      age_drop_percent = 0;
+      abort_percent = 0;
+      flush_middle();
+      reset_in_traffic(1'b0);
+      reset_in_traffic(1'b1);
+      quantum_before_turn();
+      quantum_cut_before_turn();
+      beam_host_checks();
+      beam_tiers();
+      beam_shares(5, 1200);
+      beam_shares(14, 200);
+      weight_cut_at_grant();
+      flush_with_pop_in_flight();
+      rate_gating();
+      quarantine_queue();
+      commit_in_traffic();
+      strict_answer_wait();
+      last_answer_no_wait(22, 2);
+      last_answer_no_wait(24, 0);
+      arrivals_beside_decisions();
+      parked_release();
+      strict_bucket_move();
+      read_in_flight();
+      weight_raise_at_pass();
+      quantum_cut_in_copy();
+      drr_walk_order(600);
+      drr_walk_order(600);
+    end
 
     $display("[%0d] longest bank copy after a commit: %0d cycles", cycle, copy_most);
     if (errors == 0) begin
