@@ -64,6 +64,7 @@ module mtm_sched_store #(
     input wire [          (1<<BEAM_W)-1:0] turn_reg,
 
     output wire [(1<<BEAM_W)-1:0] busy,
+    output wire [(1<<BEAM_W)-1:0] busy_ending,
     output wire                   load_fire,
     output wire [     BEAM_W-1:0] load_beam,
     output wire [    CLASS_W-1:0] load_class,
@@ -340,6 +341,10 @@ module mtm_sched_store #(
       wire [BEAM_W-1:0] beam_id = beam;
       assign busy[beam] = (b_valid_reg && b_beam_reg == beam_id) ||
                           (c_valid_reg && c_beam_reg == beam_id);
+
+      // Mark a beam whose only read in flight ends this cycle without a load
+      assign busy_ending[beam] = c_valid_reg && (c_host_reg || c_sweep_reg) &&
+                                 c_beam_reg == beam_id && !(b_valid_reg && b_beam_reg == beam_id);
     end
   endgenerate
 
