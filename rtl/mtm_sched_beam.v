@@ -37,6 +37,7 @@ module mtm_sched_beam #(
     input wire [          (1<<BEAM_W)-1:0] dirty_reg,
 
     input wire [(1<<BEAM_W)-1:0] busy,
+    input wire [(1<<BEAM_W)-1:0] busy_ending,
     input wire [(1<<BEAM_W)-1:0] misplaced,
     input wire                   op_fire,
     input wire                   op_quiet,
@@ -139,8 +140,11 @@ module mtm_sched_beam #(
       wire [LEN_W-1:0] head = cur_head_reg[beam*LEN_W+:LEN_W];
       wire [BYTES_W:0] demand = {1'b0, unfinished_reg[beam*BYTES_W+:BYTES_W]} +
                                 {{(BYTES_W + 1 - LEN_W) {1'b0}}, head};
+      // Count a read that ends this cycle without a load as done, because the registered
+      // eligibility is read from the next cycle on
+      wire reading = busy[beam] && !busy_ending[beam];
       wire candidate = cur_valid_reg[beam] && !dirty_reg[beam] && !parked_reg[beam] &&
-                       !busy[beam] && !misplaced[beam] && count_reg[cur_queue*2+:2] != 2'd0 &&
+                       !reading && !misplaced[beam] && count_reg[cur_queue*2+:2] != 2'd0 &&
                        !blocked_reg[cur_queue] && sh_queue_ok[cur_queue];
       wire [DEFICIT_W-1:0] deficit = beam_deficit_reg[beam*DEFICIT_W+:DEFICIT_W];
       wire [(1<<CLASS_W)-1:0] queue_backlogged;
@@ -177,7 +181,7 @@ module mtm_sched_beam #(
       // whose hold has lifted waits for its evaluation, a beam with a strict class about to
       // change for its move, and a beam with a read in flight for the read.
       wire unparked = parked_reg[beam] && sh_queue_ok[cur_queue];
-      wire unsettled = dirty_reg[beam] || unparked || misplaced[beam] || busy[beam];
+      wire unsettled = dirty_reg[beam] || unparked || misplaced[beam] || reading;
 
       // Leave out a beam whose backlog is only the last pops of its queues. Their answers
       // carry no length, so the beam leaves the ring with them unless a packet arrives
