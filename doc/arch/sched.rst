@@ -156,7 +156,8 @@ class that waits for the answer to its last pop keeps the beam's turn. It is als
 case while the beam is marked for the engine, while it is parked and its hold has
 lifted (the cycles after its ``xoff`` bit falls, until its evaluation), while a strict
 class is about to change, and while a read is in flight for the beam, a read of the
-bank copy included. A beam none of whose queues has a known length or two pops in flight never
+bank copy included. A host or bank copy read counts as done in its last cycle, because
+the registered eligibility is read only after it. A beam none of whose queues has a known length or two pops in flight never
 settles, because the answers to the pops of its last known packets carry no length.
 Such a beam leaves the ring at its last answer unless a packet arrives first, so it is
 treated like a beam held outside the tier and keeps its deficit and turn flag. The
