@@ -236,17 +236,18 @@ Known faults of this tree. Each is shown by the `known` tests named with it.
   line 624), and about 200 cycles after such a copy (`top_shape_wdrr_weight_traffic`,
   line 823). The causes are not found.
 - 64-byte packets are not carried at 16 Mpps in every pattern with traffic flowing
-  rather than loaded behind XOFF: 15.30 Mpps to 64 random queues
+  rather than loaded behind XOFF: 15.32 Mpps to 64 random queues
   (`top_mpps_random_queues`), 15.93 Mpps of copies to a 32-beam group in one class
   (`top_mpps_group`), 15.97 Mpps across beams during a rate commit (`top_mpps_commit`,
-  16.00 Mpps in the 1,000 cycles after the `COMMIT` write), and 14.32 Mpps in bursts
+  16.00 Mpps in the 1,000 cycles after the `COMMIT` write), and 14.26 Mpps in bursts
   of one to four to four beams with class 0 and DRR queues (`top_sched_mix_mpps`). The
   PIR tier waits, as the specification's order requires, for a strict class whose last
   pop is answered after the next decision slot. The answer reaches the scheduler 5 or
   6 cycles after the commit at the earliest, and the beam's next queue is loaded 2
-  cycles later. In
-  the group, pops also wait for room in the queue manager's copy output while the
-  reader takes the copies.
+  cycles later. In the group, the reader's copy ring fills with copies whose record
+  decrements wait for admission's release port. The port takes one copy release a
+  frame of 6 cycles, which leaves no margin, and a frame is lost when a release meets
+  a pending record free of the same queue.
 
 Missed targets:
 
