@@ -103,6 +103,8 @@ module mtm_qman #(
   localparam FIFO_DEPTH = 4;
   localparam FILL_W = $clog2(FIFO_DEPTH + 1);
   localparam [FILL_W:0] FILL_LIMIT = FIFO_DEPTH - 3;
+  localparam EVENT_DEPTH = 6;
+  localparam [FILL_W:0] EVENT_LIMIT = EVENT_DEPTH - 3;
   localparam EVENT_W = QUEUE_W + `MTM_QEV_W + LEN_W + 1;
 
   // Pipeline commands issued from here
@@ -154,6 +156,7 @@ module mtm_qman #(
   wire [          REC_W-1:0] out_record;
   wire [          LEN_W-1:0] out_length;
   wire                       qe_push;
+  wire [        QUEUE_W-1:0] qe_push_queue;
   wire [     `MTM_QEV_W-1:0] qe_push_kind;
   wire [          LEN_W-1:0] qe_push_length;
   wire                       qe_push_length_valid;
@@ -194,7 +197,7 @@ module mtm_qman #(
   wire [           FILL_W:0] qd_fill_next = {1'b0, qd_fill} + qd_push - (qd_valid && qd_ready);
   wire [           FILL_W:0] return_fill_next = {1'b0, return_fill} + return_push - return_take;
   wire                       pc_room_next = pc_fill_next <= FILL_LIMIT;
-  wire                       qe_room_next = qe_fill_next <= FILL_LIMIT;
+  wire                       qe_room_next = qe_fill_next <= EVENT_LIMIT;
   wire                       qd_room_next = qd_fill_next <= FILL_LIMIT;
   wire                       return_room_next = return_fill_next <= FILL_LIMIT;
 
@@ -320,6 +323,7 @@ module mtm_qman #(
       .out_record          (out_record),
       .out_length          (out_length),
       .qe_push             (qe_push),
+      .qe_push_queue       (qe_push_queue),
       .qe_push_kind        (qe_push_kind),
       .qe_push_length      (qe_push_length),
       .qe_push_length_valid(qe_push_length_valid),
@@ -474,7 +478,7 @@ module mtm_qman #(
   // An event goes straight into the register when the FIFO is empty, which keeps the
   // latency of a plain FIFO.
   wire [EVENT_W-1:0] event_push_data = {
-    out_queue, qe_push_kind, qe_push_length, qe_push_length_valid
+    qe_push_queue, qe_push_kind, qe_push_length, qe_push_length_valid
   };
   wire event_fifo_valid;
   wire [EVENT_W-1:0] event_fifo_data;
@@ -486,7 +490,7 @@ module mtm_qman #(
 
   mtm_fifo #(
       .WIDTH(EVENT_W),
-      .DEPTH(FIFO_DEPTH)
+      .DEPTH(EVENT_DEPTH)
   ) u_qe_fifo (
       .clk    (clk),
       .rst_n  (datapath_rst_n),

@@ -37,6 +37,7 @@ module mtm_sched_beam #(
     input wire [          (1<<BEAM_W)-1:0] dirty_reg,
 
     input wire [(1<<BEAM_W)-1:0] busy,
+    input wire [(1<<BEAM_W)-1:0] busy_ending,
     input wire [(1<<BEAM_W)-1:0] misplaced,
     input wire                   op_fire,
     input wire                   op_quiet,
@@ -57,6 +58,8 @@ module mtm_sched_beam #(
     input wire [    CLASS_W-1:0] early_class,
     input wire [      LEN_W-1:0] early_head,
     input wire                   hold,
+    input wire                   retune_fire,
+    input wire [     BEAM_W-1:0] retune_beam,
     input wire                   pop_in_ready,
     input wire                   outstanding_in_ready,
     input wire                   quarantine_fire,
@@ -119,6 +122,7 @@ module mtm_sched_beam #(
   wire [          NUM_BEAMS-1:0] fits;
   wire [          NUM_BEAMS-1:0] eligible;
   wire [          NUM_BEAMS-1:0] backlogged;
+  wire [          NUM_BEAMS-1:0] settle_free;
   wire [          NUM_BEAMS-1:0] settling;
   wire [          NUM_BEAMS-1:0] fit_turn;
   wire [          NUM_BEAMS-1:0] fit_new;
@@ -136,8 +140,11 @@ module mtm_sched_beam #(
       wire [LEN_W-1:0] head = cur_head_reg[beam*LEN_W+:LEN_W];
       wire [BYTES_W:0] demand = {1'b0, unfinished_reg[beam*BYTES_W+:BYTES_W]} +
                                 {{(BYTES_W + 1 - LEN_W) {1'b0}}, head};
+      // Count a read that ends this cycle without a load as done, because the registered
+      // eligibility is read from the next cycle on
+      wire reading = busy[beam] && !busy_ending[beam];
       wire candidate = cur_valid_reg[beam] && !dirty_reg[beam] && !parked_reg[beam] &&
-                       !busy[beam] && !misplaced[beam] && count_reg[cur_queue*2+:2] != 2'd0 &&
+                       !reading && !misplaced[beam] && count_reg[cur_queue*2+:2] != 2'd0 &&
                        !blocked_reg[cur_queue] && sh_queue_ok[cur_queue];
       wire [DEFICIT_W-1:0] deficit = beam_deficit_reg[beam*DEFICIT_W+:DEFICIT_W];
       wire [(1<<CLASS_W)-1:0] queue_backlogged;
@@ -164,20 +171,24 @@ module mtm_sched_beam #(
 
       // Find a beam whose current queue has a pop in flight and no known length. The answer
       // to the older of two pops can bring the next length, and the answer to a lone pop
-      // lets the beam move to its next queue, a strict class included. A read in flight
-      // for the beam or a class about to change keeps it settling, because the candidate
-      // is still unknown. A beam marked for the engine settles too, because its DRR queue
-      // may need several evaluations, one quantum each, before its head fits.
+      // lets the beam move to its next queue, a strict class included.
       wire answer_due = cur_valid_reg[beam] && count_reg[cur_queue*2+:2] == 2'd0 &&
                         pending_reg[cur_queue*2+:2] != 2'd0 && !blocked_reg[cur_queue] &&
                         sh_queue_ok[cur_queue];
+
+      // Find a beam that the engine has still to settle. A beam marked for the engine may
+      // need several evaluations, one quantum each, before its DRR head fits. A parked beam
+      // whose hold has lifted waits for its evaluation, a beam with a strict class about to
+      // change for its move, and a beam with a read in flight for the read.
+      wire unparked = parked_reg[beam] && sh_queue_ok[cur_queue];
+      wire unsettled = dirty_reg[beam] || unparked || misplaced[beam] || reading;
 
       // Leave out a beam whose backlog is only the last pops of its queues. Their answers
       // carry no length, so the beam leaves the ring with them unless a packet arrives
       // first, and waiting for them would only hold the PIR tier.
       wire ending = !(|queue_known);
-      assign settling[beam] = backlogged[beam] && !parked_reg[beam] && !xoff_reg[beam] &&
-                              sh_link_ok && !ending && (dirty_reg[beam] || answer_due);
+      assign settle_free[beam] = backlogged[beam] && !xoff_reg[beam] && sh_link_ok && !ending;
+      assign settling[beam] = settle_free[beam] && (unsettled || answer_due);
 
       assign renewed[beam*DEFICIT_W+:DEFICIT_W] = deficit +
           {{(DEFICIT_W - QUANTUM_W) {1'b0}}, weight_reg[beam*QUANTUM_W+:QUANTUM_W]};
@@ -189,9 +200,13 @@ module mtm_sched_beam #(
 
   // Register the eligibility that the arbiters see. A load registers the tests of the
   // queue it applies, one cycle ahead of the beam's own registers, so that a turn change
-  // at a pop costs no decision slot. The capture cycle checks the beam's own eligibility
-  // again. A commit is followed by the decision gap, and beats and closes only lower the
-  // count, which leaves a registered pass safe.
+  // at a pop costs no decision slot. A load that registers the beam eligible also ends its
+  // settling, so that a final candidate that does not fit is passed over without a wait.
+  // A new weight leaves the registered fit a cycle old, and a quantum change of the bank
+  // copy marks the beam only as the grants resume, so both make the beam settle at once.
+  // The capture cycle checks the beam's own eligibility again. A commit is followed by the
+  // decision gap, and beats and closes only lower the count, which leaves a registered
+  // pass safe.
   wire [BYTES_W:0] load_demand = {1'b0, unfinished_reg[load_beam*BYTES_W+:BYTES_W]} +
                                  {{(BYTES_W + 1 - LEN_W) {1'b0}}, load_head};
   wire load_fits = load_demand <= {1'b0, MAX_PKT};
@@ -210,6 +225,9 @@ module mtm_sched_beam #(
                         count_reg[early_queue*2+:2] != 2'd0 && sh_queue_ok[early_queue] &&
                         !xoff_reg[early_beam] && sh_link_ok;
   wire [DEFICIT_W-1:0] early_length = {{(DEFICIT_W - LEN_W) {1'b0}}, early_head};
+
+  // Find a weight write that changes the weight
+  wire weight_changed = weight_we && weight != weight_reg[weight_beam*QUANTUM_W+:QUANTUM_W];
 
   integer beam_index;
   always @(posedge clk) begin
@@ -231,8 +249,16 @@ module mtm_sched_beam #(
       end
       if (load_fire) begin
         eligible_reg[load_beam] <= load_eligible;
+        settling_reg[load_beam] <= settling[load_beam] && !load_eligible;
         fit_turn_reg[load_beam] <= load_length <= beam_deficit_reg[load_beam*DEFICIT_W+:DEFICIT_W];
         fit_new_reg[load_beam]  <= load_length <= renewed[load_beam*DEFICIT_W+:DEFICIT_W];
+      end
+      if (weight_changed) begin
+        settling_reg[weight_beam] <= settle_free[weight_beam];
+      end
+      if (retune_fire) begin
+        eligible_reg[retune_beam] <= 1'b0;
+        settling_reg[retune_beam] <= settle_free[retune_beam];
       end
     end
   end
@@ -273,11 +299,13 @@ module mtm_sched_beam #(
   // Look at the PIR tier from the current beam upward. A beam in its turn competes with
   // the test against its deficit, any other with the test after its weight is added. The
   // look stops at the first beam that can send or that is settling, and a settling beam
-  // makes the decision wait for it. When no beam stops the look and the current beam's
-  // started turn ended in it, the current beam gets a second look with a new turn.
+  // makes the decision wait for it unless its registered candidate can send. A candidate
+  // registered early from an interim queue of a DRR walk may not fit, and the beam must
+  // not be passed over for it. When no beam stops the look and the current beam's started
+  // turn ended in it, the current beam gets a second look with a new turn.
   wire [NUM_BEAMS-1:0] pir_fit = (beam_turn_reg & fit_turn_reg) | (~beam_turn_reg & fit_new_reg);
   wire [NUM_BEAMS-1:0] pir_ready = pir_request & pir_fit;
-  wire [NUM_BEAMS-1:0] pir_wait = settling_reg & pir_ok_reg & ~eligible_reg;
+  wire [NUM_BEAMS-1:0] pir_wait = settling_reg & pir_ok_reg & ~pir_ready;
   wire [NUM_BEAMS-1:0] pir_stop = pir_ready | pir_wait;
   wire [NUM_BEAMS-1:0] pir_upper = pir_stop & pir_from;
   wire pir_wrap = !(|pir_upper);
@@ -406,6 +434,24 @@ module mtm_sched_beam #(
   reg patch_answer_reg;
   reg [LEN_W-1:0] patch_length_reg;
 
+  // Cancel a decision whose look passed over a beam that gets a new weight before the
+  // commit applies the turns, because the look tested the old weight and the commit would
+  // add the new one
+  reg              weight_last_reg;
+  reg [BEAM_W-1:0] weight_last_beam_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      weight_last_reg <= 1'b0;
+    end else begin
+      weight_last_reg <= weight_changed;
+    end
+    weight_last_beam_reg <= weight_beam;
+  end
+
+  wire weight_moved = (weight_changed && grant_skipped_reg[weight_beam]) ||
+                      (weight_last_reg && grant_skipped_reg[weight_last_beam_reg]);
+
   // Patch the capture with a next length that arrives in the capture cycle
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
@@ -421,7 +467,8 @@ module mtm_sched_beam #(
     if (!rst_n || dp_rst) begin
       slot_valid_reg <= 1'b0;
     end else begin
-      slot_valid_reg <= grant_valid_reg && ((grant_ok && grant_fits) || !grant_pop_reg);
+      slot_valid_reg <= grant_valid_reg && ((grant_ok && grant_fits) || !grant_pop_reg) &&
+                        !weight_moved;
     end
     if (grant_valid_reg) begin
       slot_class_reg <= grant_class;

@@ -81,7 +81,7 @@ commit.
        it is empty, the PIR tier (eligible beams with ``sh_pir_ok``) is searched
        from the current PIR beam upward for a beam whose head fits its beam deficit,
        with the weight added when its turn has not started, and waits when it meets
-       a settling beam first. When none fits and the current beam's started turn
+       a settling beam that cannot send first. When none fits and the current beam's started turn
        ended in that search, the current beam is taken with a new turn if its head
        fits then. The beam, the tier and the beams passed over are registered, and
        these registers hold until the commit.
@@ -105,8 +105,9 @@ a four-entry FIFO of pops awaiting their answer, drives ``dc_*`` in the
 same cycle, adds the length to the beam's unfinished bytes, takes it from the
 spendable amount of a DRR queue and, for a PIR decision, from the beam deficit, and
 shifts the current list. The next grant comes no earlier than the fourth cycle after
-a commit, so decisions are at least 6 cycles apart. The engine starts nothing in a
-commit cycle. A PIR search that finds no beam that fits takes a decision slot too:
+a commit, so decisions are at least 6 cycles apart. In a commit cycle the engine
+takes only a ``qe_*`` event of another beam, and none while the banks are copied. A
+PIR search that finds no beam that fits takes a decision slot too:
 it ends the turns of the beams it passed over and adds their weights, and sends
 nothing.
 
@@ -149,13 +150,15 @@ keeps its deficit until the answer shows the queue empty. This holds for a queue
 a flush has just blocked as well.
 
 A backlogged beam is settling when nothing outside the scheduler holds it and its
-current queue has a pop in flight and no known length. With two pops in flight the
-older answer can bring the next length. With one, the answer moves the beam to its
-next queue, which is how a strict class that waits for the answer to its last pop
-keeps the beam's turn. A read in flight for the beam or a class about to change does
-not end the settling, because the candidate is still unknown. A backlogged beam that
-nothing outside the scheduler holds is settling as well while it is marked for the
-engine. A beam none of whose queues has a known length or two pops in flight never
+candidate is not final. That is the case while its current queue has a pop in flight
+and no known length. With two pops in flight the older answer can bring the next
+length. With one, the answer moves the beam to its next queue, which is how a strict
+class that waits for the answer to its last pop keeps the beam's turn. It is also the
+case while the beam is marked for the engine, while it is parked and its hold has
+lifted (the cycles after its ``xoff`` bit falls, until its evaluation), while a strict
+class is about to change, and while a read is in flight for the beam, a read of the
+bank copy included. A host or bank copy read counts as done in its last cycle, because
+the registered eligibility is read only after it. A beam none of whose queues has a known length or two pops in flight never
 settles, because the answers to the pops of its last known packets carry no length.
 Such a beam leaves the ring at its last answer unless a packet arrives first, so it is
 treated like a beam held outside the tier and keeps its deficit and turn flag. The
@@ -165,8 +168,17 @@ head (1,500 against 4,000 bytes, for example) needs several evaluations before i
 head fits, and in the rule the queue has that head as its candidate all the while.
 The settling vector is registered beside the eligibility, and the search
 stops at the first beam from the mask upward that can send or is settling. A settling
-beam at that place makes the grant wait, so the beams behind it are not passed over
-and the order is the one a replay gives. The CIR tier never waits.
+beam at that place makes the grant wait unless its registered candidate can send, so
+the beams behind it are not passed over and the order is the one a replay gives. That
+candidate can be an interim queue of a DRR walk, registered from the store's early
+read, and the capture cancels the grant when the load marks the beam again. A load
+that registers the beam eligible clears its settling bit in the same cycle, so a final
+candidate that does not fit is passed over without a wait. A changed weight leaves the
+registered fit of a new turn a cycle old, and a quantum change of the bank copy marks
+the beam only as the grants resume, so both make the beam settle at once. A decision
+whose passed-over beam gets a changed weight between the search and the commit is
+cancelled and made again, because the commit would add the new weight to a turn that
+the search tested with the old one. The CIR tier never waits.
 
 A PIR search that chooses no beam ends the turns it passed over, adds the weights of
 the turns it started, and sends nothing. The current beam's failed second look is a
@@ -241,8 +253,18 @@ handshake, evaluation of a marked or misplaced beam, host commands and the bank 
 sweep. The sweep asks only in cycles that decisions leave free (see Parameter banks),
 or once a step has waited 15 cycles. A granted request whose
 beam has a read in flight loses its turn. The engine waits while the write-back or
-the link write of an earlier operation holds the RAM, in the commit cycle, and while
-a quantum change is being applied.
+the link write of an earlier operation holds the RAM and while a quantum change is
+being applied, and in a commit cycle it takes only an event of another beam. In the
+capture cycle it holds an event at the granted beam's current queue, other than one
+that only brings the next length or a ``POP_MISS``, until the decision has committed,
+because the event would cancel the decision and changes nothing that it reads.
+
+Besides a commit that ends a turn or empties a queue, an arrival at a beam with no
+current queue or at a strict class above the current one, and the answer that leaves a
+beam's current strict class empty, force an evaluation of the beam in the next free
+engine cycle. The beam's next queue is then
+loaded without waiting for the pick. An event forces nothing while another forced
+evaluation is pending or the banks are copied, and its beam then waits for the pick.
 
 Every queue and every beam works out what the current event would do to it from its
 own registers, and the engine takes the decisions of the event's beam from these
@@ -571,8 +593,8 @@ queue, deficits within [0, quantum + 9,216) at every commit and load, a beam def
 that only grows to less than its weight plus 9,216 and stays below that bound at every
 capture and commit, no decision of a quarantined
 queue, a ``dc_*`` pulse exactly at each commit, unfinished bytes within 9,216,
-decisions at least 6 cycles apart, no engine access in a commit cycle or while a
-queued RAM write is pending, beam deficits and turn flags that change only in a
+decisions at least 6 cycles apart, no engine access while a queued RAM write is
+pending and none in a commit cycle but an event of another beam outside a bank copy, beam deficits and turn flags that change only in a
 decision slot or when the beam leaves the beam ActiveList, a PIR search that passes
 over beams of the tier only and never a settling beam, a second look only for the
 current beam with a started turn, and, every cycle, that walking each ActiveList from its
