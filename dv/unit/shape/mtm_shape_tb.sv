@@ -973,11 +973,16 @@ module mtm_shape_tb #(
   // committed bytes stay small, in 6 cycles. Report whether every bit of the
   // decision was still set two cycles after it.
   task automatic decide_and_close(input int queue, output bit granted);
+    decide_length_and_close(queue, 64, granted);
+  endtask
+
+  // The same with a length given
+  task automatic decide_length_and_close(input int queue, input int length, output bit granted);
     int beam = queue >> CLASS_W;
     @(negedge clk);
     dc_valid  <= 1'b1;
     dc_queue  <= queue[QUEUE_W-1:0];
-    dc_length <= 14'd64;
+    dc_length <= length[LEN_W-1:0];
     @(negedge clk);
     dc_valid <= 1'b0;
     @(negedge clk);
@@ -985,8 +990,8 @@ module mtm_shape_tb #(
     wait_for_slot();
     sc_valid  <= 1'b1;
     sc_beam   <= beam[BEAM_W-1:0];
-    sc_length <= 14'd64;
-    sc_sent   <= 14'd64;
+    sc_length <= length[LEN_W-1:0];
+    sc_sent   <= length[LEN_W-1:0];
     @(negedge clk);
     sc_valid <= 1'b0;
     repeat (2) @(negedge clk);
@@ -1007,6 +1012,98 @@ module mtm_shape_tb #(
     if (refused != 0) begin
       fail($sformatf("queue %0d with depths of %0d refused %0d times in 100 decisions 6 cycles apart",
                      queue, depth, refused));
+    end
+    traffic_on = 1;
+  endtask
+
+  // Queues of one beam with full buckets, a decision every 6 to 9 cycles. Two
+  // of them are served in runs as a beam's DRR classes are, one 1,500-byte copy
+  // of one queue and then 23 copies of 64 bytes of the other, and then three
+  // in random order. No queue waits for tokens, so the queue bits must stay
+  // set in every cycle, and the beam and link bits at every decision.
+  localparam int RUNS = 100;
+
+  // Cycles in which a watched queue's bit is low
+  bit runs_watched;
+  int runs_queue[3];
+  int runs_low_cycles;
+
+  // Step a generator of the order of its own, so that the phases after this
+  // one draw the same random values as without it
+  function automatic int order_step(inout int unsigned state);
+    state = state * 1103515245 + 12345;
+    return int'(state >> 16);
+  endfunction
+
+  task automatic queues_of_one_beam(input int beam);
+    int unsigned order = 1;
+    int third_queue = (beam << CLASS_W) + 1;
+    int short_queue = (beam << CLASS_W) + 2;
+    int long_queue = (beam << CLASS_W) + 3;
+    int queue_refused = 0;
+    int beam_refused = 0;
+    int link_refused = 0;
+    bit granted;
+    traffic_on = 0;
+    while (copies.size() != 0) tick();
+    configure(TBL_QUEUE, 0, short_queue, MAX_VALUE);
+    configure(TBL_QUEUE, 1, short_queue, 16384);
+    configure(TBL_QUEUE, 0, long_queue, MAX_VALUE);
+    configure(TBL_QUEUE, 1, long_queue, 16384);
+    configure(TBL_QUEUE, 0, third_queue, MAX_VALUE);
+    configure(TBL_QUEUE, 1, third_queue, 16384);
+    configure(TBL_BEAM, 1, beam, MAX_VALUE);
+    configure(TBL_BEAM, 3, beam, 16384);
+    configure(TBL_LINK, 0, 0, MAX_VALUE);
+    configure(TBL_LINK, 1, 0, 16384);
+    commit_wanted = 1;
+    while (commit_wanted || shadow_busy) tick();
+    repeat (3000) tick();
+
+    runs_queue[0] = short_queue;
+    runs_queue[1] = long_queue;
+    runs_queue[2] = short_queue;
+    runs_low_cycles = 0;
+    runs_watched = 1;
+    for (int run = 0; run < RUNS; run++) begin
+      for (int packet = 0; packet < 24; packet++) begin
+        int queue = (packet == 0) ? long_queue : short_queue;
+        decide_length_and_close(queue, (packet == 0) ? 1500 : 64, granted);
+        decisions++;
+        repeat (order_step(order) % 4) @(negedge clk);
+
+        // Sample the bits as the next decision would see them
+        if (!sh_queue_ok[short_queue] || !sh_queue_ok[long_queue]) queue_refused++;
+        if (!sh_pir_ok[beam]) beam_refused++;
+        if (!sh_link_ok) link_refused++;
+      end
+    end
+    runs_watched = 0;
+    $display("two queues of beam %0d in runs: %0d queue, %0d beam and %0d link bits low in %0d decisions, queue bits low in %0d cycles",
+             beam, queue_refused, beam_refused, link_refused, 24 * RUNS, runs_low_cycles);
+    if (queue_refused != 0 || beam_refused != 0 || link_refused != 0 || runs_low_cycles != 0) begin
+      fail($sformatf("queues %0d and %0d in runs: a bit was low at %0d, %0d and %0d of %0d decisions and in %0d cycles",
+                     short_queue, long_queue, queue_refused, beam_refused, link_refused, 24 * RUNS,
+                     runs_low_cycles));
+    end
+
+    // Decide three queues of the beam in random order, one copy in 24 of 1,500
+    // bytes and the others of 64 bytes
+    runs_queue[2] = third_queue;
+    runs_low_cycles = 0;
+    runs_watched = 1;
+    for (int packet = 0; packet < 24 * RUNS; packet++) begin
+      int queue = (beam << CLASS_W) + 1 + order_step(order) % 3;
+      decide_length_and_close(queue, (order_step(order) % 24 == 0) ? 1500 : 64, granted);
+      decisions++;
+      repeat (order_step(order) % 4) @(negedge clk);
+    end
+    runs_watched = 0;
+    $display("three queues of beam %0d in random order: queue bits low in %0d cycles of %0d decisions",
+             beam, runs_low_cycles, 24 * RUNS);
+    if (runs_low_cycles != 0) begin
+      fail($sformatf("queues %0d to %0d in random order: a bit was low in %0d cycles", third_queue,
+                     long_queue, runs_low_cycles));
     end
     traffic_on = 1;
   endtask
@@ -1329,6 +1426,8 @@ module mtm_shape_tb #(
     back_to_back($urandom_range(0, NQ - 1), 16384);
     $display("one queue decided every 6 cycles, queue depth and PBS of 8000 bytes");
     back_to_back($urandom_range(0, NQ - 1), 8000);
+    $display("queues of one beam in runs and in random order, of 1,500-byte and 64-byte copies");
+    queues_of_one_beam(NB - 1);
     $display("one queue decided every 6 cycles through a refresh pass");
     pass_under_back_to_back($urandom_range(0, NQ - 1));
     repeat (2 * COMMIT_SETTLE) tick();
@@ -1410,6 +1509,7 @@ module mtm_shape_tb #(
       drain();
     end
 
+
     $display("longest synchronization after a commit: %0d cycles", longest_busy);
     $display("longest check of the written beams after a commit: %0d cycles", longest_recheck);
     $display("longest wait for a due grant: beams %0d cycles, queues %0d cycles",
@@ -1428,6 +1528,15 @@ module mtm_shape_tb #(
     $error("watchdog expired");
     $display("TEST FAILED");
     $finish;
+  end
+
+  // Count the cycles in which a watched queue's bit is low. The process comes
+  // last, so that it leaves the random seeds of the processes above alone.
+  always @(negedge clk) begin
+    if (runs_watched && (!sh_queue_ok[runs_queue[0]] || !sh_queue_ok[runs_queue[1]] ||
+                         !sh_queue_ok[runs_queue[2]])) begin
+      runs_low_cycles++;
+    end
   end
 
 endmodule
