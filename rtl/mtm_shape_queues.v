@@ -79,7 +79,6 @@ module mtm_shape_queues #(
   localparam [1:0] HOST_WRITE = 2'd2;
 
   localparam [TIME_W-1:0] STAGE_TIME = 4;
-  localparam signed [INT_W-1:0] MAX_PKT = `MTM_MAX_PKT;
   localparam REFRESH_W = TIME_W - 2;
 
   integer queue;
@@ -438,11 +437,21 @@ module mtm_shape_queues #(
   end
 
   // Drop the charges in flight at a soft reset
+  reg p2_charge_op_reg;
+  reg p3_charge_op_reg;
+  reg p4_charge_op_reg;
+
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
-      p1_charge_reg <= 1'b0;
+      p1_charge_reg    <= 1'b0;
+      p2_charge_op_reg <= 1'b0;
+      p3_charge_op_reg <= 1'b0;
+      p4_charge_op_reg <= 1'b0;
     end else begin
-      p1_charge_reg <= issue_charge;
+      p1_charge_reg    <= issue_charge;
+      p2_charge_op_reg <= p1_charge_reg;
+      p3_charge_op_reg <= p2_charge_op_reg;
+      p4_charge_op_reg <= p3_charge_op_reg;
     end
   end
 
@@ -530,38 +539,73 @@ module mtm_shape_queues #(
   wire p5_changed = commit_pulse ? written_reg[p5_beam] : changed_reg[p5_beam];
   wire p5_before_commit = commit_recent && p5_changed;
 
-  // Stage 5: count the decisions made since the word was read. Their charges
-  // still wait, because no other operation on the queue issues meanwhile. One
-  // is covered by the margin, and two clear the bit until the next check.
-  reg [2:0] later;
-  reg waiting;
-
-  always @(*) begin
-    later   = {2'b00, dc_at_p5};
-    waiting = 1'b0;
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      if (slot < wait_count_reg && wait_queue_reg[slot] == p5_queue_reg) begin
-        later   = later + 1'b1;
-        waiting = 1'b1;
-      end
-    end
-  end
-
-  wire later_one = later != 3'd0;
-  wire later_two = later > 3'd1;
-  wire signed [INT_W-1:0] whole = tokens_next[TOKEN_W-1:FRAC];
-  wire eval_ok = p5_rate_ok_reg && !whole[INT_W-1];
-  wire eval_margin = p5_rate_ok_reg && (whole >= MAX_PKT);
-  wire bit_margin = (later_one || p5_before_commit) ? 1'b0 : eval_margin;
-
-  // Round the spare bytes down and the decided length up, so that a bit
+  // Round the spare bytes down and the decided lengths up, so that a bit
   // computed from them is never early
   wire [SPARE_W:0] dc_units = {{(SPARE_W + SPARE_SHIFT + 1 - LEN_W) {1'b0}}, dc_length[LEN_W-1:SPARE_SHIFT]} +
       {{SPARE_W{1'b0}}, |dc_length[SPARE_SHIFT-1:0]};
 
-  // Keep the spare bytes of the queue of each beam that was checked last with
-  // no decision waiting. Every decision on that queue takes its length off
-  // them, so the queue keeps its bit between checks while they cover it.
+  // Stage 4: add up the decisions on the queue whose charges still wait,
+  // with a decision of this cycle. No charge of the queue issues while its
+  // operation is in flight, so the sum still holds in stage 5.
+  localparam PENDING_W = SPARE_W + 2;
+
+  reg [PENDING_W-1:0] slot_units;
+  reg [PENDING_W-1:0] p5_pending_reg;
+
+  always @(*) begin
+    slot_units = {PENDING_W{1'b0}};
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (slot < wait_count_reg && wait_queue_reg[slot] == p4_queue_reg) begin
+        slot_units = slot_units +
+            {{(PENDING_W + SPARE_SHIFT - LEN_W) {1'b0}}, wait_length_reg[slot][LEN_W-1:SPARE_SHIFT]} +
+            {{(PENDING_W - 1) {1'b0}}, |wait_length_reg[slot][SPARE_SHIFT-1:0]};
+      end
+    end
+  end
+
+  wire dc_at_p4 = dc_valid && p4_valid_reg && dc_queue == p4_queue_reg;
+
+  always @(posedge clk) begin
+    p5_pending_reg <= slot_units + (dc_at_p4 ? {1'b0, dc_units} : {PENDING_W{1'b0}});
+  end
+
+  // Stage 5: take the waiting decisions and a decision of this cycle off the
+  // bucket, in units of 64 bytes, with one carry-save stage
+  localparam LEFT_W = INT_W - SPARE_SHIFT + 1;
+
+  wire signed [INT_W-1:0] whole = tokens_next[TOKEN_W-1:FRAC];
+  wire [LEFT_W-1:0] whole_units = {whole[INT_W-1], whole[INT_W-1:SPARE_SHIFT]};
+  wire [LEFT_W-1:0] pending_not = ~{{(LEFT_W - PENDING_W) {1'b0}}, p5_pending_reg};
+  wire [LEFT_W-1:0] late_not = ~{{(LEFT_W - SPARE_W - 1) {1'b0}}, dc_at_p5 ? dc_units : {(SPARE_W + 1) {1'b0}}};
+  wire [LEFT_W-1:0] left_save = whole_units ^ pending_not ^ late_not;
+  wire [LEFT_W-1:0] left_carry = (whole_units & pending_not) | (whole_units & late_not) |
+      (pending_not & late_not);
+  wire [LEFT_W-1:0] left_units;
+  wire unused_ok = &{1'b0, left_carry[LEFT_W-1], whole[SPARE_SHIFT-1:0]};
+
+  mtm_shape_add #(
+      .W(LEFT_W)
+  ) u_left (
+      .a       (left_save),
+      .b       ({left_carry[LEFT_W-2:0], 1'b1}),
+      .carry_in(1'b1),
+      .sum     (left_units)
+  );
+
+  localparam [31:0] MARGIN_WORD = `MTM_MAX_PKT >> SPARE_SHIFT;
+  localparam [SPARE_W:0] MARGIN_UNITS = MARGIN_WORD[SPARE_W:0];
+
+  wire eval_covers = p5_rate_ok_reg && !left_units[LEFT_W-1];
+  wire eval_high = |left_units[LEFT_W-2:SPARE_W];
+  wire eval_margin = eval_covers && (eval_high || left_units[SPARE_W-1:0] >= MARGIN_UNITS[SPARE_W-1:0]);
+  wire bit_ok = eval_covers;
+  wire bit_margin = eval_margin && !p5_before_commit;
+  wire [SPARE_W-1:0] eval_spare = (!eval_covers || p5_before_commit) ? {SPARE_W{1'b0}} :
+      eval_high ? SPARE_MAX : left_units[SPARE_W-1:0];
+
+  // Keep the spare bytes of one queue of each beam. Every decision on that
+  // queue takes its length off them, so the queue keeps its bit between
+  // checks while they cover it.
   wire [BEAM_W-1:0] dc_beam = dc_queue[QUEUE_W-1:CLASS_W];
   wire [CLASS_W-1:0] dc_class = dc_queue[CLASS_W-1:0];
   wire [SPARE_W-1:0] dc_spare = spare_reg[dc_beam*SPARE_W+:SPARE_W];
@@ -571,39 +615,55 @@ module mtm_shape_queues #(
 
   // A set margin vouches for 9,216 bytes after every charge so far, so a
   // decision that finds it leaves the queue at least 9,216 bytes less its
-  // length. The queue takes the tag with that figure, which lets the queue
-  // being served win the tag back from a check of another queue of its beam.
-  localparam [31:0] MARGIN_WORD = `MTM_MAX_PKT >> SPARE_SHIFT;
-  localparam [SPARE_W:0] MARGIN_UNITS = MARGIN_WORD[SPARE_W:0];
-
+  // length. The queue takes the tag with that figure.
   wire [SPARE_W:0] margin_left = MARGIN_UNITS - dc_units;
   wire dc_margin = margin_reg[dc_queue] && !margin_left[SPARE_W];
   wire margin_better = dc_margin && (!dc_covers || margin_left[SPARE_W-1:0] > dc_left[SPARE_W-1:0]);
   wire [SPARE_W-1:0] dc_spare_next = margin_better ? margin_left[SPARE_W-1:0] :
       dc_covers ? dc_left[SPARE_W-1:0] : {SPARE_W{1'b0}};
 
-  // Take a decision in stage 5 off the check as a third operand. A check with
-  // no decision waiting sees every earlier charge in the bucket.
-  wire signed [INT_W-1:0] eval_dc_bytes = dc_at_p5 ? $signed(
-      {{(INT_W - SPARE_W - SPARE_SHIFT - 1) {1'b0}}, dc_units, {SPARE_SHIFT{1'b0}}}
-  ) : {INT_W{1'b0}};
-  wire signed [INT_W-1:0] eval_left = whole - eval_dc_bytes;
-  wire eval_covers = p5_rate_ok_reg && !eval_left[INT_W-1];
-  wire eval_high = |eval_left[INT_W-2:SPARE_W+SPARE_SHIFT];
-  wire [SPARE_W-1:0] eval_spare = (!eval_covers || p5_before_commit) ? {SPARE_W{1'b0}} :
-      eval_high ? SPARE_MAX : eval_left[SPARE_W+SPARE_SHIFT-1:SPARE_SHIFT];
+  // Keep one more figure for the last queue that spent its margin on a
+  // decision without taking its beam's tag, because the tag was busy. Every
+  // later decision on that queue takes its length off, so the figure stays
+  // below the queue's bucket and covers a second decision before the check.
+  reg extra_valid_reg;
+  reg [QUEUE_W-1:0] extra_queue_reg;
+  reg [SPARE_W-1:0] extra_spare_reg;
 
+  wire extra_match = extra_valid_reg && extra_queue_reg == dc_queue;
+  wire [SPARE_W+1:0] extra_left = {2'b00, extra_spare_reg} - {1'b0, dc_units};
+  wire extra_covers = extra_match && !extra_left[SPARE_W+1];
+
+  // Leave the tag with its queue while a decision of it waits or its charge
+  // is in flight. Its next decision can come before the check of its last
+  // charge, and only the figure covers that decision.
   wire [CLASS_W-1:0] p5_class = p5_queue_reg[CLASS_W-1:0];
-  wire p5_tagged = tag_reg[p5_beam*CLASS_W+:CLASS_W] == p5_class;
-  wire p5_spare_set = spare_reg[p5_beam*SPARE_W+:SPARE_W] != {SPARE_W{1'b0}};
-  wire p5_retag = p5_valid_reg && !waiting && !p5_full_reg;
+  wire [QUEUE_W-1:0] p5_holder = {p5_beam, tag_reg[p5_beam*CLASS_W+:CLASS_W]};
+  wire [QUEUE_W-1:0] dc_holder = {dc_beam, tag_reg[dc_beam*CLASS_W+:CLASS_W]};
+  reg p5_holder_busy;
+  reg dc_holder_busy;
 
-  // A waiting decision on a tagged queue has taken its length off the spare
-  // bytes already, because no check could move the tag to the queue while
-  // the decision waited
-  wire waiting_ok = later_two ? 1'b0 : later_one ? eval_margin : eval_ok;
-  wire spare_ok = p5_tagged && (dc_at_p5 ? !dc_left[SPARE_W+1] : p5_spare_set);
-  wire bit_ok = waiting ? (waiting_ok || spare_ok) : eval_covers;
+  always @(*) begin
+    p5_holder_busy = (dc_valid && dc_queue == p5_holder) ||
+        (p1_charge_reg && p1_queue_reg == p5_holder) || (p2_charge_op_reg && p2_queue_reg == p5_holder) ||
+        (p3_charge_op_reg && p3_queue_reg == p5_holder) || (p4_charge_op_reg && p4_queue_reg == p5_holder);
+    dc_holder_busy =
+        (p1_charge_reg && p1_queue_reg == dc_holder) || (p2_charge_op_reg && p2_queue_reg == dc_holder) ||
+        (p3_charge_op_reg && p3_queue_reg == dc_holder) || (p4_charge_op_reg && p4_queue_reg == dc_holder);
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (slot < wait_count_reg && wait_queue_reg[slot] == p5_holder) p5_holder_busy = 1'b1;
+      if (slot < wait_count_reg && wait_queue_reg[slot] == dc_holder) dc_holder_busy = 1'b1;
+    end
+  end
+
+  // Move the tag to a checked queue, whose figure now holds every waiting
+  // decision, unless a full pass made the check or the holder is busy. A
+  // decision that takes the tag in the same cycle goes first, except on the
+  // checked queue itself, whose figure already counts it.
+  wire p5_tagged = p5_holder == p5_queue_reg;
+  wire dc_take = dc_valid && (dc_tagged || (dc_margin && !dc_holder_busy));
+  wire p5_retag = p5_valid_reg && !p5_full_reg && (p5_tagged || !p5_holder_busy) &&
+      (dc_at_p5 || !(dc_take && dc_beam == p5_beam));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -615,7 +675,7 @@ module mtm_shape_queues #(
           ok_reg[queue]     <= bit_ok;
           margin_reg[queue] <= bit_margin;
         end else if (dc_valid && dc_queue == queue[QUEUE_W-1:0]) begin
-          ok_reg[queue]     <= margin_reg[queue] || dc_covers;
+          ok_reg[queue]     <= margin_reg[queue] || dc_covers || extra_covers;
           margin_reg[queue] <= 1'b0;
         end
       end
@@ -636,7 +696,7 @@ module mtm_shape_queues #(
         if (p5_retag && p5_beam == beam[BEAM_W-1:0]) begin
           tag_reg[beam*CLASS_W+:CLASS_W]   <= p5_class;
           spare_reg[beam*SPARE_W+:SPARE_W] <= eval_spare;
-        end else if (dc_valid && (dc_tagged || dc_margin) && dc_beam == beam[BEAM_W-1:0]) begin
+        end else if (dc_take && dc_beam == beam[BEAM_W-1:0]) begin
           tag_reg[beam*CLASS_W+:CLASS_W]   <= dc_class;
           spare_reg[beam*SPARE_W+:SPARE_W] <= dc_spare_next;
         end
@@ -646,6 +706,27 @@ module mtm_shape_queues #(
           spare_reg[beam*SPARE_W+:SPARE_W] <= {SPARE_W{1'b0}};
         end
       end
+    end
+  end
+
+  // Record a margin spent without the tag, or take a decision off the record.
+  // A commit drops the record, as it clears the margins.
+  always @(posedge clk) begin
+    if (!rst_n || commit_pulse) begin
+      extra_valid_reg <= 1'b0;
+    end else if (dc_valid && dc_margin && !dc_take) begin
+      extra_valid_reg <= 1'b1;
+    end else if (extra_match) begin
+      extra_valid_reg <= extra_covers;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dc_valid && dc_margin && !dc_take) begin
+      extra_queue_reg <= dc_queue;
+      extra_spare_reg <= margin_left[SPARE_W-1:0];
+    end else if (extra_match) begin
+      extra_spare_reg <= extra_left[SPARE_W-1:0];
     end
   end
 
