@@ -225,28 +225,27 @@ same figure as before, stage 4 adds the decision and the close that still wait f
 its beam. A waiting charge is never of the beam in stage 4, because the two
 operations would have been in flight together.
 
-The queue engine counts the decisions on the queue made since its word was read.
-Their charges still wait in the decision buffer, because no other operation on the
-queue issues meanwhile. One later decision is covered by the margin, and two clear
-the bit until the next check.
+A check of a queue takes off its bucket the decisions on the queue made since its
+word was read. Their charges still wait in the decision buffer, because no other
+operation on the queue issues meanwhile. Stage 4 adds up their lengths in units of
+64 bytes, each rounded up, with a decision in that cycle, and stage 5 subtracts the
+sum and a decision in stage 5 from the bucket through one carry-save stage. The bit,
+the margin and the spare figure of a check therefore count every decision so far,
+whether or not one waits.
 
-A spare figure per queue would cost 2,048 flip-flops, so the queue engine keeps one
-for a single queue of each beam, named by a tag of the queue's class. A check of a
-queue with no decision waiting in the buffer sees every earlier charge in the
-bucket. It moves the tag to its queue and sets the figure from the bucket, less a
-decision on the queue in stage 5. A decision on the tagged queue takes its length
+A queue decided every six cycles often meets its next decision before its last
+charge is checked, with its margin still clear from the decision before. A spare
+figure covers that decision. One per queue would cost 2,048 flip-flops, so the
+queue engine keeps one for a single queue of each beam, named by a tag of the
+queue's class. A check moves the tag to its queue, unless one of the rules below
+keeps it, and sets the figure from the bucket less the waiting decisions. A decision on the tagged queue takes its length
 off the figure as in the beam engine, and the queue keeps its bit while the figure
-covers the length or the margin is set. A check that finds a decision waiting
-leaves the tag alone. When the tag already names its queue, the waiting decisions
-have been taken off the figure, because a check cannot move the tag to a queue
-while a decision of that queue waits, and a decision that takes the tag takes its
-own length off. Such a check keeps the bit while the figure is not 0. The queue
-figure keeps units of 64 bytes, because a queue decided every six cycles always
-has a decision waiting at its checks and lives on the figure of one check. In
-units of 256 bytes, a queue of 8,000 bytes cleared its bit at 69 of 100 decisions
-of 64 bytes in the unit testbench.
+covers the length or the margin is set. The queue figure keeps units of 64 bytes,
+because a queue of a depth below 9,216 bytes never has its margin set and lives
+on its figure. In units of 256 bytes, a queue of 8,000 bytes cleared its bit at 69
+of 100 decisions of 64 bytes in the unit testbench.
 
-The scheduler serves the queues of a beam in runs, and two rules keep the tag on
+The scheduler serves the queues of a beam in runs, and three rules keep the tag on
 the queue being served:
 
 * A check of a full pass leaves the tag and the figure alone. It would otherwise
@@ -257,6 +256,30 @@ the queue being served:
   becomes 144 units less the decided length in units. A decision on the tagged
   queue with its margin set keeps the larger of that figure and the old figure
   less the length.
+* While a decision of the tagged queue waits in the buffer or its charge is in
+  stages 1 to 4, no check and no decision of another queue of the beam takes the
+  tag. Otherwise a single long copy of another class would take the tag between
+  two decisions of the queue being served, and that queue's bit would fall until
+  its charge is checked. A decision that takes the tag goes ahead of a check of
+  another queue of the beam in the same cycle. A check of the decided queue
+  itself goes first, because its figure already counts the decision.
+
+A queue that spends its margin on a decision while the tag is held by a busy
+queue of its beam gets a second figure, which the engine keeps for one queue in
+all. The figure is set to 144 units less the decided length, every later
+decision on that queue takes its length off it, and a commit drops it. It covers
+the next decision of the queue before its charge is checked, as the tag does for
+the queue being served.
+
+With these rules a queue keeps its bit while its bucket holds 9,216 bytes or more
+after its decisions, unless it is decided three times between two checks, its
+two decisions between checks exceed 9,216 bytes together, each rounded up to 64
+bytes, or it has no tag and another queue took the second figure after its
+decision. At a depth of 16,384 bytes or less, two such decisions leave the queue
+below 9,216 bytes anyway.
+``shape_unit`` checks the bits in every cycle, for two queues of one beam served
+in runs of one 1,500-byte copy and 23 copies of 64 bytes and then for three
+queues of one beam in random order, a decision every 6 to 9 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -270,6 +293,8 @@ the queue being served:
      - The class of the tagged queue of each beam
    * - ``spare_reg``
      - 8 bits per beam, the tagged queue's spare figure in units of 64 bytes
+   * - ``extra_valid_reg``, ``extra_queue_reg``, ``extra_spare_reg``
+     - The second figure in units of 64 bytes, its queue and whether it holds
 
 Charge slots
 ------------
@@ -523,6 +548,13 @@ stage C to its result register (``d_tokens_reg``). The check of stage 5, which n
 a decision in the same cycle, was at -0.31 ns while the decision was taken off the
 spare figure after the subtraction, and met the clock once the decision became a
 third operand of the subtraction.
+
+The sum of the waiting decisions (10 flip-flops), the charge marks of stages 2 to 4
+(3) and the second queue figure (17) take 30 flip-flops. ``make synth
+TOP=mtm_shape`` counts 4,274 with them against 4,244 without, with +1.58 ns
+instead of +1.67 ns in the estimate and +0.82 ns instead of +0.50 ns with ideal
+wires, the worst path still in the link. The layout figures in the table above
+were measured without them.
 
 The full pass's own index, its turn bit and the full-pass marks of stages 1 to 5
 take 14 flip-flops (4,230 before and 4,244 after in ``make synth TOP=mtm_shape``,
