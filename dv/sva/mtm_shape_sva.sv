@@ -42,7 +42,9 @@ module mtm_shape_sva #(
 
     input wire full_pass,
     input wire full_check,
-    input wire [((1<<BEAM_W)*(QUEUE_W-BEAM_W))-1:0] tag_reg
+    input wire [((1<<BEAM_W)*(QUEUE_W-BEAM_W))-1:0] tag_reg,
+    input wire [                 (1<<QUEUE_W)-1:0] queue_ok_reg,
+    input wire [                 (1<<QUEUE_W)-1:0] queue_margin_reg
 );
 
   `include "mtm_sva.vh"
@@ -154,6 +156,17 @@ module mtm_shape_sva #(
   full_check_keeps_tag :
   assert property (full_check && !dc_valid |=> $stable(tag_reg));
 
+  // A queue's margin is set only with its bit, so a decision that finds the
+  // margin keeps the bit
+  queue_margin_needs_bit :
+  assert property ((queue_margin_reg & ~queue_ok_reg) == '0);
+
+  // A decision on a queue with its margin set keeps its bit, unless a check
+  // of the queue in the same cycle reads a new rate of 0
+  queue_margin_keeps_bit :
+  assert property (dc_valid && queue_margin_reg[dc_queue] && !shadow_busy |=>
+                   queue_ok_reg[$past(dc_queue)]);
+
 endmodule
 
 bind mtm_shape mtm_shape_sva #(
@@ -178,5 +191,7 @@ bind mtm_shape mtm_shape_sva #(
     .pir_spare_reg (u_beams.pir_spare_reg),
     .full_pass     (u_queues.full_reg),
     .full_check    (u_queues.p5_valid_reg && u_queues.p5_full_reg),
-    .tag_reg       (u_queues.tag_reg)
+    .tag_reg       (u_queues.tag_reg),
+    .queue_ok_reg    (u_queues.ok_reg),
+    .queue_margin_reg(u_queues.margin_reg)
 );
