@@ -143,6 +143,8 @@ longrun:
 	@$(PYTHON) dv/tests/gen_shape.py --long --out $(BUILD)/cases_long
 	@echo "=== longrun: scenarios of dv/tests/gen_admit.py --long"
 	@$(PYTHON) dv/tests/gen_admit.py --long --out $(BUILD)/cases_long
+	@echo "=== longrun: scenarios of dv/tests/gen_sched_fuzz.py --long"
+	@$(PYTHON) dv/tests/gen_sched_fuzz.py --long --out $(BUILD)/cases_long
 	@echo "=== longrun: dv/tests_long.list, $(JOBS) jobs"
 	@$(PYTHON) dv/run_tests.py --list dv/tests_long.list --jobs $(JOBS) --out $(BUILD)/longrun \
 	  $(addprefix --only ,$(TESTS))
