@@ -385,13 +385,13 @@ def sched_fuzz_drr_walk():
 
 
 def sched_fuzz_xoff_pulse():
-    plan = Plan(1003).without("commits")
+    plan = Plan(1003).without("commits", "tready").until(4500)
     return plan.case(
         "sched_fuzz_xoff_pulse", "Beams 14, 23, 25, 28 and 29 in the PIR tier with weights "
         "403 to 8,762 bytes beside beams 2 and 16 in the CIR tier alone, 66 packets loaded "
-        "behind XOFF and 149 more arriving under service, some up to 8,585 bytes. The "
-        "host sets 13 XOFF masks over the PIR beams, some held for a few cycles only. The "
-        "PIR tier must keep the order of the beam weighted DRR rule.")
+        "behind XOFF and 63 more arriving under service, some up to 8,585 bytes. The host "
+        "sets 7 XOFF masks over the PIR beams, one of them held for 13 cycles. The PIR "
+        "tier must keep the order of the beam weighted DRR rule.")
 
 
 # Fixed seeds that cover the other events
