@@ -495,6 +495,35 @@ module mtm_sched_beam #(
   wire weight_moved = (weight_changed && grant_skipped_reg[weight_beam]) ||
                       (weight_last_reg && grant_skipped_reg[weight_last_beam_reg]);
 
+  // Cancel a decision whose look passed over a beam that an arrival at a higher strict
+  // class marked in the cycle before the grant or in the grant cycle, when the arriving
+  // packet fits the test that the look made. The look read registers that did not show
+  // the arrival yet, and the strict packet is then the beam's candidate.
+  reg              mark_last_reg;
+  reg              mark_prev_reg;
+  reg [BEAM_W-1:0] mark_last_beam_reg;
+  reg [BEAM_W-1:0] mark_prev_beam_reg;
+
+  wire [DEFICIT_W-1:0] mark_length = {{(DEFICIT_W - LEN_W) {1'b0}}, quiet_length};
+  wire mark_fits = beam_turn_reg[op_beam] ?
+                   mark_length <= beam_deficit_reg[op_beam*DEFICIT_W+:DEFICIT_W] :
+                   mark_length <= renewed[op_beam*DEFICIT_W+:DEFICIT_W];
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      mark_last_reg <= 1'b0;
+      mark_prev_reg <= 1'b0;
+    end else begin
+      mark_last_reg <= event_fire && event_mark_vec[op_beam] && mark_fits;
+      mark_prev_reg <= mark_last_reg;
+    end
+    mark_last_beam_reg <= op_beam;
+    mark_prev_beam_reg <= mark_last_beam_reg;
+  end
+
+  wire mark_moved = (mark_last_reg && grant_skipped_reg[mark_last_beam_reg]) ||
+                    (mark_prev_reg && grant_skipped_reg[mark_prev_beam_reg]);
+
   // Patch the capture with a next length that arrives in the capture cycle
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
@@ -511,7 +540,7 @@ module mtm_sched_beam #(
       slot_valid_reg <= 1'b0;
     end else begin
       slot_valid_reg <= grant_valid_reg && ((grant_ok && grant_fits) || !grant_pop_reg) &&
-                        !weight_moved;
+                        !weight_moved && !mark_moved;
     end
     if (grant_valid_reg) begin
       slot_class_reg <= grant_class;
