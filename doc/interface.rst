@@ -499,12 +499,9 @@ while the block moves a beam to its next queue or adds the quantum of a DRR queu
 alone on its list, one quantum at a time, so a queue whose quantum is far below its
 packet length slows the PIR tier. It also waits a few cycles for a beam whose ``xoff``
 bit has just fallen, and for a beam whose weight or current quantum the bank copy
-after a ``COMMIT`` has just changed. A decision can clear the condition of its own
-queue until the shaper checks the queue again (see Eligibility), and the PIR decision
-then waits for that check for up to 10 cycles after the decision. A queue whose
-condition is still clear after that holds its beam. The PIR tier serves the
-backlogged beams that nothing else holds in exactly the order of the rules above,
-which you can replay from the decisions alone.
+after a ``COMMIT`` has just changed. The PIR tier serves the backlogged beams that
+nothing else holds in exactly the order of the rules above, which you can replay
+from the decisions alone.
 
 ``D`` never goes negative and stays below ``W + 9,216``, and every queue deficit stays
 below its quantum plus 9,216 bytes. Both bounds take the weight or quantum that the

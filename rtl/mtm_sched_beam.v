@@ -279,49 +279,6 @@ module mtm_sched_beam #(
     end
   end
 
-  // Wait for the shaper's next check of the queue just decided. A decision that the
-  // spare bytes of the shaper's last check do not cover clears the queue's bit until
-  // the next check, which comes a few cycles later, and the look must not take that for
-  // a hold of the beam. The wait ends when the bit is set again, when the beam has
-  // nothing to send, or RECHECK_CYCLES after the commit, after which a clear bit is a
-  // hold.
-  localparam [3:0] RECHECK_CYCLES = 4'd10;
-  reg                 recheck_valid_reg;
-  reg [   BEAM_W-1:0] recheck_beam_reg;
-  reg [          3:0] recheck_age_reg;
-  reg                 recheck_due_reg;
-  reg [   BEAM_W-1:0] recheck_due_beam_reg;
-
-  wire [CLASS_W-1:0] recheck_class = cur_class_reg[recheck_beam_reg*CLASS_W+:CLASS_W];
-  wire [QUEUE_W-1:0] recheck_queue = {recheck_beam_reg, recheck_class};
-  wire recheck_held = !sh_queue_ok[recheck_queue];
-  wire recheck_due = recheck_valid_reg && settle_free[recheck_beam_reg] &&
-                     cur_valid_reg[recheck_beam_reg] && recheck_held;
-
-  always @(posedge clk) begin
-    if (!rst_n || dp_rst) begin
-      recheck_valid_reg <= 1'b0;
-      recheck_due_reg   <= 1'b0;
-    end else begin
-      if (commit_fire) begin
-        recheck_valid_reg <= 1'b1;
-      end else if (recheck_age_reg == RECHECK_CYCLES) begin
-        recheck_valid_reg <= 1'b0;
-      end
-      recheck_due_reg <= recheck_due;
-    end
-    recheck_due_beam_reg <= recheck_beam_reg;
-    if (commit_fire) begin
-      recheck_beam_reg <= commit_beam;
-      recheck_age_reg  <= 4'd0;
-    end else if (recheck_age_reg != RECHECK_CYCLES) begin
-      recheck_age_reg <= recheck_age_reg + 4'd1;
-    end
-  end
-
-  wire [NUM_BEAMS-1:0] recheck_wait = {{(NUM_BEAMS - 1) {1'b0}}, recheck_due_reg} <<
-                                      recheck_due_beam_reg;
-
   // Take the CIR tier round robin
   wire [NUM_BEAMS-1:0] cir_request = eligible_reg & cir_ok_reg;
   wire [NUM_BEAMS-1:0] pir_request = eligible_reg & pir_ok_reg;
@@ -348,7 +305,7 @@ module mtm_sched_beam #(
   // turn ended in it, the current beam gets a second look with a new turn.
   wire [NUM_BEAMS-1:0] pir_fit = (beam_turn_reg & fit_turn_reg) | (~beam_turn_reg & fit_new_reg);
   wire [NUM_BEAMS-1:0] pir_ready = pir_request & pir_fit;
-  wire [NUM_BEAMS-1:0] pir_wait = ((settling_reg & pir_ok_reg) | recheck_wait) & ~pir_ready;
+  wire [NUM_BEAMS-1:0] pir_wait = settling_reg & pir_ok_reg & ~pir_ready;
   wire [NUM_BEAMS-1:0] pir_stop = pir_ready | pir_wait;
   wire [NUM_BEAMS-1:0] pir_upper = pir_stop & pir_from;
   wire pir_wrap = !(|pir_upper);

@@ -181,13 +181,8 @@ cancelled and made again, because the commit would add the new weight to a turn 
 the search tested with the old one. So is a decision whose search passed over a beam
 that an arrival at a higher strict class marked in the cycle before the grant or in
 the grant cycle, when the arriving packet fits the test that the search made, because
-the registers that the search read did not show the arrival yet.
-
-The shaper can clear the bit of a queue at a decision, when the spare bytes of its last
-check do not cover the length, and sets it again at its next check a few cycles later.
-For up to 10 cycles after each commit, the committed beam counts as settling while
-its current queue's bit is clear, so the search does not pass it over as held. After
-that a clear bit holds the beam. The CIR tier never waits.
+the registers that the search read did not show the arrival yet. The CIR tier never
+waits.
 
 A PIR search that chooses no beam ends the turns it passed over, adds the weights of
 the turns it started, and sends nothing. The current beam's failed second look is a

@@ -1888,51 +1888,6 @@ module mtm_sched_tb;
     pop_latency = 4;
   endtask
 
-  // A decision that the shaper's spare bytes do not cover clears the queue's bit until
-  // the shaper's next check, and the look waits for the check rather than passing the
-  // beam over
-  task automatic queue_bit_recheck();
-    int start = dut.u_beam.pir_beam_reg;
-    int served = (start + 2) % NB;
-    int other = (start + 5) % NB;
-    scenario = "queue bit cleared by a decision until the next check";
-    $display("[%0d] %s: beams %0d and %0d from beam %0d", cycle, scenario, served, other, start);
-    clear_records();
-    pop_ready_percent = 100;
-    event_percent = 100;
-    pop_latency = 5;
-    sh_cir_ok <= '0;
-    sh_link_ok <= 1'b0;
-    for (int count = 0; count < 4; count++) enqueue(served * NC + 2, 100);
-    for (int count = 0; count < 4; count++) enqueue(other * NC + 2, 100);
-    wait_loaded();
-    wait_cycles(100);
-    @(posedge clk);
-    sh_link_ok <= 1'b1;
-
-    // Clear the bit for three cycles after the first decision, as the shaper does
-    @(posedge clk iff dut.u_beam.commit_fire);
-    sh_queue_ok[served * NC + 2] <= 1'b0;
-    wait_cycles(3);
-    sh_queue_ok[served * NC + 2] <= 1'b1;
-    wait_drained(20000);
-    if (decision_beam.size() != 8) begin
-      fail($sformatf("%0d decisions, expected 8", decision_beam.size()));
-    end else if (decision_beam[0] != served || decision_beam[1] != served ||
-                 decision_beam[2] != served || decision_beam[3] != served) begin
-      fail($sformatf("decisions from beams %0d, %0d, %0d, %0d, expected beam %0d four times",
-                     decision_beam[0], decision_beam[1], decision_beam[2], decision_beam[3],
-                     served));
-    end else begin
-      $display("[%0d] %s: beam %0d sent its four copies first", cycle, scenario, served);
-    end
-    check_idle();
-    sh_cir_ok <= '1;
-    pop_ready_percent = 90;
-    event_percent = 90;
-    pop_latency = 4;
-  endtask
-
   // A host read of a beam's queue word makes the beam busy for two cycles, and the look
   // waits for it rather than passing it over
   task automatic read_in_flight();
@@ -2312,7 +2267,6 @@ module mtm_sched_tb;
       arrivals_beside_decisions();
       parked_release();
       strict_bucket_move();
-      queue_bit_recheck();
       read_in_flight();
       weight_raise_at_pass();
       quantum_cut_in_copy();
