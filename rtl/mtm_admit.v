@@ -371,17 +371,20 @@ module mtm_admit #(
   // Grant the other slot: flag change, then host, then release
   reg host_busy_reg;
 
-  // A word that the free slot has read and not yet written takes no release and no host
-  // request, which could change its charged count or reservation
+  // A word that the free slot has read and not yet written takes no host request and no
+  // release that frees a record, which could change its charged count or reservation.
+  // A copy end alone writes only the usage count, so it goes ahead to keep one copy
+  // release a frame.
   wire [QUEUE_W-1:0] release_addr = rel_copy_reg ? rel_queue_reg : rel_owner_reg;
+  wire rel_pair = rel_copy_reg && rel_free_reg && (rel_queue_reg == rel_owner_reg);
+  wire rel_charges = rel_copy_reg ? rel_pair : rel_free_reg;
   wire host_conflict = free_pending_reg && (host_req_index[QUEUE_W-1:0] == free_owner_reg);
-  wire release_conflict = free_pending_reg && (release_addr == free_owner_reg);
+  wire release_conflict = free_pending_reg && rel_charges && (release_addr == free_owner_reg);
   wire host_wants_slot = host_req_valid && !host_busy_reg && !host_conflict;
   wire grant_flags = at_other && flag_event_valid;
   wire grant_host = at_other && !flag_event_valid && host_wants_slot;
   wire grant_release = at_other && !flag_event_valid && !host_wants_slot && rel_valid_reg &&
       !release_conflict;
-  wire rel_pair = rel_copy_reg && rel_free_reg && (rel_queue_reg == rel_owner_reg);
 
   assign flag_event_ready = grant_flags;
 
@@ -579,7 +582,7 @@ module mtm_admit #(
       x_addr_reg <= other_addr;
       x_op_reg <= grant_flags ? OP_FLAGS : grant_host ? OP_HOST : OP_RELEASE;
       x_copy_reg <= rel_copy_reg;
-      x_free_reg <= rel_copy_reg ? rel_pair : rel_free_reg;
+      x_free_reg <= rel_charges;
       x_entry_reg <= rel_entry_reg;
       x_flush_reg <= flag_event_data[1];
       x_quarantine_reg <= flag_event_data[0];
@@ -618,10 +621,13 @@ module mtm_admit #(
     end
   end
 
-  // Start a queued record free when the other slot of the frame leaves its word alone.
-  // The arrival of the frame and the next one take the new charged count forward.
+  // Start a queued record free when the other slot of the frame leaves its charged count
+  // and reservation alone. The arrival of the frame and the next one take the new
+  // charged count forward.
+  wire x_charges = x_valid_reg && ((x_op_reg != OP_RELEASE) || x_free_reg);
+
   assign free_start = running && phase_reg[P_CHECK] && !free_pending_reg && free_waiting &&
-      !(x_valid_reg && (x_addr_reg == free_head_owner));
+      !(x_charges && (x_addr_reg == free_head_owner));
   wire free_commit = running && phase_reg[P_CHECK] && free_pending_reg;
 
   always @(posedge clk) begin

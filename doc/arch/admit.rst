@@ -279,8 +279,10 @@ Hazards
    * - Free slot reads charged in cycle 3 and writes it a frame later
      - The arrival of the read frame forwards its charged count into the free, and
        the arrival of the next frame takes the new count from the free slot. The
-       free slot does not start on the word of the frame's other slot, and the
-       other slot takes no release or host request on a word the free slot holds.
+       free slot does not start on a word whose charged count or reservation the
+       frame's other slot changes. While the free slot holds a word, the other slot
+       takes no host request and no release that frees a record on it. A copy end
+       alone writes only the usage count, so it goes ahead on that word.
    * - Release taken in the frame of an arrival
      - Counted after that arrival's decision
    * - Host write of a group, profile or WRED field

@@ -90,7 +90,7 @@ module mtm_admit_sva #(
     input wire               free_pending,
     input wire [QUEUE_W-1:0] free_owner,
     input wire               x_valid,
-    input wire               x_flags,
+    input wire               x_charges,
     input wire [QUEUE_W-1:0] x_addr,
     input wire               mark,
     input wire               draw,
@@ -251,9 +251,9 @@ module mtm_admit_sva #(
   ready_only_when_initialized :
   assert property (!init_done |-> !hdr_ready && !rl_ready);
 
-  // The free slot holds a word that no other slot may change
+  // The free slot holds a charged count and reservation that no other slot may change
   free_slot_word_alone :
-  assert property (free_pending && x_valid && !x_flags |-> x_addr != free_owner);
+  assert property (free_pending && x_charges |-> x_addr != free_owner);
 
   free_slot_one_at_a_time :
   assert property (free_start |-> !free_pending);
@@ -379,7 +379,8 @@ bind mtm_admit mtm_admit_sva #(
     .free_pending      (free_pending_reg),
     .free_owner        (free_owner_reg),
     .x_valid           (x_valid_reg),
-    .x_flags           (x_op_reg == OP_FLAGS),
+    .x_charges         (x_valid_reg && ((x_op_reg == OP_HOST) ||
+                                         ((x_op_reg == OP_RELEASE) && x_free_reg))),
     .x_addr            (x_addr_reg),
     .mark              (mark),
     .draw              (w_draw),
