@@ -504,6 +504,11 @@ module mtm_admit_tb;
   bit line_rate_watch = 0;
   integer line_rate_cycles = 0;
   integer line_rate_idle = 0;
+  bit release_watch = 0;
+  integer release_last = 0;
+  integer release_takes = 0;
+  integer release_gaps = 0;
+  integer release_slow = 0;
   packet_t header_queue[$];
   packet_t beat_queue[$];
   packet_t undecided[$];
@@ -1253,6 +1258,21 @@ module mtm_admit_tb;
         end
       end
 
+      // Count release transfers that missed their frame. The first one can arrive in
+      // any cycle of a frame and wait for the next, so its gap is left out.
+      if (release_watch && rl_taken) begin
+        release_takes = release_takes + 1;
+        if (release_takes > 2) begin
+          release_gaps = release_gaps + 1;
+          if (cycle - release_last > 6) begin
+            release_slow = release_slow + 1;
+            $display("  release taken %0d cycles after the previous one (queue %0d, owner %0d)",
+                     cycle - release_last, rl_queue, rl_owner);
+          end
+        end
+        release_last = cycle;
+      end
+
       // Events that change the buffer state
       if (rl_taken) begin
         item.kind = EV_RELEASE;
@@ -1914,6 +1934,29 @@ module mtm_admit_tb;
     if (outcome_count[`MTM_DROP_FLUSH] - flushed != 4)
       fail($sformatf("%0d of 4 packets to flushed queues dropped as flushed",
                      outcome_count[`MTM_DROP_FLUSH] - flushed));
+
+    // Phase 13: copies of one class to every beam released back to back. The last copy
+    // of each packet frees the record on the owner word, which the next packet's first
+    // copy also changes, and every release must still take one frame.
+    $display("phase 13: copy releases at one per frame");
+    wait_init();
+    write_group(0, (1 << NB) - 1);
+    mcast_groups = 1;
+    mcast_percent = 100;
+    policed_per_mille = 0;
+    release_percent = 0;
+    for (index = 0; index < 3; index = index + 1) queue_packet(1, 64, 0, 0);
+    wait_idle();
+    release_watch = 1;
+    release_takes = 0;
+    release_everything();
+    release_watch = 0;
+    mcast_percent = 0;
+    policed_per_mille = 5;
+    check_tables("phase 13");
+    $display("  %0d release gaps watched, %0d over one frame", release_gaps, release_slow);
+    if (release_gaps < NB) fail("too few copy releases to judge their rate");
+    if (release_slow != 0) fail("a copy release missed its frame");
 
     $display("admit test: %0d copies decided, %0d draws, %0d marks, %0d WRED drops",
              copies_decided, draws_made, marks_made, wred_drops);
