@@ -233,12 +233,10 @@ module mtm_sched_beam #(
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
       eligible_reg <= {NUM_BEAMS{1'b0}};
-      settling_reg <= {NUM_BEAMS{1'b0}};
       fit_turn_reg <= {NUM_BEAMS{1'b0}};
       fit_new_reg  <= {NUM_BEAMS{1'b0}};
     end else begin
       eligible_reg <= eligible;
-      settling_reg <= settling;
       fit_turn_reg <= fit_turn;
       fit_new_reg  <= fit_new;
       if (early_fire) begin
@@ -249,19 +247,37 @@ module mtm_sched_beam #(
       end
       if (load_fire) begin
         eligible_reg[load_beam] <= load_eligible;
-        settling_reg[load_beam] <= settling[load_beam] && !load_eligible;
         fit_turn_reg[load_beam] <= load_length <= beam_deficit_reg[load_beam*DEFICIT_W+:DEFICIT_W];
         fit_new_reg[load_beam]  <= load_length <= renewed[load_beam*DEFICIT_W+:DEFICIT_W];
       end
-      if (weight_changed) begin
-        settling_reg[weight_beam] <= settle_free[weight_beam];
-      end
       if (retune_fire) begin
         eligible_reg[retune_beam] <= 1'b0;
-        settling_reg[retune_beam] <= settle_free[retune_beam];
       end
     end
   end
+
+  // Register each beam's settling bit from its own terms. Selecting the bit of the load,
+  // weight or retune beam through its index would put a 32-way multiplexer behind the
+  // settling logic, which is the longest path into these registers.
+  generate
+    for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin : g_settling
+      wire load_here = load_fire && load_beam == beam;
+      wire change_here = (weight_changed && weight_beam == beam) ||
+                         (retune_fire && retune_beam == beam);
+
+      always @(posedge clk) begin
+        if (!rst_n || dp_rst) begin
+          settling_reg[beam] <= 1'b0;
+        end else if (change_here) begin
+          settling_reg[beam] <= settle_free[beam];
+        end else if (load_here) begin
+          settling_reg[beam] <= settling[beam] && !load_eligible;
+        end else begin
+          settling_reg[beam] <= settling[beam];
+        end
+      end
+    end
+  endgenerate
 
   // Register xoff and the shaper's tier bits once
   reg [NUM_BEAMS-1:0] cir_ok_reg;
