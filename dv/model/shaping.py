@@ -551,7 +551,7 @@ XOFF_FALL_CYCLES = 2
 POP_ANSWER_CYCLES = 8
 
 # Most replay states kept at once, and the empty decisions tried before a choice
-STATE_LIMIT = 20000
+STATE_LIMIT = 200000
 EMPTY_DECISIONS = MAX_PACKET
 
 WDRR_OPTIONS = ("held", "unfinished", "cir", "resumed", "rejoined", "newweight")
