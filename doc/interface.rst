@@ -487,10 +487,11 @@ A beam whose candidate is not known yet, because its current queue has a pop wai
 for its answer and no known length, is not passed over. A strict class waiting for
 the answer to its last pop is such a case. When the look reaches it before any beam
 that it chooses, the PIR decision waits until the answer brings the length and then
-looks again. The candidate is known at every decision while the queue manager
-answers each pop on ``qe_*`` no later than the 8th cycle after the decision that
-chose it, so the wait then costs nothing. A later answer delays every PIR decision
-by the cycles it is late, while the CIR tier goes on. A beam none of whose queues
+looks again. The answer to a pop reaches the scheduler 5 cycles after its decision
+at the earliest and the beam's next queue is loaded 2 cycles later, so a PIR
+decision that reaches such a beam first waits a few cycles, which costs rate with
+64-byte packets (see Performance). A later answer delays every PIR decision by the
+cycles it is late, while the CIR tier goes on. A beam none of whose queues
 has a known length or a second pop in flight is not looked at, because the answers
 to its last pops carry no length. It keeps ``D`` and its turn flag like a held beam,
 and leaves the ActiveList at its last answer unless a packet arrives first. A PIR
@@ -960,7 +961,8 @@ The eligibility follows the new bank well before that:
 
 * A beam whose rate or depth was written since the previous commit is not eligible
   from the cycle after the commit until a check with the new bank sets its bits
-  again, at most 202 cycles later in the runs of ``make test`` (``shape_unit``). Its
+  again, at most 252 cycles later in the runs of ``make test`` (``shape_unit`` and its
+  seeds 2 and 5). Its
   burst bound therefore holds with the new depth from the commit cycle on.
 * Every other beam keeps its bits, because its parameters did not change.
 * Every queue can be chosen at most once more on the bit it held at the commit,
