@@ -409,7 +409,7 @@ charges. So that the eligibility does not wait for it, the pulse also does this:
   were written since the previous pulse, as a 32-bit register records them. For four cycles no check
   changes the bits of those beams, so they stay clear until a check of the new bank.
 * It asks for a recheck of every beam. Rechecks go ahead of the sweep, and in the
-  runs of ``shape_unit`` every written beam was checked again within 202 cycles.
+  runs of ``shape_unit`` every written beam was checked again within 252 cycles.
 
 A beam that was not written keeps its bits and spare figures, which its unchanged
 parameters still justify. A queue can be chosen once
@@ -450,7 +450,7 @@ to 2 x 9,216 bytes more than the new depth allowed, which breaks the burst bound
 the clearing at the pulse above, a beam whose parameters were written is never
 chosen on them after the pulse, and the others only on bits that still hold. So the burst bound holds with the new depth from the pulse on. The rate
 accuracy does not suffer, because a late grant loses no tokens while the depth
-holds 202 cycles of the rate.
+holds 252 cycles of the rate.
 
 Link bucket
 -----------
