@@ -210,20 +210,12 @@ module mtm_sched_beam #(
   wire [BYTES_W:0] load_demand = {1'b0, unfinished_reg[load_beam*BYTES_W+:BYTES_W]} +
                                  {{(BYTES_W + 1 - LEN_W) {1'b0}}, load_head};
   wire load_fits = load_demand <= {1'b0, MAX_PKT};
-  wire [QUEUE_W-1:0] load_queue = {load_beam, load_class};
-  wire load_eligible = !load_dirty && !parked_reg[load_beam] && !blocked_reg[load_queue] &&
-                       count_reg[load_queue*2+:2] != 2'd0 && sh_queue_ok[load_queue] &&
-                       load_fits && !xoff_reg[load_beam] && sh_link_ok;
   wire [DEFICIT_W-1:0] load_length = {{(DEFICIT_W - LEN_W) {1'b0}}, load_head};
 
   // Register the same tests one cycle earlier, which lets the arbiters grant the beam in
   // the cycle that its load applies. The tests of the head against the 9,216 bytes and
   // the deficit are left to the capture cycle, which keeps the RAM's output off the adders
   // here and costs a cancelled grant when one of them fails.
-  wire [QUEUE_W-1:0] early_queue = {early_beam, early_class};
-  wire early_eligible = !parked_reg[early_beam] && !blocked_reg[early_queue] &&
-                        count_reg[early_queue*2+:2] != 2'd0 && sh_queue_ok[early_queue] &&
-                        !xoff_reg[early_beam] && sh_link_ok;
   wire [DEFICIT_W-1:0] early_length = {{(DEFICIT_W - LEN_W) {1'b0}}, early_head};
 
   // Find a weight write that changes the weight
@@ -232,38 +224,54 @@ module mtm_sched_beam #(
   integer beam_index;
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
-      eligible_reg <= {NUM_BEAMS{1'b0}};
       fit_turn_reg <= {NUM_BEAMS{1'b0}};
       fit_new_reg  <= {NUM_BEAMS{1'b0}};
     end else begin
-      eligible_reg <= eligible;
       fit_turn_reg <= fit_turn;
       fit_new_reg  <= fit_new;
       if (early_fire) begin
-        eligible_reg[early_beam] <= early_eligible;
         fit_turn_reg[early_beam]    <= early_length <=
                                        beam_deficit_reg[early_beam*DEFICIT_W+:DEFICIT_W];
         fit_new_reg[early_beam] <= early_length <= renewed[early_beam*DEFICIT_W+:DEFICIT_W];
       end
       if (load_fire) begin
-        eligible_reg[load_beam] <= load_eligible;
         fit_turn_reg[load_beam] <= load_length <= beam_deficit_reg[load_beam*DEFICIT_W+:DEFICIT_W];
         fit_new_reg[load_beam]  <= load_length <= renewed[load_beam*DEFICIT_W+:DEFICIT_W];
-      end
-      if (retune_fire) begin
-        eligible_reg[retune_beam] <= 1'b0;
       end
     end
   end
 
-  // Register each beam's settling bit from its own terms. Selecting the bit of the load,
-  // weight or retune beam through its index would put a 32-way multiplexer behind the
-  // settling logic, which is the longest path into these registers.
+  // Register each beam's eligibility and settling from its own terms. Selecting the bits
+  // of the early, load, weight or retune beam through its index would put a multiplexer
+  // of every queue behind the tests, which is the longest path into these registers.
   generate
     for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin : g_settling
-      wire load_here = load_fire && load_beam == beam;
-      wire change_here = (weight_changed && weight_beam == beam) ||
-                         (retune_fire && retune_beam == beam);
+      wire [BEAM_W-1:0] beam_id = beam;
+      wire [QUEUE_W-1:0] early_queue = {beam_id, early_class};
+      wire [QUEUE_W-1:0] load_queue = {beam_id, load_class};
+      wire early_here = early_fire && early_beam == beam_id;
+      wire load_here = load_fire && load_beam == beam_id;
+      wire retune_here = retune_fire && retune_beam == beam_id;
+      wire change_here = (weight_changed && weight_beam == beam_id) || retune_here;
+      wire beam_open = !parked_reg[beam] && !xoff_reg[beam] && sh_link_ok;
+      wire early_eligible = beam_open && !blocked_reg[early_queue] &&
+                            count_reg[early_queue*2+:2] != 2'd0 && sh_queue_ok[early_queue];
+      wire load_eligible = beam_open && !load_dirty && load_fits && !blocked_reg[load_queue] &&
+                           count_reg[load_queue*2+:2] != 2'd0 && sh_queue_ok[load_queue];
+
+      always @(posedge clk) begin
+        if (!rst_n || dp_rst) begin
+          eligible_reg[beam] <= 1'b0;
+        end else if (retune_here) begin
+          eligible_reg[beam] <= 1'b0;
+        end else if (load_here) begin
+          eligible_reg[beam] <= load_eligible;
+        end else if (early_here) begin
+          eligible_reg[beam] <= early_eligible;
+        end else begin
+          eligible_reg[beam] <= eligible[beam];
+        end
+      end
 
       always @(posedge clk) begin
         if (!rst_n || dp_rst) begin
