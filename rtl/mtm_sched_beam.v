@@ -259,17 +259,17 @@ module mtm_sched_beam #(
       wire load_eligible = beam_open && !load_dirty && load_fits && !blocked_reg[load_queue] &&
                            count_reg[load_queue*2+:2] != 2'd0 && sh_queue_ok[load_queue];
 
+      // Select the late beam terms last, behind one multiplexer
+      wire eligible_other = retune_here || load_here || early_here;
+      wire eligible_value = !retune_here && (load_here ? load_eligible : early_eligible);
+      wire settling_value = change_here ? settle_free[beam] : !load_eligible;
+      wire settling_keep = change_here || !load_here;
+
       always @(posedge clk) begin
         if (!rst_n || dp_rst) begin
           eligible_reg[beam] <= 1'b0;
-        end else if (retune_here) begin
-          eligible_reg[beam] <= 1'b0;
-        end else if (load_here) begin
-          eligible_reg[beam] <= load_eligible;
-        end else if (early_here) begin
-          eligible_reg[beam] <= early_eligible;
         end else begin
-          eligible_reg[beam] <= eligible[beam];
+          eligible_reg[beam] <= eligible_other ? eligible_value : eligible[beam];
         end
       end
 
@@ -277,11 +277,9 @@ module mtm_sched_beam #(
         if (!rst_n || dp_rst) begin
           settling_reg[beam] <= 1'b0;
         end else if (change_here) begin
-          settling_reg[beam] <= settle_free[beam];
-        end else if (load_here) begin
-          settling_reg[beam] <= settling[beam] && !load_eligible;
+          settling_reg[beam] <= settling_value;
         end else begin
-          settling_reg[beam] <= settling[beam];
+          settling_reg[beam] <= settling[beam] && (settling_keep || settling_value);
         end
       end
     end
