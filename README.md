@@ -150,6 +150,12 @@ figures on earlier RTL as their rows say.
 | 64-byte packets in DRR classes of one beam, with traffic flowing | 16 Mpps | 16.00 Mpps, also under the coverage build | `make test` (`top_mpps_drr_classes`), `make coverage` |
 | 64-byte packets to one queue | 9.8 Mpps | 16.00 Mpps | `make test` (`top_dr2_one_queue`) |
 | Copies of 64-byte packets to a 32-beam group | 16 Mpps | 16.00 Mpps | `make test` (`top_mc_rate_32`) |
+| 64-byte packets offered every 6 cycles while the block sends, to the six DRR classes of one beam in turn | 16 Mpps | 16.00 Mpps at both seeds | `make test` (`top_mpps_drr_classes`, `_seed2`) |
+| The same to 64 random queues of the 256 | 16 Mpps | 15.32 and 15.29 Mpps (missed) | `make test` (`top_mpps_random_queues`, `_seed2`) |
+| The same as copies to a group of all 32 beams | 16 Mpps | 15.998 Mpps at both seeds (missed by 0.002%) | `make test` (`top_mpps_group`, `_seed2`) |
+| The same to one queue of each beam in turn with a rate commit | 16 Mpps | 15.97 and 15.95 Mpps (missed), 16.00 and 15.98 Mpps in the 1,000 cycles after the `COMMIT` write | `make test` (`top_mpps_commit`, `_seed2`) |
+| The same with commits through the whole span | 16 Mpps | 15.87 and 15.64 Mpps (missed); 16.00 Mpps at both seeds without the commits | `make test` (`top_mpps_commit_rounds`, `top_mpps_beams` and their `_seed2` runs) |
+| 64-byte packets to one queue while it sends | 9.8 Mpps | 16.00 Mpps (a DRR queue and a class 0 queue) | `make test` (`top_mpps_queue_drr`, `top_mpps_queue_strict`) |
 | DRR byte shares against quantum ratio | within 1% | within 0.15% | `make test` (`top_drr_shares`) |
 | Bytes sent on a beam after its XOFF rises | at most 9,216 | at most 9,216 (rise at a fixed cycle, and 24 rises on an observed beat of the beam) | `make test` (`top_xoff_headroom`, `top_shape_xoff`) |
 | Beam rates from 20 Mb/s to 5 Gb/s | within 0.5% | within 0.025% (5, 2, 1 Gb/s) and 0.002% (500 to 20 Mb/s) | `make test` (`top_shape_rates_fast`, `top_shape_rates_slow`) |
@@ -170,27 +176,27 @@ figures on earlier RTL as their rows say.
 | Counters after 8,250 copies of 1 to 16 bytes released at full speed after a stall, 3,252 closing a cycle after another beam's copy | no event lost | all 7,488 per-queue and per-beam counters equal the model's | `make test` (`top_stats_flood`, `top_stats_softrst`) |
 | Policer green bytes against its CIR (1.536 Gb/s) under 16 Mpps of 64-byte packets | none stated (RFC 2698 bound: CBS plus 9,216 bytes) | -0.055% (44 of 79,980 bytes) | `make test` (`top_police_rate`) |
 | The same over 150,000 packets | none stated | +0.001% (12 of 1,439,988 bytes) at 897bcdd | `make longrun` (`top_police_rate_long`) |
-| Flip-flops | below 30,000 | 29,682 at b4bcc8d, 29,676 at cbf491e, 27,671 at 46906dd | `make synth` |
-| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +1.29 ns at b4bcc8d, +1.23 ns at cbf491e, +0.07 ns at 46906dd | `make synth` |
-| Setup slack at 96 MHz with ideal clock and fan-out wires | 0 or more | -0.92 ns at b4bcc8d, -1.07 ns at cbf491e (missed); alone, the scheduler +0.52 ns at b4bcc8d, admission +1.64, reader +1.65 and shaper +0.50 at cbf491e, the queue manager -0.29 ns at cbf491e (missed) | `make synth`, `make synth TOP=<unit>` |
-| Setup slack after layout, slow corner | 0 or more | every unit laid out alone met: scheduler +0.26 ns at b4bcc8d; queue manager +0.90, admission +0.88, reader +0.78, shaper +0.87 at cbf491e; intake +0.97, alloc +0.88, enq +0.32, stats +0.88, integ +1.63, ctrl +2.44 at e2472bb, whose RTL of these six units is that of this tree. No full-top layout at 96 MHz: -3.21 ns at 42d8537 | `make signoff-units`, `make pnr TOP=<unit>`, `make pnr` |
-| Hold slack after layout, fast corner | 0 or more | scheduler +0.12 ns, queue manager +0.15, admission +0.17, reader +0.18, shaper +0.12, the six others between +0.08 ns (enq) and +0.19 ns; +0.05 ns for the full top at 42d8537 | the same |
+| Flip-flops | below 30,000 | 29,770 at d751b7e, 29,682 at b4bcc8d, 27,671 at 46906dd | `make synth` |
+| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +1.27 ns at d751b7e, +1.29 ns at b4bcc8d, +0.07 ns at 46906dd | `make synth` |
+| Setup slack at 96 MHz with ideal clock and fan-out wires | 0 or more | -0.79 ns at d751b7e, -0.92 ns at b4bcc8d (missed); alone, the scheduler +0.30 ns at d751b7e, admission +0.89 ns at ac4dcab, shaper +0.82 ns at f61f26a, reader +1.65 ns at cbf491e, the queue manager -0.12 ns at f61f26a (missed) | `make synth`, `make synth TOP=<unit>` |
+| Setup slack after layout, slow corner | 0 or more | every unit laid out alone met: scheduler +0.37 ns at d751b7e; queue manager +0.72 and shaper +0.66 at f61f26a; admission +0.86 at ac4dcab; reader +0.78 at cbf491e; intake +0.97, alloc +0.88, enq +0.32, stats +0.88, integ +1.63, ctrl +2.44 at e2472bb, whose RTL of these six units is that of this tree. No full-top layout at 96 MHz: -3.21 ns at 42d8537 | `make signoff-units`, `make pnr TOP=<unit>`, `make pnr` |
+| Hold slack after layout, fast corner | 0 or more | scheduler +0.18 ns, queue manager +0.16, admission +0.15, reader +0.18, shaper +0.12, the six others between +0.08 ns (enq) and +0.19 ns; +0.05 ns for the full top at 42d8537 | the same |
 | Router DRC errors | 0 | 0 in every layout above | the same |
 | Nets with antenna violations | 0 | 0 in the layouts of the scheduler, queue manager, admission, reader and shaper; not read for the six layouts at e2472bb, whose summary did not count them | the same |
-| Nets not routed | 0 | 0 in every layout above (329,122 nets for the full top, 105,384 for the scheduler) | the same |
-| Routed netlist of each unit equal to its RTL | proved | 11 of 11 units at the commits of their layouts, from 2 s (queue manager) to 44 s (scheduler) for the five laid out at cbf491e and b4bcc8d | `make equiv-routed TOP=<unit>` |
+| Nets not routed | 0 | 0 in every layout above (329,122 nets for the full top, 110,207 for the scheduler) | the same |
+| Routed netlist of each unit equal to its RTL | proved | 11 of 11 units at the commits of their layouts, from 5 s (admission) to 26 s (scheduler) for the four laid out at f61f26a, ac4dcab and d751b7e | `make equiv-routed TOP=<unit>` |
 | Units whose synthesized netlist equals their RTL | all | 32 of 32 at 46906dd | `make equiv-units` |
 | Full-top synthesized netlist equal to the RTL | proved | proved at b4bcc8d (63 s) | `make equiv` |
 | Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`, 58,484 cycles) at b4bcc8d, every control output known from the first cycle after reset | `make gatesim` |
 | Line and branch coverage of the RTL by the passing tests | 90% each, every cover point hit | 100.0% of 979 lines, 99.7% of 1,906 branches, every cover point hit, at de78d53 | `make coverage` |
 | CI (`.ci/run`) on the 8-core machine alone | about half an hour | 1,837 s (31 minutes) at de78d53: coverage 1,829 s, test 1,659 s, formal 160 s, mutants 56 s, lint and elab 36 s, side by side; 1,759 s at 4882814 | `.ci/run` |
-| Flip-flops of the shaper alone | about 1,500 | 4,166 at 9d97b64 | `make synth TOP=mtm_shape` |
-| Flip-flops of the scheduler alone | about 4,000 | 6,583 at b4bcc8d | `make synth TOP=mtm_sched` |
-| Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +1.60 ns (+0.59 ns with ideal clock and fan-out wires) at 9d97b64 | `make synth TOP=mtm_shape` |
+| Flip-flops of the shaper alone | about 1,500 | 4,274 at f61f26a | `make synth TOP=mtm_shape` |
+| Flip-flops of the scheduler alone | about 4,000 | 6,597 at d751b7e | `make synth TOP=mtm_sched` |
+| Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +1.58 ns (+0.82 ns with ideal clock and fan-out wires) at f61f26a | `make synth TOP=mtm_shape` |
 | Beam rate against its PIR, unit level, 2 to 5 bytes a cycle | within 0.5% | within 0.149% | `make test` (`shape_unit_rates`) |
 
 The commit of each figure in the synthesis, layout and equivalence rows is that of
-the tree measured. b4bcc8d holds the RTL of this tree, and every unit's RTL is that
+the tree measured. d751b7e holds the RTL of this tree, and every unit's RTL is that
 of its layout in the rows above. The units laid out alone ran under
 `make signoff-units` with the config and SDC of syn/. 46906dd is the first complete
 block. These targets run outside CI, and syn/README.rst says how the unit-by-unit
@@ -199,26 +205,27 @@ layout is run.
 The flip-flops of each unit below are counted by instance name in the netlist of the
 full-top `make synth`.
 
-| Unit | Full top at b4bcc8d | Full top at cbf491e | Full top at 46906dd |
+| Unit | Full top at d751b7e | Full top at b4bcc8d | Full top at 46906dd |
 |---|---|---|---|
 | mtm_intake | 2,266 | 2,266 | 1,474 |
 | mtm_admit | 2,926 | 2,926 | 2,792 |
 | mtm_alloc | 1,233 | 1,233 | 1,232 |
 | mtm_enq | 2,288 | 2,288 | 2,263 |
-| mtm_qman | 2,106 | 2,106 | 2,130 |
-| mtm_sched | 6,562 | 6,556 | 6,893 |
-| mtm_shape | 4,230 | 4,230 | 3,275 |
-| mtm_deq | 3,087 | 3,087 | 3,076 |
+| mtm_qman | 2,158 | 2,106 | 2,130 |
+| mtm_sched | 6,570 | 6,562 | 6,893 |
+| mtm_shape | 4,260 | 4,230 | 3,275 |
+| mtm_deq | 3,085 | 3,087 | 3,076 |
 | mtm_stats | 2,470 | 2,470 | 2,458 |
 | mtm_integ | 1,143 | 1,143 | 707 |
 | mtm_ctrl | 1,371 | 1,371 | 1,371 |
-| Total | 29,682 | 29,676 | 27,671 |
+| Total | 29,770 | 29,682 | 27,671 |
 
 ## Known issues
 
 Every feature of the first release is built and wired into the top. Release 1.0 is
-not declared, so `VERSION` reads 0.9. What is missing for it: the scheduler faults
-listed under Known faults, synthesis of the full top misses 96 MHz with ideal wires,
+not declared, so `VERSION` reads 0.9. What is missing for it: the beam order fault
+listed under Known faults, 16 Mpps in five 64-byte patterns, synthesis of the full
+top misses 96 MHz with ideal wires,
 the full top has no layout at 96 MHz, and two mutants survive without a test or a
 proof. The list below holds those faults, the
 targets that are missed, the tests and proofs that fail (status `known` in
@@ -227,39 +234,43 @@ fails the run) and the weaknesses found by tests, reviews or reading.
 
 Known faults of this tree. Each is shown by the `known` tests named with it.
 
-- The PIR tier can pass over a beam whose turn covers its next copy in some mixed
-  patterns, so the beam order leaves the rule of the specification: with three DRR
-  queues a beam beside CIR-only beams, after the beam's DRR queues change turns
-  (`top_sched_mix_tiers`, out.txt line 1652), with 64-byte and 1,500-byte packets in
-  one beam (`top_sched_mix_sizes`, line 89), during the scheduler's bank copy after a
-  `COMMIT` that changes weights and quanta under backlog (`top_sched_mix_commit`,
-  line 624), and about 200 cycles after such a copy (`top_shape_wdrr_weight_traffic`,
-  line 823). The causes are not found.
-- 64-byte packets are not carried at 16 Mpps in every pattern with traffic flowing
-  rather than loaded behind XOFF: 15.32 Mpps to 64 random queues
-  (`top_mpps_random_queues`), 15.93 Mpps of copies to a 32-beam group in one class
-  (`top_mpps_group`), 15.97 Mpps across beams during a rate commit (`top_mpps_commit`,
-  16.00 Mpps in the 1,000 cycles after the `COMMIT` write), and 14.26 Mpps in bursts
-  of one to four to four beams with class 0 and DRR queues (`top_sched_mix_mpps`). The
-  PIR tier waits, as the specification's order requires, for a strict class whose last
-  pop is answered after the next decision slot. The answer reaches the scheduler 5 or
-  6 cycles after the commit at the earliest, and the beam's next queue is loaded 2
-  cycles later. In the group, the reader's copy ring fills with copies whose record
-  decrements wait for admission's release port. The port takes one copy release a
-  frame of 6 cycles, which leaves no margin, and a frame is lost when a release meets
-  a pending record free of the same queue.
+- During the shaper's full pass after a `COMMIT`, a beam's PIR bit can stay clear for
+  more than 15 cycles after a decision of the beam when its bucket is within about
+  1,024 bytes of its committed bytes, because the shaper's spare figure of a beam
+  counts in 1,024-byte units. The PIR tier then treats the beam as held by its bucket
+  and passes over it, so the order differs from the replay, which sees the bucket
+  (`top_sched_reduced_commit_small`, out.txt line 360, at seed 1; seed 2 keeps the
+  order). The bit comes back within the 96 cycles that the specification allows for a
+  late grant. A finer figure would take about 256 flip-flops.
 
 Missed targets:
 
-- `make synth` of the full top meets 96 MHz in its layout estimate (+1.29 ns) but
-  misses it with ideal clock and fan-out wires by 0.92 ns at b4bcc8d, from the
-  scheduler's CIR arbiter. The figure moves by about 1 ns between runs of nearly the
-  same logic, because synthesis trims every path down to its estimate: the tree of
-  cbf491e gave -1.07 ns through the scheduler's PIR search, and earlier runs -0.96 ns
-  on the queue manager's entry scrub. Synthesized alone, the queue manager misses by
-  0.29 ns on that entry scrub path (through the SECDED decode to the scrub's
-  write-back register) at cbf491e and meets by +0.90 ns after its layout; the
-  scheduler, admission, reader and shaper meet alone.
+- 64-byte packets offered every 6 cycles leave at 16 Mpps to the six DRR classes of
+  one beam (`top_mpps_drr_classes` and its seed 2) and across beams without commits
+  (`top_mpps_beams`), but not in these patterns of the specification's Performance
+  section, after four rounds of work on them: 15.32 and 15.29 Mpps to 64 random queues
+  (`top_mpps_random_queues`, seeds 1 and 2), 15.998 Mpps of copies to a 32-beam group
+  (`top_mpps_group`, 0.002% below the check's pass line), 15.97 and 15.95 Mpps across
+  beams with one rate commit (`top_mpps_commit`), and 15.87 and 15.64 Mpps with
+  commits running through the whole span (`top_mpps_commit_rounds`). Bursts of one to
+  four packets to four beams with class 0 and DRR queues give 14.26 Mpps
+  (`top_sched_mix_mpps`). In the random queues and the bursts, the PIR tier waits for
+  the answer to a strict class's last pop, which reaches the scheduler 5 cycles after
+  the decision at the earliest, and for beams moving to their next DRR queue; the
+  exact order of the rule needs both waits. Under commits, beams moving to their next
+  DRR queue and the quantum changes of the bank copy cost the rest. In the group, the
+  delay from decision to output drifts by 2 to 3 cycles over the measured span while
+  every decision and every copy release keeps its 6-cycle frame; the drift is not
+  traced.
+- `make synth` of the full top meets 96 MHz in its layout estimate (+1.27 ns) but
+  misses it with ideal clock and fan-out wires by 0.79 ns at d751b7e, on the
+  scheduler's update of a beam's unfinished bytes. The figure moves by about 1 ns
+  between runs of nearly the same logic, because synthesis trims every path down to
+  its estimate: ef05e76, whose RTL differs from d751b7e only in how the scheduler
+  selects its eligibility registers, gave -1.72 ns through the PIR search, b4bcc8d
+  -0.92 ns from the CIR arbiter. Synthesized alone, the queue manager misses by
+  0.12 ns at f61f26a and meets by +0.72 ns after its layout; the scheduler, admission,
+  reader and shaper meet alone.
 - Layout: the full top has no layout at 96 MHz. `make pnr` at 42d8537 routed every net
   with no router DRC error and met hold at the fast corner (+0.05 ns), but missed
   setup at the slow corner by 3.21 ns on 1,119 endpoints. The worst path runs from the
@@ -267,8 +278,8 @@ Missed targets:
   cells drive long wires between the two units. Most other failing endpoints are in
   the scheduler's queue state. syn/README.rst gives the figures. Every unit laid out
   alone meets (the results table).
-- Flip-flops of the scheduler and the shaper: 10,792 together in `make synth` at
-  b4bcc8d against the 7,500 aimed at (the block has 29,682 of its 30,000). The active
+- Flip-flops of the scheduler and the shaper: 10,830 together in `make synth` at
+  d751b7e against the 7,500 aimed at (the block has 29,770 of its 30,000). The active
   beam weights and the current DRR quanta stay in flops (1,024), because every
   decision reads them side by side: a PIR search adds the weight of every beam it
   passes over in one slot.
@@ -298,21 +309,58 @@ Failing tests (status `known`), besides those of the known faults above:
   leave in the rule's exact order, but the byte shares miss the weights by 7.3% to
   11.3%, because with the output as the bottleneck the 9,216-byte rule holds the beam
   of weight 9,000, which the specification allows. No requirement gives a share
-  figure across beams, and these scenarios check one within 1%.
+  figure across beams, and these scenarios check one within 1%. Replaying the rule
+  on the same packets without the holds gives shares within 0.4% of the weights.
+- `shape_unit_small_seed7` and `shape_unit_small_seed9`: at the 8-queue size, a queue
+  waiting for tokens is granted 20 and 25 cycles after its tokens return, against the
+  floor of 16 cycles in the specification's lateness table (Eligibility). The 256-queue
+  runs stay within it.
 
 Weaknesses:
 
+- The shaper keeps the bit of a queue that does not wait for tokens through up to two
+  decisions between its checks. A third decision before a check, two decisions of
+  more than 9,216 bytes together (possible only at depths above 18,432 bytes), or two
+  untagged queues needing the one spare figure at the same time can still clear the
+  bit for a few cycles, and the PIR tier then passes over the beam as held. No test
+  reaches these cases. A beam's CIR or PIR bit can likewise clear for about 8 cycles
+  after a decision when its bucket is within 1,024 bytes of its committed bytes (181
+  times for the CIR-only beams of `top_sched_mix_tiers`, where the order is the
+  rule's because those beams are outside the PIR tier).
+- A decision is cancelled when an arrival at a higher strict class marks a beam that
+  the PIR search passed over in the cycle before the grant or in the grant cycle, and
+  the arriving packet fits the search's test. An arrival in the capture cycle is not
+  covered, and the test assumes that the marking event carries a length.
+- The weighted DRR replay of the reference model has no bound on how early a
+  decision can be taken before its first beat, so it can explain a real pass-over as
+  a hold by the 9,216-byte rule; in one variant of `sched_mix_tiers` the first
+  deviation was 18 copies before the line at which the replay failed. The model does
+  not check the order inside a beam when a `COMMIT` falls in the service. The replay
+  gives no verdict (which fails the test) when more than 200,000 explanations stay
+  open; in the 60 random scenarios of `gen_sched_fuzz.py --long` (`make longrun`) the
+  limit was 20,000 and seven ended undecided, which was not run again with the new
+  limit. The random scenarios cap the offered load at 11 bytes a cycle and stop
+  arrivals around each commit's table writes, because the model's arrival windows
+  grow beyond that.
+- `top_rate_129` passes with 0.07% to spare (10.007 Gb/s), limited by the writes of 9
+  beats a packet with 10% stalls. The 9.8 Mpps tests to one queue carry 16.00 Mpps and
+  do not show where the limit lies.
+- The rate check's resolution is finer than the output jitter of a run at exactly 16
+  Mpps with memory stalls, which is why `top_mpps_group` misses by 0.002%.
+- A miss answer of the queue manager can overtake the copy of an earlier pop of the
+  same queue on its way to the reader, which the scheduler allows because it matches
+  answers by order.
 - DR-17: a queue set to rate 0 by a commit while a charge of it that read the old bank
   is in the shaper's pipeline can send two packets after the commit instead of one.
 - DR-20: a commit while the 8 charge slots stay busy (alternating one-beat copies of
   two beams) keeps the written beams ineligible for about 800 cycles, and the shaper's
-  lateness bound after a commit is measured (202 cycles in `shape_unit_seed5`), not
+  lateness bound after a commit is measured (252 cycles in `shape_unit_seed5`), not
   derived.
 - DR-28: a PIR decision waits while a beam's candidate is settling or the beam is
-  marked for the engine, which the specification states. A queue answer later than 8
-  cycles after its pop delays every PIR decision by the cycles it is late, and a DRR
-  queue whose quantum is far below its packet length gains one quantum per engine
-  evaluation and slows the PIR tier. The reference model's replay was not changed for
+  marked for the engine, which the specification states. Every pop answer comes 5
+  cycles or more after its decision, so a beam waiting for one holds the PIR
+  decision a few cycles, and a DRR queue whose quantum is far below its packet length
+  gains one quantum per engine evaluation and slows the PIR tier. The reference model's replay was not changed for
   the stated wait; the beam scenarios pass with it.
 - The covering tests of DR-24 and DR-28 are the beam weighted DRR scenarios, which pass,
   but it was not shown that any of them fails on the RTL before the fix.
