@@ -1530,6 +1530,49 @@ stalls one transfer in ten in every scenario but the walks and the release.
        raises its ``xoff`` on one of its packet starts twelve times, and the host
        clears it 600 cycles later. The check asks for ``resumed 8 3``.
 
+Reduced beam order scenarios
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/gen_sched_reduced.py`` writes small scenarios cut down from longer ones
+whose beam order once left the rule. Each loads its backlog behind ``xoff``,
+releases it with ``m_axis_tready`` high and the memory stalling one transfer in ten,
+and is checked by ``wdrr`` on its beams.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Scenario
+     - Stimulus
+   * - ``sched_reduced_sizes``
+     - Beam 12 (weight 1,000) with 20 copies of 64 bytes, beam 15 (weight 5,000) with
+       two 1,500-byte copies in class 3 queued first and 28 copies of 64 bytes in
+       class 2, quanta of 1,500 bytes.
+   * - ``sched_reduced_walk``, ``sched_reduced_walk_mixed``
+     - Beam 4 with 40 copies of 100 bytes in class 5 (quantum 700) and three of 1,000
+       bytes in each of classes 2 to 4 (quantum 300), beside beam 6 with 40 copies of
+       200 bytes. The second draws the arrivals in a random order.
+   * - ``sched_reduced_commit_copy``, ``sched_reduced_commit_end``,
+       ``sched_reduced_commit_small``
+     - A ``COMMIT`` that changes no parameter while two beams stay backlogged: beams
+       20 and 21 (weights 1,500 and 2,500) with three DRR queues each, or beams 28 and
+       29 (weights 2,000 and 3,000) with one queue each, whose decisions around the end
+       of the bank copy are checked, the last with 64-byte copies.
+
+Random beam order scenarios
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/gen_sched_fuzz.py`` draws beam order scenarios from a seed: 2 to 8 beams
+in the PIR tier with random weights and quanta (some of 40 to 200 bytes), strict
+and DRR classes, copies of 64 to 1,500 bytes and some up to 9,216, fast, 9 Gb/s and
+slow links, ``xoff`` masks with short pulses, arrivals while the block sends, up to
+two commits and sinks at 85% to 99% on some beams. Every scenario is checked by
+``wdrr`` with ``unfinished`` and ``cir``. Eight fixed seeds run in ``make test`` as
+``top_sched_fuzz_<name>``; ``gen_sched_fuzz.py --long`` writes 60 more for
+``make longrun``. The offered load stays below 11 bytes a cycle and arrivals stop
+around each commit's table writes, because the model's arrival windows grow beyond
+that.
+
 Random flush, quarantine and soft reset cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -186,8 +186,8 @@ figures on earlier RTL as their rows say.
 | Nets not routed | 0 | 0 in every layout above (329,122 nets for the full top, 110,207 for the scheduler) | the same |
 | Routed netlist of each unit equal to its RTL | proved | 11 of 11 units at the commits of their layouts, from 5 s (admission) to 26 s (scheduler) for the four laid out at f61f26a, ac4dcab and d751b7e | `make equiv-routed TOP=<unit>` |
 | Units whose synthesized netlist equals their RTL | all | 32 of 32 at 46906dd | `make equiv-units` |
-| Full-top synthesized netlist equal to the RTL | proved | proved at b4bcc8d (63 s) | `make equiv` |
-| Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`, 58,484 cycles) at b4bcc8d, every control output known from the first cycle after reset | `make gatesim` |
+| Full-top synthesized netlist equal to the RTL | proved | proved at d751b7e (86 s with `EQUIV_THREADS=2`) | `make equiv` |
+| Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`, 58,484 cycles) at d751b7e, every control output known from the first cycle after reset | `make gatesim` |
 | Line and branch coverage of the RTL by the passing tests | 90% each, every cover point hit | 100.0% of 979 lines, 99.7% of 1,906 branches, every cover point hit, at de78d53 | `make coverage` |
 | CI (`.ci/run`) on the 8-core machine alone | about half an hour | 1,837 s (31 minutes) at de78d53: coverage 1,829 s, test 1,659 s, formal 160 s, mutants 56 s, lint and elab 36 s, side by side; 1,759 s at 4882814 | `.ci/run` |
 | Flip-flops of the shaper alone | about 1,500 | 4,274 at f61f26a | `make synth TOP=mtm_shape` |
@@ -409,9 +409,9 @@ Weaknesses:
 - The scheduler's bank copy takes the RAM cycles that decisions leave free, and a step
   that has waited 15 cycles takes the engine. That fallback runs only a few times in
   the top-level tests and no test forces it; under sustained overload a copy could
-  take about 4,900 cycles, a figure worked out and not measured. A copy read in a
-  commit cycle still closes its beam for two cycles, and whether a PIR search can
-  then pass over a settling beam when that decision is cancelled was not measured.
+  take about 4,900 cycles, a figure worked out and not measured. A copy read keeps
+  its beam settling while it is in flight, which delays a PIR decision that reaches
+  the beam first.
 - The soft reset bound has a small margin. `RESETTING` cleared 32,843 to 32,847
   cycles after the `CTRL` write over 18 soft resets at the default memory latency
   (`top_probe_softrst_storm`), and 33,187 to 33,191 cycles after it with reads
