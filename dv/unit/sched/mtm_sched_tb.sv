@@ -1806,6 +1806,7 @@ module mtm_sched_tb;
     int beams[] = new[6];
     int weights[] = '{627, 1557, 2204, 3290, 4410, 5635};
     int quanta[][NC] = new[6];
+    logic [NB-1:0] held = '0;
     scenario = "beam order over DRR walks";
     foreach (beams[index]) begin
       beams[index] = (start + 1 + 3 * index) % NB;
@@ -1822,7 +1823,10 @@ module mtm_sched_tb;
     pop_latency = 5;
     sh_cir_ok <= '0;
     link_throttle = 1'b1;
-    foreach (beams[index]) xoff[beams[index]] <= 1'b1;
+    // Raise the xoff bits with one write, because nonblocking writes to single bits in
+    // a loop are not all kept by every simulator
+    foreach (beams[index]) held[beams[index]] = 1'b1;
+    xoff <= xoff | held;
     for (int count = 0; count < packets; count++) begin
       int beam = beams[$urandom_range(5)];
       int class_index = $urandom_range(9) == 0 ? 1 : $urandom_range(2, NC - 1);
@@ -1830,7 +1834,7 @@ module mtm_sched_tb;
     end
     wait_loaded();
     wait_cycles(100);
-    foreach (beams[index]) xoff[beams[index]] <= 1'b0;
+    xoff <= xoff & ~held;
     wait_drained(400000);
     if (decision_beam.size() != packets) begin
       fail($sformatf("%0d decisions, expected %0d", decision_beam.size(), packets));
