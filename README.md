@@ -347,6 +347,9 @@ Weaknesses:
   do not show where the limit lies.
 - The rate check's resolution is finer than the output jitter of a run at exactly 16
   Mpps with memory stalls, which is why `top_mpps_group` misses by 0.002%.
+- `rtl/mtm_admit.v` (945 lines of logic) and `rtl/mtm_shape_queues.v` (712) are past
+  the split at about 600 lines that the RTL rules ask for. Splitting them would
+  change two units that are laid out, and was left for a later layout.
 - A miss answer of the queue manager can overtake the copy of an earlier pop of the
   same queue on its way to the reader, which the scheduler allows because it matches
   answers by order.
