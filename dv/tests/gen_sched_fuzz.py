@@ -9,7 +9,7 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 import gen_shape  # noqa: E402
-from gen_shape import ShapeCase, queue_of, memory, model, CLOCK_HZ  # noqa: E402
+from gen_shape import ShapeCase, mask_of, queue_of, memory, model, CLOCK_HZ  # noqa: E402
 
 TOOL = "gen_sched_fuzz"
 DRR_CLASSES = list(range(2, model.CLASSES))
@@ -33,10 +33,6 @@ WRITE_CYCLES = 50
 
 class FuzzCase(ShapeCase):
     TOOL = "gen_sched_fuzz.py"
-
-
-def mask_of(beams):
-    return sum(1 << beam for beam in beams)
 
 
 def link_bits(bytes_per_cycle):

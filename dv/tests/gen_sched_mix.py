@@ -8,20 +8,11 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 import gen_shape  # noqa: E402
-from gen_shape import ShapeCase, queue_of, memory, model  # noqa: E402
+from gen_shape import ShapeCase, mask_of, quanta, queue_of, memory, model  # noqa: E402
 
 
 class MixCase(ShapeCase):
     TOOL = "gen_sched_mix.py"
-
-
-def mask_of(beams):
-    return sum(1 << beam for beam in beams)
-
-
-def quanta(case, beam, values):
-    for cls, quantum in values.items():
-        case.ind("WRITE", "SCHED_QUEUE", "QUANTUM", queue_of(beam, cls), quantum)
 
 
 def interleave(case, flows):

@@ -8,7 +8,7 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 import gen_shape  # noqa: E402
-from gen_shape import ShapeCase, queue_of, memory, model  # noqa: E402
+from gen_shape import ShapeCase, mask_of, quanta, queue_of, memory, model  # noqa: E402
 
 # A link bucket this shallow at the reset rate keeps every beam's unfinished bytes
 # below 4,096 plus one packet, so the 9,216-byte rule never holds a beam
@@ -26,15 +26,6 @@ WHOLE_QUANTA = (1500, 3000)
 
 class OrderCase(ShapeCase):
     TOOL = "gen_sched_order.py"
-
-
-def mask_of(beams):
-    return sum(1 << beam for beam in beams)
-
-
-def quanta(case, beam, values):
-    for cls, quantum in values.items():
-        case.ind("WRITE", "SCHED_QUEUE", "QUANTUM", queue_of(beam, cls), quantum)
 
 
 def drawn_quanta(case, low, high):

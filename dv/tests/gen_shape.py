@@ -153,6 +153,15 @@ def queue_of(beam, cls=2):
     return beam << 3 | cls
 
 
+def mask_of(beams):
+    return sum(1 << beam for beam in beams)
+
+
+def quanta(case, beam, values):
+    for cls, quantum in values.items():
+        case.ind("WRITE", "SCHED_QUEUE", "QUANTUM", queue_of(beam, cls), quantum)
+
+
 def memory(case):
     case.cmd("mem_latency", 96, 96)
     case.cmd("mem_stall", 10)
