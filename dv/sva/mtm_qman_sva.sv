@@ -57,6 +57,8 @@ module mtm_qman_sva #(
     input wire [        2:0] qe_fill,
     input wire [        2:0] qd_fill,
     input wire [        2:0] return_fill,
+    input wire [        3:0] request,
+    input wire               issue_enq,
     input wire               issue_pop,
     input wire               issue_host,
     input wire               issue_quarantine,
@@ -131,6 +133,36 @@ module mtm_qman_sva #(
   remove_paused_at_stop :
   assert property (@(posedge clk) disable iff (reset_window || in_reset)
       issue_remove |-> !dp_stop);
+
+  // Track the last of enq, host and removal to win the slot. The turn starts at enq after
+  // a reset, as if removal had won last.
+  wire [2:0] turn_request = {request[3], request[2], request[0]};
+  wire [2:0] turn_issue = {issue_remove, issue_host, issue_enq};
+  reg  [2:0] turn_last;
+
+  always @(posedge clk) begin
+    if (in_reset) begin
+      turn_last <= 3'b100;
+    end else if (|turn_issue) begin
+      turn_last <= turn_issue;
+    end
+  end
+
+  // Pick the first request above the last winner, wrapping around
+  reg [2:0] turn_expected;
+  always @(*) begin
+    case (turn_last)
+      3'b001:  turn_expected = turn_request[1] ? 3'b010 : turn_request[2] ? 3'b100 : turn_request;
+      3'b010:  turn_expected = turn_request[2] ? 3'b100 : turn_request[0] ? 3'b001 : turn_request;
+      default: turn_expected = turn_request[0] ? 3'b001 : turn_request[1] ? 3'b010 : turn_request;
+    endcase
+  end
+
+  // Enq, host and removal take turns round robin behind any pop, which leaves the turn
+  // where it was
+  turn_round_robin :
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
+      |turn_issue |-> !request[1] && turn_issue == turn_expected);
 
   // A command that can change a queue flag issues only while admit has room for the change
   flag_change_with_room :
