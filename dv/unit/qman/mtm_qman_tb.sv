@@ -200,6 +200,7 @@ module mtm_qman_tb #(
   int arrival_length[$];
   int next_record = 0;
   int eq_percent = 80;
+  bit eq_spaced = 1'b0;
 
   // Scheduler model, with its own list of lengths per queue and the pops it made
   int sched_list[NQ][$];
@@ -252,7 +253,9 @@ module mtm_qman_tb #(
         eq_times.push_back(cycle);
       end
       if (!eq_valid || eq_ready) begin
-        if (arrival_queue.size() != 0 && in_use < ENTRIES - 2 && $urandom_range(99) < eq_percent) begin
+        // Leave a cycle free after each accepted arrival when spaced
+        if (arrival_queue.size() != 0 && in_use < ENTRIES - 2 && !(eq_spaced && eq_valid) &&
+            $urandom_range(99) < eq_percent) begin
           eq_valid  <= 1'b1;
           eq_queue  <= arrival_queue.pop_front();
           eq_length <= arrival_length.pop_front();
@@ -1122,8 +1125,10 @@ module mtm_qman_tb #(
   int host_responses = 0;
   longint response_cycle = 0;
   longint reset_cycle = 0;
+  longint taken_cycle = 0;
 
   always @(posedge clk) begin
+    if (host_req_valid && host_req_ready) taken_cycle = cycle;
     if (host_rsp_valid) begin
       host_responses++;
       response_cycle = cycle;
@@ -1291,6 +1296,56 @@ module mtm_qman_tb #(
     order_random("order after datapath reset", 1500, 32, 70);
   endtask
 
+  // Offer reads while spaced arrivals to another queue request every issue slot and
+  // none of the cycles between. An arrival that just issued must give the next slot to
+  // the host, so a read may wait for one arrival at most.
+  task automatic reads_between_arrivals(input int queue);
+    int code;
+    longint result;
+    longint quiet = 0;
+    longint latency;
+    longint worst = 0;
+    scenario = "reads between spaced arrivals";
+    $display("[%0d] %s: queue %0d", cycle, scenario, queue);
+
+    // Time reads without traffic, in both phases of the issue slot
+    for (int offset = 0; offset < 2; offset++) begin
+      wait_cycles(offset);
+      host(0, 0, queue, code, result);
+      wait_cycles(1);
+      if (response_cycle - taken_cycle > quiet) quiet = response_cycle - taken_cycle;
+    end
+
+    // Race each read against a train of arrivals, starting it a few cycles in
+    popping = 1'b0;
+    eq_percent = 100;
+    eq_spaced = 1'b1;
+    qe_ready_percent = 100;
+    for (int offset = 0; offset < 8; offset++) begin
+      for (int count = 0; count < 12; count++) enqueue(queue + 1, 64 + count);
+      wait_cycles(offset);
+      host(0, 0, queue, code, result);
+      wait_cycles(1);
+      if (code != 0) fail($sformatf("READ between arrivals returned %0d", code));
+      latency = response_cycle - taken_cycle;
+      if (latency > worst) worst = latency;
+      if (latency > quiet + 2) begin
+        fail($sformatf("READ answered after %0d cycles between arrivals, %0d without", latency,
+                       quiet));
+      end
+      popping = 1'b1;
+      drain_all(10000);
+      popping = 1'b0;
+    end
+    eq_spaced = 1'b0;
+    eq_percent = 80;
+    qe_ready_percent = 90;
+    popping = 1'b1;
+    $display("[%0d] %s: answered within %0d cycles, %0d without arrivals", cycle, scenario,
+             worst, quiet);
+    check_balance();
+  endtask
+
   initial begin
     rst_n = 1'b0;
     dp_rst = 1'b0;
@@ -1340,6 +1395,7 @@ module mtm_qman_tb #(
     resume_cut_by_reset(120);
     read_around_reset();
     flush_scenarios();
+    reads_between_arrivals(130);
 
     if (errors == 0) begin
       $display("TEST PASSED");
