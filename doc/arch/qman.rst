@@ -136,7 +136,9 @@ Issue
 -----
 
 A pop takes the issue slot ahead of every other request, and ``eq_*``, the host
-sequencer and flush removal share the rest round robin. The scheduler needs the
+sequencer and flush removal share the rest round robin. Their turn goes in that
+order and starts above the last of the three to issue, or at ``eq_*`` after a reset,
+and a pop leaves it where it was. The scheduler needs the
 answer to a pop within 8 cycles of its decision to keep a beam's next length known,
 and a pop that finds room in the outputs issues in the first slot after
 ``pop_valid``. Pops come at most once per 6 cycles, so the other requesters keep two
