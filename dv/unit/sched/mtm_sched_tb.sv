@@ -2088,6 +2088,89 @@ module mtm_sched_tb;
     pop_latency = 4;
   endtask
 
+  // A beam whose DRR head exactly equals its weight joins with the PIR bits low, and the
+  // bits rise 0 to 7 cycles after the scheduler takes its arrival. One of the delays puts
+  // the first look in the cycle after the load of the beam's queue, which registers the
+  // beam eligible and ends its settling. Beam A (weight 1,000, one 1,000-byte packet)
+  // comes before beam B (weight 1,500, five 300-byte packets) in the look, and the rule
+  // chooses A first at every delay.
+  task automatic exact_fit_at_load();
+    int hits = 0;
+    int used[$];
+    scenario = "exact fit at a load";
+    $display("[%0d] %s: weight 1,000 and a 1,000-byte head", cycle, scenario);
+    pop_ready_percent = 100;
+    event_percent = 100;
+    pop_latency = 5;
+    sh_cir_ok <= '0;
+    for (int delay = 0; delay < 8; delay++) begin
+      int start = dut.u_beam.pir_beam_reg;
+      int first = (start + 1) % NB;
+      int second = (start + 2) % NB;
+      int beams[] = '{first, second};
+      int weights[] = '{1000, 1500};
+      int quanta[][NC] = new[2];
+      longint load_cycle = -100;
+      longint grant_cycle = -100;
+      foreach (quanta[index]) begin
+        foreach (quanta[index][class_index]) quanta[index][class_index] = 1500;
+      end
+      used.push_back(first);
+      used.push_back(second);
+      set_banks(beams, weights, quanta);
+      clear_records();
+
+      // Load beam B with the PIR bits low, so that nothing is decided
+      sh_pir_ok <= '0;
+      for (int count = 0; count < 5; count++) enqueue(second * NC + 2, 300);
+      wait_loaded();
+      wait_cycles(20);
+
+      // Send beam A's packet and raise the PIR bits after the delay
+      enqueue(first * NC + 2, 1000);
+      while (!(qe_valid && qe_ready && qe_queue == first * NC + 2)) @(posedge clk);
+      for (int step = 0; step < 24; step++) begin
+        if (step == delay) sh_pir_ok <= '1;
+        @(posedge clk);
+        if (dut.u_beam.load_fire && dut.u_beam.load_beam == first && load_cycle < 0) begin
+          load_cycle = cycle;
+        end
+        if (dut.u_beam.grant_take && grant_cycle < 0) grant_cycle = cycle;
+      end
+      wait_drained(20000);
+      $display("[%0d] %s: delay %0d, first grant %0d cycles after beam %0d's load, first decision beam %0d",
+               cycle, scenario, delay, grant_cycle - load_cycle, first,
+               decision_beam.size() ? decision_beam[0] : -1);
+      if (load_cycle < 0 || grant_cycle < 0) fail("no load or no grant seen");
+      if (grant_cycle == load_cycle + 1) hits++;
+      if (decision_beam.size() != 6) begin
+        fail($sformatf("%0d decisions, expected 6", decision_beam.size()));
+      end else begin
+        replay_beam_order(beams, weights, start);
+      end
+      check_idle();
+    end
+    $display("[%0d] %s: %0d first grants in the cycle after the load", cycle, scenario, hits);
+    if (hits == 0) fail("no first grant came in the cycle after the load");
+
+    // Put back the weights and quanta of every beam used
+    begin
+      int beams[] = new[used.size()];
+      int weights[] = new[used.size()];
+      int quanta[][NC] = new[used.size()];
+      foreach (used[index]) begin
+        beams[index] = used[index];
+        weights[index] = 1500;
+        foreach (quanta[index][class_index]) quanta[index][class_index] = 1500;
+      end
+      set_banks(beams, weights, quanta);
+    end
+    sh_cir_ok <= '1;
+    pop_ready_percent = 90;
+    event_percent = 90;
+    pop_latency = 4;
+  endtask
+
   // An arrival at a higher strict class changes the beam's candidate, and a grant in the
   // next cycle reads registers that do not show it yet. The look waits for the move
   // rather than passing the beam over on its DRR head. Beam A (weight 600) has a
@@ -2276,6 +2359,7 @@ module mtm_sched_tb;
       quantum_cut_in_copy();
       drr_walk_order(600);
       drr_walk_order(600);
+      exact_fit_at_load();
     end
 
     $display("[%0d] longest bank copy after a commit: %0d cycles", cycle, copy_most);
