@@ -572,10 +572,11 @@ Checks
        It passes at 99.99% of the target or more, because a rate at exactly the
        design's limit (16 Mpps, which is also all that the input offers) reads a
        few parts per million either side of it.
-   * - ``shares <beam> [<percent>]``
+   * - ``shares <beam> [<percent>] [from <anchor> [<offset>]] [to <anchor> [<offset>]]``
      - Bytes of each DRR queue of the beam, from the beam's first packet until the
        first of its queues runs out, against the queue's share of the quanta. The
-       limit is 1% unless given.
+       limit is 1% unless given. With ``from`` or ``to``, only the packets whose
+       first beat lies in that phase count (anchors as for ``beamrate``).
    * - ``static <beam>``
      - The exact order of the beam must be known, so that a change of timing cannot
        turn the order check off.

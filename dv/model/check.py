@@ -82,9 +82,22 @@ def measure_rate(evaluation, words):
 def measure_shares(evaluation, words):
     """DRR byte shares of a beam while all its DRR queues stay backlogged"""
     beam = int(words[1])
-    tolerance = float(words[2]) if len(words) > 2 else SHARE_TOLERANCE
+    rest = words[2:]
+    tolerance = SHARE_TOLERANCE
+    if rest and rest[0] not in ("from", "to"):
+        tolerance = float(rest[0])
+        rest = rest[1:]
+    low, high = 0, float("inf")
+    if rest:
+        try:
+            low, high = shaping.phase_bounds(evaluation, shaping.Parameters(evaluation), rest)
+        except shaping.ShapeError as error:
+            raise ValueError(str(error))
     lines = [line for line in evaluation.lines if line.tdest == beam and not line.error
-             and model.class_of(line.queue) >= 2 and line.packet is not None]
+             and model.class_of(line.queue) >= 2 and line.packet is not None
+             and low <= line.first <= high]
+    if not lines:
+        return None, "shares beam %d: no DRR packet in the phase" % beam
     queues = sorted(set(line.queue for line in lines))
     if len(queues) < 2:
         return None, "shares beam %d: %d DRR queues sent" % (beam, len(queues))
