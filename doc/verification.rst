@@ -1574,6 +1574,54 @@ two commits and sinks at 85% to 99% on some beams. Every scenario is checked by
 around each commit's table writes, because the model's arrival windows grow beyond
 that.
 
+DRR boundaries within a beam
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/gen_drr_edge.py`` writes scenarios on the fit test of the DRR rule among
+the DRR classes of one beam. Each runs as ``top_<scenario>`` and is checked by the
+model. Where all packets are queued behind ``xoff`` the order of the beam is exact
+(``static``). Deficits are read with the sink stopped, so that the 9,216-byte rule
+holds the beam at a known decision, and every deficit reads 0 once the beam has
+drained. The two 64-byte scenarios also run with seed 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Scenario
+     - Stimulus and checks
+   * - ``drr_edge_equal``
+     - Packets equal to the deficit left (300 after 200 at a quantum of 500, 50 after
+       the customer's 200 and 750 bytes). Alone on its list, the queue then reads
+       8,500 against a 9,000-byte head, the turn that sends it being under way.
+   * - ``drr_edge_over``
+     - Packets one byte above the deficit left (301 after 200, and 1,000 against 998
+       in a failed turn). Alone, the queue reads 8,999 against a 9,000-byte head.
+   * - ``drr_edge_quantum``
+     - First packets equal to the quantum (1 to 9,216 bytes) at a deficit of 0, then
+       one byte more, then the deficit left
+   * - ``drr_edge_fit``, ``drr_edge_fit_2``
+     - Six queues with quanta drawn among multiples of 64 and other values, 40
+       packets each whose lengths follow the queue's own deficit (equal, one over,
+       the quantum at 0, below or above), the last emptying the queue exactly. Two
+       seeds.
+   * - ``drr_edge_empty``
+     - Queues that empty exactly at the end of a quantum, then refilled after the
+       beam has drained in another order, which must then be their order of turns
+   * - ``drr_edge_lone``, ``drr_edge_lone_2``
+     - A queue alone on its list sends about 300 packets shorter than its quantum,
+       the sink stops, and a second queue joins. The first reads at most its quantum
+       plus its longest packet minus one, the second 0. ``shares ... from`` then
+       counts the packets after the stop, within 1% of the quanta. Two seeds.
+   * - ``drr_edge_mpps_exact``, ``drr_edge_mpps_odd``
+     - 4,800 packets of 64 bytes in six classes behind ``xoff``, quanta of 64 to
+       1,472 bytes that are multiples of 64, or of 65 to 1,500 bytes that are not,
+       with the slow memory. ``rate 16 Mpps beam`` and the exact order.
+   * - ``drr_edge_jumbo``
+     - A 9,216-byte packet at a quantum of 500 sent in its 19th turn with 284 left,
+       which a 284-byte packet then meets, and at a quantum of 512 in its 18th with 0
+       left. Alone, the queue reads 284 with its 64-byte head held.
+
 Random flush, quarantine and soft reset cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
