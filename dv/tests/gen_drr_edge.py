@@ -315,6 +315,70 @@ def drr_edge_lone_2():
     return lone("drr_edge_lone_2", 916, 21)
 
 
+def held_deficit(quantum, lengths):
+    """Deficit that a queue alone on its list reads once the 9,216-byte rule holds it with
+    the sink stopped, and the number of its packets chosen before that. A turn under way
+    reads what the last decision left, without its own quantum."""
+    deficit = 0
+    unfinished = 0
+    for number, length in enumerate(lengths):
+        turns = 0
+        while length > deficit + turns * quantum:
+            turns += 1
+        if unfinished + length > model.MAX_PACKET:
+            return deficit + max(0, turns - 1) * quantum, number
+        deficit += turns * quantum - length
+        unfinished += length
+    raise ValueError("the backlog never meets the 9,216-byte rule")
+
+
+def lone_read(name, seed, beam):
+    lone_class, joining_class = 2, 3
+    lone_quantum, joining_quantum = 1000, 1700
+    case = EdgeCase(name, "Class 2 of beam %d (quantum 1,000 bytes) is alone on the beam's DRR "
+                    "list with packets of 300 to 999 bytes and is released with the sink "
+                    "stopped, so that it sends about a dozen packets in some 8 turns until the "
+                    "9,216-byte rule holds it. It must read the deficit that the rule gives "
+                    "after its last decision, and class 3 (quantum 1,700 bytes), which joins "
+                    "then, must read 0 while class 2 keeps its deficit." % beam, seed)
+    quanta(case, beam, {lone_class: lone_quantum, joining_class: joining_quantum})
+    case.commit()
+    case.xoff(mask_of([beam]))
+    case.start()
+    lengths = [case.rng.randint(300, lone_quantum - 1) for _ in range(40)]
+    expected, chosen = held_deficit(lone_quantum, lengths)
+
+    # Keep the held backlog well below 30 packets, because with the sink stopped the block
+    # stopped deciding after about 30 short packets, short of the 9,216-byte rule, which
+    # the specification allows
+    if chosen > 20:
+        raise ValueError("%s: %d packets before the 9,216-byte rule holds" % (name, chosen))
+    queue_all(case, beam, [(lone_class, lengths)])
+    case.cmd("tready", beam, 0)
+    begin = case.settled()
+    case.at(begin)
+    case.xoff(0)
+    case.at(begin + 3000)
+    read_deficits(case, beam, {lone_class: expected, joining_class: 0})
+
+    # Let the second queue join while the beam is held
+    case.pause(begin + 4000)
+    queue_all(case, beam, [(joining_class, [case.rng.randint(64, 1500) for _ in range(40)])])
+    case.at(case.settled())
+    read_deficits(case, beam, {lone_class: expected, joining_class: 0})
+    case.cmd("tready", beam, 100)
+    drain(case, beam, (lone_class, joining_class))
+    return case
+
+
+def drr_edge_lone_read():
+    return lone_read("drr_edge_lone_read", 910, 22)
+
+
+def drr_edge_lone_read_2():
+    return lone_read("drr_edge_lone_read_2", 920, 23)
+
+
 # 64-byte packets at full rate
 
 def mpps(name, title, seed, beam, values):
@@ -372,7 +436,8 @@ def drr_edge_jumbo():
 
 
 BUILDERS = [drr_edge_equal, drr_edge_over, drr_edge_quantum, drr_edge_fit, drr_edge_fit_2,
-            drr_edge_empty, drr_edge_lone, drr_edge_lone_2, drr_edge_mpps_exact,
+            drr_edge_empty, drr_edge_lone, drr_edge_lone_2, drr_edge_lone_read,
+            drr_edge_lone_read_2, drr_edge_mpps_exact,
             drr_edge_mpps_odd, drr_edge_jumbo]
 
 
