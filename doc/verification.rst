@@ -1613,6 +1613,12 @@ drained. The two 64-byte scenarios also run with seed 2.
        the sink stops, and a second queue joins. The first reads at most its quantum
        plus its longest packet minus one, the second 0. ``shares ... from`` then
        counts the packets after the stop, within 1% of the quanta. Two seeds.
+   * - ``drr_edge_lone_read``, ``drr_edge_lone_read_2``
+     - A queue alone on its list (quantum 1,000) with packets of 300 to 999 bytes is
+       released with the sink stopped and reads the deficit that the rule gives at the
+       decision where the 9,216-byte rule holds it, before and after a second queue
+       joins, which reads 0. With the sink stopped the block stops deciding after about
+       30 short packets, so the held backlog stays near a dozen. Two seeds.
    * - ``drr_edge_mpps_exact``, ``drr_edge_mpps_odd``
      - 4,800 packets of 64 bytes in six classes behind ``xoff``, quanta of 64 to
        1,472 bytes that are multiples of 64, or of 65 to 1,500 bytes that are not,
