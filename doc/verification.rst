@@ -2177,29 +2177,147 @@ Mutation testing
 ----------------
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of the RTL
-under ``build/mutants`` and runs the test that the row names against it. A row is
-killed when that test fails. A build error counts as no build, and a wall-clock
-time-out counts as neither, while the testbench's own cycle watchdog is a failure
-like any other. ``dv/mutants/draw.py`` drew the lines with ``shuf`` from a fixed
-seed, half of them in control logic, and picked each fault from a fixed list of
-operators. The table was committed before its first run. Rows leave it only when
-they do not build or their line is gone, and later draws only add rows. The units
-listed in ``dv/mutants/enabled_units.txt`` run in CI.
+under ``build/mutants`` and runs the test that the row names against it. Every row is
+a deliberate test bug. It is applied only to the copy, and no switch in the RTL turns
+it on. ``dv/mutants/draw.py`` drew the lines with ``shuf`` from a fixed seed, half of
+them in control logic, and picked each fault from a fixed list of operators. The rows
+of the units listed in ``dv/mutants/enabled_units.txt`` run in CI. Every unit of the
+table is listed there, so CI runs the whole table.
 
-Rows M058 to M068 cover the lines that this release changed. M058 to M067 were
-drawn at commit 42d8537 with ``--changed-since 22e8ef0``, which keeps only the lines
-added or changed since that revision, from the scheduler, shaper, reader,
-statistics, integrity, queue manager and writer units, with seed ``42d8537``. M067
-left the table when the integrity unit's error log was staged, and M068 was drawn
-in its place from the integrity unit's changed lines at commit 228a9f1, with seed
-``228a9f1``.
+Rows M058 and later cover the lines that this release changed. M058 to M067
+were drawn at commit 42d8537 with ``--changed-since 22e8ef0``, which keeps only the
+lines added or changed since that revision, with seed ``42d8537``. M067 left the
+table when the integrity unit's error log was staged, and M068 was drawn as a new row
+from the integrity unit's changed lines at commit 228a9f1, with seed ``228a9f1``.
 
-Every row is a deliberate test bug. It is applied only to the copy, and no switch
-in the RTL turns it on.
+You can run a single row with ``python3 dv/mutants/run.py --id M037``, and every
+unit's rows with ``--all``.
 
-A survivor either gets a new test or is proved equivalent. The table's status column
-says which, and at most two rows are waived. You can run a single row with
-``python3 dv/mutants/run.py --id M037``.
+Judging a run
+~~~~~~~~~~~~~
+
+The runner first runs each named test without a mutant, and the run fails if one of
+these baseline tests fails. It then finds each row's line by its number, or by the
+only line of the file that holds the row's old text, and gives each row one outcome:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Outcome
+     - Meaning
+     - Fails the run
+   * - killed
+     - The test failed. The testbench's own cycle watchdog counts as a failure.
+     - No
+   * - survived
+     - The test passed with the fault in place.
+     - Only if the row's status is ``open``
+   * - no build
+     - The mutated copy does not compile. This is not a kill.
+     - Yes
+   * - line gone
+     - The row's old text is not at its line and not on exactly one other line.
+     - Yes
+   * - time-out
+     - The test ran past its wall-clock limit. This is not a kill.
+     - Yes
+   * - no test
+     - The row names a test that is not in the test list.
+     - Yes
+
+The status column says how a survivor is settled:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Status
+     - Meaning
+   * - ``open``
+     - The row must be killed.
+   * - ``equivalent: <how>``
+     - A tool proved the mutated unit equal to the design, as described below.
+   * - ``waived: <reason>``
+     - Accepted without a kill or a proof. At most two rows of the table may carry
+       it, and the run fails with more.
+   * - ``known: <reason>``
+     - A survivor that is not settled. The README lists it as a known issue until a
+       test kills it or a proof settles it.
+
+A survivor is settled only by a test that kills it or by a tool's proof, apart from
+the two waivers. A reason written in the status is not a proof. The run prints a
+line of counts by outcome (``mutants: <n> killed, <n> survived``), a ``survivor:``
+line for each survivor, and the outcome of each row that fails the run.
+
+History of the table
+~~~~~~~~~~~~~~~~~~~~
+
+The table was committed before its first run. A row may leave it only when it does
+not build or its line is gone, and later draws only add rows. ``git log`` of the
+table shows every change described here.
+
+Up to M031 the rows were drawn on one line of history. The admission, statistics,
+shaper and integrity units were then drawn on four branches at once, each from M032
+up, and the scheduler's next draw on a fifth. The merges kept the rows already on
+main and gave the incoming rows the next free numbers, without changing any fault.
+The shaper's rows became M048 to M051, the statistics rows M038 to M041, the
+integrity and intake rows M042 to M047, and the scheduler's M052 to M057. An id
+between M032 and M047 may therefore name another fault in the history of a branch.
+
+No row was drawn again under its own id, and no row had its fault text changed while
+it stood in the table. The line column was brought up to date whenever the RTL moved
+a row's text. Two faults of the integrity branch did not build and were replaced by
+two new rows before the merge, and M068 replaced M067 as a new row.
+
+The rows below left the table. Each had status ``open`` when it left, except M031,
+M051 and M066, which were survivors with status ``known``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Rows
+     - Why they left
+   * - M007
+     - The mutated line does not compile.
+   * - M001, M004, M010, M011, M024
+     - Their text moved and then matched more than one line, so the runner could not
+       place them. Their lines still stand in the RTL, so these rows left against
+       the rule above.
+   * - M015, M043, M055
+     - The RTL rewrote their lines. The logic that the faults changed still stands
+       in another form.
+   * - M030, M042, M046, M060
+     - RTL changes removed their lines. These were the scheduler's beam tiers
+       (M030), the integrity unit's split counters and its logging of every event
+       of a cycle (M042, M046), and the scheduler's capture fit check (M060).
+   * - M031
+     - The scheduler's beam level put ``slot_deficit_reg`` in place of the
+       ``commit_deficit`` alias in the test of a DRR turn's end. The row left when
+       that change landed, came back when it was taken back, and left again when it
+       landed again.
+   * - M051
+     - The shaper's spare figures replaced ``pir_margin_reg``. The row left, came
+       back and left again with the same change.
+   * - M066
+     - The shaper's full pass received its own index, and the branch that restarted
+       the sweep after a pass was removed.
+
+M031 and M051 are back at the end of the table as extra rows. Each carries its first
+fault on the line that now does the job of its first line. M031 fills the upper bits
+of ``commit_next`` with ones in the turn-end test at ``rtl/mtm_sched_beam.v`` line
+572, and M051 resets the beams' PIR spare figures (``pir_spare_reg``) to ones in
+``rtl/mtm_shape_beams.v``. Their old and new text differ from the first rows only
+because the lines' text changed. ``sched_unit`` kills M031 and ``shape_unit`` kills
+M051.
+
+M066 did not come back, because no line does its job any more. Before the change the
+full pass walked the queues with the sweep's own register. M066's line set the
+sweep's found flag when a pass ended, and the fault cleared it, which could hold the
+sweep back for a cycle. Now the pass has its own index and the sweep
+keeps searching while it runs (see Shaper, section Sweep), so nothing restarts the
+sweep when a pass ends.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
@@ -2277,11 +2395,21 @@ whole run of the script, flattening included.
      - Known. Both versions share the issue slot round robin. The mutant also moves
        the turn in cycles without an issue, which only changes the requester that
        goes first after an idle slot, an order that the specification leaves open.
+
+       .. lead: fill M062
    * - M065
      - sched
      - Known. A head that exactly fits the renewed deficit at a load reads as not
        fitting only until the next cycle's registered test, so a PIR grant of that
        beam can move by a cycle. The beam WDRR tests do not see it.
+
+       .. lead: fill M065
+
+.. lead: fill M022
+.. lead: fill M014
+.. lead: fill M023
+.. lead: fill M031
+.. lead: fill M051
 
 Formal proofs
 -------------
