@@ -990,9 +990,11 @@ record aged before its time field wraps.
 ``dv/tests/gen_integ.py`` writes these scenarios, in the format of the others. Any
 test can end with a leak audit by adding ``+audit`` to its line in
 ``dv/tests.list``. After its script, the testbench then waits for an audit of 32,768
-free buffers with nothing held and no mismatch. Every top-level test marked pass
-runs with it. The known shaping tests also pass the audit, and take ``+audit``
-once they are marked pass.
+free buffers with nothing held and no mismatch. Most top-level tests marked pass
+run with it. The shaping and scheduling scenarios (``top_shape_*``, ``top_sched_*``,
+``top_drr_edge_*``, ``top_mpps_*``, ``top_queue_grant_*`` and
+``top_wdrr_strict_wait``) and three register timing tests (``top_regs_host_timing``,
+``top_regs_reset_ports`` and ``top_regs_poisoned_record``) end without it.
 
 Where the specification leaves a point open, the scenarios assume this:
 
