@@ -1630,6 +1630,45 @@ drained. The two 64-byte scenarios also run with seed 2.
        which a 284-byte packet then meets, and at a quantum of 512 in its 18th with 0
        left. Alone, the queue reads 284 with its 64-byte head held.
 
+Exact fits of the beam weighted DRR
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/gen_wdrr_edge.py`` writes eleven scenarios on the fit test of the weighted
+DRR among beams in the PIR tier, each run at seeds 1 and 2 as
+``top_wdrr_edge_<name>`` and ``top_wdrr_edge_<name>_seed2`` with the leak audit at
+the end. Every scenario uses the slow memory, queues a backlog of at least 4,800
+cycles of decisions behind ``xoff``, releases it and keeps feeding each beam at its
+own rate. The link bucket is 4,096 bytes deep, so the 9,216-byte rule never holds a
+beam, and ``wdrr`` replays the beam rule with no allowance, which makes the order
+exact. ``beamshares`` checks the byte shares within 1% where the weights stay fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Scenario
+     - Stimulus
+   * - ``two_64``, ``two_128``, ``three_128``
+     - Two or three beams whose weight equals their packet length (64 or 128 bytes),
+       so that every head fits its renewed deficit exactly. ``two_64`` takes beams 31
+       and 0, across the end of the ring.
+   * - ``eight_64``
+     - Eight beams of weight 64, each with three DRR queues of quantum 64
+   * - ``eight_mixed``
+     - Eight beams with weights of 40 to 96 bytes and lengths drawn to meet the
+       deficit left, the renewed deficit, or one byte more
+   * - ``off_64``, ``off_128``
+     - Weights one byte below, equal to and one byte above the packet length
+   * - ``heads``
+     - Heads whose next length makes an exact fit only once a pop shows it (136 then
+       64 bytes at weight 200, 64 then 136 at weight 100), beside drawn lengths
+   * - ``xoff``
+     - Two beams with exact fits while a third beam's ``xoff`` is raised by its sink
+       and by the host and cleared, with ``headroom`` on the third
+   * - ``commit``, ``commit_held``
+     - A COMMIT of new weights (64, 64, 128 to 128, 128, 127) under traffic, and while
+       every beam is held by ``xoff``, checked by ``newweight``
+
 Random flush, quarantine and soft reset cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
