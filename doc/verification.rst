@@ -2311,8 +2311,8 @@ it stood in the table. The line column was brought up to date whenever the RTL m
 a row's text. Two faults of the integrity branch did not build and were replaced by
 two new rows before the merge, and M068 replaced M067 as a new row.
 
-The rows below left the table. Each had status ``open`` when it left, except M031,
-M051 and M066, which were survivors with status ``known``.
+The rows below left the table at some point. Each had status ``open`` when it left,
+except M031, M051 and M066, which were survivors with status ``known``.
 
 .. list-table::
    :header-rows: 1
@@ -2324,15 +2324,15 @@ M051 and M066, which were survivors with status ``known``.
      - The mutated line does not compile.
    * - M001, M004, M010, M011, M024
      - Their text moved and then matched more than one line, so the runner could not
-       place them. Their lines still stand in the RTL, so these rows left against
+       place them. Their lines still stood in the RTL, so these rows left against
        the rule above.
    * - M015, M043, M055
-     - The RTL rewrote their lines. The logic that the faults changed still stands
+     - The RTL rewrote their lines. The logic that the faults changed still stood
        in another form.
    * - M030, M042, M046, M060
-     - RTL changes removed their lines. These were the scheduler's beam tiers
-       (M030), the integrity unit's split counters and its logging of every event
-       of a cycle (M042, M046), and the scheduler's capture fit check (M060).
+     - RTL changes removed their lines: the scheduler's beam tiers (M030), the
+       integrity unit's split counters and its logging of every event of a cycle
+       (M042, M046), and the scheduler's capture fit check (M060).
    * - M031
      - The scheduler's beam level put ``slot_deficit_reg`` in place of the
        ``commit_deficit`` alias in the test of a DRR turn's end. The row left when
@@ -2345,20 +2345,91 @@ M051 and M066, which were survivors with status ``known``.
      - The shaper's full pass received its own index, and the branch that restarted
        the sweep after a pass was removed.
 
-M031 and M051 are back at the end of the table as extra rows. Each carries its first
-fault on the line that now does the job of its first line. M031 fills the upper bits
-of ``commit_next`` with ones in the turn-end test at ``rtl/mtm_sched_beam.v`` line
-572, and M051 resets the beams' PIR spare figures (``pir_spare_reg``) to ones in
-``rtl/mtm_shape_beams.v``. Their old and new text differ from the first rows only
-because the lines' text changed. ``sched_unit`` kills M031 and ``shape_unit`` kills
-M051.
+Every row of that list whose line or logic still stands is back at the end of the
+table as an extra row under its first id, with its first fault on the line that now
+does the job of its first line. The old and new text differ from the first rows only
+where the line's own text changed.
 
-M066 did not come back, because no line does its job any more. Before the change the
-full pass walked the queues with the sweep's own register. M066's line set the
-sweep's found flag when a pass ended, and the fault cleared it, which could hold the
-sweep back for a cycle. Now the pass has its own index and the sweep
-keeps searching while it runs (see Shaper, section Sweep), so nothing restarts the
-sweep when a pass ends.
+.. list-table::
+   :header-rows: 1
+   :widths: 10 44 22 24
+
+   * - Row
+     - Line that now does the job
+     - Test
+     - Outcome
+   * - M001
+     - The reset branch of ``forward_poison_reg`` in ``mtm_enq_records.v``
+     - ``enq_small_records``
+     - Killed
+   * - M004
+     - The reset of ``resume_valid_reg`` in ``mtm_qman_flush.v``
+     - ``qman_unit``
+     - Killed
+   * - M010
+     - The clear of ``dd_valid_reg`` in ``mtm_deq.v``
+     - ``deq_function``
+     - Killed
+   * - M011
+     - The reset of ``w_skid_valid_reg`` in ``mtm_enq_writer.v``
+     - ``enq_small_records``
+     - Killed
+   * - M015
+     - The first-beat check of ``mtm_intake.v``, where ``policer_range_bad`` now
+       stands between ``beam_range_bad`` and ``beam_mismatch``, so the fault ANDs the
+       two range checks
+     - ``intake_small``
+     - Killed
+   * - M024
+     - ``s2_return`` of a dropped arrival in ``mtm_qman_engine.v``
+     - ``qman_unit``
+     - Killed
+   * - M030
+     - The queue's deficit after its head at a grant (``slot_deficit_reg``) in
+       ``mtm_sched_beam.v``
+     - ``sched_unit``
+     - Killed
+   * - M031
+     - The turn-end test of a commit in ``mtm_sched_beam.v``
+     - ``sched_unit``
+     - Killed
+   * - M042
+     - The reset of the low piece of each scrub counter in ``mtm_integ.v``, which now
+       serves both counters, set to 1 as the first fault set the uncorrectable count
+     - ``integ_unit``
+     - Killed
+   * - M043
+     - The zero extension of ``entry_error_index`` in the integrity unit's entry RAM
+       event
+     - ``integ_unit``
+     - Killed
+   * - M051
+     - The reset of the beams' PIR spare figures (``pir_spare_reg``) in
+       ``mtm_shape_beams.v``
+     - ``shape_unit``
+     - Killed
+   * - M055
+     - The CIR request of ``mtm_sched_beam.v``, now a wire from the registered
+       eligibility and CIR bits
+     - ``sched_unit``
+     - Killed
+   * - M060
+     - The beams that a grant passes over (``grant_skipped``), empty under a CIR
+       grant, in ``mtm_sched_beam.v``
+     - ``sched_unit``
+     - Killed
+
+M015 names ``intake_small`` in place of its first test, ``intake_random``. At the
+full size the TUSER beam and policer fields are exactly as wide as the beam and
+policer numbers, so both range checks are constant false and the fault changes
+nothing there. ``intake_small`` has 2 beams under the 5-bit beam field and kills it.
+
+Three rows stay out. M007 does not compile. M046 picked the entry of the first
+source that reported in a cycle, and the integrity unit now logs every event of a
+cycle in order, so no line picks one source. M066 set the shaper sweep's found flag
+when a full pass ended, and the fault cleared it. Now the pass has its own index and
+the sweep keeps searching while it runs (see Shaper, section Sweep), so nothing
+restarts the sweep when a pass ends.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
