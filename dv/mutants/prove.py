@@ -6,6 +6,7 @@ import json
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -38,13 +39,30 @@ RAM_RULES = {
 }
 
 
+# Induction over a miter of both designs, or the synthesis flow's equivalence check
+METHODS = ("induction", "synthesis")
+
+
 class ProofError(Exception):
     pass
 
 
+def run_limited(command, log_path, timeout, cwd=None, environment=None):
+    """Run a command into a log, ending its whole process group after timeout seconds"""
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, cwd=cwd, env=environment, stdout=log,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            raise ProofError("no answer within %d s, see %s" % (timeout, os.path.relpath(log_path)))
+
+
 def read_spec(path):
     """Return the top module, parameters and relaxed registers of a proof"""
-    spec = {"top": None, "params": [], "relax": []}
+    spec = {"top": None, "method": "induction", "params": [], "relax": []}
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             line = line.split("#", 1)[0].strip()
@@ -53,6 +71,8 @@ def read_spec(path):
             words = line.split(None, 2)
             if words[0] == "top" and len(words) == 2:
                 spec["top"] = words[1]
+            elif words[0] == "method" and len(words) == 2 and words[1] in METHODS:
+                spec["method"] = words[1]
             elif words[0] == "param" and len(words) == 3:
                 spec["params"].append((words[1], words[2]))
             elif words[0] == "relax" and len(words) == 3:
@@ -61,6 +81,8 @@ def read_spec(path):
                 raise ProofError("%s:%d: cannot read %r" % (path, number, line))
     if not spec["top"]:
         raise ProofError("%s names no top module" % path)
+    if spec["method"] == "synthesis" and spec["relax"]:
+        raise ProofError("%s: the synthesis check cannot relax a register" % path)
     return spec
 
 
@@ -265,13 +287,81 @@ def write_miter(folder, spec, gold, gate):
     return len(wires), len(asserts), skipped
 
 
+def prove_by_induction(args, spec, tree, folder, start):
+    """Prove the miter of the unit and its mutant by induction from a common state"""
+    gold = flatten(REPO, spec, "gold", folder)
+    gate = flatten(tree, spec, "gate", folder)
+    print("prove: flattened %s in %.0f s" % (spec["top"], time.monotonic() - start), flush=True)
+    registers, checks, skipped = write_miter(folder, spec, gold, gate)
+    for port in skipped:
+        print("prove: register %s is in one design only, not compared" % port)
+    print("prove: %d registers, %d RAMs, %d assertions" % (
+        registers, len(gold["ram"]), checks), flush=True)
+
+    # Run the induction
+    with open(os.path.join(folder, "proof.sby"), "w") as handle:
+        handle.write("[options]\nmode prove\ndepth %d\n\n[engines]\n%s\n\n"
+                     "[script]\nread_verilog -formal miter.sv\nread_verilog gold.v\n"
+                     "read_verilog gate.v\nprep -top miter\n\n[files]\nmiter.sv\n"
+                     "gold.v\ngate.v\n" % (args.depth, args.engine))
+    status = run_limited(["sby", "-f", "proof.sby"], os.path.join(folder, "sby.log"),
+                         args.timeout, cwd=folder)
+    with open(os.path.join(folder, "sby.log")) as handle:
+        text = handle.read()
+    if status != 0 or "DONE (PASS" not in text:
+        failed = sorted(set(re.findall(r"Assert failed in miter: .*?(\S+)$", text, re.M)))
+        raise ProofError("induction did not pass (see %s)%s" % (
+            os.path.relpath(os.path.join(folder, "sby.log")),
+            ": " + " ".join(failed) if failed else ""))
+    return "induction depth %d" % args.depth
+
+
+def check_netlist(args, spec, tree, folder, start):
+    """Synthesize the unit, then check its netlist against the unit and against the mutant
+
+    Both checks passing shows that one netlist implements both RTL versions.
+    """
+    top = spec["top"]
+    settings = ["TOP=" + top, "SYNTH_THREADS=1", "EQUIV_THREADS=1",
+                "EQUIV_BUDGET=%d" % args.timeout]
+    if spec["params"]:
+        settings.append("SYNTH_PARAMS=" + " ".join("%s=%s" % pair for pair in spec["params"]))
+
+    # Keep the settings of a calling make out of the runs below
+    environment = {name: value for name, value in os.environ.items()
+                   if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+    unit_build = os.path.join(folder, "unit")
+    mutant_build = os.path.join(folder, "mutant")
+    steps = (("synthesis of %s" % top, REPO, "synth", unit_build),
+             ("netlist against the unit", REPO, "equiv", unit_build),
+             ("netlist against the mutant", tree, "equiv", mutant_build))
+    for label, root, target, build in steps:
+        if build == mutant_build:
+            # Check the unit's own netlist, with its synthesis stages, against the mutant
+            netlist_folder = os.path.join(build, "synth", top)
+            os.makedirs(netlist_folder)
+            source = os.path.join(unit_build, "synth", top)
+            shutil.copy(os.path.join(source, top + ".v"), netlist_folder)
+            shutil.copytree(os.path.join(source, "stages"),
+                            os.path.join(netlist_folder, "stages"))
+        log = os.path.join(folder, "%s_%s.log" % (os.path.basename(build), target))
+        status = run_limited(["make", "-C", root, target, "BUILD=" + build] + settings,
+                             log, args.timeout + 600, environment=environment)
+        if status != 0:
+            raise ProofError("%s failed (exit %d), see %s" % (label, status,
+                                                              os.path.relpath(log)))
+        print("prove: %s passed, %.0f s" % (label, time.monotonic() - start), flush=True)
+    return "synthesis equivalence check"
+
+
 def main():
     parser = argparse.ArgumentParser(description="Prove a mutant equivalent to the unit.")
     parser.add_argument("id", help="mutant id, with its relation file in dv/mutants/proofs")
     parser.add_argument("--table", default=os.path.join(HERE, "mutants.tsv"))
     parser.add_argument("--out", default=os.path.join(REPO, "build", "mutants", "proofs"))
     parser.add_argument("--depth", type=int, default=1, help="induction depth")
-    parser.add_argument("--timeout", type=int, default=3600, help="seconds for the solver")
+    parser.add_argument("--timeout", type=int, default=3600,
+                        help="seconds for the solver or for each equivalence check")
     parser.add_argument("--engine", default="smtbmc bitwuzla", help="SymbiYosys engine line")
     args = parser.parse_args()
     start = time.monotonic()
@@ -285,45 +375,24 @@ def main():
         shutil.rmtree(folder, ignore_errors=True)
         os.makedirs(folder)
 
-        # Flatten the unit and its mutant
+        # Apply the mutant to a copy
         tree, line = run.make_tree(rows[args.id], folder)
         if line < 0:
             raise ProofError("the line of %s is gone" % args.id)
-        print("prove: %s applied at %s:%d" % (args.id, rows[args.id]["file"], line), flush=True)
-        gold = flatten(REPO, spec, "gold", folder)
-        gate = flatten(tree, spec, "gate", folder)
-        print("prove: flattened %s in %.0f s" % (spec["top"], time.monotonic() - start),
-              flush=True)
-        registers, checks, skipped = write_miter(folder, spec, gold, gate)
-        for port in skipped:
-            print("prove: register %s is in one design only, not compared" % port)
-        print("prove: %d registers, %d RAMs, %d assertions" % (
-            registers, len(gold["ram"]), checks), flush=True)
+        print("prove: %s applied at %s:%d, %s of %s" % (
+            args.id, rows[args.id]["file"], line,
+            "synthesis check" if spec["method"] == "synthesis" else "induction", spec["top"]),
+            flush=True)
 
-        # Prove by induction from a common start state
-        with open(os.path.join(folder, "proof.sby"), "w") as handle:
-            handle.write("[options]\nmode prove\ndepth %d\n\n[engines]\n%s\n\n"
-                         "[script]\nread_verilog -formal miter.sv\nread_verilog gold.v\n"
-                         "read_verilog gate.v\nprep -top miter\n\n[files]\nmiter.sv\n"
-                         "gold.v\ngate.v\n" % (args.depth, args.engine))
-        with open(os.path.join(folder, "sby.log"), "w") as log:
-            try:
-                status = subprocess.call(["sby", "-f", "proof.sby"], cwd=folder, stdout=log,
-                                         stderr=subprocess.STDOUT, timeout=args.timeout)
-            except subprocess.TimeoutExpired:
-                raise ProofError("no answer within %d s" % args.timeout)
-        with open(os.path.join(folder, "sby.log")) as handle:
-            text = handle.read()
-        if status != 0 or "DONE (PASS" not in text:
-            failed = sorted(set(re.findall(r"Assert failed in miter: .*?(\S+)$", text, re.M)))
-            raise ProofError("induction did not pass (see %s)%s" % (
-                os.path.relpath(os.path.join(folder, "sby.log")),
-                ": " + " ".join(failed) if failed else ""))
+        if spec["method"] == "synthesis":
+            method = check_netlist(args, spec, tree, folder, start)
+        else:
+            method = prove_by_induction(args, spec, tree, folder, start)
     except (ProofError, mutants.TableError, OSError) as error:
         print("prove: FAIL %s: %s after %.0f s" % (args.id, error, time.monotonic() - start))
         return 1
-    print("prove: PASS %s equivalent to its unit, induction depth %d, %.0f s" % (
-        args.id, args.depth, time.monotonic() - start))
+    print("prove: PASS %s equivalent to its unit, %s, %.0f s" % (
+        args.id, method, time.monotonic() - start))
     return 0
 
 
