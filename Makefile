@@ -48,6 +48,7 @@ help:
 	@echo "               longrun (the long runs of dv/tests_long.list)"
 	@echo "Settings:      TESTS='<name> ...' runs those tests, JOBS=<n>"
 	@echo "               PROOFS='<name> ...' runs those proofs of dv/formal"
+	@echo "               MUTANTS='<id> ...' runs those rows of the mutant table"
 	@echo "               TOP=<module> and SYNTH_PARAMS='<name>=<value> ...' for synth,"
 	@echo "               pnr and equiv of one block, for example"
 	@echo "               make synth pnr equiv TOP=mtm_fifo"
@@ -196,10 +197,14 @@ formal:
 	@$(PYTHON) dv/formal/run.py --jobs $(JOBS) --limit $(FORMAL_LIMIT) --out $(BUILD)/formal \
 	  $(addprefix --first ,$(FORMAL_FIRST)) $(addprefix --only ,$(PROOFS))
 
-# Mutation analysis of the enabled units
+# Mutation analysis of every row of the table, with the proofs of its equivalent rows
+# in the same job slots. Each check of a proof has MUTANT_PROOF_LIMIT seconds.
+MUTANT_PROOF_LIMIT ?= 900
+
 mutants:
-	@echo "=== mutants: units in dv/mutants/enabled_units.txt"
-	@$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --out $(BUILD)/mutants
+	@echo "=== mutants: every row of dv/mutants/mutants.tsv, $(JOBS) jobs"
+	@$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --out $(BUILD)/mutants \
+	  --proof-timeout $(MUTANT_PROOF_LIMIT) $(addprefix --id ,$(MUTANTS))
 
 # Layout of a synthesized block (outside CI)
 PNR_DIR ?= $(BUILD)/pnr/$(TOP)

@@ -49,17 +49,6 @@ def format_row(row):
     return "\t".join(str(row[column]) for column in COLUMNS)
 
 
-def read_units(path):
-    units = []
-    if os.path.isfile(path):
-        with open(path) as handle:
-            for line in handle:
-                word = line.split("#", 1)[0].strip()
-                if word:
-                    units.append(word)
-    return units
-
-
 def locate(lines, row):
     """Return the 0-based index of the mutated line, or -1 when it is gone"""
     wanted = normalize(row["old"])
