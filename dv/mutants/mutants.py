@@ -2,6 +2,7 @@
 
 import csv
 import os
+import signal
 
 COLUMNS = ("id", "file", "line", "old", "new", "test", "unit", "kind", "status")
 HEADER = "\t".join(COLUMNS)
@@ -57,3 +58,18 @@ def locate(lines, row):
         return index
     matches = [number for number, line in enumerate(lines) if normalize(line) == wanted]
     return matches[0] if len(matches) == 1 else -1
+
+
+def end_session(session):
+    """Kill every process of a session, because SymbiYosys starts its engines in groups of
+    their own, which a kill of the first process group misses"""
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open("/proc/%s/stat" % entry) as handle:
+                fields = handle.read().rsplit(")", 1)[1].split()
+            if int(fields[3]) == session:
+                os.kill(int(entry), signal.SIGKILL)
+        except (OSError, ValueError, IndexError):
+            pass

@@ -6,7 +6,6 @@ import json
 import os
 import re
 import shutil
-import signal
 import subprocess
 import sys
 import time
@@ -55,7 +54,7 @@ def run_limited(command, log_path, timeout, cwd=None, environment=None):
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
+            mutants.end_session(process.pid)
             process.wait()
             raise ProofError("no answer within %d s, see %s" % (timeout, os.path.relpath(log_path)))
 

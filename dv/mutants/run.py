@@ -6,7 +6,6 @@ import concurrent.futures
 import json
 import os
 import shutil
-import signal
 import subprocess
 import sys
 import time
@@ -116,7 +115,7 @@ def run_proof(row, table, out, timeout):
         try:
             status = process.wait(timeout=timeout + 900)
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
+            mutants.end_session(process.pid)
             process.wait()
             status = None
     seconds = time.monotonic() - start
