@@ -2221,9 +2221,9 @@ Mutation testing
 under ``build/mutants`` and runs the test that the row names against it. Every row is
 a deliberate test bug. It is applied only to the copy, and no switch in the RTL turns
 it on. ``dv/mutants/draw.py`` drew the lines with ``shuf`` from a fixed seed, half of
-them in control logic, and picked each fault from a fixed list of operators. The rows
-of the units listed in ``dv/mutants/enabled_units.txt`` run in CI. Every unit of the
-table is listed there, so CI runs the whole table.
+them in control logic, and picked each fault from a fixed list of operators. CI runs
+every row of the table, and next to the rows the proof of every row whose status says
+it is equivalent, in the same job slots.
 
 Rows M058 and later cover the lines that this release changed. M058 to M067
 were drawn at commit 42d8537 with ``--changed-since 22e8ef0``, which keeps only the
@@ -2231,8 +2231,9 @@ lines added or changed since that revision, with seed ``42d8537``. M067 left the
 table when the integrity unit's error log was staged, and M068 was drawn as a new row
 from the integrity unit's changed lines at commit 228a9f1, with seed ``228a9f1``.
 
-You can run a single row with ``python3 dv/mutants/run.py --id M037``, and every
-unit's rows with ``--all``.
+You can run a few rows, with their proofs where they have one, with
+``make mutants MUTANTS='M037 M062'``. Each check of a proof has
+``MUTANT_PROOF_LIMIT`` seconds (900 by default).
 
 Judging a run
 ~~~~~~~~~~~~~
@@ -2266,6 +2267,10 @@ only line of the file that holds the row's old text, and gives each row one outc
    * - no test
      - The row names a test that is not in the test list.
      - Yes
+   * - proof failed
+     - The row's status says equivalent and its proof fails, gives no answer or runs
+       past its limit, or its test kills it.
+     - Yes
 
 The status column says how a survivor is settled:
 
@@ -2288,8 +2293,12 @@ The status column says how a survivor is settled:
 
 A survivor is settled only by a test that kills it or by a tool's proof, apart from
 the two waivers. A reason written in the status is not a proof. The run prints a
-line of counts by outcome (``mutants: <n> killed, <n> survived``), a ``survivor:``
-line for each survivor, and the outcome of each row that fails the run.
+``survivor:`` line for each survivor and a ``mutants: FAIL`` line for each row or
+baseline test that fails it, and ends with one line of counts::
+
+  mutants: 64 rows, 58 killed, 6 survived (5 equivalent proved, 1 waived, 0 known), 0 failed
+
+CI takes the stage as passed only when that line ends with ``0 failed``.
 
 History of the table
 ~~~~~~~~~~~~~~~~~~~~
@@ -2458,6 +2467,15 @@ synthesis flow (``make equiv``) gave no answer on a netlist of M037 against the 
 after 450 s, because ``x_write_reg`` differs in a state that no port shows. Yices
 did not close the induction of M012 within 20 minutes.
 
+A relation file that holds ``method synthesis`` in place of relaxed registers asks
+for the synthesis flow's own equivalence check instead. The script synthesizes the
+unit from the design's RTL (``make synth``) and checks that one netlist against the
+design and against the mutated copy (``make equiv``), so both RTL versions are equal
+to the same netlist. M022 is proved this way. The check was tried first on M014 and
+M023 as well, and ``tools/`` keeps its output: it gave no answer on M014 after 461 s
+and 491 s, as on M037, and found M023 different at ``eq_length``, which the waiver
+below explains.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 80
@@ -2471,9 +2489,11 @@ did not close the induction of M012 within 20 minutes.
      - ``wr_en`` and ``rd_en`` are equal, with ``wr_addr`` and ``wr_data`` equal in a
        write and ``rd_addr`` equal in a read
 
-The rows settled after their first run are listed below. Each proof ran with the
-default induction depth of 1 and Bitwuzla at commit 314a573, and the time is the
-whole run of the script, flattening included.
+The rows settled after their first run are listed below. Each induction proof ran
+with the default depth of 1 and Bitwuzla, and each time is that of the proof in
+``make mutants`` (six jobs) at the tree of this table, flattening included. M012,
+M037 and M040 were first proved at commit 314a573, in 228, 110 and 106 s, and were
+proved again without a change to their relation files.
 
 .. list-table::
    :header-rows: 1
@@ -2484,44 +2504,67 @@ whole run of the script, flattening included.
      - Settlement
    * - M012
      - deq
-     - Proved equivalent in 228 s. A tracker slot may differ in its length field
+     - Proved equivalent in 47 s. A tracker slot may differ in its length field
        while both copies of the slot hold a marker, because the length is compared
        only in a read beat, which a marker at the head never takes.
+   * - M014
+     - enq
+     - Proved equivalent in 49 s (waived before). The writer's beat count
+       ``after_reg`` may differ while the writer is idle, because the first beat of
+       every packet loads it from the packet length before it is read.
+   * - M022
+     - deq
+     - Proved equivalent in 25 s by the synthesis equivalence check. The wider zero
+       truncates to the same reset value. The check leaves an unknown value of the
+       design free, and finds one such constant in ``mtm_deq``.
+   * - M023
+     - enq
+     - Waived, the only waiver of the table. ``eq_length`` resets to ones and is
+       driven at the port while ``eq_valid`` is low, so the unit alone is not equal
+       to the mutant, and the queue manager reads ``eq_length`` only with
+       ``eq_valid``, which loads it. An attempt at a proof across both units, with
+       features of the proof script that are not in the tree, gave no answer within
+       900 s.
+   * - M031
+     - sched
+     - Killed by ``sched_unit`` (back as an extra row, see above)
    * - M037
      - admit
-     - Proved equivalent in 110 s. ``x_write_reg`` may differ while
+     - Proved equivalent in 49 s. ``x_write_reg`` may differ while
        ``init_done_reg`` is clear, because both resets clear ``init_done_reg`` and
        the register is read only in the commit phase of a running frame.
    * - M040
      - stats
-     - Proved equivalent in 106 s. ``job_row_reg`` may differ while the command
+     - Proved equivalent in 48 s. ``job_row_reg`` may differ while the command
        engine is idle or answering, and each ``copy_row_reg`` stage may differ while
        its copy is not pending, because an unknown field is answered ``BAD_FIELD``
        and the next command loads the row again.
+   * - M051
+     - shape
+     - Killed by ``shape_unit`` (back as an extra row, see above)
    * - M059
      - shape
      - Killed by ``shape_commit_others``, which commits a change of beam 0 and
        requires the bits of every other beam with a full bucket to stay set.
    * - M062
      - qman
-     - Known. Both versions share the issue slot round robin. The mutant also moves
-       the turn in cycles without an issue, which only changes the requester that
-       goes first after an idle slot, an order that the specification leaves open.
-
-       .. lead: fill M062
+     - Killed by ``qman_unit`` (status ``known`` before). The mutant moves the issue
+       slot's turn in the cycles between slots instead of at each issue by enq, the
+       host or removal, so an arrival that has just issued can win the next slot
+       again over a host command that waited. The unit notes' round robin rules that
+       out, so the earlier reason (an order that the specification leaves open) was
+       wrong. The queue manager checker's ``turn_round_robin`` assertion and the
+       bench's case of reads racing spaced arrivals, each READ answered after one
+       arrival at most, both fail on it.
    * - M065
      - sched
-     - Known. A head that exactly fits the renewed deficit at a load reads as not
-       fitting only until the next cycle's registered test, so a PIR grant of that
-       beam can move by a cycle. The beam WDRR tests do not see it.
-
-       .. lead: fill M065
-
-.. lead: fill M022
-.. lead: fill M014
-.. lead: fill M023
-.. lead: fill M031
-.. lead: fill M051
+     - Killed by ``sched_unit`` (status ``known`` before). An exact fit at a load
+       reads as no fit for a cycle, and a look in that cycle passes the beam over,
+       ends its turn and grants the next beam first, which breaks the beam WDRR
+       order. The earlier reason (a grant moved by a cycle) was wrong. The bench's
+       exact-fit case gives a beam a DRR head equal to its weight, raises the PIR
+       bits 0 to 7 cycles after its arrival so that one look falls in the cycle
+       after the load, and replays the rule over the grants.
 
 Formal proofs
 -------------
