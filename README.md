@@ -104,7 +104,7 @@ and ends with a line `N passed, N failed`. The other targets are:
 | `make lint` | Verilator `-Wall` and slang on the full-size and the formal-size build |
 | `make elab` | The synthesis tool's design checks: no latch, loop, undriven or multiply driven net |
 | `make test` | Unit and top-level tests, with the reference model's checks |
-| `make mutants` | The mutation table's faults, each on a copy of the RTL against its test |
+| `make mutants` | Every row of the mutation table, each a deliberate test bug on a copy of the RTL against its test, and the proof of every row marked equivalent; fails on any survivor that is not proved or waived |
 | `make formal` | The bounded proofs of `dv/formal` at the formal size |
 | `make coverage` | Line, branch and cover-point coverage of the passing tests under Verilator |
 | `make model` | The Murphi protocol models (needs the Debian package rumur) |
@@ -188,6 +188,7 @@ figures on earlier RTL as their rows say.
 | Units whose synthesized netlist equals their RTL | all | 32 of 32 at 46906dd | `make equiv-units` |
 | Full-top synthesized netlist equal to the RTL | proved | proved at d751b7e (86 s with `EQUIV_THREADS=2`) | `make equiv` |
 | Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`, 58,484 cycles) at d751b7e, every control output known from the first cycle after reset | `make gatesim` |
+| Mutation table: every row killed or proved equivalent, at most two waived | 30 rows or more | 64 rows: 58 killed, 5 proved equivalent, 1 waived (M023), 0 known, at 706d014 | `make mutants` |
 | Line and branch coverage of the RTL by the passing tests | 90% each, every cover point hit | 100.0% of 979 lines, 99.7% of 1,906 branches, every cover point hit, at de78d53 | `make coverage` |
 | CI (`.ci/run`) on the 8-core machine alone | about half an hour | 1,837 s (31 minutes) at de78d53: coverage 1,829 s, test 1,659 s, formal 160 s, mutants 56 s, lint and elab 36 s, side by side; 1,759 s at 4882814 | `.ci/run` |
 | Flip-flops of the shaper alone | about 1,500 | 4,274 at f61f26a | `make synth TOP=mtm_shape` |
@@ -226,8 +227,7 @@ Every feature of the first release is built and wired into the top. Release 1.0 
 not declared, so `VERSION` reads 0.9. What is missing for it: the beam order fault
 listed under Known faults, 16 Mpps in five 64-byte patterns, synthesis of the full
 top misses 96 MHz with ideal wires,
-the full top has no layout at 96 MHz, and two mutants survive without a test or a
-proof. The list below holds those faults, the
+and the full top has no layout at 96 MHz. The list below holds those faults, the
 targets that are missed, the tests and proofs that fail (status `known` in
 `dv/tests.list`, or a `# known:` line in the proof's `.sby` file, neither of which
 fails the run) and the weaknesses found by tests, reviews or reading.
@@ -293,12 +293,6 @@ Missed targets:
   a full free list, a full record table and the return of a two-copy packet within
   their depths. Buffer conservation is proved unbounded for the free list only
   (`freelist_induction`).
-- Mutants M062 and M065 survive as `known` in `dv/mutants/mutants.tsv`, and both
-  waivers are used (M014, M023). Each survivor only moves an action by a cycle whose
-  timing the specification does not fix: the first requester after an idle issue
-  slot of the queue manager, and a PIR grant after an exact-fit load. Neither is
-  equivalent, and a test would need cycle-exact expectations.
-
 - CI takes 1,837 s at de78d53, about its half-hour aim and a minute above it. The
   coverage lane, which reruns every passing test under Verilator, is the longest.
 
