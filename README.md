@@ -188,7 +188,7 @@ figures on earlier RTL as their rows say.
 | Units whose synthesized netlist equals their RTL | all | 32 of 32 at 46906dd | `make equiv-units` |
 | Full-top synthesized netlist equal to the RTL | proved | proved at d751b7e (86 s with `EQUIV_THREADS=2`) | `make equiv` |
 | Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`, 58,484 cycles) at d751b7e, every control output known from the first cycle after reset | `make gatesim` |
-| Mutation table: every row killed or proved equivalent, at most two waived | 30 rows or more | 64 rows: 58 killed, 5 proved equivalent, 1 waived (M023), 0 known, at 706d014 | `make mutants` |
+| Mutation table of one-line RTL faults | 30 rows or more, each killed by its test or proved equivalent, at most two waived | 64 rows: 58 killed, 5 proved equivalent, 1 waived (M023), 0 known, at 706d014 | `make mutants` |
 | Line and branch coverage of the RTL by the passing tests | 90% each, every cover point hit | 100.0% of 979 lines, 99.7% of 1,906 branches, every cover point hit, at de78d53 | `make coverage` |
 | CI (`.ci/run`) on the 8-core machine alone | about half an hour | 1,837 s (31 minutes) at de78d53: coverage 1,829 s, test 1,659 s, formal 160 s, mutants 56 s, lint and elab 36 s, side by side; 1,759 s at 4882814 | `.ci/run` |
 | Flip-flops of the shaper alone | about 1,500 | 4,274 at f61f26a | `make synth TOP=mtm_shape` |
