@@ -3158,7 +3158,8 @@ time in the last results file of its output folder (``build/test/results.json``)
 Without one, the unit tests go first, because a few of them run as long as the
 larger top-level scenarios while all of them together take little, and the
 top-level tests follow, largest scenario first. ``make mutants`` starts its
-baseline tests in that order and its rows by the baseline time of their test.
+baseline tests in that order and its rows by the baseline time of their test, with
+the proofs of the equivalent rows started first in the same slots.
 ``make coverage`` ranks its runs as ``make test`` does, after the runs that
 ``COVERAGE_FIRST`` names, which take far longer under the coverage build than in the simulator (see
 the table below). ``make formal`` starts the proofs that ``FORMAL_FIRST`` names,
@@ -3167,7 +3168,8 @@ in that order, and then the others by their time in the last
 
 The run fails when a target fails, when its log lacks its closing result line
 (``N passed, 0 failed`` for ``test``, ``formal: N passed, 0 failed`` for
-``formal`` and ``coverage: PASS`` for ``coverage``), or when it never ends. The
+``formal``, ``coverage: PASS`` for ``coverage`` and the counts line ending in
+``0 failed`` for ``mutants``), or when it never ends. The
 summary gives each target's result, its time and the time at which it ended. For a
 target that failed, the failing lines and the last lines of its log follow, and the
 end of the build log of every coverage build that failed. The last line of the log
