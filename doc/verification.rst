@@ -2317,7 +2317,7 @@ between M032 and M047 may therefore name another fault in the history of a branc
 
 No row was drawn again under its own id, and no row had its fault text changed while
 it stood in the table. The line column was brought up to date whenever the RTL moved
-a row's text. Two faults of the integrity branch did not build and were replaced by
+a row's text, and the test column changed once, for M015 (see below). Two faults of the integrity branch did not build and were replaced by
 two new rows before the merge, and M068 replaced M067 as a new row.
 
 The rows below left the table at some point. Each had status ``open`` when it left,
