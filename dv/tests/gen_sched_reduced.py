@@ -161,8 +161,48 @@ def sched_reduced_commit_small():
     return case
 
 
+# A beam that joins between two decisions that send nothing
+
+def sched_reduced_join_pass():
+    weights = {4: 100, 6: 1000}
+    leads = list(range(164, 129, -2))
+    case = ReducedCase("sched_reduced_join_pass", "Beam 4 (weight 100 bytes) holds a "
+                       "1,500-byte and a 64-byte packet behind XOFF, and beam 6 (weight 1,000 "
+                       "bytes) gets a 1,500-byte packet %d to %d cycles before the release. "
+                       "Beam 4 needs 15 decisions that send nothing before its first copy, and "
+                       "in some of the %d episodes beam 6 joins during them, one decision "
+                       "before beam 4's copy. Beam 6 then goes ahead of the 64-byte copy with "
+                       "the weight of that one decision." % (leads[0], leads[-1], len(leads)),
+                       301)
+    # Keep the memory free of stalls, so that beam 6 joins in a known decision slot
+    case.cmd("mem_latency", 96, 96)
+    for beam, weight in weights.items():
+        case.beam(beam, weight=weight)
+    case.commit()
+    case.xoff(1 << 4)
+    case.start()
+
+    # Release beam 4 well after the model's visibility bound of its packets
+    for number, lead in enumerate(leads):
+        base = 4000 + number * 6000
+        if number:
+            case.at(base)
+            case.xoff(1 << 4)
+        case.pause(base + 100)
+        case.packet(queue_of(4, 0), 1500, idle=0)
+        case.packet(queue_of(4, 0), 64, idle=0)
+        case.pause(base + 3500 - lead)
+        case.packet(queue_of(6, 0), 1500, idle=0)
+        case.at(base + 3500)
+        case.xoff(0)
+    case.finish()
+    case.check("wdrr", *weights)
+    return case
+
+
 BUILDERS = [sched_reduced_sizes, sched_reduced_walk, sched_reduced_walk_mixed,
-            sched_reduced_commit_copy, sched_reduced_commit_end, sched_reduced_commit_small]
+            sched_reduced_commit_copy, sched_reduced_commit_end, sched_reduced_commit_small,
+            sched_reduced_join_pass]
 
 
 def main():
