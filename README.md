@@ -331,9 +331,14 @@ Weaknesses:
   deviation was 18 copies before the line at which the replay failed. The model does
   not check the order inside a beam when a `COMMIT` falls in the service. The replay
   gives no verdict (which fails the test) when more than 200,000 explanations stay
-  open; in the 60 random scenarios of `gen_sched_fuzz.py --long` (`make longrun`) the
-  limit was 20,000 and seven ended undecided, which was not run again with the new
-  limit. The random scenarios cap the offered load at 11 bytes a cycle and stop
+  open. In `make longrun` at 3bd2807 (RTL of 2b8f31a), 57 of the 60 random scenarios
+  of `gen_sched_fuzz.py --long` passed, six of them known before. The replays of
+  seeds 1000 and 1021 outlast the 600 s limit of their test lines (run to the end they
+  pass, after 675 s and 4,742 s with at most 102,600 and 181,830 explanations). Seed
+  1032 fails in the replay although its order is the rule's: the replay keeps the
+  beams of a decision that sends nothing for the decisions after it, so a beam that
+  joins between two such decisions cannot get the weight of the second, as
+  `top_sched_reduced_join_pass` (known) shows in a reduced form. The random scenarios cap the offered load at 11 bytes a cycle and stop
   arrivals around each commit's table writes, because the model's arrival windows
   grow beyond that.
 - `top_rate_129` passes with 0.07% to spare (10.007 Gb/s), limited by the writes of 9
