@@ -309,6 +309,9 @@ Failing tests (status `known`), besides those of the known faults above:
   waiting for tokens is granted 20 and 25 cycles after its tokens return, against the
   floor of 16 cycles in the specification's lateness table (Eligibility). The 256-queue
   runs stay within it.
+- `top_sched_reduced_join_pass`: the copies leave in the rule's order, but the
+  reference model's replay cannot explain a beam that joins between two decisions
+  that send nothing (see the replay's weakness below).
 
 Weaknesses:
 
