@@ -324,6 +324,10 @@ Weaknesses:
   after a decision when its bucket is within 1,024 bytes of its committed bytes (181
   times for the CIR-only beams of `top_sched_mix_tiers`, where the order is the
   rule's because those beams are outside the PIR tier).
+- With the sink stopped, the block stops choosing a beam's packets after about 30
+  short ones (about 5.3 KB unfinished), before the 9,216-byte rule would hold the beam
+  (seen in the `drr_edge_lone` scenarios). The specification says when a beam may be
+  chosen but gives no such limit, and the cause was not traced.
 - A decision is cancelled when an arrival at a higher strict class marks a beam that
   the PIR search passed over in the cycle before the grant or in the grant cycle, and
   the arriving packet fits the search's test. An arrival in the capture cycle is not
