@@ -3234,6 +3234,11 @@ formal results table, as ``sched_deficit`` measured), 530 s of mutants and 60 s
 of lint and elaboration. On 8 slots that is about 1,360 s, and with the packages
 and the last runs about 1,460 s (24 minutes).
 
+A full ``.ci/run`` of fb81f26 took 4,752 s while a two-job diagnosis run shared the
+machine for its first 40 minutes: test 4,499 s, coverage 4,433 s, formal 694 s,
+mutants 232 s, lint 162 s and elaboration 26 s. ``make lint`` alone then took 54 s,
+against 38 s in the run below, so the machine was slower as well.
+
 A full ``.ci/run`` of de78d53 on the 8-core machine alone took 1,837 s: coverage
 1,829 s, test 1,659 s, formal 160 s, mutants 56 s, lint and elaboration 36 s. Each
 simulator run then used one thread. Before that, a simulator run took about three

@@ -190,7 +190,7 @@ figures on earlier RTL as their rows say.
 | Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`, 58,484 cycles) at d751b7e, every control output known from the first cycle after reset | `make gatesim` |
 | Mutation table of one-line RTL faults | 30 rows or more, each killed by its test or proved equivalent, at most two waived | 64 rows: 58 killed, 5 proved equivalent, 1 waived (M023), 0 known, at 706d014 | `make mutants` |
 | Line and branch coverage of the RTL by the passing tests | 90% each, every cover point hit | 100.0% of 979 lines, 99.7% of 1,906 branches, every cover point hit, at de78d53 | `make coverage` |
-| CI (`.ci/run`) on the 8-core machine alone | about half an hour | 1,837 s (31 minutes) at de78d53: coverage 1,829 s, test 1,659 s, formal 160 s, mutants 56 s, lint and elab 36 s, side by side; 1,759 s at 4882814 | `.ci/run` |
+| CI (`.ci/run`) on the 8-core machine | about half an hour | 4,752 s (79 minutes) at fb81f26, with a diagnosis run sharing the machine for its first 40 minutes: test 4,499 s, coverage 4,433 s, formal 694 s, mutants 232 s, lint 162 s and elab 26 s, side by side; 1,837 s at de78d53 on the machine alone | `.ci/run` |
 | Flip-flops of the shaper alone | about 1,500 | 4,274 at f61f26a | `make synth TOP=mtm_shape` |
 | Flip-flops of the scheduler alone | about 4,000 | 6,597 at d751b7e | `make synth TOP=mtm_sched` |
 | Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +1.58 ns (+0.82 ns with ideal clock and fan-out wires) at f61f26a | `make synth TOP=mtm_shape` |
@@ -293,8 +293,12 @@ Missed targets:
   a full free list, a full record table and the return of a two-copy packet within
   their depths. Buffer conservation is proved unbounded for the free list only
   (`freelist_induction`).
-- CI takes 1,837 s at de78d53, about its half-hour aim and a minute above it. The
-  coverage lane, which reruns every passing test under Verilator, is the longest.
+- CI missed its half-hour aim: 4,752 s at fb81f26, against 1,837 s at de78d53. That
+  run had 37 more top-level tests and a mutant stage with five proofs, and shared
+  the machine with a two-job diagnosis run for its first 40 minutes; `make lint`
+  alone then took 54 s against 38 s before, so the machine was also slower. No run
+  on the machine alone was made. The coverage lane, which reruns every passing test
+  under Verilator, is the longest.
 
 Failing tests (status `known`), besides those of the known faults above:
 
