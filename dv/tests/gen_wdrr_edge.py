@@ -117,67 +117,69 @@ def shares_and_order(case, weights):
     case.check("beamshares", "1.0", *weights)
 
 
+def fixed_case(name, title, seed, weights, length, first, later, classes=1):
+    """Fixed-length packets a beam, the bytes of first turns queued behind XOFF and those
+    of later turns fed at the input's full rate"""
+    case = edge_case(name, title, seed, weights, classes=classes, shallow=length > 96)
+    interleave(case, [(beam, rounds([length] * 2000, weight, first))
+                      for beam, weight in weights.items()], classes)
+    release(case)
+    interleave(case, [(beam, rounds([length] * 2000, weight, later))
+                      for beam, weight in weights.items()], classes)
+    shares_and_order(case, weights)
+    return case
+
+
+def drawn_feed(case, weights, drawn, first, total):
+    """Queue the drawn lengths of each beam's first turns behind XOFF and feed those of
+    the turns up to total at the input's full rate"""
+    flows = [(beam, rounds(lengths, weights[beam], total)) for beam, lengths in drawn.items()]
+    split = dict((beam, len(rounds(lengths, weights[beam], first)))
+                 for beam, lengths in drawn.items())
+    interleave(case, [(beam, lengths[:split[beam]]) for beam, lengths in flows])
+    release(case)
+    interleave(case, [(beam, lengths[split[beam]:]) for beam, lengths in flows])
+    shares_and_order(case, weights)
+    return case
+
+
 # Weights equal to the packet length
 
 def wdrr_edge_two_64():
-    weights = {31: 64, 0: 64}
-    case = edge_case("wdrr_edge_two_64", "Beams 31 and 0, across the end of the ring, with "
-                     "weights of 64 bytes and one queue of 64-byte packets each. Every turn "
-                     "starts with a deficit of 0 and fits its head exactly, so the beams "
-                     "alternate. 400 packets a beam are queued behind XOFF and 400 more a "
-                     "beam follow a packet every 6 cycles, so that the next head of the beam "
-                     "just chosen is loaded right before the decision that looks at it.", 401,
-                     weights)
-    interleave(case, [(beam, [64] * 400) for beam in weights])
-    release(case)
-    interleave(case, [(beam, [64] * 400) for beam in weights])
-    shares_and_order(case, weights)
-    return case
+    return fixed_case("wdrr_edge_two_64", "Beams 31 and 0, across the end of the ring, with "
+                      "weights of 64 bytes and one queue of 64-byte packets each. Every turn "
+                      "starts with a deficit of 0 and fits its head exactly, so the beams "
+                      "alternate. 400 packets a beam are queued behind XOFF and 400 more a "
+                      "beam follow a packet every 6 cycles, so that the next head of the beam "
+                      "just chosen is loaded right before the decision that looks at it.", 401,
+                      {31: 64, 0: 64}, 64, 400, 400)
 
 
 def wdrr_edge_two_128():
-    weights = {6: 128, 7: 128}
-    case = edge_case("wdrr_edge_two_128", "Beams 6 and 7 with weights of 128 bytes and one "
-                     "queue of 128-byte packets each, 300 a beam queued behind XOFF and 300 "
-                     "more a beam fed at the input's full rate. Every turn fits its head "
-                     "exactly. A link bucket of 4,096 bytes keeps the 9,216-byte rule from "
-                     "holding a beam while the output lags the decisions.", 402, weights,
-                     shallow=True)
-    interleave(case, [(beam, [128] * 300) for beam in weights])
-    release(case)
-    interleave(case, [(beam, [128] * 300) for beam in weights])
-    shares_and_order(case, weights)
-    return case
+    return fixed_case("wdrr_edge_two_128", "Beams 6 and 7 with weights of 128 bytes and one "
+                      "queue of 128-byte packets each, 300 a beam queued behind XOFF and 300 "
+                      "more a beam fed at the input's full rate. Every turn fits its head "
+                      "exactly. A link bucket of 4,096 bytes keeps the 9,216-byte rule from "
+                      "holding a beam while the output lags the decisions.", 402,
+                      {6: 128, 7: 128}, 128, 300, 300)
 
 
 def wdrr_edge_three_128():
-    weights = {9: 128, 10: 128, 11: 128}
-    case = edge_case("wdrr_edge_three_128", "Beams 9 to 11 with weights of 128 bytes and one "
-                     "queue of 128-byte packets each, 200 a beam queued behind XOFF and 200 "
-                     "more a beam fed at the input's full rate. Every turn fits its head "
-                     "exactly. A link bucket of 4,096 bytes keeps the 9,216-byte rule from "
-                     "holding a beam while the output lags the decisions.", 403, weights,
-                     shallow=True)
-    interleave(case, [(beam, [128] * 200) for beam in weights])
-    release(case)
-    interleave(case, [(beam, [128] * 200) for beam in weights])
-    shares_and_order(case, weights)
-    return case
+    return fixed_case("wdrr_edge_three_128", "Beams 9 to 11 with weights of 128 bytes and "
+                      "one queue of 128-byte packets each, 200 a beam queued behind XOFF and "
+                      "200 more a beam fed at the input's full rate. Every turn fits its head "
+                      "exactly. A link bucket of 4,096 bytes keeps the 9,216-byte rule from "
+                      "holding a beam while the output lags the decisions.", 403,
+                      {9: 128, 10: 128, 11: 128}, 128, 200, 200)
 
 
 def wdrr_edge_eight_64():
-    weights = dict((beam, 64) for beam in range(16, 24))
-    case = edge_case("wdrr_edge_eight_64", "Beams 16 to 23 with weights of 64 bytes, each "
-                     "with three DRR queues of quantum 64 bytes, so that a beam always has a "
-                     "head and decisions come every 6 cycles. 64-byte packets, 100 a beam "
-                     "queued behind XOFF and 250 more a beam fed a packet every 6 cycles. "
-                     "Every beam turn and every queue turn fits its head exactly.", 404,
-                     weights, classes=3)
-    interleave(case, [(beam, [64] * 100) for beam in weights], classes=3)
-    release(case)
-    interleave(case, [(beam, [64] * 250) for beam in weights], classes=3)
-    shares_and_order(case, weights)
-    return case
+    return fixed_case("wdrr_edge_eight_64", "Beams 16 to 23 with weights of 64 bytes, each "
+                      "with three DRR queues of quantum 64 bytes, so that a beam always has a "
+                      "head and decisions come every 6 cycles. 64-byte packets, 100 a beam "
+                      "queued behind XOFF and 250 more a beam fed a packet every 6 cycles. "
+                      "Every beam turn and every queue turn fits its head exactly.", 404,
+                      dict((beam, 64) for beam in range(16, 24)), 64, 100, 250, classes=3)
 
 
 def wdrr_edge_eight_mixed():
@@ -194,47 +196,28 @@ def wdrr_edge_eight_mixed():
                      "turns a beam are queued behind XOFF, and those of 320 more follow a "
                      "packet every 6 cycles." % ", ".join("%d" % weights[beam] for beam in beams),
                      405, weights)
-    flows = [(beam, rounds(lengths, weights[beam], 480)) for beam, lengths in drawn.items()]
-    split = dict((beam, len(rounds(lengths, weights[beam], 160)))
-                 for beam, lengths in drawn.items())
-    interleave(case, [(beam, lengths[:split[beam]]) for beam, lengths in flows])
-    release(case)
-    interleave(case, [(beam, lengths[split[beam]:]) for beam, lengths in flows])
-    shares_and_order(case, weights)
-    return case
+    return drawn_feed(case, weights, drawn, 160, 480)
 
 
 # Weights one byte off the packet length
 
-def off_case(name, title, seed, weights, length, first, later):
-    """One queue of fixed-length packets a beam, the bytes of first turns queued behind
-    XOFF and those of later turns fed at the input's full rate"""
-    case = edge_case(name, title, seed, weights, shallow=length > 96)
-    interleave(case, [(beam, rounds([length] * 2000, weight, first))
-                      for beam, weight in weights.items()])
-    release(case)
-    interleave(case, [(beam, rounds([length] * 2000, weight, later))
-                      for beam, weight in weights.items()])
-    shares_and_order(case, weights)
-    return case
-
 
 def wdrr_edge_off_64():
-    return off_case("wdrr_edge_off_64", "Beams 4 to 6 with weights of 63, 64 and 65 bytes and "
-                    "one queue of 64-byte packets each. Beam 4 misses its first turn by one "
-                    "byte and then fits with one byte less each time, beam 6 keeps one byte "
-                    "more each turn and sends two packets in every 64th turn. The bytes of 300 "
-                    "turns a beam are queued behind XOFF and those of 350 more follow a packet "
-                    "every 6 cycles.", 406, {4: 63, 5: 64, 6: 65}, 64, 300, 350)
+    return fixed_case("wdrr_edge_off_64", "Beams 4 to 6 with weights of 63, 64 and 65 bytes and "
+                      "one queue of 64-byte packets each. Beam 4 misses its first turn by one "
+                      "byte and then fits with one byte less each time, beam 6 keeps one byte "
+                      "more each turn and sends two packets in every 64th turn. The bytes of 300 "
+                      "turns a beam are queued behind XOFF and those of 350 more follow a packet "
+                      "every 6 cycles.", 406, {4: 63, 5: 64, 6: 65}, 64, 300, 350)
 
 
 def wdrr_edge_off_128():
-    return off_case("wdrr_edge_off_128", "Beams 13 to 15 with weights of 127, 128 and 129 "
-                    "bytes and one queue of 128-byte packets each. The bytes of 200 turns a "
-                    "beam are queued behind XOFF and those of 250 more follow at the input's "
-                    "full rate. A link bucket of 4,096 bytes keeps the 9,216-byte rule from "
-                    "holding a beam while the output lags the decisions.", 407,
-                    {13: 127, 14: 128, 15: 129}, 128, 200, 250)
+    return fixed_case("wdrr_edge_off_128", "Beams 13 to 15 with weights of 127, 128 and 129 "
+                      "bytes and one queue of 128-byte packets each. The bytes of 200 turns a "
+                      "beam are queued behind XOFF and those of 250 more follow at the input's "
+                      "full rate. A link bucket of 4,096 bytes keeps the 9,216-byte rule from "
+                      "holding a beam while the output lags the decisions.", 407,
+                      {13: 127, 14: 128, 15: 129}, 128, 200, 250)
 
 
 # Heads that change length
@@ -254,14 +237,7 @@ def wdrr_edge_heads():
                      "200 turns a beam are queued behind XOFF and those of 250 more follow at "
                      "the input's full rate, on a link bucket of 4,096 bytes that keeps the "
                      "9,216-byte rule from holding a beam.", 408, weights, shallow=True)
-    flows = [(beam, rounds(lengths, weights[beam], 450)) for beam, lengths in drawn.items()]
-    split = dict((beam, len(rounds(lengths, weights[beam], 200)))
-                 for beam, lengths in drawn.items())
-    interleave(case, [(beam, lengths[:split[beam]]) for beam, lengths in flows])
-    release(case)
-    interleave(case, [(beam, lengths[split[beam]:]) for beam, lengths in flows])
-    shares_and_order(case, weights)
-    return case
+    return drawn_feed(case, weights, drawn, 200, 450)
 
 
 # XOFF on another beam
