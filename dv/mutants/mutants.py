@@ -3,6 +3,7 @@
 import csv
 import os
 import signal
+import subprocess
 
 COLUMNS = ("id", "file", "line", "old", "new", "test", "unit", "kind", "status")
 HEADER = "\t".join(COLUMNS)
@@ -58,6 +59,20 @@ def locate(lines, row):
         return index
     matches = [number for number, line in enumerate(lines) if normalize(line) == wanted]
     return matches[0] if len(matches) == 1 else -1
+
+
+def run_limited(command, log_path, timeout, cwd=None, environment=None):
+    """Run a command into a log and return its exit status, or None when it runs past
+    timeout seconds, once every process of its session has been ended"""
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, cwd=cwd, env=environment, stdout=log,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            end_session(process.pid)
+            process.wait()
+            return None
 
 
 def end_session(session):

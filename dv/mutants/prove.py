@@ -47,16 +47,11 @@ class ProofError(Exception):
 
 
 def run_limited(command, log_path, timeout, cwd=None, environment=None):
-    """Run a command into a log, ending its whole process group after timeout seconds"""
-    with open(log_path, "w") as log:
-        process = subprocess.Popen(command, cwd=cwd, env=environment, stdout=log,
-                                   stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            mutants.end_session(process.pid)
-            process.wait()
-            raise ProofError("no answer within %d s, see %s" % (timeout, os.path.relpath(log_path)))
+    """Run a command into a log and return its exit status, failing after timeout seconds"""
+    status = mutants.run_limited(command, log_path, timeout, cwd, environment)
+    if status is None:
+        raise ProofError("no answer within %d s, see %s" % (timeout, os.path.relpath(log_path)))
+    return status
 
 
 def read_spec(path):
@@ -329,20 +324,7 @@ def check_netlist(args, spec, tree, folder, start):
     # Keep the settings of a calling make out of the runs below
     environment = {name: value for name, value in os.environ.items()
                    if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
-    unit_build = os.path.join(folder, "unit")
-    mutant_build = os.path.join(folder, "mutant")
-    steps = (("synthesis of %s" % top, REPO, "synth", unit_build),
-             ("netlist against the unit", REPO, "equiv", unit_build),
-             ("netlist against the mutant", tree, "equiv", mutant_build))
-    for label, root, target, build in steps:
-        if build == mutant_build:
-            # Check the unit's own netlist, with its synthesis stages, against the mutant
-            netlist_folder = os.path.join(build, "synth", top)
-            os.makedirs(netlist_folder)
-            source = os.path.join(unit_build, "synth", top)
-            shutil.copy(os.path.join(source, top + ".v"), netlist_folder)
-            shutil.copytree(os.path.join(source, "stages"),
-                            os.path.join(netlist_folder, "stages"))
+    def step(label, root, target, build):
         log = os.path.join(folder, "%s_%s.log" % (os.path.basename(build), target))
         status = run_limited(["make", "-C", root, target, "BUILD=" + build] + settings,
                              log, args.timeout + 600, environment=environment)
@@ -350,6 +332,19 @@ def check_netlist(args, spec, tree, folder, start):
             raise ProofError("%s failed (exit %d), see %s" % (label, status,
                                                               os.path.relpath(log)))
         print("prove: %s passed, %.0f s" % (label, time.monotonic() - start), flush=True)
+
+    unit_build = os.path.join(folder, "unit")
+    step("synthesis of %s" % top, REPO, "synth", unit_build)
+    step("netlist against the unit", REPO, "equiv", unit_build)
+
+    # Check the unit's own netlist, with its synthesis stages, against the mutant
+    mutant_build = os.path.join(folder, "mutant")
+    netlist_folder = os.path.join(mutant_build, "synth", top)
+    os.makedirs(netlist_folder)
+    source = os.path.join(unit_build, "synth", top)
+    shutil.copy(os.path.join(source, top + ".v"), netlist_folder)
+    shutil.copytree(os.path.join(source, "stages"), os.path.join(netlist_folder, "stages"))
+    step("netlist against the mutant", tree, "equiv", mutant_build)
     return "synthesis equivalence check"
 
 

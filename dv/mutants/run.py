@@ -109,15 +109,8 @@ def run_proof(row, table, out, timeout):
     command = [sys.executable, PROVER, row["id"], "--table", table,
                "--out", os.path.join(out, "proofs"), "--timeout", str(timeout)]
     start = time.monotonic()
-    with run_tests.Slot(), open(log_path, "w") as log:
-        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            status = process.wait(timeout=timeout + 900)
-        except subprocess.TimeoutExpired:
-            mutants.end_session(process.pid)
-            process.wait()
-            status = None
+    with run_tests.Slot():
+        status = mutants.run_limited(command, log_path, timeout + 900)
     seconds = time.monotonic() - start
     if status is None:
         return False, "no answer within %d s, see %s" % (timeout + 900, os.path.relpath(log_path))
