@@ -37,11 +37,6 @@ def queue_all(case, beam, flows):
             case.packet(queue_of(beam, cls), length, idle=0)
 
 
-def release(case):
-    case.at(case.settled())
-    case.xoff(0)
-
-
 def read_deficits(case, beam, expected):
     for cls, value in expected.items():
         case.ind("READ", "SCHED_QUEUE", "DEFICIT", queue_of(beam, cls), expected=value)
@@ -75,7 +70,7 @@ def blocked_read(case, beam, flows, expected):
     refill(case, beam)
     queue_all(case, beam, flows)
     case.cmd("tready", beam, 0)
-    release(case)
+    case.release()
     case.cmd("wait", 3000)
     read_deficits(case, beam, expected)
     case.cmd("tready", beam, 100)
@@ -98,7 +93,7 @@ def drr_edge_equal():
                      "what the last decision left, so the queue reads 8,500.", 901, beam, {2: 500, 3: 500, 4: 1000})
     queue_all(case, beam, [(2, [200, 300, 500, 200, 750, 50, 499, 1]), (3, [100] * 30),
                            (4, [333, 667, 1000, 999, 1])])
-    release(case)
+    case.release()
     blocked_read(case, beam, [(2, [200, 300, 9000, 64])], {2: 8500, 3: 0, 4: 0})
     return finish(case, beam, (2, 3, 4))
 
@@ -120,7 +115,7 @@ def drr_edge_over():
                      "that sends it.", 902, beam, {2: 500, 3: 500, 4: 700})
     queue_all(case, beam, [(2, [200, 301, 500, 501, 1000, 1]), (3, [100] * 40),
                            (4, [701, 700, 1401])])
-    release(case)
+    case.release()
     blocked_read(case, beam, [(2, [200, 301, 9000, 64])], {2: 8999, 3: 0, 4: 0})
     return finish(case, beam, (2, 3, 4))
 
@@ -146,7 +141,7 @@ def drr_edge_quantum():
         else:
             flows.append((cls, [quantum, quantum, quantum + 1, quantum - 1 or 1]))
     queue_all(case, beam, flows)
-    release(case)
+    case.release()
     return finish(case, beam, QUANTUM_PACKETS)
 
 
@@ -214,7 +209,7 @@ def fit(name, seed, beam):
         flow = case.rng.choice([flow for flow in pending if flow])
         cls, length = flow.pop(0)
         case.packet(queue_of(beam, cls), length, idle=0)
-    release(case)
+    case.release()
     return finish(case, beam, values)
 
 
@@ -242,12 +237,12 @@ def drr_edge_empty():
                      "each from a deficit of 0.", 905, beam, values)
     emptying = {2: [100, 200, 300], 3: [1000], 4: [250, 250, 500, 500], 5: [700, 854, 777]}
     queue_all(case, beam, [(6, [64] * 120)] + list(emptying.items()))
-    release(case)
+    case.release()
 
     # Refill after the beam has gone empty, in reverse order, behind XOFF
     refill(case, beam)
     queue_all(case, beam, [(cls, emptying[cls]) for cls in (5, 4, 3, 2)] + [(6, [64] * 60)])
-    release(case)
+    case.release()
     return finish(case, beam, values)
 
 
@@ -392,7 +387,7 @@ def mpps(name, title, seed, beam, values):
         cls = min(values, key=lambda cls: (sent[cls] + 1) / counts[cls])
         sent[cls] += 1
         case.packet(queue_of(beam, cls), 64, idle=0)
-    release(case)
+    case.release()
     finish(case, beam, values)
     case.check("rate", 16, "Mpps", "beam", beam)
     return case
@@ -430,7 +425,7 @@ def drr_edge_jumbo():
                      "284 while the 9,216-byte rule holds its 64-byte head.", 909, beam,
                      {2: 500, 3: 512, 4: 1500})
     queue_all(case, beam, [(2, [9216, 284, 9216, 285]), (3, [9216, 512]), (4, [1000] * 40)])
-    release(case)
+    case.release()
     blocked_read(case, beam, [(2, [9216, 64])], {2: 284, 3: 0, 4: 0})
     return finish(case, beam, (2, 3, 4))
 

@@ -36,13 +36,6 @@ def queue_lengths(case, flows):
             case.packet(queue, length, idle=0)
 
 
-def release(case):
-    begin = case.settled()
-    case.at(begin)
-    case.xoff(0)
-    return begin
-
-
 def random_lengths(case, count, low, high):
     return [case.rng.randint(low, high) for _ in range(count)]
 
@@ -60,7 +53,7 @@ def sched_reduced_sizes():
                      306, weights, dict((beam, {2: 1500, 3: 1500}) for beam in weights))
     queue_lengths(case, [(queue_of(12, 2), [64] * 20), (queue_of(15, 3), [1500] * 2),
                          (queue_of(15, 2), [64] * 28)])
-    release(case)
+    case.release()
     case.finish()
     case.check("wdrr", *weights, "unfinished", *weights)
     return case
@@ -80,7 +73,7 @@ def sched_reduced_walk():
     queue_lengths(case, [(queue_of(4, 5), [100] * 40), (queue_of(4, 2), [1000] * 3),
                          (queue_of(4, 3), [1000] * 3), (queue_of(4, 4), [1000] * 3),
                          (queue_of(6, 2), [200] * 40)])
-    release(case)
+    case.release()
     case.finish()
     case.check("wdrr", *weights, "unfinished", *weights)
     return case
@@ -99,7 +92,7 @@ def sched_reduced_walk_mixed():
     case.rng.shuffle(pending)
     for queue, length in pending:
         case.packet(queue, length, idle=0)
-    release(case)
+    case.release()
     case.finish()
     case.check("wdrr", *weights, "unfinished", *weights)
     return case
@@ -123,7 +116,7 @@ def sched_reduced_commit_copy():
     case.rng.shuffle(pending)
     for queue, length in pending:
         case.packet(queue, length, idle=0)
-    begin = release(case)
+    begin = case.release()
     case.at(begin + 2000)
     case.commit()
     case.finish()
@@ -138,7 +131,7 @@ def sched_reduced_commit_end():
                      "parameter copies the banks. The decisions around the end of the copy "
                      "keep the order of the rule.", 126, weights, {})
     case.preload([(queue_of(28), 15000, (64, 256)), (queue_of(29), 20000, (64, 256))])
-    begin = release(case)
+    begin = case.release()
     case.at(begin + 1000)
     case.commit()
     case.finish()
@@ -153,7 +146,7 @@ def sched_reduced_commit_small():
                      "COMMIT that changes no parameter copies the banks. The decisions during "
                      "the copy keep the order of the rule.", 126, weights, {})
     case.preload([(queue_of(28), 30000, (64, 64)), (queue_of(29), 40000, (64, 64))])
-    begin = release(case)
+    begin = case.release()
     case.at(begin + 2000)
     case.commit()
     case.finish()

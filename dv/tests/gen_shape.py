@@ -56,6 +56,13 @@ class ShapeCase(gen_cases.Case):
         self.xoff_lines += 1
         return "xoff%d" % (self.xoff_lines - 1)
 
+    def release(self):
+        """Clear XOFF in the cycle that the queued backlog has settled, and return it"""
+        begin = self.settled()
+        self.at(begin)
+        self.xoff(0)
+        return begin
+
     def xoff_on_beat(self, cycle, beam):
         """Have the sink raise the beam's XOFF on its first packet start from the cycle on.
         The next xoff command must come after that start, or the run fails."""

@@ -67,11 +67,9 @@ def rounds(lengths, weight, count):
 # backlog the replay must also take each beam as emptied and rejoined, and its
 # explanations multiply past the check's time limit.
 
-def release(case):
+def release_and_feed(case):
     """Clear XOFF once the backlog is queued, and go on feeding from that cycle"""
-    begin = case.settled()
-    case.at(begin)
-    case.xoff(0)
+    begin = case.release()
     case.pause(begin)
     return begin
 
@@ -123,7 +121,7 @@ def fixed_case(name, title, seed, weights, length, first, later, classes=1):
     case = edge_case(name, title, seed, weights, classes=classes, shallow=length > 96)
     interleave(case, [(beam, rounds([length] * 2000, weight, first))
                       for beam, weight in weights.items()], classes)
-    release(case)
+    release_and_feed(case)
     interleave(case, [(beam, rounds([length] * 2000, weight, later))
                       for beam, weight in weights.items()], classes)
     shares_and_order(case, weights)
@@ -137,7 +135,7 @@ def drawn_feed(case, weights, drawn, first, total):
     split = dict((beam, len(rounds(lengths, weights[beam], first)))
                  for beam, lengths in drawn.items())
     interleave(case, [(beam, lengths[:split[beam]]) for beam, lengths in flows])
-    release(case)
+    release_and_feed(case)
     interleave(case, [(beam, lengths[split[beam]:]) for beam, lengths in flows])
     shares_and_order(case, weights)
     return case
@@ -254,7 +252,7 @@ def wdrr_edge_xoff():
                      "place in the ring. The whole backlog of 900 packets a beam is queued "
                      "behind XOFF first.", 409, weights)
     interleave(case, [(24, [64] * 900), (25, [64, 136] * 450), (26, [64] * 900)])
-    begin = release(case)
+    begin = release_and_feed(case)
     for episode in range(8):
         rise = begin + 600 + 1200 * episode
         case.xoff_on_beat(rise, held)
@@ -282,7 +280,7 @@ def commit_case(name, title, seed, held):
     case = edge_case(name, title, seed, weights, shallow=True)
     interleave(case, [(beam, rounds([lengths[beam]] * 2000, weights[beam] + renewed[beam], 250))
                       for beam in weights])
-    begin = release(case)
+    begin = release_and_feed(case)
     case.at(begin + 2500)
     if held:
         case.xoff(mask_of(weights))
