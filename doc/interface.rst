@@ -867,7 +867,8 @@ refill in every cycle.
   copy. A copy that is later released without being sent is not refunded.
 * When a copy closes (its last beat has left ``m_axis``, or it was dropped or
   aborted), its beam's CIR and PIR buckets and the link bucket are charged with the
-  bytes that left ``m_axis``. A copy that sent nothing charges nothing.
+  bytes that left ``m_axis``, at most the copy's length. A copy that sent nothing
+  charges nothing.
 * A charge that would take a CIR bucket below -9,216 bytes sets it to -9,216
   bytes. PIR, queue and link buckets are charged in full.
 * A beam's committed bytes are the lengths of its chosen copies that have not yet
