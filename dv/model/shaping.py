@@ -1162,6 +1162,126 @@ def check_queue_grant(evaluation, parameters, words):
     return 0 <= earliest[0] <= GRANT_PIPELINE and not late, text
 
 
+# A queue condition is late by at most 1.5 cycles per waiting queue, and 16 at least
+LATE_PER_QUEUE = 1.5
+LATE_LEAST = 16
+
+# The fixed latency of the decisions drops out of the departures, but the output adds
+# its own jitter to each copy, beyond the lateness of its grant:
+# * its decision waits for the next 6-cycle decision slot,
+# * its pop is answered within POP_ANSWER_CYCLES, which moves its first beat,
+# * every other copy that leaves ahead of it can hold its decision for one decision,
+#   which with strict classes waits for that copy's pop answer and the 2 cycles that
+#   load the beam's next queue,
+# * and every beat of another copy on m_axis ahead of it holds its first beat a cycle.
+# A copy is therefore allowed the lateness bound, 6 and 8 cycles, and 10 cycles and the
+# beats on m_axis of each other copy in the span that these allowances reach back from
+# its first beat. Two other 256-byte copies make 96 + 6 + 8 + 2 * (10 + 16) = 162 cycles
+# with 64 queues waiting.
+OTHER_DECISION_CYCLES = POP_ANSWER_CYCLES + 2
+
+# Cycles of a 9,216-byte copy on m_axis with tready high, and a margin
+LONGEST_COPY = 600
+
+
+def late_allowance(lines, starts, line, queue, base):
+    """Cycles that a copy may depart above the earliest of its queue, and the other copies
+    that it counts"""
+    span = base
+    while True:
+        begin = line.first - span
+        position = bisect.bisect_left(starts, begin - LONGEST_COPY)
+        others = [other for other in lines[position:bisect.bisect_left(starts, line.first)]
+                  if other.queue != queue and other.last >= begin]
+        busy = sum(min(other.last, line.first - 1) - max(other.first, begin) + 1
+                   for other in others)
+        reach = base + busy + OTHER_DECISION_CYCLES * len(others)
+        if reach <= span:
+            return span, others
+        span = reach
+
+
+def check_queue_late(evaluation, parameters, words):
+    """queuelate <queue> ... [from ...] [to ...]: every listed queue backlogged under its
+    rate, with all of them waiting for tokens, sends each copy that waited within the
+    lateness bound and the output's jitter of its earliest departure from a steady grant"""
+    queues = []
+    position = 1
+    while position < len(words) and words[position] not in ("from", "to"):
+        queues.append(int(words[position]))
+        position += 1
+    low, high = phase_bounds(evaluation, parameters, words[position:])
+    lines = sorted((line for line in beam_lines(evaluation, None)
+                    if low <= line.first <= high), key=lambda line: line.first)
+    starts = [line.first for line in lines]
+    strangers = [line for line in lines if line.queue not in queues]
+    if strangers:
+        raise ShapeError("%s is of a queue outside the list, which may also wait for "
+                         "tokens" % strangers[0].describe())
+    lives = dict((life.packet.index, life) for life in evaluation.lives)
+    late = max(LATE_LEAST, LATE_PER_QUEUE * len(queues))
+    base = late + DECISION_CYCLES + POP_ANSWER_CYCLES
+
+    judged = 0
+    over = []
+    worst = None
+    for queue in queues:
+        mine = [line for line in lines if line.queue == queue]
+        if len(mine) < 20:
+            return False, "queuelate queue %d: only %d copies in the phase" % (queue, len(mine))
+        rate, sure_rate = parameters.value("QRATE", queue, mine[0].first)
+        depth, sure_depth = parameters.value("QDEPTH", queue, mine[0].first)
+        for name in ("QRATE", "QDEPTH"):
+            if [change for change in parameters.steps(name, queue)
+                    if change[1] >= mine[0].first]:
+                raise ShapeError("%s of queue %d changes inside the measured phase"
+                                 % (name, queue))
+        if not rate or not sure_rate or not sure_depth:
+            raise ShapeError("queue %d has no settled rate in the phase" % queue)
+
+        # Replay the bucket on the first beats, full at the first copy, and take the
+        # departure of every copy that waited for tokens while the queue was backlogged
+        full = depth << 20
+        tokens = full
+        sent = 0
+        waiting = False
+        departures = []
+        for number, line in enumerate(mine):
+            life = lives.get(line.packet.index) if line.packet is not None else None
+            if life is None or life.last_vis is None or life.last_vis >= low:
+                break
+            if number:
+                tokens = min(full, tokens + rate * (line.first - mine[number - 1].first))
+                if waiting:
+                    departures.append((line.first - (sent << 20) / rate, line))
+            tokens -= line.count << 20
+            waiting = tokens < 0
+            sent += line.count
+        if len(departures) < 10:
+            return False, "queuelate queue %d: only %d copies waited for tokens" % (
+                queue, len(departures))
+
+        # Judge each copy against the earliest departure of its queue, less what the
+        # other copies ahead of it may add
+        earliest = min(departure for departure, _ in departures)
+        for departure, line in departures:
+            allowance, others = late_allowance(lines, starts, line, queue, base)
+            own = departure - earliest - (allowance - base)
+            judged += 1
+            if worst is None or own > worst[0]:
+                worst = (own, departure - earliest, allowance, len(others), line)
+            if own > base:
+                over.append(line)
+
+    text = ("queuelate: %d copies of %d queues waited for tokens, widest spread %.0f cycles "
+            "above the earliest of its queue, %.0f less the %d allowed for %d other copies "
+            "ahead, limit %g, %s" % (judged, len(queues), worst[1], worst[0],
+                                     worst[2] - base, worst[3], base, worst[4].describe()))
+    if over:
+        text += ", %d copies over the limit, first %s" % (len(over), over[0].describe())
+    return not over, text
+
+
 CHECKS = {
     "queuerate": check_rate,
     "wdrr": check_wdrr,
@@ -1173,6 +1293,7 @@ CHECKS = {
     "stopped": check_stopped,
     "beamorder": check_beam_order,
     "queuegrant": check_queue_grant,
+    "queuelate": check_queue_late,
 }
 
 

@@ -241,6 +241,35 @@ def test_shaping_burst_window():
     assert excess == 10000 - 625
 
 
+def test_shaping_late_allowance_counts_the_copies_ahead():
+    import shaping
+
+    def copy(first, last, queue):
+        return model.OutLine(0, first, last, queue >> 3, queue << 3, 16 * (last - first + 1),
+                             b"")
+
+    # Alone on the output, a copy gets the base
+    measured = copy(1000, 1009, 8)
+    lines = [copy(100, 115, 16), measured]
+    starts = [line.first for line in lines]
+    assert shaping.late_allowance(lines, starts, measured, 8, 110) == (110, [])
+
+    # A 256-byte copy just ahead adds its beats and a decision with its pop answer
+    ahead = copy(980, 995, 16)
+    lines = [ahead, measured]
+    starts = [line.first for line in lines]
+    span, others = shaping.late_allowance(lines, starts, measured, 8, 110)
+    assert (span, others) == (110 + 16 + shaping.OTHER_DECISION_CYCLES, [ahead])
+
+    # The span that one copy opens reaches a second one further back
+    before = copy(870, 885, 24)
+    lines = [before, ahead, measured]
+    starts = [line.first for line in lines]
+    span, others = shaping.late_allowance(lines, starts, measured, 8, 110)
+    assert others == [before, ahead]
+    assert span == 110 + 2 * (16 + shaping.OTHER_DECISION_CYCLES)
+
+
 def test_shaping_allowance_takes_the_higher_rate_while_a_commit_is_unsure():
     shaping, parameters = shaping_parameters([
         (0, 0, "ind WRITE SHAPE_BEAM PIR 2 0000000000100000 OK"),
