@@ -1364,6 +1364,58 @@ The ``queuegrant`` check rests on these readings of the ports:
 * At 11.16 bytes a cycle the output is often busy with the copy ahead, which hides
   the decision cycle, so ``queue_grant_fast`` checks the rate alone.
 
+Queue lateness with many queues waiting
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/tests/gen_late.py`` writes three draws of one scenario, ``late_queues_a`` to
+``late_queues_c``, which run as ``top_late_queues_a`` to ``top_late_queues_c``. Each
+gives the 64 class 0 and 1 queues a rate drawn from 0.031 to 0.0625 bytes a cycle and
+a depth of 356 bytes, so that every queue waits for tokens after each copy and the
+queue condition may be granted 96 cycles late (1.5 cycles for each of the 64 waiting
+queues). The beams and the link keep their reset values. 150,000 cycles of each rate
+in packets of 64 to 256 bytes are queued behind ``xoff`` on every beam, in the order
+of a steady grant at the rates, and then released. The run lasts about 155,000
+cycles after the release, which spans several full passes of the shaper with bit 13
+of the time both low and high. The memory answers reads 20 cycles after AR without
+stalls, and ``m_axis_tready`` stays high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Line
+     - Measurement and pass rule
+   * - ``queuelate <queue> ... [from ...] [to ...]``
+     - Each listed queue's bucket is replayed on the first beats of its copies, full
+       at its first copy of the phase. For every copy that waited for tokens, the
+       departure is its first beat less the queue's bytes sent before it divided by
+       the rate. Each departure must lie within an allowance, given below, of the
+       earliest departure of its queue. No queue outside the list may send in the
+       phase.
+   * - ``queuerate <queue> 0.5 steady from <release> 5000``
+     - The queue's rate holds within 0.5% from 5,000 cycles after the release, by
+       which every bucket has spent its depth
+
+A copy that waited departs from a steady grant by the lateness of its grant and the
+jitter of the output, because the fixed cycles from grant to first beat drop out of
+the difference. The allowance of a copy is the sum of these terms:
+
+* The lateness bound of the Eligibility table of :doc:`interface` for the number of
+  listed queues, 96 cycles for 64.
+* 6 cycles, because the decision waits for the next decision slot.
+* 8 cycles for the pop answer, the window that the beam scheduling replay also takes.
+* For every other copy whose beats on ``m_axis`` fall in the span that the allowance
+  reaches back from the copy's first beat, 10 cycles and those beats. The other copy
+  takes a decision, and with strict classes the next decision of the PIR tier can
+  wait for its pop answer and the 2 cycles that load its beam's next queue. Its beats
+  then hold the output. The span grows with each copy that it takes in, until no
+  further copy is reached.
+
+A copy with no other copy in its span is therefore allowed 110 cycles, and one behind
+two 256-byte copies 162 cycles. The scenarios have more copies per queue than 100,000
+cycles of the lowest rate would give, so that ``queuerate`` still fits 20 copies once
+the full buckets of the release are spent.
+
 Register and reset cases
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
