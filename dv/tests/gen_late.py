@@ -60,13 +60,13 @@ def late_queues(name, seed):
     case.title = (
         "The 64 class 0 and 1 queues, each with RATE drawn from %g to %g bytes a cycle "
         "(queue %d fastest at %.4f) and DEPTH %d bytes, so that every queue waits for "
-        "tokens. %d cycles of each rate in packets of %d to %d bytes are queued behind "
+        "tokens. %s cycles of each rate in packets of %d to %d bytes are queued behind "
         "XOFF in proportion to the rates and released, so that the run crosses several "
         "full passes of the shaper. Reads are answered %d cycles after AR without stalls. "
         "Every copy that waited leaves within the lateness bound for 64 waiting queues "
         "and the output's own jitter of a steady grant, and every queue keeps its rate "
         "within 0.5%%." % (RATE_LOW, RATE_HIGH, fastest, rates[fastest], DEPTH,
-                           BACKLOG_CYCLES, SIZES[0], SIZES[1], READ_LATENCY))
+                           format(BACKLOG_CYCLES, ","), SIZES[0], SIZES[1], READ_LATENCY))
     case.cmd("mem_latency", READ_LATENCY, WRITE_LATENCY)
 
     # Set the queue rates and depths
