@@ -202,11 +202,12 @@ module mtm_shape_queues #(
   reg [NUM_BEAMS*SPARE_W-1:0] spare_reg;
 
   // Sweep of the waiting queues, and full passes for a commit or a refresh
+  localparam FULL_WAIT_W = 5;
   reg [QUEUE_W-1:0] sweep_reg;
   reg sweep_found_reg;
   reg [QUEUE_W-1:0] full_index_reg;
   reg full_reg;
-  reg full_turn_reg;
+  reg [FULL_WAIT_W-1:0] full_wait_reg;
   reg sync_reg;
   reg sync_tail_reg;
 
@@ -284,16 +285,16 @@ module mtm_shape_queues #(
   wire full_free = check_free ||
       (port_free && !host_valid && charges_held && (sync_reg || time_now[REFRESH_W-1]));
 
-  // Share the checks between the sweep and a full pass. A refresh pass takes
-  // only the slots that the sweep leaves, so that the queues waiting for tokens
-  // are checked as often as outside the pass, until half the refresh period
-  // has gone by, and from then on every other slot. A commit pass goes first,
-  // as the bank copy must end promptly. A full pass that reaches the sweep's
+  // Share the checks between the sweep and a full pass. A full pass takes the
+  // slots that the sweep leaves, and goes ahead of the sweep only once 31
+  // cycles have gone by since its last visit. The sweep then loses at most one
+  // check in 32 cycles, however many queues wait, and the pass still ends
+  // within the refresh period at 16 Mpps. A full pass that reaches the sweep's
   // own queue checks it for both.
   wire search_ready = sweep_found_reg && !candidate_busy[SLOTS];
   wire full_ready = full_reg && !candidate_busy[FULL];
-  wire full_late = time_now[REFRESH_W-1] && full_turn_reg;
-  wire full_first = sync_reg || full_late || full_index_reg == sweep_reg;
+  wire full_due = &full_wait_reg;
+  wire full_first = full_due || full_index_reg == sweep_reg;
   wire issue_full = full_free && full_ready && (full_first || !search_ready || !check_free);
   wire issue_search = check_free && search_ready && !issue_full;
   wire issue_sweep = issue_full || issue_search;
@@ -831,7 +832,6 @@ module mtm_shape_queues #(
     if (!rst_n) begin
       full_index_reg <= {QUEUE_W{1'b0}};
       full_reg       <= 1'b0;
-      full_turn_reg  <= 1'b0;
       sync_reg       <= 1'b0;
     end else begin
       if (full_start) begin
@@ -845,13 +845,15 @@ module mtm_shape_queues #(
       end else if (full_visit) begin
         full_index_reg <= full_index_reg + 1'b1;
       end
+    end
+  end
 
-      // Hand the next check to the other side
-      if (issue_full) begin
-        full_turn_reg <= 1'b0;
-      end else if (issue_search) begin
-        full_turn_reg <= 1'b1;
-      end
+  // Count the cycles since the pass's last visit, up to 31
+  always @(posedge clk) begin
+    if (!rst_n || full_start || full_visit) begin
+      full_wait_reg <= {FULL_WAIT_W{1'b0}};
+    end else if (full_reg && !full_due) begin
+      full_wait_reg <= full_wait_reg + 1'b1;
     end
   end
 

@@ -1165,6 +1165,8 @@ module mtm_shape_tb #(
     bit pass_seen = 0;
     longint latest_in_pass = 0;
     longint latest_outside = 0;
+    longint latest_warm = 0;
+    longint warm_until;
 
     traffic_on = 0;
     while (copies.size() != 0) tick();
@@ -1251,6 +1253,183 @@ module mtm_shape_tb #(
       fail($sformatf("waiting queue %0d granted %0d cycles late in a full pass, limit %0d", queue,
                      latest_in_pass, LATE_ONE_QUEUE));
     end
+    traffic_on = 1;
+  endtask
+
+  // Classes 0 and 1 of every beam wait for tokens together, 64 queues at the
+  // full size, each at 0.031 to 0.0625 bytes a cycle with a depth of 356 bytes
+  // and decided as soon as its bit is set. Every grant is timed from the cycle
+  // in which the model's bucket climbs back to 0, and must come within 1.5
+  // cycles per waiting queue, inside a full pass as well as outside. The queues
+  // go back to the reset rate and depth at the end.
+  //
+  // Grants in the first 2,000 cycles are only reported. The queues start with
+  // full buckets and are decided every 6 cycles until they are down to their
+  // rates, and the charges then leave the sweep 4 check slots in 6, which is
+  // 96 cycles a round of 64 queues before any stage of the check.
+  localparam int MANY_WAITING = 64;
+  localparam int MANY_DEPTH = 356;
+  localparam int MANY_WARM = 2000;
+
+  task automatic many_waiting_queues(input longint length);
+    int unsigned draw = 7;
+    int count = (2 * NB < MANY_WAITING) ? 2 * NB : MANY_WAITING;
+    int limit = (3 * count / 2 < LATE_ONE_QUEUE) ? LATE_ONE_QUEUE : 3 * count / 2;
+    int queue_of[MANY_WAITING];
+    longint due_at[MANY_WAITING];
+    bit emptied[MANY_WAITING];
+    bit in_pass[MANY_WAITING];
+    bit in_late_pass[MANY_WAITING];
+    int open_closes[MANY_WAITING];
+    longint stop;
+    longint late;
+    int others;
+    int next = 0;
+    int pick;
+    int len;
+    int done;
+    bit late_half;
+    int close_index[$];
+    int close_length[$];
+    longint close_at[$];
+    int pass_grants = 0;
+    int late_pass_grants = 0;
+    int other_grants = 0;
+    longint latest_in_pass = 0;
+    longint latest_late_pass = 0;
+    longint latest_outside = 0;
+    longint latest_warm = 0;
+    longint warm_until;
+
+    traffic_on = 0;
+    while (copies.size() != 0) tick();
+
+    // Set the rates and depths
+    for (int k = 0; k < count; k++) begin
+      queue_of[k] = ((k >> 1) << CLASS_W) + (k & 1);
+      configure(TBL_QUEUE, 0, queue_of[k], 32768 + order_step(draw) % 32769);
+      configure(TBL_QUEUE, 1, queue_of[k], MANY_DEPTH);
+      due_at[k] = -1;
+      emptied[k] = 0;
+      in_pass[k] = 0;
+      in_late_pass[k] = 0;
+      open_closes[k] = 0;
+    end
+    commit_wanted = 1;
+    while (commit_wanted) tick();
+    repeat (2) tick();
+    while (shadow_busy) tick();
+
+    // Wait until no other queue waits for tokens
+    do begin
+      tick();
+      others = 0;
+      for (int k = 0; k < NQ; k++) begin
+        if ((k & ((1 << CLASS_W) - 2)) != 0 &&
+            (queue_tokens[k] < 0 || queue_rate[active][k] == 0)) begin
+          others++;
+        end
+      end
+    end while (others != 0);
+
+    warm_until = cycle + MANY_WARM;
+    stop = cycle + length;
+    while (cycle < stop || close_at.size() != 0) begin
+      @(negedge clk);
+      dc_valid <= 1'b0;
+      sc_valid <= 1'b0;
+      late_half = dut.u_queues.full_reg && dut.time_reg[13];
+
+      // Time each grant from the first cycle with tokens
+      for (int k = 0; k < count; k++) begin
+        if (queue_tokens[queue_of[k]] < 0) emptied[k] = 1;
+        if (due_at[k] < 0 && emptied[k] && open_closes[k] == 0 && queue_tokens[queue_of[k]] >= 0) begin
+          due_at[k] = cycle;
+        end
+        if (due_at[k] >= 0 && dut.u_queues.full_reg) in_pass[k] = 1;
+        if (due_at[k] >= 0 && late_half) in_late_pass[k] = 1;
+        if (due_at[k] >= 0 && sh_queue_ok[queue_of[k]]) begin
+          late = cycle - due_at[k];
+          if (due_at[k] < warm_until) begin
+            if (late > latest_warm) latest_warm = late;
+          end else if (in_pass[k]) begin
+            pass_grants++;
+            if (late > latest_in_pass) latest_in_pass = late;
+          end else begin
+            other_grants++;
+            if (late > latest_outside) latest_outside = late;
+          end
+          if (in_late_pass[k] && due_at[k] >= warm_until) begin
+            late_pass_grants++;
+            if (late > latest_late_pass) latest_late_pass = late;
+          end
+          due_at[k] = -1;
+          emptied[k] = 0;
+          in_pass[k] = 0;
+          in_late_pass[k] = 0;
+        end
+      end
+
+      // Decide the next queue in turn whose bit is set
+      pick = -1;
+      if (cycle - last_dc_cycle >= 6 && cycle < stop) begin
+        for (int step = 0; step < count && pick < 0; step++) begin
+          if (sh_queue_ok[queue_of[(next+step)%count]]) pick = (next + step) % count;
+        end
+      end
+      if (pick >= 0) begin
+        len = 64 + order_step(draw) % 193;
+        dc_valid  <= 1'b1;
+        dc_queue  <= queue_of[pick][QUEUE_W-1:0];
+        dc_length <= len[LEN_W-1:0];
+        last_dc_cycle = cycle;
+        decisions++;
+        next = (pick + 1) % count;
+        open_closes[pick]++;
+        close_index.push_back(pick);
+        close_length.push_back(len);
+        close_at.push_back(cycle + 3);
+      end else if (close_at.size() != 0 && close_at[0] <= cycle && free_slots > 0) begin
+        // Close the copy at once, so that the beam's bits stay set
+        done = close_index.pop_front();
+        len = close_length.pop_front();
+        void'(close_at.pop_front());
+        sc_valid  <= 1'b1;
+        sc_beam   <= queue_of[done] >> CLASS_W;
+        sc_length <= len[LEN_W-1:0];
+        sc_sent   <= len[LEN_W-1:0];
+        open_closes[done]--;
+        closes++;
+      end
+      @(posedge clk);
+    end
+    dc_valid <= 1'b0;
+    sc_valid <= 1'b0;
+    repeat (10) tick();
+
+    $display("%0d waiting queues: latest grant %0d cycles in a full pass (%0d grants), %0d in its second half (%0d grants)",
+             count, latest_in_pass, pass_grants, latest_late_pass, late_pass_grants);
+    $display("%0d waiting queues: latest grant %0d cycles outside the passes (%0d grants)", count,
+             latest_outside, other_grants);
+    $display("%0d waiting queues: latest grant %0d cycles in the first %0d cycles, not checked",
+             count, latest_warm, MANY_WARM);
+    if (pass_grants == 0) fail("no grant of the waiting queues waited across a full pass");
+    if (latest_outside > limit) begin
+      fail($sformatf("%0d waiting queues granted up to %0d cycles late, limit %0d", count,
+                     latest_outside, limit));
+    end
+    if (latest_in_pass > limit) begin
+      fail($sformatf("%0d waiting queues granted up to %0d cycles late in a full pass, limit %0d",
+                     count, latest_in_pass, limit));
+    end
+
+    // Restore the reset rate and depth
+    for (int k = 0; k < count; k++) begin
+      configure(TBL_QUEUE, 0, queue_of[k], MAX_VALUE);
+      configure(TBL_QUEUE, 1, queue_of[k], 16384);
+    end
+    commit_wanted = 1;
+    while (commit_wanted || shadow_busy) tick();
     traffic_on = 1;
   endtask
 
@@ -1434,6 +1613,15 @@ module mtm_shape_tb #(
     check_refusals();
     $display("one queue waiting for tokens across two full passes");
     waiting_queue($urandom_range(0, NQ - 1), 64'd3 << 20, 35000);
+    // Skip the many waiting queues in a small build, whose few queues make passes
+    // too short for a grant to wait across one
+    if (2 * NB >= MANY_WAITING) begin
+      $display("classes 0 and 1 of every beam waiting for tokens across two full passes");
+      many_waiting_queues(40000);
+    end else begin
+      $display("many waiting queues skipped: %0d queues of classes 0 and 1, %0d needed", 2 * NB,
+               MANY_WAITING);
+    end
 
     if (mode == 1) begin
       $display("rate run");
