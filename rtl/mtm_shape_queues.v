@@ -287,13 +287,14 @@ module mtm_shape_queues #(
 
   // Share the checks between the sweep and a full pass. A full pass takes the
   // slots that the sweep leaves, and goes ahead of the sweep only once 31
-  // cycles have gone by since its last visit. The sweep then loses at most one
-  // check in 32 cycles, however many queues wait, and the pass still ends
-  // within the refresh period at 16 Mpps. A full pass that reaches the sweep's
-  // own queue checks it for both.
+  // cycles have gone by since its last visit, or 7 for a commit pass. The
+  // sweep then loses at most one check in 32 cycles during a refresh pass and
+  // one in 8 during a commit pass, however many queues wait, and a refresh
+  // pass still ends within its period at 16 Mpps. A full pass that reaches the
+  // sweep's own queue checks it for both.
   wire search_ready = sweep_found_reg && !candidate_busy[SLOTS];
   wire full_ready = full_reg && !candidate_busy[FULL];
-  wire full_due = &full_wait_reg;
+  wire full_due = (&full_wait_reg[2:0]) && (sync_reg || (&full_wait_reg[FULL_WAIT_W-1:3]));
   wire full_first = full_due || full_index_reg == sweep_reg;
   wire issue_full = full_free && full_ready && (full_first || !search_ready || !check_free);
   wire issue_search = check_free && search_ready && !issue_full;
@@ -848,7 +849,7 @@ module mtm_shape_queues #(
     end
   end
 
-  // Count the cycles since the pass's last visit, up to 31
+  // Count the cycles since the pass's last visit, up to its due count
   always @(posedge clk) begin
     if (!rst_n || full_start || full_visit) begin
       full_wait_reg <= {FULL_WAIT_W{1'b0}};

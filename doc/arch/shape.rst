@@ -340,28 +340,48 @@ the decision's own charge rechecks the queue.
 
 A full pass checks every queue, from queue 0 up, with an index of its own. It runs
 after every commit and every 2^14 cycles, and the sweep goes on while it runs.
-The two share the check slots as follows:
+The pass takes every check slot that the sweep leaves, because the sweep's queue is
+busy or it has none. When the pass reaches the sweep's own queue, it checks the
+queue for both, and the sweep moves on. Otherwise the pass goes ahead of the sweep
+only once it has gone without a visit for a set number of cycles:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 30 20 50
 
    * - Pass
-     - Share of the check slots
-   * - Refresh pass, first 2^13 cycles of the refresh period
-     - The slots that the sweep leaves, because its queue is busy or it has none
-   * - Refresh pass, after that
-     - Every other slot while both have a queue ready, so that the pass ends within
-       the period whatever the sweep has to do
+     - Cycles without a visit
+     - Slots taken from a waiting sweep, at most
+   * - Refresh pass
+     - 31
+     - One in 32 cycles
    * - Commit pass
-     - Every slot that the pass can use, because the bank copy must end promptly.
-       The sweep takes the slots in which the pass's queue is busy.
+     - 7
+     - One in 8 cycles
 
-When the pass reaches the sweep's own queue, it checks the queue for both, and the
-sweep moves on. A refresh pass therefore leaves a waiting queue's checks as they are
-outside the pass, except that a bucket that the pass writes back takes the RAM for
-a cycle. The register ``full_turn_reg`` records which side takes the next slot
-while they alternate.
+The register ``full_wait_reg`` counts the cycles since the pass's last visit, and
+the checker assertion ``pass_yields_to_sweep`` holds the pass to these shares. The
+sweep's round over the queues that wait therefore grows by at most one check in 32
+during a refresh pass, and by the bucket write-backs of the pass, however many
+queues wait. With 64 queues waiting, ``shape_unit`` measures the latest grant at 88
+cycles in a pass and 89 outside.
+
+A refresh pass ends within its period in the worst case, at 16 Mpps with every
+queue waiting. A decision every 6 cycles takes two cycles of the bucket RAM for its
+charge, the issue and the write, which leaves four for checks. Once the pass is
+due, it waits for the next such cycle in which its queue is not in flight, which is
+at most 8 cycles with a charge, a write-back and a check of the queue ahead of it.
+Every visit therefore comes within 40 cycles of the one before, and the 256 visits
+within 10,240 cycles, against the 16,384 of the period. With every queue waiting
+the pass is quicker still, because the sweep reaches the pass's queue within one
+round of 384 cycles and the two then go on together. A commit pass ends within
+256 x 16 = 4,096 cycles by the same count.
+
+The deadline keeps the 16-bit refill cycle of every bucket from wrapping. A bucket
+is written back by any operation that finds 2^15 or more cycles since its refill
+cycle, so every bucket must be visited at least once every 2^15 cycles. A pass that
+ends within its period visits each queue at most 2^14 plus the pass's length
+apart, which is within that limit.
 
 A charge of the queue at the pass's index also counts as the pass's visit of that
 queue, and the index moves on. The charge reads and writes back the bucket and
