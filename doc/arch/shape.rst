@@ -363,19 +363,20 @@ The register ``full_wait_reg`` counts the cycles since the pass's last visit, an
 the checker assertion ``pass_yields_to_sweep`` holds the pass to these shares. The
 sweep's round over the queues that wait therefore grows by at most one check in 32
 during a refresh pass, and by the bucket write-backs of the pass, however many
-queues wait. With 64 queues waiting, ``shape_unit`` measures the latest grant at 88
-cycles in a pass and 89 outside.
+queues wait. With 64 queues waiting, ``shape_unit`` measures the latest grant at 80
+to 86 cycles in a pass and 81 to 84 outside (seeds 1, 2 and 5).
 
-A refresh pass ends within its period in the worst case, at 16 Mpps with every
-queue waiting. A decision every 6 cycles takes two cycles of the bucket RAM for its
-charge, the issue and the write, which leaves four for checks. Once the pass is
-due, it waits for the next such cycle in which its queue is not in flight, which is
-at most 8 cycles with a charge, a write-back and a check of the queue ahead of it.
-Every visit therefore comes within 40 cycles of the one before, and the 256 visits
-within 10,240 cycles, against the 16,384 of the period. With every queue waiting
-the pass is quicker still, because the sweep reaches the pass's queue within one
-round of 384 cycles and the two then go on together. A commit pass ends within
-256 x 16 = 4,096 cycles by the same count.
+A refresh pass ends within its period also in the worst case, at 16 Mpps with the
+sweep never short of a queue. A decision every 6 cycles takes two cycles of the
+bucket RAM for its charge, the issue and the write, which leaves four for checks.
+Once the pass is due, it waits for the next such cycle in which its queue is not in
+flight, which is at most 8 cycles with a charge, a write-back and a check of the
+queue ahead of it. Every visit therefore comes within 40 cycles of the one before,
+and the 256 visits within 10,240 cycles, against the 16,384 of the period. Host
+requests are not counted, because the host has one request open at a time. With
+every queue waiting the pass is quicker still, because the sweep reaches the pass's
+queue within one round of 384 cycles and the two then go on together. A commit
+pass ends within 256 x 16 = 4,096 cycles by the same count.
 
 The deadline keeps the 16-bit refill cycle of every bucket from wrapping. A bucket
 is written back by any operation that finds 2^15 or more cycles since its refill
@@ -419,8 +420,8 @@ engine's part of ``shadow_busy`` stays high until the last entry of the pass has
 left stage 5. The link's shadow parameters are copied into the active ones at the
 pulse itself.
 
-The pass takes about 2,000 cycles under full traffic, because it waits behind the
-charges. So that the eligibility does not wait for it, the pulse also does this:
+The pass takes about 2,000 cycles under full traffic (2,040 in ``shape_unit``),
+because it waits behind the charges and yields to the sweep (see Sweep). So that the eligibility does not wait for it, the pulse also does this:
 
 * It clears every margin of both engines and every spare figure of the queue
   engine. An operation that read the parameter word before the pulse reaches
@@ -446,7 +447,11 @@ is worked out against both here.
 
 A queue's bit is late by up to 1.5 cycles per queue that waits for tokens, 384
 cycles with all 256 waiting, because the sweep checks those queues in turn and
-reaches one about every 1.5 cycles under full traffic. A late bit lets no queue
+reaches one about every 1.5 cycles under full traffic. A full pass takes at
+most one check slot in 32 cycles from the sweep, and one in 8 for a commit pass,
+each with a possible write-back. At 16 Mpps, with 21.3 check slots in 32 cycles,
+the figure therefore grows to 1.66 cycles per waiting queue during a refresh pass
+(32 / 19.3) and to 2.4 cycles during a commit pass (8 / 3.3). A late bit lets no queue
 send more, so no burst bound is touched. The queue's tokens keep accumulating while
 its bit is late, so the rate is kept unless the bucket reaches its depth first. At
 the largest rate (16 bytes a cycle) 384 cycles are 6,144 bytes, and at 10 Gb/s
@@ -576,9 +581,11 @@ instead of +1.67 ns in the estimate and +0.82 ns instead of +0.50 ns with ideal
 wires, the worst path still in the link. The layout figures in the table above
 were measured without them.
 
-The full pass's own index, its turn bit and the full-pass marks of stages 1 to 5
-take 14 flip-flops (4,230 before and 4,244 after in ``make synth TOP=mtm_shape``,
-with +0.51 ns instead of +0.57 ns with ideal wires).
+The full pass's own index, its wait count and the full-pass marks of stages 1 to 5
+take 18 flip-flops. With the 5-bit wait count in place of a single turn bit, ``make
+synth TOP=mtm_shape`` counts 4,278 flip-flops instead of 4,274, with +1.62 ns
+instead of +1.58 ns in the estimate and +0.73 ns instead of +0.82 ns with ideal
+wires.
 
 The spare figures added 800 flip-flops at 9c69a5b: 512 for the beam figures in
 place of 64 margins and 352 for the tags and figures of the queue engine. The full
