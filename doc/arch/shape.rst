@@ -376,7 +376,9 @@ and the 256 visits within 10,240 cycles, against the 16,384 of the period. Host
 requests are not counted, because the host has one request open at a time. With
 every queue waiting the pass is quicker still, because the sweep reaches the pass's
 queue within one round of 384 cycles and the two then go on together. A commit
-pass ends within 256 x 16 = 4,096 cycles by the same count.
+pass ends within 256 x 16 = 4,096 cycles by the same count. In ``shape_unit`` the
+refresh passes with 64 queues waiting took 6,861 cycles at most, and the longest
+pass of the run 7,745 cycles.
 
 The deadline keeps the 16-bit refill cycle of every bucket from wrapping. A bucket
 is written back by any operation that finds 2^15 or more cycles since its refill

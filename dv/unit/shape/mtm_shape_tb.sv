@@ -1165,8 +1165,6 @@ module mtm_shape_tb #(
     bit pass_seen = 0;
     longint latest_in_pass = 0;
     longint latest_outside = 0;
-    longint latest_warm = 0;
-    longint warm_until;
 
     traffic_on = 0;
     while (copies.size() != 0) tick();
@@ -1264,9 +1262,9 @@ module mtm_shape_tb #(
   // go back to the reset rate and depth at the end.
   //
   // Grants in the first 2,000 cycles are only reported. The queues start with
-  // full buckets and are decided every 6 cycles until they are down to their
-  // rates, and the charges then leave the sweep 4 check slots in 6, which is
-  // 96 cycles a round of 64 queues before any stage of the check.
+  // full buckets and are decided every 6 cycles in the order in which the
+  // sweep checks them. The sweep then waits on each queue while its charge is
+  // in flight, so it moves on by one queue a decision.
   localparam int MANY_WAITING = 64;
   localparam int MANY_DEPTH = 356;
   localparam int MANY_WARM = 2000;
@@ -1287,7 +1285,7 @@ module mtm_shape_tb #(
     int next = 0;
     int pick;
     int len;
-    int done;
+    int closed;
     bit late_half;
     int close_index[$];
     int close_length[$];
@@ -1391,14 +1389,14 @@ module mtm_shape_tb #(
         close_at.push_back(cycle + 3);
       end else if (close_at.size() != 0 && close_at[0] <= cycle && free_slots > 0) begin
         // Close the copy at once, so that the beam's bits stay set
-        done = close_index.pop_front();
+        closed = close_index.pop_front();
         len = close_length.pop_front();
         void'(close_at.pop_front());
         sc_valid  <= 1'b1;
-        sc_beam   <= queue_of[done] >> CLASS_W;
+        sc_beam   <= queue_of[closed] >> CLASS_W;
         sc_length <= len[LEN_W-1:0];
         sc_sent   <= len[LEN_W-1:0];
-        open_closes[done]--;
+        open_closes[closed]--;
         closes++;
       end
       @(posedge clk);
@@ -1613,6 +1611,7 @@ module mtm_shape_tb #(
     check_refusals();
     $display("one queue waiting for tokens across two full passes");
     waiting_queue($urandom_range(0, NQ - 1), 64'd3 << 20, 35000);
+
     // Skip the many waiting queues in a small build, whose few queues make passes
     // too short for a grant to wait across one. Skip them in the rate mode too,
     // because its window check of the beams' bursts then fails by up to 1,116
