@@ -173,6 +173,7 @@ module mtm_sched_store #(
   reg  [     CLASS_W-1:0] c_class_reg;
   reg  [`MTM_FIELD_W-1:0] c_field_reg;
   reg  [        SQ_W-1:0] word_reg;
+  reg  [   QUANTUM_W-1:0] c_held_quantum_reg;
   wire [        SQ_W-1:0] ram_rdata;
 
   assign init_done = init_done_reg;
@@ -331,6 +332,7 @@ module mtm_sched_store #(
       c_class_reg <= b_class_reg;
       c_field_reg <= b_field_reg;
       word_reg    <= ram_rdata;
+      c_held_quantum_reg <= quantum_reg[b_beam_reg*QUANTUM_W+:QUANTUM_W];
     end
   end
 
@@ -450,11 +452,15 @@ module mtm_sched_store #(
     end
   end
 
-  // Refresh the weight and the current quantum that the beams keep in registers
+  // Refresh the weight and the current quantum that the beams keep in registers. A
+  // quantum equal to the one in force is not sent, because the engine retunes the turn
+  // of every quantum it is sent and holds the grants while it does. The quantum in force
+  // is taken in stage B, which keeps the beam multiplexer off the compare, and no other
+  // write reaches it while the beam has the read in flight.
   assign weight_we = sweep_back && c_weight_active;
   assign weight_beam = c_beam_reg;
   assign weight = word_deficit[QUANTUM_W-1:0];
-  assign quantum_we = sweep_back && c_drr && c_current;
+  assign quantum_we = sweep_back && c_drr && c_current && word_quantum != c_held_quantum_reg;
   assign quantum_beam = c_beam_reg;
   assign quantum_new = word_quantum;
 
