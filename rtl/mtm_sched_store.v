@@ -453,10 +453,9 @@ module mtm_sched_store #(
   end
 
   // Refresh the weight and the current quantum that the beams keep in registers. A
-  // quantum equal to the one in force is not sent, because the engine retunes the turn
-  // of every quantum it is sent and holds the grants while it does. The quantum in force
-  // is taken in stage B, which keeps the beam multiplexer off the compare, and no other
-  // write reaches it while the beam has the read in flight.
+  // quantum equal to the one in force is not sent, because each one sent starts a retune
+  // that holds the grants. The value in force is taken in stage B, where the busy beam
+  // keeps every other write off it.
   assign weight_we = sweep_back && c_weight_active;
   assign weight_beam = c_beam_reg;
   assign weight = word_deficit[QUANTUM_W-1:0];
