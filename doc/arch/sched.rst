@@ -441,11 +441,15 @@ and from the next cycle ``shadow_busy`` is high until the sweep has visited ever
 word: it reads the word, and writes the active quantum into the shadow quantum field
 and, in the class word of the shadow weight bank, the active weight that it read one
 step earlier from the class word of the active bank. The sweep visits the two class
-words of a beam in that order. The read of a current DRR queue also refreshes the
-beam's quantum register and, when the queue's turn has not popped, changes its
-spendable amount by the difference of the two quanta through the three staged
-cycles of the engine. The read of the active weight word refreshes the beam's weight
-register. Loads read the quantum of the active bank from the moment of the flip.
+words of a beam in that order. The read of a current DRR queue whose active quantum
+differs from the beam's quantum register also refreshes that register and, when the
+queue's turn has not popped, changes its spendable amount by the difference of the
+two quanta through the three staged cycles of the engine, which hold the grants and
+mark the beam. The store takes the register's value in stage B of the read and
+compares it in stage C, so a commit that leaves a quantum as it is costs no cycle.
+The read of the active weight word refreshes the beam's weight register, and only a
+changed weight makes the beam settle or cancels a decision. Loads read the quantum
+of the active bank from the moment of the flip.
 
 A sweep read goes in the commit cycle of a decision, for any beam but the committing
 one (compared a cycle early, from a register), or in a cycle in which no other
@@ -642,6 +646,9 @@ a delay, and drains copies through a model of the reader. Its results at seed 1:
      - Both sent in one turn, before the other queue
    * - Quantum cut from 1,500 to 500 before the turn pops, a 1,000-byte head
      - The turn fails, the other queue sends first
+   * - Commit with a class 2 turn waiting at every beam, first with every quantum as
+       it is, then with one quantum changed
+     - Grants held 0 cycles in the first copy and 3 in the second
    * - ``SCHED_BEAM`` reads and writes, a write during the bank copy
      - Shadow values read back, BUSY during the copy, the weight active after it
    * - One beam in the CIR tier and two in the PIR tier, 64 bytes

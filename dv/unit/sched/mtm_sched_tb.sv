@@ -2269,6 +2269,64 @@ module mtm_sched_tb;
     pop_latency = 4;
   endtask
 
+  // A commit that leaves the quanta as they are must not hold the grants. Every beam
+  // holds a loaded class 2 queue whose turn has not popped, which the bank copy refreshes.
+  // A changed quantum still holds them for its retune.
+  task automatic commit_unchanged_quanta();
+    localparam int RETUNE_CYCLES = 3;
+    int changed_beam = 5;
+    int changed = changed_beam * NC + 2;
+    int held;
+    bit copying;
+    int code;
+    longint result;
+    scenario = "commit of unchanged quanta";
+    $display("[%0d] %s", cycle, scenario);
+    clear_records();
+    xoff <= '1;
+    for (int beam = 0; beam < NB; beam++) enqueue(beam * NC + 2, 64);
+    wait_loaded();
+    wait_cycles(100);
+    for (int beam = 0; beam < NB; beam++) begin
+      if (!dut.u_state.cur_valid_reg[beam] || dut.u_state.turn_reg[beam] ||
+          dut.u_state.cur_class_reg[beam*CLASS_W+:CLASS_W] != 2) begin
+        fail($sformatf("beam %0d has no class 2 turn waiting", beam));
+      end
+    end
+
+    // Count the held cycles of a commit with nothing written, then of one quantum change
+    for (int round = 0; round < 2; round++) begin
+      if (round == 1) begin
+        host(1, 0, changed, 1000, code, result);
+        if (code != 0) fail($sformatf("quantum write to queue %0d returned %0d", changed, code));
+      end
+      held = 0;
+      copying = 1'b1;
+      fork
+        begin
+          commit_banks();
+          copying = 1'b0;
+        end
+        while (copying) begin
+          @(posedge clk);
+          if (dut.u_engine.retune_hold) held++;
+        end
+      join
+      $display("[%0d] %s: grants held %0d cycles", cycle, scenario, held);
+      if (held != round * RETUNE_CYCLES) begin
+        fail($sformatf("grants held %0d cycles in the copy, expected %0d", held,
+                       round * RETUNE_CYCLES));
+      end
+    end
+    if (dut.u_state.quantum_reg[changed_beam*16+:16] != 1000) fail("changed quantum not in force");
+
+    xoff <= '0;
+    wait_drained(20000);
+    if (decision_time.size() != NB) fail("not every packet was chosen");
+    check_idle();
+    set_quantum(changed, 1500);
+  endtask
+
   initial begin
     rst_n = 1'b0;
     dp_rst = 1'b0;
@@ -2339,6 +2397,7 @@ module mtm_sched_tb;
       reset_in_traffic(1'b1);
       quantum_before_turn();
       quantum_cut_before_turn();
+      commit_unchanged_quanta();
       beam_host_checks();
       beam_tiers();
       beam_shares(5, 1200);
