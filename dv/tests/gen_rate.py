@@ -122,15 +122,32 @@ def mpps_drr_classes():
     return mpps_finish(case)
 
 
-def mpps_random_queues():
-    case = mpps_case("mpps_random_queues", "4,000 packets of 64 bytes at 16 Mpps, each to one "
-                     "of 64 queues drawn at random among the 256, with memory reads after 1 us "
-                     "and 10% of beats stalled. The output must keep 16 Mpps.", 204)
+def random_queues(name, title, seed):
+    case = mpps_case(name, title, seed)
     queues = case.rng.sample(range(model.QUEUES), 64)
     case.start()
     for _ in range(4000):
         case.packet(case.rng.choice(queues), 64, idle=0)
     return mpps_finish(case)
+
+
+def mpps_random_queues():
+    return random_queues("mpps_random_queues", "4,000 packets of 64 bytes at 16 Mpps, each to "
+                         "one of 64 queues drawn at random among the 256, with memory reads "
+                         "after 1 us and 10% of beats stalled. The output must keep 16 Mpps.",
+                         204)
+
+
+def mpps_random_queues_b():
+    return random_queues("mpps_random_queues_b", "mpps_random_queues with another draw of the "
+                         "64 queues and of the packets' order. The output must keep 16 Mpps.",
+                         215)
+
+
+def mpps_random_queues_c():
+    return random_queues("mpps_random_queues_c", "mpps_random_queues with a third draw of the "
+                         "64 queues and of the packets' order. The output must keep 16 Mpps.",
+                         216)
 
 
 def mpps_group():
@@ -198,6 +215,73 @@ def mpps_commit_rounds():
     case.finish()
     case.check("rate", 16, "Mpps")
     return case
+
+
+# Beam rate commits through the whole input, one class for every beam
+
+COMMIT_PACKETS = 4000
+COMMIT_LEAD = 1000
+
+# A round lasts at least the bank copy of an idle block (about 1,030 cycles), so this
+# many rounds outlast the input whatever the copy takes under traffic
+IDLE_COPY_CYCLES = 1030
+COMMIT_ROUNDS = -(-(6 * COMMIT_PACKETS - COMMIT_LEAD) // IDLE_COPY_CYCLES) + 1
+
+
+def commit_rounds(name, cls):
+    case = mpps_case(name, "4,000 packets of 64 bytes at 16 Mpps to class %d of each beam in "
+                     "turn, with memory reads after 1 us and 10%% of beats stalled. From "
+                     "1,000 cycles after the first packet, each round writes the PIR of four "
+                     "beams drawn at random, 8 and 9 Gb/s in alternate rounds, writes COMMIT "
+                     "and polls until COMMIT bit 0 reads 0. The rounds run through the last "
+                     "arrival. The output must keep 16 Mpps." % cls, 214)
+    case.start()
+    for number in range(COMMIT_PACKETS):
+        case.packet(queue_of(number % model.BEAMS, cls), 64, idle=0)
+
+    # Start each round as soon as the banks agree again. The rounds left over after
+    # the last arrival fall after every measured copy.
+    case.at(case.started + COMMIT_LEAD)
+    for round_number in range(COMMIT_ROUNDS):
+        for beam in case.rng.sample(range(model.BEAMS), 4):
+            case.beam(beam, pir=(8e9, 9e9)[round_number % 2])
+        case.wr(gen_shape.COMMIT, 1)
+        case.cmd("poll", "%03x" % gen_shape.COMMIT, "1", "0")
+    last_poll = len(case.host) + 1
+    case.finish()
+    case.check("rate", 16, "Mpps")
+
+    # Fail when the rounds ended before the input did, so the span was not covered
+    case.check("last_before", last_poll, COMMIT_PACKETS - 1, COMMIT_PACKETS - 1, 1000000)
+    return case
+
+
+def mpps_commit_class0():
+    return commit_rounds("mpps_commit_class0", 0)
+
+
+def mpps_commit_class2():
+    return commit_rounds("mpps_commit_class2", 2)
+
+
+def mpps_commit_class3():
+    return commit_rounds("mpps_commit_class3", 3)
+
+
+def mpps_commit_class4():
+    return commit_rounds("mpps_commit_class4", 4)
+
+
+def mpps_commit_class5():
+    return commit_rounds("mpps_commit_class5", 5)
+
+
+def mpps_commit_class6():
+    return commit_rounds("mpps_commit_class6", 6)
+
+
+def mpps_commit_class7():
+    return commit_rounds("mpps_commit_class7", 7)
 
 
 # 9.8 Mpps of 64-byte packets to one queue, with the input at 16 Mpps
@@ -281,8 +365,11 @@ def queue_grant_fast():
 
 
 BUILDERS = [wdrr_strict_wait, wdrr_strict_random, wdrr_drr_random, mpps_drr_classes, mpps_random_queues,
-            mpps_group, mpps_commit, mpps_beams, mpps_commit_rounds, mpps_queue_drr, mpps_queue_strict,
-            queue_grant_class0, queue_grant_class1, queue_grant_fast]
+            mpps_random_queues_b, mpps_random_queues_c, mpps_group, mpps_commit, mpps_beams,
+            mpps_commit_rounds, mpps_commit_class0, mpps_commit_class2, mpps_commit_class3,
+            mpps_commit_class4, mpps_commit_class5, mpps_commit_class6, mpps_commit_class7,
+            mpps_queue_drr, mpps_queue_strict, queue_grant_class0,
+            queue_grant_class1, queue_grant_fast]
 
 
 def main():
