@@ -1253,7 +1253,9 @@ Decision rate and queue grants
 own section of ``dv/tests.list``. The ``mpps`` scenarios send 64-byte packets with a
 first beat every 6 cycles on ``s_axis`` while the block sends, the memory answers
 reads 96 cycles after AR and stalls one transfer in ten on every channel, and
-``m_axis_tready`` stays high. Each 16 Mpps scenario runs with seeds 1 and 2.
+``m_axis_tready`` stays high. Each 16 Mpps scenario runs with seeds 1 and 2, apart
+from the later draws of the random queues and the commit rounds of classes 0 and 3
+to 6, which run with seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -1283,6 +1285,9 @@ reads 96 cycles after AR and stalls one transfer in ten on every channel, and
    * - ``mpps_random_queues``
      - 4,000 packets, each to one of 64 queues drawn at random among the 256
      - ``rate 16 Mpps``
+   * - ``mpps_random_queues_b``, ``mpps_random_queues_c``
+     - The same with two other draws of the 64 queues and of the packets' order
+     - ``rate 16 Mpps``
    * - ``mpps_group``
      - 150 multicast packets to a group of all 32 beams, every copy in class 2
      - ``rate 16 Mpps``
@@ -1300,6 +1305,17 @@ reads 96 cycles after AR and stalls one transfer in ten on every channel, and
    * - ``mpps_beams``
      - The packets of ``mpps_commit_rounds`` with no rate written or committed
      - ``rate 16 Mpps``
+   * - ``mpps_commit_class<c>``, ``c`` 0 and 2 to 7
+     - 4,000 packets to class ``c`` of each beam in turn. From 1,000 cycles after the
+       first packet, each round writes the PIR of four beams drawn at random (8 Gb/s
+       and 9 Gb/s in alternate rounds), writes ``COMMIT`` and polls until
+       bit 0 reads 0, and the next round starts at once. The 24 rounds outlast the
+       input even if every copy took only the 1,030 cycles of an idle block, so the
+       last ones fall after every measured copy. Every class gets the same packets
+       and the same draws, and class 0 is the control without DRR. Classes 2 and 7
+       run with seeds 1 and 2.
+     - ``rate 16 Mpps``, and ``last_before`` on the last poll, which fails when the
+       rounds end before the last packet's first beat
    * - ``mpps_queue_drr``, ``mpps_queue_strict``
      - 3,000 packets to queue 98 (class 2 of beam 12) or queue 160 (class 0 of beam
        20)

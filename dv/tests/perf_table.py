@@ -13,10 +13,15 @@ PATTERNS = [
                                      "top_rate_mix"]),
     ("9.8 Mpps, one queue", ["top_mpps_queue_drr", "top_mpps_queue_strict"]),
     ("16 Mpps, DRR classes", ["top_mpps_drr_classes", "top_mpps_drr_classes_seed2"]),
-    ("16 Mpps, random queues", ["top_mpps_random_queues", "top_mpps_random_queues_seed2"]),
+    ("16 Mpps, random queues", ["top_mpps_random_queues", "top_mpps_random_queues_seed2",
+                                "top_mpps_random_queues_b", "top_mpps_random_queues_c"]),
     ("16 Mpps, 32-beam group", ["top_mpps_group", "top_mpps_group_seed2"]),
     ("16 Mpps, beam rate commits", ["top_mpps_commit", "top_mpps_commit_seed2",
                                     "top_mpps_commit_rounds", "top_mpps_commit_rounds_seed2"]),
+    ("16 Mpps, beam rate commits, one class", [
+        "top_mpps_commit_class0", "top_mpps_commit_class2", "top_mpps_commit_class2_seed2",
+        "top_mpps_commit_class3", "top_mpps_commit_class4", "top_mpps_commit_class5",
+        "top_mpps_commit_class6", "top_mpps_commit_class7", "top_mpps_commit_class7_seed2"]),
     ("16 Mpps, beams, no commit", ["top_mpps_beams", "top_mpps_beams_seed2"]),
 ]
 
