@@ -1254,8 +1254,8 @@ own section of ``dv/tests.list``. The ``mpps`` scenarios send 64-byte packets wi
 first beat every 6 cycles on ``s_axis`` while the block sends, the memory answers
 reads 96 cycles after AR and stalls one transfer in ten on every channel, and
 ``m_axis_tready`` stays high. Each 16 Mpps scenario runs with seeds 1 and 2, apart
-from the later draws of the random queues and the commit rounds of classes 0 and 3
-to 6, which run with seed 1.
+from the later draws of the random queues and the commit rounds of classes 3 to 7,
+which run with seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -1312,7 +1312,7 @@ to 6, which run with seed 1.
        bit 0 reads 0, and the next round starts at once. The 24 rounds outlast the
        input even if every copy took only the 1,030 cycles of an idle block, so the
        last ones fall after every measured copy. Every class gets the same packets
-       and the same draws, and class 0 is the control without DRR. Classes 2 and 7
+       and the same draws, and class 0 is the control without DRR. Classes 0 and 2
        run with seeds 1 and 2.
      - ``rate 16 Mpps``, and ``last_before`` on the last poll, which fails when the
        rounds end before the last packet's first beat

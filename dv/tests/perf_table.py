@@ -19,9 +19,9 @@ PATTERNS = [
     ("16 Mpps, beam rate commits", ["top_mpps_commit", "top_mpps_commit_seed2",
                                     "top_mpps_commit_rounds", "top_mpps_commit_rounds_seed2"]),
     ("16 Mpps, beam rate commits, one class", [
-        "top_mpps_commit_class0", "top_mpps_commit_class2", "top_mpps_commit_class2_seed2",
-        "top_mpps_commit_class3", "top_mpps_commit_class4", "top_mpps_commit_class5",
-        "top_mpps_commit_class6", "top_mpps_commit_class7", "top_mpps_commit_class7_seed2"]),
+        "top_mpps_commit_class0", "top_mpps_commit_class0_seed2", "top_mpps_commit_class2",
+        "top_mpps_commit_class2_seed2", "top_mpps_commit_class3", "top_mpps_commit_class4",
+        "top_mpps_commit_class5", "top_mpps_commit_class6", "top_mpps_commit_class7"]),
     ("16 Mpps, beams, no commit", ["top_mpps_beams", "top_mpps_beams_seed2"]),
 ]
 
