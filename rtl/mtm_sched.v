@@ -189,7 +189,7 @@ module mtm_sched #(
   wire [            CLASS_W-1:0] extra_link;
   wire                           port_busy;
   wire [          NUM_BEAMS-1:0] busy;
-  wire [          NUM_BEAMS-1:0] busy_ending;
+  wire [          NUM_BEAMS-1:0] reading;
   wire [          NUM_BEAMS-1:0] misplaced;
   wire                           load_fire;
   wire [             BEAM_W-1:0] load_beam;
@@ -266,8 +266,7 @@ module mtm_sched #(
       .list_tail_reg       (list_tail_reg),
       .parked_reg          (parked_reg),
       .dirty_reg           (dirty_reg),
-      .busy                (busy),
-      .busy_ending         (busy_ending),
+      .reading_vec         (reading),
       .misplaced           (misplaced),
       .op_fire             (op_fire),
       .op_quiet            (op_quiet),
@@ -602,7 +601,7 @@ module mtm_sched #(
       .quantum_reg      (quantum_reg),
       .turn_reg         (turn_reg),
       .busy             (busy),
-      .busy_ending      (busy_ending),
+      .reading          (reading),
       .load_fire        (load_fire),
       .load_beam        (load_beam),
       .load_class       (load_class),

@@ -36,8 +36,7 @@ module mtm_sched_beam #(
     input wire [          (1<<BEAM_W)-1:0] parked_reg,
     input wire [          (1<<BEAM_W)-1:0] dirty_reg,
 
-    input wire [(1<<BEAM_W)-1:0] busy,
-    input wire [(1<<BEAM_W)-1:0] busy_ending,
+    input wire [(1<<BEAM_W)-1:0] reading_vec,
     input wire [(1<<BEAM_W)-1:0] misplaced,
     input wire                   op_fire,
     input wire                   op_quiet,
@@ -140,9 +139,7 @@ module mtm_sched_beam #(
       wire [LEN_W-1:0] head = cur_head_reg[beam*LEN_W+:LEN_W];
       wire [BYTES_W:0] demand = {1'b0, unfinished_reg[beam*BYTES_W+:BYTES_W]} +
                                 {{(BYTES_W + 1 - LEN_W) {1'b0}}, head};
-      // Count a read that ends this cycle without a load as done, because the registered
-      // eligibility is read from the next cycle on
-      wire reading = busy[beam] && !busy_ending[beam];
+      wire reading = reading_vec[beam];
       wire candidate = cur_valid_reg[beam] && !dirty_reg[beam] && !parked_reg[beam] &&
                        !reading && !misplaced[beam] && count_reg[cur_queue*2+:2] != 2'd0 &&
                        !blocked_reg[cur_queue] && sh_queue_ok[cur_queue];

@@ -64,7 +64,7 @@ module mtm_sched_store #(
     input wire [          (1<<BEAM_W)-1:0] turn_reg,
 
     output wire [(1<<BEAM_W)-1:0] busy,
-    output wire [(1<<BEAM_W)-1:0] busy_ending,
+    output wire [(1<<BEAM_W)-1:0] reading,
     output wire                   load_fire,
     output wire [     BEAM_W-1:0] load_beam,
     output wire [    CLASS_W-1:0] load_class,
@@ -156,11 +156,13 @@ module mtm_sched_store #(
   reg                     copy_weight_reg;
   reg     [          3:0] sweep_stall_reg;
   wire                    sweep_urgent = &sweep_stall_reg;
+  reg     [NUM_BEAMS-1:0] written_reg;
 
   // Read pipeline
   reg                     b_valid_reg;
   reg                     b_host_reg;
   reg                     b_sweep_reg;
+  reg                     b_unwritten_reg;
   reg                     b_beam_table_reg;
   reg  [      BEAM_W-1:0] b_beam_reg;
   reg  [     CLASS_W-1:0] b_class_reg;
@@ -168,6 +170,7 @@ module mtm_sched_store #(
   reg                     c_valid_reg;
   reg                     c_host_reg;
   reg                     c_sweep_reg;
+  reg                     c_unwritten_reg;
   reg                     c_beam_table_reg;
   reg  [      BEAM_W-1:0] c_beam_reg;
   reg  [     CLASS_W-1:0] c_class_reg;
@@ -319,6 +322,8 @@ module mtm_sched_store #(
     if (access_read) begin
       b_host_reg  <= access_host;
       b_sweep_reg <= access_sweep || sweep_read;
+      b_unwritten_reg <= (access_sweep || sweep_read) &&
+                         !written_reg[sweep_index_reg[QUEUE_W-1:CLASS_W]];
       b_beam_table_reg <= access_beam_table;
       b_beam_reg  <= read_beam;
       b_class_reg <= read_class;
@@ -327,6 +332,7 @@ module mtm_sched_store #(
     if (b_valid_reg) begin
       c_host_reg  <= b_host_reg;
       c_sweep_reg <= b_sweep_reg;
+      c_unwritten_reg <= b_sweep_reg && b_unwritten_reg;
       c_beam_table_reg <= b_beam_table_reg;
       c_beam_reg  <= b_beam_reg;
       c_class_reg <= b_class_reg;
@@ -336,17 +342,21 @@ module mtm_sched_store #(
     end
   end
 
-  // Mark beams with a read in flight
+  // Mark beams with a read in flight. A copy read of a beam whose weight and quanta
+  // were not written since the copy before finds both banks equal and changes nothing,
+  // so it is left out.
   genvar beam;
   generate
     for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin : g_busy
       wire [BEAM_W-1:0] beam_id = beam;
-      assign busy[beam] = (b_valid_reg && b_beam_reg == beam_id) ||
-                          (c_valid_reg && c_beam_reg == beam_id);
+      assign busy[beam] = (b_valid_reg && b_beam_reg == beam_id && !b_unwritten_reg) ||
+                          (c_valid_reg && c_beam_reg == beam_id && !c_unwritten_reg);
 
-      // Mark a beam whose only read in flight ends this cycle without a load
-      assign busy_ending[beam] = c_valid_reg && (c_host_reg || c_sweep_reg) &&
-                                 c_beam_reg == beam_id && !(b_valid_reg && b_beam_reg == beam_id);
+      // Mark a beam whose state a read in flight can still change. A host or copy read
+      // counts as done in its last cycle, because the registered eligibility is read from
+      // the next cycle on.
+      assign reading[beam] = (b_valid_reg && b_beam_reg == beam_id && !b_unwritten_reg) ||
+                             (c_valid_reg && c_beam_reg == beam_id && !c_host_reg && !c_sweep_reg);
     end
   endgenerate
 
@@ -394,6 +404,7 @@ module mtm_sched_store #(
                    cur_class_reg[c_beam_reg*CLASS_W+:CLASS_W] == c_class_reg;
 
   assign sweep_request = sweep_due && sweep_urgent;
+  wire sweep_ending = sweep_active_reg && sweep_issued_reg && !copy_valid_reg;
   wire [CLASS_W-1:0] bank_class = bank_reg ? CLASS_ONE : CLASS_ZERO;
 
   assign sweep_queue = {sweep_index_reg[QUEUE_W-1:CLASS_W], sweep_index_reg[CLASS_W-1:0] ^ bank_class};
@@ -411,7 +422,7 @@ module mtm_sched_store #(
         bank_reg         <= ~bank_reg;
         sweep_active_reg <= 1'b1;
         sweep_issued_reg <= 1'b0;
-      end else if (sweep_active_reg && sweep_issued_reg && !copy_valid_reg) begin
+      end else if (sweep_ending) begin
         sweep_active_reg <= 1'b0;
       end
       if (dp_rst) begin
@@ -441,6 +452,25 @@ module mtm_sched_store #(
     end
   end
 
+  // Note the beams whose weight or a quantum the host wrote since the copy before. Writes
+  // return BUSY from the cycle after the commit to the end of the copy, so the bits that
+  // a commit finds serve its copy and are cleared as it ends.
+  wire param_write = access_we && (access_quantum_we || access_weight_we);
+  wire [BEAM_W-1:0] access_beam = access_queue[QUEUE_W-1:CLASS_W];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      written_reg <= {NUM_BEAMS{1'b0}};
+    end else begin
+      if (sweep_ending) begin
+        written_reg <= {NUM_BEAMS{1'b0}};
+      end
+      if (param_write) begin
+        written_reg[access_beam] <= 1'b1;
+      end
+    end
+  end
+
   // Count the cycles that a due read or a queued copy write has waited
   wire sweep_stalled = (sweep_due && !sweep_read && !sweep_fire) || (copy_valid_reg && !copy_write);
 
@@ -452,14 +482,15 @@ module mtm_sched_store #(
     end
   end
 
-  // Refresh the weight and the current quantum that the beams keep in registers. A
-  // quantum equal to the one in force is not sent, because each one sent starts a retune
-  // that holds the grants. The value in force is taken in stage B, where the busy beam
-  // keeps every other write off it.
-  assign weight_we = sweep_back && c_weight_active;
+  // Refresh the weight and the current quantum that the beams keep in registers, for a
+  // beam written since the copy before. A quantum equal to the one in force is not sent,
+  // because each one sent starts a retune that holds the grants. The value in force is
+  // taken in stage B, where the busy beam keeps every other write off it.
+  assign weight_we = sweep_back && !c_unwritten_reg && c_weight_active;
   assign weight_beam = c_beam_reg;
   assign weight = word_deficit[QUANTUM_W-1:0];
-  assign quantum_we = sweep_back && c_drr && c_current && word_quantum != c_held_quantum_reg;
+  assign quantum_we = sweep_back && !c_unwritten_reg && c_drr && c_current &&
+                      word_quantum != c_held_quantum_reg;
   assign quantum_beam = c_beam_reg;
   assign quantum_new = word_quantum;
 
