@@ -649,6 +649,13 @@ a delay, and drains copies through a model of the reader. Its results at seed 1:
    * - Commit with a class 2 turn waiting at every beam, first with every quantum as
        it is, then with one quantum changed
      - Grants held 0 cycles in the first copy and 3 in the second
+   * - One 64-byte packet every 6 cycles to each beam in turn, a commit with nothing
+       written
+     - No decision more than 6 cycles after the one before it in the copy, and none
+       later after its arrival than before the commit (8 cycles)
+   * - Weight 64 at every beam with a backlog of 64-byte packets, one weight raised
+       to 192 and committed
+     - Three packets of the raised beam in each round after the copy
    * - ``SCHED_BEAM`` reads and writes, a write during the bank copy
      - Shadow values read back, BUSY during the copy, the weight active after it
    * - One beam in the CIR tier and two in the PIR tier, 64 bytes

@@ -2327,6 +2327,163 @@ module mtm_sched_tb;
     set_quantum(changed, 1500);
   endtask
 
+  // A bank copy must not hold or delay a grant at a beam whose weight and quanta were
+  // not written since the copy before. One 64-byte packet every 6 cycles goes to class 2
+  // of each beam in turn, so every decision needs the load of a beam that the copy reads
+  // may meet. Through a copy with nothing written the decisions must stay 6 cycles apart
+  // and no later after their arrival than before the commit.
+  task automatic copy_beside_arrivals();
+    localparam int PACKETS = 900;
+    localparam int COMMIT_AT = 1200;
+    longint append_time[NQ];
+    longint commit_cycle = -1;
+    longint end_cycle = -1;
+    bit watching = 1'b1;
+    int before_most = 0;
+    int copy_most = 0;
+    int first = -1;
+    int late = 0;
+    scenario = "arrivals through a bank copy";
+    $display("[%0d] %s", cycle, scenario);
+    clear_records();
+    pop_ready_percent = 100;
+    event_percent = 100;
+    sh_cir_ok <= '0;
+    fork
+      begin
+        for (int count = 0; count < PACKETS; count++) begin
+          enqueue((count % NB) * NC + 2, 64);
+          wait_cycles(6);
+        end
+      end
+      begin
+        wait_cycles(COMMIT_AT);
+        first = decision_time.size();
+        commit_pulse <= 1'b1;
+        @(posedge clk);
+        commit_pulse <= 1'b0;
+        commit_cycle = cycle;
+        @(posedge clk);
+        while (shadow_busy) @(posedge clk);
+        end_cycle = cycle;
+      end
+
+      // Take each decision's delay from the scheduler's take of its packet's arrival
+      while (watching) begin
+        @(negedge clk);
+        if (qe_valid && qe_ready && qe_kind == QEV_APPEND) append_time[qe_queue] = cycle;
+        if (dut.commit_fire) begin
+          int delay = int'(cycle - append_time[dut.commit_queue]);
+          if (commit_cycle < 0 && cycle > COMMIT_AT / 2 && delay > before_most) before_most = delay;
+          if (commit_cycle >= 0 && end_cycle < 0 && delay > copy_most) copy_most = delay;
+        end
+        if (end_cycle >= 0) watching = 1'b0;
+      end
+    join
+    for (int index = first > 0 ? first : 1; index < decision_time.size(); index++) begin
+      if (decision_time[index] <= end_cycle && decision_time[index] - decision_time[index-1] > 6) begin
+        late++;
+      end
+    end
+    $display("[%0d] %s: copy of %0d cycles, %0d decisions more than 6 cycles apart, delay at most %0d cycles before the commit and %0d in the copy",
+             cycle, scenario, end_cycle - commit_cycle, late, before_most, copy_most);
+    if (late != 0) fail($sformatf("%0d decisions more than 6 cycles apart in the copy", late));
+    if (copy_most > before_most) begin
+      fail($sformatf("decisions %0d cycles after their arrival in the copy, %0d before it",
+                     copy_most, before_most));
+    end
+    wait_drained(200000);
+    check_idle();
+    sh_cir_ok <= '1;
+    pop_ready_percent = 90;
+    event_percent = 90;
+  endtask
+
+  // A copy that carries a new weight for one beam still makes it settle and applies the
+  // weight. Every beam has a weight of 64 and a backlog of 64-byte packets, so the PIR
+  // tier moves to the next beam at every decision. The beam raised to 192 must send
+  // three packets in each round that starts after the copy.
+  task automatic copy_of_one_weight();
+    localparam int PACKETS = 30;
+    localparam int WEIGHT = 64;
+    localparam int RAISED = 192;
+    localparam int ROUNDS = 2;
+    int raised_beam = 11;
+    int code;
+    longint result;
+    longint end_cycle;
+    int position = -1;
+    bit wrong = 1'b0;
+    scenario = "bank copy of one weight";
+    $display("[%0d] %s", cycle, scenario);
+    clear_records();
+    pop_ready_percent = 100;
+    event_percent = 100;
+    sh_cir_ok <= '0;
+    host_table = 4'd5;
+    for (int beam = 0; beam < NB; beam++) begin
+      host(1, 0, beam, WEIGHT, code, result);
+      if (code != 0) fail($sformatf("weight write to beam %0d returned %0d", beam, code));
+    end
+    host_table = 4'd3;
+    commit_banks();
+    xoff <= '1;
+    for (int count = 0; count < PACKETS; count++) begin
+      for (int beam = 0; beam < NB; beam++) enqueue(beam * NC + 2, 64);
+      enqueue(raised_beam * NC + 2, 64);
+    end
+    wait_loaded();
+    wait_cycles(100);
+    xoff <= '0;
+    while (decision_time.size() < 2 * NB) @(posedge clk);
+
+    // Raise the weight and commit while the decisions go on
+    host_table = 4'd5;
+    host(1, 0, raised_beam, RAISED, code, result);
+    host_table = 4'd3;
+    if (code != 0) fail($sformatf("weight write to beam %0d returned %0d", raised_beam, code));
+    commit_banks();
+    end_cycle = cycle;
+
+    // Check the rounds that start after the copy: each beam once, the raised one three times
+    wait_cycles(12 * ROUNDS * (NB + 2));
+    for (int index = 0; index < decision_beam.size() && position < 0; index++) begin
+      if (decision_time[index] > end_cycle && decision_beam[index] == (raised_beam + 1) % NB) begin
+        position = index;
+      end
+    end
+    if (position < 0 || position + ROUNDS * (NB + 2) > decision_beam.size()) begin
+      fail("too few decisions after the copy");
+    end else begin
+      for (int step = 0; step < ROUNDS * (NB + 2) && !wrong; step++) begin
+        int offset = step % (NB + 2);
+        int expected = (raised_beam + 1 + (offset < NB - 1 ? offset : NB - 1)) % NB;
+        if (decision_beam[position+step] != expected) begin
+          fail($sformatf("decision %0d after the copy went to beam %0d, expected beam %0d",
+                         position + step, decision_beam[position+step], expected));
+          wrong = 1'b1;
+        end
+      end
+      if (!wrong) begin
+        $display("[%0d] %s: beam %0d sends %0d packets a round after the copy", cycle, scenario,
+                 raised_beam, RAISED / WEIGHT);
+      end
+    end
+
+    wait_drained(200000);
+    check_idle();
+    host_table = 4'd5;
+    for (int beam = 0; beam < NB; beam++) begin
+      host(1, 0, beam, 1500, code, result);
+      if (code != 0) fail($sformatf("weight write to beam %0d returned %0d", beam, code));
+    end
+    host_table = 4'd3;
+    commit_banks();
+    sh_cir_ok <= '1;
+    pop_ready_percent = 90;
+    event_percent = 90;
+  endtask
+
   initial begin
     rst_n = 1'b0;
     dp_rst = 1'b0;
@@ -2398,6 +2555,8 @@ module mtm_sched_tb;
       quantum_before_turn();
       quantum_cut_before_turn();
       commit_unchanged_quanta();
+      copy_beside_arrivals();
+      copy_of_one_weight();
       beam_host_checks();
       beam_tiers();
       beam_shares(5, 1200);
