@@ -156,9 +156,10 @@ length. With one, the answer moves the beam to its next queue, which is how a st
 class that waits for the answer to its last pop keeps the beam's turn. It is also the
 case while the beam is marked for the engine, while it is parked and its hold has
 lifted (the cycles after its ``xoff`` bit falls, until its evaluation), while a strict
-class is about to change, and while a read is in flight for the beam, a read of the
-bank copy included. A host or bank copy read counts as done in its last cycle, because
-the registered eligibility is read only after it. A beam none of whose queues has a known length or two pops in flight never
+class is about to change, and while a read is in flight for the beam, a bank copy
+read of a written beam included (see Parameter banks). A host or bank copy read counts
+as done in its last cycle, because the registered eligibility is read only after it.
+A beam none of whose queues has a known length or two pops in flight never
 settles, because the answers to the pops of its last known packets carry no length.
 Such a beam leaves the ring at its last answer unless a packet arrives first, so it is
 treated like a beam held outside the tier and keeps its deficit and turn flag. The
@@ -384,7 +385,7 @@ State in flops
        turn started, list head and tail, evaluation mark, held mark, registered
        ``xoff``, ``sh_cir_ok`` and ``sh_pir_ok``, unfinished bytes, active weight,
        beam deficit and beam turn flag, registered eligibility, settling bit and
-       deficit tests
+       deficit tests, written bit of the parameter banks
 
 The on-list bit is kept apart from the list count, so a queue that is blocked stays
 linked until it reaches the head, and an arrival to a queue still on the list only
@@ -441,23 +442,35 @@ and from the next cycle ``shadow_busy`` is high until the sweep has visited ever
 word: it reads the word, and writes the active quantum into the shadow quantum field
 and, in the class word of the shadow weight bank, the active weight that it read one
 step earlier from the class word of the active bank. The sweep visits the two class
-words of a beam in that order. The read of a current DRR queue whose active quantum
-differs from the beam's quantum register also refreshes that register and, when the
-queue's turn has not popped, changes its spendable amount by the difference of the
-two quanta through the three staged cycles of the engine, which hold the grants and
-mark the beam. The store takes the register's value in stage B of the read and
-compares it in stage C, so a commit that leaves a quantum as it is costs no cycle.
-The read of the active weight word refreshes the beam's weight register, and only a
-changed weight makes the beam settle or cancels a decision. Loads read the quantum
-of the active bank from the moment of the flip.
+words of a beam in that order. Loads read the quantum of the active bank from the
+moment of the flip.
+
+The store also keeps a written bit per beam, which a host WRITE of the beam's
+``WEIGHT`` or of the ``QUANTUM`` of one of its queues sets. A WRITE taken in the
+commit cycle goes to the bank that the commit makes active and sets its bit as well,
+and from the next cycle writes return BUSY, so the bits that a commit finds are those
+of its copy. They are cleared as the copy ends. The two banks of a beam whose bit is
+clear have been equal since the copy before, so the flip leaves its weight and quanta
+as they were. Its copy reads refresh no register and leave its ``busy`` bit low, so
+they neither make the beam settle nor keep the engine off it, and only the write-back
+of the words remains.
+
+The copy reads of a written beam refresh its registers. The read of a current DRR
+queue whose active quantum differs from the beam's quantum register refreshes that
+register and, when the queue's turn has not popped, changes its spendable amount by
+the difference of the two quanta through the three staged cycles of the engine, which
+hold the grants and mark the beam. The store takes the register's value in stage B of
+the read and compares it in stage C, so a quantum written with its old value costs no
+cycle. The read of the active weight word refreshes the beam's weight register, and
+only a changed weight makes the beam settle or cancels a decision.
 
 A sweep read goes in the commit cycle of a decision, for any beam but the committing
 one (compared a cycle early, from a register), or in a cycle in which no other
 request waits, for a beam with nothing to send. It never goes in a capture cycle or
 while a forced evaluation is pending. A sweep write goes in any cycle in which the
 RAM is free. A step that has waited 15 cycles takes the engine and the port as any
-requester does, which bounds the copy. A copy read still closes its beam for two
-cycles, so no decision sees a beam half copied. The copy takes about 1,030 cycles
+requester does, which bounds the copy. A copy read of a written beam closes the beam
+for two cycles, so no decision sees it half copied. The copy takes about 1,030 cycles
 with no traffic and about 1,650 with a decision every 6 cycles.
 
 Host table
