@@ -897,6 +897,13 @@ agree on all of these are merged.
    * - A decision that sends nothing
      - Replayed with the same beams until one is chosen, because it leaves no trace at
        the ports
+   * - The chosen beam's next packet may come during its pop
+     - Where the beam may either stay on the list or leave it, the next decision may
+       also leave it out of its first look, as a beam none of whose queues has a known
+       length, and look at it from the second on. The replay keeps this only when the
+       first look sends nothing, to hold the explanations down. The beam keeps ``D``
+       and its turn flag meanwhile. A decision of the CIR tier in between ends this,
+       because the pop's answer is back by then.
 
 Where the specification leaves a point open, the replay takes this reading:
 

@@ -572,7 +572,8 @@ BEFORE, HELD, AFTER = 0, 1, 2
 class ReplayState(BeamWdrr):
     """One explanation of the decisions so far: the beam DRR state, the earliest cycle of
     the last decision, the beams on the beam ActiveList, how far each XOFF episode has
-    gone, and the events that the scenario wants counted"""
+    gone, the beam just chosen whose next packet may have come during its pop, and the
+    events that the scenario wants counted"""
 
     def __init__(self, weights):
         super().__init__(weights)
@@ -584,6 +585,7 @@ class ReplayState(BeamWdrr):
         self.new_weight = frozenset()
         self.counts = {}
         self.lose_held = False
+        self.unknown = None
 
     def copy(self):
         other = ReplayState.__new__(ReplayState)
@@ -599,6 +601,7 @@ class ReplayState(BeamWdrr):
         other.new_weight = self.new_weight
         other.counts = dict(self.counts)
         other.lose_held = self.lose_held
+        other.unknown = self.unknown
         return other
 
     def key(self, beams):
@@ -606,7 +609,7 @@ class ReplayState(BeamWdrr):
                 tuple(self.turn[beam] for beam in beams),
                 tuple(beam in self.joined for beam in beams),
                 tuple(beam in self.pending for beam in beams),
-                tuple(sorted(self.phases.items())))
+                tuple(sorted(self.phases.items())), self.unknown)
 
     def count(self, kind, beam):
         self.counts[(kind, beam)] = self.counts.get((kind, beam), 0) + 1
@@ -868,6 +871,7 @@ class WdrrReplay:
             return []
         state = state.copy()
         state.low = low
+        state.unknown = None
         return [state]
 
     def tier_options(self, state, position, chosen, phases, low, high):
@@ -898,6 +902,8 @@ class WdrrReplay:
                     return None
                 joins = [True]
             choices = []
+            if beam == state.unknown and not out and beam in state.joined:
+                choices.append((beam, "late"))
             for joined in joins:
                 if not joined:
                     choices.append((beam, "away"))
@@ -947,6 +953,17 @@ class WdrrReplay:
                 state.hold(beam)
             else:
                 candidates[beam] = self.by_beam[beam][position[beam]].count
+
+        # A late beam is not looked at in the first decision, which its pop's answer
+        # reaches too late. Only a first decision that sends nothing is tried, to keep
+        # the explanations few. One that chooses another beam would hold the late beam,
+        # which the replay allows only for beams listed under held.
+        late = dict((beam, candidates.pop(beam)) for beam, how in combination
+                    if how == "late")
+        if late:
+            if state.decide(candidates) is not None:
+                return None
+            candidates.update(late)
         for _ in range(EMPTY_DECISIONS):
             picked = state.decide(candidates)
             if picked is not None:
@@ -954,7 +971,10 @@ class WdrrReplay:
         return None
 
     def after_choice(self, state, position, chosen, low, high, keep_on_empty):
-        """The chosen beam leaves the list when the pop's answer shows it empty"""
+        """The chosen beam leaves the list when the pop's answer shows it empty. When its
+        next packet may come during the pop, it may stay with no known length, so that
+        the next decision may leave it out of its first look."""
+        state.unknown = None
         following = position[chosen] + 1
         if following >= len(self.by_beam[chosen]):
             return [self.leave(state, chosen, keep_on_empty)]
@@ -963,7 +983,9 @@ class WdrrReplay:
             return [state]
         if earliest > high + POP_ANSWER_CYCLES:
             return [self.leave(state, chosen, keep_on_empty)]
-        return [state, self.leave(state.copy(), chosen, keep_on_empty)]
+        stay = state.copy()
+        stay.unknown = chosen
+        return [stay, self.leave(state, chosen, keep_on_empty)]
 
     def leave(self, state, beam, keep_on_empty):
         state.joined.discard(beam)
