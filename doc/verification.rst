@@ -1608,6 +1608,60 @@ stalls one transfer in ten in every scenario but the walks and the release.
        raises its ``xoff`` on one of its packet starts twelve times, and the host
        clears it 600 cycles later. The check asks for ``resumed 8 3``.
 
+Strict class races
+~~~~~~~~~~~~~~~~~~
+
+``dv/tests/gen_strict_race.py`` writes scenarios in which a strict class sends its
+last known packet while another strict packet of the same beam arrives a few cycles
+later, before or after the answer to the pop reaches the scheduler. Every beam is in
+the PIR tier with a CIR of 0 and the link bucket is 4,096 bytes deep at the reset
+rate. Each scenario runs as ``top_<scenario>`` and is checked by ``wdrr`` on all of
+its beams, beside the model's strict priority and queue order checks. A strict packet
+is never shorter than the other packets of its beam, and a class 0 packet never
+shorter than a class 1 packet, as Beam scheduling replay requires. The decisions do
+not show at the ports, so the offset of an arrival from the decision before it is
+only estimated, from the shortest delay between a packet's visibility and its first
+beat. ``strict_race_64``, ``strict_race_mixed`` and ``strict_race_classes`` also run
+with seed 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Scenario
+     - Stimulus
+   * - ``strict_race_64``
+     - Beams 5, 6, 9 and 14 with weights of 3,000, 300, 500 and 200 bytes, 64-byte
+       packets offered every 6 cycles and the memory answering in 96 cycles without
+       stalls. Beam 5 keeps class 1 and class 3 backlogged while 82 pairs of class 0
+       packets arrive, the last beat of the second 6 to 46 cycles after that of the
+       first, one cycle more at each pair. About 30 of the second packets become
+       visible 0 to 20 cycles after the decision of the first.
+   * - ``strict_race_mixed``
+     - The same with weights of 6,000, 1,200, 2,000 and 800 bytes, DRR packets of 64 to
+       1,500 bytes on beams 6, 9 and 14, and beam 5's class 0, class 1 and class 3
+       packets of 97 to 256, 65 to 96 and 64 bytes, so that a wrong candidate length
+       of beam 5 changes the beam order. The gaps are swept three times (114 pairs,
+       about 13 within 20 cycles of the decision).
+   * - ``strict_race_classes``
+     - Beams 10 to 13. Beam 10's class 1 queue gets one packet at a time while class 0
+       packets arrive at random, and beam 11's class 0 queue gets one packet at a time
+       while its class 1 queue stays backlogged, both over backlogged DRR queues.
+   * - ``strict_race_single``, ``strict_race_single_2``
+     - Beams 16 to 19 with weights of 2,000, 700, 1,300 and 400 bytes and two
+       backlogged DRR queues each. One strict class of every beam gets one packet every
+       40 to 200 cycles, so that it runs empty and its pop is often unanswered when the
+       next packet arrives. Two draws.
+   * - ``strict_race_fuzz511``, ``strict_race_fuzz512``, ``strict_race_fuzz513``
+     - Eight beams drawn at random with random weights and one to three DRR queues
+       each, loaded with 40 packets each behind ``xoff``. Seven arrivals in ten go to
+       class 0 or class 1 of a beam drawn at random, alone or in bursts of two or
+       three, for 40,000 cycles at about 10 bytes a cycle.
+   * - ``strict_race_full_input``
+     - The beams of ``strict_race_fuzz512`` with 12 packets in each DRR queue and
+       arrivals 0 to 40 cycles apart for 15,000 cycles, which the input port can only
+       just carry. It needs the replay's late first look (Beam scheduling replay).
+
 Reduced beam order scenarios
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
