@@ -483,15 +483,17 @@ after it, and the beam finishes its started turn with the ``D`` that it kept whe
 ring comes back to it. Decisions of the CIR tier leave ``P``, ``D`` and the turn flags
 alone.
 
-A beam whose candidate is not known yet, because its current queue has a pop waiting
-for its answer and no known length, is not passed over. A strict class waiting for
-the answer to its last pop is such a case. When the look reaches it before any beam
-that it chooses, the PIR decision waits until the answer brings the length and then
-looks again. The answer to a pop reaches the scheduler 5 cycles after its decision
-at the earliest and the beam's next queue is loaded 2 cycles later, so a PIR
-decision that reaches such a beam first waits a few cycles, which costs rate with
-64-byte packets (see Performance). A later answer delays every PIR decision by the
-cycles it is late, while the CIR tier goes on. A beam none of whose queues
+A queue whose known packets have all been chosen counts as empty while one pop is
+waiting for its answer, a class 0 or class 1 queue included, because the answer to
+the pop of its last known packet never carries a length. Its beam's candidate is then
+the packet of the class that should send next. A beam whose candidate is not known
+yet, because the queue that should send has two pops waiting for their answers and
+no known length, is not passed over. When the look reaches it before any beam that it
+chooses, the PIR decision waits until the older answer brings the length or shows the
+queue empty, and then looks again. The answer to a pop reaches the scheduler 5 cycles
+after its decision at the earliest and the beam's next queue is loaded 2 cycles
+later, so such a wait lasts a few cycles. A later answer delays every PIR decision by
+the cycles it is late, while the CIR tier goes on. A beam none of whose queues
 has a known length or a second pop in flight is not looked at, because the answers
 to its last pops carry no length. It keeps ``D`` and its turn flag like a held beam,
 and leaves the ActiveList at its last answer unless a packet arrives first. A PIR

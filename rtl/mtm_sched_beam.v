@@ -168,10 +168,13 @@ module mtm_sched_beam #(
 
       // Find a beam whose current queue has a pop in flight and no known length. The answer
       // to the older of two pops can bring the next length, and the answer to a lone pop
-      // lets the beam move to its next queue, a strict class included.
+      // lets a DRR queue leave its list. A strict class with a lone pop is empty already
+      // and moves at its commit.
+      wire cur_drr = {1'b0, cur_class_reg[beam*CLASS_W+:CLASS_W]} >= FIRST_DRR_CLASS;
       wire answer_due = cur_valid_reg[beam] && count_reg[cur_queue*2+:2] == 2'd0 &&
-                        pending_reg[cur_queue*2+:2] != 2'd0 && !blocked_reg[cur_queue] &&
-                        sh_queue_ok[cur_queue];
+                        (pending_reg[cur_queue*2+:2] == 2'd2 ||
+                         (cur_drr && pending_reg[cur_queue*2+:2] == 2'd1)) &&
+                        !blocked_reg[cur_queue] && sh_queue_ok[cur_queue];
 
       // Find a beam that the engine has still to settle. A beam marked for the engine may
       // need several evaluations, one quantum each, before its DRR head fits. A parked beam
@@ -578,7 +581,7 @@ module mtm_sched_beam #(
   assign commit_restart = commit_drr && commit_turn_end && slot_alone_reg &&
                           {{(DEFICIT_W - LEN_W) {1'b0}}, commit_next} <= commit_renewed;
   assign commit_deficit = commit_restart ? commit_renewed : slot_deficit_reg;
-  assign commit_mark = commit_drr && ((commit_turn_end && !commit_restart) || commit_emptied);
+  assign commit_mark = (commit_drr && commit_turn_end && !commit_restart) || commit_emptied;
 
   // Space decisions. A pass that sends nothing takes a slot as well, so that the beams it
   // passed see their new deficits before the next look.

@@ -185,7 +185,9 @@ module mtm_sched_engine #(
 
   // Find the beams whose current class is not the one that should send, which happens
   // when a strict class gains or loses its rate tokens, and the beams held by xoff or by
-  // a current queue without tokens
+  // a current queue without tokens. A strict class with no length and one pop in flight
+  // counts as empty, because the answer to the pop of its last known packet never carries
+  // a length.
   wire [NUM_BEAMS-1:0] held;
 
   genvar beam;
@@ -197,9 +199,9 @@ module mtm_sched_engine #(
       wire [QUEUE_W-1:0] queue0 = {beam_id, CLASS_ZERO};
       wire [QUEUE_W-1:0] queue1 = {beam_id, CLASS_ONE};
       wire want0 = !blocked_reg[queue0] && sh_queue_ok[queue0] &&
-                   (count_reg[queue0*2+:2] != 2'd0 || pending_reg[queue0*2+:2] != 2'd0);
+                   (count_reg[queue0*2+:2] != 2'd0 || pending_reg[queue0*2+:2] == 2'd2);
       wire want1 = !blocked_reg[queue1] && sh_queue_ok[queue1] &&
-                   (count_reg[queue1*2+:2] != 2'd0 || pending_reg[queue1*2+:2] != 2'd0);
+                   (count_reg[queue1*2+:2] != 2'd0 || pending_reg[queue1*2+:2] == 2'd2);
       wire cur0 = cur_valid_reg[beam] && cur_class == CLASS_ZERO;
       wire cur1 = cur_valid_reg[beam] && cur_class == CLASS_ONE;
       wire cur_drr = cur_valid_reg[beam] && is_drr(cur_class);
@@ -365,14 +367,14 @@ module mtm_sched_engine #(
 
   // Force the evaluation of a beam whose commit ended the turn or emptied the queue, whose
   // arrival finds it with no current queue or comes to a strict class above the current
-  // one, or whose current strict class the answer to its last pop leaves empty, and
+  // one, or whose current strict class the older of two answers leaves empty, and
   // register the beam that the next evaluation reads. An event's beam waits for the round
   // robin while a force is pending or the banks are copied, because a forced evaluation
   // holds back the copy. An answer that brings a length instead leaves the forced
   // evaluation with nothing to change.
   wire event_strict = !is_drr(qe_queue[CLASS_W-1:0]);
   wire event_last = event_is_cur_vec[event_beam] && event_strict && event_first_vec[event_beam] &&
-                    pending_reg[qe_queue*2+:2] == 2'd1;
+                    pending_reg[qe_queue*2+:2] == 2'd2;
   wire [CLASS_W-1:0] event_cur_class = cur_class_reg[event_beam*CLASS_W+:CLASS_W];
   wire event_above = !cur_valid_reg[event_beam] ||
                      (event_strict && qe_queue[CLASS_W-1:0] < event_cur_class);
@@ -420,9 +422,9 @@ module mtm_sched_engine #(
   wire [QUEUE_W-1:0] eval_queue0 = {eval_beam, CLASS_ZERO};
   wire [QUEUE_W-1:0] eval_queue1 = {eval_beam, CLASS_ONE};
   wire eval_want0 = !blocked_reg[eval_queue0] && sh_queue_ok[eval_queue0] &&
-                    (count_reg[eval_queue0*2+:2] != 2'd0 || pending_reg[eval_queue0*2+:2] != 2'd0);
+                    (count_reg[eval_queue0*2+:2] != 2'd0 || pending_reg[eval_queue0*2+:2] == 2'd2);
   wire eval_want1 = !blocked_reg[eval_queue1] && sh_queue_ok[eval_queue1] &&
-                    (count_reg[eval_queue1*2+:2] != 2'd0 || pending_reg[eval_queue1*2+:2] != 2'd0);
+                    (count_reg[eval_queue1*2+:2] != 2'd0 || pending_reg[eval_queue1*2+:2] == 2'd2);
   wire eval_list_valid = list_valid_reg[eval_beam];
   wire [CLASS_W-1:0] eval_list_head = list_head_reg[eval_beam*CLASS_W+:CLASS_W];
   wire [CLASS_W-1:0] eval_list_tail = list_tail_reg[eval_beam*CLASS_W+:CLASS_W];

@@ -248,7 +248,8 @@ module mtm_sched_state #(
       wire event_above = !cur_valid_reg[beam] || (!event_drr && event_class < cur_class) ||
                          (cur_idle && cur_class != event_class);
       wire event_drained = event_answer && !event_append && event_count == 2'd0 &&
-                           event_pending == 2'd1 && (!event_drr || event_is_cur);
+                           (event_drr ? event_pending == 2'd1 && event_is_cur :
+                                        event_pending == 2'd2);
       wire event_mark = event_miss || (event_head && event_drr && event_long && !event_restart) ||
                         (event_store && event_above) || event_first || event_drained ||
                         event_turn_end || event_emptied;

@@ -124,9 +124,13 @@ the unfinished bytes of the answer's beam and clears the queue's list. Four entr
 cover answers up to 18 cycles after their decisions, two more than the service
 bound allows. When the FIFO is full, grants wait.
 
-A strict class keeps the beam while it has a known length or a pop in flight. When
-its list is empty and a pop is still unanswered, the beam waits for the answer rather
-than serve a lower class, because the answer may carry the next length. A strict
+A strict class keeps the beam while it has a known length or two pops in flight. With
+an empty list and two pops unanswered, the beam waits for the older answer rather than
+serve a lower class, because that answer may carry the next length. With one pop
+unanswered the class counts as empty, because the answer to the pop of its last known
+packet never carries a length. The commit of that packet therefore marks the beam and
+forces its evaluation, which moves it to the class that should send in time for the
+next grant, and an arrival at the strict class later takes the beam back. A strict
 class whose ``sh_queue_ok`` bit is clear is passed over. Each beam compares the class
 that should send with its current class every cycle, and a beam whose class is wrong
 (``misplaced``) is ineligible and asks the engine for an evaluation, which is how a
@@ -150,10 +154,11 @@ keeps its deficit until the answer shows the queue empty. This holds for a queue
 a flush has just blocked as well.
 
 A backlogged beam is settling when nothing outside the scheduler holds it and its
-candidate is not final. That is the case while its current queue has a pop in flight
-and no known length. With two pops in flight the older answer can bring the next
-length. With one, the answer moves the beam to its next queue, which is how a strict
-class that waits for the answer to its last pop keeps the beam's turn. It is also the
+candidate is not final. That is the case while its current queue has two pops in
+flight and no known length, because the older answer can bring the next length, and
+while its current DRR queue has one pop in flight and no length, because the answer
+moves the beam to its next queue. A strict class in the second case has moved the
+beam at its commit already. It is also the
 case while the beam is marked for the engine, while it is parked and its hold has
 lifted (the cycles after its ``xoff`` bit falls, until its evaluation), while a strict
 class is about to change, and while a read is in flight for the beam, a bank copy
@@ -264,9 +269,10 @@ capture cycle it holds an event at the granted beam's current queue, other than 
 that only brings the next length or a ``POP_MISS``, until the decision has committed,
 because the event would cancel the decision and changes nothing that it reads.
 
-Besides a commit that ends a turn or empties a queue, an arrival at a beam with no
-current queue or at a strict class above the current one, and the answer that leaves a
-beam's current strict class empty, force an evaluation of the beam in the next free
+Besides a commit that ends a turn or empties a queue, a strict class included, an
+arrival at a beam with no current queue or at a strict class above the current one,
+and the older of two answers that leaves a beam's current strict class with no length
+force an evaluation of the beam in the next free
 engine cycle. The beam's next queue is then
 loaded without waiting for the pick. An event forces nothing while another forced
 evaluation is pending or the banks are copied, and its beam then waits for the pick.
@@ -682,6 +688,9 @@ a delay, and drains copies through a model of the reader. Its results at seed 1:
    * - Weight 1,000 cut to 500 by a commit, beam 20 with a 1,000-byte head let
        into the PIR tier 0 to 5 cycles after the copy reads its weight word
      - First grant 10 to 16 cycles after the weight write, beam deficit at most 500
+   * - One 64-byte packet each in class 0 and class 1 of a beam ahead of four in class
+       2, beside a second beam, weights 1,500
+     - 6.0 cycles a decision, the first beam's six copies in one run
    * - A beam's only queue blocked by a flush while its last pop waits 60 cycles for
        its answer
      - Beam deficit 1,300 and turn flag kept until the answer, both cleared after it

@@ -254,7 +254,7 @@ module mtm_sched_tb;
         for (int higher = 0; higher < 2 && higher < class_index; higher++) begin
           automatic int other = beam * NC + higher;
           if (!view_blocked[other] && !view_quarantined[other] && ok_steady[other] &&
-              (view_count[other] > 0 || view_pending[other] > 0)) begin
+              (view_count[other] > 0 || view_pending[other] > 1)) begin
             fail($sformatf("queue %0d chosen while queue %0d is backlogged", queue, other));
           end
         end
@@ -1566,12 +1566,12 @@ module mtm_sched_tb;
     set_quantum(100, 1500);
   endtask
 
-  // A beam whose strict class waits for the answer to its last pop keeps its turn, so
-  // the copies of each beam leave in one run. The weight of 1500 covers each backlog.
+  // A beam whose strict class waits for the older of two answers keeps its turn, so the
+  // copies of each beam leave in one run. The weight of 1500 covers each backlog.
   task automatic strict_answer_wait();
     int first;
     int runs;
-    scenario = "strict class waits for its last answer";
+    scenario = "strict class waits for its older answer";
     $display("[%0d] %s", cycle, scenario);
     clear_records();
     pop_ready_percent = 100;
@@ -1646,6 +1646,57 @@ module mtm_sched_tb;
     pop_ready_percent = 90;
     event_percent = 90;
     pop_latency = 4;
+  endtask
+
+  // A strict class whose last known packet has been popped is empty, so its beam moves
+  // to the next class at the commit and the PIR decisions keep their 6-cycle pace. Beam
+  // A holds one class 0, one class 1 and four class 2 packets, beam B twenty class 2
+  // packets, all of 64 bytes, and both weights of 1,500 cover every backlog.
+  task automatic strict_last_pop_pace();
+    int lone = 26;
+    int other = 27;
+    int first;
+    int runs = 0;
+    longint gap;
+    longint widest = 0;
+    scenario = "strict class after its last known packet";
+    $display("[%0d] %s", cycle, scenario);
+    clear_records();
+    pop_ready_percent = 100;
+    event_percent = 100;
+    pop_latency = 4;
+    sh_cir_ok <= '0;
+    xoff[lone] <= 1'b1;
+    xoff[other] <= 1'b1;
+    enqueue(lone * NC, 64);
+    enqueue(lone * NC + 1, 64);
+    for (int count = 0; count < 4; count++) enqueue(lone * NC + 2, 64);
+    for (int count = 0; count < 20; count++) enqueue(other * NC + 2, 64);
+    wait_loaded();
+    wait_cycles(100);
+    first = dut.u_beam.pir_beam_reg == other ? other : lone;
+    xoff[lone] <= 1'b0;
+    xoff[other] <= 1'b0;
+    wait_drained(20000);
+    foreach (decision_time[index]) begin
+      if (index == 0 || decision_beam[index] != decision_beam[index-1]) runs++;
+      if (index != 0) begin
+        gap = decision_time[index] - decision_time[index-1];
+        if (gap > widest) widest = gap;
+      end
+    end
+    $display("[%0d] %s: %0d decisions in %0d runs, widest gap %0d cycles", cycle, scenario,
+             decision_beam.size(), runs, widest);
+    if (decision_beam.size() != 26 || runs != 2 || decision_beam[0] != first) begin
+      fail($sformatf("%0d decisions in %0d runs from beam %0d, expected 26 in 2 from beam %0d",
+                     decision_beam.size(), runs,
+                     decision_beam.size() ? decision_beam[0] : -1, first));
+    end
+    if (widest > 6) fail($sformatf("decisions %0d cycles apart, expected 6", widest));
+    check_idle();
+    sh_cir_ok <= '1;
+    pop_ready_percent = 90;
+    event_percent = 90;
   endtask
 
   // Hold the link from 6,000 bytes chosen and not yet sent until they fall below 1,500,
@@ -2569,6 +2620,7 @@ module mtm_sched_tb;
       strict_answer_wait();
       last_answer_no_wait(22, 2);
       last_answer_no_wait(24, 0);
+      strict_last_pop_pace();
       arrivals_beside_decisions();
       parked_release();
       strict_bucket_move();
