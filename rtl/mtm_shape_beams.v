@@ -290,10 +290,32 @@ module mtm_shape_beams #(
     end
   end
 
-  // Issue one operation a cycle: charge, host, recheck, then sweep. Checks wait
-  // while any charge waits, because their writes would keep the charges out.
-  // Nothing issues while stage 5 writes the bucket RAM or stage 1 copies a
-  // parameter word.
+  // Pick the lowest beam whose parameters the last commit changed. In the
+  // commit cycle itself the written beams are taken, because a check issued
+  // then reads the new bank in stage 1 and reaches stage 5 after the pulse's
+  // four cycles.
+  reg [NUM_BEAMS-1:0] written_reg;
+  reg [NUM_BEAMS-1:0] changed_reg;
+  reg changed_found;
+  reg [BEAM_W-1:0] changed_beam;
+
+  wire [NUM_BEAMS-1:0] changed_now = commit_pulse ? written_reg : changed_reg;
+
+  always @(*) begin
+    changed_found = 1'b0;
+    changed_beam  = {BEAM_W{1'b0}};
+    for (beam = NUM_BEAMS - 1; beam >= 0; beam = beam - 1) begin
+      if (changed_now[beam] && !in_flight[beam]) begin
+        changed_found = 1'b1;
+        changed_beam  = beam[BEAM_W-1:0];
+      end
+    end
+  end
+
+  // Issue one operation a cycle: a check of a changed beam, charge, host,
+  // recheck, then sweep. Other checks wait while any charge waits, because
+  // their writes would keep the charges out. Nothing issues while stage 5
+  // writes the bucket RAM or stage 1 copies a parameter word.
   wire port_free = init_done && !(p5_valid_reg && p5_write) && !(p1_valid_reg && p1_sync_reg);
   wire host_locked = shadow_locked || commit_pulse;
   wire host_param = host_kind != HOST_TOKENS;
@@ -305,22 +327,44 @@ module mtm_shape_beams #(
   reg [BEAM_W-1:0] retry_beam_reg;
   reg [CHARGE_W-1:0] retry_sent_reg;
 
-  wire issue_retry = port_free && retry_valid_reg && !in_flight[retry_beam_reg];
-  wire issue_fifo = port_free && !issue_retry && charge_valid && !in_flight[charge_beam];
-  wire issue_charge = issue_retry || issue_fifo;
-  wire issue_host = port_free && !issue_charge && host_valid;
+  // A check of a changed beam goes ahead of a waiting charge, but the next free
+  // cycle after it belongs to the charges, so they keep every other issue and
+  // the charge FIFO cannot fill. The test takes no account of a charge held by
+  // its beam in flight, which keeps the FIFO read off the path to the issue.
+  reg changed_yield_reg;
+
   wire charges_wait = charge_valid || retry_valid_reg;
-  wire issue_recheck = port_free && !charges_wait && !host_valid && recheck_found;
-  wire issue_sweep = port_free && !charges_wait && !host_valid && !recheck_found &&
-      !in_flight[sweep_reg];
-  wire issue_bucket = issue_charge || issue_recheck || issue_sweep ||
+  wire issue_changed = port_free && changed_found && !(changed_yield_reg && charges_wait);
+  wire issue_retry = port_free && !issue_changed && retry_valid_reg && !in_flight[retry_beam_reg];
+  wire issue_fifo = port_free && !issue_changed && !issue_retry && charge_valid &&
+      !in_flight[charge_beam];
+  wire issue_charge = issue_retry || issue_fifo;
+  wire issue_host = port_free && !issue_changed && !issue_charge && host_valid;
+  wire changed_wait = |changed_now;
+  wire issue_recheck = port_free && !changed_wait && !charges_wait && !host_valid && recheck_found;
+  wire issue_sweep = port_free && !changed_wait && !charges_wait && !host_valid &&
+      !recheck_found && !in_flight[sweep_reg];
+  wire issue_bucket = issue_changed || issue_charge || issue_recheck || issue_sweep ||
       (issue_host && host_kind == HOST_TOKENS);
+
+  always @(posedge clk) begin
+    if (!rst_n || dp_rst) begin
+      changed_yield_reg <= 1'b0;
+    end else if (issue_changed) begin
+      changed_yield_reg <= 1'b1;
+    end else if (port_free) begin
+      changed_yield_reg <= 1'b0;
+    end
+  end
 
   reg [BEAM_W-1:0] issue_beam;
   reg [KIND_W-1:0] issue_kind;
 
   always @(*) begin
-    if (issue_charge) begin
+    if (issue_changed) begin
+      issue_beam = changed_beam;
+      issue_kind = OP_EVAL;
+    end else if (issue_charge) begin
       issue_beam = issue_retry ? retry_beam_reg : charge_beam;
       issue_kind = OP_CHARGE;
     end else if (issue_host) begin
@@ -619,9 +663,6 @@ module mtm_shape_beams #(
   // commit. A commit clears their bits, which stay clear until a check that
   // read the new parameters, so no decision is made on parameters that a
   // commit has replaced.
-  reg [NUM_BEAMS-1:0] written_reg;
-  reg [NUM_BEAMS-1:0] changed_reg;
-
   always @(posedge clk) begin
     if (!rst_n) begin
       written_reg <= {NUM_BEAMS{1'b0}};
@@ -781,7 +822,8 @@ module mtm_shape_beams #(
       for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
         if (dc_valid && dc_beam == beam[BEAM_W-1:0]) begin
           recheck_reg[beam] <= 1'b1;
-        end else if (issue_recheck && recheck_beam == beam[BEAM_W-1:0]) begin
+        end else if ((issue_recheck && recheck_beam == beam[BEAM_W-1:0]) ||
+                     (issue_changed && changed_beam == beam[BEAM_W-1:0])) begin
           recheck_reg[beam] <= 1'b0;
         end
       end
