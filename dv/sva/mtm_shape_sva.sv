@@ -39,6 +39,7 @@ module mtm_shape_sva #(
     input wire [          (1<<BEAM_W)-1:0] sh_pir_ok,
     input wire [((1<<BEAM_W)*SPARE_W)-1:0] cir_spare_reg,
     input wire [((1<<BEAM_W)*SPARE_W)-1:0] pir_spare_reg,
+    input wire [          (1<<BEAM_W)-1:0] changed_reg,
 
     input wire full_pass,
     input wire full_check,
@@ -138,6 +139,23 @@ module mtm_shape_sva #(
   decision_spacing :
   assert property (dc_valid |=> !dc_valid [* 5]);
 
+  // Every beam written before a commit is checked with the new bank within two
+  // bucket RAM cycles for itself and two for a charge let in after it
+  localparam RECHECK_LIMIT = 4 * NUM_BEAMS + 12;
+
+  reg [7:0] since_commit;
+
+  always @(posedge clk) begin
+    if (!rst_n || commit_pulse) begin
+      since_commit <= 8'd0;
+    end else if (since_commit != 8'hFF) begin
+      since_commit <= since_commit + 8'd1;
+    end
+  end
+
+  written_beams_checked :
+  assert property (since_commit > RECHECK_LIMIT |-> changed_reg == '0);
+
   // A full pass ends within the refresh period, however busy the sweep is
   localparam PASS_LIMIT = 1 << 14;
 
@@ -212,6 +230,7 @@ bind mtm_shape mtm_shape_sva #(
     .charge_pop    (u_queues.charge_pop),
     .cir_spare_reg (u_beams.cir_spare_reg),
     .pir_spare_reg (u_beams.pir_spare_reg),
+    .changed_reg   (u_beams.changed_reg),
     .full_pass     (u_queues.full_reg),
     .full_check    (u_queues.p5_valid_reg && u_queues.p5_full_reg),
     .pass_over_sweep(u_queues.issue_full && u_queues.check_free && u_queues.search_ready &&

@@ -23,6 +23,9 @@ module mtm_shape_tb #(
   localparam int COMMIT_SETTLE = 2500;
   // Cycles after a commit in which a beam bit may still reflect the old bank
   localparam int BEAM_SETTLE = 3;
+  // Cycles after a commit within which every written beam is checked with the new bank
+  localparam int RECHECK_FIXED = 12;
+  localparam int RECHECK_PER_BEAM = 4;
   // Tokens of slack for a grant, because charges reach the buckets a few cycles late
   localparam longint SLACK = 2048 * ONE;
   // Cycles within which a charge reaches its bucket, while no commit is pending
@@ -730,6 +733,38 @@ module mtm_shape_tb #(
           else @(posedge clk);
         end
         host_active = 0;
+      end
+    join
+  endtask
+
+  // Write the PIR of some beams while copies close, commit, and report how soon
+  // the written beams were checked with the new bank
+  task automatic written_commit(input int count);
+    bit done = 0;
+    int order[NB];
+    for (int b = 0; b < NB; b++) order[b] = b;
+    order.shuffle();
+    if (count > NB) count = NB;
+    fork
+      begin
+        while (!done) tick();
+      end
+      begin
+        // Commit what earlier host writes left, so that only the chosen beams count
+        commit_wanted = 1;
+        while (shadow_busy || commit_wanted) @(posedge clk);
+        for (int index = 0; index < count; index++) begin
+          do begin
+            while (shadow_busy) @(posedge clk);
+            host_write(TBL_BEAM, 1, order[index], shadow_value(TBL_BEAM, 1, order[index]));
+          end while (host_code != RC_OK);
+        end
+        commit_wanted = 1;
+        while (commit_wanted) @(posedge clk);
+        repeat (RECHECK_FIXED + RECHECK_PER_BEAM * NB + 10) @(posedge clk);
+        $display("%0d written beams checked with the new bank %0d cycles after the commit",
+                 recheck_beams, last_recheck);
+        done = 1;
       end
     join
   endtask
@@ -1527,6 +1562,8 @@ module mtm_shape_tb #(
   bit model_running = 0;
   longint recheck_started = -1;
   longint longest_recheck = 0;
+  longint last_recheck = 0;
+  int recheck_beams = 0;
 
   always @(posedge clk) begin
     if (model_running) begin
@@ -1538,8 +1575,16 @@ module mtm_shape_tb #(
       // Time the checks of the written beams after each commit
       if (commit_pulse) begin
         recheck_started = cycle;
+        recheck_beams   = $countones(dut.u_beams.written_reg);
       end else if (recheck_started >= 0 && dut.u_beams.changed_reg == 0) begin
-        if (cycle - recheck_started > longest_recheck) longest_recheck = cycle - recheck_started;
+        last_recheck = cycle - recheck_started;
+        if (last_recheck > longest_recheck) longest_recheck = last_recheck;
+        recheck_started = -1;
+      end
+      if (recheck_started >= 0 &&
+          cycle - recheck_started > RECHECK_FIXED + RECHECK_PER_BEAM * recheck_beams) begin
+        fail($sformatf("%0d written beams not checked with the new bank within %0d cycles",
+                       recheck_beams, RECHECK_FIXED + RECHECK_PER_BEAM * recheck_beams));
         recheck_started = -1;
       end
     end
@@ -1642,6 +1687,9 @@ module mtm_shape_tb #(
     end else begin
       $display("random traffic with host commands and commits");
       run_traffic(run_cycles / 2, 40);
+      $display("commits of four and of every beam's PIR while copies close");
+      written_commit(4);
+      written_commit(NB);
       drain();
       $display("CIR floor after an excess phase");
       cir_floor_check($urandom_range(0, NB - 1));
