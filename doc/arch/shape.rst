@@ -107,8 +107,9 @@ cycle in which stage 5 writes the bucket RAM or stage 1 writes the parameter RAM
 Two operations on one entry are never in flight together, so a read never misses an
 earlier write. The order of issue is:
 
-1. In the beam engine, a charge from the retry register, then a charge from the
-   FIFO. In the queue engine, the oldest waiting decision whose queue has no
+1. In the beam engine, a check of a beam written before the last commit (see
+   Commit and epochs), then a charge from the retry register, then a charge from
+   the FIFO. In the queue engine, the oldest waiting decision whose queue has no
    operation in flight.
 2. The host.
 3. In the beam engine, a recheck of a beam decided since its last check.
@@ -431,8 +432,49 @@ because it waits behind the charges and yields to the sweep (see Sweep). So that
 * It clears both bits and both spare figures of every beam whose shadow parameters
   were written since the previous pulse, as a 32-bit register records them. For four cycles no check
   changes the bits of those beams, so they stay clear until a check of the new bank.
-* It asks for a recheck of every beam. Rechecks go ahead of the sweep, and in the
-  runs of ``shape_unit`` every written beam was checked again within 252 cycles.
+* It asks for a recheck of every beam, and rechecks go ahead of the sweep.
+
+From the pulse cycle on, the beam engine checks the written beams before anything
+else, the lowest beam first. In the pulse cycle it takes them from the register of
+written beams, because a check issued then reads the new bank in stage 1 and
+reaches stage 5 just after the four cycles. A check of a written beam also goes
+ahead of a waiting charge, but the next free cycle after it belongs to the
+charges. They keep every other issue, so the charge FIFO cannot fill while all 32
+beams are checked, and no charge is lost. Any operation on a written beam that
+reaches stage 5 after the four cycles sets its bits, so a charge of the beam
+counts as its check.
+
+Each of these checks finds a bucket of the old epoch and writes it back, so it
+takes two cycles of the bucket RAM, and so does each charge let in after one. The
+bits of N written beams are therefore back at most 4N + 12 cycles after the pulse:
+two cycles for each check and each charge between them, up to six cycles of
+write-backs already in flight at the pulse, and six cycles through stage 5 to the
+bits. The hold lasts at most 28 cycles with 4 written beams and 140 cycles with
+all 32. ``shape_unit`` checks this bound at every commit, and the checker asserts
+the 32-beam figure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Longest hold after a commit
+     - ``shape_unit``
+     - ``shape_unit_seed2``
+     - ``shape_unit_seed5``
+   * - 4 written beams, copies closing
+     - 10 cycles
+     - 9 cycles
+     - 13 cycles
+   * - 32 written beams, copies closing
+     - 95 cycles
+     - 86 cycles
+     - 89 cycles
+
+The hold still costs throughput when the input runs at exactly 16 Mpps. A decision
+slot in which the only ready packet belongs to a held beam is lost, and such an
+input never gives it back. With four written beams the bits of the first are clear
+for about 5 cycles and those of the last for about 15, so a commit loses a slot
+whenever one of those beams receives a packet in that window.
 
 A beam that was not written keeps its bits and spare figures, which its unchanged
 parameters still justify. A queue can be chosen once
@@ -477,7 +519,7 @@ to 2 x 9,216 bytes more than the new depth allowed, which breaks the burst bound
 the clearing at the pulse above, a beam whose parameters were written is never
 chosen on them after the pulse, and the others only on bits that still hold. So the burst bound holds with the new depth from the pulse on. The rate
 accuracy does not suffer, because a late grant loses no tokens while the depth
-holds 252 cycles of the rate.
+holds 140 cycles of the rate.
 
 Link bucket
 -----------
@@ -588,6 +630,13 @@ take 18 flip-flops. With the 5-bit wait count in place of a single turn bit, ``m
 synth TOP=mtm_shape`` counts 4,278 flip-flops instead of 4,274, with +1.62 ns
 instead of +1.58 ns in the estimate and +0.73 ns instead of +0.82 ns with ideal
 wires.
+
+The turn of the charges after a check of a written beam takes one flip-flop. With
+it and the earlier checks of the written beams, ``make synth TOP=mtm_shape``
+counts 4,279 flip-flops instead of 4,278, with +1.65 ns instead of +1.62 ns in the
+estimate and +0.88 ns instead of +0.73 ns with ideal wires. The new path nearest
+the clock in the estimate runs from ``commit_pulse`` through the choice of the
+written beams to the enable of the parameter RAM (+1.66 ns).
 
 The spare figures added 800 flip-flops at 9c69a5b: 512 for the beam figures in
 place of 64 margins and 352 for the tags and figures of the queue engine. The full
