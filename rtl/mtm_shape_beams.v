@@ -659,10 +659,14 @@ module mtm_shape_beams #(
   wire dc_cir_covers = cir_ok_reg[dc_beam] && !dc_cir_left[SPARE_W+1];
   wire dc_pir_covers = pir_ok_reg[dc_beam] && !dc_pir_left[SPARE_W+1];
 
-  // Track the beams whose shadow parameters were written since the last
-  // commit. A commit clears their bits, which stay clear until a check that
-  // read the new parameters, so no decision is made on parameters that a
-  // commit has replaced.
+  // Track the beams whose depth was written, or a rate written 0, since the
+  // last commit. A commit clears their bits, which stay clear until a check
+  // that read the new parameters, so no decision is made on a depth or a stop
+  // that a commit has replaced. A new non-zero rate needs no hold, because the
+  // bucket at the commit is the same and a refill at any rate only adds to it,
+  // so a set bit stays true.
+  wire host_holds = host_field[1] || host_value == {RATE_W{1'b0}};
+
   always @(posedge clk) begin
     if (!rst_n) begin
       written_reg <= {NUM_BEAMS{1'b0}};
@@ -671,7 +675,7 @@ module mtm_shape_beams #(
       for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin
         if (commit_pulse) begin
           written_reg[beam] <= 1'b0;
-        end else if (host_write && host_beam == beam[BEAM_W-1:0]) begin
+        end else if (host_write && host_holds && host_beam == beam[BEAM_W-1:0]) begin
           written_reg[beam] <= 1'b1;
         end
         if (commit_pulse) begin

@@ -737,7 +737,7 @@ module mtm_shape_tb #(
     join
   endtask
 
-  // Write the PIR of some beams while copies close, commit, and report how soon
+  // Write the PBS of some beams while copies close, commit, and report how soon
   // the written beams were checked with the new bank
   task automatic written_commit(input int count);
     bit done = 0;
@@ -756,7 +756,7 @@ module mtm_shape_tb #(
         for (int index = 0; index < count; index++) begin
           do begin
             while (shadow_busy) @(posedge clk);
-            host_write(TBL_BEAM, 1, order[index], shadow_value(TBL_BEAM, 1, order[index]));
+            host_write(TBL_BEAM, 3, order[index], shadow_value(TBL_BEAM, 3, order[index]));
           end while (host_code != RC_OK);
         end
         commit_wanted = 1;
@@ -764,6 +764,57 @@ module mtm_shape_tb #(
         repeat (RECHECK_FIXED + RECHECK_PER_BEAM * NB + 10) @(posedge clk);
         $display("%0d written beams checked with the new bank %0d cycles after the commit",
                  recheck_beams, last_recheck);
+        done = 1;
+      end
+    join
+  endtask
+
+  // Write a new non-zero PIR to some beams while copies close and commit. A set
+  // PIR bit stays true under any non-zero rate, so no written beam may lose it
+  // in the cycles after the commit unless a decision used up its spare bytes.
+  task automatic rate_commit_keeps(input int count);
+    bit done = 0;
+    bit [NB-1:0] held;
+    int kept;
+    int order[NB];
+    for (int b = 0; b < NB; b++) order[b] = b;
+    order.shuffle();
+    if (count > NB) count = NB;
+    fork
+      begin
+        while (!done) tick();
+      end
+      begin
+        commit_wanted = 1;
+        while (shadow_busy || commit_wanted) @(posedge clk);
+        for (int index = 0; index < count; index++) begin
+          longint value = (shadow_value(TBL_BEAM, 1, order[index]) + (64'd1 << 18)) % MAX_VALUE;
+          if (value == 0) value = 64'd1 << 20;
+          do begin
+            while (shadow_busy) @(posedge clk);
+            host_write(TBL_BEAM, 1, order[index], value);
+          end while (host_code != RC_OK);
+        end
+        commit_wanted = 1;
+        while (!commit_pulse) @(posedge clk);
+        held = sh_pir_ok;
+        repeat (12) begin
+          @(posedge clk);
+          // Leave out a beam whose decision may have used up its spare bytes
+          if (dc_valid) held[dc_queue>>CLASS_W] = 0;
+          for (int index = 0; index < count; index++) begin
+            int beam = order[index];
+            if (held[beam] && !sh_pir_ok[beam]) begin
+              fail($sformatf("beam %0d lost its PIR bit after a commit of a new non-zero PIR",
+                             beam));
+              held[beam] = 0;
+            end
+          end
+        end
+        while (commit_wanted) @(posedge clk);
+        kept = 0;
+        for (int index = 0; index < count; index++) kept += held[order[index]];
+        $display("%0d of %0d beams with a new PIR kept their bits through the commit", kept, count);
         done = 1;
       end
     join
@@ -1690,6 +1741,9 @@ module mtm_shape_tb #(
       $display("commits of four and of every beam's PIR while copies close");
       written_commit(4);
       written_commit(NB);
+      $display("commits of new non-zero PIRs keep the beams' bits");
+      rate_commit_keeps(4);
+      rate_commit_keeps(NB);
       drain();
       $display("CIR floor after an excess phase");
       cir_floor_check($urandom_range(0, NB - 1));
