@@ -926,7 +926,8 @@ condition that becomes true is granted late by at most these times:
    * - Queue under its rate
      - 1.5 cycles per queue that waits for tokens but at least 16 cycles, which is
        384 cycles with all 256 waiting
-     - 13 cycles with one queue waiting, 256 cycles with all 256
+     - 13 cycles with one queue waiting, 86 cycles with 64 waiting during a full
+       pass, 256 cycles with all 256
 
 A queue waits for tokens when its bucket is negative, or its rate is 0, or it has
 been chosen since its last check with less than 9,216 bytes in its bucket. With up
@@ -957,17 +958,20 @@ capped at the new depth from the commit cycle on. A commit never resets a bucket
 
 After the commit the shaper copies the new active bank into the shadow bank and
 brings every bucket to the new bank, which takes about 2,000 cycles under full
-traffic (at most 2,013 cycles in the runs of ``make test``, ``shape_unit``). Until
+traffic (at most 2,035 cycles in the runs of ``make test``, ``shape_unit``). Until
 then ``COMMIT`` bit 0 reads 1. When it is done the ``COMMIT`` interrupt is raised.
 
 The eligibility follows the new bank well before that:
 
-* A beam whose rate or depth was written since the previous commit is not eligible
-  from the cycle after the commit until a check with the new bank sets its bits
-  again, at most 252 cycles later in the runs of ``make test`` (``shape_unit`` and its
-  seeds 2 and 5). Its
-  burst bound therefore holds with the new depth from the commit cycle on.
-* Every other beam keeps its bits, because its parameters did not change.
+* A beam whose CBS or PBS was written, or whose CIR or PIR was written 0, since the
+  previous commit is not eligible from the cycle after the commit until a check with
+  the new bank sets its bits again. For N such beams that takes at most 4N + 12
+  cycles (28 for four beams, 140 for all 32), and at most 95 cycles in the runs of
+  ``make test`` (``shape_unit`` and its seeds 2 and 5). Its burst bound therefore
+  holds with the new depth from the commit cycle on.
+* Every other beam keeps its bits, a beam given a new non-zero CIR or PIR included.
+  Its buckets at the commit are those that the bits were set on, and a refill at any
+  rate only adds to them, so a bit that was true stays true.
 * Every queue can be chosen at most once more on the bit it held at the commit,
   before a check with the new bank. So a queue whose rate was set to 0 can send one
   more packet before its own charge or the synchronizing pass checks it.

@@ -186,8 +186,10 @@ recheck about eight cycles later, after the scheduler had passed the beam over.
 The figure can only be low. Refills and the unsent part of a close raise the true
 figure, and a charge lowers the bucket and the committed bytes together. The
 CIR floor only lowers a charge. The commit, which can lower a bucket to a new
-depth, clears the bits and figures of the beams written since the last commit. The
-figures of the other beams still hold, because their parameters did not change.
+depth, clears the bits and figures of the beams whose depth was written, or a rate
+written 0, since the last commit. The figures of the other beams still hold, because
+their buckets are those that the figures were taken from and a refill at any rate,
+new or old, only raises them.
 The queue engine does the same for the queues. A commit clears the margins and the
 spare figure of every queue of a beam with a queue written since the last commit,
 and leaves the others, so a beam whose queues were not written keeps its place in
@@ -423,14 +425,15 @@ engine's part of ``shadow_busy`` stays high until the last entry of the pass has
 left stage 5. The link's shadow parameters are copied into the active ones at the
 pulse itself.
 
-The pass takes about 2,000 cycles under full traffic (2,040 in ``shape_unit``),
+The pass takes about 2,000 cycles under full traffic (2,035 in ``shape_unit``),
 because it waits behind the charges and yields to the sweep (see Sweep). So that the eligibility does not wait for it, the pulse also does this:
 
 * It clears every margin of both engines and every spare figure of the queue
   engine. An operation that read the parameter word before the pulse reaches
   stage 5 up to four cycles after it, and sets none of them.
-* It clears both bits and both spare figures of every beam whose shadow parameters
-  were written since the previous pulse, as a 32-bit register records them. For four cycles no check
+* It clears both bits and both spare figures of every beam whose CBS or PBS was
+  written, or whose CIR or PIR was written 0, since the previous pulse, as a 32-bit
+  register of written beams records them. A new non-zero rate is not recorded. For four cycles no check
   changes the bits of those beams, so they stay clear until a check of the new bank.
 * It asks for a recheck of every beam, and rechecks go ahead of the sweep.
 
@@ -470,14 +473,15 @@ the 32-beam figure.
      - 86 cycles
      - 89 cycles
 
-The hold still costs throughput when the input runs at exactly 16 Mpps. A decision
-slot in which the only ready packet belongs to a held beam is lost, and such an
-input never gives it back. With four written beams the bits of the first are clear
-for about 5 cycles and those of the last for about 15, so a commit loses a slot
-whenever one of those beams receives a packet in that window.
+The hold costs throughput when the input runs at exactly 16 Mpps. A decision slot
+in which the only ready packet belongs to a held beam is lost, and such an input
+never gives it back. With four written beams the bits of the first are clear for
+about 5 cycles and those of the last for about 15, so a commit of new depths loses
+a slot whenever one of those beams receives a packet in that window. A commit of
+new non-zero rates, which is how a beam follows its modulation, holds no beam.
 
-A beam that was not written keeps its bits and spare figures, which its unchanged
-parameters still justify. A queue can be chosen once
+A beam that was not written keeps its bits and spare figures, which its buckets
+still justify. A queue can be chosen once
 more on its old bit, after which its own charge, or the pass, checks it with the
 new bank.
 
@@ -512,12 +516,13 @@ cycles against 10 outside in ``shape_unit_rates`` under the coverage build).
 queue waiting across two passes.
 
 A commit used to reach the bits only when the synchronizing pass arrived, up to
-2,013 cycles after the pulse in ``shape_unit``. A beam whose depth fell could meanwhile
+2,035 cycles after the pulse in ``shape_unit``. A beam whose depth fell could meanwhile
 be chosen on bits computed against the old depth, and with its margin twice, so up
 to 2 x 9,216 bytes more than the new depth allowed, which breaks the burst bound by
 9,216 bytes. A rate set to 0 let a beam or a queue be chosen until the pass. With
-the clearing at the pulse above, a beam whose parameters were written is never
-chosen on them after the pulse, and the others only on bits that still hold. So the burst bound holds with the new depth from the pulse on. The rate
+the clearing at the pulse above, a beam whose depth was written or whose rate was
+set to 0 is never chosen on its old bits after the pulse, and the others only on
+bits that still hold. So the burst bound holds with the new depth from the pulse on. The rate
 accuracy does not suffer, because a late grant loses no tokens while the depth
 holds 140 cycles of the rate.
 
