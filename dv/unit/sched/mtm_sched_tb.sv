@@ -2222,6 +2222,88 @@ module mtm_sched_tb;
     pop_latency = 4;
   endtask
 
+  // A beam whose lone packet was just chosen gets its next packet a few cycles later,
+  // while three more beams hold a backlog. Every beam has a weight of 64, so the PIR tier
+  // moves on at each 64-byte decision and the lone beam is the current beam when its
+  // packet arrives. Until the load of that packet the lone beam is not looked at, so the
+  // decisions must stay 6 cycles apart. The packet goes straight into the event queue 0 to
+  // 2 cycles after the commit, and pops are answered after 2 cycles so that no answer
+  // holds it back.
+  task automatic arrival_at_emptied_beam();
+    localparam int PACKETS = 40;
+    localparam int WEIGHT = 64;
+    int start = dut.u_beam.pir_beam_reg;
+    int lone = (start + 1) % NB;
+    int others[3];
+    int sent = 1;
+    int late = 0;
+    int widest = 0;
+    int first;
+    int last;
+    scenario = "arrival at a beam just emptied";
+    foreach (others[index]) others[index] = (lone + 1 + index) % NB;
+    $display("[%0d] %s: beam %0d alone, beams %0d to %0d backlogged", cycle, scenario, lone,
+             others[0], others[2]);
+    clear_records();
+    pop_ready_percent = 100;
+    event_percent = 100;
+    pop_latency = 2;
+    sh_cir_ok <= '0;
+    set_weight(lone, WEIGHT);
+    foreach (others[index]) set_weight(others[index], WEIGHT);
+
+    // Load the backlogs with the PIR bits low, then let the decisions run
+    sh_pir_ok <= '0;
+    foreach (others[index]) begin
+      for (int count = 0; count < PACKETS + 10; count++) enqueue(others[index] * NC + 2, 64);
+    end
+    enqueue(lone * NC + 2, 64);
+    wait_loaded();
+    wait_cycles(20);
+    sh_pir_ok <= '1;
+
+    // Send the lone beam's next packet a little after each of its decisions
+    while (sent < PACKETS) begin
+      @(posedge clk);
+      if (dut.commit_fire && beam_of(dut.commit_queue) == lone) begin
+        wait_cycles(sent % 3);
+
+        // Put the arrival straight into the event queue, ahead of the command queue
+        #1;
+        lists[lone*NC+2].push_back(64);
+        event_queue.push_back(lone * NC + 2);
+        event_kind.push_back(QEV_APPEND);
+        event_length.push_back(64);
+        event_length_valid.push_back(1'b1);
+        sent++;
+      end
+    end
+    wait_drained(20000);
+
+    // Check the gaps while every backlogged beam still had packets
+    first = 4;
+    last = 4 * (PACKETS - 2);
+    if (decision_beam.size() < last + 1) begin
+      fail($sformatf("%0d decisions, expected at least %0d", decision_beam.size(), last + 1));
+    end else begin
+      for (int index = first; index <= last; index++) begin
+        int gap = int'(decision_time[index] - decision_time[index-1]);
+        if (gap > 6) late++;
+        if (gap > widest) widest = gap;
+      end
+      $display("[%0d] %s: %0d decisions, %0d more than 6 cycles after the one before, widest gap %0d",
+               cycle, scenario, last - first + 1, late, widest);
+      if (late != 0) fail($sformatf("%0d decisions more than 6 cycles apart", late));
+    end
+    check_idle();
+    set_weight(lone, 1500);
+    foreach (others[index]) set_weight(others[index], 1500);
+    sh_cir_ok <= '1;
+    pop_ready_percent = 90;
+    event_percent = 90;
+    pop_latency = 4;
+  endtask
+
   // An arrival at a higher strict class changes the beam's candidate, and a grant in the
   // next cycle reads registers that do not show it yet. The look waits for the move
   // rather than passing the beam over on its DRR head. Beam A (weight 600) has a
@@ -2575,9 +2657,12 @@ module mtm_sched_tb;
     wait_init();
     $display("[%0d] initialization done", cycle);
 
-    // Run the arrival before a grant alone when asked, because its window is still open
+    // Run the arrival before a grant alone when asked, because its window is still open,
+    // and the arrival at a beam just emptied, because it still fails
     if ($test$plusargs("arrival_window")) begin
       arrival_before_grant();
+    end else if ($test$plusargs("emptied_beam")) begin
+      arrival_at_emptied_beam();
     end else begin
       host_checks();
       worked_example();
