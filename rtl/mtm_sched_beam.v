@@ -130,6 +130,7 @@ module mtm_sched_beam #(
   reg  [          NUM_BEAMS-1:0] settling_reg;
   reg  [          NUM_BEAMS-1:0] fit_turn_reg;
   reg  [          NUM_BEAMS-1:0] fit_new_reg;
+  reg  [          NUM_BEAMS-1:0] arriving_reg;
 
   genvar beam;
   generate
@@ -187,7 +188,29 @@ module mtm_sched_beam #(
       // carry no length, so the beam leaves the ring with them unless a packet arrives
       // first, and waiting for them would only hold the PIR tier.
       wire ending = !(|queue_known);
-      assign settle_free[beam] = backlogged[beam] && !xoff_reg[beam] && sh_link_ok && !ending;
+      wire load_here = load_fire && load_beam == beam_id;
+      wire arrive_here = event_fire && op_beam == beam_id && ending;
+      wire unsettled_arrival = arriving_reg[beam] && !ending && !load_here &&
+                               (dirty_reg[beam] || reading || misplaced[beam]);
+
+      // Keep a beam that had nothing left to choose out of the look until the engine has
+      // settled it after an arrival. Its candidate is unknown until then, and waiting for it
+      // would cost the PIR tier the cycles of the evaluation and the read. An event that
+      // brings no length leaves the beam ending, which clears the mark in the next cycle.
+      always @(posedge clk) begin
+        if (!rst_n || dp_rst) begin
+          arriving_reg[beam] <= 1'b0;
+        end else begin
+          arriving_reg[beam] <= arrive_here || unsettled_arrival;
+        end
+      end
+
+      // Let the beam settle again from the cycle of its early read, because the candidate
+      // registered there can be an interim queue of a DRR walk
+      wire early_here = early_fire && early_beam == beam_id;
+      wire arriving = arriving_reg[beam] && !load_here && !early_here;
+      assign settle_free[beam] = backlogged[beam] && !xoff_reg[beam] && sh_link_ok && !ending &&
+                                 !arriving;
       assign settling[beam] = settle_free[beam] && (unsettled || answer_due);
 
       assign renewed[beam*DEFICIT_W+:DEFICIT_W] = deficit +

@@ -167,7 +167,15 @@ as done in its last cycle, because the registered eligibility is read only after
 A beam none of whose queues has a known length or two pops in flight never
 settles, because the answers to the pops of its last known packets carry no length.
 Such a beam leaves the ring at its last answer unless a packet arrives first, so it is
-treated like a beam held outside the tier and keeps its deficit and turn flag. The
+treated like a beam held outside the tier and keeps its deficit and turn flag. An event
+at such a beam, or at a beam that is not backlogged, sets the beam's arrival bit
+(``arriving_reg``). While the bit is set and the beam is marked, misplaced or has a read
+in flight, the beam does not settle, so the PIR tier passes over it during the
+evaluation and the read rather than waiting for its candidate. The beam settles again
+from the cycle of the store's early read, because the candidate registered there can be
+an interim queue of a DRR walk, which must make the grant wait rather than be passed
+over. The bit clears when the load of the beam applies, when the engine has settled the
+beam without a load, and when the event leaves the beam with no known length. The
 engine's restart of a DRR queue alone on
 its list adds one quantum per evaluation, so a queue whose quantum is far below its
 head (1,500 against 4,000 bytes, for example) needs several evaluations before its
@@ -675,6 +683,10 @@ a delay, and drains copies through a model of the reader. Its results at seed 1:
    * - Weight 64 at every beam with a backlog of 64-byte packets, one weight raised
        to 192 and committed
      - Three packets of the raised beam in each round after the copy
+   * - Weight 64 at four beams, three with a backlog of 64-byte packets, the fourth
+       sent its next packet as its emptied queue leaves the list
+       (``sched_unit_emptied``)
+     - 149 decisions, none more than 6 cycles after the one before
    * - ``SCHED_BEAM`` reads and writes, a write during the bank copy
      - Shadow values read back, BUSY during the copy, the weight active after it
    * - One beam in the CIR tier and two in the PIR tier, 64 bytes

@@ -1732,7 +1732,10 @@ module mtm_sched_tb;
 
   // Replay the PIR rule over beams that were loaded behind xoff and released together.
   // Each beam's candidate is the next copy that it sent, because nothing arrives later.
-  task automatic replay_beam_order(input int beams[], input int weights[], input int start);
+  // A beam given as late is not looked at in the first decision, which was granted before
+  // the load of its arrival applied.
+  task automatic replay_beam_order(input int beams[], input int weights[], input int start,
+                                   input int late = -1);
     int deficit[NB];
     bit turn[NB];
     int next[NB];
@@ -1753,7 +1756,8 @@ module mtm_sched_tb;
         looks++;
         for (int step = 0; step < NB && expected < 0; step++) begin
           int beam = (current + step) % NB;
-          if (weight_of[beam] >= 0 && next[beam] < decision_lengths[beam].size()) begin
+          if (weight_of[beam] >= 0 && next[beam] < decision_lengths[beam].size() &&
+              !(position == 0 && beam == late)) begin
             int length = decision_lengths[beam][next[beam]];
             bit started = turn[beam];
             if (!turn[beam]) begin
@@ -2197,7 +2201,7 @@ module mtm_sched_tb;
       if (decision_beam.size() != 6) begin
         fail($sformatf("%0d decisions, expected 6", decision_beam.size()));
       end else begin
-        replay_beam_order(beams, weights, start);
+        replay_beam_order(beams, weights, start, grant_cycle < load_cycle ? first : -1);
       end
       check_idle();
     end
@@ -2657,8 +2661,8 @@ module mtm_sched_tb;
     wait_init();
     $display("[%0d] initialization done", cycle);
 
-    // Run the arrival before a grant alone when asked, because its window is still open,
-    // and the arrival at a beam just emptied, because it still fails
+    // Run the arrival before a grant and the arrival at a beam just emptied alone when
+    // asked, because the window of the first is still open
     if ($test$plusargs("arrival_window")) begin
       arrival_before_grant();
     end else if ($test$plusargs("emptied_beam")) begin
