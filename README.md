@@ -151,10 +151,11 @@ figures on earlier RTL as their rows say.
 | 64-byte packets to one queue | 9.8 Mpps | 16.00 Mpps | `make test` (`top_dr2_one_queue`) |
 | Copies of 64-byte packets to a 32-beam group | 16 Mpps | 16.00 Mpps | `make test` (`top_mc_rate_32`) |
 | 64-byte packets offered every 6 cycles while the block sends, to the six DRR classes of one beam in turn | 16 Mpps | 16.00 Mpps at both seeds | `make test` (`top_mpps_drr_classes`, `_seed2`) |
-| The same to 64 random queues of the 256 | 16 Mpps | 15.32 and 15.29 Mpps (missed) | `make test` (`top_mpps_random_queues`, `_seed2`) |
+| The same to 64 random queues of the 256 | 16 Mpps | 15.91 and 15.95 Mpps, and 15.92 and 15.92 Mpps for two other draws (missed) | `make test` (`top_mpps_random_queues`, `_seed2`, `_b`, `_c`) |
 | The same as copies to a group of all 32 beams | 16 Mpps | 15.998 Mpps at both seeds (missed by 0.002%) | `make test` (`top_mpps_group`, `_seed2`) |
-| The same to one queue of each beam in turn with a rate commit | 16 Mpps | 15.97 and 15.95 Mpps (missed), 16.00 and 15.98 Mpps in the 1,000 cycles after the `COMMIT` write | `make test` (`top_mpps_commit`, `_seed2`) |
-| The same with commits through the whole span | 16 Mpps | 15.87 and 15.64 Mpps (missed); 16.00 Mpps at both seeds without the commits | `make test` (`top_mpps_commit_rounds`, `top_mpps_beams` and their `_seed2` runs) |
+| The same to one queue of each beam in turn with a rate commit | 16 Mpps | 16.00 Mpps at both seeds, also in the 1,000 cycles after the `COMMIT` write | `make test` (`top_mpps_commit`, `_seed2`) |
+| The same with commits through the whole span | 16 Mpps | 16.00 Mpps at both seeds, and 16.00 Mpps without the commits | `make test` (`top_mpps_commit_rounds`, `top_mpps_beams` and their `_seed2` runs) |
+| The same with the PIR of four random beams committed in rounds through the input, every beam's queue in one class | 16 Mpps | 16.00 Mpps in class 0 and in each of classes 2 to 7, classes 0 and 2 at both seeds | `make test` (`top_mpps_commit_class0` to `top_mpps_commit_class7`) |
 | 64-byte packets to one queue while it sends | 9.8 Mpps | 16.00 Mpps (a DRR queue and a class 0 queue) | `make test` (`top_mpps_queue_drr`, `top_mpps_queue_strict`) |
 | DRR byte shares against quantum ratio | within 1% | within 0.15% | `make test` (`top_drr_shares`) |
 | Bytes sent on a beam after its XOFF rises | at most 9,216 | at most 9,216 (rise at a fixed cycle, and 24 rises on an observed beat of the beam) | `make test` (`top_xoff_headroom`, `top_shape_xoff`) |
@@ -172,32 +173,35 @@ figures on earlier RTL as their rows say.
 | A queue's maximum rate while all 256 queues wait for tokens | within 0.5% | -0.005% | `make test` (`top_shape_queue_wait`) |
 | A queue's maximum rate with a depth of 143 cycles of its rate, across the shaper's full passes | within 0.5% | -0.002% | `make test` (`top_queue_grant_fast`) |
 | Grant of one queue waiting for tokens, from the return of its tokens to its first beat, across the shaper's full passes | the specification's lateness bound (Eligibility) | 13 to 19 cycles for 366 copies against the check's limit of 21 | `make test` (`top_queue_grant_class0`, `top_queue_grant_class1`) |
+| Copies of 64 queues waiting for tokens, across the shaper's full passes: spread of their departures from a steady grant | the specification's lateness bound for 64 waiting queues (96 cycles) with the output's allowance, 110 cycles with no other copy ahead | 68, 74 and 65 cycles in three draws | `make test` (`top_late_queues_a` to `_c`) |
+| The same at unit level, grant after the bucket reaches 0 | 96 cycles | 86 cycles during a full pass, 84 outside (seeds 1, 2 and 5 give 86, 80 and 81) | `make test` (`shape_unit`, `_seed2`, `_seed5`) |
+| Hold of the beams whose depth a commit changed, unit level | at most 4N + 12 cycles for N beams (the specification's) | 13 cycles for 4 beams, 95 cycles for 32 | `make test` (`shape_unit`, `_seed2`, `_seed5`) |
 | Bytes of a beam above rate times window after a commit lowers its depth | at most the new depth + 9,216 (13,312) | 5,151 | `make test` (`top_shape_depth_cut`) |
 | Counters after 8,250 copies of 1 to 16 bytes released at full speed after a stall, 3,252 closing a cycle after another beam's copy | no event lost | all 7,488 per-queue and per-beam counters equal the model's | `make test` (`top_stats_flood`, `top_stats_softrst`) |
 | Policer green bytes against its CIR (1.536 Gb/s) under 16 Mpps of 64-byte packets | none stated (RFC 2698 bound: CBS plus 9,216 bytes) | -0.055% (44 of 79,980 bytes) | `make test` (`top_police_rate`) |
 | The same over 150,000 packets | none stated | +0.001% (12 of 1,439,988 bytes) at 897bcdd | `make longrun` (`top_police_rate_long`) |
-| Flip-flops | below 30,000 | 29,770 at d751b7e, 29,682 at b4bcc8d, 27,671 at 46906dd | `make synth` |
-| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +1.27 ns at d751b7e, +1.29 ns at b4bcc8d, +0.07 ns at 46906dd | `make synth` |
-| Setup slack at 96 MHz with ideal clock and fan-out wires | 0 or more | -0.79 ns at d751b7e, -0.92 ns at b4bcc8d (missed); alone, the scheduler +0.30 ns at d751b7e, admission +0.89 ns at ac4dcab, shaper +0.82 ns at f61f26a, reader +1.65 ns at cbf491e, the queue manager -0.12 ns at f61f26a (missed) | `make synth`, `make synth TOP=<unit>` |
-| Setup slack after layout, slow corner | 0 or more | every unit laid out alone met: scheduler +0.37 ns at d751b7e; queue manager +0.72 and shaper +0.66 at f61f26a; admission +0.86 at ac4dcab; reader +0.78 at cbf491e; intake +0.97, alloc +0.88, enq +0.32, stats +0.88, integ +1.63, ctrl +2.44 at e2472bb, whose RTL of these six units is that of this tree. No full-top layout at 96 MHz: -3.21 ns at 42d8537 | `make signoff-units`, `make pnr TOP=<unit>`, `make pnr` |
-| Hold slack after layout, fast corner | 0 or more | scheduler +0.18 ns, queue manager +0.16, admission +0.15, reader +0.18, shaper +0.12, the six others between +0.08 ns (enq) and +0.19 ns; +0.05 ns for the full top at 42d8537 | the same |
+| Flip-flops | below 30,000 | 29,860 at 54dfe7f, 29,770 at d751b7e, 27,671 at 46906dd | `make synth` |
+| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +1.29 ns at 54dfe7f, +1.27 ns at d751b7e, +0.07 ns at 46906dd | `make synth` |
+| Setup slack at 96 MHz with ideal clock and fan-out wires | 0 or more | -1.17 ns at 54dfe7f, -0.79 ns at d751b7e (missed); alone, the scheduler +0.07 ns at 54dfe7f, the shaper +0.61 ns at 12c966a, admission +0.89 ns at ac4dcab, reader +1.65 ns at cbf491e, the queue manager -0.12 ns at f61f26a (missed) | `make synth`, `make synth TOP=<unit>` |
+| Setup slack after layout, slow corner | 0 or more | every unit laid out alone met: scheduler +0.003 ns at 54dfe7f; shaper +0.73 ns at 12c966a; queue manager +0.72 at f61f26a; admission +0.86 at ac4dcab; reader +0.78 at cbf491e; intake +0.97, alloc +0.88, enq +0.32, stats +0.88, integ +1.63, ctrl +2.44 at e2472bb, whose RTL of these six units is that of this tree. No full-top layout at 96 MHz: -3.21 ns at 42d8537 | `make signoff-units`, `make pnr TOP=<unit>`, `make pnr` |
+| Hold slack after layout, fast corner | 0 or more | scheduler +0.15 ns, queue manager +0.16, admission +0.15, reader +0.18, shaper +0.17, the six others between +0.08 ns (enq) and +0.19 ns; +0.05 ns for the full top at 42d8537 | the same |
 | Router DRC errors | 0 | 0 in every layout above | the same |
 | Nets with antenna violations | 0 | 0 in the layouts of the scheduler, queue manager, admission, reader and shaper; not read for the six layouts at e2472bb, whose summary did not count them | the same |
-| Nets not routed | 0 | 0 in every layout above (329,122 nets for the full top, 110,207 for the scheduler) | the same |
-| Routed netlist of each unit equal to its RTL | proved | 11 of 11 units at the commits of their layouts, from 5 s (admission) to 26 s (scheduler) for the four laid out at f61f26a, ac4dcab and d751b7e | `make equiv-routed TOP=<unit>` |
+| Nets not routed | 0 | 0 in every layout above (329,122 nets for the full top, 115,011 for the scheduler) | the same |
+| Routed netlist of each unit equal to its RTL | proved | 11 of 11 units at the commits of their layouts; the scheduler in 52 s at 54dfe7f and the shaper in 22 s at 12c966a | `make equiv-routed TOP=<unit>` |
 | Units whose synthesized netlist equals their RTL | all | 32 of 32 at 46906dd | `make equiv-units` |
-| Full-top synthesized netlist equal to the RTL | proved | proved at d751b7e (86 s with `EQUIV_THREADS=2`) | `make equiv` |
-| Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`, 58,484 cycles) at d751b7e, every control output known from the first cycle after reset | `make gatesim` |
+| Full-top synthesized netlist equal to the RTL | proved | proved at 54dfe7f (78 s with `EQUIV_THREADS=2`) | `make equiv` |
+| Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`, 58,484 cycles) at 54dfe7f, every control output known from the first cycle after reset | `make gatesim` |
 | Mutation table of one-line RTL faults | 30 rows or more, each killed by its test or proved equivalent, at most two waived | 64 rows: 58 killed, 5 proved equivalent, 1 waived (M023), 0 known, at 706d014 | `make mutants` |
 | Line and branch coverage of the RTL by the passing tests | 90% each, every cover point hit | 100.0% of 979 lines, 99.7% of 1,906 branches, every cover point hit, at de78d53 | `make coverage` |
 | CI (`.ci/run`) on the 8-core machine | about half an hour | 4,752 s (79 minutes) at fb81f26, with a diagnosis run sharing the machine for its first 40 minutes: test 4,499 s, coverage 4,433 s, formal 694 s, mutants 232 s, lint 162 s and elab 26 s, side by side; 1,837 s at de78d53 on the machine alone | `.ci/run` |
-| Flip-flops of the shaper alone | about 1,500 | 4,274 at f61f26a | `make synth TOP=mtm_shape` |
-| Flip-flops of the scheduler alone | about 4,000 | 6,597 at d751b7e | `make synth TOP=mtm_sched` |
-| Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +1.58 ns (+0.82 ns with ideal clock and fan-out wires) at f61f26a | `make synth TOP=mtm_shape` |
+| Flip-flops of the shaper alone | about 1,500 | 4,279 at 12c966a | `make synth TOP=mtm_shape` |
+| Flip-flops of the scheduler alone | about 4,000 | 6,678 at 54dfe7f | `make synth TOP=mtm_sched` |
+| Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +1.61 ns (+0.61 ns with ideal clock and fan-out wires) at 12c966a | `make synth TOP=mtm_shape` |
 | Beam rate against its PIR, unit level, 2 to 5 bytes a cycle | within 0.5% | within 0.149% | `make test` (`shape_unit_rates`) |
 
 The commit of each figure in the synthesis, layout and equivalence rows is that of
-the tree measured. d751b7e holds the RTL of this tree, and every unit's RTL is that
+the tree measured. 54dfe7f holds the RTL of this tree, and every unit's RTL is that
 of its layout in the rows above. The units laid out alone ran under
 `make signoff-units` with the config and SDC of syn/. 46906dd is the first complete
 block. These targets run outside CI, and syn/README.rst says how the unit-by-unit
@@ -206,26 +210,26 @@ layout is run.
 The flip-flops of each unit below are counted by instance name in the netlist of the
 full-top `make synth`.
 
-| Unit | Full top at d751b7e | Full top at b4bcc8d | Full top at 46906dd |
+| Unit | Full top at 54dfe7f | Full top at d751b7e | Full top at 46906dd |
 |---|---|---|---|
 | mtm_intake | 2,266 | 2,266 | 1,474 |
 | mtm_admit | 2,926 | 2,926 | 2,792 |
 | mtm_alloc | 1,233 | 1,233 | 1,232 |
 | mtm_enq | 2,288 | 2,288 | 2,263 |
-| mtm_qman | 2,158 | 2,106 | 2,130 |
-| mtm_sched | 6,570 | 6,562 | 6,893 |
-| mtm_shape | 4,260 | 4,230 | 3,275 |
-| mtm_deq | 3,085 | 3,087 | 3,076 |
+| mtm_qman | 2,158 | 2,158 | 2,130 |
+| mtm_sched | 6,653 | 6,570 | 6,893 |
+| mtm_shape | 4,265 | 4,260 | 3,275 |
+| mtm_deq | 3,087 | 3,085 | 3,076 |
 | mtm_stats | 2,470 | 2,470 | 2,458 |
 | mtm_integ | 1,143 | 1,143 | 707 |
 | mtm_ctrl | 1,371 | 1,371 | 1,371 |
-| Total | 29,770 | 29,682 | 27,671 |
+| Total | 29,860 | 29,770 | 27,671 |
 
 ## Known issues
 
 Every feature of the first release is built and wired into the top. Release 1.0 is
 not declared, so `VERSION` reads 0.9. What is missing for it: the beam order fault
-listed under Known faults, 16 Mpps in five 64-byte patterns, synthesis of the full
+listed under Known faults, 16 Mpps in three 64-byte patterns, synthesis of the full
 top misses 96 MHz with ideal wires,
 and the full top has no layout at 96 MHz. The list below holds those faults, the
 targets that are missed, the tests and proofs that fail (status `known` in
@@ -246,29 +250,31 @@ Known faults of this tree. Each is shown by the `known` tests named with it.
 Missed targets:
 
 - 64-byte packets offered every 6 cycles leave at 16 Mpps to the six DRR classes of
-  one beam (`top_mpps_drr_classes` and its seed 2) and across beams without commits
-  (`top_mpps_beams`), but not in these patterns of the specification's Performance
-  section, after four rounds of work on them: 15.32 and 15.29 Mpps to 64 random queues
-  (`top_mpps_random_queues`, seeds 1 and 2), 15.998 Mpps of copies to a 32-beam group
-  (`top_mpps_group`, 0.002% below the check's pass line), 15.97 and 15.95 Mpps across
-  beams with one rate commit (`top_mpps_commit`), and 15.87 and 15.64 Mpps with
-  commits running through the whole span (`top_mpps_commit_rounds`). Bursts of one to
-  four packets to four beams with class 0 and DRR queues give 14.26 Mpps
-  (`top_sched_mix_mpps`). In the random queues and the bursts, the PIR tier waits for
-  the answer to a strict class's last pop, which reaches the scheduler 5 cycles after
-  the decision at the earliest, and for beams moving to their next DRR queue; the
-  exact order of the rule needs both waits. Under commits, beams moving to their next
-  DRR queue and the quantum changes of the bank copy cost the rest. In the group, the
-  delay from decision to output drifts by 2 to 3 cycles over the measured span while
-  every decision and every copy release keeps its 6-cycle frame; the drift is not
-  traced.
-- `make synth` of the full top meets 96 MHz in its layout estimate (+1.27 ns) but
-  misses it with ideal clock and fan-out wires by 0.79 ns at d751b7e, on the
-  scheduler's update of a beam's unfinished bytes. The figure moves by about 1 ns
-  between runs of nearly the same logic, because synthesis trims every path down to
-  its estimate: ef05e76, whose RTL differs from d751b7e only in how the scheduler
-  selects its eligibility registers, gave -1.72 ns through the PIR search, b4bcc8d
-  -0.92 ns from the CIR arbiter. Synthesized alone, the queue manager misses by
+  one beam, across beams, and across beams while beam rates are committed
+  (`top_mpps_commit`, `top_mpps_commit_rounds` and the `top_mpps_commit_class`
+  scenarios), but not in these patterns of the specification's Performance section,
+  after five rounds of work on them: 15.91 and 15.95 Mpps to 64 random queues
+  (`top_mpps_random_queues`, seeds 1 and 2), 15.92 and 15.92 Mpps for two other draws
+  of the queues (`_b`, `_c`), and 15.998 Mpps of copies to a 32-beam group
+  (`top_mpps_group`, 0.002% below the check's pass line). Bursts of one to four
+  packets to four beams with class 0 and DRR queues give 15.69 Mpps
+  (`top_sched_mix_mpps`). With the input at exactly 16 Mpps every decision slot lost
+  is lost for good. In the random queues and the bursts the PIR tier still waits
+  where the rule needs a beam's candidate and the scheduler does not have it yet: a
+  beam moving to its next queue or class (a forced evaluation and a load of about 3
+  cycles) and a strict class with two pops in flight and no known length. A probe
+  counted 46 such wait cycles in a whole run of the random queues at seed 2 and 139
+  in the bursts. In the group, the delay from decision to output drifts by 2 to 3
+  cycles over the measured span while every decision and every copy release keeps
+  its 6-cycle frame; the drift is not traced.
+- `make synth` of the full top meets 96 MHz in its layout estimate (+1.29 ns) but
+  misses it with ideal clock and fan-out wires by 1.17 ns at 54dfe7f, on the
+  scheduler's PIR search (from the current PIR beam to the register of the beams
+  passed over). The figure moves by about 1 ns between runs of nearly the same logic,
+  because synthesis trims every path down to its estimate: d751b7e gave -0.79 ns on
+  the scheduler's update of a beam's unfinished bytes, ef05e76 -1.72 ns through the
+  PIR search. The scheduler laid out alone meets with +0.003 ns at 54dfe7f, the
+  least margin of any unit. Synthesized alone, the queue manager misses by
   0.12 ns at f61f26a and meets by +0.72 ns after its layout; the scheduler, admission,
   reader and shaper meet alone.
 - Layout: the full top has no layout at 96 MHz. `make pnr` at 42d8537 routed every net
@@ -278,8 +284,8 @@ Missed targets:
   cells drive long wires between the two units. Most other failing endpoints are in
   the scheduler's queue state. syn/README.rst gives the figures. Every unit laid out
   alone meets (the results table).
-- Flip-flops of the scheduler and the shaper: 10,830 together in `make synth` at
-  d751b7e against the 7,500 aimed at (the block has 29,770 of its 30,000). The active
+- Flip-flops of the scheduler and the shaper: 10,918 together in `make synth` at
+  54dfe7f against the 7,500 aimed at (the block has 29,860 of its 30,000). The active
   beam weights and the current DRR quanta stay in flops (1,024), because every
   decision reads them side by side: a PIR search adds the weight of every beam it
   passes over in one slot.
@@ -312,7 +318,11 @@ Failing tests (status `known`), besides those of the known faults above:
 - `shape_unit_small_seed7` and `shape_unit_small_seed9`: at the 8-queue size, a queue
   waiting for tokens is granted 20 and 25 cycles after its tokens return, against the
   floor of 16 cycles in the specification's lateness table (Eligibility). The 256-queue
-  runs stay within it.
+  runs stay within it. In these runs the queue's bucket sits 26 bytes below the
+  bench's model after a commit that lowers its rate while the bucket is negative, as
+  if the old rate stopped about 2 cycles before the model's commit cycle. Whether the
+  RTL or the bench has the cycle right was not settled; if the RTL, a commit that
+  raises a rate grants a few bytes early.
 - `top_sched_reduced_join_pass`: the copies leave in the rule's order, but the
   reference model's replay cannot explain a beam that joins between two decisions
   that send nothing (see the replay's weakness below).
@@ -352,6 +362,29 @@ Weaknesses:
   `top_sched_reduced_join_pass` (known) shows in a reduced form. The random scenarios cap the offered load at 11 bytes a cycle and stop
   arrivals around each commit's table writes, because the model's arrival windows
   grow beyond that.
+- During a refresh pass the shaper's sweep of the waiting queues can lose one check
+  slot in 32 cycles to the pass, and one in 8 during the pass after a commit. At
+  exactly 16 Mpps of decisions the sweep has four check slots in six cycles, so the
+  worked-out worst case grows from 1.5 to 1.66 cycles per waiting queue in a refresh
+  pass (2.4 in a commit pass), above the specification's 1.5. The measured figures
+  stay within the bound (86 cycles with 64 queues waiting in `shape_unit`, 68 to 74
+  in the `top_late_queues` draws against 110), so the bound rests on measurement.
+- When 64 queues start waiting together, `shape_unit` sees grants up to 216 cycles
+  after the bucket reaches 0 in the first 2,000 cycles, outside any full pass, above
+  the 96 cycles of the bound; the bench prints these cycles without judging them.
+  The sweep waits on each queue while its charge is in the pipeline; a trial that let
+  it skip such a queue gave 104 to 132 cycles and was not kept. The top-level
+  lateness check likewise judges the first copies after the release only loosely,
+  and it measures each copy against the earliest departure of its queue, so a delay
+  of every copy of a queue alike would not show.
+- The 16 Mpps commit scenarios check each beam's order and the counters, but not the
+  weighted DRR order across the 32 beams, which the replay cannot follow in a free
+  stream of 32 beams (it gives up at 524,288 explanations). The beam order replay
+  leaves a just chosen beam out of the next decision's first look only when that look
+  sends nothing. The strict-priority check takes a packet's earliest decision at its
+  visibility, so a class 0 packet sent a few decisions late is caught only when lower
+  class copies that arrived after it leave first, or in the mixed-length strict race
+  scenarios.
 - `top_rate_129` passes with 0.07% to spare (10.007 Gb/s), limited by the writes of 9
   beats a packet with 10% stalls. The 9.8 Mpps tests to one queue carry 16.00 Mpps and
   do not show where the limit lies.
@@ -365,15 +398,19 @@ Weaknesses:
   answers by order.
 - DR-17: a queue set to rate 0 by a commit while a charge of it that read the old bank
   is in the shaper's pipeline can send two packets after the commit instead of one.
-- DR-20: a commit while the 8 charge slots stay busy (alternating one-beat copies of
-  two beams) keeps the written beams ineligible for about 800 cycles, and the shaper's
-  lateness bound after a commit is measured (252 cycles in `shape_unit_seed5`), not
-  derived.
-- DR-28: a PIR decision waits while a beam's candidate is settling or the beam is
-  marked for the engine, which the specification states. Every pop answer comes 5
-  cycles or more after its decision, so a beam waiting for one holds the PIR
-  decision a few cycles, and a DRR queue whose quantum is far below its packet length
-  gains one quantum per engine evaluation and slows the PIR tier. The reference model's replay was not changed for
+- DR-20: the hold of the beams whose depth a commit changed is bounded at 4N + 12
+  cycles for N beams by reasoning (two cycles of the bucket RAM for each check and
+  for each charge let in between), which `shape_unit` checks at every commit and the
+  checker asserts for 32 beams. It is not proved. A write of CBS or PBS holds the beam
+  even when the value is unchanged or larger, and a write to any queue's shaping
+  parameters clears the spare figures of every queue of its beam at the commit.
+- DR-28: a PIR decision waits while a beam's candidate is settling, which the
+  specification states: a beam moving to its next queue or class, a strict class with
+  two pops in flight and no known length, and a DRR queue whose quantum is far below
+  its packet length, which gains one quantum per engine evaluation and slows the PIR
+  tier. A beam that had nothing left to choose takes part from the load of its
+  arrival, 1 to 8 cycles after the arrival in the runs probed; that figure was
+  measured, not bounded, and is longer while the banks are copied. The reference model's replay was not changed for
   the stated wait; the beam scenarios pass with it.
 - The covering tests of DR-24 and DR-28 are the beam weighted DRR scenarios, which pass,
   but it was not shown that any of them fails on the RTL before the fix.
@@ -422,9 +459,10 @@ Weaknesses:
 - The scheduler's bank copy takes the RAM cycles that decisions leave free, and a step
   that has waited 15 cycles takes the engine. That fallback runs only a few times in
   the top-level tests and no test forces it; under sustained overload a copy could
-  take about 4,900 cycles, a figure worked out and not measured. A copy read keeps
-  its beam settling while it is in flight, which delays a PIR decision that reaches
-  the beam first.
+  take about 4,900 cycles, a figure worked out and not measured. A copy read of a
+  beam whose weight or quanta were written since the previous commit keeps the beam
+  settling while it is in flight, which delays a PIR decision that reaches the beam
+  first.
 - The soft reset bound has a small margin. `RESETTING` cleared 32,843 to 32,847
   cycles after the `CTRL` write over 18 soft resets at the default memory latency
   (`top_probe_softrst_storm`), and 33,187 to 33,191 cycles after it with reads
