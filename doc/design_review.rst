@@ -198,8 +198,15 @@ list in the README carries every case whose test is missing or failing.
        in use for about 800 cycles. A commit in that window keeps the written beams
        ineligible for about 800 cycles, and the lateness bound is not derived.
      - Target missed (rate), bound not stated
-     - Not fixed in this release. The known-issues list carries it.
-     - Not yet written
+     - From the commit cycle on, the beam engine checks the beams whose depth was
+       written, or a rate written 0, ahead of waiting charges, with every other
+       issue left to the charges, so the hold lasts at most 4N + 12 cycles for N
+       such beams, as the specification now states. A new non-zero rate holds no
+       beam.
+     - ``shape_unit``, ``shape_unit_seed2`` and ``shape_unit_seed5`` check every
+       commit against 4N + 12 cycles with copies closing (4 and 32 written beams),
+       and the shaper's checker asserts the 32-beam figure. The case of 400
+       alternating one-beat copies itself is not written.
    * - DR-21
      - After FATAL an idle block writes a 9,216-byte packet whose buffers the broken
        list can no longer give. The writer stalls mid-packet and the soft reset waits
