@@ -133,14 +133,15 @@ the measured times. The tools that run each step, and their versions, are listed
 
 Every figure below was measured with the memory model answering reads 96 cycles
 (1 us) after AR and stalling one beat in ten on every channel. The rate checks take a
-least-squares fit of the first beats of the middle 80% of the packets. The `make test`
-figures were measured on the tree of de78d53 by its `.ci/run`, and `make longrun`
-figures on earlier RTL as their rows say.
+least-squares fit of the first beats of the middle 80% of the packets. The 10 Gb/s,
+16 Mpps and queue lateness figures were measured by the `.ci/run` of 54dfe7f, the
+other `make test` figures by that of de78d53 (their tests passed again at 54dfe7f),
+and the `make longrun` figures on earlier RTL as their rows say.
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
 | Sustained rate, 128-byte packets | 10 Gb/s | 11.17 Gb/s | `make test` (`top_rate_128`) |
-| Sustained rate, 129-byte packets | 10 Gb/s | 10.006 Gb/s | `make test` (`top_rate_129`) |
+| Sustained rate, 129-byte packets | 10 Gb/s | 10.007 Gb/s | `make test` (`top_rate_129`) |
 | Sustained rate, 256-byte packets | 10 Gb/s | 11.17 Gb/s | `make test` (`top_rate_256`) |
 | Sustained rate, 1,500-byte packets | 10 Gb/s | 11.14 Gb/s | `make test` (`top_rate_1500`) |
 | Sustained rate, 9,216-byte packets | 10 Gb/s | 11.17 Gb/s | `make test` (`top_rate_9216`) |
@@ -173,7 +174,7 @@ figures on earlier RTL as their rows say.
 | A queue's maximum rate while all 256 queues wait for tokens | within 0.5% | -0.005% | `make test` (`top_shape_queue_wait`) |
 | A queue's maximum rate with a depth of 143 cycles of its rate, across the shaper's full passes | within 0.5% | -0.002% | `make test` (`top_queue_grant_fast`) |
 | Grant of one queue waiting for tokens, from the return of its tokens to its first beat, across the shaper's full passes | the specification's lateness bound (Eligibility) | 13 to 19 cycles for 366 copies against the check's limit of 21 | `make test` (`top_queue_grant_class0`, `top_queue_grant_class1`) |
-| Copies of 64 queues waiting for tokens, across the shaper's full passes: spread of their departures from a steady grant | the specification's lateness bound for 64 waiting queues (96 cycles) with the output's allowance, 110 cycles with no other copy ahead | 68, 74 and 65 cycles in three draws | `make test` (`top_late_queues_a` to `_c`) |
+| Copies of 64 queues waiting for tokens, across the shaper's full passes: spread of their departures from a steady grant | the specification's lateness bound for 64 waiting queues (96 cycles) with the output's allowance, 110 cycles with no other copy ahead | 66, 69 and 69 cycles in three draws | `make test` (`top_late_queues_a` to `_c`) |
 | The same at unit level, grant after the bucket reaches 0 | 96 cycles | 86 cycles during a full pass, 84 outside (seeds 1, 2 and 5 give 86, 80 and 81) | `make test` (`shape_unit`, `_seed2`, `_seed5`) |
 | Hold of the beams whose depth a commit changed, unit level | at most 4N + 12 cycles for N beams (the specification's) | 13 cycles for 4 beams, 95 cycles for 32 | `make test` (`shape_unit`, `_seed2`, `_seed5`) |
 | Bytes of a beam above rate times window after a commit lowers its depth | at most the new depth + 9,216 (13,312) | 5,151 | `make test` (`top_shape_depth_cut`) |
@@ -192,9 +193,9 @@ figures on earlier RTL as their rows say.
 | Units whose synthesized netlist equals their RTL | all | 32 of 32 at 46906dd | `make equiv-units` |
 | Full-top synthesized netlist equal to the RTL | proved | proved at 54dfe7f (78 s with `EQUIV_THREADS=2`) | `make equiv` |
 | Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`, 58,484 cycles) at 54dfe7f, every control output known from the first cycle after reset | `make gatesim` |
-| Mutation table of one-line RTL faults | 30 rows or more, each killed by its test or proved equivalent, at most two waived | 64 rows: 58 killed, 5 proved equivalent, 1 waived (M023), 0 known, at 706d014 | `make mutants` |
-| Line and branch coverage of the RTL by the passing tests | 90% each, every cover point hit | 100.0% of 979 lines, 99.7% of 1,906 branches, every cover point hit, at de78d53 | `make coverage` |
-| CI (`.ci/run`) on the 8-core machine | about half an hour | 4,752 s (79 minutes) at fb81f26, with a diagnosis run sharing the machine for its first 40 minutes: test 4,499 s, coverage 4,433 s, formal 694 s, mutants 232 s, lint 162 s and elab 26 s, side by side; 1,837 s at de78d53 on the machine alone | `.ci/run` |
+| Mutation table of one-line RTL faults | 30 rows or more, each killed by its test or proved equivalent, at most two waived | 64 rows: 58 killed, 5 proved equivalent, 1 waived (M023), 0 known, at 54dfe7f | `make mutants` |
+| Line and branch coverage of the RTL by the passing tests | 90% each, every cover point hit | 100.0% of 1,003 lines, 99.7% of 1,938 branches, every cover point hit, at 54dfe7f | `make coverage` |
+| CI (`.ci/run`) on the 8-core machine | about half an hour | 3,223 s (54 minutes) at 54dfe7f, with the scheduler's unit layout and the full-top synthesis, equivalence check and netlist test sharing the machine for its first 16 minutes: test 2,904 s, coverage 2,077 s, formal 298 s, mutants 308 s, lint 59 s and elab 9 s, side by side; 4,752 s at fb81f26, 1,837 s at de78d53 on the machine alone | `.ci/run` |
 | Flip-flops of the shaper alone | about 1,500 | 4,279 at 12c966a | `make synth TOP=mtm_shape` |
 | Flip-flops of the scheduler alone | about 4,000 | 6,678 at 54dfe7f | `make synth TOP=mtm_sched` |
 | Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +1.61 ns (+0.61 ns with ideal clock and fan-out wires) at 12c966a | `make synth TOP=mtm_shape` |
@@ -299,12 +300,12 @@ Missed targets:
   a full free list, a full record table and the return of a two-copy packet within
   their depths. Buffer conservation is proved unbounded for the free list only
   (`freelist_induction`).
-- CI missed its half-hour aim: 4,752 s at fb81f26, against 1,837 s at de78d53. That
-  run had 37 more top-level tests and a mutant stage with five proofs, and shared
-  the machine with a two-job diagnosis run for its first 40 minutes; `make lint`
-  alone then took 54 s against 38 s before, so the machine was also slower. No run
-  on the machine alone was made. The coverage lane, which reruns every passing test
-  under Verilator, is the longest.
+- CI missed its half-hour aim: 3,223 s at 54dfe7f, against 1,837 s at de78d53. The
+  suite has grown to 364 tests, and the run shared the machine with the scheduler's
+  unit layout and the full-top synthesis, equivalence check and netlist test for its
+  first 16 minutes. No run on the machine alone was made. The test lane (2,904 s) is
+  the longest, with the coverage lane, which reruns every passing test under
+  Verilator, next.
 
 Failing tests (status `known`), besides those of the known faults above:
 
@@ -367,7 +368,7 @@ Weaknesses:
   exactly 16 Mpps of decisions the sweep has four check slots in six cycles, so the
   worked-out worst case grows from 1.5 to 1.66 cycles per waiting queue in a refresh
   pass (2.4 in a commit pass), above the specification's 1.5. The measured figures
-  stay within the bound (86 cycles with 64 queues waiting in `shape_unit`, 68 to 74
+  stay within the bound (86 cycles with 64 queues waiting in `shape_unit`, 66 to 69
   in the `top_late_queues` draws against 110), so the bound rests on measurement.
 - When 64 queues start waiting together, `shape_unit` sees grants up to 216 cycles
   after the bucket reaches 0 in the first 2,000 cycles, outside any full pass, above
