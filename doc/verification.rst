@@ -3363,6 +3363,11 @@ formal results table, as ``sched_deficit`` measured), 530 s of mutants and 60 s
 of lint and elaboration. On 8 slots that is about 1,360 s, and with the packages
 and the last runs about 1,460 s (24 minutes).
 
+A full ``.ci/run`` of 54dfe7f took 3,223 s, with the scheduler's unit layout and the
+full-top synthesis, equivalence check and netlist test sharing the machine for its
+first 16 minutes: test 2,904 s, coverage 2,077 s, mutants 308 s, formal 298 s, lint
+59 s and elaboration 9 s, over 364 tests.
+
 A full ``.ci/run`` of fb81f26 took 4,752 s while a two-job diagnosis run shared the
 machine for its first 40 minutes: test 4,499 s, coverage 4,433 s, formal 694 s,
 mutants 232 s, lint 162 s and elaboration 26 s. ``make lint`` alone then took 54 s,
