@@ -499,11 +499,10 @@ to its last pops carry no length. It keeps ``D`` and its turn flag like a held b
 and leaves the ActiveList at its last answer unless a packet arrives first. A packet
 that arrives at such a beam, or at a beam that is not backlogged, takes part in the
 looks only once the block has loaded it as the beam's candidate. Until then the beam
-is still not looked at and keeps ``D`` and its turn flag. The load comes 3 to 8 cycles
-after the arrival reaches the block when the block is otherwise free, and later while
-the parameter banks are copied. A PIR
-decision also waits
-while the block moves a beam to its next queue or adds the quantum of a DRR queue
+is still not looked at and keeps ``D`` and its turn flag. The load comes a few cycles
+after the arrival reaches the block (1 to 8 cycles in the runs that were probed), and
+later while the parameter banks are copied. A PIR decision also waits while the block
+moves a beam to its next queue or adds the quantum of a DRR queue
 alone on its list, one quantum at a time, so a queue whose quantum is far below its
 packet length slows the PIR tier. It also waits a few cycles for a beam whose ``xoff``
 bit has just fallen, and for a beam whose weight or current quantum the bank copy
