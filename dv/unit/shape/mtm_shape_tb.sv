@@ -737,6 +737,27 @@ module mtm_shape_tb #(
     join
   endtask
 
+  // Commit what earlier host writes left, so that only the chosen beams count, then
+  // write one field of the first count beams of order and ask for a commit. Each
+  // beam gets its shadow value, or with renew another non-zero value.
+  task automatic write_and_commit(input int order[NB], input int count, input int field,
+                                  input bit renew);
+    commit_wanted = 1;
+    while (shadow_busy || commit_wanted) @(posedge clk);
+    for (int index = 0; index < count; index++) begin
+      longint value = shadow_value(TBL_BEAM, field, order[index]);
+      if (renew) begin
+        value = (value + (64'd1 << 18)) % MAX_VALUE;
+        if (value == 0) value = 64'd1 << 20;
+      end
+      do begin
+        while (shadow_busy) @(posedge clk);
+        host_write(TBL_BEAM, field, order[index], value);
+      end while (host_code != RC_OK);
+    end
+    commit_wanted = 1;
+  endtask
+
   // Write the PBS of some beams while copies close, commit, and report how soon
   // the written beams were checked with the new bank
   task automatic written_commit(input int count);
@@ -750,16 +771,7 @@ module mtm_shape_tb #(
         while (!done) tick();
       end
       begin
-        // Commit what earlier host writes left, so that only the chosen beams count
-        commit_wanted = 1;
-        while (shadow_busy || commit_wanted) @(posedge clk);
-        for (int index = 0; index < count; index++) begin
-          do begin
-            while (shadow_busy) @(posedge clk);
-            host_write(TBL_BEAM, 3, order[index], shadow_value(TBL_BEAM, 3, order[index]));
-          end while (host_code != RC_OK);
-        end
-        commit_wanted = 1;
+        write_and_commit(order, count, 3, 0);
         while (commit_wanted) @(posedge clk);
         repeat (RECHECK_FIXED + RECHECK_PER_BEAM * NB + 10) @(posedge clk);
         $display("%0d written beams checked with the new bank %0d cycles after the commit",
@@ -785,17 +797,7 @@ module mtm_shape_tb #(
         while (!done) tick();
       end
       begin
-        commit_wanted = 1;
-        while (shadow_busy || commit_wanted) @(posedge clk);
-        for (int index = 0; index < count; index++) begin
-          longint value = (shadow_value(TBL_BEAM, 1, order[index]) + (64'd1 << 18)) % MAX_VALUE;
-          if (value == 0) value = 64'd1 << 20;
-          do begin
-            while (shadow_busy) @(posedge clk);
-            host_write(TBL_BEAM, 1, order[index], value);
-          end while (host_code != RC_OK);
-        end
-        commit_wanted = 1;
+        write_and_commit(order, count, 1, 1);
         while (!commit_pulse) @(posedge clk);
         held = sh_pir_ok;
         repeat (12) begin
