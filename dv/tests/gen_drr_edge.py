@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 # DRR boundary scenarios within one beam
 
-import argparse
 import os
 import sys
 
@@ -437,11 +436,7 @@ BUILDERS = [drr_edge_equal, drr_edge_over, drr_edge_quantum, drr_edge_fit, drr_e
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Write the DRR boundary scenarios.")
-    parser.add_argument("--out", default=os.path.join(HERE, "cases"))
-    parser.add_argument("names", nargs="*", help="scenarios to write (default: all)")
-    options = parser.parse_args()
-    return gen_shape.write_scenarios("gen_drr_edge", BUILDERS, options.out, options.names)
+    return gen_shape.scenario_main("gen_drr_edge", "Write the DRR boundary scenarios.", BUILDERS)
 
 
 if __name__ == "__main__":

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 # Queue lateness scenarios with many queues waiting
 
-import argparse
 import os
 import sys
 
@@ -104,11 +103,7 @@ BUILDERS = [late_queues_a, late_queues_b, late_queues_c]
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Write the queue lateness scenarios.")
-    parser.add_argument("--out", default=os.path.join(HERE, "cases"))
-    parser.add_argument("names", nargs="*", help="scenarios to write (default: all)")
-    options = parser.parse_args()
-    return gen_shape.write_scenarios("gen_late", BUILDERS, options.out, options.names)
+    return gen_shape.scenario_main("gen_late", "Write the queue lateness scenarios.", BUILDERS)
 
 
 if __name__ == "__main__":

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 # Mixed beam scheduling scenarios
 
-import argparse
 import os
 import sys
 
@@ -240,11 +239,7 @@ BUILDERS = [sched_mix_tiers, sched_mix_classes, sched_mix_xoff, sched_mix_commit
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Write the mixed beam scheduling scenarios.")
-    parser.add_argument("--out", default=os.path.join(HERE, "cases"))
-    parser.add_argument("names", nargs="*", help="scenarios to write (default: all)")
-    options = parser.parse_args()
-    return gen_shape.write_scenarios("gen_sched_mix", BUILDERS, options.out, options.names)
+    return gen_shape.scenario_main("gen_sched_mix", "Write the mixed beam scheduling scenarios.", BUILDERS)
 
 if __name__ == "__main__":
     sys.exit(main())

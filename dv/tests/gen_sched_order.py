@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 # Beam order scenarios around candidates that are not final
 
-import argparse
 import os
 import sys
 
@@ -409,11 +408,7 @@ BUILDERS = [sched_order_walk, sched_order_walk_2, sched_order_walk_heads, sched_
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Write the beam order scenarios.")
-    parser.add_argument("--out", default=os.path.join(HERE, "cases"))
-    parser.add_argument("names", nargs="*", help="scenarios to write (default: all)")
-    options = parser.parse_args()
-    return gen_shape.write_scenarios("gen_sched_order", BUILDERS, options.out, options.names)
+    return gen_shape.scenario_main("gen_sched_order", "Write the beam order scenarios.", BUILDERS)
 
 if __name__ == "__main__":
     sys.exit(main())

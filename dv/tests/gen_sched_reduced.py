@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 # Reduced beam order scenarios
 
-import argparse
 import os
 import sys
 
@@ -199,11 +198,7 @@ BUILDERS = [sched_reduced_sizes, sched_reduced_walk, sched_reduced_walk_mixed,
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Write the reduced beam order scenarios.")
-    parser.add_argument("--out", default=os.path.join(HERE, "cases"))
-    parser.add_argument("names", nargs="*", help="scenarios to write (default: all)")
-    options = parser.parse_args()
-    return gen_shape.write_scenarios("gen_sched_reduced", BUILDERS, options.out, options.names)
+    return gen_shape.scenario_main("gen_sched_reduced", "Write the reduced beam order scenarios.", BUILDERS)
 
 
 if __name__ == "__main__":

@@ -981,6 +981,14 @@ def write_scenarios(tool, builders, out, names, size_limit=SIZE_LIMIT):
     return 0
 
 
+def scenario_main(tool, description, builders):
+    """Command line of a generator that writes builders' scenarios, all or those named"""
+    parser = argparse.ArgumentParser(description=description)
+    parser.add_argument("--out", default=os.path.join(HERE, "cases"))
+    parser.add_argument("names", nargs="*", help="scenarios to write (default: all)")
+    options = parser.parse_args()
+    return write_scenarios(tool, builders, options.out, options.names)
+
 def main():
     parser = argparse.ArgumentParser(description="Write the shaping scenarios.")
     parser.add_argument("--out", default=os.path.join(HERE, "cases"))

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 # Beam order scenarios around the last pop of a strict class
 
-import argparse
 import os
 import random
 import sys
@@ -351,12 +350,7 @@ BUILDERS = [strict_race_64, strict_race_mixed, strict_race_classes, strict_race_
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Write the strict class race scenarios.")
-    parser.add_argument("--out", default=os.path.join(HERE, "cases"))
-    parser.add_argument("names", nargs="*", help="scenarios to write (default: all)")
-    options = parser.parse_args()
-    return gen_shape.write_scenarios("gen_strict_race", BUILDERS, options.out,
-                                     options.names)
+    return gen_shape.scenario_main("gen_strict_race", "Write the strict class race scenarios.", BUILDERS)
 
 
 if __name__ == "__main__":

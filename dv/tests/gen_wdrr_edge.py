@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 # Exact fits of the beam weighted DRR
 
-import argparse
 import os
 import random
 import sys
@@ -319,11 +318,7 @@ BUILDERS = [wdrr_edge_two_64, wdrr_edge_two_128, wdrr_edge_three_128, wdrr_edge_
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Write the exact fit beam order scenarios.")
-    parser.add_argument("--out", default=os.path.join(HERE, "cases"))
-    parser.add_argument("names", nargs="*", help="scenarios to write (default: all)")
-    options = parser.parse_args()
-    return gen_shape.write_scenarios("gen_wdrr_edge", BUILDERS, options.out, options.names)
+    return gen_shape.scenario_main("gen_wdrr_edge", "Write the exact fit beam order scenarios.", BUILDERS)
 
 
 if __name__ == "__main__":
