@@ -106,6 +106,9 @@ module mtm_deq #(
   localparam STAGE_W = 8;
   localparam STAGE_DEPTH = 1 << STAGE_W;
   localparam TRACK_DEPTH = 32;
+  localparam ABORT_DEPTH = 4;
+  localparam ABORT_COUNT_W = 3;
+  localparam [ABORT_COUNT_W-1:0] ABORT_ROOM_COUNT = ABORT_DEPTH - 2;
   localparam PEND_DEPTH = 4;
   localparam PEND_COUNT_W = 3;
   localparam PEND_DATA_W = QUEUE_W + REC_W + LEN_W;
@@ -257,14 +260,14 @@ module mtm_deq #(
   wire [1:0] take_kind = rec_m_data[1:0];
   wire take_single = (take_len_m1[LEN_W-1:8] == {(LEN_W - 8) {1'b0}});
 
-  // Copy ring
+  // Copy ring. A marker keeps no kind of its own, because its poison bit is set exactly
+  // when its record had an error.
   reg [REC_W-1:0] slot_record[0:SLOTS-1];
   reg [QUEUE_W-1:0] slot_queue[0:SLOTS-1];
   reg [`MTM_COLOR_W-1:0] slot_color[0:SLOTS-1];
   reg [LEN_W-1:0] slot_len_m1[0:SLOTS-1];
-  reg [1:0] slot_kind[0:SLOTS-1];
+  reg [SLOTS-1:0] slot_marker;
   reg [BUF_W-1:0] slot_tail[0:SLOTS-1];
-  reg [STAGE_W:0] slot_stage_end[0:SLOTS-1];
   reg [SLOTS-1:0] slot_tail_valid;
   reg [SLOTS-1:0] slot_poison;
   reg [SLOTS-1:0] slot_aborted;
@@ -359,25 +362,62 @@ module mtm_deq #(
   end
 
   // Burst tracker
-  wire track_m_valid;
-  wire [TRACK_DATA_W-1:0] track_m_data;
+  // The oldest entry sits in a head register in front of the FIFO, so that RREADY comes
+  // from a flop. A push goes straight to the head when the FIFO is empty.
+  reg track_head_valid_reg;
+  reg [TRACK_DATA_W-1:0] track_head_reg;
+  reg track_rready_reg;
+
+  wire track_fifo_valid;
+  wire [TRACK_DATA_W-1:0] track_fifo_data;
+  wire [4:0] track_count;
   wire track_pop;
-  wire [5:0] track_count;
+
+  wire track_head_free = !track_head_valid_reg || track_pop;
+  wire track_head_fill = track_head_free && track_fifo_valid;
+  wire track_bypass = track_push && track_head_free && !track_fifo_valid;
+  wire track_head_load = track_head_fill || track_bypass;
+  wire [TRACK_DATA_W-1:0] track_head_next = track_fifo_valid ? track_fifo_data : track_s_data;
 
   mtm_fifo #(
       .WIDTH(TRACK_DATA_W),
-      .DEPTH(TRACK_DEPTH)
+      .DEPTH(TRACK_DEPTH - 1)
   ) u_track_fifo (
       .clk    (clk),
       .rst_n  (fifo_rst_n),
-      .s_valid(track_push),
+      .s_valid(track_push && !track_bypass),
       .s_ready(track_s_ready),
       .s_data (track_s_data),
-      .m_valid(track_m_valid),
-      .m_ready(track_pop),
-      .m_data (track_m_data),
+      .m_valid(track_fifo_valid),
+      .m_ready(track_head_fill),
+      .m_data (track_fifo_data),
       .count  (track_count)
   );
+
+  // Load the head register and RREADY
+  wire abort_room;
+  wire track_head_valid_next = track_head_load || (track_head_valid_reg && !track_pop);
+  wire [TRACK_DATA_W-1:0] track_head_data_next = track_head_load ? track_head_next : track_head_reg;
+
+  always @(posedge clk) begin
+    if (clear) begin
+      track_head_valid_reg <= 1'b0;
+      track_rready_reg     <= 1'b0;
+    end else begin
+      track_head_valid_reg <= track_head_valid_next;
+      track_rready_reg     <= track_head_valid_next &&
+          !track_head_data_next[TRACK_DATA_W-1] && abort_room;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (track_head_load) begin
+      track_head_reg <= track_head_data_next;
+    end
+  end
+
+  wire track_m_valid = track_head_valid_reg;
+  wire [TRACK_DATA_W-1:0] track_m_data = track_head_reg;
 
   wire track_marker = track_m_data[6];
   wire track_abort = track_m_data[5];
@@ -390,8 +430,8 @@ module mtm_deq #(
 
   wire [SLOT_W-1:0] r_slot = rd_ptr_reg[SLOT_W-1:0];
   wire r_aborted = slot_aborted[r_slot];
-  wire r_marker = track_m_valid && track_marker;
-  assign m_axi_rready = track_m_valid && !track_marker;
+  wire r_marker = track_m_valid && track_marker && (!track_abort || abort_room);
+  assign m_axi_rready = track_rready_reg;
   wire r_fire = m_axi_rvalid && m_axi_rready;
   wire r_ok = (m_axi_rresp == `MTM_RESP_OKAY);
   wire r_burst_end = r_fire && (r_beat_reg == track_beats_m1);
@@ -400,6 +440,33 @@ module mtm_deq #(
   wire r_discard = r_fire && !stage_we;
   wire r_abort_now = (r_fire && !r_ok && !r_aborted) || (r_marker && track_abort && !r_aborted);
   assign track_pop = r_burst_end || r_marker;
+
+  // Stage ends of aborted copies
+  // RREADY is registered, so a beat or an abort marker is taken only while the count of
+  // the cycle before leaves room for one more. After dp_stop no stage end is needed, so
+  // nothing is held back and a push to a full FIFO is dropped.
+  wire abort_s_ready;
+  wire abort_m_valid;
+  wire [STAGE_W:0] abort_stage_end;
+  wire out_skip;
+  wire [ABORT_COUNT_W-1:0] abort_count;
+
+  assign abort_room = (abort_count <= ABORT_ROOM_COUNT) || dp_stop;
+
+  mtm_fifo #(
+      .WIDTH(STAGE_W + 1),
+      .DEPTH(ABORT_DEPTH)
+  ) u_abort_fifo (
+      .clk    (clk),
+      .rst_n  (fifo_rst_n),
+      .s_valid(r_abort_now),
+      .s_ready(abort_s_ready),
+      .s_data (stage_wr_reg),
+      .m_valid(abort_m_valid),
+      .m_ready(out_skip),
+      .m_data (abort_stage_end),
+      .count  (abort_count)
+  );
 
   always @(posedge clk) begin
     if (clear) begin
@@ -425,11 +492,13 @@ module mtm_deq #(
   wire out_started;
   wire stage_rd_en;
   wire [STAGE_W-1:0] stage_rd_addr;
+  wire [DATA_W-1:0] stage_rd_data;
 
   mtm_deq_output #(
       .QUEUE_W    (QUEUE_W),
       .BEAM_W     (BEAM_W),
       .STAGE_W    (STAGE_W),
+      .DATA_W     (DATA_W),
       .EVENT_SLOTS(EVENT_SLOTS)
   ) u_output (
       .clk          (clk),
@@ -439,20 +508,24 @@ module mtm_deq #(
       .ch_free_count(ch_free_count),
       .ev_free      (ev_free),
       .out_has      (out_ptr_reg != wr_ptr_reg),
-      .out_kind     (slot_kind[out_slot]),
+      .out_marker   (slot_marker[out_slot]),
+      .out_poison   (slot_poison[out_slot]),
       .out_len_m1   (slot_len_m1[out_slot]),
       .out_queue    (slot_queue[out_slot]),
       .out_color    (slot_color[out_slot]),
       .out_aborted  (slot_aborted[out_slot]),
-      .out_stage_end(slot_stage_end[out_slot]),
+      .out_stage_end(abort_stage_end),
+      .out_skip     (out_skip),
       .out_close    (out_close),
       .out_started  (out_started),
       .stage_wr     (stage_wr_reg),
       .stage_rd_en  (stage_rd_en),
       .stage_rd_addr(stage_rd_addr),
+      .stage_rd_data(stage_rd_data),
       .room_release (room_release),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
       .m_axis_tkeep (m_axis_tkeep),
       .m_axis_tlast (m_axis_tlast),
       .m_axis_tdest (m_axis_tdest),
@@ -482,7 +555,7 @@ module mtm_deq #(
       .wr_data(m_axi_rdata),
       .rd_en  (stage_rd_en),
       .rd_addr(stage_rd_addr),
-      .rd_data(m_axis_tdata)
+      .rd_data(stage_rd_data)
   );
 
   // Ring pointers. The output pointer steps to a registered copy of itself plus one,
@@ -515,13 +588,10 @@ module mtm_deq #(
       slot_queue[wr_slot]  <= take_queue;
       slot_color[wr_slot]  <= take_color;
       slot_len_m1[wr_slot] <= take_len_m1;
-      slot_kind[wr_slot]   <= take_kind;
+      slot_marker[wr_slot] <= take_marker;
       slot_tail[wr_slot]   <= take_head;
     end else if (tail_set) begin
       slot_tail[walk_slot_reg] <= tail_buffer;
-    end
-    if (r_abort_now) begin
-      slot_stage_end[r_slot] <= stage_wr_reg;
     end
   end
 
@@ -597,13 +667,6 @@ module mtm_deq #(
   reg [`MTM_ERR_RAM_W-1:0] read_error_ram_reg;
   reg [15:0] read_error_index_reg;
   reg [QUEUE_W-1:0] read_error_queue_reg;
-  reg [BUF_W-1:0] nb_asked_reg;
-
-  always @(posedge clk) begin
-    if (nb_req_valid && nb_req_ready) begin
-      nb_asked_reg <= nb_req_buffer;
-    end
-  end
 
   always @(posedge clk) begin
     if (clear) begin
@@ -620,7 +683,7 @@ module mtm_deq #(
       read_error_queue_reg <= take_queue;
     end else if (link_error) begin
       read_error_ram_reg   <= `MTM_ERR_RAM_LINK;
-      read_error_index_reg <= {{(16 - BUF_W) {1'b0}}, nb_asked_reg};
+      read_error_index_reg <= {{(16 - BUF_W) {1'b0}}, nb_req_buffer};
       read_error_queue_reg <= slot_queue[walk_slot_reg];
     end
   end

@@ -6,6 +6,7 @@ module mtm_deq_output #(
     parameter QUEUE_W = `MTM_QUEUE_W,
     parameter BEAM_W = `MTM_BEAM_W,
     parameter STAGE_W = 8,
+    parameter DATA_W = `MTM_DATA_W,
     parameter EVENT_SLOTS = 16
 ) (
     input wire clk,
@@ -17,7 +18,8 @@ module mtm_deq_output #(
     input wire                          ev_free,
 
     input  wire                    out_has,
-    input  wire [             1:0] out_kind,
+    input  wire                    out_marker,
+    input  wire                    out_poison,
     input  wire [  `MTM_LEN_W-1:0] out_len_m1,
     input  wire [     QUEUE_W-1:0] out_queue,
     input  wire [`MTM_COLOR_W-1:0] out_color,
@@ -25,14 +27,17 @@ module mtm_deq_output #(
     input  wire [       STAGE_W:0] out_stage_end,
     output wire                    out_close,
     output wire                    out_started,
+    output wire                    out_skip,
 
     input  wire [  STAGE_W:0] stage_wr,
     output wire               stage_rd_en,
     output wire [STAGE_W-1:0] stage_rd_addr,
+    input  wire [ DATA_W-1:0] stage_rd_data,
     output wire [  STAGE_W:0] room_release,
 
     output wire                        m_axis_tvalid,
     input  wire                        m_axis_tready,
+    output wire [          DATA_W-1:0] m_axis_tdata,
     output wire [     `MTM_KEEP_W-1:0] m_axis_tkeep,
     output wire                        m_axis_tlast,
     output wire [    `MTM_TDEST_W-1:0] m_axis_tdest,
@@ -60,9 +65,6 @@ module mtm_deq_output #(
   localparam KEEP_W = `MTM_KEEP_W;
   localparam BEATS_W = LEN_W - 4;
 
-  localparam [1:0] KIND_NORMAL = 2'd0;
-  localparam [1:0] KIND_AGE = 2'd1;
-
   localparam CHARGE_COUNT_W = $clog2(`MTM_CHARGE_SLOTS + 1);
   localparam EVENT_COUNT_W = $clog2(EVENT_SLOTS + 1);
   localparam [CHARGE_COUNT_W-1:0] CHARGE_SLOTS = `MTM_CHARGE_SLOTS;
@@ -73,31 +75,31 @@ module mtm_deq_output #(
   reg [BEATS_W-1:0] out_beat_reg;
   reg out_started_reg;
   reg [STAGE_W:0] stage_rd_reg;
+  reg stage_fetched_reg;
   reg [STAGE_W:0] room_release_reg;
 
   reg o2_valid_reg;
   reg o2_last_reg;
   reg o2_error_reg;
+  reg [DATA_W-1:0] o2_data_reg;
   reg [KEEP_W-1:0] o2_keep_reg;
   reg [QUEUE_W-1:0] o2_queue_reg;
   reg [`MTM_COLOR_W-1:0] o2_color_reg;
-  reg [4:0] o2_bytes_reg;
   reg o2_close_reg;
   reg o2_drop_reg;
   reg [LEN_W-1:0] o2_length_reg;
   reg [LEN_W-1:0] o2_sent_m1_reg;
 
   wire out_is_last = (out_beat_reg == out_len_m1[LEN_W-1:4]);
-  wire [4:0] out_beat_bytes = out_is_last ? ({1'b0, out_len_m1[3:0]} + 1'b1) : 5'd16;
 
   // Every beat before the last is full, so the bytes sent up to and with this beat,
   // less one, need no adder
   wire [LEN_W-1:0] out_sent_m1 = out_is_last ? out_len_m1 : {out_beat_reg, 4'hF};
-  wire out_avail = (stage_wr != stage_rd_reg);
+  wire out_avail = stage_fetched_reg;
   wire out_advance = !o2_valid_reg || m_axis_tready;
   wire o2_fire = o2_valid_reg && m_axis_tready;
   wire o2_close_fire = o2_fire && o2_close_reg;
-  wire out_normal = out_has && (out_kind == KIND_NORMAL);
+  wire out_normal = out_has && !out_marker;
 
   // Start a copy only with a charge slot in the shaper and an event slot in the statistics
   // unit, so that neither ever meets a full FIFO. A close without bytes needs an event slot.
@@ -117,9 +119,25 @@ module mtm_deq_output #(
 
   assign out_close    = close;
   assign out_started  = out_started_reg;
-  assign stage_rd_en  = act_data;
-  assign stage_rd_addr = stage_rd_reg[STAGE_W-1:0];
+  assign out_skip     = skip;
   assign room_release = room_release_reg;
+
+  // Fetch one beat ahead. A word is read only after its write, and a skip reads again
+  // at the stage end.
+  wire [STAGE_W:0] stage_rd_step = stage_rd_reg + 1'b1;
+  wire here_written = (stage_wr != stage_rd_reg);
+  wire step_written = (stage_wr != stage_rd_step);
+
+  assign stage_rd_en   = act_data ? step_written : (!stage_fetched_reg && here_written);
+  assign stage_rd_addr = act_data ? stage_rd_step[STAGE_W-1:0] : stage_rd_reg[STAGE_W-1:0];
+
+  always @(posedge clk) begin
+    if (clear || skip) begin
+      stage_fetched_reg <= 1'b0;
+    end else begin
+      stage_fetched_reg <= stage_rd_en || (stage_fetched_reg && !act_data);
+    end
+  end
 
   // Count free charge slots. The shaper empties its slots on dp_rst, so start again with it.
   wire [CHARGE_COUNT_W-1:0] charge_returned = {
@@ -192,7 +210,7 @@ module mtm_deq_output #(
     end
   end
 
-  // Output beat register beside the staging read data
+  // Output beat register
   always @(posedge clk) begin
     if (clear) begin
       o2_valid_reg <= 1'b0;
@@ -210,19 +228,25 @@ module mtm_deq_output #(
       o2_keep_reg <= (out_is_last && !act_error) ? last_keep : {KEEP_W{1'b1}};
       o2_queue_reg <= out_queue;
       o2_color_reg <= out_color;
-      o2_bytes_reg <= out_beat_bytes;
       o2_close_reg <= close;
       o2_drop_reg <= act_error && out_aborted;
       o2_length_reg <= out_len_m1 + 1'b1;
       o2_sent_m1_reg <= out_sent_m1;
     end
+    if (act_data) begin
+      o2_data_reg <= stage_rd_data;
+    end
   end
 
   assign m_axis_tvalid = o2_valid_reg;
+  assign m_axis_tdata  = o2_data_reg;
   assign m_axis_tkeep  = o2_keep_reg;
   assign m_axis_tlast  = o2_last_reg;
   assign m_axis_tdest  = {{(`MTM_TDEST_W - BEAM_W) {1'b0}}, o2_queue_reg[QUEUE_W-1:CLASS_W]};
   assign m_axis_tuser  = {{(8 - QUEUE_W) {1'b0}}, o2_queue_reg, o2_color_reg, o2_error_reg};
+
+  // Bytes of the beat on the port, from the low bits of the bytes sent
+  wire [4:0] o2_bytes = {1'b0, o2_sent_m1_reg[3:0]} + 1'b1;
 
   // Beat and copy events
   reg ob_valid_reg;
@@ -254,12 +278,12 @@ module mtm_deq_output #(
 
   always @(posedge clk) begin
     ob_beam_reg  <= o2_queue_reg[QUEUE_W-1:CLASS_W];
-    ob_bytes_reg <= o2_bytes_reg;
+    ob_bytes_reg <= o2_bytes;
     if (act_quiet) begin
       sc_beam_reg     <= out_beam;
       sc_length_reg   <= out_len_m1 + 1'b1;
       sc_sent_reg     <= {LEN_W{1'b0}};
-      drop_reason_reg <= (out_kind == KIND_AGE) ? `MTM_DROP_AGE : `MTM_DROP_ERROR;
+      drop_reason_reg <= (out_marker && !out_poison) ? `MTM_DROP_AGE : `MTM_DROP_ERROR;
       ev_queue_reg    <= out_queue;
       ev_color_reg    <= out_color;
     end else begin

@@ -53,8 +53,9 @@ module mtm_deq_sva #(
     input wire        m_axi_rlast,
 
     input wire        m_axis_tvalid,
-    input wire        m_axis_tready,
-    input wire [15:0] m_axis_tkeep,
+    input wire         m_axis_tready,
+    input wire [127:0] m_axis_tdata,
+    input wire [ 15:0] m_axis_tkeep,
     input wire        m_axis_tlast,
     input wire [ 4:0] m_axis_tdest,
     input wire [10:0] m_axis_tuser,
@@ -75,7 +76,14 @@ module mtm_deq_sva #(
     input wire       rec_s_ready,
     input wire       track_push,
     input wire       track_s_ready,
-    input wire [5:0] track_count,
+    input wire [4:0] track_count,
+    input wire       track_m_valid,
+    input wire       track_marker,
+    input wire       abort_room,
+    input wire       r_abort_now,
+    input wire       abort_s_ready,
+    input wire       abort_m_valid,
+    input wire       out_skip,
     input wire [2:0] rr_wait_reg,
     input wire       nb_wait_reg,
     input wire [3:0] r_beat_reg,
@@ -83,6 +91,9 @@ module mtm_deq_sva #(
     input wire [8:0] room_free_reg,
     input wire [8:0] stage_wr_reg,
     input wire [8:0] stage_rd_reg,
+    input wire       stage_fetched_reg,
+    input wire       stage_rd_en,
+    input wire [7:0] stage_rd_addr,
     input wire [5:0] wr_ptr_reg,
     input wire [5:0] rd_ptr_reg,
     input wire [5:0] out_ptr_reg,
@@ -123,6 +134,10 @@ module mtm_deq_sva #(
   nb_req_held :
   assert property (nb_req_valid && !nb_req_ready |=> nb_req_valid && $stable(nb_req_buffer));
 
+  // The error log names the buffer of the link read from nb_req_buffer
+  nb_req_kept_for_response :
+  assert property (nb_wait_reg |-> $stable(nb_req_buffer));
+
   ar_held :
   assert property (m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
       {m_axi_araddr, m_axi_arlen}
@@ -130,7 +145,7 @@ module mtm_deq_sva #(
 
   axis_held :
   assert property (m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
-      {m_axis_tkeep, m_axis_tlast, m_axis_tdest, m_axis_tuser}
+      {m_axis_tdata, m_axis_tkeep, m_axis_tlast, m_axis_tdest, m_axis_tuser}
   ));
 
   // Check the read requests
@@ -151,8 +166,19 @@ module mtm_deq_sva #(
   tracker_has_room :
   assert property (track_push |-> track_s_ready);
 
+  // The FIFO holds entries only behind a full head, so the tracker never holds more than 32
   tracker_in_range :
-  assert property (track_count <= 6'd32);
+  assert property (track_count <= 5'd31 && (track_count == 5'd0 || track_m_valid));
+
+  rready_from_head :
+  assert property (m_axi_rready == (track_m_valid && !track_marker && $past(abort_room)));
+
+  // Check the stage ends of aborted copies
+  abort_has_room :
+  assert property (r_abort_now && !dp_stop |-> abort_s_ready);
+
+  skip_has_stage_end :
+  assert property (out_skip |-> abort_m_valid);
 
   record_response_expected :
   assert property (rr_rsp_valid |-> rr_wait_reg != 3'd0);
@@ -167,6 +193,16 @@ module mtm_deq_sva #(
   ring_in_range :
   assert property (ring_written <= 6'd32 && ring_unfreed <= 6'd32 && ring_read <= ring_unfreed &&
       dd_behind_read <= ring_unfreed);
+
+  // Check the staging fetch. The word on the RAM output is the one at the read pointer,
+  // and a read never meets the write of its own word.
+  fetch_only_written :
+  assert property (stage_fetched_reg |-> staged != 9'd0);
+
+  wire [7:0] fetch_offset = stage_rd_addr - stage_rd_reg[7:0];
+
+  fetch_after_write :
+  assert property (stage_rd_en |-> {1'b0, fetch_offset} < staged);
 
   // Check the output stream
   keep_full_before_last :
@@ -262,6 +298,7 @@ bind mtm_deq mtm_deq_sva #(
     .nb_wait_reg  (u_reader.nb_wait_reg),
     .room_free_reg(u_reader.room_free_reg),
     .stage_rd_reg (u_output.stage_rd_reg),
+    .stage_fetched_reg(u_output.stage_fetched_reg),
     .charge_free_reg(u_output.charge_free_reg),
     .event_free_reg(u_output.event_free_reg),
     .first_beat   (u_output.first_beat),
