@@ -147,7 +147,9 @@ module mtm_intake #(
       (start_gap_reg == START_GAP_LAST);
   wire continue_allowed = orphan_reg ? accept_enable : !buffer_full;
 
-  assign s_axis_tready = rst_n && (in_packet_reg ? continue_allowed : start_allowed);
+  wire stage_open = in_packet_reg ? continue_allowed : start_allowed;
+
+  assign s_axis_tready = rst_n && stage_open;
 
   wire accept = s_axis_tvalid && s_axis_tready;
   wire accept_first = accept && !in_packet_reg;
@@ -218,17 +220,19 @@ module mtm_intake #(
     end
   end
 
+  // Load the beat fields whenever the stage is open, which keeps TVALID and rst_n off their
+  // enables. Nothing reads them while s1_valid_reg is low.
   always @(posedge clk) begin
-    if (capture) begin
-      s1_first_reg  <= !in_packet_reg;
-      s1_data_reg   <= s_axis_tdata;
-      s1_keep_reg   <= s_axis_tkeep;
-      s1_last_reg   <= s_axis_tlast;
-      s1_queue_reg  <= s_axis_tuser[`MTM_TU_QUEUE_MSB:`MTM_TU_QUEUE_LSB];
-      s1_beam_reg   <= s_axis_tuser[`MTM_TU_BEAM_MSB:`MTM_TU_BEAM_LSB];
-      s1_mcast_reg  <= s_axis_tuser[`MTM_TU_MCAST];
-      s1_group_reg  <= s_axis_tuser[`MTM_TU_GROUP_LSB+:GROUP_W];
-      s1_color_reg  <= s_axis_tuser[`MTM_TU_COLOR_MSB:`MTM_TU_COLOR_LSB];
+    if (stage_open) begin
+      s1_first_reg <= !in_packet_reg;
+      s1_data_reg <= s_axis_tdata;
+      s1_keep_reg <= s_axis_tkeep;
+      s1_last_reg <= s_axis_tlast;
+      s1_queue_reg <= s_axis_tuser[`MTM_TU_QUEUE_MSB:`MTM_TU_QUEUE_LSB];
+      s1_beam_reg <= s_axis_tuser[`MTM_TU_BEAM_MSB:`MTM_TU_BEAM_LSB];
+      s1_mcast_reg <= s_axis_tuser[`MTM_TU_MCAST];
+      s1_group_reg <= s_axis_tuser[`MTM_TU_GROUP_LSB+:GROUP_W];
+      s1_color_reg <= s_axis_tuser[`MTM_TU_COLOR_MSB:`MTM_TU_COLOR_LSB];
       s1_length_reg <= s_axis_tuser[`MTM_TU_LEN_MSB:`MTM_TU_LEN_LSB];
       s1_police_reg <= s_axis_tuser[`MTM_TU_POLICE_EN];
       s1_policer_reg <= s_axis_tuser[`MTM_TU_POLICER_MSB:`MTM_TU_POLICER_LSB];

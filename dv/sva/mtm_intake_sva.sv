@@ -48,7 +48,20 @@ module mtm_intake_sva #(
     input wire       push_header,
     input wire       hdr_space,
     input wire       s1_valid,
-    input wire       s1_first
+    input wire       s1_first,
+    input wire       write_beat,
+    input wire       release_slot,
+
+    input wire [                          `MTM_KEEP_W-1:0] s1_keep,
+    input wire                                             s1_last,
+    input wire [    `MTM_TU_QUEUE_MSB-`MTM_TU_QUEUE_LSB:0] s1_queue,
+    input wire [      `MTM_TU_BEAM_MSB-`MTM_TU_BEAM_LSB:0] s1_beam,
+    input wire                                             s1_mcast,
+    input wire [                              GROUP_W-1:0] s1_group,
+    input wire [                         `MTM_COLOR_W-1:0] s1_color,
+    input wire [                           `MTM_LEN_W-1:0] s1_length,
+    input wire                                             s1_police,
+    input wire [`MTM_TU_POLICER_MSB-`MTM_TU_POLICER_LSB:0] s1_policer
 );
 
   `include "mtm_sva.vh"
@@ -140,6 +153,29 @@ module mtm_intake_sva #(
   outputs_known :
   assert property (!$isunknown({s_axis_tready, hdr_valid, ib_valid, meta_error}));
 
+  // Check the first stage, whose fields have no reset and load while no beat is held
+  stage_control_known :
+  assert property (!$isunknown(
+      {s1_valid, write_beat, release_slot, push_header, reserved, stored}
+  ));
+
+  stage_fields_known :
+  assert property (s1_valid |-> !$isunknown(
+      {
+        s1_first,
+        s1_keep,
+        s1_last,
+        s1_queue,
+        s1_beam,
+        s1_mcast,
+        s1_group,
+        s1_color,
+        s1_length,
+        s1_police,
+        s1_policer
+      }
+  ));
+
   // Cover the corners
   buffer_full_seen :
   cover property (reserved == BUF_DEPTH);
@@ -199,5 +235,17 @@ bind mtm_intake mtm_intake_sva #(
     .push_header   (push_header),
     .hdr_space     (hdr_space),
     .s1_valid      (s1_valid_reg),
-    .s1_first      (s1_first_reg)
+    .s1_first      (s1_first_reg),
+    .write_beat    (write_beat),
+    .release_slot  (release_slot),
+    .s1_keep       (s1_keep_reg),
+    .s1_last       (s1_last_reg),
+    .s1_queue      (s1_queue_reg),
+    .s1_beam       (s1_beam_reg),
+    .s1_mcast      (s1_mcast_reg),
+    .s1_group      (s1_group_reg),
+    .s1_color      (s1_color_reg),
+    .s1_length     (s1_length_reg),
+    .s1_police     (s1_police_reg),
+    .s1_policer    (s1_policer_reg)
 );
