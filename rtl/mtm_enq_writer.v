@@ -111,6 +111,8 @@ module mtm_enq_writer #(
   reg [OUTSTANDING_W-1:0] outstanding_reg;
   reg [CNT_W-1:0] bresp_count_reg;
   reg bresp_error_reg;
+  reg bresp_taken_reg;
+  reg bresp_fault_reg;
   reg [STARVE_W-1:0] starve_count_reg;
 
   reg done_valid_reg;
@@ -432,14 +434,31 @@ module mtm_enq_writer #(
   always @(posedge clk) begin
     if (!rst_n) begin
       bresp_count_reg <= {CNT_W{1'b0}};
-      bresp_error_reg <= 1'b0;
     end else if (packet_pop) begin
       bresp_count_reg <= {CNT_W{1'b0}};
-      bresp_error_reg <= 1'b0;
     end else if (bresp_take) begin
       bresp_count_reg <= bresp_count_reg + 1'b1;
-      bresp_error_reg <= bresp_error_reg || (m_axi_bresp != `MTM_RESP_OKAY);
     end
+  end
+
+  // Register the take and the response code apart before they join the packet's error.
+  // The code has a short path that needs hold delay on its D pin, and BVALID would
+  // otherwise pass through it. A response taken in the cycle before a pop belongs to the
+  // popped packet, because B is never taken while the head is complete.
+  wire bresp_failed = bresp_error_reg || (bresp_taken_reg && bresp_fault_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bresp_taken_reg <= 1'b0;
+      bresp_error_reg <= 1'b0;
+    end else begin
+      bresp_taken_reg <= bresp_take;
+      bresp_error_reg <= bresp_failed && !packet_pop;
+    end
+  end
+
+  always @(posedge clk) begin
+    bresp_fault_reg <= (m_axi_bresp != `MTM_RESP_OKAY);
   end
 
   // Hand the resolved packet on
@@ -450,7 +469,7 @@ module mtm_enq_writer #(
       done_packet_reg <= {PACKET_W{1'b0}};
     end else if (packet_pop && !flush) begin
       done_valid_reg  <= 1'b1;
-      done_ok_reg     <= !bresp_error_reg && !packet_len_error;
+      done_ok_reg     <= !bresp_failed && !packet_len_error;
       done_packet_reg <= packet_data;
     end else begin
       if (done_ready) begin

@@ -76,6 +76,8 @@ module mtm_enq_sva #(
     input wire [        5:0] writer_outstanding,
     input wire [        1:0] writer_mode,
     input wire               writer_give_up,
+    input wire               writer_bresp_take,
+    input wire               writer_packet_pop,
     input wire               record_give_up,
     input wire               enqueue_stalled,
     input wire               grant_read,
@@ -155,6 +157,11 @@ module mtm_enq_sva #(
   no_start_in_stop :
   assert property (dp_stop && pk_valid && writer_mode == 2'd0 |-> !pk_ready);
 
+  // Take no write response while the oldest packet leaves. The writer charges a failed
+  // response one cycle late and relies on this to give it to the right packet.
+  no_response_at_pop :
+  assert property (!(writer_bresp_take && writer_packet_pop));
+
   // Give up a wait only while the datapath stops
   buffer_wait_ends_in_stop :
   assert property (writer_give_up |-> $past(dp_stop));
@@ -226,6 +233,8 @@ bind mtm_enq mtm_enq_sva #(
     .writer_outstanding(u_writer.outstanding_reg),
     .writer_mode(u_writer.mode_reg),
     .writer_give_up(u_writer.give_up),
+    .writer_bresp_take(u_writer.bresp_take),
+    .writer_packet_pop(u_writer.packet_pop),
     .record_give_up(record_give_up),
     .enqueue_stalled(enqueue_stalled),
     .grant_read(u_records.grant_read),
