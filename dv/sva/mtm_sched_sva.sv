@@ -173,16 +173,18 @@ module mtm_sched_sva #(
       event_fire && qe_length_valid && qe_kind != 2'd2 |->
       {1'b0, event_count} + {1'b0, event_pending} - {2'd0, answer} < 3'd2);
 
+  // Stop the run at the first failure of these checks, because a broken count
+  // fails them on every queue in every cycle and the log would fill the disk
   always @(posedge clk) begin
     if (!in_reset) begin
       for (int queue = 0; queue < NQ; queue++) begin
         count_and_pending :
         assert ({1'b0, count_reg[queue*2+:2]} + {1'b0, pending_reg[queue*2+:2]} <= 3'd2)
-        else $error("queue %0d holds %0d lengths and %0d pops", queue, count_reg[queue*2+:2],
+        else $fatal(1, "queue %0d holds %0d lengths and %0d pops", queue, count_reg[queue*2+:2],
                     pending_reg[queue*2+:2]);
         on_list_drr :
         assert (!on_list_reg[queue] || (queue % NC) >= 2)
-        else $error("strict queue %0d on an ActiveList", queue);
+        else $fatal(1, "strict queue %0d on an ActiveList", queue);
       end
     end
   end
