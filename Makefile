@@ -128,9 +128,10 @@ test:
 
 # Line and branch coverage of the passing tests under Verilator. The runs that take
 # longest there start first: the soft reset sequences, which run five times as long
-# as in the simulator, and the largest scenario.
+# as in the simulator, the largest scenario and the scheduler fuzz whose replay takes
+# about 600 s.
 COVERAGE_FIRST ?= top_mc_softrst_phase top_mc_softrst_phase_seed2 top_softrst_phase \
-	top_softrst_phase_seed2 top_exhaust_buffers
+	top_softrst_phase_seed2 top_exhaust_buffers top_sched_fuzz_strict_arrivals
 
 coverage:
 	@echo "=== coverage: dv/tests.list under Verilator, $(JOBS) jobs"
@@ -206,14 +207,22 @@ mutants:
 	@$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --out $(BUILD)/mutants \
 	  --proof-timeout $(MUTANT_PROOF_LIMIT) $(addprefix --id ,$(MUTANTS))
 
-# Layout of a synthesized block (outside CI)
+# Layout of a synthesized block (outside CI). The full top is past 40,000 cells, so
+# after its own layout every unit is also laid out alone by signoff-units, and the
+# target fails when any of these layouts fails.
 PNR_DIR ?= $(BUILD)/pnr/$(TOP)
 
 pnr:
 	@test -f $(SYNTH_DIR)/$(TOP).v || { echo "pnr: run make synth TOP=$(TOP) first"; exit 1; }
 	@echo "=== pnr: $(TOP) from $(SYNTH_DIR)/$(TOP).v"
-	@$(PNR) --top $(TOP) --netlist $(SYNTH_DIR)/$(TOP).v --sdc $(PNR_SDC) \
-	  --config $(PNR_CONFIG) --out $(PNR_DIR)
+	@status=0; \
+	$(PNR) --top $(TOP) --netlist $(SYNTH_DIR)/$(TOP).v --sdc $(PNR_SDC) \
+	  --config $(PNR_CONFIG) --out $(PNR_DIR) || status=1; \
+	if [ "$(TOP)" = mtm_top ]; then \
+	  echo "pnr: mtm_top $$([ $$status = 0 ] && echo PASS || echo FAIL), now every unit alone"; \
+	  $(MAKE) --no-print-directory signoff-units || status=1; \
+	fi; \
+	exit $$status
 
 # Equivalence of the synthesized netlist with the RTL (outside CI). A check
 # still open after EQUIV_BUDGET seconds of wall clock fails.

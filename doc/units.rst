@@ -142,6 +142,24 @@ Popped copies (qman to deq)
 
 ``pc_*`` carries each popped copy in pop order: queue, record and length.
 
+Output and read ports (deq)
+---------------------------
+
+Every m_axis output of deq, TDATA included, and every m_axi read output comes from a
+flop. The staging RAM is read one beat ahead. The word at the read pointer is read as
+soon as its write has passed and waits on the RAM output, and a send moves it into
+the output register while the next word is read. With TREADY high, deq sends one beat
+a cycle. A beat that arrives into an empty staging buffer leaves m_axis one cycle
+later than it would from the RAM port, which no latency of the interface
+specification rules out. The send decision and the soft reset cut of the interface
+specification (Resets) are not moved.
+
+RREADY is registered beside the oldest entry of the burst tracker. deq keeps the
+staging end of every aborted copy in a FIFO of 4 entries until the output skips
+that copy, and it lowers RREADY while 3 of them wait. You will see this stall only
+after read errors of several copies in a row. From ``dp_stop`` on, RREADY does not
+wait for this FIFO.
+
 Beam accounting (deq to sched)
 ------------------------------
 
