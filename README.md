@@ -109,7 +109,7 @@ and ends with a line `N passed, N failed`. The other targets are:
 | `make coverage` | Line, branch and cover-point coverage of the passing tests under Verilator |
 | `make model` | The Murphi protocol models (needs the Debian package rumur) |
 | `make synth` | Full-size synthesis with flop count and timing |
-| `make pnr` | Place and route under OpenROAD-flow-scripts (not in CI) |
+| `make pnr` | Place and route under OpenROAD-flow-scripts; for the full top, its own layout and then every unit alone as `make signoff-units` does, failing when any of them fails (not in CI) |
 | `make equiv` | Equivalence of the synthesized netlist against the RTL (not in CI) |
 | `make equiv-units` | The same for every unit of the top, each synthesized alone (not in CI) |
 | `make equiv-routed` | Equivalence of the routed netlist of `make pnr` against the RTL (not in CI) |
@@ -181,14 +181,14 @@ and the `make longrun` figures on earlier RTL as their rows say.
 | Counters after 8,250 copies of 1 to 16 bytes released at full speed after a stall, 3,252 closing a cycle after another beam's copy | no event lost | all 7,488 per-queue and per-beam counters equal the model's | `make test` (`top_stats_flood`, `top_stats_softrst`) |
 | Policer green bytes against its CIR (1.536 Gb/s) under 16 Mpps of 64-byte packets | none stated (RFC 2698 bound: CBS plus 9,216 bytes) | -0.055% (44 of 79,980 bytes) | `make test` (`top_police_rate`) |
 | The same over 150,000 packets | none stated | +0.001% (12 of 1,439,988 bytes) at 897bcdd | `make longrun` (`top_police_rate_long`) |
-| Flip-flops | below 30,000 | 29,860 at 54dfe7f, 29,770 at d751b7e, 27,671 at 46906dd | `make synth` |
-| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +1.29 ns at 54dfe7f, +1.27 ns at d751b7e, +0.07 ns at 46906dd | `make synth` |
-| Setup slack at 96 MHz with ideal clock and fan-out wires | 0 or more | -1.17 ns at 54dfe7f, -0.79 ns at d751b7e (missed); alone, the scheduler +0.07 ns at 54dfe7f, the shaper +0.61 ns at 12c966a, admission +0.89 ns at ac4dcab, reader +1.65 ns at cbf491e, the queue manager -0.12 ns at f61f26a (missed) | `make synth`, `make synth TOP=<unit>` |
-| Setup slack after layout, slow corner | 0 or more | every unit laid out alone met: scheduler +0.003 ns at 54dfe7f; shaper +0.73 ns at 12c966a; queue manager +0.72 at f61f26a; admission +0.86 at ac4dcab; reader +0.78 at cbf491e; intake +0.97, alloc +0.88, enq +0.32, stats +0.88, integ +1.63, ctrl +2.44 at e2472bb, whose RTL of these six units is that of this tree. No full-top layout at 96 MHz: -3.21 ns at 42d8537 | `make signoff-units`, `make pnr TOP=<unit>`, `make pnr` |
-| Hold slack after layout, fast corner | 0 or more | scheduler +0.15 ns, queue manager +0.16, admission +0.15, reader +0.18, shaper +0.17, the six others between +0.08 ns (enq) and +0.19 ns; +0.05 ns for the full top at 42d8537 | the same |
+| Flip-flops | below 30,000 | 29,698 at 8a26406, 29,860 at 54dfe7f, 29,770 at d751b7e, 27,671 at 46906dd | `make synth` |
+| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +1.35 ns at 8a26406, +1.29 ns at 54dfe7f, +1.27 ns at d751b7e, +0.07 ns at 46906dd | `make synth` |
+| Setup slack at 96 MHz with ideal clock and fan-out wires | 0 or more | -1.63 ns at 8a26406, -1.17 ns at 54dfe7f, -0.79 ns at d751b7e (missed); alone, the scheduler +0.07 ns at 54dfe7f, the shaper +0.61 ns at 12c966a, admission +0.89 ns at ac4dcab, reader +1.65 ns at cbf491e, the queue manager -0.12 ns at f61f26a (missed) | `make synth`, `make synth TOP=<unit>` |
+| Setup slack after layout, slow corner | 0 or more | every unit laid out alone met: scheduler +0.003 ns at 54dfe7f; shaper +0.73 ns at 12c966a; queue manager +0.72 at f61f26a; admission +0.86 at ac4dcab; reader +0.78 at cbf491e; intake +0.97, alloc +0.88, enq +0.32, stats +0.88, integ +1.63, ctrl +2.44 at e2472bb, whose RTL of these six units is that of this tree. No full-top layout at 96 MHz: -0.83 ns at 8a26406 (total -88.6 ns), -0.57 ns at 15d7904, -3.21 ns at 42d8537 | `make signoff-units`, `make pnr TOP=<unit>`, `make pnr` |
+| Hold slack after layout, fast corner | 0 or more | scheduler +0.15 ns, queue manager +0.16, admission +0.15, reader +0.18, shaper +0.17, the six others between +0.08 ns (enq) and +0.19 ns; +0.08 ns for the full top at 8a26406, +0.05 ns at 15d7904 and at 42d8537 | the same |
 | Router DRC errors | 0 | 0 in every layout above | the same |
-| Nets with antenna violations | 0 | 0 in the layouts of the scheduler, queue manager, admission, reader and shaper; not read for the six layouts at e2472bb, whose summary did not count them | the same |
-| Nets not routed | 0 | 0 in every layout above (329,122 nets for the full top, 115,011 for the scheduler) | the same |
+| Nets with antenna violations | 0 | 0 in the full-top layout at 8a26406 and in the layouts of the scheduler, queue manager, admission, reader and shaper; not read for the six layouts at e2472bb, whose summary did not count them | the same |
+| Nets not routed | 0 | 0 in every layout above (322,660 nets for the full top at 8a26406, 326,348 at 15d7904, 115,011 for the scheduler) | the same |
 | Routed netlist of each unit equal to its RTL | proved | 11 of 11 units at the commits of their layouts; the scheduler in 52 s at 54dfe7f and the shaper in 22 s at 12c966a | `make equiv-routed TOP=<unit>` |
 | Units whose synthesized netlist equals their RTL | all | 32 of 32 at 46906dd | `make equiv-units` |
 | Full-top synthesized netlist equal to the RTL | proved | proved at 54dfe7f (78 s with `EQUIV_THREADS=2`) | `make equiv` |
@@ -202,8 +202,10 @@ and the `make longrun` figures on earlier RTL as their rows say.
 | Beam rate against its PIR, unit level, 2 to 5 bytes a cycle | within 0.5% | within 0.149% | `make test` (`shape_unit_rates`) |
 
 The commit of each figure in the synthesis, layout and equivalence rows is that of
-the tree measured. 54dfe7f holds the RTL of this tree, and every unit's RTL is that
-of its layout in the rows above. The units laid out alone ran under
+the tree measured. 8a26406 holds the RTL of this tree. The reader, the intake and
+the enqueue writer changed after 54dfe7f, and their units were not laid out alone
+again, so their unit rows above are of their older RTL. Every other unit's RTL is
+that of its layout in the rows above. The units laid out alone ran under
 `make signoff-units` with the config and SDC of syn/. 46906dd is the first complete
 block. These targets run outside CI, and syn/README.rst says how the unit-by-unit
 layout is run.
@@ -268,9 +270,10 @@ Missed targets:
   in the bursts. In the group, the delay from decision to output drifts by 2 to 3
   cycles over the measured span while every decision and every copy release keeps
   its 6-cycle frame; the drift is not traced.
-- `make synth` of the full top meets 96 MHz in its layout estimate (+1.29 ns) but
-  misses it with ideal clock and fan-out wires by 1.17 ns at 54dfe7f, on the
-  scheduler's PIR search (from the current PIR beam to the register of the beams
+- `make synth` of the full top meets 96 MHz in its layout estimate (+1.35 ns at
+  8a26406) but misses it with ideal clock and fan-out wires, by 1.63 ns at 8a26406,
+  whose worst path was not read, and by 1.17 ns at 54dfe7f, on the scheduler's PIR
+  search (from the current PIR beam to the register of the beams
   passed over). The figure moves by about 1 ns between runs of nearly the same logic,
   because synthesis trims every path down to its estimate: d751b7e gave -0.79 ns on
   the scheduler's update of a beam's unfinished bytes, ef05e76 -1.72 ns through the
@@ -278,13 +281,44 @@ Missed targets:
   least margin of any unit. Synthesized alone, the queue manager misses by
   0.12 ns at f61f26a and meets by +0.72 ns after its layout; the scheduler, admission,
   reader and shaper meet alone.
-- Layout: the full top has no layout at 96 MHz. `make pnr` at 42d8537 routed every net
-  with no router DRC error and met hold at the fast corner (+0.05 ns), but missed
-  setup at the slow corner by 3.21 ns on 1,119 endpoints. The worst path runs from the
-  shaper's queue eligibility bits to the scheduler's queue list registers, where small
-  cells drive long wires between the two units. Most other failing endpoints are in
-  the scheduler's queue state. syn/README.rst gives the figures. Every unit laid out
-  alone meets (the results table).
+- Layout: the full top has no layout at 96 MHz, so `make pnr` fails. The best figure
+  is a setup slack of -0.40 ns (15d7904 with two layout settings that were not kept,
+  below), and with the config of this tree -0.57 ns at 15d7904 and -0.83 ns at
+  8a26406. Between the two, the reader came to drive `m_axis_tdata` from an output
+  register loaded one beat ahead and `m_axi_rready` from a flop, the intake to load
+  its first-stage fields whenever the stage is open, and the enqueue writer to
+  register a write response before it joins the packet's error. These are the mends
+  of the `m_axis_tdata` and `s_axis_tvalid` groups below and of the B channel's path.
+  At 8a26406, `make pnr` on 4 cores (with the unit layouts that follow the top left
+  out) routed all 322,660 nets with no router DRC error and no antenna violation,
+  met hold at the fast corner (+0.08 ns) and missed setup at the slow corner by
+  0.83 ns (total -88.6 ns), worst on the scheduler's path from a beam's current class
+  (`cur_class_reg`) to its spendable bytes (`spendable_reg`). Its failing endpoints
+  were not sorted into groups. A registered release of `rst_n` to every unit but
+  ctrl and a pipelined event decode in the scheduler were started for the two
+  remaining groups and are not in this tree, because their tests were not finished.
+  At 15d7904
+  (RTL of 54dfe7f), `make synth` and `make pnr` routed every net of 326,348 with no
+  router DRC error and no antenna violation and met hold at the fast corner
+  (+0.05 ns), but missed setup at the slow corner by 0.57 ns on 197 endpoints (total
+  -23.2 ns). Four groups of paths miss: the scheduler's event decode (from the queue
+  tallies to the beam's mark register and the queue and beam state), `rst_n` into
+  the scheduler's registers, `s_axis_tvalid` into the first stage of the intake
+  (behind the hold delay cells that the port's short paths need), and the
+  `m_axis_tdata` outputs. The last group cannot be closed by the layout: the staging
+  RAM of the reader drives the port directly, its read takes 5.34 ns at the slow
+  corner and its clock arrives 1.40 ns late in the full top's tree, against 7.09 ns
+  that the output delay leaves. Its mend is a register after the RAM, read one beat
+  ahead, which needs 128 flip-flops of the 140 left under the 30,000 limit. Two
+  settings of the layout config were tried on the netlist of 15d7904: each cell
+  sized freely (the platform keeps each cell to its footprint) gave -0.57 ns (total
+  -10.5 ns), and with a core utilization of 55% in place of 40% as well, -0.40 ns
+  (total -21.8 ns), the best figure, with only the `m_axis_tdata` outputs and
+  `rst_n` into the scheduler left. Neither setting was kept, because the scheduler
+  laid out alone under the second then missed by 0.096 ns, where it meets with the
+  config of this tree. syn/README.rst gives the figures. Every unit laid out alone
+  meets with the config of its commit (the results table). The reader, intake and
+  enqueue units were not laid out alone after their changes.
 - Flip-flops of the scheduler and the shaper: 10,918 together in `make synth` at
   54dfe7f against the 7,500 aimed at (the block has 29,860 of its 30,000). The active
   beam weights and the current DRR quanta stay in flops (1,024), because every
@@ -300,7 +334,9 @@ Missed targets:
   a full free list, a full record table and the return of a two-copy packet within
   their depths. Buffer conservation is proved unbounded for the free list only
   (`freelist_induction`).
-- CI missed its half-hour aim: 3,223 s at 54dfe7f, against 1,837 s at de78d53. The
+- CI missed its half-hour aim: 3,782 s for the last run on record (the tree before
+  d394569), which failed only on the post-check limit of the scheduler fuzz (see
+  Weaknesses), and 3,223 s at 54dfe7f, against 1,837 s at de78d53. The
   suite has grown to 364 tests, and the run shared the machine with the scheduler's
   unit layout and the full-top synthesis, equivalence check and netlist test for its
   first 16 minutes. No run on the machine alone was made. The test lane (2,904 s) is
@@ -330,6 +366,34 @@ Failing tests (status `known`), besides those of the known faults above:
 
 Weaknesses:
 
+- The reader's latest changes (output register, tracker head register, and the
+  4-entry FIFO of the stage ends of aborted copies) passed the 74 tests of
+  `dv/tests.list` that name flushes, aborts, read and write errors, repairs, scrubs,
+  soft resets, multicast, ECN, the reader, the intake and the enqueue writer, and the
+  full-top synthesis. The whole list, the formal proofs, and the unit layouts and
+  routed equivalence were not run on them. While three aborted copies wait, the reader holds RREADY and its
+  abort marker, and no test is known to reach that state. No top-level test drives
+  `m_axis_tready` in one-cycle pulses or low exactly at a packet's first or last beat.
+- Mutant M012 (the length field of the reader's abort marker) is `known`: its
+  equivalence proof no longer closes, because the tracker FIFO holds 31 entries
+  since the head register was added, and the induction starts from any pair of equal
+  states, in which a read at pointer 31 (past the end) gives the two designs
+  different values. The mutant was not killed by `deq_function` and not proved
+  equivalent (`make mutants MUTANTS=M012`). The other 16 rows on the reader, intake
+  and enqueue writer were run after these changes: 14 killed, M014 and M022 proved
+  equivalent.
+- The input-side tests (`top_in_valid_gaps`, `top_in_bresp`, `top_in_axi_stall` and
+  their second seeds) cannot drop TVALID in the middle of a packet, answer a write
+  with DECERR, draw each write response's delay on its own, or hold AWREADY and
+  WREADY for more than one cycle a beat, because the testbench and its memory model
+  have no such stimulus.
+- The post check of `top_sched_fuzz_strict_arrivals` takes about 600 s on an idle
+  core (the replay follows up to 30,000 explanations), and it ran past its earlier
+  900 s limit in CI with every core busy. Its limit is 2,400 s. The replay was not
+  made faster.
+- A checker assertion that fails in every cycle (for example on every beam) writes
+  a line each time, and the test runner does not limit a log's size, so such a run
+  can fill the disk before its wall-clock limit ends it.
 - The shaper keeps the bit of a queue that does not wait for tokens through up to two
   decisions between its checks. A third decision before a check, two decisions of
   more than 9,216 bytes together (possible only at depths above 18,432 bytes), or two
