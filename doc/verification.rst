@@ -1261,8 +1261,8 @@ own section of ``dv/tests.list``. The ``mpps`` scenarios send 64-byte packets wi
 first beat every 6 cycles on ``s_axis`` while the block sends, the memory answers
 reads 96 cycles after AR and stalls one transfer in ten on every channel, and
 ``m_axis_tready`` stays high. Each 16 Mpps scenario runs with seeds 1 and 2, apart
-from the later draws of the random queues and the commit rounds of classes 3 to 7,
-which run with seed 1.
+from the later draws of the random queues, the queues in turn and the commit rounds of
+classes 3 to 7, which run with seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -1294,6 +1294,18 @@ which run with seed 1.
      - ``rate 16 Mpps``
    * - ``mpps_random_queues_b``, ``mpps_random_queues_c``
      - The same with two other draws of the 64 queues and of the packets' order
+     - ``rate 16 Mpps``
+   * - ``mpps_queues_in_turn_a`` to ``mpps_queues_in_turn_d``
+     - 4,000 packets to 64 queues drawn at random among the 256, in turn. The four
+       draws were picked among 48 as those whose rate showed a lost decision slot,
+       because most draws keep 16 Mpps even when slots are lost.
+     - ``rate 16 Mpps``
+   * - ``mpps_strict_bursts``
+     - Four beams drawn at random get weights of 300, 600, 900 and 1,200 bytes and
+       keep no CIR. 2,400 packets come in bursts of one to four to a beam drawn at
+       random among them, each to its class 0 queue with probability 1/4 and to its
+       class 2 queue otherwise, so that strict arrivals meet beams moving to their
+       next queue.
      - ``rate 16 Mpps``
    * - ``mpps_group``
      - 150 multicast packets to a group of all 32 beams, every copy in class 2
@@ -1391,7 +1403,8 @@ Queue lateness with many queues waiting
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``dv/tests/gen_late.py`` writes three draws of one scenario, ``late_queues_a`` to
-``late_queues_c``, which run as ``top_late_queues_a`` to ``top_late_queues_c``. Each
+``late_queues_c``, which run as ``top_late_queues_a`` to ``top_late_queues_c``, and the
+two flood scenarios described at the end of this section. Each of the three draws
 gives the 64 class 0 and 1 queues a rate drawn from 0.031 to 0.0625 bytes a cycle and
 a depth of 356 bytes, so that every queue waits for tokens after each copy and the
 queue condition may be granted 96 cycles late (1.5 cycles for each of the 64 waiting
@@ -1408,13 +1421,13 @@ stalls, and ``m_axis_tready`` stays high.
 
    * - Line
      - Measurement and pass rule
-   * - ``queuelate <queue> ... [from ...] [to ...]``
+   * - ``queuelate <queue> ... [beside <queue> ...] [from ...] [to ...]``
      - Each listed queue's bucket is replayed on the first beats of its copies, full
        at its first copy of the phase. For every copy that waited for tokens, the
        departure is its first beat less the queue's bytes sent before it divided by
        the rate. Each departure must lie within an allowance, given below, of the
-       earliest departure of its queue. No queue outside the list may send in the
-       phase.
+       earliest departure of its queue. No queue outside the list and the
+       ``beside`` queues may send in the phase.
    * - ``queuerate <queue> 0.5 steady from <release> 5000``
      - The queue's rate holds within 0.5% from 5,000 cycles after the release, by
        which every bucket has spent its depth
@@ -1435,9 +1448,35 @@ the difference. The allowance of a copy is the sum of these terms:
   further copy is reached.
 
 A copy with no other copy in its span is therefore allowed 110 cycles, and one behind
-two 256-byte copies 162 cycles. The scenarios have more copies per queue than 100,000
-cycles of the lowest rate would give, so that ``queuerate`` still fits 20 copies once
-the full buckets of the release are spent.
+two 256-byte copies 162 cycles. The copies of the ``beside`` queues add their beats,
+but only the first of them adds its 10 cycles. The check is meant for ``beside``
+queues that never wait for tokens and whose beam is served only when no other beam
+with a listed queue is eligible, so that at most one of their decisions falls between
+a grant and the decision that uses it.
+
+The ``late_queues`` scenarios have more copies per queue than 100,000 cycles of the
+lowest rate would give, so that ``queuerate`` still fits 20 copies once the full
+buckets of the release are spent.
+
+The flood scenarios test the same bound while the shaper synchronizes its banks after
+``COMMIT`` under load.
+
+* ``late_flood_commits`` draws the 64 rates in the same way, and one beam at random
+  as the flood beam. Every other beam gets a CIR and a PIR of 2^24-1 and a CBS and a
+  PBS of 16,384 bytes, so that it is served in the CIR tier. 75,000 cycles of each
+  rate, and at least 22 packets, are queued behind ``xoff`` and released. From the
+  release, 16-byte packets to classes 2 to 7 of the flood beam in turn arrive one
+  every 6 cycles for 80,000 cycles, so that decisions come at 16 Mpps. Meanwhile 40
+  rounds write the flood beam's PIR to 15.0 and 15.5 bytes a cycle in turn, write
+  ``COMMIT`` and poll until bit 0 reads 0. The memory answers reads 20 cycles after
+  AR and writes 4 cycles after the last W beat, without stalls. Its check is
+  ``queuelate`` on the 64 queues, with the flood beam's classes 2 to 7 ``beside``
+  them, from the release.
+* ``late_flood_steady`` is the same input without the rounds of commits, which shows
+  that the allowance holds for the flood without them.
+
+Their spans are shorter than those of the ``late_queues`` scenarios, to keep each
+folder below 1 MB, and they check no rate.
 
 Register and reset cases
 ~~~~~~~~~~~~~~~~~~~~~~~~

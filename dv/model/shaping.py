@@ -1206,9 +1206,10 @@ OTHER_DECISION_CYCLES = POP_ANSWER_CYCLES + 2
 LONGEST_COPY = 600
 
 
-def late_allowance(lines, starts, line, queue, base):
+def late_allowance(lines, starts, line, queue, base, beside=()):
     """Cycles that a copy may depart above the earliest of its queue, and the other copies
-    that it counts"""
+    that it counts. Copies of the beside queues add their beats, but only one of them
+    adds a decision."""
     span = base
     while True:
         begin = line.first - span
@@ -1217,26 +1218,36 @@ def late_allowance(lines, starts, line, queue, base):
                   if other.queue != queue and other.last >= begin]
         busy = sum(min(other.last, line.first - 1) - max(other.first, begin) + 1
                    for other in others)
-        reach = base + busy + OTHER_DECISION_CYCLES * len(others)
+        aside = len([other for other in others if other.queue in beside])
+        decisions = len(others) - aside + min(aside, 1)
+        reach = base + busy + OTHER_DECISION_CYCLES * decisions
         if reach <= span:
             return span, others
         span = reach
 
 
 def check_queue_late(evaluation, parameters, words):
-    """queuelate <queue> ... [from ...] [to ...]: every listed queue backlogged under its
-    rate, with all of them waiting for tokens, sends each copy that waited within the
-    lateness bound and the output's jitter of its earliest departure from a steady grant"""
+    """queuelate <queue> ... [beside <queue> ...] [from ...] [to ...]: every listed queue
+    backlogged under its rate, with all of them waiting for tokens, sends each copy that
+    waited within the lateness bound and the output's jitter of its earliest departure
+    from a steady grant. The beside queues never wait for tokens, and their beam is served
+    only when no listed queue's beam is eligible, so at most one of their decisions comes
+    between a grant and its decision."""
     queues = []
+    beside = []
+    listed = queues
     position = 1
     while position < len(words) and words[position] not in ("from", "to"):
-        queues.append(int(words[position]))
+        if words[position] == "beside":
+            listed = beside
+        else:
+            listed.append(int(words[position]))
         position += 1
     low, high = phase_bounds(evaluation, parameters, words[position:])
     lines = sorted((line for line in beam_lines(evaluation, None)
                     if low <= line.first <= high), key=lambda line: line.first)
     starts = [line.first for line in lines]
-    strangers = [line for line in lines if line.queue not in queues]
+    strangers = [line for line in lines if line.queue not in queues + beside]
     if strangers:
         raise ShapeError("%s is of a queue outside the list, which may also wait for "
                          "tokens" % strangers[0].describe())
@@ -1287,7 +1298,7 @@ def check_queue_late(evaluation, parameters, words):
         # other copies ahead of it may add
         earliest = min(departure for departure, _ in departures)
         for departure, line in departures:
-            allowance, others = late_allowance(lines, starts, line, queue, base)
+            allowance, others = late_allowance(lines, starts, line, queue, base, beside)
             own = departure - earliest - (allowance - base)
             judged += 1
             if worst is None or own > worst[0]:

@@ -270,6 +270,27 @@ def test_shaping_late_allowance_counts_the_copies_ahead():
     assert span == 110 + 2 * (16 + shaping.OTHER_DECISION_CYCLES)
 
 
+def test_shaping_late_allowance_takes_one_decision_of_the_beside_queues():
+    import shaping
+
+    def copy(first, last, queue):
+        return model.OutLine(0, first, last, queue >> 3, queue << 3, 16 * (last - first + 1),
+                             b"")
+
+    # One-beat copies of a flood queue every 12 cycles add their beats and one decision
+    measured = copy(1000, 1009, 8)
+    flood = [copy(cycle, cycle, 34) for cycle in range(880, 1000, 12)]
+    lines = flood + [measured]
+    starts = [line.first for line in lines]
+    span, others = shaping.late_allowance(lines, starts, measured, 8, 110, (34,))
+    assert span == 110 + len(others) + shaping.OTHER_DECISION_CYCLES
+    assert others == [line for line in flood if line.first >= 1000 - span]
+
+    # Counted as listed queues, each of them adds a decision and the span runs away
+    wide, counted = shaping.late_allowance(lines, starts, measured, 8, 110)
+    assert wide > span and len(counted) == len(flood)
+
+
 def test_shaping_allowance_takes_the_higher_rate_while_a_commit_is_unsure():
     shaping, parameters = shaping_parameters([
         (0, 0, "ind WRITE SHAPE_BEAM PIR 2 0000000000100000 OK"),

@@ -34,13 +34,13 @@ class LateCase(ShapeCase):
     TOOL = "gen_late.py"
 
 
-def proportional(case, rates, cycles):
+def proportional(case, rates, cycles, least=LEAST_COPIES):
     """Packets of every queue in order of their place in a steady grant at its rate"""
     events = []
     for queue, rate in rates.items():
         queued = 0
         count = 0
-        while queued < rate * cycles or count < LEAST_COPIES:
+        while queued < rate * cycles or count < least:
             length = case.rng.randint(*SIZES)
             events.append((queued / rate, queue, length))
             queued += length
@@ -51,10 +51,21 @@ def proportional(case, rates, cycles):
     return len(events)
 
 
+def strict_rates(case):
+    """A rate drawn for each class 0 and 1 queue"""
+    queues = [queue_of(beam, cls) for beam in range(model.BEAMS) for cls in (0, 1)]
+    return dict((queue, case.rng.uniform(RATE_LOW, RATE_HIGH)) for queue in sorted(queues))
+
+
+def write_rates(case, rates):
+    for queue, rate in rates.items():
+        case.ind("WRITE", "SHAPE_QUEUE", "RATE", queue, queue_rate_field(rate))
+        case.ind("WRITE", "SHAPE_QUEUE", "DEPTH", queue, DEPTH)
+
+
 def late_queues(name, seed):
     case = LateCase(name, "", seed)
-    queues = [queue_of(beam, cls) for beam in range(model.BEAMS) for cls in (0, 1)]
-    rates = dict((queue, case.rng.uniform(RATE_LOW, RATE_HIGH)) for queue in sorted(queues))
+    rates = strict_rates(case)
     fastest = max(rates, key=rates.get)
     case.title = (
         "The 64 class 0 and 1 queues, each with RATE drawn from %g to %g bytes a cycle "
@@ -69,9 +80,7 @@ def late_queues(name, seed):
     case.cmd("mem_latency", READ_LATENCY, WRITE_LATENCY)
 
     # Set the queue rates and depths
-    for queue, rate in rates.items():
-        case.ind("WRITE", "SHAPE_QUEUE", "RATE", queue, queue_rate_field(rate))
-        case.ind("WRITE", "SHAPE_QUEUE", "DEPTH", queue, DEPTH)
+    write_rates(case, rates)
     case.commit()
     case.xoff(gen_shape.mask_of(range(model.BEAMS)))
     case.start()
@@ -99,7 +108,87 @@ def late_queues_c():
     return late_queues("late_queues_c", 303)
 
 
-BUILDERS = [late_queues_a, late_queues_b, late_queues_c]
+# Commits under a flood of one-beat packets to one beam in the PIR tier, while every
+# other beam is in the CIR tier with full rates. The spans are kept short enough for the
+# scenario to stay below the size limit, with the 20 copies per queue that the check needs.
+FLOOD_BACKLOG_CYCLES = 75000
+FLOOD_LEAST_COPIES = 22
+FLOOD_CYCLES = 80000
+FLOOD_LENGTH = 16
+FLOOD_PIRS = (15.0, 15.5)
+FLOOD_WRITE_LATENCY = 4
+FULL_DEPTH = 16384
+
+# A bank copy under traffic takes about 2,000 cycles, so this many rounds of commits
+# last about as long as the flood
+COMMIT_ROUNDS = 40
+
+
+def late_flood(name, seed, commits):
+    case = LateCase(name, "", seed)
+    rates = strict_rates(case)
+    flood = case.rng.randrange(model.BEAMS)
+    case.title = (
+        "The 64 class 0 and 1 queues, each with RATE drawn from %g to %g bytes a cycle and "
+        "DEPTH %d bytes. Beam %d is the flood beam, and every other beam has a CIR and a PIR "
+        "of 2^24-1 and a CBS and a PBS of %s bytes. %s cycles of each rate in packets of %d "
+        "to %d bytes are queued behind XOFF in proportion to the rates and released. From "
+        "the release, %d-byte packets to classes 2 to 7 of beam %d in turn arrive one every "
+        "6 cycles for %s cycles%s. Reads are answered %d cycles after AR and writes %d cycles "
+        "after the last W beat, without stalls. Every copy that waited for tokens leaves "
+        "within the lateness bound for 64 waiting queues and the output's own jitter of a "
+        "steady grant."
+        % (RATE_LOW, RATE_HIGH, DEPTH, flood, format(FULL_DEPTH, ","),
+           format(FLOOD_BACKLOG_CYCLES, ","),
+           SIZES[0], SIZES[1], FLOOD_LENGTH, flood, format(FLOOD_CYCLES, ","),
+           ", while %d rounds write the flood beam's PIR to %.1f and %.1f bytes a cycle "
+           "in turn, write COMMIT and poll until its bit 0 reads 0"
+           % ((COMMIT_ROUNDS,) + FLOOD_PIRS) if commits else " and no COMMIT",
+           READ_LATENCY, FLOOD_WRITE_LATENCY))
+    case.cmd("mem_latency", READ_LATENCY, FLOOD_WRITE_LATENCY)
+
+    # Set the queue rates and the beams outside the flood
+    write_rates(case, rates)
+    for beam in range(model.BEAMS):
+        if beam != flood:
+            for field, value in (("CIR", gen_shape.FULL_RATE), ("PIR", gen_shape.FULL_RATE),
+                                 ("CBS", FULL_DEPTH), ("PBS", FULL_DEPTH)):
+                case.ind("WRITE", "SHAPE_BEAM", field, beam, value)
+    case.commit()
+    case.xoff(gen_shape.mask_of(range(model.BEAMS)))
+    case.start()
+
+    # Queue the backlog, then release every beam and start the flood in the same cycle
+    proportional(case, rates, FLOOD_BACKLOG_CYCLES, FLOOD_LEAST_COPIES)
+    begin = case.release()
+    release = "xoff%d" % (case.xoff_lines - 1)
+    case.pause(begin)
+    flood_queues = [queue_of(flood, cls) for cls in range(2, model.CLASSES)]
+    for number in range(FLOOD_CYCLES // 6):
+        case.packet(flood_queues[number % len(flood_queues)], FLOOD_LENGTH, idle=0)
+
+    # Commit the flood beam's PIR round after round, each as soon as the copy is done
+    if commits:
+        for round_number in range(COMMIT_ROUNDS):
+            case.ind("WRITE", "SHAPE_BEAM", "PIR", flood,
+                     queue_rate_field(FLOOD_PIRS[round_number % 2]))
+            case.wr(gen_shape.COMMIT, 1)
+            case.cmd("poll", "%03x" % gen_shape.COMMIT, "1", "0")
+    case.finish()
+    case.check("queuelate", *sorted(rates), "beside", *flood_queues, "from", release)
+    return case
+
+
+def late_flood_commits():
+    return late_flood("late_flood_commits", 304, True)
+
+
+def late_flood_steady():
+    return late_flood("late_flood_steady", 304, False)
+
+
+BUILDERS = [late_queues_a, late_queues_b, late_queues_c, late_flood_commits,
+            late_flood_steady]
 
 
 def main():

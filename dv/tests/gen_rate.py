@@ -122,12 +122,13 @@ def mpps_drr_classes():
     return mpps_finish(case)
 
 
-def random_queues(name, title, seed):
+def random_queues(name, title, seed, in_turn=False):
     case = mpps_case(name, title, seed)
     queues = case.rng.sample(range(model.QUEUES), 64)
     case.start()
-    for _ in range(4000):
-        case.packet(case.rng.choice(queues), 64, idle=0)
+    for number in range(4000):
+        queue = queues[number % len(queues)] if in_turn else case.rng.choice(queues)
+        case.packet(queue, 64, idle=0)
     return mpps_finish(case)
 
 
@@ -148,6 +149,58 @@ def mpps_random_queues_c():
     return random_queues("mpps_random_queues_c", "mpps_random_queues with a third draw of the "
                          "64 queues and of the packets' order. The output must keep 16 Mpps.",
                          216)
+
+
+def queues_in_turn(name, seed):
+    return random_queues(name, "4,000 packets of 64 bytes at 16 Mpps to 64 queues drawn at "
+                         "random among the 256, in turn, with memory reads after 1 us and "
+                         "10% of beats stalled. The output must keep 16 Mpps.", seed,
+                         in_turn=True)
+
+
+# Seeds picked among 48 draws as those whose rate shows a lost decision slot. Most
+# draws keep 16 Mpps even when slots are lost.
+def mpps_queues_in_turn_a():
+    return queues_in_turn("mpps_queues_in_turn_a", 234)
+
+
+def mpps_queues_in_turn_b():
+    return queues_in_turn("mpps_queues_in_turn_b", 250)
+
+
+def mpps_queues_in_turn_c():
+    return queues_in_turn("mpps_queues_in_turn_c", 258)
+
+
+def mpps_queues_in_turn_d():
+    return queues_in_turn("mpps_queues_in_turn_d", 269)
+
+
+# Bursts to one beam at a time, with strict arrivals among DRR ones
+
+STRICT_BURST_WEIGHTS = (300, 600, 900, 1200)
+
+
+def mpps_strict_bursts():
+    case = mpps_case("mpps_strict_bursts", "Four beams drawn at random with weights of 300, "
+                     "600, 900 and 1,200 bytes. 2,400 packets of 64 bytes at 16 Mpps come in "
+                     "bursts of one to four to a beam drawn at random among them, each to the "
+                     "beam's class 0 queue with probability 1/4 and to its class 2 queue "
+                     "otherwise, with memory reads after 1 us and 10% of beats stalled. The "
+                     "output must keep 16 Mpps.", 221)
+    beams = case.rng.sample(range(model.BEAMS), len(STRICT_BURST_WEIGHTS))
+    for beam, weight in zip(beams, STRICT_BURST_WEIGHTS):
+        case.beam(beam, weight=weight)
+    case.commit()
+    case.start()
+    sent = 0
+    while sent < 2400:
+        beam = case.rng.choice(beams)
+        for _ in range(min(case.rng.randint(1, 4), 2400 - sent)):
+            cls = 0 if case.rng.random() < 0.25 else 2
+            case.packet(queue_of(beam, cls), 64, idle=0)
+            sent += 1
+    return mpps_finish(case)
 
 
 def mpps_group():
@@ -365,7 +418,9 @@ def queue_grant_fast():
 
 
 BUILDERS = [wdrr_strict_wait, wdrr_strict_random, wdrr_drr_random, mpps_drr_classes, mpps_random_queues,
-            mpps_random_queues_b, mpps_random_queues_c, mpps_group, mpps_commit, mpps_beams,
+            mpps_random_queues_b, mpps_random_queues_c, mpps_queues_in_turn_a,
+            mpps_queues_in_turn_b, mpps_queues_in_turn_c, mpps_queues_in_turn_d,
+            mpps_strict_bursts, mpps_group, mpps_commit, mpps_beams,
             mpps_commit_rounds, mpps_commit_class0, mpps_commit_class2, mpps_commit_class3,
             mpps_commit_class4, mpps_commit_class5, mpps_commit_class6, mpps_commit_class7,
             mpps_queue_drr, mpps_queue_strict, queue_grant_class0,
