@@ -143,7 +143,7 @@ def late_flood(name, seed, commits):
            SIZES[0], SIZES[1], FLOOD_LENGTH, flood, format(FLOOD_CYCLES, ","),
            ", while %d rounds write the flood beam's PIR to %.1f and %.1f bytes a cycle "
            "in turn, write COMMIT and poll until its bit 0 reads 0"
-           % ((COMMIT_ROUNDS,) + FLOOD_PIRS) if commits else " and no COMMIT",
+           % ((COMMIT_ROUNDS,) + FLOOD_PIRS) if commits else ", with no COMMIT",
            READ_LATENCY, FLOOD_WRITE_LATENCY))
     case.cmd("mem_latency", READ_LATENCY, FLOOD_WRITE_LATENCY)
 
