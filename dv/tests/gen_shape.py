@@ -753,24 +753,30 @@ def shape_wdrr_jumbo_turn():
 
 
 def shape_wdrr_stop():
-    weights = {15: 12000, 16: 2000, 17: 2000}
+    weights = {15: 64000, 16: 2000, 17: 2000}
     stopped = 15
     everyone = sum(1 << beam for beam in weights)
-    case = wdrr_case("shape_wdrr_stop", "Beam 15 with a weight of 12,000 bytes beside "
+    case = wdrr_case("shape_wdrr_stop", "Beam 15 with a weight of 64,000 bytes beside "
                      "beams 16 and 17 with 2,000 bytes each. Four times a COMMIT sets beam "
                      "15's PIR to 0, which holds it by its bucket condition, and a later one "
                      "restores it, each while every beam is held by XOFF so that the commit "
-                     "meets no decision. Beam 15 keeps its place and deficit and finishes its "
-                     "started turn when the ring comes back to it.", 122, weights,
-                     deep=True)
+                     "meets no decision. Beam 15 runs for about 600 cycles between a restore "
+                     "and the next stop, far less than its turn, so at least three stops "
+                     "meet its started turn whatever the memory stalls. Beam 15 keeps its "
+                     "place and deficit and finishes its started turn when the ring comes "
+                     "back to it.", 122, weights, deep=True)
     case.preload([(queue_of(15), 160000, (64, 512)), (queue_of(16), 160000, (64, 512)),
                   (queue_of(17), 160000, (64, 512))])
     begin = case.settled()
     case.at(begin)
     case.xoff(0)
+
+    # Stop beam 15 about 600 cycles after each release. It is chosen for at most 16 bytes
+    # a cycle in that time plus the 9,216 bytes it may have ahead of m_axis, so its turn
+    # of 64,000 bytes is still under way at the first three stops.
     for episode in range(4):
         for rate in (0, FULL_RATE):
-            case.at(begin + 2000 + 8000 * episode + (4000 if rate else 0))
+            case.at(begin + 600 + 5300 * episode + (3600 if rate else 0))
             case.xoff(everyone)
             case.ind("WRITE", "SHAPE_BEAM", "PIR", stopped, rate)
             case.commit()
