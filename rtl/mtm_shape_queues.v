@@ -195,6 +195,10 @@ module mtm_shape_queues #(
   reg p5_epoch_reg;
   reg p5_rate_ok_reg;
 
+  // Beams with a queue written since the last commit, and before it
+  reg [NUM_BEAMS-1:0] written_reg;
+  reg [NUM_BEAMS-1:0] changed_reg;
+
   // Eligibility and margins, and the spare bytes of one queue of each beam
   reg [NUM_QUEUES-1:0] ok_reg;
   reg [NUM_QUEUES-1:0] margin_reg;
@@ -240,7 +244,7 @@ module mtm_shape_queues #(
   endgenerate
 
   // Issue one operation a cycle: charge, host, then sweep. The sweep waits while
-  // any charge waits, because its writes would keep the charges out. Nothing
+  // a charge can issue, because its writes would keep the charges out. Nothing
   // issues while stage 5 writes the bucket RAM or stage 1 copies a parameter word.
   wire port_free = init_done && !(p5_valid_reg && p5_write_reg) && !(p1_valid_reg && p1_sync_reg);
   wire host_locked = shadow_locked || commit_pulse;
@@ -263,40 +267,43 @@ module mtm_shape_queues #(
     end
   end
 
-  // Let a check of a full pass go while every waiting charge is held by its
-  // own queue in stages 2 to 5, once the pass is late or for a commit. A queue
-  // decided every 6 cycles with one decision behind would otherwise keep every
-  // check out. The check writes back after the charge can issue, but it still
-  // delays a waiting queue's grant by a few cycles, so a refresh pass takes
-  // these slots only in the second half of the period.
+  // Let a check go while every waiting charge is held by its own queue in
+  // stages 1 to 5, since a queue decided every 6 cycles with one decision
+  // behind would otherwise keep every check out. Its write then comes after
+  // the charge can issue. A charge behind an operation of its queue in stage
+  // 1 keeps that cycle closed, because the check would write in the first
+  // cycle in which the charge can issue. The charge in stage 1 itself leaves
+  // the buffer, unless its bucket is of the old epoch and changed parameters.
+  // A refresh pass takes these slots only in the second half of the period,
+  // because its writes there made a waiting queue's grant a few cycles later.
   wire [SLOTS-1:0] slot_in_p1;
 
   generate
     for (index = 0; index < SLOTS; index = index + 1) begin : g_in_p1
       assign slot_in_p1[index] = index < wait_count_reg && p1_valid_reg &&
-          p1_kind_reg != OP_TOKENS && p1_queue_reg == wait_queue_reg[index];
+          p1_kind_reg != OP_TOKENS && p1_queue_reg == wait_queue_reg[index] &&
+          !(p1_charge_reg && p1_slot_reg == index);
     end
   endgenerate
 
   wire issue_charge = port_free && charge_found;
   wire issue_host = port_free && !issue_charge && host_valid;
-  wire check_free = port_free && wait_count_reg == 3'd0 && !host_valid;
+  wire charges_idle = wait_count_reg == 3'd0;
   wire charges_held = !charge_found && slot_in_p1 == {SLOTS{1'b0}};
-  wire full_free = check_free ||
-      (port_free && !host_valid && charges_held && (sync_reg || time_now[REFRESH_W-1]));
+  wire check_free = port_free && !host_valid && charges_held;
+  wire full_free = check_free && (charges_idle || sync_reg || time_now[REFRESH_W-1]);
 
-  // Share the checks between the sweep and a full pass. A full pass takes the
-  // slots that the sweep leaves, and goes ahead of the sweep only once 31
-  // cycles have gone by since its last visit, or 7 for a commit pass. The
-  // sweep then loses at most one check in 32 cycles during a refresh pass and
-  // one in 8 during a commit pass, however many queues wait, and a refresh
-  // pass still ends within its period at 16 Mpps. A full pass that reaches the
-  // sweep's own queue checks it for both.
+  // Share the check slots between the sweep and a full pass. A full pass takes
+  // the slots that the sweep leaves, and goes ahead of the sweep only once 31
+  // cycles have gone by since its last visit. The sweep then loses at most one
+  // check in 32 cycles to either pass, however many queues and charges wait,
+  // and a pass still ends within the refresh period at 16 Mpps. A full pass
+  // that reaches the sweep's own queue checks it for both.
   wire search_ready = sweep_found_reg && !candidate_busy[SLOTS];
   wire full_ready = full_reg && !candidate_busy[FULL];
-  wire full_due = (&full_wait_reg[2:0]) && (sync_reg || (&full_wait_reg[FULL_WAIT_W-1:3]));
+  wire full_due = &full_wait_reg;
   wire full_first = full_due || full_index_reg == sweep_reg;
-  wire issue_full = full_free && full_ready && (full_first || !search_ready || !check_free);
+  wire issue_full = full_free && full_ready && (full_first || !search_ready);
   wire issue_search = check_free && search_ready && !issue_full;
   wire issue_sweep = issue_full || issue_search;
 
@@ -401,7 +408,13 @@ module mtm_shape_queues #(
   wire [HALF_W-1:0] refill_half = word_epoch ? half1 : half0;
   wire crossing = word_epoch != bank;
   wire p1_bucket_op = p1_valid_reg && p1_kind_reg != OP_TOKENS;
-  wire p1_charge_now = p1_valid_reg && p1_charge_reg && !crossing;
+
+  // Refill a bucket of the old epoch up to now and charge it at once when its
+  // beam had no queue written before the commit, because both banks then hold
+  // the same rate and depth. Only the epoch changes in its write.
+  wire p1_same = !changed_reg[p1_queue_reg[QUEUE_W-1:CLASS_W]];
+  wire refill_cross = crossing && !p1_same;
+  wire p1_charge_now = p1_valid_reg && p1_charge_reg && !refill_cross;
 
   assign charge_pop = p1_charge_now;
 
@@ -463,12 +476,12 @@ module mtm_shape_queues #(
     p1_kind_reg <= issue_kind;
     p1_slot_reg <= charge_slot - {{(SLOT_W - 1) {1'b0}}, charge_pop && p1_slot_reg < charge_slot};
     p1_queue_reg <= issue_queue;
-    p1_sync_reg <= full_visit && sync_reg;
+    p1_sync_reg <= full_visit && sync_reg && changed_reg[full_index_reg[QUEUE_W-1:CLASS_W]];
     p1_last_reg <= full_visit && (&full_index_reg);
     p2_queue_reg <= p1_queue_reg;
     p2_last_reg <= p1_last_reg;
-    p2_write_reg <= (p1_kind_reg == OP_CHARGE) || crossing;
-    p2_cross_reg <= crossing;
+    p2_write_reg <= (p1_kind_reg == OP_CHARGE) || refill_cross || (crossing && p1_full_reg);
+    p2_cross_reg <= refill_cross;
     p2_epoch_reg <= crossing ? bank : word_epoch;
     p2_charge_reg <= p1_charge_now ? wait_length_reg[p1_slot_reg] : {LEN_W{1'b0}};
     p2_rate_ok_reg <= active_half[RATE_W-1:0] != {RATE_W{1'b0}};
@@ -509,7 +522,7 @@ module mtm_shape_queues #(
       .in_time_now   (time_now),
       .in_commit_time(commit_time),
       .in_stamp      (word_stamp),
-      .in_crossing   (crossing),
+      .in_crossing   (refill_cross),
       .in_rate       (refill_half[RATE_W-1:0]),
       .in_depth      (depth),
       .charge        (p3_charge_reg),
@@ -521,9 +534,6 @@ module mtm_shape_queues #(
   // Track the beams with a queue whose shadow parameters were written since the
   // last commit. A commit takes the margins and spare bytes of those beams'
   // queues away, and leaves the others, whose parameters did not change.
-  reg [NUM_BEAMS-1:0] written_reg;
-  reg [NUM_BEAMS-1:0] changed_reg;
-
   always @(posedge clk) begin
     if (!rst_n) begin
       written_reg <= {NUM_BEAMS{1'b0}};
