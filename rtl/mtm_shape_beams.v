@@ -313,7 +313,7 @@ module mtm_shape_beams #(
   end
 
   // Issue one operation a cycle: a check of a changed beam, charge, host,
-  // recheck, then sweep. Other checks wait while any charge waits, because
+  // recheck, then sweep. Other checks wait while a charge can issue, because
   // their writes would keep the charges out. Nothing issues while stage 5
   // writes the bucket RAM or stage 1 copies a parameter word.
   wire port_free = init_done && !(p5_valid_reg && p5_write) && !(p1_valid_reg && p1_sync_reg);
@@ -341,8 +341,16 @@ module mtm_shape_beams #(
   wire issue_charge = issue_retry || issue_fifo;
   wire issue_host = port_free && !issue_changed && !issue_charge && host_valid;
   wire changed_wait = |changed_now;
-  wire issue_recheck = port_free && !changed_wait && !charges_wait && !host_valid && recheck_found;
-  wire issue_sweep = port_free && !changed_wait && !charges_wait && !host_valid &&
+
+  // Let the other checks go while every waiting charge is held by its own beam
+  // in stages 2 to 5. Their writes then come after the charge can issue. A
+  // beam in stage 1 keeps the cycle closed, because a check would write in
+  // the first cycle in which a charge of that beam can issue.
+  wire p1_holds = p1_valid_reg && p1_kind_reg != OP_TOKENS &&
+      ((charge_valid && p1_beam_reg == charge_beam) || (retry_valid_reg && p1_beam_reg == retry_beam_reg));
+  wire charges_held = !issue_charge && !p1_holds;
+  wire issue_recheck = port_free && !changed_wait && charges_held && !host_valid && recheck_found;
+  wire issue_sweep = port_free && !changed_wait && charges_held && !host_valid &&
       !recheck_found && !in_flight[sweep_reg];
   wire issue_bucket = issue_changed || issue_charge || issue_recheck || issue_sweep ||
       (issue_host && host_kind == HOST_TOKENS);
@@ -378,6 +386,16 @@ module mtm_shape_beams #(
       issue_kind = OP_EVAL;
     end
   end
+
+  // Count any check or charge of the sweep's beam as the sweep's visit,
+  // because a beam decided every 6 cycles has an operation in flight in
+  // nearly every cycle and would hold the sweep. Each reads the bucket and the
+  // parameter word and writes back a bucket of the old epoch, as the sweep's
+  // own check does. The sources are compared apart, so that the choice of the
+  // issue does not come ahead of the compare.
+  wire sweep_visit = issue_sweep || (issue_changed && changed_beam == sweep_reg) ||
+      (issue_retry && retry_beam_reg == sweep_reg) || (issue_fifo && charge_beam == sweep_reg) ||
+      (issue_recheck && recheck_beam == sweep_reg);
 
   assign host_ready = issue_host;
 
@@ -501,8 +519,8 @@ module mtm_shape_beams #(
     p1_kind_reg  <= issue_kind;
     p1_retry_reg <= issue_retry;
     p1_beam_reg  <= issue_beam;
-    p1_sync_reg  <= issue_sweep && sync_reg;
-    p1_last_reg  <= issue_sweep && sync_reg && (&sweep_reg);
+    p1_sync_reg  <= sweep_visit && sync_reg;
+    p1_last_reg  <= sweep_visit && sync_reg && (&sweep_reg);
   end
 
   // Drop the charges in flight at a soft reset
@@ -835,7 +853,7 @@ module mtm_shape_beams #(
   end
 
   // Sweep every beam in turn. A commit restarts the sweep at beam 0, and the
-  // banks are synchronized when its pass has finished the last beam.
+  // banks are synchronized when its pass has visited the last beam.
   always @(posedge clk) begin
     if (!rst_n) begin
       sweep_reg <= {BEAM_W{1'b0}};
@@ -845,10 +863,10 @@ module mtm_shape_beams #(
         sweep_reg <= {BEAM_W{1'b0}};
         sync_reg  <= 1'b1;
       end else begin
-        if (issue_sweep) begin
+        if (sweep_visit) begin
           sweep_reg <= sweep_reg + 1'b1;
         end
-        if (issue_sweep && (&sweep_reg)) begin
+        if (sweep_visit && (&sweep_reg)) begin
           sync_reg <= 1'b0;
         end
       end
