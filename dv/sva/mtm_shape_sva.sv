@@ -44,7 +44,6 @@ module mtm_shape_sva #(
     input wire full_pass,
     input wire full_check,
     input wire pass_over_sweep,
-    input wire sync_pass,
     input wire [((1<<BEAM_W)*(QUEUE_W-BEAM_W))-1:0] tag_reg,
     input wire [                 (1<<QUEUE_W)-1:0] queue_ok_reg,
     input wire [                 (1<<QUEUE_W)-1:0] queue_margin_reg
@@ -172,10 +171,9 @@ module mtm_shape_sva #(
   full_pass_within_period :
   assert property (pass_cycles < PASS_LIMIT);
 
-  // A full pass takes a slot from a ready sweep at most once in 32 cycles, or
-  // once in 8 for a commit pass, unless it checks the sweep's own queue
+  // A full pass takes a check slot from a ready sweep at most once in 32
+  // cycles, unless it checks the sweep's own queue
   localparam YIELD_GAP = 31;
-  localparam SYNC_YIELD_GAP = 7;
 
   reg [4:0] since_taken;
 
@@ -190,8 +188,7 @@ module mtm_shape_sva #(
   end
 
   pass_yields_to_sweep :
-  assert property (pass_over_sweep |->
-                   since_taken >= (sync_pass ? SYNC_YIELD_GAP[4:0] : YIELD_GAP[4:0]));
+  assert property (pass_over_sweep |-> since_taken >= YIELD_GAP[4:0]);
 
   // A check of a full pass never moves a queue tag
   full_check_keeps_tag :
@@ -235,7 +232,6 @@ bind mtm_shape mtm_shape_sva #(
     .full_check    (u_queues.p5_valid_reg && u_queues.p5_full_reg),
     .pass_over_sweep(u_queues.issue_full && u_queues.check_free && u_queues.search_ready &&
                      u_queues.full_index_reg != u_queues.sweep_reg),
-    .sync_pass     (u_queues.sync_reg),
     .tag_reg       (u_queues.tag_reg),
     .queue_ok_reg    (u_queues.ok_reg),
     .queue_margin_reg(u_queues.margin_reg)
