@@ -1519,6 +1519,197 @@ module mtm_shape_tb #(
     traffic_on = 1;
   endtask
 
+  // The 64 queues of the phase above wait for tokens while classes 2 to 7 of
+  // beam 0 take the other decision slots in turn, a decision every 12 cycles
+  // in all, and a commit of unchanged queue parameters follows every
+  // synchronization after a pause. Every grant must come within 1.5 cycles per
+  // waiting queue, in a commit pass as well as outside, and every
+  // synchronization must end within the commit pass's bound of 256 visits 40
+  // cycles apart. A decision every 6 cycles leaves too few check slots for the
+  // bound with 64 waiting queues, even outside the passes.
+  localparam int FLOOD_GAP = 12;
+  localparam int COMMIT_PAUSE = 200;
+  localparam int SYNC_LIMIT = 10240;
+
+  task automatic commit_pass_waiting(input longint length);
+    int unsigned draw = 11;
+    int count = MANY_WAITING;
+    int limit = 3 * count / 2;
+    int queue_of[MANY_WAITING];
+    longint due_at[MANY_WAITING];
+    bit emptied[MANY_WAITING];
+    bit in_sync[MANY_WAITING];
+    int open_closes[MANY_WAITING];
+    longint stop;
+    longint late;
+    longint warm_until;
+    int others;
+    int next = 0;
+    int flood = 0;
+    int pick;
+    int queue;
+    int len;
+    int closed;
+    int close_queue[$];
+    int close_length[$];
+    longint close_at[$];
+    int pass_commits = 0;
+    longint pulse_at = -1;
+    longint idle_from;
+    bit busy_seen = 0;
+    longint sync_length;
+    longint longest_sync = 0;
+    int sync_grants = 0;
+    int other_grants = 0;
+    longint latest_sync = 0;
+    longint latest_outside = 0;
+
+    traffic_on = 0;
+    while (copies.size() != 0) tick();
+
+    // Set the rates and depths
+    for (int k = 0; k < count; k++) begin
+      queue_of[k] = ((k >> 1) << CLASS_W) + (k & 1);
+      configure(TBL_QUEUE, 0, queue_of[k], 32768 + order_step(draw) % 32769);
+      configure(TBL_QUEUE, 1, queue_of[k], MANY_DEPTH);
+      due_at[k] = -1;
+      emptied[k] = 0;
+      in_sync[k] = 0;
+      open_closes[k] = 0;
+    end
+    commit_wanted = 1;
+    while (commit_wanted) tick();
+    repeat (2) tick();
+    while (shadow_busy) tick();
+
+    // Wait until no other queue waits for tokens
+    do begin
+      tick();
+      others = 0;
+      for (int k = 0; k < NQ; k++) begin
+        if ((k & ((1 << CLASS_W) - 2)) != 0 &&
+            (queue_tokens[k] < 0 || queue_rate[active][k] == 0)) begin
+          others++;
+        end
+      end
+    end while (others != 0);
+
+    warm_until = cycle + MANY_WARM;
+    idle_from = cycle;
+    stop = cycle + length;
+    while (cycle < stop || close_at.size() != 0 || pulse_at >= 0) begin
+      @(negedge clk);
+      dc_valid <= 1'b0;
+      sc_valid <= 1'b0;
+      commit_pulse <= 1'b0;
+
+      // Time each grant from the first cycle with tokens
+      for (int k = 0; k < count; k++) begin
+        if (queue_tokens[queue_of[k]] < 0) emptied[k] = 1;
+        if (due_at[k] < 0 && emptied[k] && open_closes[k] == 0 && queue_tokens[queue_of[k]] >= 0) begin
+          due_at[k] = cycle;
+        end
+        if (due_at[k] >= 0 && dut.u_queues.sync_reg) in_sync[k] = 1;
+        if (due_at[k] >= 0 && sh_queue_ok[queue_of[k]]) begin
+          late = cycle - due_at[k];
+          if (due_at[k] >= warm_until && in_sync[k]) begin
+            sync_grants++;
+            if (late > latest_sync) latest_sync = late;
+          end else if (due_at[k] >= warm_until) begin
+            other_grants++;
+            if (late > latest_outside) latest_outside = late;
+          end
+          due_at[k] = -1;
+          emptied[k] = 0;
+          in_sync[k] = 0;
+        end
+      end
+
+      // Time each synchronization, and commit again after a pause
+      if (pulse_at >= 0) begin
+        if (shadow_busy) busy_seen = 1;
+        if (busy_seen && !shadow_busy) begin
+          sync_length = cycle - pulse_at;
+          if (sync_length > longest_sync) longest_sync = sync_length;
+          pulse_at = -1;
+          busy_seen = 0;
+          idle_from = cycle;
+        end
+      end else if (cycle < stop && cycle - idle_from >= COMMIT_PAUSE && !shadow_busy) begin
+        commit_pulse <= 1'b1;
+        pulse_at = cycle;
+        commits++;
+        pass_commits++;
+      end
+
+      // Decide the next waiting queue in turn whose bit is set, or else the
+      // next class of beam 0
+      pick = -1;
+      queue = -1;
+      if (cycle - last_dc_cycle >= FLOOD_GAP && cycle < stop) begin
+        for (int step = 0; step < count && pick < 0; step++) begin
+          if (sh_queue_ok[queue_of[(next+step)%count]]) pick = (next + step) % count;
+        end
+        if (pick >= 0) begin
+          queue = queue_of[pick];
+          len = 64 + order_step(draw) % 193;
+          next = (pick + 1) % count;
+          open_closes[pick]++;
+        end else if (sh_queue_ok[2+flood]) begin
+          queue = 2 + flood;
+          len = 16;
+          flood = (flood + 1) % ((1 << CLASS_W) - 2);
+        end
+      end
+      if (queue >= 0) begin
+        dc_valid  <= 1'b1;
+        dc_queue  <= queue[QUEUE_W-1:0];
+        dc_length <= len[LEN_W-1:0];
+        last_dc_cycle = cycle;
+        decisions++;
+        close_queue.push_back(pick >= 0 ? pick : -1 - queue);
+        close_length.push_back(len);
+        close_at.push_back(cycle + 3);
+      end else if (close_at.size() != 0 && close_at[0] <= cycle && free_slots > 0) begin
+        // Close the copy at once, so that the beam's bits stay set
+        closed = close_queue.pop_front();
+        len = close_length.pop_front();
+        void'(close_at.pop_front());
+        sc_valid  <= 1'b1;
+        sc_beam   <= (closed >= 0 ? queue_of[closed] : -1 - closed) >> CLASS_W;
+        sc_length <= len[LEN_W-1:0];
+        sc_sent   <= len[LEN_W-1:0];
+        if (closed >= 0) open_closes[closed]--;
+        closes++;
+      end
+      @(posedge clk);
+    end
+    dc_valid <= 1'b0;
+    sc_valid <= 1'b0;
+    commit_pulse <= 1'b0;
+    repeat (10) tick();
+
+    $display("%0d waiting queues through %0d commits: latest grant %0d cycles in a commit pass (%0d grants)",
+             count, pass_commits, latest_sync, sync_grants);
+    $display("%0d waiting queues through %0d commits: latest grant %0d cycles outside (%0d grants)",
+             count, pass_commits, latest_outside, other_grants);
+    $display("longest synchronization under a decision every %0d cycles: %0d cycles", FLOOD_GAP,
+             longest_sync);
+    if (sync_grants == 0) fail("no grant of the waiting queues waited across a commit pass");
+    if (latest_sync > limit) begin
+      fail($sformatf("%0d waiting queues granted up to %0d cycles late in a commit pass, limit %0d",
+                     count, latest_sync, limit));
+    end
+    if (latest_outside > limit) begin
+      fail($sformatf("%0d waiting queues granted up to %0d cycles late outside the commit passes, limit %0d",
+                     count, latest_outside, limit));
+    end
+    if (longest_sync > SYNC_LIMIT) begin
+      fail($sformatf("synchronization took %0d cycles, limit %0d", longest_sync, SYNC_LIMIT));
+    end
+    traffic_on = 1;
+  endtask
+
   // Rate test: every beam of a set sends whenever its PIR bit and its queue's
   // bit allow, and the bytes over a long run must match the configured rate
   longint rate_bytes[4];
@@ -1697,6 +1888,11 @@ module mtm_shape_tb #(
     while (!init_done) @(posedge clk);
     settle_until = cycle + 2 * COMMIT_SETTLE;
     beam_settle_until = settle_until;
+    if (mode == 2) begin
+      $display("classes 0 and 1 of every beam waiting for tokens through commits, a decision every 12 cycles");
+      commit_pass_waiting(run_cycles);
+      finish_run();
+    end
     $display("one queue decided every 6 cycles");
     back_to_back($urandom_range(0, NQ - 1), 16384);
     $display("one queue decided every 6 cycles, queue depth and PBS of 8000 bytes");
@@ -1802,7 +1998,11 @@ module mtm_shape_tb #(
       drain();
     end
 
+    finish_run();
+  end
 
+  // Report the run and end it
+  task automatic finish_run();
     $display("longest synchronization after a commit: %0d cycles", longest_busy);
     $display("longest check of the written beams after a commit: %0d cycles", longest_recheck);
     $display("longest wait for a due grant: beams %0d cycles, queues %0d cycles",
@@ -1813,7 +2013,7 @@ module mtm_shape_tb #(
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
-  end
+  endtask
 
   // Watchdog
   initial begin
