@@ -930,8 +930,9 @@ condition that becomes true is granted late by at most these times:
    * - Queue under its rate
      - 1.5 cycles per queue that waits for tokens but at least 16 cycles, which is
        384 cycles with all 256 waiting
-     - 13 cycles with one queue waiting, 86 cycles with 64 waiting during a full
-       pass, 256 cycles with all 256
+     - 13 cycles with one queue waiting, 81 cycles with 64 waiting during a full
+       pass, 92 cycles with 64 waiting in the passes after commits
+       (``shape_unit_commit_late``), 256 cycles with all 256
 
 A queue waits for tokens when its bucket is negative, or its rate is 0, or it has
 been chosen since its last check with less than 9,216 bytes in its bucket. With up
@@ -961,16 +962,17 @@ with the old rate up to the commit cycle and with the new rate after it, and is
 capped at the new depth from the commit cycle on. A commit never resets a bucket.
 
 After the commit the shaper copies the new active bank into the shadow bank and
-brings every bucket to the new bank, which takes about 2,000 cycles under full
-traffic (at most 2,035 cycles in the runs of ``make test``, ``shape_unit``). Until
-then ``COMMIT`` bit 0 reads 1. When it is done the ``COMMIT`` interrupt is raised.
+brings every bucket to the new bank, which takes at most 10,250 cycles, and about
+8,000 cycles while queues wait for tokens under full traffic (at most 7,982 cycles
+in the runs of ``make test``, ``shape_unit``). Until then ``COMMIT`` bit 0
+reads 1. When it is done the ``COMMIT`` interrupt is raised.
 
 The eligibility follows the new bank well before that:
 
 * A beam whose CBS or PBS was written, or whose CIR or PIR was written 0, since the
   previous commit is not eligible from the cycle after the commit until a check with
   the new bank sets its bits again. For N such beams that takes at most 4N + 12
-  cycles (28 for four beams, 140 for all 32), and at most 95 cycles in the runs of
+  cycles (28 for four beams, 140 for all 32), and at most 103 cycles in the runs of
   ``make test`` (``shape_unit`` and its seeds 2 and 5). Its burst bound therefore
   holds with the new depth from the commit cycle on.
 * Every other beam keeps its bits, a beam given a new non-zero CIR or PIR included.

@@ -92,15 +92,16 @@ Each engine issues at most one operation a cycle and runs it through five stages
      - Bucket write, when needed, and the eligibility bits of the entry
 
 A bucket is written back by every charge, by the first touch after a commit and by
-any operation that finds 2^15 or more cycles since the bucket's refill cycle. The
-last test is made in stage 2 on the registered elapsed cycles, because the RAM's
-read data arrives about 5.2 ns into stage 1 at the slow corner. For the same
-reason stage 1 subtracts the refill cycle in two bytes, from the current cycle and
-from the commit cycle alike, and gives the high byte for both carries out of the
-low byte. Stage 2 chooses by the registered carry and the epoch check. A
-subtraction of the full 16 bits behind the epoch check missed the clock by 0.35 ns
-with ideal wires at 5af790a. The
-refill cycle is a 16-bit count, and every bucket is visited at least once every
+any operation that finds 2^15 or more cycles since the bucket's refill cycle. In the
+queue engine a check of the sweep leaves a first touch after a commit to the full
+pass when the queue's beam had no queue written before the commit (see Commit and
+epochs). The last test is made in stage 2 on the registered elapsed cycles,
+because the RAM's read data arrives about 5.2 ns into stage 1 at the slow corner.
+For the same reason stage 1 subtracts the refill cycle in two bytes, from the
+current cycle and from the commit cycle alike, and gives the high byte for both
+carries out of the low byte. Stage 2 chooses by the registered carry and the
+epoch check. A subtraction of the full 16 bits behind the epoch check missed the
+clock by 0.35 ns with ideal wires at 5af790a. The refill cycle is a 16-bit count, and every bucket is visited at least once every
 2^14 cycles plus a pass (see Sweep), so the count never wraps. Nothing issues in a
 cycle in which stage 5 writes the bucket RAM or stage 1 writes the parameter RAM.
 
@@ -116,15 +117,19 @@ earlier write. The order of issue is:
 4. The sweep. In the queue engine, the sweep and a full pass share this place
    (see Sweep).
 
-Checks and the sweep wait while any charge waits, because their writes would keep
-the charges out of the RAM. In the queue engine a check of a commit pass, or of
-a refresh pass in the second half of the refresh period, may still issue while
-every waiting charge is held by its own queue in stages 2 to 5. Its write then
-comes after the charge can issue. Without this, a queue decided every 6 cycles
-with one decision behind would keep every check out for as long as the
-decisions last. A refresh pass leaves these slots alone in the first half,
-because its writes there made a waiting queue's grant up to 3 cycles later in
-``shape_unit_rates``.
+Checks and the sweep wait while a charge can issue, because their writes would keep
+the charges out of the RAM. They still issue while every waiting charge is held by
+its own beam or queue in stages 2 to 5, and their writes then come after the charge
+can issue. Without this, a queue or beam decided every 6 cycles with one charge
+behind would keep every check out for as long as the decisions last, and after a
+commit, when many charges wait for a crossing write, the sweep of the waiting
+queues would stop for hundreds of cycles. An operation in stage 1 on the beam or
+queue of a waiting charge closes the cycle, because a check issued then would write
+in the first cycle in which that charge can issue. In the queue engine the charge in
+stage 1 itself leaves the buffer in that cycle, so it opens the cycle unless
+another decision of its queue waits. A refresh pass leaves these slots to the sweep
+in the first half of the refresh period, because its writes there made a waiting
+queue's grant up to 3 cycles later in ``shape_unit_rates``.
 
 At 16 Mpps the beam engine uses two bucket RAM slots of every six for the charge and
 one for a recheck, and the queue engine two for the charge. The rest goes to the
@@ -335,7 +340,11 @@ Sweep
 -----
 
 The beam sweep checks every beam in turn. A decision also asks for a prompt
-recheck of its beam, ahead of the sweep.
+recheck of its beam, ahead of the sweep. Any check or charge of the sweep's beam
+counts as the sweep's visit, and after a commit it copies the parameter word as
+the sweep's own check does. A beam decided every 6 cycles has an operation in
+flight in nearly every cycle, and would otherwise hold the sweep and the bank copy
+for thousands of cycles.
 
 The queue sweep checks only the queues whose bit or margin is clear, in turn from
 the last one checked, because a set margin cannot be lost without a decision, and
@@ -346,28 +355,23 @@ after every commit and every 2^14 cycles, and the sweep goes on while it runs.
 The pass takes every check slot that the sweep leaves, because the sweep's queue is
 busy or it has none. When the pass reaches the sweep's own queue, it checks the
 queue for both, and the sweep moves on. Otherwise the pass goes ahead of the sweep
-only once it has gone without a visit for a set number of cycles:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 20 50
-
-   * - Pass
-     - Cycles without a visit
-     - Slots taken from a waiting sweep, at most
-   * - Refresh pass
-     - 31
-     - One in 32 cycles
-   * - Commit pass
-     - 7
-     - One in 8 cycles
+only once it has gone without a visit for 31 cycles, so it takes at most one check
+slot in 32 cycles from a waiting sweep. This holds in every check slot, also in the
+slots of charges held by their queues, and for the pass after a commit as for the
+refresh pass. A visit of the commit pass takes two cycles of the bucket RAM, the
+check and the write of the new epoch, and three when it copies the parameter word,
+so a visit every 8 cycles would leave the sweep too few slots for 1.5 cycles per
+waiting queue even without traffic.
 
 The register ``full_wait_reg`` counts the cycles since the pass's last visit, and
-the checker assertion ``pass_yields_to_sweep`` holds the pass to these shares. The
+the checker assertion ``pass_yields_to_sweep`` holds the pass to this share. The
 sweep's round over the queues that wait therefore grows by at most one check in 32
-during a refresh pass, and by the bucket write-backs of the pass, however many
-queues wait. With 64 queues waiting, ``shape_unit`` measures the latest grant at 80
-to 86 cycles in a pass and 81 to 84 outside (seeds 1, 2 and 5).
+during a pass, and by the bucket write-backs of the pass, however many queues and
+charges wait. With 64 queues waiting, ``shape_unit`` measures the latest grant at 76
+to 81 cycles in a refresh pass and 74 to 77 outside (seeds 1, 2 and 5).
+``shape_unit_commit_late`` decides every 12 cycles, half of them on six queues that
+never wait, and commits again after each synchronization, and measures 92 cycles in
+the commit passes and 83 outside.
 
 A refresh pass ends within its period also in the worst case, at 16 Mpps with the
 sweep never short of a queue. A decision every 6 cycles takes two cycles of the
@@ -379,9 +383,11 @@ and the 256 visits within 10,240 cycles, against the 16,384 of the period. Host
 requests are not counted, because the host has one request open at a time. With
 every queue waiting the pass is quicker still, because the sweep reaches the pass's
 queue within one round of 384 cycles and the two then go on together. A commit
-pass ends within 256 x 16 = 4,096 cycles by the same count. In ``shape_unit`` the
-refresh passes with 64 queues waiting took 6,861 cycles at most, and the longest
-pass of the run 7,745 cycles.
+pass ends within the same 10,240 cycles. In ``shape_unit`` the refresh passes with
+64 queues waiting took 6,900 cycles at most. The synchronization after a commit
+took up to 7,982 cycles under random traffic at up to 16 Mpps, because the sweep
+then always has a queue whose margin a decision has cleared. With no queue waiting the
+synchronization after a commit took 516 cycles.
 
 The deadline keeps the 16-bit refill cycle of every bucket from wrapping. A bucket
 is written back by any operation that finds 2^15 or more cycles since its refill
@@ -394,13 +400,12 @@ queue, and the index moves on. The charge reads and writes back the bucket and
 reads the parameter word, as a check does, and a commit pass copies the parameter
 word from it in stage 1. This is needed for a queue decided every 6 cycles,
 because its charge is then in stages 1 to 4 in every slot free for a check, and
-a check of the queue could not issue while the decisions last. With this rule the
-longest pass took about 730 cycles in ``top_fatal_jumbo`` and ``top_fatal_traffic``,
-and 762 cycles in ``shape_unit`` with one queue decided every 6 cycles. The
-checker assertion ``full_pass_within_period`` requires every pass to end within
-2^14 cycles, and ``shape_unit`` requires a refresh pass to end within 10,240
-cycles (half the period and 2,048 cycles) while one queue is decided every 6
-cycles.
+a check of the queue could not issue while the decisions last. With this rule a
+refresh pass took 1,530 cycles in ``shape_unit`` with one queue decided every 6
+cycles. The checker assertion ``full_pass_within_period`` requires every pass to
+end within 2^14 cycles, and ``shape_unit`` requires a refresh pass to end within
+10,240 cycles (half the period and 2,048 cycles) while one queue is decided every
+6 cycles.
 
 The next queue is found in two levels. Every group of 16 queues gives its first
 wanted queue, and the search then takes the sweep's own group above the sweep, the
@@ -419,14 +424,26 @@ second operation after that write. In the beam engine the charge moves to the re
 register, so the charges behind it go on. In the queue engine a later waiting
 decision of another queue may go ahead.
 
+The queue engine treats a queue of a beam with no queue written before the pulse
+(``changed_reg``) differently, because both banks then hold the same rate and
+depth. An operation that finds an old epoch refills such a bucket up to the current
+cycle, as it would with the new epoch, and a charge is applied at once. A check of
+the sweep does not write the bucket, and leaves the new epoch to the pass, so the
+sweep's first round after a commit costs no more than any other. Only a bucket of a
+written beam needs the second operation, because its first touch stops at the
+commit cycle.
+
 After the pulse the sweeps of both engines run a pass over every entry, which also
 copies the active bank of the parameter word into the shadow bank in stage 1. The
+queue engine copies only the words of beams with a queue written before the pulse,
+because the two banks of every other queue already hold the same rate and depth. The
 engine's part of ``shadow_busy`` stays high until the last entry of the pass has
 left stage 5. The link's shadow parameters are copied into the active ones at the
 pulse itself.
 
-The pass takes about 2,000 cycles under full traffic (2,035 in ``shape_unit``),
-because it waits behind the charges and yields to the sweep (see Sweep). So that the eligibility does not wait for it, the pulse also does this:
+The queue engine's pass ends within 10,240 cycles and its last write five cycles
+later, because it waits behind the charges and yields to the sweep (see Sweep). So
+that the eligibility does not wait for it, the pulse also does this:
 
 * It clears every margin of both engines and every spare figure of the queue
   engine. An operation that read the parameter word before the pulse reaches
@@ -465,13 +482,13 @@ the 32-beam figure.
      - ``shape_unit_seed2``
      - ``shape_unit_seed5``
    * - 4 written beams, copies closing
-     - 10 cycles
+     - 16 cycles
      - 9 cycles
-     - 13 cycles
+     - 9 cycles
    * - 32 written beams, copies closing
-     - 95 cycles
-     - 86 cycles
-     - 89 cycles
+     - 103 cycles
+     - 92 cycles
+     - 90 cycles
 
 The hold costs throughput when the input runs at exactly 16 Mpps. A decision slot
 in which the only ready packet belongs to a held beam is lost, and such an input
@@ -495,11 +512,13 @@ is worked out against both here.
 
 A queue's bit is late by up to 1.5 cycles per queue that waits for tokens, 384
 cycles with all 256 waiting, because the sweep checks those queues in turn and
-reaches one about every 1.5 cycles under full traffic. A full pass takes at
-most one check slot in 32 cycles from the sweep, and one in 8 for a commit pass,
-each with a possible write-back. At 16 Mpps, with 21.3 check slots in 32 cycles,
-the figure therefore grows to 1.66 cycles per waiting queue during a refresh pass
-(32 / 19.3) and to 2.4 cycles during a commit pass (8 / 3.3). A late bit lets no queue
+reaches one about every 1.5 cycles under full traffic. A full pass, after a commit
+as well, takes at most one check slot in 32 cycles from the sweep, with a possible
+write-back. At 16 Mpps, with 21.3 check slots in 32 cycles, the figure therefore
+grows to 1.66 cycles per waiting queue during a pass (32 / 19.3). In
+``top_late_flood_commits``, with 64 queues waiting, decisions at 16 Mpps and a
+commit after every synchronization, the widest spread of a copy's departure is 130
+cycles against the 143 allowed. A late bit lets no queue
 send more, so no burst bound is touched. The queue's tokens keep accumulating while
 its bit is late, so the rate is kept unless the bucket reaches its depth first. At
 the largest rate (16 bytes a cycle) 384 cycles are 6,144 bytes, and at 10 Gb/s
@@ -635,6 +654,15 @@ take 18 flip-flops. With the 5-bit wait count in place of a single turn bit, ``m
 synth TOP=mtm_shape`` counts 4,278 flip-flops instead of 4,274, with +1.62 ns
 instead of +1.58 ns in the estimate and +0.73 ns instead of +0.82 ns with ideal
 wires.
+
+The check slots of held charges, the share of the pass after a commit, the first
+touch of unwritten beams and the visits of the beam sweep add no flip-flop. ``make
+synth TOP=mtm_shape`` counts 4,279 flip-flops with +1.59 ns instead of +1.61 ns in
+the estimate and +0.46 ns instead of +0.61 ns with ideal wires. The worst path with
+ideal wires still ends at the link's shadow fraction, in logic that did not change,
+and no path of the issue or the sweeps is among the ten worst. With the beam
+sweep's visit compared after the choice of the issue, the sweep's own register
+was the worst endpoint at +0.88 ns.
 
 The turn of the charges after a check of a written beam takes one flip-flop. With
 it and the earlier checks of the written beams, ``make synth TOP=mtm_shape``
