@@ -65,6 +65,8 @@ Models
      - Drive TREADY from a per-beam probability drawn every cycle for the beam on
        offer, and drive ``xoff``. A scenario can also have the sink raise a beam's
        ``xoff`` bit itself, on a packet start of that beam (see ``xoff_beats.txt``).
+       On request, TREADY also follows a pattern of high and low runs, or is held
+       low for a set number of cycles at every first or last beat offered.
      - TKEEP all ones on every beat but the last, and contiguous from lane 0 on the
        last. TDEST equal to queue / 8. TDEST and TUSER (error flag aside) constant
        within a packet. The error flag only with TLAST and TKEEP all ones. Color
@@ -134,6 +136,11 @@ The testbench counts at the ports and writes these raw counts to ``counters.txt`
      - Most bytes any beam sent while its ``xoff`` bit was set
    * - ``tb_cut_packets``
      - Output packets cut by a hardware reset
+   * - ``tb_tready_pulses``
+     - High runs of the ``tready pattern``
+   * - ``tb_first_holds``, ``tb_last_holds``
+     - First and last beats offered on ``m_axis`` that ``tready edges`` held low. A
+       one-beat packet counts in both.
    * - ``tb_reset_open_bursts``, ``tb_reset_input_cuts``, ``tb_reset_lite_lost``
      - Hardware resets that found a memory burst open or requested, that cut a packet
        on ``s_axis``, and register accesses that ``rst wr`` or ``rst rd`` cut
@@ -215,6 +222,15 @@ Testbench and never restart, not even after ``rst``.
      - Sets the ``xoff`` vector (hex) from the next cycle
    * - ``tready <beam or *> <percent>``
      - Sets the chance that a sink takes a beat of that beam in a cycle
+   * - ``tready pattern <high min> <high max> <low min> <low max>``
+     - From the next cycle on, TREADY of every beam is high for a number of cycles
+       drawn from the first range, then low for a number drawn from the second, and
+       so on. The per-beam chance still applies in the high cycles. ``1 1 1 1``
+       gives one-cycle pulses every other cycle. ``tready pattern off`` ends it.
+   * - ``tready edges <first> <last>``
+     - Holds TREADY low for that many cycles from the first cycle that a first beat
+       is offered, and likewise for a last beat. A one-beat packet waits the larger
+       count. ``tready edges 0 0`` ends it.
    * - ``start``
      - The source begins sending
    * - ``drain [<cycles>]``
@@ -441,7 +457,8 @@ same classes. Each of its scenarios stays below 1 MB, and it refuses to write on
 that does not. Its scenarios configure the shadow tables and then write ``COMMIT``,
 poll until bit 0 reads 0, wait for COMMIT in ``IRQ_STATUS`` and clear it. Every
 commit sits between two ``xoff`` commands with an unchanged mask, so that the checks
-can place it.
+can place it. ``dv/tests/gen_out.py`` writes the ``out_*`` scenarios with the same
+classes.
 
 The output is the same byte for byte on every run. scapy builds IPv4 and IPv6 UDP
 packets with every ECN codepoint, and a packet shorter than its headers is cut to
@@ -2008,6 +2025,20 @@ model section.
      - 1,500 packets over all 256 queues and 32 beams
    * - ``backpressure``
      - Sinks that take beats 25%, 50% and 75% of the time
+   * - ``out_pulse``
+     - 320 packets of 1 to 9,216 bytes to six beams, one in six multicast to four of
+       them, while TREADY rises for one cycle at a time and falls for exactly 1, then
+       1 to 3, then 1 to 8 cycles, so that no two beats leave in consecutive cycles.
+   * - ``out_pulse_burst``
+     - A backlog of 200 packets of 1 to 9,216 bytes on four beams, one in five
+       multicast to all four, released behind XOFF while TREADY is high 1 or 2
+       cycles and low 1 to 4
+   * - ``out_edges``
+     - 480 packets of 1 to 9,216 bytes to five beams with multicast, TREADY held low
+       1 cycle at every first and last beat, then 3 and 5, then 2 and 2 between
+       one-cycle pulses, then 1 and 1 among stalls of 200 to 2,000 cycles, and last
+       one-beat and two-beat packets back to back. ``least`` checks that every copy
+       was held at its first and its last beat.
    * - ``drr_example``
      - The DRR worked example: DEFICIT reads 300 after the first turn and 50 (800
        less 750) after the second, and the order
@@ -2030,6 +2061,15 @@ model section.
    * - ``read_error``
      - Read SLVERR on the first beat of a copy and on beat 100 of another, drop
        reason error, no buffer lost
+   * - ``out_abort``
+     - Seven rounds of one queue each, queued behind XOFF, with SLVERR or DECERR on
+       three to six copies in a row, on their first beat or in their last burst.
+       Each round is released with TREADY low for 1,000 or 3,000 cycles behind an
+       unfinished copy, so that the aborted copies wait together, or with no stall,
+       and then sent in one-cycle pulses, every other cycle or in long stalls. An
+       abort on the first beat sends nothing, a later one ends the copy with TLAST
+       and the error flag, ``DROP_ERROR`` counts each aborted copy once, no port
+       stalls and the leak audit finds every buffer free.
    * - ``write_error``
      - Write SLVERR on the first and on the last burst of a packet, drop reason
        error, no buffer lost

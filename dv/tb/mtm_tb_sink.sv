@@ -24,6 +24,25 @@ module mtm_tb_sink #(
   int              out_fd = 0;
   int              xoff_fd = 0;
 
+  // TREADY pattern for every beam, high and low for counts drawn from these ranges
+  bit              pattern_on;
+  int unsigned     pattern_high_min;
+  int unsigned     pattern_high_max;
+  int unsigned     pattern_low_min;
+  int unsigned     pattern_low_max;
+  logic            pattern_high;
+  int unsigned     pattern_left;
+
+  // TREADY held low for a number of cycles when a first beat or a last beat is offered
+  int unsigned     first_hold;
+  int unsigned     last_hold;
+  int unsigned     edge_waited;
+  bit              edge_open;
+  bit              edge_hold;
+  longint unsigned pattern_pulses;
+  longint unsigned first_holds;
+  longint unsigned last_holds;
+
   // Packet being received
   bit              open;
   longint          first_cycle;
@@ -56,13 +75,23 @@ module mtm_tb_sink #(
     xoff_mask  = '0;
     ready_bits = '1;
     xoff_seen  = '0;
+    pattern_high = 1'b1;
     foreach (ready_percent[b]) ready_percent[b] = 100;
+  end
+
+  // Hold an offered first or last beat until it has waited its cycles
+  always_comb begin
+    int unsigned need;
+    need = 0;
+    if (tvalid === 1'b1 && !edge_open) need = first_hold;
+    if (tvalid === 1'b1 && tlast === 1'b1 && last_hold > need) need = last_hold;
+    edge_hold = edge_waited < need;
   end
 
   // TREADY follows the beam of the beat on offer
   always_comb begin
     if ($isunknown(tdest)) tready = 1'b0;
-    else tready = ready_bits[tdest];
+    else tready = ready_bits[tdest] && pattern_high && !edge_hold;
   end
 
   task automatic open_files(input string dir);
@@ -121,6 +150,40 @@ module mtm_tb_sink #(
     else fail($sformatf("tready: no beam %0d", beam));
   endtask
 
+  // Commands "tready <beam | *> <percent>", "tready pattern <high min> <high max> <low min>
+  // <low max>", "tready pattern off" and "tready edges <first> <last>"
+  task automatic command(input string words[$]);
+    if (words.size() >= 2 && words[1] == "pattern") begin
+      if (words.size() == 3 && words[2] == "off") begin
+        pattern_on = 1'b0;
+        pattern_high <= 1'b1;
+      end else if (words.size() == 6) begin
+        pattern_high_min = 32'(number(words[2]));
+        pattern_high_max = 32'(number(words[3]));
+        pattern_low_min  = 32'(number(words[4]));
+        pattern_low_max  = 32'(number(words[5]));
+        if (pattern_high_min == 0 || pattern_low_min == 0 ||
+            pattern_high_max < pattern_high_min || pattern_low_max < pattern_low_min)
+          fail("tready pattern: every count at least 1, each maximum at least its minimum");
+        else begin
+          pattern_on   = 1'b1;
+          pattern_left = 0;
+        end
+      end else fail("tready pattern: expected four counts or off");
+      if (pattern_on)
+        note($sformatf("sink: TREADY high %0d to %0d cycles, then low %0d to %0d, on every beam",
+                       pattern_high_min, pattern_high_max, pattern_low_min, pattern_low_max));
+      else note("sink: TREADY pattern off");
+    end else if (words.size() == 4 && words[1] == "edges") begin
+      first_hold = 32'(number(words[2]));
+      last_hold  = 32'(number(words[3]));
+      note($sformatf("sink: TREADY low for %0d cycles at a first beat and %0d at a last beat",
+                     first_hold, last_hold));
+    end else if (words.size() == 3) begin
+      set_ready((words[1] == "*") ? -1 : int'(number(words[1])), 32'(number(words[2])));
+    end else fail("tready: expected <beam | *> <percent>, pattern or edges");
+  endtask
+
   // Change the XOFF vector from the next cycle on
   task automatic set_xoff(input logic [BEAMS-1:0] mask);
     drop_missed_trigger("the next xoff command");
@@ -165,6 +228,8 @@ module mtm_tb_sink #(
       beat_keep.delete();
       xoff_seen = '0;
       ready_bits <= '1;
+      edge_waited <= 0;
+      edge_open <= 1'b0;
       return;
     end
 
@@ -249,6 +314,26 @@ module mtm_tb_sink #(
         beat_keep.delete();
         if (packets % 500 == 0) note($sformatf("sink: %0d packets received", packets));
       end
+    end
+
+    // Count the cycles that the offered beat has been held at a packet edge
+    if (tvalid && tready) begin
+      edge_waited <= 0;
+      edge_open <= !tlast;
+    end else if (tvalid === 1'b1 && edge_hold) begin
+      if (edge_waited == 0 && !edge_open && first_hold != 0) first_holds++;
+      if (edge_waited == 0 && tlast && last_hold != 0) last_holds++;
+      edge_waited <= edge_waited + 1;
+    end
+
+    // Step the pattern
+    if (pattern_on) begin
+      if (pattern_left <= 1) begin
+        if (!pattern_high) pattern_pulses++;
+        pattern_left = pattern_high ? $urandom_range(pattern_low_max, pattern_low_min) :
+                                      $urandom_range(pattern_high_max, pattern_high_min);
+        pattern_high <= !pattern_high;
+      end else pattern_left--;
     end
 
     // Draw the ready pattern of the next cycle

@@ -1491,6 +1491,9 @@ module tb_top;
     $fwrite(fd, "tb_write_errors %0d\n", u_mem.write_errors_sent);
     $fwrite(fd, "tb_xoff_bytes_max %0d\n", u_sink.xoff_max());
     $fwrite(fd, "tb_cut_packets %0d\n", u_sink.cut_packets);
+    $fwrite(fd, "tb_tready_pulses %0d\n", u_sink.pattern_pulses);
+    $fwrite(fd, "tb_first_holds %0d\n", u_sink.first_holds);
+    $fwrite(fd, "tb_last_holds %0d\n", u_sink.last_holds);
     $fwrite(fd, "tb_reset_open_bursts %0d\n", reset_open_bursts);
     $fwrite(fd, "tb_reset_input_cuts %0d\n", reset_input_cuts);
     $fwrite(fd, "tb_reset_lite_lost %0d\n", reset_lite_lost);
@@ -1603,8 +1606,7 @@ module tb_top;
         indirect_answer((words.size() > 1) ? words[1] : "any",
                         (words.size() > 2) ? number(words[2]) : longint'(POLL_LIMIT));
         "xoff": u_sink.set_xoff(BEAMS'(hex(words[1])));
-        "tready":
-        u_sink.set_ready((words[1] == "*") ? -1 : int'(number(words[1])), 32'(number(words[2])));
+        "tready": u_sink.command(words);
         "start": u_source.begin_sending();
         "drain": drain((words.size() > 1) ? int'(number(words[1])) : DRAIN_QUIET);
         "rst": begin
