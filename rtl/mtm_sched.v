@@ -105,6 +105,7 @@ module mtm_sched #(
   wire [          NUM_BEAMS-1:0] event_emptied_vec;
   wire [          NUM_BEAMS-1:0] event_is_cur_vec;
   wire [          NUM_BEAMS-1:0] event_mark_vec;
+  wire [          NUM_BEAMS-1:0] event_aside_vec;
 
   // Decisions
   wire [          NUM_BEAMS-1:0] xoff_reg;
@@ -272,8 +273,9 @@ module mtm_sched #(
       .op_quiet            (op_quiet),
       .op_beam             (op_beam),
       .event_fire          (event_fire),
-      .event_is_cur_vec    (event_is_cur_vec),
+      .event_beam          (qe_queue[QUEUE_W-1:CLASS_W]),
       .event_mark_vec      (event_mark_vec),
+      .event_aside_vec     (event_aside_vec),
       .event_join_vec      (event_join_vec),
       .quiet_answer        (answer),
       .quiet_length        (qe_length),
@@ -545,7 +547,8 @@ module mtm_sched #(
       .event_turn_end_vec(event_turn_end_vec),
       .event_emptied_vec (event_emptied_vec),
       .event_is_cur_vec  (event_is_cur_vec),
-      .event_mark_vec    (event_mark_vec)
+      .event_mark_vec    (event_mark_vec),
+      .event_aside_vec   (event_aside_vec)
   );
 
   mtm_sched_store #(

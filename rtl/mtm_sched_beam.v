@@ -42,8 +42,9 @@ module mtm_sched_beam #(
     input wire                   op_quiet,
     input wire [     BEAM_W-1:0] op_beam,
     input wire                   event_fire,
-    input wire [(1<<BEAM_W)-1:0] event_is_cur_vec,
+    input wire [     BEAM_W-1:0] event_beam,
     input wire [(1<<BEAM_W)-1:0] event_mark_vec,
+    input wire [(1<<BEAM_W)-1:0] event_aside_vec,
     input wire [(1<<BEAM_W)-1:0] event_join_vec,
     input wire                   quiet_answer,
     input wire [      LEN_W-1:0] quiet_length,
@@ -120,6 +121,7 @@ module mtm_sched_beam #(
   // Find each beam's candidate and eligibility
   wire [          NUM_BEAMS-1:0] fits;
   wire [          NUM_BEAMS-1:0] eligible;
+  wire [          NUM_BEAMS-1:0] eligible_kept;
   wire [          NUM_BEAMS-1:0] backlogged;
   wire [          NUM_BEAMS-1:0] settle_free;
   wire [          NUM_BEAMS-1:0] settling;
@@ -141,9 +143,10 @@ module mtm_sched_beam #(
       wire [BYTES_W:0] demand = {1'b0, unfinished_reg[beam*BYTES_W+:BYTES_W]} +
                                 {{(BYTES_W + 1 - LEN_W) {1'b0}}, head};
       wire reading = reading_vec[beam];
-      wire candidate = cur_valid_reg[beam] && !dirty_reg[beam] && !parked_reg[beam] &&
-                       !reading && !misplaced[beam] && count_reg[cur_queue*2+:2] != 2'd0 &&
-                       !blocked_reg[cur_queue] && sh_queue_ok[cur_queue];
+      wire candidate_kept = cur_valid_reg[beam] && !parked_reg[beam] && !reading &&
+                            count_reg[cur_queue*2+:2] != 2'd0 && !blocked_reg[cur_queue] &&
+                            sh_queue_ok[cur_queue];
+      wire candidate = candidate_kept && !dirty_reg[beam] && !misplaced[beam];
       wire [DEFICIT_W-1:0] deficit = beam_deficit_reg[beam*DEFICIT_W+:DEFICIT_W];
       wire [(1<<CLASS_W)-1:0] queue_backlogged;
       wire [(1<<CLASS_W)-1:0] queue_known;
@@ -165,6 +168,7 @@ module mtm_sched_beam #(
 
       assign fits[beam] = demand <= {1'b0, MAX_PKT};
       assign eligible[beam] = candidate && fits[beam] && !xoff_reg[beam] && sh_link_ok;
+      assign eligible_kept[beam] = candidate_kept && fits[beam] && !xoff_reg[beam] && sh_link_ok;
       assign backlogged[beam] = |queue_backlogged;
 
       // Find a beam whose current queue has a pop in flight and no known length. The answer
@@ -189,7 +193,7 @@ module mtm_sched_beam #(
       // first, and waiting for them would only hold the PIR tier.
       wire ending = !(|queue_known);
       wire load_here = load_fire && load_beam == beam_id;
-      wire arrive_here = event_fire && op_beam == beam_id && ending;
+      wire arrive_here = event_fire && event_beam == beam_id && ending;
       wire unsettled_arrival = arriving_reg[beam] && !ending && !load_here &&
                                (dirty_reg[beam] || reading || misplaced[beam]);
 
@@ -267,6 +271,10 @@ module mtm_sched_beam #(
   // Register each beam's eligibility and settling from its own terms. Selecting the bits
   // of the early, load, weight or retune beam through its index would put a multiplexer
   // of every queue behind the tests, which is the longest path into these registers.
+  // In the capture cycle of a decision, the granted beam ignores its mark and a wrong
+  // class when an event at another of its queues set them in the grant cycle.
+  wire [NUM_BEAMS-1:0] kept_vec;
+
   generate
     for (beam = 0; beam < NUM_BEAMS; beam = beam + 1) begin : g_settling
       wire [BEAM_W-1:0] beam_id = beam;
@@ -292,7 +300,8 @@ module mtm_sched_beam #(
         if (!rst_n || dp_rst) begin
           eligible_reg[beam] <= 1'b0;
         end else begin
-          eligible_reg[beam] <= eligible_other ? eligible_value : eligible[beam];
+          eligible_reg[beam] <= eligible_other ? eligible_value :
+                                eligible[beam] || (kept_vec[beam] && eligible_kept[beam]);
         end
       end
 
@@ -417,21 +426,32 @@ module mtm_sched_beam #(
                       gap_reg == DECISION_GAP[2:0] && (grant_pop || grant_pass) &&
                       pop_in_ready && outstanding_in_ready && !hold;
 
-  // Let an event at another queue of the beam stand beside a decision unless it marks
-  // the beam, as an arrival at a higher strict class does. Such an event changes only
-  // that queue and the beam's list, and a queue joining the list in the capture cycle
-  // clears the captured test of a queue alone on it.
-  wire aside = event_fire && !event_is_cur_vec[op_beam] && !event_mark_vec[op_beam];
-  wire join_here = event_fire && event_join_vec[op_beam] && op_beam == grant_beam_reg;
+  // Let an event at another queue of the beam stand beside a decision, an arrival at a
+  // higher strict class included. The grant was a strict-priority decision for its cycle,
+  // and the class takes the beam at the next decision. Such an event changes only that
+  // queue and the beam's list, and a queue joining the list in the capture cycle clears
+  // the captured test of a queue alone on it. A miss, or an answer that empties a strict
+  // class, still cancels the decision.
+  reg aside_last_reg;
+
+  wire aside = event_fire && event_aside_vec[event_beam];
+  wire join_here = event_fire && event_join_vec[event_beam] && event_beam == grant_beam_reg;
 
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
       touch_valid_reg <= 1'b0;
+      aside_last_reg  <= 1'b0;
     end else begin
       touch_valid_reg <= op_fire && !op_quiet && !aside;
+      aside_last_reg  <= aside;
     end
     touch_beam_reg <= op_beam;
   end
+
+  // Find the granted beam that such an event marked in the grant cycle
+  wire aside_grant = grant_valid_reg && aside_last_reg && touch_beam_reg == grant_beam_reg;
+
+  assign kept_vec = {{(NUM_BEAMS - 1) {1'b0}}, aside_grant} << grant_beam_reg;
 
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
@@ -507,19 +527,19 @@ module mtm_sched_beam #(
   reg [BEAM_W-1:0] mark_prev_beam_reg;
 
   wire [DEFICIT_W-1:0] mark_length = {{(DEFICIT_W - LEN_W) {1'b0}}, quiet_length};
-  wire mark_fits = beam_turn_reg[op_beam] ?
-                   mark_length <= beam_deficit_reg[op_beam*DEFICIT_W+:DEFICIT_W] :
-                   mark_length <= renewed[op_beam*DEFICIT_W+:DEFICIT_W];
+  wire mark_fits = beam_turn_reg[event_beam] ?
+                   mark_length <= beam_deficit_reg[event_beam*DEFICIT_W+:DEFICIT_W] :
+                   mark_length <= renewed[event_beam*DEFICIT_W+:DEFICIT_W];
 
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
       mark_last_reg <= 1'b0;
       mark_prev_reg <= 1'b0;
     end else begin
-      mark_last_reg <= event_fire && event_mark_vec[op_beam] && mark_fits;
+      mark_last_reg <= event_fire && event_mark_vec[event_beam] && mark_fits;
       mark_prev_reg <= mark_last_reg;
     end
-    mark_last_beam_reg <= op_beam;
+    mark_last_beam_reg <= event_beam;
     mark_prev_beam_reg <= mark_last_beam_reg;
   end
 
@@ -531,7 +551,7 @@ module mtm_sched_beam #(
     if (!rst_n || dp_rst) begin
       patch_valid_reg <= 1'b0;
     end else begin
-      patch_valid_reg <= grant_valid_reg && op_quiet && op_beam == grant_beam_reg;
+      patch_valid_reg <= grant_valid_reg && op_quiet && event_beam == grant_beam_reg;
     end
     patch_answer_reg <= quiet_answer;
     patch_length_reg <= quiet_length;

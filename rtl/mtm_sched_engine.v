@@ -173,6 +173,7 @@ module mtm_sched_engine #(
   reg                  pick_valid_reg;
   reg  [   BEAM_W-1:0] pick_beam_reg;
   reg                  force_valid_reg;
+  reg                  force_aside_reg;
   reg  [   BEAM_W-1:0] eval_beam_reg;
   reg  [   BEAM_W-1:0] force_beam_reg;
   reg                  ack_wait_reg;
@@ -304,7 +305,11 @@ module mtm_sched_engine #(
   assign engine_ok[REQ_SWEEP] = !busy[sweep_beam];
 
   // A forced evaluation takes the engine ahead of the round robin, so that the next queue
-  // is loaded in time for the beam's next decision slot
+  // is loaded in time for the beam's next decision slot. One that an arrival at another
+  // queue of the beam set in the grant cycle waits through the capture cycle, so that
+  // the decision commits first.
+  wire force_wait = force_aside_reg && commit_grant && force_beam_reg == commit_beam;
+  wire force_fire = engine_free && force_valid_reg && !force_wait;
   wire [REQUESTERS-1:0] engine_grant;
   wire eval_selected = force_valid_reg || engine_grant[REQ_EVAL];
   wire shared_free = engine_free && !force_valid_reg;
@@ -314,13 +319,13 @@ module mtm_sched_engine #(
   wire host_fire = shared_fires[REQ_HOST];
   wire sweep_fire = shared_fires[REQ_SWEEP];
   wire shared_fire = |shared_fires;
-  wire engine_fire = shared_fire || (engine_free && force_valid_reg);
+  wire engine_fire = shared_fire || force_fire;
 
   assign event_fire = shared_fires[REQ_EVENT];
   assign flush_fire = shared_fires[REQ_FLUSH];
   assign resume_fire = flush_fire && fq_resume_valid;
   assign block_fire = flush_fire && !fq_resume_valid;
-  assign eval_fire = engine_free && (force_valid_reg || (engine_grant[REQ_EVAL] && pick_ok));
+  assign eval_fire = force_fire || (shared_free && engine_grant[REQ_EVAL] && pick_ok);
   assign op_fire = engine_fire;
 
   mtm_rr_arb #(
@@ -388,10 +393,12 @@ module mtm_sched_engine #(
   always @(posedge clk) begin
     if (!rst_n || dp_rst) begin
       force_valid_reg <= 1'b0;
+      force_aside_reg <= 1'b0;
       force_beam_reg  <= {BEAM_W{1'b0}};
       eval_beam_reg   <= {BEAM_W{1'b0}};
     end else begin
       force_valid_reg <= force_next;
+      force_aside_reg <= event_force && !event_is_cur_vec[event_beam];
       if (force_set) begin
         force_beam_reg <= force_beam;
       end

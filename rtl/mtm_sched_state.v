@@ -103,7 +103,8 @@ module mtm_sched_state #(
     output wire [(1<<BEAM_W)-1:0] event_turn_end_vec,
     output wire [(1<<BEAM_W)-1:0] event_emptied_vec,
     output wire [(1<<BEAM_W)-1:0] event_is_cur_vec,
-    output wire [(1<<BEAM_W)-1:0] event_mark_vec
+    output wire [(1<<BEAM_W)-1:0] event_mark_vec,
+    output wire [(1<<BEAM_W)-1:0] event_aside_vec
 );
   localparam NUM_QUEUES = 1 << QUEUE_W;
   localparam NUM_BEAMS = 1 << BEAM_W;
@@ -243,7 +244,9 @@ module mtm_sched_state #(
                            list_head == cur_class && event_head && event_long &&
                            {{(DEFICIT_W - LEN_W) {1'b0}}, event_length} <= event_renewed;
 
-      // Mark the beam when its class or its list may have to change
+      // Mark the beam when its class or its list may have to change. A queue that starts
+      // the list of a beam on a strict class leaves the beam unmarked, because the class
+      // keeps its packet, and a class left empty makes the beam misplaced.
       wire cur_idle = count_reg[cur_queue*2+:2] == 2'd0 && pending_reg[cur_queue*2+:2] == 2'd0;
       wire event_above = !cur_valid_reg[beam] || (!event_drr && event_class < cur_class) ||
                          (cur_idle && cur_class != event_class);
@@ -251,8 +254,8 @@ module mtm_sched_state #(
                            (event_drr ? event_pending == 2'd1 && event_is_cur :
                                         event_pending == 2'd2);
       wire event_mark = event_miss || (event_head && event_drr && event_long && !event_restart) ||
-                        (event_store && event_above) || event_first || event_drained ||
-                        event_turn_end || event_emptied;
+                        (event_store && event_above) || event_drained || event_turn_end ||
+                        event_emptied;
 
       assign event_store_vec[beam] = event_store;
       assign event_first_vec[beam] = event_count == 2'd0;
@@ -262,6 +265,12 @@ module mtm_sched_state #(
       assign event_emptied_vec[beam] = event_emptied;
       assign event_is_cur_vec[beam] = event_is_cur;
       assign event_mark_vec[beam] = event_mark;
+
+      // Note an event that leaves a decision of the beam standing: a length stored for
+      // another queue, or an answer at another queue that does not empty a strict class.
+      // The length test of the current queue stays off this term.
+      assign event_aside_vec[beam] = !event_is_cur &&
+                                     (event_store || !(event_miss || event_drained));
 
       wire commit_here = commit_fire && commit_beam == beam_id;
       wire event_here = event_fire && event_beam == beam_id;
