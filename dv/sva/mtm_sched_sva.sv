@@ -37,6 +37,9 @@ module mtm_sched_sva #(
     input wire                                                 answer,
     input wire                                                 event_fire,
     input wire                                                 load_fire,
+    input wire                                                 grant_valid,
+    input wire                                                 eval_fire,
+    input wire [                                   BEAM_W-1:0] eval_beam,
     input wire [                                         16:0] load_spendable,
     input wire [                                         15:0] load_quantum,
     input wire                                                 load_drr,
@@ -233,6 +236,10 @@ module mtm_sched_sva #(
   assert property (@(posedge clk) disable iff (reset_window || in_reset)
       slot_valid && (access_en || event_fire) |->
       event_fire && !shadow_busy && qe_queue[QUEUE_W-1:QUEUE_W-BEAM_W] != grant_beam_reg);
+  // A decision commits only if the engine left its beam alone in the capture cycle
+  no_eval_before_commit :
+  assert property (@(posedge clk) disable iff (reset_window || in_reset)
+      grant_valid && eval_fire && eval_beam == grant_beam_reg |=> !commit_fire);
   decisions_spaced :
   assert property (@(posedge clk) disable iff (reset_window || in_reset)
       commit_fire |=> !commit_fire [* 5]);
