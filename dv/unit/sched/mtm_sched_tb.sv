@@ -178,6 +178,7 @@ module mtm_sched_tb;
   int view_count[NQ];
   int view_pending[NQ];
   bit view_blocked[NQ];
+  longint view_since[NQ];
 
   // Deq model
   int copy_queue[$];
@@ -251,10 +252,13 @@ module mtm_sched_tb;
         if (!sh_queue_ok[queue] && ok_last[0][queue] == 1'b0) begin
           fail($sformatf("queue %0d chosen without rate tokens", queue));
         end
+        // A higher class that became backlogged in the grant or capture cycle of the
+        // decision leaves it standing
         for (int higher = 0; higher < 2 && higher < class_index; higher++) begin
           automatic int other = beam * NC + higher;
           if (!view_blocked[other] && !view_quarantined[other] && ok_steady[other] &&
-              (view_count[other] > 0 || view_pending[other] > 1)) begin
+              (view_count[other] > 0 || view_pending[other] > 1) &&
+              view_since[other] < cycle - 2) begin
             fail($sformatf("queue %0d chosen while queue %0d is backlogged", queue, other));
           end
         end
@@ -289,6 +293,7 @@ module mtm_sched_tb;
       took_event = qe_valid && qe_ready;
       if (took_event) begin
         queue = qe_queue;
+        if (view_count[queue] == 0 && view_pending[queue] < 2) view_since[queue] = cycle;
         if (qe_kind == QEV_POP_DONE || qe_kind == QEV_POP_MISS) begin
           view_pending[queue]--;
         end
@@ -2406,6 +2411,190 @@ module mtm_sched_tb;
     pop_latency = 4;
   endtask
 
+  // Count the arrivals at a higher strict class of the granted beam that the scheduler
+  // takes in the grant or the capture cycle, and the decisions that they cancel
+  int strict_grant_events = 0;
+  int strict_capture_events = 0;
+  int strict_cancels = 0;
+  bit strict_last_event = 1'b0;
+  int strict_last_queue = 0;
+  bit strict_watch = 1'b0;
+
+  always @(posedge clk) begin
+    automatic int granted = dut.u_beam.grant_beam_reg;
+    automatic int granted_class = dut.cur_class_reg[granted*CLASS_W+:CLASS_W];
+    automatic bit grant_hit = strict_last_event && beam_of(strict_last_queue) == granted &&
+                              class_of(strict_last_queue) < granted_class;
+    automatic bit capture_hit = dut.event_fire && qe_kind == QEV_APPEND &&
+                                beam_of(qe_queue) == granted && class_of(qe_queue) < granted_class;
+    strict_last_event <= dut.event_fire && qe_kind == QEV_APPEND;
+    strict_last_queue <= qe_queue;
+    if (dut.u_beam.grant_valid_reg && dut.u_beam.grant_pop_reg && (grant_hit || capture_hit)) begin
+      if (grant_hit) strict_grant_events++;
+      if (capture_hit) strict_capture_events++;
+      strict_watch <= 1'b1;
+    end else begin
+      strict_watch <= 1'b0;
+    end
+    if (strict_watch && !dut.commit_fire) strict_cancels++;
+  end
+
+  // A class 0 packet arrives at beam 9 a few cycles after the commit of the beam before
+  // it in the round robin, so that the scheduler takes it after beam 9's grant. Each
+  // such arrival must leave the decision standing and take the beam at its next
+  // decision, and the decisions of the four backlogged beams stay 6 cycles apart.
+  task automatic strict_beside_grant();
+    localparam int FIRST = 9;
+    localparam int BEAMS = 4;
+    localparam int PACKETS = 150;
+    int strict = FIRST * NC;
+    int last_beam = FIRST + BEAMS - 1;
+    int added = 0;
+    int late = 0;
+    int widest = 0;
+    int stop;
+    scenario = "strict arrivals at the granted beam";
+    $display("[%0d] %s: beams %0d to %0d, class 0 arrivals at beam %0d", cycle, scenario,
+             FIRST, last_beam, FIRST);
+    clear_records();
+    pop_ready_percent = 100;
+    event_percent = 100;
+    pop_latency = 2;
+    strict_grant_events = 0;
+    strict_capture_events = 0;
+    strict_cancels = 0;
+
+    // Load the class 2 backlogs under xoff, then let the round robin run
+    xoff <= '1;
+    for (int count = 0; count < PACKETS; count++) begin
+      for (int beam = FIRST; beam < FIRST + BEAMS; beam++) enqueue(beam * NC + 2, 64);
+    end
+    wait_loaded();
+    wait_cycles(20);
+    xoff <= '0;
+
+    // Put each arrival straight into the event queue 2 or 3 cycles after the commit, which
+    // the scheduler takes in the grant or the capture cycle of beam 9
+    while (decision_beam.size() < BEAMS * (PACKETS - 10)) begin
+      @(posedge clk);
+      if (dut.commit_fire && beam_of(dut.commit_queue) == last_beam && lists[strict].size() == 0) begin
+        wait_cycles(2 + added % 2);
+        #1;
+        lists[strict].push_back(64);
+        event_queue.push_back(strict);
+        event_kind.push_back(QEV_APPEND);
+        event_length.push_back(64);
+        event_length_valid.push_back(1'b1);
+        added++;
+      end
+    end
+    stop = decision_time.size() - 1;
+    wait_drained(20000);
+
+    // Check the pace while every beam still had class 2 packets
+    for (int index = 1; index <= stop; index++) begin
+      int gap = int'(decision_time[index] - decision_time[index-1]);
+      if (gap > 6) late++;
+      if (gap > widest) widest = gap;
+    end
+    $display("[%0d] %s: %0d arrivals, %0d taken in a grant cycle and %0d in a capture cycle, %0d decisions cancelled",
+             cycle, scenario, added, strict_grant_events, strict_capture_events, strict_cancels);
+    $display("[%0d] %s: %0d decisions, %0d more than 6 cycles after the one before, widest gap %0d",
+             cycle, scenario, stop + 1, late, widest);
+    if (decisions[FIRST].size() != PACKETS + added) begin
+      fail($sformatf("beam %0d: %0d decisions, expected %0d", FIRST, decisions[FIRST].size(),
+                     PACKETS + added));
+    end
+    if (strict_grant_events < 5 || strict_capture_events < 5) begin
+      fail("too few arrivals in the grant and capture cycles");
+    end
+    if (strict_cancels != 0) fail($sformatf("%0d decisions cancelled", strict_cancels));
+    if (late != 0) fail($sformatf("%0d decisions more than 6 cycles apart", late));
+    check_idle();
+    pop_ready_percent = 90;
+    event_percent = 90;
+    pop_latency = 4;
+  endtask
+
+  // Count the cycles in which a PIR grant waits for a settling beam
+  int pir_waits = 0;
+  int pir_dirty_waits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && !dp_rst && dut.u_beam.gap_reg == 3 && !dut.u_beam.grant_valid_reg &&
+        !dut.u_beam.slot_valid_reg && !dut.u_beam.cir_any && dut.u_beam.pir_found &&
+        !dut.u_beam.pir_any) begin
+      pir_waits++;
+      if ((dut.u_beam.pir_first & dut.dirty_reg) != 0) pir_dirty_waits++;
+    end
+  end
+
+  // A class 2 packet that starts the DRR list of a beam whose class 0 still has packets
+  // leaves the beam's candidate as it was, so the PIR decisions go on without a wait.
+  // Each of eight backlogged beams gets one such packet just after a decision of its own.
+  task automatic first_join_in_turn();
+    localparam int FIRST = 20;
+    localparam int BEAMS = 8;
+    localparam int PACKETS = 40;
+    bit joined[NB];
+    int added = 0;
+    int late = 0;
+    int widest = 0;
+    int stop;
+    scenario = "DRR list started beside a strict backlog";
+    $display("[%0d] %s: beams %0d to %0d", cycle, scenario, FIRST, FIRST + BEAMS - 1);
+    clear_records();
+    pop_ready_percent = 100;
+    event_percent = 100;
+    pop_latency = 5;
+    sh_cir_ok <= '0;
+    pir_waits = 0;
+    pir_dirty_waits = 0;
+    foreach (joined[beam]) joined[beam] = 1'b0;
+
+    // Load the class 0 backlogs under xoff, then let the PIR tier run
+    xoff <= '1;
+    for (int count = 0; count < PACKETS; count++) begin
+      for (int beam = FIRST; beam < FIRST + BEAMS; beam++) enqueue(beam * NC, 64);
+    end
+    wait_loaded();
+    wait_cycles(20);
+    xoff <= '0;
+
+    // Put each class 2 packet straight into the event queue after a class 0 commit
+    while (decision_beam.size() < BEAMS * PACKETS - 10) begin
+      @(posedge clk);
+      if (dut.commit_fire && class_of(dut.commit_queue) == 0 &&
+          !joined[beam_of(dut.commit_queue)] && decisions[beam_of(dut.commit_queue)].size() > 2) begin
+        automatic int queue = dut.commit_queue + 2;
+        joined[beam_of(dut.commit_queue)] = 1'b1;
+        #1;
+        lists[queue].push_back(64);
+        event_queue.push_back(queue);
+        event_kind.push_back(QEV_APPEND);
+        event_length.push_back(64);
+        event_length_valid.push_back(1'b1);
+        added++;
+      end
+    end
+    stop = decision_time.size() - 1;
+    wait_drained(20000);
+    for (int index = 1; index <= stop; index++) begin
+      int gap = int'(decision_time[index] - decision_time[index-1]);
+      if (gap > 6) late++;
+      if (gap > widest) widest = gap;
+    end
+    $display("[%0d] %s: %0d packets added, %0d PIR waits at marked beams, %0d decisions more than 6 cycles after the one before, widest gap %0d",
+             cycle, scenario, added, pir_dirty_waits, late, widest);
+    if (added != BEAMS) fail($sformatf("%0d class 2 packets added, expected %0d", added, BEAMS));
+    if (late != 0) fail($sformatf("%0d decisions more than 6 cycles apart", late));
+    check_idle();
+    sh_cir_ok <= '1;
+    pop_ready_percent = 90;
+    event_percent = 90;
+    pop_latency = 4;
+  endtask
+
   // A commit that leaves the quanta as they are must not hold the grants. Every beam
   // holds a loaded class 2 queue whose turn has not popped, which the bank copy refreshes.
   // A changed quantum still holds them for its retune.
@@ -2711,6 +2900,8 @@ module mtm_sched_tb;
       last_answer_no_wait(24, 0);
       strict_last_pop_pace();
       arrivals_beside_decisions();
+      strict_beside_grant();
+      first_join_in_turn();
       parked_release();
       strict_bucket_move();
       read_in_flight();
