@@ -516,9 +516,13 @@ turn in progress started with. While the banks are copied after a ``COMMIT`` the
 bound is the larger of the old and the new value. ``SCHED_BEAM.DEFICIT`` reads ``D``
 as the last decision left it.
 
-The block makes at most one decision per 6 cycles. An arrival at another queue of
-the chosen beam cancels a decision only when it changes which queue of the beam must
-send (an arrival at a higher strict class), and the decision is then made again. ``xoff`` is registered once at
+The block makes at most one decision per 6 cycles, and a decision takes 3 cycles from
+its grant to its pop. It follows the arrivals that reached the scheduler before the
+grant. An arrival at a higher strict class of the chosen beam that reaches the
+scheduler in the cycle before the grant cancels the decision, which is then made
+again. One that reaches it in the grant cycle or the cycle after leaves the decision
+standing, and its class takes the beam at the beam's next decision. No other arrival
+at another queue of the chosen beam cancels a decision. ``xoff`` is registered once at
 the input, and no packet of a beam is chosen from the second cycle after its
 ``xoff`` bit rises, so a beam sends at most 9,216 bytes in the cycles after the first
 cycle in which its ``xoff`` bit is high (the packets already chosen). The shaper's

@@ -96,9 +96,21 @@ commit.
        ``xoff`` bit is still clear and no engine operation touched the beam in the
        capture cycle. An answer that only brings the current queue's next length
        does not count as a touch, and is patched into the captured counts. Neither
-       does an event at another queue of the beam that leaves the beam unmarked,
-       such as an arrival that joins the DRR list. A queue that joins the list in
-       the capture cycle clears the captured test of a queue alone on its list.
+       does an event at another queue of the beam, an arrival at a higher strict
+       class included, unless it is a ``POP_MISS`` or an answer that empties a
+       strict class. A queue that joins the list in the capture cycle clears the
+       captured test of a queue alone on its list.
+
+An event at another queue of the granted beam in the grant cycle is let through as
+well. When it marks the beam or makes it misplaced, as an arrival at a higher strict
+class does, the eligibility that the capture cycle registers for the granted beam
+leaves out the mark and the class test, and the evaluation that the arrival forces
+waits through the capture cycle, so the decision commits before the beam moves. The
+grant was a valid strict-priority decision for its cycle, and the arriving class
+takes the beam at its next decision. An arrival at a higher strict class taken in the
+cycle before the grant is not covered, because the forced evaluation then runs in the
+grant cycle. The capture finds the beam ineligible, and the grant is made again two
+cycles later.
 
 A commit pushes the pop into a two-entry FIFO toward ``pop_*``, records the length in
 a four-entry FIFO of pops awaiting their answer, drives ``dc_*`` in the
@@ -130,8 +142,11 @@ serve a lower class, because that answer may carry the next length. With one pop
 unanswered the class counts as empty, because the answer to the pop of its last known
 packet never carries a length. The commit of that packet therefore marks the beam and
 forces its evaluation, which moves it to the class that should send in time for the
-next grant, and an arrival at the strict class later takes the beam back. A strict
-class whose ``sh_queue_ok`` bit is clear is passed over. Each beam compares the class
+next grant, and an arrival at the strict class later takes the beam back. A DRR queue
+that starts the list of a beam on a strict class leaves the beam unmarked, because
+the strict class keeps its packet and a strict class that is empty makes the beam
+misplaced, so the PIR tier does not wait for an evaluation that changes nothing. A
+strict class whose ``sh_queue_ok`` bit is clear is passed over. Each beam compares the class
 that should send with its current class every cycle, and a beam whose class is wrong
 (``misplaced``) is ineligible and asks the engine for an evaluation, which is how a
 strict class that gains or loses its tokens takes or leaves the beam.
@@ -275,7 +290,9 @@ the link write of an earlier operation holds the RAM and while a quantum change 
 being applied, and in a commit cycle it takes only an event of another beam. In the
 capture cycle it holds an event at the granted beam's current queue, other than one
 that only brings the next length or a ``POP_MISS``, until the decision has committed,
-because the event would cancel the decision and changes nothing that it reads.
+because the event would cancel the decision and changes nothing that it reads. It
+holds a forced evaluation of the granted beam there too when an arrival at another
+of its queues forced it in the grant cycle, and it then takes no other operation.
 
 Besides a commit that ends a turn or empties a queue, a strict class included, an
 arrival at a beam with no current queue or at a strict class above the current one,
@@ -610,6 +627,13 @@ beam order, ``make signoff-units`` laid the unit out with the config's margin of
 105,384 nets with no DRC error and no antenna net, and its routed netlist was
 proved equal from reset in 44 s.
 
+At 8ff151e, with the decisions that arrivals at other queues of the granted beam
+leave standing, synthesis alone gives 6,680 flip-flops, +1.03 ns in the layout
+estimate and -0.09 ns with ideal wires, from ``pir_beam_reg`` through the decode and
+the PIR search to ``grant_skipped_reg``. The event-side terms of the beam level select
+by the event's own beam rather than the engine's operation beam, so the path from the
+event decode to ``mark_last_reg`` no longer runs through the engine arbitration.
+
 The decision path that missed the clock before (the granted beam through the 32-beam
 multiplexers into the next evaluation) now ends in the capture registers. The PIR
 search reads the registered eligibility and tier bits and marks the first stop in
@@ -629,8 +653,9 @@ that only grows to less than its weight plus 9,216 and stays below that bound at
 capture and commit, no decision of a quarantined
 queue, a ``dc_*`` pulse exactly at each commit, unfinished bytes within 9,216,
 decisions at least 6 cycles apart, no engine access while a queued RAM write is
-pending and none in a commit cycle but an event of another beam outside a bank copy, beam deficits and turn flags that change only in a
-decision slot or when the beam leaves the beam ActiveList, a PIR search that passes
+pending and none in a commit cycle but an event of another beam outside a bank copy,
+no commit after an evaluation of its beam in the capture cycle, beam deficits and turn
+flags that change only in a decision slot or when the beam leaves the beam ActiveList, a PIR search that passes
 over beams of the tier only and never a settling beam, a second look only for the
 current beam with a started turn, and, every cycle, that walking each ActiveList from its
 head reaches every queue marked on it exactly once and ends at the tail. A second
@@ -683,6 +708,12 @@ a delay, and drains copies through a model of the reader. Its results at seed 1:
    * - Weight 64 at every beam with a backlog of 64-byte packets, one weight raised
        to 192 and committed
      - Three packets of the raised beam in each round after the copy
+   * - Four beams with a backlog of 64-byte packets in class 2, round robin, and a
+       class 0 packet at the first beam taken in its grant or capture cycle, 70 times
+     - No decision cancelled, none more than 6 cycles after the one before
+   * - Eight beams with a backlog of 64-byte packets in class 0 in the PIR tier, and
+       a class 2 packet that starts each beam's DRR list after one of its decisions
+     - No decision more than 6 cycles after the one before
    * - Weight 64 at four beams, three with a backlog of 64-byte packets, the fourth
        sent its next packet as its emptied queue leaves the list
        (``sched_unit_emptied``)
