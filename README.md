@@ -184,11 +184,11 @@ and the `make longrun` figures on earlier RTL as their rows say.
 | Flip-flops | below 30,000 | 29,698 at 8a26406, 29,860 at 54dfe7f, 29,770 at d751b7e, 27,671 at 46906dd | `make synth` |
 | Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +1.35 ns at 8a26406, +1.29 ns at 54dfe7f, +1.27 ns at d751b7e, +0.07 ns at 46906dd | `make synth` |
 | Setup slack at 96 MHz with ideal clock and fan-out wires | 0 or more | -1.63 ns at 8a26406, -1.17 ns at 54dfe7f, -0.79 ns at d751b7e (missed); alone, the scheduler +0.07 ns at 54dfe7f, the shaper +0.61 ns at 12c966a, admission +0.89 ns at ac4dcab, reader +1.65 ns at cbf491e, the queue manager -0.12 ns at f61f26a (missed) | `make synth`, `make synth TOP=<unit>` |
-| Setup slack after layout, slow corner | 0 or more | every unit laid out alone met: scheduler +0.003 ns at 54dfe7f; shaper +0.73 ns at 12c966a; queue manager +0.72 at f61f26a; admission +0.86 at ac4dcab; reader +0.78 at cbf491e; intake +0.97, alloc +0.88, enq +0.32, stats +0.88, integ +1.63, ctrl +2.44 at e2472bb, whose RTL of these six units is that of this tree. No full-top layout at 96 MHz: -0.83 ns at 8a26406 (total -88.6 ns), -0.57 ns at 15d7904, -3.21 ns at 42d8537 | `make signoff-units`, `make pnr TOP=<unit>`, `make pnr` |
-| Hold slack after layout, fast corner | 0 or more | scheduler +0.15 ns, queue manager +0.16, admission +0.15, reader +0.18, shaper +0.17, the six others between +0.08 ns (enq) and +0.19 ns; +0.08 ns for the full top at 8a26406, +0.05 ns at 15d7904 and at 42d8537 | the same |
+| Setup slack after layout, slow corner | 0 or more | every unit laid out alone met: scheduler +0.003 ns at 54dfe7f; shaper +0.73 ns at 12c966a; queue manager +0.72 at f61f26a; admission +0.86 at ac4dcab; reader +0.78 at cbf491e; intake +0.97, alloc +0.88, enq +0.32, stats +0.88, integ +1.63, ctrl +2.44 at e2472bb, whose RTL of these six units is that of this tree. No full-top layout at 96 MHz: -0.35 ns at d78dd5a (total -2.8 ns, 21 endpoints, all in the scheduler) with the config of this tree, -0.83 ns at 8a26406 (total -88.6 ns) with the earlier config, -0.57 ns at 15d7904, -3.21 ns at 42d8537 | `make signoff-units`, `make pnr TOP=<unit>`, `make pnr` |
+| Hold slack after layout, fast corner | 0 or more | scheduler +0.15 ns, queue manager +0.16, admission +0.15, reader +0.18, shaper +0.17, the six others between +0.08 ns (enq) and +0.19 ns; +0.08 ns for the full top at d78dd5a and at 8a26406, +0.05 ns at 15d7904 and at 42d8537 | the same |
 | Router DRC errors | 0 | 0 in every layout above | the same |
-| Nets with antenna violations | 0 | 0 in the full-top layout at 8a26406 and in the layouts of the scheduler, queue manager, admission, reader and shaper; not read for the six layouts at e2472bb, whose summary did not count them | the same |
-| Nets not routed | 0 | 0 in every layout above (322,660 nets for the full top at 8a26406, 326,348 at 15d7904, 115,011 for the scheduler) | the same |
+| Nets with antenna violations | 0 | 0 in the full-top layouts at d78dd5a and 8a26406 and in the layouts of the scheduler, queue manager, admission, reader and shaper; not read for the six layouts at e2472bb, whose summary did not count them | the same |
+| Nets not routed | 0 | 0 in every layout above (330,268 nets for the full top at d78dd5a, 322,660 at 8a26406, 326,348 at 15d7904, 115,011 for the scheduler) | the same |
 | Routed netlist of each unit equal to its RTL | proved | 11 of 11 units at the commits of their layouts; the scheduler in 52 s at 54dfe7f and the shaper in 22 s at 12c966a | `make equiv-routed TOP=<unit>` |
 | Units whose synthesized netlist equals their RTL | all | 32 of 32 at 46906dd | `make equiv-units` |
 | Full-top synthesized netlist equal to the RTL | proved | proved at 54dfe7f (78 s with `EQUIV_THREADS=2`) | `make equiv` |
@@ -281,44 +281,22 @@ Missed targets:
   least margin of any unit. Synthesized alone, the queue manager misses by
   0.12 ns at f61f26a and meets by +0.72 ns after its layout; the scheduler, admission,
   reader and shaper meet alone.
-- Layout: the full top has no layout at 96 MHz, so `make pnr` fails. The best figure
-  is a setup slack of -0.40 ns (15d7904 with two layout settings that were not kept,
-  below), and with the config of this tree -0.57 ns at 15d7904 and -0.83 ns at
-  8a26406. Between the two, the reader came to drive `m_axis_tdata` from an output
-  register loaded one beat ahead and `m_axi_rready` from a flop, the intake to load
-  its first-stage fields whenever the stage is open, and the enqueue writer to
-  register a write response before it joins the packet's error. These are the mends
-  of the `m_axis_tdata` and `s_axis_tvalid` groups below and of the B channel's path.
-  At 8a26406, `make pnr` on 4 cores (with the unit layouts that follow the top left
-  out) routed all 322,660 nets with no router DRC error and no antenna violation,
-  met hold at the fast corner (+0.08 ns) and missed setup at the slow corner by
-  0.83 ns (total -88.6 ns), worst on the scheduler's path from a beam's current class
-  (`cur_class_reg`) to its spendable bytes (`spendable_reg`). Its failing endpoints
-  were not sorted into groups. A registered release of `rst_n` to every unit but
-  ctrl and a pipelined event decode in the scheduler were started for the two
-  remaining groups and are not in this tree, because their tests were not finished.
-  At 15d7904
-  (RTL of 54dfe7f), `make synth` and `make pnr` routed every net of 326,348 with no
-  router DRC error and no antenna violation and met hold at the fast corner
-  (+0.05 ns), but missed setup at the slow corner by 0.57 ns on 197 endpoints (total
-  -23.2 ns). Four groups of paths miss: the scheduler's event decode (from the queue
-  tallies to the beam's mark register and the queue and beam state), `rst_n` into
-  the scheduler's registers, `s_axis_tvalid` into the first stage of the intake
-  (behind the hold delay cells that the port's short paths need), and the
-  `m_axis_tdata` outputs. The last group cannot be closed by the layout: the staging
-  RAM of the reader drives the port directly, its read takes 5.34 ns at the slow
-  corner and its clock arrives 1.40 ns late in the full top's tree, against 7.09 ns
-  that the output delay leaves. Its mend is a register after the RAM, read one beat
-  ahead, which needs 128 flip-flops of the 140 left under the 30,000 limit. Two
-  settings of the layout config were tried on the netlist of 15d7904: each cell
-  sized freely (the platform keeps each cell to its footprint) gave -0.57 ns (total
-  -10.5 ns), and with a core utilization of 55% in place of 40% as well, -0.40 ns
-  (total -21.8 ns), the best figure, with only the `m_axis_tdata` outputs and
-  `rst_n` into the scheduler left. Neither setting was kept, because the scheduler
-  laid out alone under the second then missed by 0.096 ns, where it meets with the
-  config of this tree. syn/README.rst gives the figures. Every unit laid out alone
-  meets with the config of its commit (the results table). The reader, intake and
-  enqueue units were not laid out alone after their changes.
+- Layout: the full top has no layout at 96 MHz, so `make pnr` fails. With the config
+  of this tree (its own core utilization of 55%, placement density of 0.85, free
+  cell sizing and setup repair 0.6 ns past zero), `make pnr` at d78dd5a on 4 cores
+  routed every net with no router DRC error and no antenna violation, met hold at
+  the fast corner (+0.08 ns) and missed setup at the slow corner by 0.35 ns on 21
+  endpoints (total -2.8 ns), all in the scheduler: `rst_n` into `spendable_reg` and
+  `weight_reg` behind the hold delay cells that the reset's short paths need, the
+  queue manager's event into the scheduler's queue state, and the scheduler's event
+  decode. The earlier config gave -0.83 ns (total -88.6 ns) at 8a26406 on the same
+  RTL. A registered release of `rst_n` to every unit but ctrl and a pipelined event
+  decode in the scheduler were started for these paths and are not in this tree,
+  because their tests were not finished. The units keep their own settings: the
+  scheduler alone meets by +0.003 ns and the enqueue unit by +0.34 ns at d78dd5a.
+  The Full top section of Synthesis and layout settings gives the trials of the
+  layout settings. The reader and intake units were not laid out alone after their
+  changes.
 - Flip-flops of the scheduler and the shaper: 10,918 together in `make synth` at
   54dfe7f against the 7,500 aimed at (the block has 29,860 of its 30,000). The active
   beam weights and the current DRR quanta stay in flops (1,024), because every
