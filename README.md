@@ -152,7 +152,9 @@ and the `make longrun` figures on earlier RTL as their rows say.
 | 64-byte packets to one queue | 9.8 Mpps | 16.00 Mpps | `make test` (`top_dr2_one_queue`) |
 | Copies of 64-byte packets to a 32-beam group | 16 Mpps | 16.00 Mpps | `make test` (`top_mc_rate_32`) |
 | 64-byte packets offered every 6 cycles while the block sends, to the six DRR classes of one beam in turn | 16 Mpps | 16.00 Mpps at both seeds | `make test` (`top_mpps_drr_classes`, `_seed2`) |
-| The same to 64 random queues of the 256 | 16 Mpps | 15.91 and 15.95 Mpps, and 15.92 and 15.92 Mpps for two other draws (missed) | `make test` (`top_mpps_random_queues`, `_seed2`, `_b`, `_c`) |
+| The same to 64 random queues of the 256 | 16 Mpps | 15.981 and 15.982 Mpps, and 15.988 and 15.984 Mpps for two other draws (missed) | `make test` (`top_mpps_random_queues`, `_seed2`, `_b`, `_c`) |
+| The same to 64 random queues sent to in turn, four draws | 16 Mpps | 16.00 Mpps in three draws, 15.986 Mpps in the fourth (missed) | `make test` (`top_mpps_queues_in_turn_a` to `_d`) |
+| The same in bursts of one to four packets to the class 0 and class 2 queues of four weighted beams | 16 Mpps | 15.90 and 15.88 Mpps (missed) | `make test` (`top_mpps_strict_bursts`, `_seed2`) |
 | The same as copies to a group of all 32 beams | 16 Mpps | 15.998 Mpps at both seeds (missed by 0.002%) | `make test` (`top_mpps_group`, `_seed2`) |
 | The same to one queue of each beam in turn with a rate commit | 16 Mpps | 16.00 Mpps at both seeds, also in the 1,000 cycles after the `COMMIT` write | `make test` (`top_mpps_commit`, `_seed2`) |
 | The same with commits through the whole span | 16 Mpps | 16.00 Mpps at both seeds, and 16.00 Mpps without the commits | `make test` (`top_mpps_commit_rounds`, `top_mpps_beams` and their `_seed2` runs) |
@@ -175,37 +177,38 @@ and the `make longrun` figures on earlier RTL as their rows say.
 | A queue's maximum rate with a depth of 143 cycles of its rate, across the shaper's full passes | within 0.5% | -0.002% | `make test` (`top_queue_grant_fast`) |
 | Grant of one queue waiting for tokens, from the return of its tokens to its first beat, across the shaper's full passes | the specification's lateness bound (Eligibility) | 13 to 19 cycles for 366 copies against the check's limit of 21 | `make test` (`top_queue_grant_class0`, `top_queue_grant_class1`) |
 | Copies of 64 queues waiting for tokens, across the shaper's full passes: spread of their departures from a steady grant | the specification's lateness bound for 64 waiting queues (96 cycles) with the output's allowance, 110 cycles with no other copy ahead | 66, 69 and 69 cycles in three draws | `make test` (`top_late_queues_a` to `_c`) |
-| The same at unit level, grant after the bucket reaches 0 | 96 cycles | 86 cycles during a full pass, 84 outside (seeds 1, 2 and 5 give 86, 80 and 81) | `make test` (`shape_unit`, `_seed2`, `_seed5`) |
+| The same at unit level, grant after the bucket reaches 0 | 96 cycles | 76 to 81 cycles during refresh passes and 74 to 77 outside (seeds 1, 2 and 5) | `make test` (`shape_unit`, `_seed2`, `_seed5`) |
+| The same through back-to-back commits, one decision every 12 cycles | 96 cycles | 92 cycles in the passes after the commits, 83 outside | `make test` (`shape_unit_commit_late`) |
+| Copies of 64 queues waiting for tokens while a flood beam takes every other decision at 16 Mpps and 20 commits change its PIR | the specification's lateness bound with the output's allowance (143 cycles) | 130 cycles | `make test` (`top_late_flood_commits`) |
 | Hold of the beams whose depth a commit changed, unit level | at most 4N + 12 cycles for N beams (the specification's) | 13 cycles for 4 beams, 95 cycles for 32 | `make test` (`shape_unit`, `_seed2`, `_seed5`) |
 | Bytes of a beam above rate times window after a commit lowers its depth | at most the new depth + 9,216 (13,312) | 5,151 | `make test` (`top_shape_depth_cut`) |
 | Counters after 8,250 copies of 1 to 16 bytes released at full speed after a stall, 3,252 closing a cycle after another beam's copy | no event lost | all 7,488 per-queue and per-beam counters equal the model's | `make test` (`top_stats_flood`, `top_stats_softrst`) |
 | Policer green bytes against its CIR (1.536 Gb/s) under 16 Mpps of 64-byte packets | none stated (RFC 2698 bound: CBS plus 9,216 bytes) | -0.055% (44 of 79,980 bytes) | `make test` (`top_police_rate`) |
 | The same over 150,000 packets | none stated | +0.001% (12 of 1,439,988 bytes) at 897bcdd | `make longrun` (`top_police_rate_long`) |
-| Flip-flops | below 30,000 | 29,698 at 8a26406, 29,860 at 54dfe7f, 29,770 at d751b7e, 27,671 at 46906dd | `make synth` |
-| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +1.35 ns at 8a26406, +1.29 ns at 54dfe7f, +1.27 ns at d751b7e, +0.07 ns at 46906dd | `make synth` |
-| Setup slack at 96 MHz with ideal clock and fan-out wires | 0 or more | -1.63 ns at 8a26406, -1.17 ns at 54dfe7f, -0.79 ns at d751b7e (missed); alone, the scheduler +0.07 ns at 54dfe7f, the shaper +0.61 ns at 12c966a, admission +0.89 ns at ac4dcab, reader +1.65 ns at cbf491e, the queue manager -0.12 ns at f61f26a (missed) | `make synth`, `make synth TOP=<unit>` |
-| Setup slack after layout, slow corner | 0 or more | every unit laid out alone met: scheduler +0.003 ns at 54dfe7f; shaper +0.73 ns at 12c966a; queue manager +0.72 at f61f26a; admission +0.86 at ac4dcab; reader +0.78 at cbf491e; intake +0.97, alloc +0.88, enq +0.32, stats +0.88, integ +1.63, ctrl +2.44 at e2472bb, whose RTL of these six units is that of this tree. No full-top layout at 96 MHz: -0.35 ns at d78dd5a (total -2.8 ns, 21 endpoints, all in the scheduler) with the config of this tree, -0.83 ns at 8a26406 (total -88.6 ns) with the earlier config, -0.57 ns at 15d7904, -3.21 ns at 42d8537 | `make signoff-units`, `make pnr TOP=<unit>`, `make pnr` |
-| Hold slack after layout, fast corner | 0 or more | scheduler +0.15 ns, queue manager +0.16, admission +0.15, reader +0.18, shaper +0.17, the six others between +0.08 ns (enq) and +0.19 ns; +0.08 ns for the full top at d78dd5a and at 8a26406, +0.05 ns at 15d7904 and at 42d8537 | the same |
+| Flip-flops | below 30,000 | 29,697 at 8ff151e, 29,698 at d78dd5a, 29,860 at 54dfe7f, 27,671 at 46906dd | `make synth` |
+| Setup slack at 96 MHz, slow corner, synthesis layout estimate | 0 or more | +1.36 ns at 8ff151e, +1.35 ns at d78dd5a, +1.29 ns at 54dfe7f | `make synth` |
+| Setup slack at 96 MHz with ideal clock and fan-out wires | 0 or more | -1.71 ns at 8ff151e, -1.06 ns at d78dd5a (missed); alone, the scheduler -0.085 ns at 8ff151e (missed), the shaper +0.46 ns at cb02c7f, admission +0.89 ns at ac4dcab, reader +1.65 ns at cbf491e, the queue manager -0.12 ns at f61f26a (missed) | `make synth`, `make synth TOP=<unit>` |
+| Setup slack after layout, slow corner | 0 or more | every unit laid out alone met: scheduler +0.012 ns and shaper +1.165 ns at 8ff151e; queue manager +0.72 at f61f26a; admission +0.86 at ac4dcab; reader +0.78 at cbf491e; enq +0.34 at d78dd5a; intake +0.97, alloc +0.88, stats +0.88, integ +1.63, ctrl +2.44 at e2472bb. No full-top layout at 96 MHz: -0.084 ns at 8ff151e (total -0.12 ns), -0.35 ns at d78dd5a, -0.83 ns at d78dd5a with the earlier config | `make signoff-units`, `make pnr TOP=<unit>`, `make pnr` |
+| Hold slack after layout, fast corner | 0 or more | scheduler +0.156 ns and shaper +0.146 ns at 8ff151e, queue manager +0.16, admission +0.15, reader +0.18, the six others between +0.07 ns (enq) and +0.19 ns; +0.025 ns for the full top at 8ff151e | the same |
 | Router DRC errors | 0 | 0 in every layout above | the same |
-| Nets with antenna violations | 0 | 0 in the full-top layouts at d78dd5a and 8a26406 and in the layouts of the scheduler, queue manager, admission, reader and shaper; not read for the six layouts at e2472bb, whose summary did not count them | the same |
-| Nets not routed | 0 | 0 in every layout above (330,268 nets for the full top at d78dd5a, 322,660 at 8a26406, 326,348 at 15d7904, 115,011 for the scheduler) | the same |
-| Routed netlist of each unit equal to its RTL | proved | 11 of 11 units at the commits of their layouts; the scheduler in 52 s at 54dfe7f and the shaper in 22 s at 12c966a | `make equiv-routed TOP=<unit>` |
+| Nets with antenna violations | 0 | 0 in the full-top layouts at 8ff151e and d78dd5a and in the layouts of the scheduler, shaper, queue manager, admission, reader and enq; not read for the five layouts at e2472bb, whose summary did not count them | the same |
+| Nets not routed | 0 | 0 in every layout above (326,618 nets for the full top at 8ff151e) | the same |
+| Routed netlist of each unit equal to its RTL | proved | the scheduler in 37 s and the shaper in 30 s at 8ff151e; the other nine at the commits of their layouts | `make equiv-routed TOP=<unit>` |
 | Units whose synthesized netlist equals their RTL | all | 32 of 32 at 46906dd | `make equiv-units` |
 | Full-top synthesized netlist equal to the RTL | proved | proved at 54dfe7f (78 s with `EQUIV_THREADS=2`) | `make equiv` |
-| Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`, 58,484 cycles) at 54dfe7f, every control output known from the first cycle after reset | `make gatesim` |
+| Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`, 58,485 cycles) at 8ff151e, every control output known after reset | `make gatesim` |
 | Mutation table of one-line RTL faults | 30 rows or more, each killed by its test or proved equivalent, at most two waived | 64 rows: 58 killed, 5 proved equivalent, 1 waived (M023), 0 known, at 54dfe7f | `make mutants` |
 | Line and branch coverage of the RTL by the passing tests | 90% each, every cover point hit | 100.0% of 1,003 lines, 99.7% of 1,938 branches, every cover point hit, at 54dfe7f | `make coverage` |
 | CI (`.ci/run`) on the 8-core machine | about half an hour | 3,223 s (54 minutes) at 54dfe7f, with the scheduler's unit layout and the full-top synthesis, equivalence check and netlist test sharing the machine for its first 16 minutes: test 2,904 s, coverage 2,077 s, formal 298 s, mutants 308 s, lint 59 s and elab 9 s, side by side; 4,752 s at fb81f26, 1,837 s at de78d53 on the machine alone | `.ci/run` |
 | Flip-flops of the shaper alone | about 1,500 | 4,279 at 12c966a | `make synth TOP=mtm_shape` |
-| Flip-flops of the scheduler alone | about 4,000 | 6,678 at 54dfe7f | `make synth TOP=mtm_sched` |
-| Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +1.61 ns (+0.61 ns with ideal clock and fan-out wires) at 12c966a | `make synth TOP=mtm_shape` |
+| Flip-flops of the scheduler alone | about 4,000 | 6,680 at 8ff151e | `make synth TOP=mtm_sched` |
+| Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +1.59 ns (+0.46 ns with ideal clock and fan-out wires) at cb02c7f | `make synth TOP=mtm_shape` |
 | Beam rate against its PIR, unit level, 2 to 5 bytes a cycle | within 0.5% | within 0.149% | `make test` (`shape_unit_rates`) |
 
 The commit of each figure in the synthesis, layout and equivalence rows is that of
-the tree measured. 8a26406 holds the RTL of this tree. The reader, the intake and
-the enqueue writer changed after 54dfe7f, and their units were not laid out alone
-again, so their unit rows above are of their older RTL. Every other unit's RTL is
-that of its layout in the rows above. The units laid out alone ran under
+the tree measured. 8ff151e holds the RTL of this tree. The reader, the intake and
+the enqueue writer changed after their unit layouts, and the reader and intake were
+not laid out alone again, so their unit rows above are of their older RTL. The units laid out alone ran under
 `make signoff-units` with the config and SDC of syn/. 46906dd is the first complete
 block. These targets run outside CI, and syn/README.rst says how the unit-by-unit
 layout is run.
@@ -232,8 +235,8 @@ full-top `make synth`.
 
 Every feature of the first release is built and wired into the top. Release 1.0 is
 not declared, so `VERSION` reads 0.9. What is missing for it: the beam order fault
-listed under Known faults, 16 Mpps in three 64-byte patterns, synthesis of the full
-top misses 96 MHz with ideal wires,
+listed under Known faults, 16 Mpps in two 64-byte patterns, the queue lateness bound
+at 16 Mpps of decisions, synthesis of the full top misses 96 MHz with ideal wires,
 and the full top has no layout at 96 MHz. The list below holds those faults, the
 targets that are missed, the tests and proofs that fail (status `known` in
 `dv/tests.list`, or a `# known:` line in the proof's `.sby` file, neither of which
@@ -253,25 +256,39 @@ Known faults of this tree. Each is shown by the `known` tests named with it.
 Missed targets:
 
 - 64-byte packets offered every 6 cycles leave at 16 Mpps to the six DRR classes of
-  one beam, across beams, and across beams while beam rates are committed
-  (`top_mpps_commit`, `top_mpps_commit_rounds` and the `top_mpps_commit_class`
-  scenarios), but not in these patterns of the specification's Performance section,
-  after five rounds of work on them: 15.91 and 15.95 Mpps to 64 random queues
-  (`top_mpps_random_queues`, seeds 1 and 2), 15.92 and 15.92 Mpps for two other draws
-  of the queues (`_b`, `_c`), and 15.998 Mpps of copies to a 32-beam group
-  (`top_mpps_group`, 0.002% below the check's pass line). Bursts of one to four
-  packets to four beams with class 0 and DRR queues give 15.69 Mpps
-  (`top_sched_mix_mpps`). With the input at exactly 16 Mpps every decision slot lost
-  is lost for good. In the random queues and the bursts the PIR tier still waits
-  where the rule needs a beam's candidate and the scheduler does not have it yet: a
-  beam moving to its next queue or class (a forced evaluation and a load of about 3
-  cycles) and a strict class with two pops in flight and no known length. A probe
-  counted 46 such wait cycles in a whole run of the random queues at seed 2 and 139
-  in the bursts. In the group, the delay from decision to output drifts by 2 to 3
-  cycles over the measured span while every decision and every copy release keeps
-  its 6-cycle frame; the drift is not traced.
-- `make synth` of the full top meets 96 MHz in its layout estimate (+1.35 ns at
-  8a26406) but misses it with ideal clock and fan-out wires, by 1.63 ns at 8a26406,
+  one beam, across beams, across beams while beam rates are committed, and to three
+  of four draws of 64 queues sent to in turn (`top_mpps_queues_in_turn_a` to `_c`),
+  but not in these patterns of the specification's Performance section: 15.981 and
+  15.982 Mpps to 64 random queues (`top_mpps_random_queues`, seeds 1 and 2), 15.988,
+  15.984 and 15.986 Mpps for three other draws (`_b`, `_c`, `top_mpps_queues_in_turn_d`),
+  15.998 Mpps of copies to a 32-beam group (`top_mpps_group`), and 15.90 and
+  15.88 Mpps for bursts of one to four packets to the class 0 and class 2 queues of
+  four weighted beams (`top_mpps_strict_bursts`, seeds 1 and 2; `top_sched_mix_mpps`
+  gives 15.90). With the input at exactly 16 Mpps every decision slot lost is lost
+  for good. An arrival after the grant no longer cancels a decision. What remains is
+  a strict arrival above the beam's current class that reaches the scheduler in the
+  cycle before a grant (it cancels the decision, 2 cycles) or 2 cycles before it (the
+  PIR tier waits about 3 cycles while the beam is marked, evaluated and moved to the
+  strict class), and strict classes with two pops in flight and no known length. A
+  probe counted 26 such waits and 3 cancels in a run of the random queues at seed 1,
+  and 87 waits and 6 cancels in the bursts. Moving the beam to the strict class at
+  the arrival event itself, which carries the head length, is the mend that is left.
+  In the group, the delay from decision to output drifts by 2 to 3 cycles over the
+  measured span while every decision and every copy release keeps its 6-cycle frame;
+  the drift is not traced.
+- Queue lateness at 16 Mpps of decisions: with 64 queues that always wait for tokens
+  and one decision every 6 cycles, the shaper's sweep gets about 1.66 cycles per
+  waiting queue, inside and outside its full passes, above the 1.5 cycles of the
+  specification's bound (Eligibility). A 16 Mpps variant of the unit bench's commit
+  phase saw grants 100 to 141 cycles after the bucket reached 0 outside the passes
+  and 147 in the passes after commits, against 96. At 8 Mpps the bound holds in every
+  pass (`shape_unit_commit_late`: 92 cycles in commit passes, 83 outside), and the
+  top-level flood through 20 commits stays within its allowance
+  (`top_late_flood_commits`: 130 cycles against 143). The commit pass now shares the
+  check slots with the sweep, so the bank copy after a `COMMIT` takes up to about
+  8,000 cycles while queues wait (the specification's Rate changes).
+- `make synth` of the full top meets 96 MHz in its layout estimate (+1.36 ns at
+  8ff151e) but misses it with ideal clock and fan-out wires, by 1.71 ns at 8ff151e,
   whose worst path was not read, and by 1.17 ns at 54dfe7f, on the scheduler's PIR
   search (from the current PIR beam to the register of the beams
   passed over). The figure moves by about 1 ns between runs of nearly the same logic,
@@ -281,22 +298,23 @@ Missed targets:
   least margin of any unit. Synthesized alone, the queue manager misses by
   0.12 ns at f61f26a and meets by +0.72 ns after its layout; the scheduler, admission,
   reader and shaper meet alone.
-- Layout: the full top has no layout at 96 MHz, so `make pnr` fails. With the config
-  of this tree (its own core utilization of 55%, placement density of 0.85, free
-  cell sizing and setup repair 0.6 ns past zero), `make pnr` at d78dd5a on 4 cores
-  routed every net with no router DRC error and no antenna violation, met hold at
-  the fast corner (+0.08 ns) and missed setup at the slow corner by 0.35 ns on 21
-  endpoints (total -2.8 ns), all in the scheduler: `rst_n` into `spendable_reg` and
-  `weight_reg` behind the hold delay cells that the reset's short paths need, the
-  queue manager's event into the scheduler's queue state, and the scheduler's event
-  decode. The earlier config gave -0.83 ns (total -88.6 ns) at 8a26406 on the same
-  RTL. A registered release of `rst_n` to every unit but ctrl and a pipelined event
-  decode in the scheduler were started for these paths and are not in this tree,
-  because their tests were not finished. The units keep their own settings: the
-  scheduler alone meets by +0.003 ns and the enqueue unit by +0.34 ns at d78dd5a.
-  The Full top section of Synthesis and layout settings gives the trials of the
-  layout settings. The reader and intake units were not laid out alone after their
-  changes.
+- Layout: the full top has no layout at 96 MHz, so `make pnr` fails, by 0.084 ns.
+  With the config of this tree (for the full top alone a core utilization of 55%, a
+  placement density of 0.85, free cell sizing and setup repair 0.6 ns past zero),
+  `make pnr` of the RTL of this tree (8ff151e) routed every net with no router DRC
+  error and no antenna violation, met hold at the fast corner (+0.025 ns) and missed
+  setup at the slow corner by 0.084 ns (total -0.12 ns), worst from the input
+  `m_axi_rresp[0]` to the reader's staging write register. This is the best figure.
+  At d78dd5a the same config gave -0.35 ns (21 endpoints, all in the scheduler) and
+  the earlier config -0.83 ns. A single layout moves by up to about 0.6 ns with small
+  changes (the trials of syn/README.rst). An equivalent restructure of the
+  scheduler's event decode and write priority was proved equal to the RTL and laid
+  out, but gave -1.12 ns and -0.89 ns for the full top in two variants and made the
+  scheduler alone miss, so it is not in this tree. A registered release of `rst_n`
+  was not built. The units keep their own settings, and the scheduler and the shaper
+  laid out alone meet at 8ff151e (+0.012 ns and +1.165 ns). The other nine units
+  were not laid out again, and the reader and intake units were not laid out alone
+  after their changes.
 - Flip-flops of the scheduler and the shaper: 10,918 together in `make synth` at
   54dfe7f against the 7,500 aimed at (the block has 29,860 of its 30,000). The active
   beam weights and the current DRR quanta stay in flops (1,024), because every
@@ -330,9 +348,11 @@ Failing tests (status `known`), besides those of the known faults above:
   of weight 9,000, which the specification allows. No requirement gives a share
   figure across beams, and these scenarios check one within 1%. Replaying the rule
   on the same packets without the holds gives shares within 0.4% of the weights.
-- `shape_unit_small_seed7` and `shape_unit_small_seed9`: at the 8-queue size, a queue
-  waiting for tokens is granted 20 and 25 cycles after its tokens return, against the
-  floor of 16 cycles in the specification's lateness table (Eligibility). The 256-queue
+- `shape_unit_small_seed9`: at the 8-queue size, a queue waiting for tokens is
+  granted 20 cycles after its tokens return, against the floor of 16 cycles in the
+  specification's lateness table (Eligibility). Under the coverage build, `shape_unit_small`
+  (seed 3) meets the same fault at 20 cycles while it passes in `make test`, so
+  `make coverage` leaves it out (dv/coverage/skip.txt). The 256-queue
   runs stay within it. In these runs the queue's bucket sits 26 bytes below the
   bench's model after a commit that lowers its rate while the bucket is negative, as
   if the old rate stopped about 2 cycles before the model's commit cycle. Whether the
@@ -344,14 +364,11 @@ Failing tests (status `known`), besides those of the known faults above:
 
 Weaknesses:
 
-- The reader's latest changes (output register, tracker head register, and the
-  4-entry FIFO of the stage ends of aborted copies) passed the 74 tests of
-  `dv/tests.list` that name flushes, aborts, read and write errors, repairs, scrubs,
-  soft resets, multicast, ECN, the reader, the intake and the enqueue writer, and the
-  full-top synthesis. The whole list, the formal proofs, and the unit layouts and
-  routed equivalence were not run on them. While three aborted copies wait, the reader holds RREADY and its
-  abort marker, and no test is known to reach that state. No top-level test drives
-  `m_axis_tready` in one-cycle pulses or low exactly at a packet's first or last beat.
+- The reference model places each read error that a scenario arms among the copies
+  that can still be sent, and counts every beat of an aborted copy as read, while the
+  specification leaves free whether the reader skips the rest of an aborted copy. The
+  output tests (`top_out_abort`) arm several errors latest first and put each in its
+  copy's last burst to stay within what the model predicts.
 - Mutant M012 (the length field of the reader's abort marker) is `known`: its
   equivalence proof no longer closes, because the tracker FIFO holds 31 entries
   since the head register was added, and the induction starts from any pair of equal
@@ -385,10 +402,6 @@ Weaknesses:
   short ones (about 5.3 KB unfinished), before the 9,216-byte rule would hold the beam
   (seen in the `drr_edge_lone` scenarios). The specification says when a beam may be
   chosen but gives no such limit, and the cause was not traced.
-- A decision is cancelled when an arrival at a higher strict class marks a beam that
-  the PIR search passed over in the cycle before the grant or in the grant cycle, and
-  the arriving packet fits the search's test. An arrival in the capture cycle is not
-  covered, and the test assumes that the marking event carries a length.
 - The weighted DRR replay of the reference model has no bound on how early a
   decision can be taken before its first beat, so it can explain a real pass-over as
   a hold by the 9,216-byte rule; in one variant of `sched_mix_tiers` the first
@@ -405,13 +418,11 @@ Weaknesses:
   `top_sched_reduced_join_pass` (known) shows in a reduced form. The random scenarios cap the offered load at 11 bytes a cycle and stop
   arrivals around each commit's table writes, because the model's arrival windows
   grow beyond that.
-- During a refresh pass the shaper's sweep of the waiting queues can lose one check
-  slot in 32 cycles to the pass, and one in 8 during the pass after a commit. At
-  exactly 16 Mpps of decisions the sweep has four check slots in six cycles, so the
-  worked-out worst case grows from 1.5 to 1.66 cycles per waiting queue in a refresh
-  pass (2.4 in a commit pass), above the specification's 1.5. The measured figures
-  stay within the bound (86 cycles with 64 queues waiting in `shape_unit`, 66 to 69
-  in the `top_late_queues` draws against 110), so the bound rests on measurement.
+- Every full pass of the shaper, the refresh pass and the pass after a commit, takes
+  at most one check slot in 32 from a sweep that is ready, and the sweep also checks
+  while the waiting charges are held. At exactly 16 Mpps of decisions the sweep has
+  about four check slots in six cycles, so the worked-out figure is 1.66 cycles per
+  waiting queue (see Missed targets).
 - When 64 queues start waiting together, `shape_unit` sees grants up to 216 cycles
   after the bucket reaches 0 in the first 2,000 cycles, outside any full pass, above
   the 96 cycles of the bound; the bench prints these cycles without judging them.
