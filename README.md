@@ -197,9 +197,9 @@ and the `make longrun` figures on earlier RTL as their rows say.
 | Units whose synthesized netlist equals their RTL | all | 32 of 32 at 46906dd | `make equiv-units` |
 | Full-top synthesized netlist equal to the RTL | proved | proved at 54dfe7f (78 s with `EQUIV_THREADS=2`) | `make equiv` |
 | Top-level scenario on the synthesized netlist from unknown state | passes, control outputs known after reset | passed (`drr_example`, 58,485 cycles) at 8ff151e, every control output known after reset | `make gatesim` |
-| Mutation table of one-line RTL faults | 30 rows or more, each killed by its test or proved equivalent, at most two waived | 64 rows: 58 killed, 5 proved equivalent, 1 waived (M023), 0 known, at 54dfe7f | `make mutants` |
-| Line and branch coverage of the RTL by the passing tests | 90% each, every cover point hit | 100.0% of 1,003 lines, 99.7% of 1,938 branches, every cover point hit, at 54dfe7f | `make coverage` |
-| CI (`.ci/run`) on the 8-core machine | about half an hour | 3,223 s (54 minutes) at 54dfe7f, with the scheduler's unit layout and the full-top synthesis, equivalence check and netlist test sharing the machine for its first 16 minutes: test 2,904 s, coverage 2,077 s, formal 298 s, mutants 308 s, lint 59 s and elab 9 s, side by side; 4,752 s at fb81f26, 1,837 s at de78d53 on the machine alone | `.ci/run` |
+| Mutation table of one-line RTL faults | 30 rows or more, each killed by its test or proved equivalent, at most two waived | 64 rows: 58 killed, 4 proved equivalent, 1 waived (M023), 1 known (M012), at ec95b8d | `make mutants` |
+| Line and branch coverage of the RTL by the passing tests | 90% each, every cover point hit | 100.0% of 1,007 lines, 99.7% of 1,952 branches, every cover point hit, at ec95b8d | `make coverage` |
+| CI (`.ci/run`) on the 8-core machine | about half an hour | 2,367 s (39 minutes) at ec95b8d, with the layouts of the scheduler and shaper and the netlist test sharing the machine for its first minutes: coverage 2,359 s, test 1,381 s, mutants 955 s, formal 206 s, lint 48 s and elab 10 s, side by side | `.ci/run` |
 | Flip-flops of the shaper alone | about 1,500 | 4,279 at 12c966a | `make synth TOP=mtm_shape` |
 | Flip-flops of the scheduler alone | about 4,000 | 6,680 at 8ff151e | `make synth TOP=mtm_sched` |
 | Setup slack of the shaper alone at 96 MHz, synthesis layout estimate | 0 or more | +1.59 ns (+0.46 ns with ideal clock and fan-out wires) at cb02c7f | `make synth TOP=mtm_shape` |
@@ -330,14 +330,8 @@ Missed targets:
   a full free list, a full record table and the return of a two-copy packet within
   their depths. Buffer conservation is proved unbounded for the free list only
   (`freelist_induction`).
-- CI missed its half-hour aim: 3,782 s for the last run on record (the tree before
-  d394569), which failed only on the post-check limit of the scheduler fuzz (see
-  Weaknesses), and 3,223 s at 54dfe7f, against 1,837 s at de78d53. The
-  suite has grown to 364 tests, and the run shared the machine with the scheduler's
-  unit layout and the full-top synthesis, equivalence check and netlist test for its
-  first 16 minutes. No run on the machine alone was made. The test lane (2,904 s) is
-  the longest, with the coverage lane, which reruns every passing test under
-  Verilator, next.
+- CI missed its half-hour aim: 2,367 s at ec95b8d, 371 tests passing, with the
+  coverage lane, which reruns every passing test under Verilator, the longest.
 
 Failing tests (status `known`), besides those of the known faults above:
 
