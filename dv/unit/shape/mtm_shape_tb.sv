@@ -1357,35 +1357,11 @@ module mtm_shape_tb #(
   localparam int MANY_DEPTH = 356;
   localparam int MANY_WARM = 2000;
 
-  task automatic many_waiting_queues(input longint length);
-    int unsigned draw = 7;
-    int count = (2 * NB < MANY_WAITING) ? 2 * NB : MANY_WAITING;
-    int limit = (3 * count / 2 < LATE_ONE_QUEUE) ? LATE_ONE_QUEUE : 3 * count / 2;
-    int queue_of[MANY_WAITING];
-    longint due_at[MANY_WAITING];
-    bit emptied[MANY_WAITING];
-    bit in_pass[MANY_WAITING];
-    bit in_late_pass[MANY_WAITING];
-    int open_closes[MANY_WAITING];
-    longint stop;
-    longint late;
+  // Give the first count queues of classes 0 and 1 a drawn rate and a small depth, commit,
+  // and wait until no other queue waits for tokens
+  task automatic open_many_queues(input int count, inout int unsigned draw,
+                                  output int queue_of[MANY_WAITING]);
     int others;
-    int next = 0;
-    int pick;
-    int len;
-    int closed;
-    bit late_half;
-    int close_index[$];
-    int close_length[$];
-    longint close_at[$];
-    int pass_grants = 0;
-    int late_pass_grants = 0;
-    int other_grants = 0;
-    longint latest_in_pass = 0;
-    longint latest_late_pass = 0;
-    longint latest_outside = 0;
-    longint latest_warm = 0;
-    longint warm_until;
 
     traffic_on = 0;
     while (copies.size() != 0) tick();
@@ -1395,11 +1371,6 @@ module mtm_shape_tb #(
       queue_of[k] = ((k >> 1) << CLASS_W) + (k & 1);
       configure(TBL_QUEUE, 0, queue_of[k], 32768 + order_step(draw) % 32769);
       configure(TBL_QUEUE, 1, queue_of[k], MANY_DEPTH);
-      due_at[k] = -1;
-      emptied[k] = 0;
-      in_pass[k] = 0;
-      in_late_pass[k] = 0;
-      open_closes[k] = 0;
     end
     commit_wanted = 1;
     while (commit_wanted) tick();
@@ -1417,6 +1388,45 @@ module mtm_shape_tb #(
         end
       end
     end while (others != 0);
+  endtask
+
+  task automatic many_waiting_queues(input longint length);
+    int unsigned draw = 7;
+    int count = (2 * NB < MANY_WAITING) ? 2 * NB : MANY_WAITING;
+    int limit = (3 * count / 2 < LATE_ONE_QUEUE) ? LATE_ONE_QUEUE : 3 * count / 2;
+    int queue_of[MANY_WAITING];
+    longint due_at[MANY_WAITING];
+    bit emptied[MANY_WAITING];
+    bit in_pass[MANY_WAITING];
+    bit in_late_pass[MANY_WAITING];
+    int open_closes[MANY_WAITING];
+    longint stop;
+    longint late;
+    int next = 0;
+    int pick;
+    int len;
+    int closed;
+    bit late_half;
+    int close_index[$];
+    int close_length[$];
+    longint close_at[$];
+    int pass_grants = 0;
+    int late_pass_grants = 0;
+    int other_grants = 0;
+    longint latest_in_pass = 0;
+    longint latest_late_pass = 0;
+    longint latest_outside = 0;
+    longint latest_warm = 0;
+    longint warm_until;
+
+    open_many_queues(count, draw, queue_of);
+    for (int k = 0; k < count; k++) begin
+      due_at[k] = -1;
+      emptied[k] = 0;
+      in_pass[k] = 0;
+      in_late_pass[k] = 0;
+      open_closes[k] = 0;
+    end
 
     warm_until = cycle + MANY_WARM;
     stop = cycle + length;
@@ -1543,7 +1553,6 @@ module mtm_shape_tb #(
     longint stop;
     longint late;
     longint warm_until;
-    int others;
     int next = 0;
     int flood = 0;
     int pick;
@@ -1564,35 +1573,13 @@ module mtm_shape_tb #(
     longint latest_sync = 0;
     longint latest_outside = 0;
 
-    traffic_on = 0;
-    while (copies.size() != 0) tick();
-
-    // Set the rates and depths
+    open_many_queues(count, draw, queue_of);
     for (int k = 0; k < count; k++) begin
-      queue_of[k] = ((k >> 1) << CLASS_W) + (k & 1);
-      configure(TBL_QUEUE, 0, queue_of[k], 32768 + order_step(draw) % 32769);
-      configure(TBL_QUEUE, 1, queue_of[k], MANY_DEPTH);
       due_at[k] = -1;
       emptied[k] = 0;
       in_sync[k] = 0;
       open_closes[k] = 0;
     end
-    commit_wanted = 1;
-    while (commit_wanted) tick();
-    repeat (2) tick();
-    while (shadow_busy) tick();
-
-    // Wait until no other queue waits for tokens
-    do begin
-      tick();
-      others = 0;
-      for (int k = 0; k < NQ; k++) begin
-        if ((k & ((1 << CLASS_W) - 2)) != 0 &&
-            (queue_tokens[k] < 0 || queue_rate[active][k] == 0)) begin
-          others++;
-        end
-      end
-    end while (others != 0);
 
     warm_until = cycle + MANY_WARM;
     idle_from = cycle;
